@@ -1,0 +1,1015 @@
+.. ============================================================================
+.. interface.rst : ports, registers and stream of pcn_rx_top
+.. ============================================================================
+
+=========================================
+Pecan-RX interface specification
+=========================================
+
+1 Overview
+==========
+
+Pecan-RX (``pcn_rx_top``) is a four-antenna OFDM inner receiver. It listens
+for scheduled bursts in windows that firmware queues as jobs, acquires timing
+and carrier offset from the burst's training symbol, demodulates the data
+symbols and sends 6-bit log-likelihood ratios (LLRs) on a 64-bit AXI4-Stream
+port. An APB4 port holds the register file and an interrupt reports events.
+
+The block has one clock (``clk_i``, 360 MHz) and one active-low asynchronous
+reset (``rst_ni``). Every antenna delivers one 12-bit complex sample every
+fourth cycle. A sample period is therefore 4 cycles and a symbol period
+(1,280 samples) is 5,120 cycles. The numerology, the training symbol, the
+pilots and the internal structure are given in the architecture
+specification.
+
+2 Ports
+=======
+
+The top level has the following ports. All inputs are sampled and all outputs
+are driven on the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Core clock, 360 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low; released inside through a two-stage
+       synchronizer
+   * - ``test_mode_i``
+     - in
+     - 1
+     - Scan mode: clock gates open, reset synchronizer bypassed. Tie low in
+       functional use
+   * - ``rf_valid_i``
+     - in
+     - 1
+     - Sample strobe. Asserted for one cycle in every four while the RFIC
+       runs; never asserted on two consecutive cycles
+   * - ``rf_i_i``
+     - in
+     - 4 x 12
+     - In-phase samples, ``rf_i_i[a]`` for antenna ``a``, two's complement
+   * - ``rf_q_i``
+     - in
+     - 4 x 12
+     - Quadrature samples, as ``rf_i_i``
+   * - ``rf_gain_o``
+     - out
+     - 7
+     - RFIC gain word, 1 dB per step (section 7)
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 byte strobes. Bytes with a low strobe are not written
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pready_o``
+     - out
+     - 1
+     - Always high outside reset. Transfers complete without wait states
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data, zero when no read completes
+   * - ``pslverr_o``
+     - out
+     - 1
+     - Error response (section 4.4)
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - LLR stream valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - LLR stream ready, may be held low for any time
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - Eight LLRs, one per byte lane (section 5)
+   * - ``m_axis_tkeep_o``
+     - out
+     - 8
+     - Byte lanes that carry an LLR
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last beat of a job
+   * - ``m_axis_tuser_o``
+     - out
+     - 7
+     - Beat attributes (section 5.3)
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, the OR of the enabled ``IRQ_STATUS`` bits
+
+The RFIC and its clock crossing are outside the block. The gain word takes
+effect at the antenna after a latency that firmware programs in
+``AGC_LIMITS.LATENCY`` (section 7).
+
+3 Operation
+===========
+
+3.1 Firmware sequence
+---------------------
+
+Firmware configures the receiver, queues jobs and arms the block::
+
+   RX_CFG     = {ANT_MASK=0xF, LISTEN_ANT=0, SEARCH_WIN=64, IFO_RANGE=16}
+   JOB_START  = window_start            (sample count)
+   RX_JOB     = {WINDOW_LEN=2048, MCS=3, NSYM=24}   pushes the job
+   RX_CTRL    = {ARM=1}
+
+The block raises ``SYNC_DONE`` when a burst has been acquired and its
+``SYNC_*`` registers are published, and ``JOB_DONE`` when the last LLR of a
+job has left the stream port. A window that passes without an accepted
+burst raises ``JOB_TIMEOUT`` and the block listens for the next job.
+
+3.2 Sample count and windows
+----------------------------
+
+``SAMPLE_COUNT`` counts ``rf_valid_i`` strobes since reset. The first strobe
+after reset is sample 0, and the count wraps at 2^32. A sample's index is the
+count before its own strobe. Every time in this section is a sample index.
+
+A job names a window ``[window_start, window_start + window_len)``. The
+block detects a burst by the cyclic-prefix correlation peak of its training
+symbol, which lies on the last sample of the training symbol. This sample is
+called T0. A burst is accepted only when its T0 lies inside the job's
+window. Its training symbol therefore starts (after its cyclic prefix) at
+sample T0 - 1023, which the block reports as ``timing_index``.
+
+3.3 Job life cycle
+------------------
+
+Jobs wait in an eight-entry queue in push order. Each accepted push gets the
+next value of a 3-bit tag counter (reset 0). While ``RX_CTRL.ARM`` is set and
+the acquisition side is idle, the head job is taken from the queue and runs
+through these states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Behaviour
+   * - IDLE (waiting)
+     - The job is taken. If ``SAMPLE_COUNT >= window_start + window_len`` the
+       window is already over and the job is retired at once with
+       ``JOB_TIMEOUT``. Otherwise the job waits until
+       ``SAMPLE_COUNT >= window_start - 1344``
+   * - PREROLL
+     - The configuration registers are copied into the job's shadow copy.
+       Capture, the listen detector, all four front-end lanes and the AGC
+       start. The listen detector's history is cleared. PREROLL lasts until
+       sample ``window_start``
+   * - LISTEN
+     - Detections with T0 in the window start a search. The job times out
+       when ``SAMPLE_COUNT >= window_start + window_len + HOLDOFF`` and no
+       detection is pending
+   * - SEARCH
+     - The fine timing engine evaluates the candidates. A result whose metric
+       passes ``FINE_THRESH`` and whose burst antenna mask is not empty is
+       accepted. Otherwise the detection was a false alarm and the job
+       returns to LISTEN
+   * - HANDOVER
+     - The accepted burst is handed to the receive side as soon as that side
+       can take it. The acquisition side is then free for the next job,
+       while the receive side still demodulates this one
+
+A job that starts late (its PREROLL begins after ``window_start - 1344``)
+runs a shortened PREROLL. A detection whose T0 lies in the window is honoured
+even if its hold-off and search end after the window has closed.
+
+While a search runs the listen detector keeps detecting. A new detection
+with T0 in the window and a higher listen metric than the one being searched
+aborts the search and restarts it on the new peak. A weaker one is kept (one
+entry, replaced by a stronger one) and searched if the running search fails.
+
+Clearing ``ARM`` stops jobs from being taken from the queue. The job in
+acquisition and every burst on the receive side complete normally.
+
+3.4 Receive side
+----------------
+
+The receive side reads the training symbol and ``NSYM`` data symbols of the
+burst from the capture buffer, estimates the integer carrier offset and the
+channel, and sends ``NSYM x 825 x B`` LLRs, where ``B`` is 2, 4, 6 or 8 for
+QPSK, 16QAM, 64QAM or 256QAM. The count is exact in every case, including
+lost symbols (section 6).
+
+The ``SYNC_*`` registers of a burst are published together, in one cycle,
+when its integer-offset search is complete, and ``SYNC_DONE`` is set then.
+The first LLR of a burst leaves the block no later than 15,360 cycles
+(three symbol periods) after the cycle of T0's strobe, for every integer
+offset in -512..511, provided that ``m_axis_tready_i`` is held high.
+
+3.5 Acquisition limits
+----------------------
+
+The block acquires carrier offsets ``eps = eps_int + eps_frac`` with
+``eps_frac`` in [-0.5, 0.5) and ``eps_int`` in ``-IFO_RANGE..min(IFO_RANGE,
+511)`` subcarrier spacings. A fractional part just past 0.5 is reported as
+its negative complement plus an integer step (``eps = 0.7`` gives
+``eps_frac = -0.3`` and ``eps_int = 1``). Offsets of +512 and -512 are the
+same cyclic shift and are reported as -512.
+
+4 Registers
+===========
+
+4.1 Map
+-------
+
+All registers are 32 bits wide at word addresses. The register map is given
+below. Access types: RW read and write, RO read only, W1C read, write one to
+clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5043_4E01
+   * - 0x004
+     - ``RX_CTRL``
+     - RW
+     - Arm and counter clear
+   * - 0x008
+     - ``RX_CFG``
+     - RW
+     - Antennas, search window, integer-offset range
+   * - 0x00C
+     - ``JOB_START``
+     - RW
+     - ``window_start`` of the next job
+   * - 0x010
+     - ``RX_JOB``
+     - RW
+     - Window length, MCS, symbol count. A write pushes a job
+   * - 0x014
+     - ``QUEUE_STATUS``
+     - RO
+     - Queue and context state
+   * - 0x018
+     - ``IRQ_STATUS``
+     - W1C
+     - Interrupt events
+   * - 0x01C
+     - ``IRQ_ENABLE``
+     - RW
+     - Interrupt enables
+   * - 0x020
+     - ``ERR_STATUS``
+     - W1C
+     - Error events
+   * - 0x024
+     - ``SAMPLE_COUNT``
+     - RO
+     - Sample count
+   * - 0x028
+     - ``GAIN_STATUS``
+     - RO
+     - Current gain word and last gain step
+   * - 0x02C
+     - ``STEP_INDEX``
+     - RO
+     - Sample index of the last gain step
+   * - 0x030
+     - ``JOB_DONE_INFO``
+     - RO
+     - Tag and lost flag of the last completed job
+   * - 0x040
+     - ``SYNC_TIMING``
+     - RO
+     - Timing index. A read consumes the status and takes a snapshot
+   * - 0x044
+     - ``SYNC_FREQ``
+     - RO
+     - Offsets, order and tag (snapshot)
+   * - 0x048
+     - ``SYNC_METRIC``
+     - RO
+     - Metric peak and burst antenna mask (snapshot)
+   * - 0x04C
+     - ``SYNC_POWER01``
+     - RO
+     - Training power of antennas 0 and 1 (snapshot)
+   * - 0x050
+     - ``SYNC_POWER23``
+     - RO
+     - Training power of antennas 2 and 3 (snapshot)
+   * - 0x080
+     - ``LISTEN_CFG``
+     - RW
+     - Listen threshold and hold-off
+   * - 0x084
+     - ``FINE_CFG``
+     - RW
+     - Fine metric threshold and antenna exclusion
+   * - 0x088
+     - ``AGC_CFG``
+     - RW
+     - AGC enable, initial gain, target and step
+   * - 0x08C
+     - ``AGC_LIMITS``
+     - RW
+     - Gain limits, settle time and RFIC latency
+   * - 0x090
+     - ``FAULT_CFG``
+     - RW
+     - Listen-antenna fault limits
+   * - 0x094
+     - ``RX_TUNE``
+     - RW
+     - Window backoff, loop gains, LLR scale
+   * - 0x0A0 + 4a
+     - ``IQ_CORR0`` .. ``IQ_CORR3``
+     - RW
+     - I/Q imbalance correction of antenna ``a``
+   * - 0x0C0
+     - ``CNT_FALSE_ALARM``
+     - RO
+     - Searches that ended as false alarms
+   * - 0x0C4
+     - ``CNT_JOB_DONE``
+     - RO
+     - Completed jobs
+   * - 0x0C8
+     - ``CNT_TIMEOUT``
+     - RO
+     - Jobs retired with ``JOB_TIMEOUT``
+   * - 0x0CC
+     - ``CNT_LOST_SYMBOL``
+     - RO
+     - Symbols lost to capture overrun
+   * - 0x0D0
+     - ``CNT_FFT_SAT``
+     - RO
+     - Symbols with FFT output saturation
+   * - 0x0D4
+     - ``CNT_EXCLUDED``
+     - RO
+     - Accepted bursts with at least one antenna excluded
+
+Counters are 32 bits, saturate at 0xFFFF_FFFF and are cleared by
+``RX_CTRL.CNT_CLEAR``.
+
+4.2 Fields
+----------
+
+The fields of every register are listed below with their reset values.
+Fields not listed read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 20 10 42
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - ``RX_CTRL``
+     - 0
+     - ``ARM``
+     - 0
+     - Jobs are taken from the queue while set
+   * - ``RX_CTRL``
+     - 1
+     - ``CNT_CLEAR``
+     - 0
+     - Writing 1 clears every counter. Reads as 0
+   * - ``RX_CFG``
+     - 3:0
+     - ``ANT_MASK``
+     - 0xF
+     - Antennas used by the search
+   * - ``RX_CFG``
+     - 5:4
+     - ``LISTEN_ANT``
+     - 0
+     - Antenna of the listen detector
+   * - ``RX_CFG``
+     - 6
+     - ``FAILOVER``
+     - 0
+     - Move listening to the next antenna in ``ANT_MASK`` on a listen fault
+   * - ``RX_CFG``
+     - 14:8
+     - ``SEARCH_WIN``
+     - 64
+     - Candidates of the fine search, 2..64, even
+   * - ``RX_CFG``
+     - 25:16
+     - ``IFO_RANGE``
+     - 16
+     - Integer-offset search range, 0..512
+   * - ``JOB_START``
+     - 31:0
+     - ``WINDOW_START``
+     - 0
+     - First sample of the next pushed job's window
+   * - ``RX_JOB``
+     - 15:0
+     - ``WINDOW_LEN``
+     - 0
+     - Window length in samples, 1..65535
+   * - ``RX_JOB``
+     - 17:16
+     - ``MCS``
+     - 0
+     - 0 QPSK, 1 16QAM, 2 64QAM, 3 256QAM
+   * - ``RX_JOB``
+     - 27:18
+     - ``NSYM``
+     - 0
+     - Data symbols of the burst, 1..1023
+   * - ``QUEUE_STATUS``
+     - 3:0
+     - ``COUNT``
+     - 0
+     - Jobs waiting in the queue, 0..8
+   * - ``QUEUE_STATUS``
+     - 6:4
+     - ``NEXT_TAG``
+     - 0
+     - Tag of the next accepted push
+   * - ``QUEUE_STATUS``
+     - 10:8
+     - ``ACQ_STATE``
+     - 0
+     - 0 IDLE, 1 PREROLL, 2 LISTEN, 3 SEARCH, 4 HANDOVER
+   * - ``QUEUE_STATUS``
+     - 13:12
+     - ``RX_STATE``
+     - 0
+     - 0 IDLE, 1 RECEIVE, 2 FLUSH
+   * - ``QUEUE_STATUS``
+     - 18:16
+     - ``ACQ_TAG``
+     - 0
+     - Tag of the job in acquisition
+   * - ``QUEUE_STATUS``
+     - 22:20
+     - ``RX_TAG``
+     - 0
+     - Tag of the burst being read from the capture buffer
+   * - ``QUEUE_STATUS``
+     - 25:24
+     - ``LISTEN_ANT``
+     - 0
+     - Antenna listening now, after any failover
+   * - ``QUEUE_STATUS``
+     - 28
+     - ``SYNC_PENDING``
+     - 0
+     - A published status has not been consumed
+   * - ``IRQ_STATUS``
+     - 0
+     - ``SYNC_DONE``
+     - 0
+     - A burst's status was published
+   * - ``IRQ_STATUS``
+     - 1
+     - ``JOB_DONE``
+     - 0
+     - The last beat of a job was transferred
+   * - ``IRQ_STATUS``
+     - 2
+     - ``JOB_TIMEOUT``
+     - 0
+     - A job was retired without a burst
+   * - ``IRQ_STATUS``
+     - 3
+     - ``LISTEN_ANT_FAULT``
+     - 0
+     - The listen antenna was declared dead or saturated
+   * - ``IRQ_STATUS``
+     - 4
+     - ``ERROR``
+     - 0
+     - An ``ERR_STATUS`` bit was set by an event
+   * - ``IRQ_ENABLE``
+     - 4:0
+     - as ``IRQ_STATUS``
+     - 0
+     - ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``
+   * - ``ERR_STATUS``
+     - 0
+     - ``QUEUE_FULL``
+     - 0
+     - A push was dropped because eight jobs were queued
+   * - ``ERR_STATUS``
+     - 1
+     - ``BAD_JOB``
+     - 0
+     - A job was dropped for a zero or out-of-range field
+   * - ``ERR_STATUS``
+     - 2
+     - ``OVERRUN``
+     - 0
+     - A symbol was lost to capture overrun
+   * - ``ERR_STATUS``
+     - 3
+     - ``STATUS_OVERWRITTEN``
+     - 0
+     - A status was published over one not yet consumed
+   * - ``ERR_STATUS``
+     - 4
+     - ``ALL_EXCLUDED``
+     - 0
+     - Every antenna of a detected burst was dead or saturated
+   * - ``ERR_STATUS``
+     - 5
+     - ``FFT_SAT``
+     - 0
+     - An FFT output was saturated
+   * - ``GAIN_STATUS``
+     - 6:0
+     - ``GAIN``
+     - 0
+     - Gain word now on ``rf_gain_o``
+   * - ``GAIN_STATUS``
+     - 13:8
+     - ``STEP_DB``
+     - 0
+     - Size of the last gain step in dB, signed (new minus old)
+   * - ``STEP_INDEX``
+     - 31:0
+     - ``STEP_INDEX``
+     - 0
+     - First sample taken at the gain after the last step
+   * - ``JOB_DONE_INFO``
+     - 2:0
+     - ``TAG``
+     - 0
+     - Tag of the last completed job
+   * - ``JOB_DONE_INFO``
+     - 3
+     - ``LOST``
+     - 0
+     - That job had at least one lost symbol
+   * - ``SYNC_TIMING``
+     - 31:0
+     - ``TIMING_INDEX``
+     - 0
+     - Sample index of the first training sample after the cyclic prefix
+   * - ``SYNC_FREQ``
+     - 15:0
+     - ``EPS_FRAC``
+     - 0
+     - Fractional offset, signed, 2^-16 subcarrier spacings per LSB
+   * - ``SYNC_FREQ``
+     - 26:16
+     - ``EPS_INT``
+     - 0
+     - Integer offset, signed, -512..511
+   * - ``SYNC_FREQ``
+     - 27
+     - ``EPS_INT_VALID``
+     - 0
+     - Clear when the training symbol was lost
+   * - ``SYNC_FREQ``
+     - 28
+     - ``ORDER``
+     - 0
+     - LLR order of the burst (section 5.2)
+   * - ``SYNC_FREQ``
+     - 31:29
+     - ``TAG``
+     - 0
+     - Job tag of the burst
+   * - ``SYNC_METRIC``
+     - 15:0
+     - ``METRIC_PEAK``
+     - 0
+     - M at the chosen timing, unsigned, 2^-16 per LSB, saturated at 0xFFFF
+   * - ``SYNC_METRIC``
+     - 19:16
+     - ``BURST_MASK``
+     - 0
+     - Antennas combined for this burst
+   * - ``SYNC_POWERxy``
+     - 15:0, 31:16
+     - ``POWERx``, ``POWERy``
+     - 0
+     - Training energy ``R_a`` of the antenna shifted right by 20 bits,
+       saturated at 0xFFFF
+   * - ``LISTEN_CFG``
+     - 15:0
+     - ``THRESH``
+     - 0x8000
+     - Listen threshold on ``|Gamma| / Phi``, 2^-16 per LSB
+   * - ``LISTEN_CFG``
+     - 23:16
+     - ``HOLDOFF``
+     - 32
+     - Samples a peak must stay the maximum before it is confirmed
+   * - ``FINE_CFG``
+     - 15:0
+     - ``THRESH``
+     - 0x4000
+     - Threshold on M, 2^-16 per LSB
+   * - ``FINE_CFG``
+     - 19:16
+     - ``DEAD_SHIFT``
+     - 4
+     - Antenna ``a`` is dead when ``R_a * 2^DEAD_SHIFT < max R``
+   * - ``FINE_CFG``
+     - 29:20
+     - ``SAT_LIMIT``
+     - 16
+     - Antenna is saturated when its clip count exceeds this
+   * - ``AGC_CFG``
+     - 0
+     - ``EN``
+     - 1
+     - AGC loop enable
+   * - ``AGC_CFG``
+     - 14:8
+     - ``INIT_GAIN``
+     - 64
+     - Gain word set at reset
+   * - ``AGC_CFG``
+     - 23:16
+     - ``TARGET``
+     - 144
+     - Target of log2 mean power of raw samples, 2^-3 per LSB
+   * - ``AGC_CFG``
+     - 27:24
+     - ``MAX_STEP``
+     - 8
+     - Largest gain step in dB
+   * - ``AGC_CFG``
+     - 31:28
+     - ``DEADBAND``
+     - 2
+     - No step while the error is at most this many dB
+   * - ``AGC_LIMITS``
+     - 6:0
+     - ``MIN_GAIN``
+     - 0
+     - Lowest gain word
+   * - ``AGC_LIMITS``
+     - 14:8
+     - ``MAX_GAIN``
+     - 127
+     - Highest gain word
+   * - ``AGC_LIMITS``
+     - 23:16
+     - ``SETTLE``
+     - 16
+     - Samples ignored after a step has taken effect
+   * - ``AGC_LIMITS``
+     - 27:24
+     - ``LATENCY``
+     - 4
+     - Samples from a gain word change to its effect at the antenna
+   * - ``FAULT_CFG``
+     - 7:0
+     - ``FLOOR``
+     - 48
+     - Dead when log2 mean power stays below this at maximum gain,
+       2^-3 per LSB
+   * - ``FAULT_CFG``
+     - 15:8
+     - ``CLIP_LIMIT``
+     - 32
+     - Saturated when a 64-sample block has more clipped samples than this
+       at minimum gain
+   * - ``RX_TUNE``
+     - 7:0
+     - ``BACKOFF``
+     - 8
+     - Samples by which every FFT window starts before the estimated start
+   * - ``RX_TUNE``
+     - 11:8
+     - ``KP_SHIFT``
+     - 2
+     - Proportional gain of the tracking loop, 2^-KP_SHIFT
+   * - ``RX_TUNE``
+     - 15:12
+     - ``KI_SHIFT``
+     - 5
+     - Integral gain of the tracking loop, 2^-KI_SHIFT
+   * - ``RX_TUNE``
+     - 23:16
+     - ``LLR_SCALE``
+     - 64
+     - LLR scale (section 5.4)
+   * - ``IQ_CORRa``
+     - 15:0
+     - ``GAIN``
+     - 0x4000
+     - Quadrature gain correction, 2^-14 per LSB, signed
+   * - ``IQ_CORRa``
+     - 31:16
+     - ``PHASE``
+     - 0
+     - Quadrature phase correction, 2^-14 per LSB, signed
+
+4.3 Shadow copy and validity
+----------------------------
+
+``RX_CFG``, ``LISTEN_CFG``, ``FINE_CFG``, ``AGC_CFG`` (but for ``EN`` and
+``INIT_GAIN``), ``AGC_LIMITS``, ``FAULT_CFG``, ``RX_TUNE`` and ``IQ_CORRa`` are
+copied into a job's shadow copy when the job enters PREROLL. The job uses
+only its shadow copy, so firmware may change these registers while earlier
+jobs run.
+
+A push with ``WINDOW_LEN = 0`` or ``NSYM = 0`` is dropped with ``BAD_JOB``. A
+job whose shadow copy has ``ANT_MASK = 0``, ``LISTEN_ANT`` outside
+``ANT_MASK``, ``SEARCH_WIN`` odd, below 2 or above 64, or ``IFO_RANGE`` above
+512 is retired at PREROLL with ``BAD_JOB`` and produces no LLRs.
+
+4.4 Errors and collisions
+-------------------------
+
+An access to an offset that is not in the map, and a write to a RO register,
+complete with ``PSLVERR`` and have no effect. A read of any mapped register
+is an ordinary read. Requests that meet on one register or resource resolve
+as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - ``RX_JOB`` written while eight jobs are queued
+     - The push is dropped and ``QUEUE_FULL`` set. A job leaving the queue in
+       the same cycle does not make room for it
+   * - ``RX_JOB`` written in the cycle a job leaves the queue, fewer than
+       eight queued
+     - Both happen. The pushed job goes behind every job still queued
+   * - W1C write to a bit in the cycle an event sets it
+     - The bit stays set
+   * - Status published while the previous one is unconsumed
+     - The new status replaces it and ``STATUS_OVERWRITTEN`` is set
+   * - Status published between a ``SYNC_TIMING`` read and the reads of the
+       other ``SYNC_*`` registers
+     - The other registers return the snapshot taken by the ``SYNC_TIMING``
+       read, so every field belongs to one burst. The new status waits for
+       the next ``SYNC_TIMING`` read
+   * - Shadowed register written in the cycle a job enters PREROLL
+     - The job's shadow copy takes the old value
+   * - ``ARM`` cleared while a job runs
+     - The queue is frozen and the running job and received bursts complete
+   * - ``CNT_CLEAR`` in the cycle a counter increments
+     - The counter reads 0 afterwards
+
+4.5 Event table
+---------------
+
+The block reacts to faults and exceptional cases as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Case
+     - Action
+     - Report
+   * - Push with eight jobs queued
+     - Push dropped
+     - ``QUEUE_FULL``, ``ERROR``
+   * - Job with a zero or out-of-range field
+     - Job dropped
+     - ``BAD_JOB``, ``ERROR``
+   * - Window ends with no accepted burst
+     - Job retired, next job taken
+     - ``JOB_TIMEOUT``
+   * - Window already over when the job is taken
+     - Job retired at once
+     - ``JOB_TIMEOUT``
+   * - Fine metric below ``FINE_CFG.THRESH``
+     - False alarm, back to LISTEN in the same window
+     - ``CNT_FALSE_ALARM``
+   * - Every antenna dead or saturated
+     - Treated as a false alarm
+     - ``CNT_FALSE_ALARM``, ``ALL_EXCLUDED``, ``ERROR``
+   * - Listen antenna dead or saturated (section 7)
+     - AGC restored to the last good gain and held, optional failover
+     - ``LISTEN_ANT_FAULT``
+   * - Data symbol lost to capture overrun
+     - Its LLRs are sent as zeros with the lost flag
+     - ``OVERRUN``, ``ERROR``, ``CNT_LOST_SYMBOL``
+   * - Training symbol lost to capture overrun
+     - Every LLR of the job is sent as zero with the lost flag,
+       ``EPS_INT_VALID`` clear
+     - ``OVERRUN``, ``ERROR``, ``CNT_LOST_SYMBOL``
+   * - FFT output saturated
+     - Value saturated, processing continues
+     - ``FFT_SAT``, ``ERROR``, ``CNT_FFT_SAT``
+   * - Status not consumed before the next
+     - Overwritten
+     - ``STATUS_OVERWRITTEN``, ``ERROR``
+
+5 LLR stream
+============
+
+5.1 Beats
+---------
+
+Every beat carries up to eight LLRs. Byte lane ``i`` (``tdata[8i+7:8i]``)
+holds the LLR that follows those of lanes ``0..i-1``, as a 6-bit two's
+complement value sign-extended to 8 bits. A positive LLR means that the bit
+is more likely 0. Every symbol starts on a new beat. ``TKEEP`` is 0xFF on
+every beat but the last of a symbol, where it marks the lanes in use
+(lowest lanes first) and unused lanes are zero. The beat count per symbol
+follows from 825 data subcarriers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - MCS
+     - LLRs per subcarrier
+     - LLRs per symbol
+     - Beats per symbol
+     - Last ``TKEEP``
+   * - QPSK
+     - 2
+     - 1,650
+     - 207
+     - 0x03
+   * - 16QAM
+     - 4
+     - 3,300
+     - 413
+     - 0x0F
+   * - 64QAM
+     - 6
+     - 4,950
+     - 619
+     - 0x3F
+   * - 256QAM
+     - 8
+     - 6,600
+     - 825
+     - 0xFF
+
+``TLAST`` is set on the last beat of the last data symbol of a job, and only
+there. The training symbol produces no LLRs. A job that times out or is
+dropped produces no beats.
+
+5.2 Order
+---------
+
+Each symbol's LLRs follow its data subcarriers in the order below, pilots
+skipped. Within a subcarrier the ``B/2`` in-phase bits come first, then the
+``B/2`` quadrature bits, each axis starting with its sign bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``ORDER``
+     - Subcarrier order
+   * - 0 (``eps_int >= 0``)
+     - f = +72..+440, then f = -440..-72, then f = -71..-1 and +1..+71
+   * - 1 (``eps_int < 0``)
+     - f = -440..-72, then f = +72..+440, then f = -71..-1 and +1..+71
+
+The outer half that goes first is the one whose first bin leaves the FFT
+first, which keeps the first-LLR latency inside its bound for every integer
+offset. The inner region ``|f| < 72`` goes last because its channel estimate
+is interpolated from the symbol's own pilots.
+
+5.3 TUSER
+---------
+
+``TUSER`` carries the attributes of each beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``TAG``
+     - Job tag
+   * - 3
+     - ``JOB_FIRST``
+     - First beat of the job
+   * - 4
+     - ``SYM_FIRST``
+     - First beat of a symbol
+   * - 5
+     - ``ORDER``
+     - LLR order of the burst
+   * - 6
+     - ``LOST``
+     - The symbol was lost; all its LLRs are zero
+
+5.4 Demapping
+-------------
+
+Data subcarriers carry Gray-mapped square QAM with unit mean energy. Each
+axis carries ``m = B/2`` bits ``b0..b(m-1)`` on the PAM levels
+``+-1, +-3, .., +-(2^m - 1)``, scaled by ``1/sqrt(2(M-1)/3)``. Bit ``b0`` is 0
+for positive levels. For ``j >= 1``, bit ``bj`` is 0 on the outer half of
+the levels that ``b0..b(j-1)`` leave. With ``y`` the equalized value in PAM
+units, the bit metrics are
+
+.. code-block:: text
+
+   m0 = y
+   mj = |m(j-1)| - 2^(m-j)      for j = 1 .. m-1
+
+so that 64QAM, for example, has ``m1 = |y| - 4`` and ``m2 = ||y| - 4| - 2``.
+
+and the LLR of bit ``bj`` is ``sat6(round(mj x W x LLR_SCALE / 32))``, where
+``W = min(CSI / CSI_ref, 255/16)`` quantized down to 1/16, ``CSI = sum_a
+|H_a|^2`` of the subcarrier and ``CSI_ref`` the mean CSI over the burst's
+738 trained bins. ``sat6`` limits to -31..31.
+
+6 Lost symbols and overrun
+==========================
+
+The capture buffer holds 4,096 sample periods. LLR backpressure first fills
+the 825-beat skid buffer, then stalls the receive chain. A symbol whose
+samples were overwritten before they were read is lost. Its LLRs are sent as
+zeros with ``LOST`` set, so the job keeps its exact LLR count. When the
+training symbol is lost, every LLR of the job is zero with ``LOST`` set and
+``EPS_INT_VALID`` is clear. Every lost symbol sets ``OVERRUN`` and counts in
+``CNT_LOST_SYMBOL``.
+
+7 AGC and front end
+===================
+
+The gain word sets the RFIC gain in steps of 1 dB. The AGC measures the
+mean power of the listen antenna's raw samples over blocks of 64 samples,
+skipping ``SETTLE`` samples after a step has taken effect (``LATENCY``
+samples after the word changed). It steps the gain by the error between
+``TARGET`` and ``log2`` of the measured power, converted to dB (3.01 dB per
+unit of log2) and rounded, limited to ``MAX_STEP`` and applied only when the
+error exceeds ``DEADBAND``. The gain stays within ``MIN_GAIN..MAX_GAIN``. The
+AGC runs in PREROLL and LISTEN and is frozen from a detection until its
+burst has been accepted or rejected. A step inside a burst's training symbol
+is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales earlier
+samples of the burst to the new gain.
+
+The listen antenna is declared dead only while the gain is at ``MAX_GAIN``
+and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
+is declared saturated only while the gain is at ``MIN_GAIN`` and after
+settling, when a block has more than ``CLIP_LIMIT`` clipped samples (a
+component at -2048 or +2047). On either, the gain word returns to the last
+gain at which a block was in range, the AGC is held, and ``LISTEN_ANT_FAULT``
+is raised. With ``FAILOVER`` set, listening moves to the next antenna of
+``ANT_MASK`` in increasing order (wrapping) and the AGC resumes there. The
+fault hold ends at the next PREROLL.
+
+All four DC estimators run during PREROLL and for 256 samples after every
+gain step. Their values are latched for the burst when a search starts.
+
+8 Reset
+=======
+
+``rst_ni`` low resets every register of the block to its reset value, at
+once and asynchronously. The internal reset is released two clock edges
+after ``rst_ni`` rises. While it is asserted:
+
+* ``pready_o`` is low, so no APB transfer completes, and ``pslverr_o`` and
+  ``prdata_o`` are low.
+* ``m_axis_tvalid_o`` is low. A packet that was open is truncated without
+  ``TLAST``. The next packet after reset starts with ``JOB_FIRST`` set.
+* ``rf_gain_o`` is ``AGC_CFG.INIT_GAIN``'s reset value (64).
+* ``irq_o`` is low, the queue is empty, ``SAMPLE_COUNT`` is 0 and the sample
+  strobes are ignored.
+
+An APB transfer may start in the first cycle after the internal reset is
+released. The block has no other reset and no other clock domain.

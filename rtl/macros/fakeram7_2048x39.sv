@@ -1,0 +1,28 @@
+// =============================================================================
+// fakeram7_2048x39.sv : simulation model of the ASAP7 2048x39 macro
+// =============================================================================
+
+module fakeram7_2048x39 (
+  input  logic          clk,
+  output logic [38:0] rd_out,
+  input  logic          we_in,
+  input  logic          ce_in,
+  input  logic [10:0]  addr_in,
+  input  logic [38:0] wd_in
+);
+
+  logic [38:0] mem [2048];
+
+  // Read data is undefined during a write, as for the macro
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out       <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule

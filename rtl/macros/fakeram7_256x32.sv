@@ -1,0 +1,28 @@
+// =============================================================================
+// fakeram7_256x32.sv : simulation model of the ASAP7 256x32 macro
+// =============================================================================
+
+module fakeram7_256x32 (
+  input  logic          clk,
+  output logic [31:0] rd_out,
+  input  logic          we_in,
+  input  logic          ce_in,
+  input  logic [7:0]  addr_in,
+  input  logic [31:0] wd_in
+);
+
+  logic [31:0] mem [256];
+
+  // Read data is undefined during a write, as for the macro
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out       <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
