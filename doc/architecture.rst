@@ -675,12 +675,17 @@ The skid buffer holds 825 beats in SRAM.
    arm_o             1                   out
    job_push_o        1                   out
    job_o             pcn_job_t           out
-   queue_full_i      1                   in
    status_valid_i    1                   in
    status_i          pcn_sync_status_t   in
    events_i          pcn_events_t        in
    live_i            pcn_live_status_t   in
    irq_o             1                   out
+
+The sequencer raises every event as a one-cycle pulse in ``events_o``,
+including ``queue_full`` and ``bad_job`` for pushes. The register file sets
+``STATUS_OVERWRITTEN`` itself when ``status_valid_i`` arrives while a status
+is pending, and takes ``JOB_DONE_INFO`` from ``live_i.done_tag`` and
+``live_i.done_lost``.
 
 6 Burst timeline
 ================

@@ -410,6 +410,7 @@ package pcn_pkg;
     logic fft_sat;
     logic false_alarm;
     logic lost_symbol;
+    logic burst_excluded;
   } pcn_events_t;
 
   typedef struct packed {
@@ -424,6 +425,8 @@ package pcn_pkg;
     logic [TimeWidth-1:0]  step_index;
     logic signed [5:0]     step_db;
     pcn_iq_vec_t           dc;
+    logic [TagWidth-1:0]   done_tag;
+    logic                  done_lost;
   } pcn_live_status_t;
 
   // ---------------------------------------------------------------------------
