@@ -1,0 +1,118 @@
+# =============================================================================
+# Makefile : lint, tests and elaboration checks of Pecan-RX
+# =============================================================================
+
+TOOLS_DIR := tools
+include $(TOOLS_DIR)/tools.mk
+
+BUILD    ?= build
+TOP      := pcn_rx_top
+RTL_F    := rtl/pcn_rx_syn.f
+SIM_F    := rtl/pcn_rx_top.f
+SEED     ?= 1
+PYTHON   ?= python3
+RESULTS  := $(BUILD)/results
+
+UNITS    := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
+CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
+
+# Shards of the acquisition statistics run last, in parallel
+STAT_CASES  := $(filter acq_%,$(CASES))
+PLAIN_CASES := $(filter-out acq_%,$(CASES))
+
+.PHONY: all lint lint-verilator lint-slang test test-units test-model test-cases \
+        test-stats elab clean help
+
+all: lint test elab
+
+help:
+	@echo "lint   Verilator -Wall and slang on the shipped build"
+	@echo "test   unit tests, model self-test, top-level cases, statistics"
+	@echo "elab   synthesis read of the whole design"
+	@echo "unit-NAME, case-NAME  one test"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(SIM_F)
+
+lint-slang:
+	slang --top $(TOP) -f $(SIM_F) --error-limit 0 > $(BUILD)/slang.log 2>&1 || \
+	  { cat $(BUILD)/slang.log; exit 1; }
+	@if grep -q "warning:" $(BUILD)/slang.log; then cat $(BUILD)/slang.log; exit 1; fi
+	@tail -1 $(BUILD)/slang.log
+
+$(BUILD) $(RESULTS):
+	mkdir -p $@
+
+lint-slang: | $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab: | $(BUILD)
+	$(call elab_check,$(TOP),$(RTL_F),$(wildcard rtl/macros/*.sv)) > $(BUILD)/elab.log 2>&1 || \
+	  { cat $(BUILD)/elab.log; exit 1; }
+	@tail -3 $(BUILD)/elab.log
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# Every test leaves PASS or FAIL in $(RESULTS)/<name>; the summary compares the
+# failures with the tests listed in the known-issues document.
+test: | $(RESULTS)
+	rm -f $(RESULTS)/*
+	$(MAKE) --no-print-directory -k test-units test-model test-cases test-stats || true
+	$(PYTHON) scripts/summarize.py $(RESULTS) doc/known_issues.rst
+
+test-units: $(addprefix unit-,$(UNITS))
+test-cases: $(addprefix case-,$(PLAIN_CASES))
+test-stats: $(addprefix case-,$(STAT_CASES))
+	@if [ -n "$(STAT_CASES)" ]; then \
+	  if $(PYTHON) dv/model/acq_stats.py $(addprefix $(BUILD)/cases/,$(STAT_CASES)) \
+	       > $(BUILD)/acq_stats.log 2>&1; \
+	  then echo PASS > $(RESULTS)/acq_stats; else echo FAIL > $(RESULTS)/acq_stats; fi; \
+	  cat $(BUILD)/acq_stats.log; \
+	fi
+
+test-model: | $(RESULTS)
+	@if [ -f dv/model/test_model.py ]; then \
+	  if $(PYTHON) dv/model/test_model.py > $(BUILD)/test_model.log 2>&1; \
+	  then echo PASS > $(RESULTS)/model; else echo FAIL > $(RESULTS)/model; fi; \
+	  tail -1 $(BUILD)/test_model.log; \
+	fi
+
+unit-%: | $(RESULTS)
+	@mkdir -p $(BUILD)/unit/$*
+	@status=PASS; \
+	if [ -f dv/unit/$*/gen.py ]; then \
+	  $(PYTHON) dv/unit/$*/gen.py $(BUILD)/unit/$* > $(BUILD)/unit/$*/gen.log 2>&1 || status=FAIL; \
+	fi; \
+	if [ $$status = PASS ]; then \
+	  $(call sim_run,dv/unit/$*/files.f,tb_$*,$(SEED),+outdir=$(BUILD)/unit/$*) \
+	    > $(BUILD)/unit/$*/sim.log 2>&1 || status=FAIL; \
+	  grep -q -E "^[0-9]+ passed, 0 failed" $(BUILD)/unit/$*/sim.log || status=FAIL; \
+	fi; \
+	echo $$status > $(RESULTS)/unit-$*; \
+	echo "unit-$*: $$status ($$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*/sim.log | tail -1))"
+
+case-%: | $(RESULTS)
+	@mkdir -p $(BUILD)/cases/$*
+	@status=PASS; \
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json $(BUILD)/cases/$* \
+	  > $(BUILD)/cases/$*/gen.log 2>&1 || status=FAIL; \
+	if [ $$status = PASS ]; then \
+	  $(call sim_run,dv/tb/tb.f,tb_top,$(SEED),+outdir=$(BUILD)/cases/$* +seed=$(SEED)) \
+	    > $(BUILD)/cases/$*/sim.log 2>&1 || status=FAIL; \
+	fi; \
+	if [ $$status = PASS ]; then \
+	  $(PYTHON) dv/model/check.py $(BUILD)/cases/$* > $(BUILD)/cases/$*/check.log 2>&1 || status=FAIL; \
+	fi; \
+	echo $$status > $(RESULTS)/case-$*; \
+	echo "case-$*: $$status"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,594 @@
+// =============================================================================
+// pcn_sequencer.sv : jobs, acquisition and receive contexts, enables
+// =============================================================================
+
+module pcn_sequencer
+  import pcn_pkg::*;
+#(
+  parameter type req_t = pcn_search_req_t,
+  parameter type rsp_t = pcn_search_rsp_t
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // registers
+  input  pcn_cfg_t              cfg_i,
+  input  logic                  arm_i,
+  input  logic                  job_push_i,
+  input  pcn_job_t              job_i,
+  input  logic [TimeWidth-1:0]  sample_count_i,
+
+  // listen detector
+  input  logic                  detect_valid_i,
+  input  pcn_detect_t           detect_i,
+  input  logic                  detect_pending_i,
+
+  // fine engine
+  output logic                  search_req_valid_o,
+  output req_t                  search_req_o,
+  input  logic                  search_req_ready_i,
+  output logic                  search_abort_o,
+  input  logic                  search_rsp_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Clip counts are for the register file's diagnostics only
+  input  rsp_t                  search_rsp_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // front end
+  output logic                  preroll_o,
+  output logic [NumAnt-1:0]     lane_en_o,
+  output logic                  dc_track_o,
+  output logic                  agc_run_o,
+  output logic                  agc_freeze_o,
+  input  pcn_iq_vec_t           dc_i,
+  input  logic                  step_valid_i,
+  input  logic [TimeWidth-1:0]  step_index_i,
+  input  logic signed [5:0]     step_db_i,
+  input  logic [1:0]            listen_ant_i,
+  input  logic [GainWidth-1:0]  gain_i,
+  input  logic                  fault_event_i,
+  output pcn_cfg_t              job_cfg_o,
+  output pcn_cond_t             search_cond_o,
+
+  // receive side
+  output logic                  burst_valid_o,
+  output pcn_burst_t            burst_o,
+  input  logic                  burst_ready_i,
+  input  logic                  reader_busy_i,
+  input  logic                  reader_flushing_i,
+  output logic                  reader_pending_o,
+  input  logic                  lost_event_i,
+  input  logic                  fft_sat_event_i,
+  input  logic                  ifo_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // The metric value is not published
+  input  pcn_ifo_rsp_t          ifo_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic                  job_done_valid_i,
+  input  pcn_job_done_t         job_done_i,
+  input  logic                  output_empty_i,
+
+  // status
+  output logic                  status_valid_o,
+  output pcn_sync_status_t      status_o,
+  output pcn_events_t           events_o,
+  output pcn_live_status_t      live_o,
+  output pcn_clk_en_t           clk_en_o,
+  output pcn_ram_sleep_t        ram_sleep_o
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+  localparam logic [TimeWidth-1:0] PrerollLead   = TimeWidth'(PrerollSamples);
+  localparam logic [TimeWidth-1:0] TrainingSpan  = TimeWidth'(FftSize - 1);
+  localparam int                   StatusDepth   = 4;
+  localparam int                   StatusPtrW    = $clog2(StatusDepth);
+  localparam int                   InFlightWidth = 4;
+  localparam logic [6:0]           MaxSearchWin  = 7'(SearchCandidates);
+  localparam logic [9:0]           MaxIfoRange   = 10'(FftSize / 2);
+
+  typedef enum logic [2:0] {
+    S_IDLE,
+    S_WAIT,
+    S_PREROLL,
+    S_LISTEN,
+    S_SEARCH,
+    S_HANDOVER
+  } state_e;
+
+  typedef struct packed {
+    logic [TagWidth-1:0]               tag;
+    logic [TimeWidth-1:0]              timing_index;
+    logic signed [AngleWidth-1:0]      eps_frac;
+    logic [15:0]                       metric_peak;
+    logic [NumAnt-1:0]                 burst_mask;
+    logic [NumAnt-1:0][PowerWidth-1:0] power;
+  } fine_status_t;
+
+  // ===========================================================================
+  // Sample-count comparisons, modulo 2^32
+  // ===========================================================================
+  function automatic logic reached(logic [TimeWidth-1:0] now, logic [TimeWidth-1:0] mark);
+    logic [TimeWidth-1:0] difference;
+    difference = now - mark;
+    return !difference[TimeWidth-1];
+  endfunction
+
+  // ===========================================================================
+  // Job queue
+  // ===========================================================================
+  logic      queue_valid;
+  pcn_job_t  queue_head;
+  logic [3:0] queue_count;
+  logic [TagWidth-1:0] next_tag;
+  logic      queue_pop;
+  logic      queue_full_event;
+  logic      queue_bad_event;
+
+  pcn_job_queue #(
+    .job_t(pcn_job_t),
+    .Depth(8)
+  ) u_job_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_i      (job_push_i),
+    .job_i       (job_i),
+    .pop_i       (queue_pop),
+    .valid_o     (queue_valid),
+    .head_o      (queue_head),
+    .count_o     (queue_count),
+    .next_tag_o  (next_tag),
+    .full_event_o(queue_full_event),
+    .bad_event_o (queue_bad_event)
+  );
+
+  // ===========================================================================
+  // Acquisition context
+  // ===========================================================================
+  state_e               state_q;
+  pcn_job_t             job_q;
+  pcn_cfg_t             shadow_q;
+  logic [TimeWidth-1:0] window_end;
+  logic [TimeWidth-1:0] timeout_mark;
+  logic [TimeWidth-1:0] preroll_mark;
+  logic                 window_over;
+  logic                 shadow_ok;
+
+  // search bookkeeping
+  logic                 request_pending_q;
+  pcn_detect_t          searching_q;
+  logic                 saved_valid_q;
+  pcn_detect_t          saved_q;
+  logic                 detect_in_window;
+  logic                 detect_stronger;
+  logic                 detect_beats_saved;
+
+  // burst assembly
+  pcn_burst_t           burst_q;
+  fine_status_t         fine_status_q;
+  pcn_iq_vec_t          dc_latched_q;
+  logic                 step_valid_latched_q;
+  logic [TimeWidth-1:0] step_index_latched_q;
+  logic signed [5:0]    step_db_latched_q;
+  logic [NumAnt-1:0]    burst_mask;
+  logic                 search_pass;
+  logic [TimeWidth-1:0] freeze_until_q;
+  logic                 freeze_active_q;
+
+  // events of this block
+  logic                 timeout_event;
+  logic                 preroll_bad_event;
+  logic                 false_alarm_event;
+  logic                 all_excluded_event;
+  logic                 excluded_event;
+  logic                 handover_done;
+
+  assign window_end   = job_q.window_start + TimeWidth'(job_q.window_len);
+  assign timeout_mark = window_end + TimeWidth'(shadow_q.holdoff);
+  assign preroll_mark = job_q.window_start - PrerollLead;
+  assign window_over  = reached(sample_count_i, window_end);
+
+  assign shadow_ok = (cfg_i.ant_mask != '0) &&
+                     cfg_i.ant_mask[cfg_i.listen_ant] &&
+                     !cfg_i.search_win[0] &&
+                     (cfg_i.search_win >= 7'd2) &&
+                     (cfg_i.search_win <= MaxSearchWin) &&
+                     (cfg_i.ifo_range <= MaxIfoRange);
+
+  assign detect_in_window = detect_valid_i &&
+                            reached(detect_i.peak_index, job_q.window_start) &&
+                            !reached(detect_i.peak_index, window_end);
+  assign detect_stronger    = detect_i.peak_metric > searching_q.peak_metric;
+  assign detect_beats_saved = !saved_valid_q || (detect_i.peak_metric > saved_q.peak_metric);
+
+  assign burst_mask  = shadow_q.ant_mask & ~search_rsp_i.dead_mask & ~search_rsp_i.sat_mask;
+  assign search_pass = search_rsp_i.pass && (burst_mask != '0);
+
+  assign queue_pop = (state_q == S_IDLE) && arm_i && queue_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q           <= S_IDLE;
+      job_q             <= '0;
+      shadow_q          <= '0;
+      request_pending_q <= 1'b0;
+      searching_q       <= '0;
+      saved_valid_q     <= 1'b0;
+      saved_q           <= '0;
+      burst_q           <= '0;
+      fine_status_q     <= '0;
+      dc_latched_q      <= '0;
+      step_valid_latched_q <= 1'b0;
+      step_index_latched_q <= '0;
+      step_db_latched_q <= '0;
+      freeze_until_q    <= '0;
+      freeze_active_q   <= 1'b0;
+    end else begin
+      if (freeze_active_q && reached(sample_count_i, freeze_until_q)) begin
+        freeze_active_q <= 1'b0;
+      end
+
+      unique case (state_q)
+        // ---------------------------------------------------------------------
+        S_IDLE: begin
+          if (queue_pop) begin
+            job_q   <= queue_head;
+            state_q <= S_WAIT;
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        S_WAIT: begin
+          if (window_over) begin
+            state_q <= S_IDLE;
+          end else if (reached(sample_count_i, preroll_mark)) begin
+            shadow_q <= cfg_i;
+            state_q  <= shadow_ok ? S_PREROLL : S_IDLE;
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        S_PREROLL: begin
+          saved_valid_q <= 1'b0;
+          if (reached(sample_count_i, job_q.window_start)) begin
+            state_q <= S_LISTEN;
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        S_LISTEN: begin
+          if (detect_in_window) begin
+            searching_q          <= detect_i;
+            request_pending_q    <= 1'b1;
+            dc_latched_q         <= dc_i;
+            step_valid_latched_q <= step_valid_i;
+            step_index_latched_q <= step_index_i;
+            step_db_latched_q    <= step_db_i;
+            state_q              <= S_SEARCH;
+          end else if (saved_valid_q) begin
+            searching_q          <= saved_q;
+            saved_valid_q        <= 1'b0;
+            request_pending_q    <= 1'b1;
+            dc_latched_q         <= dc_i;
+            step_valid_latched_q <= step_valid_i;
+            step_index_latched_q <= step_index_i;
+            step_db_latched_q    <= step_db_i;
+            state_q              <= S_SEARCH;
+          end else if (reached(sample_count_i, timeout_mark) && !detect_pending_i) begin
+            state_q <= S_IDLE;
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        S_SEARCH: begin
+          if (request_pending_q && search_req_ready_i) begin
+            request_pending_q <= 1'b0;
+          end
+
+          if (search_rsp_valid_i && !request_pending_q) begin
+            if (detect_in_window && detect_beats_saved) begin
+              saved_q       <= detect_i;
+              saved_valid_q <= 1'b1;
+            end
+            if (search_pass) begin
+              burst_q.ctx.tag           <= job_q.tag;
+              burst_q.ctx.mcs           <= job_q.mcs;
+              burst_q.ctx.nsym          <= job_q.nsym;
+              burst_q.ctx.ant_mask      <= burst_mask;
+              burst_q.ctx.eps_frac      <= search_rsp_i.eps_frac;
+              burst_q.ctx.fft_exp       <= search_rsp_i.fft_exp;
+              burst_q.ctx.backoff       <= shadow_q.backoff;
+              burst_q.ctx.ifo_range     <= shadow_q.ifo_range;
+              burst_q.ctx.loop_kp_shift <= shadow_q.loop_kp_shift;
+              burst_q.ctx.loop_ki_shift <= shadow_q.loop_ki_shift;
+              burst_q.ctx.llr_scale     <= shadow_q.llr_scale;
+              burst_q.timing_index      <= search_rsp_i.timing_index;
+              burst_q.cond.dc           <= dc_latched_q;
+              burst_q.cond.iq_corr      <= shadow_q.iq_corr;
+              burst_q.cond.step_valid   <= step_valid_latched_q;
+              burst_q.cond.step_index   <= step_index_latched_q;
+              burst_q.cond.step_db      <= step_db_latched_q;
+              fine_status_q.tag          <= job_q.tag;
+              fine_status_q.timing_index <= search_rsp_i.timing_index;
+              fine_status_q.eps_frac     <= search_rsp_i.eps_frac;
+              fine_status_q.metric_peak  <= search_rsp_i.metric_peak;
+              fine_status_q.burst_mask   <= burst_mask;
+              fine_status_q.power        <= search_rsp_i.power;
+              // Hold the AGC until the last sample of the burst has arrived
+              freeze_until_q  <= search_rsp_i.timing_index +
+                                 TimeWidth'(SymSamples) * (TimeWidth'(job_q.nsym) + 1'b1);
+              freeze_active_q <= 1'b1;
+              state_q         <= S_HANDOVER;
+            end else begin
+              state_q <= S_LISTEN;
+            end
+          end else if (detect_in_window && !request_pending_q) begin
+            if (detect_stronger) begin
+              searching_q       <= detect_i;
+              request_pending_q <= 1'b1;
+            end else if (detect_beats_saved) begin
+              saved_q       <= detect_i;
+              saved_valid_q <= 1'b1;
+            end
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        S_HANDOVER: begin
+          if (burst_ready_i) begin
+            saved_valid_q <= 1'b0;
+            state_q       <= S_IDLE;
+          end
+        end
+
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign timeout_event     = ((state_q == S_WAIT) && window_over) ||
+                             ((state_q == S_LISTEN) && !detect_in_window && !saved_valid_q &&
+                              reached(sample_count_i, timeout_mark) && !detect_pending_i);
+  assign preroll_bad_event = (state_q == S_WAIT) && !window_over &&
+                             reached(sample_count_i, preroll_mark) && !shadow_ok;
+  assign false_alarm_event = (state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
+                             !search_pass;
+  assign all_excluded_event = false_alarm_event && search_rsp_i.pass;
+  assign excluded_event    = (state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
+                             search_pass && (burst_mask != shadow_q.ant_mask);
+  assign handover_done     = (state_q == S_HANDOVER) && burst_ready_i;
+
+  // Abort the running search when a stronger peak arrives
+  assign search_abort_o = (state_q == S_SEARCH) && !request_pending_q && !search_rsp_valid_i &&
+                          detect_in_window && detect_stronger;
+
+  assign search_req_valid_o          = (state_q == S_SEARCH) && request_pending_q;
+  assign search_req_o.centre         = searching_q.peak_index - TrainingSpan;
+  assign search_req_o.search_win     = shadow_q.search_win;
+  assign search_req_o.ant_mask       = shadow_q.ant_mask;
+  assign search_req_o.fine_thresh    = shadow_q.fine_thresh;
+  assign search_req_o.dead_shift     = shadow_q.dead_shift;
+  assign search_req_o.sat_clip_limit = shadow_q.sat_clip_limit;
+
+  assign burst_valid_o = (state_q == S_HANDOVER);
+  assign burst_o       = burst_q;
+
+  // ===========================================================================
+  // Front-end control
+  // ===========================================================================
+  logic acq_active;
+
+  assign acq_active   = (state_q == S_PREROLL) || (state_q == S_LISTEN) ||
+                        (state_q == S_SEARCH) || (state_q == S_HANDOVER);
+  assign preroll_o    = (state_q == S_WAIT) && !window_over &&
+                        reached(sample_count_i, preroll_mark) && shadow_ok;
+  assign dc_track_o   = (state_q == S_PREROLL);
+  assign lane_en_o    = dc_track_o ? {NumAnt{1'b1}} : '0;
+  assign agc_run_o    = (state_q == S_PREROLL) || (state_q == S_LISTEN);
+  assign agc_freeze_o = (state_q == S_SEARCH) || (state_q == S_HANDOVER) || freeze_active_q;
+  assign job_cfg_o    = acq_active ? shadow_q : cfg_i;
+
+  assign search_cond_o.dc         = dc_latched_q;
+  assign search_cond_o.iq_corr    = shadow_q.iq_corr;
+  assign search_cond_o.step_valid = step_valid_latched_q;
+  assign search_cond_o.step_index = step_index_latched_q;
+  assign search_cond_o.step_db    = step_db_latched_q;
+
+  assign reader_pending_o = detect_pending_i || (state_q == S_SEARCH) || (state_q == S_HANDOVER);
+
+  // ===========================================================================
+  // Bursts in flight and receive context
+  // ===========================================================================
+  logic [InFlightWidth-1:0] in_flight_q;
+  logic [TagWidth-1:0]      rx_tag_q;
+  logic [TagWidth-1:0]      done_tag_q;
+  logic                     done_lost_q;
+  logic                     rx_active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+      rx_tag_q    <= '0;
+      done_tag_q  <= '0;
+      done_lost_q <= 1'b0;
+    end else begin
+      in_flight_q <= in_flight_q + InFlightWidth'(handover_done) -
+                     InFlightWidth'(job_done_valid_i);
+      if (handover_done) begin
+        rx_tag_q <= burst_q.ctx.tag;
+      end
+      if (job_done_valid_i) begin
+        done_tag_q  <= job_done_i.tag;
+        done_lost_q <= job_done_i.lost;
+      end
+    end
+  end
+
+  assign rx_active = (in_flight_q != '0) || burst_valid_o || !output_empty_i;
+
+  // ===========================================================================
+  // Status publication
+  // ===========================================================================
+  // Fine results wait here for the integer offset of the same burst.
+  fine_status_t          status_fifo_q [StatusDepth];
+  logic [StatusPtrW-1:0] status_read_q;
+  logic [StatusPtrW-1:0] status_write_q;
+  logic [StatusPtrW:0]   status_count_q;
+  fine_status_t          status_head;
+  logic                  status_pop;
+
+  assign status_head = status_fifo_q[status_read_q];
+  assign status_pop  = ifo_valid_i && (status_count_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (handover_done) begin
+      status_fifo_q[status_write_q] <= fine_status_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_read_q  <= '0;
+      status_write_q <= '0;
+      status_count_q <= '0;
+    end else begin
+      if (handover_done) begin
+        status_write_q <= status_write_q + 1'b1;
+      end
+      if (status_pop) begin
+        status_read_q <= status_read_q + 1'b1;
+      end
+      status_count_q <= status_count_q + (StatusPtrW + 1)'(handover_done) -
+                        (StatusPtrW + 1)'(status_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_valid_o <= 1'b0;
+      status_o       <= '0;
+    end else begin
+      status_valid_o <= status_pop;
+      if (status_pop) begin
+        status_o.tag           <= status_head.tag;
+        status_o.timing_index  <= status_head.timing_index;
+        status_o.eps_frac      <= status_head.eps_frac;
+        status_o.eps_int       <= ifo_i.eps_int;
+        status_o.eps_int_valid <= ifo_i.valid;
+        status_o.order         <= ifo_i.eps_int[EpsIntWidth-1];
+        status_o.metric_peak   <= status_head.metric_peak;
+        status_o.burst_mask    <= status_head.burst_mask;
+        status_o.power         <= status_head.power;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o.sync_done        <= status_pop;
+      events_o.job_done         <= job_done_valid_i;
+      events_o.job_timeout      <= timeout_event;
+      events_o.listen_ant_fault <= fault_event_i;
+      events_o.queue_full       <= queue_full_event;
+      events_o.bad_job          <= queue_bad_event || preroll_bad_event;
+      events_o.overrun          <= lost_event_i;
+      events_o.all_excluded     <= all_excluded_event;
+      events_o.fft_sat          <= fft_sat_event_i;
+      events_o.false_alarm      <= false_alarm_event;
+      events_o.lost_symbol      <= lost_event_i;
+      events_o.burst_excluded   <= excluded_event;
+    end
+  end
+
+  // ===========================================================================
+  // Live status
+  // ===========================================================================
+  pcn_acq_state_e acq_state;
+  pcn_rx_state_e  rx_state;
+
+  always_comb begin
+    unique case (state_q)
+      S_PREROLL:  acq_state = ACQ_PREROLL;
+      S_LISTEN:   acq_state = ACQ_LISTEN;
+      S_SEARCH:   acq_state = ACQ_SEARCH;
+      S_HANDOVER: acq_state = ACQ_HANDOVER;
+      default:    acq_state = ACQ_IDLE;
+    endcase
+  end
+
+  assign rx_state = reader_flushing_i ? RX_FLUSH : (reader_busy_i ? RX_RECEIVE : RX_IDLE);
+
+  assign live_o.queue_count  = queue_count;
+  assign live_o.acq_state    = acq_state;
+  assign live_o.rx_state     = rx_state;
+  assign live_o.acq_tag      = (state_q == S_IDLE) ? next_tag : job_q.tag;
+  assign live_o.rx_tag       = rx_tag_q;
+  assign live_o.listen_ant   = listen_ant_i;
+  assign live_o.gain         = gain_i;
+  assign live_o.sample_count = sample_count_i;
+  assign live_o.step_index   = step_index_i;
+  assign live_o.step_db      = step_db_i;
+  assign live_o.dc           = dc_i;
+  assign live_o.done_tag     = done_tag_q;
+  assign live_o.done_lost    = done_lost_q;
+
+  // ===========================================================================
+  // Clock enables and SRAM sleep
+  // ===========================================================================
+  // The fine engine's clock runs one cycle past SEARCH so that an abort lands.
+  logic fine_clock_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fine_clock_q <= 1'b0;
+    end else begin
+      fine_clock_q <= (state_q == S_SEARCH);
+    end
+  end
+
+  // The PREROLL pulse is issued from the waiting state, so it opens the gates
+  assign clk_en_o.fe_lane = (acq_active || freeze_active_q || preroll_o) ? {NumAnt{1'b1}} : '0;
+  assign clk_en_o.capture = acq_active || rx_active;
+  assign clk_en_o.listen  = acq_active || preroll_o;
+  assign clk_en_o.fine    = (state_q == S_SEARCH) || fine_clock_q;
+  assign clk_en_o.receive = rx_active;
+  assign clk_en_o.backend = rx_active;
+
+  assign ram_sleep_o.capture = !(acq_active || rx_active);
+  assign ram_sleep_o.listen  = !acq_active;
+  assign ram_sleep_o.receive = !rx_active;
+  assign ram_sleep_o.backend = !rx_active;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_burst_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_valid_o && !burst_ready_i |=> burst_valid_o && $stable(burst_o));
+
+  a_search_req_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    search_req_valid_o && !search_req_ready_i |=> search_req_valid_o && $stable(search_req_o));
+
+  a_status_fifo_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    handover_done |-> status_count_q < (StatusPtrW + 1)'(StatusDepth));
+
+  a_ifo_matches_burst : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    status_pop |-> ifo_i.tag == status_head.tag);
+
+  a_ifo_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ifo_valid_i |-> status_count_q != '0);
+
+  a_in_flight_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(job_done_valid_i && in_flight_q == '0));
+
+  a_fine_clock_on : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    search_req_valid_o || search_abort_o |-> clk_en_o.fine);
+`endif
+
+endmodule

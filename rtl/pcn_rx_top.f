@@ -1,0 +1,4 @@
+-f rtl/pcn_rx_syn.f
+rtl/macros/fakeram7_2048x39.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_128x64.sv
