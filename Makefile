@@ -21,7 +21,7 @@ STAT_CASES  := $(filter acq_%,$(CASES))
 PLAIN_CASES := $(filter-out acq_%,$(CASES))
 
 .PHONY: all lint lint-verilator lint-slang test test-units test-model test-cases \
-        test-stats elab clean help
+        test-stats elab synth mutants clean help
 
 all: lint test elab
 
@@ -29,6 +29,8 @@ help:
 	@echo "lint   Verilator -Wall and slang on the shipped build"
 	@echo "test   unit tests, model self-test, top-level cases, statistics"
 	@echo "elab   synthesis read of the whole design"
+	@echo "synth  full-size synthesis and timing"
+	@echo "mutants  deliberate test bugs against their tests"
 	@echo "unit-NAME, case-NAME  one test"
 
 # -----------------------------------------------------------------------------
@@ -57,6 +59,20 @@ elab: | $(BUILD)
 	$(call elab_check,$(TOP),$(RTL_F),$(wildcard rtl/macros/*.sv)) > $(BUILD)/elab.log 2>&1 || \
 	  { cat $(BUILD)/elab.log; exit 1; }
 	@tail -3 $(BUILD)/elab.log
+
+# -----------------------------------------------------------------------------
+# Synthesis of the full-size design (outside continuous integration)
+# -----------------------------------------------------------------------------
+synth: | $(BUILD)
+	$(call synth_run,$(BUILD)/synth $(RTL_F)) > $(BUILD)/synth.log 2>&1 || \
+	  { tail -40 $(BUILD)/synth.log; exit 1; }
+	@cat $(BUILD)/synth/synth_report.txt
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate test bugs, each applied to a copy of the tree
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) scripts/run_mutants.py
 
 # -----------------------------------------------------------------------------
 # Tests

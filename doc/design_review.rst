@@ -1,0 +1,160 @@
+.. ============================================================================
+.. design_review.rst : review findings, fixes and covering tests
+.. ============================================================================
+
+==========================
+Pecan-RX design review
+==========================
+
+1 Scope
+=======
+
+The architecture was reviewed twice before and during design by readers
+who had no part in it and who were given only the requirements and the
+plan. Each finding below was shown with a failing case. The table records
+the case, its severity, the fix now in the specification or the reason for
+none, and the test or run that covers it. A covering test named here is a
+case of the top-level suite (``dv/tests/cases``) or a unit test
+(``dv/unit``), run by ``make test``.
+
+2 Findings
+==========
+
+The findings are listed in the order they were raised.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - P1 summed as complex values over antennas cancels. With a flat
+       channel h = (1, j, -1, -j) the sum of h^2 is zero and the burst is
+       dropped as a false alarm.
+     - serious
+     - P1 and P2 are kept per antenna. M sums ``|P1_a|^2`` over antennas and
+       the fractional offset uses ``sum conj(P1_a) P2_a`` (architecture
+       specification, section 5.5).
+     - ``unit-fine`` flat-channel case, case ``flat_quadrature``,
+       acquisition statistics
+   * - 2
+     - Capture and listening started at ``window_start``. A burst whose peak
+       lies in the first 1,279 samples of the window correlates against
+       stale samples, and stale detector sums fire at once.
+     - serious
+     - PREROLL starts 1,344 samples earlier, clears the detector and starts
+       capture, the listen lane and the AGC. Detections count when T0 lies
+       in the window.
+     - cases ``window_edge_start``, ``window_edge_start_plus1``,
+       ``window_edge_last``, ``window_after_peak``
+   * - 3
+     - The flush block after a short job delays the next burst's training
+       read, and samples of the training symbol are overwritten.
+     - serious
+     - A flush starts only while no detection is pending, and the capture
+       buffer holds 4,096 sample periods.
+     - cases ``back_to_back_nsym1``, ``back_to_back_nsym2``
+   * - 4
+     - With LLRs in one fixed frequency order the first LLR misses 15,360
+       cycles for integer offsets above 265.
+     - serious
+     - The outer half whose first bin leaves the FFT first goes first, and
+       the order bit is reported in ``SYNC_FREQ`` and ``TUSER``.
+     - cases ``latency_m512`` .. ``latency_511``
+   * - 5
+     - A training symbol lost to overrun left a burst equalized against a
+       channel estimate from overwritten samples, with no flag.
+     - serious
+     - Every LLR of such a job is zero with ``LOST`` set, ``EPS_INT_VALID``
+       clear and ``OVERRUN`` raised. The LLR count stays exact.
+     - case ``overrun_training``
+   * - 6
+     - A dead or stuck listen antenna meant no detection, and the AGC ran
+       the shared gain to its limit.
+     - serious
+     - Listen-lane fault check with AGC hold, ``LISTEN_ANT_FAULT`` and
+       optional failover (interface specification, section 7).
+     - cases ``listen_dead``, ``listen_dead_failover``, ``listen_stuck``,
+       ``listen_stuck_failover``
+   * - 7
+     - P2 at the winner needs 256 cycles, not 230.
+     - minor
+     - The acquisition budget is 3,650 cycles after T0 and the margins were
+       recomputed.
+     - ``unit-fine`` measures the search cycles
+   * - 8
+     - The tracking loop's delay is three symbols. A PI loop stable at two
+       symbols is unstable at three.
+     - minor
+     - Default gains 2^-2 and 2^-5 are shown stable with the three-symbol
+       delay, and the model uses the same delay.
+     - ``unit-chest`` stability check, case ``long_burst_tracking``
+   * - 9
+     - A window ending during the hold-off of a real peak retired the job
+       before the detection was confirmed.
+     - minor
+     - The job times out only after window end plus hold-off with no
+       detection pending.
+     - case ``window_edge_last``
+   * - 10
+     - In QPSK a beat could hold the end of a lost symbol and the start of a
+       good one.
+     - minor
+     - Every symbol starts on a new beat, with ``TKEEP`` on its last beat
+       and ``SYM_FIRST`` in ``TUSER``.
+     - ``unit-demap``, case ``mcs_sweep``
+   * - 11
+     - Reset in mid-job drops TVALID without TLAST and a sink can merge the
+       truncated packet with the next job.
+     - minor
+     - ``JOB_FIRST`` in ``TUSER``, and the interface specification states
+       that reset truncates the open packet.
+     - case ``reset_mid_job``
+   * - 12
+     - The listen-antenna fault check froze the AGC at the wrong gain. After
+       a strong burst a healthy antenna read as dead in noise at low gain,
+       and after noise a strong burst clipped and read as saturated, so the
+       gain could never recover.
+     - serious
+     - Dead is declared only at maximum gain and saturated only at minimum
+       gain, each after settling. The AGC runs until then, and a declared
+       fault restores the last gain at which a block was in range.
+     - ``unit-capture`` AGC test, cases ``listen_dead``, ``listen_stuck``
+   * - 13
+     - Linear interpolation between pilots in ``|f| < 72`` loses 8 % of the
+       gain midway under the backoff phase slope (45 degrees between
+       pilots) and cancels an echo at 24 samples.
+     - serious
+     - The inner region goes last in every symbol and is estimated from the
+       symbol's own pilots and the nearest trained bins with a
+       band-limited interpolator, after the known backoff slope is removed.
+     - ``unit-chest`` inner-region error bound, case ``evm_256qam``
+   * - 14
+     - Three antennas had no valid DC estimate when a burst was acquired,
+       because only the listen lane is clocked while listening. DC adds
+       coherently to P1 and P2 and biases the fractional offset.
+     - serious
+     - All four DC estimators run in PREROLL and for 256 samples after
+       every gain step, and the values are latched when a search starts.
+       The channel model adds gain-dependent DC per antenna.
+     - case ``dc_after_gain_step``
+   * - 15
+     - A real burst whose peak falls inside a false-alarm search was lost
+       and the job timed out.
+     - serious
+     - The detector keeps running in SEARCH. A stronger peak aborts and
+       restarts the search, and a weaker one is kept and searched if the
+       running search fails.
+     - case ``burst_during_false_search``
+   * - 16
+     - ``SYNC_STATUS`` takes several reads, and a status published between
+       them gave a mix of two bursts with no error.
+     - serious
+     - All fields are published in one cycle. A read of ``SYNC_TIMING``
+       consumes the status and snapshots the other fields, which later reads
+       return.
+     - ``unit-csr`` collision cases, case ``sync_snapshot``

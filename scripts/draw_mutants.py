@@ -1,0 +1,191 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw_mutants.py : draw mutant lines and faults into the table
+# =============================================================================
+"""Draw one-line RTL faults for the mutation run.
+
+Lines are drawn with shuf from the units' RTL, half from control logic and
+half from data paths, and each gets a fault from a fixed operator list. New
+rows are appended to the table; rows already in it are never redrawn.
+"""
+
+import argparse
+import hashlib
+import pathlib
+import re
+import subprocess
+import sys
+
+TABLE_HEADER = (
+    "# Deliberate test bugs. Each row is applied to a copy of the tree by\n"
+    "# scripts/run_mutants.py and must be caught by the test it names.\n"
+    "# Columns: id, file, line, kind, test, old text, new text (tab separated).\n"
+)
+
+# Fixed operator list, in the order the faults are tried
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" >= ", " > "),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"state|valid|ready|count|ptr|pointer|pending|busy|enable|first|final|last|lost|done|"
+    r"full|empty|abort|flush|start|stall|phase|slot|tag|window|release|push|pop|armed|hold"
+)
+
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|"
+    r"wire|reg|genvar|function|endfunction|task|endtask|case|endcase|default|begin|end|"
+    r"else\s*$|for\s*\(|if\s*\(|always|assert|assume|cover|a_|c_|\)|\.)"
+)
+
+# Unit tests that catch faults in each file, by file name prefix
+TEST_OF_PREFIX = [
+    ("pcn_fine", "unit-fine"),
+    ("pcn_cordic", "unit-cordic"),
+    ("pcn_fft", "unit-fft"),
+    ("pcn_specbuf", "unit-fft"),
+    ("pcn_reader", "unit-reader"),
+    ("pcn_nco", "unit-reader"),
+    ("pcn_ifo", "unit-ifo"),
+    ("pcn_log2", "unit-ifo"),
+    ("pcn_chest", "unit-chest"),
+    ("pcn_track", "unit-chest"),
+    ("pcn_mrc", "unit-demap"),
+    ("pcn_recip", "unit-demap"),
+    ("pcn_demap", "unit-demap"),
+    ("pcn_llr_out", "unit-demap"),
+    ("pcn_csr", "unit-csr"),
+    ("pcn_capture", "unit-capture"),
+    ("pcn_condition", "unit-capture"),
+    ("pcn_listen", "unit-capture"),
+    ("pcn_frontend", "unit-capture"),
+    ("pcn_fe_", "unit-capture"),
+    ("pcn_agc", "unit-capture"),
+    ("pcn_gain", "unit-capture"),
+]
+
+
+def test_for(path):
+    for prefix, test in TEST_OF_PREFIX:
+        if path.name.startswith(prefix):
+            return test
+    return None
+
+
+def candidate_lines(path):
+    lines = path.read_text().splitlines()
+    in_assertions = False
+    for number, text in enumerate(lines, start=1):
+        if text.strip().startswith("`ifndef SYNTHESIS"):
+            in_assertions = True
+        if in_assertions:
+            if text.strip().startswith("`endif"):
+                in_assertions = False
+            continue
+        if SKIP_LINE.match(text):
+            continue
+        if not any(old in text for old, _ in OPERATORS):
+            continue
+        code = text.split("//")[0]
+        if not code.strip() or "<=" not in code and "=" not in code:
+            continue
+        kind = "control" if CONTROL_WORDS.search(code) else "data"
+        yield number, text, kind
+
+
+def fault_for(text, key):
+    code = text.split("//")[0]
+    options = []
+    for old, new in OPERATORS:
+        if old == "!" and ("!=" in code or "!" not in code):
+            continue
+        if old == " < " and " <= " in code:
+            continue
+        if old in code:
+            options.append((old, new))
+    if not options:
+        return None
+    digest = int(hashlib.sha256(key.encode()).hexdigest(), 16)
+    old, new = options[digest % len(options)]
+    position = code.index(old)
+    return text[:position] + new + text[position + len(old):]
+
+
+def shuf(items, count, seed):
+    result = subprocess.run(
+        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {seed})"],
+        input="\n".join(sorted(items)) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="pecan")
+    parser.add_argument("files", nargs="+")
+    arguments = parser.parse_args()
+
+    table = pathlib.Path(arguments.table)
+    existing = []
+    if table.exists():
+        existing = [row for row in table.read_text().splitlines() if row and not row.startswith("#")]
+    taken = {(row.split("\t")[1], row.split("\t")[2]) for row in existing}
+
+    pool = {"control": [], "data": []}
+    for name in arguments.files:
+        path = pathlib.Path(name)
+        if test_for(path) is None:
+            continue
+        for number, text, kind in candidate_lines(path):
+            if (str(path), str(number)) not in taken:
+                pool[kind].append(f"{path}:{number}")
+
+    wanted = arguments.count - len(existing)
+    if wanted <= 0:
+        print(f"table already holds {len(existing)} rows")
+        return 0
+
+    picks = shuf(pool["control"], wanted // 2 + wanted % 2, arguments.seed + "-control")
+    picks += shuf(pool["data"], wanted // 2, arguments.seed + "-data")
+
+    rows = list(existing)
+    for pick in picks:
+        name, number = pick.rsplit(":", 1)
+        path = pathlib.Path(name)
+        text = path.read_text().splitlines()[int(number) - 1]
+        kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
+        mutated = fault_for(text, pick)
+        if mutated is None or mutated == text:
+            continue
+        identifier = f"M{len(rows) + 1:02d}"
+        rows.append("\t".join([identifier, name, number, kind, test_for(path), text.strip(),
+                               mutated.strip()]))
+
+    table.parent.mkdir(parents=True, exist_ok=True)
+    table.write_text(TABLE_HEADER + "\n".join(rows) + "\n")
+    print(f"table holds {len(rows)} rows")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

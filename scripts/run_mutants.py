@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : apply each mutant to a copy and run its test
+# =============================================================================
+"""Run the mutation table.
+
+Every row is applied to its own copy of the tracked tree, never to the
+product. A row is killed when its test fails. A build error or a wall-clock
+time-out is no kill. Survivors fail the run unless the waiver file names
+them with a reason.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+import tempfile
+
+
+def read_rows(table):
+    rows = []
+    for line in pathlib.Path(table).read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        identifier, name, number, kind, test, old, new = line.split("\t")
+        rows.append(dict(id=identifier, file=name, line=int(number), kind=kind, test=test,
+                         old=old, new=new))
+    return rows
+
+
+def read_waivers(path):
+    waivers = {}
+    if pathlib.Path(path).exists():
+        for line in pathlib.Path(path).read_text().splitlines():
+            if line and not line.startswith("#"):
+                identifier, reason = line.split("\t", 1)
+                waivers[identifier] = reason
+    return waivers
+
+
+def copy_tree(root, destination):
+    files = subprocess.run(["git", "ls-files", "-z"], cwd=root, capture_output=True,
+                           check=True).stdout.decode().split("\0")
+    for name in files:
+        if not name:
+            continue
+        source = root / name
+        target = destination / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        if source.is_file():
+            shutil.copy2(source, target)
+
+
+def apply(copy, row):
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = row["line"] - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return True
+
+
+def run_row(root, row, timeout):
+    with tempfile.TemporaryDirectory(prefix=f"mutant_{row['id']}_") as folder:
+        copy = pathlib.Path(folder)
+        copy_tree(root, copy)
+        if not apply(copy, row):
+            return row, "line gone"
+        if not builds(copy, row["test"]):
+            return row, "no build"
+        build = copy / "build"
+        try:
+            subprocess.run(["make", "--no-print-directory", f"BUILD={build}", row["test"]],
+                           cwd=copy, capture_output=True, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return row, "time-out"
+        result = build / "results" / row["test"]
+        if not result.exists():
+            return row, "no result"
+        return row, "killed" if result.read_text().strip() == "FAIL" else "survived"
+
+
+def builds(copy, test):
+    kind, name = test.split("-", 1)
+    if kind == "unit":
+        file_list, top = f"dv/unit/{name}/files.f", f"tb_{name}"
+    else:
+        file_list, top = "dv/tb/tb.f", "tb_top"
+    check = subprocess.run(["slang", "--top", top, "-f", file_list, "--error-limit", "1"],
+                           cwd=copy, capture_output=True)
+    return check.returncode == 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--tests", default="dv/mutants/ci_tests.txt",
+                        help="tests whose mutants run; the others are listed only")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=900)
+    arguments = parser.parse_args()
+
+    root = pathlib.Path(".").resolve()
+    rows = read_rows(arguments.table)
+    waivers = read_waivers(arguments.waivers)
+    tests = set(pathlib.Path(arguments.tests).read_text().split()) \
+        if pathlib.Path(arguments.tests).exists() else set()
+    selected = [row for row in rows if row["test"] in tests]
+    if not selected:
+        print("no mutant selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = [pool.submit(run_row, root, row, arguments.timeout) for row in selected]
+        for future in concurrent.futures.as_completed(futures):
+            outcomes.append(future.result())
+
+    passed = failed = 0
+    for row, outcome in sorted(outcomes, key=lambda item: item[0]["id"]):
+        waived = row["id"] in waivers
+        good = outcome == "killed" or (outcome == "survived" and waived)
+        passed += good
+        failed += not good
+        note = f" (waived: {waivers[row['id']]})" if waived and outcome == "survived" else ""
+        print(f"{row['id']}  {row['test']:<14} {row['kind']:<8} {outcome}{note}  "
+              f"{row['file']}:{row['line']}")
+    print(f"{len(rows) - len(selected)} rows wait for their unit's tests")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

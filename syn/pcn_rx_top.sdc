@@ -1,0 +1,37 @@
+# =============================================================================
+# pcn_rx_top.sdc : timing constraints, ASAP7 units (ps)
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+set clock_period 2778
+create_clock -name core_clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 60 [get_clocks core_clk]
+
+# -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+# The RFIC, APB and stream ports are registered on both sides, so each gets
+# 30 % of the period outside the block at the slow corner and a small hold
+# requirement at the fast one.
+set data_inputs  [all_inputs -no_clocks]
+set input_max    [expr {0.30 * $clock_period}]
+set input_min    20
+set output_max   [expr {0.30 * $clock_period}]
+set output_min   20
+
+set_input_delay  -max $input_max  -clock core_clk $data_inputs
+set_input_delay  -min $input_min  -clock core_clk $data_inputs
+set_output_delay -max $output_max -clock core_clk [all_outputs]
+set_output_delay -min $output_min -clock core_clk [all_outputs]
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# -----------------------------------------------------------------------------
+# Exceptions
+# -----------------------------------------------------------------------------
+# The reset pin only enters the synchronizer and the asynchronous clears, and
+# its release is retimed there, so it carries no single-cycle requirement.
+set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,88 @@
+# Pecan-RX
+
+Pecan-RX is a four-antenna OFDM inner receiver IP in SystemVerilog for ASAP7
+at 360 MHz. It listens for scheduled bursts at low power, acquires timing and
+carrier offset from a conjugate-symmetric training symbol over offsets of up
+to ±512 subcarriers, runs a 1,024-point FFT, combines the antennas by
+maximum-ratio combining and delivers 6-bit LLRs on a 64-bit AXI4-Stream port.
+Firmware drives it through an APB4 register file and one interrupt.
+
+## Block diagram
+
+```
+ RFIC 4 x I/Q --> front end (DC, power, AGC) ---------------> rf_gain_o
+      |                 | listen lane
+      v                 v
+ capture buffer <--- listen detector --> sequencer --> fine timing (32 MAC lanes)
+ (4,096 x 4 SRAM)                            |            |
+      |  bit-reversed reads                  v burst descriptor
+      v
+ conditioning -> symbol reader -> NCO -> FFT (R2^2 SDF) -> spectrum buffer -> channel estimator
+                                   ^                 |                            |
+                                   |                 +--> IFO search ------------>+
+                                   +---- tracking loop <---- MRC equalizer <------+
+                                                                  |
+                                                     demapper -> skid buffer -> AXI4-Stream
+ APB4 <-> register file <-> sequencer (job queue, contexts, clock enables) -> irq_o
+```
+
+## Features
+
+- Four antennas of 12-bit I/Q at 90 Msps each, one core clock of 360 MHz.
+- Job queue of eight scheduled windows, with PREROLL, listen, search and
+  receive contexts that overlap across bursts.
+- Listening on one antenna with the rest of the receiver clock-gated.
+- Fine timing from the metric `M(d) = sum |P1_a|^2 / sum R_a^2` over 64
+  candidates, fractional offset by CORDIC, integer offset by a log-domain
+  search over up to ±512 subcarriers.
+- Radix-2² single-path delay-feedback FFT, four antennas interleaved, delay
+  lines in SRAM, block exponent per burst.
+- Least-squares channel estimate with frequency smoothing, pilot-based inner
+  band, common-phase and slope tracking loop.
+- QPSK to 256QAM, max-log LLRs weighted by channel state, eight per beat.
+
+## Documents
+
+| Document | Content |
+|---|---|
+| `doc/interface.rst` | Ports, registers, job flow and LLR stream |
+| `doc/architecture.rst` | Units, interfaces, numerology and numerics |
+| `doc/verification.rst` | Testbench, reference model and exchange files |
+| `doc/design_review.rst` | Review findings, fixes and covering tests |
+| `doc/known_issues.rst` | Open issues, failing tests and unmet targets |
+| `sw/pcn_rx_regs.h` | Register header for software |
+| `tools/README.rst` | Flow tools, their versions and the steps they run |
+
+## Build and test
+
+The test command is
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator `-Wall` and slang on the shipped build
+(`rtl/pcn_rx_top.f`), `make test` runs the unit tests, the model's
+self-test and every top-level case, and `make elab` checks the whole design
+in synthesis for latches, loops and bad drivers. `.ci/run` installs what is
+missing and runs the same command. The simulator and synthesis commands are
+kept in `tools/`.
+
+## Measured results
+
+Results are filled in only from runs of the make target named in each row.
+
+| Figure | Target | Measured | Target of make |
+|---|---|---|---|
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| `rtl/` | Synthesizable RTL, file lists, simulation models of the SRAM macros |
+| `dv/` | Top-level testbench, unit tests, reference model, test cases |
+| `doc/` | Specifications and review |
+| `syn/` | Timing constraints |
+| `sw/` | Register header |
+| `scripts/` | Table generators and test helpers |
+| `tools/` | Flow-tool commands and notes |
