@@ -108,7 +108,11 @@ module pcn_ram_sp #(
       end
     end
 
-    assign rdata_o = bank_rdata[bank_sel_q][Width-1:0];
+    if (Banks > 1) begin : g_bank_mux
+      assign rdata_o = bank_rdata[bank_sel_q][Width-1:0];
+    end else begin : g_bank_direct
+      assign rdata_o = bank_rdata[0][Width-1:0];
+    end
   end
 
 endmodule
