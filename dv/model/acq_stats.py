@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+# =============================================================================
+# acq_stats.py : acquisition statistics of the RTL against float
+# =============================================================================
+
+import json
+import os
+import sys
+
+import numpy as np
+
+import numerology as nm
+import records as rc
+import rx_float as rf
+
+MIN_BURSTS = 500
+POINTS_LIMIT = 2.0
+MSE_LIMIT_DB = 1.0
+
+
+def timing_correct(error, max_delay, backoff):
+    """The training FFT window is free of inter-symbol interference."""
+    return max_delay + backoff - nm.CP <= error <= backoff
+
+
+def shard_results(outdir):
+    with open(os.path.join(outdir, "case.json")) as handle:
+        case = json.load(handle)
+    with open(os.path.join(outdir, "truth.json")) as handle:
+        truth = {b["index"]: b for b in json.load(handle)["bursts"]}
+    _, syncs, _ = rc.read_apb(outdir)
+    rec = rf.load_rec_rf(os.path.join(outdir, "rec_rf.txt"))
+    y = rf.to_float(rec, case)
+    clip = rf.antenna_clips(rec)
+    base = int(rec["sample"][0])
+    cfg = case["registers"]
+    backoff = cfg["RX_TUNE"]["BACKOFF"]
+    jobs = [j for j in case["jobs"] if j.get("burst") is not None]
+    if len(syncs) != len(jobs):
+        raise rc.RecordError(f"{outdir}: {len(syncs)} SYNC records for {len(jobs)} jobs")
+    rows = []
+    float_syncs = rf.acquire_jobs(y, clip, jobs, cfg, base)
+    for job, status, sync in zip(jobs, syncs, float_syncs):
+        burst = truth[job["burst"]]
+        row = {"eps_int": burst["eps_int"], "eps_frac": burst["eps_frac"]}
+
+        # RTL, from the SYNC snapshot of this job
+        in_window = 0 <= status["timing_index"] + 1023 - job["window_start"] < job["window_len"]
+        if status["tag"] == job["tag"] and in_window:
+            error = status["timing_index"] - burst["timing_index"]
+            row["rtl"] = {"timing": timing_correct(error, burst["max_delay"], backoff),
+                          "ifo": status["eps_int"] == burst["eps_int"],
+                          "frac": status["eps_frac"] / 65536.0}
+        else:
+            row["rtl"] = None
+
+        # Float model, on the recorded samples of the same window
+        if sync is not None:
+            eps_int, _, _ = rf.receive(y, sync, cfg, 0, 0)
+            error = sync["timing_index"] + base - burst["timing_index"]
+            row["float"] = {"timing": timing_correct(error, burst["max_delay"], backoff),
+                            "ifo": eps_int == burst["eps_int"], "frac": sync["eps_frac"]}
+        else:
+            row["float"] = None
+        rows.append(row)
+    return case.get("stats_group", case.get("name", outdir)), rows
+
+
+def figures(rows, side):
+    count = len(rows)
+    found = [r for r in rows if r[side] is not None]
+    timing = sum(1 for r in found if r[side]["timing"]) / count
+    ifo = sum(1 for r in found if r[side]["timing"] and r[side]["ifo"]) / count
+    errors = [((r[side]["frac"] - r["eps_frac"] + 0.5) % 1.0 - 0.5) ** 2
+              for r in found if r[side]["timing"]]
+    mse = 10 * np.log10(np.mean(errors)) if errors else float("inf")
+    return 100 * timing, 100 * ifo, mse
+
+
+def main(argv):
+    minimum = MIN_BURSTS
+    if len(argv) > 2 and argv[1] == "--min-bursts":
+        minimum = int(argv[2])
+        argv = argv[:1] + argv[3:]
+    if len(argv) < 2:
+        print("usage: acq_stats.py [--min-bursts N] <outdir> ...", file=sys.stderr)
+        return 2
+    groups = {}
+    failed = 0
+    passed = 0
+    for outdir in argv[1:]:
+        try:
+            name, rows = shard_results(outdir)
+            groups.setdefault(name, []).extend(rows)
+        except (OSError, ValueError, rc.RecordError) as error:
+            print(f"FAIL shard {outdir}: {error}")
+            failed += 1
+
+    print(f"{'group':12} {'bursts':>6} {'side':6} {'P_timing %':>10} {'P_ifo %':>8} "
+          f"{'MSE dB':>8}")
+    for name, rows in sorted(groups.items()):
+        table = {side: figures(rows, side) for side in ("rtl", "float")}
+        for side in ("rtl", "float"):
+            timing, ifo, mse = table[side]
+            print(f"{name:12} {len(rows):6d} {side:6} {timing:10.1f} {ifo:8.1f} {mse:8.2f}")
+        checks = [
+            ("bursts", len(rows) >= minimum, f"{len(rows)} of {minimum}"),
+            ("timing", table["rtl"][0] >= table["float"][0] - POINTS_LIMIT,
+             f"{table['rtl'][0]:.1f} vs {table['float'][0]:.1f} %"),
+            ("ifo", table["rtl"][1] >= table["float"][1] - POINTS_LIMIT,
+             f"{table['rtl'][1]:.1f} vs {table['float'][1]:.1f} %"),
+            ("frac mse", table["rtl"][2] <= table["float"][2] + MSE_LIMIT_DB,
+             f"{table['rtl'][2]:.2f} vs {table['float'][2]:.2f} dB"),
+        ]
+        for label, ok, detail in checks:
+            print(f"{'PASS' if ok else 'FAIL'} {name} {label}: {detail}")
+            passed += ok
+            failed += not ok
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

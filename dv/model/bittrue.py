@@ -1,0 +1,249 @@
+# =============================================================================
+# bittrue.py : bit-true models at the specified unit boundaries
+# =============================================================================
+
+import math
+
+import numpy as np
+
+import numerology as nm
+
+LLR_MAX = 31
+VALUE_FRAC_BITS = 8
+WEIGHT_FRAC_BITS = 4
+
+
+# -----------------------------------------------------------------------------
+# Rounding and saturation
+# -----------------------------------------------------------------------------
+def round_shift(value, shift, ties="up"):
+    """round(value / 2^shift) on integers. Ties go up or away from zero."""
+    value = np.asarray(value, dtype=np.int64)
+    if shift == 0:
+        return value
+    half = np.int64(1) << (shift - 1)
+    if ties == "up":
+        return (value + half) >> shift
+    magnitude = (np.abs(value) + half) >> shift
+    return np.where(value < 0, -magnitude, magnitude)
+
+
+def saturate(value, bits):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    return np.clip(value, low, high)
+
+
+# -----------------------------------------------------------------------------
+# Conditioning (architecture section 5.3)
+# -----------------------------------------------------------------------------
+def gain_table():
+    return {s: int(round(2 ** 14 * 10 ** (s / 20.0))) for s in range(-32, 32)}
+
+
+GAIN_TABLE = gain_table()
+
+
+def condition(raw_re, raw_im, dc, corr_gain=0x4000, corr_phase=0, step_valid=False,
+              step_index=0, step_db=0, index=None, ties="up"):
+    """raw_*: integer arrays of one antenna. dc in raw x 16 units. Returns (re, im, clip)."""
+    raw_re = np.asarray(raw_re, dtype=np.int64)
+    raw_im = np.asarray(raw_im, dtype=np.int64)
+    d_re = 16 * raw_re - int(dc[0])
+    d_im = 16 * raw_im - int(dc[1])
+    re1 = d_re
+    im1 = round_shift(corr_gain * d_im + corr_phase * d_re, 14, ties)
+    if step_valid:
+        index = np.asarray(index, dtype=np.int64)
+        early = index < step_index
+        g = GAIN_TABLE[int(step_db)]
+        re2 = np.where(early, round_shift(re1 * g, 14, ties), re1)
+        im2 = np.where(early, round_shift(im1 * g, 14, ties), im1)
+    else:
+        re2, im2 = re1, im1
+    clip = (raw_re == -2048) | (raw_re == 2047) | (raw_im == -2048) | (raw_im == 2047)
+    return saturate(re2, 16), saturate(im2, 16), clip
+
+
+# -----------------------------------------------------------------------------
+# Fine timing engine (architecture section 5.5)
+# -----------------------------------------------------------------------------
+def _complex_sum(a_re, a_im, b_re, b_im):
+    """Exact sum of a * b over the last axis, as Python integers."""
+    re = int(np.sum(a_re * b_re - a_im * b_im))
+    im = int(np.sum(a_re * b_im + a_im * b_re))
+    return re, im
+
+
+def fine_sums(y_re, y_im, d):
+    """P1, R and P2 of one antenna at candidate d (integer arrays indexed by sample)."""
+    n1 = np.arange(1, 384)
+    n2 = np.arange(1, 128)
+    p1 = _complex_sum(y_re[d + n1], y_im[d + n1], y_re[d + 768 - n1], y_im[d + 768 - n1])
+    r = int(np.sum(y_re[d + n1] ** 2 + y_im[d + n1] ** 2))
+    p2 = _complex_sum(y_re[d + 768 + n2], y_im[d + 768 + n2],
+                      y_re[d + 1024 - n2], y_im[d + 1024 - n2])
+    return p1, r, p2
+
+
+def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x4000,
+                dead_shift=4, sat_limit=16):
+    """y_re, y_im, clip: [ant, n] arrays starting at sample index base."""
+    centre = t0 - 1023
+    best = None
+    for d in range(centre - search_win // 2, centre + search_win // 2):
+        local = d - base
+        num = 0
+        den = 0
+        for a in range(nm.NUM_ANT):
+            if not (mask >> a) & 1:
+                continue
+            p1, r, _ = fine_sums(y_re[a], y_im[a], local)
+            num += p1[0] ** 2 + p1[1] ** 2
+            den += r * r
+        if best is None or num * best[2] > best[1] * den:
+            best = (d, num, den)
+    d, num, den = best
+    local = d - base
+    combined_re = 0
+    combined_im = 0
+    power = [0] * nm.NUM_ANT
+    energy = [0] * nm.NUM_ANT
+    clips = [0] * nm.NUM_ANT
+    for a in range(nm.NUM_ANT):
+        if not (mask >> a) & 1:
+            continue
+        p1, r, p2 = fine_sums(y_re[a], y_im[a], local)
+        combined_re += p1[0] * p2[0] + p1[1] * p2[1]
+        combined_im += p1[0] * p2[1] - p1[1] * p2[0]
+        energy[a] = r
+        power[a] = min(r >> 20, 0xFFFF)
+        clips[a] = min(int(np.sum(clip[a, local + 1:local + 1024])), 1023)
+    metric = 0 if den == 0 else min((num << 16) // den, 0xFFFF)
+    angle = math.atan2(combined_im, combined_re) / (2 * math.pi)
+    eps_frac = int(round(angle * 65536))
+    eps_frac = ((eps_frac + 32768) % 65536) - 32768
+    max_energy = max(energy)
+    dead = 0
+    saturated = 0
+    for a in range(nm.NUM_ANT):
+        if (mask >> a) & 1:
+            if (energy[a] << dead_shift) < max_energy:
+                dead |= 1 << a
+            if clips[a] > sat_limit:
+                saturated |= 1 << a
+    top = max_energy.bit_length() - 1 if max_energy > 0 else 0
+    fft_exp = 0 if top <= 22 else min(10, (top - 21) >> 1)
+    return {
+        "timing_index": d,
+        "pass": num * 65536 >= thresh * den and den > 0,
+        "metric_peak": metric,
+        "eps_frac": eps_frac,
+        "power": power,
+        "clip_count": clips,
+        "dead_mask": dead,
+        "sat_mask": saturated,
+        "fft_exp": fft_exp,
+    }
+
+
+# -----------------------------------------------------------------------------
+# NCO phase law (architecture section 5.8)
+# -----------------------------------------------------------------------------
+def nco_phases(eps_frac, updates, nsym):
+    """Phase (2^-32 turns) of every sample of windows 0..nsym.
+
+    updates maps apply_index to (freq, phase), both in 2^-32 turns.
+    """
+    mask = (1 << 32) - 1
+    base_rate = (-eps_frac * 64) & mask
+    f_loop = 0
+    phi = 0
+    phases = np.zeros((nsym + 1, nm.N), dtype=np.int64)
+    u = np.arange(nm.N, dtype=np.int64)
+    for m in range(nsym + 1):
+        step = 0
+        if m in updates:
+            f_loop, step = updates[m]
+        if m > 0:
+            phi = (phi + step) & mask
+        w = (base_rate + f_loop) & mask
+        phases[m] = (phi + w * u) & mask
+        phi = (phi + nm.SYM * w) & mask
+    return phases
+
+
+# -----------------------------------------------------------------------------
+# Integer-offset search (architecture section 5.11), float logarithm
+# -----------------------------------------------------------------------------
+def ifo_search(spectra, mask, ifo_range):
+    """spectra: [ant, 1024] training spectrum. Returns (eps_int, Lambda by shift)."""
+    energy = np.zeros(nm.N)
+    for a in range(nm.NUM_ANT):
+        if (mask >> a) & 1:
+            energy += np.abs(spectra[a]) ** 2
+    log_energy = np.log2(np.maximum(energy, 1e-30))
+    k = np.arange(nm.TRAIN_LOW, nm.TRAIN_HIGH + 1)
+    shifts = range(-ifo_range, min(ifo_range, 511) + 1)
+    metric = {}
+    for s in shifts:
+        metric[s] = float(np.sum(log_energy[(k + s + 512) % nm.N] - log_energy[(k + s) % nm.N]))
+    best = max(metric.values())
+    winners = [s for s in shifts if metric[s] == best]
+    winners.sort(key=lambda s: (abs(s), s >= 0))
+    return winners[0], metric
+
+
+# -----------------------------------------------------------------------------
+# Demapper and beat packing (interface sections 5.4 and 5.1)
+# -----------------------------------------------------------------------------
+def llr_metrics_fixed(value, bits_per_axis):
+    """Bit metrics of one axis in 2^-8 PAM units."""
+    metrics = [np.asarray(value, dtype=np.int64)]
+    for j in range(1, bits_per_axis):
+        metrics.append(np.abs(metrics[-1]) - (1 << (bits_per_axis - j + VALUE_FRAC_BITS)))
+    return metrics
+
+
+def demap(value_re, value_im, weight, bits_per_sc, llr_scale, ties="up"):
+    """LLRs [n, B] from equalized values in 2^-8 PAM units and weights in 2^-4."""
+    m = bits_per_sc // 2
+    weight = np.asarray(weight, dtype=np.int64)
+    metrics = llr_metrics_fixed(value_re, m) + llr_metrics_fixed(value_im, m)
+    shift = VALUE_FRAC_BITS + WEIGHT_FRAC_BITS + 5
+    out = [saturate(round_shift(mj * weight * llr_scale, shift, ties), 6) for mj in metrics]
+    out = [np.clip(o, -LLR_MAX, LLR_MAX) for o in out]
+    return np.stack(out, axis=-1)
+
+
+def demap_tie(value_re, value_im, weight, bits_per_sc, llr_scale):
+    """True where the scaled metric sits exactly on a rounding tie."""
+    m = bits_per_sc // 2
+    weight = np.asarray(weight, dtype=np.int64)
+    metrics = llr_metrics_fixed(value_re, m) + llr_metrics_fixed(value_im, m)
+    shift = VALUE_FRAC_BITS + WEIGHT_FRAC_BITS + 5
+    half = 1 << (shift - 1)
+    return np.stack([(mj * weight * llr_scale) % (1 << shift) == half for mj in metrics],
+                    axis=-1)
+
+
+def pack_beats(llrs):
+    """One symbol's LLRs in order. Returns [(tdata, tkeep)], tdata as an integer."""
+    llrs = [int(v) for v in np.asarray(llrs).reshape(-1)]
+    beats = []
+    for start in range(0, len(llrs), 8):
+        lanes = llrs[start:start + 8]
+        data = 0
+        for i, v in enumerate(lanes):
+            data |= (v & 0xFF) << (8 * i)
+        beats.append((data, (1 << len(lanes)) - 1))
+    return beats
+
+
+def unpack_lanes(tdata, tkeep):
+    values = []
+    for i in range(8):
+        if (tkeep >> i) & 1:
+            byte = (tdata >> (8 * i)) & 0xFF
+            values.append(byte - 256 if byte >= 128 else byte)
+    return values

@@ -1,0 +1,626 @@
+#!/usr/bin/env python3
+# =============================================================================
+# check.py : checks of one case against the model
+# =============================================================================
+
+import json
+import os
+import sys
+import traceback
+
+import numpy as np
+
+import bittrue as bt
+import numerology as nm
+import records as rc
+import registers as rg
+import rx_float as rf
+
+LLR_JOBS = ("burst", "truncated", "training_lost", "lost_some", "lossy")
+
+
+class Checker:
+    def __init__(self, outdir):
+        self.outdir = outdir
+        self.passed = 0
+        self.failed = 0
+        self.cache = {}
+
+    # -------------------------------------------------------------------------
+    # Reporting
+    # -------------------------------------------------------------------------
+    def result(self, name, ok, detail=""):
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+        print(f"{'PASS' if ok else 'FAIL'} {name}{': ' + detail if detail else ''}")
+
+    def guarded(self, name, function, *args):
+        try:
+            function(*args)
+        except rc.RecordError as error:
+            self.result(name, False, str(error))
+        except Exception as error:
+            traceback.print_exc()
+            self.result(name, False, f"check raised {type(error).__name__}: {error}")
+
+    # -------------------------------------------------------------------------
+    # Inputs
+    # -------------------------------------------------------------------------
+    def load(self, key, loader):
+        if key not in self.cache:
+            self.cache[key] = loader()
+        return self.cache[key]
+
+    def apb(self):
+        return self.load("apb", lambda: rc.read_apb(self.outdir))
+
+    def beats(self):
+        return self.load("llr", lambda: rc.read_llr(self.outdir))
+
+    def eq(self):
+        return self.load("eq", lambda: rc.read_eq(self.outdir))
+
+    def rf(self):
+        def loader():
+            path = rc.path_of(self.outdir, "rec_rf.txt")
+            if not os.path.exists(path):
+                raise rc.RecordError("rec_rf.txt missing")
+            return rf.load_rec_rf(path)
+        return self.load("rf", loader)
+
+    def dut_base(self):
+        """Stim index of the block's sample 0 after a RESET step of the program."""
+        def loader():
+            estimate = int(self.truth.get("dut_base", 0))
+            if estimate == 0:
+                return 0
+            rises = [cycle for cycle, level in rc.read_reset(self.outdir) if level == "high"]
+            if not rises:
+                raise rc.RecordError("rec_reset.txt missing or without a reset release")
+            rec = self.rf()
+            later = np.nonzero(rec["cycle"] > rises[-1] + 1)[0]
+            if later.size == 0:
+                raise rc.RecordError("no strobe after the last reset")
+            return int(rec["sample"][later[0]])
+        return self.load("dut_base", loader)
+
+    def after_cycle(self, job):
+        """Records of a job pushed after a reset start after the last reset."""
+        if not job.get("after_reset"):
+            return -1
+        rises = [cycle for cycle, level in rc.read_reset(self.outdir) if level == "high"]
+        if not rises:
+            raise rc.RecordError("rec_reset.txt has no reset release")
+        return rises[-1]
+
+    # -------------------------------------------------------------------------
+    # Jobs and packets
+    # -------------------------------------------------------------------------
+    def expected_jobs(self):
+        jobs = []
+        for job in self.case["jobs"]:
+            expect = job.get("expect", "burst" if job.get("burst") is not None else "timeout")
+            jobs.append((job, expect))
+        return jobs
+
+    def burst_of(self, job):
+        for burst in self.truth["bursts"]:
+            if burst["index"] == job.get("burst"):
+                return burst
+        return None
+
+    def packets(self):
+        def loader():
+            groups = []
+            for beat in self.beats():
+                if beat["job_first"] or not groups:
+                    groups.append([])
+                groups[-1].append(beat)
+            return groups
+        return self.load("packets", loader)
+
+    def packet_of(self, job):
+        llr_jobs = [j for j, e in self.expected_jobs() if e in LLR_JOBS]
+        position = [j["index"] for j in llr_jobs].index(job["index"])
+        groups = self.packets()
+        return groups[position] if position < len(groups) else None
+
+    def bits_per_sc(self, job):
+        return nm.BITS_PER_MCS[int(job["mcs"])]
+
+    def symbols_of(self, packet, job):
+        """Splits a packet into symbols by SYM_FIRST."""
+        symbols = []
+        for beat in packet:
+            if beat["sym_first"] or not symbols:
+                symbols.append([])
+            symbols[-1].append(beat)
+        return symbols
+
+    # -------------------------------------------------------------------------
+    # SYNC status
+    # -------------------------------------------------------------------------
+    def check_sync(self, options):
+        _, syncs, _ = self.apb()
+        tolerance = options.get("timing_tol", 2)
+        low, high = (-tolerance, tolerance) if isinstance(tolerance, int) else tolerance
+        frac_tol = options.get("eps_frac_tol", 0.02) * 65536
+        base = self.dut_base()
+        rx_cfg = self.case["registers"]["RX_CFG"]
+        fine_cfg = self.case["registers"]["FINE_CFG"]
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "training_lost", "lost_some", "lossy", "sync_only"):
+                continue
+            burst = self.burst_of(job)
+            name = f"sync job {job['index']}"
+            after = self.after_cycle(job)
+            found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
+            if not found:
+                self.result(name, False, f"no SYNC snapshot with tag {job['tag']}")
+                continue
+            status = found[0]
+            expected_timing = burst["timing_index"] - (base if job.get("after_reset") else 0)
+            error = (status["timing_index"] - expected_timing + 2 ** 31) % 2 ** 32 - 2 ** 31
+            self.result(f"{name} timing_index", low <= error <= high,
+                        f"{status['timing_index']} vs {expected_timing} (error {error})")
+            valid = 0 if expect == "training_lost" else 1
+            self.result(f"{name} EPS_INT_VALID", status["eps_int_valid"] == valid,
+                        f"{status['eps_int_valid']} vs {valid}")
+            if valid:
+                self.result(f"{name} eps_int", status["eps_int"] == burst["eps_int"],
+                            f"{status['eps_int']} vs {burst['eps_int']}")
+            frac_error = (status["eps_frac"] - burst["eps_frac_reg"] + 32768) % 65536 - 32768
+            self.result(f"{name} eps_frac", abs(frac_error) <= frac_tol,
+                        f"{status['eps_frac']} vs {burst['eps_frac_reg']} (error {frac_error})")
+            self.result(f"{name} ORDER", status["order"] == burst["order"],
+                        f"{status['order']} vs {burst['order']}")
+            mask = job.get("burst_mask", rx_cfg["ANT_MASK"])
+            for a in self.case.get("dead", []) + self.case.get("saturated", []):
+                if "burst_mask" not in job:
+                    mask &= ~(1 << a)
+            self.result(f"{name} BURST_MASK", status["burst_mask"] == mask,
+                        f"{status['burst_mask']:x} vs {mask:x}")
+            self.result(f"{name} METRIC_PEAK", status["metric_peak"] >= fine_cfg["THRESH"],
+                        f"{status['metric_peak']:#06x} vs threshold {fine_cfg['THRESH']:#06x}")
+
+    # -------------------------------------------------------------------------
+    # Events and register reads
+    # -------------------------------------------------------------------------
+    def check_irq(self, options):
+        reads, _, irqs = self.apb()
+        seen = 0
+        for record in irqs:
+            seen |= record["status"]
+        for record in reads:
+            if record["addr"] == rg.ADDRESS["IRQ_STATUS"]:
+                seen |= record["data"]
+        for name in options.get("expect", []):
+            bit = 1 << rg.IRQ_BITS[name]
+            self.result(f"irq {name} seen", bool(seen & bit), f"IRQ_STATUS union {seen:#x}")
+        for name in options.get("absent", []):
+            bit = 1 << rg.IRQ_BITS[name]
+            self.result(f"irq {name} absent", not seen & bit, f"IRQ_STATUS union {seen:#x}")
+
+    def check_err(self, options):
+        reads, _, _ = self.apb()
+        seen = 0
+        for record in reads:
+            if record["addr"] == rg.ADDRESS["ERR_STATUS"]:
+                seen |= record["data"]
+        for name in options.get("expect", []):
+            bit = 1 << rg.ERR_BITS[name]
+            self.result(f"err {name} read", bool(seen & bit), f"ERR_STATUS union {seen:#x}")
+        for name in options.get("absent", []):
+            bit = 1 << rg.ERR_BITS[name]
+            self.result(f"err {name} absent", not seen & bit, f"ERR_STATUS union {seen:#x}")
+
+    def check_reads(self, options):
+        reads, _, _ = self.apb()
+        for register, bounds in options.items():
+            address = rg.ADDRESS[register]
+            values = [r["data"] for r in reads if r["addr"] == address]
+            if not values:
+                self.result(f"read {register}", False, "never read")
+                continue
+            value = values[-1]
+            field = bounds.get("field")
+            if field:
+                value = rg.unpack(register, value)[field]
+            ok = True
+            if "eq" in bounds:
+                ok &= value == bounds["eq"]
+            if "min" in bounds:
+                ok &= value >= bounds["min"]
+            if "max" in bounds:
+                ok &= value <= bounds["max"]
+            self.result(f"read {register}{'.' + field if field else ''}", ok,
+                        f"{value} against {bounds}")
+
+    def check_snapshot(self, options):
+        """SYNC_* reads after a lone SYNC_TIMING read belong to one burst."""
+        reads, syncs, _ = self.apb()
+        job = self.case["jobs"][options.get("job", 0)]
+        burst = self.burst_of(job)
+        timing = [r for r in reads if r["addr"] == rg.ADDRESS["SYNC_TIMING"]]
+        freq = [r for r in reads if r["addr"] == rg.ADDRESS["SYNC_FREQ"]]
+        if not timing or not freq:
+            self.result("snapshot", False, "SYNC_TIMING or SYNC_FREQ never read alone")
+            return
+        fields = rg.decode_sync(timing[0]["data"], freq[0]["data"], 0, 0, 0)
+        expected_timing = burst["timing_index"] - (self.dut_base() if job.get("after_reset") else 0)
+        tolerance = options.get("timing_tol", 2)
+        ok = (fields["tag"] == job["tag"] and fields["eps_int"] == burst["eps_int"] and
+              abs(fields["timing_index"] - expected_timing) <= tolerance)
+        self.result("snapshot fields of one burst", ok,
+                    f"tag {fields['tag']} eps_int {fields['eps_int']} timing "
+                    f"{fields['timing_index']}, burst tag {job['tag']} eps_int "
+                    f"{burst['eps_int']} timing {expected_timing}")
+        later = [s for s in syncs if s["cycle"] > freq[0]["cycle"]]
+        other = self.case["jobs"][options.get("next_job", 1)]
+        self.result("snapshot next status kept", bool(later) and later[0]["tag"] == other["tag"],
+                    f"next SYNC tag {later[0]['tag'] if later else None}, expected {other['tag']}")
+
+    def check_acq(self, options):
+        """Statistics shards need one event and one snapshot per job."""
+        _, syncs, irqs = self.apb()
+        jobs = [j for j in self.case["jobs"] if j.get("burst") is not None]
+        self.result("acq records", len(syncs) == len(jobs) and len(irqs) == len(jobs),
+                    f"{len(syncs)} SYNC and {len(irqs)} IRQ records for {len(jobs)} jobs")
+        matched = sum(1 for j, s in zip(jobs, syncs) if s["tag"] == j["tag"])
+        self.result("acq bursts found", matched > 0, f"{matched} of {len(jobs)} with their tag")
+
+    # -------------------------------------------------------------------------
+    # LLR stream framing
+    # -------------------------------------------------------------------------
+    def check_framing(self, options):
+        llr_jobs = [(j, e) for j, e in self.expected_jobs() if e in LLR_JOBS]
+        groups = self.packets()
+        self.result("framing packet count", len(groups) == len(llr_jobs),
+                    f"{len(groups)} packets, {len(llr_jobs)} expected")
+        _, syncs, _ = self.apb()
+        for position, (job, expect) in enumerate(llr_jobs):
+            if position >= len(groups):
+                break
+            packet = groups[position]
+            name = f"framing job {job['index']}"
+            bits = self.bits_per_sc(job)
+            beats_per_symbol = nm.BEATS_PER_SYMBOL[bits]
+            last_keep = (1 << ((nm.NUM_DATA * bits) % 8 or 8)) - 1
+            nsym = int(job["nsym"])
+            truncated = expect == "truncated"
+            faults = []
+            total_llrs = sum(bin(b["tkeep"]).count("1") for b in packet)
+            if not truncated and total_llrs != nsym * nm.NUM_DATA * bits:
+                faults.append(f"{total_llrs} LLRs, {nsym * nm.NUM_DATA * bits} expected")
+            if not truncated and len(packet) != nsym * beats_per_symbol:
+                faults.append(f"{len(packet)} beats, {nsym * beats_per_symbol} expected")
+            burst = self.burst_of(job)
+            expected_order = burst["order"] if burst else None
+            sync = [s for s in syncs if s["tag"] == job.get("tag")]
+            for i, beat in enumerate(packet):
+                where = f"beat {i}"
+                within = i % beats_per_symbol
+                if beat["tag"] != job.get("tag"):
+                    faults.append(f"{where} tag {beat['tag']} vs {job.get('tag')}")
+                if beat["job_first"] != (i == 0):
+                    faults.append(f"{where} JOB_FIRST {beat['job_first']}")
+                if beat["sym_first"] != (within == 0):
+                    faults.append(f"{where} SYM_FIRST {beat['sym_first']}")
+                keep = last_keep if within == beats_per_symbol - 1 else 0xFF
+                if beat["tkeep"] != keep:
+                    faults.append(f"{where} TKEEP {beat['tkeep']:#x} vs {keep:#x}")
+                unused = beat["tdata"] & ~bt_lane_mask(beat["tkeep"])
+                if unused:
+                    faults.append(f"{where} unused lanes not zero")
+                is_last = (not truncated) and i == nsym * beats_per_symbol - 1
+                if beat["tlast"] != int(is_last):
+                    faults.append(f"{where} TLAST {beat['tlast']}")
+                if expected_order is not None and beat["order"] != expected_order:
+                    faults.append(f"{where} ORDER {beat['order']} vs {expected_order}")
+                if sync and beat["order"] != sync[0]["order"]:
+                    faults.append(f"{where} ORDER differs from SYNC_FREQ.ORDER")
+                if beat["lost"] and beat["tdata"] != 0:
+                    faults.append(f"{where} lost beat carries non-zero LLRs")
+                for value in bt.unpack_lanes(beat["tdata"], beat["tkeep"]):
+                    if value < -31 or value > 31:
+                        faults.append(f"{where} LLR {value} outside -31..31")
+                        break
+                if len(faults) > 12:
+                    break
+            symbols = self.symbols_of(packet, job)
+            lost = [m for m, s in enumerate(symbols) if any(b["lost"] for b in s)]
+            for m in lost:
+                if not all(b["lost"] for b in symbols[m]):
+                    faults.append(f"symbol {m + 1} has mixed LOST flags")
+            if expect == "training_lost" and len(lost) != len(symbols):
+                faults.append(f"training lost but only symbols {lost} flagged")
+            if expect == "lost_some" and not lost:
+                faults.append("no symbol flagged lost")
+            if expect == "burst" and lost:
+                faults.append(f"unexpected lost symbols {[m + 1 for m in lost]}")
+            self.result(name, not faults, "; ".join(faults[:12]) or
+                        f"{len(packet)} beats, {nsym} symbols, lost {[m + 1 for m in lost]}")
+
+    # -------------------------------------------------------------------------
+    # Hard decisions
+    # -------------------------------------------------------------------------
+    def packet_llrs(self, packet, job):
+        """LLRs per symbol [m] as arrays of 825 x B in LLR order, with lost flags."""
+        bits = self.bits_per_sc(job)
+        out = []
+        for symbol in self.symbols_of(packet, job):
+            values = []
+            for beat in symbol:
+                values += bt.unpack_lanes(beat["tdata"], beat["tkeep"])
+            lost = any(b["lost"] for b in symbol)
+            if len(values) != nm.NUM_DATA * bits:
+                out.append((None, lost))
+            else:
+                out.append((np.array(values).reshape(nm.NUM_DATA, bits), lost))
+        return out
+
+    def truth_bits(self, burst, bits):
+        return [np.array([int(c) for c in s]).reshape(nm.NUM_DATA, bits) for s in burst["bits"]]
+
+    def check_ber(self, options):
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "lost_some", "lossy"):
+                continue
+            name = f"ber job {job['index']}"
+            packet = self.packet_of(job)
+            if packet is None:
+                self.result(name, False, "no packet")
+                continue
+            burst = self.burst_of(job)
+            bits = self.bits_per_sc(job)
+            truth = self.truth_bits(burst, bits)
+            order = nm.LLR_ORDER[burst["order"]]
+            rows = [rf.DATA_INDEX[int(f)] for f in order]
+            errors = 0
+            counted = 0
+            for m, (llrs, lost) in enumerate(self.packet_llrs(packet, job)):
+                if lost or m >= len(truth):
+                    continue
+                if llrs is None:
+                    errors += nm.NUM_DATA * bits
+                    counted += nm.NUM_DATA * bits
+                    continue
+                decided = (llrs <= 0).astype(int)
+                errors += int(np.sum(decided != truth[m][rows]))
+                counted += llrs.size
+            if counted == 0:
+                self.result(name, False, "no symbol to compare")
+                continue
+            ber = errors / counted
+            self.result(name, ber <= options.get("max", 0.0),
+                        f"{errors} errors in {counted} bits (BER {ber:.2e}, bound "
+                        f"{options.get('max', 0.0):.1e})")
+
+    # -------------------------------------------------------------------------
+    # Equalizer output, EVM and bit-true demapper
+    # -------------------------------------------------------------------------
+    def eq_symbols(self, job):
+        """Equalizer records of a job by data symbol index (1..NSYM), in arrival order."""
+        eq = self.eq()
+        select = np.nonzero((eq["tag"] == job["tag"]) & (eq["cycle"] > self.after_cycle(job)))[0]
+        symbols = {}
+        for row in select:
+            symbols.setdefault(int(eq["index"][row]), []).append(row)
+        return {m: np.array(rows) for m, rows in symbols.items() if 1 <= m <= int(job["nsym"])}
+
+    def check_eq_order(self, job, chunks, burst):
+        eq = self.eq()
+        order = nm.LLR_ORDER[burst["order"]]
+        bad = 0
+        for m, rows in chunks.items():
+            if not np.array_equal(eq["freq"][rows], order):
+                bad += 1
+        self.result(f"eq order job {job['index']}", bad == 0 and len(chunks) == int(job["nsym"]),
+                    f"{len(chunks)} symbols, {bad} out of order")
+
+    def float_values(self, job):
+        rec = self.rf()
+        y = rf.to_float(rec, self.case)
+        clip = rf.antenna_clips(rec)
+        base = int(rec["sample"][0])
+        dut = self.dut_base() if job.get("after_reset") else 0
+        jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
+                for j in self.case["jobs"]]
+        syncs = rf.acquire_jobs(y, clip, jobs, self.case["registers"], base)
+        sync = syncs[job["index"]]
+        if sync is None:
+            return None
+        _, values, _ = rf.receive(y, sync, self.case["registers"], int(job["mcs"]),
+                                  int(job["nsym"]))
+        return values
+
+    def check_evm(self, options):
+        eq = self.eq()
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "lost_some"):
+                continue
+            name = f"evm job {job['index']}"
+            burst = self.burst_of(job)
+            bits = self.bits_per_sc(job)
+            chunks = self.eq_symbols(job)
+            self.check_eq_order(job, chunks, burst)
+            truth = self.truth_bits(burst, bits)
+            error = 0.0
+            reference = 0.0
+            for m, rows in chunks.items():
+                if np.any(eq["lost"][rows]) or rows.size != nm.NUM_DATA:
+                    continue
+                pam = nm.map_bits(truth[m - 1], bits)
+                order_rows = [rf.DATA_INDEX[int(f)] for f in eq["freq"][rows]]
+                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+                error += float(np.sum(np.abs(values - pam[order_rows]) ** 2))
+                reference += float(np.sum(np.abs(pam[order_rows]) ** 2))
+            if reference == 0:
+                self.result(name, False, "no equalized symbol recorded")
+                continue
+            evm = 10 * np.log10(max(error, 1e-30) / reference)
+            if "max_db" in options:
+                self.result(name, evm <= options["max_db"],
+                            f"{evm:.2f} dB, bound {options['max_db']} dB")
+            if "vs_float_db" in options:
+                values = self.float_values(job)
+                if values is None:
+                    self.result(f"{name} vs float", False, "float model found no burst")
+                    continue
+                pam = np.array([nm.map_bits(t, bits) for t in truth])
+                evm_float = rf.evm_db(values, pam)
+                self.result(f"{name} vs float", evm <= evm_float + options["vs_float_db"],
+                            f"RTL {evm:.2f} dB, float {evm_float:.2f} dB, "
+                            f"allowed {options['vs_float_db']} dB worse")
+
+    def check_demap(self, options):
+        eq = self.eq()
+        scale = self.case["registers"]["RX_TUNE"]["LLR_SCALE"]
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "lost_some", "lossy", "training_lost"):
+                continue
+            name = f"demap job {job['index']}"
+            packet = self.packet_of(job)
+            if packet is None:
+                self.result(name, False, "no packet")
+                continue
+            bits = self.bits_per_sc(job)
+            chunks = self.eq_symbols(job)
+            symbols = self.packet_llrs(packet, job)
+            mismatches = 0
+            ties = 0
+            compared = 0
+            for m, rows in chunks.items():
+                if m > len(symbols) or symbols[m - 1][0] is None or rows.size != nm.NUM_DATA:
+                    mismatches += 1
+                    continue
+                seen, lost = symbols[m - 1]
+                if np.any(eq["lost"][rows]) or lost:
+                    mismatches += int(np.any(seen != 0)) + int(not lost)
+                    continue
+                args = (eq["re"][rows], eq["im"][rows], eq["weight"][rows], bits, scale)
+                up = bt.demap(*args, ties="up")
+                away = bt.demap(*args, ties="away")
+                match = (seen == up) | (seen == away)
+                ties += int(np.sum((seen != up) & match))
+                mismatches += int(np.sum(~match))
+                compared += seen.size
+            self.result(name, mismatches == 0 and len(chunks) == len(symbols) and compared > 0,
+                        f"{compared} LLRs, {mismatches} mismatches, {ties} ties rounded away "
+                        f"from zero, {len(chunks)} eq symbols, {len(symbols)} LLR symbols")
+
+    # -------------------------------------------------------------------------
+    # Latency
+    # -------------------------------------------------------------------------
+    def check_latency(self, options):
+        rec = self.rf()
+        bound = options.get("max", nm.LATENCY_LIMIT)
+        for job, expect in self.expected_jobs():
+            if expect != "burst" or job.get("latency") is False:
+                continue
+            name = f"latency job {job['index']}"
+            burst = self.burst_of(job)
+            packet = self.packet_of(job)
+            hit = np.nonzero(rec["sample"] == burst["t0"])[0]
+            if packet is None or hit.size == 0:
+                self.result(name, False, "no packet or T0 strobe not recorded")
+                continue
+            latency = packet[0]["cycle"] - int(rec["cycle"][hit[0]])
+            self.result(name, latency <= bound, f"{latency} cycles, bound {bound}")
+
+    # -------------------------------------------------------------------------
+    # FFT
+    # -------------------------------------------------------------------------
+    def check_fft(self, options):
+        inputs, outputs, _ = rc.read_fft(self.outdir)
+        block = nm.NUM_ANT * nm.N
+        blocks = min(inputs.shape[0] // block, outputs.shape[0] // block)
+        self.result("fft blocks recorded", blocks > 0,
+                    f"{inputs.shape[0]} inputs, {outputs.shape[0]} outputs")
+        worst = None
+        faults = []
+        for k in range(blocks):
+            x = np.zeros((nm.NUM_ANT, nm.N), dtype=complex)
+            chunk = inputs[k * block:(k + 1) * block]
+            x[chunk[:, 0], chunk[:, 1]] = chunk[:, 2] + 1j * chunk[:, 3]
+            counts = np.zeros((nm.NUM_ANT, nm.N), dtype=int)
+            np.add.at(counts, (chunk[:, 0], chunk[:, 1]), 1)
+            if np.any(counts != 1):
+                faults.append(f"block {k}: input offsets not each seen once per antenna")
+            out = outputs[k * block:(k + 1) * block]
+            y = np.zeros((nm.NUM_ANT, nm.N), dtype=complex)
+            y[out[:, 0], out[:, 1]] = out[:, 2] + 1j * out[:, 3]
+            exponent = int(out[0, 4])
+            if np.any(out[:, 4] != exponent):
+                faults.append(f"block {k}: exponent changes inside the block")
+            natural = np.all(out[:, 1].reshape(nm.N, nm.NUM_ANT) ==
+                             np.arange(nm.N)[:, None])
+            if not natural:
+                faults.append(f"block {k}: bins not in natural order")
+            reference = np.fft.fft(x, axis=1) / 2.0 ** exponent
+            good = np.zeros((nm.NUM_ANT, nm.N), dtype=bool)
+            good[out[:, 0], out[:, 1]] = out[:, 5] == 0
+            signal = np.sum(np.abs(reference[good]) ** 2)
+            noise = np.sum(np.abs(y[good] - reference[good]) ** 2)
+            if signal == 0:
+                continue
+            sqnr = 10 * np.log10(signal / max(noise, 1e-30))
+            worst = sqnr if worst is None else min(worst, sqnr)
+        self.result("fft order and exponent", not faults, "; ".join(faults[:5]))
+        bound = options.get("sqnr_db", 50.0)
+        self.result("fft sqnr", worst is not None and worst >= bound,
+                    f"worst block {worst if worst is None else round(worst, 1)} dB, "
+                    f"bound {bound} dB")
+
+    # -------------------------------------------------------------------------
+    # Run
+    # -------------------------------------------------------------------------
+    def run(self):
+        try:
+            with open(os.path.join(self.outdir, "case.json")) as handle:
+                self.case = json.load(handle)
+            with open(os.path.join(self.outdir, "truth.json")) as handle:
+                self.truth = json.load(handle)
+        except (OSError, ValueError) as error:
+            self.result("case files", False, str(error))
+            return
+        checks = self.case.get("checks", {})
+        table = [("sync", self.check_sync), ("irq", self.check_irq), ("err", self.check_err),
+                 ("reads", self.check_reads), ("snapshot", self.check_snapshot),
+                 ("acq", self.check_acq),
+                 ("framing", self.check_framing),
+                 ("ber", self.check_ber), ("evm", self.check_evm),
+                 ("demap", self.check_demap), ("latency", self.check_latency),
+                 ("fft", self.check_fft)]
+        known = {key for key, _ in table}
+        for key in checks:
+            if key not in known:
+                self.result(f"check {key}", False, "unknown check")
+        for key, function in table:
+            if key in checks and checks[key] is not False:
+                options = checks[key] if isinstance(checks[key], dict) else {}
+                self.guarded(key, function, options)
+
+
+def bt_lane_mask(tkeep):
+    mask = 0
+    for i in range(8):
+        if (tkeep >> i) & 1:
+            mask |= 0xFF << (8 * i)
+    return mask
+
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: check.py <outdir>", file=sys.stderr)
+        return 2
+    checker = Checker(argv[1])
+    checker.run()
+    print(f"{checker.passed} passed, {checker.failed} failed")
+    return 0 if checker.failed == 0 and checker.passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+# =============================================================================
+# synthetic.py : model-made records for self-tests of the checks
+# =============================================================================
+
+import json
+import os
+import sys
+
+import numpy as np
+
+import bittrue as bt
+import numerology as nm
+import rx_float as rf
+
+START_CYCLE = 40
+FIRST_LLR_DELAY = 14400
+
+
+def rfic(stim, case, gain=64):
+    """Ideal RFIC at a fixed gain word: gain, DC, rounding and 12-bit saturation."""
+    g = 10.0 ** ((gain - 64) / 20.0)
+    dc = np.array([complex(d[0], d[1]) for d in case.get("dc", [[0, 0]] * 4)])
+    dc_scale = g if case.get("dc_scales_with_gain") else 1.0
+    signal = stim * g + dc[:, None] * dc_scale
+    re = np.clip(np.round(signal.real), -2048, 2047).astype(np.int64)
+    im = np.clip(np.round(signal.imag), -2048, 2047).astype(np.int64)
+    return re, im
+
+
+def write_rf(outdir, re, im, gain=64):
+    n = re.shape[1]
+    table = np.zeros((n, 11), dtype=np.int64)
+    table[:, 0] = START_CYCLE + 4 * np.arange(n)
+    table[:, 1] = np.arange(n)
+    table[:, 2] = gain
+    table[:, 3::2] = re.T
+    table[:, 4::2] = im.T
+    np.savetxt(os.path.join(outdir, "rec_rf.txt"), table, fmt="%d")
+
+
+def make_records(outdir, fault=None):
+    with open(os.path.join(outdir, "case.json")) as handle:
+        case = json.load(handle)
+    stim = np.loadtxt(os.path.join(outdir, "stim.txt")).T
+    stim = stim[0::2] + 1j * stim[1::2]
+    re, im = rfic(stim, case)
+    write_rf(outdir, re, im)
+    rec = rf.load_rec_rf(os.path.join(outdir, "rec_rf.txt"))
+    y = rf.to_float(rec, case)
+    clip = rf.antenna_clips(rec)
+    cfg = case["registers"]
+    scale = cfg["RX_TUNE"]["LLR_SCALE"]
+
+    apb, llr, eq = [], [], []
+    cycle_llr = 0
+    irq_status = 0
+    last_sync = None
+    syncs = rf.acquire_jobs(y, clip, case["jobs"], cfg)
+    for job, sync in zip(case["jobs"], syncs):
+        if job.get("burst") is None:
+            continue
+        if sync is None:
+            if case.get("stats") and last_sync:
+                apb.append(f"{last_sync[0] + 4} IRQ 4")
+                apb.append(f"{last_sync[0] + 8} {last_sync[1]}")
+            continue
+        eps_int, values, weights = rf.receive(y, sync, cfg, job["mcs"], job["nsym"])
+        t0_cycle = START_CYCLE + 4 * sync["t0"]
+        order = 1 if eps_int < 0 else 0
+        frac = int(round(sync["eps_frac"] * 65536))
+        if fault == "frac_noise":
+            frac += int(np.random.default_rng(job["index"]).normal(0, 0.03) * 65536)
+        freq = (frac & 0xFFFF) | ((eps_int & 0x7FF) << 16) | (1 << 27) | (order << 28) \
+            | (job["tag"] << 29)
+        metric = min(int(sync["metric"] * 65536), 0xFFFF) | (sync["burst_mask"] << 16)
+        apb.append(f"{t0_cycle + 12000} IRQ {irq_status | 1:x}")
+        sync_line = f"SYNC {sync['timing_index']:x} {freq:x} {metric:x} 0 0"
+        apb.append(f"{t0_cycle + 12100} {sync_line}")
+        last_sync = (t0_cycle + 12100, sync_line)
+
+        bits = nm.BITS_PER_MCS[job["mcs"]]
+        positions = [rf.DATA_INDEX[int(f)] for f in nm.LLR_ORDER[order]]
+        cycle_llr = max(cycle_llr, t0_cycle + FIRST_LLR_DELAY)
+        for m in range(job["nsym"]):
+            v = values[m][positions] * 256.0
+            v_re = np.clip(np.round(v.real), -32768, 32767).astype(np.int64)
+            v_im = np.clip(np.round(v.imag), -32768, 32767).astype(np.int64)
+            w = np.floor(weights[m][positions] * 16).astype(np.int64)
+            for i, f in enumerate(nm.LLR_ORDER[order]):
+                eq.append(f"{cycle_llr + 4 * i} {job['tag']} {m + 1} {f} {v_re[i]} {v_im[i]} "
+                          f"{w[i]} 0")
+            llrs = bt.demap(v_re, v_im, w, bits, scale)
+            beats = bt.pack_beats(llrs)
+            for b, (data, keep) in enumerate(beats):
+                tuser = job["tag"] | (int(m == 0 and b == 0) << 3) | (int(b == 0) << 4) \
+                    | (order << 5)
+                last = int(m == job["nsym"] - 1 and b == len(beats) - 1)
+                llr.append([cycle_llr, data, keep, tuser, last])
+                cycle_llr += 1
+            cycle_llr += 4096
+        if not case.get("stats"):
+            apb.append(f"{cycle_llr} IRQ 2")
+
+    if fault == "flip_llr" and llr:
+        llr[len(llr) // 2][1] ^= 0x3F
+    if fault == "drop_beat" and llr:
+        del llr[len(llr) // 3]
+    if fault == "late":
+        for beat in llr:
+            beat[0] += 4000
+    with open(os.path.join(outdir, "rec_apb.txt"), "w") as handle:
+        handle.write("\n".join(apb) + "\n")
+    with open(os.path.join(outdir, "rec_llr.txt"), "w") as handle:
+        for cycle, data, keep, tuser, last in llr:
+            handle.write(f"{cycle} {data:016x} {keep:02x} {tuser:02x} {last}\n")
+    with open(os.path.join(outdir, "rec_eq.txt"), "w") as handle:
+        handle.write("\n".join(eq) + "\n")
+    with open(os.path.join(outdir, "rec_reset.txt"), "w") as handle:
+        handle.write("0 low\n10 high\n")
+
+
+def main(argv):
+    if len(argv) not in (2, 3):
+        print("usage: synthetic.py <outdir> [fault]", file=sys.stderr)
+        return 2
+    make_records(argv[1], argv[2] if len(argv) == 3 else None)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
