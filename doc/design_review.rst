@@ -39,7 +39,7 @@ The findings are listed in the order they were raised.
      - P1 and P2 are kept per antenna. M sums ``|P1_a|^2`` over antennas and
        the fractional offset uses ``sum conj(P1_a) P2_a`` (architecture
        specification, section 5.5).
-     - ``unit-fine`` flat-channel case, case ``flat_quadrature``,
+     - ``unit-fine`` flat-channel case, case ``flat_h1jm1mj``,
        acquisition statistics
    * - 2
      - Capture and listening started at ``window_start``. A burst whose peak
@@ -49,37 +49,38 @@ The findings are listed in the order they were raised.
      - PREROLL starts 1,344 samples earlier, clears the detector and starts
        capture, the listen lane and the AGC. Detections count when T0 lies
        in the window.
-     - cases ``window_edge_start``, ``window_edge_start_plus1``,
-       ``window_edge_last``, ``window_after_peak``
+     - cases ``t0_window_start``, ``t0_window_start_p1``,
+       ``t0_window_last``, ``window_after_peak``
    * - 3
      - The flush block after a short job delays the next burst's training
        read, and samples of the training symbol are overwritten.
      - serious
      - A flush starts only while no detection is pending, and the capture
        buffer holds 4,096 sample periods.
-     - cases ``back_to_back_nsym1``, ``back_to_back_nsym2``
+     - cases ``second_burst_n1``, ``second_burst_n2``
    * - 4
      - With LLRs in one fixed frequency order the first LLR misses 15,360
        cycles for integer offsets above 265.
      - serious
      - The outer half whose first bin leaves the FFT first goes first, and
        the order bit is reported in ``SYNC_FREQ`` and ``TUSER``.
-     - cases ``latency_m512`` .. ``latency_511``
+     - cases ``latency_m512``, ``latency_m1``, ``latency_0``,
+       ``latency_p1``, ``latency_p265``, ``latency_p439``, ``latency_p511``
    * - 5
      - A training symbol lost to overrun left a burst equalized against a
        channel estimate from overwritten samples, with no flag.
      - serious
      - Every LLR of such a job is zero with ``LOST`` set, ``EPS_INT_VALID``
        clear and ``OVERRUN`` raised. The LLR count stays exact.
-     - case ``overrun_training``
+     - case ``stall_training_lost``
    * - 6
      - A dead or stuck listen antenna meant no detection, and the AGC ran
        the shared gain to its limit.
      - serious
      - Listen-lane fault check with AGC hold, ``LISTEN_ANT_FAULT`` and
        optional failover (interface specification, section 7).
-     - cases ``listen_dead``, ``listen_dead_failover``, ``listen_stuck``,
-       ``listen_stuck_failover``
+     - cases ``listen_dead_hold``, ``listen_dead_failover``,
+       ``listen_stuck_hold``, ``listen_stuck_failover``
    * - 7
      - P2 at the winner needs 256 cycles, not 230.
      - minor
@@ -106,7 +107,8 @@ The findings are listed in the order they were raised.
      - minor
      - Every symbol starts on a new beat, with ``TKEEP`` on its last beat
        and ``SYM_FIRST`` in ``TUSER``.
-     - ``unit-demap``, case ``mcs_sweep``
+     - ``unit-demap``, cases ``mcs_qpsk_bp``, ``mcs_16qam_bp``,
+       ``mcs_64qam_bp``, ``mcs_256qam_bp``
    * - 11
      - Reset in mid-job drops TVALID without TLAST and a sink can merge the
        truncated packet with the next job.
@@ -123,7 +125,8 @@ The findings are listed in the order they were raised.
      - Dead is declared only at maximum gain and saturated only at minimum
        gain, each after settling. The AGC runs until then, and a declared
        fault restores the last gain at which a block was in range.
-     - ``unit-capture`` AGC test, cases ``listen_dead``, ``listen_stuck``
+     - ``unit-capture`` AGC test, cases ``listen_dead_hold``,
+       ``listen_stuck_hold``
    * - 13
      - Linear interpolation between pilots in ``|f| < 72`` loses 8 % of the
        gain midway under the backoff phase slope (45 degrees between
@@ -132,7 +135,7 @@ The findings are listed in the order they were raised.
      - The inner region goes last in every symbol and is estimated from the
        symbol's own pilots and the nearest trained bins with a
        band-limited interpolator, after the known backoff slope is removed.
-     - ``unit-chest`` inner-region error bound, case ``evm_256qam``
+     - ``unit-chest`` inner-region error bound, case ``evm_256qam_30db``
    * - 14
      - Three antennas had no valid DC estimate when a burst was acquired,
        because only the listen lane is clocked while listening. DC adds
@@ -141,7 +144,7 @@ The findings are listed in the order they were raised.
      - All four DC estimators run in PREROLL and for 256 samples after
        every gain step, and the values are latched when a search starts.
        The channel model adds gain-dependent DC per antenna.
-     - case ``dc_after_gain_step``
+     - case ``dc_gain_step``
    * - 15
      - A real burst whose peak falls inside a false-alarm search was lost
        and the job timed out.
@@ -149,7 +152,7 @@ The findings are listed in the order they were raised.
      - The detector keeps running in SEARCH. A stronger peak aborts and
        restarts the search, and a weaker one is kept and searched if the
        running search fails.
-     - case ``burst_during_false_search``
+     - case ``false_alarm_overlap``
    * - 16
      - ``SYNC_STATUS`` takes several reads, and a status published between
        them gave a mix of two bursts with no error.
