@@ -48,7 +48,6 @@ module pcn_ram_sp #(
     logic [Banks-1:0][Slices*MacroWidth-1:0] bank_rdata;
     logic [Slices*MacroWidth-1:0]            wdata_wide;
     logic [BankBits-1:0]                     bank_sel;
-    logic [BankBits-1:0]                     bank_sel_q;
 
     assign wdata_wide = {{(Slices * MacroWidth - Width) {1'b0}}, wdata_i};
 
@@ -58,11 +57,6 @@ module pcn_ram_sp #(
       assign bank_sel = '0;
     end
 
-    always_ff @(posedge clk_i) begin
-      if (access && !write_i) begin
-        bank_sel_q <= bank_sel;
-      end
-    end
 
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       logic bank_enable;
@@ -109,6 +103,14 @@ module pcn_ram_sp #(
     end
 
     if (Banks > 1) begin : g_bank_mux
+      logic [BankBits-1:0] bank_sel_q;
+
+      always_ff @(posedge clk_i) begin
+        if (access && !write_i) begin
+          bank_sel_q <= bank_sel;
+        end
+      end
+
       assign rdata_o = bank_rdata[bank_sel_q][Width-1:0];
     end else begin : g_bank_direct
       assign rdata_o = bank_rdata[0][Width-1:0];
