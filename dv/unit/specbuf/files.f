@@ -1,0 +1,7 @@
+rtl/common/pcn_pkg.sv
+rtl/common/pcn_ram_sp.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_2048x39.sv
+rtl/rx/pcn_specbuf.sv
+dv/unit/specbuf/tb_specbuf.sv
