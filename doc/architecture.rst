@@ -311,6 +311,7 @@ For each antenna, with ``r`` the raw sample and ``dc`` in raw x 16 units::
    out = saturate16(re2, im2);   clip = r.re or r.im at -2048 or +2047
 
 ``G(s) = round(2^14 x 10^(s / 20))`` for s = -32..31, a constant table.
+Every ``round`` here is ``floor(x + 1/2)``.
 
 5.4 pcn_listen
 --------------
@@ -363,7 +364,13 @@ Type parameters ``req_t = pcn_search_req_t`` and ``rsp_t = pcn_search_rsp_t``.
    busy_o             1                          out
 
 The candidates are ``d = centre - SEARCH_WIN/2 .. centre + SEARCH_WIN/2 - 1``
-with ``centre = T0 - 1023``. For antenna ``a`` in the search mask::
+with ``centre = T0 - 1023``. The search mask is ``ANT_MASK`` less every
+antenna whose last block power from the front end is at least 176 (log2 of
+22 in 2^-3 units, within 1 dB of a full-scale square wave). A stuck or
+saturated antenna would otherwise dominate the denominator of M and make the
+healthy antennas fail the dead test. When no antenna is left, the detection
+counts as a false alarm with ``ALL_EXCLUDED``. For antenna ``a`` in the
+search mask::
 
    P1_a(d) = sum n = 1..383  y_a[d + n] x y_a[d + 768 - n]
    R_a(d)  = sum n = 1..383  |y_a[d + n]|^2
@@ -476,7 +483,11 @@ antenna. It is a radix-2^2 single-path delay-feedback pipeline in
 decimation in time, fed in bit-reversed order and producing bins in natural
 order, and it advances only on accepted input. A block's output leaves
 while the next block enters, so the last symbol of a burst needs a flush
-block or the next burst's training symbol behind it. Internal words grow by
+block or the next burst's training symbol behind it. Because the arithmetic
+adds 17 pipeline steps to a block, the FFT takes 18 further steps of zero
+input after a flush block, with ``in_ready_o`` low, so that every bin of the
+symbol ahead of the flush leaves. The ``lost`` flag of a block's descriptor
+is the OR over all its input transfers. Internal words grow by
 one bit per radix-2 stage, so no stage can overflow. The output is
 ``saturate16(round(Y / 2^fft_exp))`` with ``fft_exp`` from the symbol
 descriptor (the block exponent), and ``sat`` marks a saturated bin.

@@ -536,6 +536,7 @@ module pcn_rx_top
     .step_valid_i      (step_valid),
     .step_index_i      (step_index),
     .step_db_i         (step_db),
+    .lane_power_i      (lane_power),
     .listen_ant_i      (listen_ant),
     .gain_i            (rf_gain_o),
     .fault_event_i     (fault_event),

@@ -44,6 +44,7 @@ module pcn_sequencer
   input  logic                  step_valid_i,
   input  logic [TimeWidth-1:0]  step_index_i,
   input  logic signed [5:0]     step_db_i,
+  input  logic [NumAnt-1:0][PowerWidth-1:0] lane_power_i,
   input  logic [1:0]            listen_ant_i,
   input  logic [GainWidth-1:0]  gain_i,
   input  logic                  fault_event_i,
@@ -87,6 +88,8 @@ module pcn_sequencer
   localparam int                   InFlightWidth = 4;
   localparam logic [6:0]           MaxSearchWin  = 7'(SearchCandidates);
   localparam logic [9:0]           MaxIfoRange   = 10'(FftSize / 2);
+  // log2 block power of 22 (2^-3 units) is within 1 dB of a full-scale square
+  localparam logic [PowerWidth-1:0] SatPowerLevel = PowerWidth'(176);
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -160,6 +163,9 @@ module pcn_sequencer
   pcn_detect_t          searching_q;
   logic                 saved_valid_q;
   pcn_detect_t          saved_q;
+  logic [NumAnt-1:0]    saturated_lanes;
+  logic [NumAnt-1:0]    search_mask;
+  logic [NumAnt-1:0]    search_mask_q;
   logic                 detect_in_window;
   logic                 detect_stronger;
   logic                 detect_beats_saved;
@@ -202,7 +208,14 @@ module pcn_sequencer
   assign detect_stronger    = detect_i.peak_metric > searching_q.peak_metric;
   assign detect_beats_saved = !saved_valid_q || (detect_i.peak_metric > saved_q.peak_metric);
 
-  assign burst_mask  = shadow_q.ant_mask & ~search_rsp_i.dead_mask & ~search_rsp_i.sat_mask;
+  // A stuck or saturated lane would dominate the metric's denominator and the
+  // dead test, so it is left out of the search itself.
+  for (genvar lane = 0; lane < NumAnt; lane++) begin : g_saturated
+    assign saturated_lanes[lane] = lane_power_i[lane] >= SatPowerLevel;
+  end
+
+  assign search_mask = shadow_q.ant_mask & ~saturated_lanes;
+  assign burst_mask  = search_mask_q & ~search_rsp_i.dead_mask & ~search_rsp_i.sat_mask;
   assign search_pass = search_rsp_i.pass && (burst_mask != '0);
 
   assign queue_pop = (state_q == S_IDLE) && arm_i && queue_valid;
@@ -214,6 +227,7 @@ module pcn_sequencer
       shadow_q          <= '0;
       request_pending_q <= 1'b0;
       searching_q       <= '0;
+      search_mask_q     <= '0;
       saved_valid_q     <= 1'b0;
       saved_q           <= '0;
       burst_q           <= '0;
@@ -258,16 +272,20 @@ module pcn_sequencer
 
         // ---------------------------------------------------------------------
         S_LISTEN: begin
-          if (detect_in_window) begin
+          if (detect_in_window && (search_mask == '0)) begin
+            state_q <= S_LISTEN;
+          end else if (detect_in_window) begin
             searching_q          <= detect_i;
+            search_mask_q        <= search_mask;
             request_pending_q    <= 1'b1;
             dc_latched_q         <= dc_i;
             step_valid_latched_q <= step_valid_i;
             step_index_latched_q <= step_index_i;
             step_db_latched_q    <= step_db_i;
             state_q              <= S_SEARCH;
-          end else if (saved_valid_q) begin
+          end else if (saved_valid_q && (search_mask != '0)) begin
             searching_q          <= saved_q;
+            search_mask_q        <= search_mask;
             saved_valid_q        <= 1'b0;
             request_pending_q    <= 1'b1;
             dc_latched_q         <= dc_i;
@@ -348,13 +366,17 @@ module pcn_sequencer
   end
 
   assign timeout_event     = ((state_q == S_WAIT) && window_over) ||
-                             ((state_q == S_LISTEN) && !detect_in_window && !saved_valid_q &&
+                             ((state_q == S_LISTEN) && !detect_in_window &&
+                              !(saved_valid_q && (search_mask != '0)) &&
                               reached(sample_count_i, timeout_mark) && !detect_pending_i);
   assign preroll_bad_event = (state_q == S_WAIT) && !window_over &&
                              reached(sample_count_i, preroll_mark) && !shadow_ok;
-  assign false_alarm_event = (state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
-                             !search_pass;
-  assign all_excluded_event = false_alarm_event && search_rsp_i.pass;
+  assign false_alarm_event = ((state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
+                              !search_pass) ||
+                             ((state_q == S_LISTEN) && detect_in_window && (search_mask == '0));
+  assign all_excluded_event = ((state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
+                               search_rsp_i.pass && (burst_mask == '0)) ||
+                              ((state_q == S_LISTEN) && detect_in_window && (search_mask == '0));
   assign excluded_event    = (state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
                              search_pass && (burst_mask != shadow_q.ant_mask);
   assign handover_done     = (state_q == S_HANDOVER) && burst_ready_i;
@@ -366,7 +388,7 @@ module pcn_sequencer
   assign search_req_valid_o          = (state_q == S_SEARCH) && request_pending_q;
   assign search_req_o.centre         = searching_q.peak_index - TrainingSpan;
   assign search_req_o.search_win     = shadow_q.search_win;
-  assign search_req_o.ant_mask       = shadow_q.ant_mask;
+  assign search_req_o.ant_mask       = search_mask_q;
   assign search_req_o.fine_thresh    = shadow_q.fine_thresh;
   assign search_req_o.dead_shift     = shadow_q.dead_shift;
   assign search_req_o.sat_clip_limit = shadow_q.sat_clip_limit;
