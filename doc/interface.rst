@@ -953,6 +953,7 @@ units, the bit metrics are
 so that 64QAM, for example, has ``m1 = |y| - 4`` and ``m2 = ||y| - 4| - 2``.
 
 and the LLR of bit ``bj`` is ``sat6(round(mj x W x LLR_SCALE / 32))``, where
+``round`` rounds half away from zero,
 ``W = min(CSI / CSI_ref, 255/16)`` quantized down to 1/16, ``CSI = sum_a
 |H_a|^2`` of the subcarrier and ``CSI_ref`` the mean CSI over the burst's
 738 trained bins. ``sat6`` limits to -31..31.
@@ -978,8 +979,10 @@ samples after the word changed). It steps the gain by the error between
 ``TARGET`` and ``log2`` of the measured power, converted to dB (3.01 dB per
 unit of log2) and rounded, limited to ``MAX_STEP`` and applied only when the
 error exceeds ``DEADBAND``. The gain stays within ``MIN_GAIN..MAX_GAIN``. The
-AGC runs in PREROLL and LISTEN and is frozen from a detection until its
-burst has been accepted or rejected. A step inside a burst's training symbol
+AGC runs in PREROLL and LISTEN. It is frozen from a detection until the
+detection is rejected or, for an accepted burst, until the last sample of
+the burst's last data symbol has arrived, so that a following job's PREROLL
+cannot step the gain under a burst still being captured. A step inside a burst's training symbol
 is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales earlier
 samples of the burst to the new gain.
 
@@ -988,8 +991,8 @@ and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
 is declared saturated only while the gain is at ``MIN_GAIN`` and after
 settling, when a block has more than ``CLIP_LIMIT`` clipped samples (a
 component at -2048 or +2047). On either, the gain word returns to the last
-gain at which a block was in range, the AGC is held, and ``LISTEN_ANT_FAULT``
-is raised. With ``FAILOVER`` set, listening moves to the next antenna of
+gain at which a block was in range (the gain at the start of PREROLL when no
+block was), the AGC is held, and ``LISTEN_ANT_FAULT`` is raised. With ``FAILOVER`` set, listening moves to the next antenna of
 ``ANT_MASK`` in increasing order (wrapping) and the AGC resumes there. The
 fault hold ends at the next PREROLL.
 
