@@ -1,0 +1,285 @@
+// =============================================================================
+// pcn_condition.sv : DC, I/Q and gain-step correction of capture reads
+// =============================================================================
+
+module pcn_condition
+  import pcn_pkg::*;
+#(
+    parameter type in_t  = pcn_cap_rsp_t,
+    parameter type out_t = pcn_cond_rsp_t
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  pcn_cond_t cond_i,
+    input  logic      in_valid_i,
+    input  in_t       in_i,
+    output logic      out_valid_o,
+    output out_t      out_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Geometry
+  // ---------------------------------------------------------------------------
+  localparam int RawVecBits = NumAnt * 2 * RawWidth;
+  localparam int IqVecBits = NumAnt * 2 * SampleWidth;
+  localparam int InBits = $bits(in_t);
+  localparam int OutBits = $bits(out_t);
+  localparam int Samples = (InBits - TimeWidth - 1) / RawVecBits;
+  localparam int Lanes = Samples * NumAnt;
+  localparam int Latency = 5;
+
+  localparam int FracBits = 14;
+  localparam int DiffWidth = SampleWidth + 1;
+  localparam int ProdWidth = 16 + DiffWidth;
+  localparam int Im1Width = 20;
+  localparam int StepWidth = 20;
+  localparam int HalfWidth = StepWidth / 2;
+  localparam int ReLoWidth = DiffWidth + HalfWidth + 1;
+  localparam int ImLoWidth = Im1Width + HalfWidth + 1;
+  localparam int ReSumWidth = DiffWidth + StepWidth + 2;
+  localparam int ImSumWidth = Im1Width + StepWidth + 2;
+
+  localparam logic [StepWidth-1:0] UnityGain = StepWidth'(1 << FracBits);
+  localparam int Half = 1 << (FracBits - 1);
+
+  typedef logic signed [DiffWidth-1:0] diff_t;
+  typedef logic signed [ProdWidth-1:0] prod_t;
+  typedef logic signed [Im1Width-1:0] im1_t;
+  typedef logic signed [ReLoWidth-1:0] re_part_t;
+  typedef logic signed [ImLoWidth-1:0] im_part_t;
+
+  // ---------------------------------------------------------------------------
+  // Input fields
+  // ---------------------------------------------------------------------------
+  logic        [   InBits-1:0] in_bits;
+  logic        [TimeWidth-1:0] in_index;
+  logic                        in_lost;
+  pcn_raw_t    [    Lanes-1:0] in_raw;
+  logic        [StepWidth-1:0] table_gain;
+  logic                        step_apply;
+  logic signed [TimeWidth-1:0] step_distance;
+
+  assign in_bits  = in_i;
+  assign in_index = in_bits[InBits-1-:TimeWidth];
+  assign in_lost  = in_bits[0];
+  assign in_raw   = in_bits[1+:Lanes*2*RawWidth];
+
+  // Samples before the recorded step were taken at the old gain
+  assign step_distance = $signed(in_index - cond_i.step_index);
+  assign step_apply    = cond_i.step_valid && (step_distance < 0);
+
+  pcn_gain_table u_gain_table (
+      .step_db_i(cond_i.step_db),
+      .gain_o   (table_gain)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: DC removal, coefficients
+  // ---------------------------------------------------------------------------
+  logic                         valid_1;
+  logic         [TimeWidth-1:0] index_1;
+  logic                         lost_1;
+  diff_t        [    Lanes-1:0] re_1;
+  diff_t        [    Lanes-1:0] im_1;
+  logic         [    Lanes-1:0] clip_1;
+  pcn_iq_corr_t [   NumAnt-1:0] corr_1;
+  logic         [StepWidth-1:0] step_gain_1;
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i) begin
+      index_1     <= in_index;
+      lost_1      <= in_lost;
+      corr_1      <= cond_i.iq_corr;
+      step_gain_1 <= step_apply ? table_gain : UnityGain;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        re_1[lane] <= diff_t'($signed(
+            {in_raw[lane].re, 4'b0000}
+        )) - diff_t'(cond_i.dc[lane%NumAnt].re);
+        im_1[lane] <= diff_t'($signed(
+            {in_raw[lane].im, 4'b0000}
+        )) - diff_t'(cond_i.dc[lane%NumAnt].im);
+        clip_1[lane] <= is_clipped(in_raw[lane].re) || is_clipped(in_raw[lane].im);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: quadrature products
+  // ---------------------------------------------------------------------------
+  logic                  valid_2;
+  logic  [TimeWidth-1:0] index_2;
+  logic                  lost_2;
+  diff_t [    Lanes-1:0] re_2;
+  prod_t [    Lanes-1:0] gain_prod_2;
+  prod_t [    Lanes-1:0] phase_prod_2;
+  logic  [    Lanes-1:0] clip_2;
+  logic  [StepWidth-1:0] step_gain_2;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_1) begin
+      index_2     <= index_1;
+      lost_2      <= lost_1;
+      clip_2      <= clip_1;
+      step_gain_2 <= step_gain_1;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        re_2[lane]         <= re_1[lane];
+        gain_prod_2[lane]  <= corr_1[lane%NumAnt].gain * im_1[lane];
+        phase_prod_2[lane] <= corr_1[lane%NumAnt].phase * re_1[lane];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: quadrature sum and rounding
+  // ---------------------------------------------------------------------------
+  logic                  valid_3;
+  logic  [TimeWidth-1:0] index_3;
+  logic                  lost_3;
+  diff_t [    Lanes-1:0] re_3;
+  im1_t  [    Lanes-1:0] im_3;
+  logic  [    Lanes-1:0] clip_3;
+  logic  [StepWidth-1:0] step_gain_3;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_2) begin
+      index_3     <= index_2;
+      lost_3      <= lost_2;
+      clip_3      <= clip_2;
+      step_gain_3 <= step_gain_2;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        re_3[lane] <= re_2[lane];
+        im_3[lane] <= im1_t'(((ProdWidth + 1)'(gain_prod_2[lane]) +
+                              (ProdWidth + 1)'(phase_prod_2[lane]) + (ProdWidth + 1)'(Half)) >>> FracBits);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: gain-step partial products, step gain split in halves
+  // ---------------------------------------------------------------------------
+  logic                        valid_4;
+  logic        [TimeWidth-1:0] index_4;
+  logic                        lost_4;
+  re_part_t    [    Lanes-1:0] re_low_4;
+  re_part_t    [    Lanes-1:0] re_high_4;
+  im_part_t    [    Lanes-1:0] im_low_4;
+  im_part_t    [    Lanes-1:0] im_high_4;
+  logic        [    Lanes-1:0] clip_4;
+  logic signed [  HalfWidth:0] gain_low;
+  logic signed [  HalfWidth:0] gain_high;
+
+  assign gain_low  = {1'b0, step_gain_3[HalfWidth-1:0]};
+  assign gain_high = {1'b0, step_gain_3[StepWidth-1:HalfWidth]};
+
+  always_ff @(posedge clk_i) begin
+    if (valid_3) begin
+      index_4 <= index_3;
+      lost_4  <= lost_3;
+      clip_4  <= clip_3;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        re_low_4[lane]  <= re_3[lane] * gain_low;
+        re_high_4[lane] <= re_3[lane] * gain_high;
+        im_low_4[lane]  <= im_3[lane] * gain_low;
+        im_high_4[lane] <= im_3[lane] * gain_high;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: step rounding, saturation, output
+  // ---------------------------------------------------------------------------
+  logic signed [ReSumWidth-1:0] re_sum     [Lanes];
+  logic signed [ImSumWidth-1:0] im_sum     [Lanes];
+  pcn_iq_t     [     Lanes-1:0] out_sample;
+  logic        [     Lanes-1:0] out_clip;
+  logic        [ TimeWidth-1:0] out_index;
+  logic                         out_lost;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      re_sum[lane] = ((ReSumWidth'(re_high_4[lane]) <<< HalfWidth) +
+                      ReSumWidth'(re_low_4[lane]) + ReSumWidth'(Half)) >>> FracBits;
+      im_sum[lane] = ((ImSumWidth'(im_high_4[lane]) <<< HalfWidth) +
+                      ImSumWidth'(im_low_4[lane]) + ImSumWidth'(Half)) >>> FracBits;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_4) begin
+      out_index <= index_4;
+      out_lost  <= lost_4;
+      out_clip  <= clip_4;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        out_sample[lane].re <= saturate_re(re_sum[lane]);
+        out_sample[lane].im <= saturate_im(im_sum[lane]);
+      end
+    end
+  end
+
+  assign out_o = out_t'({out_index, out_sample, out_clip, out_lost});
+
+  // ---------------------------------------------------------------------------
+  // Valid pipeline
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_1     <= 1'b0;
+      valid_2     <= 1'b0;
+      valid_3     <= 1'b0;
+      valid_4     <= 1'b0;
+      out_valid_o <= 1'b0;
+    end else begin
+      valid_1     <= in_valid_i;
+      valid_2     <= valid_1;
+      valid_3     <= valid_2;
+      valid_4     <= valid_3;
+      out_valid_o <= valid_4;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic is_clipped(logic signed [RawWidth-1:0] value);
+    return (value == {1'b1, {(RawWidth - 1) {1'b0}}}) || (value == {1'b0, {(RawWidth - 1) {1'b1}}});
+  endfunction
+
+  function automatic logic signed [SampleWidth-1:0] saturate_re(
+      logic signed [ReSumWidth-1:0] value);
+    if (value > ReSumWidth'(2 ** (SampleWidth - 1) - 1))
+      return SampleWidth'(2 ** (SampleWidth - 1) - 1);
+    if (value < -ReSumWidth'(2 ** (SampleWidth - 1)))
+      return SampleWidth'(-(2 ** (SampleWidth - 1)));
+    return value[SampleWidth-1:0];
+  endfunction
+
+  function automatic logic signed [SampleWidth-1:0] saturate_im(
+      logic signed [ImSumWidth-1:0] value);
+    if (value > ImSumWidth'(2 ** (SampleWidth - 1) - 1))
+      return SampleWidth'(2 ** (SampleWidth - 1) - 1);
+    if (value < -ImSumWidth'(2 ** (SampleWidth - 1)))
+      return SampleWidth'(-(2 ** (SampleWidth - 1)));
+    return value[SampleWidth-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  if (InBits != TimeWidth + Samples * RawVecBits + 1 || Samples < 1) begin : g_bad_in
+    $error("pcn_condition: in_t is not a capture response");
+  end
+  if (OutBits != TimeWidth + Samples * (IqVecBits + NumAnt) + 1) begin : g_bad_out
+    $error("pcn_condition: out_t does not match in_t");
+  end
+
+`ifndef SYNTHESIS
+  a_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
+
+  a_no_extra :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
+      in_valid_i, Latency
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,200 @@
+// =============================================================================
+// pcn_fe_lane.sv : DC estimate, block power and clips of one antenna
+// =============================================================================
+
+module pcn_fe_lane
+  import pcn_pkg::*;
+#(
+    localparam int ClipCountWidth = 7
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          sample_valid_i,
+    input  pcn_raw_t                      sample_i,
+    input  logic                          measure_i,
+    input  logic                          restart_i,
+    input  logic                          dc_run_i,
+    output pcn_iq_t                       dc_o,
+    output logic                          block_valid_o,
+    output logic     [    PowerWidth-1:0] power_o,
+    output logic     [ClipCountWidth-1:0] clips_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int BlockSamples = 64;
+  localparam int BlockShift = $clog2(BlockSamples);
+  localparam int CountWidth = BlockShift;
+  localparam int SquareWidth = 2 * RawWidth - 1;
+  localparam int EnergyWidth = SquareWidth + 1 + BlockShift;
+  localparam int ExponentWidth = $clog2(EnergyWidth);
+  localparam int MantWidth = 8;
+  localparam int DcShift = 6;
+  localparam int DcAccWidth = SampleWidth + DcShift;
+
+  // 128 x 2^(k/8) rounded up, k = 1..7: a mantissa at or above entry k has a
+  // fraction of at least k/8
+  localparam logic [6:0][MantWidth-1:0] FracThreshold = {
+    8'd235, 8'd216, 8'd198, 8'd182, 8'd166, 8'd153, 8'd140
+  };
+
+  // ---------------------------------------------------------------------------
+  // DC estimator, leaky average with a 64-sample time constant
+  // ---------------------------------------------------------------------------
+  logic signed [DcAccWidth-1:0] dc_acc_re_q;
+  logic signed [DcAccWidth-1:0] dc_acc_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_acc_re_q <= '0;
+      dc_acc_im_q <= '0;
+    end else if (sample_valid_i && dc_run_i) begin
+      dc_acc_re_q <= dc_acc_re_q + DcAccWidth'($signed(
+          {sample_i.re, 4'b0000}
+      )) - DcAccWidth'(dc_o.re);
+      dc_acc_im_q <= dc_acc_im_q + DcAccWidth'($signed(
+          {sample_i.im, 4'b0000}
+      )) - DcAccWidth'(dc_o.im);
+    end
+  end
+
+  assign dc_o.re = dc_acc_re_q[DcAccWidth-1:DcShift];
+  assign dc_o.im = dc_acc_im_q[DcAccWidth-1:DcShift];
+
+  // ---------------------------------------------------------------------------
+  // Squares
+  // ---------------------------------------------------------------------------
+  logic                   square_valid_q;
+  logic [SquareWidth-1:0] square_re_q;
+  logic [SquareWidth-1:0] square_im_q;
+  logic                   square_clip_q;
+
+  always_ff @(posedge clk_i) begin
+    if (sample_valid_i && measure_i) begin
+      square_re_q   <= SquareWidth'(sample_i.re * sample_i.re);
+      square_im_q   <= SquareWidth'(sample_i.im * sample_i.im);
+      square_clip_q <= is_clipped(sample_i.re) || is_clipped(sample_i.im);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block accumulation
+  // ---------------------------------------------------------------------------
+  logic [    CountWidth-1:0] count_q;
+  logic [   EnergyWidth-1:0] energy_q;
+  logic [ClipCountWidth-1:0] clip_acc_q;
+  logic [   EnergyWidth-1:0] energy_next;
+  logic [ClipCountWidth-1:0] clip_next;
+  logic                      block_end;
+  logic                      norm_valid_q;
+  logic [   EnergyWidth-1:0] block_energy_q;
+  logic [ClipCountWidth-1:0] block_clips_q;
+
+  assign energy_next = energy_q + EnergyWidth'(square_re_q) + EnergyWidth'(square_im_q);
+  assign clip_next   = clip_acc_q + ClipCountWidth'(square_clip_q);
+  assign block_end   = square_valid_q && !restart_i && (count_q == CountWidth'(BlockSamples - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      square_valid_q <= 1'b0;
+      count_q        <= '0;
+      energy_q       <= '0;
+      clip_acc_q     <= '0;
+      norm_valid_q   <= 1'b0;
+    end else begin
+      square_valid_q <= sample_valid_i && measure_i;
+      norm_valid_q   <= block_end;
+      if (restart_i || block_end) begin
+        count_q    <= '0;
+        energy_q   <= '0;
+        clip_acc_q <= '0;
+      end else if (square_valid_q) begin
+        count_q    <= count_q + 1'b1;
+        energy_q   <= energy_next;
+        clip_acc_q <= clip_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (block_end) begin
+      block_energy_q <= energy_next;
+      block_clips_q  <= clip_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Normalization: exponent and 8-bit mantissa of the block energy
+  // ---------------------------------------------------------------------------
+  logic [ ExponentWidth-1:0] exponent;
+  logic [     MantWidth-1:0] mantissa;
+  logic                      power_valid_q;
+  logic [ ExponentWidth-1:0] exponent_q;
+  logic [     MantWidth-1:0] mantissa_q;
+  logic                      small_q;
+  logic [ClipCountWidth-1:0] clips_q;
+
+  always_comb begin
+    exponent = '0;
+    for (int bit_index = 0; bit_index < EnergyWidth; bit_index++) begin
+      if (block_energy_q[bit_index]) exponent = ExponentWidth'(bit_index);
+    end
+  end
+
+  assign mantissa = MantWidth'(EnergyWidth'(block_energy_q << (ExponentWidth'(EnergyWidth - 1) - exponent))
+                              >> (EnergyWidth - MantWidth));
+
+  always_ff @(posedge clk_i) begin
+    if (norm_valid_q) begin
+      exponent_q <= exponent;
+      mantissa_q <= mantissa;
+      small_q    <= exponent < ExponentWidth'(BlockShift);
+      clips_q    <= block_clips_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Power in 2^-3 log2 units of the mean, zero below a mean of one
+  // ---------------------------------------------------------------------------
+  logic [2:0] fraction;
+
+  always_comb begin
+    fraction = '0;
+    for (int step = 0; step < 7; step++) begin
+      if (mantissa_q >= FracThreshold[step]) fraction = 3'(step + 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_valid_q <= 1'b0;
+      block_valid_o <= 1'b0;
+      power_o       <= '0;
+      clips_o       <= '0;
+    end else begin
+      power_valid_q <= norm_valid_q;
+      block_valid_o <= power_valid_q;
+      if (power_valid_q) begin
+        power_o <= small_q ? '0 : PowerWidth'({exponent_q - ExponentWidth'(BlockShift), fraction});
+        clips_o <= clips_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic is_clipped(logic signed [RawWidth-1:0] value);
+    return (value == {1'b1, {(RawWidth - 1) {1'b0}}}) || (value == {1'b0, {(RawWidth - 1) {1'b1}}});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_block_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) norm_valid_q |=> !norm_valid_q [* 3]);
+`endif
+
+endmodule

@@ -1,0 +1,646 @@
+// =============================================================================
+// pcn_listen.sv : cyclic-prefix autocorrelator and peak detection
+// =============================================================================
+
+module pcn_listen
+  import pcn_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        sleep_i,
+    input  logic                        clear_i,
+    input  logic                        enable_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  pcn_cfg_t                    cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                        cur_valid_i,
+    input  pcn_iq_t                     cur_sample_i,
+    input  logic        [TimeWidth-1:0] cur_index_i,
+    input  logic                        old_valid_i,
+    input  pcn_raw_t                    old_sample_i,
+    input  logic        [TimeWidth-1:0] old_index_i,
+    input  pcn_iq_t                     old_dc_i,
+    output logic                        detect_valid_o,
+    output pcn_detect_t                 detect_o,
+    output logic                        pending_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Word widths
+  // ---------------------------------------------------------------------------
+  localparam int Window = CpLen;
+  localparam int Lag = FftSize;
+  localparam int PtrWidth = $clog2(Window);
+  localparam int FillWidth = PtrWidth + 1;
+  localparam int DiffWidth = SampleWidth + 1;
+  localparam int MulWidth = 2 * SampleWidth;
+  localparam int TermWidth = 32;
+  localparam int HistWidth = 3 * TermWidth;
+  localparam int SumWidth = TermWidth + PtrWidth;
+  localparam int ShiftWidth = $clog2(SumWidth);
+  localparam int PnWidth = 15;
+  localparam int GnWidth = PnWidth + 2;
+  localparam int SquareWidth = 2 * GnWidth;
+  localparam int AWidth = SquareWidth;
+  localparam int BWidth = 2 * PnWidth;
+  localparam int T2Width = 32;
+  localparam int T2BWidth = T2Width + BWidth;
+  localparam int CrossWidth = AWidth + BWidth;
+  localparam int AHalf = (AWidth + 1) / 2;
+  localparam int BHalf = BWidth / 2;
+  localparam int T2Half = T2Width / 2;
+  localparam int QuotWidth = 32;
+  localparam int RootWidth = QuotWidth / 2;
+  localparam int RemWidth = BWidth;
+  localparam int RootRemWidth = RootWidth + 2;
+  localparam int HoldWidth = 8;
+  localparam int MetricWidth = 16;
+
+  typedef logic signed [TermWidth-1:0] term_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [MulWidth-1:0] mul_t;
+
+  // ---------------------------------------------------------------------------
+  // Index alignment of the current and the delayed sample
+  // ---------------------------------------------------------------------------
+  logic                     accept;
+  logic                     old_held_q;
+  pcn_raw_t                 old_held_sample_q;
+  logic     [TimeWidth-1:0] old_held_index_q;
+  logic                     cur_held_q;
+  pcn_iq_t                  cur_held_sample_q;
+  logic     [TimeWidth-1:0] cur_held_index_q;
+  logic     [TimeWidth-1:0] index_gap;
+  logic                     both_held;
+  logic                     match;
+  logic                     launch;
+  logic                     drop_old;
+  logic                     drop_cur;
+
+  assign accept    = enable_i && !sleep_i && !clear_i;
+  assign both_held = old_held_q && cur_held_q;
+  assign index_gap = cur_held_index_q - old_held_index_q - TimeWidth'(Lag);
+  assign match     = both_held && (index_gap == '0);
+  assign launch    = match && accept;
+
+  // The partner of a sample that is behind in index never comes, so it goes
+  assign drop_old  = both_held && !match && !index_gap[TimeWidth-1];
+  assign drop_cur  = both_held && !match && index_gap[TimeWidth-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_held_q <= 1'b0;
+      cur_held_q <= 1'b0;
+    end else if (clear_i) begin
+      old_held_q <= 1'b0;
+      cur_held_q <= 1'b0;
+    end else begin
+      old_held_q <= (old_valid_i && accept) || (old_held_q && !launch && !drop_old);
+      cur_held_q <= (cur_valid_i && accept) || (cur_held_q && !launch && !drop_cur);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (old_valid_i && accept) begin
+      old_held_sample_q <= old_sample_i;
+      old_held_index_q  <= old_index_i;
+    end
+    if (cur_valid_i && accept) begin
+      cur_held_sample_q <= cur_sample_i;
+      cur_held_index_q  <= cur_index_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: delayed sample in raw x 16 units, history read
+  // ---------------------------------------------------------------------------
+  logic                        valid_1;
+  pcn_iq_t                     cur_1;
+  pcn_iq_t                     old_1;
+  logic        [TimeWidth-1:0] index_1;
+  logic                        subtract_1;
+  logic        [ PtrWidth-1:0] ptr_q;
+  logic        [FillWidth-1:0] fill_q;
+  logic signed [DiffWidth-1:0] old_re;
+  logic signed [DiffWidth-1:0] old_im;
+
+  assign old_re = DiffWidth'($signed({old_held_sample_q.re, 4'b0000})) - DiffWidth'(old_dc_i.re);
+  assign old_im = DiffWidth'($signed({old_held_sample_q.im, 4'b0000})) - DiffWidth'(old_dc_i.im);
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      cur_1      <= cur_held_sample_q;
+      old_1.re   <= saturate_sample(old_re);
+      old_1.im   <= saturate_sample(old_im);
+      index_1    <= cur_held_index_q;
+      subtract_1 <= fill_q == FillWidth'(Window);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: products, expiring history entry
+  // ---------------------------------------------------------------------------
+  logic                  valid_2;
+  mul_t                  re_re_2;
+  mul_t                  im_im_2;
+  mul_t                  im_re_2;
+  mul_t                  re_im_2;
+  mul_t                  cur_re_2;
+  mul_t                  cur_im_2;
+  mul_t                  old_re_2;
+  mul_t                  old_im_2;
+  logic  [TimeWidth-1:0] index_2;
+  term_t                 expire_re_2;
+  term_t                 expire_im_2;
+  logic  [TermWidth-1:0] expire_energy_2;
+  logic  [HistWidth-1:0] hist_rdata;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_1) begin
+      re_re_2 <= cur_1.re * old_1.re;
+      im_im_2 <= cur_1.im * old_1.im;
+      im_re_2 <= cur_1.im * old_1.re;
+      re_im_2 <= cur_1.re * old_1.im;
+      cur_re_2 <= cur_1.re * cur_1.re;
+      cur_im_2 <= cur_1.im * cur_1.im;
+      old_re_2 <= old_1.re * old_1.re;
+      old_im_2 <= old_1.im * old_1.im;
+      index_2 <= index_1;
+      {expire_re_2, expire_im_2, expire_energy_2} <= subtract_1 ? hist_rdata : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: correlation term y[t] conj(y[t - 1024]) and half energy
+  // ---------------------------------------------------------------------------
+  logic                  valid_3;
+  term_t                 term_re_3;
+  term_t                 term_im_3;
+  logic  [TermWidth-1:0] energy_3;
+  logic  [TimeWidth-1:0] index_3;
+  term_t                 expire_re_3;
+  term_t                 expire_im_3;
+  logic  [TermWidth-1:0] expire_energy_3;
+  logic  [  TermWidth:0] energy_sum;
+
+  assign energy_sum = (TermWidth + 1)'(cur_re_2) + (TermWidth + 1)'(cur_im_2) +
+                      (TermWidth + 1)'(old_re_2) + (TermWidth + 1)'(old_im_2);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_2) begin
+      term_re_3       <= saturate_term((MulWidth + 1)'(re_re_2) + (MulWidth + 1)'(im_im_2));
+      term_im_3       <= saturate_term((MulWidth + 1)'(im_re_2) - (MulWidth + 1)'(re_im_2));
+      energy_3        <= TermWidth'(energy_sum >> 1);
+      index_3         <= index_2;
+      expire_re_3     <= expire_re_2;
+      expire_im_3     <= expire_im_2;
+      expire_energy_3 <= expire_energy_2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: history write, recursive sums
+  // ---------------------------------------------------------------------------
+  logic                 valid_4;
+  sum_t                 gamma_re_q;
+  sum_t                 gamma_im_q;
+  logic [ SumWidth-1:0] phi_q;
+  logic [TimeWidth-1:0] index_4;
+  logic                 armed_4;
+  logic [FillWidth-1:0] fill_next;
+
+  assign fill_next = (fill_q == FillWidth'(Window)) ? fill_q : fill_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gamma_re_q <= '0;
+      gamma_im_q <= '0;
+      phi_q      <= '0;
+      ptr_q      <= '0;
+      fill_q     <= '0;
+    end else if (clear_i) begin
+      gamma_re_q <= '0;
+      gamma_im_q <= '0;
+      phi_q      <= '0;
+      fill_q     <= '0;
+    end else if (valid_3) begin
+      gamma_re_q <= gamma_re_q + SumWidth'(term_re_3) - SumWidth'(expire_re_3);
+      gamma_im_q <= gamma_im_q + SumWidth'(term_im_3) - SumWidth'(expire_im_3);
+      phi_q      <= phi_q + SumWidth'(energy_3) - SumWidth'(expire_energy_3);
+      ptr_q      <= ptr_q + 1'b1;
+      fill_q     <= fill_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_3) begin
+      index_4 <= index_3;
+      armed_4 <= fill_next == FillWidth'(Window);
+    end
+  end
+
+  // One launch every four cycles at most, so the read in stage 1 and the
+  // write in stage 4 never meet on the single port
+  pcn_ram_sp #(
+      .Depth(Window),
+      .Width(HistWidth)
+  ) u_history (
+      .clk_i   (clk_i),
+      .sleep_i (sleep_i),
+      .enable_i(launch || valid_3),
+      .write_i (valid_3),
+      .addr_i  (ptr_q),
+      .wdata_i ({term_re_3, term_im_3, energy_3}),
+      .rdata_o (hist_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: common shift of Gamma and Phi to a 15-bit Phi
+  // ---------------------------------------------------------------------------
+  logic                         valid_5;
+  logic signed [   GnWidth-1:0] gn_re_5;
+  logic signed [   GnWidth-1:0] gn_im_5;
+  logic        [   PnWidth-1:0] pn_5;
+  logic        [ TimeWidth-1:0] index_5;
+  logic                         armed_5;
+  logic        [ShiftWidth-1:0] shift;
+  sum_t                         gamma_re_shifted;
+  sum_t                         gamma_im_shifted;
+
+  always_comb begin
+    shift = '0;
+    for (int bit_index = PnWidth; bit_index < SumWidth; bit_index++) begin
+      if (phi_q[bit_index]) shift = ShiftWidth'(bit_index - PnWidth + 1);
+    end
+  end
+
+  assign gamma_re_shifted = gamma_re_q >>> shift;
+  assign gamma_im_shifted = gamma_im_q >>> shift;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_4) begin
+      gn_re_5 <= gamma_re_shifted[GnWidth-1:0];
+      gn_im_5 <= gamma_im_shifted[GnWidth-1:0];
+      pn_5    <= PnWidth'(phi_q >> shift);
+      index_5 <= index_4;
+      armed_5 <= armed_4;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: squares
+  // ---------------------------------------------------------------------------
+  logic                          valid_6;
+  logic signed [SquareWidth-1:0] gn_re_square_6;
+  logic signed [SquareWidth-1:0] gn_im_square_6;
+  logic        [     BWidth-1:0] b_6;
+  logic        [  TimeWidth-1:0] index_6;
+  logic                          armed_6;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_5) begin
+      gn_re_square_6 <= gn_re_5 * gn_re_5;
+      gn_im_square_6 <= gn_im_5 * gn_im_5;
+      b_6            <= pn_5 * pn_5;
+      index_6        <= index_5;
+      armed_6        <= armed_5;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: |Gamma|^2, THRESH^2 x Phi^2 partial products
+  // ---------------------------------------------------------------------------
+  logic                    valid_7;
+  logic [      AWidth-1:0] a_7;
+  logic [      BWidth-1:0] b_7;
+  logic [   TimeWidth-1:0] index_7;
+  logic                    armed_7;
+  logic [     T2Width-1:0] thresh_square_q;
+  logic [T2Half+BHalf-1:0] t2b_high_high_7;
+  logic [T2Half+BHalf-1:0] t2b_high_low_7;
+  logic [T2Half+BHalf-1:0] t2b_low_high_7;
+  logic [T2Half+BHalf-1:0] t2b_low_low_7;
+
+  always_ff @(posedge clk_i) begin
+    thresh_square_q <= cfg_i.listen_thresh * cfg_i.listen_thresh;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_6) begin
+      a_7             <= AWidth'(unsigned'(gn_re_square_6)) + AWidth'(unsigned'(gn_im_square_6));
+      b_7             <= b_6;
+      index_7         <= index_6;
+      armed_7         <= armed_6;
+      t2b_high_high_7 <= thresh_square_q[T2Width-1:T2Half] * b_6[BWidth-1:BHalf];
+      t2b_high_low_7  <= thresh_square_q[T2Width-1:T2Half] * b_6[BHalf-1:0];
+      t2b_low_high_7  <= thresh_square_q[T2Half-1:0] * b_6[BWidth-1:BHalf];
+      t2b_low_low_7   <= thresh_square_q[T2Half-1:0] * b_6[BHalf-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: THRESH^2 x Phi^2, cross products against the peak
+  // ---------------------------------------------------------------------------
+  logic                   valid_8;
+  logic [     AWidth-1:0] a_8;
+  logic [     BWidth-1:0] b_8;
+  logic [  TimeWidth-1:0] index_8;
+  logic                   armed_8;
+  logic [   T2BWidth-1:0] t2b_8;
+  logic [     AWidth-1:0] peak_a_q;
+  logic [     BWidth-1:0] peak_b_q;
+  logic [AHalf+BHalf-1:0] new_parts_8 [4];
+  logic [AHalf+BHalf-1:0] peak_parts_8[4];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_7) begin
+      a_8 <= a_7;
+      b_8 <= b_7;
+      index_8 <= index_7;
+      armed_8 <= armed_7;
+      t2b_8   <= (T2BWidth'(t2b_high_high_7) << (T2Half + BHalf)) +
+                 (T2BWidth'(t2b_high_low_7) << T2Half) +
+                 (T2BWidth'(t2b_low_high_7) << BHalf) + T2BWidth'(t2b_low_low_7);
+      new_parts_8[0] <= a_7[AWidth-1:AHalf] * peak_b_q[BWidth-1:BHalf];
+      new_parts_8[1] <= a_7[AWidth-1:AHalf] * peak_b_q[BHalf-1:0];
+      new_parts_8[2] <= a_7[AHalf-1:0] * peak_b_q[BWidth-1:BHalf];
+      new_parts_8[3] <= a_7[AHalf-1:0] * peak_b_q[BHalf-1:0];
+      peak_parts_8[0] <= peak_a_q[AWidth-1:AHalf] * b_7[BWidth-1:BHalf];
+      peak_parts_8[1] <= peak_a_q[AWidth-1:AHalf] * b_7[BHalf-1:0];
+      peak_parts_8[2] <= peak_a_q[AHalf-1:0] * b_7[BWidth-1:BHalf];
+      peak_parts_8[3] <= peak_a_q[AHalf-1:0] * b_7[BHalf-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 9: threshold test, cross sums
+  // ---------------------------------------------------------------------------
+  logic                  valid_9;
+  logic [    AWidth-1:0] a_9;
+  logic [    BWidth-1:0] b_9;
+  logic [ TimeWidth-1:0] index_9;
+  logic                  armed_9;
+  logic                  above_9;
+  logic [CrossWidth-1:0] new_cross_9;
+  logic [CrossWidth-1:0] peak_cross_9;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_8) begin
+      a_9          <= a_8;
+      b_9          <= b_8;
+      index_9      <= index_8;
+      armed_9      <= armed_8;
+      above_9      <= {a_8, 32'b0} > (AWidth + 32)'(t2b_8);
+      new_cross_9  <= join_parts(new_parts_8);
+      peak_cross_9 <= join_parts(peak_parts_8);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peak metric state
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    METRIC_IDLE,
+    METRIC_DIVIDE,
+    METRIC_ROOT
+  } metric_state_e;
+
+  metric_state_e                    metric_state_q;
+  logic                             metric_done_q;
+  logic          [             4:0] metric_count_q;
+  logic          [    RemWidth-1:0] remainder_q;
+  logic          [   QuotWidth-1:0] quotient_q;
+  logic          [RootRemWidth-1:0] root_rem_q;
+  logic          [   RootWidth-1:0] root_q;
+  logic          [ MetricWidth-1:0] metric_q;
+  logic          [      RemWidth:0] remainder_shifted;
+  logic                             quotient_bit;
+  logic          [RootRemWidth+1:0] root_rem_shifted;
+  logic          [RootRemWidth+1:0] root_trial;
+  logic                             root_bit;
+
+  // ---------------------------------------------------------------------------
+  // Stage 10: peak tracking
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PEAK_IDLE,
+    PEAK_CANDIDATE,
+    PEAK_CONFIRMED
+  } peak_state_e;
+
+  peak_state_e                 state_q;
+  logic        [HoldWidth-1:0] hold_count_q;
+  logic        [TimeWidth-1:0] peak_index_q;
+  logic                        report_q;
+  logic                        greater;
+  logic                        decide;
+  logic                        take;
+  logic                        confirm;
+  logic        [  HoldWidth:0] hold_next;
+
+  // A confirmed peak keeps its registers until its metric is reported
+  assign decide    = valid_9 && armed_9 && !report_q;
+  assign greater   = new_cross_9 > peak_cross_9;
+  assign hold_next = (HoldWidth + 1)'(hold_count_q) + 1'b1;
+
+  always_comb begin
+    take    = 1'b0;
+    confirm = 1'b0;
+    if (decide) begin
+      unique case (state_q)
+        PEAK_IDLE: take = above_9;
+        PEAK_CANDIDATE: begin
+          take    = greater;
+          confirm = !greater && (hold_next >= (HoldWidth + 1)'(cfg_i.holdoff));
+        end
+        default:   take = above_9 && greater;
+      endcase
+      if (take && cfg_i.holdoff == '0) confirm = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= PEAK_IDLE;
+      hold_count_q <= '0;
+      report_q     <= 1'b0;
+    end else if (clear_i) begin
+      state_q      <= PEAK_IDLE;
+      hold_count_q <= '0;
+      report_q     <= 1'b0;
+    end else begin
+      if (confirm) begin
+        state_q  <= PEAK_CONFIRMED;
+        report_q <= 1'b1;
+      end else if (take) begin
+        state_q <= PEAK_CANDIDATE;
+      end else if (valid_9 && state_q == PEAK_CONFIRMED && !above_9) begin
+        state_q <= PEAK_IDLE;
+      end
+
+      if (take) begin
+        hold_count_q <= '0;
+      end else if (decide && state_q == PEAK_CANDIDATE) begin
+        hold_count_q <= HoldWidth'(hold_next);
+      end
+
+      if (report_q && metric_done_q) begin
+        report_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      peak_a_q     <= a_9;
+      peak_b_q     <= b_9;
+      peak_index_q <= index_9;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peak metric: quotient A x 2^32 / B by shift and subtract, then its root
+  // ---------------------------------------------------------------------------
+  assign remainder_shifted = {remainder_q, 1'b0};
+  assign quotient_bit      = remainder_shifted >= (RemWidth + 1)'(peak_b_q);
+  assign root_rem_shifted  = {root_rem_q, quotient_q[QuotWidth-1-:2]};
+  assign root_trial        = (RootRemWidth + 2)'({root_q, 2'b01});
+  assign root_bit          = root_rem_shifted >= root_trial;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      metric_state_q <= METRIC_IDLE;
+      metric_done_q  <= 1'b0;
+      metric_count_q <= '0;
+    end else if (clear_i) begin
+      metric_state_q <= METRIC_IDLE;
+      metric_done_q  <= 1'b0;
+    end else if (take) begin
+      metric_done_q  <= a_9 >= AWidth'(b_9);
+      metric_state_q <= (a_9 >= AWidth'(b_9)) ? METRIC_IDLE : METRIC_DIVIDE;
+      metric_count_q <= 5'(QuotWidth - 1);
+    end else begin
+      unique case (metric_state_q)
+        METRIC_DIVIDE: begin
+          metric_count_q <= metric_count_q - 1'b1;
+          if (metric_count_q == '0) begin
+            metric_state_q <= METRIC_ROOT;
+            metric_count_q <= 5'(RootWidth - 1);
+          end
+        end
+        METRIC_ROOT: begin
+          metric_count_q <= metric_count_q - 1'b1;
+          if (metric_count_q == '0) begin
+            metric_state_q <= METRIC_IDLE;
+            metric_done_q  <= 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      remainder_q <= RemWidth'(a_9);
+      quotient_q  <= '0;
+      root_rem_q  <= '0;
+      root_q      <= '0;
+      metric_q    <= '1;
+    end else begin
+      unique case (metric_state_q)
+        METRIC_DIVIDE: begin
+          remainder_q <= RemWidth'(quotient_bit ? remainder_shifted - (RemWidth + 1)'(peak_b_q) :
+                                                  remainder_shifted);
+          quotient_q <= {quotient_q[QuotWidth-2:0], quotient_bit};
+        end
+        METRIC_ROOT: begin
+          root_rem_q <= RootRemWidth'(root_bit ? root_rem_shifted - root_trial : root_rem_shifted);
+          root_q     <= {root_q[RootWidth-2:0], root_bit};
+          quotient_q <= {quotient_q[QuotWidth-3:0], 2'b00};
+          if (metric_count_q == '0) metric_q <= {root_q[RootWidth-2:0], root_bit};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Report
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detect_valid_o <= 1'b0;
+    end else begin
+      detect_valid_o <= report_q && metric_done_q && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (report_q && metric_done_q) begin
+      detect_o.peak_index  <= peak_index_q;
+      detect_o.peak_metric <= metric_q;
+    end
+  end
+
+  assign pending_o = (state_q == PEAK_CANDIDATE) || report_q || detect_valid_o;
+
+  // ---------------------------------------------------------------------------
+  // Valid pipeline, cleared with the sums
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      {valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8, valid_9} <= '0;
+    end else if (clear_i) begin
+      {valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8, valid_9} <= '0;
+    end else begin
+      {valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8, valid_9} <= {
+        launch, valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic signed [SampleWidth-1:0] saturate_sample(
+      logic signed [DiffWidth-1:0] value);
+    if (value[DiffWidth-1] != value[DiffWidth-2]) begin
+      return {value[DiffWidth-1], {(SampleWidth - 1) {!value[DiffWidth-1]}}};
+    end
+    return value[SampleWidth-1:0];
+  endfunction
+
+  function automatic term_t saturate_term(logic signed [MulWidth:0] value);
+    if (value[MulWidth] != value[MulWidth-1]) begin
+      return {value[MulWidth], {(TermWidth - 1) {!value[MulWidth]}}};
+    end
+    return value[TermWidth-1:0];
+  endfunction
+
+  function automatic logic [CrossWidth-1:0] join_parts(logic [AHalf+BHalf-1:0] parts[4]);
+    return (CrossWidth'(parts[0]) << (AHalf + BHalf)) + (CrossWidth'(parts[1]) << AHalf) +
+           (CrossWidth'(parts[2]) << BHalf) + CrossWidth'(parts[3]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_launch_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch |=> !launch [* 3]);
+
+  // |Gamma| <= Phi + 128 keeps the shifted Gamma within 17 bits
+  a_gamma_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_4 |-> gamma_re_shifted == SumWidth'($signed(
+      gamma_re_shifted[GnWidth-1:0]
+  )) && gamma_im_shifted == SumWidth'($signed(
+      gamma_im_shifted[GnWidth-1:0]
+  )));
+
+  a_no_launch_asleep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch && sleep_i));
+`endif
+
+endmodule

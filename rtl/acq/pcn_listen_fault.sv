@@ -1,0 +1,96 @@
+// =============================================================================
+// pcn_listen_fault.sv : dead and saturated listen antenna, failover
+// =============================================================================
+
+module pcn_listen_fault
+  import pcn_pkg::*;
+#(
+    localparam int ClipCountWidth = 7
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    input  pcn_cfg_t                      cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          preroll_i,
+    input  logic                          check_i,
+    input  logic     [    PowerWidth-1:0] power_i,
+    input  logic     [ClipCountWidth-1:0] clips_i,
+    input  logic     [     GainWidth-1:0] gain_i,
+    output logic                          fault_o,
+    output logic     [     GainWidth-1:0] restore_gain_o,
+    output logic     [               1:0] listen_ant_o,
+    output logic                          hold_o,
+    output logic                          event_o
+);
+
+  localparam logic [GainWidth-1:0] InitGain = GainWidth'(64);
+
+  // ---------------------------------------------------------------------------
+  // Block classification
+  // ---------------------------------------------------------------------------
+  logic dead;
+  logic saturated;
+  logic in_range;
+
+  assign dead = (gain_i == cfg_i.agc_max_gain) && (power_i < PowerWidth'(cfg_i.fault_floor));
+  assign saturated = (gain_i == cfg_i.agc_min_gain) && (8'(clips_i) > cfg_i.fault_clip_limit);
+  assign in_range  = (power_i >= PowerWidth'(cfg_i.fault_floor)) &&
+                     (8'(clips_i) <= cfg_i.fault_clip_limit);
+  assign fault_o = check_i && !preroll_i && (dead || saturated);
+
+  // ---------------------------------------------------------------------------
+  // Next antenna of the mask, increasing order with wrap
+  // ---------------------------------------------------------------------------
+  logic [NumAnt-1:0] faulted_q;
+  logic [NumAnt-1:0] faulted_now;
+  logic [       1:0] next_ant;
+  logic              next_found;
+
+  assign faulted_now = faulted_q | (NumAnt'(1) << listen_ant_o);
+
+  always_comb begin
+    next_ant   = listen_ant_o;
+    next_found = 1'b0;
+    for (int offset = NumAnt - 1; offset >= 1; offset--) begin
+      if (cfg_i.ant_mask[2'(listen_ant_o+2'(offset))]) begin
+        next_ant   = 2'(listen_ant_o + 2'(offset));
+        next_found = 1'b1;
+      end
+    end
+    // An antenna that already failed ends the tour of the mask
+    if (faulted_q[next_ant]) next_found = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_gain_o <= InitGain;
+      listen_ant_o   <= '0;
+      hold_o         <= 1'b0;
+      faulted_q      <= '0;
+      event_o        <= 1'b0;
+    end else begin
+      event_o <= fault_o;
+      if (check_i && in_range) begin
+        restore_gain_o <= gain_i;
+      end
+
+      if (preroll_i) begin
+        listen_ant_o <= cfg_i.listen_ant;
+        hold_o       <= 1'b0;
+        faulted_q    <= '0;
+      end else if (fault_o) begin
+        faulted_q <= faulted_now;
+        if (cfg_i.failover_en && next_found) begin
+          listen_ant_o <= next_ant;
+        end else begin
+          hold_o <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
