@@ -582,7 +582,22 @@ module pcn_sequencer
   assign clk_en_o.receive = rx_active;
   assign clk_en_o.backend = rx_active;
 
-  assign ram_sleep_o.capture = !(acq_active || rx_active);
+  // The capture buffer writes the last pair of samples up to eight cycles
+  // after its writes are disabled, so its sleep waits one frame longer.
+  localparam int SleepDelay = 16;
+  logic [$clog2(SleepDelay+1)-1:0] capture_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_idle_q <= '0;
+    end else if (acq_active || rx_active) begin
+      capture_idle_q <= '0;
+    end else if (capture_idle_q != ($clog2(SleepDelay+1))'(SleepDelay)) begin
+      capture_idle_q <= capture_idle_q + 1'b1;
+    end
+  end
+
+  assign ram_sleep_o.capture = (capture_idle_q == ($clog2(SleepDelay+1))'(SleepDelay));
   assign ram_sleep_o.listen  = !acq_active;
   assign ram_sleep_o.receive = !rx_active;
   assign ram_sleep_o.backend = !rx_active;
