@@ -491,6 +491,8 @@ is the OR over all its input transfers. Internal words grow by
 one bit per radix-2 stage, so no stage can overflow. The output is
 ``saturate16(round(Y / 2^fft_exp))`` with ``fft_exp`` from the symbol
 descriptor (the block exponent), and ``sat`` marks a saturated bin.
+``sat_event_o`` counts only bins of antennas in the burst mask, because an
+excluded stuck antenna saturates by nature.
 
 5.10 pcn_specbuf
 ----------------

@@ -381,7 +381,11 @@ module pcn_fft
   // ---------------------------------------------------------------------------
   // Saturation event
   // ---------------------------------------------------------------------------
+  // Antennas left out of the burst (a stuck lane, for example) do not count
   logic sat_seen_q;
+  logic sat_counted;
+
+  assign sat_counted = out_o.sat && out_o.desc.ctx.ant_mask[out_o.ant];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,9 +396,9 @@ module pcn_fft
       if (out_pop) begin
         if (out_o.final_sample) begin
           sat_seen_q  <= 1'b0;
-          sat_event_o <= sat_seen_q || out_o.sat;
+          sat_event_o <= sat_seen_q || sat_counted;
         end else begin
-          sat_seen_q <= sat_seen_q || out_o.sat;
+          sat_seen_q <= sat_seen_q || sat_counted;
         end
       end
     end

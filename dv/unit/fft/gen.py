@@ -123,9 +123,13 @@ def main():
                 out_re, out_im, sat = fft_bittrue.fft_block(x_re, x_im, fft_exp)
                 reference = np.fft.fft(x_re + 1j * x_im) / float(1 << fft_exp)
                 results.append((out_re, out_im, sat, reference))
-            any_sat = int(any(r[2].any() for r in results))
             fields = descriptor(rng, kind, fft_exp, number)
-            desc_file.write(" ".join(str(v) for v in fields) + f" {sqnr_min:.1f} {any_sat}\n")
+            any_sat = int(any(r[2].any() for r in results))
+            # Only antennas of the burst mask raise the saturation event
+            mask = fields[3]
+            event = int(any(r[2].any() for ant, r in enumerate(results) if (mask >> ant) & 1))
+            desc_file.write(" ".join(str(v) for v in fields) +
+                            f" {sqnr_min:.1f} {any_sat} {event}\n")
 
             for p in range(FFT_SIZE * NUM_ANT):
                 ant = p % NUM_ANT

@@ -73,6 +73,7 @@ module tb_fft;
   pcn_sym_desc_t block_desc    [MaxBlocks];
   real           block_sqnr_min[MaxBlocks];
   bit            block_sat     [MaxBlocks];
+  bit            block_event   [MaxBlocks];
   int            in_re         [       ];
   int            in_im         [       ];
   int            exp_re        [       ];
@@ -96,6 +97,7 @@ module tb_fft;
     int fd_out;
     int fields[15];
     int sat_flag;
+    int event_flag;
     real sqnr_min;
     int total;
 
@@ -111,7 +113,7 @@ module tb_fft;
       for (int f = 0; f < 15; f++) begin
         void'($fscanf(fd_desc, "%d", fields[f]));
       end
-      void'($fscanf(fd_desc, "%f %d", sqnr_min, sat_flag));
+      void'($fscanf(fd_desc, "%f %d %d", sqnr_min, sat_flag, event_flag));
       block_desc[b]                   = '0;
       block_desc[b].ctx.tag           = TagWidth'(fields[0]);
       block_desc[b].ctx.mcs           = pcn_mcs_e'(fields[1]);
@@ -130,6 +132,7 @@ module tb_fft;
       block_desc[b].lost              = fields[14][0];
       block_sqnr_min[b]               = sqnr_min;
       block_sat[b]                    = sat_flag[0];
+      block_event[b]                  = event_flag[0];
     end
 
     total   = num_blocks * BlockLength;
@@ -352,7 +355,7 @@ module tb_fft;
         if (out_pos == BlockLength - 1) begin
           close_block();
           event_due      <= 1'b1;
-          event_expected <= block_sat[out_block];
+          event_expected <= block_event[out_block];
           out_block++;
           out_pos       = 0;
           mismatches    = 0;
@@ -465,7 +468,7 @@ module tb_fft;
 
   function automatic int count_sat_blocks();
     int count = 0;
-    for (int b = 0; b < num_blocks; b++) count += int'(block_sat[b]);
+    for (int b = 0; b < num_blocks; b++) count += int'(block_event[b]);
     return count;
   endfunction
 
