@@ -39,6 +39,8 @@ The estimator is built from the modules below.
      - Point store and four-tap inner-region interpolator
    * - ``pcn_chest_rotate``
      - Table rotator, 10-bit angle, 1.15 cosine and sine
+   * - ``pcn_chest_slope``
+     - Queue and sum of the tracking slope updates
    * - ``pcn_chest_pkg``
      - Job, context and memory word types of the estimator
    * - ``pcn_chest_tables``
@@ -189,11 +191,11 @@ gain ``(1 + cos(2 pi tau / 1024)) / 2``, which is 0.990 at 32 samples
 
 The training symbol starts when its integer-offset result (matched by tag)
 is held and the beat pipeline is empty. It issues 740 jobs (two runs of 369
-bins and two run ends) at one per cycle. The last memory write follows the
-last job by eight cycles, and ``CSI_ref`` is ready four cycles after that. The first
-data subcarrier is therefore sent about 800 cycles after the integer-offset
-result when its bin is already written (975 cycles measured with a random
-read grant of 80 %).
+bins and two run ends) at one per cycle while the read port grants. The
+last memory write follows the last job by eight cycles, and ``CSI_ref`` is
+ready four cycles after that. The first data subcarrier of the burst leaves
+about 800 cycles after the integer-offset result when its bin is already
+written, and 975 cycles were measured with a read grant of 80 %.
 
 5 Inner region
 ==============
@@ -367,8 +369,36 @@ given below.
 A drifting offset leaves a constant lag of drift / Ki, as for any
 second-order loop.
 
-9 Verification
-==============
+9 Implementation
+================
+
+Synthesis of each unit on its own at the ASAP7 slow corner with a
+2,778 ps clock gives the estimates below. Both leave more than half of the
+period as slack.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 20 35
+
+   * - Unit
+     - Cells
+     - Registers
+     - Estimated period
+   * - ``pcn_chest``
+     - 59,391
+     - 11,646
+     - 1,088 ps
+   * - ``pcn_track``
+     - 17,211
+     - 1,993
+     - 961 ps
+
+The estimate memory is 738 words of 160 bits in 15 macros of 256 x 32.
+The point store (13 points of four antennas), the queues and the symbol
+contexts are in flops.
+
+10 Verification
+===============
 
 ``dv/unit/chest`` holds the unit test. ``gen.py`` builds six bursts of
 training and data spectra through a 25-tap exponential multipath channel

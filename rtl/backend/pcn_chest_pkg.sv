@@ -1,0 +1,99 @@
+// =============================================================================
+// pcn_chest_pkg.sv : channel estimator job and context types
+// =============================================================================
+
+package pcn_chest_pkg;
+
+  import pcn_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int NumTrain = 2 * NumTrainHalf;
+  localparam int AddrWidth = 10;
+  localparam int PointWidth = 4;
+  localparam int TargetWidth = 8;
+  localparam int NumInner = 142;
+  localparam int NumAnchors = 4;
+  localparam int NumInnerPilots = 9;
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    JOB_TRAIN   = 3'd0,
+    JOB_RUN_END = 3'd1,
+    JOB_OUTER   = 3'd2,
+    JOB_ANCHOR  = 3'd3,
+    JOB_PILOT   = 3'd4,
+    JOB_INNER   = 3'd5,
+    JOB_ZERO    = 3'd6
+  } job_kind_e;
+
+  typedef struct packed {
+    job_kind_e                   kind;
+    logic signed [FreqWidth-1:0] freq;
+    logic [BinWidth-1:0]         bin;
+    logic [AddrWidth-1:0]        addr;
+    logic [PointWidth-1:0]       point;
+    logic [TargetWidth-1:0]      target;
+    logic                        pilot;
+    logic                        pilot_sign;
+    logic                        first;
+    logic                        final_bin;
+    logic                        release_slot;
+    logic                        last;
+    logic                        ctx_sel;
+  } job_t;
+
+  // ---------------------------------------------------------------------------
+  // Stored estimate, one word per trained bin
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CsiWidth-1:0] csi;
+    pcn_iq_vec_t         h;
+  } est_word_t;
+
+  // ---------------------------------------------------------------------------
+  // Symbol context, two in flight
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    pcn_sym_desc_t                desc;
+    logic                         slot;
+    logic [1:0]                   quarter;
+    logic signed [AngleWidth-1:0] slope;
+    logic [AngleWidth-1:0]        backoff_step;
+    logic                         order;
+  } sym_ctx_t;
+
+  typedef enum logic [1:0] {
+    MODE_TRAIN = 2'd0,
+    MODE_DATA  = 2'd1,
+    MODE_ZERO  = 2'd2
+  } gen_mode_e;
+
+  function automatic logic needs_spectrum(job_kind_e kind);
+    return kind inside {JOB_TRAIN, JOB_OUTER, JOB_PILOT, JOB_INNER};
+  endfunction
+
+  function automatic logic makes_output(job_kind_e kind);
+    return kind inside {JOB_OUTER, JOB_INNER, JOB_ZERO};
+  endfunction
+
+  function automatic logic is_training(job_kind_e kind);
+    return kind inside {JOB_TRAIN, JOB_RUN_END};
+  endfunction
+
+  // Used index u, 0 at f = -440, skipping DC
+  function automatic logic [BinWidth-1:0] used_index(logic signed [FreqWidth-1:0] freq);
+    return freq[FreqWidth-1] ? BinWidth'(freq) + BinWidth'(UsedHalf)
+                             : BinWidth'(freq) + BinWidth'(UsedHalf - 1);
+  endfunction
+
+  // Row of a trained bin in the estimate memory
+  function automatic logic [AddrWidth-1:0] train_addr(logic signed [FreqWidth-1:0] freq);
+    return freq[FreqWidth-1] ? AddrWidth'(freq) + AddrWidth'(UsedHalf + NumTrainHalf)
+                             : AddrWidth'(freq) - AddrWidth'(TrainLow);
+  endfunction
+
+endpackage

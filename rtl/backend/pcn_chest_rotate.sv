@@ -1,0 +1,121 @@
+// =============================================================================
+// pcn_chest_rotate.sv : table rotator for estimates
+// =============================================================================
+
+module pcn_chest_rotate
+  import pcn_pkg::*;
+(
+    input  logic                     clk_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Datapath only, the reset qualifies the assertion
+    input  logic                     rst_ni,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                     valid_i,
+    input  pcn_iq_t                  value_i,
+    input  logic    [AngleWidth-1:0] angle_i,
+    output pcn_iq_t                  value_o
+);
+
+  localparam int TableBits = 10;
+  localparam int Frac = 15;
+  localparam int ProdWidth = 2 * SampleWidth;
+  localparam int SumWidth = ProdWidth + 1;
+  localparam int RoundBits = AngleWidth - TableBits;
+
+  // ---------------------------------------------------------------------------
+  // Cosine and sine
+  // ---------------------------------------------------------------------------
+  logic        [  TableBits-1:0] step;
+  logic        [            1:0] quadrant;
+  logic        [  TableBits-3:0] fine;
+  logic signed [SampleWidth-1:0] rise;
+  logic signed [SampleWidth-1:0] fall;
+  logic signed [SampleWidth-1:0] cosine_d;
+  logic signed [SampleWidth-1:0] sine_d;
+
+  assign step     = TableBits'((angle_i + AngleWidth'(1 << (RoundBits - 1))) >> RoundBits);
+  assign quadrant = step[TableBits-1-:2];
+  assign fine     = step[TableBits-3:0];
+  assign rise     = $signed(pcn_chest_tables::quarter_sine({1'b0, fine}));
+  assign fall     = $signed(pcn_chest_tables::quarter_sine(9'd256 - {1'b0, fine}));
+
+  always_comb begin
+    unique case (quadrant)
+      2'd0: begin
+        cosine_d = fall;
+        sine_d   = rise;
+      end
+      2'd1: begin
+        cosine_d = -rise;
+        sine_d   = fall;
+      end
+      2'd2: begin
+        cosine_d = -fall;
+        sine_d   = -rise;
+      end
+      default: begin
+        cosine_d = rise;
+        sine_d   = -fall;
+      end
+    endcase
+  end
+
+  logic signed [SampleWidth-1:0] cosine_q;
+  logic signed [SampleWidth-1:0] sine_q;
+  pcn_iq_t                       value_q;
+
+  always_ff @(posedge clk_i) begin
+    cosine_q <= cosine_d;
+    sine_q   <= sine_d;
+    value_q  <= value_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Products
+  // ---------------------------------------------------------------------------
+  logic signed [ProdWidth-1:0] re_cos_q;
+  logic signed [ProdWidth-1:0] im_sin_q;
+  logic signed [ProdWidth-1:0] re_sin_q;
+  logic signed [ProdWidth-1:0] im_cos_q;
+
+  always_ff @(posedge clk_i) begin
+    re_cos_q <= value_q.re * cosine_q;
+    im_sin_q <= value_q.im * sine_q;
+    re_sin_q <= value_q.re * sine_q;
+    im_cos_q <= value_q.im * cosine_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round and saturate
+  // ---------------------------------------------------------------------------
+  localparam logic signed [SumWidth-1:0] Half = SumWidth'(1) <<< (Frac - 1);
+
+  function automatic logic signed [SampleWidth-1:0] saturate(logic signed [SumWidth-1:0] sum);
+    logic signed [SumWidth-1:0] scaled;
+    scaled = (sum + Half) >>> Frac;
+    if (scaled > SumWidth'(32767)) begin
+      return SampleWidth'(32767);
+    end else if (scaled < -SumWidth'(32768)) begin
+      return SampleWidth'(-32768);
+    end
+    return SampleWidth'(scaled);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    value_o.re <= saturate(SumWidth'(re_cos_q) - SumWidth'(im_sin_q));
+    value_o.im <= saturate(SumWidth'(re_sin_q) + SumWidth'(im_cos_q));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  output_known_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !$isunknown(
+      {value_i, angle_i}
+  ) |-> ##3 !$isunknown(
+      value_o
+  ));
+`endif
+
+endmodule

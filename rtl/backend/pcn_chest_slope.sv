@@ -1,0 +1,102 @@
+// =============================================================================
+// pcn_chest_slope.sv : queue and sum of tracking slope updates
+// =============================================================================
+
+module pcn_chest_slope
+  import pcn_pkg::*;
+#(
+    parameter type slope_t = pcn_slope_upd_t,
+    parameter int  Depth   = 4
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         clear_i,
+    input  logic        [  TagWidth-1:0] burst_tag_i,
+    input  logic        [ NsymWidth-1:0] burst_nsym_i,
+    input  logic                         start_i,
+    input  logic        [ NsymWidth-1:0] index_i,
+    input  logic                         slope_valid_i,
+    input  slope_t                       slope_i,
+    output logic signed [AngleWidth-1:0] slope_sum_o,
+    output logic        [ NsymWidth-1:0] applied_index_o
+);
+
+  localparam int CountWidth = $clog2(Depth + 1);
+  localparam int PtrWidth = $clog2(Depth);
+  // Updates apply from symbol m + 2, so symbols 1 and 2 never wait
+  localparam logic [NsymWidth-1:0] FirstApplied = NsymWidth'(2);
+
+  slope_t                  fifo_q          [Depth];
+  logic   [CountWidth-1:0] count_q;
+  logic   [  PtrWidth-1:0] rd_q;
+  logic   [  PtrWidth-1:0] wr_q;
+  logic   [ NsymWidth-1:0] started_index_q;
+  logic                    push;
+  logic                    pop;
+  logic                    apply;
+  slope_t                  head;
+
+  // ---------------------------------------------------------------------------
+  // Queue
+  // ---------------------------------------------------------------------------
+  // An update is applied once the symbol before its apply index has taken
+  // its slope, and one of an older burst is dropped.
+  assign head = fifo_q[rd_q];
+  assign push = slope_valid_i && !clear_i && (slope_i.tag == burst_tag_i)
+             && (slope_i.apply_index <= burst_nsym_i);
+  assign apply = (count_q != '0) && (head.tag == burst_tag_i)
+              && (head.apply_index <= started_index_q + 1'b1);
+  assign pop = (count_q != '0) && ((head.tag != burst_tag_i) || apply);
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      fifo_q[wr_q] <= slope_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q         <= '0;
+      rd_q            <= '0;
+      wr_q            <= '0;
+      started_index_q <= '0;
+      slope_sum_o     <= '0;
+      applied_index_o <= '0;
+    end else if (clear_i) begin
+      count_q         <= '0;
+      rd_q            <= '0;
+      wr_q            <= '0;
+      started_index_q <= '0;
+      slope_sum_o     <= '0;
+      applied_index_o <= FirstApplied;
+    end else begin
+      count_q <= count_q + CountWidth'(push) - CountWidth'(pop);
+      if (push) begin
+        wr_q <= wr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_q <= rd_q + 1'b1;
+      end
+      if (apply) begin
+        slope_sum_o     <= slope_sum_o + head.slope;
+        applied_index_o <= head.apply_index;
+      end
+      if (start_i) begin
+        started_index_q <= index_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> count_q < CountWidth'(Depth));
+
+  in_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apply |-> head.apply_index > applied_index_o);
+`endif
+
+endmodule

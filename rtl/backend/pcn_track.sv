@@ -1,0 +1,419 @@
+// =============================================================================
+// pcn_track.sv : common phase and slope tracking loop
+// =============================================================================
+
+module pcn_track
+  import pcn_pkg::*;
+#(
+    parameter type pilot_t = pcn_pilot_t,
+    parameter type nco_t   = pcn_nco_upd_t,
+    parameter type slope_t = pcn_slope_upd_t
+) (
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  logic   pilot_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // A symbol ends on its 55th pilot, so the pilot's first and final flags are not read
+    input  pilot_t pilot_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic   nco_valid_o,
+    output nco_t   nco_o,
+    output logic   slope_valid_o,
+    output slope_t slope_o
+);
+
+  localparam int CountWidth = 6;
+  localparam int CpeWidth = SampleWidth + 6;
+  localparam int ProdWidth = 2 * SampleWidth + 1;
+  localparam int PairWidth = ProdWidth + 6;
+  localparam int CordicWidth = 20;
+  localparam int CordicIter = 16;
+  localparam int FitBits = CordicWidth - 2;
+  localparam int FreqGain = 52429;
+  localparam int FreqShift = 10;
+  localparam int SlopeFrac = 4;
+  localparam int SlopeIntWidth = 24;
+  localparam int PilotSpan = PilotSpacing;
+  localparam logic [CountWidth-1:0] LastPilot = CountWidth'(NumPilots - 1);
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: pilot times its polarity
+  // ---------------------------------------------------------------------------
+  logic                           p1_valid_q;
+  logic                           p1_first_q;
+  logic                           p1_last_q;
+  pcn_iq_t                        p1_value_q;
+  logic signed   [ FreqWidth-1:0] p1_freq_q;
+  logic          [CountWidth-1:0] count_q;
+  pcn_sym_desc_t                  p1_desc_q;
+
+  function automatic logic signed [SampleWidth-1:0] negate(logic signed [SampleWidth-1:0] value);
+    return (value == SampleWidth'(-32768)) ? SampleWidth'(32767) : -value;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p1_first_q <= 1'b0;
+      p1_last_q  <= 1'b0;
+      count_q    <= '0;
+    end else begin
+      p1_valid_q <= pilot_valid_i;
+      if (pilot_valid_i) begin
+        p1_first_q <= (count_q == '0);
+        p1_last_q  <= (count_q == LastPilot);
+        count_q    <= (count_q == LastPilot) ? '0 : count_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pilot_valid_i) begin
+      p1_freq_q <= pilot_i.freq;
+      p1_desc_q <= pilot_i.desc;
+      if (pilot_i.pilot_sign) begin
+        p1_value_q.re <= negate(pilot_i.value.re);
+        p1_value_q.im <= negate(pilot_i.value.im);
+      end else begin
+        p1_value_q <= pilot_i.value;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: products with the pilot one spacing below
+  // ---------------------------------------------------------------------------
+  logic                          prev_valid_q;
+  pcn_iq_t                       prev_value_q;
+  logic signed   [FreqWidth-1:0] prev_freq_q;
+
+  logic                          p2_valid_q;
+  logic                          p2_last_q;
+  logic                          p2_first_q;
+  logic                          p2_pair_q;
+  pcn_iq_t                       p2_value_q;
+  logic signed   [ProdWidth-1:0] p2_rr_q;
+  logic signed   [ProdWidth-1:0] p2_ii_q;
+  logic signed   [ProdWidth-1:0] p2_ir_q;
+  logic signed   [ProdWidth-1:0] p2_ri_q;
+  pcn_sym_desc_t                 p2_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+      p2_valid_q   <= 1'b0;
+      p2_last_q    <= 1'b0;
+      p2_first_q   <= 1'b0;
+      p2_pair_q    <= 1'b0;
+    end else begin
+      p2_valid_q <= p1_valid_q;
+      if (p1_valid_q) begin
+        p2_last_q <= p1_last_q;
+        p2_first_q <= p1_first_q;
+        p2_pair_q    <= !p1_first_q && prev_valid_q
+                     && (p1_freq_q == prev_freq_q + FreqWidth'(PilotSpan));
+        prev_valid_q <= !p1_last_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) begin
+      prev_value_q <= p1_value_q;
+      prev_freq_q  <= p1_freq_q;
+      p2_value_q   <= p1_value_q;
+      p2_desc_q    <= p1_desc_q;
+      p2_rr_q      <= ProdWidth'(p1_value_q.re * prev_value_q.re);
+      p2_ii_q      <= ProdWidth'(p1_value_q.im * prev_value_q.im);
+      p2_ir_q      <= ProdWidth'(p1_value_q.im * prev_value_q.re);
+      p2_ri_q      <= ProdWidth'(p1_value_q.re * prev_value_q.im);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: sums over the symbol
+  // ---------------------------------------------------------------------------
+  logic signed [ CpeWidth-1:0] cpe_re_q;
+  logic signed [ CpeWidth-1:0] cpe_im_q;
+  logic signed [PairWidth-1:0] pair_re_q;
+  logic signed [PairWidth-1:0] pair_im_q;
+
+  logic signed [ CpeWidth-1:0] cpe_re_next;
+  logic signed [ CpeWidth-1:0] cpe_im_next;
+  logic signed [PairWidth-1:0] pair_re_next;
+  logic signed [PairWidth-1:0] pair_im_next;
+
+  always_comb begin
+    cpe_re_next  = (p2_first_q ? '0 : cpe_re_q) + CpeWidth'(p2_value_q.re);
+    cpe_im_next  = (p2_first_q ? '0 : cpe_im_q) + CpeWidth'(p2_value_q.im);
+    pair_re_next = p2_first_q ? '0 : pair_re_q;
+    pair_im_next = p2_first_q ? '0 : pair_im_q;
+    if (p2_pair_q) begin
+      pair_re_next = pair_re_next + PairWidth'(p2_rr_q) + PairWidth'(p2_ii_q);
+      pair_im_next = pair_im_next + PairWidth'(p2_ir_q) - PairWidth'(p2_ri_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p2_valid_q) begin
+      cpe_re_q  <= cpe_re_next;
+      cpe_im_q  <= cpe_im_next;
+      pair_re_q <= pair_re_next;
+      pair_im_q <= pair_im_next;
+    end
+  end
+
+  // Symbol done, sums kept while the next symbol accumulates
+  logic          done_q;
+  pcn_sym_desc_t done_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= p2_valid_q && p2_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p2_valid_q && p2_last_q) begin
+      done_desc_q <= p2_desc_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Normalization for the CORDIC
+  // ---------------------------------------------------------------------------
+  function automatic int top_bit(logic [PairWidth-1:0] value);
+    int position;
+    position = 0;
+    for (int bit_index = 0; bit_index < PairWidth; bit_index++) begin
+      if (value[bit_index]) begin
+        position = bit_index;
+      end
+    end
+    return position;
+  endfunction
+
+  function automatic logic [PairWidth-1:0] magnitude(logic signed [PairWidth-1:0] value);
+    return value[PairWidth-1] ? PairWidth'(-value) : PairWidth'(value);
+  endfunction
+
+  logic                        norm_valid_q;
+  logic signed [PairWidth-1:0] norm_cpe_re_q;
+  logic signed [PairWidth-1:0] norm_cpe_im_q;
+  logic signed [PairWidth-1:0] norm_pair_re_q;
+  logic signed [PairWidth-1:0] norm_pair_im_q;
+  logic        [          5:0] cpe_shift_q;
+  logic        [          5:0] pair_shift_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      norm_valid_q <= 1'b0;
+    end else begin
+      norm_valid_q <= done_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_q) begin
+      int cpe_top;
+      int pair_top;
+      cpe_top  = top_bit(magnitude(PairWidth'(cpe_re_q)) | magnitude(PairWidth'(cpe_im_q)));
+      pair_top = top_bit(magnitude(pair_re_q) | magnitude(pair_im_q));
+      cpe_shift_q    <= (cpe_top > FitBits - 1) ? 6'(cpe_top - (FitBits - 1)) : '0;
+      pair_shift_q   <= (pair_top > FitBits - 1) ? 6'(pair_top - (FitBits - 1)) : '0;
+      norm_cpe_re_q  <= PairWidth'(cpe_re_q);
+      norm_cpe_im_q  <= PairWidth'(cpe_im_q);
+      norm_pair_re_q <= pair_re_q;
+      norm_pair_im_q <= pair_im_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Angles, common phase first and slope second
+  // ---------------------------------------------------------------------------
+  logic                          cordic_in_valid;
+  logic signed [CordicWidth-1:0] cordic_in_x;
+  logic signed [CordicWidth-1:0] cordic_in_y;
+  logic                          second_q;
+  logic                          cordic_out_valid;
+  logic        [ AngleWidth-1:0] cordic_angle;
+  logic                          angle_second_q;
+  logic signed [ AngleWidth-1:0] theta_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+    end else begin
+      second_q <= norm_valid_q;
+    end
+  end
+
+  assign cordic_in_valid = norm_valid_q || second_q;
+  assign cordic_in_x = norm_valid_q ? CordicWidth'(norm_cpe_re_q >>> cpe_shift_q)
+                                    : CordicWidth'(norm_pair_re_q >>> pair_shift_q);
+  assign cordic_in_y = norm_valid_q ? CordicWidth'(norm_cpe_im_q >>> cpe_shift_q)
+                                    : CordicWidth'(norm_pair_im_q >>> pair_shift_q);
+
+  // verilator lint_off PINCONNECTEMPTY
+  // Vectoring mode, only the angle is used
+  pcn_cordic #(
+      .Width     (CordicWidth),
+      .Iterations(CordicIter),
+      .Vectoring (1'b1)
+  ) u_cordic (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cordic_in_valid),
+      .in_x_i     (cordic_in_x),
+      .in_y_i     (cordic_in_y),
+      .in_angle_i ('0),
+      .out_valid_o(cordic_out_valid),
+      .out_x_o    (),
+      .out_y_o    (),
+      .out_angle_o(cordic_angle)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  logic angle_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      angle_second_q <= 1'b0;
+    end else if (cordic_out_valid) begin
+      angle_second_q <= !angle_second_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cordic_out_valid && !angle_second_q) begin
+      theta_q <= $signed(cordic_angle);
+    end
+  end
+
+  assign angle_ready = cordic_out_valid && angle_second_q;
+
+  // ---------------------------------------------------------------------------
+  // Loop filter
+  // ---------------------------------------------------------------------------
+  // Phase in 2^-16 turns per symbol, slope in 2^-20 turns per subcarrier
+  // (the pair angle spans 16 subcarriers). Frequency is kept per sample,
+  // so Ki x theta / 1280 becomes theta x 52429 / 2^10 in 2^-32 turns.
+  logic                              loop_valid_q;
+  logic signed   [   AngleWidth-1:0] loop_theta_q;
+  logic signed   [   AngleWidth-1:0] loop_alpha_q;
+  logic signed   [  AngleWidth+17:0] freq_prod_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // Pilots come from data symbols only, so kind and last are not read
+  pcn_sym_desc_t                     loop_desc_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic signed   [   PhaseWidth-1:0] freq_q;
+  logic signed   [SlopeIntWidth-1:0] slope_int_q;
+  logic          [     TagWidth-1:0] tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_valid_q <= 1'b0;
+    end else begin
+      loop_valid_q <= angle_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (angle_ready) begin
+      loop_theta_q <= theta_q;
+      loop_alpha_q <= $signed(cordic_angle);
+      freq_prod_q  <= (AngleWidth + 18)'(theta_q) * (AngleWidth + 18)'(FreqGain);
+      loop_desc_q  <= done_desc_q;
+    end
+  end
+
+  logic                            restart;
+  logic                            hold;
+  logic        [              3:0] kp;
+  logic        [              3:0] ki;
+  logic signed [   PhaseWidth-1:0] freq_base;
+  logic signed [   PhaseWidth-1:0] freq_next;
+  logic signed [   PhaseWidth-1:0] phase_step;
+  logic signed [SlopeIntWidth-1:0] alpha_wide;
+  logic signed [SlopeIntWidth-1:0] slope_base;
+  logic signed [SlopeIntWidth-1:0] slope_next;
+  logic signed [SlopeIntWidth-1:0] slope_step;
+  logic signed [SlopeIntWidth-1:0] slope_rounded;
+
+  assign restart       = (loop_desc_q.index == NsymWidth'(1)) || (loop_desc_q.ctx.tag != tag_q);
+  assign hold          = loop_desc_q.lost;
+  assign kp            = loop_desc_q.ctx.loop_kp_shift;
+  assign ki            = loop_desc_q.ctx.loop_ki_shift;
+  assign freq_base     = restart ? '0 : freq_q;
+  assign slope_base    = restart ? '0 : slope_int_q;
+  assign alpha_wide    = SlopeIntWidth'(loop_alpha_q);
+
+  assign freq_next     = freq_base + PhaseWidth'(freq_prod_q >>> (FreqShift + int'(ki)));
+  assign phase_step    = (PhaseWidth'(loop_theta_q) <<< 16) >>> kp;
+  assign slope_next    = slope_base + (alpha_wide >>> ki);
+  assign slope_step    = slope_next + (alpha_wide >>> kp);
+  assign slope_rounded = (slope_step + SlopeIntWidth'(1 << (SlopeFrac - 1))) >>> SlopeFrac;
+
+  function automatic logic signed [AngleWidth-1:0] saturate(logic signed [SlopeIntWidth-1:0] value);
+    if (value > SlopeIntWidth'(32767)) begin
+      return AngleWidth'(32767);
+    end else if (value < -SlopeIntWidth'(32768)) begin
+      return AngleWidth'(-32768);
+    end
+    return AngleWidth'(value);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_q        <= '0;
+      slope_int_q   <= '0;
+      tag_q         <= '0;
+      nco_valid_o   <= 1'b0;
+      slope_valid_o <= 1'b0;
+      nco_o         <= '0;
+      slope_o       <= '0;
+    end else begin
+      nco_valid_o   <= loop_valid_q;
+      slope_valid_o <= loop_valid_q;
+      if (loop_valid_q) begin
+        tag_q               <= loop_desc_q.ctx.tag;
+        nco_o.tag           <= loop_desc_q.ctx.tag;
+        nco_o.apply_index   <= loop_desc_q.index + NsymWidth'(3);
+        slope_o.tag         <= loop_desc_q.ctx.tag;
+        slope_o.apply_index <= loop_desc_q.index + NsymWidth'(2);
+        if (hold) begin
+          freq_q        <= freq_base;
+          slope_int_q   <= slope_base;
+          nco_o.freq    <= freq_base;
+          nco_o.phase   <= '0;
+          slope_o.slope <= '0;
+        end else begin
+          freq_q        <= freq_next;
+          slope_int_q   <= slope_next;
+          nco_o.freq    <= freq_next;
+          nco_o.phase   <= phase_step;
+          slope_o.slope <= saturate(slope_rounded);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  one_symbol_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pilot_valid_i && (count_q != '0) |-> pilot_i.desc.index == p1_desc_q.index);
+
+  updates_paired_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nco_valid_o == slope_valid_o);
+
+  finish_before_next_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> !norm_valid_q && !second_q);
+`endif
+
+endmodule
