@@ -39,7 +39,7 @@ The modules and their storage are listed below.
      - registers
    * - ``pcn_llr_out``
      - Skid buffer, AXI4-Stream port, job completion
-     - 825 x 64 SRAM, 2 + 3 beat queues
+     - 825 x 64 SRAM, 2 + 4 beat queues
    * - ``pcn_csr``
      - APB4 registers, snapshot, counters, interrupt
      - registers
@@ -98,8 +98,9 @@ Newton step ``r1 = r0 (2 - m r0)`` follows, with ``2 - m r0`` truncated to
 the equalizer then sends a zero value.
 
 The seed error is at most 2^-8.8, so the Newton result is low by at most
-2^-17.6 in relative terms. A sweep of 200,000 random inputs and every power
-of two gave a worst relative error of 5.5 x 10^-6 (2^-17.5) after rounding.
+2^-17.6 in relative terms. A bit-true sweep of the same arithmetic over
+200,000 random inputs and every power of two gave a worst relative error of
+5.5 x 10^-6 (2^-17.5) after rounding.
 The unit has a fixed latency of seven cycles, takes one input per cycle and
 carries a side-band word (type parameter ``user_t``) alongside.
 
@@ -244,7 +245,7 @@ The beat attributes are formed as listed below.
 ---------------
 
 The skid buffer is an 825 x 64 single-port RAM (``pcn_ram_sp``) between a
-2-beat input queue and a 3-beat output queue, all in order. One RAM access
+2-beat input queue and a 4-beat output queue, all in order. One RAM access
 is made per cycle, chosen as follows:
 
 * A beat at the head of the input queue goes straight to the output queue
@@ -360,7 +361,8 @@ Both unit tests run in the simulator and in Verilator and close with
        the request spacing and that nothing is lost or duplicated. Requests
        arrive with random gaps, and the sink applies random backpressure at
        changing rates and three stalls of 7,000 cycles that fill the skid
-       buffer
+       buffer. A reset in the middle of a job follows (stream idle during
+       it), and the job then runs again from its start
    * - ``dv/unit/csr``
      - A register model runs beside the register file and every output is
        compared in every cycle. Directed parts cover reset values, access
