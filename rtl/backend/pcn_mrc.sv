@@ -51,6 +51,7 @@ module pcn_mrc
 
   // PAM scale sqrt(2(M-1)/3) as mantissa in [2^15, 2^16) and its exponent
   localparam logic [ScaleWidth-1:0] ScaleUnit = 16'd32768;  // 1, 2^15
+  localparam logic [ScaleWidth-1:0] ScaleQpsk = 16'd46341;  // sqrt(2), 2^15
   localparam logic [ScaleWidth-1:0] ScaleQam16 = 16'd51811;  // sqrt(10), 2^14
   localparam logic [ScaleWidth-1:0] ScaleQam64 = 16'd53090;  // sqrt(42), 2^13
   localparam logic [ScaleWidth-1:0] ScaleQam256 = 16'd53405;  // sqrt(170), 2^12
@@ -288,7 +289,7 @@ module pcn_mrc
     end else begin
       case (recip_out_user.mcs)
         MCS_QPSK: begin
-          scale     = ScaleUnit;
+          scale     = ScaleQpsk;
           scale_exp = 4'd15;
         end
         MCS_QAM16: begin

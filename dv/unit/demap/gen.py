@@ -12,7 +12,7 @@ NUM_ANT = 4
 NUM_DATA = 825
 NUM_PILOTS = 55
 BITS = {0: 2, 1: 4, 2: 6, 3: 8}
-PAM_SCALE = {0: 1.0, 1: math.sqrt(10.0), 2: math.sqrt(42.0), 3: math.sqrt(170.0)}
+PAM_SCALE = {0: math.sqrt(2.0), 1: math.sqrt(10.0), 2: math.sqrt(42.0), 3: math.sqrt(170.0)}
 VALUE_MAX = 2 ** 15 - 1
 VALUE_MIN = -(2 ** 15)
 
