@@ -427,6 +427,7 @@ package pcn_pkg;
     pcn_iq_vec_t           dc;
     logic [TagWidth-1:0]   done_tag;
     logic                  done_lost;
+    logic [TagWidth-1:0]   next_tag;
   } pcn_live_status_t;
 
   // ---------------------------------------------------------------------------

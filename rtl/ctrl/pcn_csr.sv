@@ -181,12 +181,11 @@ module pcn_csr
   localparam int CntFftSat = 4;
   localparam int CntExcluded = 5;
 
-  localparam int QueueFull = 8;
 
   // ---------------------------------------------------------------------------
   // APB access
   // ---------------------------------------------------------------------------
-  logic                  ready_q;
+  logic                  apb_ready;
   logic                  access;
   logic                  write;
   logic                  read;
@@ -196,16 +195,12 @@ module pcn_csr
   logic                  read_only;
   logic  [DataWidth-1:0] read_value;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
+  // The released reset is itself the output of a synchronizer flop, so it
+  // marks the first cycle after release without a further register.
+  assign apb_ready = rst_ni;
 
   assign word   = paddr_i[AddrWidth-1:2];
-  assign access = psel_i && penable_i && ready_q;
+  assign access = psel_i && penable_i && apb_ready;
   assign write  = access && pwrite_i && mapped && !read_only;
   assign read   = access && !pwrite_i && mapped;
 
@@ -240,8 +235,6 @@ module pcn_csr
 
   logic                count_clear;
   logic                job_push_q;
-  logic [TagWidth-1:0] next_tag_q;
-  logic                push_accepted;
 
   assign count_clear = write && word == WordRxCtrl && pstrb_i[0] && pwdata_i[CntClearBit];
 
@@ -250,20 +243,6 @@ module pcn_csr
       job_push_q <= 1'b0;
     end else begin
       job_push_q <= write && word == WordRxJob;
-    end
-  end
-
-  // The tag counter mirrors the queue's own: a push with a zero length or
-  // symbol count, or one that meets eight queued jobs, is dropped and takes
-  // no tag.
-  assign push_accepted = job_push_q && (job_o.window_len != '0) && (job_o.nsym != '0) &&
-      (live_i.queue_count != 4'(QueueFull));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_tag_q <= '0;
-    end else if (push_accepted) begin
-      next_tag_q <= next_tag_q + TagWidth'(1);
     end
   end
 
@@ -455,7 +434,7 @@ module pcn_csr
         WordId:          read_value = IdValue;
         WordQueueStatus: begin
           read_value[3:0]   = live_i.queue_count;
-          read_value[6:4]   = next_tag_q;
+          read_value[6:4]   = live_i.next_tag;
           read_value[10:8]  = live_i.acq_state;
           read_value[13:12] = live_i.rx_state;
           read_value[18:16] = live_i.acq_tag;
@@ -500,7 +479,7 @@ module pcn_csr
     end
   end
 
-  assign pready_o  = ready_q;
+  assign pready_o  = apb_ready;
   assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
   assign prdata_o  = read ? read_value : '0;
 
@@ -527,7 +506,7 @@ module pcn_csr
   else $error("interrupt differs from enabled status");
 
   a_no_response_in_reset :
-  assert property (@(posedge clk_i) !ready_q |-> !pslverr_o && prdata_o == '0)
+  assert property (@(posedge clk_i) !apb_ready |-> !pslverr_o && prdata_o == '0)
   else $error("response while in reset");
 `endif
 

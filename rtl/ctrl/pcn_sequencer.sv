@@ -559,6 +559,7 @@ module pcn_sequencer
   assign live_o.dc           = dc_i;
   assign live_o.done_tag     = done_tag_q;
   assign live_o.done_lost    = done_lost_q;
+  assign live_o.next_tag     = next_tag;
 
   // ===========================================================================
   // Clock enables and SRAM sleep

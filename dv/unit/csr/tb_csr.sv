@@ -204,7 +204,6 @@ module tb_csr;
   pcn_sync_status_t        model_published;
   pcn_sync_status_t        model_snapshot;
   logic                    model_pending;
-  logic             [ 2:0] model_next_tag;
   logic                    model_push;
 
   function automatic void model_reset();
@@ -219,7 +218,6 @@ module tb_csr;
     model_published = '0;
     model_snapshot  = '0;
     model_pending   = 1'b0;
-    model_next_tag  = '0;
     model_push      = 1'b0;
     for (int c = 0; c < NumCounters; c++) begin
       model_count[c] = '0;
@@ -236,7 +234,7 @@ module tb_csr;
       'h000: value = 32'h5043_4E01;
       'h014: begin
         value[3:0]   = live.queue_count;
-        value[6:4]   = model_next_tag;
+        value[6:4]   = live.next_tag;
         value[10:8]  = live.acq_state;
         value[13:12] = live.rx_state;
         value[18:16] = live.acq_tag;
@@ -346,6 +344,8 @@ module tb_csr;
       bit          clear_counts;
       bit          push_next;
 
+      // Transfers are accepted from the first cycle after reset release
+      model_ready = 1'b1;
       offset    = int'({paddr[11:2], 2'b00});
       access    = psel && penable && model_ready;
       mapped    = regs.exists(offset);
@@ -397,11 +397,6 @@ module tb_csr;
         events.job_done,
         events.false_alarm
       };
-
-      if (model_push && model_job().window_len != 0 && model_job().nsym != 0 &&
-          live.queue_count != 8) begin
-        model_next_tag = model_next_tag + 3'd1;
-      end
 
       if (access && pwrite && mapped && !read_only) begin
         case (regs[offset].kind)
@@ -488,6 +483,7 @@ module tb_csr;
     value.step_db      = 6'($urandom);
     value.done_tag     = 3'($urandom);
     value.done_lost    = 1'($urandom);
+    value.next_tag     = 3'($urandom);
     return value;
   endfunction
 
@@ -700,7 +696,7 @@ module tb_csr;
                 {3'd0, 1'b1, 28'd0} | (32'(live.queue_count)) |
                 (32'(live.acq_state) << 8) | (32'(live.rx_state) << 12) |
                 (32'(live.acq_tag) << 16) | (32'(live.rx_tag) << 20) |
-                (32'(live.listen_ant) << 24) | (32'(model_next_tag) << 4),
+                (32'(live.listen_ant) << 24) | (32'(live.next_tag) << 4),
                 "pending set");
     read_expect('h040, first.timing_index, "timing of the first status");
 
