@@ -351,8 +351,10 @@ module pcn_track
   assign slope_base    = restart ? '0 : slope_int_q;
   assign alpha_wide    = SlopeIntWidth'(loop_alpha_q);
 
-  assign freq_next     = freq_base + PhaseWidth'(freq_prod_q >>> (FreqShift + int'(ki)));
-  assign phase_step    = (PhaseWidth'(loop_theta_q) <<< 16) >>> kp;
+  // The NCO adds its loop terms to the rotation, so a measured residual is
+  // fed back with the opposite sign.
+  assign freq_next     = freq_base - PhaseWidth'(freq_prod_q >>> (FreqShift + int'(ki)));
+  assign phase_step    = -((PhaseWidth'(loop_theta_q) <<< 16) >>> kp);
   assign slope_next    = slope_base + (alpha_wide >>> ki);
   assign slope_step    = slope_next + (alpha_wide >>> kp);
   assign slope_rounded = (slope_step + SlopeIntWidth'(1 << (SlopeFrac - 1))) >>> SlopeFrac;

@@ -646,7 +646,8 @@ module tb_chest;
         est_slope += est_step[m];
       end
       truth = phase0 + offset * (real'(m) + 511.5 / 1280.0);
-      theta = truth - phase_acc - 511.5 * freq_now;
+      // The NCO adds its phase and rate to the rotation it applies
+      theta = truth + phase_acc + 511.5 * freq_now;
       alpha = slope0 + drift * real'(m) - est_slope;
 
       for (int j = 0; j < NumPilots; j++) begin
@@ -729,7 +730,7 @@ module tb_chest;
     end
     final_theta    = theta;
     final_alpha    = alpha;
-    final_freq_err = freq_now * 1280.0 - offset;
+    final_freq_err = freq_now * 1280.0 + offset;
   endtask
 
   initial begin
