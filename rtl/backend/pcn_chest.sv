@@ -353,14 +353,42 @@ module pcn_chest
     end
   end
 
+  // A lost symbol needs no reads, so it can finish before the FFT has
+  // written all its bins. Its release waits until the slot is complete.
+  localparam logic [10:0] SlotFull = 11'(FftSize);
+
+  logic       want_release;
+  logic       want_slot;
+  logic [1:0] release_pending_q;
+  logic [1:0] release_ready;
+
+  assign want_release = (pop && head.release_slot) || (start_training && !train_ok)
+                     || (start && !(desc.kind inside {SYM_TRAINING, SYM_DATA}));
+  assign want_slot    = pop ? ctx_q[head.ctx_sel].slot : sym_i.slot;
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_release
+    assign release_ready[slot] = release_pending_q[slot] && (progress_i[slot] == SlotFull);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      release_o      <= 1'b0;
-      release_slot_o <= 1'b0;
+      release_pending_q <= '0;
+      release_o         <= 1'b0;
+      release_slot_o    <= 1'b0;
     end else begin
-      release_o      <= (pop && head.release_slot) || (start_training && !train_ok)
-                     || (start && !(desc.kind inside {SYM_TRAINING, SYM_DATA}));
-      release_slot_o <= pop ? ctx_q[head.ctx_sel].slot : sym_i.slot;
+      release_o <= 1'b0;
+      if (release_ready[0]) begin
+        release_pending_q[0] <= 1'b0;
+        release_o            <= 1'b1;
+        release_slot_o       <= 1'b0;
+      end else if (release_ready[1]) begin
+        release_pending_q[1] <= 1'b0;
+        release_o            <= 1'b1;
+        release_slot_o       <= 1'b1;
+      end
+      if (want_release) begin
+        release_pending_q[want_slot] <= 1'b1;
+      end
     end
   end
 
