@@ -24,15 +24,16 @@ sim_run_random = $(SIM_BIN) sim -f $(1) --top $(2) --seed $(3) \
 # Latches, combinational loops, undriven and multiply driven nets are refused.
 # $(call elab_check,TOP,FILELIST,TRUSTED_FILES)
 elab_check = $(SYN_BIN) lint --top $(1) --rules chip --no-latches \
-             --gate pcn_clock_gate $(foreach f,$(3),--ours $(f)) \
+             --blackbox pcn_clock_gate $(foreach f,$(3),--ours $(f)) \
              --empty-blackboxes -f $(2)
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout
 # -----------------------------------------------------------------------------
 SYN_SCRIPT := $(TOOLS_DIR)/synth.tcl
-# $(call synth_run,OUTDIR)
-synth_run = $(SYN_BIN) $(SYN_SCRIPT) $(1)
+SYN_THREADS ?= $(shell nproc)
+# $(call synth_run,OUTDIR FILELIST)
+synth_run = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(SYN_THREADS)
 PNR_EXE   := $(shell command -v $(PNR_BIN) 2>/dev/null)
 
 TOOL_VERSIONS = $(SIM_BIN) --version; $(SYN_BIN) --version | head -1; \
