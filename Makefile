@@ -55,9 +55,11 @@ lint-slang: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
+# The clock gate is read as a port view, because its latch is intended.
 elab: | $(BUILD)
-	$(call elab_check,$(TOP),$(RTL_F),$(wildcard rtl/macros/*.sv)) > $(BUILD)/elab.log 2>&1 || \
-	  { cat $(BUILD)/elab.log; exit 1; }
+	grep -v pcn_clock_gate.sv $(RTL_F) > $(BUILD)/elab.f
+	$(call elab_check,$(TOP),$(BUILD)/elab.f,lint/pcn_clock_gate_box.sv $(wildcard rtl/macros/*.sv)) \
+	  > $(BUILD)/elab.log 2>&1 || { cat $(BUILD)/elab.log; exit 1; }
 	@tail -3 $(BUILD)/elab.log
 
 # -----------------------------------------------------------------------------

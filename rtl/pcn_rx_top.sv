@@ -49,6 +49,7 @@ module pcn_rx_top
   logic        clk_fine;
   logic        clk_receive;
   logic        clk_backend;
+  logic        fine_busy;
 
   pcn_reset_sync u_reset_sync (
     .clk_i      (clk_i),
@@ -71,9 +72,10 @@ module pcn_rx_top
     .clk_o        (clk_listen)
   );
 
+  // The engine drains responses of an aborted search while busy
   pcn_clock_gate u_gate_fine (
     .clk_i        (clk_i),
-    .enable_i     (clk_en.fine),
+    .enable_i     (clk_en.fine | fine_busy),
     .test_enable_i(test_mode_i),
     .clk_o        (clk_fine)
   );
@@ -160,7 +162,6 @@ module pcn_rx_top
   logic                  fine_abort;
   logic                  fine_rsp_valid;
   pcn_search_rsp_t       fine_rsp;
-  logic                  fine_busy;
 
   // receive chain
   logic                  burst_valid;
@@ -597,8 +598,6 @@ module pcn_rx_top
   a_no_tvalid_in_reset : assert property (@(posedge clk_i)
     !rst_n |-> !m_axis_tvalid_o);
 
-  a_fine_only_in_search : assert property (@(posedge clk_i) disable iff (!rst_n)
-    fine_busy |-> clk_en.fine);
 
   a_fault_known : assert property (@(posedge clk_i) disable iff (!rst_n)
     !$isunknown(fault));

@@ -111,7 +111,8 @@ module pcn_ram_sp #(
         end
       end
 
-      assign rdata_o = bank_rdata[bank_sel_q][Width-1:0];
+      // Depths that are not a power of two leave bank codes without a bank
+      assign rdata_o = (32'(bank_sel_q) < Banks) ? bank_rdata[bank_sel_q][Width-1:0] : '0;
     end else begin : g_bank_direct
       assign rdata_o = bank_rdata[0][Width-1:0];
     end
