@@ -78,8 +78,10 @@ forward and backward samples are shifted into the windows at up to one per
 cycle. Then 383 steps follow. A step takes four cycles, one per antenna,
 and in every cycle each lane l multiplies forward element l by backward
 element l of that antenna without conjugate and adds the product to its P1
-accumulator of that antenna. Between steps both windows shift by one
-sample. After the last step the lane pipeline drains (5 cycles) and the
+accumulator of that antenna. The four accumulators of a lane form a ring
+that turns once per cycle, so the adder always finds the current antenna at
+the head and needs no select. Between steps both windows shift by one
+sample. After the last step the lane pipeline drains (6 cycles) and the
 lanes are unloaded towards lane 0, one candidate per cycle, into the arg
 max. The windows of the next pass load during the drain and the unload.
 
@@ -94,9 +96,10 @@ with one pair of squarers per engine.
 
 The arg max forms ``num = sum_a |P1_a|^2`` and ``den = sum_a R_a^2`` over
 the antennas of ``ant_mask`` for one candidate per cycle and compares
-``num_c x den_b`` with ``num_b x den_c`` exactly. The comparison takes four
-cycles from reading a best to writing it back, so four bests are kept and
-candidates go to them in turn. After the last candidate the bests 1 to 3
+``num_c x den_b`` with ``num_b x den_c`` exactly. The comparison takes five
+cycles from reading a best to writing it back (a register stage after the
+read, three multiplier stages and the compare), so five bests are kept and
+candidates go to them in turn. After the last candidate the bests 1 to 4
 are folded into best 0. On equal M the lower candidate index wins, which
 gives the same winner as a scan in candidate order. A candidate with
 ``den = 0`` (every masked sample zero) is taken as 0 / 1.
@@ -195,7 +198,8 @@ registers the partial products, then the row sums, then the total
 
 The table gives the phases of a search with ``SEARCH_WIN = 64`` when every
 sample is already written, as measured in the unit test with a response
-latency of 5 cycles. Cycles count from the accepted request.
+latency of 7 cycles (2 in the capture buffer and 5 in conditioning). Cycles
+count from the accepted request.
 
 .. list-table::
    :header-rows: 1
@@ -205,31 +209,31 @@ latency of 5 cycles. Cycles count from the accepted request.
      - Ends at cycle
      - Length
    * - First window load (16 pairs per direction on two ports each)
-     - 79
-     - 79
+     - 81
+     - 81
    * - Pass 1, 383 steps of 4 cycles
-     - 1,611
+     - 1,613
      - 1,532
    * - Drain, unload, second window load
-     - 1,649
+     - 1,651
      - 38
    * - Pass 2
-     - 3,181
+     - 3,183
      - 1,532
    * - Drain, unload, arg max pipeline and fold
-     - 3,242
-     - 61
+     - 3,253
+     - 70
    * - P2 reads and sums (128 pairs on four ports)
-     - 3,508
-     - 266
+     - 3,522
+     - 269
    * - Products, normalization, CORDIC, response
-     - 3,544
-     - 36
+     - 3,559
+     - 37
 
-The worst figure over every test case is 3,547 cycles, against the limit of
+The worst figure over every test case is 3,561 cycles, against the limit of
 3,650. With ``SEARCH_WIN <= 32`` one pass is left out and the search takes
-about 2,530 cycles. The response latency adds to the first window load and
-to P2 only. The test gives 3,540 cycles at a latency of 1 and 3,603 at 27.
+about 2,540 cycles. The response latency adds to the first window load and
+to P2 only. The test gives 3,551 cycles at a latency of 1 and 3,612 at 27.
 
 1.8 Abort and idle
 ------------------
@@ -240,6 +244,32 @@ registers and turns every tag in flight into a drop. No response follows.
 accepted by the capture buffer have returned, so the engine clock must run
 while ``busy_o`` is high. Between searches every control register holds
 its reset value or a value that the next request overwrites.
+
+1.9 Implementation
+------------------
+
+Synthesis of ``pcn_fine_sync`` alone for the ASAP7 RVT cells at the slow
+corner, with a 2,778 ps clock and no port constraints, gave the figures
+below. Timing is the estimate of the synthesis run, not of a layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Value
+   * - Cells
+     - 296,179
+   * - Registers
+     - 64,072
+   * - Area
+     - 43,438 um^2
+   * - Worst setup slack
+     - +54 ps (lane accumulator add)
+
+The registers are mostly the windows (8,192 bits), the lane accumulators
+(10,496 bits), the two stream queues (8,192 bits, kept in flops because
+they are written and read in the same cycle) and the arg max pipeline.
 
 2 CORDIC
 ========

@@ -153,10 +153,13 @@ module pcn_cordic #(
   data_t   y_q[Iterations+1];
   zangle_t z_q[Iterations+1];
 
+  // Stages load only behind a valid input, which keeps idle lanes quiet
   always_ff @(posedge clk_i) begin
-    x_q[0] <= x_fold;
-    y_q[0] <= y_fold;
-    z_q[0] <= z_fold;
+    if (in_valid_i) begin
+      x_q[0] <= x_fold;
+      y_q[0] <= y_fold;
+      z_q[0] <= z_fold;
+    end
   end
 
   for (genvar step = 0; step < Iterations; step++) begin : g_step
@@ -170,14 +173,16 @@ module pcn_cordic #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (turn_down) begin
-        x_q[step+1] <= x_q[step] + (y_q[step] >>> step);
-        y_q[step+1] <= y_q[step] - (x_q[step] >>> step);
-        z_q[step+1] <= z_q[step] + Atan;
-      end else begin
-        x_q[step+1] <= x_q[step] - (y_q[step] >>> step);
-        y_q[step+1] <= y_q[step] + (x_q[step] >>> step);
-        z_q[step+1] <= z_q[step] - Atan;
+      if (valid_q[step]) begin
+        if (turn_down) begin
+          x_q[step+1] <= x_q[step] + (y_q[step] >>> step);
+          y_q[step+1] <= y_q[step] - (x_q[step] >>> step);
+          z_q[step+1] <= z_q[step] + Atan;
+        end else begin
+          x_q[step+1] <= x_q[step] - (y_q[step] >>> step);
+          y_q[step+1] <= y_q[step] + (x_q[step] >>> step);
+          z_q[step+1] <= z_q[step] - Atan;
+        end
       end
     end
   end
@@ -194,11 +199,13 @@ module pcn_cordic #(
   zangle_t                        z_gain_q;
 
   always_ff @(posedge clk_i) begin
-    x_high_q <= ProductWidth'(x_q[Iterations]) * $signed({1'b0, GainHigh});
-    x_low_q  <= ProductWidth'(x_q[Iterations]) * $signed({1'b0, GainLow});
-    y_high_q <= ProductWidth'(y_q[Iterations]) * $signed({1'b0, GainHigh});
-    y_low_q  <= ProductWidth'(y_q[Iterations]) * $signed({1'b0, GainLow});
-    z_gain_q <= z_q[Iterations];
+    if (valid_q[Iterations]) begin
+      x_high_q <= ProductWidth'(x_q[Iterations]) * $signed({1'b0, GainHigh});
+      x_low_q  <= ProductWidth'(x_q[Iterations]) * $signed({1'b0, GainLow});
+      y_high_q <= ProductWidth'(y_q[Iterations]) * $signed({1'b0, GainHigh});
+      y_low_q  <= ProductWidth'(y_q[Iterations]) * $signed({1'b0, GainLow});
+      z_gain_q <= z_q[Iterations];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -230,9 +237,11 @@ module pcn_cordic #(
   endfunction
 
   always_ff @(posedge clk_i) begin
-    out_x_o     <= saturate(x_scaled);
-    out_y_o     <= saturate(y_scaled);
-    out_angle_o <= z_rounded;
+    if (valid_q[Iterations+1]) begin
+      out_x_o     <= saturate(x_scaled);
+      out_y_o     <= saturate(y_scaled);
+      out_angle_o <= z_rounded;
+    end
   end
 
   // ---------------------------------------------------------------------------

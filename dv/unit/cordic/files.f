@@ -1,0 +1,3 @@
+rtl/common/pcn_pkg.sv
+rtl/common/pcn_cordic.sv
+dv/unit/cordic/tb_cordic.sv

@@ -1,0 +1,173 @@
+// =============================================================================
+// pcn_fine_clip.sv : clip counts of every candidate span
+// =============================================================================
+
+module pcn_fine_clip #(
+    localparam int NumAnt     = pcn_pkg::NumAnt,
+    localparam int TimeWidth  = pcn_pkg::TimeWidth,
+    localparam int ClipWidth  = pcn_pkg::ClipWidth,
+    localparam int IndexWidth = 6
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 start_i,
+    input  logic [ TimeWidth-1:0]                first_i,
+    input  logic [           6:0]                search_win_i,
+    // responses in any order
+    input  logic                                 rsp_valid_i,
+    input  logic [ TimeWidth-1:0]                rsp_index_i,
+    input  logic [           1:0][   NumAnt-1:0] rsp_clip_i,
+    input  logic                                 abort_i,
+    // count at one candidate
+    input  logic                                 query_i,
+    input  logic [IndexWidth-1:0]                query_index_i,
+    output logic                                 count_valid_o,
+    output logic [    NumAnt-1:0][ClipWidth-1:0] count_o
+);
+
+  import pcn_pkg::*;
+
+  localparam int Span = FftSize - 1;
+  localparam int MapWidth = SearchCandidates;
+
+  // ---------------------------------------------------------------------------
+  // Sample offsets
+  // ---------------------------------------------------------------------------
+  // The span of candidate k is the span of candidate 0 less the first k
+  // samples (head map) plus the k samples after it (tail map).
+  logic [TimeWidth-1:0] first_q;
+  logic [          6:0] win_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      first_q <= first_i;
+      win_q   <= search_win_i;
+    end
+  end
+
+  logic                      stage_valid_q;
+  logic [1:0][TimeWidth-1:0] offset_q;
+  logic [1:0][   NumAnt-1:0] clip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= rsp_valid_i && !abort_i && !start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_i) begin
+      offset_q[0] <= rsp_index_i - first_q;
+      offset_q[1] <= rsp_index_i - first_q + TimeWidth'(1);
+      clip_q      <= rsp_clip_i;
+    end
+  end
+
+  logic [1:0] in_base;
+  logic [1:0] in_head;
+  logic [1:0] in_tail;
+  logic [1:0][TimeWidth-1:0] tail_offset;
+
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    assign tail_offset[half] = offset_q[half] - TimeWidth'(Span);
+    assign in_base[half] = offset_q[half] < TimeWidth'(Span);
+    assign in_head[half] = offset_q[half] < TimeWidth'(win_q - 7'd1);
+    assign in_tail[half] = tail_offset[half] < TimeWidth'(win_q - 7'd1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counts and maps
+  // ---------------------------------------------------------------------------
+  logic [NumAnt-1:0][ClipWidth-1:0] base_q;
+  logic [NumAnt-1:0][ MapWidth-1:0] head_q;
+  logic [NumAnt-1:0][ MapWidth-1:0] tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+    end else if (start_i) begin
+      base_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+    end else if (stage_valid_q) begin
+      for (int ant = 0; ant < NumAnt; ant++) begin
+        base_q[ant] <= base_q[ant] + ClipWidth'(clip_q[0][ant] && in_base[0])
+            + ClipWidth'(clip_q[1][ant] && in_base[1]);
+        for (int half = 0; half < 2; half++) begin
+          if (clip_q[half][ant] && in_head[half]) begin
+            head_q[ant][offset_q[half][5:0]] <= 1'b1;
+          end
+          if (clip_q[half][ant] && in_tail[half]) begin
+            tail_q[ant][tail_offset[half][5:0]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Query
+  // ---------------------------------------------------------------------------
+  localparam int PopWidth = $clog2(MapWidth + 1);
+
+  logic                             query_q;
+  logic [NumAnt-1:0][ PopWidth-1:0] head_pop_q;
+  logic [NumAnt-1:0][ PopWidth-1:0] tail_pop_q;
+  logic                             result_valid_q;
+  logic [NumAnt-1:0][ClipWidth-1:0] result_q;
+
+  function automatic logic [PopWidth-1:0] popcount(logic [MapWidth-1:0] bits);
+    logic [PopWidth-1:0] total;
+    total = '0;
+    for (int bit_index = 0; bit_index < MapWidth; bit_index++) begin
+      total = total + PopWidth'(bits[bit_index]);
+    end
+    return total;
+  endfunction
+
+  logic [MapWidth-1:0] query_mask;
+
+  assign query_mask = (MapWidth'(1) << query_index_i) - MapWidth'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_q        <= 1'b0;
+      result_valid_q <= 1'b0;
+    end else begin
+      query_q        <= query_i && !abort_i;
+      result_valid_q <= query_q && !abort_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int ant = 0; ant < NumAnt; ant++) begin
+      if (query_i) begin
+        head_pop_q[ant] <= popcount(head_q[ant] & query_mask);
+        tail_pop_q[ant] <= popcount(tail_q[ant] & query_mask);
+      end
+      if (query_q) begin
+        result_q[ant] <= base_q[ant] - ClipWidth'(head_pop_q[ant]) + ClipWidth'(tail_pop_q[ant]);
+      end
+    end
+  end
+
+  assign count_valid_o = result_valid_q;
+  assign count_o       = result_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // The reset is sampled by the assertions' disable clauses only.
+  query_after_counts_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    query_i |-> !stage_valid_q && !rsp_valid_i);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule

@@ -1,0 +1,169 @@
+// =============================================================================
+// pcn_fine_result.sv : metric peak, energies and antenna masks
+// =============================================================================
+
+module pcn_fine_result #(
+    localparam int NumAnt      = pcn_pkg::NumAnt,
+    localparam int EnergyWidth = 40,
+    localparam int NumWidth    = 83,
+    localparam int DenWidth    = 82,
+    localparam int PowerWidth  = pcn_pkg::PowerWidth,
+    localparam int ExpWidth    = pcn_pkg::ExpWidth
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 abort_i,
+    input  logic                                 start_i,
+    input  logic [  NumAnt-1:0]                  ant_mask_i,
+    input  logic [         3:0]                  dead_shift_i,
+    input  logic [NumWidth-1:0]                  num_i,
+    input  logic [DenWidth-1:0]                  den_i,
+    input  logic [  NumAnt-1:0][EnergyWidth-1:0] r_i,
+    output logic                                 done_o,
+    output logic [        15:0]                  metric_peak_o,
+    output logic [  NumAnt-1:0][ PowerWidth-1:0] power_o,
+    output logic [  NumAnt-1:0]                  dead_mask_o,
+    output logic [ExpWidth-1:0]                  fft_exp_o
+);
+
+  localparam int QuotientBits = 16;
+  localparam int RemWidth = DenWidth + 2;
+  localparam int PowerShift = 20;
+  localparam int ShiftedWidth = EnergyWidth + 15;
+  localparam int BitWidth = $clog2(EnergyWidth);
+  localparam int ExpLowBit = 22;
+  localparam int ExpOffset = 21;
+  localparam int ExpMax = 10;
+
+  // ---------------------------------------------------------------------------
+  // Metric peak by restoring division
+  // ---------------------------------------------------------------------------
+  // A numerator at or above the denominator gives M >= 1, which saturates.
+  typedef enum logic [1:0] {
+    DivIdle,
+    DivRun,
+    DivDone
+  } div_e;
+
+  div_e                    div_state_q;
+  logic [             4:0] div_count_q;
+  logic [    RemWidth-1:0] rem_q;
+  logic [    RemWidth-1:0] den_q;
+  logic [QuotientBits-1:0] quotient_q;
+  logic [    RemWidth-1:0] rem_shifted;
+  logic                    rem_fits;
+
+  assign rem_shifted = rem_q << 1;
+  assign rem_fits    = rem_shifted >= den_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_state_q <= DivIdle;
+      div_count_q <= '0;
+    end else if (abort_i) begin
+      div_state_q <= DivIdle;
+    end else begin
+      unique case (div_state_q)
+        DivIdle: begin
+          if (start_i) begin
+            div_state_q <= (RemWidth'(num_i) >= RemWidth'(den_i)) ? DivDone : DivRun;
+            div_count_q <= 5'(QuotientBits - 1);
+          end
+        end
+        DivRun: begin
+          div_count_q <= div_count_q - 1'b1;
+          if (div_count_q == '0) begin
+            div_state_q <= DivDone;
+          end
+        end
+        default: begin
+          if (start_i) begin
+            div_state_q <= (RemWidth'(num_i) >= RemWidth'(den_i)) ? DivDone : DivRun;
+            div_count_q <= 5'(QuotientBits - 1);
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      rem_q      <= RemWidth'(num_i);
+      den_q      <= RemWidth'(den_i);
+      quotient_q <= (RemWidth'(num_i) >= RemWidth'(den_i)) ? '1 : '0;
+    end else if (div_state_q == DivRun) begin
+      rem_q      <= rem_fits ? rem_shifted - den_q : rem_shifted;
+      quotient_q <= {quotient_q[QuotientBits-2:0], rem_fits};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Energies
+  // ---------------------------------------------------------------------------
+  logic [     NumAnt-1:0][EnergyWidth-1:0] r_q;
+  logic [EnergyWidth-1:0]                  max_r_q;
+  logic                                    energy_valid_q;
+  logic [     NumAnt-1:0]                  dead_q;
+  logic [     NumAnt-1:0][ PowerWidth-1:0] power_q;
+  logic [   ExpWidth-1:0]                  fft_exp_q;
+
+  function automatic logic [BitWidth-1:0] top_bit(logic [EnergyWidth-1:0] value);
+    logic [BitWidth-1:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < EnergyWidth; bit_index++) begin
+      if (value[bit_index]) begin
+        position = BitWidth'(bit_index);
+      end
+    end
+    return position;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    logic [EnergyWidth-1:0] max_r;
+    if (start_i) begin
+      max_r = '0;
+      for (int ant = 0; ant < NumAnt; ant++) begin
+        r_q[ant] <= ant_mask_i[ant] ? r_i[ant] : '0;
+        if (ant_mask_i[ant] && r_i[ant] > max_r) begin
+          max_r = r_i[ant];
+        end
+      end
+      max_r_q <= max_r;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [BitWidth-1:0] position;
+    for (int ant = 0; ant < NumAnt; ant++) begin
+      dead_q[ant] <= ant_mask_i[ant]
+          && ((ShiftedWidth'(r_q[ant]) << dead_shift_i) < ShiftedWidth'(max_r_q));
+      power_q[ant] <= (r_q[ant] >> PowerShift) > EnergyWidth'(16'hFFFF) ? 16'hFFFF
+          : PowerWidth'(r_q[ant] >> PowerShift);
+    end
+    position = top_bit(max_r_q);
+    if (max_r_q == '0 || position <= BitWidth'(ExpLowBit)) begin
+      fft_exp_q <= '0;
+    end else if (((position - BitWidth'(ExpOffset)) >> 1) > BitWidth'(ExpMax)) begin
+      fft_exp_q <= ExpWidth'(ExpMax);
+    end else begin
+      fft_exp_q <= ExpWidth'((position - BitWidth'(ExpOffset)) >> 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      energy_valid_q <= 1'b0;
+    end else if (abort_i || start_i) begin
+      energy_valid_q <= 1'b0;
+    end else begin
+      energy_valid_q <= div_state_q != DivIdle;
+    end
+  end
+
+  assign done_o        = (div_state_q == DivDone) && energy_valid_q && !start_i;
+  assign metric_peak_o = quotient_q;
+  assign power_o       = power_q;
+  assign dead_mask_o   = dead_q;
+  assign fft_exp_o     = fft_exp_q;
+
+endmodule

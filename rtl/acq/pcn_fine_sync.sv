@@ -1,0 +1,786 @@
+// =============================================================================
+// pcn_fine_sync.sv : fine timing and fractional offset engine
+// =============================================================================
+
+module pcn_fine_sync #(
+    parameter type req_t = pcn_pkg::pcn_search_req_t,
+    parameter type rsp_t = pcn_pkg::pcn_search_rsp_t
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 req_valid_i,
+    input  req_t                                                 req_i,
+    output logic                                                 req_ready_o,
+    input  logic                                                 abort_i,
+    output logic                                                 rsp_valid_o,
+    output rsp_t                                                 rsp_o,
+    input  logic                        [pcn_pkg::TimeWidth-1:0] written_count_i,
+    output logic                        [                   3:0] cap_req_valid_o,
+    output pcn_pkg::pcn_cap_req_t       [                   3:0] cap_req_o,
+    input  logic                        [                   3:0] cap_req_ready_i,
+    input  logic                        [                   3:0] cap_rsp_valid_i,
+    input  pcn_pkg::pcn_cond_pair_rsp_t [                   3:0] cap_rsp_i,
+    output logic                                                 busy_o
+);
+
+  import pcn_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int StreamDepth = 16;
+  localparam int SlotWidth = $clog2(StreamDepth);
+  localparam int FreeWidth = $clog2(StreamDepth + 1);
+  localparam int AccWidth = 41;
+  localparam int EnergyWidth = 40;
+  localparam int DeltaWidth = 38;
+  localparam int IndexWidth = 6;
+  localparam int NumWidth = 2 * AccWidth + 1;
+  localparam int DenWidth = 2 * EnergyWidth + 2;
+  localparam int StepWidth = 9;
+  localparam int WindowFill = NumLanes;
+  // sequences relative to the first candidate of a pass
+  localparam int FwdFirst = 1;
+  localparam int FwdLast = P1Terms + NumLanes - 1;
+  localparam int BwdFirst = 768 + NumLanes - 2;
+  localparam int BwdLast = 768 - P1Terms;
+  // P2 sequences relative to the winner
+  localparam int P2FwdFirst = 769;
+  localparam int P2FwdLast = 768 + P2Terms;
+  localparam int P2BwdFirst = 1023;
+  localparam int P2BwdLast = 1024 - P2Terms;
+  // clip span of candidate 0
+  localparam int ClipFirst = 1;
+  localparam int ClipSpan = FftSize - 1;
+
+  typedef enum logic [2:0] {
+    StateIdle,
+    StatePasses,
+    StateMerge,
+    StateSecond,
+    StateFinish
+  } state_e;
+
+  typedef enum logic [2:0] {
+    StepWait,
+    StepRun,
+    StepShift,
+    StepDrain,
+    StepUnload,
+    StepDone
+  } step_e;
+
+  // ---------------------------------------------------------------------------
+  // Search parameters
+  // ---------------------------------------------------------------------------
+  state_e                 state_q;
+  logic   [TimeWidth-1:0] first_cand_q;
+  logic   [          6:0] search_win_q;
+  logic   [   NumAnt-1:0] ant_mask_q;
+  logic   [         15:0] fine_thresh_q;
+  logic   [          3:0] dead_shift_q;
+  logic   [ClipWidth-1:0] sat_limit_q;
+  logic                   two_passes_q;
+
+  logic                   req_fire;
+  logic                   inflight_any;
+
+  assign req_ready_o = (state_q == StateIdle) && !inflight_any;
+  assign req_fire    = req_valid_i && req_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (req_fire) begin
+      first_cand_q  <= req_i.centre - TimeWidth'(req_i.search_win >> 1);
+      search_win_q  <= req_i.search_win;
+      ant_mask_q    <= req_i.ant_mask;
+      fine_thresh_q <= req_i.fine_thresh;
+      dead_shift_q  <= req_i.dead_shift;
+      sat_limit_q   <= req_i.sat_clip_limit;
+      two_passes_q  <= req_i.search_win > 7'(NumLanes);
+    end
+  end
+
+  // Sequences of the first request start from the request itself, since the
+  // registered copy is not yet valid in that cycle.
+  logic [TimeWidth-1:0] req_first_cand;
+  assign req_first_cand = req_i.centre - TimeWidth'(req_i.search_win >> 1);
+
+  // ---------------------------------------------------------------------------
+  // Sequences and sample streams
+  // ---------------------------------------------------------------------------
+  logic                 fwd_seq_load;
+  logic [TimeWidth-1:0] fwd_seq_first;
+  logic [TimeWidth-1:0] fwd_seq_last;
+  logic                 fwd_seq_has;
+  logic [TimeWidth-1:0] fwd_seq_pair;
+  logic [          1:0] fwd_seq_mask;
+  logic                 fwd_take;
+  logic                 bwd_seq_load;
+  logic [TimeWidth-1:0] bwd_seq_first;
+  logic [TimeWidth-1:0] bwd_seq_last;
+  logic                 bwd_seq_has;
+  logic [TimeWidth-1:0] bwd_seq_pair;
+  logic [          1:0] bwd_seq_mask;
+  logic                 bwd_take;
+  logic                 clip_seq_has;
+  logic [TimeWidth-1:0] clip_seq_pair;
+  logic [          1:0] clip_seq_mask;
+  logic                 clip_take;
+  logic                 stream_clear;
+
+  assign stream_clear = abort_i || req_fire;
+
+  pcn_fine_seq #(
+      .Descending(1'b0)
+  ) u_fwd_seq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(abort_i),
+      .load_i (fwd_seq_load),
+      .first_i(fwd_seq_first),
+      .last_i (fwd_seq_last),
+      .has_o  (fwd_seq_has),
+      .pair_o (fwd_seq_pair),
+      .mask_o (fwd_seq_mask),
+      .take_i (fwd_take)
+  );
+
+  pcn_fine_seq #(
+      .Descending(1'b1)
+  ) u_bwd_seq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(abort_i),
+      .load_i (bwd_seq_load),
+      .first_i(bwd_seq_first),
+      .last_i (bwd_seq_last),
+      .has_o  (bwd_seq_has),
+      .pair_o (bwd_seq_pair),
+      .mask_o (bwd_seq_mask),
+      .take_i (bwd_take)
+  );
+
+  pcn_fine_seq #(
+      .Descending(1'b0)
+  ) u_clip_seq (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(abort_i),
+      .load_i (req_fire),
+      .first_i(req_first_cand + TimeWidth'(ClipFirst)),
+      .last_i (req_first_cand + TimeWidth'(req_i.search_win) + TimeWidth'(ClipSpan - 1)),
+      .has_o  (clip_seq_has),
+      .pair_o (clip_seq_pair),
+      .mask_o (clip_seq_mask),
+      .take_i (clip_take)
+  );
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Clip counting sorts samples by index, so the clip pair mask has no use.
+  logic unused_clip_mask;
+  assign unused_clip_mask = ^clip_seq_mask;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic                        fwd_fill;
+  logic        [SlotWidth-1:0] fwd_fill_slot;
+  pcn_iq_vec_t [          1:0] fwd_fill_data;
+  logic        [SlotWidth-1:0] fwd_alloc_slot;
+  logic        [FreeWidth-1:0] fwd_free;
+  logic                        fwd_valid;
+  pcn_iq_vec_t                 fwd_sample;
+  logic                        fwd_pop;
+  logic                        bwd_fill;
+  logic        [SlotWidth-1:0] bwd_fill_slot;
+  pcn_iq_vec_t [          1:0] bwd_fill_data;
+  logic        [SlotWidth-1:0] bwd_alloc_slot;
+  logic        [FreeWidth-1:0] bwd_free;
+  logic                        bwd_valid;
+  pcn_iq_vec_t                 bwd_sample;
+  logic                        bwd_pop;
+
+  pcn_fine_stream #(
+      .Depth     (StreamDepth),
+      .Descending(1'b0)
+  ) u_fwd_stream (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (stream_clear),
+      .alloc_i       (fwd_take),
+      .alloc_mask_i  (fwd_seq_mask),
+      .alloc_slot_o  (fwd_alloc_slot),
+      .free_o        (fwd_free),
+      .fill_i        (fwd_fill),
+      .fill_slot_i   (fwd_fill_slot),
+      .fill_data_i   (fwd_fill_data),
+      .sample_valid_o(fwd_valid),
+      .sample_o      (fwd_sample),
+      .pop_i         (fwd_pop)
+  );
+
+  pcn_fine_stream #(
+      .Depth     (StreamDepth),
+      .Descending(1'b1)
+  ) u_bwd_stream (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (stream_clear),
+      .alloc_i       (bwd_take),
+      .alloc_mask_i  (bwd_seq_mask),
+      .alloc_slot_o  (bwd_alloc_slot),
+      .free_o        (bwd_free),
+      .fill_i        (bwd_fill),
+      .fill_slot_i   (bwd_fill_slot),
+      .fill_data_i   (bwd_fill_data),
+      .sample_valid_o(bwd_valid),
+      .sample_o      (bwd_sample),
+      .pop_i         (bwd_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Request ports
+  // ---------------------------------------------------------------------------
+  logic                             running;
+  logic                             clip_rsp_valid;
+  logic [TimeWidth-1:0]             clip_rsp_index;
+  logic [          1:0][NumAnt-1:0] clip_rsp_flags;
+
+  assign running = (state_q != StateIdle) && !abort_i;
+
+  pcn_fine_ports #(
+      .StreamDepth(StreamDepth)
+  ) u_ports (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .abort_i         (abort_i),
+      .running_i       (running),
+      .written_count_i (written_count_i),
+      .fwd_seq_has_i   (fwd_seq_has),
+      .fwd_seq_pair_i  (fwd_seq_pair),
+      .fwd_free_i      (fwd_free),
+      .fwd_alloc_slot_i(fwd_alloc_slot),
+      .fwd_take_o      (fwd_take),
+      .fwd_fill_o      (fwd_fill),
+      .fwd_fill_slot_o (fwd_fill_slot),
+      .fwd_fill_data_o (fwd_fill_data),
+      .bwd_seq_has_i   (bwd_seq_has),
+      .bwd_seq_pair_i  (bwd_seq_pair),
+      .bwd_free_i      (bwd_free),
+      .bwd_alloc_slot_i(bwd_alloc_slot),
+      .bwd_take_o      (bwd_take),
+      .bwd_fill_o      (bwd_fill),
+      .bwd_fill_slot_o (bwd_fill_slot),
+      .bwd_fill_data_o (bwd_fill_data),
+      .clip_seq_has_i  (clip_seq_has),
+      .clip_seq_pair_i (clip_seq_pair),
+      .clip_take_o     (clip_take),
+      .clip_rsp_valid_o(clip_rsp_valid),
+      .clip_rsp_index_o(clip_rsp_index),
+      .clip_rsp_flags_o(clip_rsp_flags),
+      .cap_req_valid_o (cap_req_valid_o),
+      .cap_req_o       (cap_req_o),
+      .cap_req_ready_i (cap_req_ready_i),
+      .cap_rsp_valid_i (cap_rsp_valid_i),
+      .cap_rsp_i       (cap_rsp_i),
+      .inflight_o      (inflight_any)
+  );
+
+  // clip requests still open
+  logic [9:0] clip_open_q;
+  logic       clip_rsp_counted;
+
+  assign clip_rsp_counted = clip_rsp_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_open_q <= '0;
+    end else if (abort_i || req_fire) begin
+      clip_open_q <= '0;
+    end else begin
+      clip_open_q <= clip_open_q + 10'(clip_take) - 10'(clip_rsp_counted);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window loads
+  // ---------------------------------------------------------------------------
+  logic       load_active_q;
+  logic [5:0] fwd_loaded_q;
+  logic [5:0] bwd_loaded_q;
+  logic       load_start;
+  logic       load_fwd;
+  logic       load_bwd;
+  logic       load_done;
+
+  assign load_fwd = load_active_q && (fwd_loaded_q != 6'(WindowFill)) && fwd_valid;
+  assign load_bwd = load_active_q && (bwd_loaded_q != 6'(WindowFill)) && bwd_valid;
+  assign load_done = load_active_q && (fwd_loaded_q == 6'(WindowFill))
+      && (bwd_loaded_q == 6'(WindowFill));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_active_q <= 1'b0;
+      fwd_loaded_q  <= '0;
+      bwd_loaded_q  <= '0;
+    end else if (abort_i) begin
+      load_active_q <= 1'b0;
+    end else if (load_start) begin
+      load_active_q <= 1'b1;
+      fwd_loaded_q  <= '0;
+      bwd_loaded_q  <= '0;
+    end else begin
+      if (load_fwd) fwd_loaded_q <= fwd_loaded_q + 1'b1;
+      if (load_bwd) bwd_loaded_q <= bwd_loaded_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Steps
+  // ---------------------------------------------------------------------------
+  step_e                 step_state_q;
+  logic                  pass_q;
+  logic  [StepWidth-1:0] step_q;
+  logic  [          1:0] step_ant_q;
+  logic  [          5:0] unload_q;
+  logic  [          5:0] pass_cands;
+  logic                  op_valid;
+  logic                  op_p2;
+  logic                  op_first;
+  logic                  step_shift;
+  logic                  last_op;
+  logic                  unload;
+  logic                  lanes_idle;
+  logic                  p2_issue;
+  logic  [          6:0] p2_count_q;
+
+  assign pass_cands = pass_q ? 6'(search_win_q - 7'(NumLanes))
+      : (two_passes_q ? 6'(NumLanes) : 6'(search_win_q));
+  assign last_op    = (step_state_q == StepRun) && (step_ant_q == 2'(NumAnt - 1))
+      && (step_q == StepWidth'(P1Terms));
+  assign step_shift = ((step_state_q == StepRun) && (step_ant_q == 2'(NumAnt - 1)) && !last_op
+      || (step_state_q == StepShift)) && fwd_valid && bwd_valid;
+  assign unload = step_state_q == StepUnload;
+  assign load_start = req_fire || (last_op && !pass_q && two_passes_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_state_q <= StepDone;
+      pass_q       <= 1'b0;
+      step_q       <= '0;
+      step_ant_q   <= '0;
+      unload_q     <= '0;
+    end else if (abort_i) begin
+      step_state_q <= StepDone;
+    end else if (req_fire) begin
+      step_state_q <= StepWait;
+      pass_q       <= 1'b0;
+    end else begin
+      unique case (step_state_q)
+        StepWait: begin
+          if (load_done) begin
+            step_state_q <= StepRun;
+            step_q       <= StepWidth'(1);
+            step_ant_q   <= '0;
+          end
+        end
+        StepRun: begin
+          step_ant_q <= step_ant_q + 1'b1;
+          if (step_ant_q == 2'(NumAnt - 1)) begin
+            if (last_op) begin
+              step_state_q <= StepDrain;
+            end else if (step_shift) begin
+              step_q <= step_q + 1'b1;
+            end else begin
+              step_state_q <= StepShift;
+            end
+          end
+        end
+        StepShift: begin
+          if (step_shift) begin
+            step_state_q <= StepRun;
+            step_q       <= step_q + 1'b1;
+          end
+        end
+        StepDrain: begin
+          if (lanes_idle) begin
+            step_state_q <= StepUnload;
+            unload_q     <= '0;
+          end
+        end
+        StepUnload: begin
+          unload_q <= unload_q + 1'b1;
+          if (unload_q == pass_cands - 6'd1) begin
+            if (!pass_q && two_passes_q) begin
+              step_state_q <= StepWait;
+              pass_q       <= 1'b1;
+            end else begin
+              step_state_q <= StepDone;
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign op_valid = (step_state_q == StepRun) || p2_issue;
+  assign op_p2    = p2_issue;
+  assign op_first = p2_issue ? (p2_count_q == '0) : (step_q == StepWidth'(1));
+
+  assign fwd_pop  = load_fwd || step_shift || p2_issue;
+  assign bwd_pop  = load_bwd || step_shift || p2_issue;
+
+  logic signed [NumAnt-1:0][   AccWidth-1:0] lane_p1_re;
+  logic signed [NumAnt-1:0][   AccWidth-1:0] lane_p1_im;
+  logic        [NumAnt-1:0][EnergyWidth-1:0] lane_r_base;
+  logic signed [NumAnt-1:0][ DeltaWidth-1:0] lane_r_delta;
+  logic signed [NumAnt-1:0][   AccWidth-1:0] lane_p2_re;
+  logic signed [NumAnt-1:0][   AccWidth-1:0] lane_p2_im;
+
+  pcn_fine_lanes #(
+      .Lanes(NumLanes)
+  ) u_lanes (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fwd_shift_i (load_fwd || step_shift),
+      .fwd_sample_i(fwd_sample),
+      .bwd_shift_i (load_bwd || step_shift),
+      .bwd_sample_i(bwd_sample),
+      .op_valid_i  (op_valid),
+      .op_ant_i    (step_ant_q),
+      .op_step_i   (step_q),
+      .op_first_i  (op_first),
+      .op_p2_i     (op_p2),
+      .unload_i    (unload),
+      .idle_o      (lanes_idle),
+      .p1_re_o     (lane_p1_re),
+      .p1_im_o     (lane_p1_im),
+      .r_base_o    (lane_r_base),
+      .r_delta_o   (lane_r_delta),
+      .p2_re_o     (lane_p2_re),
+      .p2_im_o     (lane_p2_im)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Arg max
+  // ---------------------------------------------------------------------------
+  logic                                          argmax_idle;
+  logic                                          argmax_done;
+  logic                                          merge;
+  logic        [IndexWidth-1:0]                  win_index;
+  logic signed [    NumAnt-1:0][   AccWidth-1:0] win_p1_re;
+  logic signed [    NumAnt-1:0][   AccWidth-1:0] win_p1_im;
+  logic        [    NumAnt-1:0][EnergyWidth-1:0] win_r;
+  logic        [  NumWidth-1:0]                  win_num;
+  logic        [  DenWidth-1:0]                  win_den;
+
+  pcn_fine_argmax u_argmax (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (stream_clear),
+      .ant_mask_i  (ant_mask_q),
+      .cand_valid_i(unload),
+      .cand_index_i({pass_q, unload_q[4:0]}),
+      .p1_re_i     (lane_p1_re),
+      .p1_im_i     (lane_p1_im),
+      .r_base_i    (lane_r_base),
+      .r_delta_i   (lane_r_delta),
+      .merge_i     (merge),
+      .idle_o      (argmax_idle),
+      .done_o      (argmax_done),
+      .win_index_o (win_index),
+      .win_p1_re_o (win_p1_re),
+      .win_p1_im_o (win_p1_im),
+      .win_r_o     (win_r),
+      .win_num_o   (win_num),
+      .win_den_o   (win_den)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Search state
+  // ---------------------------------------------------------------------------
+  logic                                        merge_sent_q;
+  logic        [ TimeWidth-1:0]                winner_q;
+  logic                                        angle_start;
+  logic                                        angle_done;
+  logic signed [AngleWidth-1:0]                angle_eps;
+  logic                                        result_start;
+  logic                                        result_done;
+  logic                                        clip_query;
+  logic                                        clip_count_valid;
+  logic        [    NumAnt-1:0][ClipWidth-1:0] clip_count;
+  logic                                        eps_ready_q;
+  logic                                        clip_ready_q;
+  logic                                        clip_asked_q;
+  logic        [           1:0]                clip_settle_q;
+  logic                                        p2_drained;
+  logic                                        p2_sums_q;
+  logic signed [AngleWidth-1:0]                eps_q;
+  logic        [    NumAnt-1:0][ClipWidth-1:0] clip_count_q;
+  logic                                        respond;
+
+  assign merge        = (state_q == StateMerge) && !merge_sent_q && argmax_idle;
+  assign p2_issue     = (state_q == StateSecond) && !p2_sums_q && fwd_valid && bwd_valid;
+  assign p2_drained   = (state_q == StateSecond) && p2_sums_q && lanes_idle;
+  assign angle_start  = p2_drained;
+  assign result_start = (state_q == StateMerge) && argmax_done;
+
+  // The second pass follows the first as soon as its last pair is taken,
+  // and the P2 sequences start from the winner once the arg max settles.
+  logic fwd_seq_pass_q;
+  logic bwd_seq_pass_q;
+
+  assign fwd_seq_load = req_fire || result_start
+      || ((state_q == StatePasses) && !fwd_seq_has && !abort_i && !fwd_seq_pass_q && two_passes_q);
+  assign bwd_seq_load = req_fire || result_start
+      || ((state_q == StatePasses) && !bwd_seq_has && !abort_i && !bwd_seq_pass_q && two_passes_q);
+
+  logic [TimeWidth-1:0] winner_next;
+
+  assign winner_next = first_cand_q + TimeWidth'(win_index);
+
+  always_comb begin
+    if (result_start) begin
+      fwd_seq_first = winner_next + TimeWidth'(P2FwdFirst);
+      fwd_seq_last  = winner_next + TimeWidth'(P2FwdLast);
+      bwd_seq_first = winner_next + TimeWidth'(P2BwdFirst);
+      bwd_seq_last  = winner_next + TimeWidth'(P2BwdLast);
+    end else if (req_fire) begin
+      fwd_seq_first = req_first_cand + TimeWidth'(FwdFirst);
+      fwd_seq_last  = req_first_cand + TimeWidth'(FwdLast);
+      bwd_seq_first = req_first_cand + TimeWidth'(BwdFirst);
+      bwd_seq_last  = req_first_cand + TimeWidth'(BwdLast);
+    end else begin
+      fwd_seq_first = first_cand_q + TimeWidth'(NumLanes + FwdFirst);
+      fwd_seq_last  = first_cand_q + TimeWidth'(NumLanes + FwdLast);
+      bwd_seq_first = first_cand_q + TimeWidth'(NumLanes + BwdFirst);
+      bwd_seq_last  = first_cand_q + TimeWidth'(NumLanes + BwdLast);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_seq_pass_q <= 1'b0;
+      bwd_seq_pass_q <= 1'b0;
+    end else if (req_fire) begin
+      fwd_seq_pass_q <= 1'b0;
+      bwd_seq_pass_q <= 1'b0;
+    end else begin
+      if (fwd_seq_load) fwd_seq_pass_q <= 1'b1;
+      if (bwd_seq_load) bwd_seq_pass_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= StateIdle;
+      merge_sent_q  <= 1'b0;
+      p2_count_q    <= '0;
+      p2_sums_q     <= 1'b0;
+      eps_ready_q   <= 1'b0;
+      clip_ready_q  <= 1'b0;
+      clip_asked_q  <= 1'b0;
+      clip_settle_q <= '0;
+    end else if (abort_i) begin
+      state_q <= StateIdle;
+    end else begin
+      unique case (state_q)
+        StateIdle: begin
+          if (req_fire) begin
+            state_q       <= StatePasses;
+            merge_sent_q  <= 1'b0;
+            p2_count_q    <= '0;
+            p2_sums_q     <= 1'b0;
+            eps_ready_q   <= 1'b0;
+            clip_ready_q  <= 1'b0;
+            clip_asked_q  <= 1'b0;
+            clip_settle_q <= '0;
+          end
+        end
+        StatePasses: begin
+          if (step_state_q == StepDone) begin
+            state_q <= StateMerge;
+          end
+        end
+        StateMerge: begin
+          if (merge) begin
+            merge_sent_q <= 1'b1;
+          end
+          if (result_start) begin
+            state_q <= StateSecond;
+          end
+        end
+        StateSecond: begin
+          if (p2_issue) begin
+            p2_count_q <= p2_count_q + 1'b1;
+            if (p2_count_q == 7'(P2Terms - 1)) begin
+              p2_sums_q <= 1'b1;
+            end
+          end
+          if (p2_drained) begin
+            state_q <= StateFinish;
+          end
+        end
+        StateFinish: begin
+          if (angle_done) begin
+            eps_ready_q <= 1'b1;
+          end
+          if (respond) begin
+            state_q <= StateIdle;
+          end
+        end
+        default: begin
+          state_q <= StateIdle;
+        end
+      endcase
+
+      // clip counts once every clip response is in
+      if (state_q != StateIdle && !clip_seq_has && clip_open_q == '0) begin
+        if (clip_settle_q != 2'd3) begin
+          clip_settle_q <= clip_settle_q + 1'b1;
+        end
+      end
+      if (clip_query) begin
+        clip_asked_q <= 1'b1;
+      end
+      if (clip_count_valid) begin
+        clip_ready_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_start) begin
+      winner_q <= winner_next;
+    end
+    if (angle_done) begin
+      eps_q <= angle_eps;
+    end
+    if (clip_count_valid) begin
+      clip_count_q <= clip_count;
+    end
+  end
+
+  assign clip_query = (state_q == StateSecond || state_q == StateFinish) && !clip_asked_q
+      && (clip_settle_q == 2'd3) && !abort_i;
+
+  // ---------------------------------------------------------------------------
+  // Clip counts
+  // ---------------------------------------------------------------------------
+  pcn_fine_clip u_clip (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (req_fire),
+      .first_i      (req_first_cand + TimeWidth'(ClipFirst)),
+      .search_win_i (req_i.search_win),
+      .rsp_valid_i  (clip_rsp_valid),
+      .rsp_index_i  (clip_rsp_index),
+      .rsp_clip_i   (clip_rsp_flags),
+      .abort_i      (abort_i),
+      .query_i      (clip_query),
+      .query_index_i(win_index),
+      .count_valid_o(clip_count_valid),
+      .count_o      (clip_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Angle and metric
+  // ---------------------------------------------------------------------------
+  pcn_fine_angle u_angle (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .abort_i   (abort_i),
+      .start_i   (angle_start),
+      .ant_mask_i(ant_mask_q),
+      .p1_re_i   (win_p1_re),
+      .p1_im_i   (win_p1_im),
+      .p2_re_i   (lane_p2_re),
+      .p2_im_i   (lane_p2_im),
+      .done_o    (angle_done),
+      .eps_o     (angle_eps)
+  );
+
+  logic [        15:0]                 metric_peak;
+  logic [  NumAnt-1:0][PowerWidth-1:0] power;
+  logic [  NumAnt-1:0]                 dead_mask;
+  logic [ExpWidth-1:0]                 fft_exp;
+
+  pcn_fine_result u_result (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .abort_i      (abort_i),
+      .start_i      (result_start),
+      .ant_mask_i   (ant_mask_q),
+      .dead_shift_i (dead_shift_q),
+      .num_i        (win_num),
+      .den_i        (win_den),
+      .r_i          (win_r),
+      .done_o       (result_done),
+      .metric_peak_o(metric_peak),
+      .power_o      (power),
+      .dead_mask_o  (dead_mask),
+      .fft_exp_o    (fft_exp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Response
+  // ---------------------------------------------------------------------------
+  assign respond = (state_q == StateFinish) && eps_ready_q && result_done && clip_ready_q
+      && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= 1'b0;
+    end else begin
+      rsp_valid_o <= respond;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (respond) begin
+      rsp_o.pass         <= metric_peak >= fine_thresh_q;
+      rsp_o.timing_index <= winner_q;
+      rsp_o.eps_frac     <= eps_q;
+      rsp_o.metric_peak  <= metric_peak;
+      rsp_o.power        <= power;
+      rsp_o.dead_mask    <= dead_mask;
+      rsp_o.fft_exp      <= fft_exp;
+      for (int ant = 0; ant < NumAnt; ant++) begin
+        rsp_o.clip_count[ant] <= ant_mask_q[ant] ? clip_count_q[ant] : '0;
+        rsp_o.sat_mask[ant]   <= ant_mask_q[ant] && (clip_count_q[ant] > sat_limit_q);
+      end
+    end
+  end
+
+  assign busy_o = (state_q != StateIdle) || inflight_any;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // The reset is sampled by the assertions' disable clauses only.
+  request_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_i && !req_ready_o |=> req_valid_i);
+
+  window_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_fire |-> req_i.search_win >= 7'd2 && req_i.search_win <= 7'(SearchCandidates)
+        && !req_i.search_win[0]);
+
+  response_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> state_q == StateIdle);
+
+  response_pulse_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |=> !rsp_valid_o);
+
+  no_response_after_abort_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |=> !rsp_valid_o);
+
+  busy_while_searching_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StateIdle |-> busy_o);
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
