@@ -77,6 +77,8 @@ TEST_OF_PREFIX = [
     ("pcn_fe_", "unit-capture"),
     ("pcn_agc", "unit-capture"),
     ("pcn_gain", "unit-capture"),
+    ("pcn_sequencer", "case-second_burst_n1"),
+    ("pcn_job_queue", "case-queue_full"),
 ]
 
 
