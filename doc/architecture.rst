@@ -441,6 +441,10 @@ sends antennas 0..3 of each sample on four consecutive transfers
 ``final_sample`` the last. A symbol is lost when any of its reads returns
 ``lost``. After the last data symbol, when ``detect_pending_i`` is low, the
 reader sends one flush block (``kind = SYM_FLUSH``, zero samples, no reads).
+When a detection is pending at that moment the flush is owed instead. The
+next burst's training symbol then pushes the old symbol out, or, when the
+detection comes to nothing, the owed flush is sent as soon as no detection
+is pending and no burst waits.
 
 5.8 pcn_nco
 -----------

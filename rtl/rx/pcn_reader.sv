@@ -224,6 +224,7 @@ module pcn_reader
   logic                 window_done;
   logic                 last_window;
   logic                 flushing;
+  logic                 flush_owed_q;
 
   assign flushing    = (out_state_q == OUT_FLUSH);
   assign fifo_ready  = (fifo_count_q != '0);
@@ -255,6 +256,7 @@ module pcn_reader
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_state_q    <= OUT_IDLE;
+      flush_owed_q   <= 1'b0;
       out_window_q   <= '0;
       out_position_q <= '0;
       out_antenna_q  <= '0;
@@ -281,6 +283,11 @@ module pcn_reader
           if (burst_take) begin
             out_state_q  <= OUT_DATA;
             out_window_q <= '0;
+            flush_owed_q <= 1'b0;
+          end else if (flush_owed_q && !detect_pending_i) begin
+            // The pending detection came to nothing, so flush after all
+            out_state_q  <= OUT_FLUSH;
+            flush_owed_q <= 1'b0;
           end
         end
         OUT_DATA: begin
@@ -289,7 +296,8 @@ module pcn_reader
               out_window_q <= out_window_q + 1'b1;
             end else if (detect_pending_i) begin
               // The next training symbol pushes this one out of the FFT.
-              out_state_q <= OUT_IDLE;
+              out_state_q  <= OUT_IDLE;
+              flush_owed_q <= 1'b1;
             end else begin
               out_state_q <= OUT_FLUSH;
             end

@@ -15,6 +15,8 @@ SYMBOL = 1280
 FIRST_UPDATED = 4
 
 # (nsym, lead, backoff, pending, offer_early, stall_window, stall_cycles, slow_update)
+# pending 2 holds the detection past the burst's end and then drops it, so
+# the skipped flush must follow before the next burst.
 # lead is timing_index minus the written count when the burst is offered.
 PLAN = [
     (6, -2000, 8, 0, 0, -1, 0, -1),
@@ -23,6 +25,8 @@ PLAN = [
     (1, 100, 0, 0, 0, -1, 0, -1),
     (8, -900, 40, 0, 0, -1, 0, 4),
     (4, -500, 8, 1, 0, 2, 13000, -1),
+    (1, -300, 8, 2, 0, -1, 0, -1),
+    (2, -700, 8, 0, 0, -1, 0, -1),
 ]
 
 

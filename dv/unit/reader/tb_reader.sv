@@ -154,7 +154,7 @@ module tb_reader;
   endfunction
 
   function automatic int blocks_of(int b);
-    return nsym_of[b] + 1 + (pending_of[b] == 0 ? 1 : 0);
+    return nsym_of[b] + 1 + (pending_of[b] == 1 ? 0 : 1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -616,6 +616,17 @@ module tb_reader;
     repeat (4 * 3000) @(posedge clk);
 
     for (int b = 0; b < burst_count; b++) begin
+      // A detection that came to nothing: the owed flush must follow
+      if (b > 0 && pending_of[b-1] == 2) begin
+        @(posedge clk);
+        while (busy) @(posedge clk);
+        repeat (500) @(posedge clk);
+        expect_true(!busy, "flush held while the detection is pending");
+        pending_level <= 1'b0;
+        @(posedge clk);
+        while (!busy) @(posedge clk);
+        while (busy) @(posedge clk);
+      end
       if (early_of[b] != 0 && b > 0) begin
         while (!(rd_cursor.b == b - 1 && rd_cursor.m == nsym_of[b-1])) @(posedge clk);
       end else begin
