@@ -997,7 +997,9 @@ block was), the AGC is held, and ``LISTEN_ANT_FAULT`` is raised. With ``FAILOVER
 fault hold ends at the next PREROLL.
 
 All four DC estimators run during PREROLL and for 256 samples after every
-gain step. Their values are latched for the burst when a search starts.
+gain step, and the listen lane's also in LISTEN. The values that a burst's
+conditioning subtracts are the estimates held 1,408 to 2,816 samples before
+its detection, so that they exclude the burst's own training symbol.
 
 8 Reset
 =======

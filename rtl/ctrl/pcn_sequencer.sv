@@ -190,6 +190,47 @@ module pcn_sequencer
   logic                 excluded_event;
   logic                 handover_done;
 
+  // ---------------------------------------------------------------------------
+  // DC snapshots
+  // ---------------------------------------------------------------------------
+  // The listen lane's estimator keeps running into a burst, so at detection it
+  // already holds part of the training symbol. The burst takes the estimate
+  // from 1,408 to 2,816 samples earlier, which lies before its training
+  // symbol and cyclic prefix.
+  localparam int SnapPeriod = 1408;
+  localparam int SnapWidth  = $clog2(SnapPeriod);
+
+  logic [SnapWidth-1:0] snap_count_q;
+  logic                 snap_valid_q;
+  logic                 sample_seen_q;
+  logic [TimeWidth-1:0] last_count_q;
+  pcn_iq_vec_t          dc_recent_q;
+  pcn_iq_vec_t          dc_older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_count_q  <= '0;
+      snap_valid_q  <= 1'b0;
+      sample_seen_q <= 1'b0;
+      last_count_q  <= '0;
+      dc_recent_q   <= '0;
+      dc_older_q    <= '0;
+    end else begin
+      last_count_q  <= sample_count_i;
+      sample_seen_q <= sample_count_i != last_count_q;
+      if (sample_seen_q) begin
+        if (snap_count_q == SnapWidth'(SnapPeriod - 1)) begin
+          snap_count_q <= '0;
+          dc_recent_q  <= dc_i;
+          dc_older_q   <= dc_recent_q;
+          snap_valid_q <= 1'b1;
+        end else begin
+          snap_count_q <= snap_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
   assign window_end   = job_q.window_start + TimeWidth'(job_q.window_len);
   assign timeout_mark = window_end + TimeWidth'(shadow_q.holdoff);
   assign preroll_mark = job_q.window_start - PrerollLead;
@@ -278,7 +319,7 @@ module pcn_sequencer
             searching_q          <= detect_i;
             search_mask_q        <= search_mask;
             request_pending_q    <= 1'b1;
-            dc_latched_q         <= dc_i;
+            dc_latched_q         <= snap_valid_q ? dc_older_q : dc_i;
             step_valid_latched_q <= step_valid_i;
             step_index_latched_q <= step_index_i;
             step_db_latched_q    <= step_db_i;
@@ -288,7 +329,7 @@ module pcn_sequencer
             search_mask_q        <= search_mask;
             saved_valid_q        <= 1'b0;
             request_pending_q    <= 1'b1;
-            dc_latched_q         <= dc_i;
+            dc_latched_q         <= snap_valid_q ? dc_older_q : dc_i;
             step_valid_latched_q <= step_valid_i;
             step_index_latched_q <= step_index_i;
             step_db_latched_q    <= step_db_i;
