@@ -575,7 +575,9 @@ the interface specification (section 5.2), one per four cycles at most.
 The inner region ``|f| < 72`` is estimated per symbol from the symbol's own
 pilots and the nearest trained estimates, after the known phase slope of
 ``BACKOFF`` is removed. A slope update measured on symbol ``m`` applies
-from symbol ``m + 2``.
+from symbol ``m + 2``. Slope updates are increments in 2^-20 turns per
+subcarrier, and the estimator rotates the estimate of subcarrier ``f`` by
+``exp(j 2 pi S f)`` with ``S`` the sum of the updates received so far.
 
 5.13 pcn_track
 --------------
@@ -590,11 +592,15 @@ from symbol ``m + 2``.
    slope_o           pcn_slope_upd_t   out  one per data symbol
 
 The loop measures the common phase error and the phase slope over the
-pilots of each data symbol and runs a second-order loop with gains
-``2^-KP_SHIFT`` and ``2^-KI_SHIFT``. It sends exactly one NCO update and
-one slope update per data symbol (``apply_index = m + 3`` and ``m + 2``),
-with zero correction for a lost symbol. Its state resets at each training
-symbol.
+outer pilots (``|f| >= 72``) of each data symbol and runs a second-order
+loop with gains ``2^-KP_SHIFT`` and ``2^-KI_SHIFT``. The inner pilots are
+left out because they also form the inner channel estimate. The loop sends
+exactly one NCO update and one slope update per data symbol
+(``apply_index = m + 3`` and ``m + 2``), with zero correction for a lost
+symbol. The NCO adds its loop terms to the rotation, so a measured residual
+is fed back with the opposite sign. Each slope update is the change of the
+rounded running total, so that rounding never accumulates. Its state
+resets at each training symbol.
 
 5.14 pcn_mrc
 ------------

@@ -43,7 +43,9 @@ module pcn_chest
   localparam int SlopeDepth = 4;
   localparam int PendingWidth = $clog2(PendingDepth + 1);
   localparam int OutWidth = $clog2(OutDepth + 1);
-  localparam int QWidth = AngleWidth + 2;
+  // Rotation slopes are carried in 2^-20 turns per subcarrier
+  localparam int QWidth = AngleWidth + 6;
+  localparam int QFrac = 4;
   localparam int WaitWidth = 16;
   // Interpolator passband centre, applied with the backoff slope
   localparam int CentreDelay = pcn_chest_tables::InnerCentre;
@@ -501,7 +503,7 @@ module pcn_chest
 
   assign job0    = beat_job_q[0];
   assign slope0  = q_t'(ctx_q[job0.ctx_sel].slope);
-  assign step0   = q_t'({1'b0, ctx_q[job0.ctx_sel].backoff_step});
+  assign step0   = q_t'({1'b0, ctx_q[job0.ctx_sel].backoff_step}) <<< QFrac;
   assign word0   = (beat_ant_q[0] == 2'd0) ? ram_rdata : ram_hold_q;
   assign turned0 = turn(beat_y_q[0], ctx_q[job0.ctx_sel].quarter);
 
@@ -534,13 +536,17 @@ module pcn_chest
   end
 
   // Stage 2: rotation angle, f x q modulo one turn
+  q_t angle_fine;
+
+  assign angle_fine = QWidth'(beat_job_q[1].freq * beat_q_q);
+
   always_ff @(posedge clk_i) begin
     beat_job_q[2]   <= beat_job_q[1];
     beat_ant_q[2]   <= beat_ant_q[1];
     beat_y_q[2]     <= beat_y_q[1];
     beat_src_q[2]   <= beat_src_q[1];
     beat_csi_q[2]   <= beat_csi_q[1];
-    beat_angle_q[2] <= AngleWidth'(beat_job_q[1].freq * beat_q_q);
+    beat_angle_q[2] <= AngleWidth'((angle_fine + QWidth'(1 << (QFrac - 1))) >>> QFrac);
   end
 
   // Stages 3 to 9 carry the beat

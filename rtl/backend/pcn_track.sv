@@ -31,8 +31,10 @@ module pcn_track
   localparam int FitBits = CordicWidth - 2;
   localparam int FreqGain = 52429;
   localparam int FreqShift = 10;
-  localparam int SlopeFrac = 4;
-  localparam int SlopeIntWidth = 24;
+  // Eight bits below the measured slope keep the integrator's small
+  // per-symbol steps (sampling-clock drift) from truncating to zero.
+  localparam int SlopeExtra = 8;
+  localparam int SlopeIntWidth = 32;
   localparam int PilotSpan = PilotSpacing;
   localparam logic [CountWidth-1:0] LastPilot = CountWidth'(NumPilots - 1);
 
@@ -67,8 +69,14 @@ module pcn_track
     end
   end
 
+  // Inner pilots also build the inner channel estimate, so their equalized
+  // error is close to zero and would only dilute the measurement.
+  localparam logic signed [FreqWidth-1:0] OuterLow = FreqWidth'(TrainLow);
+  logic p1_outer_q;
+
   always_ff @(posedge clk_i) begin
     if (pilot_valid_i) begin
+      p1_outer_q <= (pilot_i.freq >= OuterLow) || (pilot_i.freq <= -OuterLow);
       p1_freq_q <= pilot_i.freq;
       p1_desc_q <= pilot_i.desc;
       if (pilot_i.pilot_sign) begin
@@ -84,6 +92,8 @@ module pcn_track
   // Stage 2: products with the pilot one spacing below
   // ---------------------------------------------------------------------------
   logic                          prev_valid_q;
+  logic                          prev_outer_q;
+  logic                          p2_outer_q;
   pcn_iq_t                       prev_value_q;
   logic signed   [FreqWidth-1:0] prev_freq_q;
 
@@ -110,7 +120,7 @@ module pcn_track
       if (p1_valid_q) begin
         p2_last_q <= p1_last_q;
         p2_first_q <= p1_first_q;
-        p2_pair_q    <= !p1_first_q && prev_valid_q
+        p2_pair_q    <= !p1_first_q && prev_valid_q && p1_outer_q && prev_outer_q
                      && (p1_freq_q == prev_freq_q + FreqWidth'(PilotSpan));
         prev_valid_q <= !p1_last_q;
       end
@@ -121,6 +131,8 @@ module pcn_track
     if (p1_valid_q) begin
       prev_value_q <= p1_value_q;
       prev_freq_q  <= p1_freq_q;
+      prev_outer_q <= p1_outer_q;
+      p2_outer_q   <= p1_outer_q;
       p2_value_q   <= p1_value_q;
       p2_desc_q    <= p1_desc_q;
       p2_rr_q      <= ProdWidth'(p1_value_q.re * prev_value_q.re);
@@ -144,8 +156,8 @@ module pcn_track
   logic signed [PairWidth-1:0] pair_im_next;
 
   always_comb begin
-    cpe_re_next  = (p2_first_q ? '0 : cpe_re_q) + CpeWidth'(p2_value_q.re);
-    cpe_im_next  = (p2_first_q ? '0 : cpe_im_q) + CpeWidth'(p2_value_q.im);
+    cpe_re_next  = (p2_first_q ? '0 : cpe_re_q) + (p2_outer_q ? CpeWidth'(p2_value_q.re) : '0);
+    cpe_im_next  = (p2_first_q ? '0 : cpe_im_q) + (p2_outer_q ? CpeWidth'(p2_value_q.im) : '0);
     pair_re_next = p2_first_q ? '0 : pair_re_q;
     pair_im_next = p2_first_q ? '0 : pair_im_q;
     if (p2_pair_q) begin
@@ -297,7 +309,8 @@ module pcn_track
   // ---------------------------------------------------------------------------
   // Loop filter
   // ---------------------------------------------------------------------------
-  // Phase in 2^-16 turns per symbol, slope in 2^-20 turns per subcarrier
+  // Phase in 2^-16 turns per symbol, measured slope in 2^-20 turns per
+  // subcarrier, slope state in 2^-28
   // (the pair angle spans 16 subcarriers). Frequency is kept per sample,
   // so Ki x theta / 1280 becomes theta x 52429 / 2^10 in 2^-32 turns.
   logic                              loop_valid_q;
@@ -342,6 +355,12 @@ module pcn_track
   logic signed [SlopeIntWidth-1:0] slope_next;
   logic signed [SlopeIntWidth-1:0] slope_step;
   logic signed [SlopeIntWidth-1:0] slope_rounded;
+  logic signed [SlopeIntWidth-1:0] slope_total_q;
+  logic signed [SlopeIntWidth-1:0] slope_total_base;
+  logic signed [SlopeIntWidth-1:0] slope_total_next;
+  logic signed [SlopeIntWidth-1:0] slope_sent_q;
+  logic signed [SlopeIntWidth-1:0] slope_sent_base;
+  logic signed [SlopeIntWidth-1:0] slope_sent_next;
 
   assign restart       = (loop_desc_q.index == NsymWidth'(1)) || (loop_desc_q.ctx.tag != tag_q);
   assign hold          = loop_desc_q.lost;
@@ -349,7 +368,7 @@ module pcn_track
   assign ki            = loop_desc_q.ctx.loop_ki_shift;
   assign freq_base     = restart ? '0 : freq_q;
   assign slope_base    = restart ? '0 : slope_int_q;
-  assign alpha_wide    = SlopeIntWidth'(loop_alpha_q);
+  assign alpha_wide    = SlopeIntWidth'(loop_alpha_q) <<< SlopeExtra;
 
   // The NCO adds its loop terms to the rotation, so a measured residual is
   // fed back with the opposite sign.
@@ -357,7 +376,14 @@ module pcn_track
   assign phase_step    = -((PhaseWidth'(loop_theta_q) <<< 16) >>> kp);
   assign slope_next    = slope_base + (alpha_wide >>> ki);
   assign slope_step    = slope_next + (alpha_wide >>> kp);
-  assign slope_rounded = (slope_step + SlopeIntWidth'(1 << (SlopeFrac - 1))) >>> SlopeFrac;
+  // The estimator sums the updates, so each update is the change of the
+  // rounded running total. Rounding each step alone would drop the fraction
+  // and let a slow drift build up to several LSB before any correction.
+  assign slope_total_base = restart ? '0 : slope_total_q;
+  assign slope_sent_base  = restart ? '0 : slope_sent_q;
+  assign slope_total_next = slope_total_base + slope_step;
+  assign slope_sent_next  = (slope_total_next + SlopeIntWidth'(1 << (SlopeExtra - 1))) >>> SlopeExtra;
+  assign slope_rounded    = slope_sent_next - slope_sent_base;
 
   function automatic logic signed [AngleWidth-1:0] saturate(logic signed [SlopeIntWidth-1:0] value);
     if (value > SlopeIntWidth'(32767)) begin
@@ -372,6 +398,8 @@ module pcn_track
     if (!rst_ni) begin
       freq_q        <= '0;
       slope_int_q   <= '0;
+      slope_total_q <= '0;
+      slope_sent_q  <= '0;
       tag_q         <= '0;
       nco_valid_o   <= 1'b0;
       slope_valid_o <= 1'b0;
@@ -389,12 +417,16 @@ module pcn_track
         if (hold) begin
           freq_q        <= freq_base;
           slope_int_q   <= slope_base;
+          slope_total_q <= slope_total_base;
+          slope_sent_q  <= slope_sent_base;
           nco_o.freq    <= freq_base;
           nco_o.phase   <= '0;
           slope_o.slope <= '0;
         end else begin
           freq_q        <= freq_next;
           slope_int_q   <= slope_next;
+          slope_total_q <= slope_total_next;
+          slope_sent_q  <= slope_sent_next;
           nco_o.freq    <= freq_next;
           nco_o.phase   <= phase_step;
           slope_o.slope <= saturate(slope_rounded);

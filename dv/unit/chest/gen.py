@@ -176,7 +176,7 @@ def main():
             if m - 2 in burst["slopes"]:
                 slope_sum += burst["slopes"][m - 2]
             lost = m in burst["lost"]
-            truth = {f: rotate_turns(chan[f], slope_sum * f / 65536.0) for f in used_freqs()}
+            truth = {f: rotate_turns(chan[f], slope_sum * f / 1048576.0) for f in used_freqs()}
             values = {}
             data = {}
             for f in used_freqs():
@@ -199,7 +199,7 @@ def main():
             ymap = {f: spec[(f + eps) % N] * turn for f in used_freqs()}
 
             # inner region model
-            slope_turns = slope_sum / 65536.0
+            slope_turns = slope_sum / 1048576.0
             centre = (backoff + CENTRE) / N
             points = []
             for freq in tables.POINTS:

@@ -715,7 +715,7 @@ module tb_chest;
                 "slope update tag and apply index");
           if (m + 2 < 256) begin
             have_slope[m+2] = 1;
-            est_step[m+2]   = real'(track_slope.slope) / 65536.0;
+            est_step[m+2]   = real'(track_slope.slope) / 1048576.0;
           end
           if (lost) begin
             check(track_slope.slope == '0, "no slope correction for a lost symbol");
