@@ -997,9 +997,13 @@ block was), the AGC is held, and ``LISTEN_ANT_FAULT`` is raised. With ``FAILOVER
 fault hold ends at the next PREROLL.
 
 All four DC estimators run during PREROLL and for 256 samples after every
-gain step, and the listen lane's also in LISTEN. The values that a burst's
-conditioning subtracts are the estimates held 1,408 to 2,816 samples before
-its detection, so that they exclude the burst's own training symbol.
+gain step, and the listen lane's also in LISTEN. The block keeps the
+estimates taken every 704 samples and at the end of each post-step window,
+with the sample index of each. A burst's conditioning subtracts the newest
+estimate taken before its cyclic prefix began, so that the burst's own
+training symbol does not bias it. A post-step estimate newer than that is
+used instead when it was taken before the training symbol proper, because
+older estimates belong to the old gain.
 
 8 Reset
 =======

@@ -191,43 +191,97 @@ module pcn_sequencer
   logic                 handover_done;
 
   // ---------------------------------------------------------------------------
-  // DC snapshots
+  // DC history
   // ---------------------------------------------------------------------------
   // The listen lane's estimator keeps running into a burst, so at detection it
-  // already holds part of the training symbol. The burst takes the estimate
-  // from 1,408 to 2,816 samples earlier, which lies before its training
-  // symbol and cyclic prefix.
-  localparam int SnapPeriod = 1408;
-  localparam int SnapWidth  = $clog2(SnapPeriod);
+  // already holds part of the training symbol. Estimates are kept with the
+  // sample count at which they were taken: one every 704 samples, and one at
+  // the end of the fast window after a gain step. A burst takes the newest
+  // estimate taken before its training symbol and cyclic prefix began, or the
+  // post-step estimate if a step came later and ended before the symbol.
+  localparam int SnapPeriod   = 704;
+  localparam int SnapWidth    = $clog2(SnapPeriod);
+  localparam int SnapDepth    = 3;
+  localparam int StepSettle   = 256 + 16;
+  localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
 
-  logic [SnapWidth-1:0] snap_count_q;
-  logic                 snap_valid_q;
-  logic                 sample_seen_q;
-  logic [TimeWidth-1:0] last_count_q;
-  pcn_iq_vec_t          dc_recent_q;
-  pcn_iq_vec_t          dc_older_q;
+  typedef struct packed {
+    logic                 valid;
+    logic [TimeWidth-1:0] time_index;
+    pcn_iq_vec_t          dc;
+  } dc_entry_t;
+
+  logic [SnapWidth-1:0]   snap_count_q;
+  logic                   sample_seen_q;
+  logic [TimeWidth-1:0]   last_count_q;
+  dc_entry_t              snap_q [SnapDepth];
+  dc_entry_t              step_entry_q;
+  logic                   step_armed_q;
+  logic [TimeWidth-1:0]   step_seen_q;
+  logic [TimeWidth-1:0]   step_done_mark;
+  pcn_iq_vec_t            dc_for_burst;
+  logic [TimeWidth-1:0]   dc_limit;
+
+  assign step_done_mark = step_index_i + TimeWidth'(StepSettle);
+  assign dc_limit       = (detect_in_window ? detect_i.peak_index : saved_q.peak_index) - BurstLead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_count_q  <= '0;
-      snap_valid_q  <= 1'b0;
       sample_seen_q <= 1'b0;
       last_count_q  <= '0;
-      dc_recent_q   <= '0;
-      dc_older_q    <= '0;
+      step_entry_q  <= '0;
+      step_armed_q  <= 1'b0;
+      step_seen_q   <= '0;
+      for (int entry = 0; entry < SnapDepth; entry++) begin
+        snap_q[entry] <= '0;
+      end
     end else begin
       last_count_q  <= sample_count_i;
       sample_seen_q <= sample_count_i != last_count_q;
+
       if (sample_seen_q) begin
         if (snap_count_q == SnapWidth'(SnapPeriod - 1)) begin
           snap_count_q <= '0;
-          dc_recent_q  <= dc_i;
-          dc_older_q   <= dc_recent_q;
-          snap_valid_q <= 1'b1;
+          snap_q[0]    <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
+          for (int entry = 1; entry < SnapDepth; entry++) begin
+            snap_q[entry] <= snap_q[entry-1];
+          end
         end else begin
           snap_count_q <= snap_count_q + 1'b1;
         end
       end
+
+      if (step_valid_i && (step_index_i != step_seen_q)) begin
+        step_seen_q  <= step_index_i;
+        step_armed_q <= 1'b1;
+      end else if (step_armed_q && reached(sample_count_i, step_done_mark)) begin
+        step_armed_q <= 1'b0;
+        step_entry_q <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
+      end
+    end
+  end
+
+  // Newest estimate taken before the limit, else the live one
+  always_comb begin
+    logic [TimeWidth-1:0] best_time;
+    logic                 found;
+    dc_for_burst = dc_i;
+    best_time    = '0;
+    found        = 1'b0;
+    for (int entry = SnapDepth - 1; entry >= 0; entry--) begin
+      if (snap_q[entry].valid && reached(dc_limit, snap_q[entry].time_index) &&
+          (!found || reached(snap_q[entry].time_index, best_time))) begin
+        dc_for_burst = snap_q[entry].dc;
+        best_time    = snap_q[entry].time_index;
+        found        = 1'b1;
+      end
+    end
+    // After a gain step the older estimates belong to the old gain, so the
+    // post-step estimate may reach into the cyclic prefix
+    if (step_entry_q.valid && reached(dc_limit + TimeWidth'(CpLen), step_entry_q.time_index) &&
+        (!found || reached(step_entry_q.time_index, best_time))) begin
+      dc_for_burst = step_entry_q.dc;
     end
   end
 
@@ -319,7 +373,7 @@ module pcn_sequencer
             searching_q          <= detect_i;
             search_mask_q        <= search_mask;
             request_pending_q    <= 1'b1;
-            dc_latched_q         <= snap_valid_q ? dc_older_q : dc_i;
+            dc_latched_q         <= dc_for_burst;
             step_valid_latched_q <= step_valid_i;
             step_index_latched_q <= step_index_i;
             step_db_latched_q    <= step_db_i;
@@ -329,7 +383,7 @@ module pcn_sequencer
             search_mask_q        <= search_mask;
             saved_valid_q        <= 1'b0;
             request_pending_q    <= 1'b1;
-            dc_latched_q         <= snap_valid_q ? dc_older_q : dc_i;
+            dc_latched_q         <= dc_for_burst;
             step_valid_latched_q <= step_valid_i;
             step_index_latched_q <= step_index_i;
             step_db_latched_q    <= step_db_i;
