@@ -72,8 +72,22 @@ kept in `tools/`.
 
 Results are filled in only from runs of the make target named in each row.
 
-| Figure | Target | Measured | Target of make |
+| Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Timing correct detection, ε = 0.7, 10 dB, 500 bursts | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
+| Integer-offset correct detection, ε = 0.7 | within 2 points of float (96.8 %) | 97.0 % | `make test` (`test-stats`) |
+| Fractional-offset MSE, ε = 0.7 | within 1 dB of float (-37.32 dB) | -37.33 dB | `make test` (`test-stats`) |
+| Timing correct detection, ε = 5.7, 10 dB, 500 bursts | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
+| Integer-offset correct detection, ε = 5.7 | within 2 points of float (98.0 %) | 98.2 % | `make test` (`test-stats`) |
+| Fractional-offset MSE, ε = 5.7 | within 1 dB of float (-37.11 dB) | -37.11 dB | `make test` (`test-stats`) |
+| EVM, 256QAM, 30 dB SNR, four-antenna multipath | at most 0.3 dB worse than float (-32.51 dB) | -32.53 dB | `make case-evm_256qam_30db` |
+| First LLR after the training symbol, worst of the latency cases | 15,360 cycles | 15,072 cycles | `make test` (`latency_*`, `second_burst_*`) |
+
+Timing counts as correct when the training FFT window is free of
+inter-symbol interference (timing error from -216 to +8 samples in the
+multipath model), for the design and for the floating-point model alike.
+The floating-point model processes the samples that the testbench recorded
+at the block's input.
 
 ## Layout
 
