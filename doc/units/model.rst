@@ -27,7 +27,8 @@ testbench recorded. The files are listed below.
    * - ``channel.py``
      - Multipath taps, fractional resampling
    * - ``registers.py``
-     - Register map, field packing, ``SYNC_*`` decoding
+     - Register map, fields and reset values of every register, access
+       types, field packing, ``SYNC_*`` decoding
    * - ``gen_case.py``
      - Case generator (stimulus, APB program, truth)
    * - ``records.py``
@@ -38,6 +39,9 @@ testbench recorded. The files are listed below.
      - Bit-true models at the specified unit boundaries
    * - ``check.py``
      - Checks of one case
+   * - ``eq_report.py``
+     - Equalizer error by subcarrier region and by symbol, RTL against the
+       float model, for locating a loss
    * - ``acq_stats.py``
      - Acquisition statistics over the statistics shards
    * - ``synthetic.py``
@@ -150,10 +154,17 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
    * - ``series``
      - ``count`` equal bursts, one job each, ``spacing`` samples apart, T0 at
        a random position of a ``window_len`` window
+   * - ``mix``
+     - ``count`` jobs drawn from the seed. A share ``empty_share`` are
+       noise-only windows, the others bursts of random MCS (from ``mcs``)
+       and 1..``max_nsym`` symbols, with windows of 1,024..2,048 samples and
+       at least ``gap`` samples of silence between bursts
+   * - ``listen_fault``
+     - The default sequence waits for ``LISTEN_ANT_FAULT`` after ``ARM``
    * - ``config``
      - Register fields by register, for example
        ``{"RX_CFG": {"IFO_RANGE": 512}}``. ``AGC_CFG.TARGET`` may be
-       ``noise`` or ``auto`` (section 4.3)
+       ``noise`` or ``auto`` (section 4.4)
    * - ``program``
      - APB program in steps (section 4.2). Without it the default firmware
        sequence runs
@@ -166,7 +177,8 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
    * - ``stats``, ``stats_group``
      - Statistics shard and the group it is merged into
    * - ``rec_fft``
-     - Written to ``tb_args.txt`` as ``rec_fft``, which turns on ``rec_fft.txt``
+     - Written to ``tb_args.txt`` as ``rec_fft``, which turns on
+       ``rec_fft.txt``. A case with the ``fft`` check sets it as well
    * - ``checks``
      - Checks to run (section 6)
    * - ``max_cycles``, ``extra_cycles``
@@ -234,8 +246,15 @@ other operation is copied unchanged. The steps are listed below.
      - ``IRQ 5`` and ``SYNC``, for statistics shards
    * - ``JOB_DONE j``
      - ``DONE`` with the job's tag and ``IRQ 2``
+   * - ``DONE_WAIT j``
+     - ``DONE`` with the job's tag only
    * - ``JOB_TIMEOUT``
      - ``IRQ 4``
+   * - ``IRQ_WAIT name ..``
+     - ``IRQ`` on the named ``IRQ_STATUS`` bits
+   * - ``REGMAP``
+     - Reset value of every register, then every access type while the
+       block is idle (section 4.3)
    * - ``ERR bits``
      - Read check of ``ERR_STATUS``, its clear and ``IRQ 10``
    * - ``COUNTERS``
@@ -245,11 +264,31 @@ other operation is copied unchanged. The steps are listed below.
        stimulus index of the block's new sample 0
 
 The default sequence is ``CONFIG``, backpressure, up to eight pushes,
-``ARM``, one ``SYNC_WAIT`` or ``JOB_TIMEOUT`` per job (pushing the ninth job
-and later ones as the queue drains), one ``JOB_DONE`` per burst, ``COUNTERS``.
-Every wait has the case watchdog as its timeout.
+``ARM``, one ``SYNC_WAIT`` or ``JOB_TIMEOUT`` per job after its expected
+outcome (pushing the ninth job and later ones as the queue drains), one
+``DONE_WAIT`` per job with LLRs and ``JOB_DONE`` for the last, then
+``COUNTERS``. ``JOB_DONE`` is a single sticky bit, so only the last wait
+reads and clears it. Every wait has the case watchdog as its timeout.
 
-4.3 AGC targets
+Tags wrap after eight pushes. The checks match the n-th job that carries a
+tag with the n-th snapshot, packet and equalizer run of that tag.
+
+4.3 Register map step
+---------------------
+
+``REGMAP`` reads every register and compares it with its reset value
+(``SAMPLE_COUNT`` only for a clean response). Every RW register but
+``RX_CTRL`` and ``RX_JOB`` is written with all ones, read back as its field
+mask, written with zero and restored. A write to every RO register must end
+with ``PSLVERR`` and leave the value. A write of all ones to a W1C register
+that holds no event must read back zero. ``RX_CTRL`` is checked with ``ARM``
+on an empty queue and with ``CNT_CLEAR``, which reads as zero. A push of all
+ones while disarmed is queued, and a push of zero is dropped with
+``BAD_JOB`` and ``ERROR``, which are then cleared. Reads and writes at twelve
+offsets outside the map must end with ``PSLVERR``. ``GAIN_STATUS.GAIN`` is
+expected at 64 after reset, the gain word on ``rf_gain_o``.
+
+4.4 AGC targets
 ---------------
 
 ``TARGET = noise`` sets the target to the median noise power of the
@@ -344,8 +383,9 @@ differs in them can differ in EVM.
    * - Item
      - Float model
    * - Smoothing
-     - 5-tap moving average within each run of training bins, after the
-       ``BACKOFF`` slope is removed
+     - Taps ``[1 2 1] / 4`` within each run of training bins, after the
+       ``BACKOFF`` slope is removed, with the two end bins of a run
+       unsmoothed, as in the channel estimator
    * - Inner region
      - Linear interpolation between f = -72, the nine inner pilots and
        f = +72, after the slope and the current slope correction are removed

@@ -17,6 +17,7 @@ import registers as rg
 import rx_float as rf
 
 LLR_JOBS = ("burst", "truncated", "training_lost", "lost_some", "lossy")
+SYNC_JOBS = ("burst", "training_lost", "lost_some", "lossy", "sync_only")
 
 
 class Checker:
@@ -105,6 +106,17 @@ class Checker:
             jobs.append((job, expect))
         return jobs
 
+    def occurrence(self, job, outcomes):
+        """How many earlier jobs with these outcomes carry the same tag (tags wrap at 8)."""
+        count = 0
+        for other, expect in self.expected_jobs():
+            if other["index"] == job["index"]:
+                return count
+            if expect in outcomes and other.get("tag") == job.get("tag") and \
+                    other.get("after_reset") == job.get("after_reset"):
+                count += 1
+        return count
+
     def burst_of(self, job):
         for burst in self.truth["bursts"]:
             if burst["index"] == job.get("burst"):
@@ -151,16 +163,17 @@ class Checker:
         rx_cfg = self.case["registers"]["RX_CFG"]
         fine_cfg = self.case["registers"]["FINE_CFG"]
         for job, expect in self.expected_jobs():
-            if expect not in ("burst", "training_lost", "lost_some", "lossy", "sync_only"):
+            if expect not in SYNC_JOBS:
                 continue
             burst = self.burst_of(job)
             name = f"sync job {job['index']}"
             after = self.after_cycle(job)
             found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
-            if not found:
+            nth = self.occurrence(job, SYNC_JOBS)
+            if len(found) <= nth:
                 self.result(name, False, f"no SYNC snapshot with tag {job['tag']}")
                 continue
-            status = found[0]
+            status = found[nth]
             expected_timing = burst["timing_index"] - (base if job.get("after_reset") else 0)
             error = (status["timing_index"] - expected_timing + 2 ** 31) % 2 ** 32 - 2 ** 31
             self.result(f"{name} timing_index", low <= error <= high,
@@ -298,7 +311,7 @@ class Checker:
                 faults.append(f"{len(packet)} beats, {nsym * beats_per_symbol} expected")
             burst = self.burst_of(job)
             expected_order = burst["order"] if burst else None
-            sync = [s for s in syncs if s["tag"] == job.get("tag")]
+            sync = [s for s in syncs if s["tag"] == job.get("tag")][self.occurrence(job, SYNC_JOBS):]
             for i, beat in enumerate(packet):
                 where = f"beat {i}"
                 within = i % beats_per_symbol
@@ -405,10 +418,21 @@ class Checker:
         """Equalizer records of a job by data symbol index (1..NSYM), in arrival order."""
         eq = self.eq()
         select = np.nonzero((eq["tag"] == job["tag"]) & (eq["cycle"] > self.after_cycle(job)))[0]
-        symbols = {}
+
+        # Runs of one burst: a new run starts where the symbol index falls back.
+        runs = []
+        previous = None
         for row in select:
-            symbols.setdefault(int(eq["index"][row]), []).append(row)
-        return {m: np.array(rows) for m, rows in symbols.items() if 1 <= m <= int(job["nsym"])}
+            index = int(eq["index"][row])
+            full = runs and len(runs[-1].get(index, [])) >= nm.NUM_DATA
+            if previous is None or index < previous or full:
+                runs.append({})
+            runs[-1].setdefault(index, []).append(row)
+            previous = index
+        nth = self.occurrence(job, LLR_JOBS)
+        if nth >= len(runs):
+            return {}
+        return {m: np.array(rows) for m, rows in runs[nth].items() if 1 <= m <= int(job["nsym"])}
 
     def check_eq_order(self, job, chunks, burst):
         eq = self.eq()
@@ -507,7 +531,9 @@ class Checker:
                 ties += int(np.sum((seen != up) & match))
                 mismatches += int(np.sum(~match))
                 compared += seen.size
-            self.result(name, mismatches == 0 and len(chunks) == len(symbols) and compared > 0,
+            # A job without its training symbol has no LLR to compare, only zeros.
+            enough = compared > 0 or expect == "training_lost"
+            self.result(name, mismatches == 0 and len(chunks) == len(symbols) and enough,
                         f"{compared} LLRs, {mismatches} mismatches, {ties} ties rounded away "
                         f"from zero, {len(chunks)} eq symbols, {len(symbols)} LLR symbols")
 

@@ -57,6 +57,32 @@ def expand_series(case):
         bursts.append(burst)
 
 
+def expand_mix(case):
+    """A mix is a random queue of bursts and empty windows drawn from the seed."""
+    mix = case.get("mix")
+    if not mix:
+        return
+    rng = np.random.default_rng(int(case.get("seed", 1)) + 2000003)
+    bursts = case.setdefault("bursts", [])
+    jobs = case.setdefault("jobs", [])
+    position = int(mix.get("first_t0", DEFAULT_FIRST_T0)) - (nm.SYM - 1)
+    empty_share = float(mix.get("empty_share", 0.25))
+    for _ in range(int(mix["count"])):
+        window = int(rng.integers(1024, 2049))
+        if rng.random() < empty_share:
+            start = position + nm.PREROLL + int(rng.integers(0, 512))
+            jobs.append({"window_start": start, "window_len": window})
+            position = start + window + int(mix.get("gap", 2000))
+            continue
+        nsym = int(rng.integers(1, int(mix.get("max_nsym", 4)) + 1))
+        mcs = int(rng.choice(mix.get("mcs", [0, 1, 2, 3])))
+        t0 = position + nm.SYM - 1
+        jobs.append({"burst": len(bursts), "window_len": window,
+                     "t0_offset": int(rng.integers(128, min(window - 128, 1024) + 1))})
+        bursts.append({"t0": t0, "mcs": mcs, "nsym": nsym})
+        position += nm.SYM * (nsym + 1) + int(mix.get("gap", 2000)) + int(rng.integers(0, 1500))
+
+
 def place_bursts(case):
     bursts = []
     previous_end = None
@@ -238,6 +264,14 @@ def resolve_jobs(case, bursts):
 # -----------------------------------------------------------------------------
 # APB program
 # -----------------------------------------------------------------------------
+SYNC_OUTCOMES = ("burst", "training_lost", "lost_some", "lossy", "sync_only")
+LLR_OUTCOMES = ("burst", "truncated", "training_lost", "lost_some", "lossy")
+
+
+def expected_outcome(job):
+    return job.get("expect", "burst" if job.get("burst") is not None else "timeout")
+
+
 class Program:
     def __init__(self, case, jobs, max_cycles):
         self.case = case
@@ -268,6 +302,59 @@ class Program:
             self.write(register, rg.pack(register, values))
         self.write("IRQ_ENABLE", int(self.case.get("irq_enable", 0x1F)))
 
+    def check_read(self, register, value, mask=0xFFFFFFFF):
+        self.lines.append(f"R {rg.ADDRESS[register]:03X} {value & mask:08X} {mask:08X}")
+
+    def register_map(self):
+        """Reset values, then every access type of the map while the block is idle."""
+        live = {"SAMPLE_COUNT"}
+        for register in rg.ADDRESS:
+            mask = 0 if register in live else 0xFFFFFFFF
+            self.check_read(register, rg.reset_value(register), mask)
+
+        for register, access in rg.ACCESS.items():
+            address = rg.ADDRESS[register]
+            reset = rg.reset_value(register)
+            if access == "RO":
+                self.lines.append(f"E {address:03X} 1 FFFFFFFF")
+                if register not in live:
+                    self.check_read(register, reset)
+            elif access == "W1C":
+                self.write(register, 0xFFFFFFFF)
+                self.check_read(register, 0)
+            elif register not in ("RX_CTRL", "RX_JOB"):
+                self.write(register, 0xFFFFFFFF)
+                self.check_read(register, rg.field_mask(register))
+                self.write(register, 0)
+                self.check_read(register, 0)
+                self.write(register, reset)
+                self.check_read(register, reset)
+
+        # ARM with an empty queue, CNT_CLEAR reads as zero
+        self.write("RX_CTRL", 1)
+        self.check_read("RX_CTRL", 1)
+        self.write("RX_CTRL", 2)
+        self.check_read("RX_CTRL", 0)
+
+        # Push while disarmed, then a push with zero fields is dropped
+        self.write("RX_JOB", 0xFFFFFFFF)
+        self.check_read("RX_JOB", rg.field_mask("RX_JOB"))
+        self.check_read("QUEUE_STATUS", 0x11, 0x7F)
+        self.write("RX_JOB", 0)
+        self.check_read("QUEUE_STATUS", 0x11, 0x7F)
+        self.check_read("ERR_STATUS", 1 << rg.ERR_BITS["BAD_JOB"])
+        self.check_read("IRQ_STATUS", 1 << rg.IRQ_BITS["ERROR"])
+        self.write("ERR_STATUS", 0xFFFFFFFF)
+        self.write("IRQ_STATUS", 0xFFFFFFFF)
+        self.check_read("ERR_STATUS", 0)
+        self.check_read("IRQ_STATUS", 0)
+
+        # Offsets outside the map
+        for address in rg.UNMAPPED_PROBES:
+            self.lines.append(f"E {address:03X} 0 0")
+            self.lines.append(f"E {address:03X} 1 FFFFFFFF")
+        self.check_read("ID", rg.reset_value("ID"))
+
     def push(self, index, accepted=True):
         job = self.jobs[index]
         start = (job["window_start"] - self.dut_base) & 0xFFFFFFFF
@@ -294,20 +381,28 @@ class Program:
         elif op == "SYNC_WAIT":
             self.lines.append(f"IRQ 1 {self.timeout}")
             self.lines.append("SYNC")
-        elif op == "JOB_DONE":
+        elif op in ("JOB_DONE", "DONE_WAIT"):
             job = self.jobs[int(words[1])]
             self.lines.append(f"DONE {job['tag']:X} {self.timeout:X}")
-            self.lines.append(f"IRQ 2 {self.timeout}")
+            if op == "JOB_DONE":
+                self.lines.append(f"IRQ 2 {self.timeout}")
         elif op == "SYNC_OR_TIMEOUT":
             self.lines.append(f"IRQ 5 {self.timeout}")
             self.lines.append("SYNC")
         elif op == "JOB_TIMEOUT":
             self.lines.append(f"IRQ 4 {self.timeout}")
+        elif op == "IRQ_WAIT":
+            mask = 0
+            for name in words[1:]:
+                mask |= 1 << rg.IRQ_BITS[name]
+            self.lines.append(f"IRQ {mask:X} {self.timeout}")
         elif op == "ERR":
             bits = int(words[1], 16)
             self.lines.append(f"R 020 {bits:08X} {bits:08X}")
             self.lines.append(f"W 020 {bits:08X}")
             self.lines.append(f"IRQ 10 {self.timeout}")
+        elif op == "REGMAP":
+            self.register_map()
         elif op == "COUNTERS":
             for name in ("CNT_FALSE_ALARM", "CNT_JOB_DONE", "CNT_TIMEOUT",
                          "CNT_LOST_SYMBOL", "CNT_FFT_SAT", "CNT_EXCLUDED", "ERR_STATUS",
@@ -334,18 +429,22 @@ class Program:
         first = min(len(self.jobs), 8)
         steps += [f"PUSH {i}" for i in range(first)]
         steps.append("ARM")
+        if self.case.get("listen_fault"):
+            steps.append("IRQ_WAIT LISTEN_ANT_FAULT")
         for i, job in enumerate(self.jobs):
             if self.case.get("stats"):
                 steps.append("SYNC_OR_TIMEOUT")
-            elif job.get("burst") is not None:
+            elif expected_outcome(job) in SYNC_OUTCOMES:
                 steps.append("SYNC_WAIT")
             else:
                 steps.append("JOB_TIMEOUT")
             if i + 8 < len(self.jobs):
                 steps.append(f"PUSH {i + 8}")
-        for job in self.jobs:
-            if job.get("burst") is not None and not self.case.get("stats"):
-                steps.append(f"JOB_DONE {job['index']}")
+        # JOB_DONE is one sticky bit, so only the last wait clears it.
+        done = [job["index"] for job in self.jobs
+                if expected_outcome(job) in LLR_OUTCOMES and not self.case.get("stats")]
+        steps += [f"DONE_WAIT {index}" for index in done[:-1]]
+        steps += [f"JOB_DONE {index}" for index in done[-1:]]
         steps += ["COUNTERS", "END"]
         return steps
 
@@ -367,6 +466,7 @@ def generate(case_path, outdir):
     rng = np.random.default_rng(int(case.get("seed", 1)))
 
     expand_series(case)
+    expand_mix(case)
     bursts = place_bursts(case)
     jobs = resolve_jobs(case, bursts)
     stim, truth_bursts, noise_rms = build_stimulus(case, bursts, jobs, rng)
@@ -410,7 +510,8 @@ def generate(case_path, outdir):
         handle.write(f"dc_scales_with_gain {int(derived['dc_scales_with_gain'])}\n")
         handle.write(f"rf_latency {derived['rf_latency']}\n")
         handle.write(f"max_cycles {max_cycles}\n")
-        handle.write(f"rec_fft {int(bool(case.get('rec_fft', False)))}\n")
+        rec_fft = case.get("rec_fft", False) or bool(case.get("checks", {}).get("fft"))
+        handle.write(f"rec_fft {int(bool(rec_fft))}\n")
     with open(os.path.join(outdir, "prog.txt"), "w") as handle:
         handle.write("\n".join(program.lines) + "\n")
     with open(os.path.join(outdir, "truth.json"), "w") as handle:

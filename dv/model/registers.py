@@ -61,7 +61,40 @@ FIELDS = {
     "IQ_CORR1": {"GAIN": (0, 16, 0x4000), "PHASE": (16, 16, 0)},
     "IQ_CORR2": {"GAIN": (0, 16, 0x4000), "PHASE": (16, 16, 0)},
     "IQ_CORR3": {"GAIN": (0, 16, 0x4000), "PHASE": (16, 16, 0)},
+    "ID": {"ID": (0, 32, 0x50434E01)},
+    "QUEUE_STATUS": {"COUNT": (0, 4, 0), "NEXT_TAG": (4, 3, 0), "ACQ_STATE": (8, 3, 0),
+                     "RX_STATE": (12, 2, 0), "ACQ_TAG": (16, 3, 0), "RX_TAG": (20, 3, 0),
+                     "LISTEN_ANT": (24, 2, 0), "SYNC_PENDING": (28, 1, 0)},
+    "IRQ_STATUS": {"SYNC_DONE": (0, 1, 0), "JOB_DONE": (1, 1, 0), "JOB_TIMEOUT": (2, 1, 0),
+                   "LISTEN_ANT_FAULT": (3, 1, 0), "ERROR": (4, 1, 0)},
+    "ERR_STATUS": {"QUEUE_FULL": (0, 1, 0), "BAD_JOB": (1, 1, 0), "OVERRUN": (2, 1, 0),
+                   "STATUS_OVERWRITTEN": (3, 1, 0), "ALL_EXCLUDED": (4, 1, 0),
+                   "FFT_SAT": (5, 1, 0)},
+    "SAMPLE_COUNT": {"SAMPLE_COUNT": (0, 32, 0)},
+    "GAIN_STATUS": {"GAIN": (0, 7, 64), "STEP_DB": (8, 6, 0)},
+    "STEP_INDEX": {"STEP_INDEX": (0, 32, 0)},
+    "JOB_DONE_INFO": {"TAG": (0, 3, 0), "LOST": (3, 1, 0)},
+    "SYNC_TIMING": {"TIMING_INDEX": (0, 32, 0)},
+    "SYNC_FREQ": {"EPS_FRAC": (0, 16, 0), "EPS_INT": (16, 11, 0), "EPS_INT_VALID": (27, 1, 0),
+                  "ORDER": (28, 1, 0), "TAG": (29, 3, 0)},
+    "SYNC_METRIC": {"METRIC_PEAK": (0, 16, 0), "BURST_MASK": (16, 4, 0)},
+    "SYNC_POWER01": {"POWER0": (0, 16, 0), "POWER1": (16, 16, 0)},
+    "SYNC_POWER23": {"POWER2": (0, 16, 0), "POWER3": (16, 16, 0)},
+    "CNT_FALSE_ALARM": {"COUNT": (0, 32, 0)},
+    "CNT_JOB_DONE": {"COUNT": (0, 32, 0)},
+    "CNT_TIMEOUT": {"COUNT": (0, 32, 0)},
+    "CNT_LOST_SYMBOL": {"COUNT": (0, 32, 0)},
+    "CNT_FFT_SAT": {"COUNT": (0, 32, 0)},
+    "CNT_EXCLUDED": {"COUNT": (0, 32, 0)},
 }
+
+# Access type of every register (interface specification, section 4.1)
+ACCESS = {name: "RW" for name in ("RX_CTRL", "RX_CFG", "JOB_START", "RX_JOB", "IRQ_ENABLE",
+                                  "LISTEN_CFG", "FINE_CFG", "AGC_CFG", "AGC_LIMITS",
+                                  "FAULT_CFG", "RX_TUNE", "IQ_CORR0", "IQ_CORR1", "IQ_CORR2",
+                                  "IQ_CORR3")}
+ACCESS.update({name: "W1C" for name in ("IRQ_STATUS", "ERR_STATUS")})
+ACCESS.update({name: "RO" for name in ADDRESS if name not in ACCESS})
 
 # Configuration registers written by the firmware sequence
 CONFIG_REGISTERS = ["RX_CFG", "LISTEN_CFG", "FINE_CFG", "AGC_CFG", "AGC_LIMITS",
@@ -71,6 +104,19 @@ IRQ_BITS = {"SYNC_DONE": 0, "JOB_DONE": 1, "JOB_TIMEOUT": 2, "LISTEN_ANT_FAULT":
             "ERROR": 4}
 ERR_BITS = {"QUEUE_FULL": 0, "BAD_JOB": 1, "OVERRUN": 2, "STATUS_OVERWRITTEN": 3,
             "ALL_EXCLUDED": 4, "FFT_SAT": 5}
+
+
+# Offsets inside the 4 KiB window that hold no register
+UNMAPPED_PROBES = [0x034, 0x03C, 0x054, 0x07C, 0x098, 0x09C, 0x0B0, 0x0BC, 0x0D8, 0x100,
+                   0x800, 0xFFC]
+
+
+def reset_value(register):
+    return pack(register, field_values(register))
+
+
+def field_mask(register):
+    return pack(register, {name: (1 << spec[1]) - 1 for name, spec in FIELDS[register].items()})
 
 
 def field_values(register, overrides=None):

@@ -10,7 +10,7 @@ import numpy as np
 import bittrue as bt
 import numerology as nm
 
-SMOOTH_TAPS = 5
+SMOOTH_TAPS = np.array([1.0, 2.0, 1.0])
 OUTER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) >= 72])
 INNER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) < 72])
 DATA_INDEX = {int(f): i for i, f in enumerate(nm.DATA_FREQS)}
@@ -131,9 +131,11 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
 # Receive chain
 # -----------------------------------------------------------------------------
 def smooth(values, taps=SMOOTH_TAPS):
-    kernel = np.ones(taps)
-    weight = np.convolve(np.ones(values.size), kernel, mode="same")
-    return np.convolve(values, kernel, mode="same") / weight
+    """[1 2 1] / 4 within a run, the two end bins keep their own value."""
+    out = np.convolve(values, taps / np.sum(taps), mode="same")
+    out[0] = values[0]
+    out[-1] = values[-1]
+    return out
 
 
 def slope_phase(f, backoff):
