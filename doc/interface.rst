@@ -1001,9 +1001,11 @@ gain step, and the listen lane's also in LISTEN. The block keeps the
 estimates taken every 704 samples and at the end of each post-step window,
 with the sample index of each. A burst's conditioning subtracts the newest
 estimate taken before its cyclic prefix began, so that the burst's own
-training symbol does not bias it. A post-step estimate newer than that is
-used instead when it was taken before the training symbol proper, because
-older estimates belong to the old gain.
+training symbol does not bias it. Estimates taken before the estimators
+first ran after reset, or before the latest gain step, are stale. When no
+valid estimate precedes the cyclic prefix, the one taken at the end of the
+settling window (272 samples after PREROLL first starts, or after the step)
+is used if it was taken before the training symbol proper.
 
 8 Reset
 =======

@@ -195,14 +195,17 @@ module pcn_sequencer
   // ---------------------------------------------------------------------------
   // The listen lane's estimator keeps running into a burst, so at detection it
   // already holds part of the training symbol. Estimates are kept with the
-  // sample count at which they were taken: one every 704 samples, and one at
-  // the end of the fast window after a gain step. A burst takes the newest
-  // estimate taken before its training symbol and cyclic prefix began, or the
-  // post-step estimate if a step came later and ended before the symbol.
+  // sample count at which they were taken, one every 704 samples. A regime
+  // starts when the estimators first run after reset and at every gain step,
+  // and the estimate at the end of its settling window is kept too. Entries
+  // from before the latest regime are stale. A burst takes the newest valid
+  // periodic estimate taken before its cyclic prefix began, else the regime
+  // estimate if that was taken before the training symbol proper, else the
+  // live one.
   localparam int SnapPeriod   = 704;
   localparam int SnapWidth    = $clog2(SnapPeriod);
   localparam int SnapDepth    = 3;
-  localparam int StepSettle   = 256 + 16;
+  localparam int RegimeSettle = 256 + 16;
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
 
   typedef struct packed {
@@ -215,24 +218,28 @@ module pcn_sequencer
   logic                   sample_seen_q;
   logic [TimeWidth-1:0]   last_count_q;
   dc_entry_t              snap_q [SnapDepth];
-  dc_entry_t              step_entry_q;
-  logic                   step_armed_q;
+  dc_entry_t              regime_entry_q;
+  logic                   regime_armed_q;
+  logic                   dc_started_q;
+  logic [TimeWidth-1:0]   regime_time_q;
   logic [TimeWidth-1:0]   step_seen_q;
-  logic [TimeWidth-1:0]   step_done_mark;
+  logic [TimeWidth-1:0]   regime_settled;
   pcn_iq_vec_t            dc_for_burst;
   logic [TimeWidth-1:0]   dc_limit;
 
-  assign step_done_mark = step_index_i + TimeWidth'(StepSettle);
+  assign regime_settled = regime_time_q + TimeWidth'(RegimeSettle);
   assign dc_limit       = (detect_in_window ? detect_i.peak_index : saved_q.peak_index) - BurstLead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snap_count_q  <= '0;
-      sample_seen_q <= 1'b0;
-      last_count_q  <= '0;
-      step_entry_q  <= '0;
-      step_armed_q  <= 1'b0;
-      step_seen_q   <= '0;
+      snap_count_q   <= '0;
+      sample_seen_q  <= 1'b0;
+      last_count_q   <= '0;
+      regime_entry_q <= '0;
+      regime_armed_q <= 1'b0;
+      dc_started_q   <= 1'b0;
+      regime_time_q  <= '0;
+      step_seen_q    <= '0;
       for (int entry = 0; entry < SnapDepth; entry++) begin
         snap_q[entry] <= '0;
       end
@@ -252,17 +259,23 @@ module pcn_sequencer
         end
       end
 
-      if (step_valid_i && (step_index_i != step_seen_q)) begin
-        step_seen_q  <= step_index_i;
-        step_armed_q <= 1'b1;
-      end else if (step_armed_q && reached(sample_count_i, step_done_mark)) begin
-        step_armed_q <= 1'b0;
-        step_entry_q <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
+      if (preroll_o && !dc_started_q) begin
+        dc_started_q   <= 1'b1;
+        regime_time_q  <= sample_count_i;
+        regime_armed_q <= 1'b1;
+        regime_entry_q <= '0;
+      end else if (step_valid_i && (step_index_i != step_seen_q)) begin
+        step_seen_q    <= step_index_i;
+        regime_time_q  <= step_index_i;
+        regime_armed_q <= 1'b1;
+        regime_entry_q <= '0;
+      end else if (regime_armed_q && reached(sample_count_i, regime_settled)) begin
+        regime_armed_q <= 1'b0;
+        regime_entry_q <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
       end
     end
   end
 
-  // Newest estimate taken before the limit, else the live one
   always_comb begin
     logic [TimeWidth-1:0] best_time;
     logic                 found;
@@ -270,18 +283,20 @@ module pcn_sequencer
     best_time    = '0;
     found        = 1'b0;
     for (int entry = SnapDepth - 1; entry >= 0; entry--) begin
-      if (snap_q[entry].valid && reached(dc_limit, snap_q[entry].time_index) &&
+      if (snap_q[entry].valid && dc_started_q && !regime_armed_q &&
+          reached(snap_q[entry].time_index, regime_settled) &&
+          reached(dc_limit, snap_q[entry].time_index) &&
           (!found || reached(snap_q[entry].time_index, best_time))) begin
         dc_for_burst = snap_q[entry].dc;
         best_time    = snap_q[entry].time_index;
         found        = 1'b1;
       end
     end
-    // After a gain step the older estimates belong to the old gain, so the
-    // post-step estimate may reach into the cyclic prefix
-    if (step_entry_q.valid && reached(dc_limit + TimeWidth'(CpLen), step_entry_q.time_index) &&
-        (!found || reached(step_entry_q.time_index, best_time))) begin
-      dc_for_burst = step_entry_q.dc;
+    // The regime estimate may reach into the cyclic prefix, because any
+    // older estimate belongs to another gain or was never taken
+    if (!found && regime_entry_q.valid &&
+        reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index)) begin
+      dc_for_burst = regime_entry_q.dc;
     end
   end
 
