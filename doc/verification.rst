@@ -59,6 +59,8 @@ A copy of the case with derived values. The testbench reads these keys:
      - Samples from a gain word change to its effect (default 4)
    * - ``max_cycles``
      - Cycle watchdog of the case
+   * - ``rec_fft``
+     - 1 when the testbench records ``rec_fft.txt``
 
 The testbench reads ``case.json`` through a flat companion file
 ``tb_args.txt`` written by the model, one ``key value`` per line, so that the
@@ -78,7 +80,7 @@ stated. The APB host runs the operations in order.
    * - Operation
      - Meaning
    * - ``W addr data``
-     - Write
+     - Write with all byte strobes set
    * - ``R addr expect mask``
      - Read, check ``(prdata & mask) == expect`` and ``pslverr == 0``
    * - ``E addr write data``
@@ -106,7 +108,7 @@ stated. The APB host runs the operations in order.
        starts in the first cycle after the internal reset is released
    * - ``DONE tag timeout``
      - Wait until the sink has taken the ``TLAST`` beat of the job with
-       this tag
+       this tag. ``timeout`` in cycles (hexadecimal) fails the case
    * - ``END``
      - End of the program; the test ends when the watchdog has not fired
        and every check passed
