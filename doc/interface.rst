@@ -558,7 +558,7 @@ Fields not listed read as zero and ignore writes.
    * - ``GAIN_STATUS``
      - 6:0
      - ``GAIN``
-     - 0
+     - 64
      - Gain word now on ``rf_gain_o``
    * - ``GAIN_STATUS``
      - 13:8
