@@ -44,8 +44,8 @@ four cycles after the strobe of the block's last sample.
 -----------------------
 
 A lane is active while its ``lane_en_i`` bit is set. The lane of
-``listen_ant_o`` is also active while ``agc_run_i`` or ``dc_track_i`` is
-high. Only active lanes measure. All four DC estimators run on every strobe
+``listen_ant_o`` is also active while ``agc_run_i``, ``agc_freeze_i`` or
+``dc_track_i`` is high, so the listen detector is fed through a search. Only active lanes measure. All four DC estimators run on every strobe
 while ``dc_track_i`` is high, and during the DC window after a gain change
 (section 1.3), whatever ``lane_en_i`` is.
 
@@ -99,6 +99,13 @@ With no change the next block follows the last one without a gap. A step
 therefore takes 64 + L + S + 2 samples, 86 at the reset values. The gain
 word is 64 after reset and keeps its value across jobs. ``preroll_i`` does
 not load it.
+
+The gain word, the pending word and the restore gain are stored as their
+XOR with 64, so every register of the front end resets to zero. The front
+end runs from a clock that is stopped until the first job, and the internal
+reset has no falling edge at power-up. A two-state simulator therefore never
+runs the reset branch of these registers and leaves them at zero, which is
+then still the reset state.
 
 The gain log keeps the last change, a restore of section 1.4 included.
 ``step_valid_o`` is set by the first change after reset, ``step_index_o`` is
@@ -228,6 +235,13 @@ slack. Word ``t[11:1]`` is overwritten by the write that makes
 ``lost`` begins. Indices in a stretch where ``write_en_i`` was low were
 never written and must not be requested.
 
+Both margins are checked by assertions against a record, kept only in
+simulation, of the pair last written to each word. A read not flagged
+``lost`` must find its own pair in the word, not an older one (the sample
+was never written) and not a newer one (it was overwritten), and a read that
+finds a newer pair must be flagged ``lost``. The listen read must find the
+pair of ``W - 1024`` once the run is 1,024 samples long.
+
 A search response carries both samples of the word (``sample[0]`` is the
 requested even index), a reader response the requested sample. All ports
 share one response register, so ``search_rsp_o`` and ``reader_rsp_o`` are
@@ -253,10 +267,37 @@ A cycle with ``write_en_i`` low ends the run.
 
 ``pcn_condition`` applies the correction of architecture section 5.3 to
 every antenna of every sample of a capture response, with ``cond_i`` taken
-in the input cycle. It accepts one input per cycle and ``out_valid_o`` is
-high exactly five cycles after ``in_valid_i``. Every rounding is round half
-up, ``floor(x + 1/2)`` of the scaled value, done as ``(x + 2^13) >> 14`` with
-an arithmetic shift.
+in the input cycle. Every rounding is round half up, ``floor(x + 1/2)`` of
+the scaled value, done as ``(x + 2^13) >> 14`` with an arithmetic shift.
+
+The parameter ``Passes`` sets how many cycles one input takes. The datapath
+is built for ``lanes / Passes`` antenna samples (lanes), four for a single
+response and eight for a pair. The first pass is taken from the input and
+the others from a copy of the input and of ``cond_i`` held in the input
+cycle, so the results do not depend on ``Passes``. The options are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Instance
+     - ``Passes``
+     - Input spacing
+     - Latency (cycles)
+   * - ``u_cond_reader``
+     - 1
+     - 1
+     - 5
+   * - ``u_cond_search[0..3]``
+     - 8
+     - 8
+     - 12
+
+The latency is ``4 + Passes`` from ``in_valid_i`` to ``out_valid_o``. Inputs
+closer than ``Passes`` cycles are not allowed, which is asserted. A search
+port delivers one pair per 8-cycle frame, so ``Passes = 8`` keeps up with it
+and needs one lane of multipliers instead of eight.
 
 .. code-block:: text
 
@@ -279,7 +320,7 @@ pipeline is listed below.
    * - Stage
      - Work
    * - 1
-     - ``d``, clip flags, coefficients and g registered
+     - ``d``, clip flags, coefficients and g of the pass registered
    * - 2
      - ``GAIN d.im`` and ``PHASE d.re``, 16 x 17 bits
    * - 3
@@ -385,17 +426,24 @@ results are given in the table below.
      - Result
    * - Capture, 10,000 sample periods, random reads on all five ports,
        a write gap with sleep and one with odd edges
-     - 27,700 reads exact, 3,500 of them lost
+     - 27,700 reads exact, 3,500 of them lost, margin assertions quiet
    * - Conditioning, single and pair, random and saturation cases
      - 2,008 + 2,008 vectors bit-exact
+   * - Conditioning of pairs with ``Passes`` = 8 and 2, inputs at the
+       closest spacing or up to 3 cycles later, coefficients changing
+       between inputs
+     - 2,008 + 2,008 vectors bit-exact, latency 12 and 6
    * - Listen, 12 symbols at 10 dB SNR, noise stretches, two clears,
-       a noise-free constant stretch
+       a noise-free constant stretch, the last three symbols with the loop
+       stopped and the gain frozen as in a search
      - Peaks as the model, all within 0..-2 samples of T0
    * - Listen detection after T0 (``HOLDOFF = 32``)
      - 141 cycles, budget 150
    * - Gain loop, a 20 dB step with the default settings
-     - Settled in 3 steps, 179 samples
+     - Settled in 2 steps, 151 samples
    * - Dead and stuck listen antennas, failover and hold
      - Faults at ``MAX_GAIN`` and ``MIN_GAIN`` only, as the model
    * - Slow-corner synthesis (ASAP7 SS, 2,778 ps)
      - At least 900 ps slack in every unit
+   * - Pair conditioning alone, ``Passes`` = 1 and 8
+     - 43,700 and 9,900 cells, slack 1,190 ps and 1,230 ps

@@ -31,6 +31,11 @@ module pcn_agc
   // ---------------------------------------------------------------------------
   localparam logic [GainWidth-1:0] InitGain = GainWidth'(64);
 
+  // Gain words are kept as their XOR with InitGain, so every flop of the unit
+  // resets to zero. The clock of this unit is stopped until the first job and
+  // the internal reset has no falling edge at power-up, so a two-state
+  // simulator never runs the reset branch and the flops keep their zero start.
+
   // 3.0098 dB per unit of log2 and 1/8 unit per power LSB, as 1541 / 2^12
   localparam int DbScale = 1541;
   localparam int DbShift = 12;
@@ -109,23 +114,27 @@ module pcn_agc
   // ---------------------------------------------------------------------------
   logic                         pending_q;
   logic                         pending_restore_q;
-  logic        [ GainWidth-1:0] pending_gain_q;
+  logic        [ GainWidth-1:0] pending_gain;
+  logic        [ GainWidth-1:0] pending_code_q;
+  logic        [ GainWidth-1:0] gain_code_q;
   logic        [CountWidth-1:0] blank_count_q;
   logic        [CountWidth-1:0] dc_count_q;
   logic signed [   GainWidth:0] gain_change;
 
   // A restore goes through while the AGC is held, a step only while it runs
-  assign apply_o     = strobe_i && pending_q && (pending_restore_q || active_i);
-  assign blank_o     = apply_o || (blank_count_q != '0);
-  assign dc_window_o = dc_count_q != '0;
-  assign gain_change = $signed({1'b0, pending_gain_q}) - $signed({1'b0, gain_o});
+  assign apply_o      = strobe_i && pending_q && (pending_restore_q || active_i);
+  assign blank_o      = apply_o || (blank_count_q != '0);
+  assign dc_window_o  = dc_count_q != '0;
+  assign gain_change  = $signed({1'b0, pending_gain}) - $signed({1'b0, gain_o});
+  assign pending_gain = pending_code_q ^ InitGain;
+  assign gain_o       = gain_code_q ^ InitGain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gain_o            <= InitGain;
+      gain_code_q       <= '0;
       pending_q         <= 1'b0;
       pending_restore_q <= 1'b0;
-      pending_gain_q    <= InitGain;
+      pending_code_q    <= '0;
       blank_count_q     <= '0;
       dc_count_q        <= '0;
       step_valid_o      <= 1'b0;
@@ -135,17 +144,17 @@ module pcn_agc
       if (restore_q) begin
         pending_q         <= restore_gain_q != gain_o;
         pending_restore_q <= 1'b1;
-        pending_gain_q    <= restore_gain_q;
+        pending_code_q    <= restore_gain_q ^ InitGain;
       end else if (step_wanted) begin
         pending_q         <= 1'b1;
         pending_restore_q <= 1'b0;
-        pending_gain_q    <= step_gain;
+        pending_code_q    <= step_gain ^ InitGain;
       end else if (apply_o || (pending_q && !pending_restore_q && !active_i)) begin
         pending_q <= 1'b0;
       end
 
       if (apply_o) begin
-        gain_o        <= pending_gain_q;
+        gain_code_q   <= pending_code_q;
         blank_count_q <= CountWidth'(cfg_i.agc_latency) + CountWidth'(cfg_i.agc_settle);
         dc_count_q    <= CountWidth'(cfg_i.agc_latency) + CountWidth'(DcRunAfterStep);
         step_valid_o  <= 1'b1;
@@ -171,7 +180,7 @@ module pcn_agc
   a_gain_limits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apply_o && !pending_restore_q |->
-      pending_gain_q >= cfg_i.agc_min_gain && pending_gain_q <= cfg_i.agc_max_gain);
+      pending_gain >= cfg_i.agc_min_gain && pending_gain <= cfg_i.agc_max_gain);
 
   a_no_step_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -346,6 +346,64 @@ module pcn_capture
 
   a_reader_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reader_accept |-> ##2 reader_rsp_valid_o);
+
+  // Margins against a record of the pair last written to every word
+  logic [    Words-1:0] shadow_valid_q;
+  logic [TimeWidth-1:0] shadow_pair_q   [Words];
+  logic [AddrWidth-1:0] read_word;
+  logic [TimeWidth-1:0] read_pair;
+  logic                 read_word_valid;
+  logic [TimeWidth-1:0] read_word_pair;
+  logic                 port_read;
+  logic                 port_read_q;
+  logic                 found_written_q;
+  logic                 found_newer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q <= '0;
+    end else if (write_now && !sleep_i) begin
+      shadow_valid_q[write_index_q[AddrWidth:1]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_now && !sleep_i) begin
+      shadow_pair_q[write_index_q[AddrWidth:1]] <= write_index_q;
+    end
+  end
+
+  assign read_word       = read_index[AddrWidth:1];
+  assign read_pair       = {read_index[TimeWidth-1:1], 1'b1};
+  assign read_word_valid = shadow_valid_q[read_word];
+  assign read_word_pair  = shadow_pair_q[read_word];
+  assign port_read       = (owner == OWNER_SEARCH) || (owner == OWNER_READER);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_read_q     <= 1'b0;
+      found_written_q <= 1'b0;
+      found_newer_q   <= 1'b0;
+    end else begin
+      port_read_q     <= port_read;
+      found_written_q <= read_word_valid && $signed(read_word_pair - read_pair) >= 0;
+      found_newer_q   <= read_word_valid && $signed(read_word_pair - read_pair) > 0;
+    end
+  end
+
+  // A read not flagged lost finds its own pair in the word, neither an older
+  // one (the sample was never written) nor a newer one (it was overwritten).
+  a_read_not_unwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_read_q && !lost_q |-> found_written_q);
+
+  a_overwritten_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_read_q && found_newer_q |-> lost_q);
+
+  a_listen_old_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owner == OWNER_LISTEN && run_samples_q >= RunWidth'(ListenLag) |->
+      read_word_valid && read_word_pair == read_pair);
 `endif
 
 endmodule

@@ -5,8 +5,10 @@
 module pcn_condition
   import pcn_pkg::*;
 #(
-    parameter type in_t  = pcn_cap_rsp_t,
-    parameter type out_t = pcn_cond_rsp_t
+    parameter type in_t   = pcn_cap_rsp_t,
+    parameter type out_t  = pcn_cond_rsp_t,
+    // Cycles spent on one input. Inputs must then be at least this far apart.
+    parameter int  Passes = 1
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
@@ -26,7 +28,9 @@ module pcn_condition
   localparam int OutBits = $bits(out_t);
   localparam int Samples = (InBits - TimeWidth - 1) / RawVecBits;
   localparam int Lanes = Samples * NumAnt;
-  localparam int Latency = 5;
+  localparam int PassLanes = Lanes / Passes;
+  localparam int PassWidth = Passes > 1 ? $clog2(Passes) : 1;
+  localparam int Latency = 4 + Passes;
 
   localparam int FracBits = 14;
   localparam int DiffWidth = SampleWidth + 1;
@@ -56,6 +60,7 @@ module pcn_condition
   logic                        in_lost;
   pcn_raw_t    [    Lanes-1:0] in_raw;
   logic        [StepWidth-1:0] table_gain;
+  logic        [StepWidth-1:0] in_step_gain;
   logic                        step_apply;
   logic signed [TimeWidth-1:0] step_distance;
 
@@ -67,6 +72,7 @@ module pcn_condition
   // Samples before the recorded step were taken at the old gain
   assign step_distance = $signed(in_index - cond_i.step_index);
   assign step_apply    = cond_i.step_valid && (step_distance < 0);
+  assign in_step_gain  = step_apply ? table_gain : UnityGain;
 
   pcn_gain_table u_gain_table (
       .step_db_i(cond_i.step_db),
@@ -74,31 +80,109 @@ module pcn_condition
   );
 
   // ---------------------------------------------------------------------------
+  // Passes: the first straight from the input, the rest from a held copy
+  // ---------------------------------------------------------------------------
+  logic                         feed_valid;
+  logic         [PassWidth-1:0] feed_pass;
+  logic         [TimeWidth-1:0] feed_index;
+  logic                         feed_lost;
+  pcn_raw_t     [PassLanes-1:0] feed_raw;
+  pcn_iq_t      [PassLanes-1:0] feed_dc;
+  pcn_iq_corr_t [PassLanes-1:0] feed_corr;
+  logic         [StepWidth-1:0] feed_step_gain;
+
+  if (Passes == 1) begin : g_direct
+    assign feed_valid     = in_valid_i;
+    assign feed_pass      = '0;
+    assign feed_index     = in_index;
+    assign feed_lost      = in_lost;
+    assign feed_step_gain = in_step_gain;
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      assign feed_raw[lane]  = in_raw[lane];
+      assign feed_dc[lane]   = cond_i.dc[lane%NumAnt];
+      assign feed_corr[lane] = cond_i.iq_corr[lane%NumAnt];
+    end
+  end else begin : g_shared
+    logic                         busy_q;
+    logic         [PassWidth-1:0] pass_q;
+    logic         [TimeWidth-1:0] held_index_q;
+    logic                         held_lost_q;
+    pcn_raw_t     [    Lanes-1:0] held_raw_q;
+    pcn_iq_vec_t                  held_dc_q;
+    pcn_iq_corr_t [   NumAnt-1:0] held_corr_q;
+    logic         [StepWidth-1:0] held_step_gain_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q <= 1'b0;
+        pass_q <= '0;
+      end else if (in_valid_i) begin
+        busy_q <= 1'b1;
+        pass_q <= PassWidth'(1);
+      end else if (busy_q) begin
+        busy_q <= pass_q != PassWidth'(Passes - 1);
+        pass_q <= pass_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (in_valid_i) begin
+        held_index_q     <= in_index;
+        held_lost_q      <= in_lost;
+        held_raw_q       <= in_raw;
+        held_dc_q        <= cond_i.dc;
+        held_corr_q      <= cond_i.iq_corr;
+        held_step_gain_q <= in_step_gain;
+      end
+    end
+
+    assign feed_valid     = in_valid_i || busy_q;
+    assign feed_pass      = in_valid_i ? '0 : pass_q;
+    assign feed_index     = in_valid_i ? in_index : held_index_q;
+    assign feed_lost      = in_valid_i ? in_lost : held_lost_q;
+    assign feed_step_gain = in_valid_i ? in_step_gain : held_step_gain_q;
+
+    always_comb begin
+      for (int lane = 0; lane < PassLanes; lane++) begin
+        int source;
+        source = int'(pass_q) * PassLanes + lane;
+        if (in_valid_i) begin
+          feed_raw[lane]  = in_raw[lane];
+          feed_dc[lane]   = cond_i.dc[lane%NumAnt];
+          feed_corr[lane] = cond_i.iq_corr[lane%NumAnt];
+        end else begin
+          feed_raw[lane]  = held_raw_q[source];
+          feed_dc[lane]   = held_dc_q[source%NumAnt];
+          feed_corr[lane] = held_corr_q[source%NumAnt];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 1: DC removal, coefficients
   // ---------------------------------------------------------------------------
   logic                         valid_1;
+  logic         [PassWidth-1:0] pass_1;
   logic         [TimeWidth-1:0] index_1;
   logic                         lost_1;
-  diff_t        [    Lanes-1:0] re_1;
-  diff_t        [    Lanes-1:0] im_1;
-  logic         [    Lanes-1:0] clip_1;
-  pcn_iq_corr_t [   NumAnt-1:0] corr_1;
+  diff_t        [PassLanes-1:0] re_1;
+  diff_t        [PassLanes-1:0] im_1;
+  logic         [PassLanes-1:0] clip_1;
+  pcn_iq_corr_t [PassLanes-1:0] corr_1;
   logic         [StepWidth-1:0] step_gain_1;
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      index_1     <= in_index;
-      lost_1      <= in_lost;
-      corr_1      <= cond_i.iq_corr;
-      step_gain_1 <= step_apply ? table_gain : UnityGain;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        re_1[lane] <= diff_t'($signed(
-            {in_raw[lane].re, 4'b0000}
-        )) - diff_t'(cond_i.dc[lane%NumAnt].re);
-        im_1[lane] <= diff_t'($signed(
-            {in_raw[lane].im, 4'b0000}
-        )) - diff_t'(cond_i.dc[lane%NumAnt].im);
-        clip_1[lane] <= is_clipped(in_raw[lane].re) || is_clipped(in_raw[lane].im);
+    if (feed_valid) begin
+      pass_1      <= feed_pass;
+      index_1     <= feed_index;
+      lost_1      <= feed_lost;
+      corr_1      <= feed_corr;
+      step_gain_1 <= feed_step_gain;
+      for (int lane = 0; lane < PassLanes; lane++) begin
+        re_1[lane]   <= diff_t'($signed({feed_raw[lane].re, 4'b0000})) - diff_t'(feed_dc[lane].re);
+        im_1[lane]   <= diff_t'($signed({feed_raw[lane].im, 4'b0000})) - diff_t'(feed_dc[lane].im);
+        clip_1[lane] <= is_clipped(feed_raw[lane].re) || is_clipped(feed_raw[lane].im);
       end
     end
   end
@@ -107,24 +191,26 @@ module pcn_condition
   // Stage 2: quadrature products
   // ---------------------------------------------------------------------------
   logic                  valid_2;
+  logic  [PassWidth-1:0] pass_2;
   logic  [TimeWidth-1:0] index_2;
   logic                  lost_2;
-  diff_t [    Lanes-1:0] re_2;
-  prod_t [    Lanes-1:0] gain_prod_2;
-  prod_t [    Lanes-1:0] phase_prod_2;
-  logic  [    Lanes-1:0] clip_2;
+  diff_t [PassLanes-1:0] re_2;
+  prod_t [PassLanes-1:0] gain_prod_2;
+  prod_t [PassLanes-1:0] phase_prod_2;
+  logic  [PassLanes-1:0] clip_2;
   logic  [StepWidth-1:0] step_gain_2;
 
   always_ff @(posedge clk_i) begin
     if (valid_1) begin
+      pass_2      <= pass_1;
       index_2     <= index_1;
       lost_2      <= lost_1;
       clip_2      <= clip_1;
       step_gain_2 <= step_gain_1;
-      for (int lane = 0; lane < Lanes; lane++) begin
+      for (int lane = 0; lane < PassLanes; lane++) begin
         re_2[lane]         <= re_1[lane];
-        gain_prod_2[lane]  <= corr_1[lane%NumAnt].gain * im_1[lane];
-        phase_prod_2[lane] <= corr_1[lane%NumAnt].phase * re_1[lane];
+        gain_prod_2[lane]  <= corr_1[lane].gain * im_1[lane];
+        phase_prod_2[lane] <= corr_1[lane].phase * re_1[lane];
       end
     end
   end
@@ -133,20 +219,22 @@ module pcn_condition
   // Stage 3: quadrature sum and rounding
   // ---------------------------------------------------------------------------
   logic                  valid_3;
+  logic  [PassWidth-1:0] pass_3;
   logic  [TimeWidth-1:0] index_3;
   logic                  lost_3;
-  diff_t [    Lanes-1:0] re_3;
-  im1_t  [    Lanes-1:0] im_3;
-  logic  [    Lanes-1:0] clip_3;
+  diff_t [PassLanes-1:0] re_3;
+  im1_t  [PassLanes-1:0] im_3;
+  logic  [PassLanes-1:0] clip_3;
   logic  [StepWidth-1:0] step_gain_3;
 
   always_ff @(posedge clk_i) begin
     if (valid_2) begin
+      pass_3      <= pass_2;
       index_3     <= index_2;
       lost_3      <= lost_2;
       clip_3      <= clip_2;
       step_gain_3 <= step_gain_2;
-      for (int lane = 0; lane < Lanes; lane++) begin
+      for (int lane = 0; lane < PassLanes; lane++) begin
         re_3[lane] <= re_2[lane];
         im_3[lane] <= im1_t'(((ProdWidth + 1)'(gain_prod_2[lane]) +
                               (ProdWidth + 1)'(phase_prod_2[lane]) + (ProdWidth + 1)'(Half)) >>> FracBits);
@@ -158,13 +246,14 @@ module pcn_condition
   // Stage 4: gain-step partial products, step gain split in halves
   // ---------------------------------------------------------------------------
   logic                        valid_4;
+  logic        [PassWidth-1:0] pass_4;
   logic        [TimeWidth-1:0] index_4;
   logic                        lost_4;
-  re_part_t    [    Lanes-1:0] re_low_4;
-  re_part_t    [    Lanes-1:0] re_high_4;
-  im_part_t    [    Lanes-1:0] im_low_4;
-  im_part_t    [    Lanes-1:0] im_high_4;
-  logic        [    Lanes-1:0] clip_4;
+  re_part_t    [PassLanes-1:0] re_low_4;
+  re_part_t    [PassLanes-1:0] re_high_4;
+  im_part_t    [PassLanes-1:0] im_low_4;
+  im_part_t    [PassLanes-1:0] im_high_4;
+  logic        [PassLanes-1:0] clip_4;
   logic signed [  HalfWidth:0] gain_low;
   logic signed [  HalfWidth:0] gain_high;
 
@@ -173,10 +262,11 @@ module pcn_condition
 
   always_ff @(posedge clk_i) begin
     if (valid_3) begin
+      pass_4  <= pass_3;
       index_4 <= index_3;
       lost_4  <= lost_3;
       clip_4  <= clip_3;
-      for (int lane = 0; lane < Lanes; lane++) begin
+      for (int lane = 0; lane < PassLanes; lane++) begin
         re_low_4[lane]  <= re_3[lane] * gain_low;
         re_high_4[lane] <= re_3[lane] * gain_high;
         im_low_4[lane]  <= im_3[lane] * gain_low;
@@ -186,17 +276,17 @@ module pcn_condition
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: step rounding, saturation, output
+  // Stage 5: step rounding, saturation, output lanes of the pass
   // ---------------------------------------------------------------------------
-  logic signed [ReSumWidth-1:0] re_sum     [Lanes];
-  logic signed [ImSumWidth-1:0] im_sum     [Lanes];
+  logic signed [ReSumWidth-1:0] re_sum     [PassLanes];
+  logic signed [ImSumWidth-1:0] im_sum     [PassLanes];
   pcn_iq_t     [     Lanes-1:0] out_sample;
   logic        [     Lanes-1:0] out_clip;
   logic        [ TimeWidth-1:0] out_index;
   logic                         out_lost;
 
   always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
+    for (int lane = 0; lane < PassLanes; lane++) begin
       re_sum[lane] = ((ReSumWidth'(re_high_4[lane]) <<< HalfWidth) +
                       ReSumWidth'(re_low_4[lane]) + ReSumWidth'(Half)) >>> FracBits;
       im_sum[lane] = ((ImSumWidth'(im_high_4[lane]) <<< HalfWidth) +
@@ -208,10 +298,12 @@ module pcn_condition
     if (valid_4) begin
       out_index <= index_4;
       out_lost  <= lost_4;
-      out_clip  <= clip_4;
       for (int lane = 0; lane < Lanes; lane++) begin
-        out_sample[lane].re <= saturate_re(re_sum[lane]);
-        out_sample[lane].im <= saturate_im(im_sum[lane]);
+        if (lane / PassLanes == int'(pass_4)) begin
+          out_clip[lane]      <= clip_4[lane%PassLanes];
+          out_sample[lane].re <= saturate_re(re_sum[lane%PassLanes]);
+          out_sample[lane].im <= saturate_im(im_sum[lane%PassLanes]);
+        end
       end
     end
   end
@@ -229,11 +321,11 @@ module pcn_condition
       valid_4     <= 1'b0;
       out_valid_o <= 1'b0;
     end else begin
-      valid_1     <= in_valid_i;
+      valid_1     <= feed_valid;
       valid_2     <= valid_1;
       valid_3     <= valid_2;
       valid_4     <= valid_3;
-      out_valid_o <= valid_4;
+      out_valid_o <= valid_4 && (pass_4 == PassWidth'(Passes - 1));
     end
   end
 
@@ -271,15 +363,32 @@ module pcn_condition
   if (OutBits != TimeWidth + Samples * (IqVecBits + NumAnt) + 1) begin : g_bad_out
     $error("pcn_condition: out_t does not match in_t");
   end
+  if (Passes < 1 || Lanes % Passes != 0) begin : g_bad_passes
+    $error("pcn_condition: Passes must divide the lane count");
+  end
 
 `ifndef SYNTHESIS
+  logic [3:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 4'(in_valid_i) - 4'(out_valid_o);
+    end
+  end
+
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
 
   a_no_extra :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
-      in_valid_i, Latency
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> in_flight_q != '0);
+
+  if (Passes > 1) begin : g_spacing
+    a_input_spacing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        in_valid_i |=> !in_valid_i [* Passes - 1]);
+  end
 `endif
 
 endmodule

@@ -53,7 +53,10 @@ module pcn_frontend
 
   assign listen_onehot = NumAnt'(1) << listen_ant_o;
   assign agc_active = agc_run_i && !agc_freeze_i && !hold;
-  assign lane_active = lane_en_i | (listen_onehot & {NumAnt{agc_run_i || dc_track_i}});
+  // The listen lane keeps feeding the detector while the gain is frozen,
+  // because detection goes on during a search.
+  assign lane_active = lane_en_i |
+                       (listen_onehot & {NumAnt{agc_run_i || agc_freeze_i || dc_track_i}});
   assign measure = lane_active & {NumAnt{!blank}};
 
   // A gain change restarts every lane, because the gain word is shared. The
@@ -193,8 +196,11 @@ module pcn_frontend
   end
 
   a_gain_on_apply :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    history_valid_q && $changed(rf_gain_o) |-> $past(apply));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) history_valid_q && $changed(
+      rf_gain_o
+  ) |-> $past(
+      apply
+  ));
 
   // A restore decided just before the freeze lands within eight cycles
   a_frozen :

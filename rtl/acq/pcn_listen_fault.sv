@@ -26,6 +26,11 @@ module pcn_listen_fault
 
   localparam logic [GainWidth-1:0] InitGain = GainWidth'(64);
 
+  // Held as its XOR with InitGain so that the flop resets to zero, as in pcn_agc
+  logic [GainWidth-1:0] restore_code_q;
+
+  assign restore_gain_o = restore_code_q ^ InitGain;
+
   // ---------------------------------------------------------------------------
   // Block classification
   // ---------------------------------------------------------------------------
@@ -67,7 +72,7 @@ module pcn_listen_fault
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restore_gain_o <= InitGain;
+      restore_code_q <= '0;
       listen_ant_o   <= '0;
       hold_o         <= 1'b0;
       faulted_q      <= '0;
@@ -75,7 +80,7 @@ module pcn_listen_fault
     end else begin
       event_o <= fault_o;
       if (check_i && in_range) begin
-        restore_gain_o <= gain_i;
+        restore_code_q <= gain_i ^ InitGain;
       end
 
       if (preroll_i) begin

@@ -292,6 +292,7 @@ def write_listen(outdir, raw, expected, quiet, clears, detections, dc):
         out.write(f"thresh {THRESH}\n")
         out.write(f"holdoff {HOLDOFF}\n")
         out.write(f"dc {dc[0]} {dc[1]}\n")
+        out.write(f"search {expected[-3][0] - 1200}\n")
         for start, end in quiet:
             out.write(f"quiet {start} {end}\n")
         for sample in clears:

@@ -13,6 +13,8 @@ module tb_capture;
   localparam int MaxVectors = 4_096;
   localparam int VectorFields = 64;
   localparam int CondLatency = 5;
+  localparam int SharedForms = 2;
+  localparam int SharedPasses[SharedForms] = '{8, 2};
   localparam int CaptureLatency = 2;
   localparam int CaptureSamples = 10_000;
   localparam int GapStart = 5_000;
@@ -145,6 +147,11 @@ module tb_capture;
   pcn_cap_pair_rsp_t                                  pair_in;
   logic                                               pair_out_valid;
   pcn_cond_pair_rsp_t                                 pair_out;
+  pcn_cond_t          [SharedForms-1:0]               shared_cond;
+  logic               [SharedForms-1:0]               shared_in_valid;
+  pcn_cap_pair_rsp_t  [SharedForms-1:0]               shared_in;
+  logic               [SharedForms-1:0]               shared_out_valid;
+  pcn_cond_pair_rsp_t [SharedForms-1:0]               shared_out;
 
   assign cap_listen_ant = (mode == MODE_LISTEN) ? listen_ant : tb_listen_ant;
 
@@ -247,6 +254,23 @@ module tb_capture;
       .out_valid_o(pair_out_valid),
       .out_o      (pair_out)
   );
+
+  // Pair conditioning with one datapath shared over several cycles
+  for (genvar form = 0; form < SharedForms; form++) begin : g_shared
+    pcn_condition #(
+        .in_t  (pcn_cap_pair_rsp_t),
+        .out_t (pcn_cond_pair_rsp_t),
+        .Passes(SharedPasses[form])
+    ) u_cond_shared (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .cond_i     (shared_cond[form]),
+        .in_valid_i (shared_in_valid[form]),
+        .in_i       (shared_in[form]),
+        .out_valid_o(shared_out_valid[form]),
+        .out_o      (shared_out[form])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // File helpers
@@ -753,6 +777,77 @@ module tb_capture;
     end
   end
 
+  int shared_sent    [SharedForms];
+  int shared_received[SharedForms];
+  int shared_due     [SharedForms] [$];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int form = 0; form < SharedForms; form++) begin
+        if (shared_out_valid[form]) begin
+          int number;
+          number = shared_received[form]++;
+          check(
+              shared_due[form].size() != 0 && shared_due[form].pop_front() == cycle &&
+                longint'(shared_out[form].index) == cond_vec[1][number][0] &&
+                shared_out[form].lost == cond_vec[1][number][1][0] &&
+                cond_matches(1, number, shared_out[form].sample[0], shared_out[form].clip[0], 0) &&
+                cond_matches(1, number, shared_out[form].sample[1], shared_out[form].clip[1], 1),
+              $sformatf("condition shared over %0d cycles: vector %0d", SharedPasses[form], number));
+        end
+      end
+    end
+  end
+
+  // Inputs come as close as allowed or a little later, and the coefficients
+  // and payload change in every cycle between them.
+  task automatic test_condition_shared();
+    int wait_cycles[SharedForms];
+    bit busy;
+    shared_sent = '{default: 0};
+    wait_cycles = '{default: 0};
+    busy = 1'b1;
+    while (busy) begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int form = 0; form < SharedForms; form++) begin
+        shared_in_valid[form] <= 1'b0;
+        shared_cond[form]     <= random_cond();
+        shared_in[form]       <= pcn_cap_pair_rsp_t'({$urandom, $urandom, $urandom, $urandom,
+                                                      $urandom, $urandom, $urandom});
+        if (shared_sent[form] < cond_count[1]) begin
+          busy = 1'b1;
+          if (wait_cycles[form] > 0) begin
+            wait_cycles[form]--;
+          end else begin
+            shared_in_valid[form]     <= 1'b1;
+            shared_cond[form]         <= cond_of(1, shared_sent[form]);
+            shared_in[form].index     <= TimeWidth'(cond_vec[1][shared_sent[form]][0]);
+            shared_in[form].lost      <= cond_vec[1][shared_sent[form]][1][0];
+            shared_in[form].sample[0] <= raw_of(1, shared_sent[form], 0);
+            shared_in[form].sample[1] <= raw_of(1, shared_sent[form], 1);
+            shared_due[form].push_back(cycle + 1 + 4 + SharedPasses[form]);
+            shared_sent[form]++;
+            wait_cycles[form] = SharedPasses[form] - 1 + (($urandom % 2 == 0) ? 0 : $urandom % 4);
+          end
+        end
+      end
+    end
+    @(posedge clk);
+    shared_in_valid <= '0;
+    repeat (CondLatency + SharedPasses[0] + 4) @(posedge clk);
+    for (int form = 0; form < SharedForms; form++) begin
+      check(shared_received[form] == cond_count[1] && cond_count[1] > 0, $sformatf(
+            "condition shared over %0d cycles: %0d of %0d vectors out",
+            SharedPasses[form],
+            shared_received[form],
+            cond_count[1]
+            ));
+      $display("condition: %0d pair vectors checked with %0d passes", shared_received[form],
+               SharedPasses[form]);
+    end
+  endtask
+
   task automatic test_condition();
     load_cond(0, "cond_single.txt");
     load_cond(1, "cond_pair.txt");
@@ -807,6 +902,7 @@ module tb_capture;
   int listen_raw          [MaxSamples] [     8];
   int listen_length;
   int listen_dc_end;
+  int listen_search_start;
   int listen_clears       [         $];
   int listen_quiet_start  [         $];
   int listen_quiet_end    [         $];
@@ -851,6 +947,7 @@ module tb_capture;
       case (key)
         "samples": listen_length = int'(next_value(fd));
         "dc_track": listen_dc_end = int'(next_value(fd));
+        "search": listen_search_start = int'(next_value(fd));
         "listen_ant": listen_plan_ant = int'(next_value(fd));
         "thresh": listen_plan_thresh = int'(next_value(fd));
         "holdoff": listen_plan_holdoff = int'(next_value(fd));
@@ -896,6 +993,15 @@ module tb_capture;
 
   task automatic listen_events(int index);
     if (index == listen_dc_end) dc_track <= 1'b0;
+
+    // From here to the end the loop is stopped and the gain frozen, as in a
+    // search, and detection must go on.
+    if (index == listen_search_start) begin
+      lane_en    <= '0;
+      agc_run    <= 1'b0;
+      agc_freeze <= 1'b1;
+      agc_freeze_next = 1'b1;
+    end
     foreach (listen_clears[number]) begin
       if (listen_clears[number] == index) listen_clear <= 1'b1;
     end
@@ -908,6 +1014,8 @@ module tb_capture;
       block = (int'(sample_index) - 65) / 64;
       if (block < listen_blocks) begin
         for (int ant = 0; ant < NumAnt; ant++) begin
+          // Only the listen lane measures once the lanes are disabled
+          if (ant != listen_plan_ant && 64 * block + 63 >= listen_search_start) continue;
           check(int'(power[ant]) == listen_power[block][ant], $sformatf(
                 "front end: power_o[%0d] of block %0d is %0d, expected %0d",
                 ant,
@@ -1389,6 +1497,9 @@ module tb_capture;
     pair_cond       = '0;
     pair_in_valid   = 1'b0;
     pair_in         = '0;
+    shared_cond     = '0;
+    shared_in_valid = '0;
+    shared_in       = '0;
     cap_requests_on = 1'b0;
     rst_n           = 1'b0;
     repeat (4) @(posedge clk);
@@ -1396,6 +1507,7 @@ module tb_capture;
     repeat (2) @(posedge clk);
 
     test_condition();
+    test_condition_shared();
     test_capture();
     test_listen();
     test_agc();
