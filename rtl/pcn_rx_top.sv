@@ -41,6 +41,8 @@ module pcn_rx_top
   // ===========================================================================
   // Reset and clock gates
   // ===========================================================================
+  // Every gate is open while the internal reset is asserted, so that gated
+  // units see clock edges in reset and leave it in a known state.
   logic        rst_n;
   pcn_clk_en_t clk_en;
   pcn_ram_sleep_t ram_sleep;
@@ -60,14 +62,14 @@ module pcn_rx_top
 
   pcn_clock_gate u_gate_frontend (
     .clk_i        (clk_i),
-    .enable_i     (|clk_en.fe_lane),
+    .enable_i     (|clk_en.fe_lane | !rst_n),
     .test_enable_i(test_mode_i),
     .clk_o        (clk_frontend)
   );
 
   pcn_clock_gate u_gate_listen (
     .clk_i        (clk_i),
-    .enable_i     (clk_en.listen),
+    .enable_i     (clk_en.listen | !rst_n),
     .test_enable_i(test_mode_i),
     .clk_o        (clk_listen)
   );
@@ -75,21 +77,21 @@ module pcn_rx_top
   // The engine drains responses of an aborted search while busy
   pcn_clock_gate u_gate_fine (
     .clk_i        (clk_i),
-    .enable_i     (clk_en.fine | fine_busy),
+    .enable_i     (clk_en.fine | fine_busy | !rst_n),
     .test_enable_i(test_mode_i),
     .clk_o        (clk_fine)
   );
 
   pcn_clock_gate u_gate_receive (
     .clk_i        (clk_i),
-    .enable_i     (clk_en.receive),
+    .enable_i     (clk_en.receive | !rst_n),
     .test_enable_i(test_mode_i),
     .clk_o        (clk_receive)
   );
 
   pcn_clock_gate u_gate_backend (
     .clk_i        (clk_i),
-    .enable_i     (clk_en.backend),
+    .enable_i     (clk_en.backend | !rst_n),
     .test_enable_i(test_mode_i),
     .clk_o        (clk_backend)
   );
@@ -277,9 +279,12 @@ module pcn_rx_top
   );
 
   for (genvar port = 0; port < 4; port++) begin : g_search_cond
+    // A search port answers at most once in eight cycles, so one antenna
+    // datapath is shared over eight passes
     pcn_condition #(
-      .in_t (pcn_cap_pair_rsp_t),
-      .out_t(pcn_cond_pair_rsp_t)
+      .in_t  (pcn_cap_pair_rsp_t),
+      .out_t (pcn_cond_pair_rsp_t),
+      .Passes(8)
     ) u_cond_search (
       .clk_i      (clk_fine),
       .rst_ni     (rst_n),
