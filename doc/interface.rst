@@ -997,7 +997,11 @@ block was), the AGC is held, and ``LISTEN_ANT_FAULT`` is raised. With ``FAILOVER
 fault hold ends at the next PREROLL.
 
 All four DC estimators run during PREROLL and for 256 samples after every
-gain step, and the listen lane's also in LISTEN. The block keeps the
+gain step has reached the antenna. Each is a growing average: after a
+restart (the first PREROLL after reset, and every gain step) sample ``n``
+enters with weight ``2^-floor(log2 n)``, down to 2^-10, so the estimate is
+close to the mean of the samples seen since the restart and then becomes a
+1,024-sample leaky average. The block keeps the
 estimates taken every 704 samples and at the end of each post-step window,
 with the sample index of each. A burst's conditioning subtracts the newest
 estimate taken before its cyclic prefix began, so that the burst's own

@@ -23,7 +23,8 @@ module pcn_agc
     output logic signed [           5:0] step_db_o,
     output logic                         apply_o,
     output logic                         blank_o,
-    output logic                         dc_window_o
+    output logic                         dc_window_o,
+    output logic                         dc_settling_o
 );
 
   // ---------------------------------------------------------------------------
@@ -124,7 +125,9 @@ module pcn_agc
   // A restore goes through while the AGC is held, a step only while it runs
   assign apply_o      = strobe_i && pending_q && (pending_restore_q || active_i);
   assign blank_o      = apply_o || (blank_count_q != '0);
-  assign dc_window_o  = dc_count_q != '0;
+  assign dc_window_o   = dc_count_q != '0;
+  // Samples before the new gain reaches the antenna restart the estimators
+  assign dc_settling_o = dc_count_q > CountWidth'(DcRunAfterStep);
   assign gain_change  = $signed({1'b0, pending_gain}) - $signed({1'b0, gain_o});
   assign pending_gain = pending_code_q ^ InitGain;
   assign gain_o       = gain_code_q ^ InitGain;

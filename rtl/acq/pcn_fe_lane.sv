@@ -14,6 +14,7 @@ module pcn_fe_lane
     input  logic                          measure_i,
     input  logic                          restart_i,
     input  logic                          dc_run_i,
+    input  logic                          dc_restart_i,
     output pcn_iq_t                       dc_o,
     output logic                          block_valid_o,
     output logic     [    PowerWidth-1:0] power_o,
@@ -30,8 +31,10 @@ module pcn_fe_lane
   localparam int EnergyWidth = SquareWidth + 1 + BlockShift;
   localparam int ExponentWidth = $clog2(EnergyWidth);
   localparam int MantWidth = 8;
-  localparam int DcShift = 6;
-  localparam int DcAccWidth = SampleWidth + DcShift;
+  localparam int DcMaxShift = 10;
+  localparam int DcAccWidth = SampleWidth + DcMaxShift + 2;
+  localparam int DcCountWidth = DcMaxShift + 1;
+  localparam int DcShiftWidth = $clog2(DcMaxShift + 1);
 
   // 128 x 2^(k/8) rounded up, k = 1..7: a mantissa at or above entry k has a
   // fraction of at least k/8
@@ -40,27 +43,52 @@ module pcn_fe_lane
   };
 
   // ---------------------------------------------------------------------------
-  // DC estimator, leaky average with a 64-sample time constant
+  // DC estimator, growing average
   // ---------------------------------------------------------------------------
-  logic signed [DcAccWidth-1:0] dc_acc_re_q;
-  logic signed [DcAccWidth-1:0] dc_acc_im_q;
+  // After a restart the gain of sample n is 2^-floor(log2 n), down to 2^-10,
+  // so the estimate follows the mean of the samples seen so far and then
+  // becomes a 1,024-sample leaky average. A short window of noise gives the
+  // best estimate it can, and a burst in a later window pulls it only slowly.
+  logic signed [DcAccWidth-1:0]   dc_acc_re_q;
+  logic signed [DcAccWidth-1:0]   dc_acc_im_q;
+  logic        [DcCountWidth-1:0] dc_count_q;
+  logic        [DcCountWidth-1:0] dc_ordinal;
+  logic        [DcShiftWidth-1:0] dc_shift;
+  logic signed [SampleWidth:0]    dc_diff_re;
+  logic signed [SampleWidth:0]    dc_diff_im;
+
+  assign dc_ordinal = dc_count_q + 1'b1;
+
+  always_comb begin
+    dc_shift = '0;
+    for (int position = 1; position <= DcMaxShift; position++) begin
+      if (dc_ordinal >= DcCountWidth'(1 << position)) begin
+        dc_shift = DcShiftWidth'(position);
+      end
+    end
+  end
+
+  assign dc_diff_re = $signed({sample_i.re, 4'b0000}) - (SampleWidth + 1)'(dc_o.re);
+  assign dc_diff_im = $signed({sample_i.im, 4'b0000}) - (SampleWidth + 1)'(dc_o.im);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dc_acc_re_q <= '0;
       dc_acc_im_q <= '0;
+      dc_count_q  <= '0;
+    end else if (dc_restart_i) begin
+      dc_count_q <= '0;
     end else if (sample_valid_i && dc_run_i) begin
-      dc_acc_re_q <= dc_acc_re_q + DcAccWidth'($signed(
-          {sample_i.re, 4'b0000}
-      )) - DcAccWidth'(dc_o.re);
-      dc_acc_im_q <= dc_acc_im_q + DcAccWidth'($signed(
-          {sample_i.im, 4'b0000}
-      )) - DcAccWidth'(dc_o.im);
+      dc_acc_re_q <= dc_acc_re_q + (DcAccWidth'(dc_diff_re) <<< (DcMaxShift - int'(dc_shift)));
+      dc_acc_im_q <= dc_acc_im_q + (DcAccWidth'(dc_diff_im) <<< (DcMaxShift - int'(dc_shift)));
+      if (dc_count_q != DcCountWidth'(1 << DcMaxShift)) begin
+        dc_count_q <= dc_count_q + 1'b1;
+      end
     end
   end
 
-  assign dc_o.re = dc_acc_re_q[DcAccWidth-1:DcShift];
-  assign dc_o.im = dc_acc_im_q[DcAccWidth-1:DcShift];
+  assign dc_o.re = dc_acc_re_q[DcMaxShift+:SampleWidth];
+  assign dc_o.im = dc_acc_im_q[DcMaxShift+:SampleWidth];
 
   // ---------------------------------------------------------------------------
   // Squares

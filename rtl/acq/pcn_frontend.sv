@@ -50,6 +50,9 @@ module pcn_frontend
   logic              apply;
   logic              blank;
   logic              dc_window;
+  logic              dc_settling;
+  logic              dc_restart;
+  logic              dc_started_q;
 
   assign listen_onehot = NumAnt'(1) << listen_ant_o;
   assign agc_active = agc_run_i && !agc_freeze_i && !hold;
@@ -64,6 +67,18 @@ module pcn_frontend
   // so a block that the loop acts on was measured entirely while it ran.
   assign restart = {NumAnt{apply}} | (lane_active & ~lane_active_q) |
                    (listen_onehot & {NumAnt{(agc_active && !agc_active_q) || listen_restart_q}});
+
+  // The estimators start over at the first PREROLL after reset and while a
+  // new gain is on its way to the antenna
+  assign dc_restart = (preroll_i && !dc_started_q) || dc_settling;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_started_q <= 1'b0;
+    end else if (preroll_i) begin
+      dc_started_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,6 +107,7 @@ module pcn_frontend
         .measure_i     (measure[ant]),
         .restart_i     (restart[ant]),
         .dc_run_i      (dc_track_i || dc_window),
+        .dc_restart_i  (dc_restart),
         .dc_o          (dc_o[ant]),
         .block_valid_o (block_valid[ant]),
         .power_o       (power_o[ant]),
@@ -140,7 +156,8 @@ module pcn_frontend
       .step_db_o     (step_db_o),
       .apply_o       (apply),
       .blank_o       (blank),
-      .dc_window_o   (dc_window)
+      .dc_window_o   (dc_window),
+      .dc_settling_o (dc_settling)
   );
 
   assign fault_o = hold;

@@ -122,6 +122,30 @@ LISTEN_ANT = 2
 THRESH = 0x8000
 HOLDOFF = 32
 DC_TRACK_SAMPLES = 512
+DC_MAX_SHIFT = 10
+
+
+class DcEstimator:
+    """Growing average: sample n after a restart has gain 2^-floor(log2 n),
+    down to 2^-10, on an accumulator of dc x 2^10."""
+
+    def __init__(self):
+        self.acc = [0, 0]
+        self.count = 0
+
+    def value(self):
+        return [a >> DC_MAX_SHIFT for a in self.acc]
+
+    def restart(self):
+        self.count = 0
+
+    def update(self, re, im):
+        shift = min(DC_MAX_SHIFT, (self.count + 1).bit_length() - 1)
+        for part, x in enumerate((re, im)):
+            diff = 16 * int(x) - (self.acc[part] >> DC_MAX_SHIFT)
+            self.acc[part] += diff << (DC_MAX_SHIFT - shift)
+        if self.count != 1 << DC_MAX_SHIFT:
+            self.count += 1
 
 
 def ofdm_symbol(rng):
@@ -190,14 +214,13 @@ def listen_model(raw, clears):
     Returns the confirmed peaks and the DC estimate once tracking has stopped.
     """
     length = len(raw)
-    acc_re = acc_im = 0
+    estimator = DcEstimator()
     dc_before = []
     for t in range(length + 1):
-        dc_before.append((acc_re >> 6, acc_im >> 6))
+        dc_before.append(tuple(estimator.value()))
         if t < length and t < DC_TRACK_SAMPLES:
             re, im = raw[t][LISTEN_ANT]
-            acc_re += 16 * int(re) - (acc_re >> 6)
-            acc_im += 16 * int(im) - (acc_im >> 6)
+            estimator.update(re, im)
 
     def y_cur(t):
         re, im = raw[t][LISTEN_ANT]
@@ -385,7 +408,8 @@ def agc_model(ref, stuck, events):
     changes = []
     faults = []
     decisions = []
-    dc_acc = [[0, 0] for _ in range(4)]
+    dc_acc = [DcEstimator() for _ in range(4)]
+    dc_started = False
     dc_count = 0
     dc_checks = []
     event_at = {}
@@ -399,6 +423,10 @@ def agc_model(ref, stuck, events):
     for i in range(length):
         for kind, value in event_at.get(i, []):
             if kind == "preroll":
+                if not dc_started:
+                    for estimator in dc_acc:
+                        estimator.restart()
+                    dc_started = True
                 cfg = dict(value)
                 listen_ant = cfg["listen_ant"]
                 hold = False
@@ -461,11 +489,14 @@ def agc_model(ref, stuck, events):
                                sat((im * factor + (1 << 23)) >> 24, 12)))
 
         if i % 250 == 0:
-            dc_checks.append((i, [v >> 6 for pair in dc_acc for v in pair]))
-        if dc_count > 0:
+            dc_checks.append((i, [v for estimator in dc_acc for v in estimator.value()]))
+        if dc_count > 256:
+            # the new gain has not reached the antenna yet
+            for estimator in dc_acc:
+                estimator.restart()
+        elif dc_count > 0:
             for ant in range(4):
-                for part in range(2):
-                    dc_acc[ant][part] += 16 * sample[ant][part] - (dc_acc[ant][part] >> 6)
+                dc_acc[ant].update(*sample[ant])
 
         blanked = blank > 0
         applied = False
