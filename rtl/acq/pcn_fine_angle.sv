@@ -307,6 +307,13 @@ module pcn_fine_angle #(
 
   start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !feed_q && !(|prod_valid_q));
+
+  // Each pipeline valid follows the one before it
+  shift_follows_norm_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) shift_valid_q |-> $past(norm_valid_q));
+
+  cordic_follows_shift_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_in_valid |-> $past(shift_valid_q));
   // verilator lint_on SYNCASYNCNET
 `endif
 

@@ -426,6 +426,10 @@ module pcn_chest_ls
   last_once_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_o && write_last_q |-> ref_state_q == REF_RUN);
+
+  // The far tap is filled from the near one
+  far_after_near_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) far_valid_q |-> near_valid_q);
 `endif
 
 endmodule

@@ -265,6 +265,9 @@ module pcn_specbuf
   assert property (release_i |-> busy_q[release_slot_i])
   else $error("release of a free slot");
 
+  assert property (storing_q |-> busy_q[store_slot_q])
+  else $error("storing into a free slot");
+
   assert property (release_i |-> !(storing_q && store_slot_q == release_slot_i))
   else $error("release of the slot being written");
 
