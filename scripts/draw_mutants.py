@@ -58,7 +58,7 @@ TEST_OF_PREFIX = [
     ("pcn_fine", "unit-fine"),
     ("pcn_cordic", "unit-cordic"),
     ("pcn_fft", "unit-fft"),
-    ("pcn_specbuf", "unit-fft"),
+    ("pcn_specbuf", "unit-specbuf"),
     ("pcn_reader", "unit-reader"),
     ("pcn_nco", "unit-reader"),
     ("pcn_ifo", "unit-ifo"),

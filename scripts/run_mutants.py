@@ -85,6 +85,43 @@ def run_row(root, row, timeout):
         return row, "killed" if result.read_text().strip() == "FAIL" else "survived"
 
 
+EQUIVALENCE_SCRIPT = """[gold]
+read_slang {package} gold.sv --top {top}
+prep -top {top}
+
+[gate]
+read_slang {package} gate.sv --top {top}
+prep -top {top}
+
+[strategy simple]
+use sat
+depth 5
+"""
+
+
+def prove_equivalent(root, row, timeout):
+    """A survivor listed as equivalent must be proved so by eqy on its module."""
+    with tempfile.TemporaryDirectory(prefix=f"mutant_{row['id']}_eqy_") as folder:
+        work = pathlib.Path(folder)
+        source = root / row["file"]
+        lines = source.read_text().splitlines(keepends=True)
+        index = row["line"] - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            return row, "line gone"
+        (work / "gold.sv").write_text("".join(lines))
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+        (work / "gate.sv").write_text("".join(lines))
+        (work / "proof.eqy").write_text(EQUIVALENCE_SCRIPT.format(
+            package=root / "rtl/common/pcn_pkg.sv", top=source.stem))
+        try:
+            result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True,
+                                    text=True, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return row, "proof time-out"
+        proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+        return row, "equivalent" if proved else "not proved"
+
+
 def builds(copy, test):
     kind, name = test.split("-", 1)
     if kind == "unit":
@@ -104,6 +141,9 @@ def main():
                         help="tests whose mutants run; the others are listed only")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="", help="comma-separated row ids to run")
+    parser.add_argument("--equivalent", default="dv/mutants/equivalent.tsv",
+                        help="rows proved equivalent instead of killed")
     arguments = parser.parse_args()
 
     root = pathlib.Path(".").resolve()
@@ -112,27 +152,33 @@ def main():
     tests = set(pathlib.Path(arguments.tests).read_text().split()) \
         if pathlib.Path(arguments.tests).exists() else set()
     selected = [row for row in rows if row["test"] in tests]
+    if arguments.only:
+        wanted = set(arguments.only.split(","))
+        selected = [row for row in selected if row["id"] in wanted]
     if not selected:
         print("no mutant selected")
         print("0 passed, 1 failed")
         return 1
 
+    equivalent = read_waivers(arguments.equivalent)
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = [pool.submit(run_row, root, row, arguments.timeout) for row in selected]
+        futures = [pool.submit(prove_equivalent if row["id"] in equivalent else run_row,
+                               root, row, arguments.timeout) for row in selected]
         for future in concurrent.futures.as_completed(futures):
             outcomes.append(future.result())
 
     passed = failed = 0
     for row, outcome in sorted(outcomes, key=lambda item: item[0]["id"]):
         waived = row["id"] in waivers
-        good = outcome == "killed" or (outcome == "survived" and waived)
+        good = outcome in ("killed", "equivalent") or (outcome == "survived" and waived)
         passed += good
         failed += not good
         note = f" (waived: {waivers[row['id']]})" if waived and outcome == "survived" else ""
         print(f"{row['id']}  {row['test']:<14} {row['kind']:<8} {outcome}{note}  "
               f"{row['file']}:{row['line']}")
-    print(f"{len(rows) - len(selected)} rows wait for their unit's tests")
+    waiting = [row for row in rows if row["test"] not in tests]
+    print(f"{len(waiting)} rows wait for their unit's tests")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
