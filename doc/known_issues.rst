@@ -9,9 +9,8 @@ Pecan-RX known issues
 1 Failing tests
 ===============
 
-The tests below fail on the current design and stay in the suite. ``make
-test`` reports them as known issues and does not fail on them. Each line
-names the test and the reason as far as it is understood.
+The test below fails on the current design and stays in the suite. ``make
+test`` reports it as a known issue and does not fail on it.
 
 .. list-table::
    :header-rows: 1
@@ -19,28 +18,21 @@ names the test and the reason as far as it is understood.
 
    * - Test
      - Reason
-   * - ``test:case-evm_256qam_30db``
-     - EVM at 30 dB SNR and 256QAM is -30.2 dB against -33.3 dB for the
-       floating-point model, 3 dB worse than the 0.3 dB allowed, and the bit
-       error rate is 2.1e-3. The loss has not yet been located.
-   * - ``test:case-long_burst_tracking``
-     - With residual carrier and sampling offset over 40 symbols the loop
-       converges, but EVM is -25.5 dB against -31.5 dB for the model.
-   * - ``test:case-flat_h1jm1mj``
-     - A few bit errors at high SNR (6 in 6,600), likely the same loss as
-       the EVM case.
-   * - ``test:case-latency_p1``
-     - One bit error in 3,300 at high SNR. Latency itself passes.
-   * - ``test:case-latency_p265``
-     - Seven bit errors in 3,300 at high SNR. Latency itself passes.
-   * - ``test:case-mcs_64qam_bp``
-     - One bit error in 9,900 at high SNR.
+   * - ``test:case-mixed_queue_s2``
+     - Job 3 (flat channel, 30 dB, eps = -2.3) reports ``eps_int = -3``
+       instead of -2, and its LLRs are wrong. The floating-point model makes
+       the same choice (Lambda(-3) = 1475.1 against Lambda(-2) = 1474.9).
+       Because the training bins are contiguous, neighbouring shifts of the
+       integer-offset metric differ only in their four run-edge terms, which
+       compare noise-only bins. The margin is therefore about 4 log2 units
+       whatever the SNR. The acquisition statistics meet their target, but
+       single bursts can still take a neighbouring shift.
 
 2 Unmet targets and open work
 =============================
 
-The items below are targets of the requirements not yet met or not yet
-measured, and work not yet done.
+The items below are targets or deliverables of the requirements not yet met
+or not yet run.
 
 .. list-table::
    :header-rows: 1
@@ -48,8 +40,15 @@ measured, and work not yet done.
 
    * - Item
      - State
-   * - Implementation loss
-     - Not met, see the failing EVM cases above.
+   * - Layout (``make pnr``)
+     - Not built. No unit has been placed and routed, and no routed netlist
+       has been checked for equivalence.
+   * - Power target
+     - Not measured. The listen-to-receive dynamic power ratio from report
+       power with simulation activity is still to be run.
+   * - Gate-level checks
+     - The synthesized netlist has not run a top-level test, and reset from
+       an unknown state has not been checked on it.
 
 3 Weaknesses found by reasoning
 ===============================
@@ -75,9 +74,22 @@ test yet.
      - A pure tone gives M = 1 at every candidate, so a strong tone in the
        window is accepted as a burst.
    * - Antenna saturated only during a burst
-     - Full-scale lanes are left out of the search by their last PREROLL
-       block power. An antenna that clips only while the burst is present
-       stays in the metric.
+     - Full-scale lanes are left out of the search by their last block
+       power. An antenna that clips only while the burst is present stays
+       in the metric.
    * - Job tags repeat every eight jobs
      - A late loop update for a burst eight jobs earlier with apply index 4
        would be taken by the NCO for the newer burst of the same tag.
+   * - DC of a burst right after a gain step inside its training symbol
+     - The post-step DC window then averages part of the burst itself, so
+       the subtracted DC carries some of the signal. The AGC case with a
+       step inside the training symbol passes, but its inner subcarriers
+       near DC are the weakest.
+   * - Fine engine and lost samples
+     - The fine engine uses a response flagged lost as it is. A search can
+       only meet overwritten samples when it starts more than about 3,000
+       sample periods late, which the sequencer never does.
+   * - Abort of a running search
+     - On ``abort_i`` the fine engine drops a pending capture request
+       without a transfer, an exception to the valid/ready rule that the
+       capture buffer tolerates because its ports are slot-scheduled.

@@ -58,14 +58,16 @@ Firmware drives it through an APB4 register file and one interrupt.
 The test command is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build
 (`rtl/pcn_rx_top.f`), `make test` runs the unit tests, the model's
 self-test and every top-level case, and `make elab` checks the whole design
-in synthesis for latches, loops and bad drivers. `.ci/run` installs what is
-missing and runs the same command. The simulator and synthesis commands are
+in synthesis for latches, loops and bad drivers. `make mutants` applies
+each of the thirty deliberate test bugs of `dv/mutants/mutants.tsv` to a
+copy of the tree and runs the test that must catch it. `.ci/run` installs
+what is missing and runs the same command. The simulator and synthesis commands are
 kept in `tools/`.
 
 ## Measured results
@@ -80,7 +82,8 @@ Results are filled in only from runs of the make target named in each row.
 | Timing correct detection, ε = 5.7, 10 dB, 500 bursts | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
 | Integer-offset correct detection, ε = 5.7 | within 2 points of float (98.0 %) | 98.2 % | `make test` (`test-stats`) |
 | Fractional-offset MSE, ε = 5.7 | within 1 dB of float (-37.11 dB) | -37.11 dB | `make test` (`test-stats`) |
-| EVM, 256QAM, 30 dB SNR, four-antenna multipath | at most 0.3 dB worse than float (-32.51 dB) | -32.53 dB | `make case-evm_256qam_30db` |
+| EVM, 256QAM, 30 dB SNR, four-antenna multipath | at most 0.3 dB worse than float (-32.51 dB) | -32.48 dB | `make case-evm_256qam_30db` |
+| Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 | First LLR after the training symbol, worst of the latency cases | 15,360 cycles | 15,072 cycles | `make test` (`latency_*`, `second_burst_*`) |
 
 Timing counts as correct when the training FFT window is free of
