@@ -1,3 +1,7 @@
+// =============================================================================
+// pcn_rx_syn.f : synthesizable RTL file list
+// =============================================================================
+
 rtl/common/pcn_pkg.sv
 rtl/backend/pcn_chest_pkg.sv
 rtl/backend/pcn_chest_tables.sv

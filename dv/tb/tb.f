@@ -1,3 +1,7 @@
+// =============================================================================
+// tb.f : top-level testbench file list
+// =============================================================================
+
 -f rtl/pcn_rx_top.f
 dv/tb/pcn_tb_pkg.sv
 dv/tb/pcn_tb_rfic.sv

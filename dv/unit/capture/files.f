@@ -1,3 +1,7 @@
+// =============================================================================
+// dv/unit/capture/files.f : capture unit test file list
+// =============================================================================
+
 rtl/common/pcn_pkg.sv
 rtl/common/pcn_ram_sp.sv
 rtl/macros/fakeram7_2048x39.sv

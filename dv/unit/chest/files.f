@@ -1,3 +1,7 @@
+// =============================================================================
+// dv/unit/chest/files.f : chest unit test file list
+// =============================================================================
+
 rtl/common/pcn_pkg.sv
 rtl/backend/pcn_chest_tables.sv
 rtl/backend/pcn_chest_pkg.sv

@@ -1,3 +1,7 @@
+// =============================================================================
+// dv/unit/fine/files.f : fine unit test file list
+// =============================================================================
+
 rtl/common/pcn_pkg.sv
 rtl/common/pcn_cordic.sv
 rtl/acq/pcn_fine_mult.sv

@@ -1,3 +1,7 @@
+// =============================================================================
+// dv/unit/ifo/files.f : ifo unit test file list
+// =============================================================================
+
 rtl/common/pcn_pkg.sv
 rtl/common/pcn_ram_sp.sv
 rtl/macros/fakeram7_128x64.sv
