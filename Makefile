@@ -31,6 +31,8 @@ help:
 	@echo "elab   synthesis read of the whole design"
 	@echo "synth  full-size synthesis and timing"
 	@echo "mutants  deliberate test bugs against their tests"
+	@echo "coverage  line and branch coverage of the RTL"
+	@echo "formal  proofs of the queue, stream and slot properties"
 	@echo "unit-NAME, case-NAME  one test"
 
 # -----------------------------------------------------------------------------
@@ -134,3 +136,6 @@ case-%: | $(RESULTS)
 
 clean:
 	rm -rf $(BUILD)
+
+include mk/coverage.mk
+include mk/formal.mk
