@@ -58,13 +58,17 @@ Firmware drives it through an APB4 register file and one interrupt.
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal formal-sva mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build
 (`rtl/pcn_rx_top.f`), `make test` runs the unit tests, the model's
 self-test and every top-level case, and `make elab` checks the whole design
-in synthesis for latches, loops and bad drivers. `make mutants` applies
+in synthesis for latches, loops and bad drivers. `make coverage` reruns
+the unit tests and cases in Verilator and measures line and branch coverage
+of the RTL, `make formal` proves the job queue, the LLR stream and the
+spectrum-buffer slots with SymbiYosys, and `make formal-sva` runs the same
+properties as concurrent assertions in simulation. `make mutants` applies
 each of the thirty deliberate test bugs of `dv/mutants/mutants.tsv` to a
 copy of the tree and runs the test that must catch it. `.ci/run` installs
 what is missing and runs the same command. The simulator and synthesis commands are
@@ -83,6 +87,9 @@ Results are filled in only from runs of the make target named in each row.
 | Integer-offset correct detection, ε = 5.7 | within 2 points of float (98.0 %) | 98.2 % | `make test` (`test-stats`) |
 | Fractional-offset MSE, ε = 5.7 | within 1 dB of float (-37.11 dB) | -37.11 dB | `make test` (`test-stats`) |
 | EVM, 256QAM, 30 dB SNR, four-antenna multipath | at most 0.3 dB worse than float (-32.51 dB) | -32.48 dB | `make case-evm_256qam_30db` |
+| RTL line coverage | 90 % | 96.5 % | `make coverage` |
+| RTL branch coverage | 90 % | 95.0 % | `make coverage` |
+| Testbench cover points hit | all | 26 of 26 | `make coverage` |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 | First LLR after the training symbol, worst of the latency cases | 15,360 cycles | 15,072 cycles | `make test` (`latency_*`, `second_burst_*`) |
 
