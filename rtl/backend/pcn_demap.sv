@@ -76,7 +76,7 @@ module pcn_demap
   assign cur_last_step = cur_step_q == StepWidth'(cur_bits_q - BitsWidth'(1));
   assign in_ready_o    = advance && (!cur_valid_q || cur_last_step);
   assign accept        = in_valid_i && in_ready_o;
-  assign in_bits       = BitsWidth'(bits_per_subcarrier(in_i.desc.ctx.mcs) / 2);
+  assign in_bits       = BitsWidth'(bits_per_subcarrier(in_i.desc.ctx.mcs) >> 1);
 
   always_comb begin
     in_flags.first     = in_i.first;
