@@ -22,6 +22,7 @@ rtl/acq/pcn_fine_ports.sv
 rtl/acq/pcn_fine_result.sv
 rtl/acq/pcn_fine_seq.sv
 rtl/acq/pcn_fine_stream.sv
+rtl/acq/pcn_fine_step.sv
 rtl/acq/pcn_fine_sync.sv
 rtl/acq/pcn_frontend.sv
 rtl/acq/pcn_gain_table.sv

@@ -33,15 +33,15 @@ module pcn_agc
   localparam logic [GainWidth-1:0] InitGain = GainWidth'(64);
 
   // Gain words are kept as their XOR with InitGain, so every flop of the unit
-  // resets to zero. The clock of this unit is stopped until the first job and
-  // the internal reset has no falling edge at power-up, so a two-state
-  // simulator never runs the reset branch and the flops keep their zero start.
+  // resets to zero and the gain word still reads InitGain out of reset. A
+  // reset of all zeros keeps the unit simple to start from any state in
+  // simulation and in scan.
 
   // 3.0098 dB per unit of log2 and 1/8 unit per power LSB, as 1541 / 2^12
   localparam int DbScale = 1541;
   localparam int DbShift = 12;
   localparam int ErrorWidth = PowerWidth + 1;
-  localparam int ScaledWidth = ErrorWidth + 12;
+  localparam int ScaledWidth = ErrorWidth + $clog2(DbScale) + 1;
   localparam int DbWidth = 8;
   localparam int CountWidth = 9;
   localparam int DcRunAfterStep = 256;
@@ -122,12 +122,12 @@ module pcn_agc
   logic        [CountWidth-1:0] dc_count_q;
   logic signed [   GainWidth:0] gain_change;
 
-  // A restore goes through while the AGC is held, a step only while it runs
+  // A restore goes through while the AGC is held and a step only while it
+  // runs. A step still pending when the loop stops is dropped.
   assign apply_o      = strobe_i && pending_q && (pending_restore_q || active_i);
   assign blank_o      = apply_o || (blank_count_q != '0);
-  assign dc_window_o   = dc_count_q != '0;
-  // Samples before the new gain reaches the antenna restart the estimators
-  assign dc_settling_o = dc_count_q > CountWidth'(DcRunAfterStep);
+
+  // Gain words
   assign gain_change  = $signed({1'b0, pending_gain}) - $signed({1'b0, gain_o});
   assign pending_gain = pending_code_q ^ InitGain;
   assign gain_o       = gain_code_q ^ InitGain;
@@ -170,6 +170,11 @@ module pcn_agc
     end
   end
 
+  assign dc_window_o   = dc_count_q != '0;
+
+  // Samples before the new gain reaches the antenna restart the estimators
+  assign dc_settling_o = dc_count_q > CountWidth'(DcRunAfterStep);
+
   function automatic logic signed [5:0] saturate_step(logic signed [GainWidth:0] value);
     if (value > 31) return 6'sd31;
     if (value < -32) return 6'sb100000;
@@ -180,12 +185,12 @@ module pcn_agc
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_gain_limits :
+  gain_limits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apply_o && !pending_restore_q |->
       pending_gain >= cfg_i.agc_min_gain && pending_gain <= cfg_i.agc_max_gain);
 
-  a_no_step_frozen :
+  no_step_frozen_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       apply_o |-> active_i || pending_restore_q);
 `endif

@@ -190,13 +190,13 @@ module pcn_capture
       .Depth(Words),
       .Width(WordBits)
   ) u_ram (
-      .clk_i(clk_i),
-      .sleep_i(sleep_i),
+      .clk_i   (clk_i),
+      .sleep_i (sleep_i),
       .enable_i(ram_enable),
-      .write_i(write_now),
-      .addr_i(ram_addr),
-      .wdata_i(pair_q),
-      .rdata_o(ram_rdata)
+      .write_i (write_now),
+      .addr_i  (ram_addr),
+      .wdata_i (pair_q),
+      .rdata_o (ram_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -313,38 +313,38 @@ module pcn_capture
   logic [TimeWidth-1:0] search_index_accepted;
   assign search_index_accepted = search_req_i[search_port].index;
 
-  a_strobe_spacing :
+  strobe_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rf_valid_i |=> !rf_valid_i);
 
-  a_search_even :
+  search_even_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       |search_accept |-> !search_index_accepted[0]);
 
-  a_search_written :
+  search_written_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) |search_accept |-> $signed(
       search_index_accepted + TimeWidth'(1) - written_q
   ) < 0);
 
-  a_reader_written :
+  reader_written_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reader_accept |-> $signed(
       reader_req_i.index - written_q
   ) < 0);
 
-  a_one_access :
+  one_access_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {write_now, listen_read, |search_accept, reader_accept}
   ));
 
-  a_no_write_asleep :
+  no_write_asleep_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_now && sleep_i));
 
-  a_search_latency :
+  search_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       |search_accept |-> ##2 search_rsp_valid_o == $past(
       search_accept, 2
   ));
 
-  a_reader_latency :
+  reader_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reader_accept |-> ##2 reader_rsp_valid_o);
 
   // Margins against a record of the pair last written to every word
@@ -393,14 +393,14 @@ module pcn_capture
 
   // A read not flagged lost finds its own pair in the word, neither an older
   // one (the sample was never written) nor a newer one (it was overwritten).
-  a_read_not_unwritten :
+  read_not_unwritten_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_read_q && !lost_q |-> found_written_q);
 
-  a_overwritten_lost :
+  overwritten_lost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) port_read_q && found_newer_q |-> lost_q);
 
-  a_listen_old_written :
+  listen_old_written_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       owner == OWNER_LISTEN && run_samples_q >= RunWidth'(ListenLag) |->
       read_word_valid && read_word_pair == read_pair);

@@ -34,7 +34,7 @@ module pcn_condition
 
   localparam int FracBits = 14;
   localparam int DiffWidth = SampleWidth + 1;
-  localparam int ProdWidth = 16 + DiffWidth;
+  localparam int ProdWidth = $bits(pcn_iq_corr_t) / 2 + DiffWidth;
   localparam int Im1Width = 20;
   localparam int StepWidth = 20;
   localparam int HalfWidth = StepWidth / 2;
@@ -378,14 +378,14 @@ module pcn_condition
     end
   end
 
-  a_latency :
+  latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
 
-  a_no_extra :
+  no_extra_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> in_flight_q != '0);
 
   if (Passes > 1) begin : g_spacing
-    a_input_spacing :
+    input_spacing_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         in_valid_i |=> !in_valid_i [* Passes - 1]);
   end

@@ -49,13 +49,13 @@ module pcn_fe_lane
   // so the estimate follows the mean of the samples seen so far and then
   // becomes a 1,024-sample leaky average. A short window of noise gives the
   // best estimate it can, and a burst in a later window pulls it only slowly.
-  logic signed [DcAccWidth-1:0]   dc_acc_re_q;
-  logic signed [DcAccWidth-1:0]   dc_acc_im_q;
+  logic signed [  DcAccWidth-1:0] dc_acc_re_q;
+  logic signed [  DcAccWidth-1:0] dc_acc_im_q;
   logic        [DcCountWidth-1:0] dc_count_q;
   logic        [DcCountWidth-1:0] dc_ordinal;
   logic        [DcShiftWidth-1:0] dc_shift;
-  logic signed [SampleWidth:0]    dc_diff_re;
-  logic signed [SampleWidth:0]    dc_diff_im;
+  logic signed [   SampleWidth:0] dc_diff_re;
+  logic signed [   SampleWidth:0] dc_diff_im;
 
   assign dc_ordinal = dc_count_q + 1'b1;
 
@@ -221,7 +221,7 @@ module pcn_fe_lane
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_block_spacing :
+  block_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) norm_valid_q |=> !norm_valid_q [* 3]);
 `endif
 

@@ -44,7 +44,7 @@ module pcn_fine_argmax #(
   localparam int WaitWidth = $clog2(CmpStages + 1);
   localparam int CrossWidth = 84;
   localparam int ProdWidth = 2 * CrossWidth;
-  // registered inputs, energy sum, squares, per-antenna sums, totals
+  // Registered inputs, energy sum, squares, per-antenna sums, totals
   localparam int MetricStages = 3 + MultLatency;
 
   typedef struct packed {
@@ -243,7 +243,7 @@ module pcn_fine_argmax #(
     end
   end
 
-  // compare pipeline
+  // Compare pipeline
   logic  [ CmpStages-1:0] cmp_valid_q;
   logic  [ CmpStages-1:0] cmp_fresh_q;
   logic  [ SlotWidth-1:0] cmp_slot_q       [CmpStages];

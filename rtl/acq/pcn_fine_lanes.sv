@@ -126,7 +126,7 @@ module pcn_fine_lanes #(
     term_t    term_re_q;
     term_t    term_im_q;
 
-    // operands
+    // Operands
     always_ff @(posedge clk_i) begin
       if (op_valid_i) begin
         if (op_p2_i && lane < NumAnt) begin
@@ -139,7 +139,7 @@ module pcn_fine_lanes #(
       end
     end
 
-    // products
+    // Products
     always_ff @(posedge clk_i) begin
       if (op_q[1].valid) begin
         rr_q <= fwd_operand_q[lane].re * bwd_operand_q.re;

@@ -227,8 +227,7 @@ module pcn_fine_ports #(
 
   assign inflight_o = |tag_count_q;
 
-  // routing
-
+  // Response routing
   always_comb begin
     fwd_fill_o       = 1'b0;
     fwd_fill_slot_o  = '0;

@@ -38,18 +38,23 @@ module pcn_fine_sync #(
   localparam int NumWidth = 2 * AccWidth + 1;
   localparam int DenWidth = 2 * EnergyWidth + 2;
   localparam int StepWidth = 9;
-  localparam int WindowFill = NumLanes;
-  // sequences relative to the first candidate of a pass
+  localparam int LaneWidth = $clog2(NumLanes);
+  localparam int ClipSettleCycles = 3;
+
+  // Sequences from the first candidate of a pass
+  localparam int P1Mirror = 768;
   localparam int FwdFirst = 1;
   localparam int FwdLast = P1Terms + NumLanes - 1;
-  localparam int BwdFirst = 768 + NumLanes - 2;
-  localparam int BwdLast = 768 - P1Terms;
-  // P2 sequences relative to the winner
-  localparam int P2FwdFirst = 769;
-  localparam int P2FwdLast = 768 + P2Terms;
-  localparam int P2BwdFirst = 1023;
-  localparam int P2BwdLast = 1024 - P2Terms;
-  // clip span of candidate 0
+  localparam int BwdFirst = P1Mirror + NumLanes - 2;
+  localparam int BwdLast = P1Mirror - P1Terms;
+
+  // P2 sequences from the winner
+  localparam int P2FwdFirst = P1Mirror + 1;
+  localparam int P2FwdLast = P1Mirror + P2Terms;
+  localparam int P2BwdFirst = FftSize - 1;
+  localparam int P2BwdLast = FftSize - P2Terms;
+
+  // Clip span of candidate 0
   localparam int ClipFirst = 1;
   localparam int ClipSpan = FftSize - 1;
 
@@ -60,15 +65,6 @@ module pcn_fine_sync #(
     StateSecond,
     StateFinish
   } state_e;
-
-  typedef enum logic [2:0] {
-    StepWait,
-    StepRun,
-    StepShift,
-    StepDrain,
-    StepUnload,
-    StepDone
-  } step_e;
 
   // ---------------------------------------------------------------------------
   // Search parameters
@@ -284,11 +280,8 @@ module pcn_fine_sync #(
       .inflight_o      (inflight_any)
   );
 
-  // clip requests still open
+  // Open clip requests
   logic [9:0] clip_open_q;
-  logic       clip_rsp_counted;
-
-  assign clip_rsp_counted = clip_rsp_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,136 +289,55 @@ module pcn_fine_sync #(
     end else if (abort_i || req_fire) begin
       clip_open_q <= '0;
     end else begin
-      clip_open_q <= clip_open_q + 10'(clip_take) - 10'(clip_rsp_counted);
+      clip_open_q <= clip_open_q + 10'(clip_take) - 10'(clip_rsp_valid);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Window loads
+  // Window loads and steps
   // ---------------------------------------------------------------------------
-  logic       load_active_q;
-  logic [5:0] fwd_loaded_q;
-  logic [5:0] bwd_loaded_q;
-  logic       load_start;
-  logic       load_fwd;
-  logic       load_bwd;
-  logic       load_done;
+  logic                 load_fwd;
+  logic                 load_bwd;
+  logic                 step_shift;
+  logic                 step_run;
+  logic                 steps_done;
+  logic                 unload;
+  logic                 second_pass;
+  logic [StepWidth-1:0] step_number;
+  logic [          1:0] step_ant;
+  logic [LaneWidth-1:0] unload_index;
+  logic                 lanes_idle;
+  logic                 op_valid;
+  logic                 op_p2;
+  logic                 op_first;
+  logic                 p2_issue;
+  logic [          6:0] p2_count_q;
 
-  assign load_fwd = load_active_q && (fwd_loaded_q != 6'(WindowFill)) && fwd_valid;
-  assign load_bwd = load_active_q && (bwd_loaded_q != 6'(WindowFill)) && bwd_valid;
-  assign load_done = load_active_q && (fwd_loaded_q == 6'(WindowFill))
-      && (bwd_loaded_q == 6'(WindowFill));
+  pcn_fine_step u_step (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort_i),
+      .start_i       (req_fire),
+      .search_win_i  (search_win_q),
+      .two_passes_i  (two_passes_q),
+      .fwd_valid_i   (fwd_valid),
+      .bwd_valid_i   (bwd_valid),
+      .lanes_idle_i  (lanes_idle),
+      .load_fwd_o    (load_fwd),
+      .load_bwd_o    (load_bwd),
+      .step_shift_o  (step_shift),
+      .run_o         (step_run),
+      .done_o        (steps_done),
+      .unload_o      (unload),
+      .pass_o        (second_pass),
+      .step_o        (step_number),
+      .ant_o         (step_ant),
+      .unload_index_o(unload_index)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      load_active_q <= 1'b0;
-      fwd_loaded_q  <= '0;
-      bwd_loaded_q  <= '0;
-    end else if (abort_i) begin
-      load_active_q <= 1'b0;
-    end else if (load_start) begin
-      load_active_q <= 1'b1;
-      fwd_loaded_q  <= '0;
-      bwd_loaded_q  <= '0;
-    end else begin
-      if (load_fwd) fwd_loaded_q <= fwd_loaded_q + 1'b1;
-      if (load_bwd) bwd_loaded_q <= bwd_loaded_q + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Steps
-  // ---------------------------------------------------------------------------
-  step_e                 step_state_q;
-  logic                  pass_q;
-  logic  [StepWidth-1:0] step_q;
-  logic  [          1:0] step_ant_q;
-  logic  [          5:0] unload_q;
-  logic  [          5:0] pass_cands;
-  logic                  op_valid;
-  logic                  op_p2;
-  logic                  op_first;
-  logic                  step_shift;
-  logic                  last_op;
-  logic                  unload;
-  logic                  lanes_idle;
-  logic                  p2_issue;
-  logic  [          6:0] p2_count_q;
-
-  assign pass_cands = pass_q ? 6'(search_win_q - 7'(NumLanes))
-      : (two_passes_q ? 6'(NumLanes) : 6'(search_win_q));
-  assign last_op    = (step_state_q == StepRun) && (step_ant_q == 2'(NumAnt - 1))
-      && (step_q == StepWidth'(P1Terms));
-  assign step_shift = ((step_state_q == StepRun) && (step_ant_q == 2'(NumAnt - 1)) && !last_op
-      || (step_state_q == StepShift)) && fwd_valid && bwd_valid;
-  assign unload = step_state_q == StepUnload;
-  assign load_start = req_fire || (last_op && !pass_q && two_passes_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_state_q <= StepDone;
-      pass_q       <= 1'b0;
-      step_q       <= '0;
-      step_ant_q   <= '0;
-      unload_q     <= '0;
-    end else if (abort_i) begin
-      step_state_q <= StepDone;
-    end else if (req_fire) begin
-      step_state_q <= StepWait;
-      pass_q       <= 1'b0;
-    end else begin
-      unique case (step_state_q)
-        StepWait: begin
-          if (load_done) begin
-            step_state_q <= StepRun;
-            step_q       <= StepWidth'(1);
-            step_ant_q   <= '0;
-          end
-        end
-        StepRun: begin
-          step_ant_q <= step_ant_q + 1'b1;
-          if (step_ant_q == 2'(NumAnt - 1)) begin
-            if (last_op) begin
-              step_state_q <= StepDrain;
-            end else if (step_shift) begin
-              step_q <= step_q + 1'b1;
-            end else begin
-              step_state_q <= StepShift;
-            end
-          end
-        end
-        StepShift: begin
-          if (step_shift) begin
-            step_state_q <= StepRun;
-            step_q       <= step_q + 1'b1;
-          end
-        end
-        StepDrain: begin
-          if (lanes_idle) begin
-            step_state_q <= StepUnload;
-            unload_q     <= '0;
-          end
-        end
-        StepUnload: begin
-          unload_q <= unload_q + 1'b1;
-          if (unload_q == pass_cands - 6'd1) begin
-            if (!pass_q && two_passes_q) begin
-              step_state_q <= StepWait;
-              pass_q       <= 1'b1;
-            end else begin
-              step_state_q <= StepDone;
-            end
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  assign op_valid = (step_state_q == StepRun) || p2_issue;
+  assign op_valid = step_run || p2_issue;
   assign op_p2    = p2_issue;
-  assign op_first = p2_issue ? (p2_count_q == '0) : (step_q == StepWidth'(1));
+  assign op_first = p2_issue ? (p2_count_q == '0) : (step_number == StepWidth'(1));
 
   assign fwd_pop  = load_fwd || step_shift || p2_issue;
   assign bwd_pop  = load_bwd || step_shift || p2_issue;
@@ -447,8 +359,8 @@ module pcn_fine_sync #(
       .bwd_shift_i (load_bwd || step_shift),
       .bwd_sample_i(bwd_sample),
       .op_valid_i  (op_valid),
-      .op_ant_i    (step_ant_q),
-      .op_step_i   (step_q),
+      .op_ant_i    (step_ant),
+      .op_step_i   (step_number),
       .op_first_i  (op_first),
       .op_p2_i     (op_p2),
       .unload_i    (unload),
@@ -480,7 +392,7 @@ module pcn_fine_sync #(
       .clear_i     (stream_clear),
       .ant_mask_i  (ant_mask_q),
       .cand_valid_i(unload),
-      .cand_index_i({pass_q, unload_q[4:0]}),
+      .cand_index_i({second_pass, unload_index}),
       .p1_re_i     (lane_p1_re),
       .p1_im_i     (lane_p1_im),
       .r_base_i    (lane_r_base),
@@ -501,7 +413,6 @@ module pcn_fine_sync #(
   // ---------------------------------------------------------------------------
   logic                                        merge_sent_q;
   logic        [ TimeWidth-1:0]                winner_q;
-  logic                                        angle_start;
   logic                                        angle_done;
   logic signed [AngleWidth-1:0]                angle_eps;
   logic                                        result_start;
@@ -522,7 +433,6 @@ module pcn_fine_sync #(
   assign merge        = (state_q == StateMerge) && !merge_sent_q && argmax_idle;
   assign p2_issue     = (state_q == StateSecond) && !p2_sums_q && fwd_valid && bwd_valid;
   assign p2_drained   = (state_q == StateSecond) && p2_sums_q && lanes_idle;
-  assign angle_start  = p2_drained;
   assign result_start = (state_q == StateMerge) && argmax_done;
 
   // The second pass follows the first as soon as its last pair is taken,
@@ -598,7 +508,7 @@ module pcn_fine_sync #(
           end
         end
         StatePasses: begin
-          if (step_state_q == StepDone) begin
+          if (steps_done) begin
             state_q <= StateMerge;
           end
         end
@@ -634,9 +544,9 @@ module pcn_fine_sync #(
         end
       endcase
 
-      // clip counts once every clip response is in
+      // Clip counts once every response is in
       if (state_q != StateIdle && !clip_seq_has && clip_open_q == '0) begin
-        if (clip_settle_q != 2'd3) begin
+        if (clip_settle_q != 2'(ClipSettleCycles)) begin
           clip_settle_q <= clip_settle_q + 1'b1;
         end
       end
@@ -662,7 +572,7 @@ module pcn_fine_sync #(
   end
 
   assign clip_query = (state_q == StateSecond || state_q == StateFinish) && !clip_asked_q
-      && (clip_settle_q == 2'd3) && !abort_i;
+      && (clip_settle_q == 2'(ClipSettleCycles)) && !abort_i;
 
   // ---------------------------------------------------------------------------
   // Clip counts
@@ -690,7 +600,7 @@ module pcn_fine_sync #(
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .abort_i   (abort_i),
-      .start_i   (angle_start),
+      .start_i   (p2_drained),
       .ant_mask_i(ant_mask_q),
       .p1_re_i   (win_p1_re),
       .p1_im_i   (win_p1_im),

@@ -212,7 +212,7 @@ module pcn_frontend
     end
   end
 
-  a_gain_on_apply :
+  gain_on_apply_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) history_valid_q && $changed(
       rf_gain_o
   ) |-> $past(
@@ -220,7 +220,7 @@ module pcn_frontend
   ));
 
   // A restore decided just before the freeze lands within eight cycles
-  a_frozen :
+  frozen_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) agc_freeze_i [* 8] |=> $stable(
       rf_gain_o
   ) || !agc_freeze_i);

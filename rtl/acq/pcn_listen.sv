@@ -627,11 +627,11 @@ module pcn_listen
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_launch_spacing :
+  launch_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch |=> !launch [* 3]);
 
   // |Gamma| <= Phi + 128 keeps the shifted Gamma within 17 bits
-  a_gamma_range :
+  gamma_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_4 |-> gamma_re_shifted == SumWidth'($signed(
       gamma_re_shifted[GnWidth-1:0]
@@ -639,7 +639,7 @@ module pcn_listen
       gamma_im_shifted[GnWidth-1:0]
   )));
 
-  a_no_launch_asleep :
+  no_launch_asleep_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch && sleep_i));
 `endif
 

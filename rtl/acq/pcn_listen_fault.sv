@@ -98,4 +98,18 @@ module pcn_listen_fault
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  event_after_fault_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_o |=> event_o);
+
+  hold_without_failover_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_o && !cfg_i.failover_en |=> hold_o);
+
+  hold_until_preroll_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o && !preroll_i |=> hold_o);
+`endif
+
 endmodule

@@ -3,18 +3,18 @@
 // =============================================================================
 
 module pcn_clock_gate (
-  input  logic clk_i,
-  input  logic enable_i,
-  input  logic test_enable_i,
-  output logic clk_o
+    input  logic clk_i,
+    input  logic enable_i,
+    input  logic test_enable_i,
+    output logic clk_o
 );
 
 `ifdef PCN_ASAP7_CELLS
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK (clk_i),
-    .ENA (enable_i),
-    .SE  (test_enable_i),
-    .GCLK(clk_o)
+      .CLK (clk_i),
+      .ENA (enable_i),
+      .SE  (test_enable_i),
+      .GCLK(clk_o)
   );
 `else
   // Transparent-low latch so the enable cannot glitch the high phase

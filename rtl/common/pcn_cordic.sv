@@ -24,9 +24,9 @@ module pcn_cordic #(
   // ---------------------------------------------------------------------------
   // Word widths
   // ---------------------------------------------------------------------------
-  // Vectoring carries six more fraction bits because short vectors would
-  // otherwise lose angle accuracy to the truncated shifts.
-  localparam int GuardBits = $clog2(Iterations) + 2 + (Vectoring ? 6 : 0);
+  // Short vectors would lose angle accuracy to the truncated shifts
+  localparam int VectorGuard = Vectoring ? 6 : 0;
+  localparam int GuardBits = $clog2(Iterations) + 2 + VectorGuard;
   localparam int DataWidth = Width + 2 + GuardBits;
   localparam int AngleGuard = $clog2(Iterations) + 2;
   localparam int ZWidth = AngleWidth + AngleGuard;
@@ -119,7 +119,7 @@ module pcn_cordic #(
   end else begin : g_fold_rotate
     logic [1:0] quadrant;
 
-    // nearest quarter turn
+    // Nearest quarter turn
     assign quadrant = in_angle_i[AngleWidth-1-:2] + 2'(in_angle_i[AngleWidth-3]);
 
     always_comb begin

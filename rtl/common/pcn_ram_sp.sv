@@ -3,37 +3,50 @@
 // =============================================================================
 
 module pcn_ram_sp #(
-  parameter int Depth = 256,
-  parameter int Width = 32,
-  localparam int AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int Depth = 256,
+    parameter int Width = 32,
+    localparam int AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic                 clk_i,
-  input  logic                 sleep_i,
-  input  logic                 enable_i,
-  input  logic                 write_i,
-  input  logic [AddrWidth-1:0] addr_i,
-  input  logic [Width-1:0]     wdata_i,
-  output logic [Width-1:0]     rdata_o
+    input  logic                 clk_i,
+    input  logic                 sleep_i,
+    input  logic                 enable_i,
+    input  logic                 write_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
 );
 
   // ---------------------------------------------------------------------------
   // Macro choice
   // ---------------------------------------------------------------------------
-  localparam int Bits       = Depth * Width;
-  localparam bit UseMacro   = Bits > 4096;
-  localparam int MacroDepth = (Depth >= 2048) ? 2048 : (Depth >= 256) ? 256 : 128;
-  localparam int MacroWidth = (Depth >= 2048) ? 39 : (Depth >= 256) ? 32 : 64;
-  localparam int MacroAddr  = $clog2(MacroDepth);
-  localparam int Banks      = (Depth + MacroDepth - 1) / MacroDepth;
-  localparam int Slices     = (Width + MacroWidth - 1) / MacroWidth;
-  localparam int BankBits   = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int MaxFlopBits = 4096;
+
+  // ASAP7 macro shapes
+  localparam int LargeDepth = 2048;
+  localparam int LargeWidth = 39;
+  localparam int MediumDepth = 256;
+  localparam int MediumWidth = 32;
+  localparam int SmallDepth = 128;
+  localparam int SmallWidth = 64;
+
+  // Tiling
+  localparam int Bits = Depth * Width;
+  localparam bit UseMacro = Bits > MaxFlopBits;
+  localparam int MacroDepth = (Depth >= LargeDepth) ? LargeDepth
+      : (Depth >= MediumDepth) ? MediumDepth : SmallDepth;
+  localparam int MacroWidth = (Depth >= LargeDepth) ? LargeWidth
+      : (Depth >= MediumDepth) ? MediumWidth : SmallWidth;
+  localparam int MacroAddr = $clog2(MacroDepth);
+  localparam int Banks = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int Slices = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int BankBits = (Banks > 1) ? $clog2(Banks) : 1;
 
   // The macros have no sleep pin, so sleep holds chip enable low
   logic access;
   assign access = enable_i & ~sleep_i;
 
   if (!UseMacro) begin : g_flops
-    logic [Width-1:0] mem [Depth];
+    logic [Width-1:0] mem[Depth];
 
     always_ff @(posedge clk_i) begin
       if (access) begin
@@ -45,9 +58,9 @@ module pcn_ram_sp #(
       end
     end
   end else begin : g_macro
-    logic [Banks-1:0][Slices*MacroWidth-1:0] bank_rdata;
-    logic [Slices*MacroWidth-1:0]            wdata_wide;
-    logic [BankBits-1:0]                     bank_sel;
+    logic [            Banks-1:0][Slices*MacroWidth-1:0] bank_rdata;
+    logic [Slices*MacroWidth-1:0]                        wdata_wide;
+    logic [         BankBits-1:0]                        bank_sel;
 
     assign wdata_wide = {{(Slices * MacroWidth - Width) {1'b0}}, wdata_i};
 
@@ -57,46 +70,45 @@ module pcn_ram_sp #(
       assign bank_sel = '0;
     end
 
-
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       logic bank_enable;
       assign bank_enable = access && (bank_sel == BankBits'(bank));
 
       for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
-        logic [MacroAddr-1:0]  macro_addr;
+        logic [ MacroAddr-1:0] macro_addr;
         logic [MacroWidth-1:0] macro_wdata;
         logic [MacroWidth-1:0] macro_rdata;
 
-        assign macro_addr  = MacroAddr'(addr_i);
+        assign macro_addr = MacroAddr'(addr_i);
         assign macro_wdata = wdata_wide[slice*MacroWidth+:MacroWidth];
         assign bank_rdata[bank][slice*MacroWidth+:MacroWidth] = macro_rdata;
 
-        if (MacroDepth == 2048) begin : g_2048x39
+        if (MacroDepth == LargeDepth) begin : g_2048x39
           fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .rd_out (macro_rdata),
-            .we_in  (write_i),
-            .ce_in  (bank_enable),
-            .addr_in(macro_addr),
-            .wd_in  (macro_wdata)
+              .clk    (clk_i),
+              .rd_out (macro_rdata),
+              .we_in  (write_i),
+              .ce_in  (bank_enable),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata)
           );
-        end else if (MacroDepth == 256) begin : g_256x32
+        end else if (MacroDepth == MediumDepth) begin : g_256x32
           fakeram7_256x32 u_macro (
-            .clk    (clk_i),
-            .rd_out (macro_rdata),
-            .we_in  (write_i),
-            .ce_in  (bank_enable),
-            .addr_in(macro_addr),
-            .wd_in  (macro_wdata)
+              .clk    (clk_i),
+              .rd_out (macro_rdata),
+              .we_in  (write_i),
+              .ce_in  (bank_enable),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata)
           );
         end else begin : g_128x64
           fakeram7_128x64 u_macro (
-            .clk    (clk_i),
-            .rd_out (macro_rdata),
-            .we_in  (write_i),
-            .ce_in  (bank_enable),
-            .addr_in(macro_addr),
-            .wd_in  (macro_wdata)
+              .clk    (clk_i),
+              .rd_out (macro_rdata),
+              .we_in  (write_i),
+              .ce_in  (bank_enable),
+              .addr_in(macro_addr),
+              .wd_in  (macro_wdata)
           );
         end
       end
@@ -117,5 +129,13 @@ module pcn_ram_sp #(
       assign rdata_o = bank_rdata[0][Width-1:0];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  address_in_range_a :
+  assert property (@(posedge clk_i) access |-> int'(addr_i) < Depth);
+`endif
 
 endmodule

@@ -13,5 +13,6 @@ rtl/acq/pcn_fine_argmax.sv
 rtl/acq/pcn_fine_clip.sv
 rtl/acq/pcn_fine_angle.sv
 rtl/acq/pcn_fine_result.sv
+rtl/acq/pcn_fine_step.sv
 rtl/acq/pcn_fine_sync.sv
 dv/unit/fine/tb_fine.sv
