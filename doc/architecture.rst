@@ -1,5 +1,5 @@
 .. ============================================================================
-.. architecture.rst : units, numerology, timing and numerics
+.. architecture.rst : units, numerology, timing and unit design
 .. ============================================================================
 
 =======================================
@@ -201,18 +201,18 @@ the schedule is the cycle after the strobe of an odd sample.
      - Symbol reader, second of two
    * - 6
      - search port 2
-     - Fine engine, spare (P2)
+     - Fine engine, clip sequence and help for ports 0 and 1
    * - 7
      - search port 3
-     - Fine engine, spare (P2)
+     - Fine engine, clip sequence and help for ports 0 and 1
 
 4.2 Margins
 -----------
 
 A sample ``t`` is readable once its word has been written and until the
-word is overwritten 4,096 samples later. A read of a sample not yet
-written is never issued: requesters wait until ``written_count_o > t``. A
-read of an overwritten sample returns ``lost`` set. The reader starts a
+word is overwritten 4,096 samples later. Requesters never read a sample
+that is not yet written, because they wait until ``written_count_o > t``.
+A read of an overwritten sample returns ``lost`` set. The reader starts a
 symbol window only after the window's last sample is written.
 
 Bit-reversed reading reads sample ``u`` of a window ``start + 4 x
@@ -225,14 +225,17 @@ about 4,200 when a flush delays it to 4,250.
 ======================
 
 Every module has ``clk_i`` and ``rst_ni``. A gated unit receives its gated
-clock as ``clk_i``. Valid/ready pairs follow AXI rules: a transfer happens
+clock as ``clk_i``. Valid/ready pairs follow AXI rules. A transfer happens
 in a cycle where both are high, and a raised valid stays high with stable
 payload until the transfer. Responses of the capture, conditioning and
 spectrum buffer ports come a fixed number of cycles after the accepted
-request, in order, and cannot be refused.
+request, in order, and cannot be refused. The design of each unit is
+given in section 9, under the subsection number of its port list.
 
 5.1 pcn_frontend
 ----------------
+
+The ports of ``pcn_frontend`` are listed below.
 
 .. code-block:: text
 
@@ -261,6 +264,8 @@ request, in order, and cannot be refused.
 
 5.2 pcn_capture
 ---------------
+
+The ports of ``pcn_capture`` are listed below.
 
 .. code-block:: text
 
@@ -291,6 +296,8 @@ request, in order, and cannot be refused.
 Parameters ``in_t`` and ``out_t`` (``pcn_cap_rsp_t`` to ``pcn_cond_rsp_t``,
 or ``pcn_cap_pair_rsp_t`` to ``pcn_cond_pair_rsp_t``).
 
+The ports of ``pcn_condition`` are listed below.
+
 .. code-block:: text
 
    cond_i       pcn_cond_t   in   coefficients of the burst
@@ -315,6 +322,8 @@ Every ``round`` here is ``floor(x + 1/2)``.
 
 5.4 pcn_listen
 --------------
+
+The ports of ``pcn_listen`` are listed below.
 
 .. code-block:: text
 
@@ -346,6 +355,8 @@ metric ``|Gamma| / Phi`` in 2^-16 units.
 -----------------
 
 Type parameters ``req_t = pcn_search_req_t`` and ``rsp_t = pcn_search_rsp_t``.
+
+The ports of ``pcn_fine_sync`` are listed below.
 
 .. code-block:: text
 
@@ -386,8 +397,8 @@ winner. ``clip_count[a]`` counts the clipped samples of antenna ``a`` among
 ``d + 1 .. d + 1023``, saturated at 1,023. An antenna of the search mask is
 dead when ``R_a x 2^DEAD_SHIFT < max R`` and saturated when its clip count
 exceeds ``SAT_LIMIT``. ``fft_exp`` follows from ``b``, the index of the
-most significant one of ``max_a R_a``: ``fft_exp = 0`` for ``b <= 22``,
-else ``min(10, (b - 21) >> 1)``.
+most significant one of ``max_a R_a``. It is 0 for ``b <= 22`` and
+``min(10, (b - 21) >> 1)`` otherwise.
 
 The response comes no later than 3,650 cycles after the request in a run
 with ``SEARCH_WIN = 64``.
@@ -398,6 +409,8 @@ with ``SEARCH_WIN = 64``.
 Parameters ``Width`` (data), ``Iterations`` and ``Vectoring``. Angles are in
 turns, ``AngleWidth`` bits per turn (2^16 is one turn). One input and one
 output per cycle, fixed latency, gain-compensated output.
+
+The ports of ``pcn_cordic`` are listed below.
 
 .. code-block:: text
 
@@ -412,6 +425,8 @@ output per cycle, fixed latency, gain-compensated output.
 
 5.7 pcn_reader
 --------------
+
+The ports of ``pcn_reader`` are listed below.
 
 .. code-block:: text
 
@@ -449,6 +464,8 @@ is pending and no burst waits.
 5.8 pcn_nco
 -----------
 
+The ports of ``pcn_nco`` are listed below.
+
 .. code-block:: text
 
    in_valid_i       1               in
@@ -470,6 +487,8 @@ starts that window. Flush blocks pass unrotated.
 
 5.9 pcn_fft
 -----------
+
+The ports of ``pcn_fft`` are listed below.
 
 .. code-block:: text
 
@@ -501,6 +520,8 @@ excluded stuck antenna saturates by nature.
 5.10 pcn_specbuf
 ----------------
 
+The ports of ``pcn_specbuf`` are listed below.
+
 .. code-block:: text
 
    sleep_i           1                 in
@@ -525,6 +546,8 @@ used alternately.
 5.11 pcn_ifo
 ------------
 
+The ports of ``pcn_ifo`` are listed below.
+
 .. code-block:: text
 
    sleep_i      1               in
@@ -542,6 +565,8 @@ equal magnitude the negative one. A lost training symbol gives ``valid = 0``.
 
 5.12 pcn_chest
 --------------
+
+The ports of ``pcn_chest`` are listed below.
 
 .. code-block:: text
 
@@ -582,6 +607,8 @@ subcarrier, and the estimator rotates the estimate of subcarrier ``f`` by
 5.13 pcn_track
 --------------
 
+The ports of ``pcn_track`` are listed below.
+
 .. code-block:: text
 
    pilot_valid_i     1                 in   from the equalizer
@@ -605,6 +632,8 @@ resets at each training symbol.
 5.14 pcn_mrc
 ------------
 
+The ports of ``pcn_mrc`` are listed below.
+
 .. code-block:: text
 
    eq_valid_i      1               in
@@ -619,10 +648,13 @@ resets at each training symbol.
 ``z = sum over the burst mask of conj(H_a) Y_a`` on one complex multiplier
 (four cycles per subcarrier), and ``value = z / CSI`` in PAM units with 8
 fractional bits through a shared reciprocal unit. ``weight`` is ``W`` of the
-interface specification (section 5.4) in 2^-4 units. Pilots leave as ``z``.
+interface specification (section 5.4) in 2^-4 units. Pilots leave with
+their equalized value in transmitted units.
 
 5.15 pcn_demap
 --------------
+
+The ports of ``pcn_demap`` are listed below.
 
 .. code-block:: text
 
@@ -635,6 +667,8 @@ interface specification (section 5.4) in 2^-4 units. Pilots leave as ``z``.
 
 5.16 pcn_llr_out
 ----------------
+
+The ports of ``pcn_llr_out`` are listed below.
 
 .. code-block:: text
 
@@ -651,6 +685,8 @@ The skid buffer holds 825 beats in SRAM.
 
 5.17 pcn_sequencer
 ------------------
+
+The ports of ``pcn_sequencer`` are listed below.
 
 .. code-block:: text
 
@@ -690,6 +726,8 @@ The skid buffer holds 825 beats in SRAM.
 
 5.18 pcn_csr
 ------------
+
+The ports of ``pcn_csr`` are listed below.
 
 .. code-block:: text
 
@@ -764,3 +802,1901 @@ lane, the sample counter, the sequencer and the register file are clocked.
 The fine engine is clocked only in SEARCH. The receive side is clocked
 while it holds a burst. SRAMs that no context uses are put to sleep, which
 deselects the macros because they have no sleep pin.
+
+9 Unit design
+=============
+
+9.1 Front end
+-------------
+
+9.1.1 Lanes
+~~~~~~~~~~~
+
+``pcn_frontend`` holds one ``pcn_fe_lane`` per antenna, the gain loop
+``pcn_agc`` and the listen-antenna check ``pcn_listen_fault``. Every lane
+has a DC estimator, a block power meter and a clip counter. The gain word is
+shared by all antennas.
+
+The DC estimator is a growing average. After a restart, sample ``n``
+(n = 1, 2, ..) enters with weight ``2^-s``, so the estimate follows the mean
+of the samples seen since the restart and then becomes a 1,024-sample leaky
+average. The accumulator has 28 bits per component, and the estimate is
+bits 25:10 in raw x 16 units.
+
+.. code-block:: text
+
+   d   = 16 r - dc
+   acc = acc + d x 2^(10 - s),   s = min(10, floor(log2 n))     (re and im alike)
+   dc  = acc[25:10]
+
+The estimators restart at the first PREROLL after reset and at every gain
+step. After a step the restart is held until the first sample taken at the
+new gain.
+
+The power meter squares the raw sample of every measured strobe, sums
+``re^2 + im^2`` over a block of 64 measured samples into a 30-bit energy E,
+and counts the samples with a component at -2048 or +2047. The block power
+is the base-2 logarithm of the mean in 2^-3 units.
+
+.. code-block:: text
+
+   power = 0                                      for E < 64
+   power = 8 (e - 6) + #{k : m >= T_k}             otherwise
+   e = floor(log2 E),  m = floor(E 2^(7 - e))      (8-bit mantissa, 128..255)
+   T_k = ceil(128 x 2^(k/8)),  k = 1..7  =  140, 153, 166, 182, 198, 216, 235
+
+The largest power is 191. ``power_o`` and the clip count of a lane change
+four cycles after the strobe of the block's last sample.
+
+9.1.2 Activity and blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A lane is active while its ``lane_en_i`` bit is set. The lane of
+``listen_ant_o`` is also active while ``agc_run_i``, ``agc_freeze_i`` or
+``dc_track_i`` is high, so the listen detector is fed through a search.
+Only active lanes measure. All four DC estimators run on every strobe while
+``dc_track_i`` is high, and during the DC window after a gain change
+(section 9.1.3), whatever ``lane_en_i`` is.
+
+A lane discards its partial block (a restart) when it becomes active and on
+every gain change. The listen lane also restarts in the cycle after
+``preroll_i`` or a fault, and when the loop resumes (``agc_run_i`` high,
+``agc_freeze_i`` low and no fault hold, after any of them was not). A block
+that the loop acts on was therefore measured entirely at one gain and while
+the loop ran. Samples in the settle blanking of section 9.1.3 are not
+measured by any lane.
+
+9.1.3 Gain loop
+~~~~~~~~~~~~~~~
+
+The loop acts on the listen lane's block that ends with sample n. Its
+decision is taken in the strobe cycle of sample n + 1, only if the loop runs
+in that cycle, and a resulting gain change is applied on the clock edge that
+ends the strobe cycle of sample a = n + 2. The decision is formed as below.
+
+.. code-block:: text
+
+   error = TARGET - power                         (2^-3 log2 units)
+   db    = floor((1541 error + 2048) / 4096)      (3.0098 dB per log2 unit, round half up)
+   no step while |db| <= DEADBAND
+   step  = min(max(db, -MAX_STEP), MAX_STEP)
+   new   = min(max(gain + step, MIN_GAIN), MAX_GAIN)      a change only if new != gain
+
+A pending step is dropped when the loop stops before sample a, and it is
+not applied when the loop does not run in the strobe cycle of a. The change
+and its timing are given in the table below, with ``L = LATENCY`` and
+``S = SETTLE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Sample
+   * - Last sample seen with the old word on ``rf_gain_o``
+     - a
+   * - First sample taken at the new gain (``step_index_o``)
+     - a + 1 + L
+   * - Samples not measured (settle blanking)
+     - a .. a + L + S
+   * - First sample of the next block
+     - a + L + S + 1
+   * - Samples on which every DC estimator runs
+     - a + 1 .. a + L + 256
+
+With no change the next block follows the last one without a gap. A step
+therefore takes 64 + L + S + 2 samples, 86 at the reset values. The gain
+word is 64 after reset and keeps its value across jobs. ``preroll_i`` does
+not load it.
+
+The gain word, the pending word and the restore gain are stored as their
+XOR with 64, so every register of the front end resets to zero. The front
+end runs from a clock that is stopped until the first job, and the internal
+reset has no falling edge at power-up. A two-state simulator therefore never
+runs the reset branch of these registers and leaves them at zero, which is
+then still the reset state.
+
+The gain log keeps the last change, a restore of section 9.1.4 included.
+``step_valid_o`` is set by the first change after reset, ``step_index_o`` is
+``a + 1 + LATENCY`` and ``step_db_o`` is the new word minus the old one,
+saturated to -32..31. A restore can move the gain by more than 31 dB, and
+then its logged size is saturated. This cannot happen inside a burst,
+because the fault check is held with the loop.
+
+9.1.4 Listen-antenna fault
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The check runs on the same decisions as the loop, only while the loop runs,
+and also when ``AGC_CFG.EN`` is clear. A block is classified as below, with
+``gain`` the word at which the whole block was measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Class
+     - Condition
+   * - dead
+     - ``gain = MAX_GAIN`` and ``power < FLOOR``
+   * - saturated
+     - ``gain = MIN_GAIN`` and more than ``CLIP_LIMIT`` clipped samples
+   * - in range
+     - ``power >= FLOOR`` and at most ``CLIP_LIMIT`` clipped samples
+
+An in-range block records its gain as the restore gain (64 after reset). A
+dead or saturated block raises ``fault_event_o`` for one cycle, five cycles
+after the strobe of the block's last sample, takes no gain step, and sets
+the gain word back to the restore gain at sample n + 2 as in section 9.1.3.
+
+With ``FAILOVER`` set, ``listen_ant_o`` moves to the first antenna of
+``ANT_MASK`` after the faulty one in increasing order with wrap, and the
+loop goes on there. An antenna that failed since the last ``preroll_i`` ends
+the tour. When there is no such antenna, or ``FAILOVER`` is clear, the
+fault hold is set instead. ``fault_o`` shows the hold, which stops the loop
+and the check but not a restore already decided. ``preroll_i`` clears the
+hold and the record of failed antennas and loads ``listen_ant_o`` from
+``cfg_i.listen_ant``.
+
+9.1.5 Listen output
+~~~~~~~~~~~~~~~~~~~
+
+``listen_valid_o`` follows every strobe by one cycle while the listen lane
+is active. ``listen_sample_o`` is ``16 r - dc`` of the listen antenna,
+saturated to 16 bits, with the DC estimate of the strobe cycle (before its
+update by this sample), and ``listen_index_o`` is ``sample_index_i`` of the
+strobe. ``listen_dc_o`` and ``dc_o`` show the registered estimates.
+
+9.2 Capture buffer
+------------------
+
+9.2.1 Schedule
+~~~~~~~~~~~~~~
+
+``pcn_capture`` keeps its 2,048 x 192 words in a single-port RAM
+(``pcn_ram_sp``). Sample t of all four antennas sits in bits 95:0 of word
+``t[11:1]`` for even t and in bits 191:96 for odd t, each half a
+``pcn_raw_vec_t``.
+
+The RAM makes one access per cycle on the 8-cycle frame of section 4.1.
+Even or odd is bit 0 of the sample count. With strobes every fourth cycle
+the even strobe falls in phase 3 and the odd strobe in phase 7. The phase
+counter runs freely from reset and is set back to 0 after every odd strobe,
+so a restart of the strobes realigns it. The accesses of the phases are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Phase
+     - Owner
+     - Access
+   * - 0
+     - write
+     - Word of the pair whose odd strobe was in the cycle before
+   * - 1
+     - listen
+     - Word of ``written_count_o - 1024``, only after a write in phase 0
+   * - 2, 3
+     - search ports 0, 1
+     - Word of the requested even index
+   * - 4, 5
+     - reader
+     - Word holding the requested index
+   * - 6, 7
+     - search ports 2, 3
+     - Word of the requested even index
+
+9.2.2 Writes and counts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``sample_count_o`` counts strobes since reset, so a sample's index is the
+count in its strobe cycle. A pair is written in phase 0 when ``write_en_i``
+was high at both of its strobes. ``written_count_o`` becomes the odd index
+plus one at the end of that phase, so it is W in phases 1..7 of the frame.
+``written_count_o`` counts whole words only. The counter needs every
+strobe, so the top level must keep the clock of ``u_capture`` running while
+strobes arrive. Its data registers load only on use.
+
+9.2.3 Read ports
+~~~~~~~~~~~~~~~~
+
+``search_req_ready_o[p]`` is high in the phase of port p and
+``reader_req_ready_o`` in phases 4 and 5, unless ``sleep_i`` is high. Ready
+depends on the phase alone. A request is served in the cycle it is accepted
+and its response is valid exactly two cycles later. Responses of a port come
+in request order. A search request must have an even index, and every
+request must have ``index < written_count_o``. Both are asserted.
+
+``lost`` is decided in the acceptance cycle by the rule below.
+
+.. code-block:: text
+
+   lost = (written_count_o - index) mod 2^32 > 4096
+
+The write of a frame comes before every read of that frame, and
+``written_count_o`` in phases 2..7 already counts it, so the rule has no
+slack. Word ``t[11:1]`` is overwritten by the write that makes
+``written_count_o = t + 4097`` or ``t + 4098``, which is exactly where
+``lost`` begins. Indices in a stretch where ``write_en_i`` was low were
+never written and must not be requested.
+
+Both margins are checked by assertions against a record, kept only in
+simulation, of the pair last written to each word. A read not flagged
+``lost`` must find its own pair in the word, not an older one (the sample
+was never written) and not a newer one (it was overwritten), and a read that
+finds a newer pair must be flagged ``lost``. The listen read must find the
+pair of ``W - 1024`` once the run is 1,024 samples long.
+
+A search response carries both samples of the word (``sample[0]`` is the
+requested even index), a reader response the requested sample. All ports
+share one response register, so ``search_rsp_o`` and ``reader_rsp_o`` are
+valid only with their own valid bits.
+
+9.2.4 Delayed listen samples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a write in phase 0 of a frame with ``W = written_count_o``, phase 1
+reads the word of ``W - 1024``. ``listen_old_valid_o`` is high in phase 3
+with ``y[W - 1024]`` and in phase 7 with ``y[W - 1023]``, both of
+``listen_ant_i`` as it is in phase 2, and ``listen_old_index_o`` gives the
+index. With regular strobes these are the strobe cycles of samples W and
+W + 1, so the delayed sample arrives in the strobe cycle of its partner.
+
+The run of a write starts with the first pair written after
+``write_en_i`` rose. ``listen_old_o`` is zero for an index below the first
+sample of the run, that is for the first 1,024 samples written in the run.
+A cycle with ``write_en_i`` low ends the run.
+
+9.3 Conditioning
+----------------
+
+``pcn_condition`` applies the correction of section 5.3 to every antenna of
+every sample of a capture response, with ``cond_i`` taken in the input
+cycle. Every rounding is round half up, done as ``(x + 2^13) >> 14`` with an
+arithmetic shift.
+
+The parameter ``Passes`` sets how many cycles one input takes. The datapath
+is built for ``lanes / Passes`` antenna samples, where the lanes are four
+for a single response and eight for a pair. The first pass is taken from
+the input and the others from a copy of the input and of ``cond_i`` held in
+the input cycle, so the results do not depend on ``Passes``. The instances
+use the settings below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Instance
+     - ``Passes``
+     - Input spacing
+     - Latency (cycles)
+   * - ``u_cond_reader``
+     - 1
+     - 1
+     - 5
+   * - ``u_cond_search[0..3]``
+     - 8
+     - 8
+     - 12
+
+The latency is ``4 + Passes`` from ``in_valid_i`` to ``out_valid_o``. Inputs
+closer than ``Passes`` cycles are not allowed, which is asserted. A search
+port delivers one pair per 8-cycle frame, so ``Passes = 8`` keeps up with it
+and needs one lane of multipliers instead of eight. The arithmetic is given
+below.
+
+.. code-block:: text
+
+   d        = 16 r - dc                                   (17 bits)
+   im1      = (GAIN d.im + PHASE d.re + 2^13) >> 14       (20 bits)
+   g        = G(step_db) if step_valid and (index - step_index) mod 2^32 >= 2^31
+              else 2^14
+   re2, im2 = (d.re g + 2^13) >> 14, (im1 g + 2^13) >> 14
+   out      = min(max(re2 or im2, -32768), 32767)
+
+``G`` is the 20-bit table ``pcn_gain_table``, written by
+``scripts/gen_gain_table.py``. With g = 2^14 the step stage passes its
+input unchanged. The pipeline stages are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - ``d``, clip flags, coefficients and g of the pass registered
+   * - 2
+     - ``GAIN d.im`` and ``PHASE d.re``, 16 x 17 bits
+   * - 3
+     - ``im1``
+   * - 4
+     - ``re1`` and ``im1`` times the low and the high 10 bits of g
+   * - 5
+     - Partial products joined, rounded and saturated
+
+9.4 Listen detector
+-------------------
+
+9.4.1 Pairing
+~~~~~~~~~~~~~
+
+``pcn_listen`` holds the last current and the last delayed sample it
+received. When their indices differ by exactly 1,024 the pair enters the
+pipeline. When they differ otherwise, the one behind in index is dropped,
+because its partner can no longer arrive. Inputs are taken only while
+``enable_i`` is high, ``sleep_i`` low and ``clear_i`` low. In the top level
+a pair enters two cycles after the strobe of its current sample, at most
+once every four cycles, which is asserted.
+
+9.4.2 Correlation
+~~~~~~~~~~~~~~~~~
+
+With ``a = y[t]`` from the front end and ``b = sat16(16 r_old - dc)``, where
+r_old is ``old_sample_i`` and dc is ``old_dc_i`` in the pairing cycle, each
+pair gives one history entry of three 32-bit words.
+
+.. code-block:: text
+
+   p.re = sat32(a.re b.re + a.im b.im),   p.im = sat32(a.im b.re - a.re b.im)
+   e    = floor((|a|^2 + |b|^2) / 2)
+   Gamma += p - p_expired,   Phi += e - e_expired       (40 bits each)
+
+The history is a 256 x 96 single-port RAM (three 256x32 macros) on one
+pointer. It is read in the pairing cycle and written three cycles later,
+before the next pair can arrive. A fill counter counts entries written since
+the last clear. The entry read is subtracted only while the counter is 256,
+so ``clear_i`` takes one cycle. The sums and the pipeline are cleared with
+it, and a pair of a sample strobed before the clear never enters the sums.
+Only samples whose sums cover 256 pairs are tested.
+
+9.4.3 Metric tests
+~~~~~~~~~~~~~~~~~~
+
+Each tested sample is reduced to a 15-bit Phi by one shift for Gamma and
+Phi. ``|Gamma| <= Phi + 128`` keeps the shifted Gamma within 17 bits, which
+is asserted. The tests are formed as below.
+
+.. code-block:: text
+
+   s = max(0, bitlength(Phi) - 15),   Gn = Gamma >> s,   Pn = Phi >> s
+   A = Gn.re^2 + Gn.im^2,   B = Pn^2
+   above threshold:   A x 2^32 > THRESH^2 x B
+   greater than peak: A x B_peak > A_peak x B
+
+Products wider than 17 x 16 bits are formed from partial products in one
+stage and summed in the next.
+
+9.4.4 Peaks
+~~~~~~~~~~~
+
+The peak search has three states. In IDLE a sample above threshold becomes
+the candidate and ``pending_o`` rises. In CANDIDATE a greater sample
+replaces the candidate, and any other sample counts towards the hold-off.
+When ``HOLDOFF`` samples have followed the candidate without replacing it,
+the candidate is confirmed (with ``HOLDOFF = 0`` at once) and the state
+becomes CONFIRMED. There a sample below threshold returns to IDLE and a
+greater one starts a new candidate in the same run.
+
+``detect_o.peak_index`` is the candidate's index (T0), and
+``detect_o.peak_metric`` is formed as below, which is
+``floor(2^16 |Gn| / Pn)``.
+
+.. code-block:: text
+
+   metric = 0xFFFF                                    if A_peak >= B_peak
+   metric = floor(sqrt(floor(A_peak 2^32 / B_peak)))  otherwise
+
+A restoring division (32 cycles) and a digit-by-digit square root (16
+cycles) start when a candidate is taken and restart with every replacement.
+``detect_valid_o`` is high for one cycle 13 cycles after the strobe of
+sample T0 + HOLDOFF when the metric is ready, which it is for
+``HOLDOFF >= 13``, and otherwise in the cycle after it is. Until then no new
+candidate is taken. With ``HOLDOFF = 32`` the detection comes 141 cycles
+after the strobe of T0. ``pending_o`` is high from the candidate until the
+cycle of ``detect_valid_o``, that cycle included.
+
+9.5 Fine timing engine
+----------------------
+
+9.5.1 Structure
+~~~~~~~~~~~~~~~
+
+``pcn_fine_sync`` evaluates M(d) of section 5.5 over the search window,
+picks the winner, and forms the fractional offset, the metric peak, the
+antenna energies, the clip counts and the antenna masks of the winner. It is
+built from the modules below, all in ``rtl/acq``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Content
+   * - ``pcn_fine_sync``
+     - Request, pass and step sequencing, P2 sequencing, response
+   * - ``pcn_fine_ports``
+     - Port request registers, per-port tag queues, response routing
+   * - ``pcn_fine_seq``
+     - Pair addresses of one ascending or descending sample sequence
+   * - ``pcn_fine_stream``
+     - 16-pair queue of one read direction, filled out of order by slot,
+       drained one sample at a time in sequence order
+   * - ``pcn_fine_lanes``
+     - Forward and backward windows, 32 MAC lanes, sliding energy
+   * - ``pcn_fine_argmax``
+     - Squares, numerator and denominator, arg max by cross-multiplication
+   * - ``pcn_fine_clip``
+     - Clip counts of every candidate span
+   * - ``pcn_fine_angle``
+     - Sum of conj(P1_a) P2_a, normalization, CORDIC angle
+   * - ``pcn_fine_result``
+     - Metric peak division, power, dead mask, ``fft_exp``
+   * - ``pcn_fine_mult``
+     - Wide multiplier split into registered partial products
+
+9.5.2 Reads
+~~~~~~~~~~~
+
+Every read returns a pair of samples of all four antennas. The engine reads
+three kinds of sequence. The forward sequence of a pass holds samples
+``base + 1 .. base + 414`` in rising order and the backward sequence samples
+``base + 798 .. base + 385`` in falling order, where ``base`` is the first
+candidate of the pass. After the winner d is known the same two sequences
+carry ``d + 769 .. d + 895`` and ``d + 1023 .. d + 897`` for P2. The clip
+sequence holds ``d0 + 1 .. d0 + SEARCH_WIN + 1022`` once, where d0 is the
+first candidate.
+
+Port 0 reads the forward sequence and port 1 the backward one. Ports 2 and
+3 help them while their queue has at least three free entries, which covers
+the window loads and P2, and otherwise read the clip sequence. A request
+is committed to a port register when its pair has been written
+(``written_count_i > index + 1``), its queue has a free entry and the port
+register is empty, and it then waits for the port slot with a stable
+payload. Each port keeps a four-entry queue of tags (destination and queue
+entry) for its requests in flight, so the responses of a port may come at
+any fixed latency up to about 30 cycles. Two ports of one direction must
+not answer in the same cycle, which holds while all four ports have the
+same latency.
+
+9.5.3 Passes
+~~~~~~~~~~~~
+
+A pass evaluates up to 32 candidates ``base .. base + 31``. Its first 32
+forward and backward samples are shifted into the windows at up to one per
+cycle. Then 383 steps follow. A step takes four cycles, one per antenna,
+and in every cycle each lane l multiplies forward element l by backward
+element l of that antenna without conjugate and adds the product to its P1
+accumulator of that antenna. The four accumulators of a lane form a ring
+that turns once per cycle, so the adder always finds the current antenna at
+the head and needs no select. Between steps both windows shift by one
+sample. After the last step the lane pipeline drains (6 cycles) and the
+lanes are unloaded towards lane 0, one candidate per cycle, into the arg
+max. The windows of the next pass load during the drain and the unload.
+
+R is not accumulated per lane. The energy of lane 0's forward sample gives
+``R(base)``, and the energies that pass lane 0 in steps 1 to 31 (heads) and
+lane 31 in steps 353 to 383 (tails) give
+``R(base + l) = R(base) + sum k = 1..l (tail_k - head_k)`` for every lane
+with one pair of squarers per engine.
+
+9.5.4 Arg max
+~~~~~~~~~~~~~
+
+The arg max forms ``num = sum_a |P1_a|^2`` and ``den = sum_a R_a^2`` over
+the antennas of ``ant_mask`` for one candidate per cycle and compares
+``num_c x den_b`` with ``num_b x den_c`` exactly. The comparison takes five
+cycles from reading a best to writing it back (a register stage after the
+read, three multiplier stages and the compare), so five bests are kept and
+candidates go to them in turn. After the last candidate the bests 1 to 4
+are folded into best 0. On equal M the lower candidate index wins, which
+gives the same winner as a scan in candidate order. A candidate with
+``den = 0`` (every masked sample zero) is taken as 0 / 1.
+
+9.5.5 Results
+~~~~~~~~~~~~~
+
+The response fields are formed as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Forming
+   * - ``timing_index``
+     - First candidate plus the winner index, modulo 2^32
+   * - ``pass``
+     - ``metric_peak >= fine_thresh``, which equals ``M >= fine_thresh``
+       in 2^-16 units
+   * - ``metric_peak``
+     - ``min(0xFFFF, floor(num x 2^16 / den))`` by 16 steps of restoring
+       division. ``num >= den`` saturates at once
+   * - ``eps_frac``
+     - Angle of ``sum_a conj(P1_a) P2_a`` in 2^-16 turns. The sum is shifted
+       right until its larger part fits in 22 bits and then vectored by a
+       24-bit CORDIC with 20 iterations
+   * - ``power``
+     - ``min(R_a >> 20, 0xFFFF)`` of the winner, 0 outside the mask
+   * - ``clip_count``
+     - Clipped samples among ``d + 1 .. d + 1023``, 0 outside the mask
+   * - ``dead_mask``
+     - ``R_a x 2^DEAD_SHIFT < max R`` over the mask, antennas of the mask
+       only
+   * - ``sat_mask``
+     - ``clip_count > SAT_LIMIT``, antennas of the mask only
+   * - ``fft_exp``
+     - From the top bit b of ``max R``, 0 for ``b <= 22`` or ``max R = 0``,
+       else ``min(10, (b - 21) >> 1)``
+
+Clip counts come from a base count over the span of the first candidate and
+two 64-bit maps per antenna, which hold the clipped samples of the first
+``SEARCH_WIN - 1`` samples of that span (head) and of the
+``SEARCH_WIN - 1`` samples after it (tail). The count of candidate k is
+the base count less the heads below k plus the tails below k.
+
+9.5.6 Word widths
+~~~~~~~~~~~~~~~~~
+
+Conditioned samples are 16-bit, so a product of two samples has a magnitude
+of at most 2^31. The widths below hold the worst case of 383 such products
+and cannot overflow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Quantity
+     - Bits
+     - Bound
+   * - Lane product, real or imaginary part
+     - 33 signed
+     - 2^31
+   * - P1 and P2 accumulators
+     - 41 signed
+     - 383 x 2^31 < 2^40
+   * - R, ``R(base)``
+     - 40 unsigned
+     - 383 x 2^31 < 2^40
+   * - Head and tail energy sums
+     - 37 unsigned
+     - 31 x 2^31 < 2^36
+   * - R difference per lane
+     - 38 signed
+     - 2^36
+   * - ``num``
+     - 83 unsigned
+     - 8 x 2^79.2 < 2^82.2
+   * - ``den``
+     - 82 unsigned
+     - 4 x 2^79.2 < 2^81.2
+   * - Cross products
+     - 168 unsigned
+     - 84 x 84 bits
+   * - ``sum conj(P1) P2``
+     - 85 signed
+     - 8 x 2^78 < 2^81
+
+Multiplies wider than 16 x 16 go through ``pcn_fine_mult``, which splits
+each operand into two (41 bits) or four (84 bits) chunks of at most 21 bits,
+registers the partial products, then the row sums, then the total
+(latency 3).
+
+9.5.7 Cycle budget
+~~~~~~~~~~~~~~~~~~
+
+The table gives the phases of a search with ``SEARCH_WIN = 64`` when every
+sample is already written, as measured in the unit test with a response
+latency of 7 cycles (2 in the capture buffer and 5 in conditioning). Cycles
+count from the accepted request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Phase
+     - Ends at cycle
+     - Length
+   * - First window load (16 pairs per direction on two ports each)
+     - 81
+     - 81
+   * - Pass 1, 383 steps of 4 cycles
+     - 1,613
+     - 1,532
+   * - Drain, unload, second window load
+     - 1,651
+     - 38
+   * - Pass 2
+     - 3,183
+     - 1,532
+   * - Drain, unload, arg max pipeline and fold
+     - 3,253
+     - 70
+   * - P2 reads and sums (128 pairs on four ports)
+     - 3,522
+     - 269
+   * - Products, normalization, CORDIC, response
+     - 3,559
+     - 37
+
+The worst figure over every test case is 3,561 cycles, against the limit of
+3,650. With ``SEARCH_WIN <= 32`` one pass is left out and the search takes
+about 2,540 cycles. The response latency adds to the first window load and
+to P2 only. The unit test gives 3,551 cycles at a latency of 1 and 3,612 at
+27.
+
+9.5.8 Abort and idle
+~~~~~~~~~~~~~~~~~~~~
+
+``abort_i`` returns the engine to idle in the next cycle, drops the request
+registers and turns every tag in flight into a drop. No response follows.
+``req_ready_o`` stays low and ``busy_o`` high until the responses already
+accepted by the capture buffer have returned, so the engine clock must run
+while ``busy_o`` is high. Between searches every control register holds
+its reset value or a value that the next request overwrites.
+
+9.6 CORDIC
+----------
+
+``pcn_cordic`` is a pipelined CORDIC. Input and output registers and one
+stage per iteration give ``Latency = Iterations + 3`` (a localparam), with
+one input per cycle. A quadrant fold before the first iteration turns a
+rotation angle into the range -1/8 .. 1/8 turn, or a vector of the left
+half-plane by a quarter turn. The gain 1/K is applied by a split constant
+multiply and the outputs are rounded and saturated to ``Width`` bits. The
+arctangent table and the gain are constants of the elaboration.
+Internally x and y carry ``log2(Iterations) + 2`` fraction bits, and six
+more when vectoring, and the angle carries ``log2(Iterations) + 2`` bits
+below the 16-bit output. The pipeline registers load only behind a valid
+input.
+
+The accuracy below was measured over 2,000 vectors per configuration
+against NumPy, including full-scale corners. The unit test checks the
+bounds in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 16 40
+
+   * - Configuration
+     - Output
+     - Worst error
+     - Bound checked
+   * - Rotation, 16 bits, 16 iterations
+     - x, y
+     - 1.27 LSB
+     - ``0.6 + |v| x 2^(1 - Iterations)`` plus truncation
+   * - Rotation, 18 bits, 18 iterations
+     - x, y
+     - 1.33 LSB
+     - as above
+   * - Vectoring, 16 bits, 16 iterations
+     - angle
+     - 0.85 LSB
+     - 1 LSB for ``|v| >= 2^(Width / 2)``
+   * - Vectoring, 24 bits, 20 iterations
+     - angle
+     - 0.52 LSB
+     - 1 LSB for ``|v| >= 2^(Width / 2)``
+   * - Vectoring, either
+     - magnitude
+     - 0.56 LSB
+     - ``1 + Iterations x 2^-guard``
+
+Rotation error is dominated by the residual angle ``2^(1 - Iterations)``
+radian times the vector length, so a rotation of full-scale ``Width``-bit
+data within one LSB needs about ``Width + 2`` iterations. The vectoring
+magnitude saturates at ``2^(Width - 1) - 1``.
+
+9.7 Symbol reader
+-----------------
+
+9.7.1 Windows
+~~~~~~~~~~~~~
+
+``pcn_reader`` takes one burst descriptor when it is idle and reads the
+training window and the data windows of that burst as section 5.7 gives
+them. The first start, ``timing_index - BACKOFF``, is formed when the burst
+is taken. Every later start, and the end ``start_m + 1024`` of the window,
+is advanced by 1,280 with one add each, modulo 2^32. A window is read only
+when ``written_count_i - (start_m + 1024)`` is not negative as a 32-bit
+signed value.
+
+``cond_o`` holds the conditioning coefficients of the burst from the cycle
+after it is taken until the next burst is taken. ``busy_o`` is high from
+the cycle after the burst is taken until the last transfer of the last
+window or of the flush block, and ``burst_ready_o`` is its complement.
+
+9.7.2 Request pacing
+~~~~~~~~~~~~~~~~~~~~
+
+The capture buffer grants the reader slots 4 and 5 of every 8-cycle frame,
+which is one sample per four cycles and therefore one output transfer per
+cycle. Responses cannot be refused, so every request reserves an entry of
+the response FIFO when it is raised and releases it when the fourth
+transfer of its sample leaves. A request is raised only while fewer than
+``FifoDepth`` entries are reserved. When ``out_ready_i`` stays low the FIFO
+fills, the reservations run out and the reads stop. The FIFO is sized as
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Value
+   * - Entry
+     - Four conditioned samples and the lost flag, 129 bits
+   * - ``FifoDepth``
+     - 8 entries, in flops
+   * - Full slot rate kept
+     - Response latency up to 22 cycles, measured as 1,023 request
+       intervals in 4,092 cycles. Above that the reads slow down
+
+9.7.3 Descriptors and lost symbols
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every transfer carries the symbol descriptor, with the fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - Window m
+     - Flush block
+   * - ``ctx``
+     - ``burst.ctx``
+     - ``burst.ctx`` of the finished burst
+   * - ``index``
+     - m
+     - 0
+   * - ``kind``
+     - ``SYM_TRAINING`` for m = 0, else ``SYM_DATA``
+     - ``SYM_FLUSH``
+   * - ``last``
+     - m = NSYM
+     - 0
+   * - ``lost``
+     - Any lost response of the window up to and including this sample
+     - 0
+
+The lost flag of a window cannot be known before its last read, so it is
+cumulative. It is exact on the transfer with ``final_sample`` set, and units
+downstream must take the lost state of a symbol from that transfer. The
+samples of a lost window are still sent, so the transfer count stays exact.
+``lost_event_o`` pulses once, in the cycle after the final transfer of a
+lost window.
+
+9.7.4 Flush
+~~~~~~~~~~~
+
+``detect_pending_i`` is sampled when the final transfer of window NSYM is
+accepted. A flush block has the offset and antenna pattern of a window,
+4,096 zero transfers and no capture reads, and ``flushing_o`` is high while
+it runs. A flush block that has started always completes, whatever
+``detect_pending_i`` does. The owed flush of section 5.7 is sent from the
+idle state as soon as ``detect_pending_i`` is low and no burst is taken
+first.
+
+9.8 NCO
+-------
+
+9.8.1 Phase arithmetic
+~~~~~~~~~~~~~~~~~~~~~~
+
+Phase is a 32-bit two's complement word in turns (2^-32 turns per LSB). For
+every window m the NCO holds the window phase Phi_m and the rate w_m, formed
+as below.
+
+.. code-block:: text
+
+   w_off    = -eps_frac x 2^6                     (eps_frac in 2^-16 subcarriers)
+   Phi_0    = 0,   f_loop = 0,   w_0 = w_off      at every training window
+   Phi_m+1  = Phi_m + 1280 w_m + upd.phase        upd.phase = 0 without update
+   w_m+1    = w_off + f_loop                      f_loop = upd.freq with update
+   phase    = Phi_m + w_m x u                     sample offset u of window m
+
+All sums wrap modulo 2^32. The product ``w_m x u`` (32 x 10 bits, low 32
+bits kept) is formed by its own register stage from the sample's offset, so
+the phase depends on the time index alone and not on the read order. The
+product 1280 w is formed as ``(w << 10) + (w << 8)``.
+
+The next window's Phi and w are computed during the current window, four
+cycles after it starts, and as soon as its loop update is present. A window
+switch therefore costs no cycle unless the NCO waits for an update.
+
+9.8.2 Loop updates
+~~~~~~~~~~~~~~~~~~
+
+An update with ``apply_index`` k sets ``f_loop`` to ``upd.freq`` and adds
+``upd.phase`` once at the start of window k. Updates are kept in a
+four-entry queue. An update is stored only when its tag equals the tag of
+the burst in progress and its ``apply_index`` is at most NSYM of that burst
+and above the index of the current window. Late updates of a finished burst
+are dropped that way. The queue is cleared at every training window.
+Updates arrive in window order, so while a window waits for its own update
+a queued update for any other window is left over from an earlier burst
+with the same tag, and it is dropped. A data window with index 4 or more is
+not accepted at the input until its update has been applied. Windows 1 to 3
+take an update only when one with their index is already queued.
+
+9.8.3 Rotation and flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The phase is rounded to 16 bits and rotates the sample through
+``pcn_cordic`` (rotation mode, width 16, 16 iterations, latency 19). Flush
+blocks are sent through with angle 0, so their zero samples stay zero. The
+CORDIC cannot stall. Every accepted sample therefore holds a credit of the
+32-entry output FIFO until it leaves, and ``in_ready_o`` is low while all
+credits are taken. The descriptor is kept in two registers, one per window
+in flight, and the FIFO entries carry only the sample, antenna, offset,
+flags and the register index (48 bits). The figures of the rotation are
+given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Value
+   * - Angle quantization at the CORDIC input
+     - 2^-16 turns, error at most 4.8e-5 rad
+   * - Worst error measured in the unit test
+     - 2.8e-4 rad, 2.4e-4 in magnitude
+   * - Latency, input to output
+     - 23 cycles (three stages, the CORDIC and the FIFO)
+   * - Throughput
+     - One transfer per cycle
+
+9.9 FFT
+-------
+
+9.9.1 Structure
+~~~~~~~~~~~~~~~
+
+``pcn_fft`` takes the four antennas of a window interleaved. Transfer p of a
+block is antenna ``p mod 4`` of the sample at offset ``bitrev(p div 4)``,
+and output transfer q is antenna ``q mod 4`` of bin ``q div 4``. A block is
+4,096 transfers. Ten radix-2 stages in five pairs follow one input
+register. Every pair but the first is preceded by a general twiddle
+multiplier (``pcn_fft_mult``), and the second stage of every pair multiplies
+its lower input by -j where needed, which costs only an operand swap.
+Because the antennas are interleaved, every delay line is four times its
+single-antenna length.
+
+The stages are listed below. Widths are per real component. Stage s
+combines samples whose positions differ in bit s - 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 14 14 14 34
+
+   * - Stage
+     - Line entries
+     - Input width
+     - Output width
+     - Rotation
+     - Line storage
+   * - 1
+     - 4
+     - 16
+     - 17
+     - none
+     - flops
+   * - 2
+     - 8
+     - 17
+     - 18
+     - -j
+     - flops
+   * - 3
+     - 16
+     - 19
+     - 20
+     - twiddle ahead
+     - flops
+   * - 4
+     - 32
+     - 20
+     - 21
+     - -j
+     - flops
+   * - 5
+     - 64
+     - 21
+     - 22
+     - twiddle ahead
+     - flops
+   * - 6
+     - 128
+     - 22
+     - 23
+     - -j
+     - flops
+   * - 7
+     - 256
+     - 23
+     - 24
+     - twiddle ahead
+     - 128 x 96 SRAM, two 128x64 macros
+   * - 8
+     - 512
+     - 24
+     - 25
+     - -j
+     - 256 x 100 SRAM, four 256x32 macros
+   * - 9
+     - 1,024
+     - 25
+     - 26
+     - twiddle ahead
+     - 512 x 104 SRAM, eight 256x32 macros
+   * - 10
+     - 2,048
+     - 26
+     - 27
+     - -j
+     - 1,024 x 108 SRAM, sixteen 256x32 macros
+
+The flop lines hold 11,112 bits and are shift registers that move only on a
+step.
+
+9.9.2 Twiddles
+~~~~~~~~~~~~~~
+
+Ahead of odd stage s (s = 3, 5, 7, 9) the sample at position p within the
+block (p = 0..1023 per antenna) is multiplied by the twiddle below, and
+stage s + 1 multiplies its lower input by -j when bit s - 1 of its position
+is set. This merges the twiddles of two radix-2 stages into one multiplier.
+
+.. code-block:: text
+
+   W = exp(-j 2 pi e / 1024),   e = i (2 b0 + b1) 2^(9 - s)
+   i = p mod 2^(s-1),  b0 = bit s-1 of p,  b1 = bit s of p
+
+The table ``pcn_fft_twiddle`` is generated by ``scripts/gen_fft_twiddle.py``
+and holds ``floor(2^14 cos(2 pi r / 1024) + 1/2)`` and the same for sin, for
+r = 0..255, as 16-bit words. The quadrant ``e[9:8]`` rotates the entry by a
+power of -j. The twiddle path has three register stages (exponent, table,
+quadrant), and its position counter runs three samples ahead of the data, so
+the data waits for nothing.
+
+9.9.3 Numerics
+~~~~~~~~~~~~~~
+
+Every butterfly output is one bit wider than its input, and the first
+multiplier output is one bit wider than its input. The extra bit is needed
+once, where the component bound ``2^(15+s)`` of the trivial stages turns into
+the magnitude bound ``sqrt(2) 2^(15+s)`` that holds after any rotation. With
+this growth no stage can overflow for any 16-bit input. ``pcn_fft_mult``
+asserts in simulation that the rounded products fit.
+
+The multiplier registers its four real products (at most 25 x 16 bits) and
+then forms the rounded product below with an arithmetic shift, so rounding
+is half up. Only the multipliers and the output scaling round.
+
+.. code-block:: text
+
+   re  = (x_re w_re - x_im w_im + 2^13) >> 14
+   im  = (x_re w_im + x_im w_re + 2^13) >> 14
+   y   = (Y + 2^(fft_exp - 1)) >> fft_exp      (y = Y for fft_exp = 0)
+   out = min(max(y, -32768), 32767),  sat = (out != y) for re or im
+
+The quantization figures are given in the table below. The reference is
+NumPy's FFT of the same integer input, scaled by ``2^-fft_exp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - SQNR
+   * - Pipeline before output scaling, Gaussian input at -12 dBFS
+     - 87.5 dB
+   * - Output, Gaussian input at -12 dBFS, ``fft_exp = 6`` (rms near 2^12),
+       worst of 12 antenna blocks
+     - 79.0 dB
+
+9.9.4 Delay lines in SRAM
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line of D >= 256 entries is a single-port RAM of D/2 words of two
+entries. Entries 2j and 2j + 1 share word ``j mod D/2``. With t the step
+count of the stage, odd steps read word ``(t div 2) + 1``, which the next two
+steps need, and even steps write the pair collected over the last two
+steps to word ``(t div 2) - 1``. The single port therefore sees one access
+per step. A word is read before it is written again, and the high half of a
+read word is kept in a register because the read data is undefined after
+the following write. The RAM is enabled only on steps, so a stall holds
+its read data.
+
+9.9.5 Flow control and latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline moves one position per step. A step is an accepted input
+transfer or one of the drain steps of section 9.9.6. ``in_ready_o`` is high
+when the two-entry output buffer has room, no drain is running and no flush
+output is being produced while a live sample would leave. It depends on
+registers only, not on ``out_ready_i``. When the sink stops, the output
+buffer fills and ``in_ready_o`` falls, which stalls every stage.
+
+Counting steps from reset or from the last restart (section 9.9.6), output
+transfer q of the block that started at step n is written into the output
+buffer in step ``n + q + 4,113`` and is offered on the port from the next
+cycle on. The latency of 4,113 steps is 4,092 for the delay lines, 10 for the
+stage registers, 8 for the multipliers, 1 for the input register and 2 for
+the descriptor and exponent stages. Output transfers 0..4,078 of a block
+therefore leave while the next block enters, and the last 17 leave during
+the first 17 transfers of the block after that.
+
+9.9.6 Flush blocks
+~~~~~~~~~~~~~~~~~~
+
+After the last transfer of a flush block the FFT takes the 18 drain steps
+of section 5.9. The count is even so that the SRAM lines of section 9.9.4
+keep alternating read and write steps across the restart. The FFT then
+restarts all position counters at 0, so the next block enters at once, and
+produces the flush block's 4,096 output transfers, which are zero, from a
+counter with the flush descriptor. These transfers use the output while the
+pipeline refills and always leave before the first output of the next
+block. Data that the restart cuts off belongs to the flush block only.
+
+9.9.7 Descriptors and saturation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The descriptor of a training or data block is queued at its first input
+transfer (up to three blocks are in flight) and attached to the block's
+position 0 two stages before the output, where it also selects the
+exponent. Every output transfer of the block carries it, with ``first`` on
+position 0 and ``final_sample`` on position 4,095. A bin with ``sat`` set
+had its real or imaginary part limited. ``sat_event_o`` is high for one
+cycle after the output transfer of ``final_sample`` of a block that had at
+least one saturated bin of an antenna in the burst mask.
+
+9.10 Spectrum buffer
+--------------------
+
+9.10.1 Organization
+~~~~~~~~~~~~~~~~~~~
+
+``pcn_specbuf`` holds two slots of 1,024 bins x 4 antennas x 32 bits in one
+single-port RAM of 2,048 words of 128 bits (four 2,048x39 macros). The
+address is ``{slot, bin}`` and antenna a occupies bits ``32a + 31 .. 32a``,
+as in ``pcn_iq_vec_t``.
+
+9.10.2 Writes and slots
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Slots are used alternately, starting with slot 0 after reset. The first
+transfer of a stored block is accepted only when its slot is free, and
+``in_ready_o`` is low meanwhile. A flush block is accepted at once and
+dropped, even while both slots are held. Antennas 0 to 2 of a bin wait in
+registers and antenna 3 completes the word, which is written in the
+following cycle.
+
+The write of bin 0 queues the announcement ``{slot, desc}`` on ``sym_o``
+(two entries, so it is never refused). ``progress_o[s]`` counts the bins of
+slot s that are written and rises in the cycle after the write. It returns
+to 0 when the slot is released. ``release_i`` frees ``release_slot_i`` from
+the next cycle on.
+
+9.10.3 Reads
+~~~~~~~~~~~~
+
+``rd_req_ready_o`` is low only in the cycle of a write. An accepted request
+is answered in order exactly two cycles later (request in cycle c, response
+valid in cycle c + 2). The reader must wait until ``progress_o`` of the slot
+exceeds the bin, and an assertion flags any read of an unwritten bin or of
+a free slot.
+
+9.11 Integer-offset search
+--------------------------
+
+9.11.1 Log energy
+~~~~~~~~~~~~~~~~~
+
+``pcn_ifo`` watches the FFT output and processes blocks of kind
+``SYM_TRAINING`` only. The four antennas of a bin must arrive in order and
+the bins in natural order. For each bin the energy over the antennas of
+``ctx.ant_mask`` is formed as a 34-bit integer, and its logarithm is stored
+in the format below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Word
+     - 12 bits unsigned, 6 integer and 6 fraction bits
+   * - Value
+     - ``L = 64 e + T[i]``, with e the position of the leading one of the
+       energy (0..33) and i the six bits below it
+   * - Table
+     - ``T[i] = round(64 log2(1 + i/64))``, i = 0..63, in
+       ``pcn_log2_table`` (written by ``scripts/gen_log2_table.py``)
+   * - Zero energy
+     - L = 0, the same as an energy of 1
+   * - Lambda
+     - 24 bits signed, at most 369 x 2,175 in magnitude
+
+9.11.2 Shift schedule
+~~~~~~~~~~~~~~~~~~~~~
+
+While the block arrives, each L is packed into a word of four bins and
+written to two copies of the store, and the first sum Lambda(-R), with
+R = min(IFO_RANGE, 512), is accumulated from the bins as they pass. Each
+copy is split at bin 512 into two 128 x 48 memories. The edge pairs
+(72, 584) and (441, 953) lie exactly 512 bins apart, so copy 0 serves the
+first pair and copy 1 the second with one read per memory and cycle.
+
+After the last word is written the search reads one word per edge and
+cycle, keeps the previous word, and picks four consecutive L values per
+edge at the fixed alignment of the start shift. Each cycle then advances
+four shifts as below.
+
+.. code-block:: text
+
+   d(s)          = L[s+953] - L[s+584] - L[s+441] + L[s+72]      (mod 1024)
+   Lambda(s+i+1) = Lambda(s) + d(s) + .. + d(s+i)                i = 0..3
+
+The candidates s = -R .. min(R, 511) compete in a two-level tree and a
+running maximum, with the tie rule of section 5.11. ``rsp_o`` returns the
+winner as ``eps_int``, its Lambda as ``peak_metric``, the tag of the block
+and ``valid`` clear when any transfer of the block was marked lost.
+
+9.11.3 Cycle counts
+~~~~~~~~~~~~~~~~~~~
+
+The response comes ``16 + ceil((min(R, 511) + R) / 4)`` cycles after the
+last bin transfer of the training block. The counts measured in the unit
+test are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``IFO_RANGE``
+     - Shifts
+     - Cycles after the last bin
+   * - 16
+     - 33
+     - 24
+   * - 512
+     - 1,024
+     - 272
+
+9.12 Channel estimator
+----------------------
+
+9.12.1 Structure
+~~~~~~~~~~~~~~~~
+
+``pcn_chest`` reads each stored symbol from the spectrum buffer and turns it
+into a sequence of jobs, one per subcarrier. On the training symbol the jobs
+form the least-squares estimate, smooth it and store it with its CSI. On a
+data symbol they send one equalizer request per used subcarrier in LLR
+order, with the stored estimate for the outer bins and an interpolated
+estimate for the inner region ``|f| < 72``. The estimator is built from the
+modules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Function
+   * - ``pcn_chest``
+     - Symbol start conditions, integer-offset result, slope updates,
+       read issue, antenna beats, estimate memory, output queue
+   * - ``pcn_chest_order``
+     - Job sequence of one symbol (training runs, LLR order, anchors,
+       pilots, inner region)
+   * - ``pcn_chest_ls``
+     - Training least squares, smoothing filter, CSI, CSI_ref
+   * - ``pcn_chest_inner``
+     - Point store and four-tap inner-region interpolator
+   * - ``pcn_chest_rotate``
+     - Table rotator, 10-bit angle, 1.15 cosine and sine
+   * - ``pcn_chest_slope``
+     - Queue and sum of the tracking slope updates
+   * - ``pcn_chest_pkg``
+     - Job, context and memory word types of the estimator
+   * - ``pcn_chest_tables``
+     - Generated constants (``scripts/gen_chest_tables.py``)
+
+9.12.2 Jobs
+~~~~~~~~~~~
+
+``pcn_chest_order`` produces one job per cycle at most. A job that needs a
+spectrum bin is issued only when the bin's slot progress shows it written
+(``bin < progress``), when the pending queue has room and, for a job that
+makes an output, when the output queue has a free entry that no job in
+flight has reserved. Jobs wait in an 8-entry pending queue and meet their
+spectrum responses in an 8-entry response queue, so any fixed read latency
+up to eight cycles keeps one read per cycle going.
+
+Training jobs (``JOB_TRAIN``, ``JOB_RUN_END``) enter the least-squares
+pipeline at one per cycle. Data jobs are split into four antenna beats and
+run through a 10-stage beat pipeline at one beat per cycle, so a data
+symbol costs four cycles per job. The job kinds are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Kind
+     - Reads
+     - Work
+   * - ``JOB_TRAIN``
+     - spectrum
+     - Least squares of one training bin
+   * - ``JOB_RUN_END``
+     - none
+     - Closes a run of training bins (unsmoothed last bin)
+   * - ``JOB_OUTER``
+     - both
+     - Stored estimate turned by the tracking slope, output
+   * - ``JOB_ANCHOR``
+     - memory
+     - Trained point of the interpolator, into the point store
+   * - ``JOB_PILOT``
+     - spectrum
+     - Pilot of the inner region, into the point store
+   * - ``JOB_INNER``
+     - spectrum
+     - Interpolated estimate, output
+   * - ``JOB_ZERO``
+     - none
+     - Output with zero values for a lost symbol
+
+A slot is released when the join stage has taken the symbol's last job that
+reads the spectrum and every bin of the slot is written. A lost symbol needs
+no reads and can finish before the FFT has written all its bins, so its
+release waits until the slot is complete.
+
+9.12.3 Beat pipeline
+~~~~~~~~~~~~~~~~~~~~
+
+Every beat carries one antenna of one job. The stages that do work are
+given below, and the others carry the beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Operation
+   * - 0
+     - Antenna sample from the held spectrum response, estimate memory
+       word (read on beat 0, held for beats 1 to 3), interpolator read
+   * - 1
+     - Quarter-turn ``j^(-eps_int m)``, source (memory, pilot times
+       ``p_j``), rate ``q`` of the rotation
+   * - 2
+     - Rotation angle ``f x q`` modulo one turn, formed in 2^-20 turns and
+       rounded half up to the 16-bit angle
+   * - 5
+     - Rotator input, interpolator output for inner jobs
+   * - 8
+     - Rotator output, anchor and pilot written to the point store
+   * - 9
+     - Antenna mask, CSI of an inner bin, entry assembled and queued on beat 3
+
+9.12.4 Formats
+~~~~~~~~~~~~~~
+
+The stored estimate and the values sent to the equalizer use the formats
+below. ``H`` is in spectrum units per unit of transmitted value, so
+``Y = H X`` for data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Quantity
+     - Format
+     - Definition
+   * - ``h[a]``
+     - 16-bit I/Q
+     - ``H_a``, zero for antennas outside ``ant_mask``, saturated
+   * - ``csi``
+     - 32-bit unsigned
+     - ``floor(sum_a |H_a|^2 / 4)`` of the 16-bit estimate
+   * - ``csi_ref``
+     - 32-bit unsigned
+     - Mean ``csi`` of the 738 trained bins
+   * - Memory word
+     - 160 bits
+     - ``{csi, h[3], h[2], h[1], h[0]}`` per trained bin
+   * - Slope sum
+     - 16-bit signed
+     - Sum of applied slope updates, 2^-20 turns per subcarrier
+
+``CSI_ref`` is formed from the 42-bit sum of the 738 ``csi`` values,
+accumulated as a 24-bit low part and an 18-bit high part with a registered
+carry. The sum is shifted right by 10 and multiplied by ``round(2^26 /
+738) = 90934`` in two 16-bit halves, then shifted right by 16. The relative
+error is below 10^-5.
+
+9.12.5 Training symbol
+~~~~~~~~~~~~~~~~~~~~~~
+
+With ``k = f mod 1024`` the training value is ``X = C exp(-j 3 pi k / 4)``,
+so ``1/X`` turns by ``3k mod 8`` eighths of a turn. The even part of the
+turn is a swap and negation. The odd eighth is ``(a - b, a + b)`` followed
+by a constant multiply by ``23170 / 2^15`` (1/sqrt2). The sign ``c_k``
+negates. The pipeline keeps ``2H``, which is ``4 c Y`` on the run
+f = 72..440 (``C = c/2``) and ``c Y`` on the run f = -440..-72 (``C = 2c``).
+
+Each run of 369 bins is smoothed with the taps ``[1 2 1] / 4``. The first
+and last bin of a run keep their least-squares value, because a filter that
+reaches past the run end would mix in a guard or inner bin that carries no
+training energy. The filter passes a path at delay ``tau`` samples with
+gain ``(1 + cos(2 pi tau / 1024)) / 2``, which is 0.990 at 32 samples
+(24-sample channel plus the default backoff of 8). Its noise gain is 0.375
+(-4.3 dB). At 30 dB SNR the training estimate has an error of about
+-28 dB on the positive run (amplitude 1/2) and -40 dB on the negative run
+(amplitude 2).
+
+The training symbol starts when its integer-offset result (matched by tag)
+is held and the beat pipeline is empty. It issues 740 jobs (two runs of 369
+bins and two run ends) at one per cycle while the read port grants. The
+last memory write follows the last job by eight cycles, and ``CSI_ref`` is
+ready four cycles after that. The first data subcarrier of the burst leaves
+about 800 cycles after the integer-offset result when its bin is already
+written, and 975 cycles were measured with a read grant of 80 %.
+
+9.12.6 Inner region
+~~~~~~~~~~~~~~~~~~~
+
+The 142 subcarriers with ``|f| < 72`` carry no training energy. They are
+estimated per symbol from 13 points, which are the nine inner pilots
+(f = -64, -48, -32, -16, +1, +17, +33, +49, +65) and four trained anchors on
+the same grid (f = -96, -80, +81, +97). A pilot point is the received value
+times ``p_j``. An anchor point is the stored estimate turned by the current
+slope sum.
+
+Before interpolation every point at frequency ``f`` is turned by ``exp(+j 2
+pi f (BACKOFF + 12) / 1024)``, and the result at the target ``f`` is turned
+back by the opposite angle. The ``BACKOFF`` part removes the known slope of
+the early FFT window. The constant 12 moves the centre of the expected
+delay spread (0 to 24 samples) to zero, so that a real, symmetric
+interpolator covers it.
+
+Every target uses the two points below and the two points above it. The
+four coefficients minimize the mean squared error for a flat delay profile
+over delays -16..+16 (after the turn) with a ridge of 0.01 against noise.
+They are stored as 1.14 values in ``pcn_chest_tables``. The design was
+chosen from the results below, for a 25-tap exponential channel at 30 dB
+SNR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Estimate
+     - Error against the channel
+   * - Outer bins, training estimate
+     - -30.9 dB
+   * - Inner region, this interpolator
+     - -30.2 dB
+   * - Inner region, linear between pilots, no slope removal
+     - -10.1 dB
+
+Anchors and pilots pass through the same beat pipeline as the outer bins
+and are written to the point store at stage 8. The sequence stops after the
+last pilot job until the pipeline is empty, and only then issues the inner
+jobs, which read the point store at stage 0.
+
+9.12.7 Data symbols
+~~~~~~~~~~~~~~~~~~~
+
+A data symbol issues 369 + 369 outer jobs in LLR order (``ORDER = eps_int <
+0``), 4 anchor jobs, 9 pilot jobs and 142 inner jobs in increasing
+frequency. Every output carries ``freq``, ``pilot`` and ``pilot_sign`` (set
+when ``p_j = -1``), ``first`` on the first subcarrier, ``final_bin`` on
+f = +71, ``order``, ``csi_ref`` and the symbol's descriptor.
+
+A slope update with ``apply_index = m + 2`` is queued (four entries) when
+its tag is the current burst's and its index is within ``NSYM``. It is
+added to the slope sum once the symbol before ``apply_index`` has started.
+A data symbol with index 3 or more waits before it starts until the update
+for its own index has been added. The memory itself is never rewritten by
+the slope.
+
+A data symbol takes 893 jobs at four cycles, 3,572 cycles, plus the drain
+before the inner region and the pipeline fill, which is 3,621 cycles when
+the spectrum is already written and the equalizer never stalls. The budget
+is 4,096 cycles.
+
+9.12.8 Lost symbols
+~~~~~~~~~~~~~~~~~~~
+
+A training symbol that was lost, or whose integer-offset result has
+``valid = 0``, is released without estimation, and every data symbol of its
+burst is sent as 880 ``JOB_ZERO`` outputs with ``desc.lost = 1``. A lost
+data symbol of a good burst is sent the same way with its own lost flag.
+Zero outputs read nothing, carry zero ``y``, ``h`` and ``csi``, and keep the
+pilot flags, so the equalizer and the tracking loop see the usual 880
+subcarriers and 55 pilots.
+
+9.13 Tracking loop
+------------------
+
+9.13.1 Measurement
+~~~~~~~~~~~~~~~~~~
+
+For pilot ``j`` with equalized value ``v_j`` (8 fraction bits) the loop
+forms ``w_j = p_j v_j``. Over the outer pilots of a symbol it sums ``w_j``
+and ``w_j conj(w_i)`` for every outer pilot ``i`` exactly 16 subcarriers
+below ``j``. Both sums are normalized to 18 bits and passed through the
+vectoring CORDIC, which gives the two angles below.
+
+* ``theta``, the common phase in 2^-16 turns.
+* ``alpha``, the pair angle, which is 16 times the slope, so its value is the
+  slope in 2^-20 turns per subcarrier.
+
+A symbol ends with its 55th pilot. Its measurement is kept while the next
+symbol's sums start.
+
+9.13.2 Loop equations
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``Kp = 2^-KP_SHIFT`` and ``Ki = 2^-KI_SHIFT`` the loop updates its
+state and sends its updates as listed below (units in parentheses). The
+signs feed the measured residual back through the NCO's rotation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Quantity
+     - Update
+   * - NCO frequency ``F`` (2^-32 turns per sample)
+     - ``F -= (theta x 52429) >> (10 + KI_SHIFT)``, which is
+       ``Ki theta / 1280`` per sample
+   * - NCO phase step (2^-32 turns)
+     - ``-((theta << 16) >> KP_SHIFT)``, applied once
+   * - Slope integrator ``I`` (2^-28 turns per subcarrier)
+     - ``I += (alpha << 8) >> KI_SHIFT``
+   * - Slope total ``T`` (2^-28 turns per subcarrier)
+     - ``T += I + ((alpha << 8) >> KP_SHIFT)``
+   * - Slope update (2^-20 turns per subcarrier)
+     - ``round(T / 2^8)`` less the same value of the previous symbol,
+       saturated to 16 bits
+
+The eight bits below the measured slope keep the integrator's small
+per-symbol steps, such as a sampling-clock drift, from truncating to zero.
+The NCO update carries ``apply_index = m + 3`` and the slope update
+``m + 2``. A lost symbol sends the current ``F``, a zero phase step and a
+zero slope, and leaves the state alone. The state restarts from zero at
+data symbol 1 of a burst or when the tag changes, because the training
+symbol itself produces no pilots.
+
+9.13.3 Stability
+~~~~~~~~~~~~~~~~
+
+The phase step measured on symbol ``m`` acts on window ``m + 3``. The new
+frequency moves the mean phase of window ``m + 3`` by 511.5 of its 1,280
+samples and adds a full symbol of phase from window ``m + 4`` on. The
+slope update acts from symbol ``m + 2``. The phase loop obeys the equation
+below, and the slope loop the same equation with ``z^-2`` for both paths
+and no window term.
+
+.. code-block:: text
+
+   (1 - z^-1)^2 + Ki z^-4 + Kp z^-3 (1 - z^-1) + 0.4 Ki z^-3 (1 - z^-1) = 0
+
+``dv/unit/chest/loop_stability.py`` finds the roots and runs the recurrence
+against a frequency offset with a drift. The results are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Gains (KP_SHIFT, KI_SHIFT)
+     - Phase loop pole radius
+     - Slope loop pole radius
+     - Result
+   * - 2, 5 (default)
+     - 0.871
+     - 0.827
+     - stable
+   * - 1, 3
+     - 1.059
+     - 0.846
+     - unstable
+   * - 1, 2
+     - 1.169
+     - 1.000
+     - unstable
+
+A drifting offset leaves a constant lag of drift / Ki.
+
+9.14 Equalizer
+--------------
+
+9.14.1 Structure and combining schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pcn_mrc`` combines the antennas of the burst mask on one complex
+multiplier, divides by the CSI through the reciprocal unit ``pcn_recip``
+and forms the CSI weight. Pilots leave to the tracking loop. Its storage is
+an 8-entry result queue and an 8-entry attribute queue in flops, and
+``pcn_recip`` holds 256 x 12 seed constants.
+
+A request is taken into a hold register, and the four antennas pass the
+multiplier on the next four cycles, one per cycle. ``eq_ready_o`` is high
+when the hold register is idle or holds its fourth antenna, so one request
+is taken every four cycles at most. An antenna outside
+``desc.ctx.ant_mask`` is multiplied with a zero estimate, so the schedule
+does not depend on the mask. The pipeline behind the hold register is given
+below. Cycle 0 is the cycle in which the request is taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Step
+   * - 1 to 4
+     - Antenna ``a``, four 16 x 16 products ``Hr Yr``, ``Hi Yi``, ``Hr Yi``,
+       ``Hi Yr``, registered
+   * - 2 to 5
+     - ``Re = Hr Yr + Hi Yi`` and ``Im = Hr Yi - Hi Yr`` (33 bits)
+   * - 3 to 6
+     - Accumulation over the antennas, ``z`` in 35 bits
+   * - 7 to 13
+     - Reciprocal of ``csi`` (section 9.14.2), and the weight division
+       (section 9.14.4) in parallel
+   * - 14
+     - Scaled reciprocal ``s = floor(r x K_m / 2^16)`` (18 x 16 product)
+   * - 15
+     - Pre-shift of ``z`` to 22 bits with saturation
+   * - 16
+     - Final products ``z' x s`` (22 x 19)
+   * - 17
+     - Rounding and saturation to 16 bits, result queued in cycle 18
+
+9.14.2 Reciprocal
+~~~~~~~~~~~~~~~~~
+
+``pcn_recip`` normalizes ``x = csi`` to ``x = 2^p m`` with ``m`` in [1, 2)
+by a leading-one search and a shift. The top eight fraction bits of ``m``
+select a seed ``r0 = round(2^21 / (513 + 2i))``, which is ``2^12`` over the
+midpoint of the interval. The mantissa is kept with 20 fraction bits. One
+Newton step ``r1 = r0 (2 - m r0)`` follows, with ``2 - m r0`` truncated to
+24 fraction bits. The output ``r = round(r1 x 2^18)`` lies in
+[2^17, 2^18), so ``1 / x = r x 2^-(18 + p)``. A zero input is flagged, and
+the equalizer then sends a zero value.
+
+The seed error is at most 2^-8.8, so the Newton result is low by at most
+2^-17.6 in relative terms. A bit-true sweep of the same arithmetic over
+200,000 random inputs and every power of two gave a worst relative error of
+5.5 x 10^-6 (2^-17.5) after rounding. The unit has a fixed latency of seven
+cycles, takes one input per cycle and carries a side-band word (type
+parameter ``user_t``) alongside.
+
+9.14.3 Equalized value
+~~~~~~~~~~~~~~~~~~~~~~
+
+Because ``csi`` is ``(sum_a |H_a|^2) >> 2``, the transmitted value is
+``x = z / (4 csi)``. Data subcarriers are sent in PAM units,
+``value = x K_m`` with ``K_m = sqrt(2(M - 1)/3)``, and pilots in transmitted
+units (``K = 1``), both with 8 fraction bits. Each ``K`` is held as a
+16-bit mantissa and an exponent as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Scale
+     - ``K``
+     - Mantissa
+     - Exponent
+   * - Pilots
+     - 1
+     - 32768
+     - 15
+   * - QPSK
+     - sqrt(2)
+     - 46341
+     - 15
+   * - 16QAM
+     - sqrt(10)
+     - 51811
+     - 14
+   * - 64QAM
+     - sqrt(42)
+     - 53090
+     - 13
+   * - 256QAM
+     - sqrt(170)
+     - 53405
+     - 12
+
+With ``e`` the exponent, ``value = z x s x 2^(4 - p - e)``. The pre-shift
+takes ``z`` by ``p + e - 24`` places (a negative count shifts left) with
+two extra fraction bits, saturated to 22 bits, and the final product is
+shifted right by 20 places with rounding half up. The result saturates to
+-32768..32767. A saturated pre-shift only occurs when the result saturates
+as well.
+
+Against the exact ``z x K x 256 / (4 csi)``, saturated to 16 bits, the error
+is at most ``0.75 + 3.6 x 10^-5 |value|`` LSB. The relative part collects
+the reciprocal, the truncation of ``s`` and the rounding of the mantissas
+(2^-17.5, 2^-16 and 2^-16). The absolute part is the pre-shift truncation
+(below 0.25 LSB) and the final rounding.
+
+9.14.4 Weight
+~~~~~~~~~~~~~
+
+The weight is exact, ``weight = min(floor(16 csi / csi_ref), 255)``. It is
+formed by a restoring division of ``16 csi`` by ``csi_ref`` in nine stages,
+which are one saturation check (``16 csi >= 256 csi_ref``, true for a zero
+reference) and one stage per quotient bit with a 41-bit subtraction. Two
+further stages align it with the value.
+
+9.14.5 Framing and flow control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equalizer counts the data subcarriers and the pilots of each symbol
+from the request's ``first``. A data response carries ``first`` on the
+first data subcarrier and ``final_bin`` on the 825th. A pilot carries them
+on the first and the 55th pilot. An assertion checks that every symbol
+ends with exactly 825 data subcarriers and 55 pilots.
+
+A request's attributes enter the attribute queue when it is taken, and its
+value and weight enter the result queue 18 cycles later. The heads of both
+leave together. A pilot leaves at once and is never held. A data
+subcarrier waits for ``data_ready_i``. New requests are refused while eight
+are in flight, which leaves the full rate of one per four cycles when the
+demapper is ready. A lost symbol passes with its attributes. Its values are
+whatever the estimator sent.
+
+9.15 Demapper
+-------------
+
+9.15.1 LLR arithmetic
+~~~~~~~~~~~~~~~~~~~~~
+
+``pcn_demap`` forms the LLRs of each data subcarrier in registers and packs
+them into beats. With ``y`` the value in 2^-8 PAM units, ``m`` bits per
+axis, ``W`` the weight and ``S`` the LLR scale, the metrics and LLRs are
+formed as below.
+
+.. code-block:: text
+
+   m0 = y
+   mj = |m(j-1)| - 2^(m-j+8)                 j = 1 .. m-1
+   P  = mj x W x S                            exact, 34 bits
+   L  = sign(P) x min(floor((|P| + 2^16) / 2^17), 31)
+
+This is ``sat6(round(mj x (W/16) x S / 32))`` with ``round`` taking halves
+away from zero (2.5 to 3, -2.5 to -3). A lost symbol loads zero metrics and
+a zero factor, so every LLR is zero.
+
+9.15.2 Schedule
+~~~~~~~~~~~~~~~
+
+A subcarrier takes ``m`` cycles, one I and one Q metric per cycle, on two
+17 x 17 multipliers. The factor ``W x S`` is formed when the subcarrier is
+taken. The LLRs of a subcarrier are collected in an 8-lane group, I bits in
+lanes ``0..m-1`` and Q bits in lanes ``m..2m-1``. Since a subcarrier brings
+``2m`` LLRs in ``m`` cycles, at most one beat leaves per four cycles for
+every modulation. The demapper stalls as a whole while its output register
+is full.
+
+9.15.3 Packing
+~~~~~~~~~~~~~~
+
+A packer keeps up to seven pending LLRs and appends each group behind them.
+When eight or more are present a full beat leaves and the rest stays
+pending. The symbol's last group closes the beat it fills, with ``keep``
+marking the lanes in use and zero in the others, and clears the pending
+count, so every symbol starts on a new beat. Because 824 subcarriers fill
+whole beats for every modulation, the last group always fits its beat
+(asserted), which gives 207, 413, 619 and 825 beats per symbol. The beat
+attributes are set as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Set on
+   * - ``sym_first``
+     - The first beat that holds an LLR of the symbol's first data
+       subcarrier
+   * - ``job_first``
+     - ``sym_first`` of data symbol index 1
+   * - ``job_last``
+     - The symbol's last beat when ``desc.last`` is set
+   * - ``order``, ``lost``, ``tag``
+     - Taken from the subcarrier's attributes
+
+9.16 Stream port
+----------------
+
+9.16.1 Skid buffer
+~~~~~~~~~~~~~~~~~~
+
+The skid buffer of ``pcn_llr_out`` is an 825 x 64 single-port RAM
+(``pcn_ram_sp``) between a 2-beat input queue and a 4-beat output queue, all
+in order. One RAM access is made per cycle, chosen in the order below.
+
+* A beat at the head of the input queue goes straight to the output queue
+  when the RAM is empty, no read is in flight and the output queue has
+  room. No RAM access is made.
+* Otherwise the head of the input queue is written while the RAM has room.
+* Otherwise a read is issued when the RAM holds a beat and the output
+  queue has room for it and any read in flight.
+
+Writes come first, so the input queue only fills while the RAM is full and
+``in_ready_o`` only drops then (asserted). Beats arrive at one per four
+cycles at most, so reads keep three cycles in four. Read data are taken in
+the cycle after the read, which a write in that cycle does not disturb.
+While ``sleep_i`` is high no access is made and the RAM keeps its
+contents. In normal flow with ``m_axis_tready_i`` high the RAM is not used.
+
+9.16.2 Stream and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port is driven from the head of the output queue. ``TDATA`` lane ``i``
+is LLR ``i`` sign-extended to 8 bits, ``TLAST`` is ``job_last`` and
+``TUSER`` is ``{lost, order, sym_first, job_first, tag}``. ``TVALID`` is
+low during reset because the queue counts reset to zero.
+
+``job_done_valid_o`` is high in the cycle of the ``TLAST`` transfer and is
+formed from it, not registered, so that no pulse is left standing when the
+sequencer gates the back-end clock right after the job. ``job_done_o.lost``
+is the OR of ``lost`` over the job's beats from its ``job_first`` beat.
+``empty_o`` is high when no beat is held anywhere.
+
+9.17 Sequencer
+--------------
+
+The sequencer chooses the DC estimates that a burst's conditioning
+subtracts. It keeps the estimates of all four antennas every 704 samples
+in a history of three entries, each with the sample count at which it was
+taken. A regime starts when the estimators first run after reset and at
+every gain step, and the estimate 272 samples after the start of the regime
+is kept as the regime estimate. Entries taken before the current regime
+settled are stale. A burst takes the newest valid periodic estimate taken
+no later than ``T0 - 1343``, which is 64 samples before its cyclic prefix.
+When there is none, it takes the regime estimate if that was taken no
+later than ``T0 - 1087``, and otherwise the live estimate.
+
+9.18 Register file
+------------------
+
+9.18.1 Access timing
+~~~~~~~~~~~~~~~~~~~~
+
+``pcn_csr`` runs on the ungated clock. Every transfer completes in its
+access phase. ``pready_o`` is the released internal reset itself, which is
+the output of a synchronizer flop, so a transfer may start in the first
+cycle after release. ``prdata_o`` is the addressed register during a read
+access phase and zero otherwise, and ``pslverr_o`` is raised in the access
+phase of an access to an unmapped offset or of a write to a RO register.
+Neither changes any state. Writes update the register at the end of the
+access phase, byte by byte under ``pstrb_i``. The registers and their
+fields are those of the interface specification (section 4), and
+``sw/pcn_rx_regs.h`` gives them to software.
+
+A write to ``RX_JOB`` raises ``job_push_o`` for one cycle after the access
+phase, with ``job_o`` taken from ``JOB_START`` and the merged ``RX_JOB``
+value and a zero tag. ``CNT_CLEAR`` acts in the write's access phase and
+wins over an increment in that cycle. ``irq_o`` is
+``|(IRQ_STATUS & IRQ_ENABLE)`` of the registers, without a further stage.
+``QUEUE_STATUS.NEXT_TAG`` is read from ``live_i.next_tag``, the tag counter
+of the job queue.
+
+9.18.2 Sync status
+~~~~~~~~~~~~~~~~~~
+
+``status_valid_i`` loads the published status and sets ``SYNC_PENDING``. A
+read of ``SYNC_TIMING`` returns the published timing, copies the published
+status into the snapshot and clears ``SYNC_PENDING``. The other ``SYNC_*``
+registers read the snapshot. The cases in which the two meet resolve as
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Outcome
+   * - Status arrives while pending, no ``SYNC_TIMING`` read
+     - Replaces the pending one, ``STATUS_OVERWRITTEN`` and ``ERROR``
+   * - Status arrives in the cycle of a ``SYNC_TIMING`` read
+     - The read returns and snapshots the older status, the new one stays
+       pending, no overwrite is reported
+   * - Status arrives between ``SYNC_TIMING`` and the other reads
+     - The other reads return the snapshot, the new status waits
+
+9.18.3 Events and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``events_i`` sets ``IRQ_STATUS`` and ``ERR_STATUS`` bits and increments the
+six counters in the cycle after the pulse. ``ERROR`` is set whenever an
+event sets an ``ERR_STATUS`` bit, also if that bit was set already. An
+event and a write-one-to-clear of the same bit in one cycle leave the bit
+set. Counters saturate at 0xFFFF_FFFF.
+
+10 Implementation estimates
+===========================
+
+Each unit below was synthesized on its own for the ASAP7 RVT cells at the
+slow corner (SS) with a 2,778 ps clock and no port constraints. The figures
+are estimates of the synthesis run, not of a layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 28
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area (um^2)
+     - Timing
+   * - ``pcn_fine_sync``
+     - 296,179
+     - 64,072
+     - 43,438
+     - +54 ps slack (lane accumulator add)
+   * - ``pcn_chest``
+     - 59,391
+     - 11,646
+     -
+     - 1,088 ps period
+   * - ``pcn_track``
+     - 17,211
+     - 1,993
+     -
+     - 961 ps period
+   * - ``pcn_condition``, pairs, ``Passes`` = 1
+     - 43,700
+     -
+     -
+     - +1,190 ps slack
+   * - ``pcn_condition``, pairs, ``Passes`` = 8
+     - 9,900
+     -
+     -
+     - +1,230 ps slack
+   * - ``pcn_frontend``, ``pcn_capture``, ``pcn_condition``, ``pcn_listen``
+     -
+     -
+     -
+     - At least 900 ps slack each
+
+The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
+lane accumulators (10,496 bits), the two stream queues (8,192 bits, kept in
+flops because they are written and read in the same cycle) and the arg max
+pipeline. The estimate memory of ``pcn_chest`` is 738 words of 160 bits in
+15 macros of 256 x 32, and its point store (13 points of four antennas),
+queues and symbol contexts are in flops.

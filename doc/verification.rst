@@ -1,5 +1,5 @@
 .. ============================================================================
-.. verification.rst : testbench, reference model and exchange files
+.. verification.rst : testbenches, reference model, checks and sign-off
 .. ============================================================================
 
 =====================================
@@ -13,10 +13,14 @@ The top-level testbench (``tb_top``, SystemVerilog) drives ``pcn_rx_top``
 with an RFIC model, an APB host and an LLR sink. A NumPy reference model
 (``dv/model``) builds every test case, transmits the bursts through the
 channel, and afterwards processes the samples that the testbench recorded.
-The two sides exchange plain text files in one case folder.
+The two sides exchange plain text files in one case folder. The units with
+the hardest datapaths also have testbenches of their own in
+``dv/unit/<unit>``. Most of them have a ``gen.py`` that writes the vectors
+and the expected values into the output folder given to it, and the
+testbench reads them through ``+outdir``.
 
 A case is defined by ``dv/tests/cases/<case>.json``. The test flow of one
-case is:
+case, run from the repository root, is shown below.
 
 .. code-block:: text
 
@@ -25,7 +29,37 @@ case is:
    python3 dv/model/check.py <outdir>
 
 Each step fails the case when it exits non-zero. ``check.py`` prints its
-checks and closes with the line ``N passed, M failed``.
+checks and closes with the line ``N passed, M failed``. The acquisition
+target is evaluated after all statistics shards have run, as below.
+
+.. code-block:: text
+
+   python3 dv/model/acq_stats.py <outdir of acq_e07_s00> ... <outdir of acq_e57_s09>
+
+The make targets below run the verification. The simulator and its command
+lines are named in the flow-tool notes in ``tools/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Target
+     - Runs
+   * - ``make test``
+     - Every unit test, the model self-test, every case and the acquisition
+       statistics. Failures listed in the known-issues list do not fail it
+   * - ``make unit-<unit>``
+     - One unit test (section 7)
+   * - ``make case-<case>``
+     - One case of ``dv/tests/cases``
+   * - ``make test-stats``
+     - The statistics shards and ``acq_stats.py`` (section 5.6)
+   * - ``make coverage``
+     - Line and branch coverage (section 8)
+   * - ``make formal``, ``make formal-sva``
+     - Formal proofs and their checkers in simulation (section 9)
+   * - ``make mutants``
+     - Deliberate test bugs against their tests (section 10)
 
 2 Files written by the model
 ============================
@@ -42,7 +76,7 @@ the RFIC model drives zero signal (noise-free) until the test ends.
 2.2 case.json
 -------------
 
-A copy of the case with derived values. The testbench reads these keys:
+A copy of the case with derived values. The testbench reads the keys below.
 
 .. list-table::
    :header-rows: 1
@@ -70,8 +104,8 @@ values on one line.
 2.3 prog.txt
 ------------
 
-The APB program, one operation per line, numbers in hexadecimal unless
-stated. The APB host runs the operations in order.
+The APB program has one operation per line, with numbers in hexadecimal
+unless stated. The APB host runs the operations below in order.
 
 .. list-table::
    :header-rows: 1
@@ -110,14 +144,24 @@ stated. The APB host runs the operations in order.
      - Wait until the sink has taken the ``TLAST`` beat of the job with
        this tag. ``timeout`` in cycles (hexadecimal) fails the case
    * - ``END``
-     - End of the program; the test ends when the watchdog has not fired
+     - End of the program. The test ends when the watchdog has not fired
        and every check passed
+
+2.4 truth.json
+--------------
+
+``truth.json`` holds per burst its index, T0, timing index, offsets,
+``eps_frac`` in register units, order, tag, job, largest path delay and the
+data bits of each symbol (in-phase bits first, data subcarriers in
+increasing frequency). It also holds ``dut_base``, the estimated stimulus
+index of the block's sample 0 after a reset.
 
 3 Files written by the testbench
 ================================
 
 Every record line starts with the cycle count since the start of the
-simulation (decimal). Numbers are decimal unless stated.
+simulation (decimal). Numbers are decimal unless stated. The records are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -145,3 +189,1345 @@ simulation (decimal). Numbers are decimal unless stated.
        kind`` at the first transfer of each block, when ``+rec_fft`` is set
    * - ``rec_reset.txt``
      - ``cycle low`` or ``cycle high`` at every change of ``rst_ni``
+
+4 Reference model
+=================
+
+4.1 Files
+---------
+
+The reference model is plain Python 3 with NumPy in ``dv/model``. Its files are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Content
+   * - ``numerology.py``
+     - Constants, PN sequence, training spectrum, pilots, Gray PAM and QAM,
+       LLR order
+   * - ``transmitter.py``
+     - Training and data symbols with cyclic prefix
+   * - ``channel.py``
+     - Multipath taps, fractional resampling
+   * - ``registers.py``
+     - Register map, fields and reset values of every register, access
+       types, field packing, ``SYNC_*`` decoding
+   * - ``gen_case.py``
+     - Case generator (stimulus, APB program, truth)
+   * - ``records.py``
+     - Readers of the record files
+   * - ``rx_float.py``
+     - Floating-point receiver chain
+   * - ``bittrue.py``
+     - Bit-true models at the specified unit boundaries
+   * - ``fft_bittrue.py``
+     - Bit-true model of the FFT flow graph
+   * - ``check.py``
+     - Checks of one case
+   * - ``eq_report.py``
+     - Equalizer error by subcarrier region and by symbol, RTL against the
+       float model, for locating a loss
+   * - ``acq_stats.py``
+     - Acquisition statistics over the statistics shards
+   * - ``synthetic.py``
+     - Model-made records, used only by the self-test
+   * - ``test_model.py``
+     - Self-test of the model
+
+4.2 Transmitter
+---------------
+
+A burst is the training symbol followed by ``NSYM`` data symbols, each with
+a 256-sample cyclic prefix. Training bins carry amplitude 1/2 and 2, pilots
+carry amplitude 1 and data subcarriers carry Gray QAM at unit mean energy.
+The time-domain scale gives data symbols unit mean power, so the training
+symbol is 2.5 dB stronger. Data bits are drawn from the case seed and kept
+as truth.
+
+The signal level of a case (``level_dbfs``) is the rms of the complex data
+signal relative to a full-scale amplitude of 2,048 LSB, at gain word 64.
+
+4.3 Channel model
+-----------------
+
+Every burst gets its own channel realization. The received signal of antenna
+``a`` is the burst through the taps of antenna ``a``, resampled for the
+sampling-clock offset, rotated by the carrier offset, and summed with noise.
+The parameters are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Parameter
+     - Model
+   * - ``flat``
+     - One tap per antenna with the complex gains of the case (default 1)
+   * - ``multipath4``
+     - Taps at delays 0..32 samples with an exponential power-delay profile
+       (decay 4 samples), independent Rayleigh per tap and antenna, unit mean
+       power per antenna
+   * - ``eps``
+     - Carrier offset in subcarrier spacings, one phase law over the record
+   * - ``ppm``
+     - Sampling-clock offset, by windowed-sinc interpolation (32 taps).
+       Receiver sample ``n`` sees transmitter time
+       ``ref + (n - ref)(1 + ppm 10^-6)``, with ``ref`` the first burst's
+       start, so that burst keeps its nominal position
+   * - ``snr_db``
+     - Complex AWGN on every antenna and every sample, with power equal to
+       the mean received data power of the case divided by the SNR
+   * - ``noise_dbfs``
+     - Noise level of cases without a burst
+   * - ``dc``, ``dc_scales_with_gain``
+     - Passed to the testbench, which adds the offset
+   * - ``dead``
+     - Antennas driven with zero
+   * - ``saturated``
+     - Antennas driven with random signs at 10^5 LSB, so every component
+       clips
+   * - ``stuck``
+     - Antennas driven with a constant value
+   * - ``level_step``
+     - Burst gain step of ``db`` decibels from training sample ``at`` on
+   * - decoy burst
+     - One QPSK data symbol with its cyclic prefix and no training symbol,
+       which the listen detector takes for a burst
+
+T0 of a burst is the stimulus index of its training symbol's last sample
+plus the first path's delay, and the true timing index is ``T0 - 1023``. The
+true offsets are ``eps_int = floor(eps + 1/2)``, wrapped to -512..511, and
+``eps_frac = eps - eps_int``.
+
+4.4 Floating-point receiver
+---------------------------
+
+``rx_float.py`` takes ``rec_rf.txt``, removes the recorded gain and the
+known DC, and runs the chain of the architecture specification in floating
+point. Its listen detector starts its history at the job's PREROLL, or at
+the previous burst's peak if that is later. The fine search, ``eps_frac``,
+derotation by the NCO law, FFT windows with ``BACKOFF``, the IFO search and
+the bin selection with ``j^(-eps_int m)`` follow the specification. Choices
+that the specification leaves open are listed below. An RTL that differs in
+them can differ in EVM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Float model
+   * - Smoothing
+     - Taps ``[1 2 1] / 4`` within each run of training bins, after the
+       ``BACKOFF`` slope is removed, with the two end bins of a run
+       unsmoothed, as in the channel estimator
+   * - Inner region
+     - Linear interpolation between f = -72, the nine inner pilots and
+       f = +72, after the slope and the current slope correction are removed
+   * - Loop error
+     - Phase of the sum of ``z`` over the 46 outer pilots (common phase) and
+       phase of adjacent pilot products divided by 16 (slope)
+   * - Loop
+     - Integrator ``2^-KI_SHIFT`` and proportional ``2^-KP_SHIFT`` on both.
+       The NCO update applies from symbol ``m + 3``, the slope from ``m + 2``
+   * - Antenna exclusion
+     - An antenna with more than ``SAT_LIMIT`` clipped samples in the
+       search span is left out of ``M``, and the dead-antenna reference is
+       the largest ``R`` of the antennas not saturated
+
+4.5 Bit-true models
+-------------------
+
+``bittrue.py`` holds the conditioning (architecture specification, section
+5.3), the fine engine's integer sums, winner, metric, powers, clip counts,
+masks and ``fft_exp`` (section 5.5, angle in floating point), the NCO phase
+law (section 5.8), the IFO metric with a floating-point logarithm (section
+5.11), and the demapper and beat packing of the interface specification.
+``round`` is half up by default. The demapper check also accepts half away
+from zero on exact ties and reports their number. ``fft_bittrue.py``
+computes the flow graph of the FFT (architecture specification, section
+9.9) on integers.
+
+4.6 Self-test
+-------------
+
+``python3 dv/model/test_model.py`` checks the model alone. It covers the PN
+sequence, the training symbol's symmetries and 4:1 structure, pilot
+positions, Gray mapping and LLR signs for every MCS, beat counts, LLR order,
+the gain table, conditioning and NCO continuity, the fine metric peak in
+float and bit-true, acquisition with h = (1, j, -1, -j), ``eps = 0.7``, the
+IFO search at +-16 and -512, the float chain's EVM at 30 dB in 256QAM, and
+the checks themselves on model-made records, with injected faults that must
+fail.
+
+5 Test cases
+============
+
+5.1 Case schema
+---------------
+
+A case is one JSON file in ``dv/tests/cases``. Its top-level keys are given
+below. Keys not listed are copied to the derived ``case.json`` unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Key
+     - Meaning
+   * - ``name``, ``description``
+     - Case name and one line of purpose
+   * - ``group``
+     - ``regress`` or ``stats``. Statistics shards are long and may run in
+       parallel
+   * - ``seed``
+     - Seed of bits, channel and noise
+   * - ``level_dbfs``, ``snr_db``, ``channel``, ``eps``, ``ppm``
+     - Sections 4.2 and 4.3
+   * - ``bursts``
+     - List of bursts with ``t0`` or ``gap`` (samples of silence after the
+       previous burst), ``mcs``, ``nsym``, optional ``eps``, ``level_db``,
+       ``channel``, ``kind`` (``decoy``)
+   * - ``jobs``
+     - List of jobs (section 5.2)
+   * - ``series``
+     - ``count`` equal bursts, one job each, ``spacing`` samples apart, T0 at
+       a random position of a ``window_len`` window
+   * - ``mix``
+     - ``count`` jobs drawn from the seed. A share ``empty_share`` are
+       noise-only windows, the others bursts of random MCS (from ``mcs``)
+       and 1..``max_nsym`` symbols, with windows of 1,024..2,048 samples and
+       at least ``gap`` samples of silence between bursts
+   * - ``listen_fault``
+     - The default sequence waits for ``LISTEN_ANT_FAULT`` after ``ARM``
+   * - ``config``
+     - Register fields by register, for example
+       ``{"RX_CFG": {"IFO_RANGE": 512}}``. ``AGC_CFG.TARGET`` may be
+       ``noise`` or ``auto`` (section 5.5)
+   * - ``program``
+     - APB program in steps (section 5.3). Without it the default firmware
+       sequence runs
+   * - ``bp``
+     - Sink backpressure in percent from the start
+   * - ``rf_latency``
+     - RFIC gain latency in samples, also written to ``AGC_LIMITS.LATENCY``
+   * - ``irq_enable``
+     - ``IRQ_ENABLE`` value (default 0x1F)
+   * - ``stats``, ``stats_group``
+     - Statistics shard and the group it is merged into
+   * - ``rec_fft``
+     - Written to ``tb_args.txt`` as ``rec_fft``, which turns on
+       ``rec_fft.txt``. A case with the ``fft`` check sets it as well
+   * - ``checks``
+     - Checks to run (section 5.7)
+   * - ``max_cycles``, ``extra_cycles``
+     - Watchdog, or cycles added to the estimated one
+
+``AGC_CFG.EN`` is written as 0 unless the case sets it, because the reset
+target drives the gain to its limit on a noise-only PREROLL.
+
+5.2 Jobs
+--------
+
+A job names its burst (``burst``) or has none (a noise-only window). Its
+window is ``window_start`` and ``window_len`` (default 2,048), or is placed
+so that T0 lies ``t0_offset`` samples after the window start (default half
+the window). ``mcs`` and ``nsym`` default to the burst's. The key
+``expect`` says what the job must produce, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``expect``
+     - Outcome
+   * - ``burst``
+     - Default with a burst. Status and an exact LLR packet, no lost symbol
+   * - ``timeout``
+     - Default without a burst. No status and no beats
+   * - ``lost_some``
+     - At least one lost data symbol
+   * - ``lossy``
+     - Lost symbols allowed
+   * - ``training_lost``
+     - Every symbol lost and ``EPS_INT_VALID`` clear
+   * - ``truncated``
+     - Packet cut by a reset, no count or ``TLAST`` check
+   * - ``bad_job``, ``dropped``
+     - No beats. A dropped push gets no tag
+
+``burst_mask`` overrides the expected burst mask, and ``after_reset`` marks
+a job pushed after a ``RESET`` step, whose window is given in stimulus
+indices and converted to the block's sample count.
+
+5.3 Program steps
+-----------------
+
+Each step of ``program`` expands into operations of ``prog.txt``. Register
+names may replace addresses in ``W``, ``R``, ``E`` and ``RD``, and every
+other operation is copied unchanged. The steps are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Step
+     - Operations
+   * - ``CONFIG``
+     - Writes of every configuration register and ``IRQ_ENABLE``
+   * - ``PUSH j``
+     - ``JOB_START`` and ``RX_JOB`` of job ``j``, and its tag
+   * - ``ARM``, ``DISARM``
+     - ``RX_CTRL`` write
+   * - ``SYNC_WAIT``
+     - ``IRQ 1`` and ``SYNC``
+   * - ``SYNC_OR_TIMEOUT``
+     - ``IRQ 5`` and ``SYNC``, for statistics shards
+   * - ``JOB_DONE j``
+     - ``DONE`` with the job's tag and ``IRQ 2``
+   * - ``DONE_WAIT j``
+     - ``DONE`` with the job's tag only
+   * - ``JOB_TIMEOUT``
+     - ``IRQ 4``
+   * - ``IRQ_WAIT name ..``
+     - ``IRQ`` on the named ``IRQ_STATUS`` bits
+   * - ``REGMAP``
+     - Reset value of every register, then every access type while the
+       block is idle (section 5.4)
+   * - ``ERR bits``
+     - Read check of ``ERR_STATUS``, its clear and ``IRQ 10``
+   * - ``COUNTERS``
+     - ``RD`` of the counters and status registers
+   * - ``RESET n``
+     - Reset, tag counter back to 0. The preceding ``WAITS`` gives the
+       stimulus index of the block's new sample 0
+
+The default sequence is ``CONFIG``, backpressure, up to eight pushes,
+``ARM``, one ``SYNC_WAIT`` or ``JOB_TIMEOUT`` per job after its expected
+outcome (pushing the ninth job and later ones as the queue drains), one
+``DONE_WAIT`` per job with LLRs and ``JOB_DONE`` for the last, then
+``COUNTERS``. ``JOB_DONE`` is a single sticky bit, so only the last wait
+reads and clears it. Every wait has the case watchdog as its timeout.
+
+Tags wrap after eight pushes. The checks match the n-th job that carries a
+tag with the n-th snapshot, packet and equalizer run of that tag.
+
+5.4 Register map step
+---------------------
+
+``REGMAP`` reads every register and compares it with its reset value
+(``SAMPLE_COUNT`` only for a clean response). Every RW register but
+``RX_CTRL`` and ``RX_JOB`` is written with all ones, read back as its field
+mask, written with zero and restored. A write to every RO register must end
+with ``PSLVERR`` and leave the value. A write of all ones to a W1C register
+that holds no event must read back zero. ``RX_CTRL`` is checked with ``ARM``
+on an empty queue and with ``CNT_CLEAR``, which reads as zero. A push of all
+ones while disarmed is queued, and a push of zero is dropped with
+``BAD_JOB`` and ``ERROR``, which are then cleared. Reads and writes at twelve
+offsets outside the map must end with ``PSLVERR``. ``GAIN_STATUS.GAIN`` is
+expected at 64 after reset, the gain word on ``rf_gain_o``.
+
+5.5 AGC targets
+---------------
+
+``TARGET = noise`` sets the target to the median noise power of the
+antennas before the first burst. ``TARGET = auto`` with
+``agc_target_offset_db`` sets it to the listen antenna's power over the
+first training symbol plus the offset, and with ``agc_noise_offset_db`` to
+the noise power minus the offset. Powers are taken at gain word 64 and
+converted to ``log2`` in 2^-3 units.
+
+5.6 Acquisition statistics
+--------------------------
+
+The shards ``acq_e07_s00`` to ``acq_e07_s09`` and ``acq_e57_s00`` to
+``acq_e57_s09`` hold 50 bursts each (NSYM 1, QPSK, 10 dB, ``multipath4``,
+``FINE_CFG.THRESH`` 0x2000), one job per burst. ``acq_stats.py`` pairs the
+n-th snapshot of a shard with its n-th job. A snapshot counts only with the
+job's tag and T0 in its window. The float model runs on the same recorded
+samples. The figures below are defined alike for both sides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Figure
+     - Definition
+   * - Timing correct
+     - ``max_delay + BACKOFF - 256 <= timing_index - true <= BACKOFF``, so
+       the training window is free of inter-symbol interference
+       (-216..8 for ``multipath4``)
+   * - IFO correct
+     - Timing correct and ``eps_int`` exact
+   * - Fractional MSE
+     - Mean of the squared circular ``eps_frac`` error over timing-correct
+       bursts, in dB
+
+The target passes when the RTL's probabilities are no more than 2 points
+below the float model's and its MSE no more than 1 dB above, with at least
+500 bursts per offset. On ideal RFIC records the float model gives the
+figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Offset
+     - Timing correct
+     - IFO correct
+     - Fractional MSE
+   * - eps = 0.7
+     - 100.0 %
+     - 96.8 %
+     - -37.3 dB
+   * - eps = 5.7
+     - 100.0 %
+     - 98.0 %
+     - -37.1 dB
+
+5.7 Checks
+----------
+
+``check.py`` runs the checks that the case names, prints one line per check
+and closes with ``N passed, M failed``. A missing or unparsable record file
+fails every check that needs it. The checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Key
+     - Pass criterion
+   * - ``sync``
+     - The first snapshot with the job's tag has its timing index within
+       ``timing_tol`` (a number or ``[low, high]``) of the truth, ``eps_int``
+       exact, ``eps_frac`` within ``eps_frac_tol`` spacings (circular), and
+       the expected ``EPS_INT_VALID``, ``ORDER`` and ``BURST_MASK``
+       (``ANT_MASK`` less dead and saturated antennas), with
+       ``METRIC_PEAK`` at or above ``FINE_CFG.THRESH``
+   * - ``irq``
+     - Bits of ``expect`` seen and bits of ``absent`` never seen, in the IRQ
+       records and the ``IRQ_STATUS`` reads
+   * - ``err``
+     - The same on the ``ERR_STATUS`` reads
+   * - ``reads``
+     - Last read of a register (or a ``field``) against ``eq``, ``min``,
+       ``max``
+   * - ``snapshot``
+     - ``SYNC_FREQ`` read after a lone ``SYNC_TIMING`` read belongs to the
+       same burst, and the next status is kept for the next ``SYNC``
+   * - ``framing``
+     - One packet per job with LLRs, split at ``JOB_FIRST``. Exact LLR and
+       beat count, ``SYM_FIRST`` and ``TKEEP`` per symbol, zero unused lanes,
+       ``TLAST`` only on the last beat, tag, ``ORDER`` equal to the truth and
+       to the snapshot, lost flags per whole symbol with zero LLRs, LLRs in
+       -31..31
+   * - ``ber``
+     - Hard decisions of the LLR signs against the bits (zero counts as an
+       error), lost symbols left out, bit error rate at most ``max``
+   * - ``evm``
+     - EVM of the equalizer values (``rec_eq.txt``, 2^-8 PAM units) against
+       the transmitted symbols, at most ``max_db``, and at most
+       ``vs_float_db`` above the float model's EVM on ``rec_rf.txt``. The
+       subcarrier order of each symbol is checked too
+   * - ``demap``
+     - LLRs of ``rec_llr.txt`` equal to the bit-true demapper on the values
+       and weights of ``rec_eq.txt``
+   * - ``latency``
+     - First beat of the job minus the cycle of T0's strobe, at most 15,360
+   * - ``fft``
+     - Every block of ``rec_fft.txt`` has each offset once per antenna, bins
+       in natural order and one exponent, and an SQNR against NumPy's FFT
+       scaled by ``2^-exp`` of at least ``sqnr_db`` over unsaturated bins
+   * - ``acq``
+     - One IRQ record and one snapshot per job of a statistics shard
+
+6 Top-level testbench
+=====================
+
+6.1 Components
+--------------
+
+``tb_top`` instantiates ``pcn_rx_top`` as ``u_dut`` with models of the
+outside world, two protocol checkers and four monitors that are attached by
+hierarchical reference to unit ports. Only ports are observed, never a unit's
+internal signals. The components are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 52
+
+   * - Module
+     - Instance
+     - Function
+   * - ``pcn_tb_rfic``
+     - ``u_rfic``
+     - Strobes, gain response, DC, quantization, ``rec_rf.txt``, ``rec_gain.txt``
+   * - ``pcn_tb_apb_host``
+     - ``u_apb_host``
+     - Runs ``prog.txt``, drives ``rst_ni``, ``rec_apb.txt``, ``rec_reset.txt``
+   * - ``pcn_tb_llr_sink``
+     - ``u_llr_sink``
+     - Backpressure, stream checks, ``rec_llr.txt``
+   * - ``pcn_tb_apb_checker``
+     - ``u_apb_checker``
+     - APB4 and reset assertions
+   * - ``pcn_tb_axis_checker``
+     - ``u_axis_checker``
+     - AXI4-Stream assertions
+   * - ``pcn_tb_capture_monitor``
+     - ``u_capture_monitor``
+     - Reader responses of ``u_capture``
+   * - ``pcn_tb_nco_monitor``
+     - ``u_nco_monitor``
+     - Phase law of ``u_nco``
+   * - ``pcn_tb_fft_monitor``
+     - ``u_fft_monitor``
+     - Input order of ``u_fft``, ``rec_fft.txt``
+   * - ``pcn_tb_mrc_monitor``
+     - ``u_mrc_monitor``
+     - Data subcarrier order of ``u_mrc``, ``rec_eq.txt``
+
+Shared state (case arguments, record files, the job list, check counters and
+the record of raw samples) is held in ``pcn_tb_pkg``. The file list is
+``dv/tb/tb.f``. The exchange files are those of sections 2 and 3.
+
+6.2 Clock, cycles and reset
+---------------------------
+
+The clock has a period of 2,778 time units (2.778 ns with the default
+1 ps unit) and ``test_mode_i`` is tied low. The cycle count of every record
+is the number of rising edges before the edge at which the block sees the
+event, so the first edge is cycle 0. ``rst_ni`` falls one time unit after
+start and rises after eight cycles. The host changes ``rst_ni`` and every
+APB signal on the falling edge, so a change recorded in ``rec_reset.txt``
+carries the cycle of the first rising edge that sees it.
+
+The testbench keeps its own copy of the internal reset, a two-stage
+synchronizer of ``rst_ni``. The internal reset is thus released at the second
+rising edge after ``rst_ni`` rises. The next program operation, and after the
+power-on reset the first strobe, start in the following cycle.
+
+6.3 RFIC model
+--------------
+
+The RFIC drives one strobe every fourth cycle. Sample ``n`` is stim line
+``n``, and after the last line the signal is zero. The gain word in force
+for sample ``n`` is ``rf_gain_o`` as seen when sample ``n - LATENCY`` was
+driven, or the word seen at the first strobe while ``n < LATENCY``. Each
+component is formed as below.
+
+.. code-block:: text
+
+   x   = stim x 10^((g - 64)/20) + dc x (10^((g - 64)/20) if dc_scales_with_gain, else 1)
+   raw = clamp(round(x), -2048, 2047)           round: half away from zero
+
+The RFIC keeps running through a mid-program ``RESET``, so the ``sample``
+column of ``rec_rf.txt`` is the stim line. The block's own sample index
+restarts at 0 with the first strobe after the release. ``rec_gain.txt`` has
+one line when the RFIC starts and one at every change of ``rf_gain_o``. Its
+``sample`` column is the first sample driven with the new word, which takes
+effect ``LATENCY`` samples later.
+
+6.4 APB host
+------------
+
+Every operation of section 2.3 is supported. Blank lines and lines starting
+with ``#`` are skipped. A transfer is a setup cycle and an access cycle, and
+the access is held while ``pready_o`` is low. Writes drive ``PSTRB = 0xF``,
+reads drive 0, and ``PPROT`` is random per transfer, because the block must
+ignore it. Transfers are separated by one idle cycle. A ``STALL`` does not
+hold up the program. A missing ``END`` fails the run.
+
+The host keeps a mirror of the job tags. A write of ``RX_JOB`` with
+non-zero ``WINDOW_LEN`` and ``NSYM`` takes the next tag unless
+``u_sequencer.live_o.queue_count`` reads 8 at that edge. The mirror and the
+tag counter are cleared by ``RESET``.
+
+6.5 LLR sink
+------------
+
+``TREADY`` is drawn each cycle. It is low with the probability of the last
+``BP`` operation and during a ``STALL`` window. A xorshift generator seeded
+from ``+seed`` makes the pattern the same in every simulator.
+
+6.6 Scoreboard checks
+---------------------
+
+Every check below counts once in the closing line ``N passed, M failed``.
+A failure prints its cause, the first 50 in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Where
+     - Rule
+   * - APB ``R``, ``E``
+     - ``(prdata & mask) == expect`` with ``PSLVERR`` low, or ``PSLVERR`` high
+   * - APB ``W``, ``RD``, ``SYNC``, ``IRQ``
+     - ``PSLVERR`` low
+   * - ``IRQ``, ``DONE``
+     - The event arrives within the timeout
+   * - ``IRQ_STATUS`` reads
+     - ``irq_o`` equals the OR of the read value and the mirrored
+       ``IRQ_ENABLE``, at one of the edges before, at and after the read
+   * - Stream beat
+     - ``JOB_FIRST`` only on the first beat of a packet, the tag of a pushed
+       job and constant, ``SYM_FIRST`` on the first beat of each symbol,
+       ``ORDER`` constant per job, ``LOST`` constant per symbol, ``TKEEP``
+       0xFF except the last beat of a symbol (0x03, 0x0F, 0x3F, 0xFF by
+       MCS), unused lanes zero, lanes sign-extended from 6 bits and not
+       -32, lanes of a lost symbol zero, ``TLAST`` only on the last beat
+       of the job
+   * - Stream job
+     - ``NSYM x 825 x B`` LLRs at ``TLAST``
+   * - ``u_capture``
+     - Reader responses of a window come as ``start + bitrev(p)``, and every
+       response without ``lost`` equals the raw sample that the block took
+       at that index on all four antennas
+   * - ``u_fft``
+     - Each block has 4,096 input transfers with ``ant = p mod 4``,
+       ``offset = bitrev(p div 4)``, ``first`` on p = 0, ``final_sample``
+       on p = 4,095 and one descriptor. Blocks of a tag come as training
+       (index 0), then data 1, 2, ... Flush samples are zero
+   * - ``u_nco``
+     - The phase law of section 6.7
+   * - ``u_mrc``
+     - Each symbol has 825 transfers whose ``freq`` follows the data
+       subcarrier order of its ``order`` bit, ``first`` on the first and
+       ``final_bin`` on the last
+   * - Watchdog
+     - The run ends before ``max_cycles``
+
+Jobs that time out leave nothing on the stream, so a packet is matched to
+the oldest queued job with its tag, and the older jobs are dropped from the
+list. After a reset the open packet may be truncated, and the next beat must
+carry ``JOB_FIRST``.
+
+6.7 NCO phase law
+-----------------
+
+Input and output transfers of ``u_nco`` are paired in order, and every
+attribute but the data must pass unchanged. Flush samples must pass
+unrotated. For other samples the monitor keeps its own phase per burst, in
+2^-32 turns, as below.
+
+.. code-block:: text
+
+   window 0 (training):   Phi = 0,  w = -eps_frac x 64
+   entering window k:     Phi += 1280 w
+                          if an update with apply_index = k arrived:
+                              Phi += update.phase,  w = -eps_frac x 64 + update.freq
+   expected rotation:     Phi + w x offset
+
+A data window from 4 on without its update fails. The measured rotation is
+``angle(out) - angle(in)``. It must be within ``3 / (2 pi |in|) + 2^-11``
+turns of the expected one, and ``|out|`` within 2 % plus 3 LSB of ``|in|``.
+Samples with ``|in|`` below 64 or above 32,000 are not checked.
+
+6.8 Assertions
+--------------
+
+The concurrent assertions of the two protocol checkers are listed below. A
+failing assertion is counted as a failed check in the closing line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``a_setup_then_access``
+     - A setup cycle is followed by an access cycle
+   * - ``a_request_stable``
+     - Address, direction, data, strobes and protection hold from setup to
+       completion
+   * - ``a_wait_holds``, ``a_enable_with_select``
+     - A waiting access stays, ``PENABLE`` only with ``PSEL``
+   * - ``a_read_strobes_low``
+     - ``PSTRB`` is zero on reads
+   * - ``a_error_only_on_completion``
+     - ``PSLVERR`` only with ``PSEL``, ``PENABLE`` and ``PREADY``
+   * - ``a_rdata_zero_when_idle``
+     - ``PRDATA`` is zero when no read completes
+   * - ``a_ready_outside_reset``
+     - ``PREADY`` is high whenever the internal reset is released
+   * - ``a_reset_ready``, ``a_reset_rdata``, ``a_reset_irq``, ``a_reset_gain``
+     - During the internal reset ``PREADY``, ``PSLVERR``, ``PRDATA`` and
+       ``irq_o`` are low and ``rf_gain_o`` is 64
+   * - ``a_outputs_known``
+     - No unknown value on ``pslverr_o``, ``irq_o``, ``rf_gain_o``,
+       ``prdata_o`` outside reset
+   * - ``a_valid_holds``, ``a_payload_stable``
+     - A stalled beat keeps ``TVALID`` and its payload
+   * - ``a_valid_known``, ``a_payload_known``
+     - ``TVALID`` is known outside reset, the payload while ``TVALID`` is high
+   * - ``a_quiet_in_reset``
+     - ``TVALID`` is low during the internal reset
+
+6.9 Cover points
+----------------
+
+The cover points are plain covergroups, sampled by the host and the sink,
+as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins
+   * - ``cg_job``
+     - MCS (4 bins) crossed with backpressure seen during the job, at ``TLAST``
+   * - ``cg_symbol``
+     - Symbol with ``LOST`` clear and set
+   * - ``cg_order``
+     - ``ORDER`` 0 and 1 at the first beat of a job
+   * - ``cg_reset``
+     - ``RESET`` while idle and while a job is queued or a packet is open
+   * - ``cg_irq_bits``
+     - Each of the five ``IRQ_STATUS`` bits read as set
+   * - ``cg_pslverr``
+     - An ``E`` operation that ended with ``PSLVERR``
+
+6.10 Plusargs and runs
+----------------------
+
+The plusargs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Plusarg
+     - Effect
+   * - ``+outdir=<dir>``
+     - Case folder with ``tb_args.txt``, ``stim.txt`` and ``prog.txt``, and
+       the records. Default is the working folder
+   * - ``+seed=<n>``
+     - Seed of ``PPROT`` and the backpressure pattern, default 1
+   * - ``+rec_fft``
+     - Writes ``rec_fft.txt``
+   * - ``+max_cycles=<n>``
+     - Replaces the watchdog of ``tb_args.txt``
+
+``tb_args.txt`` also accepts ``rec_fft 1``, so a case can ask for the FFT
+record itself. A missing key keeps its default (no DC, ``rf_latency`` 4,
+20,000,000 cycles). A missing or malformed file or line fails the run.
+
+With a fault the run prints the closing line and ends with ``$error``, so
+the simulator exits non-zero. Under Verilator the individual failures are
+printed as ``%Error`` lines and ``$error`` is raised once at the end,
+because its first ``$error`` stops the run. The testbench reads no register
+of the block before the reset, so it runs the same with a random initial
+state of ``u_dut``. A case runs in Verilator as below.
+
+.. code-block:: text
+
+   verilator --binary --timing --assert -Wno-fatal -f dv/tb/tb.f --top-module tb_top -j 8 --Mdir build/tb/obj
+   build/tb/obj/Vtb_top +outdir=<dir> +seed=1
+
+7 Unit tests
+============
+
+Every unit test runs in the simulator and in Verilator, closes with
+``N passed, M failed`` and is run by ``make unit-<unit>``. Expected values
+come from models of the specified rules, from exact integer sums or from
+NumPy. The unit sections of the architecture specification (section
+9) give the rules that the tests check.
+
+7.1 Capture, conditioning, front end and listen detector
+--------------------------------------------------------
+
+``dv/unit/capture`` tests the four units together. ``gen.py`` writes the
+stimulus and the expected values from Python models of the rules, and
+``tb_capture`` checks the RTL against them. The checks and their results are
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Check
+     - Result
+   * - Capture, 10,000 sample periods, random reads on all five ports,
+       a write gap with sleep and one with odd edges
+     - 27,700 reads exact, 3,500 of them lost, margin assertions quiet
+   * - Conditioning, single and pair, random and saturation cases
+     - 2,008 + 2,008 vectors bit-exact
+   * - Conditioning of pairs with ``Passes`` = 8 and 2, inputs at the
+       closest spacing or up to 3 cycles later, coefficients changing
+       between inputs
+     - 2,008 + 2,008 vectors bit-exact, latency 12 and 6
+   * - Listen, 12 symbols at 10 dB SNR, noise stretches, two clears,
+       a noise-free constant stretch, the last three symbols with the loop
+       stopped and the gain frozen as in a search
+     - Peaks as the model, all within 0..-2 samples of T0
+   * - Listen detection after T0 (``HOLDOFF = 32``)
+     - 141 cycles, budget 150
+   * - Gain loop, a 20 dB step with the default settings
+     - Settled in 2 steps, 151 samples
+   * - Dead and stuck listen antennas, failover and hold
+     - Faults at ``MAX_GAIN`` and ``MIN_GAIN`` only, as the model
+
+7.2 Fine timing engine and CORDIC
+---------------------------------
+
+The two tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Content
+   * - ``dv/unit/fine``
+     - 33 searches built from the training symbol (architecture
+       specification, section 3.1) through four antennas: flat channel
+       h = (1, j, -1, -j), Rayleigh gains with multipath, eps = 0.7, 5.7
+       and random, 10 dB to 30 dB SNR, a dead and a clipped antenna,
+       partial masks, windows across a multiple of 4,096 and across 2^32,
+       ``SEARCH_WIN`` of 2 to 64, ``written_count`` rising one sample per
+       four cycles, noise only, full-scale data, equal metrics, threshold
+       and clip-limit boundaries, and aborts in the first pass and in P2.
+       Expected values are exact integer sums. Every field is checked
+       exactly but ``eps_frac``, which must lie within 1 LSB of the angle
+       of the exact sum (worst seen 0.47 LSB). The capture model checks that
+       no request reaches an unwritten sample, and the search time with
+       ``SEARCH_WIN = 64`` is checked against 3,650 cycles
+   * - ``dv/unit/cordic``
+     - Rotation and vectoring at the widths of the CORDIC accuracy table
+       (architecture specification, section 9.6), with the bounds given
+       there and the fixed latency
+
+7.3 Symbol reader, NCO and integer-offset search
+------------------------------------------------
+
+The two tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - ``dv/unit/reader``
+     - Six bursts against a capture-port model (slots 4 and 5, response
+       latency 6, one sample written per four cycles, lost for overwritten
+       samples). Every request address and order, no read of an unwritten
+       sample or window, every output transfer with its value, antenna,
+       offset, flags and descriptor, the cumulative lost flag and
+       ``lost_event_o``, flush present or skipped by ``detect_pending_i``
+       and completed when it rises during the flush, ``busy_o``,
+       ``flushing_o`` and ``cond_o``. At the NCO output the rotation of
+       every sample against the phase model, within 1e-3 rad in angle and
+       1e-3 in relative magnitude for inputs with magnitude 2,900 to
+       26,100, updates applied at their window, late updates and updates of
+       another tag ignored, and waits for two late updates
+   * - ``dv/unit/ifo``
+     - Nineteen blocks from training spectra with integer offsets 0, +-1,
+       +-16, -512, 511, 300, 40 (beyond the range) and random ones, a random
+       multipath channel per antenna at 10 dB SNR, random antenna masks, a
+       lost block, a data block that must be ignored, and three constructed
+       tie cases. ``eps_int`` and ``peak_metric`` must equal the fixed-point
+       model, ``valid`` must follow the lost flag, and the response must
+       come within 300 cycles
+
+7.4 FFT and spectrum buffer
+---------------------------
+
+``dv/unit/fft`` runs 14 blocks after a mid-block reset. The blocks carry
+Gaussian noise from -6 to -40 dBFS, full-scale uniform noise, impulses,
+tones on and between bins, saturating exponents and four flush blocks, two
+of them back to back, with random input gaps, random sink stalls and a
+3,000-cycle pause. Every output transfer is compared with the bit-true model
+``dv/model/fft_bittrue.py`` (value, ``sat``, antenna, bin, flags and
+descriptor), which matches the RTL exactly. The SQNR of the Gaussian blocks
+at ``fft_exp = 6`` is checked against 60 dB, the saturation events are
+checked block by block, and ``in_ready_o`` is checked low whenever the sink
+has stalled a full output buffer.
+
+``dv/unit/specbuf`` sends 12 blocks with random gaps (three training, five
+data and four flush blocks) to a reader that reads each announced symbol as
+soon as progress allows and releases it after a random or long hold. It
+checks every response and its latency, the announcement order, slots and
+descriptors, ``progress_o`` against the accepted bins, and ``in_ready_o`` in
+every cycle against a slot model. Two held symbols make the source meet
+both slots in use, with a stored block waiting and a flush block passing.
+
+7.5 Channel estimator and tracking loop
+---------------------------------------
+
+``dv/unit/chest`` holds the test. ``gen.py`` builds six bursts of training
+and data spectra through a 25-tap exponential multipath channel per
+antenna, with the backoff phase slope, integer offsets 0, 5, -7, 2, 1 and
+-300, antenna masks 0xF, 0xB and 0x7, 30 dB SNR, a lost data symbol, a lost
+training symbol, an invalid integer-offset result and two slope updates. It
+also writes the expected outputs of a floating-point model of the estimator
+and runs the stability script. The testbench emulates the spectrum buffer
+(two slots, progress, three-cycle reads with a random grant, release
+order), the integer-offset result and the slope updates, takes the outputs
+with random backpressure, resets the estimator in mid-traffic and runs the
+whole sequence again. A second part drives ``pcn_track`` with pilots from a
+plant model that applies its updates with their delays. The checks and
+their limits are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Limit
+   * - Order, count, pilot flags, first and final, descriptor, lost flag
+     - Exact, against the model of interface specification section 5.2
+   * - ``y`` of every subcarrier
+     - Exact
+   * - ``h`` against the model
+     - Squared error below 10^-4 of ``sum |h|^2`` plus 400
+   * - ``csi`` and ``csi_ref`` against the model
+     - 2 % plus 64, and 0.5 % plus 4
+   * - Error against the channel, outer bins
+     - Below -27 dB (measured -30.7 dB)
+   * - Error against the channel, inner region
+     - Below -26 dB and within 3 dB of the outer bins (measured -30.1 dB)
+   * - Cycles per data symbol, spectrum written, sink ready
+     - 4,096 (measured 3,621)
+   * - First subcarrier after its inputs
+     - 1,500 cycles (measured 975)
+   * - Reads only of written bins in held slots, release order
+     - Exact
+   * - Loop after 90 symbols with 0.01 turns per symbol of offset and a
+       drifting slope
+     - Phase within 0.003 turns, slope within 1 x 2^-16, frequency within
+       2 x 10^-4 turns per symbol
+   * - Loop updates
+     - One of each per symbol, ``apply_index`` and tag, hold on a lost
+       symbol, restart at a new burst
+   * - ``loop_stability.py``
+     - Stable at the default gains
+
+Turning off the slope removal in the estimator raises the inner error to
+-11.6 dB and fails the test.
+
+7.6 Equalizer, demapper, stream port and register file
+------------------------------------------------------
+
+The two tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Checks
+   * - ``dv/unit/demap``
+     - ``gen.py`` builds eight jobs (every modulation, odd and even symbol
+       counts, both orders, masks of one to four antennas, lost symbols, a
+       job with every symbol lost, zero-channel bins, a zero and a tiny
+       ``csi_ref``, SNR from -10 to 35 dB). The testbench checks every
+       equalized value within ``0.76 + 4 x 10^-5 |value|`` LSB (measured at
+       most 0.68 LSB), every weight exactly, the attributes, first and final
+       flags and pilots, then computes the LLRs from the equalizer's own
+       output and checks every beat (lanes, ``TKEEP``, ``TLAST``,
+       ``TUSER``), beats per symbol, job completions, the request spacing
+       and that nothing is lost or duplicated. Requests arrive with random
+       gaps, and the sink applies random backpressure at changing rates and
+       three stalls of 7,000 cycles that fill the skid buffer. A reset in
+       the middle of a job follows (stream idle during it), and the job
+       then runs again from its start
+   * - ``dv/unit/csr``
+     - A register model runs beside the register file and every output is
+       compared in every cycle. Directed parts cover reset values, access
+       types with random byte strobes, ``PSLVERR`` cases, W1C with a
+       same-cycle event, the interrupt per enable bit, the sync status
+       cases (architecture specification, section 9.18.2), counter clear
+       and saturation, job pushes, reset during an access and an access
+       right after reset. Random traffic with events, status and live
+       values follows
+
+8 Coverage
+==========
+
+8.1 Flow
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench
+in Verilator with line and user coverage, runs every unit test and every
+top-level case except the acquisition statistics shards on seed 1, merges
+the data with ``verilator_coverage`` and reports the RTL under ``rtl/``. The
+macro models in ``rtl/macros`` and the testbench are left out. Runs and
+builds go in parallel under ``$(BUILD)/coverage``.
+
+The figures are counted as Verilator counts them. A line point is one
+statement block, and every case item is a line point of its own. A branch
+point is one arm of an ``if`` or of a conditional operator. The points of a
+module are merged over its instances, so a point is hit when any instance
+hits it. Assertions carry no points.
+
+The target passes when line and branch coverage both reach the minimum and
+every run passed. A run fails on a failed build, a non-zero exit, a
+time-out, any ``%Error`` line, a missing pass line (unit tests) or a failed
+``check.py`` (top-level cases). Runs go on after a failed assertion so that
+their coverage is kept, but the failure is reported and fails the target.
+The user cover points of the testbench (section 6.9) are listed with those
+not hit and do not gate the target.
+
+The settings below can be given on the make command line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``COV_MIN``
+     - 90
+     - Minimum line and branch coverage in percent
+   * - ``COV_JOBS``
+     - cores
+     - Builds and runs in parallel
+   * - ``COV_THREADS``
+     - 2
+     - Threads of one Verilator build
+   * - ``COV_TIMEOUT``
+     - 1200
+     - Seconds allowed to one run
+
+8.2 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one point or line
+range per line with its reason. An exclusion that matches no point fails the
+report. No point is excluded.
+
+8.3 Results
+-----------
+
+The table below gives the figures of the last full run, 10 unit tests and 50
+top-level cases. It took 2 minutes on eight cores and 8 minutes of processor
+time, so about 5 minutes are expected on two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measure
+     - Hit
+     - Total
+     - Coverage
+   * - Line points
+     - 1,496
+     - 1,550
+     - 96.5 %
+   * - Branch points
+     - 1,766
+     - 1,858
+     - 95.0 %
+   * - Cover points of the testbench
+     - 26
+     - 26
+     - 100 %
+   * - Runs passed
+     - 59
+     - 60
+     -
+
+Both figures are above the minimum, but the target failed because the case
+``mixed_queue_s2`` fails its model check (integer offset of job 3), as it
+does in the simulator. Its coverage up to the end of the run is counted.
+The files below 90 % in either measure are listed in the next table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - File
+     - Lines (%)
+     - Branches (%)
+   * - ``pcn_condition.sv``
+     - 100.0
+     - 86.4
+   * - ``pcn_fine_mult.sv``
+     - 100.0
+     - 50.0
+   * - ``pcn_fine_seq.sv``
+     - 100.0
+     - 83.3
+   * - ``pcn_chest_inner.sv``
+     - 91.7
+     - 66.7
+   * - ``pcn_chest_rotate.sv``
+     - 90.0
+     - 50.0
+   * - ``pcn_recip.sv``
+     - 84.6
+     - 83.3
+   * - ``pcn_cordic.sv``
+     - 67.1
+     - 91.5
+   * - ``pcn_ram_sp.sv``
+     - 100.0
+     - 75.0
+   * - ``pcn_reset_sync.sv``
+     - 100.0
+     - 75.0
+
+9 Formal proofs
+===============
+
+9.1 Flow
+--------
+
+``make formal`` runs the SymbiYosys tasks in ``formal/`` in parallel under
+``$(BUILD)/formal`` and prints one line per task. A task passes only when
+SymbiYosys ends with ``PASS``. A failed, undecided or timed-out task fails
+the target. Each unit is read with ``SYNTHESIS`` defined, which leaves out
+the unit's own concurrent assertions, and with ``FORMAL`` defined, which
+selects the immediate assertions and assumptions of the checkers.
+
+Every proof top starts in reset and drives all inputs of the unit freely,
+except for the assumptions listed per unit. Induction proofs use either
+``abc pdr``, which needs no depth, or k-induction in ``smtbmc``, whose
+depth is the induction length. A bounded task holds only up to its depth.
+
+The table below gives the tasks and the results of the last run on eight
+cores, which took under a minute for the whole target. ``make formal-sva``
+took 8 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 14 10 14 12
+
+   * - Task
+     - Size
+     - Method
+     - Depth
+     - Result
+     - Time (s)
+   * - ``job_queue small``
+     - Depth 4, 9-bit job
+     - pdr
+     - unbounded
+     - proved
+     - 4
+   * - ``job_queue full``
+     - Depth 8, ``pcn_job_t``
+     - k-induction
+     - 3
+     - proved
+     - 8
+   * - ``job_queue cover``
+     - Depth 4, 9-bit job
+     - cover
+     - 20
+     - reached
+     - 1
+   * - ``llr_out prove``
+     - full size, 825 beats
+     - k-induction
+     - 4
+     - proved
+     - 1
+   * - ``llr_out order``
+     - full size, 825 beats
+     - bounded
+     - 16
+     - no failure
+     - 52
+   * - ``llr_out cover``
+     - full size, 825 beats
+     - cover
+     - 16
+     - reached
+     - 1
+   * - ``specbuf prove``
+     - full size, memory cut
+     - k-induction
+     - 2
+     - proved
+     - 1
+   * - ``specbuf cover``
+     - full size, memory cut
+     - cover
+     - 24
+     - reached
+     - 1
+
+9.2 Job queue
+-------------
+
+``pcn_job_queue_check`` keeps a reference queue whose entry 0 is the head
+and compares the unit with it in every cycle. The reduced job type keeps
+``tag`` at full width and two bits of every other field, so bad jobs and
+tag wrap are both reached. There are no assumptions. A pop of an empty
+queue is allowed and must be ignored. The properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``job_count``
+     - ``count_o`` equals the reference count
+   * - ``job_valid``
+     - ``valid_o`` is set exactly when the queue holds a job
+   * - ``job_order``
+     - The head equals the oldest job not yet popped, with the tag given at
+       its push, so jobs leave in push order and none is lost or duplicated
+   * - ``job_tag``
+     - ``next_tag_o`` advances by one on an accepted push only
+   * - ``job_full_drop``
+     - ``full_event_o`` is raised exactly for a good push into a full queue,
+       which is dropped even when a pop retires a job in the same cycle
+   * - ``job_bad_drop``
+     - ``bad_event_o`` is raised exactly for a push with ``window_len`` or
+       ``nsym`` zero, which is dropped
+   * - ``job_count_range``, ``job_pointer_distance``, ``job_stored``
+     - Induction invariants relating the pointers and storage to the
+       reference queue
+
+9.3 LLR output
+--------------
+
+``pcn_llr_out_check`` counts accepted and sent beats modulo 1,024, which is
+above the 832 beats the unit can hold. The unit is proved at full size with
+its skid RAM of 825 beats in the macro models. For the order task the
+input of transfer ``n`` is assumed to be a fixed 64-bit pattern of ``n``,
+so the expected stream beat follows from the output count alone. The
+properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``llr_stall_stable``
+     - A beat held by ``TREADY`` low stays valid and unchanged
+   * - ``llr_count``
+     - Beats accepted minus beats sent equals the beats held in the input
+       queue, the RAM, the pending read and the output queue, so none is
+       lost or created
+   * - ``llr_empty``, ``llr_valid``
+     - ``empty_o`` is set exactly when no beat is held, and ``TVALID`` is
+       never set then
+   * - ``llr_done``, ``llr_done_tag``
+     - The job completion comes exactly with the ``TLAST`` transfer and
+       carries its tag
+   * - ``llr_order``
+     - Every stream beat is the image of the next input beat in order
+       (bounded task only)
+   * - ``llr_in_range``, ``llr_ram_range``, ``llr_out_range``,
+       ``llr_out_space``, ``llr_out_pointers``
+     - Induction invariants of the three queues
+
+9.4 Spectrum buffer
+-------------------
+
+``pcn_specbuf_check`` models slot ownership. A slot is held from the first
+bin of a stored block until its release, and the slots are taken in turn.
+The memory macros are cut out of the proof, because ownership does not
+depend on the stored spectra. The neighbours are assumed to keep the rules
+below, which the checker asserts instead in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Meaning
+   * - ``input_in_order``
+     - Input transfers come in bin order with the antenna index fastest,
+       ``first`` on position 0 and ``final_sample`` on position 4,095
+   * - ``release_held``
+     - Only a held slot is released, so no slot is released twice
+   * - ``release_filled``
+     - A slot is not released while its block is written, including the
+       cycle of its last write
+
+The properties are listed in the next table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``spec_claim_free``
+     - A block never takes a slot that is held
+   * - ``spec_write_expected``
+     - Every complete bin of a stored block is written once, one cycle
+       after its last antenna, and nothing else is written
+   * - ``spec_write_owner``, ``spec_write_room``
+     - Every write goes to the slot of its own block, which is held and not
+       yet complete, so a held slot is never overwritten
+   * - ``spec_progress0``, ``spec_progress1``
+     - ``progress_o`` equals the bins written into the slot since it was
+       taken
+   * - ``spec_ready_rule``
+     - Input is refused only in sleep or for the first bin of a stored
+       block whose slot is held
+   * - ``spec_busy`` .. ``spec_fill_count1``
+     - Induction invariants relating the unit's slot state to the model
+
+9.5 Checkers in simulation
+--------------------------
+
+Every property is also written as a concurrent assertion in the same
+checker. The checkers are bound to their units as the table below shows.
+``make coverage`` runs them in Verilator and ``make formal-sva`` runs them
+in the simulator. In simulation the LLR checker compares the stream with a
+queue of the accepted beats, so order is checked without a depth limit and
+across RAM wrap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Checker
+     - Unit test
+     - Top-level testbench
+   * - ``pcn_job_queue_check``
+     - none
+     - ``tb_top`` (sequencer's queue)
+   * - ``pcn_llr_out_check``
+     - ``tb_demap``
+     - ``tb_top``
+   * - ``pcn_specbuf_check``
+     - ``tb_specbuf``
+     - ``tb_top``
+
+9.6 Not proved
+--------------
+
+The capture buffer margins are not proved. The margin rule depends on the
+sample count and the read schedule of several requesters, and no reduced
+model of it has been written.
+
+The LLR order is proved only for the first 16 cycles after reset, which
+reach the bypass, the RAM write and read-back and the output queue but not
+the RAM wrap at 825 beats. Order over longer runs rests on the simulation
+checker. The release of a spectrum slot twice is a rule of the channel
+estimator and is an assumption of the unit proof. It is asserted in the
+top-level testbench only.
+
+10 Mutants
+==========
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults, 15 in control
+logic and 15 in data paths, each with its file, line, old text, new text and
+the test that must catch it. ``scripts/draw_mutants.py`` draws the lines
+with ``shuf`` and picks each fault from a fixed list of operators, and later
+draws only append rows. ``make mutants`` applies each row to its own copy of
+the tree and runs its test. A row is killed when its test fails, and a build
+error or a time-out counts as no kill. A survivor fails the run unless
+``dv/mutants/equivalent.tsv`` lists it and an equivalence proof of its
+module succeeds, or ``dv/mutants/waivers.tsv`` waives it with a reason (at
+most two). The last run killed 29 mutants and proved one equivalent (M17),
+with none waived.
