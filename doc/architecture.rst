@@ -1235,7 +1235,9 @@ built from the modules below, all in ``rtl/acq``.
    * - Module
      - Content
    * - ``pcn_fine_sync``
-     - Request, pass and step sequencing, P2 sequencing, response
+     - Request and pass sequencing, P2 sequencing, response
+   * - ``pcn_fine_step``
+     - Window loads and the step sequence of one pass
    * - ``pcn_fine_ports``
      - Port request registers, per-port tag queues, response routing
    * - ``pcn_fine_seq``

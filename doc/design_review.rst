@@ -142,7 +142,9 @@ The findings are listed in the order they were raised.
        coherently to P1 and P2 and biases the fractional offset.
      - serious
      - All four DC estimators run in PREROLL and for 256 samples after
-       every gain step, and the values are latched when a search starts.
+       every gain step, as growing averages restarted at each gain regime.
+       A burst takes the newest estimate from a timestamped history that
+       precedes its own cyclic prefix.
        The channel model adds gain-dependent DC per antenna.
      - case ``dc_gain_step``
    * - 15

@@ -991,8 +991,8 @@ and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
 is declared saturated only while the gain is at ``MIN_GAIN`` and after
 settling, when a block has more than ``CLIP_LIMIT`` clipped samples (a
 component at -2048 or +2047). On either, the gain word returns to the last
-gain at which a block was in range (the gain at the start of PREROLL when no
-block was), the AGC is held, and ``LISTEN_ANT_FAULT`` is raised. With ``FAILOVER`` set, listening moves to the next antenna of
+gain at which a block was in range (64 when no block has been in range
+since reset), the AGC is held, and ``LISTEN_ANT_FAULT`` is raised. With ``FAILOVER`` set, listening moves to the next antenna of
 ``ANT_MASK`` in increasing order (wrapping) and the AGC resumes there. The
 fault hold ends at the next PREROLL.
 
@@ -1004,7 +1004,8 @@ close to the mean of the samples seen since the restart and then becomes a
 1,024-sample leaky average. The block keeps the
 estimates taken every 704 samples and at the end of each post-step window,
 with the sample index of each. A burst's conditioning subtracts the newest
-estimate taken before its cyclic prefix began, so that the burst's own
+estimate taken at least 64 samples before its cyclic prefix began (sample
+T0 - 1343 or earlier), so that the burst's own
 training symbol does not bias it. Estimates taken before the estimators
 first ran after reset, or before the latest gain step, are stale. When no
 valid estimate precedes the cyclic prefix, the one taken at the end of the

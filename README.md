@@ -47,7 +47,7 @@ Firmware drives it through an APB4 register file and one interrupt.
 |---|---|
 | `doc/interface.rst` | Ports, registers, job flow and LLR stream |
 | `doc/architecture.rst` | Units, interfaces, numerology and numerics |
-| `doc/verification.rst` | Testbench, reference model and exchange files |
+| `doc/verification.rst` | Testbench, reference model, cases, unit tests, coverage, proofs and mutants |
 | `doc/design_review.rst` | Review findings, fixes and covering tests |
 | `doc/known_issues.rst` | Open issues, failing tests and unmet targets |
 | `sw/pcn_rx_regs.h` | Register header for software |
