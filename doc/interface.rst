@@ -660,7 +660,8 @@ Fields not listed read as zero and ignore writes.
      - 14:8
      - ``INIT_GAIN``
      - 64
-     - Gain word set at reset
+     - Gain word loaded at the first PREROLL after reset. From reset until
+       then the gain word is 64
    * - ``AGC_CFG``
      - 23:16
      - ``TARGET``

@@ -139,6 +139,17 @@ module pcn_frontend
       .event_o       (fault_event_o)
   );
 
+  // Initial gain
+  // The first PREROLL after reset loads AGC_CFG.INIT_GAIN through the restore
+  // path, which applies even while the loop is held.
+  logic                 init_load;
+  logic                 agc_restore;
+  logic [GainWidth-1:0] agc_restore_gain;
+
+  assign init_load        = preroll_i && !dc_started_q;
+  assign agc_restore      = fault_now || init_load;
+  assign agc_restore_gain = init_load ? cfg_i.agc_init_gain : restore_gain;
+
   pcn_agc u_agc (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -148,8 +159,8 @@ module pcn_frontend
       .sample_index_i(sample_index_i),
       .check_i       (check),
       .power_i       (power_o[listen_ant_o]),
-      .fault_i       (fault_now),
-      .restore_gain_i(restore_gain),
+      .fault_i       (agc_restore),
+      .restore_gain_i(agc_restore_gain),
       .gain_o        (rf_gain_o),
       .step_valid_o  (step_valid_o),
       .step_index_o  (step_index_o),
