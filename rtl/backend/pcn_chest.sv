@@ -357,7 +357,7 @@ module pcn_chest
 
   // A lost symbol needs no reads, so it can finish before the FFT has
   // written all its bins. Its release waits until the slot is complete.
-  localparam logic [10:0] SlotFull = 11'(FftSize);
+  localparam logic [BinWidth:0] SlotFull = (BinWidth + 1)'(FftSize);
 
   logic       want_release;
   logic       want_slot;
@@ -366,7 +366,7 @@ module pcn_chest
 
   assign want_release = (pop && head.release_slot) || (start_training && !train_ok)
                      || (start && !(desc.kind inside {SYM_TRAINING, SYM_DATA}));
-  assign want_slot    = pop ? ctx_q[head.ctx_sel].slot : sym_i.slot;
+  assign want_slot = pop ? ctx_q[head.ctx_sel].slot : sym_i.slot;
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_release
     assign release_ready[slot] = release_pending_q[slot] && (progress_i[slot] == SlotFull);

@@ -23,9 +23,9 @@ module pcn_chest_inner
 
   localparam int NumPoints = pcn_chest_tables::InnerPoints;
   localparam int NumTaps = pcn_chest_tables::InnerTaps;
-  localparam int Frac = pcn_chest_tables::CoefFrac;
-  localparam int ProdWidth = 2 * SampleWidth;
-  localparam int SumWidth = ProdWidth + 2;
+  localparam int Fraction = pcn_chest_tables::CoefFrac;
+  localparam int ProductWidth = 2 * SampleWidth;
+  localparam int SumWidth = ProductWidth + 2;
 
   // ---------------------------------------------------------------------------
   // Point store
@@ -57,38 +57,40 @@ module pcn_chest_inner
     return (index < PointWidth'(NumPoints)) ? index : PointWidth'(NumPoints - 1);
   endfunction
 
-  pcn_iq_t                       chosen_q[NumTaps];
-  logic signed [SampleWidth-1:0] coef_q  [NumTaps];
+  pcn_iq_t                       chosen_q     [NumTaps];
+  logic signed [SampleWidth-1:0] coefficient_q[NumTaps];
 
   always_ff @(posedge clk_i) begin
     for (int tap = 0; tap < NumTaps; tap++) begin
       chosen_q[tap] <= points_q[point_index(taps_q.base, PointWidth'(tap))][antenna_q];
-      coef_q[tap]   <= taps_q.coef[tap];
+      coefficient_q[tap] <= taps_q.coef[tap];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Products and sum
   // ---------------------------------------------------------------------------
-  logic signed [ProdWidth-1:0] re_prod_q[NumTaps];
-  logic signed [ProdWidth-1:0] im_prod_q[NumTaps];
+  logic signed [ProductWidth-1:0] re_prod_q[NumTaps];
+  logic signed [ProductWidth-1:0] im_prod_q[NumTaps];
 
   always_ff @(posedge clk_i) begin
     for (int tap = 0; tap < NumTaps; tap++) begin
-      re_prod_q[tap] <= chosen_q[tap].re * coef_q[tap];
-      im_prod_q[tap] <= chosen_q[tap].im * coef_q[tap];
+      re_prod_q[tap] <= chosen_q[tap].re * coefficient_q[tap];
+      im_prod_q[tap] <= chosen_q[tap].im * coefficient_q[tap];
     end
   end
 
-  localparam logic signed [SumWidth-1:0] Half = SumWidth'(1) <<< (Frac - 1);
+  localparam logic signed [SampleWidth-1:0] SampleMax = {1'b0, {(SampleWidth - 1) {1'b1}}};
+  localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
+  localparam logic signed [SumWidth-1:0] Half = SumWidth'(1) <<< (Fraction - 1);
 
   function automatic logic signed [SampleWidth-1:0] saturate(logic signed [SumWidth-1:0] sum);
     logic signed [SumWidth-1:0] scaled;
-    scaled = (sum + Half) >>> Frac;
-    if (scaled > SumWidth'(32767)) begin
-      return SampleWidth'(32767);
-    end else if (scaled < -SumWidth'(32768)) begin
-      return SampleWidth'(-32768);
+    scaled = (sum + Half) >>> Fraction;
+    if (scaled > SumWidth'(SampleMax)) begin
+      return SampleMax;
+    end else if (scaled < SumWidth'(SampleMin)) begin
+      return SampleMin;
     end
     return SampleWidth'(scaled);
   endfunction

@@ -21,7 +21,7 @@ module pcn_chest_ls
 );
 
   localparam int TurnWidth = 18;
-  localparam int ProdWidth = TurnWidth + 16;
+  localparam int ProductWidth = TurnWidth + 16;
   localparam int TwiceWidth = 21;
   localparam int SmoothWidth = TwiceWidth + 2;
   localparam int SquareWidth = 2 * SampleWidth;
@@ -128,10 +128,10 @@ module pcn_chest_ls
   // ---------------------------------------------------------------------------
   // Stage 2: 1/sqrt(2) on odd eighths
   // ---------------------------------------------------------------------------
-  logic                        s2_valid_q;
-  job_t                        s2_job_q;
-  logic                        s2_positive_q;
-  logic signed [ProdWidth-1:0] s2_prod_q     [NumAnt][2];
+  logic                           s2_valid_q;
+  job_t                           s2_job_q;
+  logic                           s2_positive_q;
+  logic signed [ProductWidth-1:0] s2_prod_q     [NumAnt][2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,9 +147,9 @@ module pcn_chest_ls
     for (int ant = 0; ant < NumAnt; ant++) begin
       for (int part = 0; part < 2; part++) begin
         if (s1_odd_q) begin
-          s2_prod_q[ant][part] <= ProdWidth'(s1_value_q[ant][part]) * ProdWidth'(InvSqrt2);
+          s2_prod_q[ant][part] <= ProductWidth'(s1_value_q[ant][part]) * ProductWidth'(InvSqrt2);
         end else begin
-          s2_prod_q[ant][part] <= ProdWidth'(s1_value_q[ant][part]) <<< 15;
+          s2_prod_q[ant][part] <= ProductWidth'(s1_value_q[ant][part]) <<< 15;
         end
       end
     end
@@ -179,9 +179,9 @@ module pcn_chest_ls
       for (int part = 0; part < 2; part++) begin
         // verilator lint_off UNUSEDSIGNAL
         // A training bin fits 19 bits after the 1/sqrt(2) step
-        logic signed [ProdWidth-1:0] rounded;
+        logic signed [ProductWidth-1:0] rounded;
         // verilator lint_on UNUSEDSIGNAL
-        rounded = (s2_prod_q[ant][part] + ProdWidth'(1 << 14)) >>> 15;
+        rounded = (s2_prod_q[ant][part] + ProductWidth'(1 << 14)) >>> 15;
         if (!mask_q[ant]) begin
           s3_twice_q[ant][part] <= '0;
         end else if (s2_positive_q) begin

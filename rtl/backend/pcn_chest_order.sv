@@ -40,6 +40,7 @@ module pcn_chest_order
   localparam logic [CountWidth-1:0] PilotLast = CountWidth'(NumInnerPilots - 1);
   localparam logic [CountWidth-1:0] InnerLast = CountWidth'(NumInner - 1);
   localparam logic [CountWidth-1:0] InnerNegative = CountWidth'(NumInner / 2);
+  localparam logic [PointWidth-1:0] FirstPilotPoint = PointWidth'(2);
 
   segment_e                     segment_q;
   logic        [CountWidth-1:0] count_q;
@@ -62,7 +63,6 @@ module pcn_chest_order
   logic        [          63:0] pilot_bits;
 
   assign pilot_bits = 64'(pcn_chest_tables::PilotBits);
-
 
   assign negative_first = (segment_q == SEG_FIRST) ? order_q : !order_q;
 
@@ -100,18 +100,18 @@ module pcn_chest_order
           2'd2:    freq = FreqWidth'(pcn_chest_tables::InnerFreq[11]);
           default: freq = FreqWidth'(pcn_chest_tables::InnerFreq[12]);
         endcase
-        next_job.point = (count_q[1:0] < 2'd2) ? PointWidth'(count_q[1:0])
-                                               : PointWidth'(count_q[1:0]) + PointWidth'(9);
+        next_job.point = PointWidth'(count_q[1:0]) +
+                         ((count_q[1:0] < 2'd2) ? '0 : PointWidth'(NumInnerPilots));
       end
       SEG_PILOT: begin
         next_valid = 1'b1;
         next_job.kind = JOB_PILOT;
         segment_done = (count_q == PilotLast);
-        pilot_step = FreqWidth'(count_q) << 4;
+        pilot_step = FreqWidth'(count_q) << $clog2(PilotSpacing);
         freq           = (count_q < CountWidth'(4))
                        ? FreqWidth'(pcn_chest_tables::InnerFreq[2]) + pilot_step
                        : FreqWidth'(pcn_chest_tables::InnerFreq[6]) + pilot_step - FreqWidth'(64);
-        next_job.point = PointWidth'(count_q) + PointWidth'(2);
+        next_job.point = PointWidth'(count_q) + FirstPilotPoint;
       end
       // The last pilot may still wait in the output register
       SEG_BARRIER: begin
@@ -121,8 +121,8 @@ module pcn_chest_order
         next_valid = 1'b1;
         next_job.kind = (mode_q == MODE_DATA) ? JOB_INNER : JOB_ZERO;
         segment_done = (count_q == InnerLast);
-        freq            = (count_q < InnerNegative) ? FreqWidth'(count_q) - FreqWidth'(71)
-                                                    : FreqWidth'(count_q) - FreqWidth'(70);
+        freq = FreqWidth'(count_q) - FreqWidth'(InnerNegative) +
+               FreqWidth'(count_q >= InnerNegative);
         next_job.target = TargetWidth'(count_q);
       end
       default: ;
@@ -134,7 +134,7 @@ module pcn_chest_order
     next_job.freq = freq;
     next_job.bin = BinWidth'(freq) + eps_q;
     next_job.addr = train_addr(freq);
-    next_job.pilot = (used[3:0] == 4'd8) && !is_training(next_job.kind);
+    next_job.pilot = (used[3:0] == 4'(PilotOffset)) && !is_training(next_job.kind);
     next_job.pilot_sign = next_job.pilot && pilot_bits[pilot_index];
     next_job.first = (segment_q == SEG_FIRST) && (count_q == '0) && (mode_q != MODE_TRAIN);
     next_job.final_bin = (segment_q == SEG_INNER) && segment_done;

@@ -17,10 +17,11 @@ module pcn_chest_rotate
 );
 
   localparam int TableBits = 10;
-  localparam int Frac = 15;
-  localparam int ProdWidth = 2 * SampleWidth;
-  localparam int SumWidth = ProdWidth + 1;
+  localparam int Fraction = 15;
+  localparam int ProductWidth = 2 * SampleWidth;
+  localparam int SumWidth = ProductWidth + 1;
   localparam int RoundBits = AngleWidth - TableBits;
+  localparam logic [TableBits-2:0] QuarterSteps = (TableBits - 1)'(1 << (TableBits - 2));
 
   // ---------------------------------------------------------------------------
   // Cosine and sine
@@ -37,7 +38,7 @@ module pcn_chest_rotate
   assign quadrant = step[TableBits-1-:2];
   assign fine     = step[TableBits-3:0];
   assign rise     = $signed(pcn_chest_tables::quarter_sine({1'b0, fine}));
-  assign fall     = $signed(pcn_chest_tables::quarter_sine(9'd256 - {1'b0, fine}));
+  assign fall     = $signed(pcn_chest_tables::quarter_sine(QuarterSteps - {1'b0, fine}));
 
   always_comb begin
     unique case (quadrant)
@@ -73,10 +74,10 @@ module pcn_chest_rotate
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  logic signed [ProdWidth-1:0] re_cos_q;
-  logic signed [ProdWidth-1:0] im_sin_q;
-  logic signed [ProdWidth-1:0] re_sin_q;
-  logic signed [ProdWidth-1:0] im_cos_q;
+  logic signed [ProductWidth-1:0] re_cos_q;
+  logic signed [ProductWidth-1:0] im_sin_q;
+  logic signed [ProductWidth-1:0] re_sin_q;
+  logic signed [ProductWidth-1:0] im_cos_q;
 
   always_ff @(posedge clk_i) begin
     re_cos_q <= value_q.re * cosine_q;
@@ -88,15 +89,17 @@ module pcn_chest_rotate
   // ---------------------------------------------------------------------------
   // Round and saturate
   // ---------------------------------------------------------------------------
-  localparam logic signed [SumWidth-1:0] Half = SumWidth'(1) <<< (Frac - 1);
+  localparam logic signed [SampleWidth-1:0] SampleMax = {1'b0, {(SampleWidth - 1) {1'b1}}};
+  localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
+  localparam logic signed [SumWidth-1:0] Half = SumWidth'(1) <<< (Fraction - 1);
 
   function automatic logic signed [SampleWidth-1:0] saturate(logic signed [SumWidth-1:0] sum);
     logic signed [SumWidth-1:0] scaled;
-    scaled = (sum + Half) >>> Frac;
-    if (scaled > SumWidth'(32767)) begin
-      return SampleWidth'(32767);
-    end else if (scaled < -SumWidth'(32768)) begin
-      return SampleWidth'(-32768);
+    scaled = (sum + Half) >>> Fraction;
+    if (scaled > SumWidth'(SampleMax)) begin
+      return SampleMax;
+    end else if (scaled < SumWidth'(SampleMin)) begin
+      return SampleMin;
     end
     return SampleWidth'(scaled);
   endfunction

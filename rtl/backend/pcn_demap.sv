@@ -5,17 +5,17 @@
 module pcn_demap
   import pcn_pkg::*;
 #(
-  parameter type req_t = pcn_eq_rsp_t,
-  parameter type rsp_t = pcn_llr_beat_t
+    parameter type req_t = pcn_eq_rsp_t,
+    parameter type rsp_t = pcn_llr_beat_t
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic in_valid_i,
-  input  req_t in_i,
-  output logic in_ready_o,
-  output logic out_valid_o,
-  output rsp_t out_o,
-  input  logic out_ready_i
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic in_valid_i,
+    input  req_t in_i,
+    output logic in_ready_o,
+    output logic out_valid_o,
+    output rsp_t out_o,
+    input  logic out_ready_i
 );
 
   // ---------------------------------------------------------------------------
@@ -23,21 +23,24 @@ module pcn_demap
   // ---------------------------------------------------------------------------
   localparam int Lanes = 8;
   localparam int MetricWidth = SampleWidth + 1;
-  localparam int FracBits = 8;
+  localparam int FractionBits = 8;
   localparam int WeightWidth = 8;
+  localparam int WeightFraction = 4;
   localparam int ScaleWidth = 8;
+  localparam int ScaleFraction = 5;
   localparam int FactorWidth = WeightWidth + ScaleWidth;
-  localparam int ProdWidth = MetricWidth + FactorWidth + 1;
-  localparam int LlrShift = 17;
+  localparam int ProductWidth = MetricWidth + FactorWidth + 1;
+  localparam int LlrShift = FractionBits + WeightFraction + ScaleFraction;
   localparam int LlrMax = 2 ** (LlrWidth - 1) - 1;
   localparam int StepWidth = 2;
   localparam int BitsWidth = 3;
   localparam int CountWidth = 4;
   localparam int GroupLanes = 2 * Lanes;
   localparam int LaneIndexWidth = $clog2(Lanes);
+  localparam logic [NsymWidth-1:0] FirstDataIndex = NsymWidth'(1);
 
   typedef logic signed [MetricWidth-1:0] metric_t;
-  typedef logic signed [ProdWidth-1:0] prod_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [LlrWidth-1:0] llr_t;
 
   typedef struct packed {
@@ -81,7 +84,7 @@ module pcn_demap
   always_comb begin
     in_flags.first     = in_i.first;
     in_flags.final_bin = in_i.final_bin;
-    in_flags.job_first = in_i.desc.index == NsymWidth'(1);
+    in_flags.job_first = in_i.desc.index == FirstDataIndex;
     in_flags.job_last  = in_i.desc.last;
     in_flags.order     = in_i.order;
     in_flags.lost      = in_i.desc.lost;
@@ -93,7 +96,7 @@ module pcn_demap
     metric_t magnitude;
     metric_t offset;
     magnitude = metric[MetricWidth-1] ? -metric : metric;
-    offset    = metric_t'(1) <<< (FracBits + int'(bits) - int'(step) - 1);
+    offset    = metric_t'(1) <<< (FractionBits + int'(bits) - int'(step) - 1);
     return magnitude - offset;
   endfunction
 
@@ -112,7 +115,7 @@ module pcn_demap
     end
   end
 
-  // A lost symbol loads zero metrics and a zero factor, so its LLRs are zero
+  // A lost symbol loads zero metrics and a zero factor, so its LLRs are zero.
   always_ff @(posedge clk_i) begin
     if (advance) begin
       if (accept) begin
@@ -131,13 +134,13 @@ module pcn_demap
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  logic                   mul_valid_q;
-  logic   [StepWidth-1:0] mul_step_q;
-  logic   [BitsWidth-1:0] mul_bits_q;
-  logic                   mul_last_q;
-  flags_t                 mul_flags_q;
-  prod_t                  mul_i_q;
-  prod_t                  mul_q_q;
+  logic                     mul_valid_q;
+  logic     [StepWidth-1:0] mul_step_q;
+  logic     [BitsWidth-1:0] mul_bits_q;
+  logic                     mul_last_q;
+  flags_t                   mul_flags_q;
+  product_t                 mul_i_q;
+  product_t                 mul_q_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,14 +164,14 @@ module pcn_demap
   // ---------------------------------------------------------------------------
   // Round half away from zero and saturate
   // ---------------------------------------------------------------------------
-  function automatic llr_t round_llr(prod_t value);
-    prod_t magnitude;
-    prod_t rounded;
-    llr_t  limited;
-    magnitude = value[ProdWidth-1] ? -value : value;
-    rounded   = (magnitude + (prod_t'(1) <<< (LlrShift - 1))) >>> LlrShift;
-    limited   = (rounded > prod_t'(LlrMax)) ? llr_t'(LlrMax) : rounded[LlrWidth-1:0];
-    return value[ProdWidth-1] ? -limited : limited;
+  function automatic llr_t round_llr(product_t value);
+    product_t magnitude;
+    product_t rounded;
+    llr_t     limited;
+    magnitude = value[ProductWidth-1] ? -value : value;
+    rounded   = (magnitude + (product_t'(1) <<< (LlrShift - 1))) >>> LlrShift;
+    limited   = (rounded > product_t'(LlrMax)) ? llr_t'(LlrMax) : rounded[LlrWidth-1:0];
+    return value[ProductWidth-1] ? -limited : limited;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -201,8 +204,8 @@ module pcn_demap
   // ---------------------------------------------------------------------------
   // Beat packing
   // ---------------------------------------------------------------------------
-  llr_t [     Lanes-1:0] pend_q;
-  logic [CountWidth-1:0] pend_count_q;
+  llr_t [     Lanes-1:0] pending_q;
+  logic [CountWidth-1:0] pending_count_q;
   logic                  sym_first_pending_q;
   llr_t [GroupLanes-1:0] combined;
   logic [  CountWidth:0] total;
@@ -210,14 +213,14 @@ module pcn_demap
   rsp_t                  beat;
   rsp_t                  out_q;
 
-  assign total = {1'b0, pend_count_q} + {1'b0, group_size_q};
+  assign total = {1'b0, pending_count_q} + {1'b0, group_size_q};
 
   always_comb begin
     for (int lane = 0; lane < GroupLanes; lane++) begin
-      if (lane < int'(pend_count_q)) begin
-        combined[lane] = pend_q[lane];
+      if (lane < int'(pending_count_q)) begin
+        combined[lane] = pending_q[lane];
       end else if (lane < int'(total)) begin
-        combined[lane] = group_q[LaneIndexWidth'(unsigned'(lane)-32'(pend_count_q))];
+        combined[lane] = group_q[LaneIndexWidth'(unsigned'(lane)-32'(pending_count_q))];
       end else begin
         combined[lane] = '0;
       end
@@ -241,15 +244,15 @@ module pcn_demap
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_count_q        <= '0;
+      pending_count_q     <= '0;
       sym_first_pending_q <= 1'b0;
     end else if (advance && group_valid_q) begin
       if (group_flags_q.final_bin) begin
-        pend_count_q <= '0;
+        pending_count_q <= '0;
       end else if (emit) begin
-        pend_count_q <= CountWidth'(total - (CountWidth + 1)'(Lanes));
+        pending_count_q <= CountWidth'(total - (CountWidth + 1)'(Lanes));
       end else begin
-        pend_count_q <= CountWidth'(total);
+        pending_count_q <= CountWidth'(total);
       end
       sym_first_pending_q <= !emit && (sym_first_pending_q || group_flags_q.first);
     end
@@ -257,7 +260,7 @@ module pcn_demap
 
   always_ff @(posedge clk_i) begin
     if (advance && group_valid_q) begin
-      pend_q <= emit ? combined[GroupLanes-1:Lanes] : combined[Lanes-1:0];
+      pending_q <= emit ? combined[GroupLanes-1:Lanes] : combined[Lanes-1:0];
     end
   end
 
@@ -285,23 +288,23 @@ module pcn_demap
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_in_stable :
+  in_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_valid_i && !in_ready_o |=> in_valid_i && $stable(
       in_i
   ))
   else $error("demapper input changed before it was accepted");
 
-  a_out_stable :
+  out_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_o
   ))
   else $error("beat changed before it was taken");
 
-  // 824 subcarriers fill whole beats for every modulation, so the last
-  // subcarrier of a symbol always fits the beat it closes
-  a_final_fits :
+  // The first 824 subcarriers fill whole beats for every modulation, so the
+  // last subcarrier of a symbol always fits the beat it closes.
+  final_fits_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     group_valid_q && group_flags_q.final_bin |-> total <= (CountWidth + 1)'(Lanes))
   else $error("symbol end spills over two beats");

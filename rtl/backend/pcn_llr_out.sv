@@ -5,26 +5,27 @@
 module pcn_llr_out
   import pcn_pkg::*;
 #(
-  parameter type req_t = pcn_llr_beat_t,
-  parameter type rsp_t = pcn_job_done_t,
-  localparam int DataWidth = 64,
-  localparam int KeepWidth = DataWidth / 8
+    parameter type req_t = pcn_llr_beat_t,
+    parameter type rsp_t = pcn_job_done_t,
+    localparam int DataWidth = 64,
+    localparam int LaneWidth = 8,
+    localparam int KeepWidth = DataWidth / LaneWidth
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  sleep_i,
-  input  logic                  in_valid_i,
-  input  req_t                  in_i,
-  output logic                  in_ready_o,
-  output logic                  m_axis_tvalid_o,
-  input  logic                  m_axis_tready_i,
-  output logic [ DataWidth-1:0] m_axis_tdata_o,
-  output logic [ KeepWidth-1:0] m_axis_tkeep_o,
-  output logic                  m_axis_tlast_o,
-  output logic [TuserWidth-1:0] m_axis_tuser_o,
-  output logic                  job_done_valid_o,
-  output rsp_t                  job_done_o,
-  output logic                  empty_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  sleep_i,
+    input  logic                  in_valid_i,
+    input  req_t                  in_i,
+    output logic                  in_ready_o,
+    output logic                  m_axis_tvalid_o,
+    input  logic                  m_axis_tready_i,
+    output logic [ DataWidth-1:0] m_axis_tdata_o,
+    output logic [ KeepWidth-1:0] m_axis_tkeep_o,
+    output logic                  m_axis_tlast_o,
+    output logic [TuserWidth-1:0] m_axis_tuser_o,
+    output logic                  job_done_valid_o,
+    output rsp_t                  job_done_o,
+    output logic                  empty_o
 );
 
   // ---------------------------------------------------------------------------
@@ -38,21 +39,20 @@ module pcn_llr_out
   localparam int OutDepth = 4;
   localparam int OutPtrWidth = $clog2(OutDepth);
   localparam int OutCountWidth = OutPtrWidth + 1;
-  localparam int SmallCount = 2;
-  localparam int LaneWidth = DataWidth / KeepWidth;
+  localparam int InCountWidth = $clog2(InDepth + 1);
 
   // ---------------------------------------------------------------------------
   // Input queue
   // ---------------------------------------------------------------------------
-  req_t                  in_mem     [InDepth];
-  logic                  in_wr_q;
-  logic                  in_rd_q;
-  logic [SmallCount-1:0] in_count_q;
-  logic                  in_push;
-  logic                  in_pop;
-  req_t                  in_head;
+  req_t                    in_mem     [InDepth];
+  logic                    in_wr_q;
+  logic                    in_rd_q;
+  logic [InCountWidth-1:0] in_count_q;
+  logic                    in_push;
+  logic                    in_pop;
+  req_t                    in_head;
 
-  assign in_ready_o = in_count_q < SmallCount'(InDepth);
+  assign in_ready_o = in_count_q < InCountWidth'(InDepth);
   assign in_push    = in_valid_i && in_ready_o;
   assign in_head    = in_mem[in_rd_q];
 
@@ -70,7 +70,7 @@ module pcn_llr_out
     end else begin
       in_wr_q    <= in_wr_q ^ in_push;
       in_rd_q    <= in_rd_q ^ in_pop;
-      in_count_q <= in_count_q + SmallCount'(in_push) - SmallCount'(in_pop);
+      in_count_q <= in_count_q + InCountWidth'(in_push) - InCountWidth'(in_pop);
     end
   end
 
@@ -96,7 +96,8 @@ module pcn_llr_out
   assign ram_empty = ram_count_q == '0;
   assign ram_full = ram_count_q == RamCountWidth'(RamDepth);
 
-  assign bypass = in_avail && ram_empty && !read_pending_q && (out_count_q < OutCountWidth'(OutDepth));
+  assign bypass = in_avail && ram_empty && !read_pending_q &&
+      (out_count_q < OutCountWidth'(OutDepth));
   assign ram_write = in_avail && !bypass && !ram_full && !sleep_i;
   assign ram_read  = !ram_write && !ram_empty && !sleep_i &&
       (out_count_q + OutCountWidth'(read_pending_q) < OutCountWidth'(OutDepth));
@@ -130,16 +131,16 @@ module pcn_llr_out
   logic [BeatWidth-1:0] ram_rdata;
 
   pcn_ram_sp #(
-    .Depth(RamDepth),
-    .Width(BeatWidth)
+      .Depth(RamDepth),
+      .Width(BeatWidth)
   ) u_ram (
-    .clk_i   (clk_i),
-    .sleep_i (sleep_i),
-    .enable_i(ram_write || ram_read),
-    .write_i (ram_write),
-    .addr_i  (ram_write ? ram_wr_q : ram_rd_q),
-    .wdata_i (in_head),
-    .rdata_o (ram_rdata)
+      .clk_i   (clk_i),
+      .sleep_i (sleep_i),
+      .enable_i(ram_write || ram_read),
+      .write_i (ram_write),
+      .addr_i  (ram_write ? ram_wr_q : ram_rd_q),
+      .wdata_i (in_head),
+      .rdata_o (ram_rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -225,38 +226,35 @@ module pcn_llr_out
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_axis_stable :
+  logic [DataWidth+KeepWidth+TuserWidth:0] axis_payload;
+
+  assign axis_payload = {m_axis_tdata_o, m_axis_tkeep_o, m_axis_tlast_o, m_axis_tuser_o};
+
+  axis_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o &&
-      $stable(
-      m_axis_tdata_o
-  ) && $stable(
-      m_axis_tkeep_o
-  ) && $stable(
-      m_axis_tlast_o
-  ) && $stable(
-      m_axis_tuser_o
+    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
+      axis_payload
   ))
   else $error("stream payload changed while stalled");
 
-  a_in_bound :
+  in_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_count_q <= SmallCount'(InDepth) && !(in_pop && !in_avail))
+    in_count_q <= InCountWidth'(InDepth) && !(in_pop && !in_avail))
   else $error("input queue over- or underflow");
 
-  a_ram_bound :
+  ram_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(ram_write && ram_full) && !(ram_read && ram_empty) &&
       ram_count_q <= RamCountWidth'(RamDepth))
   else $error("skid RAM over- or underflow");
 
-  a_out_bound :
+  out_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(out_push && !out_pop && out_count_q == OutCountWidth'(OutDepth)) &&
       !(out_pop && out_count_q == '0))
   else $error("output queue overflow");
 
-  a_not_ready_only_full :
+  not_ready_only_full_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !in_ready_o |-> $past(
       ram_full || sleep_i
   ))

@@ -5,27 +5,27 @@
 module pcn_mrc
   import pcn_pkg::*;
 #(
-  parameter type req_t   = pcn_eq_req_t,
-  parameter type rsp_t   = pcn_eq_rsp_t,
-  parameter type pilot_t = pcn_pilot_t
+    parameter type req_t   = pcn_eq_req_t,
+    parameter type rsp_t   = pcn_eq_rsp_t,
+    parameter type pilot_t = pcn_pilot_t
 ) (
-  input  logic   clk_i,
-  input  logic   rst_ni,
-  input  logic   eq_valid_i,
-  input  req_t   eq_i,
-  output logic   eq_ready_o,
-  output logic   data_valid_o,
-  output rsp_t   data_o,
-  input  logic   data_ready_i,
-  output logic   pilot_valid_o,
-  output pilot_t pilot_o
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  logic   eq_valid_i,
+    input  req_t   eq_i,
+    output logic   eq_ready_o,
+    output logic   data_valid_o,
+    output rsp_t   data_o,
+    input  logic   data_ready_i,
+    output logic   pilot_valid_o,
+    output pilot_t pilot_o
 );
 
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int ProdWidth = 2 * SampleWidth;
-  localparam int SumWidth = ProdWidth + 1;
+  localparam int ProductWidth = 2 * SampleWidth;
+  localparam int SumWidth = ProductWidth + 1;
   localparam int ZWidth = SumWidth + 2;
   localparam int RecipWidth = 18;
   localparam int ShiftWidth = 5;
@@ -56,7 +56,7 @@ module pcn_mrc
   localparam logic [ScaleWidth-1:0] ScaleQam64 = 16'd53090;  // sqrt(42), 2^13
   localparam logic [ScaleWidth-1:0] ScaleQam256 = 16'd53405;  // sqrt(170), 2^12
 
-  typedef logic signed [ProdWidth-1:0] prod_t;
+  typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
   typedef logic signed [ZWidth-1:0] z_t;
 
@@ -100,7 +100,7 @@ module pcn_mrc
   logic                         hold_pilot;
   pcn_mcs_e                     hold_mcs;
 
-  assign last_ant   = ant_q == 2'd3;
+  assign last_ant   = ant_q == 2'(NumAnt - 1);
   assign eq_ready_o = (!busy_q || last_ant) && (outstanding_q < CountWidth'(Depth));
   assign accept     = eq_valid_i && eq_ready_o;
 
@@ -140,15 +140,15 @@ module pcn_mrc
   // ---------------------------------------------------------------------------
   // Complex multiply, one antenna per cycle
   // ---------------------------------------------------------------------------
-  pcn_iq_t sel_y;
-  pcn_iq_t sel_h;
-  prod_t   prod_rr;
-  prod_t   prod_ii;
-  prod_t   prod_ri;
-  prod_t   prod_ir;
-  logic    mul_valid_q;
-  logic    mul_first_q;
-  logic    mul_last_q;
+  pcn_iq_t  sel_y;
+  pcn_iq_t  sel_h;
+  product_t prod_rr;
+  product_t prod_ii;
+  product_t prod_ri;
+  product_t prod_ir;
+  logic     mul_valid_q;
+  logic     mul_first_q;
+  logic     mul_last_q;
 
   always_comb begin
     sel_y = hold_y[ant_q];
@@ -252,18 +252,18 @@ module pcn_mrc
   end
 
   pcn_recip #(
-    .user_t(recip_user_t)
+      .user_t(recip_user_t)
   ) u_recip (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (z_valid_q),
-    .in_value_i (csi_cap),
-    .in_user_i  (recip_in_user),
-    .out_valid_o(recip_out_valid),
-    .out_recip_o(recip_out),
-    .out_shift_o(recip_shift),
-    .out_zero_o (recip_zero),
-    .out_user_o (recip_out_user)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (z_valid_q),
+      .in_value_i (csi_cap),
+      .in_user_i  (recip_in_user),
+      .out_valid_o(recip_out_valid),
+      .out_recip_o(recip_out),
+      .out_shift_o(recip_shift),
+      .out_zero_o (recip_zero),
+      .out_user_o (recip_out_user)
   );
 
   // ---------------------------------------------------------------------------
@@ -610,35 +610,35 @@ module pcn_mrc
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_eq_stable :
+  eq_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     eq_valid_i && !eq_ready_o |=> eq_valid_i && $stable(
       eq_i
   ))
   else $error("equalizer request changed before it was accepted");
 
-  a_data_stable :
+  data_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_valid_o && !data_ready_i |=> data_valid_o && $stable(
       data_o
   ))
   else $error("equalizer response changed before it was taken");
 
-  a_weight_aligned :
+  weight_aligned_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pad_valid_q[PadStages] == valid_r4)
   else $error("weight and value pipelines out of step");
 
-  a_result_overflow :
+  result_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     result_push |-> result_count_q < CountWidth'(Depth) || out_pop)
   else $error("result queue overflow");
 
-  a_outstanding_bound :
+  outstanding_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     outstanding_q <= CountWidth'(Depth) && result_count_q <= outstanding_q)
   else $error("outstanding count out of range");
 
-  a_symbol_count :
+  symbol_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     accept && eq_i.final_bin |->
       data_count + DataCountWidth'(!eq_i.pilot) == DataCountWidth'(NumData) &&

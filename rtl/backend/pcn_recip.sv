@@ -3,21 +3,21 @@
 // =============================================================================
 
 module pcn_recip #(
-  parameter type user_t = logic,
-  localparam int InWidth    = 32,
-  localparam int RecipWidth = 18,
-  localparam int ShiftWidth = 5
+    parameter type user_t = logic,
+    localparam int InWidth    = 32,
+    localparam int RecipWidth = 18,
+    localparam int ShiftWidth = 5
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic                   in_valid_i,
-  input  logic  [   InWidth-1:0] in_value_i,
-  input  user_t                  in_user_i,
-  output logic                   out_valid_o,
-  output logic  [RecipWidth-1:0] out_recip_o,
-  output logic  [ShiftWidth-1:0] out_shift_o,
-  output logic                   out_zero_o,
-  output user_t                  out_user_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   in_valid_i,
+    input  logic  [   InWidth-1:0] in_value_i,
+    input  user_t                  in_user_i,
+    output logic                   out_valid_o,
+    output logic  [RecipWidth-1:0] out_recip_o,
+    output logic  [ShiftWidth-1:0] out_shift_o,
+    output logic                   out_zero_o,
+    output user_t                  out_user_o
 );
 
   // ---------------------------------------------------------------------------
@@ -27,23 +27,23 @@ module pcn_recip #(
   localparam int IndexWidth = 8;
   localparam int SeedEntries = 2 ** IndexWidth;
   localparam int SeedWidth = 12;
-  localparam int MantFrac = 20;
-  localparam int MantWidth = MantFrac + 1;
-  localparam int ProdWidth = MantWidth + SeedWidth;
-  localparam int ProdFrac = MantFrac + SeedWidth;
-  localparam int CorrFrac = 24;
-  localparam int CorrWidth = CorrFrac + 1;
-  localparam int NewtonWidth = SeedWidth + CorrWidth;
-  localparam int NewtonFrac = SeedWidth + CorrFrac;
-  localparam int RoundShift = NewtonFrac - RecipWidth;
-
+  localparam int SeedScale = 2 ** (SeedWidth + IndexWidth + 2);
+  localparam int MantissaFraction = 20;
+  localparam int MantissaWidth = MantissaFraction + 1;
+  localparam int ProductWidth = MantissaWidth + SeedWidth;
+  localparam int ProductFraction = MantissaFraction + SeedWidth;
+  localparam int CorrectionFraction = 24;
+  localparam int CorrectionWidth = CorrectionFraction + 1;
+  localparam int NewtonWidth = SeedWidth + CorrectionWidth;
+  localparam int NewtonFraction = SeedWidth + CorrectionFraction;
+  localparam int RoundShift = NewtonFraction - RecipWidth;
   typedef logic [SeedEntries-1:0][SeedWidth-1:0] seed_table_t;
 
   // Entry i is 2^SeedWidth over the interval midpoint 1 + (2i + 1) / 512, rounded
   function automatic seed_table_t build_seed_table();
     seed_table_t table_value;
     for (int i = 0; i < SeedEntries; i++) begin
-      table_value[i] = SeedWidth'(((2 ** 22) / (2 * i + 513) + 1) / 2);
+      table_value[i] = SeedWidth'((SeedScale / (2 * (i + SeedEntries) + 1) + 1) / 2);
     end
     return table_value;
   endfunction
@@ -74,7 +74,7 @@ module pcn_recip #(
   // Leading one
   // ---------------------------------------------------------------------------
   logic [ShiftWidth-1:0] lead;
-  logic [InWidth-1:0]    value_s1;
+  logic [   InWidth-1:0] value_s1;
   logic [ShiftWidth-1:0] lead_s1;
 
   always_comb begin
@@ -96,43 +96,43 @@ module pcn_recip #(
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
   // Bits below the mantissa width are dropped
-  logic [InWidth-1:0]    normalized;
+  logic [      InWidth-1:0] normalized;
   // verilator lint_on UNUSEDSIGNAL
-  logic [MantWidth-1:0]  mant_s2;
-  logic [ShiftWidth-1:0] lead_s2;
+  logic [MantissaWidth-1:0] mantissa_s2;
+  logic [   ShiftWidth-1:0] lead_s2;
 
   assign normalized = value_s1 << (ShiftWidth'(InWidth - 1) - lead_s1);
 
   always_ff @(posedge clk_i) begin
-    mant_s2 <= normalized[InWidth-1-:MantWidth];
+    mantissa_s2 <= normalized[InWidth-1-:MantissaWidth];
     lead_s2 <= lead_s1;
   end
 
   // ---------------------------------------------------------------------------
   // Seed lookup
   // ---------------------------------------------------------------------------
-  logic [IndexWidth-1:0] seed_index;
-  logic [ SeedWidth-1:0] seed_s3;
-  logic [ MantWidth-1:0] mant_s3;
-  logic [ShiftWidth-1:0] lead_s3;
+  logic [   IndexWidth-1:0] seed_index;
+  logic [    SeedWidth-1:0] seed_s3;
+  logic [MantissaWidth-1:0] mantissa_s3;
+  logic [   ShiftWidth-1:0] lead_s3;
 
-  assign seed_index = mant_s2[MantFrac-1-:IndexWidth];
+  assign seed_index = mantissa_s2[MantissaFraction-1-:IndexWidth];
 
   always_ff @(posedge clk_i) begin
     seed_s3 <= SeedTable[seed_index];
-    mant_s3 <= mant_s2;
+    mantissa_s3 <= mantissa_s2;
     lead_s3 <= lead_s2;
   end
 
   // ---------------------------------------------------------------------------
   // Newton step, m x r0
   // ---------------------------------------------------------------------------
-  logic [ ProdWidth-1:0] product_s4;
-  logic [ SeedWidth-1:0] seed_s4;
-  logic [ShiftWidth-1:0] lead_s4;
+  logic [ProductWidth-1:0] product_s4;
+  logic [   SeedWidth-1:0] seed_s4;
+  logic [  ShiftWidth-1:0] lead_s4;
 
   always_ff @(posedge clk_i) begin
-    product_s4 <= mant_s3 * seed_s3;
+    product_s4 <= mantissa_s3 * seed_s3;
     seed_s4    <= seed_s3;
     lead_s4    <= lead_s3;
   end
@@ -140,20 +140,20 @@ module pcn_recip #(
   // ---------------------------------------------------------------------------
   // Newton step, 2 - m x r0
   // ---------------------------------------------------------------------------
-  localparam logic [ProdWidth:0] Two = (ProdWidth + 1)'(2) << ProdFrac;
+  localparam logic [ProductWidth:0] Two = (ProductWidth + 1)'(2) << ProductFraction;
 
   // verilator lint_off UNUSEDSIGNAL
   // The correction is within 2^-8 of one, so its top bit and low bits are dropped
-  logic [ProdWidth:0]    correction_full;
+  logic [     ProductWidth:0] correction_full;
   // verilator lint_on UNUSEDSIGNAL
-  logic [CorrWidth-1:0]  correction_s5;
-  logic [SeedWidth-1:0]  seed_s5;
-  logic [ShiftWidth-1:0] lead_s5;
+  logic [CorrectionWidth-1:0] correction_s5;
+  logic [      SeedWidth-1:0] seed_s5;
+  logic [     ShiftWidth-1:0] lead_s5;
 
   assign correction_full = Two - {1'b0, product_s4};
 
   always_ff @(posedge clk_i) begin
-    correction_s5 <= correction_full[ProdFrac-CorrFrac+:CorrWidth];
+    correction_s5 <= correction_full[ProductFraction-CorrectionFraction+:CorrectionWidth];
     seed_s5       <= seed_s4;
     lead_s5       <= lead_s4;
   end
@@ -196,7 +196,7 @@ module pcn_recip #(
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   // The Newton result never exceeds 1 / m, so the mantissa stays below one
-  a_recip_range :
+  recip_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     out_valid_o && !out_zero_o |-> out_recip_o[RecipWidth-1])
   else $error("reciprocal mantissa below one half");

@@ -22,21 +22,35 @@ module pcn_track
     output slope_t slope_o
 );
 
-  localparam int CountWidth = 6;
-  localparam int CpeWidth = SampleWidth + 6;
-  localparam int ProdWidth = 2 * SampleWidth + 1;
-  localparam int PairWidth = ProdWidth + 6;
+  localparam int CountWidth = $clog2(NumPilots + 1);
+  localparam int CpeWidth = SampleWidth + CountWidth;
+  localparam int ProductWidth = 2 * SampleWidth + 1;
+  localparam int PairWidth = ProductWidth + CountWidth;
+  localparam int ShiftWidth = $clog2(PairWidth);
   localparam int CordicWidth = 20;
-  localparam int CordicIter = 16;
+  localparam int CordicIterations = 16;
   localparam int FitBits = CordicWidth - 2;
   localparam int FreqGain = 52429;
+  localparam int FreqGainWidth = 18;
+  localparam int FreqProductWidth = AngleWidth + FreqGainWidth;
   localparam int FreqShift = 10;
+  localparam int GainShiftWidth = 4;
+  localparam int AngleToPhase = PhaseWidth - AngleWidth;
   // Eight bits below the measured slope keep the integrator's small
   // per-symbol steps (sampling-clock drift) from truncating to zero.
   localparam int SlopeExtra = 8;
   localparam int SlopeIntWidth = 32;
+  localparam logic signed [SlopeIntWidth-1:0] SlopeHalf = SlopeIntWidth'(1 << (SlopeExtra - 1));
   localparam int PilotSpan = PilotSpacing;
   localparam logic [CountWidth-1:0] LastPilot = CountWidth'(NumPilots - 1);
+
+  // Symbols between a measurement and the window that takes its update
+  localparam logic [NsymWidth-1:0] NcoLead = NsymWidth'(3);
+  localparam logic [NsymWidth-1:0] SlopeLead = NsymWidth'(2);
+  localparam logic [NsymWidth-1:0] FirstDataIndex = NsymWidth'(1);
+
+  localparam logic signed [SampleWidth-1:0] SampleMax = {1'b0, {(SampleWidth - 1) {1'b1}}};
+  localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Stage 1: pilot times its polarity
@@ -50,7 +64,7 @@ module pcn_track
   pcn_sym_desc_t                  p1_desc_q;
 
   function automatic logic signed [SampleWidth-1:0] negate(logic signed [SampleWidth-1:0] value);
-    return (value == SampleWidth'(-32768)) ? SampleWidth'(32767) : -value;
+    return (value == SampleMin) ? SampleMax : -value;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,8 +91,8 @@ module pcn_track
   always_ff @(posedge clk_i) begin
     if (pilot_valid_i) begin
       p1_outer_q <= (pilot_i.freq >= OuterLow) || (pilot_i.freq <= -OuterLow);
-      p1_freq_q <= pilot_i.freq;
-      p1_desc_q <= pilot_i.desc;
+      p1_freq_q  <= pilot_i.freq;
+      p1_desc_q  <= pilot_i.desc;
       if (pilot_i.pilot_sign) begin
         p1_value_q.re <= negate(pilot_i.value.re);
         p1_value_q.im <= negate(pilot_i.value.im);
@@ -91,22 +105,22 @@ module pcn_track
   // ---------------------------------------------------------------------------
   // Stage 2: products with the pilot one spacing below
   // ---------------------------------------------------------------------------
-  logic                          prev_valid_q;
-  logic                          prev_outer_q;
-  logic                          p2_outer_q;
-  pcn_iq_t                       prev_value_q;
-  logic signed   [FreqWidth-1:0] prev_freq_q;
+  logic                             prev_valid_q;
+  logic                             prev_outer_q;
+  logic                             p2_outer_q;
+  pcn_iq_t                          prev_value_q;
+  logic signed   [   FreqWidth-1:0] prev_freq_q;
 
-  logic                          p2_valid_q;
-  logic                          p2_last_q;
-  logic                          p2_first_q;
-  logic                          p2_pair_q;
-  pcn_iq_t                       p2_value_q;
-  logic signed   [ProdWidth-1:0] p2_rr_q;
-  logic signed   [ProdWidth-1:0] p2_ii_q;
-  logic signed   [ProdWidth-1:0] p2_ir_q;
-  logic signed   [ProdWidth-1:0] p2_ri_q;
-  pcn_sym_desc_t                 p2_desc_q;
+  logic                             p2_valid_q;
+  logic                             p2_last_q;
+  logic                             p2_first_q;
+  logic                             p2_pair_q;
+  pcn_iq_t                          p2_value_q;
+  logic signed   [ProductWidth-1:0] p2_rr_q;
+  logic signed   [ProductWidth-1:0] p2_ii_q;
+  logic signed   [ProductWidth-1:0] p2_ir_q;
+  logic signed   [ProductWidth-1:0] p2_ri_q;
+  pcn_sym_desc_t                    p2_desc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,10 +149,10 @@ module pcn_track
       p2_outer_q   <= p1_outer_q;
       p2_value_q   <= p1_value_q;
       p2_desc_q    <= p1_desc_q;
-      p2_rr_q      <= ProdWidth'(p1_value_q.re * prev_value_q.re);
-      p2_ii_q      <= ProdWidth'(p1_value_q.im * prev_value_q.im);
-      p2_ir_q      <= ProdWidth'(p1_value_q.im * prev_value_q.re);
-      p2_ri_q      <= ProdWidth'(p1_value_q.re * prev_value_q.im);
+      p2_rr_q      <= ProductWidth'(p1_value_q.re * prev_value_q.re);
+      p2_ii_q      <= ProductWidth'(p1_value_q.im * prev_value_q.im);
+      p2_ir_q      <= ProductWidth'(p1_value_q.im * prev_value_q.re);
+      p2_ri_q      <= ProductWidth'(p1_value_q.re * prev_value_q.im);
     end
   end
 
@@ -211,13 +225,13 @@ module pcn_track
     return value[PairWidth-1] ? PairWidth'(-value) : PairWidth'(value);
   endfunction
 
-  logic                        norm_valid_q;
-  logic signed [PairWidth-1:0] norm_cpe_re_q;
-  logic signed [PairWidth-1:0] norm_cpe_im_q;
-  logic signed [PairWidth-1:0] norm_pair_re_q;
-  logic signed [PairWidth-1:0] norm_pair_im_q;
-  logic        [          5:0] cpe_shift_q;
-  logic        [          5:0] pair_shift_q;
+  logic                         norm_valid_q;
+  logic signed [ PairWidth-1:0] norm_cpe_re_q;
+  logic signed [ PairWidth-1:0] norm_cpe_im_q;
+  logic signed [ PairWidth-1:0] norm_pair_re_q;
+  logic signed [ PairWidth-1:0] norm_pair_im_q;
+  logic        [ShiftWidth-1:0] cpe_shift_q;
+  logic        [ShiftWidth-1:0] pair_shift_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -233,8 +247,8 @@ module pcn_track
       int pair_top;
       cpe_top  = top_bit(magnitude(PairWidth'(cpe_re_q)) | magnitude(PairWidth'(cpe_im_q)));
       pair_top = top_bit(magnitude(pair_re_q) | magnitude(pair_im_q));
-      cpe_shift_q    <= (cpe_top > FitBits - 1) ? 6'(cpe_top - (FitBits - 1)) : '0;
-      pair_shift_q   <= (pair_top > FitBits - 1) ? 6'(pair_top - (FitBits - 1)) : '0;
+      cpe_shift_q    <= (cpe_top > FitBits - 1) ? ShiftWidth'(cpe_top - (FitBits - 1)) : '0;
+      pair_shift_q   <= (pair_top > FitBits - 1) ? ShiftWidth'(pair_top - (FitBits - 1)) : '0;
       norm_cpe_re_q  <= PairWidth'(cpe_re_q);
       norm_cpe_im_q  <= PairWidth'(cpe_im_q);
       norm_pair_re_q <= pair_re_q;
@@ -272,7 +286,7 @@ module pcn_track
   // Vectoring mode, only the angle is used
   pcn_cordic #(
       .Width     (CordicWidth),
-      .Iterations(CordicIter),
+      .Iterations(CordicIterations),
       .Vectoring (1'b1)
   ) u_cordic (
       .clk_i      (clk_i),
@@ -309,22 +323,22 @@ module pcn_track
   // ---------------------------------------------------------------------------
   // Loop filter
   // ---------------------------------------------------------------------------
-  // Phase in 2^-16 turns per symbol, measured slope in 2^-20 turns per
-  // subcarrier, slope state in 2^-28
-  // (the pair angle spans 16 subcarriers). Frequency is kept per sample,
-  // so Ki x theta / 1280 becomes theta x 52429 / 2^10 in 2^-32 turns.
-  logic                              loop_valid_q;
-  logic signed   [   AngleWidth-1:0] loop_theta_q;
-  logic signed   [   AngleWidth-1:0] loop_alpha_q;
-  logic signed   [  AngleWidth+17:0] freq_prod_q;
+  // Phase is in 2^-16 turns per symbol. The measured slope is in 2^-20 turns
+  // per subcarrier, because the pair angle spans 16 subcarriers, and the slope
+  // state is in 2^-28. Frequency is kept per sample, so Ki x theta / 1280
+  // becomes theta x 52429 / 2^10 in 2^-32 turns.
+  logic                                 loop_valid_q;
+  logic signed   [      AngleWidth-1:0] loop_theta_q;
+  logic signed   [      AngleWidth-1:0] loop_alpha_q;
+  logic signed   [FreqProductWidth-1:0] freq_prod_q;
   // verilator lint_off UNUSEDSIGNAL
   // Pilots come from data symbols only, so kind and last are not read
-  pcn_sym_desc_t                     loop_desc_q;
+  pcn_sym_desc_t                        loop_desc_q;
   // verilator lint_on UNUSEDSIGNAL
 
-  logic signed   [   PhaseWidth-1:0] freq_q;
-  logic signed   [SlopeIntWidth-1:0] slope_int_q;
-  logic          [     TagWidth-1:0] tag_q;
+  logic signed   [      PhaseWidth-1:0] freq_q;
+  logic signed   [   SlopeIntWidth-1:0] slope_int_q;
+  logic          [        TagWidth-1:0] tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,58 +352,62 @@ module pcn_track
     if (angle_ready) begin
       loop_theta_q <= theta_q;
       loop_alpha_q <= $signed(cordic_angle);
-      freq_prod_q  <= (AngleWidth + 18)'(theta_q) * (AngleWidth + 18)'(FreqGain);
+      freq_prod_q  <= FreqProductWidth'(theta_q) * FreqProductWidth'(FreqGain);
       loop_desc_q  <= done_desc_q;
     end
   end
 
-  logic                            restart;
-  logic                            hold;
-  logic        [              3:0] kp;
-  logic        [              3:0] ki;
-  logic signed [   PhaseWidth-1:0] freq_base;
-  logic signed [   PhaseWidth-1:0] freq_next;
-  logic signed [   PhaseWidth-1:0] phase_step;
-  logic signed [SlopeIntWidth-1:0] alpha_wide;
-  logic signed [SlopeIntWidth-1:0] slope_base;
-  logic signed [SlopeIntWidth-1:0] slope_next;
-  logic signed [SlopeIntWidth-1:0] slope_step;
-  logic signed [SlopeIntWidth-1:0] slope_rounded;
-  logic signed [SlopeIntWidth-1:0] slope_total_q;
-  logic signed [SlopeIntWidth-1:0] slope_total_base;
-  logic signed [SlopeIntWidth-1:0] slope_total_next;
-  logic signed [SlopeIntWidth-1:0] slope_sent_q;
-  logic signed [SlopeIntWidth-1:0] slope_sent_base;
-  logic signed [SlopeIntWidth-1:0] slope_sent_next;
+  logic                             restart;
+  logic                             hold;
+  logic        [GainShiftWidth-1:0] kp;
+  logic        [GainShiftWidth-1:0] ki;
+  logic signed [    PhaseWidth-1:0] freq_base;
+  logic signed [    PhaseWidth-1:0] freq_next;
+  logic signed [    PhaseWidth-1:0] phase_step;
+  logic signed [ SlopeIntWidth-1:0] alpha_wide;
+  logic signed [ SlopeIntWidth-1:0] slope_base;
+  logic signed [ SlopeIntWidth-1:0] slope_next;
+  logic signed [ SlopeIntWidth-1:0] slope_step;
+  logic signed [ SlopeIntWidth-1:0] slope_rounded;
+  logic signed [ SlopeIntWidth-1:0] slope_total_q;
+  logic signed [ SlopeIntWidth-1:0] slope_total_base;
+  logic signed [ SlopeIntWidth-1:0] slope_total_next;
+  logic signed [ SlopeIntWidth-1:0] slope_sent_q;
+  logic signed [ SlopeIntWidth-1:0] slope_sent_base;
+  logic signed [ SlopeIntWidth-1:0] slope_sent_next;
 
-  assign restart       = (loop_desc_q.index == NsymWidth'(1)) || (loop_desc_q.ctx.tag != tag_q);
-  assign hold          = loop_desc_q.lost;
-  assign kp            = loop_desc_q.ctx.loop_kp_shift;
-  assign ki            = loop_desc_q.ctx.loop_ki_shift;
-  assign freq_base     = restart ? '0 : freq_q;
-  assign slope_base    = restart ? '0 : slope_int_q;
-  assign alpha_wide    = SlopeIntWidth'(loop_alpha_q) <<< SlopeExtra;
+  assign restart          = (loop_desc_q.index == FirstDataIndex) || (loop_desc_q.ctx.tag != tag_q);
+  assign hold             = loop_desc_q.lost;
+  assign kp               = loop_desc_q.ctx.loop_kp_shift;
+  assign ki               = loop_desc_q.ctx.loop_ki_shift;
+  assign freq_base        = restart ? '0 : freq_q;
+  assign slope_base       = restart ? '0 : slope_int_q;
+  assign alpha_wide       = SlopeIntWidth'(loop_alpha_q) <<< SlopeExtra;
 
   // The NCO adds its loop terms to the rotation, so a measured residual is
   // fed back with the opposite sign.
-  assign freq_next     = freq_base - PhaseWidth'(freq_prod_q >>> (FreqShift + int'(ki)));
-  assign phase_step    = -((PhaseWidth'(loop_theta_q) <<< 16) >>> kp);
-  assign slope_next    = slope_base + (alpha_wide >>> ki);
-  assign slope_step    = slope_next + (alpha_wide >>> kp);
+  assign freq_next        = freq_base - PhaseWidth'(freq_prod_q >>> (FreqShift + int'(ki)));
+  assign phase_step       = -((PhaseWidth'(loop_theta_q) <<< AngleToPhase) >>> kp);
+  assign slope_next       = slope_base + (alpha_wide >>> ki);
+  assign slope_step       = slope_next + (alpha_wide >>> kp);
+
   // The estimator sums the updates, so each update is the change of the
   // rounded running total. Rounding each step alone would drop the fraction
   // and let a slow drift build up to several LSB before any correction.
   assign slope_total_base = restart ? '0 : slope_total_q;
   assign slope_sent_base  = restart ? '0 : slope_sent_q;
   assign slope_total_next = slope_total_base + slope_step;
-  assign slope_sent_next  = (slope_total_next + SlopeIntWidth'(1 << (SlopeExtra - 1))) >>> SlopeExtra;
+  assign slope_sent_next  = (slope_total_next + SlopeHalf) >>> SlopeExtra;
   assign slope_rounded    = slope_sent_next - slope_sent_base;
 
+  localparam logic signed [AngleWidth-1:0] AngleMax = {1'b0, {(AngleWidth - 1) {1'b1}}};
+  localparam logic signed [AngleWidth-1:0] AngleMin = {1'b1, {(AngleWidth - 1) {1'b0}}};
+
   function automatic logic signed [AngleWidth-1:0] saturate(logic signed [SlopeIntWidth-1:0] value);
-    if (value > SlopeIntWidth'(32767)) begin
-      return AngleWidth'(32767);
-    end else if (value < -SlopeIntWidth'(32768)) begin
-      return AngleWidth'(-32768);
+    if (value > SlopeIntWidth'(AngleMax)) begin
+      return AngleMax;
+    end else if (value < SlopeIntWidth'(AngleMin)) begin
+      return AngleMin;
     end
     return AngleWidth'(value);
   endfunction
@@ -411,9 +429,9 @@ module pcn_track
       if (loop_valid_q) begin
         tag_q               <= loop_desc_q.ctx.tag;
         nco_o.tag           <= loop_desc_q.ctx.tag;
-        nco_o.apply_index   <= loop_desc_q.index + NsymWidth'(3);
+        nco_o.apply_index   <= loop_desc_q.index + NcoLead;
         slope_o.tag         <= loop_desc_q.ctx.tag;
-        slope_o.apply_index <= loop_desc_q.index + NsymWidth'(2);
+        slope_o.apply_index <= loop_desc_q.index + SlopeLead;
         if (hold) begin
           freq_q        <= freq_base;
           slope_int_q   <= slope_base;

@@ -23,11 +23,11 @@ module pcn_fft
   // The core takes one input register, 4 x 1,023 line entries, ten stage
   // registers and four two-step multipliers. Two more steps attach the
   // descriptor and apply the exponent.
-  localparam int PosWidth = 12;
+  localparam int PosWidth = $clog2(FftSize * NumAnt);
   localparam int BlockLength = FftSize * NumAnt;
   localparam logic [PosWidth-1:0] LastPos = PosWidth'(BlockLength - 1);
-  localparam int CoreLatency = 1 + NumAnt * (FftSize - 1) + 10 + 4 * 2;
-  localparam int CoreWidth = SampleWidth + 11;
+  localparam int CoreLatency = 1 + NumAnt * (FftSize - 1) + $clog2(FftSize) + 4 * 2;
+  localparam int CoreWidth = SampleWidth + $clog2(FftSize) + 1;
   localparam int ScaledWidth = CoreWidth + 1;
   localparam int OffsetAttach = CoreLatency;
   localparam int OffsetOutput = OffsetAttach + 2;

@@ -7,7 +7,7 @@ module pcn_fft_core
 #(
     parameter  int Latency  = 4111,
     localparam int InWidth  = SampleWidth,
-    localparam int OutWidth = SampleWidth + 11
+    localparam int OutWidth = SampleWidth + $clog2(FftSize) + 1
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,

@@ -72,7 +72,7 @@ module pcn_fft_mult #(
 
   always_ff @(posedge clk_i) begin
     if (step_i) begin
-      exponent_q <= ExponentWidth'(exponent_local) << (9 - Stage);
+      exponent_q <= ExponentWidth'(exponent_local) << (ExponentWidth - 1 - Stage);
     end
   end
 

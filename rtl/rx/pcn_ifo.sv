@@ -56,10 +56,10 @@ module pcn_ifo
     metric_t metric;
     shift_t  shift;
     logic [ShiftWidth-1:0] magnitude;
-  } cand_t;
+  } candidate_t;
 
   // a beats b on a larger metric, then a smaller magnitude, then the sign
-  function automatic logic beats(cand_t a, cand_t b);
+  function automatic logic beats(candidate_t a, candidate_t b);
     if (!a.valid) return 1'b0;
     if (!b.valid) return 1'b1;
     if (a.metric != b.metric) return a.metric > b.metric;
@@ -168,6 +168,7 @@ module pcn_ifo
     if (s3_valid_q) begin
       sum_q <= sum_next;
     end
+
     s4_bin_q    <= s3_bin_q;
     s4_energy_q <= sum_next;
   end
@@ -416,94 +417,93 @@ module pcn_ifo
   // ---------------------------------------------------------------------------
   // Lambda of four shifts per cycle
   // ---------------------------------------------------------------------------
-  logic                    dl_valid_q;
-  logic                    dl_last_q;
-  logic                    dl_active_q;
-  logic    [StepWidth-1:0] dl_cycle_q;
-  delta_t  [    Lanes-1:0] dl_delta_q;
-  logic                    px_valid_q;
-  logic                    px_last_q;
-  logic                    px_active_q;
-  logic    [StepWidth-1:0] px_cycle_q;
-  prefix_t [    Lanes-1:0] px_prefix_q;
-  logic                    lm_valid_q;
-  logic                    lm_last_q;
-  cand_t   [    Lanes-1:0] lm_cand_q;
-  metric_t                 base_q;
+  logic                       delta_valid_q;
+  logic                       delta_last_q;
+  logic                       delta_active_q;
+  logic       [StepWidth-1:0] delta_cycle_q;
+  delta_t     [    Lanes-1:0] delta_q;
+  logic                       prefix_valid_q;
+  logic                       prefix_last_q;
+  logic                       prefix_active_q;
+  logic       [StepWidth-1:0] prefix_cycle_q;
+  prefix_t    [    Lanes-1:0] prefix_q;
+  logic                       lambda_valid_q;
+  logic                       lambda_last_q;
+  candidate_t [    Lanes-1:0] candidate_q;
+  metric_t                    base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dl_valid_q <= 1'b0;
-      dl_last_q  <= 1'b0;
-      px_valid_q <= 1'b0;
-      px_last_q  <= 1'b0;
-      lm_valid_q <= 1'b0;
-      lm_last_q  <= 1'b0;
+      delta_valid_q  <= 1'b0;
+      delta_last_q   <= 1'b0;
+      prefix_valid_q <= 1'b0;
+      prefix_last_q  <= 1'b0;
+      lambda_valid_q <= 1'b0;
+      lambda_last_q  <= 1'b0;
     end else begin
-      dl_valid_q <= rd_valid_q;
-      dl_last_q  <= rd_valid_q && rd_last_q;
-      px_valid_q <= dl_valid_q;
-      px_last_q  <= dl_valid_q && dl_last_q;
-      lm_valid_q <= px_valid_q;
-      lm_last_q  <= px_valid_q && px_last_q;
+      delta_valid_q  <= rd_valid_q;
+      delta_last_q   <= rd_valid_q && rd_last_q;
+      prefix_valid_q <= delta_valid_q;
+      prefix_last_q  <= delta_valid_q && delta_last_q;
+      lambda_valid_q <= prefix_valid_q;
+      lambda_last_q  <= prefix_valid_q && prefix_last_q;
     end
   end
 
   // Lambda(s+1) - Lambda(s) = L[s+953] - L[s+584] - L[s+441] + L[s+72]
   always_ff @(posedge clk_i) begin
-    dl_active_q <= rd_active_q;
-    dl_cycle_q  <= rd_cycle_q;
+    delta_active_q <= rd_active_q;
+    delta_cycle_q  <= rd_cycle_q;
     for (int lane = 0; lane < Lanes; lane++) begin
-      dl_delta_q[lane] <= delta_t'(edge_value[3][lane]) - delta_t'(edge_value[2][lane]) -
-                          delta_t'(edge_value[1][lane]) + delta_t'(edge_value[0][lane]);
+      delta_q[lane] <= delta_t'(edge_value[3][lane]) - delta_t'(edge_value[2][lane]) -
+                       delta_t'(edge_value[1][lane]) + delta_t'(edge_value[0][lane]);
     end
 
-    px_active_q <= dl_active_q;
-    px_cycle_q <= dl_cycle_q;
-    px_prefix_q[0] <= prefix_t'(dl_delta_q[0]);
-    px_prefix_q[1] <= prefix_t'(dl_delta_q[0]) + prefix_t'(dl_delta_q[1]);
-    px_prefix_q[2] <= prefix_t'(dl_delta_q[0]) + prefix_t'(dl_delta_q[1]) +
-                      prefix_t'(dl_delta_q[2]);
-    px_prefix_q[3] <= prefix_t'(dl_delta_q[0]) + prefix_t'(dl_delta_q[1]) +
-                      prefix_t'(dl_delta_q[2]) + prefix_t'(dl_delta_q[3]);
+    prefix_active_q <= delta_active_q;
+    prefix_cycle_q <= delta_cycle_q;
+    prefix_q[0] <= prefix_t'(delta_q[0]);
+    prefix_q[1] <= prefix_t'(delta_q[0]) + prefix_t'(delta_q[1]);
+    prefix_q[2] <= prefix_t'(delta_q[0]) + prefix_t'(delta_q[1]) + prefix_t'(delta_q[2]);
+    prefix_q[3] <= prefix_t'(delta_q[0]) + prefix_t'(delta_q[1]) + prefix_t'(delta_q[2]) +
+                   prefix_t'(delta_q[3]);
 
     if (last_word_q) begin
       base_q <= first_sum_q;
-    end else if (px_valid_q && px_active_q) begin
-      base_q <= base_q + MetricWidth'(px_prefix_q[Lanes-1]);
+    end else if (prefix_valid_q && prefix_active_q) begin
+      base_q <= base_q + MetricWidth'(prefix_q[Lanes-1]);
     end
 
     for (int lane = 0; lane < Lanes; lane++) begin
       logic   [StepWidth+1:0] step;
       shift_t                 shift;
-      step  = {px_cycle_q, 2'b00} + (StepWidth + 2)'(lane + 1);
+      step  = {prefix_cycle_q, 2'b00} + (StepWidth + 2)'(lane + 1);
       shift = first_shift + shift_t'(step);
-      lm_cand_q[lane].valid     <= px_active_q && (step <= (StepWidth + 2)'(steps));
-      lm_cand_q[lane].metric    <= base_q + MetricWidth'(px_prefix_q[lane]);
-      lm_cand_q[lane].shift     <= shift;
-      lm_cand_q[lane].magnitude <= shift[ShiftWidth-1] ? -shift : shift;
+      candidate_q[lane].valid     <= prefix_active_q && (step <= (StepWidth + 2)'(steps));
+      candidate_q[lane].metric    <= base_q + MetricWidth'(prefix_q[lane]);
+      candidate_q[lane].shift     <= shift;
+      candidate_q[lane].magnitude <= shift[ShiftWidth-1] ? -shift : shift;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Arg max
   // ---------------------------------------------------------------------------
-  logic  c1_valid_q;
-  logic  c1_last_q;
-  cand_t c1_pair_q  [2];
-  logic  c2_valid_q;
-  logic  c2_last_q;
-  cand_t c2_best_q;
-  cand_t best_q;
-  cand_t first_cand;
-  logic  finish_q;
+  logic       c1_valid_q;
+  logic       c1_last_q;
+  candidate_t c1_pair_q       [2];
+  logic       c2_valid_q;
+  logic       c2_last_q;
+  candidate_t c2_best_q;
+  candidate_t best_q;
+  candidate_t first_candidate;
+  logic       finish_q;
 
   always_comb begin
-    first_cand           = '0;
-    first_cand.valid     = 1'b1;
-    first_cand.metric    = first_sum_q;
-    first_cand.shift     = first_shift;
-    first_cand.magnitude = shift_t'(range_q);
+    first_candidate           = '0;
+    first_candidate.valid     = 1'b1;
+    first_candidate.metric    = first_sum_q;
+    first_candidate.shift     = first_shift;
+    first_candidate.magnitude = shift_t'(range_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -514,8 +514,8 @@ module pcn_ifo
       c2_last_q  <= 1'b0;
       finish_q   <= 1'b0;
     end else begin
-      c1_valid_q <= lm_valid_q;
-      c1_last_q  <= lm_valid_q && lm_last_q;
+      c1_valid_q <= lambda_valid_q;
+      c1_last_q  <= lambda_valid_q && lambda_last_q;
       c2_valid_q <= c1_valid_q;
       c2_last_q  <= c1_valid_q && c1_last_q;
       finish_q   <= c2_valid_q && c2_last_q;
@@ -523,12 +523,12 @@ module pcn_ifo
   end
 
   always_ff @(posedge clk_i) begin
-    c1_pair_q[0] <= beats(lm_cand_q[1], lm_cand_q[0]) ? lm_cand_q[1] : lm_cand_q[0];
-    c1_pair_q[1] <= beats(lm_cand_q[3], lm_cand_q[2]) ? lm_cand_q[3] : lm_cand_q[2];
-    c2_best_q    <= beats(c1_pair_q[1], c1_pair_q[0]) ? c1_pair_q[1] : c1_pair_q[0];
+    c1_pair_q[0] <= beats(candidate_q[1], candidate_q[0]) ? candidate_q[1] : candidate_q[0];
+    c1_pair_q[1] <= beats(candidate_q[3], candidate_q[2]) ? candidate_q[3] : candidate_q[2];
+    c2_best_q <= beats(c1_pair_q[1], c1_pair_q[0]) ? c1_pair_q[1] : c1_pair_q[0];
 
     if (last_word_q) begin
-      best_q <= first_cand;
+      best_q <= first_candidate;
     end else if (c2_valid_q && beats(c2_best_q, best_q)) begin
       best_q <= c2_best_q;
     end

@@ -10,8 +10,8 @@ module pcn_nco
     parameter  int CordicIterations = 16,
     localparam int FifoIndexWidth   = $clog2(FifoDepth),
     localparam int FifoCountWidth   = $clog2(FifoDepth + 1),
-    localparam int UpdIndexWidth    = $clog2(UpdateDepth),
-    localparam int UpdCountWidth    = $clog2(UpdateDepth + 1)
+    localparam int UpdateIndexWidth = $clog2(UpdateDepth),
+    localparam int UpdateCountWidth = $clog2(UpdateDepth + 1)
 ) (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -29,6 +29,8 @@ module pcn_nco
   localparam logic [NsymWidth-1:0] FirstUpdatedWindow = NsymWidth'(4);
   localparam int EpsShift = PhaseWidth - AngleWidth - BinWidth;
   localparam logic [PhaseWidth-1:0] AngleHalf = PhaseWidth'(1) << (PhaseWidth - AngleWidth - 1);
+  localparam int FftShift = $clog2(FftSize);
+  localparam int PrefixShift = $clog2(CpLen);
 
   typedef logic signed [PhaseWidth-1:0] phase_t;
 
@@ -140,15 +142,15 @@ module pcn_nco
   // ---------------------------------------------------------------------------
   // Loop updates
   // ---------------------------------------------------------------------------
-  update_t                     upd_q       [UpdateDepth];
-  logic    [UpdIndexWidth-1:0] upd_write_q;
-  logic    [UpdIndexWidth-1:0] upd_read_q;
-  logic    [UpdCountWidth-1:0] upd_count_q;
-  logic                        upd_keep;
-  logic                        upd_push;
-  logic                        upd_pop;
-  logic                        upd_present;
-  update_t                     upd_head;
+  update_t                        upd_q       [UpdateDepth];
+  logic    [UpdateIndexWidth-1:0] upd_write_q;
+  logic    [UpdateIndexWidth-1:0] upd_read_q;
+  logic    [UpdateCountWidth-1:0] upd_count_q;
+  logic                           upd_keep;
+  logic                           upd_push;
+  logic                           upd_pop;
+  logic                           upd_present;
+  update_t                        upd_head;
 
   // Keep only updates of the burst in progress that name a later window
   // of it, so late updates of a finished burst cannot stall the next one.
@@ -182,7 +184,7 @@ module pcn_nco
       if (upd_pop) begin
         upd_read_q <= upd_read_q + 1'b1;
       end
-      upd_count_q <= upd_count_q + UpdCountWidth'(upd_push) - UpdCountWidth'(upd_pop);
+      upd_count_q <= upd_count_q + UpdateCountWidth'(upd_push) - UpdateCountWidth'(upd_pop);
     end
   end
 
@@ -229,9 +231,9 @@ module pcn_nco
     end
   end
 
-  // 1280 w as (w << 10) + (w << 8)
+  // Advance of one symbol, SymSamples x rate as the sum of two shifts
   always_ff @(posedge clk_i) begin
-    advance_q <= (rate_window_q <<< 10) + (rate_window_q <<< 8);
+    advance_q <= (rate_window_q <<< FftShift) + (rate_window_q <<< PrefixShift);
     if (pre_state_q == PRE_BASE) begin
       base_q <= phase_window_q + advance_q;
     end
@@ -399,9 +401,11 @@ module pcn_nco
   localparam logic [FifoIndexWidth:0] FifoSize = (FifoIndexWidth + 1)'(FifoDepth);
 
   initial begin
+    assert (SymSamples == (1 << FftShift) + (1 << PrefixShift))
+    else $fatal(1, "pcn_nco: symbol length is not a sum of two powers of two");
     assert (FifoDepth == (1 << FifoIndexWidth))
     else $fatal(1, "pcn_nco: FifoDepth must be a power of two");
-    assert (UpdateDepth == (1 << UpdIndexWidth))
+    assert (UpdateDepth == (1 << UpdateIndexWidth))
     else $fatal(1, "pcn_nco: UpdateDepth must be a power of two");
   end
 
@@ -415,7 +419,7 @@ module pcn_nco
 
   update_no_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    upd_push |-> (upd_count_q < UpdCountWidth'(UpdateDepth)) || upd_pop);
+    upd_push |-> (upd_count_q < UpdateCountWidth'(UpdateDepth)) || upd_pop);
 
   data_window_in_sequence_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
