@@ -229,6 +229,10 @@ def main():
         problems.append(f"line coverage {line_figure:.1f} % below {args.min:.1f} %")
     if branch_figure < args.min:
         problems.append(f"branch coverage {branch_figure:.1f} % below {args.min:.1f} %")
+    if covers["total"] == 0:
+        problems.append("no cover points")
+    if cover_misses:
+        problems.append(f"{len(cover_misses)} cover points not hit")
     for problem in problems:
         print("FAIL " + problem)
     print("coverage: " + ("FAIL" if problems else "PASS"))

@@ -2,11 +2,6 @@
 # =============================================================================
 # gen_chest_tables.py : constant tables of the channel estimator
 # =============================================================================
-"""Writes rtl/backend/pcn_chest_tables.sv.
-
-usage: gen_chest_tables.py [output]
-"""
-
 import sys
 
 import numpy as np

@@ -2,12 +2,6 @@
 # =============================================================================
 # gen_fft_twiddle.py : writes the quarter-wave twiddle table of the FFT
 # =============================================================================
-"""Write rtl/rx/pcn_fft_twiddle.sv.
-
-Entry r holds floor(2^14 cos(2 pi r / 1024) + 1/2) and
-floor(2^14 sin(2 pi r / 1024) + 1/2) for r = 0..255.
-"""
-
 import math
 import sys
 
@@ -22,6 +16,7 @@ def quantize(value):
 
 
 def table():
+    """Entry r holds round-half-up 2^14 cos and sin of 2 pi r / 1024."""
     rows = []
     for index in range(1 << INDEX_BITS):
         angle = 2.0 * math.pi * index / FFT_SIZE

@@ -2,11 +2,6 @@
 # =============================================================================
 # gen_gain_table.py : writes pcn_gain_table.sv, the gain-step scale table
 # =============================================================================
-"""G(s) = floor(2^14 x 10^(s / 20) + 0.5) for s = -32..31.
-
-Usage: gen_gain_table.py [OUTPUT]   (default rtl/acq/pcn_gain_table.sv)
-"""
-
 import math
 import os
 import sys
@@ -18,6 +13,7 @@ GAIN_BITS = 20
 
 
 def gain(step_db):
+    """G(s) = floor(2^14 x 10^(s / 20) + 0.5)."""
     return math.floor((1 << FRACTION_BITS) * 10.0 ** (step_db / 20.0) + 0.5)
 
 

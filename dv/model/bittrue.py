@@ -35,7 +35,7 @@ def saturate(value, bits):
 
 
 # -----------------------------------------------------------------------------
-# Conditioning (architecture section 5.3)
+# Conditioning
 # -----------------------------------------------------------------------------
 def gain_table():
     return {s: int(round(2 ** 14 * 10 ** (s / 20.0))) for s in range(-32, 32)}
@@ -66,7 +66,7 @@ def condition(raw_re, raw_im, dc, corr_gain=0x4000, corr_phase=0, step_valid=Fal
 
 
 # -----------------------------------------------------------------------------
-# Fine timing engine (architecture section 5.5)
+# Fine timing engine
 # -----------------------------------------------------------------------------
 def _complex_sum(a_re, a_im, b_re, b_im):
     """Exact sum of a * b over the last axis, as Python integers."""
@@ -148,7 +148,7 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
 
 
 # -----------------------------------------------------------------------------
-# NCO phase law (architecture section 5.8)
+# NCO phase law
 # -----------------------------------------------------------------------------
 def nco_phases(eps_frac, updates, nsym):
     """Phase (2^-32 turns) of every sample of windows 0..nsym.
@@ -174,7 +174,7 @@ def nco_phases(eps_frac, updates, nsym):
 
 
 # -----------------------------------------------------------------------------
-# Integer-offset search (architecture section 5.11), float logarithm
+# Integer-offset search with a float logarithm
 # -----------------------------------------------------------------------------
 def ifo_search(spectra, mask, ifo_range):
     """spectra: [ant, 1024] training spectrum. Returns (eps_int, Lambda by shift)."""
@@ -195,7 +195,7 @@ def ifo_search(spectra, mask, ifo_range):
 
 
 # -----------------------------------------------------------------------------
-# Demapper and beat packing (interface sections 5.4 and 5.1)
+# Demapper and beat packing
 # -----------------------------------------------------------------------------
 def llr_metrics_fixed(value, bits_per_axis):
     """Bit metrics of one axis in 2^-8 PAM units."""
@@ -205,26 +205,17 @@ def llr_metrics_fixed(value, bits_per_axis):
     return metrics
 
 
-def demap(value_re, value_im, weight, bits_per_sc, llr_scale, ties="up"):
-    """LLRs [n, B] from equalized values in 2^-8 PAM units and weights in 2^-4."""
+def demap(value_re, value_im, weight, bits_per_sc, llr_scale):
+    """LLRs [n, B] from equalized values in 2^-8 PAM units and weights in 2^-4.
+
+    Ties round away from zero.
+    """
     m = bits_per_sc // 2
     weight = np.asarray(weight, dtype=np.int64)
     metrics = llr_metrics_fixed(value_re, m) + llr_metrics_fixed(value_im, m)
     shift = VALUE_FRAC_BITS + WEIGHT_FRAC_BITS + 5
-    out = [saturate(round_shift(mj * weight * llr_scale, shift, ties), 6) for mj in metrics]
-    out = [np.clip(o, -LLR_MAX, LLR_MAX) for o in out]
-    return np.stack(out, axis=-1)
-
-
-def demap_tie(value_re, value_im, weight, bits_per_sc, llr_scale):
-    """True where the scaled metric sits exactly on a rounding tie."""
-    m = bits_per_sc // 2
-    weight = np.asarray(weight, dtype=np.int64)
-    metrics = llr_metrics_fixed(value_re, m) + llr_metrics_fixed(value_im, m)
-    shift = VALUE_FRAC_BITS + WEIGHT_FRAC_BITS + 5
-    half = 1 << (shift - 1)
-    return np.stack([(mj * weight * llr_scale) % (1 << shift) == half for mj in metrics],
-                    axis=-1)
+    rounded = [round_shift(mj * weight * llr_scale, shift, "away") for mj in metrics]
+    return np.stack([np.clip(saturate(r, 6), -LLR_MAX, LLR_MAX) for r in rounded], axis=-1)
 
 
 def pack_beats(llrs):
@@ -238,6 +229,14 @@ def pack_beats(llrs):
             data |= (v & 0xFF) << (8 * i)
         beats.append((data, (1 << len(lanes)) - 1))
     return beats
+
+
+def lane_mask(tkeep):
+    mask = 0
+    for i in range(8):
+        if (tkeep >> i) & 1:
+            mask |= 0xFF << (8 * i)
+    return mask
 
 
 def unpack_lanes(tdata, tkeep):

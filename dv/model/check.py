@@ -16,9 +16,6 @@ import records as rc
 import registers as rg
 import rx_float as rf
 
-LLR_JOBS = ("burst", "truncated", "training_lost", "lost_some", "lossy")
-SYNC_JOBS = ("burst", "training_lost", "lost_some", "lossy", "sync_only")
-
 
 class Checker:
     def __init__(self, outdir):
@@ -100,11 +97,7 @@ class Checker:
     # Jobs and packets
     # -------------------------------------------------------------------------
     def expected_jobs(self):
-        jobs = []
-        for job in self.case["jobs"]:
-            expect = job.get("expect", "burst" if job.get("burst") is not None else "timeout")
-            jobs.append((job, expect))
-        return jobs
+        return [(job, nm.expected_outcome(job)) for job in self.case["jobs"]]
 
     def occurrence(self, job, outcomes):
         """How many earlier jobs with these outcomes carry the same tag (tags wrap at 8)."""
@@ -134,7 +127,7 @@ class Checker:
         return self.load("packets", loader)
 
     def packet_of(self, job):
-        llr_jobs = [j for j, e in self.expected_jobs() if e in LLR_JOBS]
+        llr_jobs = [j for j, e in self.expected_jobs() if e in nm.LLR_OUTCOMES]
         position = [j["index"] for j in llr_jobs].index(job["index"])
         groups = self.packets()
         return groups[position] if position < len(groups) else None
@@ -163,13 +156,13 @@ class Checker:
         rx_cfg = self.case["registers"]["RX_CFG"]
         fine_cfg = self.case["registers"]["FINE_CFG"]
         for job, expect in self.expected_jobs():
-            if expect not in SYNC_JOBS:
+            if expect not in nm.SYNC_OUTCOMES:
                 continue
             burst = self.burst_of(job)
             name = f"sync job {job['index']}"
             after = self.after_cycle(job)
             found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
-            nth = self.occurrence(job, SYNC_JOBS)
+            nth = self.occurrence(job, nm.SYNC_OUTCOMES)
             if len(found) <= nth:
                 self.result(name, False, f"no SYNC snapshot with tag {job['tag']}")
                 continue
@@ -288,7 +281,7 @@ class Checker:
     # LLR stream framing
     # -------------------------------------------------------------------------
     def check_framing(self, options):
-        llr_jobs = [(j, e) for j, e in self.expected_jobs() if e in LLR_JOBS]
+        llr_jobs = [(j, e) for j, e in self.expected_jobs() if e in nm.LLR_OUTCOMES]
         groups = self.packets()
         self.result("framing packet count", len(groups) == len(llr_jobs),
                     f"{len(groups)} packets, {len(llr_jobs)} expected")
@@ -311,7 +304,8 @@ class Checker:
                 faults.append(f"{len(packet)} beats, {nsym * beats_per_symbol} expected")
             burst = self.burst_of(job)
             expected_order = burst["order"] if burst else None
-            sync = [s for s in syncs if s["tag"] == job.get("tag")][self.occurrence(job, SYNC_JOBS):]
+            nth = self.occurrence(job, nm.SYNC_OUTCOMES)
+            sync = [s for s in syncs if s["tag"] == job.get("tag")][nth:]
             for i, beat in enumerate(packet):
                 where = f"beat {i}"
                 within = i % beats_per_symbol
@@ -324,7 +318,7 @@ class Checker:
                 keep = last_keep if within == beats_per_symbol - 1 else 0xFF
                 if beat["tkeep"] != keep:
                     faults.append(f"{where} TKEEP {beat['tkeep']:#x} vs {keep:#x}")
-                unused = beat["tdata"] & ~bt_lane_mask(beat["tkeep"])
+                unused = beat["tdata"] & ~bt.lane_mask(beat["tkeep"])
                 if unused:
                     faults.append(f"{where} unused lanes not zero")
                 is_last = (not truncated) and i == nsym * beats_per_symbol - 1
@@ -429,7 +423,7 @@ class Checker:
                 runs.append({})
             runs[-1].setdefault(index, []).append(row)
             previous = index
-        nth = self.occurrence(job, LLR_JOBS)
+        nth = self.occurrence(job, nm.LLR_OUTCOMES)
         if nth >= len(runs):
             return {}
         return {m: np.array(rows) for m, rows in runs[nth].items() if 1 <= m <= int(job["nsym"])}
@@ -514,28 +508,25 @@ class Checker:
             chunks = self.eq_symbols(job)
             symbols = self.packet_llrs(packet, job)
             mismatches = 0
-            ties = 0
             compared = 0
             for m, rows in chunks.items():
                 if m > len(symbols) or symbols[m - 1][0] is None or rows.size != nm.NUM_DATA:
                     mismatches += 1
                     continue
                 seen, lost = symbols[m - 1]
-                if np.any(eq["lost"][rows]) or lost:
-                    mismatches += int(np.any(seen != 0)) + int(not lost)
+                eq_lost = bool(np.any(eq["lost"][rows]))
+                if eq_lost or lost:
+                    mismatches += int(np.any(seen != 0)) + int(eq_lost != lost)
                     continue
-                args = (eq["re"][rows], eq["im"][rows], eq["weight"][rows], bits, scale)
-                up = bt.demap(*args, ties="up")
-                away = bt.demap(*args, ties="away")
-                match = (seen == up) | (seen == away)
-                ties += int(np.sum((seen != up) & match))
-                mismatches += int(np.sum(~match))
+                expected = bt.demap(eq["re"][rows], eq["im"][rows], eq["weight"][rows], bits,
+                                    scale)
+                mismatches += int(np.sum(seen != expected))
                 compared += seen.size
             # A job without its training symbol has no LLR to compare, only zeros.
             enough = compared > 0 or expect == "training_lost"
             self.result(name, mismatches == 0 and len(chunks) == len(symbols) and enough,
-                        f"{compared} LLRs, {mismatches} mismatches, {ties} ties rounded away "
-                        f"from zero, {len(chunks)} eq symbols, {len(symbols)} LLR symbols")
+                        f"{compared} LLRs, {mismatches} mismatches, {len(chunks)} eq symbols, "
+                        f"{len(symbols)} LLR symbols")
 
     # -------------------------------------------------------------------------
     # Latency
@@ -628,14 +619,6 @@ class Checker:
             if key in checks and checks[key] is not False:
                 options = checks[key] if isinstance(checks[key], dict) else {}
                 self.guarded(key, function, options)
-
-
-def bt_lane_mask(tkeep):
-    mask = 0
-    for i in range(8):
-        if (tkeep >> i) & 1:
-            mask |= 0xFF << (8 * i)
-    return mask
 
 
 def main(argv):

@@ -29,9 +29,11 @@ REGIONS = [
 # -----------------------------------------------------------------------------
 def decide(values, bits):
     top = 2 ** (bits // 2) - 1
-    def axis(x):
+
+    def nearest_level(x):
         return np.clip(2 * np.floor(x / 2) + 1, -top, top)
-    return axis(values.real) + 1j * axis(values.imag)
+
+    return nearest_level(values.real) + 1j * nearest_level(values.imag)
 
 
 def figures(values, pam, bits):

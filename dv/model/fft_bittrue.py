@@ -1,11 +1,13 @@
 # =============================================================================
 # fft_bittrue.py : bit-true model of the 1,024-point FFT unit
 # =============================================================================
-"""Integer model of pcn_fft for one antenna block."""
 
 import numpy as np
 
-FFT_SIZE = 1024
+import bittrue as bt
+import numerology as nm
+
+FFT_SIZE = nm.N
 STAGES = 10
 TWIDDLE_FRACTION = 14
 QUARTER = FFT_SIZE // 4
@@ -99,11 +101,9 @@ def transform(x_re, x_im):
 
 def scale(value, exponent):
     """saturate16(round(value / 2^exponent)), round half up; returns value, sat."""
-    if exponent > 0:
-        value = (value + (1 << (exponent - 1))) >> exponent
-    limit = 1 << (OUTPUT_WIDTH - 1)
-    sat = (value >= limit) | (value < -limit)
-    return np.clip(value, -limit, limit - 1), sat
+    rounded = bt.round_shift(value, exponent)
+    limited = bt.saturate(rounded, OUTPUT_WIDTH)
+    return limited, limited != rounded
 
 
 def fft_block(x_re, x_im, exponent):

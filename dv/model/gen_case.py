@@ -264,14 +264,6 @@ def resolve_jobs(case, bursts):
 # -----------------------------------------------------------------------------
 # APB program
 # -----------------------------------------------------------------------------
-SYNC_OUTCOMES = ("burst", "training_lost", "lost_some", "lossy", "sync_only")
-LLR_OUTCOMES = ("burst", "truncated", "training_lost", "lost_some", "lossy")
-
-
-def expected_outcome(job):
-    return job.get("expect", "burst" if job.get("burst") is not None else "timeout")
-
-
 class Program:
     def __init__(self, case, jobs, max_cycles):
         self.case = case
@@ -434,7 +426,7 @@ class Program:
         for i, job in enumerate(self.jobs):
             if self.case.get("stats"):
                 steps.append("SYNC_OR_TIMEOUT")
-            elif expected_outcome(job) in SYNC_OUTCOMES:
+            elif nm.expected_outcome(job) in nm.SYNC_OUTCOMES:
                 steps.append("SYNC_WAIT")
             else:
                 steps.append("JOB_TIMEOUT")
@@ -442,7 +434,7 @@ class Program:
                 steps.append(f"PUSH {i + 8}")
         # JOB_DONE is one sticky bit, so only the last wait clears it.
         done = [job["index"] for job in self.jobs
-                if expected_outcome(job) in LLR_OUTCOMES and not self.case.get("stats")]
+                if nm.expected_outcome(job) in nm.LLR_OUTCOMES and not self.case.get("stats")]
         steps += [f"DONE_WAIT {index}" for index in done[:-1]]
         steps += [f"JOB_DONE {index}" for index in done[-1:]]
         steps += ["COUNTERS", "END"]

@@ -1,5 +1,5 @@
 # =============================================================================
-# numerology.py : constants, sequences, pilots and Gray QAM
+# numerology.py : constants, sequences, pilots, Gray QAM and job outcomes
 # =============================================================================
 
 import numpy as np
@@ -86,7 +86,7 @@ def training_symbol():
 
 
 # -----------------------------------------------------------------------------
-# LLR order of the interface specification, section 5.2
+# LLR order
 # -----------------------------------------------------------------------------
 def llr_order(order):
     positive = [f for f in range(72, 441)]
@@ -150,7 +150,18 @@ def hard_bits(values, bits_per_sc):
 
 
 def max_log_metrics(values, bits_per_sc):
-    """Bit metrics of interface section 5.4, in order, last axis B."""
+    """Max-log bit metrics in LLR order, last axis B."""
     m = bits_per_sc // 2
     out = pam_metrics(np.real(values), m) + pam_metrics(np.imag(values), m)
     return np.stack(out, axis=-1)
+
+
+# -----------------------------------------------------------------------------
+# Job outcomes
+# -----------------------------------------------------------------------------
+SYNC_OUTCOMES = ("burst", "training_lost", "lost_some", "lossy", "sync_only")
+LLR_OUTCOMES = ("burst", "truncated", "training_lost", "lost_some", "lossy")
+
+
+def expected_outcome(job):
+    return job.get("expect", "burst" if job.get("burst") is not None else "timeout")

@@ -88,7 +88,7 @@ FIELDS = {
     "CNT_EXCLUDED": {"COUNT": (0, 32, 0)},
 }
 
-# Access type of every register (interface specification, section 4.1)
+# Access type of every register
 ACCESS = {name: "RW" for name in ("RX_CTRL", "RX_CFG", "JOB_START", "RX_JOB", "IRQ_ENABLE",
                                   "LISTEN_CFG", "FINE_CFG", "AGC_CFG", "AGC_LIMITS",
                                   "FAULT_CFG", "RX_TUNE", "IQ_CORR0", "IQ_CORR1", "IQ_CORR2",

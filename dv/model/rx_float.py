@@ -200,7 +200,7 @@ class Receiver:
         rate0 = -self.eps_frac / nm.N
         f_loop = 0.0
         phase = 0.0
-        integ = 0.0
+        integral = 0.0
         slope = 0.0
         slope_rate = 0.0
         slope_total = 0.0
@@ -236,24 +236,25 @@ class Receiver:
             z = np.sum(np.conj(h_used[self.mask]) * y_used[self.mask], axis=0)
             csi = np.sum(np.abs(h_used[self.mask]) ** 2, axis=0)
             equalized = z / np.maximum(csi, 1e-30)
-            data_pos = np.array([i for i, f in enumerate(nm.USED_FREQS)
-                                 if int(f) not in nm.PILOT_OF_FREQ])
-            values[m - 1] = equalized[data_pos] / scale
-            weights[m - 1] = np.minimum(csi[data_pos] / csi_ref, 255 / 16)
+            data_index = np.array([i for i, f in enumerate(nm.USED_FREQS)
+                                   if int(f) not in nm.PILOT_OF_FREQ])
+            values[m - 1] = equalized[data_index] / scale
+            weights[m - 1] = np.minimum(csi[data_index] / csi_ref, 255 / 16)
 
             # Pilot error on the trained pilots, three-symbol loop delay
             if self.track:
-                pos = np.array([i for i, f in enumerate(nm.USED_FREQS) if int(f) in OUTER_PILOTS])
+                pilot_index = np.array([i for i, f in enumerate(nm.USED_FREQS)
+                                        if int(f) in OUTER_PILOTS])
                 signs = np.array([nm.PILOT_SIGNS[nm.PILOT_OF_FREQ[int(nm.USED_FREQS[i])]]
-                                  for i in pos])
-                zp = z[pos] * signs
-                error = float(np.angle(np.sum(zp))) / (2 * np.pi)
-                pairs = zp[1:] * np.conj(zp[:-1])
-                step_f = np.diff(nm.USED_FREQS[pos])
+                                  for i in pilot_index])
+                pilot_values = z[pilot_index] * signs
+                error = float(np.angle(np.sum(pilot_values))) / (2 * np.pi)
+                pairs = pilot_values[1:] * np.conj(pilot_values[:-1])
+                step_f = np.diff(nm.USED_FREQS[pilot_index])
                 same_half = step_f == 16
                 slope_error = float(np.angle(np.sum(pairs[same_half]))) / 16.0
-                integ += self.ki * error
-                nco_updates[m + 3] = (-integ / nm.SYM, -self.kp * error)
+                integral += self.ki * error
+                nco_updates[m + 3] = (-integral / nm.SYM, -self.kp * error)
                 slope_rate += self.ki * slope_error
                 slope_total += self.kp * slope_error + slope_rate
                 slope_updates[m + 2] = slope_total

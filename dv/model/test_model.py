@@ -18,6 +18,7 @@ sys.path.insert(0, HERE)
 
 import bittrue as bt  # noqa: E402
 import check  # noqa: E402
+import fft_bittrue as fb  # noqa: E402
 import gen_case as gc  # noqa: E402
 import numerology as nm  # noqa: E402
 import rx_float as rf  # noqa: E402
@@ -223,9 +224,8 @@ def test_fft_check(workdir):
         1j * rng.integers(-3000, 3000, size=(nm.NUM_ANT, nm.N))
     exponent = 5
     y = np.fft.fft(x, axis=1) / 2 ** exponent
-    order = [int(f"{p:010b}"[::-1], 2) for p in range(nm.N)]
-    lines = [f"{10 + p} S 0 0 0" for p in range(1)]
-    for p, offset in enumerate(order):
+    lines = ["10 S 0 0 0"]
+    for p, offset in enumerate(fb.BITREV):
         for a in range(nm.NUM_ANT):
             lines.append(f"{100 + p} I {a} {offset} {int(x[a, offset].real)} "
                          f"{int(x[a, offset].imag)}")

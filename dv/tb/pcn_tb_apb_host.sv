@@ -361,7 +361,7 @@ module pcn_tb_apb_host
             end
           end
           "DONE": begin
-            // The timeout is not stated as decimal, so it is read as hexadecimal.
+            // DONE takes its timeout in hexadecimal, unlike IRQ.
             count = $sscanf(line, "%s %h %h", op, arg0, arg1);
             if (count != 3) tb_fail($sformatf("prog.txt line %0d malformed", line_number));
             else do_done(arg0[TagWidth-1:0], longint'(arg1));

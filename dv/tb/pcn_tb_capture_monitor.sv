@@ -23,12 +23,16 @@ module pcn_tb_capture_monitor
 
     seen_capture_reads++;
 
-    // read order inside a window
-    if (position == 0) window_start = rsp_i.index;
-    index_expected = window_start + TimeWidth'(bit_reverse(BinWidth'(position)));
-    tb_check(rsp_i.index == index_expected,
-             $sformatf("capture: read %0d of a window is sample %0d, expected %0d", position,
-                       rsp_i.index, index_expected));
+    // The first read of a window gives its start, and the later reads are
+    // checked against it.
+    if (position == 0) begin
+      window_start = rsp_i.index;
+    end else begin
+      index_expected = window_start + TimeWidth'(bit_reverse(BinWidth'(position)));
+      tb_check(rsp_i.index == index_expected,
+               $sformatf("capture: read %0d of a window is sample %0d, expected %0d", position,
+                         rsp_i.index, index_expected));
+    end
     position = (position + 1) % FftSize;
 
     // antenna slots

@@ -18,10 +18,10 @@ module pcn_tb_fft_monitor
 
   localparam int BlockTransfers = NumAnt * FftSize;
 
-  int unsigned         position;
-  pcn_sym_desc_t       block_desc;
-  string               block_problem;
-  bit                  burst_seen[NumTags];
+  int unsigned          position;
+  pcn_sym_desc_t        block_desc;
+  string                block_problem;
+  bit                   burst_seen[NumTags];
   logic [NsymWidth-1:0] burst_index[NumTags];
 
   function automatic void clear_state();

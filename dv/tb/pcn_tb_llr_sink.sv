@@ -77,13 +77,13 @@ module pcn_tb_llr_sink
   endfunction
 
   initial begin
-    tready_o     = 1'b1;
-    packet_open  = 1'b0;
-    job_known    = 1'b0;
-    job          = '0;
-    symbol       = 0;
-    beat         = 0;
-    llr_count    = 0;
+    tready_o          = 1'b1;
+    packet_open       = 1'b0;
+    job_known         = 1'b0;
+    job               = '0;
+    symbol            = 0;
+    beat              = 0;
+    llr_count         = 0;
     backpressure_seen = 1'b0;
     wait (args_ready);
     random_state = seed * 32'h85EBCA6B + 32'h27D4EB2F;
@@ -116,9 +116,9 @@ module pcn_tb_llr_sink
   function automatic void start_job(logic [TagWidth-1:0] tag);
     job_known = jobs_take(tag, job);
     if (!job_known) tb_fail($sformatf("packet with tag %0d matches no pushed job", tag));
-    symbol            = 0;
-    beat              = 0;
-    llr_count         = 0;
+    symbol    = 0;
+    beat      = 0;
+    llr_count = 0;
   endfunction
 
   function automatic void take_beat();

@@ -62,7 +62,7 @@ module pcn_tb_nco_monitor
     return value & (PhaseModulus - 1);
   endfunction
 
-  // Steps the phase from the current window to window m.
+  // phase from the current window up to the target
   function automatic void advance(int unsigned target);
     update_t update;
     while (window < target) begin

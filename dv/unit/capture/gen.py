@@ -2,8 +2,6 @@
 # =============================================================================
 # gen.py : vectors and expected values of the acquisition-front unit test
 # =============================================================================
-"""Usage: gen.py OUTDIR"""
-
 import math
 import os
 import sys

@@ -1,12 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen.py : spectra, expected estimates and loop check of the estimator test
+# gen.py : spectra, estimates and loop check for the estimator
 # =============================================================================
-"""Writes the vectors of tb_chest into the folder given as argument.
-
-usage: gen.py OUTDIR
-"""
-
 import os
 import subprocess
 import sys

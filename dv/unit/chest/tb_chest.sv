@@ -91,32 +91,29 @@ module tb_chest;
       $fatal(1, "cannot open %s/symbols.txt", outdir);
     end
     code = $fscanf(fd, "%d", num_symbols);
+    if (code != 1 || num_symbols < 1 || num_symbols > MaxSymbols) begin
+      $fatal(1, "symbols.txt: bad symbol count");
+    end
     for (int s = 0; s < num_symbols; s++) begin
-      code = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %d %d %d %d %d",
-          sym_kind[s],
-          sym_tag[s],
-          sym_index[s],
-          sym_nsym[s],
-          sym_lost[s],
-          sym_mask[s],
-          sym_backoff[s],
-          sym_eps[s],
-          sym_ifo_ok[s],
-          sym_fast[s],
-          sym_slope[s]
-      );
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", sym_kind[s], sym_tag[s], sym_index[s],
+                     sym_nsym[s], sym_lost[s], sym_mask[s], sym_backoff[s], sym_eps[s],
+                     sym_ifo_ok[s], sym_fast[s], sym_slope[s]);
+      if (code != 11) $fatal(1, "symbols.txt: symbol %0d short", s);
     end
     $fclose(fd);
+
     fd = $fopen({outdir, "/spec.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/spec.txt", outdir);
     for (int i = 0; i < num_symbols * FftSize * 2 * NumAnt; i++) begin
-      code = $fscanf(fd, "%d", spec_mem[i]);
+      if ($fscanf(fd, "%d", spec_mem[i]) != 1) $fatal(1, "spec.txt ends at value %0d", i);
     end
     $fclose(fd);
-    fd   = $fopen({outdir, "/loop_ok.txt"}, "r");
-    code = $fscanf(fd, "%d", loop_ok);
+
+    fd = $fopen({outdir, "/loop_ok.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/loop_ok.txt", outdir);
+    if ($fscanf(fd, "%d", loop_ok) != 1) loop_ok = 0;
     $fclose(fd);
+
     expect_fd = $fopen({outdir, "/expect.txt"}, "r");
     if (expect_fd == 0) begin
       $fatal(1, "cannot open %s/expect.txt", outdir);
@@ -427,10 +424,11 @@ module tb_chest;
       check(code == 6, "expected symbol header");
     end
     code = $fscanf(expect_fd, "%d %d %d %d %d", freq, pilot, sign, first, final_bin);
-    for (int i = 0; i < 8; i++) code = $fscanf(expect_fd, "%d", y[i]);
-    for (int i = 0; i < 8; i++) code = $fscanf(expect_fd, "%f", hm[i]);
-    for (int i = 0; i < 8; i++) code = $fscanf(expect_fd, "%f", ht[i]);
-    code = $fscanf(expect_fd, "%d", csi);
+    for (int i = 0; i < 8; i++) code += $fscanf(expect_fd, "%d", y[i]);
+    for (int i = 0; i < 8; i++) code += $fscanf(expect_fd, "%f", hm[i]);
+    for (int i = 0; i < 8; i++) code += $fscanf(expect_fd, "%f", ht[i]);
+    code += $fscanf(expect_fd, "%d", csi);
+    if (code != 30) check(1'b0, $sformatf("expect.txt short at subcarrier %0d", out_count));
 
     s = data_symbol(out_sym);
 

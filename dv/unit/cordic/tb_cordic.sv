@@ -10,7 +10,7 @@ module tb_cordic;
   localparam real Turn = 65536.0;
   localparam real Pi = 3.14159265358979323846;
 
-  // name, width, iterations, vectoring
+  // width, iterations and mode of every configuration
   localparam int Widths[NumConfigs] = '{16, 18, 16, 24};
   localparam int IterationCounts[NumConfigs] = '{16, 18, 16, 20};
   localparam bit Modes[NumConfigs] = '{1'b0, 1'b0, 1'b1, 1'b1};
@@ -124,6 +124,10 @@ module tb_cordic;
           count++;
         end
         $fclose(fd);
+        if (count == 0) begin
+          $error("config %0d: no vectors in %s", c, path);
+          failed++;
+        end
       end
       if (u_dut.Latency != Latency) begin
         $error("config %0d: latency %0d, expected %0d", c, u_dut.Latency, Latency);
@@ -187,8 +191,9 @@ module tb_cordic;
           end
           magnitude = $sqrt(real'(vec_x[received]) ** 2 + real'(vec_y[received]) ** 2);
           if (V) begin
-            // One LSB above half scale in bits. Short vectors also carry the
-            // truncation of the shifted terms against their magnitude.
+            // Vectors of at least W/2 bits are allowed one LSB of angle. Shorter
+            // ones also carry the truncation of the shifted terms against their
+            // magnitude.
             if (magnitude >= 2.0 ** (W / 2)) begin
               tol_angle = 1.0;
             end else begin

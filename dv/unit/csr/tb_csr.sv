@@ -45,7 +45,7 @@ module tb_csr;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Register table, from the field list of the interface specification
+  // Register table
   // ---------------------------------------------------------------------------
   typedef enum int {
     KIND_RO,

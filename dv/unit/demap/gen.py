@@ -2,15 +2,16 @@
 # =============================================================================
 # gen.py : equalizer requests and expected results of the back end
 # =============================================================================
+
 import math
 import os
 import sys
 
 import numpy as np
 
-NUM_ANT = 4
-NUM_DATA = 825
-NUM_PILOTS = 55
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from numerology import NUM_ANT, NUM_DATA, NUM_PILOTS, NUM_TRAIN_HALF, PN_BITS  # noqa: E402
+
 BITS = {0: 2, 1: 4, 2: 6, 3: 8}
 PAM_SCALE = {0: math.sqrt(2.0), 1: math.sqrt(10.0), 2: math.sqrt(42.0), 3: math.sqrt(170.0)}
 VALUE_MAX = 2 ** 15 - 1
@@ -31,19 +32,6 @@ JOBS = [
     dict(tag=6, mcs=3, nsym=2, mask=0x9, order=0, scale=17, lost=[], amp=14, snr=35, ref=0.0),
     dict(tag=7, mcs=1, nsym=2, mask=0x2, order=1, scale=1, lost=[], amp=8, snr=12, ref=0.5),
 ]
-
-
-def pn_bits(count):
-    state = [1] * 9
-    out = []
-    for _ in range(count):
-        out.append(state[8])
-        feedback = state[8] ^ state[4]
-        state = [feedback] + state[:8]
-    return out
-
-
-PILOT_BITS = pn_bits(369 + NUM_PILOTS)[369:]
 
 
 def used_index(freq):
@@ -124,7 +112,7 @@ def main():
                 u = used_index(freq)
                 pilot = u % 16 == 8
                 if pilot:
-                    bit = PILOT_BITS[(u - 8) // 16]
+                    bit = int(PN_BITS[NUM_TRAIN_HALF + (u - 8) // 16])
                     symbol = complex(1 - 2 * bit, 0)
                 else:
                     bit = 0

@@ -173,9 +173,7 @@ module tb_demap;
     $fclose(handle);
 
     handle = open_file("exp_job.txt");
-    while ($fscanf(
-        handle, "%d %d", tag, lost
-    ) == 2) begin
+    while ($fscanf(handle, "%d %d", tag, lost) == 2) begin
       job_tags.push_back(tag);
       job_lost.push_back(lost);
     end
@@ -604,6 +602,8 @@ module tb_demap;
       outdir = ".";
     end
     load_vectors();
+    check(requests.size() > 0 && data_rows.size() > 0 && pilot_rows.size() > 0 &&
+          sym_rows.size() > 0 && job_tags.size() > 0, "vector files hold no rows");
     request_limit = requests.size();
 
     rst_n = 1'b0;
@@ -624,8 +624,8 @@ module tb_demap;
           "%0d of %0d pilots", pilot_seen, pilot_rows.size()));
     check(sym_seen == sym_rows.size(), $sformatf("%0d of %0d symbols", sym_seen, sym_rows.size()));
     check(exp_beats.size() == 0, $sformatf("%0d expected beats never sent", exp_beats.size()));
-    check(jobs_done == job_tags.size(), $sformatf("%0d of %0d jobs done", jobs_done, job_tags.size()
-          ));
+    check(jobs_done == job_tags.size(), $sformatf("%0d of %0d jobs done", jobs_done,
+                                                  job_tags.size()));
     check(buffer_filled, "skid buffer never filled under the long stalls");
 
     // Reset in mid-traffic, then the first job again from its start
@@ -654,6 +654,7 @@ module tb_demap;
     check(exp_beats.size() == 0, "expected beats left after the reset");
     $display("worst value error %f LSB, %0d beats in %0d cycles", worst_error, transfers, cycle);
     $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("demapper test failed");
     $finish;
   end
 

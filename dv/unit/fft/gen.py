@@ -10,9 +10,9 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import fft_bittrue  # noqa: E402
+from numerology import NUM_ANT  # noqa: E402
+from numerology import N as FFT_SIZE  # noqa: E402
 
-FFT_SIZE = 1024
-NUM_ANT = 4
 FULL = 32767
 TRAINING, DATA, FLUSH = 0, 1, 2
 
@@ -60,7 +60,9 @@ def zeros():
 # -----------------------------------------------------------------------------
 def blocks(rng):
     """(kind, fft_exp, sqnr_min, four antennas); sqnr_min 0 means report only."""
-    g12 = lambda: gaussian(rng, -12.0)
+    def g12():
+        return gaussian(rng, -12.0)
+
     return [
         (TRAINING, 6, 60.0, [g12() for _ in range(NUM_ANT)]),
         (DATA, 10, 0.0, [full_scale(rng) for _ in range(NUM_ANT)]),

@@ -108,12 +108,16 @@ module tb_fft;
       $fatal(1, "vector files missing in %s", outdir);
     end
 
-    void'($fscanf(fd_desc, "%d", num_blocks));
+    if ($fscanf(fd_desc, "%d", num_blocks) != 1 || num_blocks < 1 || num_blocks > MaxBlocks) begin
+      $fatal(1, "fft_blocks.txt: bad block count");
+    end
     for (int b = 0; b < num_blocks; b++) begin
       for (int f = 0; f < 15; f++) begin
-        void'($fscanf(fd_desc, "%d", fields[f]));
+        if ($fscanf(fd_desc, "%d", fields[f]) != 1) $fatal(1, "fft_blocks.txt: block %0d short", b);
       end
-      void'($fscanf(fd_desc, "%f %d %d", sqnr_min, sat_flag, event_flag));
+      if ($fscanf(fd_desc, "%f %d %d", sqnr_min, sat_flag, event_flag) != 3) begin
+        $fatal(1, "fft_blocks.txt: block %0d short", b);
+      end
       block_desc[b]                   = '0;
       block_desc[b].ctx.tag           = TagWidth'(fields[0]);
       block_desc[b].ctx.mcs           = pcn_mcs_e'(fields[1]);
@@ -144,10 +148,11 @@ module tb_fft;
     ref_re  = new[total];
     ref_im  = new[total];
     for (int i = 0; i < total; i++) begin
-      void'($fscanf(fd_in, "%d %d", in_re[i], in_im[i]));
-      void'($fscanf(
-          fd_out, "%d %d %d %f %f", exp_re[i], exp_im[i], sat_flag, ref_re[i], ref_im[i]
-      ));
+      if ($fscanf(fd_in, "%d %d", in_re[i], in_im[i]) != 2) $fatal(1, "fft_in.txt: line %0d", i + 1);
+      if ($fscanf(fd_out, "%d %d %d %f %f", exp_re[i], exp_im[i], sat_flag, ref_re[i],
+                  ref_im[i]) != 5) begin
+        $fatal(1, "fft_out.txt: line %0d", i + 1);
+      end
       exp_sat[i] = sat_flag[0];
     end
     $fclose(fd_desc);
@@ -454,8 +459,9 @@ module tb_fft;
     repeat (20) @(posedge clk);
     check(source_done, "source did not finish");
     check(released_checked, "the mid-block reset did not run");
-    check(latency_errors == 0 && latency_checks == 10 * BlockLength, $sformatf(
-          "%0d of %0d outputs off the latency relation", latency_errors, latency_checks));
+    check(latency_errors == 0 && latency_checks == count_stored_blocks() * BlockLength,
+          $sformatf("%0d of %0d outputs off the latency relation", latency_errors,
+                    latency_checks));
     check(!out_valid, "output left after the last block");
     check(stall_checks > 100, $sformatf("only %0d stall checks ran", stall_checks));
     check(events_seen == count_sat_blocks(), $sformatf(
@@ -469,6 +475,12 @@ module tb_fft;
   function automatic int count_sat_blocks();
     int count = 0;
     for (int b = 0; b < num_blocks; b++) count += int'(block_event[b]);
+    return count;
+  endfunction
+
+  function automatic int count_stored_blocks();
+    int count = 0;
+    for (int b = 0; b < num_blocks; b++) count += int'(block_desc[b].kind != SYM_FLUSH);
     return count;
   endfunction
 

@@ -8,16 +8,15 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import numerology  # noqa: E402
+from numerology import CP, N, NUM_ANT  # noqa: E402
+
 # -----------------------------------------------------------------------------
 # Numerology
 # -----------------------------------------------------------------------------
-N = 1024
-CP = 256
 P1_TERMS = 383
 P2_TERMS = 127
-NUM_ANT = 4
-TRAIN_LOW = 72
-TRAIN_HIGH = 440
 WRAP = 1 << 32
 RAW_MAX = 2047
 RAW_MIN = -2048
@@ -27,26 +26,8 @@ MARGIN = 24
 # -----------------------------------------------------------------------------
 # Training symbol
 # -----------------------------------------------------------------------------
-def pn_bits(count):
-    state = [1] * 9
-    bits = []
-    for _ in range(count):
-        out = state[8]
-        bits.append(out)
-        feedback = state[8] ^ state[4]
-        state = [feedback] + state[:8]
-    return bits
-
-
 def training_symbol():
-    bits = pn_bits(TRAIN_HIGH - TRAIN_LOW + 1)
-    spectrum = np.zeros(N, dtype=complex)
-    for offset, bit in enumerate(bits):
-        k = TRAIN_LOW + offset
-        c = 1 - 2 * bit
-        spectrum[k] = c / 2 * np.exp(-1j * 3 * np.pi * k / 4)
-        spectrum[k + 512] = 2 * c * np.exp(-1j * 3 * np.pi * (k + 512) / 4)
-    symbol = np.fft.ifft(spectrum)
+    symbol = numerology.training_symbol()
     n = np.arange(1, 384)
     assert np.allclose(symbol[768 - n], np.conj(symbol[n]))
     return symbol

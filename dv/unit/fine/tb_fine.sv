@@ -254,7 +254,8 @@ module tb_fine;
       check(1'b0, {"cannot open ", outdir, "/cases.txt"});
       case_count = 0;
     end else begin
-      void'($fscanf(cases_fd, "%d", case_count));
+      if ($fscanf(cases_fd, "%d", case_count) != 1) case_count = 0;
+      check(case_count > 0, "cases.txt holds no case");
     end
 
     for (int case_index = 0; case_index < case_count; case_index++) begin
@@ -279,23 +280,12 @@ module tb_fine;
         check(1'b0, "short case line");
         break;
       end
-      void'($fscanf(
-          cases_fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %f %s",
-          exp_power[0],
-          exp_power[1],
-          exp_power[2],
-          exp_power[3],
-          exp_clip[0],
-          exp_clip[1],
-          exp_clip[2],
-          exp_clip[3],
-          exp_dead,
-          exp_sat,
-          exp_fft_exp,
-          exp_eps,
-          name
-      ));
+      if ($fscanf(cases_fd, "%d %d %d %d %d %d %d %d %d %d %d %f %s", exp_power[0], exp_power[1],
+                  exp_power[2], exp_power[3], exp_clip[0], exp_clip[1], exp_clip[2], exp_clip[3],
+                  exp_dead, exp_sat, exp_fft_exp, exp_eps, name) != 13) begin
+        check(1'b0, "short case line");
+        break;
+      end
 
       // wait for the engine, then load the case
       while (!req_ready) @(posedge clk);
@@ -305,19 +295,11 @@ module tb_fine;
         continue;
       end
       for (int i = 0; i < length; i++) begin
-        void'($fscanf(
-            sample_fd,
-            "%d %d %d %d %d %d %d %d %d",
-            values[0],
-            values[1],
-            values[2],
-            values[3],
-            values[4],
-            values[5],
-            values[6],
-            values[7],
-            values[8]
-        ));
+        if ($fscanf(sample_fd, "%d %d %d %d %d %d %d %d %d", values[0], values[1], values[2],
+                    values[3], values[4], values[5], values[6], values[7], values[8]) != 9) begin
+          check(1'b0, $sformatf("samples_%0d.txt ends at line %0d", index, i + 1));
+          break;
+        end
         for (int ant = 0; ant < NumAnt; ant++) begin
           mem_re[ant][i] = 16'(values[2*ant]);
           mem_im[ant][i] = 16'(values[2*ant+1]);

@@ -2,45 +2,17 @@
 # =============================================================================
 # gen.py : training spectra and expected IFO search results
 # =============================================================================
-"""Write ifo_cases.txt into the output folder given as the only argument."""
-
 import math
 import os
 import sys
 
 import numpy as np
 
-N = 1024
-TRAIN_LOW = 72
-TRAIN_HIGH = 440
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from numerology import N, TRAIN_HIGH, TRAIN_LOW, TRAIN_X  # noqa: E402
+
 SNR_DB = 10.0
 SEED = 20261
-
-# -----------------------------------------------------------------------------
-# Training symbol
-# -----------------------------------------------------------------------------
-
-
-def pn_bits(count):
-    state = [1] * 9
-    bits = []
-    for _ in range(count):
-        out = state[8]
-        bits.append(out)
-        feedback = state[8] ^ state[4]
-        state = [feedback] + state[:8]
-    return bits
-
-
-def training_spectrum():
-    bits = pn_bits(TRAIN_HIGH - TRAIN_LOW + 1)
-    spectrum = np.zeros(N, dtype=complex)
-    for i, k in enumerate(range(TRAIN_LOW, TRAIN_HIGH + 1)):
-        c = 1 - 2 * bits[i]
-        rotation = np.exp(-1j * 3 * np.pi * k / 4)
-        spectrum[k] = c / 2 * rotation
-        spectrum[k + 512] = 2 * c * np.exp(-1j * 3 * np.pi * (k + 512) / 4)
-    return spectrum
 
 
 # -----------------------------------------------------------------------------
@@ -110,7 +82,7 @@ def float_search(bins, mask, ifo_range):
 
 
 def received(rng, eps, scale, mask):
-    x = training_spectrum()
+    x = TRAIN_X
     signal_power = np.mean(np.abs(x[x != 0]) ** 2)
     bins = [[(0, 0)] * 4 for _ in range(N)]
     for a in range(4):

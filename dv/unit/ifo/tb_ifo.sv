@@ -90,13 +90,15 @@ module tb_ifo;
     int latency;
     int worst_small;
     int worst_full;
+    int training_blocks;
 
-    cycle       = 0;
-    passed      = 0;
-    failed      = 0;
-    responses   = 0;
-    worst_small = 0;
-    worst_full  = 0;
+    cycle           = 0;
+    passed          = 0;
+    failed          = 0;
+    responses       = 0;
+    worst_small     = 0;
+    worst_full      = 0;
+    training_blocks = 0;
     process::self().srandom(7);
     if (!$value$plusargs("outdir=%s", outdir)) outdir = "build/ifo";
 
@@ -112,24 +114,23 @@ module tb_ifo;
       $error("cannot open %s/ifo_cases.txt", outdir);
       $finish;
     end
-    void'($fscanf(fd, "%d\n", count));
+    if ($fscanf(fd, "%d\n", count) != 1) count = 0;
     check(count > 0, "no cases read");
 
     for (int index = 0; index < count; index++) begin
-      void'($fscanf(
-          fd,
-          "%d %d %d %d %d %d %d\n",
-          kind,
-          tag,
-          ifo_range,
-          mask,
-          lost,
-          expect_shift,
-          expect_metric
-      ));
+      if ($fscanf(fd, "%d %d %d %d %d %d %d\n", kind, tag, ifo_range, mask, lost, expect_shift,
+                  expect_metric) != 7) begin
+        check(1'b0, $sformatf("case %0d: short header line", index));
+        break;
+      end
+      if (kind == 0) training_blocks++;
       lost_at = (lost != 0) ? $urandom_range(Transfers - 1, 1) : Transfers;
       for (int t = 0; t < Transfers; t++) begin
-        void'($fscanf(fd, "%d %d\n", re, im));
+        if ($fscanf(fd, "%d %d\n", re, im) != 2) begin
+          check(1'b0, $sformatf("case %0d: bin line %0d missing", index, t));
+          re = 0;
+          im = 0;
+        end
         block[t]                    = '0;
         block[t].data.re            = 16'(re);
         block[t].data.im            = 16'(im);
@@ -145,12 +146,10 @@ module tb_ifo;
         block[t].desc.lost          = (t >= lost_at);
       end
 
-      // Tap with random gaps
+      // block with random gaps
       seen = responses;
       for (int t = 0; t < Transfers; t++) begin
-        while ($urandom_range(
-            9
-        ) == 0) begin
+        while ($urandom_range(9) == 0) begin
           in_valid <= 1'b0;
           @(posedge clk);
         end
@@ -167,7 +166,7 @@ module tb_ifo;
         continue;
       end
 
-      // Wait for this block's response
+      // response of this block
       while (!(rsp_valid && rst_n)) @(posedge clk);
       latency = cycle - last_bin_cycle;
       check(rsp.eps_int == EpsIntWidth'(expect_shift), $sformatf(
@@ -187,8 +186,8 @@ module tb_ifo;
     $fclose(fd);
 
     repeat (MaxLatency) @(posedge clk);
-    check(responses == count - 1, $sformatf(
-          "%0d responses for %0d training blocks", responses, count - 1));
+    check(responses == training_blocks, $sformatf(
+          "%0d responses for %0d training blocks", responses, training_blocks));
     $display("latency after the last bin: range 16 %0d cycles, range 512 %0d cycles", worst_small,
              worst_full);
     $display("%0d passed, %0d failed", passed, failed);

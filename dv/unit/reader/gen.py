@@ -1,9 +1,7 @@
 #!/usr/bin/env python3
 # =============================================================================
-# gen.py : bursts, loop updates and NCO phase model for the reader test
+# gen.py : bursts, loop updates and NCO phases for the reader
 # =============================================================================
-"""Write bursts.txt into the output folder given as the only argument."""
-
 import os
 import sys
 

@@ -546,6 +546,7 @@ module tb_reader;
     int delay;
     int phi;
     int rate;
+    bit file_ok;
     logic [319:0] cond_random;
 
     cycle           = 0;
@@ -568,29 +569,25 @@ module tb_reader;
       $error("cannot open %s/bursts.txt", outdir);
       $finish;
     end
-    code = $fscanf(fd, "%d\n", burst_count);
+    file_ok = $fscanf(fd, "%d\n", burst_count) == 1;
+    if (!file_ok || burst_count > MaxBursts) burst_count = 0;
     for (int b = 0; b < burst_count; b++) begin
-      code = $fscanf(
-          fd,
-          "%d %d %d %d %d %d %d %d %d\n",
-          tag_of[b],
-          lead_of[b],
-          backoff_of[b],
-          nsym_of[b],
-          eps_of[b],
-          pending_of[b],
-          early_of[b],
-          stall_window_of[b],
-          stall_cycles_of[b]
-      );
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d\n", tag_of[b], lead_of[b], backoff_of[b],
+                     nsym_of[b], eps_of[b], pending_of[b], early_of[b], stall_window_of[b],
+                     stall_cycles_of[b]);
+      if (code != 9 || nsym_of[b] >= MaxWindows) begin
+        file_ok = 1'b0;
+        burst_count = b;
+        break;
+      end
       for (int m = 1; m <= nsym_of[b]; m++) begin
-        code = $fscanf(fd, "%d %d %d %d\n", apply_index, freq, step, delay);
+        if ($fscanf(fd, "%d %d %d %d\n", apply_index, freq, step, delay) != 4) file_ok = 1'b0;
         upd_freq[b][m] = 32'(freq);
         upd_phase[b][m] = 32'(step);
         upd_delay[b][m] = delay;
       end
       for (int m = 0; m <= nsym_of[b]; m++) begin
-        code = $fscanf(fd, "%d %d\n", phi, rate);
+        if ($fscanf(fd, "%d %d\n", phi, rate) != 2) file_ok = 1'b0;
         phi_of[b][m] = 32'(phi);
         rate_of[b][m] = 32'(rate);
       end
@@ -603,7 +600,7 @@ module tb_reader;
       nco_count_of[b]    = 0;
     end
     $fclose(fd);
-    check(burst_count > 0 && burst_count <= MaxBursts, "burst file");
+    check(file_ok && burst_count > 0, "burst file");
 
     burst_valid   = 1'b0;
     burst         = '0;
@@ -662,13 +659,8 @@ module tb_reader;
     // Per-burst results
     for (int b = 0; b < burst_count; b++) begin
       check(rd_count_of[b] == blocks_of(b) * WindowTransfers, $sformatf(
-            "burst %0d: %0d reader transfers, expected %0d",
-            b,
-            rd_count_of[b],
-            blocks_of(
-                b
-            ) * WindowTransfers
-            ));
+            "burst %0d: %0d reader transfers, expected %0d", b, rd_count_of[b],
+            blocks_of(b) * WindowTransfers));
       check(nco_count_of[b] == blocks_of(b) * WindowTransfers, $sformatf(
             "burst %0d: %0d NCO transfers", b, nco_count_of[b]));
       check(flagged_of[b] == lost_windows_of[b], $sformatf(

@@ -261,7 +261,10 @@ module tb_specbuf;
       release_valid <= 1'b0;
 
       // announcement
-      if (sym_valid && sym_ready) begin
+      if (sym_valid && sym_ready && sym_count >= stored_list.size()) begin
+        check(1'b0, $sformatf("announcement %0d with only %0d stored blocks", sym_count,
+                              stored_list.size()));
+      end else if (sym_valid && sym_ready) begin
         automatic int expected_block = stored_list[sym_count];
         check(sym.desc == descs[expected_block], $sformatf(
               "announcement %0d carries the wrong descriptor", sym_count));
@@ -328,9 +331,7 @@ module tb_specbuf;
       if (rd_valid && !rd_ready) begin
         rd_valid <= 1'b1;
       end else if (reading && read_bin < FftSize && int'(progress[read_slot]) > read_bin &&
-                   $urandom_range(
-              99
-          ) < ReadPercent) begin
+                   $urandom_range(99) < ReadPercent) begin
         rd_valid    <= 1'b1;
         rd_req.slot <= 1'(read_slot);
         rd_req.bin  <= BinWidth'(read_bin);
