@@ -1,11 +1,13 @@
 # =============================================================================
 # synth.tcl : full-design synthesis at the ASAP7 slow corner
 # =============================================================================
-# Run from the repository root: the words are the output folder and the
-# file list.
+# Run from the repository root: the words are the output folder, the file
+# list and, optionally, the thread count and a top other than the block's.
 
 set outdir    [lindex $argv 0]
 set file_list [lindex $argv 1]
+set threads   [expr {[llength $argv] > 2 ? [lindex $argv 2] : 1}]
+set top       [expr {[llength $argv] > 3 ? [lindex $argv 3] : "pcn_rx_top"}]
 file mkdir $outdir
 
 # -----------------------------------------------------------------------------
@@ -28,27 +30,39 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} $libs
 set files {}
 set handle [open $file_list]
 foreach line [split [read $handle] "\n"] {
-  set line [string trim $line]
+  set line [string trim [regsub {//.*$} $line ""]]
   if {$line ne "" && ![string match "-*" $line]} {
     lappend files $line
   }
 }
 close $handle
 
-read_rtl -top pcn_rx_top -define PCN_ASAP7_CELLS -ignore_assertions {*}$files
-link_design pcn_rx_top
+# Registers keep their polarity and take the RTL path with a slash, so the
+# netlist can be proved against the source and annotated from its VCDs.
+set_design_rules -same_polarity
+set_flatten_separator /
+
+read_rtl -top $top -define PCN_ASAP7_CELLS -ignore_assertions {*}$files
+link_design $top
 read_sdc syn/pcn_rx_top.sdc
 
 # -----------------------------------------------------------------------------
 # Synthesis and reports
 # -----------------------------------------------------------------------------
-set_thread_count [exec nproc]
+set_thread_count $threads
 synthesize -effort medium -goal speed
+
+write_verilog $outdir/$top.v
+write_register_record $outdir/registers.txt
 
 set report [open $outdir/synth_report.txt w]
 puts $report "wns [worst_slack -max]"
 puts $report "tns [total_negative_slack -max]"
 close $report
+
+report_results
 report_design_area
-report_checks -path_count 5 -format end
-write_verilog $outdir/pcn_rx_top.v
+report_cell_usage
+report_checks -path_count 10
+report_checks -path_count 20000 -format end > $outdir/endpoints.txt
+report_estimate -path_count 10

@@ -13,6 +13,12 @@ EQC_BIN ?= eqcheck
 # $(call sim_run,FILELIST,TOP,SEED,PLUSARGS)
 sim_run = $(SIM_BIN) sim -f $(1) --top $(2) --seed $(3) $(4)
 
+# Same run with a second top that dumps a VCD of a window of cycles, and
+# unpacked arrays in the dump
+# $(call sim_dump,FILELIST,TOP,SEED,PLUSARGS,DUMP_FILE,DUMP_TOP)
+sim_dump = $(SIM_BIN) sim -f $(1) $(5) --top $(2) --top $(6) --seed $(3) \
+           --timescale 1ps/1ps +vcd_arrays $(4)
+
 # Same run with every register of the DUT starting from a random value
 # $(call sim_run_random,FILELIST,TOP,SEED,PLUSARGS,INSTANCE)
 sim_run_random = $(SIM_BIN) sim -f $(1) --top $(2) --seed $(3) \
@@ -34,6 +40,8 @@ SYN_SCRIPT := $(TOOLS_DIR)/synth.tcl
 SYN_THREADS ?= $(shell nproc)
 # $(call synth_run,OUTDIR FILELIST)
 synth_run = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(SYN_THREADS)
+# $(call synth_unit,OUTDIR,FILELIST,TOP)
+synth_unit = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(2) $(SYN_THREADS) $(3)
 PNR_EXE   := $(shell command -v $(PNR_BIN) 2>/dev/null)
 
 TOOL_VERSIONS = $(SIM_BIN) --version; $(SYN_BIN) --version | head -1; \
