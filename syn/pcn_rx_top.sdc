@@ -7,7 +7,10 @@
 # -----------------------------------------------------------------------------
 set clock_period 2778
 create_clock -name core_clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 60 [get_clocks core_clk]
+# Hold is checked on one edge, so cycle jitter does not enter it and it gets
+# a smaller margin than setup.
+set_clock_uncertainty -setup 60 [get_clocks core_clk]
+set_clock_uncertainty -hold  20 [get_clocks core_clk]
 
 # -----------------------------------------------------------------------------
 # Port budgets
