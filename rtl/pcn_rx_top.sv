@@ -217,6 +217,26 @@ module pcn_rx_top
   pcn_job_done_t         job_done;
   logic                  output_empty;
 
+  // RFIC inputs
+  // The samples are registered once at the boundary, so every unit sees them
+  // one cycle after the strobe and the input budget stays outside the block.
+  logic         rf_valid;
+  pcn_raw_vec_t rf_sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rf_valid <= 1'b0;
+    end else begin
+      rf_valid <= rf_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rf_valid_i) begin
+      rf_sample_q <= rf_sample;
+    end
+  end
+
   for (genvar antenna = 0; antenna < NumAnt; antenna++) begin : g_rf
     assign rf_sample[antenna].re = rf_i_i[antenna];
     assign rf_sample[antenna].im = rf_q_i[antenna];
@@ -234,8 +254,8 @@ module pcn_rx_top
     .dc_track_i     (dc_track),
     .agc_run_i      (agc_run),
     .agc_freeze_i   (agc_freeze),
-    .rf_valid_i     (rf_valid_i),
-    .rf_sample_i    (rf_sample),
+    .rf_valid_i     (rf_valid),
+    .rf_sample_i    (rf_sample_q),
     .sample_index_i (sample_count),
     .rf_gain_o      (rf_gain_o),
     .listen_valid_o (listen_valid),
@@ -258,8 +278,8 @@ module pcn_rx_top
     .rst_ni            (rst_n),
     .sleep_i           (ram_sleep.capture),
     .write_en_i        (clk_en.capture),
-    .rf_valid_i        (rf_valid_i),
-    .rf_sample_i       (rf_sample),
+    .rf_valid_i        (rf_valid),
+    .rf_sample_i       (rf_sample_q),
     .listen_ant_i      (listen_ant),
     .sample_count_o    (sample_count),
     .written_count_o   (written_count),

@@ -12,6 +12,7 @@ module pcn_fft_delay #(
     input  logic                sleep_i,
     input  logic                step_i,
     input  logic [PosWidth-1:0] pos_i,
+    input  logic [PosWidth-1:0] pos_next_i,
     input  logic [   Width-1:0] data_i,
     output logic [   Width-1:0] data_o
 );
@@ -37,7 +38,7 @@ module pcn_fft_delay #(
     // verilator lint_off UNUSED
     // Position and sleep only steer the SRAM form of the line
     logic unused;
-    assign unused = ^{sleep_i, pos_i};
+    assign unused = ^{sleep_i, pos_i, pos_next_i};
     // verilator lint_on UNUSED
 
   end else begin : g_sram
@@ -53,18 +54,25 @@ module pcn_fft_delay #(
     localparam int AddrWidth = $clog2(Words);
 
     logic                 odd;
-    logic [AddrWidth-1:0] pair;
-    logic [AddrWidth-1:0] addr;
+    logic                 odd_next;
+    logic [AddrWidth-1:0] pair_next;
+    logic [AddrWidth-1:0] addr_q;
     logic [  2*Width-1:0] wdata;
     logic [  2*Width-1:0] rdata;
     logic [    Width-1:0] write_low_q;
     logic [    Width-1:0] write_high_q;
     logic [    Width-1:0] read_high_q;
 
-    assign odd   = pos_i[0];
-    assign pair  = pos_i[AddrWidth:1];
-    assign addr  = odd ? pair + AddrWidth'(1) : pair - AddrWidth'(1);
-    assign wdata = {write_high_q, write_low_q};
+    assign odd       = pos_i[0];
+    assign odd_next  = pos_next_i[0];
+    assign pair_next = pos_next_i[AddrWidth:1];
+    assign wdata     = {write_high_q, write_low_q};
+
+    // The address feeds every macro of the line, so it comes from a register
+    // loaded with the address of the next position.
+    always_ff @(posedge clk_i) begin
+      addr_q <= odd_next ? pair_next + AddrWidth'(1) : pair_next - AddrWidth'(1);
+    end
 
     pcn_ram_sp #(
         .Depth(Words),
@@ -74,7 +82,7 @@ module pcn_fft_delay #(
         .sleep_i(sleep_i),
         .enable_i(step_i),
         .write_i(!odd),
-        .addr_i(addr),
+        .addr_i(addr_q),
         .wdata_i(wdata),
         .rdata_o(rdata)
     );
@@ -95,7 +103,7 @@ module pcn_fft_delay #(
     // verilator lint_off UNUSED
     // Only the pair index of the position addresses the words
     logic unused;
-    assign unused = ^pos_i[PosWidth-1:AddrWidth+1];
+    assign unused = ^{pos_i[PosWidth-1:1], pos_next_i[PosWidth-1:AddrWidth+1]};
     // verilator lint_on UNUSED
 
   end

@@ -29,6 +29,10 @@ module pcn_fft_stage #(
   // Position of the input sample
   // ---------------------------------------------------------------------------
   logic [PosWidth-1:0] pos_q;
+  logic [PosWidth-1:0] pos_next;
+
+  // The delay line registers its SRAM address from the next position
+  assign pos_next = restart_i ? StartPos : (step_i ? pos_q + PosWidth'(1) : pos_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,8 +101,9 @@ module pcn_fft_stage #(
   ) u_delay (
       .clk_i  (clk_i),
       .sleep_i(sleep_i),
-      .step_i (step_i),
-      .pos_i  (pos_q),
+      .step_i    (step_i),
+      .pos_i     (pos_q),
+      .pos_next_i(pos_next),
       .data_i (line_in),
       .data_o (line_out)
   );
