@@ -16,6 +16,12 @@ module pcn_clock_gate (
       .SE  (test_enable_i),
       .GCLK(clk_o)
   );
+`elsif FORMAL
+  // The proofs run on one clock. Units behind this gate only act on their
+  // own enables, so a free clock keeps their behaviour.
+  logic unused;
+  assign unused = enable_i ^ test_enable_i;
+  assign clk_o  = clk_i;
 `else
   // Transparent-low latch so the enable cannot glitch the high phase
   logic enable_latched;

@@ -70,6 +70,17 @@ module pcn_ram_sp #(
       assign bank_sel = '0;
     end
 
+    // The macros draw clock power on every edge, selected or not, so their
+    // clock runs only in the cycles that access them.
+    logic ram_clk;
+
+    pcn_clock_gate u_gate (
+        .clk_i        (clk_i),
+        .enable_i     (access),
+        .test_enable_i(1'b0),
+        .clk_o        (ram_clk)
+    );
+
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       logic bank_enable;
       assign bank_enable = access && (bank_sel == BankBits'(bank));
@@ -85,7 +96,7 @@ module pcn_ram_sp #(
 
         if (MacroDepth == LargeDepth) begin : g_2048x39
           fakeram7_2048x39 u_macro (
-              .clk    (clk_i),
+              .clk    (ram_clk),
               .rd_out (macro_rdata),
               .we_in  (write_i),
               .ce_in  (bank_enable),
@@ -94,7 +105,7 @@ module pcn_ram_sp #(
           );
         end else if (MacroDepth == MediumDepth) begin : g_256x32
           fakeram7_256x32 u_macro (
-              .clk    (clk_i),
+              .clk    (ram_clk),
               .rd_out (macro_rdata),
               .we_in  (write_i),
               .ce_in  (bank_enable),
@@ -103,7 +114,7 @@ module pcn_ram_sp #(
           );
         end else begin : g_128x64
           fakeram7_128x64 u_macro (
-              .clk    (clk_i),
+              .clk    (ram_clk),
               .rd_out (macro_rdata),
               .we_in  (write_i),
               .ce_in  (bank_enable),

@@ -8,6 +8,7 @@ rtl/backend/pcn_chest_pkg.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x32.sv
+rtl/common/pcn_clock_gate.sv
 rtl/common/pcn_ram_sp.sv
 rtl/common/pcn_cordic.sv
 rtl/backend/pcn_chest_order.sv

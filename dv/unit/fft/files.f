@@ -3,6 +3,7 @@
 // =============================================================================
 
 rtl/common/pcn_pkg.sv
+rtl/common/pcn_clock_gate.sv
 rtl/common/pcn_ram_sp.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_256x32.sv
