@@ -21,7 +21,7 @@ STAT_CASES  := $(filter acq_%,$(CASES))
 PLAIN_CASES := $(filter-out acq_%,$(CASES))
 
 .PHONY: all lint lint-verilator lint-slang test test-units test-model test-cases \
-        test-stats elab synth mutants clean help
+        test-stats elab synth power mutants clean help
 
 all: lint test elab
 
@@ -30,6 +30,8 @@ help:
 	@echo "test   unit tests, model self-test, top-level cases, statistics"
 	@echo "elab   synthesis read of the whole design"
 	@echo "synth  full-size synthesis and timing"
+	@echo "power  listen against receive dynamic power (after synth)"
+	@echo "pnr-UNIT  layout of one unit (syn/UNIT/config.mk)"
 	@echo "mutants  deliberate test bugs against their tests"
 	@echo "coverage  line and branch coverage of the RTL"
 	@echo "formal  proofs of the queue, stream and slot properties"
@@ -71,6 +73,47 @@ synth: | $(BUILD)
 	$(call synth_run,$(BUILD)/synth $(RTL_F)) > $(BUILD)/synth.log 2>&1 || \
 	  { tail -40 $(BUILD)/synth.log; exit 1; }
 	@cat $(BUILD)/synth/synth_report.txt
+
+# -----------------------------------------------------------------------------
+# Power: listen against 256QAM receive, activity from simulation (after synth)
+# -----------------------------------------------------------------------------
+POWER   := $(BUILD)/power
+NETLIST ?= $(BUILD)/synth/$(TOP).v
+POWER_JOB_listen     := scripts/power_listen.json
+POWER_JOB_receive    := dv/tests/cases/evm_256qam_30db.json
+POWER_CYCLES_listen  := +vcd_from=16000 +vcd_to=48000
+POWER_CYCLES_receive := +vcd_from=23000 +vcd_to=55000
+.PRECIOUS: $(POWER)/%_net.vcd
+
+power: $(POWER)/listen.txt $(POWER)/receive.txt
+	tclsh scripts/power_ratio.tcl $^
+
+$(POWER)/%.txt: $(POWER)/%_net.vcd
+	NETLIST=$(NETLIST) VCD=$< MODE=$* OUT=$@ sta -no_splash -exit scripts/power_mode.tcl \
+	  > $(POWER)/$*_sta.log 2>&1 || { tail -20 $(POWER)/$*_sta.log; exit 1; }
+
+$(POWER)/%_net.vcd: $(NETLIST)
+	@mkdir -p $(POWER)/$*
+	$(PYTHON) dv/model/gen_case.py $(POWER_JOB_$*) $(POWER)/$* > $(POWER)/$*/gen.log 2>&1
+	$(call sim_dump,dv/tb/tb.f,tb_top,$(SEED),+outdir=$(POWER)/$* +seed=$(SEED) \
+	  +vcd_file=$(POWER)/$*.vcd $(POWER_CYCLES_$*),scripts/power_window.sv,pcn_power_window) \
+	  > $(POWER)/$*/sim.log 2>&1
+	$(PYTHON) scripts/vcd_activity.py $(POWER)/$*.vcd tb_top.u_dut $(NETLIST) \
+	  $(dir $(NETLIST))registers.txt $@
+	rm -f $(POWER)/$*.vcd
+
+# -----------------------------------------------------------------------------
+# Layout of one unit through the OpenROAD flow scripts
+# -----------------------------------------------------------------------------
+pnr-%: | $(BUILD)
+	$(call synth_unit,$(BUILD)/synth_unit/$*,$(RTL_F),$*) > $(BUILD)/synth_unit_$*.log 2>&1 || \
+	  { tail -40 $(BUILD)/synth_unit_$*.log; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(SYN_THREADS) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth_unit/$*/$*.v \
+	  > $(BUILD)/pnr_$*.log 2>&1 || { tail -40 $(BUILD)/pnr_$*.log; exit 1; }
+	@grep -E "^(tns|wns|worst slack) |violation count" \
+	  $(BUILD)/pnr/$*/reports/asap7/$*/base/6_finish.rpt
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs, each applied to a copy of the tree
