@@ -16,12 +16,15 @@ RESULTS  := $(BUILD)/results
 UNITS    := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
 CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 
+# Cases that also run with every register of the block starting at random
+RANDOM_CASES := smoke reset_mid_job
+
 # Shards of the acquisition statistics run last, in parallel
 STAT_CASES  := $(filter acq_%,$(CASES))
 PLAIN_CASES := $(filter-out acq_%,$(CASES))
 
 .PHONY: all lint lint-verilator lint-slang test test-units test-model test-cases \
-        test-stats elab synth power mutants clean help
+        test-stats test-random elab synth power mutants clean help
 
 all: lint test elab
 
@@ -128,10 +131,11 @@ mutants:
 # failures with the tests listed in the known-issues document.
 test: | $(RESULTS)
 	rm -f $(RESULTS)/*
-	$(MAKE) --no-print-directory -k test-units test-model test-cases test-stats || true
+	$(MAKE) --no-print-directory -k test-units test-model test-cases test-random test-stats || true
 	$(PYTHON) scripts/summarize.py $(RESULTS) doc/known_issues.rst
 
 test-units: $(addprefix unit-,$(UNITS))
+test-random: $(addprefix random-,$(RANDOM_CASES))
 test-cases: $(addprefix case-,$(PLAIN_CASES))
 test-stats: $(addprefix case-,$(STAT_CASES))
 	@if [ -n "$(STAT_CASES)" ]; then \
@@ -176,6 +180,21 @@ case-%: | $(RESULTS)
 	fi; \
 	echo $$status > $(RESULTS)/case-$*; \
 	echo "case-$*: $$status"
+
+random-%: | $(RESULTS)
+	@mkdir -p $(BUILD)/random/$*
+	@status=PASS; \
+	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json $(BUILD)/random/$* \
+	  > $(BUILD)/random/$*/gen.log 2>&1 || status=FAIL; \
+	if [ $$status = PASS ]; then \
+	  $(call sim_run_random,dv/tb/tb.f,tb_top,$(SEED),+outdir=$(BUILD)/random/$* +seed=$(SEED),tb_top.u_dut) \
+	    > $(BUILD)/random/$*/sim.log 2>&1 || status=FAIL; \
+	fi; \
+	if [ $$status = PASS ]; then \
+	  $(PYTHON) dv/model/check.py $(BUILD)/random/$* > $(BUILD)/random/$*/check.log 2>&1 || status=FAIL; \
+	fi; \
+	echo $$status > $(RESULTS)/random-$*; \
+	echo "random-$*: $$status"
 
 clean:
 	rm -rf $(BUILD)

@@ -63,7 +63,9 @@ make lint test elab coverage formal formal-sva mutants
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build
 (`rtl/pcn_rx_top.f`), `make test` runs the unit tests, the model's
-self-test and every top-level case, and `make elab` checks the whole design
+self-test, every top-level case, two cases with every register of the block
+starting at a random value, and the acquisition statistics, and `make elab`
+checks the whole design
 in synthesis for latches, loops and bad drivers. `make coverage` reruns
 the unit tests and cases in Verilator and measures line and branch coverage
 of the RTL, `make formal` proves the job queue, the LLR stream and the
