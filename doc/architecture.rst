@@ -218,8 +218,10 @@ symbol window only after the window's last sample is written.
 Bit-reversed reading reads sample ``u`` of a window ``start + 4 x
 bitrev(u)`` cycles after the read start and the sample is overwritten
 ``12,288 + 4u`` cycles after T0. The worst case (u = 31) leaves about 4,800
-cycles of margin when the training read starts 3,650 cycles after T0 and
-about 4,200 when a flush delays it to 4,250.
+cycles of margin when the training read starts 3,650 cycles after T0. A
+flush block of the burst before can delay the read by up to about 2,200
+cycles (a one-symbol burst whose reading ends well into the next burst's
+search), which still leaves about 2,600 cycles.
 
 5 Units and interfaces
 ======================
@@ -433,7 +435,6 @@ The ports of ``pcn_reader`` are listed below.
    burst_valid_i      1               in
    burst_i            pcn_burst_t     in
    burst_ready_o      1               out
-   detect_pending_i   1               in   a detection is pending (no flush may start)
    written_count_i    32              in
    cap_req_valid_o    1               out
    cap_req_o          pcn_cap_req_t   out
@@ -454,12 +455,11 @@ last sample, then reads sample ``start + bitrev(p)`` for ``p = 0..1023`` and
 sends antennas 0..3 of each sample on four consecutive transfers
 (``offset = bitrev(p)``). ``first`` marks the first transfer of a window and
 ``final_sample`` the last. A symbol is lost when any of its reads returns
-``lost``. After the last data symbol, when ``detect_pending_i`` is low, the
-reader sends one flush block (``kind = SYM_FLUSH``, zero samples, no reads).
-When a detection is pending at that moment the flush is owed instead. The
-next burst's training symbol then pushes the old symbol out, or, when the
-detection comes to nothing, the owed flush is sent as soon as no detection
-is pending and no burst waits.
+``lost``. After the last data symbol the reader always sends one flush
+block (``kind = SYM_FLUSH``, zero samples, no reads), so that the last
+symbol leaves the FFT at once. Letting the next burst's training symbol push
+it out instead would hold it for the whole of that burst's search and miss
+the first-LLR bound of a one-symbol burst.
 
 5.8 pcn_nco
 -----------
@@ -712,7 +712,6 @@ The ports of ``pcn_sequencer`` are listed below.
    burst_ready_i      1                  in
    reader_busy_i      1                  in
    reader_flushing_i  1                  in
-   reader_pending_o   1                  out  no flush may start
    ifo_valid_i        1                  in
    ifo_i              pcn_ifo_rsp_t      in
    job_done_valid_i   1                  in
@@ -1594,13 +1593,10 @@ lost window.
 9.7.4 Flush
 ~~~~~~~~~~~
 
-``detect_pending_i`` is sampled when the final transfer of window NSYM is
-accepted. A flush block has the offset and antenna pattern of a window,
-4,096 zero transfers and no capture reads, and ``flushing_o`` is high while
-it runs. A flush block that has started always completes, whatever
-``detect_pending_i`` does. The owed flush of section 5.7 is sent from the
-idle state as soon as ``detect_pending_i`` is low and no burst is taken
-first.
+The flush block follows the final transfer of window NSYM. It has the
+offset and antenna pattern of a window, 4,096 zero transfers and no capture
+reads, and ``flushing_o`` is high while it runs. The reader takes no burst
+until the flush block has completed.
 
 9.8 NCO
 -------

@@ -55,9 +55,13 @@ The findings are listed in the order they were raised.
      - The flush block after a short job delays the next burst's training
        read, and samples of the training symbol are overwritten.
      - serious
-     - A flush starts only while no detection is pending, and the capture
-       buffer holds 4,096 sample periods.
-     - cases ``second_burst_n1``, ``second_burst_n2``
+     - The capture buffer holds 4,096 sample periods, so a flush that
+       delays the next training read by up to about 2,200 cycles leaves
+       margin. Suppressing the flush while a detection is pending was tried
+       first and dropped, because it held a one-symbol burst's last symbol
+       for the next burst's whole search (first LLR at 17,249 cycles).
+     - cases ``second_burst_n1``, ``second_burst_n2``,
+       ``flush_before_detection``, ``second_burst_n1_worst``
    * - 4
      - With LLRs in one fixed frequency order the first LLR misses 15,360
        cycles for integer offsets above 265.

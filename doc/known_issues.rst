@@ -9,8 +9,8 @@ Pecan-RX known issues
 1 Failing tests
 ===============
 
-The test below fails on the current design and stays in the suite. ``make
-test`` reports it as a known issue and does not fail on it.
+The tests below fail on the current design and stay in the suite. ``make
+test`` reports them as known issues and does not fail on them.
 
 .. list-table::
    :header-rows: 1
@@ -27,6 +27,18 @@ test`` reports it as a known issue and does not fail on it.
        compare noise-only bins. The margin is therefore about 4 log2 units
        whatever the SNR. The acquisition statistics meet their target, but
        single bursts can still take a neighbouring shift.
+   * - ``test:case-second_burst_n1_worst``
+     - First-LLR latency is not met for back-to-back one-symbol bursts at
+       the integer offset that puts the first LLR bin last (eps = 511.2):
+       the second burst's first LLR leaves 16,422 cycles after its T0,
+       against 15,360. The FFT needs a whole block behind a burst's last
+       symbol, so either the first burst's last symbol waits for the second
+       burst's search, or the second burst's training read waits for the
+       first burst's flush. Two rules were tried: suppressing the flush
+       while a detection is pending (first burst at 17,249 cycles for a
+       400-sample gap) and always flushing (the figure above, and every
+       other spacing and offset tested meets the bound). Best figure:
+       16,422 cycles.
 
 2 Unmet targets and open work
 =============================
@@ -62,14 +74,6 @@ test yet.
 
    * - Weakness
      - Effect
-   * - First LLR of a one-symbol burst
-     - When a burst has one data symbol and the next burst's detection is
-       pending as its reading ends, the flush is owed and the symbol leaves
-       the FFT only when the next training symbol is read, about 3,650
-       cycles after that burst's T0. With the next T0 more than about 2,900
-       samples after the first, the first burst's first LLR comes later
-       than 15,360 cycles after its T0. The case with one cyclic prefix
-       between the bursts measures 15,072 cycles.
    * - Continuous-wave interferer
      - A pure tone gives M = 1 at every candidate, so a strong tone in the
        window is accepted as a burst.

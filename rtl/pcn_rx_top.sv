@@ -169,7 +169,6 @@ module pcn_rx_top
   logic                  burst_valid;
   pcn_burst_t            burst;
   logic                  burst_ready;
-  logic                  reader_pending;
   logic                  reader_busy;
   logic                  reader_flushing;
   logic                  lost_event;
@@ -378,7 +377,6 @@ module pcn_rx_top
     .burst_valid_i   (burst_valid),
     .burst_i         (burst),
     .burst_ready_o   (burst_ready),
-    .detect_pending_i(reader_pending),
     .written_count_i (written_count),
     .cap_req_valid_o (reader_req_valid),
     .cap_req_o       (reader_req),
@@ -573,7 +571,6 @@ module pcn_rx_top
     .burst_ready_i     (burst_ready),
     .reader_busy_i     (reader_busy),
     .reader_flushing_i (reader_flushing),
-    .reader_pending_o  (reader_pending),
     .lost_event_i      (lost_event),
     .fft_sat_event_i   (fft_sat_event),
     .ifo_valid_i       (ifo_valid),

@@ -57,7 +57,6 @@ module pcn_sequencer
   input  logic                  burst_ready_i,
   input  logic                  reader_busy_i,
   input  logic                  reader_flushing_i,
-  output logic                  reader_pending_o,
   input  logic                  lost_event_i,
   input  logic                  fft_sat_event_i,
   input  logic                  ifo_valid_i,
@@ -527,7 +526,6 @@ module pcn_sequencer
   assign search_cond_o.step_index = step_index_latched_q;
   assign search_cond_o.step_db    = step_db_latched_q;
 
-  assign reader_pending_o = detect_pending_i || (state_q == S_SEARCH) || (state_q == S_HANDOVER);
 
   // ===========================================================================
   // Bursts in flight and receive context

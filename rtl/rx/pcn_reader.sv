@@ -16,7 +16,6 @@ module pcn_reader
     input  logic                         burst_valid_i,
     input  pcn_burst_t                   burst_i,
     output logic                         burst_ready_o,
-    input  logic                         detect_pending_i,
     input  logic         [TimeWidth-1:0] written_count_i,
     output logic                         cap_req_valid_o,
     output cap_req_t                     cap_req_o,
@@ -224,7 +223,6 @@ module pcn_reader
   logic                 window_done;
   logic                 last_window;
   logic                 flushing;
-  logic                 flush_owed_q;
 
   assign flushing    = (out_state_q == OUT_FLUSH);
   assign fifo_ready  = (fifo_count_q != '0);
@@ -256,7 +254,6 @@ module pcn_reader
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_state_q    <= OUT_IDLE;
-      flush_owed_q   <= 1'b0;
       out_window_q   <= '0;
       out_position_q <= '0;
       out_antenna_q  <= '0;
@@ -283,22 +280,15 @@ module pcn_reader
           if (burst_take) begin
             out_state_q  <= OUT_DATA;
             out_window_q <= '0;
-            flush_owed_q <= 1'b0;
-          end else if (flush_owed_q && !detect_pending_i) begin
-            // The pending detection came to nothing, so flush after all
-            out_state_q  <= OUT_FLUSH;
-            flush_owed_q <= 1'b0;
           end
         end
         OUT_DATA: begin
           if (window_done) begin
             if (!last_window) begin
               out_window_q <= out_window_q + 1'b1;
-            end else if (detect_pending_i) begin
-              // The next training symbol pushes this one out of the FFT.
-              out_state_q  <= OUT_IDLE;
-              flush_owed_q <= 1'b1;
             end else begin
+              // A flush pushes the last symbol out at once. Waiting for the
+              // next training symbol instead would hold it for a whole search.
               out_state_q <= OUT_FLUSH;
             end
           end

@@ -12,19 +12,17 @@ MASK = (1 << 32) - 1
 SYMBOL = 1280
 FIRST_UPDATED = 4
 
-# (nsym, lead, backoff, pending, offer_early, stall_window, stall_cycles, slow_update)
-# pending 2 holds the detection past the burst's end and then drops it, so
-# the skipped flush must follow before the next burst.
+# (nsym, lead, backoff, offer_early, stall_window, stall_cycles, slow_update)
 # lead is timing_index minus the written count when the burst is offered.
 PLAN = [
-    (6, -2000, 8, 0, 0, -1, 0, -1),
-    (7, 300, 12, 1, 0, -1, 0, 3),
-    (5, -1500, 8, 0, 1, 1, 30000, -1),
-    (1, 100, 0, 0, 0, -1, 0, -1),
-    (8, -900, 40, 0, 0, -1, 0, 4),
-    (4, -500, 8, 1, 0, 2, 13000, -1),
-    (1, -300, 8, 2, 0, -1, 0, -1),
-    (2, -700, 8, 0, 0, -1, 0, -1),
+    (6, -2000, 8, 0, -1, 0, -1),
+    (7, 300, 12, 0, -1, 0, 3),
+    (5, -1500, 8, 1, 1, 30000, -1),
+    (1, 100, 0, 0, -1, 0, -1),
+    (8, -900, 40, 0, -1, 0, 4),
+    (4, -500, 8, 0, 2, 13000, -1),
+    (1, -300, 8, 0, -1, 0, -1),
+    (2, -700, 8, 0, -1, 0, -1),
 ]
 
 
@@ -50,13 +48,13 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(SEED)
     lines = [str(len(PLAN))]
-    for number, (nsym, lead, backoff, pending, early, stall_window, stall_cycles, slow) in enumerate(PLAN):
+    for number, (nsym, lead, backoff, early, stall_window, stall_cycles, slow) in enumerate(PLAN):
         tag = (number + 3) % 8
         if number == 4:
             eps_frac = -32768
         else:
             eps_frac = int(rng.integers(-32768, 32768))
-        lines.append(f"{tag} {lead} {backoff} {nsym} {eps_frac} {pending} {early} "
+        lines.append(f"{tag} {lead} {backoff} {nsym} {eps_frac} {early} "
                      f"{stall_window} {stall_cycles}")
 
         # One update per data symbol, applied three windows later

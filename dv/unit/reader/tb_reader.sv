@@ -10,7 +10,6 @@ module tb_reader;
   localparam int MaxBursts = 8;
   localparam int MaxWindows = 16;
   localparam int WindowTransfers = FftSize * NumAnt;
-  localparam int FlushRaiseCycles = 1000;
   localparam int ErrorPrintLimit = 20;
   localparam real Pi = 3.14159265358979323846;
   localparam real AngleTolerance = 1.0e-3;
@@ -24,9 +23,6 @@ module tb_reader;
   logic                 burst_valid;
   pcn_burst_t           burst;
   logic                 burst_ready;
-  logic                 detect_pending;
-  logic                 pending_level;
-  logic                 flush_raise;
   logic          [31:0] written_count;
   logic                 cap_req_valid;
   pcn_cap_req_t         cap_req;
@@ -52,7 +48,6 @@ module tb_reader;
       .burst_valid_i   (burst_valid),
       .burst_i         (burst),
       .burst_ready_o   (burst_ready),
-      .detect_pending_i(detect_pending),
       .written_count_i (written_count),
       .cap_req_valid_o (cap_req_valid),
       .cap_req_o       (cap_req),
@@ -95,7 +90,6 @@ module tb_reader;
   int               backoff_of      [MaxBursts];
   int               nsym_of         [MaxBursts];
   int               eps_of          [MaxBursts];
-  int               pending_of      [MaxBursts];
   int               early_of        [MaxBursts];
   int               stall_window_of [MaxBursts];
   int               stall_cycles_of [MaxBursts];
@@ -154,7 +148,8 @@ module tb_reader;
   endfunction
 
   function automatic int blocks_of(int b);
-    return nsym_of[b] + 1 + (pending_of[b] == 1 ? 0 : 1);
+    // Every burst ends with one flush block
+    return nsym_of[b] + 2;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -518,21 +513,6 @@ module tb_reader;
     end
   end
 
-  // A flush that has started must complete even if a detection arrives
-  int flush_cycles;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_cycles <= 0;
-      flush_raise  <= 1'b0;
-    end else begin
-      flush_cycles <= flushing ? flush_cycles + 1 : 0;
-      if (flushing && flush_cycles == FlushRaiseCycles) flush_raise <= 1'b1;
-      else if (burst_valid && burst_ready) flush_raise <= 1'b0;
-    end
-  end
-
-  assign detect_pending = pending_level || flush_raise;
 
   // ---------------------------------------------------------------------------
   // Bursts
@@ -572,10 +552,9 @@ module tb_reader;
     file_ok = $fscanf(fd, "%d\n", burst_count) == 1;
     if (!file_ok || burst_count > MaxBursts) burst_count = 0;
     for (int b = 0; b < burst_count; b++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d\n", tag_of[b], lead_of[b], backoff_of[b],
-                     nsym_of[b], eps_of[b], pending_of[b], early_of[b], stall_window_of[b],
-                     stall_cycles_of[b]);
-      if (code != 9 || nsym_of[b] >= MaxWindows) begin
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d\n", tag_of[b], lead_of[b], backoff_of[b],
+                     nsym_of[b], eps_of[b], early_of[b], stall_window_of[b], stall_cycles_of[b]);
+      if (code != 8 || nsym_of[b] >= MaxWindows) begin
         file_ok = 1'b0;
         burst_count = b;
         break;
@@ -604,7 +583,6 @@ module tb_reader;
 
     burst_valid   = 1'b0;
     burst         = '0;
-    pending_level = 1'b0;
     rst_n         = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -613,17 +591,6 @@ module tb_reader;
     repeat (4 * 3000) @(posedge clk);
 
     for (int b = 0; b < burst_count; b++) begin
-      // A detection that came to nothing: the owed flush must follow
-      if (b > 0 && pending_of[b-1] == 2) begin
-        @(posedge clk);
-        while (busy) @(posedge clk);
-        repeat (500) @(posedge clk);
-        expect_true(!busy, "flush held while the detection is pending");
-        pending_level <= 1'b0;
-        @(posedge clk);
-        while (!busy) @(posedge clk);
-        while (busy) @(posedge clk);
-      end
       if (early_of[b] != 0 && b > 0) begin
         while (!(rd_cursor.b == b - 1 && rd_cursor.m == nsym_of[b-1])) @(posedge clk);
       end else begin
@@ -648,7 +615,6 @@ module tb_reader;
         @(posedge clk);
       end
       burst_valid   <= 1'b0;
-      pending_level <= (pending_of[b] != 0);
       accepted++;
     end
 
