@@ -52,9 +52,11 @@ or not yet run.
 
    * - Item
      - State
-   * - Layout (``make pnr``)
-     - Not built. No unit has been placed and routed, and no routed netlist
-       has been checked for equivalence.
+   * - Layout
+     - Only the job queue has been placed and routed (``make
+       pnr-pcn_job_queue``). The full design and the other units have not,
+       and no routed netlist has been checked for equivalence with its RTL.
+       The full-design timing figure is a synthesis estimate before layout.
    * - Power target
      - Not measured. The listen-to-receive dynamic power ratio from report
        power with simulation activity is still to be run.

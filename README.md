@@ -89,6 +89,8 @@ Results are filled in only from runs of the make target named in each row.
 | Integer-offset correct detection, ε = 5.7 | within 2 points of float (98.0 %) | 98.2 % | `make test` (`test-stats`) |
 | Fractional-offset MSE, ε = 5.7 | within 1 dB of float (-37.11 dB) | -37.11 dB | `make test` (`test-stats`) |
 | EVM, 256QAM, 30 dB SNR, four-antenna multipath | at most 0.3 dB worse than float (-32.51 dB) | -32.48 dB | `make case-evm_256qam_30db` |
+| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 575,498 cells, 138,358 µm², WNS +381 ps | `make synth` |
+| Layout of the job queue, both corners | routed, no DRC, no setup or hold violation | routed, 0 DRC, 0 violations, worst setup slack +704 ps | `make pnr-pcn_job_queue` |
 | RTL line coverage | 90 % | 96.5 % | `make coverage` |
 | RTL branch coverage | 90 % | 95.0 % | `make coverage` |
 | Testbench cover points hit | all | 26 of 26 | `make coverage` |
