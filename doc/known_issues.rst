@@ -58,8 +58,15 @@ or not yet run.
        and no routed netlist has been checked for equivalence with its RTL.
        The full-design timing figure is a synthesis estimate before layout.
    * - Power target
-     - Not measured. The listen-to-receive dynamic power ratio from report
-       power with simulation activity is still to be run.
+     - Not established. ``make power`` first gave 35.1 % (listen 8.27 mW,
+       receive 23.57 mW dynamic), with the SRAM macros clocked every cycle
+       in LISTEN taking 5.41 mW of the listen figure. The macros are now
+       clocked only in the cycles that access them, and the run that
+       followed prints 11.3 % (listen 5.88 mW, receive 51.84 mW). The
+       receive figure is not trusted: the macros' internal power in the
+       receive window rose from 6.3 mW to 33.1 mW although nothing in the
+       change should raise it, and the cause is not yet found. The target
+       is therefore not claimed.
    * - Gate-level checks
      - The synthesized netlist has not run a top-level test, and reset from
        an unknown state has not been checked on it.
