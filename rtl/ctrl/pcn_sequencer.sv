@@ -275,19 +275,17 @@ module pcn_sequencer
     end
   end
 
+  // Entries shift from 0 towards older, so the last match from the oldest on
+  // is the newest valid one
   always_comb begin
-    logic [TimeWidth-1:0] best_time;
-    logic                 found;
+    logic found;
     dc_for_burst = dc_i;
-    best_time    = '0;
     found        = 1'b0;
     for (int entry = SnapDepth - 1; entry >= 0; entry--) begin
       if (snap_q[entry].valid && dc_started_q && !regime_armed_q &&
           reached(snap_q[entry].time_index, regime_settled) &&
-          reached(dc_limit, snap_q[entry].time_index) &&
-          (!found || reached(snap_q[entry].time_index, best_time))) begin
+          reached(dc_limit, snap_q[entry].time_index)) begin
         dc_for_burst = snap_q[entry].dc;
-        best_time    = snap_q[entry].time_index;
         found        = 1'b1;
       end
     end
