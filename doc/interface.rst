@@ -121,7 +121,7 @@ are driven on the rising edge of ``clk_i``.
      - Last beat of a job
    * - ``m_axis_tuser_o``
      - out
-     - 7
+     - 16
      - Beat attributes (section 5.3)
    * - ``irq_o``
      - out
@@ -194,9 +194,10 @@ through these states.
        detection is pending
    * - SEARCH
      - The fine timing engine evaluates the candidates. A result whose metric
-       passes ``FINE_THRESH`` and whose burst antenna mask is not empty is
-       accepted. Otherwise the detection was a false alarm and the job
-       returns to LISTEN
+       passes ``FINE_THRESH``, whose peak stands out from the window by
+       ``ACQ_TUNE.CONTRAST`` (section 3.6) and whose burst antenna mask is
+       not empty is accepted. Otherwise the detection was a false alarm and
+       the job returns to LISTEN
    * - HANDOVER
      - The accepted burst is handed to the receive side as soon as that side
        can take it. The acquisition side is then free for the next job,
@@ -227,7 +228,9 @@ The ``SYNC_*`` registers of a burst are published together, in one cycle,
 when its integer-offset search is complete, and ``SYNC_DONE`` is set then.
 The first LLR of a burst leaves the block no later than 15,360 cycles
 (three symbol periods) after the cycle of T0's strobe, for every integer
-offset in -512..511, provided that ``m_axis_tready_i`` is held high.
+offset in -512..511, provided that ``m_axis_tready_i`` is held high. The
+bound also holds for a burst whose cyclic prefix starts one cyclic prefix
+after the end of the previous burst, whatever that burst's length.
 
 3.5 Acquisition limits
 ----------------------
@@ -238,6 +241,55 @@ The block acquires carrier offsets ``eps = eps_int + eps_frac`` with
 its negative complement plus an integer step (``eps = 0.7`` gives
 ``eps_frac = -0.3`` and ``eps_int = 1``). Offsets of +512 and -512 are the
 same cyclic shift and are reported as -512.
+
+The integer offset maximizes, over the shifts ``s`` of the search range,
+
+.. code-block:: text
+
+   Q(s) = 8 Lambda(s) - W Z(s)
+   Lambda(s) = sum k = 72..440 of L[(k + s + 512) mod 1024] - L[(k + s) mod 1024]
+   Z(s)      = sum f in {-71..-1, +1..+71}, (f + s) mod 1024 != 0, of L[(f + s) mod 1024]
+
+where ``L[b]`` is the log energy of FFT bin ``b`` of the training symbol
+over the burst's antennas (architecture specification, section 9.11) and
+``W`` is ``ACQ_TUNE.IFO_CHARGE``. ``Z`` charges each shift for energy on
+the subcarriers that the training symbol leaves empty inside the used band,
+so a shift that is one bin off pays for the strong training bin it moves
+onto an empty place. The receiver's own DC bin (FFT bin 0) is left out of
+``Z``, because residual DC would otherwise favour ``s = 0``. On equal ``Q``
+the shift of smaller magnitude wins, and of two with equal magnitude the
+negative one. ``W = 0`` gives the ratio metric of the training-sequence
+reference exactly.
+
+3.6 Acceptance and antenna exclusion
+------------------------------------
+
+For every candidate ``d`` the fine engine forms ``num(d) = sum_a
+|P1_a(d)|^2`` and ``den(d) = sum_a R_a(d)^2`` over the search mask, so
+``M(d) = num(d) / den(d)``. The search mask is ``ANT_MASK`` less every
+antenna whose last front-end block power before the search was at least
+176 (2^-3 units of log2). The winner ``d^`` passes when ``M(d^) >=
+FINE_CFG.THRESH`` and when its metric stands out from the window:
+
+.. code-block:: text
+
+   4 num(d^) x sum_d den(d)  >=  CONTRAST x den(d^) x sum_d num(d)
+
+with both sums over the ``SEARCH_WIN`` candidates. A tone or any other
+stationary signal gives nearly the same ``M`` at every candidate, so both
+sides are nearly equal and the default of 2.0 rejects it. ``CONTRAST = 0``
+turns the test off. The architecture specification (section 9.5) gives
+the precision of the comparison.
+
+The burst's antenna mask is decided at the winner. An antenna of the search
+mask is saturated when it has more than ``FINE_CFG.SAT_LIMIT`` clipped
+samples among the 1,023 samples ``d^ + 1 .. d^ + 1023`` of the training
+symbol, so an antenna that clips only while the burst is present is caught.
+An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
+of the search-mask antennas that are not saturated. The burst mask is the
+search mask less the dead and saturated antennas. A burst whose mask is
+smaller than ``ANT_MASK`` counts in ``CNT_EXCLUDED``, and the integer-offset
+search, the channel estimate and the combiner use the burst mask only.
 
 4 Registers
 ===========
@@ -316,11 +368,11 @@ clear.
    * - 0x044
      - ``SYNC_FREQ``
      - RO
-     - Offsets, order and tag (snapshot)
+     - Offsets and tag (snapshot)
    * - 0x048
      - ``SYNC_METRIC``
      - RO
-     - Metric peak and burst antenna mask (snapshot)
+     - Metric peak, burst antenna mask and first LLR subcarrier (snapshot)
    * - 0x04C
      - ``SYNC_POWER01``
      - RO
@@ -353,6 +405,10 @@ clear.
      - ``RX_TUNE``
      - RW
      - Window backoff, loop gains, LLR scale
+   * - 0x098
+     - ``ACQ_TUNE``
+     - RW
+     - Peak contrast and integer-offset charge weight
    * - 0x0A0 + 4a
      - ``IQ_CORR0`` .. ``IQ_CORR3``
      - RW
@@ -601,11 +657,6 @@ Fields not listed read as zero and ignore writes.
      - 0
      - Clear when the training symbol was lost
    * - ``SYNC_FREQ``
-     - 28
-     - ``ORDER``
-     - 0
-     - LLR order of the burst (section 5.2)
-   * - ``SYNC_FREQ``
      - 31:29
      - ``TAG``
      - 0
@@ -620,6 +671,11 @@ Fields not listed read as zero and ignore writes.
      - ``BURST_MASK``
      - 0
      - Antennas combined for this burst
+   * - ``SYNC_METRIC``
+     - 29:20
+     - ``START_SC``
+     - 0
+     - Subcarrier of the first LLR of every symbol, signed (section 5.2)
    * - ``SYNC_POWERxy``
      - 15:0, 31:16
      - ``POWERx``, ``POWERy``
@@ -645,12 +701,14 @@ Fields not listed read as zero and ignore writes.
      - 19:16
      - ``DEAD_SHIFT``
      - 4
-     - Antenna ``a`` is dead when ``R_a * 2^DEAD_SHIFT < max R``
+     - Antenna ``a`` is dead when ``R_a * 2^DEAD_SHIFT`` is below the
+       largest ``R`` of the antennas that are not saturated (section 3.6)
    * - ``FINE_CFG``
      - 29:20
      - ``SAT_LIMIT``
      - 16
-     - Antenna is saturated when its clip count exceeds this
+     - Antenna is saturated when its clip count over the training symbol
+       exceeds this (section 3.6)
    * - ``AGC_CFG``
      - 0
      - ``EN``
@@ -729,6 +787,17 @@ Fields not listed read as zero and ignore writes.
      - ``LLR_SCALE``
      - 64
      - LLR scale (section 5.4)
+   * - ``ACQ_TUNE``
+     - 3:0
+     - ``CONTRAST``
+     - 8
+     - Peak contrast threshold, 2^-2 per LSB. 0 turns the test off
+   * - ``ACQ_TUNE``
+     - 11:8
+     - ``IFO_CHARGE``
+     - 4
+     - Weight of the zero-bin charge of the integer-offset search, 2^-3 per
+       LSB. 0 gives the ratio metric of the training-sequence reference
    * - ``IQ_CORRa``
      - 15:0
      - ``GAIN``
@@ -744,7 +813,8 @@ Fields not listed read as zero and ignore writes.
 ----------------------------
 
 ``RX_CFG``, ``LISTEN_CFG``, ``FINE_CFG``, ``AGC_CFG`` (but for ``EN`` and
-``INIT_GAIN``), ``AGC_LIMITS``, ``FAULT_CFG``, ``RX_TUNE`` and ``IQ_CORRa`` are
+``INIT_GAIN``), ``AGC_LIMITS``, ``FAULT_CFG``, ``RX_TUNE``, ``ACQ_TUNE`` and
+``IQ_CORRa`` are
 copied into a job's shadow copy when the job enters PREROLL. The job uses
 only its shadow copy, so firmware may change these registers while earlier
 jobs run.
@@ -892,21 +962,43 @@ Each symbol's LLRs follow its data subcarriers in the order below, pilots
 skipped. Within a subcarrier the ``B/2`` in-phase bits come first, then the
 ``B/2`` quadrature bits, each axis starting with its sign bit.
 
+The outer data subcarriers (``72 <= |f| <= 440``) go first, in the order in
+which their FFT bins ``(f + eps_int) mod 1024`` leave the FFT, starting at
+the first outer pilot to leave and wrapping at bin 1023. The first LLR
+therefore belongs to the subcarrier ``S`` just above that pilot, and the
+outer data subcarriers are sorted by
+
+.. code-block:: text
+
+   (f - S) mod 1024        ascending, over f = -440..-72 and +72..+440
+
+``S`` depends on ``eps_int`` alone. It is published as
+``SYNC_METRIC.START_SC`` before the first LLR of the burst and in ``TUSER``
+with every beat, so a decoder can rebuild the order. The inner data
+subcarriers follow, ``f = -71..-1`` and then ``f = +1..+71``, because their
+channel estimate is interpolated from the symbol's own pilots.
+
+The outer pilots are ``f = +81, +97, .., +433`` and ``f = -432, -416, ..,
+-80``, so the first outer pilot leaves the FFT within its first 161 bins.
+Two examples follow.
+
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 14 16 70
 
-   * - ``ORDER``
-     - Subcarrier order
-   * - 0 (``eps_int >= 0``)
-     - f = +72..+440, then f = -440..-72, then f = -71..-1 and +1..+71
-   * - 1 (``eps_int < 0``)
-     - f = -440..-72, then f = +72..+440, then f = -71..-1 and +1..+71
+   * - ``eps_int``
+     - ``S``
+     - Outer data subcarriers in order
+   * - 0
+     - +82
+     - +82..+440, then -440..-72, then +72..+80
+   * - 511
+     - -431
+     - -431..-72, then +72..+440, then -440..-433
 
-The outer half that goes first is the one whose first bin leaves the FFT
-first, which keeps the first-LLR latency inside its bound for every integer
-offset. The inner region ``|f| < 72`` goes last because its channel estimate
-is interpolated from the symbol's own pilots.
+In the second example the pilot ``f = -432`` sits at bin 79, the first
+outer pilot to leave, and the subcarriers ``f = -440..-433`` at bins 71..78
+go last.
 
 5.3 TUSER
 ---------
@@ -930,11 +1022,12 @@ is interpolated from the symbol's own pilots.
      - ``SYM_FIRST``
      - First beat of a symbol
    * - 5
-     - ``ORDER``
-     - LLR order of the burst
-   * - 6
      - ``LOST``
      - The symbol was lost; all its LLRs are zero
+   * - 15:6
+     - ``START_SC``
+     - Subcarrier ``S`` of the burst's first LLR, signed, the same on every
+       beat of the job (section 5.2)
 
 5.4 Demapping
 -------------

@@ -88,15 +88,22 @@ def training_symbol():
 # -----------------------------------------------------------------------------
 # LLR order
 # -----------------------------------------------------------------------------
-def llr_order(order):
-    positive = [f for f in range(72, 441)]
-    negative = [f for f in range(-440, -71)]
-    inner = [f for f in range(-71, 0)] + [f for f in range(1, 72)]
-    outer = positive + negative if order == 0 else negative + positive
-    return np.array([f for f in outer + inner if f not in PILOT_OF_FREQ])
+OUTER_PILOTS = [f for f in PILOT_OF_FREQ if abs(f) >= 72]
 
 
-LLR_ORDER = {0: llr_order(0), 1: llr_order(1)}
+def start_subcarrier(eps_int):
+    """First LLR subcarrier S: one above the outer pilot whose bin leaves the FFT first."""
+    first = min(OUTER_PILOTS, key=lambda f: (f + eps_int) % 1024)
+    return first + 1
+
+
+def llr_order(eps_int):
+    """Data subcarriers of one symbol in LLR order for an integer offset."""
+    start = start_subcarrier(eps_int)
+    outer = [f for f in list(range(-440, -71)) + list(range(72, 441)) if f not in PILOT_OF_FREQ]
+    outer.sort(key=lambda f: (f - start) % 1024)
+    inner = [f for f in list(range(-71, 0)) + list(range(1, 72)) if f not in PILOT_OF_FREQ]
+    return np.array(outer + inner)
 
 
 # -----------------------------------------------------------------------------

@@ -21,6 +21,9 @@ package pcn_pkg;
   localparam int NumPilots      = 55;
   localparam int PilotSpacing   = 16;
   localparam int PilotOffset    = 8;
+  localparam int OuterPilotUpper = 81;
+  localparam int OuterPilotLower = -432;
+  localparam int OuterPilotSpan  = 352;
   localparam int NumData        = 825;
   localparam int CaptureDepth   = 4096;
   localparam int PrerollSamples = 1344;
@@ -39,6 +42,7 @@ package pcn_pkg;
   localparam int AngleWidth  = 16;
   localparam int GainWidth   = 7;
   localparam int TagWidth    = 3;
+  localparam int SerialWidth = 4;
   localparam int NsymWidth   = 10;
   localparam int WinLenWidth = 16;
   localparam int EpsIntWidth = 11;
@@ -49,7 +53,7 @@ package pcn_pkg;
   localparam int ClipWidth   = 10;
   localparam int CsiWidth    = 32;
   localparam int FreqWidth   = 11;
-  localparam int TuserWidth  = 7;
+  localparam int TuserWidth  = 16;
 
   // ---------------------------------------------------------------------------
   // Samples
@@ -104,6 +108,10 @@ package pcn_pkg;
     logic [15:0]        fine_thresh;
     logic [3:0]         dead_shift;
     logic [ClipWidth-1:0] sat_clip_limit;
+    logic [3:0]         fine_contrast;
+
+    // integer-offset search
+    logic [3:0]         ifo_charge;
 
     // AGC
     logic               agc_en;
@@ -153,6 +161,7 @@ package pcn_pkg;
     logic [15:0]          fine_thresh;
     logic [3:0]           dead_shift;
     logic [ClipWidth-1:0] sat_clip_limit;
+    logic [3:0]           contrast;
   } pcn_search_req_t;
 
   typedef struct packed {
@@ -216,6 +225,7 @@ package pcn_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [TagWidth-1:0]  tag;
+    logic [SerialWidth-1:0] serial;
     pcn_mcs_e             mcs;
     logic [NsymWidth-1:0] nsym;
     logic [NumAnt-1:0]    ant_mask;
@@ -223,6 +233,7 @@ package pcn_pkg;
     logic [ExpWidth-1:0]  fft_exp;
     logic [7:0]           backoff;
     logic [9:0]           ifo_range;
+    logic [3:0]           ifo_charge;
     logic [3:0]           loop_kp_shift;
     logic [3:0]           loop_ki_shift;
     logic [7:0]           llr_scale;
@@ -266,9 +277,10 @@ package pcn_pkg;
 
   typedef struct packed {
     logic [TagWidth-1:0]            tag;
+    logic [SerialWidth-1:0]         serial;
     logic signed [EpsIntWidth-1:0]  eps_int;
     logic                           valid;
-    logic signed [23:0]             peak_metric;
+    logic signed [27:0]             peak_metric;
   } pcn_ifo_rsp_t;
 
   typedef struct packed {
@@ -298,7 +310,7 @@ package pcn_pkg;
     logic                           pilot_sign;
     logic                           first;
     logic                           final_bin;
-    logic                           order;
+    logic signed [FreqWidth-1:0]    start_sc;
     pcn_sym_desc_t                  desc;
   } pcn_eq_req_t;
 
@@ -308,7 +320,7 @@ package pcn_pkg;
     logic signed [FreqWidth-1:0]    freq;
     logic                           first;
     logic                           final_bin;
-    logic                           order;
+    logic signed [FreqWidth-1:0]    start_sc;
     pcn_sym_desc_t                  desc;
   } pcn_eq_rsp_t;
 
@@ -322,14 +334,14 @@ package pcn_pkg;
   } pcn_pilot_t;
 
   typedef struct packed {
-    logic [TagWidth-1:0]            tag;
+    logic [SerialWidth-1:0]         serial;
     logic [NsymWidth-1:0]           apply_index;
     logic signed [PhaseWidth-1:0]   freq;
     logic signed [PhaseWidth-1:0]   phase;
   } pcn_nco_upd_t;
 
   typedef struct packed {
-    logic [TagWidth-1:0]            tag;
+    logic [SerialWidth-1:0]         serial;
     logic [NsymWidth-1:0]           apply_index;
     logic signed [AngleWidth-1:0]   slope;
   } pcn_slope_upd_t;
@@ -340,7 +352,7 @@ package pcn_pkg;
     logic                           job_first;
     logic                           sym_first;
     logic                           job_last;
-    logic                           order;
+    logic signed [FreqWidth-1:0]    start_sc;
     logic                           lost;
     logic [TagWidth-1:0]            tag;
   } pcn_llr_beat_t;
@@ -392,7 +404,7 @@ package pcn_pkg;
     logic signed [AngleWidth-1:0]   eps_frac;
     logic signed [EpsIntWidth-1:0]  eps_int;
     logic                           eps_int_valid;
-    logic                           order;
+    logic signed [FreqWidth-1:0]    start_sc;
     logic [15:0]                    metric_peak;
     logic [NumAnt-1:0]              burst_mask;
     logic [NumAnt-1:0][PowerWidth-1:0] power;
@@ -440,6 +452,36 @@ package pcn_pkg;
       MCS_QAM64: return 6;
       default:   return 8;
     endcase
+  endfunction
+
+  // First LLR subcarrier of every symbol: one above the outer pilot whose bin
+  // (f + eps_int) mod 1024 leaves the FFT first. The outer pilots form two
+  // runs of 23 on a 16-bin grid (f = 81..433 and -432..-80), so only the
+  // first pilot of each run, or the first one past the wrap, can be lowest.
+  function automatic logic signed [FreqWidth-1:0] start_subcarrier(
+      logic signed [EpsIntWidth-1:0] eps_int);
+    logic [BinWidth-1:0]          upper_bin;
+    logic [BinWidth-1:0]          lower_bin;
+    logic [BinWidth:0]            upper_gap;
+    logic [BinWidth:0]            lower_gap;
+    logic [4:0]                   upper_skip;
+    logic [4:0]                   lower_skip;
+    logic [BinWidth-1:0]          upper_first;
+    logic [BinWidth-1:0]          lower_first;
+    logic signed [FreqWidth-1:0]  upper_pilot;
+    logic signed [FreqWidth-1:0]  lower_pilot;
+
+    upper_bin   = BinWidth'(eps_int + EpsIntWidth'(OuterPilotUpper));
+    lower_bin   = BinWidth'(eps_int + EpsIntWidth'(OuterPilotLower));
+    upper_gap   = (BinWidth+1)'(FftSize) - (BinWidth+1)'(upper_bin) + (BinWidth+1)'(PilotSpacing - 1);
+    lower_gap   = (BinWidth+1)'(FftSize) - (BinWidth+1)'(lower_bin) + (BinWidth+1)'(PilotSpacing - 1);
+    upper_skip  = (upper_bin > BinWidth'(FftSize - 1 - OuterPilotSpan)) ? upper_gap[BinWidth:4] : '0;
+    lower_skip  = (lower_bin > BinWidth'(FftSize - 1 - OuterPilotSpan)) ? lower_gap[BinWidth:4] : '0;
+    upper_first = upper_bin + {upper_skip, 4'b0000};
+    lower_first = lower_bin + {lower_skip, 4'b0000};
+    upper_pilot = FreqWidth'(OuterPilotUpper) + FreqWidth'({upper_skip, 4'b0000});
+    lower_pilot = FreqWidth'(OuterPilotLower) + FreqWidth'({lower_skip, 4'b0000});
+    return ((upper_first < lower_first) ? upper_pilot : lower_pilot) + FreqWidth'(1);
   endfunction
 
   function automatic logic [BinWidth-1:0] bit_reverse(logic [BinWidth-1:0] value);
