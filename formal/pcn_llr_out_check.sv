@@ -46,7 +46,7 @@ module pcn_llr_out_check
       data[8*lane+:8] = {{(8 - LlrWidth) {beat.llr[lane][LlrWidth-1]}}, beat.llr[lane]};
     end
     return {data, beat.keep, beat.job_last,
-            beat.lost, beat.order, beat.sym_first, beat.job_first, beat.tag};
+            (TuserWidth - 6)'(beat.start_sc), beat.lost, beat.sym_first, beat.job_first, beat.tag};
   endfunction
 
   logic [StreamWidth-1:0] stream;
@@ -106,7 +106,7 @@ module pcn_llr_out_check
 
 `ifdef FORMAL
   function automatic req_t pattern(logic [SeqWidth-1:0] seq);
-    return req_t'({seq, seq, seq, seq, seq, seq, seq[3:0]} ^ 64'h5A3C_96E1_0F87_D24B);
+    return req_t'({seq, seq, seq, seq, seq, seq, seq, seq[3:0]} ^ 74'h1B7_5A3C_96E1_0F87_D24B);
   endfunction
 
   always @* begin

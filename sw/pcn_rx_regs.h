@@ -34,6 +34,7 @@
 #define PCN_AGC_LIMITS            0x08Cu
 #define PCN_FAULT_CFG             0x090u
 #define PCN_RX_TUNE               0x094u
+#define PCN_ACQ_TUNE              0x098u
 #define PCN_IQ_CORR(a)            (0x0A0u + 4u * (unsigned)(a))
 #define PCN_IQ_CORR0              0x0A0u
 #define PCN_IQ_CORR1              0x0A4u
@@ -205,8 +206,6 @@
 #define PCN_SYNC_FREQ_EPS_INT_MASK            0x07FF0000u
 #define PCN_SYNC_FREQ_EPS_INT_VALID_SHIFT     27u
 #define PCN_SYNC_FREQ_EPS_INT_VALID_MASK      0x08000000u
-#define PCN_SYNC_FREQ_ORDER_SHIFT             28u
-#define PCN_SYNC_FREQ_ORDER_MASK              0x10000000u
 #define PCN_SYNC_FREQ_TAG_SHIFT               29u
 #define PCN_SYNC_FREQ_TAG_MASK                0xE0000000u
 #define PCN_SYNC_FREQ_RESET                   0x00000000u
@@ -215,6 +214,8 @@
 #define PCN_SYNC_METRIC_METRIC_PEAK_MASK      0x0000FFFFu
 #define PCN_SYNC_METRIC_BURST_MASK_SHIFT      16u
 #define PCN_SYNC_METRIC_BURST_MASK_MASK       0x000F0000u
+#define PCN_SYNC_METRIC_START_SC_SHIFT        20u
+#define PCN_SYNC_METRIC_START_SC_MASK         0x3FF00000u
 #define PCN_SYNC_METRIC_RESET                 0x00000000u
 
 #define PCN_SYNC_POWER01_POWER0_SHIFT         0u
@@ -300,6 +301,15 @@
 #define PCN_RX_TUNE_RESET                     0x00405208u
 
 /* -----------------------------------------------------------------------------
+ * ACQ_TUNE (RW)
+ * ----------------------------------------------------------------------------- */
+#define PCN_ACQ_TUNE_CONTRAST_SHIFT           0u
+#define PCN_ACQ_TUNE_CONTRAST_MASK            0x0000000Fu
+#define PCN_ACQ_TUNE_IFO_CHARGE_SHIFT         8u
+#define PCN_ACQ_TUNE_IFO_CHARGE_MASK          0x00000F00u
+#define PCN_ACQ_TUNE_RESET                    0x00000408u
+
+/* -----------------------------------------------------------------------------
  * IQ_CORR0 .. IQ_CORR3 (RW)
  * ----------------------------------------------------------------------------- */
 #define PCN_IQ_CORR_GAIN_SHIFT                0u
@@ -313,5 +323,25 @@
  * ----------------------------------------------------------------------------- */
 #define PCN_CNT_MAX                           0xFFFFFFFFu
 #define PCN_CNT_RESET                         0x00000000u
+
+/* -----------------------------------------------------------------------------
+ * TUSER of the LLR stream
+ * ----------------------------------------------------------------------------- */
+#define PCN_TUSER_TAG_SHIFT                   0u
+#define PCN_TUSER_TAG_MASK                    0x00000007u
+#define PCN_TUSER_JOB_FIRST_SHIFT             3u
+#define PCN_TUSER_JOB_FIRST_MASK              0x00000008u
+#define PCN_TUSER_SYM_FIRST_SHIFT             4u
+#define PCN_TUSER_SYM_FIRST_MASK              0x00000010u
+#define PCN_TUSER_LOST_SHIFT                  5u
+#define PCN_TUSER_LOST_MASK                   0x00000020u
+#define PCN_TUSER_START_SC_SHIFT              6u
+#define PCN_TUSER_START_SC_MASK               0x0000FFC0u
+
+/* START_SC of SYNC_METRIC and TUSER is a 10-bit signed subcarrier */
+static inline int32_t pcn_start_sc(uint32_t field)
+{
+    return (int32_t)(field & 0x3FFu) - (int32_t)((field & 0x200u) << 1);
+}
 
 #endif /* PCN_RX_REGS_H */

@@ -338,7 +338,7 @@ module pcn_track
 
   logic signed   [      PhaseWidth-1:0] freq_q;
   logic signed   [   SlopeIntWidth-1:0] slope_int_q;
-  logic          [        TagWidth-1:0] tag_q;
+  logic          [     SerialWidth-1:0] serial_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,6 +357,7 @@ module pcn_track
     end
   end
 
+  logic                             new_burst;
   logic                             restart;
   logic                             hold;
   logic        [GainShiftWidth-1:0] kp;
@@ -376,7 +377,8 @@ module pcn_track
   logic signed [ SlopeIntWidth-1:0] slope_sent_base;
   logic signed [ SlopeIntWidth-1:0] slope_sent_next;
 
-  assign restart          = (loop_desc_q.index == FirstDataIndex) || (loop_desc_q.ctx.tag != tag_q);
+  assign new_burst        = loop_desc_q.ctx.serial != serial_q;
+  assign restart          = (loop_desc_q.index == FirstDataIndex) || new_burst;
   assign hold             = loop_desc_q.lost;
   assign kp               = loop_desc_q.ctx.loop_kp_shift;
   assign ki               = loop_desc_q.ctx.loop_ki_shift;
@@ -418,7 +420,7 @@ module pcn_track
       slope_int_q   <= '0;
       slope_total_q <= '0;
       slope_sent_q  <= '0;
-      tag_q         <= '0;
+      serial_q      <= '0;
       nco_valid_o   <= 1'b0;
       slope_valid_o <= 1'b0;
       nco_o         <= '0;
@@ -427,10 +429,10 @@ module pcn_track
       nco_valid_o   <= loop_valid_q;
       slope_valid_o <= loop_valid_q;
       if (loop_valid_q) begin
-        tag_q               <= loop_desc_q.ctx.tag;
-        nco_o.tag           <= loop_desc_q.ctx.tag;
+        serial_q            <= loop_desc_q.ctx.serial;
+        nco_o.serial        <= loop_desc_q.ctx.serial;
         nco_o.apply_index   <= loop_desc_q.index + NcoLead;
-        slope_o.tag         <= loop_desc_q.ctx.tag;
+        slope_o.serial      <= loop_desc_q.ctx.serial;
         slope_o.apply_index <= loop_desc_q.index + SlopeLead;
         if (hold) begin
           freq_q        <= freq_base;

@@ -74,6 +74,7 @@ module pcn_csr
   localparam word_t WordAgcLimits = word_t'('h08C >> 2);
   localparam word_t WordFaultCfg = word_t'('h090 >> 2);
   localparam word_t WordRxTune = word_t'('h094 >> 2);
+  localparam word_t WordAcqTune = word_t'('h098 >> 2);
   localparam word_t WordIqCorr0 = word_t'('h0A0 >> 2);
   localparam word_t WordCounter0 = word_t'('h0C0 >> 2);
 
@@ -82,7 +83,7 @@ module pcn_csr
   // ---------------------------------------------------------------------------
   // Read-write registers
   // ---------------------------------------------------------------------------
-  localparam int RwCount = 11 + NumAnt;
+  localparam int RwCount = 12 + NumAnt;
 
   localparam int RwRxCtrl = 0;
   localparam int RwRxCfg = 1;
@@ -95,7 +96,8 @@ module pcn_csr
   localparam int RwAgcLimits = 8;
   localparam int RwFaultCfg = 9;
   localparam int RwRxTune = 10;
-  localparam int RwIqCorr0 = 11;
+  localparam int RwAcqTune = 11;
+  localparam int RwIqCorr0 = 12;
 
   typedef logic [RwCount-1:0][WordWidth-1:0] rw_words_t;
   typedef logic [RwCount-1:0][DataWidth-1:0] rw_values_t;
@@ -105,6 +107,7 @@ module pcn_csr
     word_t'(WordIqCorr0 + word_t'(2)),
     word_t'(WordIqCorr0 + word_t'(1)),
     WordIqCorr0,
+    WordAcqTune,
     WordRxTune,
     WordFaultCfg,
     WordAgcLimits,
@@ -123,6 +126,7 @@ module pcn_csr
     32'hFFFF_FFFF,  // IQ_CORR2
     32'hFFFF_FFFF,  // IQ_CORR1
     32'hFFFF_FFFF,  // IQ_CORR0
+    32'h0000_0F0F,  // ACQ_TUNE
     32'h00FF_FFFF,  // RX_TUNE
     32'h0000_FFFF,  // FAULT_CFG
     32'h0FFF_7F7F,  // AGC_LIMITS
@@ -141,6 +145,7 @@ module pcn_csr
     32'h0000_4000,  // IQ_CORR2
     32'h0000_4000,  // IQ_CORR1
     32'h0000_4000,  // IQ_CORR0
+    32'h0000_0408,  // ACQ_TUNE
     32'h0040_5208,  // RX_TUNE
     32'h0000_2030,  // FAULT_CFG
     32'h0410_7F00,  // AGC_LIMITS
@@ -382,6 +387,9 @@ module pcn_csr
     cfg_o.fine_thresh      = rw_q[RwFineCfg][15:0];
     cfg_o.dead_shift       = rw_q[RwFineCfg][19:16];
     cfg_o.sat_clip_limit   = rw_q[RwFineCfg][29:20];
+    cfg_o.fine_contrast    = rw_q[RwAcqTune][3:0];
+
+    cfg_o.ifo_charge       = rw_q[RwAcqTune][11:8];
 
     cfg_o.agc_en           = rw_q[RwAgcCfg][0];
     cfg_o.agc_init_gain    = rw_q[RwAgcCfg][14:8];
@@ -465,12 +473,12 @@ module pcn_csr
           read_value[15:0]  = snapshot_q.eps_frac;
           read_value[26:16] = snapshot_q.eps_int;
           read_value[27]    = snapshot_q.eps_int_valid;
-          read_value[28]    = snapshot_q.order;
           read_value[31:29] = snapshot_q.tag;
         end
         WordSyncMetric: begin
           read_value[15:0]  = snapshot_q.metric_peak;
           read_value[19:16] = snapshot_q.burst_mask;
+          read_value[29:20] = 10'(snapshot_q.start_sc);
         end
         WordSyncPower01: read_value = {snapshot_q.power[1], snapshot_q.power[0]};
         WordSyncPower23: read_value = {snapshot_q.power[3], snapshot_q.power[2]};

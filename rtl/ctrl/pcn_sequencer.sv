@@ -84,7 +84,7 @@ module pcn_sequencer
   localparam logic [TimeWidth-1:0] TrainingSpan  = TimeWidth'(FftSize - 1);
   localparam int                   StatusDepth   = 4;
   localparam int                   StatusPtrW    = $clog2(StatusDepth);
-  localparam int                   InFlightWidth = 4;
+  localparam int                   InFlightWidth = SerialWidth + 1;
   localparam logic [6:0]           MaxSearchWin  = 7'(SearchCandidates);
   localparam logic [9:0]           MaxIfoRange   = 10'(FftSize / 2);
   // log2 block power of 22 (2^-3 units) is within 1 dB of a full-scale square
@@ -101,6 +101,7 @@ module pcn_sequencer
 
   typedef struct packed {
     logic [TagWidth-1:0]               tag;
+    logic [SerialWidth-1:0]            serial;
     logic [TimeWidth-1:0]              timing_index;
     logic signed [AngleWidth-1:0]      eps_frac;
     logic [15:0]                       metric_peak;
@@ -180,6 +181,7 @@ module pcn_sequencer
   logic                 search_pass;
   logic [TimeWidth-1:0] freeze_until_q;
   logic                 freeze_active_q;
+  logic [SerialWidth-1:0] serial_q;
 
   // events of this block
   logic                 timeout_event;
@@ -418,6 +420,7 @@ module pcn_sequencer
             end
             if (search_pass) begin
               burst_q.ctx.tag           <= job_q.tag;
+              burst_q.ctx.serial        <= serial_q;
               burst_q.ctx.mcs           <= job_q.mcs;
               burst_q.ctx.nsym          <= job_q.nsym;
               burst_q.ctx.ant_mask      <= burst_mask;
@@ -425,6 +428,7 @@ module pcn_sequencer
               burst_q.ctx.fft_exp       <= search_rsp_i.fft_exp;
               burst_q.ctx.backoff       <= shadow_q.backoff;
               burst_q.ctx.ifo_range     <= shadow_q.ifo_range;
+              burst_q.ctx.ifo_charge    <= shadow_q.ifo_charge;
               burst_q.ctx.loop_kp_shift <= shadow_q.loop_kp_shift;
               burst_q.ctx.loop_ki_shift <= shadow_q.loop_ki_shift;
               burst_q.ctx.llr_scale     <= shadow_q.llr_scale;
@@ -435,6 +439,7 @@ module pcn_sequencer
               burst_q.cond.step_index   <= step_index_latched_q;
               burst_q.cond.step_db      <= step_db_latched_q;
               fine_status_q.tag          <= job_q.tag;
+              fine_status_q.serial       <= serial_q;
               fine_status_q.timing_index <= search_rsp_i.timing_index;
               fine_status_q.eps_frac     <= search_rsp_i.eps_frac;
               fine_status_q.metric_peak  <= search_rsp_i.metric_peak;
@@ -499,6 +504,7 @@ module pcn_sequencer
   assign search_req_o.fine_thresh    = shadow_q.fine_thresh;
   assign search_req_o.dead_shift     = shadow_q.dead_shift;
   assign search_req_o.sat_clip_limit = shadow_q.sat_clip_limit;
+  assign search_req_o.contrast       = shadow_q.fine_contrast;
 
   assign burst_valid_o = (state_q == S_HANDOVER);
   assign burst_o       = burst_q;
@@ -537,6 +543,7 @@ module pcn_sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q <= '0;
+      serial_q    <= '0;
       rx_tag_q    <= '0;
       done_tag_q  <= '0;
       done_lost_q <= 1'b0;
@@ -544,6 +551,7 @@ module pcn_sequencer
       in_flight_q <= in_flight_q + InFlightWidth'(handover_done) -
                      InFlightWidth'(job_done_valid_i);
       if (handover_done) begin
+        serial_q <= serial_q + 1'b1;
         rx_tag_q <= burst_q.ctx.tag;
       end
       if (job_done_valid_i) begin
@@ -604,7 +612,7 @@ module pcn_sequencer
         status_o.eps_frac      <= status_head.eps_frac;
         status_o.eps_int       <= ifo_i.eps_int;
         status_o.eps_int_valid <= ifo_i.valid;
-        status_o.order         <= ifo_i.eps_int[EpsIntWidth-1];
+        status_o.start_sc      <= start_subcarrier(ifo_i.eps_int);
         status_o.metric_peak   <= status_head.metric_peak;
         status_o.burst_mask    <= status_head.burst_mask;
         status_o.power         <= status_head.power;
@@ -723,13 +731,20 @@ module pcn_sequencer
     handover_done |-> status_count_q < (StatusPtrW + 1)'(StatusDepth));
 
   a_ifo_matches_burst : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    status_pop |-> ifo_i.tag == status_head.tag);
+    status_pop |-> (ifo_i.tag == status_head.tag) && (ifo_i.serial == status_head.serial));
 
   a_ifo_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ifo_valid_i |-> status_count_q != '0);
 
   a_in_flight_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(job_done_valid_i && in_flight_q == '0));
+
+  // Serials of the bursts in flight are all different
+  a_serial_no_alias : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_flight_q < InFlightWidth'(2 ** SerialWidth));
+
+  a_burst_serial : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_valid_o |-> burst_o.ctx.serial == serial_q);
 
   a_fine_clock_on : assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_req_valid_o || search_abort_o |-> clk_en_o.fine);

@@ -86,27 +86,27 @@ module pcn_nco
   // ---------------------------------------------------------------------------
   // Window state
   // ---------------------------------------------------------------------------
-  phase_t                        phase_window_q;
-  phase_t                        rate_window_q;
-  phase_t                        rate_offset_q;
-  phase_t                        freq_loop_q;
-  logic                          bypass_q;
-  logic          [ TagWidth-1:0] tag_q;
-  logic          [NsymWidth-1:0] nsym_q;
-  logic          [NsymWidth-1:0] index_q;
-  logic                          slot_q;
-  pcn_sym_desc_t                 desc_q         [2];
-  phase_t                        phase_next_q;
-  phase_t                        rate_next_q;
-  phase_t                        freq_next_q;
-  phase_t                        rate_training;
+  phase_t                          phase_window_q;
+  phase_t                          rate_window_q;
+  phase_t                          rate_offset_q;
+  phase_t                          freq_loop_q;
+  logic                            bypass_q;
+  logic          [SerialWidth-1:0] serial_q;
+  logic          [  NsymWidth-1:0] nsym_q;
+  logic          [  NsymWidth-1:0] index_q;
+  logic                            slot_q;
+  pcn_sym_desc_t                   desc_q         [2];
+  phase_t                          phase_next_q;
+  phase_t                          rate_next_q;
+  phase_t                          freq_next_q;
+  phase_t                          rate_training;
 
   assign rate_training = -(PhaseWidth'(in_i.desc.ctx.eps_frac) <<< EpsShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bypass_q <= 1'b0;
-      tag_q    <= '0;
+      serial_q <= '0;
       nsym_q   <= '0;
       index_q  <= '0;
       slot_q   <= 1'b0;
@@ -114,9 +114,9 @@ module pcn_nco
       slot_q   <= !slot_q;
       bypass_q <= start_flush;
       if (start_training) begin
-        tag_q   <= in_i.desc.ctx.tag;
-        nsym_q  <= in_i.desc.ctx.nsym;
-        index_q <= '0;
+        serial_q <= in_i.desc.ctx.serial;
+        nsym_q   <= in_i.desc.ctx.nsym;
+        index_q  <= '0;
       end else if (start_data) begin
         index_q <= in_i.desc.index;
       end
@@ -154,7 +154,7 @@ module pcn_nco
 
   // Keep only updates of the burst in progress that name a later window
   // of it, so late updates of a finished burst cannot stall the next one.
-  assign upd_keep    = (upd_i.tag == tag_q) && (upd_i.apply_index <= nsym_q) &&
+  assign upd_keep    = (upd_i.serial == serial_q) && (upd_i.apply_index <= nsym_q) &&
                        (upd_i.apply_index > index_q);
   assign upd_push = upd_valid_i && upd_keep && !start_training;
   assign upd_present = (upd_count_q != '0);
@@ -196,15 +196,10 @@ module pcn_nco
   phase_t                     base_q;
   logic       [NsymWidth-1:0] next_index;
   logic                       upd_match;
-  logic                       upd_stale;
 
   assign next_index = index_q + 1'b1;
   assign upd_match = upd_present && (upd_head.apply_index == next_index);
-  // Updates arrive in window order, so while a window waits for its own
-  // update any other head is left over from an earlier burst of equal tag.
-  assign upd_stale  = upd_present && ((upd_head.apply_index < next_index) ||
-                      ((next_index >= FirstUpdatedWindow) && (upd_head.apply_index > next_index)));
-  assign upd_pop = (pre_state_q == PRE_UPDATE) && (upd_match || upd_stale) && !start_training;
+  assign upd_pop = (pre_state_q == PRE_UPDATE) && upd_match && !start_training;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,7 +216,7 @@ module pcn_nco
         PRE_UPDATE: begin
           if (next_index > nsym_q) begin
             pre_state_q <= PRE_IDLE;
-          end else if (upd_match || (!upd_stale && (next_index < FirstUpdatedWindow))) begin
+          end else if (upd_match || (next_index < FirstUpdatedWindow)) begin
             pre_state_q  <= PRE_IDLE;
             next_ready_q <= 1'b1;
           end
@@ -421,9 +416,16 @@ module pcn_nco
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     upd_push |-> (upd_count_q < UpdateCountWidth'(UpdateDepth)) || upd_pop);
 
+  // The serial keeps out every update but those of this burst, and they
+  // come in window order, so the queue head is never behind the window.
+  update_in_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pre_state_q == PRE_UPDATE) && upd_present |-> (upd_head.apply_index == next_index) ||
+      ((next_index < FirstUpdatedWindow) && (upd_head.apply_index > next_index)));
+
   data_window_in_sequence_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_data |-> (in_i.desc.index == next_index) && (in_i.desc.ctx.tag == tag_q));
+    start_data |-> (in_i.desc.index == next_index) && (in_i.desc.ctx.serial == serial_q));
 
   output_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -136,6 +136,9 @@ module tb_csr;
     add_field('h094, 11, 8, 2);
     add_field('h094, 15, 12, 5);
     add_field('h094, 23, 16, 64);
+    add_reg('h098, KIND_RW);
+    add_field('h098, 3, 0, 8);
+    add_field('h098, 11, 8, 4);
     for (int a = 0; a < 4; a++) begin
       add_reg('h0A0 + 4 * a, KIND_RW);
       add_field('h0A0 + 4 * a, 15, 0, 'h4000);
@@ -255,12 +258,15 @@ module tb_csr;
       'h044:
       value = {
         model_snapshot.tag,
-        model_snapshot.order,
+        1'b0,
         model_snapshot.eps_int_valid,
         model_snapshot.eps_int,
         model_snapshot.eps_frac
       };
-      'h048: value = {12'd0, model_snapshot.burst_mask, model_snapshot.metric_peak};
+      'h048:
+      value = {
+        2'd0, 10'(model_snapshot.start_sc), model_snapshot.burst_mask, model_snapshot.metric_peak
+      };
       'h04C: value = {model_snapshot.power[1], model_snapshot.power[0]};
       'h050: value = {model_snapshot.power[3], model_snapshot.power[2]};
       default: begin
@@ -289,6 +295,9 @@ module tb_csr;
     value.fine_thresh      = word[15:0];
     value.dead_shift       = word[19:16];
     value.sat_clip_limit   = word[29:20];
+    word                   = model_rw['h098];
+    value.fine_contrast    = word[3:0];
+    value.ifo_charge       = word[11:8];
     word                   = model_rw['h088];
     value.agc_en           = word[0];
     value.agc_init_gain    = word[14:8];
@@ -459,7 +468,7 @@ module tb_csr;
     value.eps_frac      = 16'($urandom);
     value.eps_int       = 11'($urandom);
     value.eps_int_valid = 1'($urandom);
-    value.order         = 1'($urandom);
+    value.start_sc      = 11'($signed(10'($urandom)));
     value.metric_peak   = 16'($urandom);
     value.burst_mask    = 4'($urandom);
     for (int a = 0; a < 4; a++) begin
@@ -587,7 +596,7 @@ module tb_csr;
   task automatic access_types();
     logic [31:0] rdata;
     bit error;
-    int offsets_unmapped[9] = '{'h034, 'h03C, 'h054, 'h07C, 'h098, 'h0B0, 'h0D8, 'h100, 'hFFC};
+    int offsets_unmapped[9] = '{'h034, 'h03C, 'h054, 'h07C, 'h09C, 'h0B0, 'h0D8, 'h100, 'hFFC};
     foreach (offsets[i]) begin
       int offset;
       offset = offsets[i];
@@ -702,15 +711,16 @@ module tb_csr;
 
     // A new status between the timing read and the other reads
     publish(second);
-    read_expect('h044, {first.tag, first.order, first.eps_int_valid, first.eps_int, first.eps_frac},
+    read_expect('h044, {first.tag, 1'b0, first.eps_int_valid, first.eps_int, first.eps_frac},
                 "frequency snapshot");
-    read_expect('h048, {12'd0, first.burst_mask, first.metric_peak}, "metric snapshot");
+    read_expect('h048, {2'd0, 10'(first.start_sc), first.burst_mask, first.metric_peak},
+                "metric snapshot");
     read_expect('h04C, {first.power[1], first.power[0]}, "power 0 and 1 snapshot");
     read_expect('h050, {first.power[3], first.power[2]}, "power 2 and 3 snapshot");
     read_expect('h020, 32'h00, "no overwrite after a consumed status");
     read_expect('h040, second.timing_index, "timing of the second status");
     read_expect('h044, {
-                second.tag, second.order, second.eps_int_valid, second.eps_int, second.eps_frac},
+                second.tag, 1'b0, second.eps_int_valid, second.eps_int, second.eps_frac},
                 "second snapshot");
 
     // Overwrite
@@ -726,7 +736,7 @@ module tb_csr;
     publish(first);
     apb(1'b0, 'h040, '0, 4'h0, rdata, error, '0, 1'b1, second);
     check(rdata == first.timing_index, "timing read in the publish cycle");
-    read_expect('h044, {first.tag, first.order, first.eps_int_valid, first.eps_int, first.eps_frac},
+    read_expect('h044, {first.tag, 1'b0, first.eps_int_valid, first.eps_int, first.eps_frac},
                 "snapshot of the older status");
     read_expect('h020, 32'h00, "no overwrite when the read consumes in that cycle");
     read_expect('h040, second.timing_index, "newer status waits");

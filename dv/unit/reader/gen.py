@@ -50,11 +50,12 @@ def main():
     lines = [str(len(PLAN))]
     for number, (nsym, lead, backoff, early, stall_window, stall_cycles, slow) in enumerate(PLAN):
         tag = (number + 3) % 8
+        serial = (number + 14) % 16
         if number == 4:
             eps_frac = -32768
         else:
             eps_frac = int(rng.integers(-32768, 32768))
-        lines.append(f"{tag} {lead} {backoff} {nsym} {eps_frac} {early} "
+        lines.append(f"{tag} {serial} {lead} {backoff} {nsym} {eps_frac} {early} "
                      f"{stall_window} {stall_cycles}")
 
         # One update per data symbol, applied three windows later

@@ -86,6 +86,7 @@ module tb_reader;
 
   int               burst_count;
   int               tag_of          [MaxBursts];
+  int               serial_of       [MaxBursts];
   int               lead_of         [MaxBursts];
   int               backoff_of      [MaxBursts];
   int               nsym_of         [MaxBursts];
@@ -280,6 +281,7 @@ module tb_reader;
     expect_true(s.final_sample == (c.p == FftSize - 1 && c.a == NumAnt - 1), $sformatf(
                 "%s: final flag", where));
     expect_true(s.desc.ctx.tag == TagWidth'(tag_of[c.b]), $sformatf("%s: tag", where));
+    expect_true(s.desc.ctx.serial == SerialWidth'(serial_of[c.b]), $sformatf("%s: serial", where));
     expect_true(s.desc.ctx.nsym == NsymWidth'(nsym_of[c.b]), $sformatf("%s: nsym", where));
     if (is_flush) begin
       expect_true(s.desc.kind == SYM_FLUSH, $sformatf(
@@ -461,9 +463,9 @@ module tb_reader;
     end else begin
       upd_valid <= 1'b0;
       if (decoy_next) begin
-        // Same window, another tag: must be ignored
+        // Same window, another serial: must be ignored
         upd_valid       <= 1'b1;
-        upd.tag         <= TagWidth'(tag_of[decoy_burst] + 4);
+        upd.serial      <= SerialWidth'(serial_of[decoy_burst] + 8);
         upd.apply_index <= NsymWidth'(decoy_index);
         upd.freq        <= $urandom;
         upd.phase       <= $urandom;
@@ -475,7 +477,7 @@ module tb_reader;
         m = upd_window.pop_front();
         void'(upd_due.pop_front());
         upd_valid       <= 1'b1;
-        upd.tag         <= TagWidth'(tag_of[b]);
+        upd.serial      <= SerialWidth'(serial_of[b]);
         upd.apply_index <= NsymWidth'(m + 3);
         upd.freq        <= upd_freq[b][m];
         upd.phase       <= upd_phase[b][m];
@@ -552,9 +554,10 @@ module tb_reader;
     file_ok = $fscanf(fd, "%d\n", burst_count) == 1;
     if (!file_ok || burst_count > MaxBursts) burst_count = 0;
     for (int b = 0; b < burst_count; b++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d %d\n", tag_of[b], lead_of[b], backoff_of[b],
-                     nsym_of[b], eps_of[b], early_of[b], stall_window_of[b], stall_cycles_of[b]);
-      if (code != 8 || nsym_of[b] >= MaxWindows) begin
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d\n", tag_of[b], serial_of[b], lead_of[b],
+                     backoff_of[b], nsym_of[b], eps_of[b], early_of[b], stall_window_of[b],
+                     stall_cycles_of[b]);
+      if (code != 9 || nsym_of[b] >= MaxWindows) begin
         file_ok = 1'b0;
         burst_count = b;
         break;
@@ -604,6 +607,7 @@ module tb_reader;
       burst.timing_index <= timing_of[b];
       burst.cond         <= cond_of[b];
       burst.ctx.tag      <= TagWidth'(tag_of[b]);
+      burst.ctx.serial   <= SerialWidth'(serial_of[b]);
       burst.ctx.nsym     <= NsymWidth'(nsym_of[b]);
       burst.ctx.backoff  <= 8'(backoff_of[b]);
       burst.ctx.eps_frac <= 16'(eps_of[b]);
