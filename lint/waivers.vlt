@@ -12,3 +12,7 @@ lint_off -file "*/rtl/macros/*"
 
 // Concurrent assertions read the asynchronous reset through disable iff
 lint_off -rule SYNCASYNCNET
+
+// The clock-gate latch is written with a nonblocking assignment for
+// event-driven simulators. Verilator runs it as a blocking one, as before.
+lint_off -rule COMBDLY -file "*/pcn_clock_gate.sv" -match "*enable_latched*"

@@ -30,6 +30,8 @@ module pcn_condition
   localparam int Lanes = Samples * NumAnt;
   localparam int PassLanes = Lanes / Passes;
   localparam int PassWidth = Passes > 1 ? $clog2(Passes) : 1;
+  localparam int LaneWidth = Lanes > 1 ? $clog2(Lanes) : 1;
+  localparam int AntWidth = $clog2(NumAnt);
   localparam int Latency = 4 + Passes;
 
   localparam int FracBits = 14;
@@ -144,16 +146,18 @@ module pcn_condition
 
     always_comb begin
       for (int lane = 0; lane < PassLanes; lane++) begin
-        int source;
-        source = int'(pass_q) * PassLanes + lane;
+        logic [LaneWidth-1:0] source;
+        logic [ AntWidth-1:0] antenna;
+        source  = LaneWidth'(int'(pass_q) * PassLanes + lane);
+        antenna = AntWidth'(source % NumAnt);
         if (in_valid_i) begin
           feed_raw[lane]  = in_raw[lane];
           feed_dc[lane]   = cond_i.dc[lane%NumAnt];
           feed_corr[lane] = cond_i.iq_corr[lane%NumAnt];
         end else begin
           feed_raw[lane]  = held_raw_q[source];
-          feed_dc[lane]   = held_dc_q[source%NumAnt];
-          feed_corr[lane] = held_corr_q[source%NumAnt];
+          feed_dc[lane]   = held_dc_q[antenna];
+          feed_corr[lane] = held_corr_q[antenna];
         end
       end
     end

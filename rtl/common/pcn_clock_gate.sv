@@ -23,12 +23,14 @@ module pcn_clock_gate (
   assign unused = enable_i ^ test_enable_i;
   assign clk_o  = clk_i;
 `else
-  // Transparent-low latch so the enable cannot glitch the high phase
+  // Transparent-low latch so the enable cannot glitch the high phase. It
+  // takes its value by a nonblocking assignment, so in simulation it cannot
+  // race the registers that act on the edge at which it opens.
   logic enable_latched;
 
   always_latch begin
     if (!clk_i) begin
-      enable_latched = enable_i | test_enable_i;
+      enable_latched <= enable_i | test_enable_i;
     end
   end
 
