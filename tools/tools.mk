@@ -27,11 +27,20 @@ sim_run_random = $(SIM_BIN) sim -f $(1) --top $(2) --seed $(3) \
 # -----------------------------------------------------------------------------
 # Elaboration checks
 # -----------------------------------------------------------------------------
-# Latches, combinational loops, undriven and multiply driven nets are refused.
-# $(call elab_check,TOP,FILELIST,TRUSTED_FILES)
-elab_check = $(SYN_BIN) lint --top $(1) --rules chip --no-latches \
-             --blackbox pcn_clock_gate $(foreach f,$(3),--ours $(f)) \
-             --empty-blackboxes -f $(2)
+# Loops, undriven and multiply driven nets are refused. The clock gate is read
+# from its own model, so that its latch is seen, and the SRAM macros stay
+# black boxes as in synthesis. The clock name matches no port, so that the
+# latch list holds every latch, and elab_check.py accepts only those of the
+# clock gates. It also classifies every line of the log against
+# elab_waivers.txt.
+# $(call elab_check,TOP,FILELIST,TRUSTED_FILES,BLACK_BOXES,OUTDIR)
+elab_check = $(SYN_BIN) --run-record $(5)/elab.run.json lint --top $(1) --rules chip \
+             --clock no_clock $(foreach f,$(3),--ours $(f)) $(foreach m,$(4),--blackbox $(m)) \
+             --lists $(5)/elab_ -f $(2)
+# $(call elab_judge,OUTDIR)
+elab_judge = $(PYTHON) $(TOOLS_DIR)/elab_check.py --log $(1)/elab.log \
+             --record $(1)/elab.run.json --latches $(1)/elab_latch.txt \
+             --waivers $(TOOLS_DIR)/elab_waivers.txt
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout
@@ -43,6 +52,12 @@ synth_run = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(SYN_THREADS)
 # $(call synth_unit,OUTDIR,FILELIST,TOP)
 synth_unit = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(2) $(SYN_THREADS) $(3)
 PNR_EXE   := $(shell command -v $(PNR_BIN) 2>/dev/null)
+PNR_CORES ?= 4
+# The OpenROAD flow scripts, with the router in place of openroad
+# $(call pnr_flow,UNIT,CONFIG,WORK_HOME,NETLIST)
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) \
+           WORK_HOME=$(3) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) UNIT=$(1) \
+           SYNTH_NETLIST_FILES=$(4)
 
 TOOL_VERSIONS = $(SIM_BIN) --version; $(SYN_BIN) --version | head -1; \
                 $(PNR_BIN) -version | head -1; $(EQC_BIN) --version | head -1
