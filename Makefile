@@ -62,12 +62,16 @@ lint-slang: | $(BUILD)
 # -----------------------------------------------------------------------------
 # Elaboration
 # -----------------------------------------------------------------------------
-# The clock gate is read as a port view, because its latch is intended.
+# The clock gate and the SRAM models are trusted files, read apart from the
+# list, and the macros stay black boxes.
+ELAB_MACROS := $(sort $(basename $(notdir $(wildcard rtl/macros/*.sv))))
+
 elab: | $(BUILD)
 	grep -v pcn_clock_gate.sv $(RTL_F) > $(BUILD)/elab.f
-	$(call elab_check,$(TOP),$(BUILD)/elab.f,lint/pcn_clock_gate_box.sv $(wildcard rtl/macros/*.sv)) \
+	$(call elab_check,$(TOP),$(BUILD)/elab.f,rtl/common/pcn_clock_gate.sv \
+	  $(wildcard rtl/macros/*.sv),$(ELAB_MACROS),$(BUILD)) \
 	  > $(BUILD)/elab.log 2>&1 || { cat $(BUILD)/elab.log; exit 1; }
-	@tail -3 $(BUILD)/elab.log
+	$(call elab_judge,$(BUILD))
 
 # -----------------------------------------------------------------------------
 # Synthesis of the full-size design (outside continuous integration)
