@@ -22,14 +22,10 @@ module pcn_ifo
   // ---------------------------------------------------------------------------
   // Formats
   // ---------------------------------------------------------------------------
-  localparam int SquareWidth = 2 * SampleWidth;
-  localparam int EnergyWidth = SquareWidth + 2;
-  localparam int ExponentWidth = 6;
+  localparam int EnergyWidth = 2 * SampleWidth + 2;
   localparam int FractionWidth = 6;
-  localparam int LogWidth = ExponentWidth + FractionWidth;
-  localparam int DeltaWidth = LogWidth + 2;
-  localparam int PrefixWidth = DeltaWidth + 2;
-  localparam int MetricWidth = 24;
+  localparam int LogWidth = 12;
+  localparam int ChargeWidth = 4;
   localparam int ShiftWidth = EpsIntWidth;
   localparam int Lanes = 4;
   localparam int WordWidth = Lanes * LogWidth;
@@ -37,17 +33,47 @@ module pcn_ifo
   localparam int HalfAddrWidth = $clog2(HalfWords);
   localparam int WordAddrWidth = HalfAddrWidth + 1;
   localparam int StepWidth = BinWidth + 1;
+  localparam int PeakWidth = $bits(rsp_o.peak_metric);
 
-  // Training run and half turn
+  // Bounds for the largest log energy and a charge of 15
+  localparam int MaxLog = EnergyWidth * (1 << FractionWidth) - 1;
+  localparam int MaxCharge = (1 << ChargeWidth) - 1;
+  localparam int ZoneHalf = TrainLow - 1;
+  localparam int LambdaBound = NumTrainHalf * MaxLog;
+  localparam int ZoneBound = 2 * ZoneHalf * MaxLog;
+  localparam int MetricBound = 8 * LambdaBound + MaxCharge * ZoneBound;
+  localparam int DeltaBound = 2 * MaxLog;
+  localparam int ChargedBound = MaxCharge * DeltaBound;
+  localparam int RiseBound = 8 * DeltaBound + ChargedBound;
+
+  localparam int LambdaWidth = $clog2(LambdaBound + 1) + 1;
+  localparam int ZoneWidth = $clog2(ZoneBound + 1);
+  localparam int ProductWidth = $clog2(MaxCharge * ZoneBound + 1);
+  localparam int MetricWidth = $clog2(MetricBound + 1) + 1;
+  localparam int DeltaWidth = $clog2(DeltaBound + 1) + 1;
+  localparam int ChargedWidth = $clog2(ChargedBound + 1) + 1;
+  localparam int RiseWidth = $clog2(RiseBound + 1) + 1;
+
+  // Training run, half turn and charge zone
   localparam logic [BinWidth-1:0] EdgeLowStart = BinWidth'(TrainLow);
   localparam logic [BinWidth-1:0] EdgeLowEnd = BinWidth'(TrainHigh + 1);
   localparam logic [BinWidth-1:0] HalfTurn = BinWidth'(FftSize / 2);
+  localparam logic [BinWidth-1:0] ZoneLast = BinWidth'(ZoneHalf);
+  localparam logic [BinWidth-1:0] ZoneWrap = BinWidth'(FftSize - ZoneHalf);
   localparam logic [BinWidth:0] RangeLimit = (BinWidth + 1)'(FftSize / 2);
+  localparam int DelayWords = TrainLow / Lanes;
   localparam logic [1:0] LastAntenna = 2'(NumAnt - 1);
+
+  // The zone edges reuse the training-run streams: bin s - 71 is bin
+  // s + 441 + 512, and bin s is one delay line behind bin s + 72.
+  if ((TrainLow + TrainHigh != FftSize / 2) || (TrainLow % Lanes != 0)) begin : g_numerology
+    $error("the charge zone needs TrainLow + TrainHigh = FftSize / 2 and whole words below it");
+  end
 
   typedef logic [LogWidth-1:0] log_t;
   typedef logic signed [DeltaWidth-1:0] delta_t;
-  typedef logic signed [PrefixWidth-1:0] prefix_t;
+  typedef logic signed [ChargedWidth-1:0] charged_t;
+  typedef logic signed [RiseWidth-1:0] rise_t;
   typedef logic signed [MetricWidth-1:0] metric_t;
   typedef logic signed [ShiftWidth-1:0] shift_t;
 
@@ -71,16 +97,22 @@ module pcn_ifo
     return (bin >= EdgeLowStart) && (bin < EdgeLowEnd);
   endfunction
 
+  function automatic logic in_zone(logic [BinWidth-1:0] bin);
+    return ((bin != '0) && (bin <= ZoneLast)) || (bin >= ZoneWrap);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Training block capture
   // ---------------------------------------------------------------------------
-  logic                take;
-  logic                block_start;
-  logic                block_end;
-  logic [TagWidth-1:0] tag_q;
-  logic                lost_q;
-  logic [  BinWidth:0] range_q;
-  logic                scan_busy_q;
+  logic                   take;
+  logic                   block_start;
+  logic                   block_end;
+  logic [   TagWidth-1:0] tag_q;
+  logic [SerialWidth-1:0] serial_q;
+  logic                   lost_q;
+  logic [     BinWidth:0] range_q;
+  logic [ChargeWidth-1:0] charge_q;
+  logic                   scan_busy_q;
 
   assign take        = in_valid_i && (in_i.desc.kind == SYM_TRAINING);
   assign block_start = take && in_i.first;
@@ -88,192 +120,81 @@ module pcn_ifo
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_q   <= '0;
-      lost_q  <= 1'b0;
-      range_q <= '0;
+      tag_q    <= '0;
+      serial_q <= '0;
+      lost_q   <= 1'b0;
+      range_q  <= '0;
+      charge_q <= '0;
     end else if (block_start) begin
       tag_q <= in_i.desc.ctx.tag;
+      serial_q <= in_i.desc.ctx.serial;
       lost_q <= in_i.desc.lost;
       range_q <= ((BinWidth + 1)'(in_i.desc.ctx.ifo_range) > RangeLimit) ?
                  RangeLimit : (BinWidth + 1)'(in_i.desc.ctx.ifo_range);
+      charge_q <= in_i.desc.ctx.ifo_charge;
     end else if (take) begin
       lost_q <= lost_q || in_i.desc.lost;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Bin energy
+  // Log energy
   // ---------------------------------------------------------------------------
-  logic                          s1_valid_q;
-  logic                          s1_use_q;
-  logic                          s1_done_q;
-  logic                          s1_lead_q;
-  logic        [   BinWidth-1:0] s1_bin_q;
-  logic signed [SampleWidth-1:0] s1_re_q;
-  logic signed [SampleWidth-1:0] s1_im_q;
-  logic                          s2_valid_q;
-  logic                          s2_use_q;
-  logic                          s2_done_q;
-  logic                          s2_lead_q;
-  logic        [   BinWidth-1:0] s2_bin_q;
-  logic        [SquareWidth-1:0] s2_re_sq_q;
-  logic        [SquareWidth-1:0] s2_im_sq_q;
-  logic                          s3_valid_q;
-  logic                          s3_done_q;
-  logic                          s3_lead_q;
-  logic        [   BinWidth-1:0] s3_bin_q;
-  logic        [SquareWidth-1:0] s3_power_q;
-  logic        [EnergyWidth-1:0] sum_q;
-  logic        [EnergyWidth-1:0] sum_next;
-  logic                          s4_valid_q;
-  logic        [   BinWidth-1:0] s4_bin_q;
-  logic        [EnergyWidth-1:0] s4_energy_q;
+  logic                log_valid;
+  logic [BinWidth-1:0] log_bin;
+  log_t                log_value;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= take;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q && s3_done_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      s1_use_q  <= in_i.desc.ctx.ant_mask[in_i.ant];
-      s1_done_q <= (in_i.ant == LastAntenna);
-      s1_lead_q <= (in_i.ant == '0);
-      s1_bin_q  <= in_i.bin;
-      s1_re_q   <= in_i.data.re;
-      s1_im_q   <= in_i.data.im;
-    end
-
-    s2_use_q   <= s1_use_q;
-    s2_done_q  <= s1_done_q;
-    s2_lead_q  <= s1_lead_q;
-    s2_bin_q   <= s1_bin_q;
-    s2_re_sq_q <= SquareWidth'(SquareWidth'(s1_re_q) * SquareWidth'(s1_re_q));
-    s2_im_sq_q <= SquareWidth'(SquareWidth'(s1_im_q) * SquareWidth'(s1_im_q));
-
-    s3_done_q  <= s2_done_q;
-    s3_lead_q  <= s2_lead_q;
-    s3_bin_q   <= s2_bin_q;
-    s3_power_q <= s2_use_q ? s2_re_sq_q + s2_im_sq_q : '0;
-
-    if (s3_valid_q) begin
-      sum_q <= sum_next;
-    end
-
-    s4_bin_q    <= s3_bin_q;
-    s4_energy_q <= sum_next;
-  end
-
-  // Antennas of one bin arrive in order 0..3
-  assign sum_next = (s3_lead_q ? '0 : sum_q) + EnergyWidth'(s3_power_q);
-
-  // ---------------------------------------------------------------------------
-  // Log2 of the bin energy
-  // ---------------------------------------------------------------------------
-  logic                     s5_valid_q;
-  logic [     BinWidth-1:0] s5_bin_q;
-  logic [  EnergyWidth-1:0] s5_energy_q;
-  logic [ExponentWidth-1:0] s5_exponent_q;
-  logic                     s5_zero_q;
-  logic [ExponentWidth-1:0] leading_one;
-  logic                     s6_valid_q;
-  logic [     BinWidth-1:0] s6_bin_q;
-  logic [ExponentWidth-1:0] s6_exponent_q;
-  logic                     s6_zero_q;
-  logic [FractionWidth-1:0] s6_mantissa_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the bits below the leading one form the table index.
-  logic [  EnergyWidth-1:0] normalized;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [FractionWidth-1:0] fraction;
-  logic                     s7_valid_q;
-  logic [     BinWidth-1:0] s7_bin_q;
-  log_t                     s7_log_q;
-  logic                     s7_plus_q;
-  logic                     s7_minus_q;
-  logic [     BinWidth-1:0] relative;
-
-  always_comb begin
-    leading_one = '0;
-    for (int bit_index = 0; bit_index < EnergyWidth; bit_index++) begin
-      if (s4_energy_q[bit_index]) begin
-        leading_one = ExponentWidth'(bit_index);
-      end
-    end
-  end
-
-  assign normalized = s5_energy_q << (ExponentWidth'(EnergyWidth - 1) - s5_exponent_q);
-
-  pcn_log2_table u_log2_table (
-      .index_i   (s6_mantissa_q),
-      .fraction_o(fraction)
+  pcn_ifo_log u_log (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (take),
+      .use_i   (in_i.desc.ctx.ant_mask[in_i.ant]),
+      .ant_i   (in_i.ant),
+      .bin_i   (in_i.bin),
+      .sample_i(in_i.data),
+      .valid_o (log_valid),
+      .bin_o   (log_bin),
+      .log_o   (log_value)
   );
 
+  // ---------------------------------------------------------------------------
+  // Log store words and first sums
+  // ---------------------------------------------------------------------------
   // Bin b adds to Lambda(-range) with sign +1 when it lies 512 above the
   // shifted training run and with sign -1 when it lies on the run itself.
-  assign relative = s6_bin_q + BinWidth'(range_q);
+  log_t        [      Lanes-2:0] pack_q;
+  logic        [   BinWidth-1:0] relative;
+  logic                          write_word;
+  logic        [  WordWidth-1:0] write_data;
+  logic                          last_word_q;
+  logic signed [LambdaWidth-1:0] lambda_sum_q;
+  logic signed [LambdaWidth-1:0] lambda_before;
+  logic        [  ZoneWidth-1:0] zone_sum_q;
+  logic        [  ZoneWidth-1:0] zone_before;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s5_valid_q <= 1'b0;
-      s6_valid_q <= 1'b0;
-      s7_valid_q <= 1'b0;
-    end else begin
-      s5_valid_q <= s4_valid_q;
-      s6_valid_q <= s5_valid_q;
-      s7_valid_q <= s6_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s5_bin_q      <= s4_bin_q;
-    s5_energy_q   <= s4_energy_q;
-    s5_exponent_q <= leading_one;
-    s5_zero_q     <= (s4_energy_q == '0);
-
-    s6_bin_q      <= s5_bin_q;
-    s6_exponent_q <= s5_exponent_q;
-    s6_zero_q     <= s5_zero_q;
-    s6_mantissa_q <= normalized[EnergyWidth-2-:FractionWidth];
-
-    s7_bin_q      <= s6_bin_q;
-    s7_log_q      <= s6_zero_q ? '0 : {s6_exponent_q, fraction};
-    s7_plus_q     <= in_training_run(relative ^ HalfTurn);
-    s7_minus_q    <= in_training_run(relative);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Log store and first sum
-  // ---------------------------------------------------------------------------
-  log_t    [    Lanes-2:0] pack_q;
-  metric_t                 sum_before;
-  logic                    write_word;
-  logic    [WordWidth-1:0] write_data;
-  logic                    last_word_q;
-  metric_t                 first_sum_q;
-
-  assign write_word = s7_valid_q && (s7_bin_q[1:0] == 2'(Lanes - 1));
-  assign write_data = {s7_log_q, pack_q};
-  assign sum_before = (s7_bin_q == '0) ? '0 : first_sum_q;
+  assign relative      = log_bin + BinWidth'(range_q);
+  assign write_word    = log_valid && (log_bin[1:0] == 2'(Lanes - 1));
+  assign write_data    = {log_value, pack_q};
+  assign lambda_before = (log_bin == '0) ? '0 : lambda_sum_q;
+  assign zone_before   = (log_bin == '0) ? '0 : zone_sum_q;
 
   always_ff @(posedge clk_i) begin
-    if (s7_valid_q) begin
-      pack_q[s7_bin_q[1:0]] <= s7_log_q;
-      if (s7_plus_q) begin
-        first_sum_q <= sum_before + MetricWidth'(s7_log_q);
-      end else if (s7_minus_q) begin
-        first_sum_q <= sum_before - MetricWidth'(s7_log_q);
+    if (log_valid) begin
+      pack_q[log_bin[1:0]] <= log_value;
+
+      if (in_training_run(relative ^ HalfTurn)) begin
+        lambda_sum_q <= lambda_before + LambdaWidth'(log_value);
+      end else if (in_training_run(relative)) begin
+        lambda_sum_q <= lambda_before - LambdaWidth'(log_value);
       end else begin
-        first_sum_q <= sum_before;
+        lambda_sum_q <= lambda_before;
+      end
+
+      // The receiver's DC bin never counts towards the zone
+      if (in_zone(relative) && (log_bin != '0)) begin
+        zone_sum_q <= zone_before + ZoneWidth'(log_value);
+      end else begin
+        zone_sum_q <= zone_before;
       end
     end
   end
@@ -282,7 +203,34 @@ module pcn_ifo
     if (!rst_ni) begin
       last_word_q <= 1'b0;
     end else begin
-      last_word_q <= write_word && (s7_bin_q == BinWidth'(FftSize - 1));
+      last_word_q <= write_word && (log_bin == BinWidth'(FftSize - 1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First metric Q(-range)
+  // ---------------------------------------------------------------------------
+  logic                       product_ready_q;
+  logic                       first_ready_q;
+  logic    [ProductWidth-1:0] first_product_q;
+  metric_t                    first_metric_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_ready_q <= 1'b0;
+      first_ready_q   <= 1'b0;
+    end else begin
+      product_ready_q <= last_word_q;
+      first_ready_q   <= product_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (last_word_q) begin
+      first_product_q <= ProductWidth'(charge_q) * ProductWidth'(zone_sum_q);
+    end
+    if (product_ready_q) begin
+      first_metric_q <= (MetricWidth'(lambda_sum_q) <<< 3) - MetricWidth'(first_product_q);
     end
   end
 
@@ -296,6 +244,7 @@ module pcn_ifo
   logic   [    StepWidth-1:0] scan_cycles;
   logic   [     BinWidth-1:0] start_low;
   logic   [     BinWidth-1:0] start_high;
+  logic   [WordAddrWidth-1:0] start_word;
   logic   [    StepWidth-1:0] scan_count_q;
   logic   [WordAddrWidth-1:0] read_addr_q  [2];
   logic                       reading;
@@ -308,6 +257,7 @@ module pcn_ifo
   assign first_shift = -shift_t'(range_q);
   assign start_low = EdgeLowStart - BinWidth'(range_q);
   assign start_high = EdgeLowEnd - BinWidth'(range_q);
+  assign start_word = start_low[BinWidth-1:2] - WordAddrWidth'(DelayWords);
   assign reading = scan_busy_q && (scan_count_q <= scan_cycles);
   assign read_last = reading && (scan_count_q == scan_cycles);
 
@@ -340,8 +290,8 @@ module pcn_ifo
       logic                     enable;
       logic [HalfAddrWidth-1:0] addr;
 
-      assign enable = write_word ? (s7_bin_q[BinWidth-1] == 1'(half)) : reading;
-      assign addr   = write_word ? s7_bin_q[BinWidth-2:2] : read_addr_q[copy][HalfAddrWidth-1:0];
+      assign enable = write_word ? (log_bin[BinWidth-1] == 1'(half)) : reading;
+      assign addr   = write_word ? log_bin[BinWidth-2:2] : read_addr_q[copy][HalfAddrWidth-1:0];
 
       pcn_ram_sp #(
           .Depth(HalfWords),
@@ -359,18 +309,53 @@ module pcn_ifo
   end
 
   // ---------------------------------------------------------------------------
+  // Delay line for the stream at bin s
+  // ---------------------------------------------------------------------------
+  // The line holds the 18 words from bin s on, and the words read for the
+  // edge at s + 72 enter behind. That edge starts 18 words ahead and never
+  // reads the first 18, so they are taken from the store writes instead.
+  log_t [        Lanes-1:0] delay_q    [DelayWords];
+  logic [WordAddrWidth-1:0] fill_index;
+  logic                     rd_valid_q;
+  logic [              1:0] rd_side_q;
+
+  assign fill_index = log_bin[BinWidth-1:2] - start_word;
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < DelayWords; slot++) begin
+      if (write_word && (fill_index == WordAddrWidth'(slot))) begin
+        delay_q[slot] <= write_data;
+      end else if (rd_valid_q) begin
+        delay_q[slot] <= (slot == DelayWords - 1) ? ram_rdata[0][rd_side_q[0]] : delay_q[slot+1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Edge windows
   // ---------------------------------------------------------------------------
-  logic                 rd_valid_q;
-  logic                 rd_last_q;
-  logic                 rd_active_q;
-  logic [StepWidth-1:0] rd_cycle_q;
-  logic [          1:0] rd_side_q;
-  log_t [    Lanes-1:0] word_now    [4];
-  log_t [    Lanes-1:0] word_prev_q [4];
-  log_t [  2*Lanes-1:0] window      [4];
-  log_t [    Lanes-1:0] edge_value  [4];
-  logic [          1:0] align       [4];
+  // Streams 0..3 are the edges at 72, 441, 584 and 953 above the shift and
+  // stream 4 is the shift itself. Streams 0, 3 and 4 also feed the zone, in
+  // which word 0 loses its lane 0, the receiver's DC bin.
+  localparam int Streams = 5;
+  localparam int AtShift = 4;
+  localparam int ZoneStreams = 3;
+  localparam int ZoneStream[ZoneStreams] = '{0, 3, AtShift};
+
+  logic                     rd_last_q;
+  logic                     rd_active_q;
+  logic [    StepWidth-1:0] rd_cycle_q;
+  logic [  ZoneStreams-1:0] rd_zero_q;
+  logic [  ZoneStreams-1:0] prev_zero_q;
+  logic [WordAddrWidth-1:0] zero_word       [ZoneStreams];
+  log_t [        Lanes-1:0] word_now        [    Streams];
+  log_t [        Lanes-1:0] word_prev_q     [    Streams];
+  log_t [      2*Lanes-1:0] window          [    Streams];
+  log_t [      2*Lanes-1:0] zone_window     [ZoneStreams];
+  logic [              1:0] align           [    Streams];
+  log_t [        Lanes-1:0] edge_value      [          4];
+  log_t [        Lanes-1:0] zone_value      [ZoneStreams];
+  log_t [        Lanes-1:0] zone_past_shift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -382,104 +367,154 @@ module pcn_ifo
     end
   end
 
+  // word address of stream 0, 3 and 4 when the DC bin is next
+  assign zero_word[0] = '0;
+  assign zero_word[1] = WordAddrWidth'(HalfWords);
+  assign zero_word[2] = WordAddrWidth'(DelayWords);
+
   always_ff @(posedge clk_i) begin
     if (reading) begin
-      rd_active_q <= (scan_count_q != '0);
-      rd_cycle_q  <= scan_count_q - 1'b1;
-      rd_side_q   <= {read_addr_q[1][WordAddrWidth-1], read_addr_q[0][WordAddrWidth-1]};
+      rd_active_q  <= (scan_count_q != '0);
+      rd_cycle_q   <= scan_count_q - 1'b1;
+      rd_side_q    <= {read_addr_q[1][WordAddrWidth-1], read_addr_q[0][WordAddrWidth-1]};
+      rd_zero_q[0] <= (read_addr_q[0] == zero_word[0]);
+      rd_zero_q[1] <= (read_addr_q[1] == zero_word[1]);
+      rd_zero_q[2] <= (read_addr_q[0] == zero_word[2]);
     end
   end
 
-  // edges 0..3 at 72, 441, 584 and 953 above the shift
-  assign word_now[0] = ram_rdata[0][rd_side_q[0]];
-  assign word_now[2] = ram_rdata[0][!rd_side_q[0]];
-  assign word_now[1] = ram_rdata[1][rd_side_q[1]];
-  assign word_now[3] = ram_rdata[1][!rd_side_q[1]];
-  assign align[0]    = start_low[1:0];
-  assign align[2]    = start_low[1:0];
-  assign align[1]    = start_high[1:0];
-  assign align[3]    = start_high[1:0];
+  assign word_now[0]       = ram_rdata[0][rd_side_q[0]];
+  assign word_now[2]       = ram_rdata[0][!rd_side_q[0]];
+  assign word_now[1]       = ram_rdata[1][rd_side_q[1]];
+  assign word_now[3]       = ram_rdata[1][!rd_side_q[1]];
+  assign word_now[AtShift] = delay_q[0];
+  assign align[0]          = start_low[1:0];
+  assign align[2]          = start_low[1:0];
+  assign align[1]          = start_high[1:0];
+  assign align[3]          = start_high[1:0];
+  assign align[AtShift]    = start_low[1:0];
 
-  for (genvar edge_index = 0; edge_index < 4; edge_index++) begin : g_edge
-    assign window[edge_index] = {word_now[edge_index], word_prev_q[edge_index]};
-
-    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-      assign edge_value[edge_index][lane] = window[edge_index][3'(lane)+3'(align[edge_index])];
-    end
+  for (genvar stream = 0; stream < Streams; stream++) begin : g_stream
+    assign window[stream] = {word_now[stream], word_prev_q[stream]};
 
     always_ff @(posedge clk_i) begin
       if (rd_valid_q) begin
-        word_prev_q[edge_index] <= word_now[edge_index];
+        word_prev_q[stream] <= word_now[stream];
       end
     end
   end
 
+  for (genvar zone = 0; zone < ZoneStreams; zone++) begin : g_zone
+    always_comb begin
+      zone_window[zone] = window[ZoneStream[zone]];
+      if (prev_zero_q[zone]) zone_window[zone][0] = '0;
+      if (rd_zero_q[zone]) zone_window[zone][Lanes] = '0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rd_valid_q) begin
+        prev_zero_q[zone] <= rd_zero_q[zone];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    for (genvar edge_index = 0; edge_index < 4; edge_index++) begin : g_edge
+      assign edge_value[edge_index][lane] = window[edge_index][3'(lane)+3'(align[edge_index])];
+    end
+
+    for (genvar zone = 0; zone < ZoneStreams; zone++) begin : g_zone_lane
+      assign zone_value[zone][lane] = zone_window[zone][3'(lane)+3'(align[ZoneStream[zone]])];
+    end
+
+    assign zone_past_shift[lane] = zone_window[2][3'(lane)+3'(align[AtShift])+3'd1];
+  end
+
   // ---------------------------------------------------------------------------
-  // Lambda of four shifts per cycle
+  // Q of four shifts per cycle
   // ---------------------------------------------------------------------------
   logic                       delta_valid_q;
   logic                       delta_last_q;
   logic                       delta_active_q;
   logic       [StepWidth-1:0] delta_cycle_q;
   delta_t     [    Lanes-1:0] delta_q;
-  logic                       prefix_valid_q;
-  logic                       prefix_last_q;
-  logic                       prefix_active_q;
-  logic       [StepWidth-1:0] prefix_cycle_q;
-  prefix_t    [    Lanes-1:0] prefix_q;
-  logic                       lambda_valid_q;
-  logic                       lambda_last_q;
+  delta_t     [    Lanes-1:0] zone_delta_q;
+  logic                       product_valid_q;
+  logic                       product_last_q;
+  logic                       product_active_q;
+  logic       [StepWidth-1:0] product_cycle_q;
+  delta_t     [    Lanes-1:0] lambda_delta_q;
+  charged_t   [    Lanes-1:0] charged_q;
+  rise_t      [    Lanes-1:0] rise;
+  metric_t    [    Lanes-1:0] metric;
+  logic                       metric_valid_q;
+  logic                       metric_last_q;
   candidate_t [    Lanes-1:0] candidate_q;
   metric_t                    base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delta_valid_q  <= 1'b0;
-      delta_last_q   <= 1'b0;
-      prefix_valid_q <= 1'b0;
-      prefix_last_q  <= 1'b0;
-      lambda_valid_q <= 1'b0;
-      lambda_last_q  <= 1'b0;
+      delta_valid_q   <= 1'b0;
+      delta_last_q    <= 1'b0;
+      product_valid_q <= 1'b0;
+      product_last_q  <= 1'b0;
+      metric_valid_q  <= 1'b0;
+      metric_last_q   <= 1'b0;
     end else begin
-      delta_valid_q  <= rd_valid_q;
-      delta_last_q   <= rd_valid_q && rd_last_q;
-      prefix_valid_q <= delta_valid_q;
-      prefix_last_q  <= delta_valid_q && delta_last_q;
-      lambda_valid_q <= prefix_valid_q;
-      lambda_last_q  <= prefix_valid_q && prefix_last_q;
+      delta_valid_q   <= rd_valid_q;
+      delta_last_q    <= rd_valid_q && rd_last_q;
+      product_valid_q <= delta_valid_q;
+      product_last_q  <= delta_valid_q && delta_last_q;
+      metric_valid_q  <= product_valid_q;
+      metric_last_q   <= product_valid_q && product_last_q;
     end
   end
 
   // Lambda(s+1) - Lambda(s) = L[s+953] - L[s+584] - L[s+441] + L[s+72]
+  // Z(s+1) - Z(s)           = L[s+72] - L[s+1] + L[s] - L[s-71]
   always_ff @(posedge clk_i) begin
     delta_active_q <= rd_active_q;
     delta_cycle_q  <= rd_cycle_q;
     for (int lane = 0; lane < Lanes; lane++) begin
       delta_q[lane] <= delta_t'(edge_value[3][lane]) - delta_t'(edge_value[2][lane]) -
                        delta_t'(edge_value[1][lane]) + delta_t'(edge_value[0][lane]);
+      zone_delta_q[lane] <= delta_t'(zone_value[0][lane]) - delta_t'(zone_past_shift[lane]) +
+                            delta_t'(zone_value[2][lane]) - delta_t'(zone_value[1][lane]);
     end
 
-    prefix_active_q <= delta_active_q;
-    prefix_cycle_q <= delta_cycle_q;
-    prefix_q[0] <= prefix_t'(delta_q[0]);
-    prefix_q[1] <= prefix_t'(delta_q[0]) + prefix_t'(delta_q[1]);
-    prefix_q[2] <= prefix_t'(delta_q[0]) + prefix_t'(delta_q[1]) + prefix_t'(delta_q[2]);
-    prefix_q[3] <= prefix_t'(delta_q[0]) + prefix_t'(delta_q[1]) + prefix_t'(delta_q[2]) +
-                   prefix_t'(delta_q[3]);
+    product_active_q <= delta_active_q;
+    product_cycle_q  <= delta_cycle_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lambda_delta_q[lane] <= delta_q[lane];
+      charged_q[lane] <= charged_t'(zone_delta_q[lane]) * charged_t'($signed({1'b0, charge_q}));
+    end
+  end
 
-    if (last_word_q) begin
-      base_q <= first_sum_q;
-    end else if (prefix_valid_q && prefix_active_q) begin
-      base_q <= base_q + MetricWidth'(prefix_q[Lanes-1]);
+  // Q(s+1) - Q(s) = 8 (Lambda(s+1) - Lambda(s)) - W (Z(s+1) - Z(s))
+  always_comb begin
+    metric_t total;
+    total = base_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      rise[lane]   = (rise_t'(lambda_delta_q[lane]) <<< 3) - rise_t'(charged_q[lane]);
+      total        = total + metric_t'(rise[lane]);
+      metric[lane] = total;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_ready_q) begin
+      base_q <= first_metric_q;
+    end else if (product_valid_q && product_active_q) begin
+      base_q <= metric[Lanes-1];
     end
 
     for (int lane = 0; lane < Lanes; lane++) begin
       logic   [StepWidth+1:0] step;
       shift_t                 shift;
-      step  = {prefix_cycle_q, 2'b00} + (StepWidth + 2)'(lane + 1);
+      step  = {product_cycle_q, 2'b00} + (StepWidth + 2)'(lane + 1);
       shift = first_shift + shift_t'(step);
-      candidate_q[lane].valid     <= prefix_active_q && (step <= (StepWidth + 2)'(steps));
-      candidate_q[lane].metric    <= base_q + MetricWidth'(prefix_q[lane]);
+      candidate_q[lane].valid     <= product_active_q && (step <= (StepWidth + 2)'(steps));
+      candidate_q[lane].metric    <= metric[lane];
       candidate_q[lane].shift     <= shift;
       candidate_q[lane].magnitude <= shift[ShiftWidth-1] ? -shift : shift;
     end
@@ -501,7 +536,7 @@ module pcn_ifo
   always_comb begin
     first_candidate           = '0;
     first_candidate.valid     = 1'b1;
-    first_candidate.metric    = first_sum_q;
+    first_candidate.metric    = first_metric_q;
     first_candidate.shift     = first_shift;
     first_candidate.magnitude = shift_t'(range_q);
   end
@@ -514,8 +549,8 @@ module pcn_ifo
       c2_last_q  <= 1'b0;
       finish_q   <= 1'b0;
     end else begin
-      c1_valid_q <= lambda_valid_q;
-      c1_last_q  <= lambda_valid_q && lambda_last_q;
+      c1_valid_q <= metric_valid_q;
+      c1_last_q  <= metric_valid_q && metric_last_q;
       c2_valid_q <= c1_valid_q;
       c2_last_q  <= c1_valid_q && c1_last_q;
       finish_q   <= c2_valid_q && c2_last_q;
@@ -527,7 +562,7 @@ module pcn_ifo
     c1_pair_q[1] <= beats(candidate_q[3], candidate_q[2]) ? candidate_q[3] : candidate_q[2];
     c2_best_q <= beats(c1_pair_q[1], c1_pair_q[0]) ? c1_pair_q[1] : c1_pair_q[0];
 
-    if (last_word_q) begin
+    if (first_ready_q) begin
       best_q <= first_candidate;
     end else if (c2_valid_q && beats(c2_best_q, best_q)) begin
       best_q <= c2_best_q;
@@ -542,9 +577,10 @@ module pcn_ifo
   always_comb begin
     rsp_o             = '0;
     rsp_o.tag         = tag_q;
+    rsp_o.serial      = serial_q;
     rsp_o.eps_int     = best_q.shift;
     rsp_o.valid       = !lost_q;
-    rsp_o.peak_metric = best_q.metric;
+    rsp_o.peak_metric = PeakWidth'(best_q.metric);
   end
 
   // ---------------------------------------------------------------------------
@@ -576,6 +612,13 @@ module pcn_ifo
 
   awake_while_used_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take || scan_busy_q) |-> !sleep_i);
+
+  fill_apart_from_scan_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(write_word && rd_valid_q));
+
+  first_metric_before_use_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    first_ready_q |-> !product_valid_q && !c2_valid_q);
 
   response_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> !$isunknown(rsp_o));

@@ -9,5 +9,6 @@ rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/rx/pcn_log2_table.sv
+rtl/rx/pcn_ifo_log.sv
 rtl/rx/pcn_ifo.sv
 dv/unit/ifo/tb_ifo.sv

@@ -1,12 +1,13 @@
 // =============================================================================
-// tb_ifo.sv : integer offset search against the fixed-point model
+// tb_ifo.sv : integer offset search against the specified metric
 // =============================================================================
 
 module tb_ifo;
   import pcn_pkg::*;
 
-  localparam int WatchdogCycles = 400_000;
+  localparam int WatchdogCycles = 1_000_000;
   localparam int MaxLatency = 300;
+  localparam int FixedLatency = 16;
   localparam int Transfers = FftSize * NumAnt;
 
   logic         clk;
@@ -16,10 +17,12 @@ module tb_ifo;
   logic         rsp_valid;
   pcn_ifo_rsp_t rsp;
 
-  int           cycle;
-  int           passed;
-  int           failed;
-  string        outdir;
+  localparam int PeakWidth = $bits(rsp.peak_metric);
+
+  int    cycle;
+  int    passed;
+  int    failed;
+  string outdir;
 
   pcn_ifo u_dut (
       .clk_i      (clk),
@@ -76,9 +79,14 @@ module tb_ifo;
   initial begin
     int fd;
     int count;
+    int fields;
     int kind;
     int tag;
+    int serial;
     int ifo_range;
+    int charge;
+    int steps;
+    int expect_latency;
     int mask;
     int lost;
     int expect_shift;
@@ -88,16 +96,13 @@ module tb_ifo;
     int lost_at;
     int seen;
     int latency;
-    int worst_small;
-    int worst_full;
+    int latency_of[int];
     int training_blocks;
 
     cycle           = 0;
     passed          = 0;
     failed          = 0;
     responses       = 0;
-    worst_small     = 0;
-    worst_full      = 0;
     training_blocks = 0;
     process::self().srandom(7);
     if (!$value$plusargs("outdir=%s", outdir)) outdir = "build/ifo";
@@ -118,8 +123,9 @@ module tb_ifo;
     check(count > 0, "no cases read");
 
     for (int index = 0; index < count; index++) begin
-      if ($fscanf(fd, "%d %d %d %d %d %d %d\n", kind, tag, ifo_range, mask, lost, expect_shift,
-                  expect_metric) != 7) begin
+      fields = $fscanf(fd, "%d %d %d %d %d", kind, tag, serial, ifo_range, charge);
+      fields += $fscanf(fd, "%d %d %d %d\n", mask, lost, expect_shift, expect_metric);
+      if (fields != 9) begin
         check(1'b0, $sformatf("case %0d: short header line", index));
         break;
       end
@@ -131,25 +137,29 @@ module tb_ifo;
           re = 0;
           im = 0;
         end
-        block[t]                    = '0;
-        block[t].data.re            = 16'(re);
-        block[t].data.im            = 16'(im);
-        block[t].ant                = 2'(t % NumAnt);
-        block[t].bin                = BinWidth'(t / NumAnt);
-        block[t].first              = (t == 0);
-        block[t].final_sample       = (t == Transfers - 1);
-        block[t].desc.kind          = (kind == 0) ? SYM_TRAINING : SYM_DATA;
-        block[t].desc.index         = (kind == 0) ? '0 : NsymWidth'(1);
-        block[t].desc.ctx.tag       = TagWidth'(tag);
-        block[t].desc.ctx.ant_mask  = NumAnt'(mask);
-        block[t].desc.ctx.ifo_range = 10'(ifo_range);
-        block[t].desc.lost          = (t >= lost_at);
+        block[t]                     = '0;
+        block[t].data.re             = 16'(re);
+        block[t].data.im             = 16'(im);
+        block[t].ant                 = 2'(t % NumAnt);
+        block[t].bin                 = BinWidth'(t / NumAnt);
+        block[t].first               = (t == 0);
+        block[t].final_sample        = (t == Transfers - 1);
+        block[t].desc.kind           = (kind == 0) ? SYM_TRAINING : SYM_DATA;
+        block[t].desc.index          = (kind == 0) ? '0 : NsymWidth'(1);
+        block[t].desc.ctx.tag        = TagWidth'(tag);
+        block[t].desc.ctx.serial     = SerialWidth'(serial);
+        block[t].desc.ctx.ifo_charge = 4'(charge);
+        block[t].desc.ctx.ant_mask   = NumAnt'(mask);
+        block[t].desc.ctx.ifo_range  = 10'(ifo_range);
+        block[t].desc.lost           = (t >= lost_at);
       end
 
       // block with random gaps
       seen = responses;
       for (int t = 0; t < Transfers; t++) begin
-        while ($urandom_range(9) == 0) begin
+        while ($urandom_range(
+            9
+        ) == 0) begin
           in_valid <= 1'b0;
           @(posedge clk);
         end
@@ -169,17 +179,20 @@ module tb_ifo;
       // response of this block
       while (!(rsp_valid && rst_n)) @(posedge clk);
       latency = cycle - last_bin_cycle;
+      steps = (ifo_range >= 512) ? 1023 : 2 * ifo_range;
+      expect_latency = FixedLatency + (steps + 3) / 4;
       check(rsp.eps_int == EpsIntWidth'(expect_shift), $sformatf(
             "case %0d: eps_int %0d, model %0d", index, rsp.eps_int, expect_shift));
-      check(rsp.peak_metric == 24'(expect_metric), $sformatf(
+      check(rsp.peak_metric == PeakWidth'(expect_metric), $sformatf(
             "case %0d: peak %0d, model %0d", index, rsp.peak_metric, expect_metric));
       check(rsp.valid == (lost == 0), $sformatf(
             "case %0d: valid %0d, lost %0d", index, rsp.valid, lost));
       check(rsp.tag == TagWidth'(tag), $sformatf("case %0d: tag %0d", index, rsp.tag));
-      check(latency <= MaxLatency, $sformatf(
-            "case %0d: %0d cycles after the last bin", index, latency));
-      if (ifo_range >= 512 && latency > worst_full) worst_full = latency;
-      if (ifo_range == 16 && latency > worst_small) worst_small = latency;
+      check(rsp.serial == SerialWidth'(serial), $sformatf(
+            "case %0d: serial %0d, sent %0d", index, rsp.serial, serial));
+      check(latency == expect_latency, $sformatf(
+            "case %0d: %0d cycles after the last bin, %0d stated", index, latency, expect_latency));
+      latency_of[ifo_range] = latency;
       @(posedge clk);
       repeat ($urandom_range(40)) @(posedge clk);
     end
@@ -188,8 +201,10 @@ module tb_ifo;
     repeat (MaxLatency) @(posedge clk);
     check(responses == training_blocks, $sformatf(
           "%0d responses for %0d training blocks", responses, training_blocks));
-    $display("latency after the last bin: range 16 %0d cycles, range 512 %0d cycles", worst_small,
-             worst_full);
+    foreach (latency_of[ifo_range]) begin
+      $display("range %0d: response %0d cycles after the last bin", ifo_range,
+               latency_of[ifo_range]);
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_ifo failed");
     $finish;
