@@ -57,22 +57,22 @@ module pcn_chest
   // Integer-offset result
   // ---------------------------------------------------------------------------
   logic                          ifo_held_q;
-  logic        [   TagWidth-1:0] ifo_tag_q;
+  logic        [SerialWidth-1:0] ifo_serial_q;
   logic signed [EpsIntWidth-1:0] ifo_eps_q;
   logic                          ifo_ok_q;
   logic                          ifo_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ifo_held_q <= 1'b0;
-      ifo_tag_q  <= '0;
-      ifo_eps_q  <= '0;
-      ifo_ok_q   <= 1'b0;
+      ifo_held_q   <= 1'b0;
+      ifo_serial_q <= '0;
+      ifo_eps_q    <= '0;
+      ifo_ok_q     <= 1'b0;
     end else if (ifo_valid_i) begin
-      ifo_held_q <= 1'b1;
-      ifo_tag_q  <= ifo_i.tag;
-      ifo_eps_q  <= ifo_i.eps_int;
-      ifo_ok_q   <= ifo_i.valid;
+      ifo_held_q   <= 1'b1;
+      ifo_serial_q <= ifo_i.serial;
+      ifo_eps_q    <= ifo_i.eps_int;
+      ifo_ok_q     <= ifo_i.valid;
     end else if (ifo_take) begin
       ifo_held_q <= 1'b0;
     end
@@ -86,16 +86,16 @@ module pcn_chest
   logic                            start_training;
   logic                            start_data;
   logic                            can_start;
-  logic                            gen_busy;
-  logic                            gen_start;
-  gen_mode_e                       gen_mode;
+  logic                            train_busy;
+  logic                            data_busy;
+  logic                            data_mode_ok;
   logic                            pipe_empty;
   logic                            ls_busy;
   logic                            training_q;
   logic                            need_slope;
   logic                            slope_ready;
 
-  logic          [   TagWidth-1:0] burst_tag_q;
+  logic          [SerialWidth-1:0] burst_serial_q;
   logic signed   [EpsIntWidth-1:0] burst_eps_q;
   logic                            burst_ok_q;
   logic          [  NsymWidth-1:0] burst_nsym_q;
@@ -107,25 +107,27 @@ module pcn_chest
   assign desc = sym_i.desc;
 
   assign need_slope  = burst_ok_q && !desc.lost && (desc.index >= FirstSlopeSymbol)
-                    && (desc.ctx.tag == burst_tag_q);
+                    && (desc.ctx.serial == burst_serial_q);
   assign slope_ready = !need_slope || (applied_index >= desc.index);
 
+  // A data symbol may start while the least squares of its burst still runs,
+  // because its outer jobs wait for their estimate words one by one.
   always_comb begin
     unique case (desc.kind)
       SYM_TRAINING: begin
-        can_start = ifo_held_q && (ifo_tag_q == desc.ctx.tag) && pipe_empty && !ls_busy
-                 && !training_q;
+        can_start = ifo_held_q && (ifo_serial_q == desc.ctx.serial) && pipe_empty && !ls_busy
+                 && !training_q && !train_busy;
       end
       SYM_DATA: begin
-        can_start = !training_q && slope_ready;
+        can_start = slope_ready;
       end
       default: begin
-        can_start = pipe_empty && !training_q;
+        can_start = pipe_empty && !training_q && !train_busy;
       end
     endcase
   end
 
-  assign sym_ready_o    = sym_valid_i && !gen_busy && can_start;
+  assign sym_ready_o    = sym_valid_i && !data_busy && can_start;
   assign start          = sym_valid_i && sym_ready_o;
   assign start_training = start && (desc.kind == SYM_TRAINING);
   assign start_data     = start && (desc.kind == SYM_DATA);
@@ -134,10 +136,9 @@ module pcn_chest
   logic train_ok;
   logic data_ok;
 
-  assign train_ok  = !desc.lost && ifo_ok_q;
-  assign data_ok   = burst_ok_q && !desc.lost && (desc.ctx.tag == burst_tag_q);
-  assign gen_start = (start_training && train_ok) || start_data;
-  assign gen_mode  = start_training ? MODE_TRAIN : data_ok ? MODE_DATA : MODE_ZERO;
+  assign train_ok = !desc.lost && ifo_ok_q;
+  assign data_ok = burst_ok_q && !desc.lost && (desc.ctx.serial == burst_serial_q);
+  assign data_mode_ok = data_ok;
 
   // Context of the new symbol
   sym_ctx_t                      new_ctx;
@@ -153,7 +154,7 @@ module pcn_chest
     new_ctx.quarter = 2'(-(ctx_eps[1:0] * desc.index[1:0]));
     new_ctx.slope = slope_sum;
     new_ctx.backoff_step = AngleWidth'((AngleWidth'(desc.ctx.backoff) + AngleWidth'(CentreDelay)) << 6);
-    new_ctx.order = ctx_eps[EpsIntWidth-1];
+    new_ctx.start_sc = start_subcarrier(ctx_eps);
   end
 
   always_ff @(posedge clk_i) begin
@@ -166,7 +167,7 @@ module pcn_chest
     if (!rst_ni) begin
       context_q    <= 1'b0;
       training_q   <= 1'b0;
-      burst_tag_q  <= '0;
+      burst_serial_q <= '0;
       burst_eps_q  <= '0;
       burst_ok_q   <= 1'b0;
       burst_nsym_q <= '0;
@@ -175,12 +176,12 @@ module pcn_chest
         context_q <= !context_q;
       end
       if (start_training) begin
-        training_q   <= 1'b1;
-        burst_tag_q  <= desc.ctx.tag;
-        burst_eps_q  <= ifo_eps_q;
-        burst_ok_q   <= train_ok;
+        training_q <= 1'b1;
+        burst_serial_q <= desc.ctx.serial;
+        burst_eps_q <= ifo_eps_q;
+        burst_ok_q <= train_ok;
         burst_nsym_q <= desc.ctx.nsym;
-      end else if (training_q && !gen_busy && pipe_empty && !ls_busy) begin
+      end else if (training_q && !train_busy && !ls_busy) begin
         training_q <= 1'b0;
       end
     end
@@ -196,7 +197,7 @@ module pcn_chest
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (start_training),
-      .burst_tag_i    (burst_tag_q),
+      .burst_serial_i (burst_serial_q),
       .burst_nsym_i   (burst_nsym_q),
       .start_i        (start_data),
       .index_i        (desc.index),
@@ -207,47 +208,81 @@ module pcn_chest
   );
 
   // ---------------------------------------------------------------------------
-  // Subcarrier sequence
+  // Subcarrier sequences, training and data apart
   // ---------------------------------------------------------------------------
-  logic gen_valid;
-  job_t gen_job;
-  logic gen_ready;
+  logic train_valid;
+  job_t train_job;
+  logic train_ready;
+  logic data_valid;
+  job_t data_job;
+  logic data_ready;
 
-  pcn_chest_order u_order (
+  pcn_chest_order u_train_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (gen_start),
-      .mode_i      (gen_mode),
-      .order_i     (new_ctx.order),
+      .start_i     (start_training && train_ok),
+      .mode_i      (MODE_TRAIN),
+      .start_sc_i  (new_ctx.start_sc),
       .bin_offset_i(BinWidth'(ctx_eps)),
       .context_i   (context_q),
       .drained_i   (pipe_empty),
-      .job_valid_o (gen_valid),
-      .job_o       (gen_job),
-      .job_ready_i (gen_ready),
-      .busy_o      (gen_busy)
+      .job_valid_o (train_valid),
+      .job_o       (train_job),
+      .job_ready_i (train_ready),
+      .busy_o      (train_busy)
+  );
+
+  pcn_chest_order u_data_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start_data),
+      .mode_i      (data_mode_ok ? MODE_DATA : MODE_ZERO),
+      .start_sc_i  (new_ctx.start_sc),
+      .bin_offset_i(BinWidth'(ctx_eps)),
+      .context_i   (context_q),
+      .drained_i   (pipe_empty),
+      .job_valid_o (data_valid),
+      .job_o       (data_job),
+      .job_ready_i (data_ready),
+      .busy_o      (data_busy)
   );
 
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
+  // Training jobs come first, so the least squares keeps every read grant and
+  // data jobs take the port only when it has nothing to issue. An outer data
+  // job waits until the least squares has written the estimate word at its
+  // rank, which it can because both walk the same cyclic order.
   logic [PendingWidth-1:0] pending_count_q;
   logic [    OutWidth-1:0] out_reserved_q;
+  logic [   RankWidth-1:0] ls_written_q;
+  logic                    ls_done_q;
+  logic                    gen_valid;
+  job_t                    gen_job;
   logic                    issue_ok;
   logic                    issue;
   logic                    job_written;
   logic                    job_spectrum;
   logic                    job_output;
+  logic                    job_estimated;
+
+  assign gen_valid = train_valid || data_valid;
+  assign gen_job = train_valid ? train_job : data_job;
 
   assign job_spectrum = needs_spectrum(gen_job.kind);
   assign job_output = makes_output(gen_job.kind);
   assign job_written = {1'b0, gen_job.bin} < progress_i[ctx_q[gen_job.ctx_sel].slot];
+  assign job_estimated = !reads_estimate(
+      gen_job.kind
+  ) || ls_done_q || (ls_written_q > gen_job.rank);
 
   assign issue_ok = gen_valid && (pending_count_q < PendingWidth'(PendingDepth))
                  && (!job_output || (out_reserved_q < OutWidth'(OutDepth)))
-                 && (!job_spectrum || job_written);
+                 && (!job_spectrum || job_written) && job_estimated;
   assign issue = issue_ok && (!job_spectrum || rd_req_ready_i);
-  assign gen_ready = issue;
+  assign train_ready = issue && train_valid;
+  assign data_ready = issue && !train_valid;
 
   assign rd_req_valid_o = issue_ok && job_spectrum;
   always_comb begin
@@ -280,6 +315,13 @@ module pcn_chest
   assign head_spectrum = needs_spectrum(head.kind);
   assign head_training = is_training(head.kind);
   assign head_ready = (pending_count_q != '0) && (!head_spectrum || (rsp_count_q != '0));
+
+  // The estimate memory has one port, so an outer or anchor job does not
+  // take its read cycle when a least-squares word is written in it.
+  logic ls_write_next;
+  logic head_blocked;
+
+  assign head_blocked = reads_estimate(head.kind) && ls_write_next;
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
@@ -329,8 +371,9 @@ module pcn_chest
   pcn_iq_vec_t       head_y;
 
   assign head_y = head_spectrum ? rsp_q[rsp_rd_q].y : '0;
-  assign pop_training = head_ready && head_training && !hold_busy_q;
-  assign pop_beats = head_ready && !head_training && (!hold_busy_q || (hold_beat_q == 2'd3));
+  assign pop_training = head_ready && head_training;
+  assign pop_beats = head_ready && !head_training && !head_blocked
+                  && (!hold_busy_q || (hold_beat_q == 2'd3));
   assign pop = pop_training || pop_beats;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,21 +444,38 @@ module pcn_chest
   logic      [AddrWidth-1:0] ls_addr;
   est_word_t                 ls_word;
   logic      [ CsiWidth-1:0] csi_ref;
+  logic                      ref_pending;
 
   pcn_chest_ls u_ls (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_training && train_ok),
-      .ant_mask_i  (desc.ctx.ant_mask),
-      .in_valid_i  (pop_training),
-      .in_job_i    (head),
-      .in_y_i      (head_y),
-      .write_o     (ls_write),
-      .write_addr_o(ls_addr),
-      .write_word_o(ls_word),
-      .csi_ref_o   (csi_ref),
-      .busy_o      (ls_busy)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_training && train_ok),
+      .ant_mask_i   (desc.ctx.ant_mask),
+      .in_valid_i   (pop_training),
+      .in_job_i     (head),
+      .in_y_i       (head_y),
+      .write_next_o (ls_write_next),
+      .write_o      (ls_write),
+      .write_addr_o (ls_addr),
+      .write_word_o (ls_word),
+      .csi_ref_o    (csi_ref),
+      .ref_pending_o(ref_pending),
+      .busy_o       (ls_busy)
   );
+
+  // Estimate words written so far, in walk order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ls_written_q <= '0;
+      ls_done_q    <= 1'b0;
+    end else if (start_training) begin
+      ls_written_q <= '0;
+      ls_done_q    <= 1'b0;
+    end else if (ls_write) begin
+      ls_written_q <= ls_written_q + 1'b1;
+      ls_done_q    <= ls_written_q == RankWidth'(NumTrain - 1);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Estimate memory
@@ -656,23 +716,45 @@ module pcn_chest
     entry.pilot_sign = job9.pilot_sign;
     entry.first      = job9.first;
     entry.final_bin  = job9.final_bin;
-    entry.order      = ctx_q[job9.ctx_sel].order;
+    entry.start_sc   = ctx_q[job9.ctx_sel].start_sc;
     entry.desc       = ctx_q[job9.ctx_sel].desc;
   end
 
+  // An entry queued before CSI_ref of its burst is known is held back and
+  // takes the value when it arrives, so every step up to the weight can run
+  // ahead of the last least-squares job.
   eq_req_t                out_q       [OutDepth];
+  logic    [OutDepth-1:0] out_wait_q;
   logic    [  OutPtr-1:0] out_rd_q;
   logic    [  OutPtr-1:0] out_wr_q;
   logic    [OutWidth-1:0] out_count_q;
   logic                   out_pop;
 
-  assign eq_valid_o = (out_count_q != '0);
+  assign eq_valid_o = (out_count_q != '0) && !out_wait_q[out_rd_q];
   assign eq_o       = out_q[out_rd_q];
   assign out_pop    = eq_valid_o && eq_ready_i;
 
   always_ff @(posedge clk_i) begin
-    if (out_push) begin
-      out_q[out_wr_q] <= entry;
+    for (int index = 0; index < OutDepth; index++) begin
+      if (out_push && (out_wr_q == OutPtr'(index))) begin
+        out_q[index] <= entry;
+      end else if (!ref_pending && out_wait_q[index]) begin
+        out_q[index].csi_ref <= csi_ref;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wait_q <= '0;
+    end else begin
+      for (int index = 0; index < OutDepth; index++) begin
+        if (out_push && (out_wr_q == OutPtr'(index))) begin
+          out_wait_q[index] <= ref_pending && (job9.kind != JOB_ZERO);
+        end else if (!ref_pending) begin
+          out_wait_q[index] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -743,7 +825,14 @@ module pcn_chest
 
   data_in_burst_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_data |-> desc.ctx.tag == burst_tag_q);
+    start_data |-> desc.ctx.serial == burst_serial_q);
+
+  estimate_port_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_read |-> ls_done_q || ls_written_q > hold_job_q.rank);
+
+  wait_cleared_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ref_pending |=> out_wait_q == '0);
 
   no_flush_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,10 +13,12 @@ module pcn_chest_ls
     input  logic                        in_valid_i,
     input  job_t                        in_job_i,
     input  pcn_iq_vec_t                 in_y_i,
+    output logic                        write_next_o,
     output logic                        write_o,
     output logic        [AddrWidth-1:0] write_addr_o,
     output est_word_t                   write_word_o,
     output logic        [ CsiWidth-1:0] csi_ref_o,
+    output logic                        ref_pending_o,
     output logic                        busy_o
 );
 
@@ -196,7 +198,10 @@ module pcn_chest_ls
   // ---------------------------------------------------------------------------
   // Stage 4: [1 2 1] / 4 within a run, edges unsmoothed
   // ---------------------------------------------------------------------------
+  // A tap is a neighbour read at the point where the walk splits a run. It
+  // feeds the filter of the bin beside it and is never written itself.
   logic                    near_valid_q;
+  logic                    near_tap_q;
   logic                    far_valid_q;
   twice_t                  near_q       [NumAnt][2];
   twice_t                  far_q        [NumAnt][2];
@@ -208,25 +213,30 @@ module pcn_chest_ls
   smooth_t                 s4_sum_q     [NumAnt][2];
 
   logic                    centre_ready;
+  logic                    centre_write;
   logic                    run_end;
 
   assign run_end      = s3_valid_q && (s3_job_q.kind == JOB_RUN_END);
   assign centre_ready = s3_valid_q && near_valid_q;
+  assign centre_write = centre_ready && !near_tap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       near_valid_q <= 1'b0;
+      near_tap_q   <= 1'b0;
       far_valid_q  <= 1'b0;
       s4_valid_q   <= 1'b0;
       s4_last_q    <= 1'b0;
     end else begin
-      s4_valid_q <= centre_ready;
-      s4_last_q  <= run_end && s3_job_q.last;
+      s4_valid_q <= centre_write;
+      s4_last_q  <= centre_write && s3_job_q.last;
       if (run_end) begin
         near_valid_q <= 1'b0;
+        near_tap_q   <= 1'b0;
         far_valid_q  <= 1'b0;
       end else if (s3_valid_q) begin
         near_valid_q <= 1'b1;
+        near_tap_q   <= s3_job_q.kind == JOB_TAP;
         far_valid_q  <= near_valid_q;
       end
     end
@@ -238,7 +248,7 @@ module pcn_chest_ls
       far_q       <= near_q;
       near_addr_q <= s3_job_q.addr;
     end
-    if (centre_ready) begin
+    if (centre_write) begin
       s4_addr_q <= near_addr_q;
       for (int ant = 0; ant < NumAnt; ant++) begin
         for (int part = 0; part < 2; part++) begin
@@ -369,19 +379,21 @@ module pcn_chest_ls
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_state_q  <= REF_IDLE;
-      write_last_q <= 1'b0;
-      low_q        <= '0;
-      high_q       <= '0;
-      carry_q      <= 1'b0;
-      csi_ref_o    <= '0;
+      ref_state_q   <= REF_IDLE;
+      write_last_q  <= 1'b0;
+      low_q         <= '0;
+      high_q        <= '0;
+      carry_q       <= 1'b0;
+      csi_ref_o     <= '0;
+      ref_pending_o <= 1'b0;
     end else begin
       write_last_q <= s7_last_q;
       if (start_i) begin
-        ref_state_q <= REF_RUN;
-        low_q       <= '0;
-        high_q      <= '0;
-        carry_q     <= 1'b0;
+        ref_state_q   <= REF_RUN;
+        ref_pending_o <= 1'b1;
+        low_q         <= '0;
+        high_q        <= '0;
+        carry_q       <= 1'b0;
       end else begin
         if (write_o) begin
           {carry_q, low_q} <= (LowWidth + 1)'(low_q) + (LowWidth + 1)'(write_word_o.csi[LowWidth-1:0]);
@@ -397,7 +409,8 @@ module pcn_chest_ls
           REF_MULTIPLY: ref_state_q <= REF_SUM;
           REF_SUM: begin
             ref_state_q <= REF_IDLE;
-            csi_ref_o   <= CsiWidth'(((50'(ref_high_q) << 16) + 50'(ref_low_q)) >> 16);
+            csi_ref_o <= CsiWidth'(((50'(ref_high_q) << 16) + 50'(ref_low_q)) >> 16);
+            ref_pending_o <= 1'b0;
           end
           default:      ;
         endcase
@@ -409,6 +422,8 @@ module pcn_chest_ls
     ref_high_q <= 34'(mean_source[31:16]) * 34'(InvTrainCount);
     ref_low_q  <= 34'(mean_source[15:0]) * 34'(InvTrainCount);
   end
+
+  assign write_next_o = s7_valid_q;
 
   assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q || s5_valid_q
                || s6_valid_q || s7_valid_q || write_o || near_valid_q
@@ -430,6 +445,15 @@ module pcn_chest_ls
   // The far tap is filled from the near one
   far_after_near_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) far_valid_q |-> near_valid_q);
+
+  // A tap closes its run or opens one
+  tap_at_edge_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    centre_ready && near_tap_q |-> !far_valid_q || run_end);
+
+  ref_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_pending_o |-> ref_state_q != REF_IDLE);
 `endif
 
 endmodule

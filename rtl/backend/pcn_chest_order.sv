@@ -6,68 +6,87 @@ module pcn_chest_order
   import pcn_pkg::*;
   import pcn_chest_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     start_i,
-    input  gen_mode_e                mode_i,
-    input  logic                     order_i,
-    input  logic      [BinWidth-1:0] bin_offset_i,
-    input  logic                     context_i,
-    input  logic                     drained_i,
-    output logic                     job_valid_o,
-    output job_t                     job_o,
-    input  logic                     job_ready_i,
-    output logic                     busy_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        start_i,
+    input  gen_mode_e                   mode_i,
+    input  logic signed [FreqWidth-1:0] start_sc_i,
+    input  logic        [ BinWidth-1:0] bin_offset_i,
+    input  logic                        context_i,
+    input  logic                        drained_i,
+    output logic                        job_valid_o,
+    output job_t                        job_o,
+    input  logic                        job_ready_i,
+    output logic                        busy_o
 );
 
   // ---------------------------------------------------------------------------
   // Segments
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    SEG_IDLE    = 3'd0,
-    SEG_FIRST   = 3'd1,
-    SEG_SECOND  = 3'd2,
-    SEG_ANCHOR  = 3'd3,
-    SEG_PILOT   = 3'd4,
-    SEG_BARRIER = 3'd5,
-    SEG_INNER   = 3'd6
+  typedef enum logic [3:0] {
+    SEG_IDLE      = 4'd0,
+    SEG_TAP_FIRST = 4'd1,
+    SEG_OUTER     = 4'd2,
+    SEG_RUN_END   = 4'd3,
+    SEG_TAP_LAST  = 4'd4,
+    SEG_FINAL_END = 4'd5,
+    SEG_ANCHOR    = 4'd6,
+    SEG_PILOT     = 4'd7,
+    SEG_BARRIER   = 4'd8,
+    SEG_INNER     = 4'd9
   } segment_e;
 
-  localparam int CountWidth = 9;
-  localparam logic [CountWidth-1:0] HalfLast = CountWidth'(NumTrainHalf - 1);
-  localparam logic [CountWidth-1:0] RunLast = CountWidth'(NumTrainHalf);
+  localparam int CountWidth = RankWidth;
+  localparam logic [CountWidth-1:0] OuterLast = CountWidth'(NumTrain - 1);
   localparam logic [CountWidth-1:0] AnchorLast = CountWidth'(NumAnchors - 1);
   localparam logic [CountWidth-1:0] PilotLast = CountWidth'(NumInnerPilots - 1);
   localparam logic [CountWidth-1:0] InnerLast = CountWidth'(NumInner - 1);
   localparam logic [CountWidth-1:0] InnerNegative = CountWidth'(NumInner / 2);
   localparam logic [PointWidth-1:0] FirstPilotPoint = PointWidth'(2);
+  localparam logic signed [FreqWidth-1:0] UpperEdge = FreqWidth'(UsedHalf);
+  localparam logic signed [FreqWidth-1:0] LowerEdge = -FreqWidth'(TrainLow);
 
   segment_e                     segment_q;
   logic        [CountWidth-1:0] count_q;
+  logic signed [ FreqWidth-1:0] walk_q;
   gen_mode_e                    mode_q;
-  logic                         order_q;
   logic        [  BinWidth-1:0] eps_q;
   logic                         context_q;
 
   // ---------------------------------------------------------------------------
+  // Cyclic walk over the outer subcarriers, guard band and inner region skipped
+  // ---------------------------------------------------------------------------
+  logic signed [ FreqWidth-1:0] walk_next;
+  logic                         run_edge;
+
+  assign run_edge = (walk_q == UpperEdge) || (walk_q == LowerEdge);
+
+  always_comb begin
+    if (walk_q == UpperEdge) begin
+      walk_next = -UpperEdge;
+    end else if (walk_q == LowerEdge) begin
+      walk_next = -LowerEdge;
+    end else begin
+      walk_next = walk_q + FreqWidth'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Job at the current position
   // ---------------------------------------------------------------------------
-  job_t                         next_job;
-  logic                         next_valid;
-  logic                         segment_done;
-  logic signed [ FreqWidth-1:0] freq;
-  logic signed [ FreqWidth-1:0] pilot_step;
-  logic                         negative_first;
-  logic        [  BinWidth-1:0] used;
-  logic        [           5:0] pilot_index;
-  logic        [          63:0] pilot_bits;
+  job_t                        next_job;
+  logic                        next_valid;
+  logic                        segment_done;
+  logic signed [FreqWidth-1:0] freq;
+  logic signed [FreqWidth-1:0] pilot_step;
+  logic        [ BinWidth-1:0] used;
+  logic        [          5:0] pilot_index;
+  logic        [         63:0] pilot_bits;
 
   assign pilot_bits = 64'(pcn_chest_tables::PilotBits);
 
-  assign negative_first = (segment_q == SEG_FIRST) ? order_q : !order_q;
-
   always_comb begin
-    freq          = '0;
+    freq          = walk_q;
     pilot_step    = '0;
     segment_done  = 1'b0;
     next_valid    = 1'b0;
@@ -75,24 +94,30 @@ module pcn_chest_order
     next_job.kind = JOB_ZERO;
 
     unique case (segment_q)
-      SEG_FIRST, SEG_SECOND: begin
-        next_valid = 1'b1;
-        if (negative_first) begin
-          freq = FreqWidth'(count_q) - FreqWidth'(UsedHalf);
-        end else begin
-          freq = FreqWidth'(count_q) + FreqWidth'(TrainLow);
-        end
-        if (mode_q == MODE_TRAIN) begin
-          next_job.kind = (count_q == RunLast) ? JOB_RUN_END : JOB_TRAIN;
-          segment_done  = (count_q == RunLast);
-        end else begin
-          next_job.kind = (mode_q == MODE_DATA) ? JOB_OUTER : JOB_ZERO;
-          segment_done  = (count_q == HalfLast);
-        end
+      SEG_TAP_FIRST, SEG_TAP_LAST: begin
+        next_valid    = 1'b1;
+        next_job.kind = JOB_TAP;
+        segment_done  = 1'b1;
+      end
+      SEG_OUTER: begin
+        next_valid    = 1'b1;
+        next_job.rank = count_q;
+        segment_done  = (count_q == OuterLast);
+        unique case (mode_q)
+          MODE_TRAIN: next_job.kind = JOB_TRAIN;
+          MODE_DATA:  next_job.kind = JOB_OUTER;
+          default:    next_job.kind = JOB_ZERO;
+        endcase
+      end
+      SEG_RUN_END, SEG_FINAL_END: begin
+        next_valid    = 1'b1;
+        next_job.kind = JOB_RUN_END;
+        segment_done  = 1'b1;
       end
       SEG_ANCHOR: begin
         next_valid    = 1'b1;
         next_job.kind = JOB_ANCHOR;
+        next_job.rank = OuterLast;
         segment_done  = (count_q == AnchorLast);
         unique case (count_q[1:0])
           2'd0:    freq = FreqWidth'(pcn_chest_tables::InnerFreq[0]);
@@ -136,11 +161,10 @@ module pcn_chest_order
     next_job.addr = train_addr(freq);
     next_job.pilot = (used[3:0] == 4'(PilotOffset)) && !is_training(next_job.kind);
     next_job.pilot_sign = next_job.pilot && pilot_bits[pilot_index];
-    next_job.first = (segment_q == SEG_FIRST) && (count_q == '0) && (mode_q != MODE_TRAIN);
+    next_job.first = (segment_q == SEG_OUTER) && (count_q == '0) && (mode_q != MODE_TRAIN);
     next_job.final_bin = (segment_q == SEG_INNER) && segment_done;
-    next_job.last       = (segment_q inside {SEG_SECOND, SEG_INNER}) && segment_done
-                        && ((mode_q == MODE_TRAIN) == (segment_q == SEG_SECOND));
-    next_job.release_slot = (mode_q == MODE_TRAIN) ? (segment_q == SEG_SECOND) && (count_q == HalfLast)
+    next_job.last = (segment_q == SEG_TAP_LAST);
+    next_job.release_slot = (mode_q == MODE_TRAIN) ? (segment_q == SEG_TAP_LAST)
                                                    : next_job.final_bin;
     next_job.ctx_sel = context_q;
   end
@@ -148,40 +172,66 @@ module pcn_chest_order
   // ---------------------------------------------------------------------------
   // Position
   // ---------------------------------------------------------------------------
-  logic advance;
-  logic load;
+  logic     advance;
+  logic     load;
+  segment_e segment_next;
 
   assign load    = !job_valid_o || job_ready_i;
   assign advance = (segment_q == SEG_BARRIER) ? segment_done : (next_valid && load);
+
+  // A training run closes where the walk leaves it, and the walk always
+  // starts and ends inside a run, so both ends of the symbol read one
+  // neighbour more.
+  always_comb begin
+    segment_next = segment_q;
+    unique case (segment_q)
+      SEG_TAP_FIRST: segment_next = SEG_OUTER;
+      SEG_OUTER: begin
+        if (segment_done) begin
+          unique case (mode_q)
+            MODE_TRAIN: segment_next = SEG_TAP_LAST;
+            MODE_DATA:  segment_next = SEG_ANCHOR;
+            default:    segment_next = SEG_INNER;
+          endcase
+        end else if ((mode_q == MODE_TRAIN) && run_edge) begin
+          segment_next = SEG_RUN_END;
+        end
+      end
+      SEG_RUN_END:   segment_next = SEG_OUTER;
+      SEG_TAP_LAST:  segment_next = SEG_FINAL_END;
+      SEG_ANCHOR:    if (segment_done) segment_next = SEG_PILOT;
+      SEG_PILOT:     if (segment_done) segment_next = SEG_BARRIER;
+      SEG_BARRIER:   segment_next = SEG_INNER;
+      SEG_FINAL_END: segment_next = SEG_IDLE;
+      SEG_INNER:     if (segment_done) segment_next = SEG_IDLE;
+      default:       segment_next = SEG_IDLE;
+    endcase
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       segment_q <= SEG_IDLE;
       count_q   <= '0;
+      walk_q    <= '0;
       mode_q    <= MODE_TRAIN;
-      order_q   <= 1'b0;
       eps_q     <= '0;
       context_q <= 1'b0;
     end else if (start_i) begin
-      segment_q <= SEG_FIRST;
+      segment_q <= (mode_i == MODE_TRAIN) ? SEG_TAP_FIRST : SEG_OUTER;
       count_q   <= '0;
+      walk_q    <= (mode_i == MODE_TRAIN) ? start_sc_i - FreqWidth'(1) : start_sc_i;
       mode_q    <= mode_i;
-      order_q   <= (mode_i == MODE_TRAIN) ? 1'b0 : order_i;
       eps_q     <= bin_offset_i;
       context_q <= context_i;
     end else if (advance) begin
-      count_q <= segment_done ? '0 : count_q + 1'b1;
-      if (segment_done) begin
-        unique case (segment_q)
-          SEG_FIRST: segment_q <= SEG_SECOND;
-          SEG_SECOND:
-          segment_q <= (mode_q == MODE_TRAIN) ? SEG_IDLE
-                                  : (mode_q == MODE_DATA)  ? SEG_ANCHOR : SEG_INNER;
-          SEG_ANCHOR: segment_q <= SEG_PILOT;
-          SEG_PILOT: segment_q <= SEG_BARRIER;
-          SEG_BARRIER: segment_q <= SEG_INNER;
-          default: segment_q <= SEG_IDLE;
-        endcase
+      segment_q <= segment_next;
+      if (segment_q == SEG_OUTER) begin
+        count_q <= segment_done ? '0 : count_q + 1'b1;
+        walk_q  <= walk_next;
+      end else if (segment_q == SEG_TAP_FIRST) begin
+        walk_q <= walk_next;
+      end else if (segment_q inside {SEG_ANCHOR, SEG_PILOT, SEG_INNER}) begin
+        count_q <= segment_done ? '0 : count_q + 1'b1;
       end
     end
   end
@@ -217,6 +267,17 @@ module pcn_chest_order
     job_valid_o && !job_ready_i |=> job_valid_o && $stable(
       job_o
   ));
+
+  // The start subcarrier lies one above an outer pilot, never on a run edge
+  start_inside_run_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> (start_sc_i > FreqWidth'(TrainLow) && start_sc_i <= UpperEdge)
+             || (start_sc_i > -UpperEdge && start_sc_i <= LowerEdge));
+
+  walk_outer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    segment_q == SEG_OUTER |-> (walk_q >= FreqWidth'(TrainLow) && walk_q <= UpperEdge)
+                            || (walk_q >= -UpperEdge && walk_q <= LowerEdge));
 `endif
 
 endmodule

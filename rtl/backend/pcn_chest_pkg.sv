@@ -16,6 +16,7 @@ package pcn_chest_pkg;
   localparam int NumInner = 142;
   localparam int NumAnchors = 4;
   localparam int NumInnerPilots = 9;
+  localparam int RankWidth = 10;
 
   // ---------------------------------------------------------------------------
   // Jobs
@@ -27,7 +28,8 @@ package pcn_chest_pkg;
     JOB_ANCHOR  = 3'd3,
     JOB_PILOT   = 3'd4,
     JOB_INNER   = 3'd5,
-    JOB_ZERO    = 3'd6
+    JOB_ZERO    = 3'd6,
+    JOB_TAP     = 3'd7
   } job_kind_e;
 
   typedef struct packed {
@@ -37,6 +39,7 @@ package pcn_chest_pkg;
     logic [AddrWidth-1:0]        addr;
     logic [PointWidth-1:0]       point;
     logic [TargetWidth-1:0]      target;
+    logic [RankWidth-1:0]        rank;
     logic                        pilot;
     logic                        pilot_sign;
     logic                        first;
@@ -63,7 +66,7 @@ package pcn_chest_pkg;
     logic [1:0]                   quarter;
     logic signed [AngleWidth-1:0] slope;
     logic [AngleWidth-1:0]        backoff_step;
-    logic                         order;
+    logic signed [FreqWidth-1:0]  start_sc;
   } sym_ctx_t;
 
   typedef enum logic [1:0] {
@@ -73,7 +76,7 @@ package pcn_chest_pkg;
   } gen_mode_e;
 
   function automatic logic needs_spectrum(job_kind_e kind);
-    return kind inside {JOB_TRAIN, JOB_OUTER, JOB_PILOT, JOB_INNER};
+    return kind inside {JOB_TRAIN, JOB_TAP, JOB_OUTER, JOB_PILOT, JOB_INNER};
   endfunction
 
   function automatic logic makes_output(job_kind_e kind);
@@ -81,7 +84,11 @@ package pcn_chest_pkg;
   endfunction
 
   function automatic logic is_training(job_kind_e kind);
-    return kind inside {JOB_TRAIN, JOB_RUN_END};
+    return kind inside {JOB_TRAIN, JOB_RUN_END, JOB_TAP};
+  endfunction
+
+  function automatic logic reads_estimate(job_kind_e kind);
+    return kind inside {JOB_OUTER, JOB_ANCHOR};
   endfunction
 
   // Used index u, 0 at f = -440, skipping DC

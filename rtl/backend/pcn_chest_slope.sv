@@ -8,17 +8,17 @@ module pcn_chest_slope
     parameter type slope_t = pcn_slope_upd_t,
     parameter int  Depth   = 4
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         clear_i,
-    input  logic        [  TagWidth-1:0] burst_tag_i,
-    input  logic        [ NsymWidth-1:0] burst_nsym_i,
-    input  logic                         start_i,
-    input  logic        [ NsymWidth-1:0] index_i,
-    input  logic                         slope_valid_i,
-    input  slope_t                       slope_i,
-    output logic signed [AngleWidth-1:0] slope_sum_o,
-    output logic        [ NsymWidth-1:0] applied_index_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          clear_i,
+    input  logic        [SerialWidth-1:0] burst_serial_i,
+    input  logic        [  NsymWidth-1:0] burst_nsym_i,
+    input  logic                          start_i,
+    input  logic        [  NsymWidth-1:0] index_i,
+    input  logic                          slope_valid_i,
+    input  slope_t                        slope_i,
+    output logic signed [ AngleWidth-1:0] slope_sum_o,
+    output logic        [  NsymWidth-1:0] applied_index_o
 );
 
   localparam int CountWidth = $clog2(Depth + 1);
@@ -42,11 +42,11 @@ module pcn_chest_slope
   // An update is applied once the symbol before its apply index has taken
   // its slope, and one of an older burst is dropped.
   assign head = fifo_q[rd_q];
-  assign push = slope_valid_i && !clear_i && (slope_i.tag == burst_tag_i)
+  assign push = slope_valid_i && !clear_i && (slope_i.serial == burst_serial_i)
              && (slope_i.apply_index <= burst_nsym_i);
-  assign apply = (count_q != '0) && (head.tag == burst_tag_i)
+  assign apply = (count_q != '0) && (head.serial == burst_serial_i)
               && (head.apply_index <= started_index_q + 1'b1);
-  assign pop = (count_q != '0) && ((head.tag != burst_tag_i) || apply);
+  assign pop = (count_q != '0) && ((head.serial != burst_serial_i) || apply);
 
   always_ff @(posedge clk_i) begin
     if (push) begin

@@ -22,20 +22,28 @@ CENTRE = tables.CENTRE
 
 # Bursts in order. slopes maps a data symbol m to the slope update that the
 # tracking loop sends after it (applied from m + 2). A fast burst is written
-# at one bin per cycle and taken by an equalizer that never stalls.
+# at one bin per cycle and taken by an equalizer that never stalls. A timed
+# burst is written at one bin per four cycles, its reads are refused only in
+# write cycles, as in the spectrum buffer, and the equalizer never stalls.
 BURSTS = [
-    dict(tag=1, eps=0, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=1),
-    dict(tag=2, eps=5, nsym=4, mask=0xB, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={1: 40, 2: -12}, fast=0),
-    dict(tag=3, eps=-7, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[2], slopes={}, fast=0),
-    dict(tag=4, eps=2, nsym=2, mask=0xF, backoff=8, train_lost=1, ifo_valid=0,
-         lost=[], slopes={}, fast=0),
-    dict(tag=5, eps=1, nsym=1, mask=0xF, backoff=8, train_lost=0, ifo_valid=0,
-         lost=[], slopes={}, fast=0),
-    dict(tag=6, eps=-300, nsym=2, mask=0x7, backoff=16, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=1),
+    dict(tag=1, serial=3, eps=0, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], slopes={}, fast=1, timed=0),
+    dict(tag=2, serial=4, eps=5, nsym=4, mask=0xB, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], slopes={1: 40, 2: -12}, fast=0, timed=0),
+    dict(tag=3, serial=5, eps=-7, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[2], slopes={}, fast=0, timed=0),
+    dict(tag=4, serial=6, eps=2, nsym=2, mask=0xF, backoff=8, train_lost=1, ifo_valid=0,
+         lost=[], slopes={}, fast=0, timed=0),
+    dict(tag=5, serial=7, eps=1, nsym=1, mask=0xF, backoff=8, train_lost=0, ifo_valid=0,
+         lost=[], slopes={}, fast=0, timed=0),
+    dict(tag=6, serial=8, eps=-300, nsym=2, mask=0x7, backoff=16, train_lost=0, ifo_valid=1,
+         lost=[], slopes={}, fast=1, timed=0),
+    dict(tag=7, serial=9, eps=-70, nsym=2, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], slopes={}, fast=0, timed=1),
+    dict(tag=0, serial=10, eps=511, nsym=1, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], slopes={}, fast=0, timed=1),
+    dict(tag=1, serial=11, eps=-512, nsym=2, mask=0xD, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], slopes={}, fast=0, timed=1),
 ]
 
 
@@ -76,10 +84,14 @@ def training_x():
 TRAIN_X = training_x()
 
 
-def llr_order(order):
-    positive = list(range(72, 441))
-    negative = list(range(-440, -71))
-    outer = negative + positive if order else positive + negative
+def start_subcarrier(eps):
+    outer_pilots = [f for f in used_freqs() if abs(f) >= 72 and pilot_of(f)[0]]
+    first = min(outer_pilots, key=lambda f: (f + eps) % N)
+    return first + 1
+
+
+def llr_order(start):
+    outer = sorted((f for f in used_freqs() if abs(f) >= 72), key=lambda f: (f - start) % N)
     return outer + list(range(-71, 0)) + list(range(1, 72))
 
 
@@ -135,7 +147,8 @@ def main():
 
     for burst in BURSTS:
         eps = burst["eps"]
-        order = 1 if eps < 0 else 0
+        start = start_subcarrier(eps)
+        order = llr_order(start)
         mask = burst["mask"]
         backoff = burst["backoff"]
         chan = channel(rng, backoff)
@@ -149,8 +162,9 @@ def main():
 
         # training symbol
         train_spec = spectrum({f: chan[f] * TRAIN_X[f] for f in TRAIN_X}, 0)
-        sym_lines.append(f"0 {burst['tag']} 0 {burst['nsym']} {burst['train_lost']} {mask} "
-                         f"{backoff} {eps} {burst['ifo_valid']} {burst['fast']} 0")
+        sym_lines.append(f"0 {burst['tag']} {burst['serial']} 0 {burst['nsym']} "
+                         f"{burst['train_lost']} {mask} {backoff} {eps} {burst['ifo_valid']} "
+                         f"{burst['fast']} {burst['timed']} {start} 0")
         for b in range(N):
             spec_lines.append(" ".join(f"{int(v.real)} {int(v.imag)}" for v in train_spec[b]))
 
@@ -183,13 +197,15 @@ def main():
                 values[f] = truth[f] * data[f]
             spec = spectrum(values, m)
             upd = burst["slopes"].get(m, 0)
-            sym_lines.append(f"1 {burst['tag']} {m} {burst['nsym']} {int(lost)} {mask} "
-                             f"{backoff} {eps} {burst['ifo_valid']} {burst['fast']} {upd}")
+            sym_lines.append(f"1 {burst['tag']} {burst['serial']} {m} {burst['nsym']} "
+                             f"{int(lost)} {mask} {backoff} {eps} {burst['ifo_valid']} "
+                             f"{burst['fast']} {burst['timed']} {start} {upd}")
             for b in range(N):
                 spec_lines.append(" ".join(f"{int(v.real)} {int(v.imag)}" for v in spec[b]))
 
             out_lost = int(lost or not good)
-            expect_lines.append(f"S {burst['tag']} {m} {out_lost} {order} {int(csi_ref) if good else 0}")
+            expect_lines.append(f"S {burst['tag']} {m} {out_lost} {start} "
+                                f"{int(csi_ref) if good else 0}")
             turn = 1j ** (-(eps * m) % 4)
             ymap = {f: spec[(f + eps) % N] * turn for f in used_freqs()}
 
@@ -227,9 +243,9 @@ def main():
                     if mask >> a & 1 and good and not lost:
                         summary["linear_err"] += abs(linear[a] - truth[f][a]) ** 2
 
-            for f in llr_order(order):
+            for f in order:
                 is_pilot, sign = pilot_of(f)
-                first = int(f == llr_order(order)[0])
+                first = int(f == order[0])
                 final = int(f == 71)
                 if out_lost:
                     y = np.zeros(4, complex)

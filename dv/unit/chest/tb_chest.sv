@@ -21,6 +21,10 @@ module tb_chest;
   localparam real InnerMarginDb = 3.0;
   localparam int SymbolBudget = 4096;
   localparam int LsBudget = 1500;
+  // Least squares at three reads in four cycles, section 9.12.5 of the
+  // architecture specification
+  localparam int RefBudget = 1010;
+  localparam int FirstOutBudget = 1030;
   localparam int LoopSymbols = 90;
   localparam int LoopLost = 40;
   localparam int ResetCycle = 41_000;
@@ -67,6 +71,7 @@ module tb_chest;
   int    num_symbols;
   int    sym_kind    [                 MaxSymbols];
   int    sym_tag     [                 MaxSymbols];
+  int    sym_serial  [                 MaxSymbols];
   int    sym_index   [                 MaxSymbols];
   int    sym_nsym    [                 MaxSymbols];
   int    sym_lost    [                 MaxSymbols];
@@ -75,6 +80,8 @@ module tb_chest;
   int    sym_eps     [                 MaxSymbols];
   int    sym_ifo_ok  [                 MaxSymbols];
   int    sym_fast    [                 MaxSymbols];
+  int    sym_timed   [                 MaxSymbols];
+  int    sym_start   [                 MaxSymbols];
   int    sym_slope   [                 MaxSymbols];
   int    spec_mem    [MaxSymbols*FftSize*2*NumAnt];
   int    expect_fd;
@@ -95,10 +102,11 @@ module tb_chest;
       $fatal(1, "symbols.txt: bad symbol count");
     end
     for (int s = 0; s < num_symbols; s++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", sym_kind[s], sym_tag[s], sym_index[s],
-                     sym_nsym[s], sym_lost[s], sym_mask[s], sym_backoff[s], sym_eps[s],
-                     sym_ifo_ok[s], sym_fast[s], sym_slope[s]);
-      if (code != 11) $fatal(1, "symbols.txt: symbol %0d short", s);
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d", sym_kind[s], sym_tag[s],
+                     sym_serial[s], sym_index[s], sym_nsym[s], sym_lost[s], sym_mask[s],
+                     sym_backoff[s], sym_eps[s], sym_ifo_ok[s], sym_fast[s], sym_timed[s],
+                     sym_start[s], sym_slope[s]);
+      if (code != 14) $fatal(1, "symbols.txt: symbol %0d short", s);
     end
     $fclose(fd);
 
@@ -124,6 +132,7 @@ module tb_chest;
     pcn_sym_desc_t desc;
     desc                   = '0;
     desc.ctx.tag           = TagWidth'(sym_tag[s]);
+    desc.ctx.serial        = SerialWidth'(sym_serial[s]);
     desc.ctx.mcs           = MCS_QAM16;
     desc.ctx.nsym          = NsymWidth'(sym_nsym[s]);
     desc.ctx.ant_mask      = NumAnt'(sym_mask[s]);
@@ -204,7 +213,14 @@ module tb_chest;
   int ifo_cycle[MaxSymbols];
   int first_bin_cycle[MaxSymbols];
   int first_bin[MaxSymbols];
+  int ref_cycle[MaxSymbols];
+  int first_out_cycle[MaxSymbols];
   bit fast_sink;
+
+  // The slow writer adds a bin in the next cycle, which takes the port
+  function automatic bit write_next();
+    return write_active && (sym_fast[write_sym] == 0) && (write_div == 2);
+  endfunction
 
   function automatic int spec_at(int s, int bin, int ant, int part);
     return spec_mem[((s*FftSize+bin)*NumAnt+ant)*2+part];
@@ -269,6 +285,7 @@ module tb_chest;
         if (ifo_timer == 1) begin
           ifo_valid          <= 1'b1;
           ifo.tag            <= TagWidth'(sym_tag[ifo_sym]);
+          ifo.serial         <= SerialWidth'(sym_serial[ifo_sym]);
           ifo.eps_int        <= EpsIntWidth'(sym_eps[ifo_sym]);
           ifo.valid          <= sym_ifo_ok[ifo_sym] != 0;
           ifo.peak_metric    <= '0;
@@ -289,8 +306,12 @@ module tb_chest;
         sym.desc  <= make_desc(present_sym);
       end
 
-      // read port
-      rd_req_ready <= (next_random() % 100) < GrantPercent;
+      // read port, refused in the cycle of a write and at random outside timed bursts
+      if (sym_timed[(write_sym < num_symbols) ? write_sym : num_symbols - 1] != 0) begin
+        rd_req_ready <= !write_next();
+      end else begin
+        rd_req_ready <= ((next_random() % 100) < GrantPercent) && !write_next();
+      end
       for (int i = RdLatency - 1; i > 0; i--) begin
         pipe_valid[i] <= pipe_valid[i-1];
         pipe_sym[i]   <= pipe_sym[i-1];
@@ -326,7 +347,7 @@ module tb_chest;
   int slope_due  [$];
   int slope_value[$];
   int slope_apply[$];
-  int slope_tag  [$];
+  int slope_serial[$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,18 +356,18 @@ module tb_chest;
       slope_due.delete();
       slope_value.delete();
       slope_apply.delete();
-      slope_tag.delete();
+      slope_serial.delete();
     end else begin
       slope_valid <= 1'b0;
       if (slope_due.size() > 0 && slope_due[0] <= cycle) begin
         slope_valid       <= 1'b1;
-        slope.tag         <= TagWidth'(slope_tag[0]);
+        slope.serial      <= SerialWidth'(slope_serial[0]);
         slope.apply_index <= NsymWidth'(slope_apply[0]);
         slope.slope       <= AngleWidth'(slope_value[0]);
         void'(slope_due.pop_front());
         void'(slope_value.pop_front());
         void'(slope_apply.pop_front());
-        void'(slope_tag.pop_front());
+        void'(slope_serial.pop_front());
       end
     end
   end
@@ -359,7 +380,7 @@ module tb_chest;
   int  exp_tag;
   int  exp_index;
   int  exp_lost;
-  int  exp_order;
+  int  exp_start;
   int  exp_csi_ref;
   real outer_err;
   real outer_pow;
@@ -369,6 +390,17 @@ module tb_chest;
   int  worst_ls;
   int  symbols_seen;
   int  model_misses;
+  int  timed_seen;
+  int  ref_done_cycle;
+  bit  ref_pending_q;
+
+  // CSI_ref of the burst becomes known
+  always @(posedge clk) begin
+    ref_pending_q <= u_chest.ref_pending;
+    if (ref_pending_q && !u_chest.ref_pending) begin
+      ref_done_cycle <= cycle;
+    end
+  end
 
   function automatic int data_symbol(int ordinal);
     int count;
@@ -396,7 +428,7 @@ module tb_chest;
     wait (num_symbols > 0);
     for (int s = 0; s < num_symbols; s++) begin
       if (sym_kind[s] == 1) begin
-        first_bin[s] = freq_bin((sym_eps[s] < 0) ? -440 : 72, sym_eps[s]);
+        first_bin[s] = freq_bin(sym_start[s], sym_eps[s]);
       end
     end
   end
@@ -419,7 +451,7 @@ module tb_chest;
 
     if (out_count == 0) begin
       string tag;
-      code = $fscanf(expect_fd, " %s %d %d %d %d %d", tag, exp_tag, exp_index, exp_lost, exp_order,
+      code = $fscanf(expect_fd, " %s %d %d %d %d %d", tag, exp_tag, exp_index, exp_lost, exp_start,
                      exp_csi_ref);
       check(code == 6, "expected symbol header");
     end
@@ -437,7 +469,8 @@ module tb_chest;
           "subcarrier %0d at position %0d is %0d", freq, out_count, item.freq));
     check(item.pilot == 1'(pilot) && item.pilot_sign == 1'(sign), "pilot flag and sign");
     check(item.first == 1'(first) && item.final_bin == 1'(final_bin), "first and final_bin");
-    check(item.order == 1'(exp_order), "order bit");
+    check(int'(item.start_sc) == exp_start, $sformatf("start subcarrier %0d against %0d",
+                                                       item.start_sc, exp_start));
     check(
         item.desc.ctx.tag == TagWidth'(exp_tag) && item.desc.index == NsymWidth'(exp_index)
           && item.desc.kind == SYM_DATA,
@@ -506,10 +539,15 @@ module tb_chest;
       slope_due.push_back(cycle + SlopeDelay);
       slope_value.push_back(sym_slope[s]);
       slope_apply.push_back(sym_index[s] + 2);
-      slope_tag.push_back(sym_tag[s]);
+      slope_serial.push_back(sym_serial[s]);
+      // The first data symbol starts while the least squares runs, so its
+      // time counts from CSI_ref
       if (sym_fast[s] != 0) begin
         int took;
-        took = cycle - accept_cycle[s];
+        int start;
+        start = accept_cycle[s];
+        if (sym_index[s] == 1 && ref_done_cycle > start) start = ref_done_cycle;
+        took = cycle - start;
         if (took > worst_cycles) worst_cycles = took;
         check(took <= SymbolBudget, $sformatf("symbol took %0d cycles", took));
       end
@@ -540,6 +578,19 @@ module tb_chest;
           took  = cycle - start;
           if (took > worst_ls) worst_ls = took;
           check(took <= LsBudget, $sformatf("first subcarrier %0d cycles after its inputs", took));
+          if (sym_timed[s] != 0) begin
+            int to_ref;
+            int to_out;
+            to_ref = ref_done_cycle - ifo_cycle[s-1];
+            to_out = cycle - ifo_cycle[s-1];
+            $display("timed burst %0d (eps %0d): CSI_ref %0d, first output %0d cycles after the offset",
+                     sym_tag[s], sym_eps[s], to_ref, to_out);
+            check(to_ref > 0 && to_ref <= RefBudget,
+                  $sformatf("CSI_ref %0d cycles after the integer offset", to_ref));
+            check(to_out > to_ref && to_out <= FirstOutBudget,
+                  $sformatf("first output %0d cycles after the integer offset", to_out));
+            timed_seen++;
+          end
         end
         check_item(eq);
       end
@@ -604,7 +655,7 @@ module tb_chest;
     end
   endfunction
 
-  task automatic run_loop(input int tag, input int symbols, input real offset, input real phase0,
+  task automatic run_loop(input int serial, input int symbols, input real offset, input real phase0,
                           input real slope0, input real drift, input bit expect_zero);
     // plant state: NCO phase and frequency, estimator slope
     real nco_freq  [0:255];
@@ -662,7 +713,7 @@ module tb_chest;
         pilot.first <= 1'b0;
         pilot.final_bin <= 1'b0;
         pilot.desc <= '0;
-        pilot.desc.ctx.tag <= TagWidth'(tag);
+        pilot.desc.ctx.serial <= SerialWidth'(serial);
         pilot.desc.ctx.loop_kp_shift <= 4'd2;
         pilot.desc.ctx.loop_ki_shift <= 4'd5;
         pilot.desc.index <= NsymWidth'(m);
@@ -688,8 +739,8 @@ module tb_chest;
         @(posedge clk);
         if (nco_valid) begin
           got_nco++;
-          check(nco.tag == TagWidth'(tag) && nco.apply_index == NsymWidth'(m + 3),
-                "NCO update tag and apply index");
+          check(nco.serial == SerialWidth'(serial) && nco.apply_index == NsymWidth'(m + 3),
+                "NCO update serial and apply index");
           if (m + 3 < 256) begin
             have_nco[m+3] = 1;
             nco_freq[m+3] = real'(nco.freq) / 4294967296.0;
@@ -709,8 +760,10 @@ module tb_chest;
         end
         if (track_slope_valid) begin
           got_slope++;
-          check(track_slope.tag == TagWidth'(tag) && track_slope.apply_index == NsymWidth'(m + 2),
-                "slope update tag and apply index");
+          check(
+              track_slope.serial == SerialWidth'(serial)
+                && track_slope.apply_index == NsymWidth'(m + 2),
+              "slope update serial and apply index");
           if (m + 2 < 256) begin
             have_slope[m+2] = 1;
             est_step[m+2]   = real'(track_slope.slope) / 1048576.0;
@@ -768,6 +821,7 @@ module tb_chest;
     worst_cycles = 0;
     worst_ls     = 0;
     model_misses = 0;
+    timed_seen   = 0;
     reset_count  = 0;
     rst_n        = 1'b0;
     track_rst_n  = 1'b0;
@@ -819,6 +873,7 @@ module tb_chest;
     check(inner_db < InnerBoundDb, "inner estimate error bound");
     check(inner_db < outer_db + InnerMarginDb, "inner region within a few dB of the outer");
     check(loop_ok == 1, "loop stability script");
+    check(timed_seen >= 3, $sformatf("%0d timed bursts measured", timed_seen));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("tb_chest failed");
