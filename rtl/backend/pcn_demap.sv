@@ -44,13 +44,13 @@ module pcn_demap
   typedef logic signed [LlrWidth-1:0] llr_t;
 
   typedef struct packed {
-    logic                first;
-    logic                final_bin;
-    logic                job_first;
-    logic                job_last;
-    logic                order;
-    logic                lost;
-    logic [TagWidth-1:0] tag;
+    logic                        first;
+    logic                        final_bin;
+    logic                        job_first;
+    logic                        job_last;
+    logic signed [FreqWidth-1:0] start_sc;
+    logic                        lost;
+    logic [TagWidth-1:0]         tag;
   } flags_t;
 
   // ---------------------------------------------------------------------------
@@ -86,7 +86,7 @@ module pcn_demap
     in_flags.final_bin = in_i.final_bin;
     in_flags.job_first = in_i.desc.index == FirstDataIndex;
     in_flags.job_last  = in_i.desc.last;
-    in_flags.order     = in_i.order;
+    in_flags.start_sc  = in_i.start_sc;
     in_flags.lost      = in_i.desc.lost;
     in_flags.tag       = in_i.desc.ctx.tag;
   end
@@ -237,7 +237,7 @@ module pcn_demap
     beat.sym_first = sym_first_pending_q || group_flags_q.first;
     beat.job_first = beat.sym_first && group_flags_q.job_first;
     beat.job_last = group_flags_q.final_bin && group_flags_q.job_last;
-    beat.order = group_flags_q.order;
+    beat.start_sc = group_flags_q.start_sc;
     beat.lost = group_flags_q.lost;
     beat.tag = group_flags_q.tag;
   end

@@ -38,6 +38,7 @@ module pcn_llr_out
   localparam int InDepth = 2;
   localparam int OutDepth = 4;
   localparam int OutPtrWidth = $clog2(OutDepth);
+  localparam int StartWidth = TuserWidth - TagWidth - 3;
   localparam int OutCountWidth = OutPtrWidth + 1;
   localparam int InCountWidth = $clog2(InDepth + 1);
 
@@ -187,8 +188,13 @@ module pcn_llr_out
   assign m_axis_tvalid_o = out_count_q != '0;
   assign m_axis_tkeep_o = out_head.keep;
   assign m_axis_tlast_o = out_head.job_last;
+  // START_SC fits ten bits, because S lies within -431..+434
   assign m_axis_tuser_o = {
-    out_head.lost, out_head.order, out_head.sym_first, out_head.job_first, out_head.tag
+    StartWidth'(out_head.start_sc),
+    out_head.lost,
+    out_head.sym_first,
+    out_head.job_first,
+    out_head.tag
   };
 
   for (genvar lane = 0; lane < KeepWidth; lane++) begin : g_lane

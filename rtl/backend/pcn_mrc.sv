@@ -73,7 +73,7 @@ module pcn_mrc
     logic                        pilot_sign;
     logic                        first;
     logic                        final_bin;
-    logic                        order;
+    logic signed [FreqWidth-1:0] start_sc;
     pcn_sym_desc_t               desc;
   } meta_t;
 
@@ -523,7 +523,7 @@ module pcn_mrc
     meta_in.freq       = eq_i.freq;
     meta_in.pilot      = eq_i.pilot;
     meta_in.pilot_sign = eq_i.pilot_sign;
-    meta_in.order      = eq_i.order;
+    meta_in.start_sc   = eq_i.start_sc;
     meta_in.desc       = eq_i.desc;
     if (eq_i.pilot) begin
       meta_in.first     = pilot_count == '0;
@@ -594,7 +594,7 @@ module pcn_mrc
     data_o.freq        = meta_head.freq;
     data_o.first       = meta_head.first;
     data_o.final_bin   = meta_head.final_bin;
-    data_o.order       = meta_head.order;
+    data_o.start_sc    = meta_head.start_sc;
     data_o.desc        = meta_head.desc;
 
     pilot_o            = '0;

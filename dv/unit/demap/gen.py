@@ -20,17 +20,18 @@ VALUE_MIN = -(2 ** 15)
 # -----------------------------------------------------------------------------
 # Jobs
 # -----------------------------------------------------------------------------
-# tag, mcs, nsym, antenna mask, order, LLR scale, lost symbols, amplitude
-# exponent, SNR in dB, reference CSI factor
+# tag, mcs, nsym, antenna mask, start subcarrier, LLR scale, lost symbols,
+# amplitude exponent, SNR in dB, reference CSI factor
 JOBS = [
-    dict(tag=0, mcs=3, nsym=3, mask=0xF, order=0, scale=64, lost=[2], amp=11, snr=30, ref=1.0),
-    dict(tag=1, mcs=0, nsym=2, mask=0x5, order=1, scale=64, lost=[], amp=6, snr=15, ref=0.7),
-    dict(tag=2, mcs=2, nsym=3, mask=0x8, order=0, scale=90, lost=[1], amp=13, snr=25, ref=1.3),
-    dict(tag=3, mcs=1, nsym=1, mask=0xB, order=1, scale=255, lost=[], amp=9, snr=20, ref=0.01),
-    dict(tag=4, mcs=0, nsym=3, mask=0x6, order=0, scale=200, lost=[], amp=3, snr=-10, ref=2.0),
-    dict(tag=5, mcs=2, nsym=2, mask=0xF, order=1, scale=64, lost=[1, 2], amp=10, snr=30, ref=1.0),
-    dict(tag=6, mcs=3, nsym=2, mask=0x9, order=0, scale=17, lost=[], amp=14, snr=35, ref=0.0),
-    dict(tag=7, mcs=1, nsym=2, mask=0x2, order=1, scale=1, lost=[], amp=8, snr=12, ref=0.5),
+    dict(tag=0, mcs=3, nsym=3, mask=0xF, start=82, scale=64, lost=[2], amp=11, snr=30, ref=1.0),
+    dict(tag=1, mcs=0, nsym=2, mask=0x5, start=-431, scale=64, lost=[], amp=6, snr=15, ref=0.7),
+    dict(tag=2, mcs=2, nsym=3, mask=0x8, start=306, scale=90, lost=[1], amp=13, snr=25, ref=1.3),
+    dict(tag=3, mcs=1, nsym=1, mask=0xB, start=-79, scale=255, lost=[], amp=9, snr=20, ref=0.01),
+    dict(tag=4, mcs=0, nsym=3, mask=0x6, start=434, scale=200, lost=[], amp=3, snr=-10, ref=2.0),
+    dict(tag=5, mcs=2, nsym=2, mask=0xF, start=-223, scale=64, lost=[1, 2], amp=10, snr=30,
+         ref=1.0),
+    dict(tag=6, mcs=3, nsym=2, mask=0x9, start=98, scale=17, lost=[], amp=14, snr=35, ref=0.0),
+    dict(tag=7, mcs=1, nsym=2, mask=0x2, start=-415, scale=1, lost=[], amp=8, snr=12, ref=0.5),
 ]
 
 
@@ -38,11 +39,9 @@ def used_index(freq):
     return freq + 440 if freq < 0 else freq + 439
 
 
-def llr_order(order):
-    positive = list(range(72, 441))
-    negative = list(range(-440, -71))
+def llr_order(start):
+    outer = sorted(list(range(-440, -71)) + list(range(72, 441)), key=lambda f: (f - start) % 1024)
     inner = list(range(-71, 0)) + list(range(1, 72))
-    outer = positive + negative if order == 0 else negative + positive
     return outer + inner
 
 
@@ -89,7 +88,7 @@ def main():
         for index in range(1, job["nsym"] + 1):
             lost = index in job["lost"]
             last = index == job["nsym"]
-            freqs = llr_order(job["order"])
+            freqs = llr_order(job["start"])
             channel = (rng.normal(size=(len(freqs), NUM_ANT)) +
                        1j * rng.normal(size=(len(freqs), NUM_ANT))) * amplitude / math.sqrt(2)
             # A few bins without any channel exercise the zero CSI path
@@ -105,7 +104,7 @@ def main():
             csi_ref = int(csi_sum_mean * job["ref"])
 
             symbol_rows.append((job["tag"], index, mcs, [207, 413, 619, 825][mcs],
-                                int(lost), int(last), job["order"]))
+                                int(lost), int(last), job["start"]))
             data_seen = 0
             pilot_seen = 0
             for k, freq in enumerate(freqs):
@@ -139,7 +138,7 @@ def main():
                     fields += [y_re[a], y_im[a]]
                 for a in range(NUM_ANT):
                     fields += [h_re[a], h_im[a]]
-                fields += [csi, csi_ref, freq, int(pilot), bit, first, final, job["order"],
+                fields += [csi, csi_ref, freq, int(pilot), bit, first, final, job["start"],
                            job["tag"], mcs, job["nsym"], mask, job["scale"], index,
                            int(last), int(lost)]
                 requests.append(fields)
@@ -154,7 +153,7 @@ def main():
                     data_rows.append((re, im, weight_of(csi, csi_ref), int(data_seen == 0),
                                       int(data_seen == NUM_DATA - 1), freq, job["tag"],
                                       index, mcs, job["scale"], int(lost), int(last),
-                                      job["order"]))
+                                      job["start"]))
                     data_seen += 1
             assert data_seen == NUM_DATA and pilot_seen == NUM_PILOTS
         job_rows.append((job["tag"], int(len(job["lost"]) > 0)))

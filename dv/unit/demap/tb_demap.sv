@@ -58,7 +58,7 @@ module tb_demap;
     int  scale;
     int  lost;
     int  last;
-    int  order;
+    int  start;
   } data_row_t;
 
   typedef struct {
@@ -78,7 +78,7 @@ module tb_demap;
     int beats;
     int lost;
     int last;
-    int order;
+    int start;
   } sym_row_t;
 
   req_row_t   requests  [$];
@@ -134,7 +134,7 @@ module tb_demap;
         data.scale,
         data.lost,
         data.last,
-        data.order
+        data.start
     ) == 13) begin
       data_rows.push_back(data);
     end
@@ -166,7 +166,7 @@ module tb_demap;
         sym.beats,
         sym.lost,
         sym.last,
-        sym.order
+        sym.start
     ) == 7) begin
       sym_rows.push_back(sym);
     end
@@ -199,7 +199,7 @@ module tb_demap;
     request.pilot_sign         = row[20][0];
     request.first              = row[21][0];
     request.final_bin          = row[22][0];
-    request.order              = row[23][0];
+    request.start_sc           = 11'(row[23]);
     request.desc.ctx.tag       = 3'(row[24]);
     request.desc.ctx.mcs       = pcn_mcs_e'(row[25]);
     request.desc.ctx.nsym      = 10'(row[26]);
@@ -231,7 +231,7 @@ module tb_demap;
   logic          [63:0] tdata;
   logic          [ 7:0] tkeep;
   logic                 tlast;
-  logic          [ 6:0] tuser;
+  logic          [15:0] tuser;
   logic                 done_valid;
   pcn_job_done_t        done;
   logic                 empty;
@@ -384,7 +384,7 @@ module tb_demap;
     logic [63:0] data;
     logic [7:0]  keep;
     logic        last;
-    logic [6:0]  user;
+    logic [15:0] user;
   } exp_beat_t;
 
   exp_beat_t exp_beats   [$];
@@ -406,7 +406,7 @@ module tb_demap;
     expected.keep = 8'((9'd1 << lanes) - 9'd1);
     expected.last = row.last != 0 && row.final_bin != 0 && pend_llr.size() == 0;
     expected.user = {
-      row.lost[0], row.order[0], sym_first, sym_first && row.index == 1, 3'(row.tag)
+      10'(row.start), row.lost[0], sym_first, sym_first && row.index == 1, 3'(row.tag)
     };
     exp_beats.push_back(expected);
   endfunction
@@ -433,7 +433,7 @@ module tb_demap;
         bits = BitsOf[row.mcs] / 2;
         check(
             data.freq == 11'(row.freq) && data.first == row.first[0] &&
-              data.final_bin == row.final_bin[0] && data.order == row.order[0] &&
+              data.final_bin == row.final_bin[0] && data.start_sc == 11'(row.start) &&
               data.desc.ctx.tag == 3'(row.tag) && data.desc.index == 10'(row.index) &&
               data.desc.lost == row.lost[0] && data.desc.last == row.last[0],
             $sformatf(
