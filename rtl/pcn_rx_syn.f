@@ -16,6 +16,7 @@ rtl/acq/pcn_fe_lane.sv
 rtl/acq/pcn_fine_angle.sv
 rtl/acq/pcn_fine_argmax.sv
 rtl/acq/pcn_fine_clip.sv
+rtl/acq/pcn_fine_contrast.sv
 rtl/acq/pcn_fine_lanes.sv
 rtl/acq/pcn_fine_mult.sv
 rtl/acq/pcn_fine_ports.sv
@@ -34,6 +35,7 @@ rtl/rx/pcn_fft_delay.sv
 rtl/rx/pcn_fft_mult.sv
 rtl/rx/pcn_fft_stage.sv
 rtl/rx/pcn_fft_twiddle.sv
+rtl/rx/pcn_ifo_log.sv
 rtl/rx/pcn_ifo.sv
 rtl/rx/pcn_log2_table.sv
 rtl/rx/pcn_nco.sv
