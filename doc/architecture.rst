@@ -557,11 +557,22 @@ The ports of ``pcn_ifo`` are listed below.
    rsp_o        pcn_ifo_rsp_t   out
 
 For the training symbol, ``L[b] = log2(sum over the burst mask of |Y_a[b]|^2)``
-in fixed point, then ``Lambda(s) = sum k = 72..440 of L[(k + s + 512) mod
-1024] - L[(k + s) mod 1024]`` for ``s = -IFO_RANGE .. min(IFO_RANGE, 511)``,
-four shifts per cycle from edge differences. ``eps_int`` is the maximizing
-``s``. On equal Lambda the shift of smaller magnitude wins, and of two with
-equal magnitude the negative one. A lost training symbol gives ``valid = 0``.
+is formed in fixed point, and for ``s = -IFO_RANGE .. min(IFO_RANGE, 511)``
+the unit evaluates the metric of the interface specification, section 3.5.
+
+.. code-block:: text
+
+   Q(s)      = 8 Lambda(s) - W Z(s)
+   Lambda(s) = sum k = 72..440 of L[(k + s + 512) mod 1024] - L[(k + s) mod 1024]
+   Z(s)      = sum f in {-71..-1, +1..+71}, (f + s) mod 1024 != 0, of L[(f + s) mod 1024]
+
+``W`` is ``ctx.ifo_charge`` of the training block, in units of 2^-3. Four
+shifts are evaluated per cycle from edge differences. ``eps_int`` is the
+maximizing ``s`` and ``peak_metric`` its ``Q``. On equal ``Q`` the shift of
+smaller magnitude wins, and of two with equal magnitude the negative one.
+``W = 0`` gives the decision of ``Lambda`` alone. The response carries
+``ctx.tag`` and ``ctx.serial`` of the block, and a lost training symbol
+gives ``valid = 0``.
 
 5.12 pcn_chest
 --------------
@@ -1918,8 +1929,10 @@ a free slot.
 ``pcn_ifo`` watches the FFT output and processes blocks of kind
 ``SYM_TRAINING`` only. The four antennas of a bin must arrive in order and
 the bins in natural order. For each bin the energy over the antennas of
-``ctx.ant_mask`` is formed as a 34-bit integer, and its logarithm is stored
-in the format below.
+``ctx.ant_mask`` is formed as a 34-bit integer, and its logarithm is formed
+in ``pcn_ifo_log`` in the format below. ``ctx.ifo_range``, ``ctx.ifo_charge``,
+``ctx.tag`` and ``ctx.serial`` are latched with the first transfer of the
+block.
 
 .. list-table::
    :header-rows: 1
@@ -1937,40 +1950,87 @@ in the format below.
        ``pcn_log2_table`` (written by ``scripts/gen_log2_table.py``)
    * - Zero energy
      - L = 0, the same as an energy of 1
+   * - Largest L
+     - 2,175 for the format, 2,112 for a full-scale bin on four antennas
+
+The sums are sized for the largest L of the format and ``W = 15``, as the
+table below gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Quantity
+     - Word
+     - Bound
    * - Lambda
-     - 24 bits signed, at most 369 x 2,175 in magnitude
+     - 21 bits signed
+     - 369 x 2,175 = 802,575
+   * - Z
+     - 19 bits unsigned
+     - 142 x 2,175 = 308,850
+   * - Q and ``peak_metric``
+     - 25 bits signed, sign-extended to 28
+     - 8 x 802,575 + 15 x 308,850 = 11,053,350
+   * - Edge differences of Lambda and Z
+     - 14 bits signed
+     - 2 x 2,175 = 4,350
+   * - Step Q(s+1) - Q(s)
+     - 18 bits signed
+     - 8 x 4,350 + 15 x 4,350 = 100,050
 
 9.11.2 Shift schedule
 ~~~~~~~~~~~~~~~~~~~~~
 
 While the block arrives, each L is packed into a word of four bins and
-written to two copies of the store, and the first sum Lambda(-R), with
-R = min(IFO_RANGE, 512), is accumulated from the bins as they pass. Each
+written to two copies of the store, and the first sums Lambda(-R) and Z(-R),
+with R = min(IFO_RANGE, 512), are accumulated from the bins as they pass.
+The first metric ``Q(-R) = 8 Lambda(-R) - W Z(-R)`` follows in two cycles
+after the last word, one for the product and one for the difference. Each
 copy is split at bin 512 into two 128 x 48 memories. The edge pairs
 (72, 584) and (441, 953) lie exactly 512 bins apart, so copy 0 serves the
 first pair and copy 1 the second with one read per memory and cycle.
 
 After the last word is written the search reads one word per edge and
 cycle, keeps the previous word, and picks four consecutive L values per
-edge at the fixed alignment of the start shift. Each cycle then advances
-four shifts as below.
+edge at the fixed alignment of the start shift. The differences of
+``Q`` need the edges below.
 
 .. code-block:: text
 
-   d(s)          = L[s+953] - L[s+584] - L[s+441] + L[s+72]      (mod 1024)
-   Lambda(s+i+1) = Lambda(s) + d(s) + .. + d(s+i)                i = 0..3
+   d(s)  = L[s+953] - L[s+584] - L[s+441] + L[s+72]          Lambda(s+1) - Lambda(s)
+   z(s)  = L'[s+72] - L'[s+1] + L'[s] - L'[s+953]            Z(s+1) - Z(s)
+   q(s)  = 8 d(s) - W z(s)                                    Q(s+1) - Q(s)
+   Q(s+i+1) = Q(s) + q(s) + .. + q(s+i)                       i = 0..3
 
-The candidates s = -R .. min(R, 511) compete in a two-level tree and a
-running maximum, with the tie rule of section 5.11. ``rsp_o`` returns the
-winner as ``eps_int``, its Lambda as ``peak_metric``, the tag of the block
-and ``valid`` clear when any transfer of the block was marked lost.
+All indices are taken mod 1024. ``L'`` is ``L`` with the receiver's DC bin
+(bin 0) set to zero, which leaves it out of every ``Z``. The lower zone
+edge ``s - 71`` is the Lambda edge ``s + 953``, so it costs no read. The
+edges at ``s`` and ``s + 1`` need a fifth stream, which is taken from the
+stream at ``s + 72`` through a delay line of 18 words (72 bins, 864 flops)
+instead of a third store copy (two more 128 x 64 macros). Each read cycle
+shifts the line by one word and enters the word read at ``s + 72``. That
+edge starts 18 words ahead of ``s`` and never reads the first 18 words, so
+the line takes them from the store writes while the block arrives. Word 0 is marked in
+each of the three streams that feed ``Z``, and its lane 0 is cleared in
+their windows.
+
+The pipeline after the read forms the edge differences, then the four
+products ``W z`` in a stage of their own, then the four running sums and the
+next base ``Q`` in one stage of nine operands. The candidates s = -R ..
+min(R, 511) compete in a two-level tree and a running maximum, with the tie
+rule of section 5.11. ``rsp_o`` returns the winner as ``eps_int``, its ``Q``
+as ``peak_metric``, the tag and serial of the block and ``valid`` clear when
+any transfer of the block was marked lost.
 
 9.11.3 Cycle counts
 ~~~~~~~~~~~~~~~~~~~
 
 The response comes ``16 + ceil((min(R, 511) + R) / 4)`` cycles after the
-last bin transfer of the training block. The counts measured in the unit
-test are listed below.
+last bin transfer of the training block, the same count as for the
+ratio metric alone, because the products take the stage that the separate
+running sums took before. The counts measured by ``make unit-ifo``, which
+checks every response against this formula, are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1979,9 +2039,18 @@ test are listed below.
    * - ``IFO_RANGE``
      - Shifts
      - Cycles after the last bin
+   * - 0
+     - 1
+     - 16
+   * - 1
+     - 3
+     - 17
    * - 16
      - 33
      - 24
+   * - 511
+     - 1,023
+     - 272
    * - 512
      - 1,024
      - 272
