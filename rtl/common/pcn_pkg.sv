@@ -462,10 +462,8 @@ package pcn_pkg;
       logic signed [EpsIntWidth-1:0] eps_int);
     logic [BinWidth-1:0]          upper_bin;
     logic [BinWidth-1:0]          lower_bin;
-    logic [BinWidth:0]            upper_gap;
-    logic [BinWidth:0]            lower_gap;
-    logic [4:0]                   upper_skip;
-    logic [4:0]                   lower_skip;
+    logic [BinWidth-4:0]          upper_skip;
+    logic [BinWidth-4:0]          lower_skip;
     logic [BinWidth-1:0]          upper_first;
     logic [BinWidth-1:0]          lower_first;
     logic signed [FreqWidth-1:0]  upper_pilot;
@@ -473,12 +471,12 @@ package pcn_pkg;
 
     upper_bin   = BinWidth'(eps_int + EpsIntWidth'(OuterPilotUpper));
     lower_bin   = BinWidth'(eps_int + EpsIntWidth'(OuterPilotLower));
-    upper_gap   = (BinWidth+1)'(FftSize) - (BinWidth+1)'(upper_bin) + (BinWidth+1)'(PilotSpacing - 1);
-    lower_gap   = (BinWidth+1)'(FftSize) - (BinWidth+1)'(lower_bin) + (BinWidth+1)'(PilotSpacing - 1);
-    upper_skip  = (upper_bin > BinWidth'(FftSize - 1 - OuterPilotSpan)) ? upper_gap[BinWidth:4] : '0;
-    lower_skip  = (lower_bin > BinWidth'(FftSize - 1 - OuterPilotSpan)) ? lower_gap[BinWidth:4] : '0;
-    upper_first = upper_bin + {upper_skip, 4'b0000};
-    lower_first = lower_bin + {lower_skip, 4'b0000};
+    upper_skip  = (upper_bin > BinWidth'(FftSize - 1 - OuterPilotSpan))
+                ? (BinWidth-3)'((FftSize + PilotSpacing - 1 - int'(upper_bin)) >> $clog2(PilotSpacing)) : '0;
+    lower_skip  = (lower_bin > BinWidth'(FftSize - 1 - OuterPilotSpan))
+                ? (BinWidth-3)'((FftSize + PilotSpacing - 1 - int'(lower_bin)) >> $clog2(PilotSpacing)) : '0;
+    upper_first = upper_bin + BinWidth'({upper_skip, 4'b0000});
+    lower_first = lower_bin + BinWidth'({lower_skip, 4'b0000});
     upper_pilot = FreqWidth'(OuterPilotUpper) + FreqWidth'({upper_skip, 4'b0000});
     lower_pilot = FreqWidth'(OuterPilotLower) + FreqWidth'({lower_skip, 4'b0000});
     return ((upper_first < lower_first) ? upper_pilot : lower_pilot) + FreqWidth'(1);
