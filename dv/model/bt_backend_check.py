@@ -1,0 +1,219 @@
+# =============================================================================
+# bt_backend_check.py : bit-true back-end check of one case
+# =============================================================================
+
+import numpy as np
+
+import bittrue as bt
+import bt_backend as bb
+import numerology as nm
+import records as rc
+
+LLR_OUTCOMES = ("burst", "lost_some", "lossy", "training_lost")
+SYM_TRAINING = 0
+SYM_DATA = 1
+DETAIL_LIMIT = 4
+
+
+# -----------------------------------------------------------------------------
+# Records
+# -----------------------------------------------------------------------------
+def read_backend(outdir):
+    """Blocks, requests, pilots and loop updates of rec_backend.txt."""
+    found = {"B": [], "Q": [], "P": [], "N": [], "L": []}
+    for words in rc.read_lines(outdir, "rec_backend.txt"):
+        try:
+            found[words[1]].append([int(w) for w in [words[0]] + words[2:]])
+        except (IndexError, KeyError, ValueError) as error:
+            raise rc.RecordError(f"rec_backend.txt: bad line {' '.join(words)} ({error})")
+    return found
+
+
+def read_blocks(outdir, backend):
+    """FFT output blocks with their descriptors: dicts of cycle, tag, index, kind, lost, re, im."""
+    _, outputs, _ = rc.read_fft(outdir)
+    block = nm.NUM_ANT * nm.N
+    heads = backend["B"]
+    if outputs.shape[0] < block * len(heads) - block or outputs.shape[0] > block * len(heads):
+        raise rc.RecordError(f"{outputs.shape[0]} FFT outputs for {len(heads)} block records")
+    blocks = []
+    for k, (cycle, tag, index, kind, lost) in enumerate(heads):
+        chunk = outputs[k * block:(k + 1) * block]
+        re = np.zeros((nm.NUM_ANT, nm.N), dtype=np.int64)
+        im = np.zeros((nm.NUM_ANT, nm.N), dtype=np.int64)
+        re[chunk[:, 0], chunk[:, 1]] = chunk[:, 2]
+        im[chunk[:, 0], chunk[:, 1]] = chunk[:, 3]
+        # A lost symbol needs no bins, so its job can end before its block leaves the FFT.
+        blocks.append({"cycle": cycle, "tag": tag, "index": index, "kind": kind,
+                       "lost": bool(lost), "complete": chunk.shape[0] == block,
+                       "re": re, "im": im})
+    return blocks
+
+
+def bursts_of_tag(blocks, tag, after):
+    """Training block and following data blocks of each burst with this tag."""
+    bursts = []
+    for block in blocks:
+        if block["tag"] != tag or block["cycle"] <= after:
+            continue
+        if block["kind"] == SYM_TRAINING:
+            bursts.append({"training": block, "data": []})
+        elif block["kind"] == SYM_DATA and bursts:
+            bursts[-1]["data"].append(block)
+    return bursts
+
+
+# -----------------------------------------------------------------------------
+# Model of one job
+# -----------------------------------------------------------------------------
+def model_job(checker, blocks, job):
+    """Model output of a job, or a reason why it cannot be formed."""
+    _, syncs, _ = checker.apb()
+    after = checker.after_cycle(job)
+    nth = checker.occurrence(job, nm.SYNC_OUTCOMES)
+    found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
+    if len(found) <= nth:
+        return None, f"no SYNC snapshot with tag {job['tag']}"
+    sync = found[nth]
+    bursts = bursts_of_tag(blocks, job["tag"], after)
+    if len(bursts) <= nth:
+        return None, f"no training block with tag {job['tag']}"
+    burst = bursts[nth]
+    nsym = int(job["nsym"])
+    data = burst["data"][:nsym]
+    if [b["index"] for b in data] != list(range(1, nsym + 1)):
+        return None, f"data blocks {[b['index'] for b in data]} for NSYM {nsym}"
+    short = [b["index"] for b in [burst["training"]] + data if not b["complete"] and not b["lost"]]
+    if short:
+        return None, f"blocks {short} not complete in rec_fft.txt"
+    training = burst["training"]
+    spectrum = None if training["lost"] else (training["re"], training["im"])
+    symbols = [(b["index"], (b["re"], b["im"]), b["lost"]) for b in data]
+    tune = checker.case["registers"]["RX_TUNE"]
+    out = bb.receive(spectrum, symbols, sync["eps_int"], bool(sync["eps_int_valid"]),
+                     sync["burst_mask"], int(job["mcs"]), tune)
+    return {"sync": sync, "symbols": out, "llr_scale": tune["LLR_SCALE"]}, ""
+
+
+# -----------------------------------------------------------------------------
+# Comparisons
+# -----------------------------------------------------------------------------
+def compare_eq(checker, job, model):
+    """Every equalizer output of the job against the model (value, weight, freq, lost)."""
+    eq = checker.eq()
+    chunks = checker.eq_symbols(job)
+    faults = []
+    compared = 0
+    for record in model["symbols"]:
+        m = record["index"]
+        rows = chunks.get(m)
+        if rows is None or rows.size != nm.NUM_DATA:
+            faults.append(f"symbol {m}: {0 if rows is None else rows.size} outputs")
+            continue
+        freqs = [int(f) for f in eq["freq"][rows]]
+        if sorted(freqs) != sorted(record["data"]):
+            faults.append(f"symbol {m}: subcarrier set differs")
+            continue
+        for row, f in zip(rows, freqs):
+            value, weight = record["data"][f]
+            seen = (int(eq["re"][row]), int(eq["im"][row]))
+            bad = seen != tuple(value) or bool(eq["lost"][row]) != record["lost"]
+            # The reference of a burst without training is not specified.
+            if weight is not None and int(eq["weight"][row]) != weight:
+                bad = True
+            compared += 1
+            if bad:
+                faults.append(f"symbol {m} f {f}: {seen} w {int(eq['weight'][row])} lost "
+                              f"{int(eq['lost'][row])}, model {tuple(value)} w {weight} lost "
+                              f"{int(record['lost'])}")
+    return compared, faults
+
+
+def compare_llr(checker, job, model):
+    """Every LLR beat of the job against the model's demapper and packing."""
+    packet = checker.packet_of(job)
+    if packet is None:
+        return 0, ["no packet"]
+    symbols = checker.symbols_of(packet, job)
+    order = nm.llr_order(model["sync"]["eps_int"])
+    faults = []
+    compared = 0
+    if len(symbols) != len(model["symbols"]):
+        faults.append(f"{len(symbols)} LLR symbols, model {len(model['symbols'])}")
+    for beats, record in zip(symbols, model["symbols"]):
+        llrs = bb.symbol_llrs(record, order, int(job["mcs"]), model["llr_scale"])
+        expected = bt.pack_beats(llrs)
+        if len(beats) != len(expected):
+            faults.append(f"symbol {record['index']}: {len(beats)} beats, model {len(expected)}")
+            continue
+        for i, (beat, (data, keep)) in enumerate(zip(beats, expected)):
+            compared += 1
+            if beat["tdata"] != data or beat["tkeep"] != keep or \
+                    bool(beat["lost"]) != record["lost"]:
+                faults.append(f"symbol {record['index']} beat {i}: {beat['tdata']:016x} "
+                              f"{beat['tkeep']:02x} lost {beat['lost']}, model {data:016x} "
+                              f"{keep:02x} lost {int(record['lost'])}")
+    return compared, faults
+
+
+def compare_loop(jobs, backend):
+    """Pilots and loop updates of the jobs, in order, against the model."""
+    pilots = {}
+    for row in backend["P"]:
+        pilots.setdefault((row[1], row[2]), []).append(row)
+    expected_nco = []
+    expected_slope = []
+    faults = []
+    compared = 0
+    for job, model in jobs:
+        for record in model["symbols"]:
+            expected_nco.append(record["nco"])
+            expected_slope.append(record["slope"])
+            rows = pilots.get((job["tag"], record["index"]), [])[:nm.NUM_PILOTS]
+            seen = {row[4]: (row[5], row[6]) for row in rows}
+            model_pilots = {f: tuple(v) for f, (v, _) in record["pilots"].items()}
+            compared += 1
+            if seen != model_pilots:
+                wrong = [f for f in model_pilots if seen.get(f) != model_pilots[f]]
+                faults.append(f"tag {job['tag']} symbol {record['index']}: pilots {wrong[:5]} "
+                              f"differ")
+    nco = [tuple(row[1:4]) for row in backend["N"]]
+    slope = [tuple(row[1:3]) for row in backend["L"]]
+    for name, seen, expected in (("NCO update", nco, expected_nco),
+                                 ("slope update", slope, expected_slope)):
+        compared += len(expected)
+        if len(seen) < len(expected):
+            faults.append(f"{len(seen)} {name}s recorded, model {len(expected)}")
+        for i, (a, b) in enumerate(zip(seen, expected)):
+            if tuple(a) != tuple(b):
+                faults.append(f"{name} {i}: {a}, model {b}")
+    return compared, faults
+
+
+def report(checker, name, compared, faults):
+    detail = f"{compared} compared, {len(faults)} mismatches"
+    if faults:
+        detail += ": " + "; ".join(faults[:DETAIL_LIMIT])
+    checker.result(name, not faults and compared > 0, detail)
+
+
+def check(checker, options):
+    backend = read_backend(checker.outdir)
+    blocks = read_blocks(checker.outdir, backend)
+    modelled = []
+    for job, expect in checker.expected_jobs():
+        if expect not in LLR_OUTCOMES:
+            continue
+        name = f"backend job {job['index']}"
+        model, reason = model_job(checker, blocks, job)
+        if model is None:
+            checker.result(name, False, reason)
+            continue
+        modelled.append((job, model))
+        report(checker, f"{name} eq", *compare_eq(checker, job, model))
+        report(checker, f"{name} llr", *compare_llr(checker, job, model))
+    if not modelled:
+        checker.result("backend", False, "no job to model")
+        return
+    if options.get("loop", True):
+        report(checker, "backend loop", *compare_loop(modelled, backend))
