@@ -248,15 +248,19 @@ The integer offset maximizes, over the shifts ``s`` of the search range,
 
    Q(s) = 8 Lambda(s) - W Z(s)
    Lambda(s) = sum k = 72..440 of L[(k + s + 512) mod 1024] - L[(k + s) mod 1024]
-   Z(s)      = sum f in {-71..-1, +1..+71}, (f + s) mod 1024 != 0, of L[(f + s) mod 1024]
+   Z(s)      = sum f in {-71..-1, +1..+71} of Lz[(f + s) mod 1024]
+   Lz[0]     = min(L[1], L[1023]),  Lz[b] = L[b] for b = 1..1023
 
 where ``L[b]`` is the log energy of FFT bin ``b`` of the training symbol
 over the burst's antennas (architecture specification, section 9.11) and
 ``W`` is ``ACQ_TUNE.IFO_CHARGE``. ``Z`` charges each shift for energy on
 the subcarriers that the training symbol leaves empty inside the used band,
 so a shift that is one bin off pays for the strong training bin it moves
-onto an empty place. The receiver's own DC bin (FFT bin 0) is left out of
-``Z``, because residual DC would otherwise favour ``s = 0``. On equal ``Q``
+onto an empty place. The receiver's own DC bin (FFT bin 0) enters ``Z``
+only through the smaller of its two neighbours, because residual DC would
+otherwise favour ``s = 0``. Every shift keeps 142 terms, since ``Z`` is an
+absolute sum and a shift with one term fewer would gain ``W`` times the
+noise level. ``Lambda`` uses ``L`` unchanged. On equal ``Q``
 the shift of smaller magnitude wins, and of two with equal magnitude the
 negative one. ``W = 0`` gives the ratio metric of the training-sequence
 reference exactly.
