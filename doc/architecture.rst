@@ -602,18 +602,23 @@ The ports of ``pcn_chest`` are listed below.
    eq_ready_i        1                 in
 
 The estimator reads bin ``(f + eps_int) mod 1024`` of symbol ``m`` for
-subcarrier ``f`` and rotates it by ``j^(-eps_int x m)``. On the training
+subcarrier ``f`` and rotates it by ``j^(-eps_int x m)``. The integer-offset
+result is matched to its training symbol by ``serial``. On the training
 symbol it forms ``H_a[f] = Y_a / X[f]`` on the 738 training bins (sign,
 multiple of pi/4 and power of two), smooths within each run of training
 bins with a fixed filter, and stores the estimate and CSI. For data
 symbols it sends every used subcarrier (pilots included) in the order of
-the interface specification (section 5.2), one per four cycles at most.
+the interface specification (section 5.2), one per four cycles at most,
+and every request carries the start subcarrier ``S`` as ``start_sc``. The
+training symbol is walked in the same cyclic order, so the first data
+symbol can start while the least squares still runs.
 The inner region ``|f| < 72`` is estimated per symbol from the symbol's own
 pilots and the nearest trained estimates, after the known phase slope of
 ``BACKOFF`` is removed. A slope update measured on symbol ``m`` applies
-from symbol ``m + 2``. Slope updates are increments in 2^-20 turns per
-subcarrier, and the estimator rotates the estimate of subcarrier ``f`` by
-``exp(j 2 pi S f)`` with ``S`` the sum of the updates received so far.
+from symbol ``m + 2`` and is matched to the burst by ``desc.ctx.serial``.
+Slope updates are increments in 2^-20 turns per subcarrier, and the
+estimator rotates the estimate of subcarrier ``f`` by ``exp(j 2 pi T f)``
+with ``T`` the sum of the updates received so far.
 
 5.13 pcn_track
 --------------
@@ -660,7 +665,8 @@ The ports of ``pcn_mrc`` are listed below.
 (four cycles per subcarrier), and ``value = z / CSI`` in PAM units with 8
 fractional bits through a shared reciprocal unit. ``weight`` is ``W`` of the
 interface specification (section 5.4) in 2^-4 units. Pilots leave with
-their equalized value in transmitted units.
+their equalized value in transmitted units. ``start_sc`` passes from the
+request to the response unchanged.
 
 5.15 pcn_demap
 --------------
@@ -675,6 +681,8 @@ The ports of ``pcn_demap`` are listed below.
    out_valid_o    1                out
    out_o          pcn_llr_beat_t   out
    out_ready_i    1                in
+
+Each beat carries the ``start_sc`` of its subcarriers.
 
 5.16 pcn_llr_out
 ----------------
@@ -692,7 +700,8 @@ The ports of ``pcn_llr_out`` are listed below.
    job_done_o        pcn_job_done_t   out
    empty_o           1                out
 
-The skid buffer holds 825 beats in SRAM.
+The skid buffer holds 825 beats in SRAM. ``TUSER`` carries ``start_sc`` in
+bits 15:6 (interface specification, section 5.3).
 
 5.17 pcn_sequencer
 ------------------
@@ -782,9 +791,10 @@ table gives the budget for ``SEARCH_WIN = 64``.
      - 11,900
    * - Integer-offset search done (range 16 to 512)
      - 11,950 to 12,200
-   * - First data bin of data symbol 1 in LLR order (worst position 583)
-       written, equalized, first LLR
-     - 14,400
+   * - Least squares of the 738 training bins, CSI_ref (section 9.12.5)
+     - 13,210
+   * - First LLR (its bin is written by 12,700, section 9.12.7)
+     - 13,250
    * - Requirement
      - 15,360
 
@@ -2066,8 +2076,10 @@ into a sequence of jobs, one per subcarrier. On the training symbol the jobs
 form the least-squares estimate, smooth it and store it with its CSI. On a
 data symbol they send one equalizer request per used subcarrier in LLR
 order, with the stored estimate for the outer bins and an interpolated
-estimate for the inner region ``|f| < 72``. The estimator is built from the
-modules below.
+estimate for the inner region ``|f| < 72``. Two sequence generators run
+side by side, one for the training symbol and one for the data symbols,
+and share the read port, the pending queue and the estimate memory. The
+estimator is built from the modules below.
 
 .. list-table::
    :header-rows: 1
@@ -2079,8 +2091,8 @@ modules below.
      - Symbol start conditions, integer-offset result, slope updates,
        read issue, antenna beats, estimate memory, output queue
    * - ``pcn_chest_order``
-     - Job sequence of one symbol (training runs, LLR order, anchors,
-       pilots, inner region)
+     - Job sequence of one symbol (cyclic walk of the outer subcarriers,
+       taps and run ends of the training, anchors, pilots, inner region)
    * - ``pcn_chest_ls``
      - Training least squares, smoothing filter, CSI, CSI_ref
    * - ``pcn_chest_inner``
@@ -2097,18 +2109,24 @@ modules below.
 9.12.2 Jobs
 ~~~~~~~~~~~
 
-``pcn_chest_order`` produces one job per cycle at most. A job that needs a
-spectrum bin is issued only when the bin's slot progress shows it written
-(``bin < progress``), when the pending queue has room and, for a job that
-makes an output, when the output queue has a free entry that no job in
-flight has reserved. Jobs wait in an 8-entry pending queue and meet their
+Each ``pcn_chest_order`` produces one job per cycle at most. A job that
+needs a spectrum bin is issued only when the bin's slot progress shows it
+written (``bin < progress``), when the pending queue has room and, for a
+job that makes an output, when the output queue has a free entry that no
+job in flight has reserved. A training job always goes first, and a data
+job is issued only in a cycle in which the training generator has no job.
+An outer or anchor job also waits until the least squares has written its
+estimate word. Jobs wait in an 8-entry pending queue and meet their
 spectrum responses in an 8-entry response queue, so any fixed read latency
 up to eight cycles keeps one read per cycle going.
 
-Training jobs (``JOB_TRAIN``, ``JOB_RUN_END``) enter the least-squares
-pipeline at one per cycle. Data jobs are split into four antenna beats and
-run through a 10-stage beat pipeline at one beat per cycle, so a data
-symbol costs four cycles per job. The job kinds are listed below.
+Training jobs (``JOB_TRAIN``, ``JOB_TAP``, ``JOB_RUN_END``) enter the
+least-squares pipeline at one per cycle. Data jobs are split into four
+antenna beats and run through a 10-stage beat pipeline at one beat per
+cycle, so a data symbol costs four cycles per job. An outer or anchor job
+is not taken into the beat stage in a cycle whose next cycle holds a
+least-squares write, because the estimate memory has a single port. The
+job kinds are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2120,6 +2138,10 @@ symbol costs four cycles per job. The job kinds are listed below.
    * - ``JOB_TRAIN``
      - spectrum
      - Least squares of one training bin
+   * - ``JOB_TAP``
+     - spectrum
+     - Neighbour of the first or last training bin of the walk, for the
+       filter only
    * - ``JOB_RUN_END``
      - none
      - Closes a run of training bins (unsmoothed last bin)
@@ -2228,13 +2250,43 @@ gain ``(1 + cos(2 pi tau / 1024)) / 2``, which is 0.990 at 32 samples
 -28 dB on the positive run (amplitude 1/2) and -40 dB on the negative run
 (amplitude 2).
 
-The training symbol starts when its integer-offset result (matched by tag)
-is held and the beat pipeline is empty. It issues 740 jobs (two runs of 369
-bins and two run ends) at one per cycle while the read port grants. The
-last memory write follows the last job by eight cycles, and ``CSI_ref`` is
-ready four cycles after that. The first data subcarrier of the burst leaves
-about 800 cycles after the integer-offset result when its bin is already
-written, and 975 cycles were measured with a read grant of 80 %.
+The training symbol starts when its integer-offset result (matched by
+``serial``) is held and the beat pipeline is empty. Its bins are walked in
+the order of the data symbols (section 9.12.7), from ``S`` upwards, so the
+walk enters a run at ``S`` and leaves it at ``S - 1``, and the run that
+holds ``S`` is split in two. The filter of ``S`` needs ``S - 1`` and the
+filter of ``S - 1`` needs ``S``, so the walk starts with a tap job for
+``S - 1`` and ends with a tap job for ``S``. A tap only feeds the filter
+of its neighbour and is never written. Every stored value is the same as
+in an unsplit run. The sequence below shows ``S`` in the positive run.
+
+.. code-block:: text
+
+   tap S-1, S .. +440, run end, -440 .. -72, run end, +72 .. S-1, tap S, run end
+
+The 743 jobs (738 bins, two taps and three run ends) are issued at one per
+read grant. While the FFT writes the next symbol, the spectrum buffer
+refuses one read in four, so the 740 reads take about 987 cycles. The last
+memory write follows the last job by eleven cycles, and ``CSI_ref`` is
+ready five cycles after that. The counts measured by ``make unit-chest``
+with the write pattern of the spectrum buffer are listed below, for
+``eps_int`` of -70, 511 and -512.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Cycles after the integer-offset result
+   * - ``CSI_ref`` ready
+     - 1,007 to 1,008
+   * - First equalizer request of data symbol 1
+     - 1,011 to 1,015
+   * - Checked bounds
+     - 1,010 and 1,030
+
+With a read port that never refuses, the same test gives 762 and 772
+cycles.
 
 9.12.6 Inner region
 ~~~~~~~~~~~~~~~~~~~
@@ -2281,14 +2333,33 @@ jobs, which read the point store at stage 0.
 9.12.7 Data symbols
 ~~~~~~~~~~~~~~~~~~~
 
-A data symbol issues 369 + 369 outer jobs in LLR order (``ORDER = eps_int <
-0``), 4 anchor jobs, 9 pilot jobs and 142 inner jobs in increasing
-frequency. Every output carries ``freq``, ``pilot`` and ``pilot_sign`` (set
-when ``p_j = -1``), ``first`` on the first subcarrier, ``final_bin`` on
-f = +71, ``order``, ``csi_ref`` and the symbol's descriptor.
+A data symbol issues 738 outer jobs, 4 anchor jobs, 9 pilot jobs and 142
+inner jobs in increasing frequency. The outer jobs walk the outer
+subcarriers from ``S = start_subcarrier(eps_int)`` upwards, from +440 to
+-440 and from -72 to +72, pilots included, which is the LLR order of the
+interface specification (section 5.2). The bins therefore leave the FFT
+in walk order, apart from those below the bin of ``S``, which come last
+and are written long before. Every output carries ``freq``, ``pilot`` and
+``pilot_sign`` (set when ``p_j = -1``), ``first`` on the first subcarrier,
+``final_bin`` on f = +71, ``start_sc``, ``csi_ref`` and the symbol's
+descriptor.
+
+An outer job uses only its own bin and the stored estimate, so it never
+waits for a pilot. Where a data bin's lower pilot leaves the FFT late (for
+``eps_int = -72 .. -66`` the subcarriers f = 72..80 sit at bins 0..8 and the
+pilot f = 65 at bin 1017), the outer jobs run on, and only the inner
+region, which is last, waits for the inner pilots.
+
+Data symbol 1 starts as soon as the training symbol has started. Its outer
+job of rank ``r`` (position in the walk) is issued once the least squares
+has written ``r + 1`` estimate words, and its anchor jobs once all 738 are
+written. Requests of data symbol 1 that are assembled before ``CSI_ref`` is
+known wait at the head of the output queue and take the value when it
+arrives, so everything up to the weight runs ahead of the last
+least-squares job.
 
 A slope update with ``apply_index = m + 2`` is queued (four entries) when
-its tag is the current burst's and its index is within ``NSYM``. It is
+its ``serial`` is the current burst's and its index is within ``NSYM``. It is
 added to the slope sum once the symbol before ``apply_index`` has started.
 A data symbol with index 3 or more waits before it starts until the update
 for its own index has been added. The memory itself is never rewritten by
@@ -2536,8 +2607,9 @@ first data subcarrier and ``final_bin`` on the 825th. A pilot carries them
 on the first and the 55th pilot. An assertion checks that every symbol
 ends with exactly 825 data subcarriers and 55 pilots.
 
-A request's attributes enter the attribute queue when it is taken, and its
-value and weight enter the result queue 18 cycles later. The heads of both
+A request's attributes, ``start_sc`` included, enter the attribute queue
+when it is taken, and its value and weight enter the result queue 18
+cycles later. The heads of both
 leave together. A pilot leaves at once and is never held. A data
 subcarrier waits for ``data_ready_i``. New requests are refused while eight
 are in flight, which leaves the full rate of one per four cycles when the
@@ -2602,7 +2674,7 @@ attributes are set as listed below.
      - ``sym_first`` of data symbol index 1
    * - ``job_last``
      - The symbol's last beat when ``desc.last`` is set
-   * - ``order``, ``lost``, ``tag``
+   * - ``start_sc``, ``lost``, ``tag``
      - Taken from the subcarrier's attributes
 
 9.16 Stream port
@@ -2634,7 +2706,7 @@ contents. In normal flow with ``m_axis_tready_i`` high the RAM is not used.
 
 The port is driven from the head of the output queue. ``TDATA`` lane ``i``
 is LLR ``i`` sign-extended to 8 bits, ``TLAST`` is ``job_last`` and
-``TUSER`` is ``{lost, order, sym_first, job_first, tag}``. ``TVALID`` is
+``TUSER`` is ``{start_sc[9:0], lost, sym_first, job_first, tag}``. ``TVALID`` is
 low during reset because the queue counts reset to zero.
 
 ``job_done_valid_o`` is high in the cycle of the ``TLAST`` transfer and is
