@@ -710,7 +710,7 @@ module pcn_chest
       JOB_INNER: entry.csi = CsiWidth'(power_sum >> 2);
       default:   entry.csi = '0;
     endcase
-    entry.csi_ref    = csi_ref;
+    entry.csi_ref    = (job9.kind == JOB_ZERO) ? '0 : csi_ref;
     entry.freq       = job9.freq;
     entry.pilot      = job9.pilot;
     entry.pilot_sign = job9.pilot_sign;

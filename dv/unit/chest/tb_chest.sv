@@ -478,7 +478,8 @@ module tb_chest;
     check(item.desc.lost == 1'(exp_lost), "lost flag");
 
     if (exp_lost != 0) begin
-      check(item.h == '0 && item.csi == '0, "lost symbol carries no estimate");
+      check(item.h == '0 && item.csi == '0 && item.csi_ref == '0 && item.y == '0,
+            "lost symbol carries no estimate");
     end else begin
       bit y_ok;
       y_ok = 1;
