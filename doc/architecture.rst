@@ -2194,6 +2194,17 @@ given below, and the others carry the beat.
    * - 9
      - Antenna mask, CSI of an inner bin, entry assembled and queued on beat 3
 
+The angle of stage 2 is ``(f x q + 8) >> 4`` modulo 2^16, in 2^-16 turns,
+with ``q`` in 2^-20 turns per subcarrier. The rotator rounds it half up to
+ten bits, takes the cosine and sine from the quarter-sine table of
+``pcn_chest_tables`` by quadrant, and forms the result as below, each part
+saturated to 16 bits.
+
+.. code-block:: text
+
+   re = (x cos - y sin + 2^14) >> 15
+   im = (x sin + y cos + 2^14) >> 15
+
 9.12.4 Formats
 ~~~~~~~~~~~~~~
 
@@ -2213,7 +2224,9 @@ below. ``H`` is in spectrum units per unit of transmitted value, so
      - ``H_a``, zero for antennas outside ``ant_mask``, saturated
    * - ``csi``
      - 32-bit unsigned
-     - ``floor(sum_a |H_a|^2 / 4)`` of the 16-bit estimate
+     - ``floor(sum_a |H_a|^2 / 4)`` of the 16-bit estimate. An outer bin
+       sends the stored value, formed before any slope rotation, and an
+       inner bin the value of its final estimate
    * - ``csi_ref``
      - 32-bit unsigned
      - Mean ``csi`` of the 738 trained bins
@@ -2239,6 +2252,17 @@ turn is a swap and negation. The odd eighth is ``(a - b, a + b)`` followed
 by a constant multiply by ``23170 / 2^15`` (1/sqrt2). The sign ``c_k``
 negates. The pipeline keeps ``2H``, which is ``4 c Y`` on the run
 f = 72..440 (``C = c/2``) and ``c Y`` on the run f = -440..-72 (``C = 2c``).
+The steps are exact in the order below, with ``(a, b)`` the value after
+the quarter turns and the sign.
+
+.. code-block:: text
+
+   odd eighth   v = ((a - b) x 23170 + 2^14) >> 15,  ((a + b) x 23170 + 2^14) >> 15
+   even eighth  v = (a, b)
+   2H           4 v on the run f = 72..440, v on the run f = -440..-72
+   h            (2H[f-1] + 2 x 2H[f] + 2H[f+1] + 4) >> 3 inside a run
+   h            (2H[f] + 1) >> 1 at a run end
+   h            saturated to 16 bits per part, zero outside ant_mask
 
 Each run of 369 bins is smoothed with the taps ``[1 2 1] / 4``. The first
 and last bin of a run keep their least-squares value, because a filter that
@@ -2304,6 +2328,12 @@ back by the opposite angle. The ``BACKOFF`` part removes the known slope of
 the early FFT window. The constant 12 moves the centre of the expected
 delay spread (0 to 24 samples) to zero, so that a real, symmetric
 interpolator covers it.
+
+In the beat pipeline an anchor is turned once at the rate ``q = T + (BACKOFF
++ 12) x 1024`` and a pilot point ``y p_j`` at ``q = (BACKOFF + 12) x 1024``,
+with ``T`` the slope sum and ``q`` in 2^-20 turns per subcarrier. The
+interpolated value is ``sat16((sum_i c_i point_i + 2^13) >> 14)`` per part
+and is turned at ``q = -(BACKOFF + 12) x 1024``.
 
 Every target uses the two points below and the two points above it. The
 four coefficients minimize the mean squared error for a flat delay profile
@@ -2377,8 +2407,8 @@ A training symbol that was lost, or whose integer-offset result has
 ``valid = 0``, is released without estimation, and every data symbol of its
 burst is sent as 880 ``JOB_ZERO`` outputs with ``desc.lost = 1``. A lost
 data symbol of a good burst is sent the same way with its own lost flag.
-Zero outputs read nothing, carry zero ``y``, ``h`` and ``csi``, and keep the
-pilot flags, so the equalizer and the tracking loop see the usual 880
+Zero outputs read nothing, carry zero ``y``, ``h``, ``csi`` and ``csi_ref``,
+and keep the pilot flags, so the equalizer and the tracking loop see the usual 880
 subcarriers and 55 pilots.
 
 9.13 Tracking loop
@@ -2577,9 +2607,8 @@ units (``K = 1``), both with 8 fraction bits. Each ``K`` is held as a
      - 12
 
 With ``e`` the exponent, ``value = z x s x 2^(4 - p - e)``. The pre-shift
-takes ``z`` by ``p + e - 24`` places (a negative count shifts left) with
-two extra fraction bits, saturated to 22 bits, and the final product is
-shifted right by 20 places with rounding half up. The result saturates to
+forms ``z' = z >> (p + e - 24)`` (arithmetic, a negative count shifts left),
+saturated to 22 bits, and the final value is ``(z' x s + 2^19) >> 20``. The result saturates to
 -32768..32767. A saturated pre-shift only occurs when the result saturates
 as well.
 
