@@ -39,7 +39,7 @@ def shard_results(outdir):
     if len(syncs) != len(jobs):
         raise rc.RecordError(f"{outdir}: {len(syncs)} SYNC records for {len(jobs)} jobs")
     rows = []
-    float_syncs = rf.acquire_jobs(y, clip, jobs, cfg, base)
+    float_syncs = rf.acquire_jobs(y, clip, jobs, cfg, base, rf.raw_energy(rec))
     for job, status, sync in zip(jobs, syncs, float_syncs):
         burst = truth[job["burst"]]
         row = {"eps_int": burst["eps_int"], "eps_frac": burst["eps_frac"]}
@@ -63,7 +63,9 @@ def shard_results(outdir):
         else:
             row["float"] = None
         rows.append(row)
-    return case.get("stats_group", case.get("name", outdir)), rows
+    options = {"exact": bool(case.get("stats_ifo_exact", False)),
+               "min_bursts": case.get("stats_min_bursts")}
+    return case.get("stats_group", case.get("name", outdir)), rows, options
 
 
 def figures(rows, side):
@@ -86,12 +88,18 @@ def main(argv):
         print("usage: acq_stats.py [--min-bursts N] <outdir> ...", file=sys.stderr)
         return 2
     groups = {}
+    exact = set()
+    minimums = {}
     failed = 0
     passed = 0
     for outdir in argv[1:]:
         try:
-            name, rows = shard_results(outdir)
+            name, rows, options = shard_results(outdir)
             groups.setdefault(name, []).extend(rows)
+            if options["exact"]:
+                exact.add(name)
+            if options["min_bursts"] is not None:
+                minimums[name] = int(options["min_bursts"])
         except (OSError, ValueError, rc.RecordError) as error:
             print(f"FAIL shard {outdir}: {error}")
             failed += 1
@@ -104,7 +112,8 @@ def main(argv):
             timing, ifo, mse = table[side]
             print(f"{name:12} {len(rows):6d} {side:6} {timing:10.1f} {ifo:8.1f} {mse:8.2f}")
         checks = [
-            ("bursts", len(rows) >= minimum, f"{len(rows)} of {minimum}"),
+            ("bursts", len(rows) >= minimums.get(name, minimum),
+             f"{len(rows)} of {minimums.get(name, minimum)}"),
             ("timing", table["rtl"][0] >= table["float"][0] - POINTS_LIMIT,
              f"{table['rtl'][0]:.1f} vs {table['float'][0]:.1f} %"),
             ("ifo", table["rtl"][1] >= table["float"][1] - POINTS_LIMIT,
@@ -112,6 +121,11 @@ def main(argv):
             ("frac mse", table["rtl"][2] <= table["float"][2] + MSE_LIMIT_DB,
              f"{table['rtl'][2]:.2f} vs {table['float'][2]:.2f} dB"),
         ]
+        if name in exact:
+            for side in ("rtl", "float"):
+                wrong = len(rows) - round(table[side][1] * len(rows) / 100)
+                checks.append((f"every {side} decision right", wrong == 0,
+                               f"{wrong} of {len(rows)} bursts wrong or missed"))
         for label, ok, detail in checks:
             print(f"{'PASS' if ok else 'FAIL'} {name} {label}: {detail}")
             passed += ok

@@ -66,6 +66,23 @@ def condition(raw_re, raw_im, dc, corr_gain=0x4000, corr_phase=0, step_valid=Fal
 
 
 # -----------------------------------------------------------------------------
+# Front-end block power
+# -----------------------------------------------------------------------------
+POWER_STEPS = [140, 153, 166, 182, 198, 216, 235]
+SEARCH_POWER_LIMIT = 176
+
+
+def block_power(energy):
+    """log2 of the mean of a 64-sample block energy, 2^-3 units."""
+    energy = int(energy)
+    if energy < 64:
+        return 0
+    e = energy.bit_length() - 1
+    mantissa = energy >> (e - 7) if e >= 7 else energy << (7 - e)
+    return 8 * (e - 6) + sum(1 for t in POWER_STEPS if mantissa >= t)
+
+
+# -----------------------------------------------------------------------------
 # Fine timing engine
 # -----------------------------------------------------------------------------
 def _complex_sum(a_re, a_im, b_re, b_im):
@@ -87,10 +104,13 @@ def fine_sums(y_re, y_im, d):
 
 
 def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x4000,
-                dead_shift=4, sat_limit=16):
-    """y_re, y_im, clip: [ant, n] arrays starting at sample index base."""
+                dead_shift=4, sat_limit=16, contrast=8):
+    """y_re, y_im, clip: [ant, n] arrays starting at sample index base. mask is the
+    search mask."""
     centre = t0 - 1023
     best = None
+    sum_num = 0
+    sum_den = 0
     for d in range(centre - search_win // 2, centre + search_win // 2):
         local = d - base
         num = 0
@@ -101,6 +121,8 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
             p1, r, _ = fine_sums(y_re[a], y_im[a], local)
             num += p1[0] ** 2 + p1[1] ** 2
             den += r * r
+        sum_num += num
+        sum_den += den
         if best is None or num * best[2] > best[1] * den:
             best = (d, num, den)
     d, num, den = best
@@ -123,26 +145,34 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
     angle = math.atan2(combined_im, combined_re) / (2 * math.pi)
     eps_frac = int(round(angle * 65536))
     eps_frac = ((eps_frac + 32768) % 65536) - 32768
-    max_energy = max(energy)
-    dead = 0
     saturated = 0
     for a in range(nm.NUM_ANT):
-        if (mask >> a) & 1:
-            if (energy[a] << dead_shift) < max_energy:
-                dead |= 1 << a
-            if clips[a] > sat_limit:
-                saturated |= 1 << a
+        if (mask >> a) & 1 and clips[a] > sat_limit:
+            saturated |= 1 << a
+    max_energy = max(energy)
+    reference = max([energy[a] for a in range(nm.NUM_ANT)
+                     if (mask >> a) & 1 and not (saturated >> a) & 1] + [0])
+    dead = 0
+    for a in range(nm.NUM_ANT):
+        if (mask >> a) & 1 and (energy[a] << dead_shift) < reference:
+            dead |= 1 << a
+    burst_mask = mask & ~dead & ~saturated
+    contrast_pass = contrast == 0 or 4 * num * sum_den >= contrast * den * sum_num
     top = max_energy.bit_length() - 1 if max_energy > 0 else 0
     fft_exp = 0 if top <= 22 else min(10, (top - 21) >> 1)
     return {
         "timing_index": d,
-        "pass": num * 65536 >= thresh * den and den > 0,
+        "metric_pass": num * 65536 >= thresh * den and den > 0,
+        "contrast_pass": contrast_pass,
+        "pass": num * 65536 >= thresh * den and den > 0 and contrast_pass and burst_mask != 0,
         "metric_peak": metric,
         "eps_frac": eps_frac,
         "power": power,
+        "energy": energy,
         "clip_count": clips,
         "dead_mask": dead,
         "sat_mask": saturated,
+        "burst_mask": burst_mask,
         "fft_exp": fft_exp,
     }
 
@@ -176,22 +206,51 @@ def nco_phases(eps_frac, updates, nsym):
 # -----------------------------------------------------------------------------
 # Integer-offset search with a float logarithm
 # -----------------------------------------------------------------------------
-def ifo_search(spectra, mask, ifo_range):
-    """spectra: [ant, 1024] training spectrum. Returns (eps_int, Lambda by shift)."""
-    energy = np.zeros(nm.N)
+INNER_FREQS = np.concatenate([np.arange(-71, 0), np.arange(1, 72)])
+IFO_CHARGE_DEFAULT = 4
+
+
+def log_energy(spectra, mask):
+    energy = np.zeros(spectra.shape[-1])
     for a in range(nm.NUM_ANT):
         if (mask >> a) & 1:
             energy += np.abs(spectra[a]) ** 2
-    log_energy = np.log2(np.maximum(energy, 1e-30))
+    return np.log2(np.maximum(energy, 1e-30))
+
+
+def ifo_terms(log_l, shifts, dc_rule="neighbour"):
+    """Lambda(s) and the zero-bin sum Z(s) of every shift. In Z the DC bin takes the
+    smaller L of its two neighbours (neighbour), or is left out (drop, the first rule)."""
+    shifts = np.asarray(shifts)
     k = np.arange(nm.TRAIN_LOW, nm.TRAIN_HIGH + 1)
-    shifts = range(-ifo_range, min(ifo_range, 511) + 1)
-    metric = {}
-    for s in shifts:
-        metric[s] = float(np.sum(log_energy[(k + s + 512) % nm.N] - log_energy[(k + s) % nm.N]))
-    best = max(metric.values())
-    winners = [s for s in shifts if metric[s] == best]
+    upper = log_l[(k[None, :] + shifts[:, None] + 512) % nm.N]
+    lower = log_l[(k[None, :] + shifts[:, None]) % nm.N]
+    lam = np.sum(upper - lower, axis=1)
+    bins = (INNER_FREQS[None, :] + shifts[:, None]) % nm.N
+    dc_value = 0.0 if dc_rule == "drop" else min(log_l[1], log_l[nm.N - 1])
+    z = np.sum(np.where(bins != 0, log_l[bins], dc_value), axis=1)
+    return lam, z
+
+
+def ifo_decide(lam, z, shifts, charge):
+    """Shift of largest Q = 8 Lambda - W Z; ties to the smaller, then the negative shift."""
+    q = 8.0 * np.asarray(lam) - charge * np.asarray(z)
+    best = np.max(q)
+    winners = [int(s) for s, v in zip(shifts, q) if v == best]
     winners.sort(key=lambda s: (abs(s), s >= 0))
-    return winners[0], metric
+    return winners[0], q
+
+
+def ifo_shifts(ifo_range):
+    return np.arange(-ifo_range, min(ifo_range, 511) + 1)
+
+
+def ifo_search(spectra, mask, ifo_range, charge=IFO_CHARGE_DEFAULT):
+    """spectra: [ant, 1024] training spectrum. Returns (eps_int, Q by shift)."""
+    shifts = ifo_shifts(ifo_range)
+    lam, z = ifo_terms(log_energy(spectra, mask), shifts)
+    eps_int, q = ifo_decide(lam, z, shifts, charge)
+    return eps_int, {int(s): float(v) for s, v in zip(shifts, q)}
 
 
 # -----------------------------------------------------------------------------

@@ -156,6 +156,8 @@ class Checker:
         rx_cfg = self.case["registers"]["RX_CFG"]
         fine_cfg = self.case["registers"]["FINE_CFG"]
         for job, expect in self.expected_jobs():
+            if expect == "timeout" and job.get("tag") is not None:
+                self.check_no_sync(job, syncs)
             if expect not in nm.SYNC_OUTCOMES:
                 continue
             burst = self.burst_of(job)
@@ -180,8 +182,13 @@ class Checker:
             frac_error = (status["eps_frac"] - burst["eps_frac_reg"] + 32768) % 65536 - 32768
             self.result(f"{name} eps_frac", abs(frac_error) <= frac_tol,
                         f"{status['eps_frac']} vs {burst['eps_frac_reg']} (error {frac_error})")
-            self.result(f"{name} ORDER", status["order"] == burst["order"],
-                        f"{status['order']} vs {burst['order']}")
+            if valid:
+                expected_start = nm.start_subcarrier(burst["eps_int"])
+                own = nm.start_subcarrier(status["eps_int"])
+                self.result(f"{name} START_SC", status["start_sc"] == expected_start and
+                            status["start_sc"] == own,
+                            f"{status['start_sc']} vs {expected_start} (of EPS_INT "
+                            f"{status['eps_int']}: {own})")
             mask = job.get("burst_mask", rx_cfg["ANT_MASK"])
             for a in self.case.get("dead", []) + self.case.get("saturated", []):
                 if "burst_mask" not in job:
@@ -190,6 +197,15 @@ class Checker:
                         f"{status['burst_mask']:x} vs {mask:x}")
             self.result(f"{name} METRIC_PEAK", status["metric_peak"] >= fine_cfg["THRESH"],
                         f"{status['metric_peak']:#06x} vs threshold {fine_cfg['THRESH']:#06x}")
+
+    def check_no_sync(self, job, syncs):
+        """A job that times out publishes no status: snapshots of its tag belong to others."""
+        after = self.after_cycle(job)
+        found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
+        others = sum(1 for j, e in self.expected_jobs() if e in nm.SYNC_OUTCOMES and
+                     j.get("tag") == job["tag"] and j.get("after_reset") == job.get("after_reset"))
+        self.result(f"sync job {job['index']} none", len(found) <= others,
+                    f"{len(found)} snapshots with tag {job['tag']}, {others} bursts own it")
 
     # -------------------------------------------------------------------------
     # Events and register reads
@@ -303,7 +319,9 @@ class Checker:
             if not truncated and len(packet) != nsym * beats_per_symbol:
                 faults.append(f"{len(packet)} beats, {nsym * beats_per_symbol} expected")
             burst = self.burst_of(job)
-            expected_order = burst["order"] if burst else None
+            expected_start = None
+            if burst and expect != "training_lost":
+                expected_start = nm.start_subcarrier(burst["eps_int"])
             nth = self.occurrence(job, nm.SYNC_OUTCOMES)
             sync = [s for s in syncs if s["tag"] == job.get("tag")][nth:]
             for i, beat in enumerate(packet):
@@ -324,10 +342,11 @@ class Checker:
                 is_last = (not truncated) and i == nsym * beats_per_symbol - 1
                 if beat["tlast"] != int(is_last):
                     faults.append(f"{where} TLAST {beat['tlast']}")
-                if expected_order is not None and beat["order"] != expected_order:
-                    faults.append(f"{where} ORDER {beat['order']} vs {expected_order}")
-                if sync and beat["order"] != sync[0]["order"]:
-                    faults.append(f"{where} ORDER differs from SYNC_FREQ.ORDER")
+                if expected_start is not None and beat["start_sc"] != expected_start:
+                    faults.append(f"{where} START_SC {beat['start_sc']} vs {expected_start}")
+                if sync and beat["start_sc"] != sync[0]["start_sc"]:
+                    faults.append(f"{where} START_SC {beat['start_sc']} differs from "
+                                  f"SYNC_METRIC.START_SC {sync[0]['start_sc']}")
                 if beat["lost"] and beat["tdata"] != 0:
                     faults.append(f"{where} lost beat carries non-zero LLRs")
                 for value in bt.unpack_lanes(beat["tdata"], beat["tkeep"]):
@@ -383,7 +402,7 @@ class Checker:
             burst = self.burst_of(job)
             bits = self.bits_per_sc(job)
             truth = self.truth_bits(burst, bits)
-            order = nm.LLR_ORDER[burst["order"]]
+            order = nm.llr_order(burst["eps_int"])
             rows = [rf.DATA_INDEX[int(f)] for f in order]
             errors = 0
             counted = 0
@@ -430,7 +449,7 @@ class Checker:
 
     def check_eq_order(self, job, chunks, burst):
         eq = self.eq()
-        order = nm.LLR_ORDER[burst["order"]]
+        order = nm.llr_order(burst["eps_int"])
         bad = 0
         for m, rows in chunks.items():
             if not np.array_equal(eq["freq"][rows], order):
@@ -446,7 +465,7 @@ class Checker:
         dut = self.dut_base() if job.get("after_reset") else 0
         jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
                 for j in self.case["jobs"]]
-        syncs = rf.acquire_jobs(y, clip, jobs, self.case["registers"], base)
+        syncs = rf.acquire_jobs(y, clip, jobs, self.case["registers"], base, rf.raw_energy(rec))
         sync = syncs[job["index"]]
         if sync is None:
             return None
@@ -592,6 +611,13 @@ class Checker:
                     f"bound {bound} dB")
 
     # -------------------------------------------------------------------------
+    # Bit-true back end
+    # -------------------------------------------------------------------------
+    def check_backend(self, options):
+        import bt_backend_check
+        bt_backend_check.check(self, options)
+
+    # -------------------------------------------------------------------------
     # Run
     # -------------------------------------------------------------------------
     def run(self):
@@ -610,7 +636,7 @@ class Checker:
                  ("framing", self.check_framing),
                  ("ber", self.check_ber), ("evm", self.check_evm),
                  ("demap", self.check_demap), ("latency", self.check_latency),
-                 ("fft", self.check_fft)]
+                 ("fft", self.check_fft), ("backend", self.check_backend)]
         known = {key for key, _ in table}
         for key in checks:
             if key not in known:

@@ -73,7 +73,7 @@ def report_job(outdir, case, truth, eq, job, rec, y, clip, syncs):
         return
     bits = nm.BITS_PER_MCS[int(job["mcs"])]
     print(f"job {job['index']} tag {job['tag']} MCS {job['mcs']} NSYM {job['nsym']} "
-          f"eps {burst['eps']} order {burst['order']}")
+          f"eps {burst['eps']} START_SC {burst['start_sc']}")
     truth_bits = [np.array([int(c) for c in s]).reshape(nm.NUM_DATA, bits)
                   for s in burst["bits"]]
     pam_all = np.array([nm.map_bits(t, bits) for t in truth_bits])
@@ -147,7 +147,8 @@ def main(argv):
     rec = rf.load_rec_rf(rc.path_of(outdir, "rec_rf.txt"))
     y = rf.to_float(rec, case)
     clip = rf.antenna_clips(rec)
-    syncs = rf.acquire_jobs(y, clip, case["jobs"], case["registers"], int(rec["sample"][0]))
+    syncs = rf.acquire_jobs(y, clip, case["jobs"], case["registers"], int(rec["sample"][0]),
+                          rf.raw_energy(rec))
     for job in case["jobs"]:
         report_job(outdir, case, truth, eq, job, rec, y, clip, syncs)
     return 0

@@ -63,8 +63,8 @@ def read_llr(outdir):
         beat["tag"] = tuser & 7
         beat["job_first"] = (tuser >> 3) & 1
         beat["sym_first"] = (tuser >> 4) & 1
-        beat["order"] = (tuser >> 5) & 1
-        beat["lost"] = (tuser >> 6) & 1
+        beat["lost"] = (tuser >> 5) & 1
+        beat["start_sc"] = rg.signed((tuser >> 6) & 0x3FF, 10)
     return beats
 
 

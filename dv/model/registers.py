@@ -27,6 +27,7 @@ ADDRESS = {
     "AGC_LIMITS": 0x08C,
     "FAULT_CFG": 0x090,
     "RX_TUNE": 0x094,
+    "ACQ_TUNE": 0x098,
     "IQ_CORR0": 0x0A0,
     "IQ_CORR1": 0x0A4,
     "IQ_CORR2": 0x0A8,
@@ -57,6 +58,7 @@ FIELDS = {
     "FAULT_CFG": {"FLOOR": (0, 8, 48), "CLIP_LIMIT": (8, 8, 32)},
     "RX_TUNE": {"BACKOFF": (0, 8, 8), "KP_SHIFT": (8, 4, 2), "KI_SHIFT": (12, 4, 5),
                 "LLR_SCALE": (16, 8, 64)},
+    "ACQ_TUNE": {"CONTRAST": (0, 4, 8), "IFO_CHARGE": (8, 4, 4)},
     "IQ_CORR0": {"GAIN": (0, 16, 0x4000), "PHASE": (16, 16, 0)},
     "IQ_CORR1": {"GAIN": (0, 16, 0x4000), "PHASE": (16, 16, 0)},
     "IQ_CORR2": {"GAIN": (0, 16, 0x4000), "PHASE": (16, 16, 0)},
@@ -76,8 +78,9 @@ FIELDS = {
     "JOB_DONE_INFO": {"TAG": (0, 3, 0), "LOST": (3, 1, 0)},
     "SYNC_TIMING": {"TIMING_INDEX": (0, 32, 0)},
     "SYNC_FREQ": {"EPS_FRAC": (0, 16, 0), "EPS_INT": (16, 11, 0), "EPS_INT_VALID": (27, 1, 0),
-                  "ORDER": (28, 1, 0), "TAG": (29, 3, 0)},
-    "SYNC_METRIC": {"METRIC_PEAK": (0, 16, 0), "BURST_MASK": (16, 4, 0)},
+                  "TAG": (29, 3, 0)},
+    "SYNC_METRIC": {"METRIC_PEAK": (0, 16, 0), "BURST_MASK": (16, 4, 0),
+                    "START_SC": (20, 10, 0)},
     "SYNC_POWER01": {"POWER0": (0, 16, 0), "POWER1": (16, 16, 0)},
     "SYNC_POWER23": {"POWER2": (0, 16, 0), "POWER3": (16, 16, 0)},
     "CNT_FALSE_ALARM": {"COUNT": (0, 32, 0)},
@@ -91,14 +94,15 @@ FIELDS = {
 # Access type of every register
 ACCESS = {name: "RW" for name in ("RX_CTRL", "RX_CFG", "JOB_START", "RX_JOB", "IRQ_ENABLE",
                                   "LISTEN_CFG", "FINE_CFG", "AGC_CFG", "AGC_LIMITS",
-                                  "FAULT_CFG", "RX_TUNE", "IQ_CORR0", "IQ_CORR1", "IQ_CORR2",
-                                  "IQ_CORR3")}
+                                  "FAULT_CFG", "RX_TUNE", "ACQ_TUNE", "IQ_CORR0",
+                                  "IQ_CORR1", "IQ_CORR2", "IQ_CORR3")}
 ACCESS.update({name: "W1C" for name in ("IRQ_STATUS", "ERR_STATUS")})
 ACCESS.update({name: "RO" for name in ADDRESS if name not in ACCESS})
 
 # Configuration registers written by the firmware sequence
 CONFIG_REGISTERS = ["RX_CFG", "LISTEN_CFG", "FINE_CFG", "AGC_CFG", "AGC_LIMITS",
-                    "FAULT_CFG", "RX_TUNE", "IQ_CORR0", "IQ_CORR1", "IQ_CORR2", "IQ_CORR3"]
+                    "FAULT_CFG", "RX_TUNE", "ACQ_TUNE", "IQ_CORR0", "IQ_CORR1", "IQ_CORR2",
+                    "IQ_CORR3"]
 
 IRQ_BITS = {"SYNC_DONE": 0, "JOB_DONE": 1, "JOB_TIMEOUT": 2, "LISTEN_ANT_FAULT": 3,
             "ERROR": 4}
@@ -107,7 +111,7 @@ ERR_BITS = {"QUEUE_FULL": 0, "BAD_JOB": 1, "OVERRUN": 2, "STATUS_OVERWRITTEN": 3
 
 
 # Offsets inside the 4 KiB window that hold no register
-UNMAPPED_PROBES = [0x034, 0x03C, 0x054, 0x07C, 0x098, 0x09C, 0x0B0, 0x0BC, 0x0D8, 0x100,
+UNMAPPED_PROBES = [0x034, 0x03C, 0x054, 0x07C, 0x09C, 0x0B0, 0x0BC, 0x0D8, 0x100,
                    0x800, 0xFFC]
 
 
@@ -152,9 +156,9 @@ def decode_sync(timing, freq, metric, power01, power23):
         "eps_frac": signed(freq & 0xFFFF, 16),
         "eps_int": signed((freq >> 16) & 0x7FF, 11),
         "eps_int_valid": (freq >> 27) & 1,
-        "order": (freq >> 28) & 1,
         "tag": (freq >> 29) & 7,
         "metric_peak": metric & 0xFFFF,
         "burst_mask": (metric >> 16) & 0xF,
+        "start_sc": signed((metric >> 20) & 0x3FF, 10),
         "power": [power01 & 0xFFFF, power01 >> 16, power23 & 0xFFFF, power23 >> 16],
     }

@@ -95,36 +95,50 @@ def fine_metric(y, mask, t0, search_win=64):
     return candidates, metric, p1, p2, r
 
 
+def search_mask(energy, ant_mask, t0, holdoff):
+    """ANT_MASK less the antennas whose last block before the search is near full scale."""
+    if energy is None:
+        return ant_mask
+    stop = t0 + holdoff + 1
+    mask = ant_mask
+    for a in range(nm.NUM_ANT):
+        block = float(np.sum(energy[a, max(stop - 64, 0):stop]))
+        if bt.block_power(int(round(block))) >= bt.SEARCH_POWER_LIMIT:
+            mask &= ~(1 << a)
+    return mask
+
+
 def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit=16,
-                clip=None):
-    # Saturated antennas are left out of M, or their energy swamps the metric
-    if clip is not None:
-        span = slice(t0 - 1023 - search_win // 2 + 1, t0 + search_win // 2)
-        for a in range(nm.NUM_ANT):
-            if int(np.sum(clip[a, span])) > sat_limit:
-                mask &= ~(1 << a)
+                clip=None, contrast=8):
+    """mask is the search mask. The winner passes on M, on its contrast against the
+    window and on a non-empty burst mask."""
     candidates, metric, p1, p2, r = fine_metric(y, mask, t0, search_win)
     best = int(np.argmax(metric))
     d = int(candidates[best])
     combined = np.sum(np.conj(p1[:, best]) * p2[:, best])
     eps_frac = float(np.angle(combined) / (2 * np.pi))
+    num = np.sum(np.abs(p1) ** 2, axis=0)
+    den = np.sum(r ** 2, axis=0)
+    contrast_pass = contrast == 0 or \
+        4 * num[best] * np.sum(den) >= contrast * den[best] * np.sum(num)
+
+    # Saturated by clip count over the training symbol, dead against the healthy ones
     energy = r[:, best]
-    clipped_of = [clip is not None and int(np.sum(clip[a, d + 1:d + 1024])) > sat_limit
-                  for a in range(nm.NUM_ANT)]
-    # Saturated antennas are left out of the dead-antenna reference (see the model notes)
-    healthy = [energy[a] for a in range(nm.NUM_ANT) if (mask >> a) & 1 and not clipped_of[a]]
+    in_mask = [(mask >> a) & 1 == 1 for a in range(nm.NUM_ANT)]
+    saturated = [in_mask[a] and clip is not None and
+                 int(np.sum(clip[a, d + 1:d + 1024])) > sat_limit for a in range(nm.NUM_ANT)]
+    healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
     reference = max(healthy) if healthy else 0.0
     burst_mask = 0
     for a in range(nm.NUM_ANT):
-        if not (mask >> a) & 1:
-            continue
         dead = energy[a] * 2 ** dead_shift < reference
-        clipped = clipped_of[a]
-        if not dead and not clipped:
+        if in_mask[a] and not dead and not saturated[a]:
             burst_mask |= 1 << a
     return {"timing_index": d, "metric": float(metric[best]), "eps_frac": eps_frac,
-            "pass": bool(metric[best] >= thresh) and burst_mask != 0,
-            "burst_mask": burst_mask, "metric_curve": metric, "candidates": candidates}
+            "metric_pass": bool(metric[best] >= thresh), "contrast_pass": bool(contrast_pass),
+            "pass": bool(metric[best] >= thresh) and bool(contrast_pass) and burst_mask != 0,
+            "search_mask": mask, "burst_mask": burst_mask, "metric_curve": metric,
+            "candidates": candidates}
 
 
 # -----------------------------------------------------------------------------
@@ -269,10 +283,21 @@ def antenna_clips(rec):
     return (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
 
 
-def acquire(y, clip, window_start, window_len, cfg, history_start=None):
-    """Float acquisition of one window. Returns the accepted sync or None."""
+def raw_energy(rec):
+    return (rec["raw_re"] ** 2 + rec["raw_im"] ** 2).astype(float)
+
+
+def acq_tune(cfg):
+    return cfg.get("ACQ_TUNE", {"CONTRAST": 8, "IFO_CHARGE": bt.IFO_CHARGE_DEFAULT})
+
+
+def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=None):
+    """Float acquisition of one window. Returns the accepted sync or None. energy holds
+    the raw sample energies for the search mask, |y|^2 when not given."""
     if history_start is None:
         history_start = window_start - nm.PREROLL
+    if energy is None:
+        energy = np.abs(y) ** 2
     rx_cfg = cfg["RX_CFG"]
     listen_cfg = cfg["LISTEN_CFG"]
     fine_cfg = cfg["FINE_CFG"]
@@ -281,16 +306,17 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None):
     for t0, _ in peaks:
         if t0 - 1023 - 64 < 0 or t0 + 64 > y.shape[1]:
             continue
-        sync = fine_search(y, rx_cfg["ANT_MASK"], t0, rx_cfg["SEARCH_WIN"],
+        mask = search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
+        sync = fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
                            fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
-                           fine_cfg["SAT_LIMIT"], clip)
+                           fine_cfg["SAT_LIMIT"], clip, acq_tune(cfg)["CONTRAST"])
         if sync["pass"]:
             sync["t0"] = t0
             return sync
     return None
 
 
-def acquire_jobs(y, clip, jobs, cfg, base=0):
+def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None):
     """Acquisition of every job in order. A job's detector history starts at its
     PREROLL, and never before the previous burst's peak, because the job is taken
     only after that burst has been handed over."""
@@ -301,7 +327,7 @@ def acquire_jobs(y, clip, jobs, cfg, base=0):
         history = start - nm.PREROLL
         if previous_t0 is not None:
             history = max(history, previous_t0 + 1)
-        sync = acquire(y, clip, start, job["window_len"], cfg, history)
+        sync = acquire(y, clip, start, job["window_len"], cfg, history, energy)
         if sync is not None:
             previous_t0 = sync["t0"]
         results.append(sync)
@@ -314,7 +340,8 @@ def receive(y, sync, cfg, mcs, nsym, ifo_range=None):
     ifo_range = rx_cfg["IFO_RANGE"] if ifo_range is None else ifo_range
     probe = Receiver(y, sync, sync["burst_mask"], 0, mcs, 0, tune["BACKOFF"])
     training = probe.window(0, 0.0, -sync["eps_frac"] / nm.N)
-    eps_int, _ = bt.ifo_search(training, sync["burst_mask"], ifo_range)
+    eps_int, _ = bt.ifo_search(training, sync["burst_mask"], ifo_range,
+                               acq_tune(cfg)["IFO_CHARGE"])
     end = sync["timing_index"] + nm.SYM * nsym - tune["BACKOFF"] + nm.N
     if end > y.shape[1] or nsym == 0:
         return eps_int, None, None
@@ -342,7 +369,7 @@ def main(argv):
     y = to_float(rec, case)
     clip = antenna_clips(rec)
     base = int(rec["sample"][0])
-    syncs = acquire_jobs(y, clip, case["jobs"], case["registers"], base)
+    syncs = acquire_jobs(y, clip, case["jobs"], case["registers"], base, raw_energy(rec))
     for job, sync in zip(case["jobs"], syncs):
         if sync is None:
             print(f"job {job['index']}: no burst")

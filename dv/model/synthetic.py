@@ -10,6 +10,7 @@ import sys
 import numpy as np
 
 import bittrue as bt
+import gen_case as gc
 import numerology as nm
 import rx_float as rf
 
@@ -39,11 +40,26 @@ def write_rf(outdir, re, im, gain=64):
     np.savetxt(os.path.join(outdir, "rec_rf.txt"), table, fmt="%d")
 
 
-def make_records(outdir, fault=None):
+def stimulus(case_path):
+    """Channel output of a case, drawn as the case generator draws it."""
+    with open(case_path) as handle:
+        case = json.load(handle)
+    rng = np.random.default_rng(int(case.get("seed", 1)))
+    gc.expand_series(case)
+    gc.expand_mix(case)
+    bursts = gc.place_bursts(case)
+    jobs = gc.resolve_jobs(case, bursts)
+    return gc.build_stimulus(case, bursts, jobs, rng)[0]
+
+
+def make_records(outdir, fault=None, case_path=None):
     with open(os.path.join(outdir, "case.json")) as handle:
         case = json.load(handle)
-    stim = np.loadtxt(os.path.join(outdir, "stim.txt")).T
-    stim = stim[0::2] + 1j * stim[1::2]
+    if case_path is not None:
+        stim = stimulus(case_path)
+    else:
+        stim = np.loadtxt(os.path.join(outdir, "stim.txt")).T
+        stim = stim[0::2] + 1j * stim[1::2]
     re, im = rfic(stim, case)
     write_rf(outdir, re, im)
     rec = rf.load_rec_rf(os.path.join(outdir, "rec_rf.txt"))
@@ -56,7 +72,7 @@ def make_records(outdir, fault=None):
     cycle_llr = 0
     irq_status = 0
     last_sync = None
-    syncs = rf.acquire_jobs(y, clip, case["jobs"], cfg)
+    syncs = rf.acquire_jobs(y, clip, case["jobs"], cfg, 0, rf.raw_energy(rec))
     for job, sync in zip(case["jobs"], syncs):
         if job.get("burst") is None:
             continue
@@ -67,34 +83,35 @@ def make_records(outdir, fault=None):
             continue
         eps_int, values, weights = rf.receive(y, sync, cfg, job["mcs"], job["nsym"])
         t0_cycle = START_CYCLE + 4 * sync["t0"]
-        order = 1 if eps_int < 0 else 0
+        start = nm.start_subcarrier(eps_int)
+        order = nm.llr_order(eps_int)
         frac = int(round(sync["eps_frac"] * 65536))
         if fault == "frac_noise":
             frac += int(np.random.default_rng(job["index"]).normal(0, 0.03) * 65536)
-        freq = (frac & 0xFFFF) | ((eps_int & 0x7FF) << 16) | (1 << 27) | (order << 28) \
-            | (job["tag"] << 29)
-        metric = min(int(sync["metric"] * 65536), 0xFFFF) | (sync["burst_mask"] << 16)
+        freq = (frac & 0xFFFF) | ((eps_int & 0x7FF) << 16) | (1 << 27) | (job["tag"] << 29)
+        metric = min(int(sync["metric"] * 65536), 0xFFFF) | (sync["burst_mask"] << 16) \
+            | ((start & 0x3FF) << 20)
         apb.append(f"{t0_cycle + 12000} IRQ {irq_status | 1:x}")
         sync_line = f"SYNC {sync['timing_index']:x} {freq:x} {metric:x} 0 0"
         apb.append(f"{t0_cycle + 12100} {sync_line}")
         last_sync = (t0_cycle + 12100, sync_line)
 
         bits = nm.BITS_PER_MCS[job["mcs"]]
-        positions = [rf.DATA_INDEX[int(f)] for f in nm.LLR_ORDER[order]]
+        positions = [rf.DATA_INDEX[int(f)] for f in order]
         cycle_llr = max(cycle_llr, t0_cycle + FIRST_LLR_DELAY)
         for m in range(job["nsym"]):
             v = values[m][positions] * 256.0
             v_re = np.clip(np.round(v.real), -32768, 32767).astype(np.int64)
             v_im = np.clip(np.round(v.imag), -32768, 32767).astype(np.int64)
             w = np.floor(weights[m][positions] * 16).astype(np.int64)
-            for i, f in enumerate(nm.LLR_ORDER[order]):
+            for i, f in enumerate(order):
                 eq.append(f"{cycle_llr + 4 * i} {job['tag']} {m + 1} {f} {v_re[i]} {v_im[i]} "
                           f"{w[i]} 0")
             llrs = bt.demap(v_re, v_im, w, bits, scale)
             beats = bt.pack_beats(llrs)
             for b, (data, keep) in enumerate(beats):
                 tuser = job["tag"] | (int(m == 0 and b == 0) << 3) | (int(b == 0) << 4) \
-                    | (order << 5)
+                    | ((start & 0x3FF) << 6)
                 last = int(m == job["nsym"] - 1 and b == len(beats) - 1)
                 llr.append([cycle_llr, data, keep, tuser, last])
                 cycle_llr += 1
@@ -113,7 +130,7 @@ def make_records(outdir, fault=None):
         handle.write("\n".join(apb) + "\n")
     with open(os.path.join(outdir, "rec_llr.txt"), "w") as handle:
         for cycle, data, keep, tuser, last in llr:
-            handle.write(f"{cycle} {data:016x} {keep:02x} {tuser:02x} {last}\n")
+            handle.write(f"{cycle} {data:016x} {keep:02x} {tuser:04x} {last}\n")
     with open(os.path.join(outdir, "rec_eq.txt"), "w") as handle:
         handle.write("\n".join(eq) + "\n")
     with open(os.path.join(outdir, "rec_reset.txt"), "w") as handle:
@@ -121,10 +138,10 @@ def make_records(outdir, fault=None):
 
 
 def main(argv):
-    if len(argv) not in (2, 3):
-        print("usage: synthetic.py <outdir> [fault]", file=sys.stderr)
+    if len(argv) not in (3, 4):
+        print("usage: synthetic.py <case.json> <outdir> [fault]", file=sys.stderr)
         return 2
-    make_records(argv[1], argv[2] if len(argv) == 3 else None)
+    make_records(argv[2], argv[3] if len(argv) == 4 else None, argv[1])
     return 0
 
 

@@ -37,7 +37,8 @@ def received(case, seed=1):
     rng = np.random.default_rng(seed)
     bursts = gc.place_bursts(case)
     jobs = gc.resolve_jobs(case, bursts)
-    stim, truth, _ = gc.build_stimulus(case, bursts, jobs, rng)
+    built = gc.build_stimulus(case, bursts, jobs, rng)
+    stim, truth = built[0], built[1]
     re, im = sy.rfic(stim, case)
     return re, im, truth
 
@@ -103,12 +104,39 @@ def test_mapping():
     expected = [min(31, 5 * 2), min(31, (5 - 4) * 2), (abs(5 - 4) - 2) * 2]
     result("64QAM metrics m1 = |y| - 4, m2 = ||y| - 4| - 2", list(llr[:3]) == expected,
            f"{list(llr[:3])}")
-    for order in (0, 1):
-        freqs = nm.LLR_ORDER[order]
-        first = 72 if order == 0 else -440
-        ok = freqs.size == nm.NUM_DATA and set(freqs) == set(nm.DATA_FREQS) and \
-            freqs[0] == first and abs(freqs[-1]) < 72
-        result(f"llr order {order}", ok, f"first {freqs[0]}, last {freqs[-1]}")
+    test_llr_order()
+
+
+def departure_order(eps_int):
+    """Outer data subcarriers by the bin they leave the FFT at, from the first outer pilot."""
+    outer = [int(f) for f in nm.DATA_FREQS if abs(f) >= 72]
+    pilots = sorted((int(f) + eps_int) % nm.N for f in nm.PILOT_FREQS if abs(f) >= 72)
+    first = pilots[0]
+    return sorted(outer, key=lambda f: ((f + eps_int) % nm.N - first) % nm.N), first
+
+
+def test_llr_order():
+    examples = {0: (82, list(range(82, 441)) + list(range(-440, -71)) + list(range(72, 81))),
+                511: (-431, list(range(-431, -71)) + list(range(72, 441)) +
+                      list(range(-440, -432)))}
+    for eps_int, (start, outer) in examples.items():
+        outer = [f for f in outer if f not in nm.PILOT_OF_FREQ]
+        freqs = list(nm.llr_order(eps_int))
+        result(f"llr order example eps_int {eps_int}", nm.start_subcarrier(eps_int) == start and
+               freqs[:len(outer)] == outer, f"S {nm.start_subcarrier(eps_int)}, first {freqs[:3]}")
+    worst = 0
+    faults = []
+    for eps_int in range(-512, 512):
+        freqs = nm.llr_order(eps_int)
+        expected, first = departure_order(eps_int)
+        worst = max(worst, first)
+        inner = [f for f in list(range(-71, 0)) + list(range(1, 72)) if f not in nm.PILOT_OF_FREQ]
+        if list(freqs) != expected + inner or set(freqs) != set(int(f) for f in nm.DATA_FREQS):
+            faults.append(eps_int)
+        if freqs[0] != nm.start_subcarrier(eps_int) or not -512 <= freqs[0] < 512:
+            faults.append(eps_int)
+    result("llr order from the first outer pilot, every eps_int", not faults and worst <= 160,
+           f"wrong at {faults[:5]}, first pilot bin at most {worst}")
 
 
 # -----------------------------------------------------------------------------
@@ -164,6 +192,139 @@ def test_offsets():
 
 
 # -----------------------------------------------------------------------------
+# Integer-offset metric with the zero-bin charge
+# -----------------------------------------------------------------------------
+def ratio_metric(log_l, s):
+    k = np.arange(nm.TRAIN_LOW, nm.TRAIN_HIGH + 1)
+    return float(np.sum(log_l[(k + s + 512) % nm.N] - log_l[(k + s) % nm.N]))
+
+
+def training_log_energy(rng, shift, noise=17.0):
+    log_l = noise + 0.3 * rng.standard_normal(nm.N)
+    k = np.arange(nm.TRAIN_LOW, nm.TRAIN_HIGH + 1)
+    log_l[(k + shift) % nm.N] = noise + 10.0
+    log_l[(k + 512 + shift) % nm.N] = noise + 14.0
+    return log_l
+
+
+def test_ifo_charge():
+    rng = np.random.default_rng(12)
+    log_l = rng.uniform(0, 30, nm.N)
+    spectra = np.zeros((nm.NUM_ANT, nm.N), dtype=complex)
+    spectra[0] = np.sqrt(2.0 ** log_l)
+    _, q = bt.ifo_search(spectra, 0x1, 512, charge=0)
+    worst = max(abs(q[s] - 8 * ratio_metric(log_l, s)) for s in range(-512, 512))
+    result("charge 0 gives the ratio metric", worst < 1e-6, f"largest difference {worst:.1e}")
+
+    shifts = bt.ifo_shifts(512)
+    _, z = bt.ifo_terms(log_l, shifts)
+    raised = log_l.copy()
+    raised[0] += 1000.0
+    _, z_raised = bt.ifo_terms(raised, shifts)
+    stand_in = min(log_l[1], log_l[nm.N - 1])
+    direct = [sum(log_l[(f + s) % nm.N] if (f + s) % nm.N else stand_in for f in bt.INNER_FREQS)
+              for s in (-300, -5, 0, 71, 72)]
+    result("zero-bin sum takes the DC bin from its smaller neighbour", np.array_equal(z, z_raised)
+           and np.allclose(direct, [z[shifts == s][0] for s in (-300, -5, 0, 71, 72)]))
+
+    # Equal noise everywhere: no shift near DC may gain from the DC rule
+    _, z = bt.ifo_terms(np.full(nm.N, 17.0), shifts)
+    result("every shift has 142 zero-bin terms", np.allclose(z, 142 * 17.0))
+
+    # Neighbour one bin up wins the ratio metric by one unit through a noisy edge bin
+    true_shift = 200
+    log_l = training_log_energy(rng, true_shift)
+    margin = ratio_metric(log_l, true_shift) - ratio_metric(log_l, true_shift + 1)
+    log_l[(true_shift + 953) % nm.N] += margin + 1.0
+    spectra[0] = np.sqrt(2.0 ** log_l)
+    plain, _ = bt.ifo_search(spectra, 0x1, 512, charge=0)
+    charged, _ = bt.ifo_search(spectra, 0x1, 512, charge=4)
+    result("charge resolves the neighbouring shift", plain == true_shift + 1 and
+           charged == true_shift, f"charge 0 gives {plain}, charge 4 gives {charged}")
+
+    flat = np.zeros((nm.NUM_ANT, nm.N), dtype=complex)
+    flat[0] = 1.0
+    ties = [bt.ifo_search(flat, 0x1, 16, charge=w)[0] for w in (0, 4)]
+    lam = np.zeros(5)
+    tie_rule = bt.ifo_decide(lam, lam, np.array([-2, -1, 1, 2, 3]), 4)[0]
+    result("ties go to the smaller shift, then the negative one", ties == [0, 0] and
+           tie_rule == -1, f"{ties}, {tie_rule}")
+
+
+# -----------------------------------------------------------------------------
+# Contrast test and antenna exclusion
+# -----------------------------------------------------------------------------
+def tone_samples(rng, t0, level=600.0, freq=123.37):
+    n = np.arange(t0 + 2000)
+    tone = level * np.exp(2j * np.pi * freq * n / nm.N)
+    noise = rng.standard_normal((nm.NUM_ANT, n.size)) + 1j * rng.standard_normal((nm.NUM_ANT,
+                                                                                    n.size))
+    y = tone[None, :] * np.exp(1j * rng.uniform(0, 6.3, (nm.NUM_ANT, 1))) + 5 * noise
+    return np.round(y.real).astype(np.int64), np.round(y.imag).astype(np.int64)
+
+
+def test_contrast():
+    rng = np.random.default_rng(21)
+    t0 = 4000
+    re, im = tone_samples(rng, t0)
+    y = (re + 1j * im).astype(complex)
+    tone = rf.fine_search(y, 0xF, t0)
+    off = rf.fine_search(y, 0xF, t0, contrast=0)
+    result("float contrast rejects a tone", tone["metric_pass"] and not tone["pass"] and
+           off["pass"], f"M {tone['metric']:.3f}, contrast {tone['contrast_pass']}, "
+           f"CONTRAST 0 passes {off['pass']}")
+    base = t0 - 2200
+    clip = np.zeros(re[:, base:].shape, dtype=bool)
+    exact = bt.fine_search(re[:, base:] * 16, im[:, base:] * 16, clip, base, t0)
+    result("bit-true contrast rejects a tone", exact["metric_pass"] and not exact["pass"],
+           f"metric {exact['metric_peak']:#x}, contrast {exact['contrast_pass']}")
+
+    re, im, truth = received(base_case(snr_db=10, channel={"type": "multipath4"}), seed=4)
+    y = (re + 1j * im).astype(complex)
+    sync = rf.fine_search(y, 0xF, truth[0]["t0"])
+    result("float contrast keeps a burst at 10 dB", sync["pass"] and sync["contrast_pass"],
+           f"M {sync['metric']:.3f}")
+
+
+def test_exclusion():
+    strong = [[4.0, 0], [0.7, 0.3], [-0.2, 0.7], [0.5, -0.6]]
+    re, im, truth = received(base_case(channel={"type": "flat", "gains": strong}), seed=6)
+    t0 = truth[0]["t0"]
+    clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
+    in_burst = int(np.sum(clip[0, t0 - 1022:t0 + 1]))
+    before = int(np.sum(clip[0, :t0 - 1300]))
+    y = (re + 1j * im).astype(complex)
+    energy = np.abs(y) ** 2
+    mask = rf.search_mask(energy, 0xF, t0, 32)
+    sync = rf.fine_search(y, mask, t0, clip=clip)
+    result("float excludes an antenna clipping only in the burst",
+           mask == 0xF and sync["burst_mask"] == 0xE and sync["pass"] and before == 0,
+           f"{in_burst} clips in the training symbol, {before} before, search mask {mask:x}, "
+           f"burst mask {sync['burst_mask']:x}")
+
+    # Stronger still, so that the old dead rule would drop the healthy antennas
+    strong[0] = [6.0, 0]
+    re, im, truth = received(base_case(channel={"type": "flat", "gains": strong}), seed=6)
+    y = (re + 1j * im).astype(complex)
+    mask = rf.search_mask(np.abs(y) ** 2, 0xF, t0, 32)
+    result("full-scale antenna leaves the search mask", mask == 0xE, f"search mask {mask:x}")
+    base = t0 - 2200
+    cond = [bt.condition(re[a, base:], im[a, base:], (0, 0)) for a in range(nm.NUM_ANT)]
+    exact = bt.fine_search(np.array([c[0] for c in cond]), np.array([c[1] for c in cond]),
+                           np.array([c[2] for c in cond]), base, t0)
+    ratio = exact["energy"][0] / max(exact["energy"][1:])
+    result("bit-true dead reference leaves the saturated antenna out",
+           exact["sat_mask"] == 0x1 and exact["dead_mask"] == 0 and exact["burst_mask"] == 0xE
+           and ratio > 16, f"sat {exact['sat_mask']:x}, dead {exact['dead_mask']:x}, energy "
+           f"ratio {ratio:.1f}")
+
+    result("block power law", bt.block_power(63) == 0 and bt.block_power(64) == 0 and
+           bt.block_power(64 * 2 ** 22) == 176 and bt.block_power(2 ** 30 - 1) == 191 and
+           bt.block_power(140 * 2 ** 28 // 128) == 177,
+           f"{[bt.block_power(v) for v in (64, 64 * 2 ** 22, 2 ** 30 - 1)]}")
+
+
+# -----------------------------------------------------------------------------
 # Bit-true models
 # -----------------------------------------------------------------------------
 def test_bittrue():
@@ -191,7 +352,7 @@ def run_case(case, workdir, fault=None):
     outdir = os.path.join(workdir, "out")
     shutil.rmtree(outdir, ignore_errors=True)
     gc.generate(path, outdir)
-    sy.make_records(outdir, fault)
+    sy.make_records(outdir, fault, path)
     checker = check.Checker(outdir)
     with redirect_stdout(io.StringIO()) as log:
         checker.run()
@@ -308,6 +469,15 @@ def test_acq_stats(workdir):
                checker.failed == 0 and code == expect, " | ".join(table[:2]))
 
 
+# -----------------------------------------------------------------------------
+# Bit-true back end
+# -----------------------------------------------------------------------------
+def test_backend():
+    import test_bt_backend
+    failures = test_bt_backend.main()
+    result("bit-true back-end self-test", failures == 0, f"{failures} failed checks")
+
+
 def main():
     workdir = tempfile.mkdtemp(prefix="pcn_model_")
     try:
@@ -316,10 +486,14 @@ def main():
         test_bittrue()
         test_fine_metric()
         test_offsets()
+        test_ifo_charge()
+        test_contrast()
+        test_exclusion()
         test_chain(workdir)
         test_fft_check(workdir)
         test_reset_records(workdir)
         test_acq_stats(workdir)
+        test_backend()
     finally:
         shutil.rmtree(workdir, ignore_errors=True)
     print(f"{RESULTS['passed']} passed, {RESULTS['failed']} failed")
