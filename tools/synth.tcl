@@ -3,6 +3,7 @@
 # =============================================================================
 # Run from the repository root: the words are the output folder, the file
 # list and, optionally, the thread count and a top other than the block's.
+# The inner stages that guide the equivalence checker go to stages/.
 
 set outdir    [lindex $argv 0]
 set file_list [lindex $argv 1]
@@ -50,12 +51,28 @@ read_sdc syn/pcn_rx_top.sdc
 # Synthesis and reports
 # -----------------------------------------------------------------------------
 set_thread_count $threads
-synthesize -effort medium -goal speed
+synthesize -effort medium -goal speed -stages $outdir/stages
 
 write_verilog $outdir/$top.v
 write_register_record $outdir/registers.txt
 
+report_results > $outdir/results.txt
+set figures [dict create]
+set handle [open $outdir/results.txt]
+foreach line [split [read $handle] "\n"] {
+  if {[regexp {^(cells|registers|area) ([0-9.]+)$} $line -> name value]} {
+    dict set figures $name $value
+  }
+}
+close $handle
+
 set report [open $outdir/synth_report.txt w]
+foreach name {cells registers area} {
+  if {![dict exists $figures $name]} {
+    error "no $name figure in the synthesis results"
+  }
+  puts $report "$name [dict get $figures $name]"
+}
 puts $report "wns [worst_slack -max]"
 puts $report "tns [total_negative_slack -max]"
 close $report

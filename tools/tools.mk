@@ -53,11 +53,20 @@ synth_run = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(SYN_THREADS)
 synth_unit = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(2) $(SYN_THREADS) $(3)
 PNR_EXE   := $(shell command -v $(PNR_BIN) 2>/dev/null)
 PNR_CORES ?= 4
-# The OpenROAD flow scripts, with the router in place of openroad
+# The OpenROAD flow scripts, with the router in place of openroad. The flow
+# runs serially and stops at its first error, whatever -j and -k the caller
+# was given, because its steps leave files that later steps need.
 # $(call pnr_flow,UNIT,CONFIG,WORK_HOME,NETLIST)
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) \
+pnr_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) \
            WORK_HOME=$(3) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) UNIT=$(1) \
            SYNTH_NETLIST_FILES=$(4)
+
+# Equivalence of a unit's netlist with its RTL, macros at their pins
+# $(call eq_unit,UNIT,NETLIST,STAGES,OUTDIR)
+EQ_BUDGET ?= 1800
+eq_unit = $(PYTHON) $(TOOLS_DIR)/eq_unit.py --top $(1) --netlist $(2) --stages $(3) \
+          --file-list $(RTL_F) $(foreach m,$(wildcard rtl/macros/*.sv),--macro $(m)) \
+          --out $(4) --budget $(EQ_BUDGET) --threads $(PNR_CORES)
 
 TOOL_VERSIONS = $(SIM_BIN) --version; $(SYN_BIN) --version | head -1; \
                 $(PNR_BIN) -version | head -1; $(EQC_BIN) --version | head -1
