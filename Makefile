@@ -34,7 +34,7 @@ help:
 	@echo "elab   synthesis read of the whole design"
 	@echo "synth  full-size synthesis and timing"
 	@echo "power  listen against receive dynamic power (after synth)"
-	@echo "pnr-UNIT  layout of one unit (syn/UNIT/config.mk)"
+	@echo "pnr UNIT=NAME  layout of one unit; pnr-all every unit, then the table"
 	@echo "mutants  deliberate test bugs against their tests"
 	@echo "coverage  line and branch coverage of the RTL"
 	@echo "formal  proofs of the queue, stream and slot properties"
@@ -110,17 +110,9 @@ $(POWER)/%_net.vcd: $(NETLIST)
 	rm -f $(POWER)/$*.vcd
 
 # -----------------------------------------------------------------------------
-# Layout of one unit through the OpenROAD flow scripts
+# Layout
 # -----------------------------------------------------------------------------
-pnr-%: | $(BUILD)
-	$(call synth_unit,$(BUILD)/synth_unit/$*,$(RTL_F),$*) > $(BUILD)/synth_unit_$*.log 2>&1 || \
-	  { tail -40 $(BUILD)/synth_unit_$*.log; exit 1; }
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(SYN_THREADS) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth_unit/$*/$*.v \
-	  > $(BUILD)/pnr_$*.log 2>&1 || { tail -40 $(BUILD)/pnr_$*.log; exit 1; }
-	@grep -E "^(tns|wns|worst slack) |violation count" \
-	  $(BUILD)/pnr/$*/reports/asap7/$*/base/6_finish.rpt
+# Unit synthesis, layout and equivalence are in mk/impl.mk.
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs, each applied to a copy of the tree
@@ -205,3 +197,4 @@ clean:
 
 include mk/coverage.mk
 include mk/formal.mk
+include mk/impl.mk

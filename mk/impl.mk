@@ -1,0 +1,66 @@
+# =============================================================================
+# impl.mk : unit synthesis, layout and equivalence
+# =============================================================================
+
+# Units of the top level, in the order they are laid out by pnr-all
+PNR_UNITS := pcn_frontend pcn_capture pcn_condition pcn_listen pcn_fft pcn_specbuf \
+             pcn_job_queue pcn_fine_sync pcn_reader pcn_nco pcn_ifo pcn_chest pcn_track \
+             pcn_mrc pcn_demap pcn_llr_out pcn_sequencer pcn_csr
+UNIT      ?= pcn_job_queue
+UNIT_SYN  := $(BUILD)/synth_unit
+PNR_DIR   := $(BUILD)/pnr
+
+.PHONY: pnr pnr-all pnr-table equivalence eq-table
+
+# -----------------------------------------------------------------------------
+# Synthesis of one unit at full size
+# -----------------------------------------------------------------------------
+synth-unit-%: | $(BUILD)
+	@mkdir -p $(UNIT_SYN)
+	$(call synth_unit,$(UNIT_SYN)/$*,$(RTL_F),$*) > $(UNIT_SYN)/$*.log 2>&1 || \
+	  { tail -40 $(UNIT_SYN)/$*.log; exit 1; }
+	@cat $(UNIT_SYN)/$*/synth_report.txt
+
+# -----------------------------------------------------------------------------
+# Layout of one unit, from its synthesized netlist, at both corners
+# -----------------------------------------------------------------------------
+# One configuration and one set of constraints serve every unit. Each run
+# starts from an empty folder.
+pnr: pnr-$(UNIT)
+
+pnr-%: synth-unit-%
+	rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*
+	$(call pnr_flow,$*,$(CURDIR)/syn/config.mk,$(CURDIR)/$(PNR_DIR)/$*,$(CURDIR)/$(UNIT_SYN)/$*/$*.v) \
+	  > $(PNR_DIR)/$*.log 2>&1 || { tail -40 $(PNR_DIR)/$*.log; exit 1; }
+	$(PYTHON) scripts/layout_table.py $(BUILD) $*
+
+# At most two layouts at once: make -j2 pnr-all
+pnr-all: $(addprefix pnr-,$(PNR_UNITS))
+	$(PYTHON) scripts/layout_table.py $(BUILD) $(PNR_UNITS)
+
+pnr-table:
+	$(PYTHON) scripts/layout_table.py $(BUILD) $(PNR_UNITS)
+
+# -----------------------------------------------------------------------------
+# Equivalence of each unit's routed netlist with its RTL
+# -----------------------------------------------------------------------------
+# The routed netlist is proved with the stages of the synthesis it came from,
+# so the netlist that entered the layout must be that synthesis's own. A unit
+# laid out at reduced size names its full-size synthesized netlist instead,
+# as EQ_NETLIST_<unit>.
+EQ_DIR := $(BUILD)/eq
+eq_netlist = $(or $(EQ_NETLIST_$(1)),$(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v)
+
+eq-%:
+	cmp $(UNIT_SYN)/$*/$*.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
+	$(call eq_unit,$*,$(call eq_netlist,$*),$(UNIT_SYN)/$*/stages,$(EQ_DIR)/$*)
+
+equivalence: $(addprefix eq-,$(PNR_UNITS))
+	@cat $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/result.txt)
+
+eq-table:
+	@for unit in $(PNR_UNITS); do \
+	  cat $(EQ_DIR)/$$unit/result.txt 2> /dev/null || echo "$$unit fail no result"; \
+	done | tee $(EQ_DIR)/table.txt
+	@! grep -qv " pass " $(EQ_DIR)/table.txt
