@@ -791,10 +791,12 @@ table gives the budget for ``SEARCH_WIN = 64``.
      - 11,900
    * - Integer-offset search done (range 16 to 512)
      - 11,950 to 12,200
-   * - Least squares of the 738 training bins, CSI_ref (section 9.12.5)
-     - 13,210
-   * - First LLR (its bin is written by 12,700, section 9.12.7)
-     - 13,250
+   * - Least squares of the 738 training bins, CSI_ref (section 9.12.5),
+       measured with the search done at 12,234
+     - 13,240
+   * - First LLR, measured by ``make case-latency_m512`` and
+       ``make case-latency_p511`` (its bin is written by 12,700)
+     - 13,281
    * - Requirement
      - 15,360
 
