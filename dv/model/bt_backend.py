@@ -307,14 +307,14 @@ CORDIC_GUARD = 12
 
 
 def normalize(x, y, bits=CORDIC_WIDTH):
-    """Shift (x, y) so that the larger magnitude has its top bit at bits - 2."""
+    """Shift (x, y) so that the larger magnitude has its top bit at bits - 1, truncating."""
     top = max(abs(x), abs(y))
     if top == 0:
         return x, y
-    shift = (bits - 2) - (top.bit_length() - 1)
+    shift = (bits - 1) - (top.bit_length() - 1)
     if shift >= 0:
         return x << shift, y << shift
-    return round_up(x, -shift), round_up(y, -shift)
+    return x >> -shift, y >> -shift
 
 
 def vector_angle(x, y, iterations=CORDIC_ITERATIONS, angle_guard=CORDIC_ANGLE_GUARD,
