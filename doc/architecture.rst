@@ -2308,10 +2308,8 @@ with the write pattern of the spectrum buffer are listed below, for
      - 1,007 to 1,008
    * - First equalizer request of data symbol 1
      - 1,011 to 1,015
-   * - Checked bounds
-     - 1,010 and 1,030
 
-With a read port that never refuses, the same test gives 762 and 772
+The test fails when either count exceeds its bound of 1,010 or 1,030
 cycles.
 
 9.12.6 Inner region
