@@ -2375,18 +2375,19 @@ and are written long before. Every output carries ``freq``, ``pilot`` and
 descriptor.
 
 An outer job uses only its own bin and the stored estimate, so it never
-waits for a pilot. Where a data bin's lower pilot leaves the FFT late (for
-``eps_int = -72 .. -66`` the subcarriers f = 72..80 sit at bins 0..8 and the
-pilot f = 65 at bin 1017), the outer jobs run on, and only the inner
-region, which is last, waits for the inner pilots.
+waits for a pilot. Where a data bin's lower pilot leaves the FFT late (at
+``eps_int = -72`` the subcarriers f = 72..80 sit at bins 0..8 and the pilot
+f = 65 at bin 1017, and likewise up to -66), the outer jobs run on, and
+only the inner region, which is last, waits for the inner pilots.
 
 Data symbol 1 starts as soon as the training symbol has started. Its outer
 job of rank ``r`` (position in the walk) is issued once the least squares
 has written ``r + 1`` estimate words, and its anchor jobs once all 738 are
-written. Requests of data symbol 1 that are assembled before ``CSI_ref`` is
-known wait at the head of the output queue and take the value when it
-arrives, so everything up to the weight runs ahead of the last
-least-squares job.
+written. Because training jobs keep every read grant, its first jobs are
+issued right after the last training job, and its first request reaches
+the output queue a few cycles after ``CSI_ref`` (section 9.12.5). A request
+that is assembled before ``CSI_ref`` is known waits at the head of the
+output queue and takes the value when it arrives.
 
 A slope update with ``apply_index = m + 2`` is queued (four entries) when
 its ``serial`` is the current burst's and its index is within ``NSYM``. It is
