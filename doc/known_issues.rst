@@ -111,10 +111,6 @@ test yet.
        sequencer's own queue count. A design that wrongly accepted a push
        into a full queue would be followed by the testbench and caught only
        by the case expectations of the model's checks.
-   * - LLR values of the demapper checks
-     - The expected LLRs are computed bit-exactly from the equalizer's own
-       output, which is itself checked against the model within 0.76 LSB.
-       A bit-true equalizer model would make the LLR check independent.
    * - ``SAMPLE_COUNT`` in the register-map case
      - The read is masked to zero, so it checks only that the access
        completes without an error.

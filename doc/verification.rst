@@ -363,6 +363,124 @@ IFO search at +-16 and -512, the float chain's EVM at 30 dB in 256QAM, and
 the checks themselves on model-made records, with injected faults that must
 fail.
 
+4.7 Bit-true back end
+---------------------
+
+``bt_backend.py`` models the channel estimator, the tracking loop and the
+equalizer bit by bit (architecture specification, sections 9.12 to 9.14),
+and ``bt_backend_check.py`` compares a case with it. The model starts from
+the FFT output of each burst in ``rec_fft.txt``, which is itself compared
+with the FFT model, from the burst's ``EPS_INT``, ``EPS_INT_VALID`` and
+``BURST_MASK`` in its ``SYNC`` record, from the job's MCS and NSYM and from
+``RX_TUNE``. It forms the least-squares estimate, CSI and ``CSI_ref`` of the
+training symbol and, for every data symbol, the requests of all 880
+subcarriers with the slope sum of its own loop updates, the equalized
+values, weights and pilots, the NCO and slope updates, and the LLRs through
+the demapper of ``bittrue.py``. Values are formed per subcarrier and the
+LLRs are then put in the order of interface specification section 5.2
+(``numerology.llr_order``), so the model does not depend on the order in
+which the estimator works. A lost symbol, and every symbol of a burst whose
+training symbol was lost or whose integer offset is not valid, gives zero
+values and zero LLRs. The loop then holds its state and sends a zero slope.
+
+The specification leaves some of the arithmetic open. The model takes the
+readings listed below. The last one was chosen to agree with the design's
+loop updates, because the specification gives neither the width nor the
+normalization of the loop's CORDIC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Step
+     - Reading
+   * - Odd eighth of the least squares
+     - The sign ``c_k`` is applied first, and ``(a - b) x 23170`` and
+       ``(a + b) x 23170`` are rounded half up by 15 bits before the run
+       scale of 4 or 1
+   * - Smoothing
+     - ``(2H[k-1] + 2 x 2H[k] + 2H[k+1] + 4) >> 3``, and ``(2H + 1) >> 1``
+       at the run ends, saturated to 16 bits
+   * - CSI
+     - An outer bin keeps the ``csi`` of its memory word. An inner bin's
+       ``csi`` is formed from its final estimate
+   * - Rotator
+     - The 16-bit angle is rounded half up to 10 bits, and both products
+       are rounded half up by 15 bits and saturated to 16 bits
+   * - Inner region
+     - An anchor is turned once at the rate ``S + (BACKOFF + 12) x 2^10``
+       and a pilot at ``(BACKOFF + 12) x 2^10`` (2^-20 turns per
+       subcarrier). The four-tap sum is rounded half up by 14 bits and
+       saturated before the turn back
+   * - Loop measurement
+     - Both sums are shifted until the larger magnitude fills 18 bits, with
+       a truncating right shift. The vectoring CORDIC has 16 iterations,
+       the guard bits of section 9.6 of the architecture specification and
+       arctangent constants rounded to nearest
+
+``CSI_ref`` of a burst without a training estimate is not specified, so the
+weights of such a burst are not compared.
+
+The check needs the FFT record, so each case that uses it sets
+``"rec_fft": true``. ``pcn_tb_backend_monitor`` then also writes
+``rec_backend.txt`` with the lines listed below, and the check reads the
+block descriptors and the lost flags from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Kind
+     - Line
+   * - ``B``
+     - ``cycle B tag index kind lost`` at the first output of every FFT block
+   * - ``Q``
+     - ``cycle Q tag index lost freq pilot pilot_sign first final_bin
+       ant_mask`` followed by ``y`` and ``h`` of the four antennas (re, im)
+       and ``csi csi_ref``, per estimator request
+   * - ``P``
+     - ``cycle P tag index lost freq re im pilot_sign first`` per pilot
+   * - ``N``, ``L``
+     - ``cycle N apply_index freq phase`` and ``cycle L apply_index slope``
+       per loop update
+
+The ``backend`` check reports the results below for every job that
+produces LLRs. A job whose snapshot, training block or data blocks are
+missing fails. A lost data block may end before the job does, because a
+lost symbol needs no bins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Result
+     - Pass criterion
+   * - ``backend job N eq``
+     - Every equalizer output of ``rec_eq.txt`` has exactly the model's
+       value and weight for its subcarrier and its symbol's lost flag, and
+       every symbol has the 825 data subcarriers
+   * - ``backend job N llr``
+     - Every beat of the job equals the model's beat in lanes, ``TKEEP``
+       and ``LOST``
+   * - ``backend loop``
+     - Every pilot of ``rec_backend.txt`` and every NCO and slope update, in
+       order, equals the model. ``"loop": false`` leaves it out for a case
+       with jobs that the check does not model
+
+``dv/model/test_bt_backend.py`` tests the model on values derived by hand
+from the specification. It checks ``2H`` at three training bins, the
+smoothing of an impulse and an unsmoothed run end, a flat channel through
+the least squares within 3 LSB, ``csi``, ``CSI_ref`` and the antenna mask,
+rotations by 0, 1/8, 1/4 and 1/2 turn and 500 random ones, the slope angle,
+the inner region of a flat channel (below -30 dB), the quarter turn of ``y``
+and the slope rotation, the reciprocal over every power of two and 20,000
+random inputs (within 2^-17.6 + 2^-18), equalized values against ``z K 256 /
+(4 csi)`` within the bound of section 9.14.3 for every scale, the weights,
+CORDIC angles within 1 LSB, the loop equations and a lost symbol, and a
+noise-free 16QAM burst with a lost symbol decoded without error. The
+comparisons of the check are run on model-made records and must fail on a
+changed value, weight, lane, lost flag and subcarrier order.
+
 5 Test cases
 ============
 
