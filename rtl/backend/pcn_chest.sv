@@ -88,7 +88,6 @@ module pcn_chest
   logic                            can_start;
   logic                            train_busy;
   logic                            data_busy;
-  logic                            data_mode_ok;
   logic                            pipe_empty;
   logic                            ls_busy;
   logic                            training_q;
@@ -137,8 +136,7 @@ module pcn_chest
   logic data_ok;
 
   assign train_ok = !desc.lost && ifo_ok_q;
-  assign data_ok = burst_ok_q && !desc.lost && (desc.ctx.serial == burst_serial_q);
-  assign data_mode_ok = data_ok;
+  assign data_ok  = burst_ok_q && !desc.lost && (desc.ctx.serial == burst_serial_q);
 
   // Context of the new symbol
   sym_ctx_t                      new_ctx;
@@ -165,22 +163,22 @@ module pcn_chest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      context_q    <= 1'b0;
-      training_q   <= 1'b0;
+      context_q      <= 1'b0;
+      training_q     <= 1'b0;
       burst_serial_q <= '0;
-      burst_eps_q  <= '0;
-      burst_ok_q   <= 1'b0;
-      burst_nsym_q <= '0;
+      burst_eps_q    <= '0;
+      burst_ok_q     <= 1'b0;
+      burst_nsym_q   <= '0;
     end else begin
       if (start) begin
         context_q <= !context_q;
       end
       if (start_training) begin
-        training_q <= 1'b1;
+        training_q     <= 1'b1;
         burst_serial_q <= desc.ctx.serial;
-        burst_eps_q <= ifo_eps_q;
-        burst_ok_q <= train_ok;
-        burst_nsym_q <= desc.ctx.nsym;
+        burst_eps_q    <= ifo_eps_q;
+        burst_ok_q     <= train_ok;
+        burst_nsym_q   <= desc.ctx.nsym;
       end else if (training_q && !train_busy && !ls_busy) begin
         training_q <= 1'b0;
       end
@@ -236,7 +234,7 @@ module pcn_chest
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start_data),
-      .mode_i      (data_mode_ok ? MODE_DATA : MODE_ZERO),
+      .mode_i      (data_ok ? MODE_DATA : MODE_ZERO),
       .start_sc_i  (new_ctx.start_sc),
       .bin_offset_i(BinWidth'(ctx_eps)),
       .context_i   (context_q),
