@@ -458,7 +458,7 @@ lost symbol needs no bins.
    * - ``backend job N eq``
      - Every equalizer output of ``rec_eq.txt`` has exactly the model's
        value and weight for its subcarrier and its symbol's lost flag, and
-       every symbol has the 825 data subcarriers
+       every symbol has the 825 data subcarriers in the LLR order
    * - ``backend job N llr``
      - Every beat of the job equals the model's beat in lanes, ``TKEEP``
        and ``LOST``

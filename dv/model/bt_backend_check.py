@@ -102,6 +102,7 @@ def compare_eq(checker, job, model):
     """Every equalizer output of the job against the model (value, weight, freq, lost)."""
     eq = checker.eq()
     chunks = checker.eq_symbols(job)
+    order = [int(f) for f in nm.llr_order(model["sync"]["eps_int"])]
     faults = []
     compared = 0
     for record in model["symbols"]:
@@ -114,6 +115,8 @@ def compare_eq(checker, job, model):
         if sorted(freqs) != sorted(record["data"]):
             faults.append(f"symbol {m}: subcarrier set differs")
             continue
+        if freqs != order:
+            faults.append(f"symbol {m}: subcarriers not in LLR order")
         for row, f in zip(rows, freqs):
             value, weight = record["data"][f]
             seen = (int(eq["re"][row]), int(eq["im"][row]))
