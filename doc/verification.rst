@@ -455,6 +455,10 @@ lost symbol needs no bins.
 
    * - Result
      - Pass criterion
+   * - ``backend job N requests``
+     - Every estimator request of the job in ``rec_backend.txt`` has exactly
+       the model's ``y``, ``h``, ``csi`` and ``CSI_ref``, which tells an
+       estimator fault from an equalizer fault
    * - ``backend job N eq``
      - Every equalizer output of ``rec_eq.txt`` has exactly the model's
        value and weight for its subcarrier and its symbol's lost flag, and
@@ -479,7 +483,8 @@ random inputs (within 2^-17.6 + 2^-18), equalized values against ``z K 256 /
 CORDIC angles within 1 LSB, the loop equations and a lost symbol, and a
 noise-free 16QAM burst with a lost symbol decoded without error. The
 comparisons of the check are run on model-made records and must fail on a
-changed value, weight, lane, lost flag and subcarrier order.
+changed estimate, ``csi``, value, weight, lane, lost flag and subcarrier
+order.
 
 5 Test cases
 ============

@@ -410,7 +410,8 @@ def receive(training, symbols, eps_int, valid, mask, mcs, tune):
     out = []
     for index, spectrum, lost in symbols:
         lost = lost or not trained
-        record = {"index": index, "lost": lost, "data": {}, "pilots": {}}
+        record = {"index": index, "lost": lost, "data": {}, "pilots": {}, "requests": {},
+                  "csi_ref": csi_ref if trained else None}
         if lost:
             weight = None if not trained else (255 if csi_ref == 0 else 0)
             for f in OUTER_FREQS + INNER_FREQS:
@@ -420,6 +421,7 @@ def receive(training, symbols, eps_int, valid, mask, mcs, tune):
             slope_sum = sum(v for k, v in updates.items() if k <= index)
             requests = symbol_requests(spectrum, index, eps_int, mask, store, csi_ref,
                                        slope_sum, tune["BACKOFF"])
+            record["requests"] = requests
             for f, (y, h, csi) in requests.items():
                 pilot = f in nm.PILOT_OF_FREQ
                 value, weight = equalize(y, h, csi, csi_ref, mask, mcs, pilot)

@@ -132,6 +132,38 @@ def compare_eq(checker, job, model):
     return compared, faults
 
 
+def compare_requests(job, model, backend):
+    """Estimator requests of rec_backend.txt (y, h, csi, csi_ref) against the model."""
+    rows = {}
+    for row in backend["Q"]:
+        rows.setdefault((row[1], row[2]), []).append(row)
+    faults = []
+    compared = 0
+    zero = [(0, 0)] * nm.NUM_ANT
+    for record in model["symbols"]:
+        seen = rows.get((job["tag"], record["index"]), [])[:nm.NUM_USED]
+        if len(seen) != nm.NUM_USED:
+            faults.append(f"symbol {record['index']}: {len(seen)} requests")
+            continue
+        for row in seen:
+            f = row[4]
+            y = [tuple(row[10 + 2 * a:12 + 2 * a]) for a in range(nm.NUM_ANT)]
+            h = [tuple(row[18 + 2 * a:20 + 2 * a]) for a in range(nm.NUM_ANT)]
+            csi, csi_ref = row[26], row[27]
+            if record["lost"]:
+                expected = (zero, zero, 0)
+            else:
+                expected = record["requests"][f]
+            compared += 1
+            bad = (y, h, csi) != (list(expected[0]), list(expected[1]), expected[2])
+            if record["csi_ref"] is not None and csi_ref != record["csi_ref"]:
+                bad = True
+            if bad:
+                faults.append(f"symbol {record['index']} f {f}: h {h[0]} csi {csi}, model "
+                              f"{tuple(expected[1][0])} csi {expected[2]}")
+    return compared, faults
+
+
 def compare_llr(checker, job, model):
     """Every LLR beat of the job against the model's demapper and packing."""
     packet = checker.packet_of(job)
@@ -213,6 +245,7 @@ def check(checker, options):
             checker.result(name, False, reason)
             continue
         modelled.append((job, model))
+        report(checker, f"{name} requests", *compare_requests(job, model, backend))
         report(checker, f"{name} eq", *compare_eq(checker, job, model))
         report(checker, f"{name} llr", *compare_llr(checker, job, model))
     if not modelled:

@@ -364,6 +364,23 @@ def test_burst(r):
     r.check("eq comparison catches a value and a weight", len(faults) == 2, len(faults))
     _, faults = bc.compare_llr(fake, job, model)
     r.check("LLR comparison catches a lane and a lost flag", len(faults) == 2, len(faults))
+    requests = []
+    for record in out:
+        for f in sorted(record["data"]) + sorted(record["pilots"]):
+            if record["lost"]:
+                y, h, csi = [(0, 0)] * 4, [(0, 0)] * 4, 0
+            else:
+                y, h, csi = record["requests"][f]
+            requests.append([0, 0, record["index"], int(record["lost"]), f, 0, 0, 0, 0, 15] +
+                            [v for pair in y for v in pair] + [v for pair in h for v in pair] +
+                            [csi, record["csi_ref"]])
+    compared, faults = bc.compare_requests(job, model, {"Q": requests})
+    r.check("request comparison on model records", compared == 4 * nm.NUM_USED and not faults,
+            faults[:2])
+    requests[700][19] += 1
+    requests[2000][26] += 1
+    _, faults = bc.compare_requests(job, model, {"Q": requests})
+    r.check("request comparison catches an estimate and a csi", len(faults) == 2, len(faults))
     swapped = dict(eq_rows, freq=eq_rows["freq"].copy())
     swapped["freq"][10], swapped["freq"][11] = swapped["freq"][11], swapped["freq"][10]
     _, faults = bc.compare_eq(FakeChecker(model, job, swapped, beats), job, model)
