@@ -20,7 +20,6 @@ module pcn_tb_apb_host
   input  logic [31:0]         prdata_i,
   input  logic                pslverr_i,
   input  logic                irq_i,
-  input  logic [3:0]          queue_count_i,
   input  logic                packet_open_i
 );
 
@@ -29,12 +28,63 @@ module pcn_tb_apb_host
   localparam int IrqPoll      = 8;
   localparam int QueueDepth   = 8;
 
+  // A SAMPLE_COUNT read may return the count as it stood up to two edges
+  // before the completing edge (a register at the sample input and read data
+  // taken in the setup cycle), so it may miss the last strobe.
+  localparam int SampleCountLag = 2;
+
+  // register map as the testbench knows it
+  localparam logic [11:0] AddrRxCtrl      = 12'h004;
+  localparam logic [11:0] AddrJobStart    = 12'h00C;
+  localparam logic [11:0] AddrRxJob       = 12'h010;
+  localparam logic [11:0] AddrQueueStatus = 12'h014;
+  localparam logic [11:0] AddrIrqStatus   = 12'h018;
+  localparam logic [11:0] AddrIrqEnable   = 12'h01C;
+  localparam logic [11:0] AddrErrStatus   = 12'h020;
+  localparam logic [11:0] AddrSampleCount = 12'h024;
+
+  localparam int IrqSyncDone   = 0;
+  localparam int IrqJobTimeout = 2;
+  localparam int ErrQueueFull  = 0;
+
+  // Writable fields of the RW registers. RX_CTRL and RX_JOB are left out,
+  // because their writes arm the block and push jobs.
+  localparam int          NumRw = 14;
+  localparam logic [11:0] RwAddr[NumRw] = '{
+    12'h008, 12'h00C, 12'h01C, 12'h080, 12'h084, 12'h088, 12'h08C,
+    12'h090, 12'h094, 12'h098, 12'h0A0, 12'h0A4, 12'h0A8, 12'h0AC
+  };
+  localparam logic [31:0] RwFields[NumRw] = '{
+    32'h03FF_7F7F,  // RX_CFG
+    32'hFFFF_FFFF,  // JOB_START
+    32'h0000_001F,  // IRQ_ENABLE
+    32'h00FF_FFFF,  // LISTEN_CFG
+    32'h3FFF_FFFF,  // FINE_CFG
+    32'hFFFF_7F01,  // AGC_CFG
+    32'h0FFF_7F7F,  // AGC_LIMITS
+    32'h0000_FFFF,  // FAULT_CFG
+    32'h00FF_FFFF,  // RX_TUNE
+    32'h0000_0F0F,  // ACQ_TUNE
+    32'hFFFF_FFFF,  // IQ_CORR0
+    32'hFFFF_FFFF,  // IQ_CORR1
+    32'hFFFF_FFFF,  // IQ_CORR2
+    32'hFFFF_FFFF   // IQ_CORR3
+  };
+
   logic [TagWidth-1:0]    next_tag;
   logic [4:0]             irq_enable;
   logic [TimeWidth-1:0]   window_start;
+  logic [31:0]            rx_job;
+  bit                     armed;
   int unsigned            done_taken[NumTags];
   int unsigned            random_state;
   logic [1:0]             irq_history;
+
+  // job queue model
+  int unsigned            left_if_disarmed;
+  int unsigned            events_seen;
+  bit                     queue_known;
+  bit                     full_expected;
 
   // coverage samples
   logic [4:0]             cov_status;
@@ -81,31 +131,67 @@ module pcn_tb_apb_host
   // ---------------------------------------------------------------------------
   // Requests change at the falling edge so that they never race the block's
   // sampling edge. Transfers are separated by one idle cycle.
-  task automatic apb_access(input logic [11:0] addr, input bit write, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
+  task automatic apb_transfer(input logic [11:0] addr, input bit write, input logic [31:0] wdata,
+                              input logic [3:0] strobe, output logic [31:0] rdata,
+                              output bit error);
+    longint unsigned done_cycle;
     @(negedge clk_i);
     psel_o    = 1'b1;
     penable_o = 1'b0;
     pwrite_o  = write;
     paddr_o   = addr;
     pwdata_o  = write ? wdata : 32'h0;
-    pstrb_o   = write ? 4'hF : 4'h0;
+    pstrb_o   = write ? strobe : 4'h0;
     pprot_o   = next_random();
     @(negedge clk_i);
     penable_o = 1'b1;
     @(posedge clk_i);
     while (pready_i !== 1'b1) @(posedge clk_i);
-    rdata = prdata_i;
-    error = pslverr_i;
+    rdata      = prdata_i;
+    error      = pslverr_i;
+    done_cycle = cycle;
     @(negedge clk_i);
     psel_o    = 1'b0;
     penable_o = 1'b0;
     pwrite_o  = 1'b0;
     pstrb_o   = 4'h0;
 
-    if (write && !error) note_write(addr, wdata);
-    if (!write && !error && int'({addr[11:2], 2'b00}) == ApbIrqStatus) check_irq_line(rdata);
+    if (write && !error) note_write(addr, wdata, strobe);
+    if (!write && !error) check_read({addr[11:2], 2'b00}, rdata, done_cycle);
   endtask
+
+  task automatic apb_access(input logic [11:0] addr, input bit write, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    apb_transfer(addr, write, wdata, 4'hF, rdata, error);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reads checked against the testbench's own state
+  // ---------------------------------------------------------------------------
+  task automatic check_read(logic [11:0] addr, logic [31:0] rdata, longint unsigned done_cycle);
+    case (addr)
+      AddrIrqStatus:   check_irq_line(rdata);
+      AddrQueueStatus: check_queue_status(rdata);
+      AddrErrStatus:   check_queue_full(rdata);
+      AddrSampleCount: check_sample_count(rdata, done_cycle);
+      default: ;
+    endcase
+  endtask
+
+  function automatic void check_sample_count(logic [31:0] value, longint unsigned done_cycle);
+    bit    found;
+    string seen;
+    found = 1'b0;
+    seen  = "";
+    for (int k = 0; k <= SampleCountLag; k++) begin
+      logic [TimeWidth-1:0] count;
+      count = strobe_at[int'((done_cycle - longint'(k)) % StrobeHistory)];
+      if (value == count) found = 1'b1;
+      seen = {seen, $sformatf(" %0d", count)};
+    end
+    tb_check(found, $sformatf("SAMPLE_COUNT read %0d, strobes taken at the last %0d edges:%s",
+                              value, SampleCountLag + 1, seen));
+  endfunction
 
   // The line may follow the status by a register stage in either direction, so
   // the level one edge before, at and after the read is accepted.
@@ -127,32 +213,111 @@ module pcn_tb_apb_host
   endtask
 
   // ---------------------------------------------------------------------------
+  // Job queue model
+  // ---------------------------------------------------------------------------
+  // Departures are bounded from below by the tags seen on the stream and by
+  // the sync and timeout events cleared here, each of which ends a distinct
+  // job, and from above by ARM: while it is clear no job leaves the queue.
+  function automatic int unsigned left_min();
+    int unsigned left;
+    left = queue_left_seen > events_seen ? queue_left_seen : events_seen;
+    return left < queue_pushed ? left : queue_pushed;
+  endfunction
+
+  function automatic int unsigned left_max();
+    return armed ? queue_pushed : left_if_disarmed;
+  endfunction
+
+  function automatic int unsigned queued_max();
+    return queue_pushed - left_min();
+  endfunction
+
+  function automatic int unsigned queued_min();
+    return queue_pushed - left_max();
+  endfunction
+
+  function automatic void push_job(logic [31:0] value);
+    tb_job_t job;
+    job.number       = queue_pushed;
+    job.tag          = next_tag;
+    job.window_len   = value[15:0];
+    job.mcs          = value[17:16];
+    job.nsym         = value[27:18];
+    job.window_start = window_start;
+    if (job.window_len == 0 || job.nsym == 0) begin
+      if (queued_max() >= QueueDepth) queue_known = 1'b0;
+      return;
+    end
+    if (!queue_known) begin
+      tb_fail("push after an undecided one: the queue model has stopped");
+    end else if (queued_max() < QueueDepth) begin
+      job_list.push_back(job);
+      start_forget(int'(next_tag));
+      next_tag++;
+      queue_pushed++;
+    end else if (queued_min() >= QueueDepth) begin
+      full_expected = 1'b1;
+    end else begin
+      tb_fail($sformatf("push into a queue holding %0d to %0d jobs cannot be decided",
+                        queued_min(), queued_max()));
+      queue_known = 1'b0;
+    end
+  endfunction
+
+  function automatic void check_queue_status(logic [31:0] value);
+    int unsigned count;
+    if (!queue_known) return;
+    count = int'(value[3:0]);
+    tb_check(count >= queued_min() && count <= queued_max() && value[6:4] == next_tag,
+             $sformatf("QUEUE_STATUS COUNT %0d NEXT_TAG %0d, expected %0d to %0d and %0d", count,
+                       value[6:4], queued_min(), queued_max(), next_tag));
+  endfunction
+
+  function automatic void check_queue_full(logic [31:0] value);
+    if (!queue_known) return;
+    tb_check(value[ErrQueueFull] == full_expected,
+             $sformatf("ERR_STATUS.QUEUE_FULL %0d, expected %0d", value[ErrQueueFull],
+                       full_expected));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Register mirror for the sink and the scoreboard
   // ---------------------------------------------------------------------------
-  task automatic note_write(logic [11:0] addr, logic [31:0] data);
-    tb_job_t job;
-    case ({20'h0, addr[11:2], 2'b00})
-      ApbIrqEnable: irq_enable = data[4:0];
-      ApbJobStart:  window_start = data;
-      ApbRxJob: begin
-        job.tag          = next_tag;
-        job.window_len   = data[15:0];
-        job.mcs          = data[17:16];
-        job.nsym         = data[27:18];
-        job.window_start = window_start;
-        if (job.window_len != 0 && job.nsym != 0 && int'(queue_count_i) < QueueDepth) begin
-          job_list.push_back(job);
-          next_tag++;
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strobe);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) result[8*b+:8] = strobe[b] ? data[8*b+:8] : old[8*b+:8];
+    return result;
+  endfunction
+
+  task automatic note_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strobe);
+    case ({addr[11:2], 2'b00})
+      AddrRxCtrl: begin
+        if (strobe[0]) begin
+          if (armed && !data[0]) left_if_disarmed = queue_pushed;
+          armed = data[0];
         end
+      end
+      AddrIrqEnable: irq_enable = 5'(merge({27'h0, irq_enable}, data, strobe));
+      AddrJobStart:  window_start = merge(window_start, data, strobe);
+      AddrErrStatus: if (strobe[0] && data[ErrQueueFull]) full_expected = 1'b0;
+      AddrRxJob: begin
+        rx_job = merge(rx_job, data, strobe);
+        push_job(rx_job);
       end
       default: ;
     endcase
   endtask
 
   task automatic clear_mirror();
-    next_tag     = '0;
-    irq_enable   = '0;
-    window_start = '0;
+    next_tag         = '0;
+    irq_enable       = '0;
+    window_start     = '0;
+    rx_job           = '0;
+    armed            = 1'b0;
+    left_if_disarmed = 0;
+    events_seen      = 0;
+    queue_known      = 1'b1;
+    full_expected    = 1'b0;
     for (int t = 0; t < NumTags; t++) done_taken[t] = 0;
     jobs_reset();
   endtask
@@ -193,6 +358,10 @@ module pcn_tb_apb_host
         tb_pass();
         apb_access(ApbIrqStatus[11:0], 1'b1, status & mask, unused, error);
         tb_check(!error, "IRQ_STATUS clear with PSLVERR");
+        if (!error) begin
+          if (status[IrqSyncDone] && mask[IrqSyncDone]) events_seen++;
+          if (status[IrqJobTimeout] && mask[IrqJobTimeout]) events_seen++;
+        end
         return;
       end
       repeat (IrqPoll) @(posedge clk_i);
@@ -222,6 +391,60 @@ module pcn_tb_apb_host
     end
     $fdisplay(fd_apb, "%0d SYNC %08h %08h %08h %08h %08h", first_cycle, value[0], value[1],
               value[2], value[3], value[4]);
+    check_sync_start(value[1], value[2]);
+  endtask
+
+  // START_SC follows from EPS_INT alone.
+  function automatic void check_sync_start(logic [31:0] freq, logic [31:0] metric);
+    int eps_int;
+    int start_sc;
+    int tag;
+    if (!freq[27]) return;
+    eps_int  = int'($signed(freq[26:16]));
+    start_sc = int'($signed(metric[29:20]));
+    tag      = int'(freq[31:29]);
+    tb_check(start_sc == start_sc_of(eps_int),
+             $sformatf("SYNC_METRIC.START_SC %0d for EPS_INT %0d, expected %0d", start_sc, eps_int,
+                       start_sc_of(eps_int)));
+    sync_start_sc[tag]    = start_sc;
+    sync_start_known[tag] = 1'b1;
+    start_pair(tag);
+  endfunction
+
+  // Every byte lane of every writable register on its own: lanes with a low
+  // strobe keep their value, and only the specified fields take the new one.
+  task automatic do_strobe_walk();
+    logic [31:0] original;
+    logic [31:0] expected;
+    logic [31:0] pattern;
+    logic [31:0] rdata;
+    logic [31:0] unused;
+    logic [31:0] lanes;
+    bit          error;
+    logic [3:0]  strobes[6];
+    strobes = '{4'h1, 4'h2, 4'h4, 4'h8, 4'h5, 4'hA};
+    for (int r = 0; r < NumRw; r++) begin
+      apb_access(RwAddr[r], 1'b0, 32'h0, original, error);
+      tb_check(!error, $sformatf("STRB read of %03h with PSLVERR", RwAddr[r]));
+      expected = original & RwFields[r];
+      for (int k = 0; k < 7; k++) begin
+        // the last write has no strobe at all
+        logic [3:0] strobe;
+        strobe  = k < 6 ? strobes[k] : 4'h0;
+        pattern = ~expected;
+        for (int b = 0; b < 4; b++) lanes[8*b+:8] = {8{strobe[b]}};
+        apb_transfer(RwAddr[r], 1'b1, pattern, strobe, unused, error);
+        tb_check(!error, $sformatf("STRB write of %03h with strobe %h ended with PSLVERR",
+                                   RwAddr[r], strobe));
+        expected = (expected & ~lanes | pattern & lanes) & RwFields[r];
+        apb_access(RwAddr[r], 1'b0, 32'h0, rdata, error);
+        tb_check(!error && rdata == expected,
+                 $sformatf("STRB %03h strobe %h data %08h read %08h, expected %08h",
+                           RwAddr[r], strobe, pattern, rdata, expected));
+      end
+      apb_access(RwAddr[r], 1'b1, original, unused, error);
+      tb_check(!error, $sformatf("STRB restore of %03h with PSLVERR", RwAddr[r]));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -335,6 +558,19 @@ module pcn_tb_apb_host
             else do_irq(arg0, number);
           end
           "SYNC": do_sync();
+          "STRB": do_strobe_walk();
+          "COUNT": begin
+            // Reads spaced so that they meet every phase of the strobe
+            count = $sscanf(line, "%s %d", op, number);
+            if (count != 2) tb_fail($sformatf("prog.txt line %0d malformed", line_number));
+            else begin
+              for (int k = 0; k < int'(number); k++) begin
+                apb_access(AddrSampleCount, 1'b0, 32'h0, rdata, error);
+                tb_check(!error, "SAMPLE_COUNT read with PSLVERR");
+                repeat (k % CyclesPerSample) @(posedge clk_i);
+              end
+            end
+          end
           "BP": begin
             count = $sscanf(line, "%s %d", op, number);
             if (count != 2 || number > 100)

@@ -16,7 +16,7 @@ module pcn_tb_axis_checker
   input logic [TuserWidth-1:0] tuser_i
 );
 
-  logic [79:0] payload;
+  logic [64+8+1+TuserWidth-1:0] payload;
 
   assign payload = {tdata_i, tkeep_i, tlast_i, tuser_i};
 

@@ -20,8 +20,8 @@ module pcn_tb_llr_sink
   localparam int TuserTagMsb   = 2;
   localparam int TuserJobFirst = 3;
   localparam int TuserSymFirst = 4;
-  localparam int TuserOrder    = 5;
-  localparam int TuserLost     = 6;
+  localparam int TuserLost     = 5;
+  localparam int TuserStartLsb = 6;
   localparam int LlrMax        = 31;
 
   int unsigned random_state;
@@ -33,7 +33,7 @@ module pcn_tb_llr_sink
   int unsigned symbol;
   int unsigned beat;
   int unsigned llr_count;
-  bit          job_order;
+  int          job_start_sc;
   bit          symbol_lost;
   bit          backpressure_seen;
 
@@ -41,7 +41,7 @@ module pcn_tb_llr_sink
   logic [1:0]  cov_mcs;
   logic        cov_backpressure;
   logic        cov_lost;
-  logic        cov_order;
+  int          cov_start_sc;
 
   assign packet_open_o = packet_open;
 
@@ -58,13 +58,17 @@ module pcn_tb_llr_sink
     cp_lost: coverpoint cov_lost {bins good = {0}; bins lost = {1};}
   endgroup
 
-  covergroup cg_order;
-    cp_order: coverpoint cov_order {bins order0 = {0}; bins order1 = {1};}
+  // the first LLR above an upper or a lower outer pilot
+  covergroup cg_start;
+    cp_start_sc: coverpoint cov_start_sc {
+      bins upper = {[82 : 434]};
+      bins lower = {[-431 : -79]};
+    }
   endgroup
 
   cg_job    cov_job = new();
   cg_symbol cov_symbol = new();
-  cg_order  cov_order_seen = new();
+  cg_start  cov_start = new();
 
   // ---------------------------------------------------------------------------
   // Backpressure
@@ -126,7 +130,7 @@ module pcn_tb_llr_sink
     logic [TagWidth-1:0] tag;
     bit                  job_first;
     bit                  sym_first;
-    bit                  order;
+    int                  start_sc;
     bit                  lost;
     int unsigned         per_symbol;
     bit                  symbol_end;
@@ -136,23 +140,26 @@ module pcn_tb_llr_sink
     tag       = tuser_i[TuserTagMsb:0];
     job_first = tuser_i[TuserJobFirst];
     sym_first = tuser_i[TuserSymFirst];
-    order     = tuser_i[TuserOrder];
     lost      = tuser_i[TuserLost];
+    start_sc  = int'($signed(tuser_i[TuserStartLsb+:StartScWidth]));
     problem   = "";
 
-    $fdisplay(fd_llr, "%0d %016h %02h %02h %0d", cycle, tdata_i, tkeep_i, tuser_i, tlast_i);
+    $fdisplay(fd_llr, "%0d %016h %02h %04h %0d", cycle, tdata_i, tkeep_i, tuser_i, tlast_i);
 
     if (!packet_open) begin
       if (!job_first) problem = "packet starts without JOB_FIRST";
       start_job(tag);
-      packet_open = 1'b1;
-      job_order   = order;
-      cov_order   = order;
-      cov_order_seen.sample();
+      packet_open  = 1'b1;
+      job_start_sc = start_sc;
+      cov_start_sc = start_sc;
+      cov_start.sample();
+      // A job that lost its training symbol has no integer offset to order by.
+      if (!lost && !start_sc_legal(start_sc))
+        problem = $sformatf("START_SC %0d is not above an outer pilot", start_sc);
     end else if (job_first) begin
       problem = "JOB_FIRST inside an open packet";
       start_job(tag);
-      job_order = order;
+      job_start_sc = start_sc;
     end else if (job_known && tag != job.tag) begin
       problem = $sformatf("tag %0d inside the packet of tag %0d", tag, job.tag);
     end
@@ -164,7 +171,9 @@ module pcn_tb_llr_sink
     end
     if (problem == "" && sym_first != (beat == 0))
       problem = $sformatf("SYM_FIRST %0d on beat %0d of symbol %0d", sym_first, beat, symbol);
-    if (problem == "" && order != job_order) problem = "ORDER changes inside the job";
+    if (problem == "" && start_sc != job_start_sc)
+      problem = $sformatf("START_SC changes from %0d to %0d inside the job", job_start_sc,
+                          start_sc);
     if (problem == "" && lost != symbol_lost) problem = "LOST changes inside the symbol";
     if (problem == "") problem = check_lanes(tdata_i, tkeep_i, lost);
 
@@ -198,6 +207,9 @@ module pcn_tb_llr_sink
         tb_check(llr_count == int'(job.nsym) * NumData * llr_per_subcarrier(int'(job.mcs)),
                  $sformatf("job %0d ended with %0d LLRs, expected %0d", job.tag, llr_count,
                            int'(job.nsym) * NumData * llr_per_subcarrier(int'(job.mcs))));
+        llr_start_sc[tag]    = job_start_sc;
+        llr_start_known[tag] = 1'b1;
+        start_pair(int'(tag));
         cov_mcs          = job.mcs;
         cov_backpressure = backpressure_seen;
         cov_job.sample();

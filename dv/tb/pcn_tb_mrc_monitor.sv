@@ -13,51 +13,21 @@ module pcn_tb_mrc_monitor
   input pcn_eq_rsp_t data_i
 );
 
-  localparam int InnerEdge = 72;
+  // order of the last start subcarrier seen
+  int          data_order[NumData];
+  int          order_start;
+  bit          order_empty;
 
-  int          data_order[2][NumData];
+  // symbol state
   int unsigned position;
+  int          symbol_start;
   string       symbol_problem;
 
-  // ---------------------------------------------------------------------------
-  // Data subcarrier order of both LLR orders
-  // ---------------------------------------------------------------------------
-  function automatic bit is_pilot(int f);
-    int u;
-    u = f < 0 ? f + UsedHalf : f + UsedHalf - 1;
-    return u % PilotSpacing == PilotOffset;
-  endfunction
-
-  function automatic void build_orders();
-    int count;
-    for (int order = 0; order < 2; order++) begin
-      count = 0;
-      for (int half = 0; half < 2; half++) begin
-        // order 0 takes the positive outer half first
-        bit positive;
-        positive = (half == 0) == (order == 0);
-        for (int k = InnerEdge; k <= UsedHalf; k++) begin
-          int f;
-          f = positive ? k : k - UsedHalf - InnerEdge;
-          if (!is_pilot(f)) begin
-            data_order[order][count] = f;
-            count++;
-          end
-        end
-      end
-      for (int f = -InnerEdge + 1; f < InnerEdge; f++) begin
-        if (f != 0 && !is_pilot(f)) begin
-          data_order[order][count] = f;
-          count++;
-        end
-      end
-      if (count != NumData) $fatal(1, "data subcarrier table holds %0d entries", count);
-    end
-  endfunction
-
   initial begin
-    build_orders();
+    order_start    = 0;
+    order_empty    = 1'b1;
     position       = 0;
+    symbol_start   = 0;
     symbol_problem = "";
   end
 
@@ -69,21 +39,36 @@ module pcn_tb_mrc_monitor
     int freq;
     int re;
     int im;
-    freq = int'(data_i.freq);
-    re   = int'(data_i.value.re);
-    im   = int'(data_i.value.im);
-    $fdisplay(fd_eq, "%0d %0d %0d %0d %0d %0d %0d %0d", cycle, data_i.desc.ctx.tag,
-              data_i.desc.index, freq, re, im, data_i.weight, data_i.desc.lost);
+    int start_sc;
+    freq     = int'(data_i.freq);
+    re       = int'(data_i.value.re);
+    im       = int'(data_i.value.im);
+    start_sc = int'(data_i.start_sc);
+    $fdisplay(fd_eq, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, data_i.desc.ctx.tag,
+              data_i.desc.index, freq, re, im, data_i.weight, data_i.desc.lost, start_sc);
 
     if (data_i.first && position != 0) begin
       tb_fail($sformatf("MRC: symbol cut short after %0d subcarriers", position));
       position = 0;
     end
-    if (position == 0) symbol_problem = "";
+    if (position == 0) begin
+      symbol_problem = "";
+      symbol_start   = start_sc;
+      if (!start_sc_legal(start_sc))
+        symbol_problem = $sformatf("start subcarrier %0d is not above an outer pilot", start_sc);
+      else if (start_sc != order_start || order_empty) begin
+        llr_order(start_sc, data_order);
+        order_start = start_sc;
+        order_empty = 1'b0;
+      end
+    end
 
-    expected = data_order[data_i.order][position];
+    expected = data_order[position];
     if (symbol_problem == "") begin
-      if (freq != expected)
+      if (start_sc != symbol_start)
+        symbol_problem = $sformatf("start subcarrier changes to %0d on subcarrier %0d", start_sc,
+                                   position);
+      else if (freq != expected)
         symbol_problem = $sformatf("subcarrier %0d is f = %0d, expected %0d", position,
                                    data_i.freq, expected);
       else if (data_i.first != (position == 0))

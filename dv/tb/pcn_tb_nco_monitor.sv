@@ -38,11 +38,14 @@ module pcn_tb_nco_monitor
     logic signed [31:0]   phase;
   } update_t;
 
+  localparam int NumSerials = 1 << SerialWidth;
+
   pcn_tsample_t   pending[$];
-  update_t        updates[NumTags][1024];
+  update_t        updates[NumSerials][1024];
 
   // phase state of the burst on the output side
-  logic [TagWidth-1:0]  tag;
+  logic [TagWidth-1:0]    tag;
+  logic [SerialWidth-1:0] serial;
   int unsigned          window;
   longint               phi;
   longint               rate;
@@ -52,8 +55,8 @@ module pcn_tb_nco_monitor
   function automatic void clear_state();
     pending.delete();
     burst_open = 1'b0;
-    for (int t = 0; t < NumTags; t++)
-      for (int m = 0; m < 1024; m++) updates[t][m] = '0;
+    for (int s = 0; s < NumSerials; s++)
+      for (int m = 0; m < 1024; m++) updates[s][m] = '0;
   endfunction
 
   initial clear_state();
@@ -68,7 +71,7 @@ module pcn_tb_nco_monitor
     while (window < target) begin
       phi    = wrap_phase(phi + SymSamples * rate);
       window++;
-      update = updates[tag][window];
+      update = updates[serial][window];
       if (update.valid) begin
         phi  = wrap_phase(phi + longint'(update.phase));
         rate = eps_rate + longint'(update.freq);
@@ -99,13 +102,15 @@ module pcn_tb_nco_monitor
     if (source.first) begin
       if (source.desc.kind == SYM_TRAINING) begin
         tag        = source.desc.ctx.tag;
-        for (int m = 0; m < 1024; m++) updates[tag][m] = '0;
+        serial     = source.desc.ctx.serial;
+        for (int m = 0; m < 1024; m++) updates[serial][m] = '0;
         window     = 0;
         phi        = 0;
         eps_rate   = -longint'(source.desc.ctx.eps_frac) * EpsScale;
         rate       = eps_rate;
         burst_open = 1'b1;
-      end else if (!burst_open || source.desc.ctx.tag != tag || int'(source.desc.index) <= window) begin
+      end else if (!burst_open || source.desc.ctx.serial != serial ||
+                   int'(source.desc.index) <= window) begin
         tb_fail($sformatf("NCO: data window %0d of tag %0d out of sequence", source.desc.index,
                           source.desc.ctx.tag));
         return;
@@ -148,7 +153,7 @@ module pcn_tb_nco_monitor
     end else begin
       if (upd_valid_i) begin
         seen_nco_updates++;
-        updates[upd_i.tag][upd_i.apply_index] = '{valid: 1'b1, freq: upd_i.freq, phase: upd_i.phase};
+        updates[upd_i.serial][upd_i.apply_index] = '{valid: 1'b1, freq: upd_i.freq, phase: upd_i.phase};
       end
       if (in_valid_i && in_ready_i) pending.push_back(in_i);
       if (out_valid_i && out_ready_i) begin

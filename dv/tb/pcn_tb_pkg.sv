@@ -17,8 +17,11 @@ package pcn_tb_pkg;
   localparam int unsigned ApbJobStart  = 32'h00C;
   localparam int unsigned ApbRxJob     = 32'h010;
   localparam int unsigned ApbSyncFirst = 32'h040;
+  localparam int          StrobeHistory = 16;
+  localparam int          StartScWidth = 10;
 
   typedef struct packed {
+    logic [31:0]            number;
     logic [TagWidth-1:0]    tag;
     logic [1:0]             mcs;
     logic [NsymWidth-1:0]   nsym;
@@ -53,6 +56,12 @@ package pcn_tb_pkg;
   int              fd_reset;
   bit              rec_fft_en;
 
+  // start subcarrier of each tag's last status read and last packet
+  bit              sync_start_known[NumTags];
+  int              sync_start_sc[NumTags];
+  bit              llr_start_known[NumTags];
+  int              llr_start_sc[NumTags];
+
   // jobs pushed by the host and consumed by the sink
   tb_job_t         job_list[$];
   int unsigned     done_count[NumTags];
@@ -60,6 +69,13 @@ package pcn_tb_pkg;
   longint unsigned stall_from;
   longint unsigned stall_until;
   int unsigned     rf_strobes;
+
+  // strobes the block has taken before each edge, by cycle
+  logic [TimeWidth-1:0] strobe_at[StrobeHistory];
+
+  // job queue model: accepted pushes and the departures known to have happened
+  int unsigned     queue_pushed;
+  int unsigned     queue_left_seen;
 
   // monitor activity
   int unsigned     seen_capture_reads;
@@ -120,6 +136,65 @@ package pcn_tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Subcarrier order of the LLRs
+  // ---------------------------------------------------------------------------
+  function automatic bit is_pilot(int f);
+    int u;
+    if (f == 0 || f > UsedHalf || f < -UsedHalf) return 1'b0;
+    u = f < 0 ? f + UsedHalf : f + UsedHalf - 1;
+    return u % PilotSpacing == PilotOffset;
+  endfunction
+
+  function automatic bit is_outer(int f);
+    return f >= TrainLow && f <= UsedHalf || f <= -TrainLow && f >= -UsedHalf;
+  endfunction
+
+  function automatic int bin_of(int f);
+    return ((f % FftSize) + FftSize) % FftSize;
+  endfunction
+
+  // one above the outer pilot whose bin leaves the FFT first
+  function automatic int start_sc_of(int eps_int);
+    int first_bin;
+    int first_pilot;
+    first_bin   = FftSize;
+    first_pilot = 0;
+    for (int f = -UsedHalf; f <= UsedHalf; f++) begin
+      if (is_outer(f) && is_pilot(f) && bin_of(f + eps_int) < first_bin) begin
+        first_bin   = bin_of(f + eps_int);
+        first_pilot = f;
+      end
+    end
+    return first_pilot + 1;
+  endfunction
+
+  function automatic bit start_sc_legal(int start_sc);
+    return is_outer(start_sc - 1) && is_pilot(start_sc - 1);
+  endfunction
+
+  // outer data subcarriers from the start, cyclically, then the inner ones
+  function automatic void llr_order(int start_sc, output int order[NumData]);
+    int count;
+    int f;
+    count = 0;
+    for (int step = 0; step < FftSize; step++) begin
+      f = bin_of(start_sc + step);
+      if (f >= FftSize / 2) f -= FftSize;
+      if (is_outer(f) && !is_pilot(f)) begin
+        if (count < NumData) order[count] = f;
+        count++;
+      end
+    end
+    for (f = -TrainLow + 1; f < TrainLow; f++) begin
+      if (f != 0 && !is_pilot(f)) begin
+        if (count < NumData) order[count] = f;
+        count++;
+      end
+    end
+    if (count != NumData) $fatal(1, "LLR order holds %0d subcarriers", count);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Raw sample record
   // ---------------------------------------------------------------------------
   function automatic void raw_clear();
@@ -146,7 +221,27 @@ package pcn_tb_pkg;
   // ---------------------------------------------------------------------------
   function automatic void jobs_reset();
     job_list.delete();
-    for (int t = 0; t < NumTags; t++) done_count[t] = 0;
+    queue_pushed    = 0;
+    queue_left_seen = 0;
+    for (int t = 0; t < NumTags; t++) begin
+      done_count[t] = 0;
+      start_forget(t);
+    end
+  endfunction
+
+  function automatic void start_forget(int tag);
+    sync_start_known[tag] = 1'b0;
+    llr_start_known[tag]  = 1'b0;
+  endfunction
+
+  // The status and the packet of one job name the same start subcarrier,
+  // whichever is seen first.
+  function automatic void start_pair(int tag);
+    if (!sync_start_known[tag] || !llr_start_known[tag]) return;
+    tb_check(sync_start_sc[tag] == llr_start_sc[tag],
+             $sformatf("tag %0d: START_SC %0d in TUSER, %0d in SYNC_METRIC", tag,
+                       llr_start_sc[tag], sync_start_sc[tag]));
+    start_forget(tag);
   endfunction
 
   // Jobs that time out leave no trace on the stream, so the first queued job
@@ -155,6 +250,7 @@ package pcn_tb_pkg;
     for (int i = 0; i < job_list.size(); i++) begin
       if (job_list[i].tag == tag) begin
         job = job_list[i];
+        if (job.number + 1 > queue_left_seen) queue_left_seen = job.number + 1;
         for (int k = 0; k <= i; k++) void'(job_list.pop_front());
         return 1'b1;
       end

@@ -116,7 +116,6 @@ module tb_top;
     .prdata_i      (prdata),
     .pslverr_i     (pslverr),
     .irq_i         (irq),
-    .queue_count_i (u_dut.u_sequencer.live_o.queue_count),
     .packet_open_i (packet_open)
   );
 
@@ -205,10 +204,31 @@ module tb_top;
     .data_i       (u_dut.u_mrc.data_o)
   );
 
+  pcn_tb_backend_monitor u_backend_monitor (
+    .clk_i         (u_dut.u_mrc.clk_i),
+    .fft_clk_i     (u_dut.u_fft.clk_i),
+    .track_clk_i   (u_dut.u_track.clk_i),
+    .rst_ni        (u_dut.u_mrc.rst_ni),
+    .fft_valid_i   (u_dut.u_fft.out_valid_o),
+    .fft_ready_i   (u_dut.u_fft.out_ready_i),
+    .fft_i         (u_dut.u_fft.out_o),
+    .eq_valid_i    (u_dut.u_mrc.eq_valid_i),
+    .eq_ready_i    (u_dut.u_mrc.eq_ready_o),
+    .eq_i          (u_dut.u_mrc.eq_i),
+    .pilot_valid_i (u_dut.u_mrc.pilot_valid_o),
+    .pilot_i       (u_dut.u_mrc.pilot_o),
+    .nco_valid_i   (u_dut.u_track.nco_valid_o),
+    .nco_i         (u_dut.u_track.nco_o),
+    .slope_valid_i (u_dut.u_track.slope_valid_o),
+    .slope_i       (u_dut.u_track.slope_o)
+  );
+
   // ---------------------------------------------------------------------------
   // Samples as the block takes them
   // ---------------------------------------------------------------------------
   logic [TimeWidth-1:0] sample_index;
+
+  always @(posedge clk) strobe_at[int'(cycle % StrobeHistory)] = sample_index;
 
   always @(posedge clk or negedge int_rst_n) begin
     pcn_raw_vec_t sample;
