@@ -60,6 +60,7 @@ module pcn_ifo
   localparam logic [BinWidth-1:0] HalfTurn = BinWidth'(FftSize / 2);
   localparam logic [BinWidth-1:0] ZoneLast = BinWidth'(ZoneHalf);
   localparam logic [BinWidth-1:0] ZoneWrap = BinWidth'(FftSize - ZoneHalf);
+  localparam logic [BinWidth-1:0] LastBin = BinWidth'(FftSize - 1);
   localparam logic [BinWidth:0] RangeLimit = (BinWidth + 1)'(FftSize / 2);
   localparam int DelayWords = TrainLow / Lanes;
   localparam logic [1:0] LastAntenna = 2'(NumAnt - 1);
@@ -158,6 +159,26 @@ module pcn_ifo
   );
 
   // ---------------------------------------------------------------------------
+  // DC bin of the zone
+  // ---------------------------------------------------------------------------
+  // The zone sees bin 0 as the smaller of bins 1 and 1023. Bin 1023 comes
+  // last, so the value is formed with it and holds through the scan.
+  log_t dc_neighbour_q;
+  log_t dc_zone;
+  log_t dc_zone_q;
+
+  assign dc_zone = (log_value < dc_neighbour_q) ? log_value : dc_neighbour_q;
+
+  always_ff @(posedge clk_i) begin
+    if (log_valid && (log_bin == BinWidth'(1))) begin
+      dc_neighbour_q <= log_value;
+    end
+    if (log_valid && (log_bin == LastBin)) begin
+      dc_zone_q <= dc_zone;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Log store words and first sums
   // ---------------------------------------------------------------------------
   // Bin b adds to Lambda(-range) with sign +1 when it lies 512 above the
@@ -171,12 +192,18 @@ module pcn_ifo
   logic signed [LambdaWidth-1:0] lambda_before;
   logic        [  ZoneWidth-1:0] zone_sum_q;
   logic        [  ZoneWidth-1:0] zone_before;
+  log_t                          zone_term;
+  log_t                          dc_term;
 
   assign relative      = log_bin + BinWidth'(range_q);
   assign write_word    = log_valid && (log_bin[1:0] == 2'(Lanes - 1));
   assign write_data    = {log_value, pack_q};
   assign lambda_before = (log_bin == '0) ? '0 : lambda_sum_q;
   assign zone_before   = (log_bin == '0) ? '0 : zone_sum_q;
+
+  // Bin 0 adds nothing on arrival and its zone value joins with bin 1023
+  assign zone_term     = (in_zone(relative) && (log_bin != '0)) ? log_value : '0;
+  assign dc_term       = ((log_bin == LastBin) && in_zone(BinWidth'(range_q))) ? dc_zone : '0;
 
   always_ff @(posedge clk_i) begin
     if (log_valid) begin
@@ -190,12 +217,7 @@ module pcn_ifo
         lambda_sum_q <= lambda_before;
       end
 
-      // The receiver's DC bin never counts towards the zone
-      if (in_zone(relative) && (log_bin != '0)) begin
-        zone_sum_q <= zone_before + ZoneWidth'(log_value);
-      end else begin
-        zone_sum_q <= zone_before;
-      end
+      zone_sum_q <= zone_before + ZoneWidth'(zone_term) + ZoneWidth'(dc_term);
     end
   end
 
@@ -203,7 +225,7 @@ module pcn_ifo
     if (!rst_ni) begin
       last_word_q <= 1'b0;
     end else begin
-      last_word_q <= write_word && (log_bin == BinWidth'(FftSize - 1));
+      last_word_q <= write_word && (log_bin == LastBin);
     end
   end
 
@@ -336,7 +358,8 @@ module pcn_ifo
   // ---------------------------------------------------------------------------
   // Streams 0..3 are the edges at 72, 441, 584 and 953 above the shift and
   // stream 4 is the shift itself. Streams 0, 3 and 4 also feed the zone, in
-  // which word 0 loses its lane 0, the receiver's DC bin.
+  // which lane 0 of word 0, the receiver's DC bin, is replaced by its zone
+  // value.
   localparam int Streams = 5;
   localparam int AtShift = 4;
   localparam int ZoneStreams = 3;
@@ -407,8 +430,8 @@ module pcn_ifo
   for (genvar zone = 0; zone < ZoneStreams; zone++) begin : g_zone
     always_comb begin
       zone_window[zone] = window[ZoneStream[zone]];
-      if (prev_zero_q[zone]) zone_window[zone][0] = '0;
-      if (rd_zero_q[zone]) zone_window[zone][Lanes] = '0;
+      if (prev_zero_q[zone]) zone_window[zone][0] = dc_zone_q;
+      if (rd_zero_q[zone]) zone_window[zone][Lanes] = dc_zone_q;
     end
 
     always_ff @(posedge clk_i) begin
@@ -471,7 +494,7 @@ module pcn_ifo
   end
 
   // Lambda(s+1) - Lambda(s) = L[s+953] - L[s+584] - L[s+441] + L[s+72]
-  // Z(s+1) - Z(s)           = L[s+72] - L[s+1] + L[s] - L[s-71]
+  // Z(s+1) - Z(s)           = Lz[s+72] - Lz[s+1] + Lz[s] - Lz[s-71]
   always_ff @(posedge clk_i) begin
     delta_active_q <= rd_active_q;
     delta_cycle_q  <= rd_cycle_q;

@@ -53,9 +53,15 @@ def lambda_of(logs, s):
     return int(np.sum(logs[(RUN + s + 512) % N]) - np.sum(logs[(RUN + s) % N]))
 
 
-def zone_of(logs, s):
-    places = (ZONE + s) % N
-    return int(np.sum(logs[places[places != 0]]))
+def zone_logs(logs):
+    """The DC bin enters the charge through the smaller of its neighbours."""
+    charged = logs.copy()
+    charged[0] = min(logs[1], logs[N - 1])
+    return charged
+
+
+def zone_of(charged, s):
+    return int(np.sum(charged[(ZONE + s) % N]))
 
 
 def arg_max(values):
@@ -67,7 +73,8 @@ def arg_max(values):
 def expected(bins, mask, ifo_range, charge):
     logs = log_energies(bins, mask)
     lambdas = {s: lambda_of(logs, s) for s in shifts(ifo_range)}
-    zones = {s: zone_of(logs, s) for s in shifts(ifo_range)}
+    charged = zone_logs(logs)
+    zones = {s: zone_of(charged, s) for s in shifts(ifo_range)}
     q_values = {s: 8 * lambdas[s] - charge * zones[s] for s in lambdas}
     shift, metric = arg_max(q_values)
 
@@ -83,7 +90,8 @@ def float_search(bins, mask, ifo_range, charge):
     for b in range(N):
         energy = sum(bins[b][a][0] ** 2 + bins[b][a][1] ** 2 for a in range(4) if mask >> a & 1)
         logs[b] = math.log2(max(energy, 1.0))
-    values = {s: 8 * float(lambda_of(logs, s)) - charge * float(zone_of(logs, s))
+    charged = zone_logs(logs)
+    values = {s: 8 * float(lambda_of(logs, s)) - charge * float(zone_of(charged, s))
               for s in shifts(ifo_range)}
     return arg_max(values)[0]
 
@@ -186,12 +194,28 @@ def main():
         add("spikes 72 440", filled({72: 300, 440: 300}), 512, charge)
     add("flat level", filled({b: FULL_SCALE for b in range(N)}), 512, 15)
 
-    # DC bin in the charge set: only its exclusion makes -1 beat 0
-    dc_case = {0: 20000, 71: 40, 584: 3000}
-    for charge in (CHARGE_DEFAULT, 15):
-        add("dc inside", filled(dc_case), 16, charge)
-        add("dc inside", filled(dc_case), 1, charge)
-    add("dc outside", filled({0: 20000, 512 + 72 + 300: 3000, 300 - 71: 40}), 511, 15)
+    # residual DC and strong neighbours of the DC bin, at ranges that put
+    # bin 0 inside the first zone (1..71) and outside it, and at every word
+    # alignment of the scan with the winner past every place of bin 0
+    def strong(bins, places):
+        for b, (re, im) in places.items():
+            bins[b % N] = [(re, im)] * 4
+        return bins
+
+    for charge in (0, CHARGE_DEFAULT, 15):
+        add("flat eps 0", received(rng, 0.0, 9000, 30.0, flat=True), 48, charge)
+        for ifo_range, eps in ((1, 0), (16, 0.02), (71, -3), (72, 72), (73, 73.02),
+                               (74, 74), (75, 75), (512, 300)):
+            bins = received(rng, eps, 9000, 30.0, flat=True)
+            add(f"dc eps {eps}", strong(bins, {0: (24000, -18000)}), ifo_range, charge)
+        for place in (1, N - 1):
+            bins = received(rng, 0.0, 9000, 30.0, flat=True)
+            add(f"bin {place} eps 0", strong(bins, {place: (-20000, 9000)}), 16, charge)
+            bins = received(rng, -2.03, 3000, 20.0)
+            add(f"dc bin {place} eps -2", strong(bins, {0: (30000, 30000), place: (6000, 0)}),
+                71, charge)
+        add("dc neighbours", filled({0: 20000, 1: 3000, N - 1: 40, 584: 3000}), 16, charge)
+        add("dc neighbours", filled({0: 20000, 1: 40, N - 1: 3000, 583: 3000}), 2, charge)
 
     # largest metrics of either sign, full-scale bins and charge 15
     add("largest", filled({b + 512: -32768 for b in range(TRAIN_LOW - 16, TRAIN_HIGH + 17)}),
