@@ -564,10 +564,13 @@ the unit evaluates the metric of the interface specification, section 3.5.
 
    Q(s)      = 8 Lambda(s) - W Z(s)
    Lambda(s) = sum k = 72..440 of L[(k + s + 512) mod 1024] - L[(k + s) mod 1024]
-   Z(s)      = sum f in {-71..-1, +1..+71}, (f + s) mod 1024 != 0, of L[(f + s) mod 1024]
+   Z(s)      = sum f in {-71..-1, +1..+71} of Lz[(f + s) mod 1024]
+   Lz[0]     = min(L[1], L[1023]),  Lz[b] = L[b] for b = 1..1023
 
-``W`` is ``ctx.ifo_charge`` of the training block, in units of 2^-3. Four
-shifts are evaluated per cycle from edge differences. ``eps_int`` is the
+``W`` is ``ctx.ifo_charge`` of the training block, in units of 2^-3. The
+receiver's DC bin enters ``Z`` through the smaller of its two neighbours,
+so residual DC does not favour ``s = 0`` and every shift keeps 142 terms.
+Four shifts are evaluated per cycle from edge differences. ``eps_int`` is the
 maximizing ``s`` and ``peak_metric`` its ``Q``. On equal ``Q`` the shift of
 smaller magnitude wins, and of two with equal magnitude the negative one.
 ``W = 0`` gives the decision of ``Lambda`` alone. The response carries
@@ -1997,6 +2000,9 @@ table below gives.
 While the block arrives, each L is packed into a word of four bins and
 written to two copies of the store, and the first sums Lambda(-R) and Z(-R),
 with R = min(IFO_RANGE, 512), are accumulated from the bins as they pass.
+Bin 0 adds nothing to Z(-R) on arrival. L[1] is held, and with the last bin
+``Lz[0] = min(L[1], L[1023])`` is formed, added to Z(-R) in the same cycle
+when bin 0 lies in the zone of -R (1 <= R <= 71), and held for the scan.
 The first metric ``Q(-R) = 8 Lambda(-R) - W Z(-R)`` follows in two cycles
 after the last word, one for the product and one for the difference. Each
 copy is split at bin 512 into two 128 x 48 memories. The edge pairs
@@ -2011,21 +2017,21 @@ edge at the fixed alignment of the start shift. The differences of
 .. code-block:: text
 
    d(s)  = L[s+953] - L[s+584] - L[s+441] + L[s+72]          Lambda(s+1) - Lambda(s)
-   z(s)  = L'[s+72] - L'[s+1] + L'[s] - L'[s+953]            Z(s+1) - Z(s)
+   z(s)  = Lz[s+72] - Lz[s+1] + Lz[s] - Lz[s+953]            Z(s+1) - Z(s)
    q(s)  = 8 d(s) - W z(s)                                    Q(s+1) - Q(s)
    Q(s+i+1) = Q(s) + q(s) + .. + q(s+i)                       i = 0..3
 
-All indices are taken mod 1024. ``L'`` is ``L`` with the receiver's DC bin
-(bin 0) set to zero, which leaves it out of every ``Z``. The lower zone
-edge ``s - 71`` is the Lambda edge ``s + 953``, so it costs no read. The
-edges at ``s`` and ``s + 1`` need a fifth stream, which is taken from the
+All indices are taken mod 1024. The lower zone edge ``s - 71`` is the
+Lambda edge ``s + 953``, so it costs no read. The edges at ``s`` and
+``s + 1`` need a fifth stream, which is taken from the
 stream at ``s + 72`` through a delay line of 18 words (72 bins, 864 flops)
 instead of a third store copy (two more 128 x 64 macros). Each read cycle
 shifts the line by one word and enters the word read at ``s + 72``. That
 edge starts 18 words ahead of ``s`` and never reads the first 18 words, so
-the line takes them from the store writes while the block arrives. Word 0 is marked in
-each of the three streams that feed ``Z``, and its lane 0 is cleared in
-their windows.
+the line takes them from the store writes while the block arrives. The
+store keeps ``L`` unchanged for Lambda. Word 0 is marked in each of the
+three streams that feed ``Z``, the delay line included, and its lane 0 is
+replaced by the held ``Lz[0]`` in their windows.
 
 The pipeline after the read forms the edge differences, then the four
 products ``W z`` in a stage of their own, then the four running sums and the
