@@ -382,25 +382,35 @@ antenna whose last block power from the front end is at least 176 (log2 of
 22 in 2^-3 units, within 1 dB of a full-scale square wave). A stuck or
 saturated antenna would otherwise dominate the denominator of M and make the
 healthy antennas fail the dead test. When no antenna is left, the detection
-counts as a false alarm with ``ALL_EXCLUDED``. For antenna ``a`` in the
-search mask::
+counts as a false alarm with ``ALL_EXCLUDED``. The timing metric is formed
+over the search mask. For antenna ``a`` in the search mask::
 
    P1_a(d) = sum n = 1..383  y_a[d + n] x y_a[d + 768 - n]
    R_a(d)  = sum n = 1..383  |y_a[d + n]|^2
    P2_a(d) = sum n = 1..127  y_a[d + 768 + n] x y_a[d + 1024 - n]
    M(d)    = sum_a |P1_a(d)|^2 / sum_a R_a(d)^2
 
-The winner maximizes M, compared by cross-multiplication, and on equal M
-the earlier candidate wins. The result passes when ``M >= FINE_THRESH``.
+The winner ``d^`` maximizes M, compared by cross-multiplication, and on
+equal M the earlier candidate wins. The result passes when ``M >=
+FINE_THRESH`` and the winner stands out from the window by the contrast test
+of the interface specification (section 3.6) with ``CONTRAST`` of the
+request, which rejects a tone or any other stationary signal.
 ``eps_frac = angle(sum_a conj(P1_a) P2_a) / 2 pi`` in 2^-16 turns, from a
 CORDIC. ``metric_peak`` is M in 2^-16 units, saturated, formed by a
 shift-and-subtract division. ``power[a] = min(R_a >> 20, 0xFFFF)`` at the
 winner. ``clip_count[a]`` counts the clipped samples of antenna ``a`` among
-``d + 1 .. d + 1023``, saturated at 1,023. An antenna of the search mask is
-dead when ``R_a x 2^DEAD_SHIFT < max R`` and saturated when its clip count
-exceeds ``SAT_LIMIT``. ``fft_exp`` follows from ``b``, the index of the
-most significant one of ``max_a R_a``. It is 0 for ``b <= 22`` and
-``min(10, (b - 21) >> 1)`` otherwise.
+``d^ + 1 .. d^ + 1023``, the training symbol of the winner, saturated at
+1,023.
+
+The antenna masks are decided at the winner, over the antennas of the
+search mask. An antenna is saturated when its clip count exceeds
+``SAT_LIMIT``, so an antenna that clips only while the burst is present is
+caught. It is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
+of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
+index of the most significant one of the largest ``R_a`` of the burst mask
+(the search mask less the dead and saturated antennas). It is 0 for ``b <=
+22`` and ``min(10, (b - 21) >> 1)`` otherwise, and 0 when the burst mask is
+empty.
 
 The response comes no later than 3,650 cycles after the request in a run
 with ``SEARCH_WIN = 64``.
@@ -1249,9 +1259,10 @@ cycle of ``detect_valid_o``, that cycle included.
 ~~~~~~~~~~~~~~~
 
 ``pcn_fine_sync`` evaluates M(d) of section 5.5 over the search window,
-picks the winner, and forms the fractional offset, the metric peak, the
-antenna energies, the clip counts and the antenna masks of the winner. It is
-built from the modules below, all in ``rtl/acq``.
+picks the winner, tests its contrast against the window, and forms the
+fractional offset, the metric peak, the antenna energies, the clip counts
+and the antenna masks of the winner. It is built from the modules below,
+all in ``rtl/acq``.
 
 .. list-table::
    :header-rows: 1
@@ -1274,12 +1285,14 @@ built from the modules below, all in ``rtl/acq``.
      - Forward and backward windows, 32 MAC lanes, sliding energy
    * - ``pcn_fine_argmax``
      - Squares, numerator and denominator, arg max by cross-multiplication
+   * - ``pcn_fine_contrast``
+     - Window sums of numerator and denominator, contrast test
    * - ``pcn_fine_clip``
      - Clip counts of every candidate span
    * - ``pcn_fine_angle``
      - Sum of conj(P1_a) P2_a, normalization, CORDIC angle
    * - ``pcn_fine_result``
-     - Metric peak division, power, dead mask, ``fft_exp``
+     - Metric peak division, power, saturated and dead masks, ``fft_exp``
    * - ``pcn_fine_mult``
      - Wide multiplier split into registered partial products
 
@@ -1339,7 +1352,10 @@ read, three multiplier stages and the compare), so five bests are kept and
 candidates go to them in turn. After the last candidate the bests 1 to 4
 are folded into best 0. On equal M the lower candidate index wins, which
 gives the same winner as a scan in candidate order. A candidate with
-``den = 0`` (every masked sample zero) is taken as 0 / 1.
+``den = 0`` (every masked sample zero) is taken as 0 / 1 in the comparison
+and in the metric peak, and as 0 / 0 in the sums of the contrast test.
+After the fold the two cross multipliers are idle, and the contrast test
+(section 9.5.7) passes its operands through them once.
 
 9.5.5 Results
 ~~~~~~~~~~~~~
@@ -1356,7 +1372,7 @@ The response fields are formed as listed below.
      - First candidate plus the winner index, modulo 2^32
    * - ``pass``
      - ``metric_peak >= fine_thresh``, which equals ``M >= fine_thresh``
-       in 2^-16 units
+       in 2^-16 units, and the contrast test of section 9.5.7
    * - ``metric_peak``
      - ``min(0xFFFF, floor(num x 2^16 / den))`` by 16 steps of restoring
        division. ``num >= den`` saturates at once
@@ -1368,20 +1384,31 @@ The response fields are formed as listed below.
      - ``min(R_a >> 20, 0xFFFF)`` of the winner, 0 outside the mask
    * - ``clip_count``
      - Clipped samples among ``d + 1 .. d + 1023``, 0 outside the mask
-   * - ``dead_mask``
-     - ``R_a x 2^DEAD_SHIFT < max R`` over the mask, antennas of the mask
-       only
    * - ``sat_mask``
      - ``clip_count > SAT_LIMIT``, antennas of the mask only
+   * - ``dead_mask``
+     - ``R_a x 2^DEAD_SHIFT < R_ref``, antennas of the mask only, where
+       ``R_ref`` is the largest ``R`` of the mask antennas that are not
+       saturated (0 if there are none)
    * - ``fft_exp``
-     - From the top bit b of ``max R``, 0 for ``b <= 22`` or ``max R = 0``,
+     - From the top bit b of ``R_ref``, 0 for ``b <= 22`` or ``R_ref = 0``,
        else ``min(10, (b - 21) >> 1)``
 
 Clip counts come from a base count over the span of the first candidate and
 two 64-bit maps per antenna, which hold the clipped samples of the first
 ``SEARCH_WIN - 1`` samples of that span (head) and of the
 ``SEARCH_WIN - 1`` samples after it (tail). The count of candidate k is
-the base count less the heads below k plus the tails below k.
+the base count less the heads below k plus the tails below k, so it covers
+``d0 + k + 1 .. d0 + k + 1023``. The count is read at the winner's index,
+which makes the span ``d^ + 1 .. d^ + 1023``, the training symbol of the
+winner less its first sample. Clips before the burst or in its cyclic
+prefix do not count. The unit test checks the counts against a reference
+that sums the clip flags over exactly this span.
+
+The masks are formed in three register stages once the clip counts are
+known. ``R_ref`` is also the largest ``R`` of the burst mask, because the
+antenna that sets it is never dead, so ``fft_exp`` follows the burst mask
+without a second maximum.
 
 9.5.6 Word widths
 ~~~~~~~~~~~~~~~~~
@@ -1424,13 +1451,54 @@ and cannot overflow.
    * - ``sum conj(P1) P2``
      - 85 signed
      - 8 x 2^78 < 2^81
+   * - Window sums of ``num`` and ``den``
+     - 89 and 88 unsigned
+     - 64 terms
+   * - ``CONTRAST x sum num``
+     - 93 unsigned
+     - 15 x 2^88.2
 
 Multiplies wider than 16 x 16 go through ``pcn_fine_mult``, which splits
 each operand into two (41 bits) or four (84 bits) chunks of at most 21 bits,
 registers the partial products, then the row sums, then the total
 (latency 3).
 
-9.5.7 Cycle budget
+9.5.7 Contrast test
+~~~~~~~~~~~~~~~~~~~
+
+``pcn_fine_contrast`` adds ``num`` and ``den`` of every candidate as they
+leave the metric stages. Each sum is split into a 44-bit low part and a
+high part that takes the low carry one cycle later. Once the winner is
+known the unit forms ``CONTRAST x sum num`` by shift and add, one bit of
+``CONTRAST`` per cycle, reduces the two sums to the multiplier width and
+passes them through the cross multipliers of the arg max with the winner's
+``num`` and ``den``:
+
+.. code-block:: text
+
+   left  = num(d^) x floor(sum den / 2^sd)                x 2^(sd + 2)
+   right = den(d^) x ceil(CONTRAST x sum num / 2^sn)      x 2^sn
+   pass when left >= right
+
+``sd`` is the smallest shift that leaves ``sum den`` in 84 bits and ``sn``
+the smallest that leaves ``CONTRAST x sum num`` in 83 bits, so the rounded
+value still fits 84 bits. The shifts are restored on the 168-bit products
+before the comparison. When bits are dropped, each reduced operand keeps
+at least 82 significant bits. The rounding therefore only makes the test
+harder, by a relative amount below 2^-81, and the comparison is exact when
+no set bit is dropped. ``CONTRAST = 0`` makes ``right`` zero, so the test
+passes.
+
+Because ``sum num / sum den`` is a weighted mean of M over the window, the
+ratio ``M(d^) / (sum num / sum den)`` cannot exceed ``sum den / den(d^)``,
+which is about ``SEARCH_WIN`` for a burst of even power. With ``SEARCH_WIN
+= 2`` the default ``CONTRAST`` of 2.0 therefore rejects nearly every
+burst.
+
+The test takes 13 cycles from the end of the fold and runs while P2 is
+read, so it adds no cycle to the search.
+
+9.5.8 Cycle budget
 ~~~~~~~~~~~~~~~~~~
 
 The table gives the phases of a search with ``SEARCH_WIN = 64`` when every
@@ -1460,20 +1528,21 @@ count from the accepted request.
    * - Drain, unload, arg max pipeline and fold
      - 3,253
      - 70
-   * - P2 reads and sums (128 pairs on four ports)
+   * - P2 reads and sums (128 pairs on four ports), and meanwhile the
+       antenna masks (done at 3,259) and the contrast test (done at 3,266)
      - 3,522
      - 269
    * - Products, normalization, CORDIC, response
      - 3,559
      - 37
 
-The worst figure over every test case is 3,561 cycles, against the limit of
-3,650. With ``SEARCH_WIN <= 32`` one pass is left out and the search takes
+The worst figure over every test case of ``make unit-fine`` is 3,561
+cycles, against the limit of 3,650, and the test fails above 3,561. With ``SEARCH_WIN <= 32`` one pass is left out and the search takes
 about 2,540 cycles. The response latency adds to the first window load and
 to P2 only. The unit test gives 3,551 cycles at a latency of 1 and 3,612 at
 27.
 
-9.5.8 Abort and idle
+9.5.9 Abort and idle
 ~~~~~~~~~~~~~~~~~~~~
 
 ``abort_i`` returns the engine to idle in the next cycle, drops the request

@@ -9,7 +9,9 @@ module pcn_fine_argmax #(
     localparam int DeltaWidth  = 38,
     localparam int IndexWidth  = 6,
     localparam int NumWidth    = 2 * AccWidth + 1,
-    localparam int DenWidth    = 2 * EnergyWidth + 2
+    localparam int DenWidth    = 2 * EnergyWidth + 2,
+    localparam int CrossWidth  = 84,
+    localparam int ProdWidth   = 2 * CrossWidth
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -31,7 +33,18 @@ module pcn_fine_argmax #(
     output logic signed [    NumAnt-1:0][   AccWidth-1:0] win_p1_im_o,
     output logic        [    NumAnt-1:0][EnergyWidth-1:0] win_r_o,
     output logic        [  NumWidth-1:0]                  win_num_o,
-    output logic        [  DenWidth-1:0]                  win_den_o
+    output logic        [  DenWidth-1:0]                  win_den_o,
+    // numerator and denominator of every candidate
+    output logic                                          metric_valid_o,
+    output logic        [  NumWidth-1:0]                  metric_num_o,
+    output logic        [  DenWidth-1:0]                  metric_den_o,
+    // contrast products of the winner once the fold is done
+    input  logic                                          contrast_issue_i,
+    input  logic        [CrossWidth-1:0]                  contrast_num_i,
+    input  logic        [CrossWidth-1:0]                  contrast_den_i,
+    output logic                                          contrast_valid_o,
+    output logic        [ ProdWidth-1:0]                  contrast_lhs_o,
+    output logic        [ ProdWidth-1:0]                  contrast_rhs_o
 );
 
   import pcn_pkg::*;
@@ -42,8 +55,6 @@ module pcn_fine_argmax #(
   localparam int Slots = CmpStages + 1;
   localparam int SlotWidth = $clog2(Slots);
   localparam int WaitWidth = $clog2(CmpStages + 1);
-  localparam int CrossWidth = 84;
-  localparam int ProdWidth = 2 * CrossWidth;
   // Registered inputs, energy sum, squares, per-antenna sums, totals
   localparam int MetricStages = 3 + MultLatency;
 
@@ -143,6 +154,7 @@ module pcn_fine_argmax #(
   logic [  NumAnt-1:0][DenWidth-1:0] den_part_q;
   logic [NumWidth-1:0]               num_q;
   logic [DenWidth-1:0]               den_q;
+  logic                              den_zero_q;
 
   always_ff @(posedge clk_i) begin
     for (int ant = 0; ant < NumAnt; ant++) begin
@@ -158,7 +170,12 @@ module pcn_fine_argmax #(
     num_q <= num_part_q[0] + num_part_q[1] + num_part_q[2] + num_part_q[3];
     den = den_part_q[0] + den_part_q[1] + den_part_q[2] + den_part_q[3];
     den_q <= (den == '0) ? DenWidth'(1) : den;
+    den_zero_q <= den == '0;
   end
+
+  assign metric_valid_o = metric_valid_q[MetricStages];
+  assign metric_num_o   = num_q;
+  assign metric_den_o   = den_zero_q ? '0 : den_q;
 
   // ---------------------------------------------------------------------------
   // Payload delay
@@ -223,6 +240,10 @@ module pcn_fine_argmax #(
       cmp_cand  = merge_best;
       cmp_slot  = '0;
     end
+    if (contrast_issue_i) begin
+      cmp_cand.num = best_q[0].num;
+      cmp_cand.den = best_q[0].den;
+    end
   end
 
   // Slot reads decode the existing bests only
@@ -246,6 +267,7 @@ module pcn_fine_argmax #(
   // Compare pipeline
   logic  [ CmpStages-1:0] cmp_valid_q;
   logic  [ CmpStages-1:0] cmp_fresh_q;
+  logic  [ CmpStages-1:0] cmp_contrast_q;
   logic  [ SlotWidth-1:0] cmp_slot_q       [CmpStages];
   best_t                  cmp_cand_q       [CmpStages];
   logic  [CrossWidth-1:0] best_num_q;
@@ -257,20 +279,24 @@ module pcn_fine_argmax #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmp_valid_q <= '0;
-      cmp_fresh_q <= '0;
+      cmp_valid_q    <= '0;
+      cmp_fresh_q    <= '0;
+      cmp_contrast_q <= '0;
     end else if (clear_i) begin
-      cmp_valid_q <= '0;
-      cmp_fresh_q <= '0;
+      cmp_valid_q    <= '0;
+      cmp_fresh_q    <= '0;
+      cmp_contrast_q <= '0;
     end else begin
-      cmp_valid_q <= {cmp_valid_q[CmpStages-2:0], cmp_valid};
-      cmp_fresh_q <= {cmp_fresh_q[CmpStages-2:0], !cmp_slot_valid};
+      cmp_valid_q    <= {cmp_valid_q[CmpStages-2:0], cmp_valid};
+      cmp_fresh_q    <= {cmp_fresh_q[CmpStages-2:0], !cmp_slot_valid};
+      cmp_contrast_q <= {cmp_contrast_q[CmpStages-2:0], contrast_issue_i};
     end
   end
 
+  // The contrast operands take the place of a best for one pass
   always_ff @(posedge clk_i) begin
-    best_num_q    <= CrossWidth'(cmp_slot_num);
-    best_den_q    <= CrossWidth'(cmp_slot_den);
+    best_num_q    <= contrast_issue_i ? contrast_num_i : CrossWidth'(cmp_slot_num);
+    best_den_q    <= contrast_issue_i ? contrast_den_i : CrossWidth'(cmp_slot_den);
     cmp_slot_q[0] <= cmp_slot;
     cmp_cand_q[0] <= cmp_cand;
     for (int stage = 1; stage < CmpStages; stage++) begin
@@ -394,15 +420,19 @@ module pcn_fine_argmax #(
     end
   end
 
-  assign done_o      = (merge_state_q == MergeDone) && (merge_wait_q == '0) && !(|cmp_valid_q);
-  assign idle_o      = !(|metric_valid_q) && !(|cmp_valid_q) && !cand_valid_i;
+  assign done_o           = (merge_state_q == MergeDone) && (merge_wait_q == '0) && !(|cmp_valid_q);
+  assign idle_o           = !(|metric_valid_q) && !(|cmp_valid_q) && !cand_valid_i;
 
-  assign win_index_o = best_q[0].payload.index;
-  assign win_p1_re_o = best_q[0].payload.p1_re;
-  assign win_p1_im_o = best_q[0].payload.p1_im;
-  assign win_r_o     = best_q[0].payload.r;
-  assign win_num_o   = best_q[0].num;
-  assign win_den_o   = best_q[0].den;
+  assign win_index_o      = best_q[0].payload.index;
+  assign win_p1_re_o      = best_q[0].payload.p1_re;
+  assign win_p1_im_o      = best_q[0].payload.p1_im;
+  assign win_r_o          = best_q[0].payload.r;
+  assign win_num_o        = best_q[0].num;
+  assign win_den_o        = best_q[0].den;
+
+  assign contrast_valid_o = cmp_contrast_q[CmpStages-1];
+  assign contrast_lhs_o   = cand_side;
+  assign contrast_rhs_o   = best_side;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -416,6 +446,10 @@ module pcn_fine_argmax #(
   no_candidate_in_merge_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
     merge_state_q != MergeIdle |-> !cand_valid_i);
+
+  contrast_after_fold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    contrast_issue_i |-> done_o && !cand_valid_i && !(|cmp_contrast_q));
 
   slot_zero_filled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) done_o |-> best_valid_q[0]);

@@ -8,22 +8,28 @@ module pcn_fine_result #(
     localparam int NumWidth    = 83,
     localparam int DenWidth    = 82,
     localparam int PowerWidth  = pcn_pkg::PowerWidth,
-    localparam int ExpWidth    = pcn_pkg::ExpWidth
+    localparam int ExpWidth    = pcn_pkg::ExpWidth,
+    localparam int ClipWidth   = pcn_pkg::ClipWidth
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 abort_i,
-    input  logic                                 start_i,
-    input  logic [  NumAnt-1:0]                  ant_mask_i,
-    input  logic [         3:0]                  dead_shift_i,
-    input  logic [NumWidth-1:0]                  num_i,
-    input  logic [DenWidth-1:0]                  den_i,
-    input  logic [  NumAnt-1:0][EnergyWidth-1:0] r_i,
-    output logic                                 done_o,
-    output logic [        15:0]                  metric_peak_o,
-    output logic [  NumAnt-1:0][ PowerWidth-1:0] power_o,
-    output logic [  NumAnt-1:0]                  dead_mask_o,
-    output logic [ExpWidth-1:0]                  fft_exp_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  abort_i,
+    input  logic                                  start_i,
+    input  logic [   NumAnt-1:0]                  ant_mask_i,
+    input  logic [          3:0]                  dead_shift_i,
+    input  logic [ NumWidth-1:0]                  num_i,
+    input  logic [ DenWidth-1:0]                  den_i,
+    input  logic [   NumAnt-1:0][EnergyWidth-1:0] r_i,
+    // clip counts at the winner, after start_i
+    input  logic                                  clip_valid_i,
+    input  logic [   NumAnt-1:0][  ClipWidth-1:0] clip_count_i,
+    input  logic [ClipWidth-1:0]                  sat_limit_i,
+    output logic                                  done_o,
+    output logic [         15:0]                  metric_peak_o,
+    output logic [   NumAnt-1:0][ PowerWidth-1:0] power_o,
+    output logic [   NumAnt-1:0]                  dead_mask_o,
+    output logic [   NumAnt-1:0]                  sat_mask_o,
+    output logic [ ExpWidth-1:0]                  fft_exp_o
 );
 
   localparam int QuotientBits = 16;
@@ -98,11 +104,17 @@ module pcn_fine_result #(
   end
 
   // ---------------------------------------------------------------------------
-  // Energies
+  // Energies and antenna masks
   // ---------------------------------------------------------------------------
+  // Saturation comes first, because only antennas that are not saturated
+  // set the reference of the dead test. That reference is also the largest
+  // energy of the burst mask, since its own antenna is never dead.
   logic [     NumAnt-1:0][EnergyWidth-1:0] r_q;
-  logic [EnergyWidth-1:0]                  max_r_q;
-  logic                                    energy_valid_q;
+  logic                                    sat_valid_q;
+  logic [     NumAnt-1:0]                  sat_q;
+  logic                                    reference_valid_q;
+  logic [EnergyWidth-1:0]                  reference_q;
+  logic                                    masks_done_q;
   logic [     NumAnt-1:0]                  dead_q;
   logic [     NumAnt-1:0][ PowerWidth-1:0] power_q;
   logic [   ExpWidth-1:0]                  fft_exp_q;
@@ -118,52 +130,94 @@ module pcn_fine_result #(
     return position;
   endfunction
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_valid_q       <= 1'b0;
+      reference_valid_q <= 1'b0;
+      masks_done_q      <= 1'b0;
+    end else if (abort_i || start_i) begin
+      sat_valid_q       <= 1'b0;
+      reference_valid_q <= 1'b0;
+      masks_done_q      <= 1'b0;
+    end else begin
+      sat_valid_q       <= clip_valid_i;
+      reference_valid_q <= sat_valid_q;
+      if (reference_valid_q) begin
+        masks_done_q <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    logic [EnergyWidth-1:0] max_r;
     if (start_i) begin
-      max_r = '0;
       for (int ant = 0; ant < NumAnt; ant++) begin
         r_q[ant] <= ant_mask_i[ant] ? r_i[ant] : '0;
-        if (ant_mask_i[ant] && r_i[ant] > max_r) begin
-          max_r = r_i[ant];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (clip_valid_i) begin
+      for (int ant = 0; ant < NumAnt; ant++) begin
+        sat_q[ant] <= ant_mask_i[ant] && (clip_count_i[ant] > sat_limit_i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [EnergyWidth-1:0] reference;
+    if (sat_valid_q) begin
+      reference = '0;
+      for (int ant = 0; ant < NumAnt; ant++) begin
+        if (!sat_q[ant] && r_q[ant] > reference) begin
+          reference = r_q[ant];
         end
       end
-      max_r_q <= max_r;
+      reference_q <= reference;
     end
   end
 
   always_ff @(posedge clk_i) begin
     logic [BitWidth-1:0] position;
-    for (int ant = 0; ant < NumAnt; ant++) begin
-      dead_q[ant] <= ant_mask_i[ant]
-          && ((ShiftedWidth'(r_q[ant]) << dead_shift_i) < ShiftedWidth'(max_r_q));
-      power_q[ant] <= (r_q[ant] >> PowerShift) > EnergyWidth'(16'hFFFF) ? 16'hFFFF
-          : PowerWidth'(r_q[ant] >> PowerShift);
-    end
-    position = top_bit(max_r_q);
-    if (max_r_q == '0 || position <= BitWidth'(ExpLowBit)) begin
-      fft_exp_q <= '0;
-    end else if (((position - BitWidth'(ExpOffset)) >> 1) > BitWidth'(ExpMax)) begin
-      fft_exp_q <= ExpWidth'(ExpMax);
-    end else begin
-      fft_exp_q <= ExpWidth'((position - BitWidth'(ExpOffset)) >> 1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      energy_valid_q <= 1'b0;
-    end else if (abort_i || start_i) begin
-      energy_valid_q <= 1'b0;
-    end else begin
-      energy_valid_q <= div_state_q != DivIdle;
+    if (reference_valid_q) begin
+      for (int ant = 0; ant < NumAnt; ant++) begin
+        dead_q[ant] <= ant_mask_i[ant]
+            && ((ShiftedWidth'(r_q[ant]) << dead_shift_i) < ShiftedWidth'(reference_q));
+        power_q[ant] <= (r_q[ant] >> PowerShift) > EnergyWidth'(16'hFFFF) ? 16'hFFFF
+            : PowerWidth'(r_q[ant] >> PowerShift);
+      end
+      position = top_bit(reference_q);
+      if (reference_q == '0 || position <= BitWidth'(ExpLowBit)) begin
+        fft_exp_q <= '0;
+      end else if (((position - BitWidth'(ExpOffset)) >> 1) > BitWidth'(ExpMax)) begin
+        fft_exp_q <= ExpWidth'(ExpMax);
+      end else begin
+        fft_exp_q <= ExpWidth'((position - BitWidth'(ExpOffset)) >> 1);
+      end
     end
   end
 
-  assign done_o        = (div_state_q == DivDone) && energy_valid_q && !start_i;
+  assign done_o        = (div_state_q == DivDone) && masks_done_q && !start_i;
   assign metric_peak_o = quotient_q;
   assign power_o       = power_q;
   assign dead_mask_o   = dead_q;
+  assign sat_mask_o    = sat_q;
   assign fft_exp_o     = fft_exp_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+  // The reset is sampled by the assertions' disable clauses only.
+  clips_after_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clip_valid_i |-> div_state_q != DivIdle && !start_i);
+
+  one_clip_result_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clip_valid_i |-> !masks_done_q && !sat_valid_q && !reference_valid_q);
+  // verilator lint_on SYNCASYNCNET
+`endif
 
 endmodule

@@ -37,6 +37,8 @@ module pcn_fine_sync #(
   localparam int IndexWidth = 6;
   localparam int NumWidth = 2 * AccWidth + 1;
   localparam int DenWidth = 2 * EnergyWidth + 2;
+  localparam int CrossWidth = 84;
+  localparam int ProdWidth = 2 * CrossWidth;
   localparam int StepWidth = 9;
   localparam int LaneWidth = $clog2(NumLanes);
   localparam int ClipSettleCycles = 3;
@@ -76,6 +78,7 @@ module pcn_fine_sync #(
   logic   [         15:0] fine_thresh_q;
   logic   [          3:0] dead_shift_q;
   logic   [ClipWidth-1:0] sat_limit_q;
+  logic   [          3:0] contrast_q;
   logic                   two_passes_q;
 
   logic                   req_fire;
@@ -92,6 +95,7 @@ module pcn_fine_sync #(
       fine_thresh_q <= req_i.fine_thresh;
       dead_shift_q  <= req_i.dead_shift;
       sat_limit_q   <= req_i.sat_clip_limit;
+      contrast_q    <= req_i.contrast;
       two_passes_q  <= req_i.search_win > 7'(NumLanes);
     end
   end
@@ -385,27 +389,45 @@ module pcn_fine_sync #(
   logic        [    NumAnt-1:0][EnergyWidth-1:0] win_r;
   logic        [  NumWidth-1:0]                  win_num;
   logic        [  DenWidth-1:0]                  win_den;
+  logic                                          metric_valid;
+  logic        [  NumWidth-1:0]                  metric_num;
+  logic        [  DenWidth-1:0]                  metric_den;
+  logic                                          contrast_issue;
+  logic        [CrossWidth-1:0]                  contrast_num;
+  logic        [CrossWidth-1:0]                  contrast_den;
+  logic                                          contrast_valid;
+  logic        [ ProdWidth-1:0]                  contrast_lhs;
+  logic        [ ProdWidth-1:0]                  contrast_rhs;
 
   pcn_fine_argmax u_argmax (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (stream_clear),
-      .ant_mask_i  (ant_mask_q),
-      .cand_valid_i(unload),
-      .cand_index_i({second_pass, unload_index}),
-      .p1_re_i     (lane_p1_re),
-      .p1_im_i     (lane_p1_im),
-      .r_base_i    (lane_r_base),
-      .r_delta_i   (lane_r_delta),
-      .merge_i     (merge),
-      .idle_o      (argmax_idle),
-      .done_o      (argmax_done),
-      .win_index_o (win_index),
-      .win_p1_re_o (win_p1_re),
-      .win_p1_im_o (win_p1_im),
-      .win_r_o     (win_r),
-      .win_num_o   (win_num),
-      .win_den_o   (win_den)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (stream_clear),
+      .ant_mask_i      (ant_mask_q),
+      .cand_valid_i    (unload),
+      .cand_index_i    ({second_pass, unload_index}),
+      .p1_re_i         (lane_p1_re),
+      .p1_im_i         (lane_p1_im),
+      .r_base_i        (lane_r_base),
+      .r_delta_i       (lane_r_delta),
+      .merge_i         (merge),
+      .idle_o          (argmax_idle),
+      .done_o          (argmax_done),
+      .win_index_o     (win_index),
+      .win_p1_re_o     (win_p1_re),
+      .win_p1_im_o     (win_p1_im),
+      .win_r_o         (win_r),
+      .win_num_o       (win_num),
+      .win_den_o       (win_den),
+      .metric_valid_o  (metric_valid),
+      .metric_num_o    (metric_num),
+      .metric_den_o    (metric_den),
+      .contrast_issue_i(contrast_issue),
+      .contrast_num_i  (contrast_num),
+      .contrast_den_i  (contrast_den),
+      .contrast_valid_o(contrast_valid),
+      .contrast_lhs_o  (contrast_lhs),
+      .contrast_rhs_o  (contrast_rhs)
   );
 
   // ---------------------------------------------------------------------------
@@ -575,6 +597,31 @@ module pcn_fine_sync #(
       && (clip_settle_q == 2'(ClipSettleCycles)) && !abort_i;
 
   // ---------------------------------------------------------------------------
+  // Peak contrast
+  // ---------------------------------------------------------------------------
+  logic contrast_done;
+  logic contrast_pass;
+
+  pcn_fine_contrast u_contrast (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (stream_clear),
+      .contrast_i     (contrast_q),
+      .metric_valid_i (metric_valid),
+      .metric_num_i   (metric_num),
+      .metric_den_i   (metric_den),
+      .start_i        (result_start),
+      .issue_o        (contrast_issue),
+      .operand_num_o  (contrast_num),
+      .operand_den_o  (contrast_den),
+      .product_valid_i(contrast_valid),
+      .product_lhs_i  (contrast_lhs),
+      .product_rhs_i  (contrast_rhs),
+      .done_o         (contrast_done),
+      .pass_o         (contrast_pass)
+  );
+
+  // ---------------------------------------------------------------------------
   // Clip counts
   // ---------------------------------------------------------------------------
   pcn_fine_clip u_clip (
@@ -613,6 +660,7 @@ module pcn_fine_sync #(
   logic [        15:0]                 metric_peak;
   logic [  NumAnt-1:0][PowerWidth-1:0] power;
   logic [  NumAnt-1:0]                 dead_mask;
+  logic [  NumAnt-1:0]                 sat_mask;
   logic [ExpWidth-1:0]                 fft_exp;
 
   pcn_fine_result u_result (
@@ -625,10 +673,14 @@ module pcn_fine_sync #(
       .num_i        (win_num),
       .den_i        (win_den),
       .r_i          (win_r),
+      .clip_valid_i (clip_count_valid),
+      .clip_count_i (clip_count),
+      .sat_limit_i  (sat_limit_q),
       .done_o       (result_done),
       .metric_peak_o(metric_peak),
       .power_o      (power),
       .dead_mask_o  (dead_mask),
+      .sat_mask_o   (sat_mask),
       .fft_exp_o    (fft_exp)
   );
 
@@ -636,7 +688,7 @@ module pcn_fine_sync #(
   // Response
   // ---------------------------------------------------------------------------
   assign respond = (state_q == StateFinish) && eps_ready_q && result_done && clip_ready_q
-      && !abort_i;
+      && contrast_done && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -648,16 +700,16 @@ module pcn_fine_sync #(
 
   always_ff @(posedge clk_i) begin
     if (respond) begin
-      rsp_o.pass         <= metric_peak >= fine_thresh_q;
+      rsp_o.pass         <= (metric_peak >= fine_thresh_q) && contrast_pass;
       rsp_o.timing_index <= winner_q;
       rsp_o.eps_frac     <= eps_q;
       rsp_o.metric_peak  <= metric_peak;
       rsp_o.power        <= power;
       rsp_o.dead_mask    <= dead_mask;
+      rsp_o.sat_mask     <= sat_mask;
       rsp_o.fft_exp      <= fft_exp;
       for (int ant = 0; ant < NumAnt; ant++) begin
         rsp_o.clip_count[ant] <= ant_mask_q[ant] ? clip_count_q[ant] : '0;
-        rsp_o.sat_mask[ant]   <= ant_mask_q[ant] && (clip_count_q[ant] > sat_limit_q);
       end
     end
   end

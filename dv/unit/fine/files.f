@@ -10,6 +10,7 @@ rtl/acq/pcn_fine_stream.sv
 rtl/acq/pcn_fine_ports.sv
 rtl/acq/pcn_fine_lanes.sv
 rtl/acq/pcn_fine_argmax.sv
+rtl/acq/pcn_fine_contrast.sv
 rtl/acq/pcn_fine_clip.sv
 rtl/acq/pcn_fine_angle.sv
 rtl/acq/pcn_fine_result.sv

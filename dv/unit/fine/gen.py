@@ -21,6 +21,10 @@ WRAP = 1 << 32
 RAW_MAX = 2047
 RAW_MIN = -2048
 MARGIN = 24
+TONE_FREQ = 0.0917
+# Reduced widths of the contrast comparison (architecture specification, 9.5.7)
+CONTRAST_DEN_BITS = 84
+CONTRAST_NUM_BITS = 83
 
 
 # -----------------------------------------------------------------------------
@@ -72,6 +76,10 @@ def burst_samples(rng, case, length, start):
         k = np.arange(length)
         phase0 = 2 * np.pi * rng.random()
         rx = rx * np.exp(1j * (2 * np.pi * case["eps"] * k / N + phase0))
+        if "tone" in case:
+            level = scale * np.sqrt(np.mean(np.abs(train) ** 2)) * 10 ** (case["tone"] / 20)
+            tone_phase = 2 * np.pi * (0.29 + 0.37 * ant)
+            rx += level * np.exp(1j * (2 * np.pi * TONE_FREQ * k + tone_phase))
         rx += np.sqrt(noise_power / 2) * (rng.standard_normal(length)
                                           + 1j * rng.standard_normal(length))
         signal[ant] = rx
@@ -89,6 +97,24 @@ def quantize(signal):
 # -----------------------------------------------------------------------------
 # Exact reference
 # -----------------------------------------------------------------------------
+def contrast_test(case, num, den, sum_num, sum_den):
+    """Interface specification 3.6, with the rounding band of the reduced compare."""
+    contrast = case["contrast"]
+    left = 4 * num * sum_den
+    right = contrast * den * sum_num
+    passed = contrast == 0 or left >= right
+    # Inside the band the reduced operands may reject a pass. Only an exact
+    # tie that loses no bit in the reduction is allowed there.
+    den_drop = max(0, sum_den.bit_length() - CONTRAST_DEN_BITS)
+    num_drop = max(0, (contrast * sum_num).bit_length() - CONTRAST_NUM_BITS)
+    lossless = (sum_den % (1 << den_drop) == 0
+                and (contrast * sum_num) % (1 << num_drop) == 0)
+    if contrast != 0 and right > 0 and passed and (left - right) * (1 << 78) < right:
+        assert left == right and lossless, f"{case['name']}: contrast inside the rounding band"
+    ratio = 4 * num * sum_den / (den * sum_num) if den * sum_num > 0 else float("inf")
+    return int(passed), ratio
+
+
 def expected(case, re, im, clip, base):
     win = case["win"]
     mask = case["mask"]
@@ -112,13 +138,18 @@ def expected(case, re, im, clip, base):
         den = sum(r[a] ** 2 for a in range(NUM_ANT) if mask >> a & 1)
         results.append((num, den, p1, r))
 
+    # a zero denominator counts as 0 / 1 in the arg max and the threshold
+    def ratio_den(k):
+        return max(1, results[k][1])
+
     best = 0
     for k in range(1, win):
-        if results[k][0] * results[best][1] > results[best][0] * results[k][1]:
+        if results[k][0] * ratio_den(best) > results[best][0] * ratio_den(k):
             best = k
     num, den, p1, r = results[best]
-    assert den > 0
     d = local0 + best
+    sum_num = sum(result[0] for result in results)
+    sum_den = sum(result[1] for result in results)
 
     s_re = 0
     s_im = 0
@@ -134,31 +165,43 @@ def expected(case, re, im, clip, base):
         s_im += pr * qi - pi * qr
     eps = np.arctan2(float(s_im), float(s_re)) / (2 * np.pi) * 65536.0
 
-    metric = min(0xFFFF, (num << 16) // den)
-    passed = int((num << 16) >= case["thresh"] * den)
-    max_r = max([r[a] for a in range(NUM_ANT) if mask >> a & 1], default=0)
-    power = []
-    clips = []
-    dead = 0
+    metric = min(0xFFFF, (num << 16) // max(1, den))
+    metric_passed = (num << 16) >= case["thresh"] * max(1, den)
+    contrast_passed, contrast_ratio = contrast_test(case, num, den, sum_num, sum_den)
+
+    # saturation at the winner, then the dead test against the antennas
+    # that are not saturated, then fft_exp over the burst mask
+    power = [0] * NUM_ANT
+    clips = [0] * NUM_ANT
     sat = 0
     for ant in range(NUM_ANT):
-        if not mask >> ant & 1:
-            power.append(0)
-            clips.append(0)
-            continue
-        power.append(min(r[ant] >> 20, 0xFFFF))
-        count = min(1023, int(np.sum(clip[ant, d + 1: d + 1024])))
-        clips.append(count)
-        if (r[ant] << case["dead_shift"]) < max_r:
+        if mask >> ant & 1:
+            power[ant] = min(r[ant] >> 20, 0xFFFF)
+            clips[ant] = min(1023, int(np.sum(clip[ant, d + 1: d + 1024])))
+            if clips[ant] > case["sat_limit"]:
+                sat |= 1 << ant
+    reference = max([r[a] for a in range(NUM_ANT) if (mask & ~sat) >> a & 1], default=0)
+    dead = 0
+    for ant in range(NUM_ANT):
+        if mask >> ant & 1 and (r[ant] << case["dead_shift"]) < reference:
             dead |= 1 << ant
-        if count > case["sat_limit"]:
-            sat |= 1 << ant
-    top = max_r.bit_length() - 1
-    fft_exp = 0 if max_r == 0 or top <= 22 else min(10, (top - 21) >> 1)
+    burst_mask = mask & ~dead & ~sat
+    if burst_mask == 0:
+        fft_exp = -1
+    else:
+        top = max(r[a] for a in range(NUM_ANT) if burst_mask >> a & 1).bit_length() - 1
+        fft_exp = 0 if top <= 22 else min(10, (top - 21) >> 1)
+
+    # dead mask of the rule without the saturation step, to show a case matters
+    old_reference = max([r[a] for a in range(NUM_ANT) if mask >> a & 1], default=0)
+    old_dead = sum(1 << a for a in range(NUM_ANT)
+                   if mask >> a & 1 and (r[a] << case["dead_shift"]) < old_reference)
+
     timing = (first + best) % WRAP
-    return dict(timing=timing, passed=passed, metric=metric, power=power,
-                clips=clips, dead=dead, sat=sat, fft_exp=fft_exp, eps=eps,
-                best=best)
+    return dict(timing=timing, passed=int(metric_passed and contrast_passed), metric=metric,
+                power=power, clips=clips, dead=dead, sat=sat, fft_exp=fft_exp, eps=eps,
+                best=best, contrast_ratio=contrast_ratio, old_dead=old_dead,
+                metric_passed=int(metric_passed), contrast_passed=contrast_passed)
 
 
 # -----------------------------------------------------------------------------
@@ -207,6 +250,22 @@ def build_cases(rng):
              start=110009, offset=0, dead_shift=0, sat_limit=1023),
         dict(name="all_equal_tie_sat", constant=True, eps=0.0, snr=30, win=64,
              start=110009, offset=0, dead_shift=15, sat_limit=1022),
+        dict(name="all_equal_contrast_4", constant=True, eps=0.0, snr=30, win=64,
+             start=110009, offset=0, dead_shift=0, sat_limit=1023, contrast=4),
+        dict(name="all_equal_contrast_5", constant=True, eps=0.0, snr=30, win=64,
+             start=110009, offset=0, dead_shift=0, sat_limit=1023, contrast=5),
+        dict(name="tone_only", gains=[0, 0, 0, 0], eps=0.0, snr=30, win=64, start=140012,
+             offset=3, burst=False, tone=0.0),
+        dict(name="tone_only_contrast_off", gains=[0, 0, 0, 0], eps=0.0, snr=30, win=64,
+             start=140012, offset=3, burst=False, tone=0.0, contrast=0),
+        dict(name="burst_no_tone", gains=flat, eps=1.3, snr=25, win=64, start=150013,
+             offset=-5),
+        dict(name="burst_tone_m10db", gains=flat, eps=1.3, snr=25, win=64, start=150013,
+             offset=-5, tone=-10.0),
+        dict(name="burst_tone_equal", gains=rayleigh(rng), eps=-0.8, snr=25, win=64,
+             start=160014, offset=6, tone=3.0),
+        dict(name="clip_in_training", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
+             start=170015, offset=2),
         dict(name="abort_early", gains=rayleigh(rng), eps=0.7, snr=30, win=64, start=120010,
              offset=0, abort=600),
         dict(name="after_abort", gains=rayleigh(rng), eps=0.7, snr=30, win=64, start=120010,
@@ -232,6 +291,7 @@ def write_case(outdir, index, case, rng, handle):
     case.setdefault("thresh", 0x4000)
     case.setdefault("dead_shift", 4)
     case.setdefault("sat_limit", 16)
+    case.setdefault("contrast", 8)
     true_start = case["start"] % WRAP
     case["centre"] = (true_start + case["offset"]) % WRAP
     first = (case["centre"] - win // 2) % WRAP
@@ -272,7 +332,7 @@ def write_case(outdir, index, case, rng, handle):
         written = length
     fields = [
         index, case["centre"], win, case["mask"], case["thresh"], case["dead_shift"],
-        case["sat_limit"], base, length, written, case.get("abort", 0),
+        case["sat_limit"], case["contrast"], base, length, written, case.get("abort", 0),
         result["timing"], result["passed"], result["metric"], *result["power"],
         *result["clips"], result["dead"], result["sat"], result["fft_exp"],
     ]
@@ -281,43 +341,75 @@ def write_case(outdir, index, case, rng, handle):
     return result
 
 
+def check_meaning(results, cases):
+    """Each special case must show what it was built for."""
+    by_name = {case["name"]: result for case, result in zip(cases, results)}
+    starts = {case["name"]: case["start"] % WRAP for case in cases}
+    tone = by_name["tone_only"]
+    assert tone["metric_passed"] and not tone["contrast_passed"] and not tone["passed"]
+    assert by_name["tone_only_contrast_off"]["passed"]
+    clean = by_name["burst_no_tone"]
+    toned = by_name["burst_tone_m10db"]
+    assert clean["passed"] and toned["passed"]
+    assert clean["timing"] == toned["timing"] == starts["burst_no_tone"]
+    assert not by_name["noise_only"]["passed"]
+    assert by_name["all_equal_contrast_4"]["passed"]
+    assert not by_name["all_equal_contrast_5"]["passed"]
+    assert by_name["contrast_at_ratio"]["passed"]
+    assert not by_name["contrast_above_ratio"]["passed"]
+    clipped = by_name["clip_in_training"]
+    assert clipped["sat"] == 0b1000 and clipped["dead"] == 0 and clipped["old_dead"] != 0
+    assert clipped["passed"] and clipped["timing"] == starts["clip_in_training"]
+    assert by_name["all_equal_tie_sat"]["fft_exp"] == -1
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(1729)
     cases = build_cases(rng)
 
-    # threshold and clip limit boundaries on the data of earlier cases
-    cases.insert(1, dict(cases[0], name="thresh_at_metric"))
-    cases.insert(2, dict(cases[0], name="thresh_above_metric"))
+    # threshold, clip limit and contrast boundaries on the data of earlier cases
+    cases.insert(1, dict(cases[0], name="thresh_at_metric", data_of=cases[0]["name"]))
+    cases.insert(2, dict(cases[0], name="thresh_above_metric", data_of=cases[0]["name"]))
     clipped = next(i for i, c in enumerate(cases) if c["name"] == "dead_and_clipped")
-    cases.insert(clipped + 1, dict(cases[clipped], name="sat_at_limit"))
+    cases.insert(clipped + 1, dict(cases[clipped], name="sat_at_limit", data_of="dead_and_clipped"))
+    toned = next(i for i, c in enumerate(cases) if c["name"] == "burst_tone_equal")
+    cases.insert(toned + 1, dict(cases[toned], name="contrast_at_ratio",
+                                 data_of="burst_tone_equal"))
+    cases.insert(toned + 2, dict(cases[toned], name="contrast_above_ratio",
+                                 data_of="burst_tone_equal"))
+    for case, source in (("tone_only_contrast_off", "tone_only"),
+                         ("burst_tone_m10db", "burst_no_tone")):
+        next(c for c in cases if c["name"] == case)["data_of"] = source
 
+    seeds = {}
+    by_name = {}
+    results = []
     with open(os.path.join(outdir, "cases.txt"), "w") as handle:
         handle.write(f"{len(cases)}\n")
-        first_metric = None
-        clip_counts = None
         for index, case in enumerate(cases):
-            seed = 1000 + index
-            if case["name"] in ("thresh_at_metric", "thresh_above_metric"):
-                seed = 1000
-            if case["name"] == "sat_at_limit":
-                seed = 1000 + index - 1
+            seed = seeds.get(case.get("data_of"), 1000 + index)
+            seeds[case["name"]] = seed
             case_rng = np.random.default_rng(seed)
             if case["name"] == "thresh_at_metric":
-                case["thresh"] = first_metric
+                case["thresh"] = by_name[case["data_of"]]["metric"]
             if case["name"] == "thresh_above_metric":
-                case["thresh"] = min(0xFFFF, first_metric + 1)
+                case["thresh"] = min(0xFFFF, by_name[case["data_of"]]["metric"] + 1)
             if case["name"] == "sat_at_limit":
-                case["sat_limit"] = clip_counts[1]
+                case["sat_limit"] = by_name[case["data_of"]]["clips"][1]
+            if case["name"] in ("contrast_at_ratio", "contrast_above_ratio"):
+                ratio = by_name[case["data_of"]]["contrast_ratio"]
+                assert 1 <= ratio < 15 and ratio != int(ratio), ratio
+                case["contrast"] = int(ratio) + (case["name"] == "contrast_above_ratio")
             result = write_case(outdir, index, case, case_rng, handle)
-            if index == 0:
-                first_metric = result["metric"]
-            if case["name"] == "dead_and_clipped":
-                clip_counts = result["clips"]
+            by_name[case["name"]] = result
+            results.append(result)
             print(f"{index:2d} {case['name']:24s} win {case['win']:2d} best {result['best']:2d} "
                   f"metric {result['metric']:5d} pass {result['passed']} eps {result['eps']:9.1f} "
-                  f"dead {result['dead']:x} sat {result['sat']:x} exp {result['fft_exp']}")
+                  f"dead {result['dead']:x} sat {result['sat']:x} exp {result['fft_exp']:2d} "
+                  f"contrast {case['contrast']:2d} ratio {result['contrast_ratio']:.3g}")
+    check_meaning(results, cases)
 
 
 if __name__ == "__main__":

@@ -13,6 +13,8 @@ module tb_fine;
   localparam int RspLatency = 7;
   localparam int MaxSamples = 2048;
   localparam int BudgetCycles = 3650;
+  // worst search of the architecture specification, at the default latency
+  localparam int StatedCycles = 3561;
   localparam int SearchTimeout = 40_000;
   localparam int WatchdogCycles = 2_000_000;
   localparam real EpsTolerance = 1.0;
@@ -202,6 +204,7 @@ module tb_fine;
     int    thresh;
     int    dead_shift;
     int    sat_limit;
+    int    contrast;
     int    base;
     int    length;
     int    written;
@@ -261,7 +264,7 @@ module tb_fine;
     for (int case_index = 0; case_index < case_count; case_index++) begin
       if ($fscanf(
               cases_fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               index,
               centre,
               win,
@@ -269,6 +272,7 @@ module tb_fine;
               thresh,
               dead_shift,
               sat_limit,
+              contrast,
               base,
               length,
               written,
@@ -276,7 +280,7 @@ module tb_fine;
               exp_timing,
               exp_pass,
               exp_metric
-          ) != 14) begin
+          ) != 15) begin
         check(1'b0, "short case line");
         break;
       end
@@ -325,6 +329,7 @@ module tb_fine;
       req.fine_thresh    <= 16'(thresh);
       req.dead_shift     <= 4'(dead_shift);
       req.sat_clip_limit <= ClipWidth'(sat_limit);
+      req.contrast       <= 4'(contrast);
       @(posedge clk);
       while (!req_ready) @(posedge clk);
       start_cycle = cycle;
@@ -371,8 +376,11 @@ module tb_fine;
             "%s: dead %b, expected %b", name, rsp.dead_mask, 4'(exp_dead)));
       check(rsp.sat_mask == 4'(exp_sat), $sformatf(
             "%s: saturated %b, expected %b", name, rsp.sat_mask, 4'(exp_sat)));
-      check(rsp.fft_exp == 4'(exp_fft_exp), $sformatf(
-            "%s: fft_exp %0d, expected %0d", name, rsp.fft_exp, exp_fft_exp));
+      // fft_exp is free when no antenna is left in the burst mask
+      if (exp_fft_exp >= 0) begin
+        check(rsp.fft_exp == 4'(exp_fft_exp), $sformatf(
+              "%s: fft_exp %0d, expected %0d", name, rsp.fft_exp, exp_fft_exp));
+      end
       check(eps_error <= EpsTolerance, $sformatf(
             "%s: eps %0d, expected %.2f", name, rsp.eps_frac, exp_eps));
       if (!ramp && win == SearchCandidates) begin
@@ -391,6 +399,10 @@ module tb_fine;
     check(bad_requests == 0, "requests outside the written samples");
     check(!busy, "idle at the end");
     $display("search cycles with SEARCH_WIN = 64 and all samples written: worst %0d", worst_budget);
+    if (rsp_latency == RspLatency) begin
+      check(worst_budget > 0 && worst_budget <= StatedCycles, $sformatf(
+            "worst search %0d cycles, stated %0d", worst_budget, StatedCycles));
+    end
     $display("worst eps error %.3f LSB", worst_eps);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("fine timing test failed");
