@@ -105,11 +105,23 @@ module pcn_track
   // ---------------------------------------------------------------------------
   // Stage 2: products with the pilot one spacing below
   // ---------------------------------------------------------------------------
+  // Outer pilots arrive in ascending frequency from some start, cyclically,
+  // so every pair is adjacent in arrival but the one across the start: the
+  // first outer pilot and its lower neighbour, which arrives later. That
+  // pair takes a second product step in the cycle after its lower pilot,
+  // which is free because pilots come at least four cycles apart.
   logic                             prev_valid_q;
   logic                             prev_outer_q;
   logic                             p2_outer_q;
   pcn_iq_t                          prev_value_q;
   logic signed   [   FreqWidth-1:0] prev_freq_q;
+  logic                             start_seen_q;
+  pcn_iq_t                          start_value_q;
+  logic signed   [   FreqWidth-1:0] start_freq_q;
+  logic                             wrap_hit;
+  logic                             wrap_step_q;
+  logic                             wrap_last_q;
+  pcn_iq_t                          upper_value;
 
   logic                             p2_valid_q;
   logic                             p2_last_q;
@@ -122,37 +134,66 @@ module pcn_track
   logic signed   [ProductWidth-1:0] p2_ri_q;
   pcn_sym_desc_t                    p2_desc_q;
 
+  assign wrap_hit = start_seen_q && !p1_first_q && p1_outer_q &&
+                    (start_freq_q == p1_freq_q + FreqWidth'(PilotSpan));
+
+  // In the wrap step the lower pilot already sits in the previous-pilot
+  // registers, so only the upper operand changes.
+  assign upper_value = wrap_step_q ? start_value_q : p1_value_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_valid_q <= 1'b0;
+      start_seen_q <= 1'b0;
+      wrap_step_q  <= 1'b0;
+      wrap_last_q  <= 1'b0;
       p2_valid_q   <= 1'b0;
       p2_last_q    <= 1'b0;
       p2_first_q   <= 1'b0;
       p2_pair_q    <= 1'b0;
+      p2_outer_q   <= 1'b0;
     end else begin
-      p2_valid_q <= p1_valid_q;
+      p2_valid_q  <= p1_valid_q || wrap_step_q;
+      wrap_step_q <= p1_valid_q && wrap_hit;
+      wrap_last_q <= p1_last_q;
       if (p1_valid_q) begin
-        p2_last_q <= p1_last_q;
+        p2_last_q <= p1_last_q && !wrap_hit;
         p2_first_q <= p1_first_q;
+        p2_outer_q <= p1_outer_q;
         p2_pair_q    <= !p1_first_q && prev_valid_q && p1_outer_q && prev_outer_q
                      && (p1_freq_q == prev_freq_q + FreqWidth'(PilotSpan));
         prev_valid_q <= !p1_last_q;
+        if (p1_first_q) begin
+          start_seen_q <= p1_outer_q;
+        end else if (p1_outer_q && !start_seen_q) begin
+          start_seen_q <= 1'b1;
+        end
+      end else if (wrap_step_q) begin
+        p2_last_q  <= wrap_last_q;
+        p2_first_q <= 1'b0;
+        p2_outer_q <= 1'b0;
+        p2_pair_q  <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (p1_valid_q && p1_outer_q && (p1_first_q || !start_seen_q)) begin
+      start_value_q <= p1_value_q;
+      start_freq_q  <= p1_freq_q;
+    end
     if (p1_valid_q) begin
       prev_value_q <= p1_value_q;
       prev_freq_q  <= p1_freq_q;
       prev_outer_q <= p1_outer_q;
-      p2_outer_q   <= p1_outer_q;
       p2_value_q   <= p1_value_q;
       p2_desc_q    <= p1_desc_q;
-      p2_rr_q      <= ProductWidth'(p1_value_q.re * prev_value_q.re);
-      p2_ii_q      <= ProductWidth'(p1_value_q.im * prev_value_q.im);
-      p2_ir_q      <= ProductWidth'(p1_value_q.im * prev_value_q.re);
-      p2_ri_q      <= ProductWidth'(p1_value_q.re * prev_value_q.im);
+    end
+    if (p1_valid_q || wrap_step_q) begin
+      p2_rr_q <= ProductWidth'(upper_value.re * prev_value_q.re);
+      p2_ii_q <= ProductWidth'(upper_value.im * prev_value_q.im);
+      p2_ir_q <= ProductWidth'(upper_value.im * prev_value_q.re);
+      p2_ri_q <= ProductWidth'(upper_value.re * prev_value_q.im);
     end
   end
 
@@ -468,6 +509,9 @@ module pcn_track
 
   finish_before_next_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> !norm_valid_q && !second_q);
+
+  wrap_step_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wrap_step_q |-> !p1_valid_q);
 `endif
 
 endmodule
