@@ -169,6 +169,8 @@ module pcn_rx_top
   logic                  burst_valid;
   pcn_burst_t            burst;
   logic                  burst_ready;
+  logic                  next_due_valid;
+  logic [TimeWidth-1:0]  next_due;
   logic                  reader_busy;
   logic                  reader_flushing;
   logic                  lost_event;
@@ -377,6 +379,8 @@ module pcn_rx_top
     .burst_valid_i   (burst_valid),
     .burst_i         (burst),
     .burst_ready_o   (burst_ready),
+    .next_due_valid_i(next_due_valid),
+    .next_due_i      (next_due),
     .written_count_i (written_count),
     .cap_req_valid_o (reader_req_valid),
     .cap_req_o       (reader_req),
@@ -569,6 +573,8 @@ module pcn_rx_top
     .burst_valid_o     (burst_valid),
     .burst_o           (burst),
     .burst_ready_i     (burst_ready),
+    .next_due_valid_o  (next_due_valid),
+    .next_due_o        (next_due),
     .reader_busy_i     (reader_busy),
     .reader_flushing_i (reader_flushing),
     .lost_event_i      (lost_event),

@@ -55,6 +55,8 @@ module pcn_sequencer
   output logic                  burst_valid_o,
   output pcn_burst_t            burst_o,
   input  logic                  burst_ready_i,
+  output logic                  next_due_valid_o,
+  output logic [TimeWidth-1:0]  next_due_o,
   input  logic                  reader_busy_i,
   input  logic                  reader_flushing_i,
   input  logic                  lost_event_i,
@@ -89,6 +91,9 @@ module pcn_sequencer
   localparam logic [9:0]           MaxIfoRange   = 10'(FftSize / 2);
   // log2 block power of 22 (2^-3 units) is within 1 dB of a full-scale square
   localparam logic [PowerWidth-1:0] SatPowerLevel = PowerWidth'(176);
+  // A search answers within 3,650 cycles of its request
+  localparam logic [TimeWidth-1:0] SearchSpan    = TimeWidth'((3650 + CyclesPerSample - 1) /
+                                                              CyclesPerSample);
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -160,6 +165,7 @@ module pcn_sequencer
 
   // search bookkeeping
   logic                 request_pending_q;
+  logic [TimeWidth-1:0] search_due_q;
   pcn_detect_t          searching_q;
   logic                 saved_valid_q;
   pcn_detect_t          saved_q;
@@ -335,6 +341,7 @@ module pcn_sequencer
       job_q             <= '0;
       shadow_q          <= '0;
       request_pending_q <= 1'b0;
+      search_due_q      <= '0;
       searching_q       <= '0;
       search_mask_q     <= '0;
       saved_valid_q     <= 1'b0;
@@ -411,6 +418,7 @@ module pcn_sequencer
         S_SEARCH: begin
           if (request_pending_q && search_req_ready_i) begin
             request_pending_q <= 1'b0;
+            search_due_q      <= sample_count_i + SearchSpan;
           end
 
           if (search_rsp_valid_i && !request_pending_q) begin
@@ -508,6 +516,20 @@ module pcn_sequencer
 
   assign burst_valid_o = (state_q == S_HANDOVER);
   assign burst_o       = burst_q;
+
+  // Sample by which the next burst can be handed over, for the reader's
+  // choice between a flush block and waiting for that burst
+  assign next_due_valid_o = (state_q == S_SEARCH) || (state_q == S_HANDOVER);
+
+  always_comb begin
+    if (state_q == S_HANDOVER) begin
+      next_due_o = sample_count_i;
+    end else if (request_pending_q) begin
+      next_due_o = sample_count_i + SearchSpan;
+    end else begin
+      next_due_o = search_due_q;
+    end
+  end
 
   // ===========================================================================
   // Front-end control

@@ -16,6 +16,8 @@ module pcn_reader
     input  logic                         burst_valid_i,
     input  pcn_burst_t                   burst_i,
     output logic                         burst_ready_o,
+    input  logic                         next_due_valid_i,
+    input  logic         [TimeWidth-1:0] next_due_i,
     input  logic         [TimeWidth-1:0] written_count_i,
     output logic                         cap_req_valid_o,
     output cap_req_t                     cap_req_o,
@@ -48,6 +50,7 @@ module pcn_reader
   typedef enum logic [1:0] {
     OUT_IDLE,
     OUT_DATA,
+    OUT_HOLD,
     OUT_FLUSH
   } out_state_e;
 
@@ -64,7 +67,9 @@ module pcn_reader
   logic       burst_take;
   out_state_e out_state_q;
 
-  assign burst_ready_o = (out_state_q == OUT_IDLE);
+  // A burst may also take the place of the flush block that its
+  // predecessor still owes.
+  assign burst_ready_o = (out_state_q == OUT_IDLE) || (out_state_q == OUT_HOLD);
   assign burst_take    = burst_valid_i && burst_ready_o;
 
   always_ff @(posedge clk_i) begin
@@ -223,6 +228,11 @@ module pcn_reader
   logic                 window_done;
   logic                 last_window;
   logic                 flushing;
+  logic [TimeWidth-1:0] flush_by_q;
+  logic [TimeWidth-1:0] due_margin;
+  logic [TimeWidth-1:0] hold_margin;
+  logic                 hold_worth;
+  logic                 hold_over;
 
   assign flushing    = (out_state_q == OUT_FLUSH);
   assign fifo_ready  = (fifo_count_q != '0);
@@ -248,6 +258,26 @@ module pcn_reader
       out_o.desc.kind  = (out_window_q == '0) ? SYM_TRAINING : SYM_DATA;
       out_o.desc.last  = last_window;
       out_o.desc.lost  = window_lost_q || head.lost;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flush hold
+  // ---------------------------------------------------------------------------
+  // The last symbol of a burst with two or more data symbols waits for the
+  // next burst's training symbol to push it out of the FFT, but only while
+  // that burst is due within one block, because the wait delays no LLR that
+  // the latency bound counts. A one-symbol burst never waits: its integer
+  // offset and its only data symbol leave the FFT with the block behind it,
+  // so a wait would cost its own first LLR what it saves the next burst.
+  assign due_margin = flush_by_q - next_due_i;
+  assign hold_margin = written_count_i - flush_by_q;
+  assign hold_worth = next_due_valid_i && !due_margin[TimeWidth-1] && (ctx_q.nsym != NsymWidth'(1));
+  assign hold_over = !hold_margin[TimeWidth-1];
+
+  always_ff @(posedge clk_i) begin
+    if (window_done && !flushing && last_window) begin
+      flush_by_q <= written_count_i + WindowLength;
     end
   end
 
@@ -287,10 +317,16 @@ module pcn_reader
             if (!last_window) begin
               out_window_q <= out_window_q + 1'b1;
             end else begin
-              // A flush pushes the last symbol out at once. Waiting for the
-              // next training symbol instead would hold it for a whole search.
-              out_state_q <= OUT_FLUSH;
+              out_state_q <= OUT_HOLD;
             end
+          end
+        end
+        OUT_HOLD: begin
+          if (burst_take) begin
+            out_state_q  <= OUT_DATA;
+            out_window_q <= '0;
+          end else if (!hold_worth || hold_over) begin
+            out_state_q <= OUT_FLUSH;
           end
         end
         OUT_FLUSH: begin
@@ -303,8 +339,8 @@ module pcn_reader
     end
   end
 
-  assign busy_o     = (out_state_q != OUT_IDLE);
-  assign flushing_o = flushing;
+  assign busy_o     = (out_state_q == OUT_DATA) || flushing;
+  assign flushing_o = flushing || (out_state_q == OUT_HOLD);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -343,6 +379,15 @@ module pcn_reader
 
   flush_completes_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flushing && !window_done |=> flushing);
+
+  hold_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (out_state_q == OUT_HOLD) && hold_over |=> (out_state_q != OUT_HOLD));
+
+  one_symbol_no_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (out_state_q == OUT_HOLD) && (ctx_q.nsym == NsymWidth'(1)) |=> (out_state_q != OUT_HOLD));
+
 `endif
 
 endmodule

@@ -12,17 +12,22 @@ MASK = (1 << 32) - 1
 SYMBOL = 1280
 FIRST_UPDATED = 4
 
-# (nsym, lead, backoff, offer_early, stall_window, stall_cycles, slow_update)
+# Hold modes: how the next burst is presented while this one's last symbol
+# waits (tb_reader.sv, hold_mode_e)
+HOLD_NONE, HOLD_EARLY, HOLD_ARRIVES, HOLD_DUE_LATE, HOLD_FAILS, HOLD_LATE_BURST = range(6)
+
+# (nsym, lead, backoff, hold, stall_window, stall_cycles, slow_update)
 # lead is timing_index minus the written count when the burst is offered.
 PLAN = [
-    (6, -2000, 8, 0, -1, 0, -1),
-    (7, 300, 12, 0, -1, 0, 3),
-    (5, -1500, 8, 1, 1, 30000, -1),
-    (1, 100, 0, 0, -1, 0, -1),
-    (8, -900, 40, 0, -1, 0, 4),
-    (4, -500, 8, 0, 2, 13000, -1),
-    (1, -300, 8, 0, -1, 0, -1),
-    (2, -700, 8, 0, -1, 0, -1),
+    (6, -2000, 8, HOLD_NONE, -1, 0, -1),
+    (7, 300, 12, HOLD_EARLY, -1, 0, 3),
+    (5, -1500, 8, HOLD_DUE_LATE, 1, 30000, -1),
+    (1, 100, 0, HOLD_ARRIVES, -1, 0, -1),
+    (8, -900, 40, HOLD_FAILS, -1, 0, 4),
+    (4, -500, 8, HOLD_ARRIVES, 2, 13000, -1),
+    (3, -700, 8, HOLD_LATE_BURST, -1, 0, -1),
+    (1, -1935, 8, HOLD_EARLY, -1, 0, -1),
+    (2, -700, 8, HOLD_NONE, -1, 0, -1),
 ]
 
 
@@ -48,14 +53,14 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(SEED)
     lines = [str(len(PLAN))]
-    for number, (nsym, lead, backoff, early, stall_window, stall_cycles, slow) in enumerate(PLAN):
+    for number, (nsym, lead, backoff, hold, stall_window, stall_cycles, slow) in enumerate(PLAN):
         tag = (number + 3) % 8
         serial = (number + 14) % 16
         if number == 4:
             eps_frac = -32768
         else:
             eps_frac = int(rng.integers(-32768, 32768))
-        lines.append(f"{tag} {serial} {lead} {backoff} {nsym} {eps_frac} {early} "
+        lines.append(f"{tag} {serial} {lead} {backoff} {nsym} {eps_frac} {hold} "
                      f"{stall_window} {stall_cycles}")
 
         # One update per data symbol, applied three windows later

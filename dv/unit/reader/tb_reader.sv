@@ -7,13 +7,23 @@ module tb_reader;
 
   localparam int WatchdogCycles = 1_000_000;
   localparam int RspLatency = 6;
-  localparam int MaxBursts = 8;
+  localparam int MaxBursts = 10;
   localparam int MaxWindows = 16;
   localparam int WindowTransfers = FftSize * NumAnt;
   localparam int ErrorPrintLimit = 20;
   localparam real Pi = 3.14159265358979323846;
   localparam real AngleTolerance = 1.0e-3;
   localparam real MagnitudeTolerance = 1.0e-3;
+
+  // How the burst after this one is presented while its last symbol waits
+  typedef enum int {
+    HOLD_NONE       = 0,  // no burst due, the next one comes after the flush
+    HOLD_EARLY      = 1,  // offered while the last window is read
+    HOLD_ARRIVES    = 2,  // due in time and offered before the limit
+    HOLD_DUE_LATE   = 3,  // due only after the limit
+    HOLD_FAILS      = 4,  // due in time, then the search fails
+    HOLD_LATE_BURST = 5   // due in time but never offered before the limit
+  } hold_mode_e;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -23,6 +33,8 @@ module tb_reader;
   logic                 burst_valid;
   pcn_burst_t           burst;
   logic                 burst_ready;
+  logic                 next_due_valid;
+  logic          [31:0] next_due;
   logic          [31:0] written_count;
   logic                 cap_req_valid;
   pcn_cap_req_t         cap_req;
@@ -48,6 +60,8 @@ module tb_reader;
       .burst_valid_i   (burst_valid),
       .burst_i         (burst),
       .burst_ready_o   (burst_ready),
+      .next_due_valid_i(next_due_valid),
+      .next_due_i      (next_due),
       .written_count_i (written_count),
       .cap_req_valid_o (cap_req_valid),
       .cap_req_o       (cap_req),
@@ -91,7 +105,11 @@ module tb_reader;
   int               backoff_of      [MaxBursts];
   int               nsym_of         [MaxBursts];
   int               eps_of          [MaxBursts];
-  int               early_of        [MaxBursts];
+  int               hold_of         [MaxBursts];
+  int               flush_of        [MaxBursts];
+  logic      [31:0] next_block_at   [MaxBursts];
+  int               hold_cycles_of  [MaxBursts];
+  logic      [31:0] flush_by_of     [MaxBursts];
   int               stall_window_of [MaxBursts];
   int               stall_cycles_of [MaxBursts];
   logic      [31:0] upd_freq        [MaxBursts]    [MaxWindows];
@@ -148,9 +166,9 @@ module tb_reader;
     return value;
   endfunction
 
+  // The flush block is counted only when the hold model decided on one
   function automatic int blocks_of(int b);
-    // Every burst ends with one flush block
-    return nsym_of[b] + 2;
+    return nsym_of[b] + 1 + flush_of[b];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -298,6 +316,16 @@ module tb_reader;
     end
   endfunction
 
+  // After the last window the next block is either the flush block or, when
+  // the flush was replaced, the next burst's training window
+  function automatic void resolve(inout cursor_t c, input pcn_tsample_t s);
+    if (c.m == nsym_of[c.b] + 1 && s.desc.kind != SYM_FLUSH) begin
+      c.m           = 0;
+      c.b++;
+      c.lost_before = 1'b0;
+    end
+  endfunction
+
   // Advances a cursor; returns 1 when a window or flush block is complete
   function automatic bit advance(inout cursor_t c, input bit lost_now, output bit burst_done);
     bit window_done;
@@ -313,7 +341,7 @@ module tb_reader;
         window_done   = 1'b1;
         c.lost_before = 1'b0;
         c.m++;
-        if (c.m == blocks_of(c.b)) begin
+        if (c.m == nsym_of[c.b] + 2) begin
           c.m        = 0;
           burst_done = 1'b1;
           c.b++;
@@ -351,6 +379,12 @@ module tb_reader;
         bit             burst_done;
         logic    [31:0] t;
         pcn_iq_t        value;
+        if (rd_cursor.m == nsym_of[rd_cursor.b] + 1 && rd_sample.first) begin
+          expect_true(flush_of[rd_cursor.b] == int'(rd_sample.desc.kind == SYM_FLUSH),
+                      $sformatf("burst %0d: flush block %0s", rd_cursor.b,
+                                flush_of[rd_cursor.b] ? "missing" : "not expected"));
+        end
+        resolve(rd_cursor, rd_sample);
         check_framing(rd_cursor, rd_sample, "reader", is_flush, t, lost_now);
         expect_true(busy, "reader output while not busy");
         expect_true(flushing == is_flush, "flushing_o does not match the block");
@@ -387,6 +421,73 @@ module tb_reader;
   end
 
   // ---------------------------------------------------------------------------
+  // Flush hold model
+  // ---------------------------------------------------------------------------
+  // After the last window of a burst with two or more data symbols the
+  // reader waits while the next burst is due no later than flush_by, one
+  // block after the last transfer. A one-symbol burst does not wait. An
+  // offered burst replaces the flush block, anything else starts it.
+  bit          hold_active;
+  int          hold_burst;
+  logic [31:0] hold_flush_by;
+  int          flush_expected_at;
+  int          holds_taken;
+  int          holds_flushed;
+
+  function automatic bit later(logic [31:0] a, logic [31:0] b);
+    return $signed(a - b) > 0;
+  endfunction
+
+  function automatic int burst_of(pcn_tsample_t s);
+    for (int b = 0; b < burst_count; b++) begin
+      if (SerialWidth'(serial_of[b]) == s.desc.ctx.serial) return b;
+    end
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_active       <= 1'b0;
+      flush_expected_at <= -1;
+    end else begin
+      if (cycle == flush_expected_at) begin
+        expect_true(rd_valid && rd_sample.first && rd_sample.desc.kind == SYM_FLUSH,
+                    $sformatf("burst %0d: flush block not started", hold_burst));
+      end
+
+      if (hold_active) begin
+        hold_cycles_of[hold_burst]++;
+        expect_true(burst_ready, "burst refused while the flush is held");
+        expect_true(!rd_valid, "reader output while the flush is held");
+        expect_true(flushing, "flushing_o low while the flush is held");
+        if (burst_valid) begin
+          hold_active                <= 1'b0;
+          flush_of[hold_burst]       = 0;
+          next_block_at[hold_burst]  = written_count;
+          holds_taken++;
+        end else if (!(next_due_valid && !later(next_due, hold_flush_by) &&
+                       nsym_of[hold_burst] != 1) || !later(hold_flush_by, written_count)) begin
+          hold_active                <= 1'b0;
+          flush_of[hold_burst]       = 1;
+          next_block_at[hold_burst]  = written_count;
+          flush_expected_at          <= cycle + 1;
+          holds_flushed++;
+        end
+      end
+
+      if (rd_valid && rd_ready && rd_sample.final_sample && rd_sample.desc.kind != SYM_FLUSH &&
+          rd_sample.desc.index == NsymWidth'(nsym_of[burst_of(rd_sample)])) begin
+        int b;
+        b                = burst_of(rd_sample);
+        hold_active      <= 1'b1;
+        hold_burst       <= b;
+        hold_flush_by    <= written_count + 32'(FftSize);
+        flush_by_of[b]   = written_count + 32'(FftSize);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // NCO output monitor
   // ---------------------------------------------------------------------------
   cursor_t nco_cursor;
@@ -401,6 +502,7 @@ module tb_reader;
       bit             burst_done;
       logic    [31:0] t;
       pcn_iq_t        value;
+      resolve(nco_cursor, nco_sample);
       check_framing(nco_cursor, nco_sample, "nco", is_flush, t, lost_now);
       if (!is_flush) begin
         value = lost_sample.exists(t) ? '0 : sample_value(t, nco_cursor.a);
@@ -517,6 +619,57 @@ module tb_reader;
 
 
   // ---------------------------------------------------------------------------
+  // Next burst due
+  // ---------------------------------------------------------------------------
+  // An offered burst is due at once, as in the sequencer's hand-over state
+  bit          due_valid;
+  logic [31:0] due_at;
+
+  assign next_due_valid = burst_valid || due_valid;
+  assign next_due       = burst_valid ? written_count : due_at;
+
+  task automatic wait_idle(int b);
+    while (!(rd_cursor.b == b && !busy && !flushing)) @(posedge clk);
+  endtask
+
+  // Presents burst b the way the hold mode of burst b - 1 asks for
+  task automatic present(int b);
+    int          previous;
+    logic [31:0] due;
+    previous = b - 1;
+    if (hold_of[previous] == HOLD_NONE) begin
+      wait_idle(b);
+      return;
+    end
+    while (!(rd_cursor.b == previous && rd_cursor.m == nsym_of[previous])) @(posedge clk);
+    if (hold_of[previous] == HOLD_EARLY) return;
+
+    // The last window is being read, so the hold starts within about one
+    // block and lasts one more
+    if (hold_of[previous] == HOLD_DUE_LATE) begin
+      due = written_count + 32'(3 * FftSize);
+    end else begin
+      due = written_count + 32'(1900);
+    end
+    due_valid <= 1'b1;
+    due_at    <= due;
+
+    case (hold_of[previous])
+      HOLD_ARRIVES: begin
+        while (later(due - 32'(20), written_count) && !(rd_cursor.b == b && !busy)) @(posedge clk);
+      end
+      HOLD_FAILS: begin
+        while (!hold_active && !(rd_cursor.b == b && !busy)) @(posedge clk);
+        repeat (300) @(posedge clk);
+        due_valid <= 1'b0;
+        wait_idle(b);
+      end
+      default: wait_idle(b);
+    endcase
+    due_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Bursts
   // ---------------------------------------------------------------------------
   initial begin
@@ -541,6 +694,8 @@ module tb_reader;
     req_position    = 0;
     worst_angle     = 0.0;
     worst_magnitude = 0.0;
+    holds_taken     = 0;
+    holds_flushed   = 0;
     rd_cursor       = '{default: 0};
     nco_cursor      = '{default: 0};
     process::self().srandom(11);
@@ -555,7 +710,7 @@ module tb_reader;
     if (!file_ok || burst_count > MaxBursts) burst_count = 0;
     for (int b = 0; b < burst_count; b++) begin
       code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d\n", tag_of[b], serial_of[b], lead_of[b],
-                     backoff_of[b], nsym_of[b], eps_of[b], early_of[b], stall_window_of[b],
+                     backoff_of[b], nsym_of[b], eps_of[b], hold_of[b], stall_window_of[b],
                      stall_cycles_of[b]);
       if (code != 9 || nsym_of[b] >= MaxWindows) begin
         file_ok = 1'b0;
@@ -575,6 +730,9 @@ module tb_reader;
       end
       for (int m = 0; m < MaxWindows; m++) upd_sent_cycle[b][m] = -1;
       waits_of[b]        = 0;
+      flush_of[b]        = -1;
+      hold_cycles_of[b]  = 0;
+      next_block_at[b]   = '0;
       lost_windows_of[b] = 0;
       flagged_of[b]      = 0;
       partial_of[b]      = 0;
@@ -586,6 +744,8 @@ module tb_reader;
 
     burst_valid   = 1'b0;
     burst         = '0;
+    due_valid     = 1'b0;
+    due_at        = '0;
     rst_n         = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -594,11 +754,7 @@ module tb_reader;
     repeat (4 * 3000) @(posedge clk);
 
     for (int b = 0; b < burst_count; b++) begin
-      if (early_of[b] != 0 && b > 0) begin
-        while (!(rd_cursor.b == b - 1 && rd_cursor.m == nsym_of[b-1])) @(posedge clk);
-      end else begin
-        while (!(rd_cursor.b == b && !busy)) @(posedge clk);
-      end
+      if (b > 0) present(b);
       timing_of[b] = written_count + 32'(lead_of[b]);
       for (int word = 0; word < 10; word++) cond_random[32*word+:32] = $urandom;
       cond_of[b] = cond_random[$bits(pcn_cond_t)-1:0];
@@ -648,9 +804,40 @@ module tb_reader;
         check(lost_windows_of[b] == 0, $sformatf(
               "burst %0d: %0d symbols lost without a stall", b, lost_windows_of[b]));
       end
-      $display("burst %0d: nsym %0d, lost windows %0d, NCO waits %0d cycles", b, nsym_of[b],
-               lost_windows_of[b], waits_of[b]);
+
+      // Flush or hand-over after the last symbol
+      if (hold_of[b] == HOLD_EARLY || (hold_of[b] == HOLD_ARRIVES && nsym_of[b] > 1)) begin
+        check(flush_of[b] == 0, $sformatf("burst %0d: flushed though the next burst came", b));
+      end else begin
+        check(flush_of[b] == 1, $sformatf("burst %0d: no flush block", b));
+      end
+      if (nsym_of[b] == 1) begin
+        check(hold_cycles_of[b] == 1, $sformatf(
+              "burst %0d: one-symbol burst held %0d cycles", b, hold_cycles_of[b]));
+      end
+      if (nsym_of[b] > 1) case (hold_of[b])
+        HOLD_ARRIVES: check(hold_cycles_of[b] > 100, $sformatf("burst %0d: no hold", b));
+        HOLD_DUE_LATE, HOLD_NONE: begin
+          check(hold_cycles_of[b] == 1, $sformatf(
+                "burst %0d: held %0d cycles for nothing", b, hold_cycles_of[b]));
+        end
+        HOLD_FAILS: begin
+          check(hold_cycles_of[b] >= 300 && hold_cycles_of[b] < 400, $sformatf(
+                "burst %0d: held %0d cycles for a failing search", b, hold_cycles_of[b]));
+        end
+        HOLD_LATE_BURST: begin
+          check(next_block_at[b] == flush_by_of[b], $sformatf(
+                "burst %0d: flush at %0d, one block after the last window is %0d", b,
+                next_block_at[b], flush_by_of[b]));
+        end
+        default: ;
+      endcase
+      $display("burst %0d: nsym %0d, lost windows %0d, NCO waits %0d cycles, hold %0d cycles, %0s",
+               b, nsym_of[b], lost_windows_of[b], waits_of[b], hold_cycles_of[b],
+               flush_of[b] == 1 ? "flushed" : "next training behind");
     end
+    check(holds_taken >= 3 && holds_flushed >= 4, $sformatf(
+          "%0d holds ended by a burst, %0d by a flush", holds_taken, holds_flushed));
     check(waits_of[1] > 0 && waits_of[4] > 0, "the NCO never waited for a late update");
     check(lost_events == lost_windows_of.sum(), $sformatf("%0d lost events", lost_events));
     check(req_burst == burst_count, $sformatf("requests of %0d bursts", req_burst));
