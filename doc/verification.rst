@@ -383,43 +383,14 @@ which the estimator works. A lost symbol, and every symbol of a burst whose
 training symbol was lost or whose integer offset is not valid, gives zero
 values and zero LLRs. The loop then holds its state and sends a zero slope.
 
-The specification leaves some of the arithmetic open. The model takes the
-readings listed below. The last one was chosen to agree with the design's
-loop updates, because the specification gives neither the width nor the
-normalization of the loop's CORDIC.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Step
-     - Reading
-   * - Odd eighth of the least squares
-     - The sign ``c_k`` is applied first, and ``(a - b) x 23170`` and
-       ``(a + b) x 23170`` are rounded half up by 15 bits before the run
-       scale of 4 or 1
-   * - Smoothing
-     - ``(2H[k-1] + 2 x 2H[k] + 2H[k+1] + 4) >> 3``, and ``(2H + 1) >> 1``
-       at the run ends, saturated to 16 bits
-   * - CSI
-     - An outer bin keeps the ``csi`` of its memory word. An inner bin's
-       ``csi`` is formed from its final estimate
-   * - Rotator
-     - The 16-bit angle is rounded half up to 10 bits, and both products
-       are rounded half up by 15 bits and saturated to 16 bits
-   * - Inner region
-     - An anchor is turned once at the rate ``S + (BACKOFF + 12) x 2^10``
-       and a pilot at ``(BACKOFF + 12) x 2^10`` (2^-20 turns per
-       subcarrier). The four-tap sum is rounded half up by 14 bits and
-       saturated before the turn back
-   * - Loop measurement
-     - Both sums are shifted until the larger magnitude fills 18 bits, with
-       a truncating right shift. The vectoring CORDIC has 16 iterations,
-       the guard bits of section 9.6 of the architecture specification and
-       arctangent constants rounded to nearest
-
-``CSI_ref`` of a burst without a training estimate is not specified, so the
-weights of such a burst are not compared.
+The arithmetic follows the rounding steps that the architecture
+specification gives in sections 9.12.3 to 9.12.6, 9.13.1 and 9.14.3. The
+CORDIC of section 9.6 is modelled with arctangent constants rounded to
+nearest, a turn towards the x axis chosen by the sign of ``y`` (``y >= 0``
+turns clockwise) and the angle rounded half up to 16 bits. Section 9.6 does
+not state these three points. They are the usual choices, and the design's
+loop updates agree with them in every case run. Zero outputs
+carry a zero ``CSI_ref`` (section 9.12.8), so their weight is 255.
 
 The check needs the FFT record, so each case that uses it sets
 ``"rec_fft": true``. ``pcn_tb_backend_monitor`` then also writes

@@ -307,14 +307,11 @@ CORDIC_GUARD = 12
 
 
 def normalize(x, y, bits=CORDIC_WIDTH):
-    """Shift (x, y) so that the larger magnitude has its top bit at bits - 1, truncating."""
-    top = max(abs(x), abs(y))
-    if top == 0:
+    """Truncating right shift that leaves the highest set bit of |x| | |y| at bits - 1."""
+    shift = (abs(x) | abs(y)).bit_length() - bits
+    if shift <= 0:
         return x, y
-    shift = (bits - 1) - (top.bit_length() - 1)
-    if shift >= 0:
-        return x << shift, y << shift
-    return x >> -shift, y >> -shift
+    return x >> shift, y >> shift
 
 
 def vector_angle(x, y, iterations=CORDIC_ITERATIONS, angle_guard=CORDIC_ANGLE_GUARD,
@@ -411,12 +408,15 @@ def receive(training, symbols, eps_int, valid, mask, mcs, tune):
     for index, spectrum, lost in symbols:
         lost = lost or not trained
         record = {"index": index, "lost": lost, "data": {}, "pilots": {}, "requests": {},
-                  "csi_ref": csi_ref if trained else None}
+                  "csi_ref": 0 if lost else csi_ref}
         if lost:
-            weight = None if not trained else (255 if csi_ref == 0 else 0)
+            # Zero outputs carry zero y, h, csi and csi_ref.
+            zero = [(0, 0)] * nm.NUM_ANT
             for f in OUTER_FREQS + INNER_FREQS:
-                target = record["pilots"] if f in nm.PILOT_OF_FREQ else record["data"]
-                target[f] = ((0, 0), weight)
+                pilot = f in nm.PILOT_OF_FREQ
+                record["requests"][f] = (zero, zero, 0)
+                (record["pilots"] if pilot else record["data"])[f] = \
+                    equalize(zero, zero, 0, 0, mask, mcs, pilot)
         else:
             slope_sum = sum(v for k, v in updates.items() if k <= index)
             requests = symbol_requests(spectrum, index, eps_int, mask, store, csi_ref,

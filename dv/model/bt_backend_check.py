@@ -120,10 +120,8 @@ def compare_eq(checker, job, model):
         for row, f in zip(rows, freqs):
             value, weight = record["data"][f]
             seen = (int(eq["re"][row]), int(eq["im"][row]))
-            bad = seen != tuple(value) or bool(eq["lost"][row]) != record["lost"]
-            # The reference of a burst without training is not specified.
-            if weight is not None and int(eq["weight"][row]) != weight:
-                bad = True
+            bad = seen != tuple(value) or int(eq["weight"][row]) != weight or \
+                bool(eq["lost"][row]) != record["lost"]
             compared += 1
             if bad:
                 faults.append(f"symbol {m} f {f}: {seen} w {int(eq['weight'][row])} lost "
@@ -139,7 +137,6 @@ def compare_requests(job, model, backend):
         rows.setdefault((row[1], row[2]), []).append(row)
     faults = []
     compared = 0
-    zero = [(0, 0)] * nm.NUM_ANT
     for record in model["symbols"]:
         seen = rows.get((job["tag"], record["index"]), [])[:nm.NUM_USED]
         if len(seen) != nm.NUM_USED:
@@ -150,17 +147,13 @@ def compare_requests(job, model, backend):
             y = [tuple(row[10 + 2 * a:12 + 2 * a]) for a in range(nm.NUM_ANT)]
             h = [tuple(row[18 + 2 * a:20 + 2 * a]) for a in range(nm.NUM_ANT)]
             csi, csi_ref = row[26], row[27]
-            if record["lost"]:
-                expected = (zero, zero, 0)
-            else:
-                expected = record["requests"][f]
+            expected = record["requests"][f]
             compared += 1
-            bad = (y, h, csi) != (list(expected[0]), list(expected[1]), expected[2])
-            if record["csi_ref"] is not None and csi_ref != record["csi_ref"]:
-                bad = True
-            if bad:
-                faults.append(f"symbol {record['index']} f {f}: h {h[0]} csi {csi}, model "
-                              f"{tuple(expected[1][0])} csi {expected[2]}")
+            if (y, h, csi, csi_ref) != (list(expected[0]), list(expected[1]), expected[2],
+                                        record["csi_ref"]):
+                faults.append(f"symbol {record['index']} f {f}: h {h[0]} csi {csi} csi_ref "
+                              f"{csi_ref}, model {tuple(expected[1][0])} csi {expected[2]} "
+                              f"csi_ref {record['csi_ref']}")
     return compared, faults
 
 

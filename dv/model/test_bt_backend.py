@@ -305,7 +305,7 @@ def records_of(out, order, mcs):
         for f in order:
             value, weight = record["data"][int(f)]
             for key, item in (("index", record["index"]), ("freq", int(f)), ("re", value[0]),
-                              ("im", value[1]), ("weight", weight or 0),
+                              ("im", value[1]), ("weight", weight),
                               ("lost", int(record["lost"]))):
                 columns[key].append(item)
         llrs = bb.symbol_llrs(record, order, mcs, TUNE["LLR_SCALE"])
@@ -338,13 +338,14 @@ def test_burst(r):
             errors += int(np.sum((llrs <= 0).astype(int) != bits[rows]))
     r.check("noise-free burst decodes", errors == 0, f"{errors} errors")
     r.check("lost symbol", out[2]["lost"] and out[2]["slope"] == (5, 0) and
-            all(v == (0, 0) and w == 0 for v, w in out[2]["data"].values()))
+            out[2]["csi_ref"] == 0 and
+            all(v == (0, 0) and w == 255 for v, w in out[2]["data"].values()))
     r.check("loop updates carry m + 3 and m + 2",
             [rec["nco"][0] for rec in out] == [4, 5, 6, 7] and
             [rec["slope"][0] for rec in out] == [3, 4, 5, 6])
     blind = bb.receive(None, symbols, eps_int, False, 0xF, mcs, TUNE)
     r.check("burst without training", all(rec["lost"] for rec in blind) and
-            all(w is None for rec in blind for _, w in rec["data"].values()))
+            all(w == 255 for rec in blind for _, w in rec["data"].values()))
 
     # The comparisons must pass on the model's own records and fail on a changed one
     job = {"index": 0, "tag": 0, "mcs": mcs, "nsym": 4}
@@ -367,10 +368,7 @@ def test_burst(r):
     requests = []
     for record in out:
         for f in sorted(record["data"]) + sorted(record["pilots"]):
-            if record["lost"]:
-                y, h, csi = [(0, 0)] * 4, [(0, 0)] * 4, 0
-            else:
-                y, h, csi = record["requests"][f]
+            y, h, csi = record["requests"][f]
             requests.append([0, 0, record["index"], int(record["lost"]), f, 0, 0, 0, 0, 15] +
                             [v for pair in y for v in pair] + [v for pair in h for v in pair] +
                             [csi, record["csi_ref"]])
