@@ -19,12 +19,15 @@ CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 # Cases that also run with every register of the block starting at random
 RANDOM_CASES := smoke reset_mid_job
 
-# Shards of the acquisition statistics run last, in parallel
-STAT_CASES  := $(filter acq_%,$(CASES))
-PLAIN_CASES := $(filter-out acq_%,$(CASES))
+# Shards of the acquisition statistics run last, in parallel. The shards with
+# the integer-offset charge off run only in the longer target test-stats-long.
+LONG_STAT_CASES := $(filter acq_w0_%,$(CASES))
+STAT_CASES      := $(filter-out $(LONG_STAT_CASES),$(filter acq_%,$(CASES)))
+PLAIN_CASES     := $(filter-out acq_%,$(CASES))
 
 .PHONY: all lint lint-verilator lint-slang test test-units test-model test-cases \
-        test-stats test-random elab synth power mutants clean help
+        test-stats test-stats-long stats-ifo-charge test-random elab synth power mutants \
+        clean help
 
 all: lint test elab
 
@@ -140,6 +143,17 @@ test-stats: $(addprefix case-,$(STAT_CASES))
 	  then echo PASS > $(RESULTS)/acq_stats; else echo FAIL > $(RESULTS)/acq_stats; fi; \
 	  cat $(BUILD)/acq_stats.log; \
 	fi
+
+test-stats-long: $(addprefix case-,$(LONG_STAT_CASES))
+	@if $(PYTHON) dv/model/acq_stats.py $(addprefix $(BUILD)/cases/,$(LONG_STAT_CASES)) \
+	     > $(BUILD)/acq_stats_long.log 2>&1; \
+	then echo PASS > $(RESULTS)/acq_stats_long; else echo FAIL > $(RESULTS)/acq_stats_long; fi; \
+	cat $(BUILD)/acq_stats_long.log
+
+# Float-model error rates of the integer-offset search for each charge weight
+stats-ifo-charge: | $(RESULTS)
+	$(PYTHON) dv/model/ifo_charge.py --ifo-range 16 | tee $(BUILD)/ifo_charge_16.log
+	$(PYTHON) dv/model/ifo_charge.py --ifo-range 512 | tee $(BUILD)/ifo_charge_512.log
 
 test-model: | $(RESULTS)
 	@if [ -f dv/model/test_model.py ]; then \

@@ -18,27 +18,29 @@ test`` reports them as known issues and does not fail on them.
 
    * - Test
      - Reason
-   * - ``test:case-mixed_queue_s2``
-     - Job 3 (flat channel, 30 dB, eps = -2.3) reports ``eps_int = -3``
-       instead of -2, and its LLRs are wrong. The floating-point model makes
-       the same choice (Lambda(-3) = 1475.1 against Lambda(-2) = 1474.9).
-       Because the training bins are contiguous, neighbouring shifts of the
-       integer-offset metric differ only in their four run-edge terms, which
-       compare noise-only bins. The margin is therefore about 4 log2 units
-       whatever the SNR. The acquisition statistics meet their target, but
-       single bursts can still take a neighbouring shift.
-   * - ``test:case-second_burst_n1_worst``
-     - First-LLR latency is not met for back-to-back one-symbol bursts at
-       the integer offset that puts the first LLR bin last (eps = 511.2):
-       the second burst's first LLR leaves 16,422 cycles after its T0,
-       against 15,360. The FFT needs a whole block behind a burst's last
-       symbol, so either the first burst's last symbol waits for the second
-       burst's search, or the second burst's training read waits for the
-       first burst's flush. Two rules were tried: suppressing the flush
-       while a detection is pending (first burst at 17,249 cycles for a
-       400-sample gap) and always flushing (the figure above, and every
-       other spacing and offset tested meets the bound). Best figure:
-       16,422 cycles.
+   * - ``test:case-dc_carry_over``
+     - Job 3 (eps = -433.8, 64QAM, flat, 30 dB, no DC in the stimulus) has
+       EVM -28.1 dB against the float model's -32.7 dB and 9 bit errors,
+       concentrated at the subcarriers around FFT bin 0 (f = +434). The
+       subtracted DC estimate is wrong. The DC estimators are not restarted
+       at PREROLL, and with T0 in the middle of the window every PREROLL
+       overlaps the first 255 samples of its burst's cyclic prefix, so the
+       leaky average carries burst samples into the next job's estimates
+       (a 1,024-sample average of a -15 dBFS burst holds about one data
+       subcarrier's amplitude). The first job after reset is clean.
+   * - ``test:case-pair_n1_r512``
+     - Bit errors in jobs 1 and 2 (2 and 4) from the residual DC described
+       for ``dc_carry_over``, larger after a back-to-back pair because the
+       second job's PREROLL lies inside the first burst. Every first-LLR
+       latency is met (at most 15,109 cycles).
+   * - ``test:case-pair_n2_r512``
+     - As ``pair_n1_r512``: bit errors in jobs 1 to 5 (1 to 9 per job) from
+       the residual DC, every first-LLR latency met.
+   * - ``test:case-tags_wrap_n1``
+     - One bit error each in jobs 2 (16QAM) and 6 (64QAM), at the
+       subcarriers around FFT bin 0, from the residual DC described for
+       ``dc_carry_over``. Every job's status, framing, LLR values against
+       the equalizer and first-LLR latency (at most 14,983 cycles) pass.
 
 2 Unmet targets and open work
 =============================
@@ -106,11 +108,3 @@ test yet.
      - On ``abort_i`` the fine engine drops a pending capture request
        without a transfer, an exception to the valid/ready rule that the
        capture buffer tolerates because its ports are slot-scheduled.
-   * - Push acceptance in the testbench
-     - The APB host decides whether a job push was accepted from the
-       sequencer's own queue count. A design that wrongly accepted a push
-       into a full queue would be followed by the testbench and caught only
-       by the case expectations of the model's checks.
-   * - ``SAMPLE_COUNT`` in the register-map case
-     - The read is masked to zero, so it checks only that the access
-       completes without an error.
