@@ -442,6 +442,71 @@ lost symbol needs no bins.
        order, equals the model. ``"loop": false`` leaves it out for a case
        with jobs that the check does not model
 
+The nine cases below use the check. Each ran with ``make case-<name>`` on
+the current design and passed with no mismatch. The counts are the items
+compared (loop items are the pilot sets of the symbols and their NCO and
+slope updates).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Case
+     - Requests
+     - Equalizer outputs
+     - LLR beats
+     - Loop items
+   * - ``smoke``
+     - 880
+     - 825
+     - 207
+     - 3
+   * - ``mcs_qpsk_bp``
+     - 4,400
+     - 4,125
+     - 1,035
+     - 15
+   * - ``mcs_16qam_bp``
+     - 2,640
+     - 2,475
+     - 1,239
+     - 9
+   * - ``mcs_64qam_bp``
+     - 4,400
+     - 4,125
+     - 3,095
+     - 15
+   * - ``mcs_256qam_bp``
+     - 2,640
+     - 2,475
+     - 2,475
+     - 9
+   * - ``evm_256qam_30db``
+     - 5,280
+     - 4,950
+     - 4,950
+     - 18
+   * - ``long_burst_tracking``
+     - 35,200
+     - 33,000
+     - 16,520
+     - 120
+   * - ``stall_data_lost``
+     - 8,800
+     - 8,250
+     - 8,250
+     - 30
+   * - ``stall_training_lost``
+     - 7,040
+     - 6,600
+     - 5,364
+     - 24
+   * - Total
+     - 71,280
+     - 66,825
+     - 43,135
+     - 243
+
 ``dv/model/test_bt_backend.py`` tests the model on values derived by hand
 from the specification. It checks ``2H`` at three training bins, the
 smoothing of an impulse and an unsmoothed run end, a flat channel through
