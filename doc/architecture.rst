@@ -544,7 +544,7 @@ The ports of ``pcn_specbuf`` are listed below.
    progress_o        2 x 11            out  bins of each slot with all antennas written
    rd_req_valid_i    1                 in
    rd_req_i          pcn_spec_req_t    in
-   rd_req_ready_o    1                 out
+   rd_req_ready_o    1                 out  low while the requested slot is written
    rd_rsp_valid_o    1                 out
    rd_rsp_o          pcn_spec_rsp_t    out  four antennas of one bin
    release_i         1                 in   slot no longer needed
@@ -1974,10 +1974,12 @@ least one saturated bin of an antenna in the burst mask.
 9.10.1 Organization
 ~~~~~~~~~~~~~~~~~~~
 
-``pcn_specbuf`` holds two slots of 1,024 bins x 4 antennas x 32 bits in one
-single-port RAM of 2,048 words of 128 bits (four 2,048x39 macros). The
-address is ``{slot, bin}`` and antenna a occupies bits ``32a + 31 .. 32a``,
-as in ``pcn_iq_vec_t``.
+``pcn_specbuf`` holds two slots of 1,024 bins x 4 antennas x 32 bits. Each
+slot has a bank of its own, a single-port RAM of 1,024 words of 128 bits
+built from sixteen 256x32 macros (four deep, four wide). The address within
+the bank is the bin, and antenna a occupies bits ``32a + 31 .. 32a``, as in
+``pcn_iq_vec_t``. Two banks let the estimator read the training slot while
+the FFT writes the first data symbol into the other slot.
 
 9.10.2 Writes and slots
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1998,7 +2000,10 @@ the next cycle on.
 9.10.3 Reads
 ~~~~~~~~~~~~
 
-``rd_req_ready_o`` is low only in the cycle of a write. An accepted request
+``rd_req_ready_o`` is low only in the cycle of a write into the slot that
+the request names, so a read of the other slot is never refused. Because a
+write comes at most once in four cycles, a reader that trails the FFT in
+the slot being written loses at most one cycle in four. An accepted request
 is answered in order exactly two cycles later (request in cycle c, response
 valid in cycle c + 2). The reader must wait until ``progress_o`` of the slot
 exceeds the bin, and an assertion flags any read of an unwritten bin or of

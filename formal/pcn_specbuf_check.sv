@@ -19,6 +19,12 @@ module pcn_specbuf_check
   input logic [NumSlots-1:0][ProgressWidth-1:0] progress_o,
   input logic                                   release_i,
   input logic                                   release_slot_i,
+  input logic                                   rd_req_valid_i,
+  input pcn_spec_req_t                          rd_req_i,
+  input logic                                   rd_req_ready_o,
+  input logic [NumSlots-1:0]                    bank_enable,
+  input logic [NumSlots-1:0]                    bank_write,
+  input logic [NumSlots-1:0][BinWidth-1:0]      bank_addr,
   input logic                                   write_q,
   input logic [AddrWidth-1:0]                   write_addr_q,
   input logic [NumSlots-1:0]                    busy_q,
@@ -120,13 +126,38 @@ module pcn_specbuf_check
 `endif
 
   // ---------------------------------------------------------------------------
-  // Immediate assertions
+  // Banks
   // ---------------------------------------------------------------------------
+  // Slot s lives in bank s. A write takes its bank for the cycle, and a read
+  // is refused exactly when it asks for the bank being written.
   logic                write_slot;
   logic [NumSlots-1:0] slot_count_ok;
+  logic [BinWidth-1:0] write_bin;
+  logic                read_refused;
+  logic                read_taken;
+  logic [NumSlots-1:0] bank_ok;
 
-  assign write_slot = write_addr_q[AddrWidth-1];
+  assign write_slot   = write_addr_q[AddrWidth-1];
+  assign write_bin    = BinWidth'((pos_q >> 2) - PosWidth'(1));
+  assign read_refused = expect_write_q && expect_slot_q == rd_req_i.slot;
+  assign read_taken   = rd_req_valid_i && rd_req_ready_o;
 
+  always_comb begin
+    for (int bank = 0; bank < NumSlots; bank++) begin
+      logic bank_written;
+      logic bank_read;
+      bank_written  = expect_write_q && expect_slot_q == 1'(bank);
+      bank_read     = read_taken && rd_req_i.slot == 1'(bank);
+      bank_ok[bank] = bank_write[bank] == bank_written &&
+          bank_enable[bank] == (bank_written || bank_read) &&
+          (!bank_written || bank_addr[bank] == write_bin) &&
+          (!bank_read || (!bank_written && bank_addr[bank] == rd_req_i.bin));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Immediate assertions
+  // ---------------------------------------------------------------------------
   // A slot holds the bins of its block written so far, the last one possibly
   // still on its way to the memory.
   always_comb begin
@@ -158,6 +189,9 @@ module pcn_specbuf_check
       spec_progress1 : assert (progress_o[1] == written_q[1]);
       spec_ready_rule : assert (in_ready_o == (!sleep_i &&
           !(in_i.first && in_i.desc.kind != SYM_FLUSH && held_q[next_q])));
+      spec_read_ready : assert (!rd_req_valid_i || rd_req_ready_o == (!sleep_i && !read_refused));
+      spec_bank0 : assert (bank_ok[0]);
+      spec_bank1 : assert (bank_ok[1]);
 
       // induction strengthening
       spec_busy : assert (busy_q == held_q);
@@ -176,6 +210,8 @@ module pcn_specbuf_check
     if (rst_ni) begin
       cover (write_q && written_q[0] == ProgressWidth'(3));
       cover (in_step && in_i.first && in_i.desc.kind == SYM_FLUSH);
+      cover (write_q && read_taken);
+      cover (rd_req_valid_i && !rd_req_ready_o && !sleep_i);
     end
   end
 `else
@@ -215,6 +251,14 @@ module pcn_specbuf_check
   a_spec_ready_hold : assert property (in_i.first && in_i.desc.kind != SYM_FLUSH &&
       held_q[next_q] |-> !in_ready_o)
   else $error("block accepted into a held slot");
+
+  a_spec_read_ready : assert property (rd_req_valid_i |-> rd_req_ready_o == (!sleep_i &&
+      !read_refused))
+  else $error("read of slot %0d refused or taken against the write of slot %0d", rd_req_i.slot,
+      expect_slot_q);
+
+  a_spec_banks : assert property (bank_ok[0] && bank_ok[1])
+  else $error("bank access does not match the write and the read taken");
 `endif
 
 endmodule

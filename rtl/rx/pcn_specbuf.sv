@@ -84,7 +84,7 @@ module pcn_specbuf
   // Antenna collection
   // ---------------------------------------------------------------------------
   // Antennas 0 to 2 wait in registers, antenna 3 completes the word, which is
-  // written in the next cycle. Reads are held off in that cycle.
+  // written in the next cycle. Reads of that slot are held off in that cycle.
   logic                          storing;
   logic                          store_slot;
   pcn_iq_t       [   NumAnt-2:0] hold_q;
@@ -183,31 +183,41 @@ module pcn_specbuf
   end
 
   // ---------------------------------------------------------------------------
-  // Memory
+  // Memory, one bank per slot
   // ---------------------------------------------------------------------------
-  logic                 read_accept;
-  logic                 ram_enable;
-  logic [AddrWidth-1:0] ram_addr;
-  logic [WordWidth-1:0] ram_rdata;
-  logic                 read_q;
+  // A read is refused only while its own bank takes a write, so the training
+  // slot is read at full rate while the next symbol fills the other bank.
+  logic                               read_accept;
+  logic                               read_blocked;
+  logic                               read_bank_q;
+  logic                               read_q;
+  logic [NumSlots-1:0]                bank_enable;
+  logic [NumSlots-1:0]                bank_write;
+  logic [NumSlots-1:0][ BinWidth-1:0] bank_addr;
+  logic [NumSlots-1:0][WordWidth-1:0] bank_rdata;
 
-  assign rd_req_ready_o = !sleep_i && !write_q;
+  assign read_blocked   = write_q && write_slot == rd_req_i.slot;
+  assign rd_req_ready_o = !sleep_i && !read_blocked;
   assign read_accept    = rd_req_valid_i && rd_req_ready_o;
-  assign ram_enable     = write_q || read_accept;
-  assign ram_addr       = write_q ? write_addr_q : {rd_req_i.slot, rd_req_i.bin};
 
-  pcn_ram_sp #(
-      .Depth(NumSlots * FftSize),
-      .Width(WordWidth)
-  ) u_ram (
-      .clk_i   (clk_i),
-      .sleep_i (sleep_i),
-      .enable_i(ram_enable),
-      .write_i (write_q),
-      .addr_i  (ram_addr),
-      .wdata_i (write_word_q),
-      .rdata_o (ram_rdata)
-  );
+  for (genvar bank = 0; bank < NumSlots; bank++) begin : g_bank
+    assign bank_write[bank]  = write_q && write_slot == 1'(bank);
+    assign bank_enable[bank] = bank_write[bank] || (read_accept && rd_req_i.slot == 1'(bank));
+    assign bank_addr[bank]   = bank_write[bank] ? write_addr_q[BinWidth-1:0] : rd_req_i.bin;
+
+    pcn_ram_sp #(
+        .Depth(FftSize),
+        .Width(WordWidth)
+    ) u_ram (
+        .clk_i   (clk_i),
+        .sleep_i (sleep_i),
+        .enable_i(bank_enable[bank]),
+        .write_i (bank_write[bank]),
+        .addr_i  (bank_addr[bank]),
+        .wdata_i (write_word_q),
+        .rdata_o (bank_rdata[bank])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Read response, two cycles after the request
@@ -223,8 +233,11 @@ module pcn_specbuf
   end
 
   always_ff @(posedge clk_i) begin
+    if (read_accept) begin
+      read_bank_q <= rd_req_i.slot;
+    end
     if (read_q) begin
-      rd_rsp_o.y <= ram_rdata;
+      rd_rsp_o.y <= bank_rdata[read_bank_q];
     end
   end
 
@@ -285,6 +298,12 @@ module pcn_specbuf
 
   assert property ((write_q || read_accept) |-> !sleep_i)
   else $error("memory access while asleep");
+
+  assert property (!(bank_write[0] && bank_write[1]))
+  else $error("write into both banks");
+
+  assert property (read_accept |-> !bank_write[rd_req_i.slot])
+  else $error("read and write in bank %0d", rd_req_i.slot);
 `endif
 
 endmodule

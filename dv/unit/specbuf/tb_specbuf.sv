@@ -229,28 +229,74 @@ module tb_specbuf;
   end
 
   // ---------------------------------------------------------------------------
+  // Read port rule
+  // ---------------------------------------------------------------------------
+  // Each bin is written in the cycle after its antenna 3 is accepted, and a
+  // read is refused exactly when it asks for the slot of that write.
+  bit write_now;
+  bit write_next;
+  int write_now_slot;
+  int write_next_slot;
+  int cross_reads;
+  int same_refusals;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_now  = 1'b0;
+      write_next = 1'b0;
+    end else begin
+      write_now       = write_next;
+      write_now_slot  = write_next_slot;
+      write_next      = in_valid && in_ready && in_data.ant == 2'(NumAnt - 1) && slot_writer >= 0;
+      write_next_slot = slot_writer;
+
+      if (rd_valid) begin
+        automatic bit expect_ready = !(write_now && write_now_slot == int'(rd_req.slot));
+        if (rd_ready != expect_ready) begin
+          check(1'b0, $sformatf(
+                "rd_req_ready_o %0d, expected %0d for slot %0d at cycle %0d",
+                rd_ready,
+                expect_ready,
+                rd_req.slot,
+                cycle
+                ));
+        end
+        if (rd_ready && write_now) cross_reads++;
+        if (!rd_ready) same_refusals++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reader
   // ---------------------------------------------------------------------------
-  // Takes each announcement, reads its bins in order as soon as progress
-  // shows them, and releases the slot after the last response.
+  // Reads both slots at once, as the estimator does with a training slot and
+  // a trailing data symbol. A training slot is read only once it is full, a
+  // data slot in bin order as soon as progress shows the bin. Each slot is
+  // released after its last response.
   typedef struct {
     int cycle;
+    int slot;
     int block;
     int bin;
   } pending_t;
 
-  pending_t pending          [$];
+  pending_t pending        [$];
   int       sym_count;
-  bit       reading;
-  int       read_slot;
-  int       read_block;
-  int       read_bin;
-  int       rsp_count;
-  int       hold_left;
-  bit       release_due;
-  int       release_due_slot;
+  bit       reading        [2];
+  int       read_block     [2];
+  int       read_bin       [2];
+  bit       wait_full      [2];
+  bit       release_due    [2];
+  int       hold_left      [2];
   int       responses;
   int       mismatches;
+  int       overlap_cycles;
+
+  function automatic bit readable(int slot);
+    return reading[slot] && read_bin[slot] < FftSize && int'(progress[slot]) > read_bin[slot] &&
+        (!wait_full[slot] || int'(progress[slot]) == FftSize);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -262,8 +308,8 @@ module tb_specbuf;
 
       // announcement
       if (sym_valid && sym_ready && sym_count >= stored_list.size()) begin
-        check(1'b0, $sformatf("announcement %0d with only %0d stored blocks", sym_count,
-                              stored_list.size()));
+        check(1'b0, $sformatf(
+              "announcement %0d with only %0d stored blocks", sym_count, stored_list.size()));
       end else if (sym_valid && sym_ready) begin
         automatic int expected_block = stored_list[sym_count];
         check(sym.desc == descs[expected_block], $sformatf(
@@ -271,18 +317,19 @@ module tb_specbuf;
         check(sym.slot == 1'(sym_count % 2), $sformatf(
               "announcement %0d in slot %0d", sym_count, sym.slot));
         check(progress[sym.slot] >= 1, "announcement before its first bin was written");
-        reading    = 1'b1;
-        read_slot  = sym.slot;
-        read_block = expected_block;
-        read_bin   = 0;
-        rsp_count  = 0;
+        check(!reading[sym.slot] && !release_due[sym.slot], $sformatf(
+              "announcement %0d for slot %0d, which is still read", sym_count, sym.slot));
+        reading[sym.slot]    = 1'b1;
+        read_block[sym.slot] = expected_block;
+        read_bin[sym.slot]   = 0;
+        wait_full[sym.slot]  = sym.desc.kind == SYM_TRAINING;
         sym_count++;
       end
 
       // read request
       if (rd_valid && rd_ready) begin
-        pending.push_back('{cycle, read_block, read_bin});
-        read_bin++;
+        pending.push_back('{cycle, rd_req.slot, read_block[rd_req.slot], read_bin[rd_req.slot]});
+        read_bin[rd_req.slot]++;
       end
 
       // response
@@ -306,35 +353,52 @@ module tb_specbuf;
           end
           responses++;
           if (head.bin == FftSize - 1) begin
-            release_due      = 1'b1;
-            release_due_slot = read_slot;
-            hold_left        = hold_symbol[head.block] ? HoldCycles : $urandom_range(30);
-            reading          = 1'b0;
+            release_due[head.slot] = 1'b1;
+            hold_left[head.slot]   = hold_symbol[head.block] ? HoldCycles : $urandom_range(30);
+            reading[head.slot]     = 1'b0;
           end
         end
       end
 
-      // release after the hold
-      if (release_due) begin
-        if (hold_left > 0) begin
-          hold_left--;
-        end else begin
-          release_valid <= 1'b1;
-          release_slot  <= 1'(release_due_slot);
-          release_due = 1'b0;
+      if (reading[0] && reading[1]) overlap_cycles++;
+
+      // release after the hold, one slot per cycle
+      begin
+        automatic bit released = 1'b0;
+        for (int slot = 0; slot < 2; slot++) begin
+          if (release_due[slot]) begin
+            if (hold_left[slot] > 0) begin
+              hold_left[slot]--;
+            end else if (!released) begin
+              release_valid <= 1'b1;
+              release_slot  <= 1'(slot);
+              release_due[slot] = 1'b0;
+              released = 1'b1;
+            end
+          end
         end
       end
 
-      sym_ready <= !reading && !release_due && $urandom_range(99) < 50;
+      sym_ready <= !(reading[0] && reading[1]) && $urandom_range(99) < 50;
 
-      // next request, only for a bin already written
+      // next request, only for a bin already written, from either slot
       if (rd_valid && !rd_ready) begin
         rd_valid <= 1'b1;
-      end else if (reading && read_bin < FftSize && int'(progress[read_slot]) > read_bin &&
-                   $urandom_range(99) < ReadPercent) begin
+      end else if ((readable(0) || readable(1)) && $urandom_range(99) < ReadPercent) begin
+        automatic
+        int
+        slot = readable(
+            0
+        ) && readable(
+            1
+        ) ? int'($urandom_range(
+            1
+        )) : readable(
+            1
+        ) ? 1 : 0;
         rd_valid    <= 1'b1;
-        rd_req.slot <= 1'(read_slot);
-        rd_req.bin  <= BinWidth'(read_bin);
+        rd_req.slot <= 1'(slot);
+        rd_req.bin  <= BinWidth'(read_bin[slot]);
       end else begin
         rd_valid <= 1'b0;
       end
@@ -349,8 +413,8 @@ module tb_specbuf;
     passed = 0;
     failed = 0;
     wait (rst_n);
-    wait (source_done && sym_count == stored_list.size() && !reading && !release_due &&
-          pending.size() == 0);
+    wait (source_done && sym_count == stored_list.size() && !reading[0] && !reading[1] &&
+          !release_due[0] && !release_due[1] && pending.size() == 0);
     repeat (10) @(posedge clk);
     check(responses == stored_list.size() * FftSize, $sformatf(
           "%0d responses, expected %0d", responses, stored_list.size() * FftSize));
@@ -358,7 +422,12 @@ module tb_specbuf;
     check(full_stalls > 0, "the source never met two held slots");
     check(flush_accepts_while_full > 0, "no flush block arrived while both slots were held");
     check(!sym_valid, "announcement of a flush block");
+    check(overlap_cycles > 0, "the two slots were never read at the same time");
+    check(cross_reads > 0, "no read was accepted during a write of the other slot");
+    check(same_refusals > 0, "no read met a write of its own slot");
     $display("%0d stall cycles with both slots held", full_stalls);
+    $display("%0d reads during a write of the other slot, %0d refused by a write of their own",
+             cross_reads, same_refusals);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("spectrum buffer test failed");
     $finish;
