@@ -793,23 +793,25 @@ table gives the budget for ``SEARCH_WIN = 64``.
    * - Step
      - Ends (cycles after T0)
    * - Listen peak confirmed after the 32-sample hold-off
-     - 150
-   * - Fine search, two passes of 32 candidates (383 steps x 4 antennas)
-     - 3,350
-   * - P2 at the winner, CORDIC angle, metric peak
-     - 3,650
-   * - Training symbol read into the FFT
-     - 7,750
-   * - Data symbol 1 read, training spectrum written
-     - 11,900
-   * - Integer-offset search done (range 16 to 512)
-     - 11,950 to 12,200
+     - 142
+   * - Fine search, requested at 143 (budget 3,650)
+     - 3,715
+   * - Training symbol read into the FFT from 3,753
+     - 7,848
+   * - Data symbol 1 read into the FFT, training spectrum written but its
+       last 17 transfers
+     - 11,944
+   * - Block behind data symbol 1 (data symbol 2 or a flush block) enters
+       from 11,945, last training bins leave
+     - 11,962
+   * - Integer-offset search done, ``SYNC_*`` published, range 16 and 512
+     - 11,998 and 12,245
    * - Least squares of the 738 training bins, CSI_ref (section 9.12.5),
        measured with the search done at 12,234
-     - 13,240
+     - 12,994
    * - First LLR, measured by ``make case-latency_m512`` and
        ``make case-latency_p511`` (its bin is written by 12,700)
-     - 13,281
+     - 13,041
    * - Requirement
      - 15,360
 
@@ -2371,12 +2373,12 @@ in an unsplit run. The sequence below shows ``S`` in the positive run.
    tap S-1, S .. +440, run end, -440 .. -72, run end, +72 .. S-1, tap S, run end
 
 The 743 jobs (738 bins, two taps and three run ends) are issued at one per
-read grant. While the FFT writes the next symbol, the spectrum buffer
-refuses one read in four, so the 740 reads take about 987 cycles. The last
-memory write follows the last job by eleven cycles, and ``CSI_ref`` is
-ready five cycles after that. The counts measured by ``make unit-chest``
-with the write pattern of the spectrum buffer are listed below, for
-``eps_int`` of -70, 511 and -512.
+read grant. The training slot sits in a bank of its own (section 9.10.1),
+so the FFT's writes of the next symbol never take a grant from it and the
+jobs are issued on consecutive cycles. The last memory write follows the
+last job by eleven cycles, and ``CSI_ref`` is ready five cycles after that.
+The counts measured by ``make unit-chest`` with the write pattern of the
+spectrum buffer are listed below, for ``eps_int`` of -70, 511 and -512.
 
 .. list-table::
    :header-rows: 1

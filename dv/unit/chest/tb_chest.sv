@@ -21,10 +21,10 @@ module tb_chest;
   localparam real InnerMarginDb = 3.0;
   localparam int SymbolBudget = 4096;
   localparam int LsBudget = 1500;
-  // Least squares at three reads in four cycles, section 9.12.5 of the
-  // architecture specification
-  localparam int RefBudget = 1010;
-  localparam int FirstOutBudget = 1030;
+  // Least squares at one read per cycle, section 9.12.5 of the architecture
+  // specification
+  localparam int RefBudget = 770;
+  localparam int FirstOutBudget = 790;
   localparam int LoopSymbols = 90;
   localparam int LoopLost = 40;
   localparam int ResetCycle = 41_000;
@@ -217,7 +217,14 @@ module tb_chest;
   int first_out_cycle[MaxSymbols];
   bit fast_sink;
 
-  // The slow writer adds a bin in the next cycle, which takes the port
+  // The slow writer adds a bin in the next cycle, which takes the bank of its
+  // slot
+  logic grant_q;
+  logic write_now_q;
+  logic write_slot_q;
+
+  assign rd_req_ready = grant_q && !(write_now_q && rd_req.slot == write_slot_q);
+
   function automatic bit write_next();
     return write_active && (sym_fast[write_sym] == 0) && (write_div == 2);
   endfunction
@@ -240,7 +247,9 @@ module tb_chest;
       release_sym  <= 0;
       sym_valid    <= 1'b0;
       sym          <= '0;
-      rd_req_ready <= 1'b0;
+      grant_q      <= 1'b0;
+      write_now_q  <= 1'b0;
+      write_slot_q <= 1'b0;
       rd_rsp_valid <= 1'b0;
       ifo_valid    <= 1'b0;
       ifo          <= '0;
@@ -306,11 +315,14 @@ module tb_chest;
         sym.desc  <= make_desc(present_sym);
       end
 
-      // read port, refused in the cycle of a write and at random outside timed bursts
+      // read port, refused in the cycle of a write into the requested slot and
+      // at random outside timed bursts
+      write_now_q  <= write_next();
+      write_slot_q <= 1'(write_sym % 2);
       if (sym_timed[(write_sym < num_symbols) ? write_sym : num_symbols - 1] != 0) begin
-        rd_req_ready <= !write_next();
+        grant_q <= 1'b1;
       end else begin
-        rd_req_ready <= ((next_random() % 100) < GrantPercent) && !write_next();
+        grant_q <= (next_random() % 100) < GrantPercent;
       end
       for (int i = RdLatency - 1; i > 0; i--) begin
         pipe_valid[i] <= pipe_valid[i-1];
