@@ -1539,8 +1539,9 @@ count from the accepted request.
      - 37
 
 The worst figure over every test case of ``make unit-fine`` is 3,561
-cycles, against the limit of 3,650, and the test fails above 3,561. With ``SEARCH_WIN <= 32`` one pass is left out and the search takes
-about 2,540 cycles. The response latency adds to the first window load and
+cycles, against the limit of 3,650, and at the default latency the test
+fails above 3,561. With ``SEARCH_WIN <= 32`` one pass is left out and the
+search takes about 2,540 cycles. The response latency adds to the first window load and
 to P2 only. The unit test gives 3,551 cycles at a latency of 1 and 3,612 at
 27.
 
