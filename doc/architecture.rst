@@ -811,7 +811,7 @@ table gives the budget for ``SEARCH_WIN = 64``.
      - 12,994
    * - First LLR, measured by ``make case-latency_m512`` and
        ``make case-latency_p511`` (its bin is written by 12,700)
-     - 13,041
+     - 13,035
    * - Requirement
      - 15,360
 
@@ -2211,6 +2211,9 @@ antenna beats and run through a 10-stage beat pipeline at one beat per
 cycle, so a data symbol costs four cycles per job. An outer or anchor job
 is not taken into the beat stage in a cycle whose next cycle holds a
 least-squares write, because the estimate memory has a single port. The
+first four words of the walk are also kept in registers, and an outer job
+of rank 0 to 3 takes its word from there without waiting, because data
+symbol 1 starts while the least squares still writes on every cycle. The
 job kinds are listed below.
 
 .. list-table::
@@ -2388,12 +2391,11 @@ spectrum buffer are listed below, for ``eps_int`` of -70, 511 and -512.
    * - Event
      - Cycles after the integer-offset result
    * - ``CSI_ref`` ready
-     - 1,007 to 1,008
+     - 762
    * - First equalizer request of data symbol 1
-     - 1,011 to 1,015
+     - 766 to 767
 
-The test fails when either count exceeds its bound of 1,010 or 1,030
-cycles.
+The test fails when either count exceeds its bound of 765 or 770 cycles.
 
 9.12.6 Inner region
 ~~~~~~~~~~~~~~~~~~~

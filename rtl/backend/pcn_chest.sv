@@ -315,11 +315,20 @@ module pcn_chest
   assign head_ready = (pending_count_q != '0) && (!head_spectrum || (rsp_count_q != '0));
 
   // The estimate memory has one port, so an outer or anchor job does not
-  // take its read cycle when a least-squares word is written in it.
+  // take its read cycle when a least-squares word is written in it. The
+  // first words of the walk are also kept in registers, because data symbol
+  // 1 starts while the least squares still writes on every cycle.
+  localparam int CachedWords = 4;
+  localparam int CacheIndexWidth = $clog2(CachedWords);
+
+  function automatic logic cached(job_kind_e kind, logic [RankWidth-1:0] rank);
+    return (kind == JOB_OUTER) && (rank < RankWidth'(CachedWords));
+  endfunction
+
   logic ls_write_next;
   logic head_blocked;
 
-  assign head_blocked = reads_estimate(head.kind) && ls_write_next;
+  assign head_blocked = reads_estimate(head.kind) && ls_write_next && !cached(head.kind, head.rank);
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
@@ -479,11 +488,37 @@ module pcn_chest
   // Estimate memory
   // ---------------------------------------------------------------------------
   logic      beat_read;
+  logic      beat_first;
+  logic      hold_cached;
   est_word_t ram_rdata;
   est_word_t ram_hold_q;
+  est_word_t cache_q      [CachedWords];
+  est_word_t cache_word_q;
+  logic      cache_read_q;
+  est_word_t mem_word;
 
-  assign beat_read = hold_busy_q && (hold_beat_q == 2'd0)
-                  && (hold_job_q.kind inside {JOB_OUTER, JOB_ANCHOR});
+  assign beat_first  = hold_busy_q && (hold_beat_q == 2'd0);
+  assign hold_cached = cached(hold_job_q.kind, hold_job_q.rank);
+  assign beat_read   = beat_first && reads_estimate(hold_job_q.kind) && !hold_cached;
+  assign mem_word    = cache_read_q ? cache_word_q : ram_rdata;
+
+  // Copy of the first words, read in the cycle the memory would be
+  always_ff @(posedge clk_i) begin
+    if (ls_write && (ls_written_q < RankWidth'(CachedWords))) begin
+      cache_q[CacheIndexWidth'(ls_written_q)] <= ls_word;
+    end
+    if (beat_first) begin
+      cache_word_q <= cache_q[CacheIndexWidth'(hold_job_q.rank)];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_read_q <= 1'b0;
+    end else begin
+      cache_read_q <= beat_first && hold_cached;
+    end
+  end
 
   pcn_ram_sp #(
       .Depth(NumTrain),
@@ -548,7 +583,7 @@ module pcn_chest
     beat_ant_q[0] <= hold_beat_q;
     beat_y_q[0]   <= hold_y_q[hold_beat_q];
     if (beat_valid_q[0] && (beat_ant_q[0] == 2'd0)) begin
-      ram_hold_q <= ram_rdata;
+      ram_hold_q <= mem_word;
     end
   end
 
@@ -562,7 +597,7 @@ module pcn_chest
   assign job0    = beat_job_q[0];
   assign slope0  = q_t'(ctx_q[job0.ctx_sel].slope);
   assign step0   = q_t'({1'b0, ctx_q[job0.ctx_sel].backoff_step}) <<< QFrac;
-  assign word0   = (beat_ant_q[0] == 2'd0) ? ram_rdata : ram_hold_q;
+  assign word0   = (beat_ant_q[0] == 2'd0) ? mem_word : ram_hold_q;
   assign turned0 = turn(beat_y_q[0], ctx_q[job0.ctx_sel].quarter);
 
   always_ff @(posedge clk_i) begin
@@ -828,6 +863,10 @@ module pcn_chest
   estimate_port_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_read |-> ls_done_q || ls_written_q > hold_job_q.rank);
+
+  estimate_copy_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_first && hold_cached |-> ls_written_q > hold_job_q.rank);
 
   wait_cleared_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ref_pending |=> out_wait_q == '0);

@@ -23,8 +23,8 @@ module tb_chest;
   localparam int LsBudget = 1500;
   // Least squares at one read per cycle, section 9.12.5 of the architecture
   // specification
-  localparam int RefBudget = 770;
-  localparam int FirstOutBudget = 790;
+  localparam int RefBudget = 765;
+  localparam int FirstOutBudget = 770;
   localparam int LoopSymbols = 90;
   localparam int LoopLost = 40;
   localparam int ResetCycle = 41_000;
