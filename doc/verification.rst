@@ -395,7 +395,10 @@ carry a zero ``CSI_ref`` (section 9.12.8), so their weight is 255.
 The check needs the FFT record, so each case that uses it sets
 ``"rec_fft": true``. ``pcn_tb_backend_monitor`` then also writes
 ``rec_backend.txt`` with the lines listed below, and the check reads the
-block descriptors and the lost flags from it.
+block descriptors and the lost flags from it. A burst's records are those
+with its tag from its training block up to the next training block with the
+same tag, and its loop updates are those with its serial, so repeated tags
+and a reset in the middle of a job are handled.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +407,8 @@ block descriptors and the lost flags from it.
    * - Kind
      - Line
    * - ``B``
-     - ``cycle B tag index kind lost`` at the first output of every FFT block
+     - ``cycle B tag index kind lost serial`` at the first output of every
+       FFT block
    * - ``Q``
      - ``cycle Q tag index lost freq pilot pilot_sign first final_bin
        ant_mask`` followed by ``y`` and ``h`` of the four antennas (re, im)
@@ -412,8 +416,8 @@ block descriptors and the lost flags from it.
    * - ``P``
      - ``cycle P tag index lost freq re im pilot_sign first`` per pilot
    * - ``N``, ``L``
-     - ``cycle N apply_index freq phase`` and ``cycle L apply_index slope``
-       per loop update
+     - ``cycle N apply_index freq phase serial`` and ``cycle L apply_index
+       slope serial`` per loop update
 
 The ``backend`` check reports the results below for every job that
 produces LLRs. A job whose snapshot, training block or data blocks are
@@ -437,10 +441,9 @@ lost symbol needs no bins.
    * - ``backend job N llr``
      - Every beat of the job equals the model's beat in lanes, ``TKEEP``
        and ``LOST``
-   * - ``backend loop``
-     - Every pilot of ``rec_backend.txt`` and every NCO and slope update, in
-       order, equals the model. ``"loop": false`` leaves it out for a case
-       with jobs that the check does not model
+   * - ``backend job N loop``
+     - Every pilot of the burst in ``rec_backend.txt`` and every NCO and
+       slope update with the burst's serial, in order, equals the model
 
 The nine cases below use the check. Each ran with ``make case-<name>`` on
 the current design and passed with no mismatch. The counts are the items
@@ -519,8 +522,8 @@ random inputs (within 2^-17.6 + 2^-18), equalized values against ``z K 256 /
 CORDIC angles within 1 LSB, the loop equations and a lost symbol, and a
 noise-free 16QAM burst with a lost symbol decoded without error. The
 comparisons of the check are run on model-made records and must fail on a
-changed estimate, ``csi``, value, weight, lane, lost flag and subcarrier
-order.
+changed estimate, ``csi``, value, weight, lane, lost flag, pilot, slope
+update and subcarrier order.
 
 5 Test cases
 ============

@@ -29,23 +29,40 @@ def read_backend(outdir):
     return found
 
 
+def read_fft_outputs(outdir):
+    """FFT output records as rows of cycle, ant, bin, re, im."""
+    rows = []
+    for words in rc.read_lines(outdir, "rec_fft.txt"):
+        if len(words) > 1 and words[1] == "O":
+            try:
+                rows.append([int(w) for w in words[:1] + words[2:6]])
+            except ValueError as error:
+                raise rc.RecordError(f"rec_fft.txt: bad line {' '.join(words)} ({error})")
+    return np.array(rows, dtype=np.int64).reshape(-1, 5)
+
+
 def read_blocks(outdir, backend):
-    """FFT output blocks with their descriptors: dicts of cycle, tag, index, kind, lost, re, im."""
-    _, outputs, _ = rc.read_fft(outdir)
-    block = nm.NUM_ANT * nm.N
+    """FFT output blocks with their descriptors: dicts of cycle, tag, index, kind, lost,
+    serial, complete, re, im. A block holds the outputs up to the next block's first."""
+    outputs = read_fft_outputs(outdir)
     heads = backend["B"]
-    if outputs.shape[0] < block * len(heads) - block or outputs.shape[0] > block * len(heads):
-        raise rc.RecordError(f"{outputs.shape[0]} FFT outputs for {len(heads)} block records")
+    if len(heads) == 0:
+        raise rc.RecordError("rec_backend.txt holds no FFT block")
+    block = nm.NUM_ANT * nm.N
+    cycles = [head[0] for head in heads] + [None]
     blocks = []
-    for k, (cycle, tag, index, kind, lost) in enumerate(heads):
-        chunk = outputs[k * block:(k + 1) * block]
+    for k, (cycle, tag, index, kind, lost, serial) in enumerate(heads):
+        after = outputs[:, 0] >= cycle
+        if cycles[k + 1] is not None:
+            after &= outputs[:, 0] < cycles[k + 1]
+        chunk = outputs[after]
         re = np.zeros((nm.NUM_ANT, nm.N), dtype=np.int64)
         im = np.zeros((nm.NUM_ANT, nm.N), dtype=np.int64)
-        re[chunk[:, 0], chunk[:, 1]] = chunk[:, 2]
-        im[chunk[:, 0], chunk[:, 1]] = chunk[:, 3]
+        re[chunk[:, 1], chunk[:, 2]] = chunk[:, 3]
+        im[chunk[:, 1], chunk[:, 2]] = chunk[:, 4]
         # A lost symbol needs no bins, so its job can end before its block leaves the FFT.
         blocks.append({"cycle": cycle, "tag": tag, "index": index, "kind": kind,
-                       "lost": bool(lost), "complete": chunk.shape[0] == block,
+                       "lost": bool(lost), "serial": serial, "complete": chunk.shape[0] == block,
                        "re": re, "im": im})
     return blocks
 
@@ -92,7 +109,11 @@ def model_job(checker, blocks, job):
     tune = checker.case["registers"]["RX_TUNE"]
     out = bb.receive(spectrum, symbols, sync["eps_int"], bool(sync["eps_int_valid"]),
                      sync["burst_mask"], int(job["mcs"]), tune)
-    return {"sync": sync, "symbols": out, "llr_scale": tune["LLR_SCALE"]}, ""
+    later = [b["cycle"] for b in blocks if b["tag"] == job["tag"] and
+             b["kind"] == SYM_TRAINING and b["cycle"] > training["cycle"]]
+    return {"sync": sync, "symbols": out, "llr_scale": tune["LLR_SCALE"],
+            "start": training["cycle"], "end": later[0] if later else None,
+            "serial": training["serial"]}, ""
 
 
 # -----------------------------------------------------------------------------
@@ -130,15 +151,25 @@ def compare_eq(checker, job, model):
     return compared, faults
 
 
+def rows_of_burst(records, job, model):
+    """Records of the job's burst by symbol index, from its training block on."""
+    rows = {}
+    for row in records:
+        if row[1] != job["tag"] or row[0] < model.get("start", 0):
+            continue
+        if model.get("end") is not None and row[0] >= model["end"]:
+            continue
+        rows.setdefault(row[2], []).append(row)
+    return rows
+
+
 def compare_requests(job, model, backend):
     """Estimator requests of rec_backend.txt (y, h, csi, csi_ref) against the model."""
-    rows = {}
-    for row in backend["Q"]:
-        rows.setdefault((row[1], row[2]), []).append(row)
+    rows = rows_of_burst(backend["Q"], job, model)
     faults = []
     compared = 0
     for record in model["symbols"]:
-        seen = rows.get((job["tag"], record["index"]), [])[:nm.NUM_USED]
+        seen = rows.get(record["index"], [])[:nm.NUM_USED]
         if len(seen) != nm.NUM_USED:
             faults.append(f"symbol {record['index']}: {len(seen)} requests")
             continue
@@ -184,37 +215,30 @@ def compare_llr(checker, job, model):
     return compared, faults
 
 
-def compare_loop(jobs, backend):
-    """Pilots and loop updates of the jobs, in order, against the model."""
-    pilots = {}
-    for row in backend["P"]:
-        pilots.setdefault((row[1], row[2]), []).append(row)
-    expected_nco = []
-    expected_slope = []
+def compare_loop(job, model, backend):
+    """Pilots and loop updates of the job's burst against the model."""
+    pilots = rows_of_burst(backend["P"], job, model)
     faults = []
     compared = 0
-    for job, model in jobs:
-        for record in model["symbols"]:
-            expected_nco.append(record["nco"])
-            expected_slope.append(record["slope"])
-            rows = pilots.get((job["tag"], record["index"]), [])[:nm.NUM_PILOTS]
-            seen = {row[4]: (row[5], row[6]) for row in rows}
-            model_pilots = {f: tuple(v) for f, (v, _) in record["pilots"].items()}
-            compared += 1
-            if seen != model_pilots:
-                wrong = [f for f in model_pilots if seen.get(f) != model_pilots[f]]
-                faults.append(f"tag {job['tag']} symbol {record['index']}: pilots {wrong[:5]} "
-                              f"differ")
-    nco = [tuple(row[1:4]) for row in backend["N"]]
-    slope = [tuple(row[1:3]) for row in backend["L"]]
-    for name, seen, expected in (("NCO update", nco, expected_nco),
-                                 ("slope update", slope, expected_slope)):
+    for record in model["symbols"]:
+        rows = pilots.get(record["index"], [])[:nm.NUM_PILOTS]
+        seen = {row[4]: (row[5], row[6]) for row in rows}
+        expected = {f: tuple(v) for f, (v, _) in record["pilots"].items()}
+        compared += 1
+        if seen != expected:
+            wrong = [f for f in expected if seen.get(f) != expected[f]]
+            faults.append(f"symbol {record['index']}: pilots {wrong[:5]} differ")
+    for name, kind, key in (("NCO update", "N", "nco"), ("slope update", "L", "slope")):
+        rows = [row for row in backend[kind]
+                if row[-1] == model["serial"] and row[0] > model["start"]]
+        expected = [record[key] for record in model["symbols"]]
+        seen = [tuple(row[1:-1]) for row in rows[:len(expected)]]
         compared += len(expected)
         if len(seen) < len(expected):
             faults.append(f"{len(seen)} {name}s recorded, model {len(expected)}")
-        for i, (a, b) in enumerate(zip(seen, expected)):
+        for a, b in zip(seen, expected):
             if tuple(a) != tuple(b):
-                faults.append(f"{name} {i}: {a}, model {b}")
+                faults.append(f"{name} {b[0]}: {a}, model {b}")
     return compared, faults
 
 
@@ -228,7 +252,7 @@ def report(checker, name, compared, faults):
 def check(checker, options):
     backend = read_backend(checker.outdir)
     blocks = read_blocks(checker.outdir, backend)
-    modelled = []
+    modelled = 0
     for job, expect in checker.expected_jobs():
         if expect not in LLR_OUTCOMES:
             continue
@@ -237,12 +261,10 @@ def check(checker, options):
         if model is None:
             checker.result(name, False, reason)
             continue
-        modelled.append((job, model))
+        modelled += 1
         report(checker, f"{name} requests", *compare_requests(job, model, backend))
         report(checker, f"{name} eq", *compare_eq(checker, job, model))
         report(checker, f"{name} llr", *compare_llr(checker, job, model))
+        report(checker, f"{name} loop", *compare_loop(job, model, backend))
     if not modelled:
         checker.result("backend", False, "no job to model")
-        return
-    if options.get("loop", True):
-        report(checker, "backend loop", *compare_loop(modelled, backend))

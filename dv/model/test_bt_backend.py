@@ -379,6 +379,21 @@ def test_burst(r):
     requests[2000][26] += 1
     _, faults = bc.compare_requests(job, model, {"Q": requests})
     r.check("request comparison catches an estimate and a csi", len(faults) == 2, len(faults))
+    loop_model = dict(model, start=0, end=None, serial=5)
+    loop_records = {"P": [], "N": [], "L": []}
+    for cycle, record in enumerate(out, start=1):
+        for f, (value, _) in record["pilots"].items():
+            loop_records["P"].append([cycle, 0, record["index"], int(record["lost"]), f,
+                                      value[0], value[1], 0, 0])
+        loop_records["N"].append([cycle, *record["nco"], 5])
+        loop_records["L"].append([cycle, *record["slope"], 5])
+    compared, faults = bc.compare_loop(job, loop_model, loop_records)
+    r.check("loop comparison on model records", compared == 12 and not faults, faults[:2])
+    loop_records["L"][1][2] += 1
+    loop_records["P"][60][5] += 1
+    loop_records["N"].insert(0, [0, 4, 0, 0, 6])
+    _, faults = bc.compare_loop(job, loop_model, loop_records)
+    r.check("loop comparison catches a pilot and a slope", len(faults) == 2, faults)
     swapped = dict(eq_rows, freq=eq_rows["freq"].copy())
     swapped["freq"][10], swapped["freq"][11] = swapped["freq"][11], swapped["freq"][10]
     _, faults = bc.compare_eq(FakeChecker(model, job, swapped, beats), job, model)

@@ -43,8 +43,8 @@ module pcn_tb_backend_monitor
   // Records
   // ---------------------------------------------------------------------------
   function automatic void take_block();
-    $fdisplay(fd, "%0d B %0d %0d %0d %0d", cycle, fft_i.desc.ctx.tag, fft_i.desc.index,
-              fft_i.desc.kind, fft_i.desc.lost);
+    $fdisplay(fd, "%0d B %0d %0d %0d %0d %0d", cycle, fft_i.desc.ctx.tag, fft_i.desc.index,
+              fft_i.desc.kind, fft_i.desc.lost, fft_i.desc.ctx.serial);
   endfunction
 
   function automatic void take_request();
@@ -68,12 +68,13 @@ module pcn_tb_backend_monitor
   endfunction
 
   function automatic void take_nco();
-    $fdisplay(fd, "%0d N %0d %0d %0d", cycle, nco_i.apply_index, int'(nco_i.freq),
-              int'(nco_i.phase));
+    $fdisplay(fd, "%0d N %0d %0d %0d %0d", cycle, nco_i.apply_index, int'(nco_i.freq),
+              int'(nco_i.phase), nco_i.serial);
   endfunction
 
   function automatic void take_slope();
-    $fdisplay(fd, "%0d L %0d %0d", cycle, slope_i.apply_index, int'(slope_i.slope));
+    $fdisplay(fd, "%0d L %0d %0d %0d", cycle, slope_i.apply_index, int'(slope_i.slope),
+              slope_i.serial);
   endfunction
 
   initial fd = 0;
