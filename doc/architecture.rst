@@ -445,6 +445,8 @@ The ports of ``pcn_reader`` are listed below.
    burst_valid_i      1               in
    burst_i            pcn_burst_t     in
    burst_ready_o      1               out
+   next_due_valid_i   1               in   a burst is searched or offered
+   next_due_i         32              in   sample by which it can be handed over
    written_count_i    32              in
    cap_req_valid_o    1               out
    cap_req_o          pcn_cap_req_t   out
@@ -455,8 +457,8 @@ The ports of ``pcn_reader`` are listed below.
    out_valid_o        1               out  to the NCO
    out_o              pcn_tsample_t   out
    out_ready_i        1               in
-   busy_o             1               out  a burst is being read
-   flushing_o         1               out
+   busy_o             1               out  windows or a flush block being sent
+   flushing_o         1               out  flush block owed or being sent
    lost_event_o       1               out  pulse per lost symbol
 
 Window ``m`` (m = 0 training, 1..NSYM data) starts at ``timing_index + 1280 m
@@ -465,11 +467,10 @@ last sample, then reads sample ``start + bitrev(p)`` for ``p = 0..1023`` and
 sends antennas 0..3 of each sample on four consecutive transfers
 (``offset = bitrev(p)``). ``first`` marks the first transfer of a window and
 ``final_sample`` the last. A symbol is lost when any of its reads returns
-``lost``. After the last data symbol the reader always sends one flush
-block (``kind = SYM_FLUSH``, zero samples, no reads), so that the last
-symbol leaves the FFT at once. Letting the next burst's training symbol push
-it out instead would hold it for the whole of that burst's search and miss
-the first-LLR bound of a one-symbol burst.
+``lost``. The last data symbol is pushed out of the FFT either by one flush
+block (``kind = SYM_FLUSH``, zero samples, no reads) or by the next burst's
+training window, which takes the place of the flush block when the burst is
+offered in time (section 9.7.4).
 
 5.8 pcn_nco
 -----------
@@ -493,7 +494,8 @@ start, ``Phi_(m+1) = Phi_m + 1280 w_m + phase_loop(m+1)``, and sample ``u``
 of window ``m`` is rotated by ``exp(j 2 pi (Phi_m + w_m u))``. An update
 measured on symbol ``m`` (``apply_index = m + 3``) sets ``f_loop`` and the
 phase step from window ``m + 3`` on, and the NCO waits for it before it
-starts that window. Flush blocks pass unrotated.
+starts that window. An update is taken only when its ``serial`` is that of
+the burst in progress. Flush blocks pass unrotated.
 
 5.9 pcn_fft
 -----------
@@ -655,8 +657,9 @@ exactly one NCO update and one slope update per data symbol
 (``apply_index = m + 3`` and ``m + 2``), with zero correction for a lost
 symbol. The NCO adds its loop terms to the rotation, so a measured residual
 is fed back with the opposite sign. Each slope update is the change of the
-rounded running total, so that rounding never accumulates. Its state
-resets at each training symbol.
+rounded running total, so that rounding never accumulates. Both updates
+carry the serial of the burst (``desc.ctx.serial``), and the state restarts
+at data symbol 1 of every burst.
 
 5.14 pcn_mrc
 ------------
@@ -743,6 +746,8 @@ The ports of ``pcn_sequencer`` are listed below.
    burst_valid_o      1                  out
    burst_o            pcn_burst_t        out
    burst_ready_i      1                  in
+   next_due_valid_o   1                  out  SEARCH or HANDOVER
+   next_due_o         32                 out  sample by which the burst is offered
    reader_busy_i      1                  in
    reader_flushing_i  1                  in
    ifo_valid_i        1                  in
@@ -784,7 +789,12 @@ is pending, and takes ``JOB_DONE_INFO`` from ``live_i.done_tag`` and
 ================
 
 T0 is the cycle of the strobe of the training symbol's last sample. The
-table gives the budget for ``SEARCH_WIN = 64``.
+table gives the steps of a burst with ``SEARCH_WIN = 64`` and two or more
+data symbols, measured in the simulation of ``make case-latency_p511``
+(``IFO_RANGE = 512``) and, where it differs, ``make case-smoke``
+(``IFO_RANGE = 16``). The search result and the first LLR are taken from
+the records of the case, the reader and FFT steps from the handshakes of
+the same simulation.
 
 .. list-table::
    :header-rows: 1
@@ -817,7 +827,11 @@ table gives the budget for ``SEARCH_WIN = 64``.
 
 After acquisition the reader works through the backlog at one symbol per
 4,096 cycles and is paced by arrival from data symbol 4 on. The back end
-finishes a symbol within 4,096 cycles.
+finishes a symbol within 4,096 cycles. The first LLR of a one-symbol burst
+follows the flush block behind its data symbol in the same way. A burst
+right behind a one-symbol burst starts its reading about 2,070 cycles late
+(section 9.7.5) and measured 15,103 cycles in ``make
+case-second_burst_n1_worst``.
 
 7 Flow control and descriptors
 ==============================
@@ -829,6 +843,9 @@ reader, and finally shows up as lost symbols. Every symbol travels with its
 ``pcn_sym_desc_t`` and units switch burst context at descriptor boundaries.
 The NCO's wait for the update of symbol ``m - 3`` cannot deadlock, because
 that update needs only symbols up to ``m - 1`` to have entered the FFT.
+The reader's wait for the next burst behind a last symbol (section 9.7.4)
+ends within one block, and an update of an earlier burst never stalls a
+newer one, because it carries the earlier burst's serial (section 9.17.1).
 
 8 Power
 =======
@@ -1624,8 +1641,11 @@ signed value.
 
 ``cond_o`` holds the conditioning coefficients of the burst from the cycle
 after it is taken until the next burst is taken. ``busy_o`` is high from
-the cycle after the burst is taken until the last transfer of the last
-window or of the flush block, and ``burst_ready_o`` is its complement.
+the cycle after the burst is taken until the last transfer of window NSYM,
+and again while a flush block is sent. ``burst_ready_o`` is its complement,
+so a burst can be taken as soon as the last window has been sent.
+``flushing_o`` is high from the last transfer of window NSYM until the
+next burst is taken or the flush block has been sent.
 
 9.7.2 Request pacing
 ~~~~~~~~~~~~~~~~~~~~
@@ -1691,10 +1711,93 @@ lost window.
 9.7.4 Flush
 ~~~~~~~~~~~
 
-The flush block follows the final transfer of window NSYM. It has the
-offset and antenna pattern of a window, 4,096 zero transfers and no capture
-reads, and ``flushing_o`` is high while it runs. The reader takes no burst
-until the flush block has completed.
+The FFT releases a block's output while the next block enters, so window
+NSYM needs a block behind it. That block is the next burst's training
+window or a flush block, which has the offset and antenna pattern of a
+window, 4,096 zero transfers and no capture reads. After the final transfer
+of window NSYM the reader checks every cycle, in the order below, which one
+it sends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Condition
+     - Next block
+   * - A burst is offered
+     - Its training window
+   * - NSYM >= 2, ``next_due_valid_i`` is high and ``next_due_i`` is no
+       later than ``flush_by``
+     - None yet, check again
+   * - Otherwise
+     - Flush block
+
+``flush_by`` is ``written_count_i + 1024`` at the final transfer of window
+NSYM, so the reader never waits longer than one block. The sequencer
+drives ``next_due_*`` while a search runs and while a burst waits for the
+reader (section 9.17). A burst offered while the flush block runs is taken
+when it ends.
+
+The wait costs no LLR that the latency bound counts when NSYM >= 2,
+because the first LLR belongs to data symbol 1, which data symbol 2 pushes
+out. It only delays the last symbol by up to one block. A one-symbol burst
+does not wait, because the FFT releases the last 17 transfers of a block
+only during the block after next (section 9.9.5). The last bins of the
+training symbol therefore leave with the block behind the data symbol, and
+the integer-offset search, the estimate and the data symbol all wait for
+that block. A wait would delay the burst's own first LLR by exactly the
+time it saves the next burst.
+
+9.7.5 Back-to-back bursts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst with NSYM data symbols occupies the FFT for NSYM + 2 blocks of
+4,096 cycles (training, data and flush) against NSYM + 1 symbol periods of
+5,120 cycles on the air, and its reading starts when its search ends, about
+3,720 cycles after T0. When the next burst's cyclic prefix starts right
+after the burst, that burst's search ends 5,120 (NSYM + 1) cycles later and
+finds the reader busy for
+
+.. code-block:: text
+
+   4,096 (NSYM + 2) - 5,120 (NSYM + 1) = 3,072 - 1,024 NSYM cycles
+
+which is 2,048 for NSYM = 1, 1,024 for NSYM = 2 and nothing from NSYM = 3
+on. For NSYM >= 2 the wait of section 9.7.4 takes the next burst's training
+window in place of the flush block, so its reading starts on time when its
+search began before the flush would have started. For NSYM = 1 the flush
+block is needed for the burst's own first LLR, and the next burst's training
+read starts about 2,070 cycles late, with its first LLR. No order of whole
+blocks avoids this. Holding the flush block for the next burst moves the
+same delay to the first burst, because its last training bins leave with
+the block behind its data symbol. The two rules were measured on the case
+below (eps = 511.2, IFO_RANGE = 512, second cyclic prefix right after the
+first burst), the wait with a variant of the reader that also holds a
+one-symbol burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Rule after the one-symbol burst
+     - First burst
+     - Second burst
+     - Make target
+   * - Flush block at once (the design)
+     - 13,029
+     - 15,103
+     - ``case-second_burst_n1_worst``
+   * - Wait for the second burst's training window
+     - 15,076
+     - 13,035
+     - ``case-second_burst_n1_worst``, variant
+
+The figures are the first LLR in cycles after each burst's T0. With either
+rule the pair leaves one burst about 2,070 cycles behind a single burst, so
+the bound of 15,360 cycles holds for the pair only when a single burst's
+first LLR is at most about 13,290 cycles. That figure is set by the block
+behind the data symbol (11,950 cycles after T0), the integer-offset search
+and the estimate (section 6).
 
 9.8 NCO
 -------
@@ -1728,15 +1831,17 @@ switch therefore costs no cycle unless the NCO waits for an update.
 
 An update with ``apply_index`` k sets ``f_loop`` to ``upd.freq`` and adds
 ``upd.phase`` once at the start of window k. Updates are kept in a
-four-entry queue. An update is stored only when its tag equals the tag of
-the burst in progress and its ``apply_index`` is at most NSYM of that burst
-and above the index of the current window. Late updates of a finished burst
-are dropped that way. The queue is cleared at every training window.
-Updates arrive in window order, so while a window waits for its own update
-a queued update for any other window is left over from an earlier burst
-with the same tag, and it is dropped. A data window with index 4 or more is
-not accepted at the input until its update has been applied. Windows 1 to 3
-take an update only when one with their index is already queued.
+four-entry queue. An update is stored only when its ``serial`` equals the
+serial of the burst in progress and its ``apply_index`` is at most NSYM of
+that burst and above the index of the current window. Late updates of a
+finished burst are dropped that way, and the serial cannot repeat among the
+bursts in flight (section 9.17), so no update of an earlier burst is ever
+stored. The queue is cleared at every training window. Updates of one burst
+arrive in window order, so the queue head always belongs to the next
+window or a later one, and an assertion checks that. A data window with
+index 4 or more is not accepted at the input until its update has been
+applied. Windows 1 to 3 never have an update, because the first one is
+measured on data symbol 1 and applies to window 4.
 
 9.8.3 Rotation and flow control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2506,8 +2611,26 @@ subcarriers and 55 pilots.
 For pilot ``j`` with equalized value ``v_j`` (8 fraction bits) the loop
 forms ``w_j = p_j v_j``. Over the outer pilots of a symbol it sums ``w_j``
 and ``w_j conj(w_i)`` for every outer pilot ``i`` exactly 16 subcarriers
-below ``j``. Both sums are normalized to 18 bits and passed through the
-vectoring CORDIC, which gives the two angles below.
+below ``j``, which are 44 pairs (22 in each half). The sums are exact
+(22 and 39 bits) and do not depend on the order of the pilots.
+
+The outer pilots arrive in ascending frequency modulo 1024 from the first
+one that the estimator sends (interface specification, section 5.2), so
+every pair is adjacent in arrival but one. The pilot that arrives first is
+the upper member of a pair whose lower member arrives last among the outer
+pilots. A pair of adjacent pilots is multiplied when the upper one arrives.
+The loop keeps the first outer pilot of the symbol, and when a later outer
+pilot lies 16 subcarriers below it, the product of the two is formed in the
+next cycle on the same four multipliers. Pilots arrive at least four cycles
+apart, so that cycle is free, and an assertion checks it.
+
+At the end of the symbol each sum is normalized on its own. ``t`` is the
+index of the highest set bit of ``|re| | |im|`` (magnitudes of the two's
+complement parts). When ``t > 17`` both parts are shifted right by ``t -
+17`` places, arithmetically, so they truncate towards minus infinity, and
+otherwise they are used as they are. The results enter the vectoring
+CORDIC of section 9.6 as 20-bit values, with 16 iterations, which gives the
+two angles below, each rounded to 16 bits.
 
 * ``theta``, the common phase in 2^-16 turns.
 * ``alpha``, the pair angle, which is 16 times the slope, so its value is the
@@ -2547,8 +2670,9 @@ per-symbol steps, such as a sampling-clock drift, from truncating to zero.
 The NCO update carries ``apply_index = m + 3`` and the slope update
 ``m + 2``. A lost symbol sends the current ``F``, a zero phase step and a
 zero slope, and leaves the state alone. The state restarts from zero at
-data symbol 1 of a burst or when the tag changes, because the training
-symbol itself produces no pilots.
+data symbol 1 of a burst or when the serial changes, because the training
+symbol itself produces no pilots. Both updates carry the serial of the
+measured symbol.
 
 9.13.3 Stability
 ~~~~~~~~~~~~~~~~
@@ -2833,6 +2957,69 @@ is the OR of ``lost`` over the job's beats from its ``job_first`` beat.
 9.17 Sequencer
 --------------
 
+9.17.1 Burst serial
+~~~~~~~~~~~~~~~~~~~
+
+Every burst handed to the reader gets the next value of a 4-bit serial
+(reset 0) in ``ctx.serial``, which every symbol descriptor carries. The
+tracking loop tags its NCO and slope updates with the serial of the
+measured symbol, and the NCO and the estimator take an update only when its
+serial is that of their burst. Job tags cannot serve here, because they
+repeat every eight jobs.
+
+The sequencer counts the bursts handed over and not yet finished by their
+last beat (``job_done_valid_i``), and an assertion checks that the count
+stays below 16, so no two bursts in flight share a serial. The count is
+bounded by the receive chain. The reader takes a burst only after the last
+window of the burst before, so every burst in flight but the one in the
+reader has left the reader, and all of them except the oldest, whose beats
+are leaving the stream port, lie wholly between the reader and the port.
+A burst is at least two blocks (training and one data symbol) and at least
+207 beats (825 QPSK subcarriers at eight LLRs per beat). The places below
+can hold these whole bursts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Place
+     - Capacity
+     - Whole bursts at most
+   * - NCO and FFT
+     - 32 samples and two blocks
+     - 1
+   * - Spectrum buffer
+     - Two blocks
+     - 1
+   * - Estimator, equalizer, demapper
+     - One symbol at a time
+     - 1
+   * - Skid buffer
+     - 825 beats
+     - 3
+
+A burst that is whole in none of the places spans one of the three
+boundaries between them, and each boundary holds at most one such burst.
+With the oldest burst and the one in the reader at most 1 + 6 + 3 + 1 = 11
+bursts are in flight, so the 4-bit serial cannot repeat among them. A late
+update of a finished burst arrives within a few tens of cycles of that
+burst's last pilot, while the reader takes at most one burst per two blocks
+(8,192 cycles).
+
+9.17.2 Next burst due
+~~~~~~~~~~~~~~~~~~~~~
+
+``next_due_valid_o`` is high in SEARCH and HANDOVER. ``next_due_o`` is the
+sample count then in HANDOVER, and in SEARCH the sample count at which the
+request was accepted plus 913 samples (3,650 cycles, the search bound of
+section 5.5), or the current count plus 913 while the request waits. The
+reader uses it to choose between a flush block and waiting for the burst
+(section 9.7.4). A search that restarts on a stronger peak moves the value
+later, and a search that fails drops it.
+
+9.17.3 DC estimates
+~~~~~~~~~~~~~~~~~~~
+
 The sequencer chooses the DC estimates that a burst's conditioning
 subtracts. It keeps the estimates of all four antennas every 704 samples
 in a history of three entries, each with the sample count at which it was
@@ -2872,6 +3059,9 @@ of the job queue.
 9.18.2 Sync status
 ~~~~~~~~~~~~~~~~~~
 
+The sequencer publishes the status in the cycle after the integer-offset
+result of the burst arrives, with the fine-timing fields it kept since the
+hand-over and ``START_SC = start_subcarrier(eps_int)`` of ``pcn_pkg``.
 ``status_valid_i`` loads the published status and sets ``SYNC_PENDING``. A
 read of ``SYNC_TIMING`` returns the published timing, copies the published
 status into the snapshot and clears ``SYNC_PENDING``. The other ``SYNC_*``
