@@ -2109,13 +2109,14 @@ the next cycle on.
 ~~~~~~~~~~~~
 
 ``rd_req_ready_o`` is low only in the cycle of a write into the slot that
-the request names, so a read of the other slot is never refused. Because a
-write comes at most once in four cycles, a reader that trails the FFT in
-the slot being written loses at most one cycle in four. An accepted request
-is answered in order exactly two cycles later (request in cycle c, response
-valid in cycle c + 2). The reader must wait until ``progress_o`` of the slot
-exceeds the bin, and an assertion flags any read of an unwritten bin or of
-a free slot.
+the request names, so a read of the other slot is never refused. It is
+formed from ``rd_req_i.slot`` in the same cycle, without a register.
+Because a write comes at most once in four cycles, a reader that trails
+the FFT in the slot being written loses at most one cycle in four. An
+accepted request is answered in order exactly two cycles later (request in
+cycle c, response valid in cycle c + 2). The reader must wait until
+``progress_o`` of the slot exceeds the bin, and an assertion flags any read
+of an unwritten bin or of a free slot.
 
 9.11 Integer-offset search
 --------------------------
