@@ -553,7 +553,8 @@ The ports of ``pcn_specbuf`` are listed below.
    release_slot_i    1                 in
 
 Training and data symbols are stored, flush blocks are dropped. Slots are
-used alternately.
+used alternately. Each slot has a memory bank of its own, so a read is
+refused only in a cycle in which its own slot is written.
 
 5.11 pcn_ifo
 ------------
