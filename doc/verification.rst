@@ -389,8 +389,8 @@ CORDIC of section 9.6 is modelled with arctangent constants rounded to
 nearest, a turn towards the x axis chosen by the sign of ``y`` (``y >= 0``
 turns clockwise) and the angle rounded half up to 16 bits. Section 9.6 does
 not state these three points. They are the usual choices, and the design's
-loop updates agree with them in every case run. Zero outputs
-carry a zero ``CSI_ref`` (section 9.12.8), so their weight is 255.
+loop updates agree with them in every case run. Zero outputs carry a zero
+``CSI_ref`` (section 9.12.8), so their weight is 255.
 
 The check needs the FFT record, so each case that uses it sets
 ``"rec_fft": true``. ``pcn_tb_backend_monitor`` then also writes
@@ -511,7 +511,7 @@ slope updates).
      - 243
 
 ``dv/model/test_bt_backend.py`` tests the model on values derived by hand
-from the specification. It checks ``2H`` at three training bins, the
+from the specification, and ``make test-model`` runs it. It checks ``2H`` at three training bins, the
 smoothing of an impulse and an unsmoothed run end, a flat channel through
 the least squares within 3 LSB, ``csi``, ``CSI_ref`` and the antenna mask,
 rotations by 0, 1/8, 1/4 and 1/2 turn and 500 random ones, the slope angle,
