@@ -154,12 +154,7 @@ def train(spectrum, eps_int, mask):
 # -----------------------------------------------------------------------------
 # Inner-region interpolator
 # -----------------------------------------------------------------------------
-def inner_taps(f):
-    base, coef = tables.interpolator(f)
-    return base, coef
-
-
-INNER_TAPS = {f: inner_taps(f) for f in INNER_FREQS}
+INNER_TAPS = {f: tables.interpolator(f) for f in INNER_FREQS}
 
 
 def backoff_rate(backoff):
@@ -300,13 +295,13 @@ def equalize(y, h, csi, csi_ref, mask, mcs, pilot):
 # -----------------------------------------------------------------------------
 # Vectoring CORDIC of the tracking loop
 # -----------------------------------------------------------------------------
-CORDIC_WIDTH = 18
+LOOP_SUM_BITS = 18
 CORDIC_ITERATIONS = 16
 CORDIC_ANGLE_GUARD = 6
 CORDIC_GUARD = 12
 
 
-def normalize(x, y, bits=CORDIC_WIDTH):
+def normalize(x, y, bits=LOOP_SUM_BITS):
     """Truncating right shift that leaves the highest set bit of |x| | |y| at bits - 1."""
     shift = (abs(x) | abs(y)).bit_length() - bits
     if shift <= 0:
