@@ -149,7 +149,6 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
     for a in range(nm.NUM_ANT):
         if (mask >> a) & 1 and clips[a] > sat_limit:
             saturated |= 1 << a
-    max_energy = max(energy)
     reference = max([energy[a] for a in range(nm.NUM_ANT)
                      if (mask >> a) & 1 and not (saturated >> a) & 1] + [0])
     dead = 0
@@ -158,7 +157,7 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
             dead |= 1 << a
     burst_mask = mask & ~dead & ~saturated
     contrast_pass = contrast == 0 or 4 * num * sum_den >= contrast * den * sum_num
-    top = max_energy.bit_length() - 1 if max_energy > 0 else 0
+    top = reference.bit_length() - 1 if reference > 0 else 0
     fft_exp = 0 if top <= 22 else min(10, (top - 21) >> 1)
     return {
         "timing_index": d,
