@@ -340,13 +340,19 @@ The ports of ``pcn_listen`` are listed below.
    old_sample_i       pcn_raw_t     in   y[t - 1024], raw
    old_index_i        32            in
    old_dc_i           pcn_iq_t      in   DC of the listen antenna
+   step_valid_i       1             in   latest gain step of the AGC
+   step_index_i       32            in   its first sample at the new gain
+   step_db_i          6 signed      in   its size in dB
    detect_valid_o     1             out  pulse, confirmed peak
    detect_o           pcn_detect_t  out  T0 and its metric
    pending_o          1             out  threshold crossed, peak not yet confirmed
 
 The correlator keeps ``Gamma(t) = sum over m = 0..255 of y[t-m] x
-conj(y[t-m-1024])`` and ``Phi(t) = sum over m = 0..255 of (|y[t-m]|^2 +
-|y[t-m-1024]|^2) / 2`` recursively with a 256-entry history. A sample is
+conj(y'[t-m-1024])`` and ``Phi(t) = sum over m = 0..255 of (|y[t-m]|^2 +
+|y'[t-m-1024]|^2) / 2`` recursively with a 256-entry history. ``y'`` is the
+delayed sample brought to the gain of the current one, scaled by the gain
+steps that the AGC has made between the two, so that a step inside the
+cyclic prefix or the training symbol leaves the peak at T0. A sample is
 above threshold when ``|Gamma|^2 x 2^32 > THRESH^2 x Phi^2``. The peak is
 the sample with the largest ``|Gamma|^2 / Phi^2`` (compared by
 cross-multiplication) in a run above threshold. It is confirmed when
@@ -1208,9 +1214,11 @@ once every four cycles, which is asserted.
 9.4.2 Correlation
 ~~~~~~~~~~~~~~~~~
 
-With ``a = y[t]`` from the front end and ``b = sat16(16 r_old - dc)``, where
-r_old is ``old_sample_i`` and dc is ``old_dc_i`` in the pairing cycle, each
-pair gives one history entry of three 32-bit words.
+With ``a = y[t]`` from the front end, ``d = 16 r_old - dc`` (17 bits), where
+r_old is ``old_sample_i`` and dc is ``old_dc_i`` in the pairing cycle, and
+``b = sat16((d x G(s) + 2^13) >> 14)`` with G the table of section 5.3 and
+``s`` of section 9.4.3, each pair gives one history entry of three 32-bit
+words.
 
 .. code-block:: text
 
@@ -1219,14 +1227,34 @@ pair gives one history entry of three 32-bit words.
    Gamma += p - p_expired,   Phi += e - e_expired       (40 bits each)
 
 The history is a 256 x 96 single-port RAM (three 256x32 macros) on one
-pointer. It is read in the pairing cycle and written three cycles later,
-before the next pair can arrive. A fill counter counts entries written since
+pointer. It is read when the scaled sample ``b`` is registered, three cycles
+after the pairing cycle, and written three cycles after the read, before
+the next pair can reach it. A fill counter counts entries written since
 the last clear. The entry read is subtracted only while the counter is 256,
 so ``clear_i`` takes one cycle. The sums and the pipeline are cleared with
 it, and a pair of a sample strobed before the clear never enters the sums.
 Only samples whose sums cover 256 pairs are tested.
 
-9.4.3 Metric tests
+9.4.3 Gain steps
+~~~~~~~~~~~~~~~~
+
+Every new step the AGC reports (``step_valid_i`` with a ``step_index_i``
+other than the last one seen, and a size other than 0) takes a free entry
+of a 16-entry list holding its index and its size. For the pair of current
+sample ``t``, ``s`` is the sum of the sizes of the entries with ``t - 1024
+< index <= t``, limited to -32..31 dB, so ``b`` carries the gain of sample
+``t``. An entry is freed when a current sample arrives whose age
+``(t - index) mod 2^32`` for it lies between 1,032 and 2^32 - 65, which
+leaves eight samples for the last pair that needs it to launch and keeps
+the steps up to 64 samples ahead. The list is kept through ``clear_i``,
+because the pairs after a late PREROLL still reach back to the steps before
+it. The AGC steps no more than once in ``65 + LATENCY + SETTLE`` samples,
+so at most 16 entries are in use, which is asserted. The sum of the sizes
+with the table lookup, and the two partial products of ``d x G(s)`` (low
+and high 10 bits of G, joined and rounded in the next stage) add three
+pipeline stages ahead of the correlation.
+
+9.4.4 Metric tests
 ~~~~~~~~~~~~~~~~~~
 
 Each tested sample is reduced to a 15-bit Phi by one shift for Gamma and
@@ -1243,7 +1271,7 @@ is asserted. The tests are formed as below.
 Products wider than 17 x 16 bits are formed from partial products in one
 stage and summed in the next.
 
-9.4.4 Peaks
+9.4.5 Peaks
 ~~~~~~~~~~~
 
 The peak search has three states. In IDLE a sample above threshold becomes
@@ -1265,10 +1293,10 @@ greater one starts a new candidate in the same run.
 
 A restoring division (32 cycles) and a digit-by-digit square root (16
 cycles) start when a candidate is taken and restart with every replacement.
-``detect_valid_o`` is high for one cycle 13 cycles after the strobe of
+``detect_valid_o`` is high for one cycle 16 cycles after the strobe of
 sample T0 + HOLDOFF when the metric is ready, which it is for
 ``HOLDOFF >= 13``, and otherwise in the cycle after it is. Until then no new
-candidate is taken. With ``HOLDOFF = 32`` the detection comes 141 cycles
+candidate is taken. With ``HOLDOFF = 32`` the detection comes 144 cycles
 after the strobe of T0. ``pending_o`` is high from the candidate until the
 cycle of ``detect_valid_o``, that cycle included.
 

@@ -20,6 +20,10 @@ module pcn_listen
     input  pcn_raw_t                    old_sample_i,
     input  logic        [TimeWidth-1:0] old_index_i,
     input  pcn_iq_t                     old_dc_i,
+    // latest gain step from the AGC
+    input  logic                        step_valid_i,
+    input  logic        [TimeWidth-1:0] step_index_i,
+    input  logic signed [          5:0] step_db_i,
     output logic                        detect_valid_o,
     output pcn_detect_t                 detect_o,
     output logic                        pending_o
@@ -55,6 +59,17 @@ module pcn_listen
   localparam int RootRemWidth = RootWidth + 2;
   localparam int HoldWidth = 8;
   localparam int MetricWidth = 16;
+  localparam int StepSlots = 16;
+  localparam int AgeWidth = TimeWidth;
+  localparam int StepKeep = 8;
+  localparam int StepAhead = 64;
+  localparam int StepDbWidth = 6;
+  localparam int SpanDbWidth = StepDbWidth + $clog2(StepSlots);
+  localparam int ScaleWidth = 20;
+  localparam int ScaleHalf = ScaleWidth / 2;
+  localparam int PartWidth = DiffWidth + ScaleHalf + 1;
+  localparam int ScaledWidth = DiffWidth + ScaleWidth + 1;
+  localparam int GainShift = 14;
 
   typedef logic signed [TermWidth-1:0] term_t;
   typedef logic signed [SumWidth-1:0] sum_t;
@@ -112,15 +127,83 @@ module pcn_listen
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: delayed sample in raw x 16 units, history read
+  // Gain steps between the delayed and the current sample
+  // ---------------------------------------------------------------------------
+  // Every step the AGC records is kept until the current samples are 1,032
+  // past it, which leaves eight samples for the last pair that needs it to
+  // launch. A pair (t, t - 1024) needs the steps with t - 1024 < index <= t,
+  // and the delayed sample is scaled by their sum so that both carry the gain
+  // of sample t. Steps are at least 65 samples apart, so no more than 16 are
+  // kept. A step counts as ahead only within 64 samples of the current one.
+  // The list outlives clear_i, because the pairs after a late PREROLL still
+  // reach back to the steps before it.
+  logic                          step_seen_q;
+  logic        [  TimeWidth-1:0] step_seen_index_q;
+  logic                          step_new;
+  logic        [  StepSlots-1:0] slot_valid_q;
+  logic        [   AgeWidth-1:0] slot_index_q      [StepSlots];
+  logic signed [StepDbWidth-1:0] slot_db_q         [StepSlots];
+  logic        [  StepSlots-1:0] slot_free;
+  logic        [  StepSlots-1:0] slot_take;
+  logic        [  StepSlots-1:0] slot_hit;
+  logic        [  StepSlots-1:0] slot_expire;
+  logic        [   AgeWidth-1:0] slot_age          [StepSlots];
+  logic        [   AgeWidth-1:0] slot_arrival_age  [StepSlots];
+
+  assign step_new  = step_valid_i && (!step_seen_q || step_index_i != step_seen_index_q);
+  assign slot_free = ~slot_valid_q;
+
+  // lowest free slot
+  always_comb begin
+    slot_take = '0;
+    for (int slot = StepSlots - 1; slot >= 0; slot--) begin
+      if (slot_free[slot]) slot_take = StepSlots'(1) << slot;
+    end
+  end
+
+  for (genvar slot = 0; slot < StepSlots; slot++) begin : g_slot_age
+    assign slot_age[slot] = AgeWidth'(cur_held_index_q) - slot_index_q[slot];
+    assign slot_arrival_age[slot] = AgeWidth'(cur_index_i) - slot_index_q[slot];
+    assign slot_hit[slot] = slot_valid_q[slot] && (slot_age[slot] < AgeWidth'(Lag));
+    assign slot_expire[slot] = slot_valid_q[slot] && cur_valid_i
+        && (slot_arrival_age[slot] >= AgeWidth'(Lag + StepKeep))
+        && (slot_arrival_age[slot] <= AgeWidth'(-StepAhead - 1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_seen_q  <= 1'b0;
+      slot_valid_q <= '0;
+    end else begin
+      if (step_new) begin
+        step_seen_q <= 1'b1;
+      end
+      slot_valid_q <= (slot_valid_q & ~slot_expire)
+          | ((step_new && step_db_i != '0) ? slot_take : '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_new) begin
+      step_seen_index_q <= step_index_i;
+    end
+    for (int slot = 0; slot < StepSlots; slot++) begin
+      if (step_new && slot_take[slot]) begin
+        slot_index_q[slot] <= AgeWidth'(step_index_i);
+        slot_db_q[slot]    <= step_db_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: delayed sample in raw x 16 units, steps in its span
   // ---------------------------------------------------------------------------
   logic                        valid_1;
   pcn_iq_t                     cur_1;
-  pcn_iq_t                     old_1;
+  logic signed [DiffWidth-1:0] old_re_1;
+  logic signed [DiffWidth-1:0] old_im_1;
   logic        [TimeWidth-1:0] index_1;
-  logic                        subtract_1;
-  logic        [ PtrWidth-1:0] ptr_q;
-  logic        [FillWidth-1:0] fill_q;
+  logic        [StepSlots-1:0] hit_1;
   logic signed [DiffWidth-1:0] old_re;
   logic signed [DiffWidth-1:0] old_im;
 
@@ -129,84 +212,174 @@ module pcn_listen
 
   always_ff @(posedge clk_i) begin
     if (launch) begin
-      cur_1      <= cur_held_sample_q;
-      old_1.re   <= saturate_sample(old_re);
-      old_1.im   <= saturate_sample(old_im);
-      index_1    <= cur_held_index_q;
-      subtract_1 <= fill_q == FillWidth'(Window);
+      cur_1    <= cur_held_sample_q;
+      old_re_1 <= old_re;
+      old_im_1 <= old_im;
+      index_1  <= cur_held_index_q;
+      hit_1    <= slot_hit;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: products, expiring history entry
+  // Stage 2: gain of the span, G of section 5.3 limited to -32..31 dB
   // ---------------------------------------------------------------------------
-  logic                  valid_2;
-  mul_t                  re_re_2;
-  mul_t                  im_im_2;
-  mul_t                  im_re_2;
-  mul_t                  re_im_2;
-  mul_t                  cur_re_2;
-  mul_t                  cur_im_2;
-  mul_t                  old_re_2;
-  mul_t                  old_im_2;
-  logic  [TimeWidth-1:0] index_2;
-  term_t                 expire_re_2;
-  term_t                 expire_im_2;
-  logic  [TermWidth-1:0] expire_energy_2;
-  logic  [HistWidth-1:0] hist_rdata;
+  logic                          valid_2;
+  pcn_iq_t                       cur_2;
+  logic signed [  DiffWidth-1:0] old_re_2;
+  logic signed [  DiffWidth-1:0] old_im_2;
+  logic        [  TimeWidth-1:0] index_2;
+  logic        [ ScaleWidth-1:0] gain_2;
+  logic signed [SpanDbWidth-1:0] span_db;
+  logic signed [StepDbWidth-1:0] span_db_limited;
+  logic        [ ScaleWidth-1:0] span_gain;
+
+  always_comb begin
+    span_db = '0;
+    for (int slot = 0; slot < StepSlots; slot++) begin
+      if (hit_1[slot]) span_db = span_db + SpanDbWidth'(slot_db_q[slot]);
+    end
+    if (span_db > SpanDbWidth'(31)) begin
+      span_db_limited = StepDbWidth'(31);
+    end else if (span_db < -SpanDbWidth'(32)) begin
+      span_db_limited = StepDbWidth'(-32);
+    end else begin
+      span_db_limited = StepDbWidth'(span_db);
+    end
+  end
+
+  pcn_gain_table u_gain_table (
+      .step_db_i(span_db_limited),
+      .gain_o   (span_gain)
+  );
 
   always_ff @(posedge clk_i) begin
     if (valid_1) begin
-      re_re_2 <= cur_1.re * old_1.re;
-      im_im_2 <= cur_1.im * old_1.im;
-      im_re_2 <= cur_1.im * old_1.re;
-      re_im_2 <= cur_1.re * old_1.im;
-      cur_re_2 <= cur_1.re * cur_1.re;
-      cur_im_2 <= cur_1.im * cur_1.im;
-      old_re_2 <= old_1.re * old_1.re;
-      old_im_2 <= old_1.im * old_1.im;
-      index_2 <= index_1;
-      {expire_re_2, expire_im_2, expire_energy_2} <= subtract_1 ? hist_rdata : '0;
+      cur_2    <= cur_1;
+      old_re_2 <= old_re_1;
+      old_im_2 <= old_im_1;
+      index_2  <= index_1;
+      gain_2   <= span_gain;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: correlation term y[t] conj(y[t - 1024]) and half energy
+  // Stage 3: delayed sample times the low and the high half of the gain
   // ---------------------------------------------------------------------------
-  logic                  valid_3;
-  term_t                 term_re_3;
-  term_t                 term_im_3;
-  logic  [TermWidth-1:0] energy_3;
-  logic  [TimeWidth-1:0] index_3;
-  term_t                 expire_re_3;
-  term_t                 expire_im_3;
-  logic  [TermWidth-1:0] expire_energy_3;
-  logic  [  TermWidth:0] energy_sum;
+  logic                        valid_3;
+  pcn_iq_t                     cur_3;
+  logic        [TimeWidth-1:0] index_3;
+  logic signed [PartWidth-1:0] re_low_3;
+  logic signed [PartWidth-1:0] re_high_3;
+  logic signed [PartWidth-1:0] im_low_3;
+  logic signed [PartWidth-1:0] im_high_3;
+  logic signed [  ScaleHalf:0] gain_low;
+  logic signed [  ScaleHalf:0] gain_high;
 
-  assign energy_sum = (TermWidth + 1)'(cur_re_2) + (TermWidth + 1)'(cur_im_2) +
-                      (TermWidth + 1)'(old_re_2) + (TermWidth + 1)'(old_im_2);
+  assign gain_low  = $signed({1'b0, gain_2[ScaleHalf-1:0]});
+  assign gain_high = $signed({1'b0, gain_2[ScaleWidth-1:ScaleHalf]});
 
   always_ff @(posedge clk_i) begin
     if (valid_2) begin
-      term_re_3       <= saturate_term((MulWidth + 1)'(re_re_2) + (MulWidth + 1)'(im_im_2));
-      term_im_3       <= saturate_term((MulWidth + 1)'(im_re_2) - (MulWidth + 1)'(re_im_2));
-      energy_3        <= TermWidth'(energy_sum >> 1);
-      index_3         <= index_2;
-      expire_re_3     <= expire_re_2;
-      expire_im_3     <= expire_im_2;
-      expire_energy_3 <= expire_energy_2;
+      cur_3     <= cur_2;
+      index_3   <= index_2;
+      re_low_3  <= PartWidth'(old_re_2) * PartWidth'(gain_low);
+      re_high_3 <= PartWidth'(old_re_2) * PartWidth'(gain_high);
+      im_low_3  <= PartWidth'(old_im_2) * PartWidth'(gain_low);
+      im_high_3 <= PartWidth'(old_im_2) * PartWidth'(gain_high);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: history write, recursive sums
+  // Stage 4: scaled delayed sample, rounded half up and saturated, history read
   // ---------------------------------------------------------------------------
-  logic                 valid_4;
+  logic                    valid_4;
+  pcn_iq_t                 cur_4;
+  pcn_iq_t                 old_4;
+  logic    [TimeWidth-1:0] index_4;
+  logic                    subtract_4;
+  logic    [ PtrWidth-1:0] ptr_q;
+  logic    [FillWidth-1:0] fill_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_3) begin
+      cur_4      <= cur_3;
+      old_4.re   <= scale_sample(re_high_3, re_low_3);
+      old_4.im   <= scale_sample(im_high_3, im_low_3);
+      index_4    <= index_3;
+      subtract_4 <= fill_q == FillWidth'(Window);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: products, expiring history entry
+  // ---------------------------------------------------------------------------
+  logic                  valid_5;
+  mul_t                  re_re_5;
+  mul_t                  im_im_5;
+  mul_t                  im_re_5;
+  mul_t                  re_im_5;
+  mul_t                  cur_re_5;
+  mul_t                  cur_im_5;
+  mul_t                  old_re_5;
+  mul_t                  old_im_5;
+  logic  [TimeWidth-1:0] index_5;
+  term_t                 expire_re_5;
+  term_t                 expire_im_5;
+  logic  [TermWidth-1:0] expire_energy_5;
+  logic  [HistWidth-1:0] hist_rdata;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_4) begin
+      re_re_5 <= cur_4.re * old_4.re;
+      im_im_5 <= cur_4.im * old_4.im;
+      im_re_5 <= cur_4.im * old_4.re;
+      re_im_5 <= cur_4.re * old_4.im;
+      cur_re_5 <= cur_4.re * cur_4.re;
+      cur_im_5 <= cur_4.im * cur_4.im;
+      old_re_5 <= old_4.re * old_4.re;
+      old_im_5 <= old_4.im * old_4.im;
+      index_5 <= index_4;
+      {expire_re_5, expire_im_5, expire_energy_5} <= subtract_4 ? hist_rdata : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: correlation term y[t] conj(y[t - 1024]) and half energy
+  // ---------------------------------------------------------------------------
+  logic                  valid_6;
+  term_t                 term_re_6;
+  term_t                 term_im_6;
+  logic  [TermWidth-1:0] energy_6;
+  logic  [TimeWidth-1:0] index_6;
+  term_t                 expire_re_6;
+  term_t                 expire_im_6;
+  logic  [TermWidth-1:0] expire_energy_6;
+  logic  [  TermWidth:0] energy_sum;
+
+  assign energy_sum = (TermWidth + 1)'(cur_re_5) + (TermWidth + 1)'(cur_im_5) +
+                      (TermWidth + 1)'(old_re_5) + (TermWidth + 1)'(old_im_5);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_5) begin
+      term_re_6       <= saturate_term((MulWidth + 1)'(re_re_5) + (MulWidth + 1)'(im_im_5));
+      term_im_6       <= saturate_term((MulWidth + 1)'(im_re_5) - (MulWidth + 1)'(re_im_5));
+      energy_6        <= TermWidth'(energy_sum >> 1);
+      index_6         <= index_5;
+      expire_re_6     <= expire_re_5;
+      expire_im_6     <= expire_im_5;
+      expire_energy_6 <= expire_energy_5;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: history write, recursive sums
+  // ---------------------------------------------------------------------------
+  logic                 valid_7;
   sum_t                 gamma_re_q;
   sum_t                 gamma_im_q;
   logic [ SumWidth-1:0] phi_q;
-  logic [TimeWidth-1:0] index_4;
-  logic                 armed_4;
+  logic [TimeWidth-1:0] index_7;
+  logic                 armed_7;
   logic [FillWidth-1:0] fill_next;
 
   assign fill_next = (fill_q == FillWidth'(Window)) ? fill_q : fill_q + 1'b1;
@@ -223,19 +396,19 @@ module pcn_listen
       gamma_im_q <= '0;
       phi_q      <= '0;
       fill_q     <= '0;
-    end else if (valid_3) begin
-      gamma_re_q <= gamma_re_q + SumWidth'(term_re_3) - SumWidth'(expire_re_3);
-      gamma_im_q <= gamma_im_q + SumWidth'(term_im_3) - SumWidth'(expire_im_3);
-      phi_q      <= phi_q + SumWidth'(energy_3) - SumWidth'(expire_energy_3);
+    end else if (valid_6) begin
+      gamma_re_q <= gamma_re_q + SumWidth'(term_re_6) - SumWidth'(expire_re_6);
+      gamma_im_q <= gamma_im_q + SumWidth'(term_im_6) - SumWidth'(expire_im_6);
+      phi_q      <= phi_q + SumWidth'(energy_6) - SumWidth'(expire_energy_6);
       ptr_q      <= ptr_q + 1'b1;
       fill_q     <= fill_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_3) begin
-      index_4 <= index_3;
-      armed_4 <= fill_next == FillWidth'(Window);
+    if (valid_6) begin
+      index_7 <= index_6;
+      armed_7 <= fill_next == FillWidth'(Window);
     end
   end
 
@@ -247,22 +420,22 @@ module pcn_listen
   ) u_history (
       .clk_i   (clk_i),
       .sleep_i (sleep_i),
-      .enable_i(launch || valid_3),
-      .write_i (valid_3),
+      .enable_i(valid_3 || valid_6),
+      .write_i (valid_6),
       .addr_i  (ptr_q),
-      .wdata_i ({term_re_3, term_im_3, energy_3}),
+      .wdata_i ({term_re_6, term_im_6, energy_6}),
       .rdata_o (hist_rdata)
   );
 
   // ---------------------------------------------------------------------------
-  // Stage 5: common shift of Gamma and Phi to a 15-bit Phi
+  // Stage 8: common shift of Gamma and Phi to a 15-bit Phi
   // ---------------------------------------------------------------------------
-  logic                         valid_5;
-  logic signed [   GnWidth-1:0] gn_re_5;
-  logic signed [   GnWidth-1:0] gn_im_5;
-  logic        [   PnWidth-1:0] pn_5;
-  logic        [ TimeWidth-1:0] index_5;
-  logic                         armed_5;
+  logic                         valid_8;
+  logic signed [   GnWidth-1:0] gn_re_8;
+  logic signed [   GnWidth-1:0] gn_im_8;
+  logic        [   PnWidth-1:0] pn_8;
+  logic        [ TimeWidth-1:0] index_8;
+  logic                         armed_8;
   logic        [ShiftWidth-1:0] shift;
   sum_t                         gamma_re_shifted;
   sum_t                         gamma_im_shifted;
@@ -278,121 +451,121 @@ module pcn_listen
   assign gamma_im_shifted = gamma_im_q >>> shift;
 
   always_ff @(posedge clk_i) begin
-    if (valid_4) begin
-      gn_re_5 <= gamma_re_shifted[GnWidth-1:0];
-      gn_im_5 <= gamma_im_shifted[GnWidth-1:0];
-      pn_5    <= PnWidth'(phi_q >> shift);
-      index_5 <= index_4;
-      armed_5 <= armed_4;
+    if (valid_7) begin
+      gn_re_8 <= gamma_re_shifted[GnWidth-1:0];
+      gn_im_8 <= gamma_im_shifted[GnWidth-1:0];
+      pn_8    <= PnWidth'(phi_q >> shift);
+      index_8 <= index_7;
+      armed_8 <= armed_7;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: squares
+  // Stage 9: squares
   // ---------------------------------------------------------------------------
-  logic                          valid_6;
-  logic signed [SquareWidth-1:0] gn_re_square_6;
-  logic signed [SquareWidth-1:0] gn_im_square_6;
-  logic        [     BWidth-1:0] b_6;
-  logic        [  TimeWidth-1:0] index_6;
-  logic                          armed_6;
+  logic                          valid_9;
+  logic signed [SquareWidth-1:0] gn_re_square_9;
+  logic signed [SquareWidth-1:0] gn_im_square_9;
+  logic        [     BWidth-1:0] b_9;
+  logic        [  TimeWidth-1:0] index_9;
+  logic                          armed_9;
 
   always_ff @(posedge clk_i) begin
-    if (valid_5) begin
-      gn_re_square_6 <= gn_re_5 * gn_re_5;
-      gn_im_square_6 <= gn_im_5 * gn_im_5;
-      b_6            <= pn_5 * pn_5;
-      index_6        <= index_5;
-      armed_6        <= armed_5;
+    if (valid_8) begin
+      gn_re_square_9 <= gn_re_8 * gn_re_8;
+      gn_im_square_9 <= gn_im_8 * gn_im_8;
+      b_9            <= pn_8 * pn_8;
+      index_9        <= index_8;
+      armed_9        <= armed_8;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: |Gamma|^2, THRESH^2 x Phi^2 partial products
+  // Stage 10: |Gamma|^2, THRESH^2 x Phi^2 partial products
   // ---------------------------------------------------------------------------
-  logic                    valid_7;
-  logic [      AWidth-1:0] a_7;
-  logic [      BWidth-1:0] b_7;
-  logic [   TimeWidth-1:0] index_7;
-  logic                    armed_7;
+  logic                    valid_10;
+  logic [      AWidth-1:0] a_10;
+  logic [      BWidth-1:0] b_10;
+  logic [   TimeWidth-1:0] index_10;
+  logic                    armed_10;
   logic [     T2Width-1:0] thresh_square_q;
-  logic [T2Half+BHalf-1:0] t2b_high_high_7;
-  logic [T2Half+BHalf-1:0] t2b_high_low_7;
-  logic [T2Half+BHalf-1:0] t2b_low_high_7;
-  logic [T2Half+BHalf-1:0] t2b_low_low_7;
+  logic [T2Half+BHalf-1:0] t2b_high_high_10;
+  logic [T2Half+BHalf-1:0] t2b_high_low_10;
+  logic [T2Half+BHalf-1:0] t2b_low_high_10;
+  logic [T2Half+BHalf-1:0] t2b_low_low_10;
 
   always_ff @(posedge clk_i) begin
     thresh_square_q <= cfg_i.listen_thresh * cfg_i.listen_thresh;
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_6) begin
-      a_7             <= AWidth'(unsigned'(gn_re_square_6)) + AWidth'(unsigned'(gn_im_square_6));
-      b_7             <= b_6;
-      index_7         <= index_6;
-      armed_7         <= armed_6;
-      t2b_high_high_7 <= thresh_square_q[T2Width-1:T2Half] * b_6[BWidth-1:BHalf];
-      t2b_high_low_7  <= thresh_square_q[T2Width-1:T2Half] * b_6[BHalf-1:0];
-      t2b_low_high_7  <= thresh_square_q[T2Half-1:0] * b_6[BWidth-1:BHalf];
-      t2b_low_low_7   <= thresh_square_q[T2Half-1:0] * b_6[BHalf-1:0];
+    if (valid_9) begin
+      a_10             <= AWidth'(unsigned'(gn_re_square_9)) + AWidth'(unsigned'(gn_im_square_9));
+      b_10             <= b_9;
+      index_10         <= index_9;
+      armed_10         <= armed_9;
+      t2b_high_high_10 <= thresh_square_q[T2Width-1:T2Half] * b_9[BWidth-1:BHalf];
+      t2b_high_low_10  <= thresh_square_q[T2Width-1:T2Half] * b_9[BHalf-1:0];
+      t2b_low_high_10  <= thresh_square_q[T2Half-1:0] * b_9[BWidth-1:BHalf];
+      t2b_low_low_10   <= thresh_square_q[T2Half-1:0] * b_9[BHalf-1:0];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 8: THRESH^2 x Phi^2, cross products against the peak
+  // Stage 11: THRESH^2 x Phi^2, cross products against the peak
   // ---------------------------------------------------------------------------
-  logic                   valid_8;
-  logic [     AWidth-1:0] a_8;
-  logic [     BWidth-1:0] b_8;
-  logic [  TimeWidth-1:0] index_8;
-  logic                   armed_8;
-  logic [   T2BWidth-1:0] t2b_8;
+  logic                   valid_11;
+  logic [     AWidth-1:0] a_11;
+  logic [     BWidth-1:0] b_11;
+  logic [  TimeWidth-1:0] index_11;
+  logic                   armed_11;
+  logic [   T2BWidth-1:0] t2b_11;
   logic [     AWidth-1:0] peak_a_q;
   logic [     BWidth-1:0] peak_b_q;
-  logic [AHalf+BHalf-1:0] new_parts_8 [4];
-  logic [AHalf+BHalf-1:0] peak_parts_8[4];
+  logic [AHalf+BHalf-1:0] new_parts_11 [4];
+  logic [AHalf+BHalf-1:0] peak_parts_11[4];
 
   always_ff @(posedge clk_i) begin
-    if (valid_7) begin
-      a_8 <= a_7;
-      b_8 <= b_7;
-      index_8 <= index_7;
-      armed_8 <= armed_7;
-      t2b_8   <= (T2BWidth'(t2b_high_high_7) << (T2Half + BHalf)) +
-                 (T2BWidth'(t2b_high_low_7) << T2Half) +
-                 (T2BWidth'(t2b_low_high_7) << BHalf) + T2BWidth'(t2b_low_low_7);
-      new_parts_8[0] <= a_7[AWidth-1:AHalf] * peak_b_q[BWidth-1:BHalf];
-      new_parts_8[1] <= a_7[AWidth-1:AHalf] * peak_b_q[BHalf-1:0];
-      new_parts_8[2] <= a_7[AHalf-1:0] * peak_b_q[BWidth-1:BHalf];
-      new_parts_8[3] <= a_7[AHalf-1:0] * peak_b_q[BHalf-1:0];
-      peak_parts_8[0] <= peak_a_q[AWidth-1:AHalf] * b_7[BWidth-1:BHalf];
-      peak_parts_8[1] <= peak_a_q[AWidth-1:AHalf] * b_7[BHalf-1:0];
-      peak_parts_8[2] <= peak_a_q[AHalf-1:0] * b_7[BWidth-1:BHalf];
-      peak_parts_8[3] <= peak_a_q[AHalf-1:0] * b_7[BHalf-1:0];
+    if (valid_10) begin
+      a_11 <= a_10;
+      b_11 <= b_10;
+      index_11 <= index_10;
+      armed_11 <= armed_10;
+      t2b_11   <= (T2BWidth'(t2b_high_high_10) << (T2Half + BHalf)) +
+                 (T2BWidth'(t2b_high_low_10) << T2Half) +
+                 (T2BWidth'(t2b_low_high_10) << BHalf) + T2BWidth'(t2b_low_low_10);
+      new_parts_11[0] <= a_10[AWidth-1:AHalf] * peak_b_q[BWidth-1:BHalf];
+      new_parts_11[1] <= a_10[AWidth-1:AHalf] * peak_b_q[BHalf-1:0];
+      new_parts_11[2] <= a_10[AHalf-1:0] * peak_b_q[BWidth-1:BHalf];
+      new_parts_11[3] <= a_10[AHalf-1:0] * peak_b_q[BHalf-1:0];
+      peak_parts_11[0] <= peak_a_q[AWidth-1:AHalf] * b_10[BWidth-1:BHalf];
+      peak_parts_11[1] <= peak_a_q[AWidth-1:AHalf] * b_10[BHalf-1:0];
+      peak_parts_11[2] <= peak_a_q[AHalf-1:0] * b_10[BWidth-1:BHalf];
+      peak_parts_11[3] <= peak_a_q[AHalf-1:0] * b_10[BHalf-1:0];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 9: threshold test, cross sums
+  // Stage 12: threshold test, cross sums
   // ---------------------------------------------------------------------------
-  logic                  valid_9;
-  logic [    AWidth-1:0] a_9;
-  logic [    BWidth-1:0] b_9;
-  logic [ TimeWidth-1:0] index_9;
-  logic                  armed_9;
-  logic                  above_9;
-  logic [CrossWidth-1:0] new_cross_9;
-  logic [CrossWidth-1:0] peak_cross_9;
+  logic                  valid_12;
+  logic [    AWidth-1:0] a_12;
+  logic [    BWidth-1:0] b_12;
+  logic [ TimeWidth-1:0] index_12;
+  logic                  armed_12;
+  logic                  above_12;
+  logic [CrossWidth-1:0] new_cross_12;
+  logic [CrossWidth-1:0] peak_cross_12;
 
   always_ff @(posedge clk_i) begin
-    if (valid_8) begin
-      a_9          <= a_8;
-      b_9          <= b_8;
-      index_9      <= index_8;
-      armed_9      <= armed_8;
-      above_9      <= {a_8, 32'b0} > (AWidth + 32)'(t2b_8);
-      new_cross_9  <= join_parts(new_parts_8);
-      peak_cross_9 <= join_parts(peak_parts_8);
+    if (valid_11) begin
+      a_12          <= a_11;
+      b_12          <= b_11;
+      index_12      <= index_11;
+      armed_12      <= armed_11;
+      above_12      <= {a_11, 32'b0} > (AWidth + 32)'(t2b_11);
+      new_cross_12  <= join_parts(new_parts_11);
+      peak_cross_12 <= join_parts(peak_parts_11);
     end
   end
 
@@ -420,7 +593,7 @@ module pcn_listen
   logic                             root_bit;
 
   // ---------------------------------------------------------------------------
-  // Stage 10: peak tracking
+  // Stage 13: peak tracking
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
     PEAK_IDLE,
@@ -439,8 +612,8 @@ module pcn_listen
   logic        [  HoldWidth:0] hold_next;
 
   // A confirmed peak keeps its registers until its metric is reported
-  assign decide    = valid_9 && armed_9 && !report_q;
-  assign greater   = new_cross_9 > peak_cross_9;
+  assign decide    = valid_12 && armed_12 && !report_q;
+  assign greater   = new_cross_12 > peak_cross_12;
   assign hold_next = (HoldWidth + 1)'(hold_count_q) + 1'b1;
 
   always_comb begin
@@ -448,12 +621,12 @@ module pcn_listen
     confirm = 1'b0;
     if (decide) begin
       unique case (state_q)
-        PEAK_IDLE: take = above_9;
+        PEAK_IDLE: take = above_12;
         PEAK_CANDIDATE: begin
           take    = greater;
           confirm = !greater && (hold_next >= (HoldWidth + 1)'(cfg_i.holdoff));
         end
-        default:   take = above_9 && greater;
+        default:   take = above_12 && greater;
       endcase
       if (take && cfg_i.holdoff == '0) confirm = 1'b1;
     end
@@ -474,7 +647,7 @@ module pcn_listen
         report_q <= 1'b1;
       end else if (take) begin
         state_q <= PEAK_CANDIDATE;
-      end else if (valid_9 && state_q == PEAK_CONFIRMED && !above_9) begin
+      end else if (valid_12 && state_q == PEAK_CONFIRMED && !above_12) begin
         state_q <= PEAK_IDLE;
       end
 
@@ -492,9 +665,9 @@ module pcn_listen
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      peak_a_q     <= a_9;
-      peak_b_q     <= b_9;
-      peak_index_q <= index_9;
+      peak_a_q     <= a_12;
+      peak_b_q     <= b_12;
+      peak_index_q <= index_12;
     end
   end
 
@@ -516,8 +689,8 @@ module pcn_listen
       metric_state_q <= METRIC_IDLE;
       metric_done_q  <= 1'b0;
     end else if (take) begin
-      metric_done_q  <= a_9 >= AWidth'(b_9);
-      metric_state_q <= (a_9 >= AWidth'(b_9)) ? METRIC_IDLE : METRIC_DIVIDE;
+      metric_done_q  <= a_12 >= AWidth'(b_12);
+      metric_state_q <= (a_12 >= AWidth'(b_12)) ? METRIC_IDLE : METRIC_DIVIDE;
       metric_count_q <= 5'(QuotWidth - 1);
     end else begin
       unique case (metric_state_q)
@@ -542,7 +715,7 @@ module pcn_listen
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      remainder_q <= RemWidth'(a_9);
+      remainder_q <= RemWidth'(a_12);
       quotient_q  <= '0;
       root_rem_q  <= '0;
       root_q      <= '0;
@@ -590,12 +763,26 @@ module pcn_listen
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      {valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8, valid_9} <= '0;
+      {valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8, valid_9, valid_10,
+       valid_11, valid_12} <= '0;
     end else if (clear_i) begin
-      {valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8, valid_9} <= '0;
+      {valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8, valid_9, valid_10,
+       valid_11, valid_12} <= '0;
     end else begin
-      {valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8, valid_9} <= {
-        launch, valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8
+      {valid_1, valid_2, valid_3, valid_4, valid_5, valid_6, valid_7, valid_8, valid_9, valid_10,
+       valid_11, valid_12} <= {
+        launch,
+        valid_1,
+        valid_2,
+        valid_3,
+        valid_4,
+        valid_5,
+        valid_6,
+        valid_7,
+        valid_8,
+        valid_9,
+        valid_10,
+        valid_11
       };
     end
   end
@@ -603,12 +790,16 @@ module pcn_listen
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  function automatic logic signed [SampleWidth-1:0] saturate_sample(
-      logic signed [DiffWidth-1:0] value);
-    if (value[DiffWidth-1] != value[DiffWidth-2]) begin
-      return {value[DiffWidth-1], {(SampleWidth - 1) {!value[DiffWidth-1]}}};
-    end
-    return value[SampleWidth-1:0];
+  // (d x g + 2^13) >> 14 from the two partial products, saturated to 16 bits
+  function automatic logic signed [SampleWidth-1:0] scale_sample(logic signed [PartWidth-1:0] high,
+                                                                 logic signed [PartWidth-1:0] low);
+    logic signed [ScaledWidth-1:0] total;
+    total = (ScaledWidth'(high) <<< ScaleHalf) + ScaledWidth'(low)
+        + ScaledWidth'(1 << (GainShift - 1));
+    total = total >>> GainShift;
+    if (total > ScaledWidth'(32767)) return 16'sh7FFF;
+    if (total < -ScaledWidth'(32768)) return 16'sh8000;
+    return total[SampleWidth-1:0];
   endfunction
 
   function automatic term_t saturate_term(logic signed [MulWidth:0] value);
@@ -633,7 +824,7 @@ module pcn_listen
   // |Gamma| <= Phi + 128 keeps the shifted Gamma within 17 bits
   gamma_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_4 |-> gamma_re_shifted == SumWidth'($signed(
+      valid_7 |-> gamma_re_shifted == SumWidth'($signed(
       gamma_re_shifted[GnWidth-1:0]
   )) && gamma_im_shifted == SumWidth'($signed(
       gamma_im_shifted[GnWidth-1:0]
@@ -641,6 +832,10 @@ module pcn_listen
 
   no_launch_asleep_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch && sleep_i));
+
+  step_slot_free_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_new && step_db_i != '0 |-> slot_free != '0);
 `endif
 
 endmodule

@@ -121,6 +121,18 @@ THRESH = 0x8000
 HOLDOFF = 32
 DC_TRACK_SAMPLES = 512
 DC_MAX_SHIFT = 10
+# Steps reach the detector this many samples before they reach the antenna,
+# as the AGC reports them LATENCY + 1 samples ahead
+STEP_LEAD = 5
+# Gain steps on the listen antenna: (symbol, place relative to its T0, dB).
+# The cyclic prefix spans T0 - 1279 .. T0 - 1024.
+LISTEN_STEPS = [
+    (1, -1200, -8), (1, -900, -8), (2, -940, 8), (3, -700, 4), (3, -200, -4), (4, -1100, 8),
+    (5, -30, -4), (6, -1250, 4), (6, -500, -8), (9, -700, -8), (9, -150, 8), (10, -900, 8),
+    (11, -1000, 4), (11, -300, -4),
+]
+# The step at T0 - 700 of symbol 9 comes before the clear at T0 - 640 and
+# still counts for the pairs of that symbol's peak.
 
 
 class DcEstimator:
@@ -183,9 +195,16 @@ def listen_scenario(rng):
     noise_all = (rng.standard_normal(len(signal)) + 1j * rng.standard_normal(len(signal))) * \
         noise_rms / np.sqrt(2)
 
+    # Gain steps scale signal and noise from their first sample on
+    steps = sorted((t0[symbol] + place, db) for symbol, place, db in LISTEN_STEPS)
+    level_db = np.zeros(len(signal))
+    for index, db in steps:
+        level_db[index:] += db
+    received = (signal + noise_all) * 10.0 ** (level_db / 20.0)
+
     # A noise-free constant stretch correlates perfectly: |Gamma| = Phi
     constant = np.full(2000, 250.0 - 180.0j)
-    listen = np.concatenate([signal + noise_all, constant]) + (37.0 - 23.0j)
+    listen = np.concatenate([received, constant]) + (37.0 - 23.0j)
     length = len(listen)
 
     # The other antennas sweep their level block by block over the power scale
@@ -203,13 +222,15 @@ def listen_scenario(rng):
     # middle of symbol 10 leaves time to refill before its peak
     clears = [t0[7] + 8, t0[9] - 640]
     expected = [(t, int(t != t0[7])) for t in t0]
-    return raw, expected, quiet, clears
+    return raw, expected, quiet, clears, steps
 
 
-def listen_model(raw, clears):
+def listen_model(raw, clears, steps, compensate=True):
     """Bit-exact detector model on the recorded listen-antenna samples.
 
     Returns the confirmed peaks and the DC estimate once tracking has stopped.
+    The delayed sample of pair (t, t - 1024) is scaled by G of the steps with
+    t - 1024 < index <= t, clears included.
     """
     length = len(raw)
     estimator = DcEstimator()
@@ -225,13 +246,21 @@ def listen_model(raw, clears):
         dc_re, dc_im = dc_before[t]
         return sat(16 * int(re) - dc_re, 16), sat(16 * int(im) - dc_im, 16)
 
+    def span_db(t):
+        total = sum(db for index, db in steps if t - 1024 < index <= t)
+        return max(-32, min(31, total))
+
     def y_old(t):
         if t < 1024:
             re = im = 0
         else:
             re, im = raw[t - 1024][LISTEN_ANT]
         dc_re, dc_im = dc_before[t + 1]
-        return sat(16 * int(re) - dc_re, 16), sat(16 * int(im) - dc_im, 16)
+        scale = step_gain(span_db(t)) if compensate else 1 << 14
+        d_re = 16 * int(re) - dc_re
+        d_im = 16 * int(im) - dc_im
+        return (sat((d_re * scale + (1 << 13)) >> 14, 16),
+                sat((d_im * scale + (1 << 13)) >> 14, 16))
 
     thresh_square = THRESH * THRESH
     detections = []
@@ -302,7 +331,7 @@ def lane_powers(raw):
     return powers
 
 
-def write_listen(outdir, raw, expected, quiet, clears, detections, dc):
+def write_listen(outdir, raw, expected, quiet, clears, steps, detections, dc):
     with open(os.path.join(outdir, "listen_rf.txt"), "w") as out:
         for sample in raw:
             out.write(" ".join(str(int(v)) for v in sample.reshape(-1)) + "\n")
@@ -318,6 +347,8 @@ def write_listen(outdir, raw, expected, quiet, clears, detections, dc):
             out.write(f"quiet {start} {end}\n")
         for sample in clears:
             out.write(f"clear {sample}\n")
+        for index, db in steps:
+            out.write(f"step {index} {db} {index - STEP_LEAD}\n")
         for t0, wanted in expected:
             out.write(f"t0 {t0} {wanted}\n")
         for index, metric in detections:
@@ -594,11 +625,18 @@ def main():
     write_cond(os.path.join(outdir, "cond_single.txt"), cond_vectors(rng, 1, 2000))
     write_cond(os.path.join(outdir, "cond_pair.txt"), cond_vectors(rng, 2, 2000))
 
-    raw, expected, quiet, clears = listen_scenario(rng)
-    detections, dc = listen_model(raw, clears)
-    write_listen(outdir, raw, expected, quiet, clears, detections, dc)
+    raw, expected, quiet, clears, steps = listen_scenario(rng)
+    detections, dc = listen_model(raw, clears, steps)
+    write_listen(outdir, raw, expected, quiet, clears, steps, detections, dc)
     print(f"listen: {len(detections)} model detections, "
           f"{sum(w for _, w in expected)} peaks expected")
+
+    # The steps must matter: without compensation some peak moves away from T0
+    plain, _ = listen_model(raw, clears, steps, compensate=False)
+    moved = [(index, min(abs(index - t0) for t0, _ in expected)) for index, _ in plain]
+    print("listen without step compensation: peaks " + ", ".join(
+        f"{index} ({offset:+d})" for index, offset in moved))
+    assert any(offset > 2 for _, offset in moved) or len(plain) != len(detections)
 
     agc_write(outdir)
 

@@ -24,7 +24,7 @@ module tb_capture;
   localparam int OddGapStart = 7_001;
   localparam int OddGapEnd = 7_101;
   localparam int DetectBudget = 150;
-  localparam int DetectDelay = 13;
+  localparam int DetectDelay = 16;
   localparam int MaxBlocks = MaxSamples / 64;
   localparam int PeakTolerance = 2;
   localparam int BlockPeriod = 64 + 2 + 4 + 16;
@@ -133,6 +133,13 @@ module tb_capture;
 
   logic                                               listen_clear;
   logic                                               listen_enable;
+  // The listen test reports its own gain steps, the others take the AGC's
+  logic                                               plan_step_valid;
+  logic               [TimeWidth-1:0]                 plan_step_index;
+  logic signed        [          5:0]                 plan_step_db;
+  logic                                               listen_step_valid;
+  logic               [TimeWidth-1:0]                 listen_step_index;
+  logic signed        [          5:0]                 listen_step_db;
   logic                                               detect_valid;
   pcn_detect_t                                        detect;
   logic                                               pending;
@@ -154,6 +161,9 @@ module tb_capture;
   pcn_cond_pair_rsp_t [SharedForms-1:0]               shared_out;
 
   assign cap_listen_ant = (mode == MODE_LISTEN) ? listen_ant : tb_listen_ant;
+  assign listen_step_valid = (mode == MODE_LISTEN) ? plan_step_valid : step_valid;
+  assign listen_step_index = (mode == MODE_LISTEN) ? plan_step_index : step_index;
+  assign listen_step_db = (mode == MODE_LISTEN) ? plan_step_db : step_db;
 
   // ---------------------------------------------------------------------------
   // Units under test
@@ -224,6 +234,9 @@ module tb_capture;
       .old_sample_i  (old_sample),
       .old_index_i   (old_index),
       .old_dc_i      (listen_dc),
+      .step_valid_i  (listen_step_valid),
+      .step_index_i  (listen_step_index),
+      .step_db_i     (listen_step_db),
       .detect_valid_o(detect_valid),
       .detect_o      (detect),
       .pending_o     (pending)
@@ -904,6 +917,9 @@ module tb_capture;
   int listen_dc_end;
   int listen_search_start;
   int listen_clears       [         $];
+  int plan_step_at      [         $];
+  int plan_step_change    [         $];
+  int plan_step_report  [         $];
   int listen_quiet_start  [         $];
   int listen_quiet_end    [         $];
   int listen_plan_ant;
@@ -960,6 +976,11 @@ module tb_capture;
           listen_quiet_end.push_back(int'(next_value(fd)));
         end
         "clear": listen_clears.push_back(int'(next_value(fd)));
+        "step": begin
+          plan_step_at.push_back(int'(next_value(fd)));
+          plan_step_change.push_back(int'(next_value(fd)));
+          plan_step_report.push_back(int'(next_value(fd)));
+        end
         "t0": begin
           listen_t0.push_back(int'(next_value(fd)));
           listen_wanted.push_back(int'(next_value(fd)));
@@ -1005,6 +1026,13 @@ module tb_capture;
     foreach (listen_clears[number]) begin
       if (listen_clears[number] == index) listen_clear <= 1'b1;
     end
+    foreach (plan_step_report[number]) begin
+      if (plan_step_report[number] == index) begin
+        plan_step_valid <= 1'b1;
+        plan_step_index <= TimeWidth'(plan_step_at[number]);
+        plan_step_db    <= 6'(plan_step_change[number]);
+      end
+    end
   endtask
 
   // Block powers of all lanes, settled by the strobe two samples after a block
@@ -1041,6 +1069,7 @@ module tb_capture;
     int matched;
     load_listen();
     check(listen_length > 0 && listen_length < MaxSamples, "listen: scenario fits the testbench");
+    check(plan_step_at.size() > 0, "listen: scenario holds gain steps");
     reset_dut(3);
     @(posedge clk);
     mode = MODE_LISTEN;
@@ -1049,6 +1078,9 @@ module tb_capture;
     cfg.listen_ant    <= 2'(listen_plan_ant);
     cfg.listen_thresh <= 16'(listen_plan_thresh);
     cfg.holdoff       <= 8'(listen_plan_holdoff);
+    plan_step_valid   <= 1'b0;
+    plan_step_index   <= '0;
+    plan_step_db      <= '0;
     @(posedge clk);
     agc_run       <= 1'b1;
     dc_track      <= 1'b1;
