@@ -139,11 +139,34 @@ def shuf(items, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def relocate(rows):
+    """Follows each row's line to where the RTL moved it. A row whose line is
+    gone, or stands more than once in its file, leaves the table."""
+    kept, dropped = [], []
+    for row in rows:
+        fields = row.split("\t")
+        path = pathlib.Path(fields[1])
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = int(fields[2])
+        if 0 < number <= len(lines) and lines[number - 1].strip() == fields[5]:
+            kept.append(row)
+            continue
+        places = [index + 1 for index, text in enumerate(lines) if text.strip() == fields[5]]
+        if len(places) == 1:
+            fields[2] = str(places[0])
+            kept.append("\t".join(fields))
+        else:
+            dropped.append(fields[0])
+    return kept, dropped
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="pecan")
+    parser.add_argument("--relocate", action="store_true",
+                        help="follow moved lines and drop rows whose line is gone")
     parser.add_argument("files", nargs="+")
     arguments = parser.parse_args()
 
@@ -151,6 +174,11 @@ def main():
     existing = []
     if table.exists():
         existing = [row for row in table.read_text().splitlines() if row and not row.startswith("#")]
+    next_number = 1 + max([int(row.split("\t")[0][1:]) for row in existing] or [0])
+    if arguments.relocate:
+        existing, dropped = relocate(existing)
+        for identifier in dropped:
+            print(f"{identifier} leaves the table: its line is gone")
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in existing}
 
     pool = {"control": [], "data": []}
@@ -179,7 +207,8 @@ def main():
         mutated = fault_for(text, pick)
         if mutated is None or mutated == text:
             continue
-        identifier = f"M{len(rows) + 1:02d}"
+        identifier = f"M{next_number:02d}"
+        next_number += 1
         rows.append("\t".join([identifier, name, number, kind, test_for(path), text.strip(),
                                mutated.strip()]))
 
