@@ -116,6 +116,7 @@ module pcn_rx_top
   logic                  preroll;
   logic [NumAnt-1:0]     lane_en;
   logic                  dc_track;
+  logic                  dc_restart;
   logic                  agc_run;
   logic                  agc_freeze;
   logic                  listen_valid;
@@ -253,6 +254,7 @@ module pcn_rx_top
     .preroll_i      (preroll),
     .lane_en_i      (lane_en),
     .dc_track_i     (dc_track),
+    .dc_restart_i   (dc_restart),
     .agc_run_i      (agc_run),
     .agc_freeze_i   (agc_freeze),
     .rf_valid_i     (rf_valid),
@@ -344,6 +346,9 @@ module pcn_rx_top
     .old_sample_i  (listen_old),
     .old_index_i   (listen_old_index),
     .old_dc_i      (listen_dc),
+    .step_valid_i  (step_valid),
+    .step_index_i  (step_index),
+    .step_db_i     (step_db),
     .detect_valid_o(detect_valid),
     .detect_o      (detect),
     .pending_o     (detect_pending)
@@ -558,6 +563,7 @@ module pcn_rx_top
     .preroll_o         (preroll),
     .lane_en_o         (lane_en),
     .dc_track_o        (dc_track),
+    .dc_restart_o      (dc_restart),
     .agc_run_o         (agc_run),
     .agc_freeze_o      (agc_freeze),
     .dc_i              (dc),

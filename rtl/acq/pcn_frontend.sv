@@ -11,6 +11,7 @@ module pcn_frontend
     input  logic                                         preroll_i,
     input  logic         [   NumAnt-1:0]                 lane_en_i,
     input  logic                                         dc_track_i,
+    input  logic                                         dc_restart_i,
     input  logic                                         agc_run_i,
     input  logic                                         agc_freeze_i,
     input  logic                                         rf_valid_i,
@@ -68,9 +69,9 @@ module pcn_frontend
   assign restart = {NumAnt{apply}} | (lane_active & ~lane_active_q) |
                    (listen_onehot & {NumAnt{(agc_active && !agc_active_q) || listen_restart_q}});
 
-  // The estimators start over at the first PREROLL after reset and while a
-  // new gain is on its way to the antenna
-  assign dc_restart = (preroll_i && !dc_started_q) || dc_settling;
+  // The estimators start over at the first PREROLL after reset, while a new
+  // gain is on its way to the antenna and when a burst has left the air
+  assign dc_restart = (preroll_i && !dc_started_q) || dc_settling || dc_restart_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -38,6 +38,7 @@ module pcn_sequencer
   output logic                  preroll_o,
   output logic [NumAnt-1:0]     lane_en_o,
   output logic                  dc_track_o,
+  output logic                  dc_restart_o,
   output logic                  agc_run_o,
   output logic                  agc_freeze_o,
   input  pcn_iq_vec_t           dc_i,
@@ -196,6 +197,7 @@ module pcn_sequencer
   logic                 all_excluded_event;
   logic                 excluded_event;
   logic                 handover_done;
+  logic                 handover_ready;
 
   // ---------------------------------------------------------------------------
   // DC history
@@ -203,17 +205,19 @@ module pcn_sequencer
   // The listen lane's estimator keeps running into a burst, so at detection it
   // already holds part of the training symbol. Estimates are kept with the
   // sample count at which they were taken, one every 704 samples. A regime
-  // starts when the estimators first run after reset and at every gain step,
-  // and the estimate at the end of its settling window is kept too. Entries
-  // from before the latest regime are stale. A burst takes the newest valid
-  // periodic estimate taken before its cyclic prefix began, else the regime
-  // estimate if that was taken before the training symbol proper, else the
-  // live one.
+  // starts when the estimators first run after reset, at every gain step and
+  // when an accepted burst has left the air, and the estimate at the end of
+  // its settling window is kept too. Entries from before the latest regime
+  // are stale. A burst takes the newest valid periodic estimate taken before
+  // its cyclic prefix began, else the regime estimate if that was taken
+  // before the training symbol proper, else the estimate of the burst before
+  // if no gain step came since, else the live one.
   localparam int SnapPeriod   = 704;
   localparam int SnapWidth    = $clog2(SnapPeriod);
   localparam int SnapDepth    = 3;
   localparam int RegimeSettle = 256 + 16;
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
+  localparam logic [TimeWidth-1:0] AfterBurst = TimeWidth'(256);
 
   typedef struct packed {
     logic                 valid;
@@ -234,6 +238,14 @@ module pcn_sequencer
   pcn_iq_vec_t            dc_for_burst;
   logic [TimeWidth-1:0]   dc_limit;
 
+  // air time of the latest accepted burst
+  logic                   air_pending_q;
+  logic [TimeWidth-1:0]   air_end_q;
+  logic                   air_over;
+  logic                   after_burst_q;
+  logic                   carry_valid_q;
+  pcn_iq_vec_t            carry_dc_q;
+
   assign regime_settled = regime_time_q + TimeWidth'(RegimeSettle);
   assign dc_limit       = (detect_in_window ? detect_i.peak_index : saved_q.peak_index) - BurstLead;
 
@@ -247,6 +259,8 @@ module pcn_sequencer
       dc_started_q   <= 1'b0;
       regime_time_q  <= '0;
       step_seen_q    <= '0;
+      carry_valid_q  <= 1'b0;
+      carry_dc_q     <= '0;
       for (int entry = 0; entry < SnapDepth; entry++) begin
         snap_q[entry] <= '0;
       end
@@ -276,9 +290,19 @@ module pcn_sequencer
         regime_time_q  <= step_index_i;
         regime_armed_q <= 1'b1;
         regime_entry_q <= '0;
+        carry_valid_q  <= 1'b0;
+      end else if (air_over) begin
+        regime_time_q  <= air_end_q;
+        regime_armed_q <= 1'b1;
+        regime_entry_q <= '0;
       end else if (regime_armed_q && reached(sample_count_i, regime_settled)) begin
         regime_armed_q <= 1'b0;
         regime_entry_q <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
+      end
+
+      if (handover_ready) begin
+        carry_valid_q <= 1'b1;
+        carry_dc_q    <= dc_latched_q;
       end
     end
   end
@@ -302,6 +326,40 @@ module pcn_sequencer
     if (!found && regime_entry_q.valid &&
         reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index)) begin
       dc_for_burst = regime_entry_q.dc;
+      found        = 1'b1;
+    end
+    // Right behind a burst every estimate since then holds samples of the
+    // next burst, so the estimate of the burst before is the better one
+    if (!found && carry_valid_q) begin
+      dc_for_burst = carry_dc_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Air time of accepted bursts
+  // ---------------------------------------------------------------------------
+  // A following job's PREROLL may run the estimators over the samples of a
+  // burst still on the air. The estimators therefore restart when the burst
+  // has left the air and run for 256 samples, as after a gain step.
+  assign air_over     = air_pending_q && reached(sample_count_i, air_end_q);
+  assign dc_restart_o = air_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      air_pending_q <= 1'b0;
+      air_end_q     <= '0;
+      after_burst_q <= 1'b0;
+    end else begin
+      if (handover_ready) begin
+        air_pending_q <= 1'b1;
+        air_end_q     <= search_rsp_i.timing_index + TimeWidth'(FftSize) +
+                         TimeWidth'(SymSamples) * TimeWidth'(job_q.nsym);
+      end else if (air_over) begin
+        air_pending_q <= 1'b0;
+        after_burst_q <= 1'b1;
+      end else if (after_burst_q && reached(sample_count_i, air_end_q + AfterBurst)) begin
+        after_burst_q <= 1'b0;
+      end
     end
   end
 
@@ -500,6 +558,8 @@ module pcn_sequencer
   assign excluded_event    = (state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
                              search_pass && (burst_mask != shadow_q.ant_mask);
   assign handover_done     = (state_q == S_HANDOVER) && burst_ready_i;
+  assign handover_ready    = (state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
+                             search_pass;
 
   // Abort the running search when a stronger peak arrives
   assign search_abort_o = (state_q == S_SEARCH) && !request_pending_q && !search_rsp_valid_i &&
@@ -540,7 +600,7 @@ module pcn_sequencer
                         (state_q == S_SEARCH) || (state_q == S_HANDOVER);
   assign preroll_o    = (state_q == S_WAIT) && !window_over &&
                         reached(sample_count_i, preroll_mark) && shadow_ok;
-  assign dc_track_o   = (state_q == S_PREROLL);
+  assign dc_track_o   = (state_q == S_PREROLL) || after_burst_q;
   assign lane_en_o    = dc_track_o ? {NumAnt{1'b1}} : '0;
   assign agc_run_o    = (state_q == S_PREROLL) || (state_q == S_LISTEN);
   assign agc_freeze_o = (state_q == S_SEARCH) || (state_q == S_HANDOVER) || freeze_active_q;
@@ -712,7 +772,8 @@ module pcn_sequencer
   end
 
   // The PREROLL pulse is issued from the waiting state, so it opens the gates
-  assign clk_en_o.fe_lane = (acq_active || freeze_active_q || preroll_o) ? {NumAnt{1'b1}} : '0;
+  assign clk_en_o.fe_lane = (acq_active || freeze_active_q || preroll_o || after_burst_q) ?
+                            {NumAnt{1'b1}} : '0;
   assign clk_en_o.capture = acq_active || rx_active;
   assign clk_en_o.listen  = acq_active || preroll_o;
   assign clk_en_o.fine    = (state_q == S_SEARCH) || fine_clock_q;
@@ -767,6 +828,10 @@ module pcn_sequencer
 
   a_burst_serial : assert property (@(posedge clk_i) disable iff (!rst_ni)
     burst_valid_o |-> burst_o.ctx.serial == serial_q);
+
+  // No gain step may restart the estimators inside the window after a burst
+  a_dc_window_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    after_burst_q |-> agc_freeze_o);
 
   a_fine_clock_on : assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_req_valid_o || search_abort_o |-> clk_en_o.fine);
