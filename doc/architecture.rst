@@ -244,7 +244,8 @@ The ports of ``pcn_frontend`` are listed below.
    cfg_i              pcn_cfg_t      in   job shadow copy (register copy when idle)
    preroll_i          1              in   pulse, start of PREROLL: load listen_ant, clear fault hold
    lane_en_i          4              in   lanes that compute power, DC and clips
-   dc_track_i         1              in   run all four DC estimators (PREROLL)
+   dc_track_i         1              in   run all four DC estimators (PREROLL, after a burst)
+   dc_restart_i       1              in   pulse, restart the DC estimators (end of a burst)
    agc_run_i          1              in   AGC loop may step (PREROLL, LISTEN)
    agc_freeze_i       1              in   hold the gain (detection to burst end)
    rf_valid_i         1              in   sample strobe
@@ -747,7 +748,7 @@ The ports of ``pcn_sequencer`` are listed below.
    search_abort_o     1                  out
    search_rsp_valid_i 1                  in
    search_rsp_i       pcn_search_rsp_t   in
-   frontend control   preroll_o, lane_en_o, dc_track_o, agc_run_o, agc_freeze_o
+   frontend control   preroll_o, lane_en_o, dc_track_o, dc_restart_o, agc_run_o, agc_freeze_o
    dc_i, step_*       from the front end, latched into the burst's pcn_cond_t
    job_cfg_o          pcn_cfg_t          out  shadow copy of the running job
    burst_valid_o      1                  out
@@ -890,9 +891,10 @@ bits 25:10 in raw x 16 units.
    acc = acc + d x 2^(10 - s),   s = min(10, floor(log2 n))     (re and im alike)
    dc  = acc[25:10]
 
-The estimators restart at the first PREROLL after reset and at every gain
-step. After a step the restart is held until the first sample taken at the
-new gain.
+The estimators restart at the first PREROLL after reset, at every gain
+step and when the sequencer's ``dc_restart_o`` marks the end of an accepted
+burst (section 9.17.3). After a step the restart is held until the first
+sample taken at the new gain.
 
 The power meter squares the raw sample of every measured strobe, sums
 ``re^2 + im^2`` over a block of 64 measured samples into a 30-bit energy E,
@@ -1826,7 +1828,12 @@ rule the pair leaves one burst about 2,070 cycles behind a single burst, so
 the bound of 15,360 cycles holds for the pair only when a single burst's
 first LLR is at most about 13,290 cycles. That figure is set by the block
 behind the data symbol (11,950 cycles after T0), the integer-offset search
-and the estimate (section 6).
+and the estimate (section 6). The second burst of a pair measured 14,855
+cycles in ``make case-pair_n1_r16`` and 15,103 cycles in ``make
+case-pair_n1_r512``. Copies of ``second_burst_n1_worst`` run outside the
+make targets at every ``eps_int`` from -16 to 16 (``IFO_RANGE = 16``) and at
+every sixteenth ``eps_int`` and both ends of the range (``IFO_RANGE =
+512``) gave at most 14,861 and 15,109 cycles.
 
 9.8 NCO
 -------
@@ -3051,15 +3058,25 @@ later, and a search that fails drops it.
 ~~~~~~~~~~~~~~~~~~~
 
 The sequencer chooses the DC estimates that a burst's conditioning
-subtracts. It keeps the estimates of all four antennas every 704 samples
-in a history of three entries, each with the sample count at which it was
-taken. A regime starts when the estimators first run after reset and at
-every gain step, and the estimate 272 samples after the start of the regime
-is kept as the regime estimate. Entries taken before the current regime
-settled are stale. A burst takes the newest valid periodic estimate taken
-no later than ``T0 - 1343``, which is 64 samples before its cyclic prefix.
-When there is none, it takes the regime estimate if that was taken no
-later than ``T0 - 1087``, and otherwise the live estimate.
+subtracts, following the interface specification (section 7). It keeps
+the estimates of all four antennas every 704 samples in a history of three
+entries, each with the sample count at which it was taken. A regime starts
+when the estimators first run after reset, at every gain step and at the
+end of an accepted burst, and the estimate 272 samples after the start of
+the regime is kept as the regime estimate. Entries taken before the
+current regime settled are stale. A burst takes the newest valid periodic
+estimate taken no later than ``T0 - 1343``, which is 64 samples before its
+cyclic prefix. When there is none, it takes the regime estimate if that was
+taken no later than ``T0 - 1087``, then the estimate of the burst accepted
+before it if no gain step came since, and otherwise the live estimate.
+
+When a search passes, the sequencer records the end of the burst's air
+time, ``timing_index + 1280 NSYM + 1024``. When the sample count reaches it,
+``dc_restart_o`` pulses for one cycle and ``dc_track_o`` stays high for the
+next 256 samples, so the front end restarts its estimators and runs them on
+samples after the burst, as after a gain step. The sequencer holds
+``agc_freeze_o`` until the end of that window (``timing_index + 1280 (NSYM
++ 1)``), so no gain step can fall into it.
 
 9.18 Register file
 ------------------

@@ -1094,21 +1094,29 @@ since reset), the AGC is held, and ``LISTEN_ANT_FAULT`` is raised. With ``FAILOV
 ``ANT_MASK`` in increasing order (wrapping) and the AGC resumes there. The
 fault hold ends at the next PREROLL.
 
-All four DC estimators run during PREROLL and for 256 samples after every
-gain step has reached the antenna. Each is a growing average: after a
-restart (the first PREROLL after reset, and every gain step) sample ``n``
-enters with weight ``2^-floor(log2 n)``, down to 2^-10, so the estimate is
-close to the mean of the samples seen since the restart and then becomes a
-1,024-sample leaky average. The block keeps the
-estimates taken every 704 samples and at the end of each post-step window,
-with the sample index of each. A burst's conditioning subtracts the newest
-estimate taken at least 64 samples before its cyclic prefix began (sample
-T0 - 1343 or earlier), so that the burst's own
-training symbol does not bias it. Estimates taken before the estimators
-first ran after reset, or before the latest gain step, are stale. When no
-valid estimate precedes the cyclic prefix, the one taken at the end of the
-settling window (272 samples after PREROLL first starts, or after the step)
-is used if it was taken before the training symbol proper.
+All four DC estimators run during PREROLL, for 256 samples after every
+gain step has reached the antenna and for 256 samples after every accepted
+burst has left the air (from the sample after its last data sample,
+``timing_index + 1280 NSYM + 1024``). Each is a growing average: after a
+restart (the first PREROLL after reset, every gain step and the end of
+every accepted burst) sample ``n`` enters with weight ``2^-floor(log2
+n)``, down to 2^-10, so the estimate is close to the mean of the samples
+seen since the restart and then becomes a 1,024-sample leaky average. The
+restart at the end of a burst keeps the samples of that burst, which a
+following job's PREROLL may have averaged, out of every later estimate.
+The block keeps the estimates taken every 704 samples and at the end of
+each window after a restart, with the sample index of each. A burst's
+conditioning subtracts the newest estimate taken at least 64 samples before
+its cyclic prefix began (sample T0 - 1343 or earlier), so that the burst's
+own training symbol does not bias it. Estimates taken before the estimators
+first ran after reset, or before the latest gain step or burst end, are
+stale. When no valid estimate precedes the cyclic prefix, the one taken at
+the end of the settling window (272 samples after PREROLL first starts,
+after the step or after the burst end) is used if it was taken before the
+training symbol proper. Otherwise the burst takes the estimate of the burst
+accepted before it, unless a gain step came between, and only then the
+current estimate. A burst whose cyclic prefix starts right after an earlier
+burst therefore reuses the earlier burst's estimate.
 
 8 Reset
 =======
