@@ -64,14 +64,39 @@ lines are named in the flow-tool notes in ``tools/``.
 2 Files written by the model
 ============================
 
-2.1 stim.txt
-------------
+2.1 channel.txt
+---------------
 
-One line per sample period, starting at sample 0, with eight decimal
-floating-point numbers ``re0 im0 re1 im1 re2 im2 re3 im3``. They are the
-antenna signals in ADC LSB units as they would be digitized at gain word 64
-(0 dB), before RFIC gain, DC offset and quantization. After the last line
-the RFIC model drives zero signal (noise-free) until the test ends.
+The transmitted bursts and the channel settings of the case, which the
+testbench's RFIC model applies (section 6.3). Signal values are in ADC LSB
+units at gain word 64 (0 dB). The lines are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Line
+     - Meaning
+   * - ``length n``
+     - Samples with signal and noise. Later samples are zero
+   * - ``seed n``
+     - Seed of the noise and of the saturated antennas' signs
+   * - ``noise_rms x``
+     - RMS of the complex noise on every antenna
+   * - ``ppm x``, ``ref n``
+     - Sampling-clock offset and the sample at which it is zero
+   * - ``fault dead a``, ``fault saturated a``, ``fault stuck a re im``
+     - Antenna faults over the whole record
+   * - ``tone freq rms start stop p0 p1 p2 p3``
+     - Tone of ``freq`` subcarrier spacings from ``start`` to ``stop``,
+       with its phase on each antenna
+   * - ``burst start length eps taps``
+     - A burst placed at ``start`` with its carrier offset, followed by
+       ``taps`` lines ``tap delay re0 im0 .. re3 im3`` and ``length`` lines
+       ``re im`` of the transmitted signal
+   * - ``library index length taps mcs nsym``
+     - A burst of a random job stream, laid out as ``burst`` but placed by
+       the testbench (section 6.11)
 
 2.2 case.json
 -------------
@@ -143,6 +168,16 @@ unless stated. The APB host runs the operations below in order.
    * - ``DONE tag timeout``
      - Wait until the sink has taken the ``TLAST`` beat of the job with
        this tag. ``timeout`` in cycles (hexadecimal) fails the case
+   * - ``STRB``
+     - Write every RW register but ``RX_CTRL`` and ``RX_JOB`` with each
+       single byte strobe, the strobes 0x5 and 0xA and no strobe, check
+       each read-back against the register's fields, then restore it
+   * - ``COUNT n``
+     - Read ``SAMPLE_COUNT`` ``n`` times (decimal), ``k mod 4`` cycles apart
+       after read ``k``
+   * - ``STREAM n``
+     - Run a random job stream of ``n`` jobs (decimal) drawn from
+       ``+seed`` (section 6.11)
    * - ``END``
      - End of the program. The test ends when the watchdog has not fired
        and every check passed
@@ -181,14 +216,24 @@ listed below.
      - ``cycle RD addr data``, ``cycle SYNC timing freq metric p01 p23`` and
        ``cycle IRQ status`` (register values in hexadecimal)
    * - ``rec_eq.txt``
-     - ``cycle tag index freq re im weight lost`` per transfer on the
-       equalizer's data output (``u_mrc``)
+     - ``cycle tag index freq re im weight lost start_sc`` per transfer on
+       the equalizer's data output (``u_mrc``)
    * - ``rec_fft.txt``
      - ``cycle I ant offset re im`` per FFT input transfer, ``cycle O ant
        bin re im exp sat`` per output transfer and ``cycle S tag index
        kind`` at the first transfer of each block, when ``+rec_fft`` is set
    * - ``rec_reset.txt``
      - ``cycle low`` or ``cycle high`` at every change of ``rst_ni``
+   * - ``rec_backend.txt``
+     - ``cycle B tag index kind lost`` per FFT output block, ``cycle Q tag
+       index lost freq pilot pilot_sign first final_bin ant_mask y0re y0im
+       .. y3im h0re .. h3im csi csi_ref`` per estimator request, ``cycle P
+       tag index lost freq re im pilot_sign first`` per pilot, ``cycle N
+       apply_index freq phase`` and ``cycle L apply_index slope`` per loop
+       update, when ``+rec_fft`` is set
+   * - ``rec_stream.txt``
+     - The schedule of a random job stream (section 6.11). It has no cycle
+       column
 
 4 Reference model
 =================
@@ -232,6 +277,8 @@ below.
        float model, for locating a loss
    * - ``acq_stats.py``
      - Acquisition statistics over the statistics shards
+   * - ``ifo_charge.py``
+     - Integer-offset errors of the float model for every charge weight
    * - ``synthetic.py``
      - Model-made records, used only by the self-test
    * - ``test_model.py``
@@ -253,10 +300,15 @@ signal relative to a full-scale amplitude of 2,048 LSB, at gain word 64.
 4.3 Channel model
 -----------------
 
-Every burst gets its own channel realization. The received signal of antenna
-``a`` is the burst through the taps of antenna ``a``, resampled for the
-sampling-clock offset, rotated by the carrier offset, and summed with noise.
-The parameters are listed below.
+The channel is applied by the testbench's RFIC model (section 6.3). The
+model draws every burst's taps and writes them with the transmitted signal
+to ``channel.txt``, and the testbench adds the noise from its own generator.
+The model keeps a NumPy copy of the same channel for the AGC targets of
+section 5.5, so those targets come from a different noise draw than the
+run. Every burst gets its own channel realization. The received signal of
+antenna ``a`` is the burst through the taps of antenna ``a``, resampled for
+the sampling-clock offset, rotated by the carrier offset, and summed with
+noise. The parameters are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -271,7 +323,9 @@ The parameters are listed below.
        (decay 4 samples), independent Rayleigh per tap and antenna, unit mean
        power per antenna
    * - ``eps``
-     - Carrier offset in subcarrier spacings, one phase law over the record
+     - Carrier offset in subcarrier spacings, of the case or of each burst.
+       A burst's offset holds from 64 samples before its start until the
+       next burst's, and the phase is accumulated over the record
    * - ``ppm``
      - Sampling-clock offset, by windowed-sinc interpolation (32 taps).
        Receiver sample ``n`` sees transmitter time
@@ -282,6 +336,12 @@ The parameters are listed below.
        the mean received data power of the case divided by the SNR
    * - ``noise_dbfs``
      - Noise level of cases without a burst
+   * - ``noise_seed``
+     - Seed of the testbench's noise, default the case seed
+   * - ``tones``
+     - Continuous tones ``{freq, level_dbfs, start, stop}`` on every antenna
+       with a random phase per antenna, added after the carrier offset, so
+       they are not rotated by it
    * - ``dc``, ``dc_scales_with_gain``
      - Passed to the testbench, which adds the offset
    * - ``dead``
@@ -333,10 +393,10 @@ them can differ in EVM.
    * - Loop
      - Integrator ``2^-KI_SHIFT`` and proportional ``2^-KP_SHIFT`` on both.
        The NCO update applies from symbol ``m + 3``, the slope from ``m + 2``
-   * - Antenna exclusion
-     - An antenna with more than ``SAT_LIMIT`` clipped samples in the
-       search span is left out of ``M``, and the dead-antenna reference is
-       the largest ``R`` of the antennas not saturated
+   * - Search mask
+     - The front-end block power of an antenna is taken over the 64 raw
+       samples that end at T0 plus ``HOLDOFF``, where the search starts.
+       The front end's block boundaries are not modelled
 
 4.5 Bit-true models
 -------------------
@@ -344,8 +404,13 @@ them can differ in EVM.
 ``bittrue.py`` holds the conditioning (architecture specification, section
 5.3), the fine engine's integer sums, winner, metric, powers, clip counts,
 masks and ``fft_exp`` (section 5.5, angle in floating point), the NCO phase
-law (section 5.8), the IFO metric with a floating-point logarithm (section
-5.11), and the demapper and beat packing of the interface specification.
+law (section 5.8), the IFO metric ``Q(s) = 8 Lambda(s) - W Z(s)`` with the
+DC bin of ``Z`` taken from its smaller neighbour and a floating-point
+logarithm (interface specification, section 3.5), and the demapper and beat
+packing of the interface specification. The fine engine model also applies
+the contrast test and the antenna exclusion of interface section 3.6
+exactly, in integers. The float model applies the same rules in floating
+point, with the search mask taken from the block power of the raw samples.
 ``round`` is half up by default. The demapper check also accepts half away
 from zero on exact ties and reports their number. ``fft_bittrue.py``
 computes the flow graph of the FFT (architecture specification, section
@@ -356,12 +421,19 @@ computes the flow graph of the FFT (architecture specification, section
 
 ``python3 dv/model/test_model.py`` checks the model alone. It covers the PN
 sequence, the training symbol's symmetries and 4:1 structure, pilot
-positions, Gray mapping and LLR signs for every MCS, beat counts, LLR order,
-the gain table, conditioning and NCO continuity, the fine metric peak in
-float and bit-true, acquisition with h = (1, j, -1, -j), ``eps = 0.7``, the
-IFO search at +-16 and -512, the float chain's EVM at 30 dB in 256QAM, and
-the checks themselves on model-made records, with injected faults that must
-fail.
+positions, Gray mapping and LLR signs for every MCS, beat counts, the LLR
+order of every ``eps_int`` against the order in which the FFT bins leave
+(with the two examples of interface section 5.2), the gain table,
+conditioning and NCO continuity, the fine metric peak in float and
+bit-true, acquisition with h = (1, j, -1, -j), ``eps = 0.7``, the IFO
+search at +-16 and -512, the IFO metric (``W = 0`` equal to the ratio
+metric, the DC rule and 142 terms for every shift, a neighbouring shift
+that wins the ratio metric and loses with the charge, the tie rule), the
+contrast test on a tone in float and bit-true, the exclusion of an antenna
+that clips only in the training symbol, the dead-antenna reference without
+the saturated antenna, the front-end power law, the float chain's EVM at 30
+dB in 256QAM, the checks themselves on model-made records, with injected
+faults that must fail, and the self-test of the bit-true back end.
 
 4.7 Bit-true back end
 ---------------------
@@ -552,12 +624,19 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
    * - ``bursts``
      - List of bursts with ``t0`` or ``gap`` (samples of silence after the
        previous burst), ``mcs``, ``nsym``, optional ``eps``, ``level_db``,
-       ``channel``, ``kind`` (``decoy``)
+       ``channel``, ``kind`` (``decoy``). A burst's ``eps`` holds from 64
+       samples before its cyclic prefix to the next burst's
+   * - ``tones``
+     - Continuous tones added at the receiver on all four antennas, each
+       with ``freq`` (subcarrier spacings), ``level_dbfs`` and optional
+       ``start`` and ``stop`` samples
    * - ``jobs``
      - List of jobs (section 5.2)
    * - ``series``
      - ``count`` equal bursts, one job each, ``spacing`` samples apart, T0 at
-       a random position of a ``window_len`` window
+       a random position of a ``window_len`` window. With ``eps_int_range``
+       every burst draws its integer offset from that range and its
+       fractional part from +-``eps_frac_max`` (default 0.4)
    * - ``mix``
      - ``count`` jobs drawn from the seed. A share ``empty_share`` are
        noise-only windows, the others bursts of random MCS (from ``mcs``)
@@ -580,6 +659,9 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
      - ``IRQ_ENABLE`` value (default 0x1F)
    * - ``stats``, ``stats_group``
      - Statistics shard and the group it is merged into
+   * - ``stats_min_bursts``, ``stats_ifo_exact``
+     - Bursts the group needs (default 500), and whether every integer
+       offset of the group must be right
    * - ``rec_fft``
      - Written to ``tb_args.txt`` as ``rec_fft``, which turns on
        ``rec_fft.txt``. A case with the ``fft`` check sets it as well
@@ -750,6 +832,110 @@ figures below.
      - 98.0 %
      - -37.1 dB
 
+The same twenty shards run again with ``ACQ_TUNE.IFO_CHARGE = 0`` as
+``acq_w0_e07_s00`` to ``acq_w0_e57_s09``, with the float model in the same
+setting. They run in ``make test-stats-long``, not in ``make test``.
+
+The integer-offset statistics ``acq_ifo_flat10`` to ``acq_ifo_mp30`` hold
+200 bursts per group at 10 and 20 dB and 500 at 30 dB, for the flat channel
+of the regression cases and for ``multipath4``. Every burst draws
+``eps_int`` from -16..16 and ``eps_frac`` from -0.4..0.4, so the reported
+fraction never wraps. The groups pass as above against the float model,
+and at 30 dB every integer offset of the RTL and of the float model must be
+right.
+
+The charge weight was chosen from the float model's error rates, measured
+by ``make stats-ifo-charge`` (``dv/model/ifo_charge.py``). Each row holds
+1,000 bursts with the fine search at the true T0, ``IFO_RANGE`` 16 and
+``eps_int`` uniform over the range. A decision is wrong when ``eps_int``
+plus the reported ``eps_frac`` misses ``eps`` by half a spacing or more.
+The flat rows draw a complex Gaussian gain per antenna, the multipath rows
+use ``multipath4``, and the edge-fade rows are ``multipath4`` channels drawn
+until the summed
+channel power of the four antennas at a training run edge (f = +-72 or
++-440) is at least 6 dB below its mean. The wrong-decision rates in percent
+are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 12 12 12 12
+
+   * - Channel
+     - SNR dB
+     - W = 0
+     - W = 2
+     - W = 4
+     - W = 6
+     - W = 8
+   * - Flat
+     - 10
+     - 0.50
+     - 0.10
+     - 0.10
+     - 0.30
+     - 0.40
+   * - Flat
+     - 20
+     - 0.30
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - Flat
+     - 30
+     - 0.20
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - Multipath
+     - 10
+     - 2.30
+     - 1.00
+     - 0.60
+     - 0.70
+     - 0.70
+   * - Multipath
+     - 20
+     - 2.20
+     - 0.40
+     - 0.20
+     - 0.20
+     - 0.20
+   * - Multipath
+     - 30
+     - 3.90
+     - 0.20
+     - 0.10
+     - 0.00
+     - 0.00
+   * - Edge fade
+     - 10
+     - 11.10
+     - 5.00
+     - 2.60
+     - 1.60
+     - 1.70
+   * - Edge fade
+     - 20
+     - 8.00
+     - 1.10
+     - 0.30
+     - 0.00
+     - 0.00
+   * - Edge fade
+     - 30
+     - 16.30
+     - 2.00
+     - 0.50
+     - 0.10
+     - 0.10
+
+Every weight from 2 up lowers the error rate several times against
+``W = 0``, the ratio metric of the training-sequence reference. Weights 4
+and 6 differ by less than the spread of 1,000 bursts except in the
+edge-fade rows, where 6 is lower. The reset value is 4 (1/2).
+
 5.7 Checks
 ----------
 
@@ -767,9 +953,11 @@ fails every check that needs it. The checks are listed below.
      - The first snapshot with the job's tag has its timing index within
        ``timing_tol`` (a number or ``[low, high]``) of the truth, ``eps_int``
        exact, ``eps_frac`` within ``eps_frac_tol`` spacings (circular), and
-       the expected ``EPS_INT_VALID``, ``ORDER`` and ``BURST_MASK``
+       the expected ``EPS_INT_VALID``, ``START_SC`` (from the true
+       ``eps_int`` and from the reported one) and ``BURST_MASK``
        (``ANT_MASK`` less dead and saturated antennas), with
-       ``METRIC_PEAK`` at or above ``FINE_CFG.THRESH``
+       ``METRIC_PEAK`` at or above ``FINE_CFG.THRESH``. A job that must
+       time out may leave no snapshot of its own
    * - ``irq``
      - Bits of ``expect`` seen and bits of ``absent`` never seen, in the IRQ
        records and the ``IRQ_STATUS`` reads
@@ -784,9 +972,9 @@ fails every check that needs it. The checks are listed below.
    * - ``framing``
      - One packet per job with LLRs, split at ``JOB_FIRST``. Exact LLR and
        beat count, ``SYM_FIRST`` and ``TKEEP`` per symbol, zero unused lanes,
-       ``TLAST`` only on the last beat, tag, ``ORDER`` equal to the truth and
-       to the snapshot, lost flags per whole symbol with zero LLRs, LLRs in
-       -31..31
+       ``TLAST`` only on the last beat, tag, ``START_SC`` on every beat
+       equal to the truth's and to the snapshot's, lost flags per whole
+       symbol with zero LLRs, LLRs in -31..31
    * - ``ber``
      - Hard decisions of the LLR signs against the bits (zero counts as an
        error), lost symbols left out, bit error rate at most ``max``
@@ -806,6 +994,60 @@ fails every check that needs it. The checks are listed below.
        scaled by ``2^-exp`` of at least ``sqnr_db`` over unsaturated bins
    * - ``acq``
      - One IRQ record and one snapshot per job of a statistics shard
+   * - ``backend``
+     - Every equalizer output, LLR beat, pilot and loop update of the job
+       equal to the bit-true back-end model of section 4.7
+
+5.8 Latency, interference and exclusion cases
+---------------------------------------------
+
+The cases below hold several bursts each, so that one simulation covers
+many offsets. Bursts of the latency sweep lie 12,000 samples apart, which
+lets every job finish before the next PREROLL. Every burst of these cases
+is checked for its status, its exact LLRs and bit errors, and for its
+first-LLR latency of at most 15,360 cycles where it carries data. In the last
+run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
+13,285 cycles whatever the offset, and the pairs' worst was 15,109 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cases
+     - Content
+   * - ``latency_sweep_0`` .. ``latency_sweep_5``
+     - 46 single bursts at ``IFO_RANGE`` 512 and ``eps = eps_int + 0.2``,
+       for ``eps_int`` from -512 to 480 in steps of 32 and -441, -440,
+       -439, -434, -72, -66, -1, 0, 1, 78, 79, 439, 440, 441 and 511
+   * - ``pair_n1_r16``, ``pair_n2_r16``, ``pair_n1_r512``,
+       ``pair_n2_r512``
+     - Three back-to-back pairs each, the second burst's cyclic prefix
+       right after the first burst, first burst of NSYM 1 or 2. At
+       ``IFO_RANGE`` 16 the offsets are 16, 15 and -16, at 512 they are
+       79 and -434 (first outer pilot latest out of the FFT) and -72.
+       The sweep showed no dependence of the latency on the offset, so
+       these are the offsets that the order makes hardest
+   * - ``tags_wrap_n1``
+     - Ten back-to-back one-symbol bursts with 4 ppm sampling offset and a
+       residual carrier offset, so the tags wrap while loop updates flow
+   * - ``tone_alone``, ``tone_then_burst``
+     - A tone at -10 dBFS, 200.3 spacings, alone in a window. The job must
+       time out without a status, with at least one false alarm, and a
+       burst after the tone must then be acquired
+   * - ``tone_under_burst``
+     - A burst at 10 dB SNR under a tone 10 dB below it at 123.37
+       spacings, acquired and decoded, EVM within 0.5 dB of the float model
+   * - ``clip_burst_only``, ``clip_burst_full``
+     - Antenna 0 about 14 dB (gain 4) or 24 dB (gain 12) above the others,
+       clipping only while the burst is present. It must leave the burst
+       mask (by clip count, or by block power from the search mask), count
+       in ``CNT_EXCLUDED``, and the burst must be decoded from the other
+       three antennas
+   * - ``dc_carry_over``
+     - Four bursts 12,000 samples apart with no DC in the stimulus, at
+       offsets that put FFT bin 0 on a data subcarrier. Every burst's EVM
+       must be within 0.5 dB of the float model, which subtracts the true
+       DC
 
 6 Top-level testbench
 =====================
@@ -814,7 +1056,7 @@ fails every check that needs it. The checks are listed below.
 --------------
 
 ``tb_top`` instantiates ``pcn_rx_top`` as ``u_dut`` with models of the
-outside world, two protocol checkers and four monitors that are attached by
+outside world, two protocol checkers and five monitors that are attached by
 hierarchical reference to unit ports. Only ports are observed, never a unit's
 internal signals. The components are listed below.
 
@@ -827,10 +1069,12 @@ internal signals. The components are listed below.
      - Function
    * - ``pcn_tb_rfic``
      - ``u_rfic``
-     - Strobes, gain response, DC, quantization, ``rec_rf.txt``, ``rec_gain.txt``
+     - Channel, strobes, gain response, DC, quantization, ``rec_rf.txt``,
+       ``rec_gain.txt``
    * - ``pcn_tb_apb_host``
      - ``u_apb_host``
-     - Runs ``prog.txt``, drives ``rst_ni``, ``rec_apb.txt``, ``rec_reset.txt``
+     - Runs ``prog.txt``, drives ``rst_ni``, job-queue model, random job
+       streams, ``rec_apb.txt``, ``rec_reset.txt``, ``rec_stream.txt``
    * - ``pcn_tb_llr_sink``
      - ``u_llr_sink``
      - Backpressure, stream checks, ``rec_llr.txt``
@@ -852,6 +1096,10 @@ internal signals. The components are listed below.
    * - ``pcn_tb_mrc_monitor``
      - ``u_mrc_monitor``
      - Data subcarrier order of ``u_mrc``, ``rec_eq.txt``
+   * - ``pcn_tb_backend_monitor``
+     - ``u_backend_monitor``
+     - Estimator requests, pilots, loop updates and FFT blocks,
+       ``rec_backend.txt``
 
 Shared state (case arguments, record files, the job list, check counters and
 the record of raw samples) is held in ``pcn_tb_pkg``. The file list is
@@ -876,38 +1124,93 @@ power-on reset the first strobe, start in the following cycle.
 6.3 RFIC model
 --------------
 
-The RFIC drives one strobe every fourth cycle. Sample ``n`` is stim line
-``n``, and after the last line the signal is zero. The gain word in force
-for sample ``n`` is ``rf_gain_o`` as seen when sample ``n - LATENCY`` was
-driven, or the word seen at the first strobe while ``n < LATENCY``. Each
-component is formed as below.
+The RFIC drives one strobe every fourth cycle and forms each sample from
+``channel.txt`` in the steps below, all in SystemVerilog reals.
+
+1. Multipath. Each burst is convolved with its taps, antenna by antenna,
+   when the file is read.
+2. Sampling offset. With ``ppm`` non-zero, sample ``n`` takes the burst at
+   ``ref + (n - ref)(1 + ppm 10^-6) - start`` through a 32-tap windowed
+   sinc (Hann window over +-16 samples), otherwise at ``n - start``.
+3. Carrier offset. The phase grows by ``2 pi eps / 1024`` per sample, with
+   the ``eps`` of the last burst whose start less 64 samples has passed.
+4. Tones, then complex Gaussian noise of ``noise_rms``, drawn by the
+   Box-Muller transform from a xorshift64* generator seeded by ``seed``.
+5. Antenna faults replace the antenna's signal: zero, random signs at
+   10^5 LSB, or a constant.
+
+Steps 1 to 5 stop at ``length``, after which the signal is zero. The
+channel is the NumPy model's own (section 4.3), and with the noise turned
+off the two agree to within one LSB after quantization. The gain word in
+force for sample ``n`` is ``rf_gain_o`` as seen when sample ``n - LATENCY``
+was driven, or the word seen at the first strobe while ``n < LATENCY``.
+Each component is then formed as below.
 
 .. code-block:: text
 
-   x   = stim x 10^((g - 64)/20) + dc x (10^((g - 64)/20) if dc_scales_with_gain, else 1)
+   x   = s x 10^((g - 64)/20) + dc x (10^((g - 64)/20) if dc_scales_with_gain, else 1)
    raw = clamp(round(x), -2048, 2047)           round: half away from zero
 
 The RFIC keeps running through a mid-program ``RESET``, so the ``sample``
-column of ``rec_rf.txt`` is the stim line. The block's own sample index
-restarts at 0 with the first strobe after the release. ``rec_gain.txt`` has
-one line when the RFIC starts and one at every change of ``rf_gain_o``. Its
-``sample`` column is the first sample driven with the new word, which takes
-effect ``LATENCY`` samples later.
+column of ``rec_rf.txt`` is the channel's sample index. The block's own
+sample index restarts at 0 with the first strobe after the release.
+``rec_gain.txt`` has one line when the RFIC starts and one at every change
+of ``rf_gain_o``. Its ``sample`` column is the first sample driven with the
+new word, which takes effect ``LATENCY`` samples later. The NumPy model
+processes the samples of ``rec_rf.txt``, never its own copy of the channel.
 
 6.4 APB host
 ------------
 
 Every operation of section 2.3 is supported. Blank lines and lines starting
 with ``#`` are skipped. A transfer is a setup cycle and an access cycle, and
-the access is held while ``pready_o`` is low. Writes drive ``PSTRB = 0xF``,
-reads drive 0, and ``PPROT`` is random per transfer, because the block must
-ignore it. Transfers are separated by one idle cycle. A ``STALL`` does not
-hold up the program. A missing ``END`` fails the run.
+the access is held while ``pready_o`` is low. Writes drive ``PSTRB = 0xF``
+except in ``STRB``, reads drive 0, and ``PPROT`` is random per transfer,
+because the block must ignore it. Transfers are separated by one idle
+cycle. A ``STALL`` does not hold up the program. A missing ``END`` fails
+the run.
 
-The host keeps a mirror of the job tags. A write of ``RX_JOB`` with
-non-zero ``WINDOW_LEN`` and ``NSYM`` takes the next tag unless
-``u_sequencer.live_o.queue_count`` reads 8 at that edge. The mirror and the
-tag counter are cleared by ``RESET``.
+The host keeps its own model of the job queue, from the interface
+specification alone. It counts the accepted pushes and bounds the jobs
+that have left the queue. The lower bound is the larger of two counts:
+the jobs up to the newest one seen on the stream, and the ``SYNC_DONE``
+and ``JOB_TIMEOUT`` events that it has read and cleared, each of which
+ends a different job. The upper bound is every accepted push while ``ARM``
+is set, and the count at the time ``ARM`` was cleared while it is clear.
+A push of a job with non-zero ``WINDOW_LEN`` and ``NSYM`` is accepted and
+takes the next tag when fewer than eight jobs can be queued, and is dropped
+with ``QUEUE_FULL`` expected when eight are certainly queued. A push
+between the two cannot be decided and fails the run, so every program must
+push only where the specification fixes the outcome. Byte strobes are
+merged into the mirrored ``JOB_START``, ``RX_JOB``, ``RX_CTRL`` and
+``IRQ_ENABLE``. The model and the tag counter are cleared by ``RESET``.
+
+Every read of the registers below is checked against the host's own
+state, whichever operation made it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Register
+     - Check
+   * - ``QUEUE_STATUS``
+     - ``COUNT`` within the bounds of the queue model, ``NEXT_TAG`` equal to
+       the mirrored tag counter
+   * - ``ERR_STATUS``
+     - ``QUEUE_FULL`` set exactly when a dropped push is expected and not
+       yet cleared
+   * - ``SAMPLE_COUNT``
+     - Equal to the strobes that the block has taken since the internal
+       reset as counted at the completing edge, or at one of the two edges
+       before it. The bound allows a register at the sample input and read
+       data taken in the setup cycle, so at most one strobe can be missing
+   * - ``IRQ_STATUS``
+     - ``irq_o`` as in section 6.6
+   * - ``SYNC_METRIC``
+     - In ``SYNC``, ``START_SC`` equal to the start subcarrier of
+       ``SYNC_FREQ.EPS_INT`` (interface specification, section 5.2) when
+       ``EPS_INT_VALID`` is set
 
 6.5 LLR sink
 ------------
@@ -940,13 +1243,17 @@ A failure prints its cause, the first 50 in full.
    * - Stream beat
      - ``JOB_FIRST`` only on the first beat of a packet, the tag of a pushed
        job and constant, ``SYM_FIRST`` on the first beat of each symbol,
-       ``ORDER`` constant per job, ``LOST`` constant per symbol, ``TKEEP``
+       ``START_SC`` constant per job and one above an outer pilot (unless
+       the first symbol is lost), ``LOST`` constant per symbol, ``TKEEP``
        0xFF except the last beat of a symbol (0x03, 0x0F, 0x3F, 0xFF by
        MCS), unused lanes zero, lanes sign-extended from 6 bits and not
        -32, lanes of a lost symbol zero, ``TLAST`` only on the last beat
        of the job
    * - Stream job
-     - ``NSYM x 825 x B`` LLRs at ``TLAST``
+     - ``NSYM x 825 x B`` LLRs at ``TLAST``. ``START_SC`` equal to the
+       ``SYNC_METRIC.START_SC`` of the same job when its status was read
+       after a ``SYNC_DONE``. The status of tag ``t`` is given to the first
+       job with tag ``t`` after the last job whose status was read
    * - ``u_capture``
      - Reader responses of a window come as ``start + bitrev(p)``, and every
        response without ``lost`` equals the raw sample that the block took
@@ -959,8 +1266,11 @@ A failure prints its cause, the first 50 in full.
    * - ``u_nco``
      - The phase law of section 6.7
    * - ``u_mrc``
-     - Each symbol has 825 transfers whose ``freq`` follows the data
-       subcarrier order of its ``order`` bit, ``first`` on the first and
+     - Each symbol has 825 transfers with one ``start_sc``, one above an
+       outer pilot. Their ``freq`` follows the order of the interface
+       specification (section 5.2) from that start: the outer data
+       subcarriers by ``(f - start_sc) mod 1024``, then ``f = -71..-1`` and
+       ``+1..+71``. ``first`` is set on the first transfer and
        ``final_bin`` on the last
    * - Watchdog
      - The run ends before ``max_cycles``
@@ -1047,8 +1357,9 @@ as listed below.
      - MCS (4 bins) crossed with backpressure seen during the job, at ``TLAST``
    * - ``cg_symbol``
      - Symbol with ``LOST`` clear and set
-   * - ``cg_order``
-     - ``ORDER`` 0 and 1 at the first beat of a job
+   * - ``cg_start``
+     - ``START_SC`` above an upper and above a lower outer pilot, at the
+       first beat of a job
    * - ``cg_reset``
      - ``RESET`` while idle and while a job is queued or a packet is open
    * - ``cg_irq_bits``
@@ -1068,10 +1379,11 @@ The plusargs are listed below.
    * - Plusarg
      - Effect
    * - ``+outdir=<dir>``
-     - Case folder with ``tb_args.txt``, ``stim.txt`` and ``prog.txt``, and
-       the records. Default is the working folder
+     - Case folder with ``tb_args.txt``, ``channel.txt`` and ``prog.txt``,
+       and the records. Default is the working folder
    * - ``+seed=<n>``
-     - Seed of ``PPROT`` and the backpressure pattern, default 1
+     - Seed of ``PPROT``, the backpressure pattern and the schedule of a
+       random job stream, default 1
    * - ``+rec_fft``
      - Writes ``rec_fft.txt``
    * - ``+max_cycles=<n>``
@@ -1092,6 +1404,78 @@ state of ``u_dut``. A case runs in Verilator as below.
 
    verilator --binary --timing --assert -Wno-fatal -f dv/tb/tb.f --top-module tb_top -j 8 --Mdir build/tb/obj
    build/tb/obj/Vtb_top +outdir=<dir> +seed=1
+
+6.11 Random job streams
+-----------------------
+
+In a random job stream the testbench draws the schedule itself from
+``+seed``, places the bursts in its channel and runs the jobs. The model
+supplies only the burst library, sixteen bursts of every MCS with 1 to 32
+data symbols and random flat gains per antenna (case field ``stream``),
+and afterwards checks every job against the recorded schedule. The
+schedule is drawn as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Drawn
+   * - Job
+     - An empty window (12 %) or a burst of the library, with its MCS and
+       ``NSYM``
+   * - Gap between bursts
+     - One cyclic prefix to 320 samples (30 %), up to 3,000 samples or
+       3,000 to 8,000 samples
+   * - Window
+     - 1,024 to 4,096 samples with T0 at least 64 samples inside, trimmed so
+       that no window holds a neighbouring burst's T0. Empty windows are 256
+       to 2,048 samples
+   * - Carrier offset
+     - Uniform over -512..512 subcarrier spacings (``IFO_RANGE = 512``)
+   * - Level
+     - Down to 18, 12, 6 or 2 dB below the library level for QPSK, 16QAM,
+       64QAM and 256QAM, with the noise 32 dB below the library level
+   * - Antenna fault
+     - 20 % of the bursts: one antenna other than the listen antenna is
+       silent or 20 dB above the library level (clipping) during the burst
+       only, and the burst mask leaves it out
+   * - Backpressure
+     - ``BP`` of 0 to 50 % for the run, and for 12 % of the bursts a stall
+       of 30,000 to 60,000 cycles from the status read, after which the job
+       may lose symbols (outcome ``lossy``) and the next gap grows by the
+       stall
+   * - APB traffic
+     - Between polls of ``irq_o``, one read in twenty of a status or counter
+       register, and now and then a write of ``IRQ_ENABLE``
+   * - Shadow rule
+     - After each status read, ``FINE_CFG``, ``RX_TUNE`` and ``ACQ_TUNE``
+       are changed while the burst is received and restored at least 300
+       samples before the next job can enter PREROLL, when its window allows
+
+The host pushes every job as soon as the queue model of section 6.4 shows
+room, arms the block, reads and clears ``IRQ_STATUS`` whenever ``irq_o``
+rises and reads the status after each ``SYNC_DONE``. The run ends when
+every burst's packet has arrived and the last window has passed, and fails
+20,000 samples after that. ``rec_stream.txt`` holds the schedule (``bp``,
+``burst``, ``job``, ``mask`` and ``poison`` lines). ``stream_truth.py`` in
+``dv/tb`` turns it into the ``case.json`` and ``truth.json`` that
+``check.py`` reads, and the checks of ``dv/tests/streams/stream.json``
+(status fields, events, framing, hard decisions and demapping of every job)
+then run as for a case. The make targets are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Runs
+   * - ``make stream-<seed>``
+     - One stream of 24 jobs
+   * - ``make test-streams``
+     - Seeds 1, 2 and 3
+   * - ``make test-streams-long``
+     - Seeds 1 to 40
 
 7 Unit tests
 ============
@@ -1129,8 +1513,12 @@ given in the table below.
        a noise-free constant stretch, the last three symbols with the loop
        stopped and the gain frozen as in a search
      - Peaks as the model, all within 0..-2 samples of T0
+   * - Listen, 14 AGC gain steps of -8, -4, +4 and +8 dB in cyclic
+       prefixes, symbol bodies and tails, one just before a clear, reported
+       to the detector five samples ahead as the AGC does
+     - Peaks as the model, all within +-1 sample of T0
    * - Listen detection after T0 (``HOLDOFF = 32``)
-     - 141 cycles, budget 150
+     - 144 cycles, budget 150
    * - Gain loop, a 20 dB step with the default settings
      - Settled in 2 steps, 151 samples
    * - Dead and stuck listen antennas, failover and hold
@@ -1148,7 +1536,7 @@ The two tests are listed below.
    * - Test
      - Content
    * - ``dv/unit/fine``
-     - 33 searches built from the training symbol (architecture
+     - 42 searches built from the training symbol (architecture
        specification, section 3.1) through four antennas: flat channel
        h = (1, j, -1, -j), Rayleigh gains with multipath, eps = 0.7, 5.7
        and random, 10 dB to 30 dB SNR, a dead and a clipped antenna,
@@ -1156,11 +1544,19 @@ The two tests are listed below.
        ``SEARCH_WIN`` of 2 to 64, ``written_count`` rising one sample per
        four cycles, noise only, full-scale data, equal metrics, threshold
        and clip-limit boundaries, and aborts in the first pass and in P2.
+       The contrast test is exercised by a tone alone with ``CONTRAST`` 8
+       and 0, a tone 10 dB under a burst, a tone 3 dB over a burst with
+       ``CONTRAST`` at the measured ratio and one step above it, and
+       constant data at the exact tie (``CONTRAST`` 4 passes, 5 fails). An
+       antenna at eight times the level of the others clips only in the
+       training symbol and must be excluded as saturated while the others
+       stay neither dead nor saturated.
        Expected values are exact integer sums. Every field is checked
        exactly but ``eps_frac``, which must lie within 1 LSB of the angle
-       of the exact sum (worst seen 0.47 LSB). The capture model checks that
+       of the exact sum (worst seen 0.48 LSB). The capture model checks that
        no request reaches an unwritten sample, and the search time with
-       ``SEARCH_WIN = 64`` is checked against 3,650 cycles
+       ``SEARCH_WIN = 64`` is checked against the stated worst of 3,561
+       cycles at the default response latency (limit 3,650)
    * - ``dv/unit/cordic``
      - Rotation and vectoring at the widths of the CORDIC accuracy table
        (architecture specification, section 9.6), with the bounds given
@@ -1191,13 +1587,18 @@ The two tests are listed below.
        26,100, updates applied at their window, late updates and updates of
        another tag ignored, and waits for two late updates
    * - ``dv/unit/ifo``
-     - Nineteen blocks from training spectra with integer offsets 0, +-1,
-       +-16, -512, 511, 300, 40 (beyond the range) and random ones, a random
-       multipath channel per antenna at 10 dB SNR, random antenna masks, a
-       lost block, a data block that must be ignored, and three constructed
-       tie cases. ``eps_int`` and ``peak_metric`` must equal the fixed-point
-       model, ``valid`` must follow the lost flag, and the response must
-       come within 300 cycles
+     - 85 blocks: training spectra through multipath at 10 dB, a flat
+       channel at 30 dB and random SNRs, random spectra with a wide dynamic
+       range, every range 0, 1, 16, 71, 72, 300, 511 and 512, random antenna
+       masks, constructed ties, a large DC bin and large neighbours of it,
+       the largest and most negative metrics, a lost block and a data block
+       that must be ignored, at charge weights 0, 4 and 15 and six random
+       ones. ``gen.py`` evaluates ``Q(s)`` of interface specification
+       section 3.5 directly, not by edge differences, and checks at weight
+       0 that the decision equals that of ``Lambda`` alone. ``eps_int``,
+       ``peak_metric``, tag, serial and ``valid`` must be exact, and every
+       response must come exactly ``16 + ceil((min(R, 511) + R) / 4)``
+       cycles after the last bin
 
 7.4 FFT and spectrum buffer
 ---------------------------
@@ -1215,24 +1616,33 @@ has stalled a full output buffer.
 
 ``dv/unit/specbuf`` sends 12 blocks with random gaps (three training, five
 data and four flush blocks) to a reader that reads each announced symbol as
-soon as progress allows and releases it after a random or long hold. It
-checks every response and its latency, the announcement order, slots and
-descriptors, ``progress_o`` against the accepted bins, and ``in_ready_o`` in
-every cycle against a slot model. Two held symbols make the source meet
-both slots in use, with a stored block waiting and a flush block passing.
+soon as progress allows and releases it after a random or long hold. The
+reader reads both slots at once, a training slot once it is full and a data
+slot trailing the writes. The test checks every response and its latency,
+the announcement order, slots and descriptors, ``progress_o`` against the
+accepted bins, ``in_ready_o`` in every cycle against a slot model, and
+``rd_req_ready_o`` in every request cycle against its own write model (a
+read is refused exactly when it names the slot written in that cycle). It
+requires at least one read accepted during a write of the other slot and
+one refused by a write of its own slot. Two held symbols make the source
+meet both slots in use, with a stored block waiting and a flush block
+passing.
 
 7.5 Channel estimator and tracking loop
 ---------------------------------------
 
 ``dv/unit/chest`` holds the test. ``gen.py`` builds six bursts of training
 and data spectra through a 25-tap exponential multipath channel per
-antenna, with the backoff phase slope, integer offsets 0, 5, -7, 2, 1 and
--300, antenna masks 0xF, 0xB and 0x7, 30 dB SNR, a lost data symbol, a lost
-training symbol, an invalid integer-offset result and two slope updates. It
+antenna, with the backoff phase slope, integer offsets 0, 5, -7, 2, 1,
+-300, -70, 511 and -512 (the last three also cover both wraps of the
+cyclic order and a split training run), antenna masks 0xF, 0xD, 0xB and
+0x7, 30 dB SNR, a lost data symbol, a lost training symbol, an invalid
+integer-offset result and two slope updates. It
 also writes the expected outputs of a floating-point model of the estimator
 and runs the stability script. The testbench emulates the spectrum buffer
 (two slots, progress, three-cycle reads with a random grant, release
-order), the integer-offset result and the slope updates, takes the outputs
+order, a read refused only in a cycle that writes the requested slot), the
+integer-offset result and the slope updates, takes the outputs
 with random backpressure, resets the estimator in mid-traffic and runs the
 whole sequence again. A second part drives ``pcn_track`` with pilots from a
 plant model that applies its updates with their delays. The checks and
@@ -1258,8 +1668,14 @@ their limits are listed below.
      - Below -26 dB and within 3 dB of the outer bins (measured -30.1 dB)
    * - Cycles per data symbol, spectrum written, sink ready
      - 4,096 (measured 3,621)
-   * - First subcarrier after its inputs
-     - 1,500 cycles (measured 975)
+   * - Least squares of the training symbol
+     - 1,500 cycles
+   * - ``CSI_ref`` after the integer-offset result, bursts at -70, 511
+       and -512 with the read port refused as the spectrum buffer refuses it
+     - 765 cycles (measured 762)
+   * - First request of data symbol 1 after the integer-offset result,
+       same bursts
+     - 770 cycles (measured 766 to 767)
    * - Reads only of written bins in held slots, release order
      - Exact
    * - Loop after 90 symbols with 0.01 turns per symbol of offset and a
