@@ -85,16 +85,6 @@ test yet.
 
    * - Weakness
      - Effect
-   * - Continuous-wave interferer
-     - A pure tone gives M = 1 at every candidate, so a strong tone in the
-       window is accepted as a burst.
-   * - Antenna saturated only during a burst
-     - Full-scale lanes are left out of the search by their last block
-       power. An antenna that clips only while the burst is present stays
-       in the metric.
-   * - Job tags repeat every eight jobs
-     - A late loop update for a burst eight jobs earlier with apply index 4
-       would be taken by the NCO for the newer burst of the same tag.
    * - DC of a burst right after a gain step inside its training symbol
      - The post-step DC window then averages part of the burst itself, so
        the subtracted DC carries some of the signal. The AGC case with a
