@@ -49,9 +49,14 @@ def expand_series(case):
     margin = int(series.get("edge_margin", 128))
     bursts = case.setdefault("bursts", [])
     jobs = case.setdefault("jobs", [])
+    eps_ints = series.get("eps_int_range")
+    frac_max = float(series.get("eps_frac_max", 0.4))
     for i in range(int(series["count"])):
         burst = {"t0": first + i * int(series["spacing"]), "mcs": int(series.get("mcs", 0)),
                  "nsym": int(series.get("nsym", 1))}
+        if eps_ints:
+            burst["eps"] = int(rng.integers(eps_ints[0], eps_ints[1] + 1)) + \
+                float(rng.uniform(-frac_max, frac_max))
         jobs.append({"burst": len(bursts), "window_len": window,
                      "t0_offset": int(rng.integers(margin, window - margin))})
         bursts.append(burst)
@@ -122,6 +127,10 @@ def build_stimulus(case, bursts, jobs, rng):
     length = int(case.get("length", max(ends + [0]) + case.get("tail", DEFAULT_TAIL)))
     stim = np.zeros((nm.NUM_ANT, length), dtype=complex)
     ref = bursts[0]["start"] if bursts else 0
+    channel = {"length": length, "ppm": ppm, "ref": ref,
+               "seed": int(case.get("noise_seed", case.get("seed", 1))),
+               "bursts": [], "tones": [], "faults": [], "library": []}
+    build_library(case, rng, level, channel)
 
     truth_bursts = []
     for index, spec in enumerate(bursts):
@@ -142,6 +151,9 @@ def build_stimulus(case, bursts, jobs, rng):
             at = nm.CP + int(step["at"])
             samples = samples.copy()
             samples[at:] *= 10.0 ** (step["db"] / 20.0)
+        channel["bursts"].append({"start": spec["start"], "samples": samples * amplitude,
+                                  "eps": float(spec.get("eps", case.get("eps", 0.0))),
+                                  "delays": delays, "gains": gains})
         first, rx = ch.receive_burst(samples * amplitude, delays, gains, spec["start"], ref,
                                      ppm, length)
         stop = min(first + rx.shape[1], length)
@@ -164,7 +176,7 @@ def build_stimulus(case, bursts, jobs, rng):
             "eps_int": eps_int,
             "eps_frac": frac,
             "eps_frac_reg": frac_register(frac),
-            "order": 1 if eps_int < 0 else 0,
+            "start_sc": nm.start_subcarrier(eps_int),
             "max_delay": int(delays.max()),
             "channel_power": [float(p) for p in np.sum(np.abs(gains) ** 2, axis=1)],
             "bits": ["".join(str(int(b)) for b in bits[m].reshape(-1))
@@ -181,6 +193,18 @@ def build_stimulus(case, bursts, jobs, rng):
         phase = 2 * np.pi * np.cumsum(eps_all) / nm.N
         stim *= np.exp(1j * phase)[None, :]
 
+    # Tone interferers, not rotated by the carrier offset
+    for tone in case.get("tones", []):
+        start = int(tone.get("start", 0))
+        stop = int(tone.get("stop", length))
+        n = np.arange(start, stop)
+        phase0 = rng.uniform(0.0, 2 * np.pi, size=(nm.NUM_ANT, 1))
+        channel["tones"].append({"freq": float(tone["freq"]), "start": start, "stop": stop,
+                                 "rms": ch.level_to_rms(tone["level_dbfs"]),
+                                 "phase": phase0[:, 0]})
+        stim[:, start:stop] += ch.level_to_rms(tone["level_dbfs"]) * \
+            np.exp(1j * (2 * np.pi * float(tone["freq"]) * n[None, :] / nm.N + phase0))
+
     # Noise, relative to the mean received data power
     if "noise_dbfs" in case:
         noise_rms = ch.level_to_rms(case["noise_dbfs"])
@@ -190,23 +214,75 @@ def build_stimulus(case, bursts, jobs, rng):
         noise_rms = ch.level_to_rms(-45.0)
     noise = (rng.standard_normal(stim.shape) + 1j * rng.standard_normal(stim.shape))
     stim += noise * noise_rms / np.sqrt(2.0)
+    channel["noise_rms"] = noise_rms
 
     # Antenna faults
     for a in case.get("dead", []):
         stim[a] = 0
+        channel["faults"].append(f"dead {int(a)}")
     for a in case.get("saturated", []):
+        channel["faults"].append(f"saturated {int(a)}")
         signs = rng.integers(0, 2, size=(2, length)) * 2 - 1
         stim[a] = ch.SATURATED_LEVEL * (signs[0] + 1j * signs[1])
     for a, value in case.get("stuck", {}).items():
         stim[int(a)] = complex(value[0], value[1])
-    return stim, truth_bursts, noise_rms
+        channel["faults"].append(f"stuck {int(a)} {float(value[0])} {float(value[1])}")
+    return stim, truth_bursts, noise_rms, channel
 
 
-def write_stimulus(path, stim):
-    interleaved = np.empty((stim.shape[1], 2 * nm.NUM_ANT))
-    interleaved[:, 0::2] = stim.real.T
-    interleaved[:, 1::2] = stim.imag.T
-    np.savetxt(path, interleaved, fmt="%.2f")
+def build_library(case, rng, level, channel):
+    """Bursts that the testbench places itself in a random job stream."""
+    stream = case.get("stream")
+    if not stream:
+        return
+    nsym_choices = stream.get("nsym", [1, 2, 3, 4, 6, 8, 12, 16, 24, 32])
+    for index in range(int(stream.get("library", 16))):
+        mcs = index % 4
+        nsym = int(rng.choice(nsym_choices))
+        samples, bits, _ = tx.make_burst(rng, mcs, nsym)
+        gains = np.exp(2j * np.pi * rng.uniform(size=nm.NUM_ANT)) * \
+            rng.uniform(0.6, 1.2, size=nm.NUM_ANT)
+        channel["library"].append({
+            "mcs": mcs, "nsym": nsym, "samples": samples * level,
+            "gains": gains.reshape(nm.NUM_ANT, 1), "delays": np.array([0]),
+            "bits": ["".join(str(int(b)) for b in bits[m].reshape(-1)) for m in range(nsym)]})
+
+
+def write_library(path, channel):
+    with open(path, "w") as handle:
+        json.dump([{"mcs": entry["mcs"], "nsym": entry["nsym"], "bits": entry["bits"],
+                    "gains": [[g.real, g.imag] for g in entry["gains"][:, 0]]}
+                   for entry in channel["library"]], handle)
+
+
+def write_channel(path, channel):
+    """Transmitted bursts and channel settings for the testbench's RFIC model."""
+    lines = [f"length {channel['length']}", f"seed {channel['seed']}",
+             f"noise_rms {channel['noise_rms']:.6f}", f"ppm {channel['ppm']:.6f}",
+             f"ref {channel['ref']}"]
+    lines += [f"fault {fault}" for fault in channel["faults"]]
+    for tone in channel["tones"]:
+        phases = " ".join(f"{p:.9f}" for p in tone["phase"])
+        lines.append(f"tone {tone['freq']:.9f} {tone['rms']:.6f} {tone['start']} "
+                     f"{tone['stop']} {phases}")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+        for burst in channel["bursts"]:
+            samples = burst["samples"]
+            handle.write(f"burst {burst['start']} {samples.size} {burst['eps']:.9f} "
+                         f"{burst['delays'].size}\n")
+            for delay, gains in zip(burst["delays"], burst["gains"].T):
+                values = " ".join(f"{g.real:.9f} {g.imag:.9f}" for g in gains)
+                handle.write(f"tap {int(delay)} {values}\n")
+            np.savetxt(handle, np.column_stack([samples.real, samples.imag]), fmt="%.4f")
+        for index, entry in enumerate(channel["library"]):
+            samples = entry["samples"]
+            handle.write(f"library {index} {samples.size} {entry['delays'].size} "
+                         f"{entry['mcs']} {entry['nsym']}\n")
+            for delay, gains in zip(entry["delays"], entry["gains"].T):
+                values = " ".join(f"{g.real:.9f} {g.imag:.9f}" for g in gains)
+                handle.write(f"tap {int(delay)} {values}\n")
+            np.savetxt(handle, np.column_stack([samples.real, samples.imag]), fmt="%.4f")
 
 
 # -----------------------------------------------------------------------------
@@ -461,7 +537,7 @@ def generate(case_path, outdir):
     expand_mix(case)
     bursts = place_bursts(case)
     jobs = resolve_jobs(case, bursts)
-    stim, truth_bursts, noise_rms = build_stimulus(case, bursts, jobs, rng)
+    stim, truth_bursts, noise_rms, channel = build_stimulus(case, bursts, jobs, rng)
     resolve_agc_target(case, stim, bursts)
     max_cycles = int(case.get("max_cycles", estimate_cycles(case, stim.shape[1], jobs)))
 
@@ -494,7 +570,9 @@ def generate(case_path, outdir):
     derived["registers"]["AGC_CFG"]["EN"] = int(
         case.get("config", {}).get("AGC_CFG", {}).get("EN", 0))
 
-    write_stimulus(os.path.join(outdir, "stim.txt"), stim)
+    write_channel(os.path.join(outdir, "channel.txt"), channel)
+    if channel["library"]:
+        write_library(os.path.join(outdir, "library.json"), channel)
     with open(os.path.join(outdir, "case.json"), "w") as handle:
         json.dump(derived, handle, indent=1)
     with open(os.path.join(outdir, "tb_args.txt"), "w") as handle:

@@ -85,6 +85,7 @@ module pcn_tb_apb_host
   int unsigned            events_seen;
   bit                     queue_known;
   bit                     full_expected;
+  bit                     sync_fresh;
 
   // coverage samples
   logic [4:0]             cov_status;
@@ -252,7 +253,6 @@ module pcn_tb_apb_host
       tb_fail("push after an undecided one: the queue model has stopped");
     end else if (queued_max() < QueueDepth) begin
       job_list.push_back(job);
-      start_forget(int'(next_tag));
       next_tag++;
       queue_pushed++;
     end else if (queued_min() >= QueueDepth) begin
@@ -318,6 +318,7 @@ module pcn_tb_apb_host
     events_seen      = 0;
     queue_known      = 1'b1;
     full_expected    = 1'b0;
+    sync_fresh       = 1'b0;
     for (int t = 0; t < NumTags; t++) done_taken[t] = 0;
     jobs_reset();
   endtask
@@ -359,6 +360,7 @@ module pcn_tb_apb_host
         apb_access(ApbIrqStatus[11:0], 1'b1, status & mask, unused, error);
         tb_check(!error, "IRQ_STATUS clear with PSLVERR");
         if (!error) begin
+          if (status[IrqSyncDone] && mask[IrqSyncDone]) sync_fresh = 1'b1;
           if (status[IrqSyncDone] && mask[IrqSyncDone]) events_seen++;
           if (status[IrqJobTimeout] && mask[IrqJobTimeout]) events_seen++;
         end
@@ -406,9 +408,8 @@ module pcn_tb_apb_host
     tb_check(start_sc == start_sc_of(eps_int),
              $sformatf("SYNC_METRIC.START_SC %0d for EPS_INT %0d, expected %0d", start_sc, eps_int,
                        start_sc_of(eps_int)));
-    sync_start_sc[tag]    = start_sc;
-    sync_start_known[tag] = 1'b1;
-    start_pair(tag);
+    if (sync_fresh) start_of_sync(tag, start_sc);
+    sync_fresh = 1'b0;
   endfunction
 
   // Every byte lane of every writable register on its own: lanes with a low
@@ -445,6 +446,323 @@ module pcn_tb_apb_host
       apb_access(RwAddr[r], 1'b1, original, unused, error);
       tb_check(!error, $sformatf("STRB restore of %03h with PSLVERR", RwAddr[r]));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random job stream
+  // ---------------------------------------------------------------------------
+  localparam int  StreamLead     = 2000;
+  localparam int  StreamMargin   = 64;
+  localparam int  StreamTail     = 20000;
+  localparam int  PoisonGuard    = 300;
+  localparam int  ClipDb         = 20;
+  localparam int  FaultMinDb     = -10;
+  localparam int  NumMcs         = 4;
+  localparam int  ReadChoices    = 10;
+
+  // Lowest burst level by MCS, relative to the library level
+  localparam real LevelFloorDb[NumMcs] = '{-18.0, -12.0, -6.0, -2.0};
+
+  // Registers read at random times
+  localparam logic [11:0] RandomReads[ReadChoices] = '{
+    12'h014, 12'h018, 12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h0C0, 12'h0C8, 12'h0CC
+  };
+
+  longint unsigned stream_state;
+
+  // schedule, one entry per job
+  int    stream_library[$];
+  int    stream_start[$];
+  real   stream_eps[$];
+  real   stream_level[$];
+  int    stream_fault[$];
+  int    stream_window_start[$];
+  int    stream_window_len[$];
+  int    stream_stall[$];
+  int    stream_mask[$];
+  int    stream_tag[$];
+
+  function automatic real stream_uniform();
+    longint unsigned scrambled;
+    stream_state ^= stream_state >> 12;
+    stream_state ^= stream_state << 25;
+    stream_state ^= stream_state >> 27;
+    scrambled = stream_state * 64'h2545_F491_4F6C_DD1D;
+    return real'(scrambled >> 11) / 9007199254740992.0;
+  endfunction
+
+  function automatic int stream_int(int low, int high);
+    return low + $rtoi($floor(stream_uniform() * real'(high - low + 1)));
+  endfunction
+
+  // Bursts follow each other from one cyclic prefix apart upwards. Every
+  // window holds its own T0 and neither neighbour's, so a job can only take
+  // its own burst.
+  function automatic void stream_draw(int jobs);
+    int  position;
+    int  previous_t0;
+    int  entry;
+    int  nsym;
+    int  t0;
+    int  gap;
+    int  stall;
+    int  window_len;
+    int  offset;
+    int  limit;
+    int  fault;
+    real level;
+
+    position    = int'(rf_strobes) + StreamLead;
+    previous_t0 = -FftSize;
+    for (int j = 0; j < jobs; j++) begin
+      if (stream_uniform() < 0.12) begin
+        window_len = stream_int(256, 2048);
+        stream_library.push_back(-1);
+        stream_start.push_back(0);
+        stream_eps.push_back(0.0);
+        stream_level.push_back(0.0);
+        stream_fault.push_back(0);
+        stream_window_start.push_back(position + stream_int(0, 512));
+        stream_window_len.push_back(window_len);
+        stream_stall.push_back(0);
+        stream_mask.push_back(0);
+        position = stream_window_start[j] + window_len + stream_int(CpLen, 2000);
+        continue;
+      end
+
+      entry   = stream_int(0, library_mcs.size() - 1);
+      nsym    = library_nsym[entry];
+      t0      = position + SymSamples - 1;
+      level   = LevelFloorDb[library_mcs[entry]] * (1.0 - stream_uniform());
+
+      // one antenna but the listen antenna dead or clipping during the burst
+      fault = 0;
+      if (stream_uniform() < 0.2) begin
+        fault = stream_int(1, NumAnt - 1) * (stream_uniform() < 0.5 ? 1 : -1);
+        if (level < FaultMinDb) level = FaultMinDb;
+      end
+
+      stall = stream_uniform() < 0.12 ? stream_int(30000, 60000) : 0;
+      if (stream_uniform() < 0.3) gap = CpLen + stream_int(0, StreamMargin);
+      else if (stream_uniform() < 0.8) gap = stream_int(CpLen, 3000);
+      else gap = stream_int(3000, 8000);
+      if (stall != 0) gap += stall / CyclesPerSample + 8000;
+
+      window_len = stream_int(1024, 4096);
+      offset     = stream_int(StreamMargin, window_len - StreamMargin);
+      if (offset > t0 - previous_t0 - StreamMargin) offset = t0 - previous_t0 - StreamMargin;
+      limit = SymSamples * (nsym + 1) + gap - StreamMargin;
+      if (window_len - offset > limit) window_len = offset + limit;
+
+      stream_library.push_back(entry);
+      stream_start.push_back(position);
+      stream_eps.push_back(1024.0 * stream_uniform() - 512.0);
+      stream_level.push_back(level);
+      stream_fault.push_back(fault);
+      stream_window_start.push_back(t0 - offset);
+      stream_window_len.push_back(window_len);
+      stream_stall.push_back(stall);
+      stream_mask.push_back(fault == 0 ? 4'hF : 4'hF & ~(1 << (fault < 0 ? -fault : fault)));
+      previous_t0 = t0;
+      position += SymSamples * (nsym + 1) + gap;
+    end
+  endfunction
+
+  // Every burst is placed in the channel at once, and the schedule recorded.
+  function automatic void stream_place(int fd);
+    real gain;
+    for (int j = 0; j < stream_library.size(); j++) begin
+      stream_tag.push_back((int'(next_tag) + j) % NumTags);
+      if (stream_library[j] < 0) begin
+        $fdisplay(fd, "job %0d %0d %0d 0 1 -1 timeout %0d", j, stream_window_start[j],
+                  stream_window_len[j], stream_tag[j]);
+        continue;
+      end
+      place_library.push_back(stream_library[j]);
+      place_start.push_back(stream_start[j]);
+      place_eps.push_back(stream_eps[j]);
+      for (int a = 0; a < NumAnt; a++) begin
+        gain = 10.0 ** (stream_level[j] / 20.0);
+        if (stream_fault[j] > 0 && stream_fault[j] == a) gain = 0.0;
+        if (stream_fault[j] < 0 && -stream_fault[j] == a) gain = 10.0 ** (real'(ClipDb) / 20.0);
+        place_gain.push_back(gain);
+      end
+      $fdisplay(fd, "burst %0d %0d %0d %.9f %.6f %0d", j, stream_library[j], stream_start[j],
+                stream_eps[j], stream_level[j], stream_fault[j]);
+      $fdisplay(fd, "job %0d %0d %0d %0d %0d %0d %s %0d", j, stream_window_start[j],
+                stream_window_len[j], library_mcs[stream_library[j]],
+                library_nsym[stream_library[j]], j, stream_stall[j] != 0 ? "lossy" : "burst",
+                stream_tag[j]);
+      $fdisplay(fd, "mask %0d %0d", j, stream_mask[j]);
+    end
+  endfunction
+
+  task automatic stream_push(int j);
+    logic [31:0] unused;
+    bit          error;
+    int          mcs;
+    int          nsym;
+    tb_check(int'(next_tag) == stream_tag[j] && queued_max() < QueueDepth,
+             $sformatf("STREAM: job %0d pushed as tag %0d into %0d queued, drawn as tag %0d", j,
+                       next_tag, queued_max(), stream_tag[j]));
+    mcs  = stream_library[j] < 0 ? 0 : library_mcs[stream_library[j]];
+    nsym = stream_library[j] < 0 ? 1 : library_nsym[stream_library[j]];
+    apb_access(AddrJobStart, 1'b1, 32'(stream_window_start[j]), unused, error);
+    tb_check(!error, "STREAM: JOB_START write with PSLVERR");
+    apb_access(AddrRxJob, 1'b1, {4'h0, 10'(nsym), 2'(mcs), 16'(stream_window_len[j])}, unused,
+               error);
+    tb_check(!error, "STREAM: RX_JOB write with PSLVERR");
+  endtask
+
+  // Shadowed registers are changed while a burst is received and restored
+  // before the next job can enter PREROLL, so the burst must not see them.
+  task automatic stream_poison(output logic [31:0] saved[3]);
+    logic [31:0] unused;
+    bit          error;
+    apb_access(12'h084, 1'b0, 32'h0, saved[0], error);
+    apb_access(12'h094, 1'b0, 32'h0, saved[1], error);
+    apb_access(12'h098, 1'b0, 32'h0, saved[2], error);
+    apb_access(12'h084, 1'b1, saved[0] | 32'h0000_FFFF, unused, error);
+    apb_access(12'h094, 1'b1, saved[1] ^ 32'h00A5_3300, unused, error);
+    apb_access(12'h098, 1'b1, saved[2] ^ 32'h0000_0707, unused, error);
+  endtask
+
+  task automatic stream_restore(input logic [31:0] saved[3]);
+    logic [31:0] unused;
+    bit          error;
+    apb_access(12'h084, 1'b1, saved[0], unused, error);
+    apb_access(12'h094, 1'b1, saved[1], unused, error);
+    apb_access(12'h098, 1'b1, saved[2], unused, error);
+    tb_check(!error, "STREAM: restore with PSLVERR");
+  endtask
+
+  task automatic do_stream(int jobs, int seed);
+    int              fd;
+    int              pushed;
+    int              bursts;
+    int              synced;
+    int              packets;
+    int              end_sample;
+    int              poison_until;
+    int              next_burst;
+    longint unsigned deadline;
+    logic [31:0]     status;
+    logic [31:0]     rdata;
+    logic [31:0]     unused;
+    logic [31:0]     saved[3];
+    bit              error;
+    bit              poisoned;
+    int unsigned     done_total;
+
+    wait (library_ready);
+    if (library_mcs.size() == 0) begin
+      tb_fail("STREAM without a burst library in channel.txt");
+      return;
+    end
+    fd = $fopen({outdir, "/rec_stream.txt"}, "w");
+    if (fd == 0) begin
+      tb_fail({"cannot write ", outdir, "/rec_stream.txt"});
+      return;
+    end
+    stream_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) * 64'hD1B5_4A32_D192_ED03);
+    if (stream_state == 0) stream_state = 1;
+    stream_draw(jobs);
+    bp_percent = stream_int(0, 50);
+    $fdisplay(fd, "bp %0d", bp_percent);
+    stream_place(fd);
+
+    bursts     = 0;
+    end_sample = 0;
+    for (int j = 0; j < jobs; j++) begin
+      if (stream_library[j] >= 0) bursts++;
+      if (stream_window_start[j] + stream_window_len[j] > end_sample)
+        end_sample = stream_window_start[j] + stream_window_len[j];
+      if (stream_library[j] >= 0 &&
+          stream_start[j] + SymSamples * (library_nsym[stream_library[j]] + 1) > end_sample)
+        end_sample = stream_start[j] + SymSamples * (library_nsym[stream_library[j]] + 1);
+    end
+
+    if (end_sample + StreamTail > channel_length)
+      tb_fail($sformatf("STREAM: the schedule ends at sample %0d, the channel at %0d", end_sample,
+                        channel_length));
+
+    // events until every job has ended, or well past the last window
+    pushed       = 0;
+    synced       = 0;
+    packets      = 0;
+    next_burst   = 0;
+    poisoned     = 1'b0;
+    poison_until = 0;
+    deadline     = cycle + longint'(CyclesPerSample) * longint'(end_sample - int'(rf_strobes) +
+                                                             StreamTail);
+    forever begin
+      while (pushed < jobs && queued_max() < QueueDepth) begin
+        stream_push(pushed);
+        pushed++;
+      end
+      if (!armed) begin
+        apb_access(AddrRxCtrl, 1'b1, 32'h1, unused, error);
+        tb_check(!error, "STREAM: ARM with PSLVERR");
+      end
+
+      if (irq_i === 1'b1) begin
+        apb_access(AddrIrqStatus, 1'b0, 32'h0, status, error);
+        $fdisplay(fd_apb, "%0d IRQ %08h", cycle, status);
+        apb_access(AddrIrqStatus, 1'b1, status, unused, error);
+        if (status[IrqSyncDone]) events_seen++;
+        if (status[IrqJobTimeout]) events_seen++;
+        if (status[IrqSyncDone]) begin
+          sync_fresh = 1'b1;
+          do_sync();
+          synced++;
+          while (next_burst < jobs && stream_library[next_burst] < 0) next_burst++;
+          if (next_burst < jobs) begin
+            if (stream_stall[next_burst] != 0) begin
+              stall_from  = cycle + 2;
+              stall_until = cycle + longint'(stream_stall[next_burst]) + 1;
+            end
+            if (!poisoned && next_burst + 1 < jobs &&
+                stream_window_start[next_burst+1] - PrerollSamples - int'(rf_strobes) >
+                4 * PoisonGuard) begin
+              stream_poison(saved);
+              poisoned     = 1'b1;
+              poison_until = int'(rf_strobes) + stream_int(PoisonGuard,
+                  stream_window_start[next_burst+1] - PrerollSamples - int'(rf_strobes) -
+                  PoisonGuard);
+              $fdisplay(fd, "poison %0d %0d %0d", next_burst, int'(rf_strobes), poison_until);
+            end
+            next_burst++;
+          end
+        end
+      end
+
+      if (poisoned && int'(rf_strobes) >= poison_until) begin
+        stream_restore(saved);
+        poisoned = 1'b0;
+      end
+
+      // random reads and interrupt enables
+      if (stream_uniform() < 0.05) begin
+        apb_access(RandomReads[stream_int(0, ReadChoices - 1)], 1'b0, 32'h0, rdata, error);
+        tb_check(!error, "STREAM: read with PSLVERR");
+      end
+      if (stream_uniform() < 0.005) begin
+        apb_access(AddrIrqEnable, 1'b1, {27'h0, 2'(stream_int(0, 3)), 3'b111}, unused, error);
+        tb_check(!error, "STREAM: IRQ_ENABLE write with PSLVERR");
+      end
+
+      done_total = 0;
+      for (int t = 0; t < NumTags; t++) done_total += done_count[t];
+      if (pushed == jobs && done_total >= bursts && int'(rf_strobes) > end_sample) break;
+      if (cycle >= deadline) begin
+        tb_fail($sformatf("STREAM: %0d of %0d packets after the last window", done_total,
+                          bursts));
+        break;
+      end
+      repeat (stream_int(1, 40)) @(posedge clk_i);
+    end
+    if (poisoned) stream_restore(saved);
+    $fclose(fd);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -559,6 +877,12 @@ module pcn_tb_apb_host
           end
           "SYNC": do_sync();
           "STRB": do_strobe_walk();
+          "STREAM": begin
+            // The schedule is drawn from the run's seed.
+            count = $sscanf(line, "%s %d", op, arg0);
+            if (count != 2) tb_fail($sformatf("prog.txt line %0d malformed", line_number));
+            else do_stream(int'(arg0), int'(seed));
+          end
           "COUNT": begin
             // Reads spaced so that they meet every phase of the strobe
             count = $sscanf(line, "%s %d", op, number);

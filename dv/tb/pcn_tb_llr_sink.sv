@@ -207,9 +207,8 @@ module pcn_tb_llr_sink
         tb_check(llr_count == int'(job.nsym) * NumData * llr_per_subcarrier(int'(job.mcs)),
                  $sformatf("job %0d ended with %0d LLRs, expected %0d", job.tag, llr_count,
                            int'(job.nsym) * NumData * llr_per_subcarrier(int'(job.mcs))));
-        llr_start_sc[tag]    = job_start_sc;
-        llr_start_known[tag] = 1'b1;
-        start_pair(int'(tag));
+        llr_start_sc[int'(job.number)] = job_start_sc;
+        start_pair(int'(job.number));
         cov_mcs          = job.mcs;
         cov_backpressure = backpressure_seen;
         cov_job.sample();

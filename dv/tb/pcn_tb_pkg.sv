@@ -56,11 +56,10 @@ package pcn_tb_pkg;
   int              fd_reset;
   bit              rec_fft_en;
 
-  // start subcarrier of each tag's last status read and last packet
-  bit              sync_start_known[NumTags];
-  int              sync_start_sc[NumTags];
-  bit              llr_start_known[NumTags];
-  int              llr_start_sc[NumTags];
+  // start subcarrier of a job's status and of its packet, by push number
+  int              sync_start_sc[int];
+  int              llr_start_sc[int];
+  int              last_synced;
 
   // jobs pushed by the host and consumed by the sink
   tb_job_t         job_list[$];
@@ -72,6 +71,16 @@ package pcn_tb_pkg;
 
   // strobes the block has taken before each edge, by cycle
   logic [TimeWidth-1:0] strobe_at[StrobeHistory];
+
+  // burst library of a random job stream and the bursts placed from it
+  bit              library_ready;
+  int              channel_length;
+  int              library_mcs[$];
+  int              library_nsym[$];
+  int              place_library[$];
+  int              place_start[$];
+  real             place_eps[$];
+  real             place_gain[$];
 
   // job queue model: accepted pushes and the departures known to have happened
   int unsigned     queue_pushed;
@@ -225,23 +234,32 @@ package pcn_tb_pkg;
     queue_left_seen = 0;
     for (int t = 0; t < NumTags; t++) begin
       done_count[t] = 0;
-      start_forget(t);
     end
-  endfunction
-
-  function automatic void start_forget(int tag);
-    sync_start_known[tag] = 1'b0;
-    llr_start_known[tag]  = 1'b0;
+    sync_start_sc.delete();
+    llr_start_sc.delete();
+    last_synced = -1;
   endfunction
 
   // The status and the packet of one job name the same start subcarrier,
   // whichever is seen first.
-  function automatic void start_pair(int tag);
-    if (!sync_start_known[tag] || !llr_start_known[tag]) return;
-    tb_check(sync_start_sc[tag] == llr_start_sc[tag],
-             $sformatf("tag %0d: START_SC %0d in TUSER, %0d in SYNC_METRIC", tag,
-                       llr_start_sc[tag], sync_start_sc[tag]));
-    start_forget(tag);
+  function automatic void start_pair(int number);
+    if (!sync_start_sc.exists(number) || !llr_start_sc.exists(number)) return;
+    tb_check(sync_start_sc[number] == llr_start_sc[number],
+             $sformatf("job %0d: START_SC %0d in TUSER, %0d in SYNC_METRIC", number,
+                       llr_start_sc[number], sync_start_sc[number]));
+    sync_start_sc.delete(number);
+    llr_start_sc.delete(number);
+  endfunction
+
+  // Tags are given in push order from 0 after reset, so the status of tag t
+  // belongs to the first job past the last one published that has tag t.
+  function automatic void start_of_sync(int tag, int start_sc);
+    int number;
+    number = last_synced + 1;
+    while (number % NumTags != tag) number++;
+    last_synced = number;
+    sync_start_sc[number] = start_sc;
+    start_pair(number);
   endfunction
 
   // Jobs that time out leave no trace on the stream, so the first queued job
