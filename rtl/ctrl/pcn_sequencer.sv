@@ -217,7 +217,6 @@ module pcn_sequencer
   localparam int SnapDepth    = 3;
   localparam int RegimeSettle = 256 + 16;
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
-  localparam logic [TimeWidth-1:0] AfterBurst = TimeWidth'(256);
 
   typedef struct packed {
     logic                 valid;
@@ -340,7 +339,9 @@ module pcn_sequencer
   // ---------------------------------------------------------------------------
   // A following job's PREROLL may run the estimators over the samples of a
   // burst still on the air. The estimators therefore restart when the burst
-  // has left the air and run for 256 samples, as after a gain step.
+  // has left the air and run for 256 samples, as after a gain step. The
+  // window ends where the AGC freeze ends, 256 samples after the burst, so
+  // it reuses that comparison.
   assign air_over     = air_pending_q && reached(sample_count_i, air_end_q);
   assign dc_restart_o = air_over;
 
@@ -357,7 +358,7 @@ module pcn_sequencer
       end else if (air_over) begin
         air_pending_q <= 1'b0;
         after_burst_q <= 1'b1;
-      end else if (after_burst_q && reached(sample_count_i, air_end_q + AfterBurst)) begin
+      end else if (after_burst_q && reached(sample_count_i, freeze_until_q)) begin
         after_burst_q <= 1'b0;
       end
     end
@@ -578,16 +579,21 @@ module pcn_sequencer
   assign burst_o       = burst_q;
 
   // Sample by which the next burst can be handed over, for the reader's
-  // choice between a flush block and waiting for that burst
-  assign next_due_valid_o = (state_q == S_SEARCH) || (state_q == S_HANDOVER);
-
-  always_comb begin
-    if (state_q == S_HANDOVER) begin
-      next_due_o = sample_count_i;
-    end else if (request_pending_q) begin
-      next_due_o = sample_count_i + SearchSpan;
+  // choice between a flush block and waiting for that burst. It is
+  // registered, because the reader subtracts it in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_due_valid_o <= 1'b0;
+      next_due_o       <= '0;
     end else begin
-      next_due_o = search_due_q;
+      next_due_valid_o <= (state_q == S_SEARCH) || (state_q == S_HANDOVER);
+      if (state_q == S_HANDOVER) begin
+        next_due_o <= sample_count_i;
+      end else if (request_pending_q) begin
+        next_due_o <= sample_count_i + SearchSpan;
+      end else begin
+        next_due_o <= search_due_q;
+      end
     end
   end
 
