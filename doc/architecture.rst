@@ -3052,7 +3052,8 @@ request was accepted plus 913 samples (3,650 cycles, the search bound of
 section 5.5), or the current count plus 913 while the request waits. The
 reader uses it to choose between a flush block and waiting for the burst
 (section 9.7.4). A search that restarts on a stronger peak moves the value
-later, and a search that fails drops it.
+later, and a search that fails drops it. Both outputs are registered and
+follow the state by one cycle.
 
 9.17.3 DC estimates
 ~~~~~~~~~~~~~~~~~~~
