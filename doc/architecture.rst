@@ -861,8 +861,11 @@ newer one, because it carries the earlier burst's serial (section 9.17.1).
 Per-unit clock enables come from the sequencer through clock-gate wrappers.
 In LISTEN only the capture write path, the listen detector, the listen
 lane, the sample counter, the sequencer and the register file are clocked.
-The fine engine is clocked only in SEARCH. The receive side is clocked
-while it holds a burst. SRAMs that no context uses are put to sleep, which
+The fine engine is clocked only in SEARCH. The four front-end lanes are
+also clocked for the 256 samples after each accepted burst in which the DC
+estimators run again (section 9.17.3). The receive side is clocked while
+it holds a burst, including a wait for the next burst behind its last
+symbol (section 9.7.4). SRAMs that no context uses are put to sleep, which
 deselects the macros because they have no sleep pin.
 
 9 Unit design
