@@ -3,8 +3,8 @@
 # eq_unit.py : prove one unit's netlist equal to its RTL
 # =============================================================================
 """Write the RTL reference of a unit with gatesyn ref, then prove a netlist
-against it with eqcheck. The SRAM macros are black boxes in the reference, so
-they are compared at their pins. The inner stages of the unit's synthesis
+against it with eqcheck, from two cycles of reset. The SRAM macros are black
+boxes, compared at their pins. The inner stages of the unit's synthesis
 guide the search. Only an equivalent verdict (exit 0) passes; a difference,
 no answer within the budget or a refused input fails, and the verdict is
 written to OUTDIR/result.txt.
@@ -22,7 +22,7 @@ VERDICTS = {0: "equivalent", 1: "not equivalent", 2: "no answer", 3: "netlist re
             4: "job or reference refused", 5: "checker could not run"}
 
 
-def cell_libraries():
+def libraries_of(macros):
     libdir = os.path.join(os.environ["FLOW_HOME"], "platforms", "asap7", "lib", "NLDM")
     libraries = []
     for group in CELL_GROUPS:
@@ -30,6 +30,11 @@ def cell_libraries():
         if not found:
             sys.exit(f"no {group} library in {libdir}")
         libraries += found
+    for macro in macros:
+        path = os.path.join(libdir, f"{macro}.lib")
+        if not os.path.isfile(path):
+            sys.exit(f"no library of {macro} in {libdir}")
+        libraries.append(path)
     return libraries
 
 
@@ -60,14 +65,15 @@ def main():
     inputs = os.path.join(out, "in")
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(inputs)
-    libraries = cell_libraries()
-
-    # Reference from the RTL, macros as black boxes
+    # Reference from the RTL, macros as black boxes. The checker then takes
+    # the macros from their libraries, which have no function, so they are
+    # compared at their pins and the synthesis stages can be read as hints.
     boxes = [os.path.splitext(os.path.basename(path))[0] for path in args.macro]
+    libraries = libraries_of(boxes)
     command = ["gatesyn", "ref", "--top", args.top, "-D", "PCN_ASAP7_CELLS",
                "-o", os.path.join(inputs, "ref.v"),
                "--findings", os.path.join(out, "findings.txt")]
-    for library in libraries:
+    for library in libraries[:-len(boxes) or None]:
         command += ["--lib", library]
     for box in boxes:
         command += ["--blackbox", box]
@@ -82,8 +88,8 @@ def main():
 
     job = [
         "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
+        "  - ['in/ref.v']",
+        "  - ['in/net.v']",
         f"verilog_design1_top: '{args.top}'",
         f"verilog_design2_top: '{args.top}'",
         f"liberty_files: {quoted(libraries)}",
@@ -91,6 +97,8 @@ def main():
         "golden_x: free",
         "coarse_cells: true",
         "clock: ['clk_i']",
+        "reset: {rst_ni: 0}",
+        "reset_cycles: 2",
         "hints: ['in/stages']",
         f"budget_wall_s: {args.budget}",
         f"threads: {args.threads}",

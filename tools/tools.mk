@@ -55,11 +55,15 @@ PNR_EXE   := $(shell command -v $(PNR_BIN) 2>/dev/null)
 PNR_CORES ?= 4
 # The OpenROAD flow scripts, with the router in place of openroad. The flow
 # runs serially and stops at its first error, whatever -j and -k the caller
-# was given, because its steps leave files that later steps need.
+# was given, because its steps leave files that later steps need. Before each
+# step pnr_align.tcl has the virtual clock of the port delays follow the
+# unit's own clock tree.
+PNR_HOOK   := $(CURDIR)/$(TOOLS_DIR)/pnr_align.tcl
+PNR_STEPS  := FLOORPLAN GLOBAL_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
 # $(call pnr_flow,UNIT,CONFIG,WORK_HOME,NETLIST)
 pnr_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) \
            WORK_HOME=$(3) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) UNIT=$(1) \
-           SYNTH_NETLIST_FILES=$(4)
+           SYNTH_NETLIST_FILES=$(4) $(foreach step,$(PNR_STEPS),PRE_$(step)_TCL=$(PNR_HOOK))
 
 # Equivalence of a unit's netlist with its RTL, macros at their pins
 # $(call eq_unit,UNIT,NETLIST,STAGES,OUTDIR)
