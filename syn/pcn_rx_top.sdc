@@ -7,10 +7,17 @@
 # -----------------------------------------------------------------------------
 set clock_period 2778
 create_clock -name core_clk -period $clock_period [get_ports clk_i]
+
+# Port delays refer to a virtual clock of the same period and phase, the
+# clock of the registers on the other side. Its source latency is zero here,
+# and a layout may give it the arrival of its own tree, because a unit's
+# neighbours are registers of the same balanced tree.
+create_clock -name port_clk -period $clock_period
+
 # Hold is checked on one edge, so cycle jitter does not enter it and it gets
 # a smaller margin than setup.
-set_clock_uncertainty -setup 60 [get_clocks core_clk]
-set_clock_uncertainty -hold  20 [get_clocks core_clk]
+set_clock_uncertainty -setup 60 [get_clocks {core_clk port_clk}]
+set_clock_uncertainty -hold  20 [get_clocks {core_clk port_clk}]
 
 # -----------------------------------------------------------------------------
 # Port budgets
@@ -24,10 +31,10 @@ set input_min    20
 set output_max   [expr {0.30 * $clock_period}]
 set output_min   20
 
-set_input_delay  -max $input_max  -clock core_clk $data_inputs
-set_input_delay  -min $input_min  -clock core_clk $data_inputs
-set_output_delay -max $output_max -clock core_clk [all_outputs]
-set_output_delay -min $output_min -clock core_clk [all_outputs]
+set_input_delay  -max $input_max  -clock port_clk $data_inputs
+set_input_delay  -min $input_min  -clock port_clk $data_inputs
+set_output_delay -max $output_max -clock port_clk [all_outputs]
+set_output_delay -min $output_min -clock port_clk [all_outputs]
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
