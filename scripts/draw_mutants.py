@@ -10,6 +10,7 @@ rows are appended to the table; rows already in it are never redrawn.
 """
 
 import argparse
+import difflib
 import hashlib
 import pathlib
 import re
@@ -128,9 +129,12 @@ def fault_for(text, key):
     return text[:position] + new + text[position + len(old):]
 
 
-def shuf(items, count, seed):
+def shuf(items, seed):
+    """Whole pool in shuf's order. Its first n lines are what shuf -n n gives."""
+    if not items:
+        return []
     result = subprocess.run(
-        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {seed})"],
+        ["bash", "-c", f"shuf --random-source=<(yes {seed})"],
         input="\n".join(sorted(items)) + "\n",
         capture_output=True,
         text=True,
@@ -139,24 +143,64 @@ def shuf(items, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def relocate(rows):
-    """Follows each row's line to where the RTL moved it. A row whose line is
-    gone, or stands more than once in its file, leaves the table."""
+def git_lines(commit, name):
+    result = subprocess.run(["git", "show", f"{commit}:{name}"], capture_output=True, text=True)
+    return result.stdout.splitlines() if result.returncode == 0 else None
+
+
+def table_commit(table):
+    result = subprocess.run(["git", "log", "-1", "--format=%H", "--", str(table)],
+                            capture_output=True, text=True)
+    return result.stdout.strip() or None
+
+
+def earlier_identifiers(table):
+    """Every row identifier the table has held, so that none is used twice."""
+    result = subprocess.run(["git", "log", "-p", "--format=", "--", str(table)],
+                            capture_output=True, text=True)
+    return [int(match) for match in re.findall(r"^[-+ ]M(\d+)\t", result.stdout, re.M)]
+
+
+def follow_diff(old_lines, new_lines, number):
+    """Line of new_lines that the diff pairs with line number of old_lines."""
+    matcher = difflib.SequenceMatcher(None, old_lines, new_lines, autojunk=False)
+    for tag, old_first, old_last, new_first, _ in matcher.get_opcodes():
+        if tag == "equal" and old_first < number <= old_last:
+            return new_first + number - old_first
+    return None
+
+
+def relocate(rows, commit):
+    """Follows each row's line to where the RTL moved it. Text that stands once
+    in its file is followed directly. Text that stands more than once is
+    followed through the diff from the file as the table's last commit saw it.
+    A row whose line is gone leaves the table."""
     kept, dropped = [], []
     for row in rows:
         fields = row.split("\t")
         path = pathlib.Path(fields[1])
         lines = path.read_text().splitlines() if path.exists() else []
         number = int(fields[2])
-        if 0 < number <= len(lines) and lines[number - 1].strip() == fields[5]:
-            kept.append(row)
-            continue
         places = [index + 1 for index, text in enumerate(lines) if text.strip() == fields[5]]
         if len(places) == 1:
             fields[2] = str(places[0])
-            kept.append("\t".join(fields))
+        elif len(places) > 1:
+            old_lines = git_lines(commit, fields[1]) if commit else None
+            if old_lines is None or not (0 < number <= len(old_lines)
+                                         and old_lines[number - 1].strip() == fields[5]):
+                if number not in places:
+                    dropped.append(fields[0])
+                    continue
+            else:
+                moved = follow_diff(old_lines, lines, number)
+                if moved not in places:
+                    dropped.append(fields[0])
+                    continue
+                fields[2] = str(moved)
         else:
             dropped.append(fields[0])
+            continue
+        kept.append("\t".join(fields))
     return kept, dropped
 
 
@@ -167,6 +211,9 @@ def main():
     parser.add_argument("--seed", default="pecan")
     parser.add_argument("--relocate", action="store_true",
                         help="follow moved lines and drop rows whose line is gone")
+    parser.add_argument("--history", default=None,
+                        help="committed table whose history gives the base of --relocate "
+                             "and the identifiers used so far (default: --table)")
     parser.add_argument("files", nargs="+")
     arguments = parser.parse_args()
 
@@ -174,9 +221,11 @@ def main():
     existing = []
     if table.exists():
         existing = [row for row in table.read_text().splitlines() if row and not row.startswith("#")]
-    next_number = 1 + max([int(row.split("\t")[0][1:]) for row in existing] or [0])
+    history = pathlib.Path(arguments.history or arguments.table)
+    used = [int(row.split("\t")[0][1:]) for row in existing] + earlier_identifiers(history)
+    next_number = 1 + max(used or [0])
     if arguments.relocate:
-        existing, dropped = relocate(existing)
+        existing, dropped = relocate(existing, table_commit(history))
         for identifier in dropped:
             print(f"{identifier} leaves the table: its line is gone")
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in existing}
@@ -190,27 +239,34 @@ def main():
             if (str(path), str(number)) not in taken:
                 pool[kind].append(f"{path}:{number}")
 
-    wanted = arguments.count - len(existing)
-    if wanted <= 0:
+    # Top each half back up to its share of the count
+    held = {kind: sum(row.split("\t")[3] == kind for row in existing) for kind in pool}
+    wanted = {
+        "control": max(0, arguments.count // 2 + arguments.count % 2 - held["control"]),
+        "data": max(0, arguments.count // 2 - held["data"]),
+    }
+    if not wanted["control"] and not wanted["data"]:
         print(f"table already holds {len(existing)} rows")
-        return 0
-
-    picks = shuf(pool["control"], wanted // 2 + wanted % 2, arguments.seed + "-control")
-    picks += shuf(pool["data"], wanted // 2, arguments.seed + "-data")
 
     rows = list(existing)
-    for pick in picks:
-        name, number = pick.rsplit(":", 1)
-        path = pathlib.Path(name)
-        text = path.read_text().splitlines()[int(number) - 1]
-        kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
-        mutated = fault_for(text, pick)
-        if mutated is None or mutated == text:
-            continue
-        identifier = f"M{next_number:02d}"
-        next_number += 1
-        rows.append("\t".join([identifier, name, number, kind, test_for(path), text.strip(),
-                               mutated.strip()]))
+    for kind in ("control", "data"):
+        added = 0
+        for pick in shuf(pool[kind], f"{arguments.seed}-{kind}"):
+            if added == wanted[kind]:
+                break
+            name, number = pick.rsplit(":", 1)
+            path = pathlib.Path(name)
+            text = path.read_text().splitlines()[int(number) - 1]
+            mutated = fault_for(text, pick)
+            if mutated is None or mutated == text:
+                continue
+            identifier = f"M{next_number:02d}"
+            next_number += 1
+            added += 1
+            rows.append("\t".join([identifier, name, number, kind, test_for(path), text.strip(),
+                                   mutated.strip()]))
+        if added < wanted[kind]:
+            print(f"only {added} of {wanted[kind]} {kind} lines could be drawn")
 
     table.parent.mkdir(parents=True, exist_ok=True)
     table.write_text(TABLE_HEADER + "\n".join(rows) + "\n")

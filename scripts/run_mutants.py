@@ -14,6 +14,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -65,6 +66,37 @@ def apply(copy, row):
     return True
 
 
+# A compile error of the simulator, as opposed to a failed check at run time
+COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
+
+
+def run_test(copy, test, timeout):
+    """Runs one test in a copy. Returns killed/survived for a test that ran,
+    or the reason it did not."""
+    build = copy / "build"
+    try:
+        subprocess.run(["make", "--no-print-directory", f"BUILD={build}", test],
+                       cwd=copy, capture_output=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    result = build / "results" / test
+    if not result.exists():
+        return "no result"
+    kind, name = test.split("-", 1)
+    log = build / ("unit" if kind == "unit" else "cases") / name / "sim.log"
+    if log.exists() and COMPILE_ERROR.search(log.read_text(errors="replace")):
+        return "no build"
+    return "failed" if result.read_text().strip() == "FAIL" else "passed"
+
+
+def run_baseline(root, test, timeout):
+    """The test on an unchanged copy. A test that fails there kills nothing."""
+    with tempfile.TemporaryDirectory(prefix=f"mutant_base_{test}_") as folder:
+        copy = pathlib.Path(folder)
+        copy_tree(root, copy)
+        return test, run_test(copy, test, timeout)
+
+
 def run_row(root, row, timeout):
     with tempfile.TemporaryDirectory(prefix=f"mutant_{row['id']}_") as folder:
         copy = pathlib.Path(folder)
@@ -73,16 +105,8 @@ def run_row(root, row, timeout):
             return row, "line gone"
         if not builds(copy, row["test"]):
             return row, "no build"
-        build = copy / "build"
-        try:
-            subprocess.run(["make", "--no-print-directory", f"BUILD={build}", row["test"]],
-                           cwd=copy, capture_output=True, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return row, "time-out"
-        result = build / "results" / row["test"]
-        if not result.exists():
-            return row, "no result"
-        return row, "killed" if result.read_text().strip() == "FAIL" else "survived"
+        outcome = run_test(copy, row["test"], timeout)
+        return row, {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
 
 
 EQUIVALENCE_SCRIPT = """[gold]
@@ -161,12 +185,28 @@ def main():
         return 1
 
     equivalent = read_waivers(arguments.equivalent)
+    if len(waivers) > 2 or not all(reason.strip() for reason in waivers.values()):
+        print("at most two survivors may be waived, each with its reason")
+        print("0 passed, 1 failed")
+        return 1
+    baseline_tests = sorted({row["test"] for row in selected if row["id"] not in equivalent})
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        baselines = [pool.submit(run_baseline, root, test, arguments.timeout)
+                     for test in baseline_tests]
         futures = [pool.submit(prove_equivalent if row["id"] in equivalent else run_row,
                                root, row, arguments.timeout) for row in selected]
+        baseline = dict(future.result() for future in baselines)
         for future in concurrent.futures.as_completed(futures):
             outcomes.append(future.result())
+
+    # A kill counts only against a test that passes on the unchanged tree
+    for test, outcome in baseline.items():
+        print(f"baseline {test:<24} {outcome}")
+    outcomes = [(row, "baseline " + baseline[row["test"]])
+                if row["test"] in baseline and baseline[row["test"]] != "passed"
+                and outcome == "killed" else (row, outcome)
+                for row, outcome in outcomes]
 
     passed = failed = 0
     for row, outcome in sorted(outcomes, key=lambda item: item[0]["id"]):
