@@ -1410,9 +1410,10 @@ state of ``u_dut``. A case runs in Verilator as below.
 
 In a random job stream the testbench draws the schedule itself from
 ``+seed``, places the bursts in its channel and runs the jobs. The model
-supplies only the burst library, sixteen bursts of every MCS with 1 to 32
-data symbols and random flat gains per antenna (case field ``stream``),
-and afterwards checks every job against the recorded schedule. The
+supplies only the burst library, sixteen bursts (four of each MCS) with 1
+to 32 data symbols and random flat gains per antenna (case field
+``stream``), and afterwards checks every job against the recorded
+schedule. The
 schedule is drawn as listed below.
 
 .. list-table::
@@ -1435,7 +1436,7 @@ schedule is drawn as listed below.
      - Uniform over -512..512 subcarrier spacings (``IFO_RANGE = 512``)
    * - Level
      - Down to 18, 12, 6 or 2 dB below the library level for QPSK, 16QAM,
-       64QAM and 256QAM, with the noise 32 dB below the library level
+       64QAM and 256QAM, with the noise 35 dB below the library level
    * - Antenna fault
      - 20 % of the bursts: one antenna other than the listen antenna is
        silent or 20 dB above the library level (clipping) during the burst

@@ -186,7 +186,7 @@ module pcn_tb_apb_host
     seen  = "";
     for (int k = 0; k <= SampleCountLag; k++) begin
       logic [TimeWidth-1:0] count;
-      count = strobe_at[int'((done_cycle - longint'(k)) % StrobeHistory)];
+      count = strobe_at[int'((done_cycle - 64'(k)) % 64'(StrobeHistory))];
       if (value == count) found = 1'b1;
       seen = {seen, $sformatf(" %0d", count)};
     end
@@ -645,6 +645,7 @@ module pcn_tb_apb_host
     int              end_sample;
     int              poison_until;
     int              next_burst;
+    int              remaining;
     longint unsigned deadline;
     logic [31:0]     status;
     logic [31:0]     rdata;
@@ -693,8 +694,8 @@ module pcn_tb_apb_host
     next_burst   = 0;
     poisoned     = 1'b0;
     poison_until = 0;
-    deadline     = cycle + longint'(CyclesPerSample) * longint'(end_sample - int'(rf_strobes) +
-                                                             StreamTail);
+    remaining    = CyclesPerSample * (end_sample - int'(rf_strobes) + StreamTail);
+    deadline     = cycle + 64'(remaining);
     forever begin
       while (pushed < jobs && queued_max() < QueueDepth) begin
         stream_push(pushed);

@@ -228,7 +228,7 @@ module tb_top;
   // ---------------------------------------------------------------------------
   logic [TimeWidth-1:0] sample_index;
 
-  always @(posedge clk) strobe_at[int'(cycle % StrobeHistory)] = sample_index;
+  always @(posedge clk) strobe_at[int'(cycle % 64'(StrobeHistory))] = sample_index;
 
   always @(posedge clk or negedge int_rst_n) begin
     pcn_raw_vec_t sample;

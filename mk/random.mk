@@ -1,0 +1,34 @@
+# =============================================================================
+# random.mk : random job streams drawn by the testbench
+# =============================================================================
+
+STREAM_CASE       := dv/tests/streams/stream.json
+STREAM_SEEDS      ?= 1 2 3
+STREAM_SEEDS_LONG ?= $(shell seq 1 40)
+
+.PHONY: test-streams test-streams-long
+
+test-streams: $(addprefix stream-,$(STREAM_SEEDS))
+test-streams-long: $(addprefix stream-,$(STREAM_SEEDS_LONG))
+
+# The seed of the target is the testbench's seed, from which it draws the
+# schedule; the burst library is the same for every seed.
+stream-%: | $(RESULTS)
+	@mkdir -p $(BUILD)/streams/$*
+	@status=PASS; \
+	$(PYTHON) dv/model/gen_case.py $(STREAM_CASE) $(BUILD)/streams/$* \
+	  > $(BUILD)/streams/$*/gen.log 2>&1 || status=FAIL; \
+	if [ $$status = PASS ]; then \
+	  $(call sim_run,dv/tb/tb.f,tb_top,$*,+outdir=$(BUILD)/streams/$* +seed=$*) \
+	    > $(BUILD)/streams/$*/sim.log 2>&1 || status=FAIL; \
+	fi; \
+	if [ $$status = PASS ]; then \
+	  $(PYTHON) dv/tb/stream_truth.py $(BUILD)/streams/$* \
+	    > $(BUILD)/streams/$*/truth.log 2>&1 || status=FAIL; \
+	fi; \
+	if [ $$status = PASS ]; then \
+	  $(PYTHON) dv/model/check.py $(BUILD)/streams/$* > $(BUILD)/streams/$*/check.log 2>&1 || \
+	    status=FAIL; \
+	fi; \
+	echo $$status > $(RESULTS)/stream-$*; \
+	echo "stream-$*: $$status"
