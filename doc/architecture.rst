@@ -3041,7 +3041,11 @@ can hold these whole bursts.
 A burst that is whole in none of the places spans one of the three
 boundaries between them, and each boundary holds at most one such burst.
 With the oldest burst and the one in the reader at most 1 + 6 + 3 + 1 = 11
-bursts are in flight, so the 4-bit serial cannot repeat among them. A late
+bursts are in flight, so the 4-bit serial cannot repeat among them. Upstream
+of the reader nothing adds to the count: a burst is handed over only when
+the reader takes it, the acquisition side holds at most one accepted burst
+meanwhile, and the capture buffer's 4,096 sample periods span less than two
+bursts of two symbols. A late
 update of a finished burst arrives within a few tens of cycles of that
 burst's last pilot, while the reader takes at most one burst per two blocks
 (8,192 cycles).
