@@ -15,7 +15,6 @@ import concurrent.futures
 import os
 import pathlib
 import re
-import shutil
 import subprocess
 import sys
 import tempfile
@@ -43,16 +42,10 @@ def read_waivers(path):
 
 
 def copy_tree(root, destination):
-    files = subprocess.run(["git", "ls-files", "-z"], cwd=root, capture_output=True,
-                           check=True).stdout.decode().split("\0")
-    for name in files:
-        if not name:
-            continue
-        source = root / name
-        target = destination / name
-        target.parent.mkdir(parents=True, exist_ok=True)
-        if source.is_file():
-            shutil.copy2(source, target)
+    """The last commit, so that work in progress in the tree takes no part."""
+    archive = subprocess.run(["git", "archive", "--format=tar", "HEAD"], cwd=root,
+                             capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", str(destination)], input=archive, check=True)
 
 
 def apply(copy, row):
@@ -128,15 +121,20 @@ def prove_equivalent(root, row, timeout):
     with tempfile.TemporaryDirectory(prefix=f"mutant_{row['id']}_eqy_") as folder:
         work = pathlib.Path(folder)
         source = root / row["file"]
-        lines = source.read_text().splitlines(keepends=True)
+        lines = subprocess.run(["git", "show", f"HEAD:{row['file']}"], cwd=root,
+                               capture_output=True, text=True,
+                               check=True).stdout.splitlines(keepends=True)
         index = row["line"] - 1
         if index >= len(lines) or lines[index].strip() != row["old"]:
             return row, "line gone"
         (work / "gold.sv").write_text("".join(lines))
         lines[index] = lines[index].replace(row["old"], row["new"], 1)
         (work / "gate.sv").write_text("".join(lines))
+        (work / "pcn_pkg.sv").write_text(subprocess.run(
+            ["git", "show", "HEAD:rtl/common/pcn_pkg.sv"], cwd=root, capture_output=True,
+            text=True, check=True).stdout)
         (work / "proof.eqy").write_text(EQUIVALENCE_SCRIPT.format(
-            package=root / "rtl/common/pcn_pkg.sv", top=source.stem))
+            package=work / "pcn_pkg.sv", top=source.stem))
         try:
             result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True,
                                     text=True, timeout=timeout)
