@@ -63,23 +63,37 @@ def apply(copy, row):
 COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
 
 
+# First line of a log that tells why a test failed
+FAILURE_LINE = re.compile(r"^.*(ERROR|%Error|FAIL\b|watchdog|[1-9][0-9]* failed).*$", re.M)
+
+
 def run_test(copy, test, timeout):
-    """Runs one test in a copy. Returns killed/survived for a test that ran,
-    or the reason it did not."""
+    """Runs one test in a copy. Returns killed/survived for a test that ran, or
+    the reason it did not, and the first line of its logs that tells a failure."""
     build = copy / "build"
     try:
         subprocess.run(["make", "--no-print-directory", f"BUILD={build}", test],
                        cwd=copy, capture_output=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "time-out"
+        return "time-out", ""
     result = build / "results" / test
     if not result.exists():
-        return "no result"
+        return "no result", ""
     kind, name = test.split("-", 1)
-    log = build / ("unit" if kind == "unit" else "cases") / name / "sim.log"
+    folder = build / ("unit" if kind == "unit" else "cases") / name
+    log = folder / "sim.log"
     if log.exists() and COMPILE_ERROR.search(log.read_text(errors="replace")):
-        return "no build"
-    return "failed" if result.read_text().strip() == "FAIL" else "passed"
+        return "no build", ""
+    if result.read_text().strip() != "FAIL":
+        return "passed", ""
+    evidence = ""
+    for name in ("sim.log", "check.log", "gen.log"):
+        path = folder / name
+        match = FAILURE_LINE.search(path.read_text(errors="replace")) if path.exists() else None
+        if match:
+            evidence = match.group(0).strip()[:100]
+            break
+    return "failed", evidence
 
 
 def run_baseline(root, test, timeout):
@@ -87,7 +101,7 @@ def run_baseline(root, test, timeout):
     with tempfile.TemporaryDirectory(prefix=f"mutant_base_{test}_") as folder:
         copy = pathlib.Path(folder)
         copy_tree(root, copy)
-        return test, run_test(copy, test, timeout)
+        return test, run_test(copy, test, timeout)[0]
 
 
 def run_row(root, row, timeout):
@@ -98,7 +112,8 @@ def run_row(root, row, timeout):
             return row, "line gone"
         if not builds(copy, row["test"]):
             return row, "no build"
-        outcome = run_test(copy, row["test"], timeout)
+        outcome, evidence = run_test(copy, row["test"], timeout)
+        row["evidence"] = evidence
         return row, {"failed": "killed", "passed": "survived"}.get(outcome, outcome)
 
 
@@ -213,8 +228,10 @@ def main():
         passed += good
         failed += not good
         note = f" (waived: {waivers[row['id']]})" if waived and outcome == "survived" else ""
-        print(f"{row['id']}  {row['test']:<14} {row['kind']:<8} {outcome}{note}  "
+        print(f"{row['id']}  {row['test']:<20} {row['kind']:<8} {outcome}{note}  "
               f"{row['file']}:{row['line']}")
+        if outcome == "killed" and row.get("evidence"):
+            print(f"     {row['evidence']}")
     waiting = [row for row in rows if row["test"] not in tests]
     print(f"{len(waiting)} rows wait for their unit's tests")
     print(f"{passed} passed, {failed} failed")
