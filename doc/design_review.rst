@@ -167,3 +167,102 @@ The findings are listed in the order they were raised.
        consumes the status and snapshots the other fields, which later reads
        return.
      - ``unit-csr`` collision cases, case ``sync_snapshot``
+   * - 17
+     - With the order bit the first LLR could sit up to 583 bins into the
+       FFT output block, and back-to-back one-symbol bursts missed the
+       first-LLR bound.
+     - serious
+     - The outer data subcarriers go out in the cyclic order in which their
+       bins leave the FFT, from the first outer pilot, which leaves within
+       161 bins. The first subcarrier ``S`` is published as
+       ``SYNC_METRIC.START_SC`` and in ``TUSER`` (interface specification,
+       section 5.2).
+     - model self-test (order of every ``eps_int``), cases
+       ``latency_sweep_0`` to ``latency_sweep_5``, ``pair_n1_r16``,
+       ``pair_n1_r512``, ``second_burst_n1_worst``
+   * - 18
+     - The ratio metric Lambda alone has an error floor. Neighbouring shifts
+       differ only in their four run-edge terms, so a single burst can take
+       a neighbouring shift at any SNR.
+     - serious
+     - Each shift is charged for the energy on the subcarriers that the
+       training symbol leaves empty inside the used band (interface
+       specification, section 3.5).
+     - ``unit-ifo``, integer-offset statistics ``acq_ifo_*``, case
+       ``mixed_queue_s2``
+   * - 19
+     - A continuous tone gives M = 1 at every candidate and was accepted as
+       a burst.
+     - serious
+     - The winner must stand out from the window by ``ACQ_TUNE.CONTRAST``
+       (interface specification, section 3.6).
+     - ``unit-fine``, cases ``tone_alone``, ``tone_then_burst``,
+       ``tone_under_burst``
+   * - 20
+     - The cyclic order alone still left a back-to-back pair over the bound,
+       because of the least-squares floor before the first data symbol and
+       the wait for the previous burst's flush.
+     - serious
+     - The least squares runs in the same cyclic order and data symbol 1
+       starts with it, each outer job once its estimate word is written.
+       The flush wait was shortened.
+     - cases ``pair_n1_r16``, ``pair_n2_r16``, ``pair_n1_r512``,
+       ``pair_n2_r512``, ``second_burst_n1_worst``, ``second_burst_n2``
+   * - 21
+     - A charge weight of 1 cancels the strong training term that the +1
+       neighbour gains, and the receiver's DC bin biases the search towards
+       0. A first rule that left the DC bin out of the charge gave the
+       shifts next to DC one term fewer, and at ``eps_int = 0`` took +1 or
+       -1 in 82 % of bursts.
+     - serious
+     - The weight was chosen from the float model's error rates (``make
+       stats-ifo-charge``) and is ``ACQ_TUNE.IFO_CHARGE`` with reset value 4
+       (1/2). The DC bin enters the charge through its smaller neighbour,
+       so every shift has 142 terms. ``IFO_CHARGE = 0`` gives the ratio
+       metric of the training-sequence reference.
+     - model self-test, integer-offset statistics ``acq_ifo_*``,
+       statistics ``acq_w0_*`` (``make test-stats-long``)
+   * - 22
+     - The charge needs edge reads that the log-energy store already serves,
+       and for ``eps_int = -72 .. -66`` the lower pilot of some data bins
+       leaves the FFT after them.
+     - minor
+     - The lower zone edge reuses a Lambda edge and the two edges near the
+       shift come from a delay line on another stream, not from a third
+       store copy (architecture specification, section 9.11). Outer jobs
+       use only their own bin and the stored estimate and never wait for a
+       pilot, and only the inner region, which is last, waits for the inner
+       pilots (section 9.12).
+     - ``unit-ifo``, ``unit-chest``, cases ``latency_sweep_0`` to
+       ``latency_sweep_5`` (``eps_int`` -72 and -66)
+   * - 23
+     - Full-scale antennas were left out of the search by their last block
+       power only, so an antenna that clips only while the burst is present
+       stayed in the metric and in the combiner.
+     - serious
+     - An antenna is saturated when it clips more than ``SAT_LIMIT`` times
+       over the winner's training symbol, and the dead-antenna reference
+       is the largest R of the antennas that are not saturated (interface
+       specification, section 3.6).
+     - model self-test, cases ``clip_burst_only``, ``clip_burst_full``,
+       ``antenna_dead_sat``
+   * - 24
+     - Job tags repeat every eight jobs. A late loop update for a burst
+       eight jobs earlier would be taken by the NCO for the newer burst of
+       the same tag.
+     - minor
+     - The receive context and every loop update carry a burst serial, and
+       an update is taken only by the burst of its serial.
+     - case ``tags_wrap_n1``
+   * - 25
+     - The DC estimators were restarted only after reset and gain steps. A
+       job's PREROLL that overlapped a burst left that burst's samples in
+       the leaky average, and a later burst subtracted them as DC, which
+       cost up to 19 dB of EVM at the subcarrier on FFT bin 0 after a
+       back-to-back pair.
+     - serious
+     - The estimators also restart when an accepted burst has left the
+       air, and a burst without a valid estimate of its own takes the
+       previous burst's (interface specification, section 7).
+     - cases ``dc_carry_over``, ``pair_n1_r512``, ``pair_n2_r512``,
+       ``tags_wrap_n1``

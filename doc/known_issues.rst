@@ -9,38 +9,10 @@ Pecan-RX known issues
 1 Failing tests
 ===============
 
-The tests below fail on the current design and stay in the suite. ``make
-test`` reports them as known issues and does not fail on them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``test:case-dc_carry_over``
-     - Job 3 (eps = -433.8, 64QAM, flat, 30 dB, no DC in the stimulus) has
-       EVM -28.1 dB against the float model's -32.7 dB and 9 bit errors,
-       concentrated at the subcarriers around FFT bin 0 (f = +434). The
-       subtracted DC estimate is wrong. The DC estimators are not restarted
-       at PREROLL, and with T0 in the middle of the window every PREROLL
-       overlaps the first 255 samples of its burst's cyclic prefix, so the
-       leaky average carries burst samples into the next job's estimates
-       (a 1,024-sample average of a -15 dBFS burst holds about one data
-       subcarrier's amplitude). The first job after reset is clean.
-   * - ``test:case-pair_n1_r512``
-     - Bit errors in jobs 1 and 2 (2 and 4) from the residual DC described
-       for ``dc_carry_over``, larger after a back-to-back pair because the
-       second job's PREROLL lies inside the first burst. Every first-LLR
-       latency is met (at most 15,109 cycles).
-   * - ``test:case-pair_n2_r512``
-     - As ``pair_n1_r512``: bit errors in jobs 1 to 5 (1 to 9 per job) from
-       the residual DC, every first-LLR latency met.
-   * - ``test:case-tags_wrap_n1``
-     - One bit error each in jobs 2 (16QAM) and 6 (64QAM), at the
-       subcarriers around FFT bin 0, from the residual DC described for
-       ``dc_carry_over``. Every job's status, framing, LLR values against
-       the equalizer and first-LLR latency (at most 14,983 cycles) pass.
+No test of ``make test`` fails on the current design. A test that fails
+stays in the suite and is listed here with its reason as
+``test:<name>``, and ``make test`` then reports it as a known issue and
+does not fail on it.
 
 2 Unmet targets and open work
 =============================

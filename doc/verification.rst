@@ -812,25 +812,7 @@ samples. The figures below are defined alike for both sides.
 
 The target passes when the RTL's probabilities are no more than 2 points
 below the float model's and its MSE no more than 1 dB above, with at least
-500 bursts per offset. On ideal RFIC records the float model gives the
-figures below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 25 25 25
-
-   * - Offset
-     - Timing correct
-     - IFO correct
-     - Fractional MSE
-   * - eps = 0.7
-     - 100.0 %
-     - 96.8 %
-     - -37.3 dB
-   * - eps = 5.7
-     - 100.0 %
-     - 98.0 %
-     - -37.1 dB
+500 bursts per offset.
 
 The same twenty shards run again with ``ACQ_TUNE.IFO_CHARGE = 0`` as
 ``acq_w0_e07_s00`` to ``acq_w0_e57_s09``, with the float model in the same
@@ -843,6 +825,59 @@ of the regression cases and for ``multipath4``. Every burst draws
 fraction never wraps. The groups pass as above against the float model,
 and at 30 dB every integer offset of the RTL and of the float model must be
 right.
+
+The last run of ``make test`` (``test-stats``, default ``ACQ_TUNE``) gave
+the figures below, each as RTL / float model on the same recorded samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 18 18 26
+
+   * - Group
+     - Bursts
+     - Timing correct (%)
+     - IFO correct (%)
+     - Fractional MSE (dB)
+   * - ``acq_e07`` (eps = 0.7, multipath, 10 dB)
+     - 500
+     - 100.0 / 100.0
+     - 100.0 / 100.0
+     - -37.12 / -37.12
+   * - ``acq_e57`` (eps = 5.7, multipath, 10 dB)
+     - 500
+     - 100.0 / 100.0
+     - 99.6 / 99.6
+     - -37.08 / -37.08
+   * - ``acq_ifo_flat10`` (Flat, 10 dB)
+     - 200
+     - 100.0 / 100.0
+     - 99.5 / 99.5
+     - -52.27 / -52.28
+   * - ``acq_ifo_flat20`` (Flat, 20 dB)
+     - 200
+     - 100.0 / 100.0
+     - 100.0 / 100.0
+     - -61.89 / -61.90
+   * - ``acq_ifo_flat30`` (Flat, 30 dB)
+     - 500
+     - 100.0 / 100.0
+     - 100.0 / 100.0
+     - -72.24 / -72.24
+   * - ``acq_ifo_mp10`` (Multipath, 10 dB)
+     - 200
+     - 100.0 / 100.0
+     - 99.5 / 100.0
+     - -36.98 / -36.96
+   * - ``acq_ifo_mp20`` (Multipath, 20 dB)
+     - 200
+     - 100.0 / 100.0
+     - 100.0 / 100.0
+     - -38.11 / -38.11
+   * - ``acq_ifo_mp30`` (Multipath, 30 dB)
+     - 500
+     - 100.0 / 100.0
+     - 100.0 / 100.0
+     - -37.36 / -37.36
 
 The charge weight was chosen from the float model's error rates, measured
 by ``make stats-ifo-charge`` (``dv/model/ifo_charge.py``). Each row holds
@@ -1874,6 +1909,38 @@ except for the assumptions listed per unit. Induction proofs use either
 ``abc pdr``, which needs no depth, or k-induction in ``smtbmc``, whose
 depth is the induction length. A bounded task holds only up to its depth.
 
+The capture buffer, symbol reader and sequencer are proved at a reduced
+size. Their proof scripts read the shared package through
+``formal/small_package.py``, which changes the constants below and fails
+the task when one of them is not found. Buffer, symbol, window and preroll
+keep their ratios to the FFT size, and the RTL is read unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Constant
+     - Full size
+     - Proof size
+   * - ``FftSize``, ``CpLen``, ``SymSamples``
+     - 1,024, 256, 1,280
+     - 16, 4, 20
+   * - ``CaptureDepth``, ``PrerollSamples``
+     - 4,096, 1,344
+     - 64, 21
+   * - ``BinWidth``, ``NsymWidth``, ``WinLenWidth``
+     - 10, 10, 16
+     - 4, 2, 8
+   * - ``TimeWidth``
+     - 32
+     - 10, and 13 for the sequencer
+
+The capture buffer proof halves the FFT, symbol, prefix and buffer once
+more (8, 10, 2 and 32 samples), so that its cover task reaches a read of an
+overwritten sample within 80 cycles. The sequencer needs the wider sample
+count, because a window may start up to 1,023 samples after its push and
+the timeout mark lies up to 510 samples after the window start.
+
 The table below gives the tasks and the results of the last run on eight
 cores, which took under a minute for the whole target. ``make formal-sva``
 took 8 s.
@@ -2055,7 +2122,174 @@ The properties are listed in the next table.
    * - ``spec_busy`` .. ``spec_fill_count1``
      - Induction invariants relating the unit's slot state to the model
 
-9.5 Checkers in simulation
+9.5 Capture buffer
+------------------
+
+``pcn_capture_check`` keeps a record of the sample pair last written to
+each word and compares every read with it. The proof follows one word,
+chosen freely and held for the whole trace, and cuts the memory out, since
+the margins concern which pair a word holds and not its samples. The
+checker also follows the current run of written pairs, which starts again
+after a gap in the writes. The neighbours are assumed to keep the rules
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Meaning
+   * - ``strobe_spaced``
+     - The sample strobe is never set in two consecutive cycles
+   * - ``asleep_idle``
+     - No pair is written while the memory sleeps
+   * - ``search_even``
+     - A search port asks for an even sample
+   * - ``request_in_run``
+     - A read asks for a sample behind the written count that belongs to
+       the current run (proof only)
+   * - ``request_behind``, ``older_written``
+     - A read lies at most four buffers behind the written count, and a
+       sample of an earlier run was written (simulation only)
+
+The properties are listed in the next table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``cap_run_read_written``
+     - A read of a sample of the current run finds its own pair or a newer
+       one in its word, so no sample is read before it is written
+   * - ``cap_response_lost``
+     - A response not flagged lost carries the pair its word holds, so a
+       sample that was overwritten is always flagged lost. Within the run
+       the flag is exact. Before it the flag may also mark a sample whose
+       newer pair fell into a gap and was never written
+   * - ``cap_reader_response``, ``cap_search_response``,
+       ``cap_reader_index``, ``cap_search_index``
+     - Every accepted read is answered two cycles later, on its own port,
+       with its own index
+   * - ``cap_listen_lag``, ``cap_listen_written``
+     - The listen read trails the written count by exactly one FFT length
+       and finds its pair once a full lag has been written in the run
+   * - ``cap_written_even`` .. ``cap_record_current``
+     - Induction invariants of the write schedule, the run and the record
+
+9.6 Symbol reader
+-----------------
+
+``pcn_reader_check`` models the requests of a burst and its output
+stream. Request ``n`` of window ``w`` must ask for sample
+``timing_index - backoff + w x SymSamples + bit_reverse(n)``, and the
+output must carry the windows 0 to ``nsym`` in order, each with its
+positions in order and the four antennas of a position in a row, followed
+by one flush block or the next burst. Responses return in request order,
+so response ``k`` carries the samples of output sample ``k``. The proof
+follows one response, chosen freely, and one bit of each antenna, and
+simulation compares every response. The neighbour rule is below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Meaning
+   * - ``response_owed``
+     - A response comes only for a request taken and not yet answered
+
+The properties are listed in the next table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``rdr_request_written``
+     - Every request belongs to a window whose last sample the written
+       count had passed before it, so the reader trails the write pointer
+   * - ``rdr_request_in_burst``, ``rdr_request_index``
+     - Requests come only within a burst, one per position and window, for
+       the sample given above
+   * - ``rdr_data_fields``, ``rdr_flush_fields``, ``rdr_no_stray_output``
+     - Every transfer of a window or flush block comes once and in order,
+       with its antenna, offset, ``first``, ``final_sample``, kind, symbol
+       index and ``last``, and nothing is sent outside a burst
+   * - ``rdr_data_sample``
+     - Every output sample carries the capture response of its own request
+       on its own antenna
+   * - ``rdr_data_lost``, ``rdr_lost_event``
+     - A lost response marks its sample and the rest of the window lost,
+       and the window raises the overrun event
+   * - ``rdr_burst_between``
+     - A burst is taken only after every window and flush block of the one
+       before
+   * - ``rdr_outstanding`` .. ``rdr_watch``
+     - Induction invariants relating the request state, the FIFO and the
+       output state to the models
+
+9.7 Sequencer
+-------------
+
+``pcn_sequencer_check`` follows each job from its pop to its retirement,
+which is exactly one of a timeout (``JOB_TIMEOUT``), a drop at PREROLL
+(``BAD_JOB``) or the hand-over of its burst, which ``JOB_DONE`` of the back
+end later closes. The proof binds ``pcn_job_queue_check`` to the queue as
+well. The task ``prove`` has one assumption, ``done_handed``: the back end
+closes only bursts handed over. Its properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``seq_one_retirement``, ``seq_retire_active``
+     - A job retires by exactly one of the three ways, and only a popped job
+       retires
+   * - ``seq_pop_idle``, ``seq_idle_inactive``
+     - A job is popped only when none is active, and the acquisition is idle
+       exactly when no job is active
+   * - ``seq_push_once``, ``seq_full_event``, ``seq_bad_event``
+     - Every push is queued or dropped once, with ``QUEUE_FULL`` or
+       ``BAD_JOB``
+   * - ``seq_events``
+     - The retirement and drop events are raised in the next cycle
+   * - ``seq_in_flight``
+     - The bursts in flight are the bursts handed over less ``JOB_DONE``
+
+The task ``bound`` proves that a job retires within ``RetireLimit`` cycles
+of its deadline, the later of its timeout mark and the last sample at which
+a detection can still report a peak in its window. It adds the assumptions
+below, with the proof's own bounds (8, 8, 16 and 4), which give a
+``RetireLimit`` of 72 cycles: at most one search running, one saved peak
+searched, a listen and the hand-over. The bound is proved for one job at a
+time. A queued job waits at most the bounds of the jobs ahead of it,
+because ``prove`` and the queue proof hold for any push sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assumption
+     - Meaning
+   * - ``count_step``
+     - The sample count moves by at most one per cycle
+   * - ``detect_fresh``
+     - A detection reports a peak already passed, at most 4 samples back
+   * - ``bounds_kept``
+     - A detection stays pending for less than 8 cycles, a search request
+       and a burst wait less than 8 cycles, and a search is answered within
+       16 cycles, by one response per request taken
+   * - ``arm_i``, ``job_lead``, ``one_job``
+     - The block stays armed, a window starts less than an eighth of the
+       counter range after its push, and a job is pushed only when the
+       queue is empty and no job is active
+
+9.8 Checkers in simulation
 --------------------------
 
 Every property is also written as a concurrent assertion in the same
@@ -2063,7 +2297,12 @@ checker. The checkers are bound to their units as the table below shows.
 ``make coverage`` runs them in Verilator and ``make formal-sva`` runs them
 in the simulator. In simulation the LLR checker compares the stream with a
 queue of the accepted beats, so order is checked without a depth limit and
-across RAM wrap.
+across RAM wrap. The capture checker keeps a record of every word instead
+of one, and the reader checker a queue of every response. The sequencer
+checker holds a job to the retirement bound with the full-size latencies
+(4,096 cycles for each wait, detections up to 64 samples late) and only
+while the neighbours keep them, because the bounds of the proof are its
+own.
 
 .. list-table::
    :header-rows: 1
@@ -2081,13 +2320,29 @@ across RAM wrap.
    * - ``pcn_specbuf_check``
      - ``tb_specbuf``
      - ``tb_top``
+   * - ``pcn_capture_check``
+     - ``tb_capture``
+     - ``tb_top``
+   * - ``pcn_reader_check``
+     - ``tb_reader``
+     - ``tb_top``
+   * - ``pcn_sequencer_check``
+     - none
+     - ``tb_top``
 
-9.6 Not proved
+9.9 Not proved
 --------------
 
-The capture buffer margins are not proved. The margin rule depends on the
-sample count and the read schedule of several requesters, and no reduced
-model of it has been written.
+The capture buffer margins are proved for reads within the current run
+of written pairs. Reads of an earlier run, which only the capture unit test
+makes, rest on the simulation checker. That the fine engine's search ports
+ask only for written samples is asserted in simulation and not proved,
+while the reader's side of the rule is proved. The proofs at reduced size
+cover the full-size design only as far as its logic depends on the reduced
+constants through their ratios. The sequencer's retirement bound holds
+under the bounds of its assumptions, for one job at a time and while the
+block stays armed. It is not proved with the full-size latencies of the
+fine engine and the receive path.
 
 The LLR order is proved only for the first 16 cycles after reset, which
 reach the bypass, the RAM write and read-back and the output queue but not
