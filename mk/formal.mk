@@ -7,12 +7,15 @@ FORMAL_JOBS    ?= $(shell nproc 2>/dev/null || echo 2)
 FORMAL_TIMEOUT ?= 900
 FORMAL_TASKS   := job_queue.small job_queue.full job_queue.cover \
                   llr_out.prove llr_out.order llr_out.cover \
-                  specbuf.prove specbuf.cover
+                  specbuf.prove specbuf.cover \
+                  capture.prove capture.cover \
+                  reader.prove reader.cover \
+                  sequencer.prove sequencer.bound sequencer.cover
 
 # Units whose checkers run in the simulator, and the test that carries each
-SVA_UNITS      := llr_out:demap specbuf:specbuf
+SVA_UNITS      := llr_out:demap specbuf:specbuf capture:capture reader:reader
 SVA_CASES      := smoke stall_data_lost queue_full bad_job
-SVA_TOP        := job_queue llr_out specbuf
+SVA_TOP        := job_queue llr_out specbuf capture reader sequencer
 
 .PHONY: formal formal-sva
 
