@@ -1942,8 +1942,8 @@ count, because a window may start up to 1,023 samples after its push and
 the timeout mark lies up to 510 samples after the window start.
 
 The table below gives the tasks and the results of the last run on eight
-cores, which took under a minute for the whole target. ``make formal-sva``
-took 8 s.
+cores, which took 9 minutes for the whole target while other jobs shared
+the machine. ``make formal-sva`` took 64 s.
 
 .. list-table::
    :header-rows: 1
@@ -1960,49 +1960,91 @@ took 8 s.
      - pdr
      - unbounded
      - proved
-     - 4
+     - 74
    * - ``job_queue full``
      - Depth 8, ``pcn_job_t``
      - k-induction
      - 3
      - proved
-     - 8
+     - 154
    * - ``job_queue cover``
      - Depth 4, 9-bit job
      - cover
      - 20
      - reached
-     - 1
+     - 9
    * - ``llr_out prove``
      - full size, 825 beats
      - k-induction
      - 4
      - proved
-     - 1
+     - 20
    * - ``llr_out order``
      - full size, 825 beats
      - bounded
      - 16
      - no failure
-     - 52
+     - 491
    * - ``llr_out cover``
      - full size, 825 beats
      - cover
      - 16
      - reached
-     - 1
+     - 16
    * - ``specbuf prove``
      - full size, memory cut
      - k-induction
      - 2
      - proved
-     - 1
+     - 18
    * - ``specbuf cover``
      - full size, memory cut
      - cover
      - 24
      - reached
-     - 1
+     - 25
+   * - ``capture prove``
+     - 32-sample buffer, memory cut
+     - k-induction
+     - 4
+     - proved
+     - 28
+   * - ``capture cover``
+     - 32-sample buffer, memory cut
+     - cover
+     - 80
+     - reached
+     - 362
+   * - ``reader prove``
+     - 16-sample window, FIFO of 8
+     - k-induction
+     - 8
+     - proved
+     - 65
+   * - ``reader cover``
+     - 16-sample window, FIFO of 8
+     - cover
+     - 80
+     - reached
+     - 520
+   * - ``sequencer prove``
+     - 16-sample FFT, queue of 8
+     - k-induction
+     - 4
+     - proved
+     - 118
+   * - ``sequencer bound``
+     - 16-sample FFT, queue of 8
+     - k-induction
+     - 6
+     - proved
+     - 88
+   * - ``sequencer cover``
+     - 16-sample FFT, queue of 8
+     - cover
+     - 60
+     - reached
+     - 151
 
 9.2 Job queue
 -------------
