@@ -7,7 +7,11 @@ COV_JOBS     ?= $(shell nproc 2>/dev/null || echo 2)
 COV_THREADS  ?= 2
 COV_MIN      ?= 90
 COV_TIMEOUT  ?= 1200
-COV_RUNS     := $(addsuffix .unit,$(UNITS)) $(addsuffix .case,$(PLAIN_CASES))
+# One integer-offset statistics shard also runs. Its 50 bursts carry the
+# burst serial past 15 and give the charge a decision against the ratio
+# metric, which none of the shorter cases reaches.
+COV_SHARDS   := acq_ifo_mp30_s00
+COV_RUNS     := $(addsuffix .unit,$(UNITS)) $(addsuffix .case,$(PLAIN_CASES) $(COV_SHARDS))
 
 COV_VERILATE := verilator --binary --timing --assert -Wno-fatal \
                 --coverage-line --coverage-user -j $(COV_THREADS)
