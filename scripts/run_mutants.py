@@ -176,7 +176,9 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--tests", default="dv/mutants/ci_tests.txt",
                         help="tests whose mutants run; the others are listed only")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int,
+                        default=int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2))),
+                        help="rows run at once (default MUTANT_JOBS, else half the cores)")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="", help="comma-separated row ids to run")
     parser.add_argument("--equivalent", default="dv/mutants/equivalent.tsv",
