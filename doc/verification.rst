@@ -1615,13 +1615,18 @@ The two tests are listed below.
        samples). Every request address and order, no read of an unwritten
        sample or window, every output transfer with its value, antenna,
        offset, flags and descriptor, the cumulative lost flag and
-       ``lost_event_o``, flush present or skipped by ``detect_pending_i``
-       and completed when it rises during the flush, ``busy_o``,
-       ``flushing_o`` and ``cond_o``. At the NCO output the rotation of
+       ``lost_event_o``, ``busy_o``, ``flushing_o`` and ``cond_o``. The
+       flush rule of architecture specification section 9.7.4 is checked
+       against a model of its hold modes (none, burst offered during the
+       last window, next burst due in time, due too late, search fails,
+       burst never offered): flush start cycle, flush count per burst, the
+       one-cycle hold of one-symbol bursts and the one-block limit. Every
+       descriptor carries the burst serial. At the NCO output the rotation of
        every sample against the phase model, within 1e-3 rad in angle and
        1e-3 in relative magnitude for inputs with magnitude 2,900 to
        26,100, updates applied at their window, late updates and updates of
-       another tag ignored, and waits for two late updates
+       another serial ignored (one decoy carries the same tag and another
+       serial), and waits for two late updates
    * - ``dv/unit/ifo``
      - 85 blocks: training spectra through multipath at 10 dB, a flat
        channel at 30 dB and random SNRs, random spectra with a wide dynamic
@@ -1760,8 +1765,10 @@ The two tests are listed below.
        same-cycle event, the interrupt per enable bit, the sync status
        cases (architecture specification, section 9.18.2), counter clear
        and saturation, job pushes, reset during an access and an access
-       right after reset. Random traffic with events, status and live
-       values follows
+       right after reset. ``ACQ_TUNE`` fields and reset values,
+       ``SYNC_METRIC.START_SC`` and ``SYNC_FREQ`` bit 28 reading 0 are
+       checked, with 0x09C as the unmapped probe next to them. Random
+       traffic with events, status and live values follows
 
 8 Coverage
 ==========
@@ -1772,9 +1779,11 @@ The two tests are listed below.
 ``make coverage`` builds every unit testbench and the top-level testbench
 in Verilator with line and user coverage, runs every unit test and every
 top-level case except the acquisition statistics shards on seed 1, merges
-the data with ``verilator_coverage`` and reports the RTL under ``rtl/``. The
-macro models in ``rtl/macros`` and the testbench are left out. Runs and
-builds go in parallel under ``$(BUILD)/coverage``.
+the data with ``verilator_coverage`` and reports the RTL under ``rtl/``.
+One integer-offset shard (``acq_ifo_mp30_s00``) also runs, because its 50
+bursts carry the burst serial past 15 and give the charge a decision against
+the ratio metric. The macro models in ``rtl/macros`` and the testbench are
+left out. Runs and builds go in parallel under ``$(BUILD)/coverage``.
 
 The figures are counted as Verilator counts them. A line point is one
 statement block, and every case item is a line point of its own. A branch
@@ -1782,13 +1791,14 @@ point is one arm of an ``if`` or of a conditional operator. The points of a
 module are merged over its instances, so a point is hit when any instance
 hits it. Assertions carry no points.
 
-The target passes when line and branch coverage both reach the minimum and
-every run passed. A run fails on a failed build, a non-zero exit, a
+The target passes when line and branch coverage both reach the minimum,
+every cover point of the test plan (sections 6.9 and 8.2) is hit and every
+run passed. A run fails on a failed build, a non-zero exit, a
 time-out, any ``%Error`` line, a missing pass line (unit tests) or a failed
 ``check.py`` (top-level cases). Runs go on after a failed assertion so that
 their coverage is kept, but the failure is reported and fails the target.
-The user cover points of the testbench (section 6.9) are listed with those
-not hit and do not gate the target.
+A failing run that the known-issues list names is reported as such, and its
+coverage up to the failure is counted.
 
 The settings below can be given on the make command line.
 
@@ -1812,14 +1822,50 @@ The settings below can be given on the make command line.
      - 1200
      - Seconds allowed to one run
 
-8.2 Exclusions
+8.2 Cover points of acquisition and scheduling
+----------------------------------------------
+
+``pcn_tb_cover`` adds the covergroups below to those of section 6.9. It
+watches the block's own acquisition and scheduling signals, checks nothing
+and writes no record. A burst counts when the sequencer hands it to the
+receive side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Covergroup
+     - Bins
+   * - ``cg_order_wrap``
+     - ``START_SC`` of an upper and of a lower outer pilot, at the first beat
+       of a job whose first outer pilot leaves the FFT at bin 145 to 160.
+       That is the last pilot spacing before the other pilot group starts
+       the order, and the first LLR leaves latest there
+   * - ``cg_pair``
+     - A burst whose cyclic prefix starts at most one cyclic prefix (plus 32
+       samples of timing error) after the end of the previous burst, with
+       that burst one symbol long and longer
+   * - ``cg_acceptance``
+     - A search whose metric passes ``FINE_THRESH`` and that the contrast
+       test refuses. An accepted search with an antenna of the search mask
+       saturated over the training symbol
+   * - ``cg_schedule``
+     - A burst with serial 0 after one with serial 15. A burst whose latest
+       gain step falls 1 to 1,023 samples after its timing index, inside
+       the training symbol
+   * - ``cg_ifo_charge``
+     - An integer offset, with ``IFO_CHARGE`` not 0, that differs from the
+       arg max of ``Lambda`` alone. The covergroup sums the search's own
+       ``Lambda`` differences and breaks ties as the search does
+
+8.3 Exclusions
 --------------
 
 Exclusions are listed in ``dv/coverage_exclusions.txt``, one point or line
 range per line with its reason. An exclusion that matches no point fails the
 report. No point is excluded.
 
-8.3 Results
+8.4 Results
 -----------
 
 The table below gives the figures of the last full run, 10 unit tests and 50
@@ -2396,14 +2442,194 @@ top-level testbench only.
 10 Mutants
 ==========
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults, 15 in control
-logic and 15 in data paths, each with its file, line, old text, new text and
-the test that must catch it. ``scripts/draw_mutants.py`` draws the lines
-with ``shuf`` and picks each fault from a fixed list of operators, and later
-draws only append rows. ``make mutants`` applies each row to its own copy of
-the tree and runs its test. A row is killed when its test fails, and a build
-error or a time-out counts as no kill. A survivor fails the run unless
-``dv/mutants/equivalent.tsv`` lists it and an equivalence proof of its
-module succeeds, or ``dv/mutants/waivers.tsv`` waives it with a reason (at
-most two). The last run killed 29 mutants and proved one equivalent (M17),
-with none waived.
+10.1 Table
+----------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They are deliberate
+test bugs, each applied to a copy of the tree and never to the product. A
+row gives the identifier, file, line, kind, the test that must catch the
+fault, the old text and the new text. Fifteen rows are in control logic and
+fifteen in data paths. A line counts as control logic when it names a
+state, valid, ready, count, pointer, flag or similar control signal.
+
+``scripts/draw_mutants.py`` lists the candidate lines of every unit's RTL,
+which are assignments outside the assertion blocks that hold one of the
+operators below. It draws the control and the data lines apart with
+``shuf`` from a fixed seed, and gives each drawn line the fault of the list
+that a hash of its place selects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Operator
+     - Fault
+   * - ``==``, ``!=``
+     - ``!=``, ``==``
+   * - ``&&``, ``||``
+     - ``||``, ``&&``
+   * - ``+``, ``-``
+     - ``-``, ``+``
+   * - ``<``, ``>``, ``>=``
+     - ``<=``, ``>=``, ``>``
+   * - ``&``, ``|``, ``^``
+     - ``|``, ``&``, ``&``
+   * - ``1'b1``, ``1'b0``
+     - ``1'b0``, ``1'b1``
+   * - ``!``, ``~``
+     - removed
+
+The table is committed before it is run. When the RTL changes,
+``draw_mutants.py --relocate`` follows every row to the line that now holds
+its old text. Text that stands more than once in its file is followed
+through the difference from the file as the table's last commit held it. A
+row whose line is gone leaves the table, and a new draw fills each half back
+to fifteen rows, with identifiers above every earlier one. A row leaves in
+no other way, apart from a fault that does not build. The rows below left
+the table when the receive chain and the acquisition were reworked, and
+M31 to M34 were drawn in their place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - File
+     - Reason
+   * - M08
+     - ``pcn_chest.sv``
+     - The output valid is no longer formed from the output count
+   * - M14
+     - ``pcn_ifo.sv``
+     - The line moved to ``pcn_ifo_log.sv`` with new text (``ant_i`` in
+       place of ``in_i.ant``). The relocation follows only identical text
+       within one file
+   * - M15
+     - ``pcn_chest_order.sv``
+     - The slot is now released after the last tap segment
+   * - M16
+     - ``pcn_fine_sync.sv``
+     - The pass condition now also holds the contrast test
+
+10.2 Run
+--------
+
+``make mutants`` runs ``scripts/run_mutants.py``. Every row is applied to
+its own copy of the last commit, and its test runs in that copy. Each test
+that the table names first runs on an unchanged copy, and a row is killed
+only when that run passed and the test fails with the fault in place. A
+failed check, a failed assertion and the testbench's cycle watchdog are
+kills. A fault that does not compile, a missing result and a wall-clock
+time-out (900 s) are not. The first failure line of every killed row is
+printed with it.
+
+A survivor fails the run unless ``dv/mutants/equivalent.tsv`` lists it and
+eqy proves its module equivalent to the original, or
+``dv/mutants/waivers.tsv`` waives it with a reason. At most two rows may be
+waived. Rows whose test is missing from ``dv/mutants/ci_tests.txt`` are
+listed and not run. The file holds every test that the table names.
+
+10.3 Results
+------------
+
+The last run of ``make mutants`` killed 29 rows and proved one equivalent,
+with none waived. The table below gives the rows by test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 12 12 12 10 10
+
+   * - Test
+     - Rows
+     - Control
+     - Data
+     - Killed
+     - Proved
+     - Waived
+   * - ``unit-capture``
+     - 6
+     - 3
+     - 3
+     - 6
+     - 0
+     - 0
+   * - ``unit-chest``
+     - 3
+     - 2
+     - 1
+     - 3
+     - 0
+     - 0
+   * - ``unit-cordic``
+     - 1
+     - 0
+     - 1
+     - 1
+     - 0
+     - 0
+   * - ``unit-csr``
+     - 2
+     - 0
+     - 2
+     - 2
+     - 0
+     - 0
+   * - ``unit-demap``
+     - 3
+     - 1
+     - 2
+     - 2
+     - 1
+     - 0
+   * - ``unit-fft``
+     - 2
+     - 1
+     - 1
+     - 2
+     - 0
+     - 0
+   * - ``unit-fine``
+     - 3
+     - 3
+     - 0
+     - 3
+     - 0
+     - 0
+   * - ``unit-ifo``
+     - 2
+     - 2
+     - 0
+     - 2
+     - 0
+     - 0
+   * - ``unit-reader``
+     - 1
+     - 1
+     - 0
+     - 1
+     - 0
+     - 0
+   * - ``unit-specbuf``
+     - 2
+     - 1
+     - 1
+     - 2
+     - 0
+     - 0
+   * - ``case-second_burst_n1``
+     - 5
+     - 1
+     - 4
+     - 5
+     - 0
+     - 0
+   * - Total
+     - 30
+     - 15
+     - 15
+     - 29
+     - 1
+     - 0
+
+M17 changes a cast width in a comparison with the constant 2^18, which
+both widths hold, so the proof shows the reciprocal unchanged.
