@@ -12,6 +12,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import gen_case  # noqa: E402
 import numerology as nm  # noqa: E402
 
+# Level of a clipping antenna above the library level, as the testbench draws it
+CLIP_DB = 20.0
+
 
 def read_schedule(path):
     bursts, jobs, masks = {}, [], {}
@@ -64,6 +67,8 @@ def main(argv):
             scale = 10.0 ** (burst["level_db"] / 20.0)
             if burst["fault"] > 0 and burst["fault"] == a:
                 scale = 0.0
+            if burst["fault"] < 0 and -burst["fault"] == a:
+                scale = 10.0 ** (CLIP_DB / 20.0)
             gains.append((re * re + im * im) * scale * scale)
         job["burst_mask"] = masks[job["index"]]
         truth.append({
