@@ -816,7 +816,10 @@ below the float model's and its MSE no more than 1 dB above, with at least
 
 The same twenty shards run again with ``ACQ_TUNE.IFO_CHARGE = 0`` as
 ``acq_w0_e07_s00`` to ``acq_w0_e57_s09``, with the float model in the same
-setting. They run in ``make test-stats-long``, not in ``make test``.
+setting. They run in ``make test-stats-long``, not in ``make test``. Its last
+run gave 100.0 % timing, 98.8 % IFO correct and -37.12 dB for eps = 0.7,
+and 100.0 %, 97.6 % and -37.08 dB for eps = 5.7, on the RTL and on the float
+model alike, against 100.0 % and 99.6 % IFO correct at the default charge.
 
 The integer-offset statistics ``acq_ifo_flat10`` to ``acq_ifo_mp30`` hold
 200 bursts per group at 10 and 20 dB and 500 at 30 dB, for the flat channel
