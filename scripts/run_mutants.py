@@ -4,10 +4,11 @@
 # =============================================================================
 """Run the mutation table.
 
-Every row is applied to its own copy of the tracked tree, never to the
-product. A row is killed when its test fails. A build error or a wall-clock
-time-out is no kill. Survivors fail the run unless the waiver file names
-them with a reason.
+Every row is applied to its own copy of the last commit, never to the
+product, and the table must be committed as it stands. A row is killed when
+its test fails there and passes on an unchanged copy. A build error or a
+wall-clock time-out is no kill. Survivors fail the run unless they are
+proved equivalent or the waiver file names them with a reason.
 """
 
 import argparse
@@ -186,6 +187,12 @@ def main():
     arguments = parser.parse_args()
 
     root = pathlib.Path(".").resolve()
+    committed = subprocess.run(["git", "show", f"HEAD:{arguments.table}"], cwd=root,
+                               capture_output=True, text=True)
+    if committed.returncode != 0 or committed.stdout != pathlib.Path(arguments.table).read_text():
+        print(f"{arguments.table} differs from the last commit: commit the table before a run")
+        print("0 passed, 1 failed")
+        return 1
     rows = read_rows(arguments.table)
     waivers = read_waivers(arguments.waivers)
     tests = set(pathlib.Path(arguments.tests).read_text().split()) \
