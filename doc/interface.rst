@@ -229,8 +229,16 @@ when its integer-offset search is complete, and ``SYNC_DONE`` is set then.
 The first LLR of a burst leaves the block no later than 15,360 cycles
 (three symbol periods) after the cycle of T0's strobe, for every integer
 offset in -512..511, provided that ``m_axis_tready_i`` is held high. The
-bound also holds for a burst whose cyclic prefix starts one cyclic prefix
-after the end of the previous burst, whatever that burst's length.
+bound also holds for a burst whose cyclic prefix starts right after the end
+of the previous burst, whatever that burst's length, with two exceptions.
+A one-symbol burst costs the FFT three blocks for two symbol periods of air
+time, so the next burst's training read starts about 2,070 cycles late and
+every cycle of listen hold-off counts twice. The bound for such a pair is
+measured at ``HOLDOFF = 32`` and, by the schedule of the architecture
+specification (section 9.7.5), holds up to ``HOLDOFF = 96``. A burst whose
+detection is kept behind a stronger false alarm (section 3.3) is searched
+only after that search fails, and its first LLR can then come up to about
+900 cycles late.
 
 3.5 Acquisition limits
 ----------------------
@@ -272,7 +280,9 @@ For every candidate ``d`` the fine engine forms ``num(d) = sum_a
 |P1_a(d)|^2`` and ``den(d) = sum_a R_a(d)^2`` over the search mask, so
 ``M(d) = num(d) / den(d)``. The search mask is ``ANT_MASK`` less every
 antenna whose last front-end block power before the search was at least
-176 (2^-3 units of log2). The winner ``d^`` passes when ``M(d^) >=
+176 (2^-3 units of log2). Only the listen antenna's lane measures during
+LISTEN, so for the other antennas that block can be the last one of
+PREROLL, taken before the burst began. The winner ``d^`` passes when ``M(d^) >=
 FINE_CFG.THRESH`` and when its metric stands out from the window:
 
 .. code-block:: text
@@ -282,7 +292,10 @@ FINE_CFG.THRESH`` and when its metric stands out from the window:
 with both sums over the ``SEARCH_WIN`` candidates. A tone or any other
 stationary signal gives nearly the same ``M`` at every candidate, so both
 sides are nearly equal and the default of 2.0 rejects it. ``CONTRAST = 0``
-turns the test off. The architecture specification (section 9.5) gives
+turns the test off. Because the sums include the winner, no burst can pass
+when ``CONTRAST / 4`` reaches ``SEARCH_WIN``, and a small window passes
+only bursts whose other candidates are weak. Firmware must therefore set
+``CONTRAST = 0`` for ``SEARCH_WIN`` below 8. The architecture specification (section 9.5) gives
 the precision of the comparison.
 
 The burst's antenna mask is decided at the winner. An antenna of the search
@@ -292,8 +305,12 @@ symbol, so an antenna that clips only while the burst is present is caught.
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
 of the search-mask antennas that are not saturated. The burst mask is the
 search mask less the dead and saturated antennas. A burst whose mask is
-smaller than ``ANT_MASK`` counts in ``CNT_EXCLUDED``, and the integer-offset
-search, the channel estimate and the combiner use the burst mask only.
+smaller than ``ANT_MASK`` counts in ``CNT_EXCLUDED``, and the fractional
+offset, the integer-offset search, the channel estimate and the combiner use
+the burst mask only. The fractional offset must leave out an antenna that
+clips only under the burst even when it is still in the search mask,
+because clipping each component separately bends the phase of its
+correlations.
 
 4 Registers
 ===========
@@ -1031,7 +1048,9 @@ go last.
    * - 15:6
      - ``START_SC``
      - Subcarrier ``S`` of the burst's first LLR, signed, the same on every
-       beat of the job (section 5.2)
+       beat of the job (section 5.2). When the training symbol was lost,
+       ``S`` follows the ``EPS_INT`` that the search found on the lost
+       samples, which carries no meaning, and every LLR is zero
 
 5.4 Demapping
 -------------
@@ -1078,9 +1097,10 @@ samples after the word changed). It steps the gain by the error between
 unit of log2) and rounded, limited to ``MAX_STEP`` and applied only when the
 error exceeds ``DEADBAND``. The gain stays within ``MIN_GAIN..MAX_GAIN``. The
 AGC runs in PREROLL and LISTEN. It is frozen from a detection until the
-detection is rejected or, for an accepted burst, until the last sample of
-the burst's last data symbol has arrived, so that a following job's PREROLL
-cannot step the gain under a burst still being captured. A step inside a burst's training symbol
+detection is rejected or, for an accepted burst, until 256 samples after
+the last sample of the burst's last data symbol (the end of the DC window
+that follows the burst), so that a following job's PREROLL cannot step the
+gain under a burst still being captured or into that window. A step inside a burst's training symbol
 is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales earlier
 samples of the burst to the new gain.
 
@@ -1112,8 +1132,8 @@ own training symbol does not bias it. Estimates taken before the estimators
 first ran after reset, or before the latest gain step or burst end, are
 stale. When no valid estimate precedes the cyclic prefix, the one taken at
 the end of the settling window (272 samples after PREROLL first starts,
-after the step or after the burst end) is used if it was taken before the
-training symbol proper. Otherwise the burst takes the estimate of the burst
+after the step or after the burst end) is used if it was taken no later
+than sample T0 - 1087. Otherwise the burst takes the estimate of the burst
 accepted before it, unless a gain step came between, and only then the
 current estimate. A burst whose cyclic prefix starts right after an earlier
 burst therefore reuses the earlier burst's estimate.
