@@ -1281,8 +1281,8 @@ A failure prints its cause, the first 50 in full.
    * - Stream beat
      - ``JOB_FIRST`` only on the first beat of a packet, the tag of a pushed
        job and constant, ``SYM_FIRST`` on the first beat of each symbol,
-       ``START_SC`` constant per job and one above an outer pilot (unless
-       the first symbol is lost), ``LOST`` constant per symbol, ``TKEEP``
+       ``START_SC`` constant per job and one above an outer pilot,
+       ``LOST`` constant per symbol, ``TKEEP``
        0xFF except the last beat of a symbol (0x03, 0x0F, 0x3F, 0xFF by
        MCS), unused lanes zero, lanes sign-extended from 6 bits and not
        -32, lanes of a lost symbol zero, ``TLAST`` only on the last beat

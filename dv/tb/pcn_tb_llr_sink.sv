@@ -153,8 +153,8 @@ module pcn_tb_llr_sink
       job_start_sc = start_sc;
       cov_start_sc = start_sc;
       cov_start.sample();
-      // A job that lost its training symbol has no integer offset to order by.
-      if (!lost && !start_sc_legal(start_sc))
+      // Even a lost training symbol leaves the start of some integer offset.
+      if (!start_sc_legal(start_sc))
         problem = $sformatf("START_SC %0d is not above an outer pilot", start_sc);
     end else if (job_first) begin
       problem = "JOB_FIRST inside an open packet";
