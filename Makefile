@@ -85,32 +85,9 @@ synth: | $(BUILD)
 	@cat $(BUILD)/synth/synth_report.txt
 
 # -----------------------------------------------------------------------------
-# Power: listen against 256QAM receive, activity from simulation (after synth)
+# Power and gate-level runs (after synth)
 # -----------------------------------------------------------------------------
-POWER   := $(BUILD)/power
-NETLIST ?= $(BUILD)/synth/$(TOP).v
-POWER_JOB_listen     := scripts/power_listen.json
-POWER_JOB_receive    := dv/tests/cases/evm_256qam_30db.json
-POWER_CYCLES_listen  := +vcd_from=16000 +vcd_to=48000
-POWER_CYCLES_receive := +vcd_from=23000 +vcd_to=55000
-.PRECIOUS: $(POWER)/%_net.vcd
-
-power: $(POWER)/listen.txt $(POWER)/receive.txt
-	tclsh scripts/power_ratio.tcl $^
-
-$(POWER)/%.txt: $(POWER)/%_net.vcd
-	NETLIST=$(NETLIST) VCD=$< MODE=$* OUT=$@ sta -no_splash -exit scripts/power_mode.tcl \
-	  > $(POWER)/$*_sta.log 2>&1 || { tail -20 $(POWER)/$*_sta.log; exit 1; }
-
-$(POWER)/%_net.vcd: $(NETLIST)
-	@mkdir -p $(POWER)/$*
-	$(PYTHON) dv/model/gen_case.py $(POWER_JOB_$*) $(POWER)/$* > $(POWER)/$*/gen.log 2>&1
-	$(call sim_dump,dv/tb/tb.f,tb_top,$(SEED),+outdir=$(POWER)/$* +seed=$(SEED) \
-	  +vcd_file=$(POWER)/$*.vcd $(POWER_CYCLES_$*),scripts/power_window.sv,pcn_power_window) \
-	  > $(POWER)/$*/sim.log 2>&1
-	$(PYTHON) scripts/vcd_activity.py $(POWER)/$*.vcd tb_top.u_dut $(NETLIST) \
-	  $(dir $(NETLIST))registers.txt $@
-	rm -f $(POWER)/$*.vcd
+# Listen against receive power and the netlist runs are in mk/power.mk.
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -130,7 +107,8 @@ mutants:
 # failures with the tests listed in the known-issues document.
 test: | $(RESULTS)
 	rm -f $(RESULTS)/*
-	$(MAKE) --no-print-directory -k test-units test-model test-cases test-random test-stats || true
+	$(MAKE) --no-print-directory -k test-units test-model test-cases test-random test-streams \
+	  test-stats || true
 	$(PYTHON) scripts/summarize.py $(RESULTS) doc/known_issues.rst
 
 test-units: $(addprefix unit-,$(UNITS))
@@ -209,6 +187,8 @@ random-%: | $(RESULTS)
 clean:
 	rm -rf $(BUILD)
 
+include mk/random.mk
 include mk/coverage.mk
 include mk/formal.mk
 include mk/impl.mk
+include mk/power.mk
