@@ -403,9 +403,10 @@ FINE_THRESH`` and the winner stands out from the window by the contrast test
 of the interface specification (section 3.6) with ``CONTRAST`` of the
 request, which rejects a tone or any other stationary signal.
 ``eps_frac = angle(sum_a conj(P1_a) P2_a) / 2 pi`` in 2^-16 turns, from a
-CORDIC. ``metric_peak`` is M in 2^-16 units, saturated, formed by a
-shift-and-subtract division. ``power[a] = min(R_a >> 20, 0xFFFF)`` at the
-winner. ``clip_count[a]`` counts the clipped samples of antenna ``a`` among
+CORDIC, with the sum over the burst mask defined below, or over the search
+mask when the burst mask is empty. ``metric_peak`` is M in 2^-16 units,
+saturated, formed by a shift-and-subtract division. ``power[a] = min(R_a >>
+20, 0xFFFF)`` at the winner. ``clip_count[a]`` counts the clipped samples of antenna ``a`` among
 ``d^ + 1 .. d^ + 1023``, the training symbol of the winner, saturated at
 1,023.
 
@@ -1430,9 +1431,10 @@ The response fields are formed as listed below.
      - ``min(0xFFFF, floor(num x 2^16 / den))`` by 16 steps of restoring
        division. ``num >= den`` saturates at once
    * - ``eps_frac``
-     - Angle of ``sum_a conj(P1_a) P2_a`` in 2^-16 turns. The sum is shifted
-       right until its larger part fits in 22 bits and then vectored by a
-       24-bit CORDIC with 20 iterations
+     - Angle of ``sum_a conj(P1_a) P2_a`` over the burst mask (the search
+       mask if the burst mask is empty) in 2^-16 turns. The sum is shifted right until its larger part fits in 22 bits
+       and then vectored by a 24-bit CORDIC with 20 iterations. The products
+       start when the P2 sums are drained and the masks are known
    * - ``power``
      - ``min(R_a >> 20, 0xFFFF)`` of the winner, 0 outside the mask
    * - ``clip_count``

@@ -643,12 +643,42 @@ module pcn_fine_sync #(
   // ---------------------------------------------------------------------------
   // Angle and metric
   // ---------------------------------------------------------------------------
+  logic [        15:0]                 metric_peak;
+  logic [  NumAnt-1:0][PowerWidth-1:0] power;
+  logic [  NumAnt-1:0]                 dead_mask;
+  logic [  NumAnt-1:0]                 sat_mask;
+  logic [ExpWidth-1:0]                 fft_exp;
+  logic [  NumAnt-1:0]                 burst_mask;
+  logic                                angle_start;
+  logic                                angle_sent_q;
+  logic [  NumAnt-1:0]                 angle_mask;
+
+  // The angle waits for the burst mask, because an antenna that clips only
+  // under the burst can still be in the search mask and would bias eps_frac.
+  // The masks are known long before the P2 sums, so no cycle is lost. An
+  // empty burst mask makes the detection a false alarm, and the search mask
+  // then keeps the angle defined.
+  assign burst_mask = ant_mask_q & ~dead_mask & ~sat_mask;
+  assign angle_mask = (burst_mask != '0) ? burst_mask : ant_mask_q;
+  assign angle_start = (p2_drained || (state_q == StateFinish)) && result_done && !angle_sent_q
+      && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      angle_sent_q <= 1'b0;
+    end else if (req_fire) begin
+      angle_sent_q <= 1'b0;
+    end else if (angle_start) begin
+      angle_sent_q <= 1'b1;
+    end
+  end
+
   pcn_fine_angle u_angle (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .abort_i   (abort_i),
-      .start_i   (p2_drained),
-      .ant_mask_i(ant_mask_q),
+      .start_i   (angle_start),
+      .ant_mask_i(angle_mask),
       .p1_re_i   (win_p1_re),
       .p1_im_i   (win_p1_im),
       .p2_re_i   (lane_p2_re),
@@ -656,12 +686,6 @@ module pcn_fine_sync #(
       .done_o    (angle_done),
       .eps_o     (angle_eps)
   );
-
-  logic [        15:0]                 metric_peak;
-  logic [  NumAnt-1:0][PowerWidth-1:0] power;
-  logic [  NumAnt-1:0]                 dead_mask;
-  logic [  NumAnt-1:0]                 sat_mask;
-  logic [ExpWidth-1:0]                 fft_exp;
 
   pcn_fine_result u_result (
       .clk_i        (clk_i),
@@ -742,6 +766,12 @@ module pcn_fine_sync #(
 
   busy_while_searching_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != StateIdle |-> busy_o);
+
+  angle_once_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) angle_start |=> !angle_start);
+
+  angle_before_response_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) respond |-> angle_sent_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
