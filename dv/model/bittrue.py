@@ -127,24 +127,19 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
             best = (d, num, den)
     d, num, den = best
     local = d - base
-    combined_re = 0
-    combined_im = 0
     power = [0] * nm.NUM_ANT
     energy = [0] * nm.NUM_ANT
     clips = [0] * nm.NUM_ANT
+    sums = {}
     for a in range(nm.NUM_ANT):
         if not (mask >> a) & 1:
             continue
         p1, r, p2 = fine_sums(y_re[a], y_im[a], local)
-        combined_re += p1[0] * p2[0] + p1[1] * p2[1]
-        combined_im += p1[0] * p2[1] - p1[1] * p2[0]
+        sums[a] = (p1, p2)
         energy[a] = r
         power[a] = min(r >> 20, 0xFFFF)
         clips[a] = min(int(np.sum(clip[a, local + 1:local + 1024])), 1023)
     metric = 0 if den == 0 else min((num << 16) // den, 0xFFFF)
-    angle = math.atan2(combined_im, combined_re) / (2 * math.pi)
-    eps_frac = int(round(angle * 65536))
-    eps_frac = ((eps_frac + 32768) % 65536) - 32768
     saturated = 0
     for a in range(nm.NUM_ANT):
         if (mask >> a) & 1 and clips[a] > sat_limit:
@@ -156,6 +151,18 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
         if (mask >> a) & 1 and (energy[a] << dead_shift) < reference:
             dead |= 1 << a
     burst_mask = mask & ~dead & ~saturated
+
+    # fractional offset over the burst mask, over the search mask when that is empty
+    angle_mask = burst_mask if burst_mask else mask
+    combined_re = 0
+    combined_im = 0
+    for a, (p1, p2) in sums.items():
+        if (angle_mask >> a) & 1:
+            combined_re += p1[0] * p2[0] + p1[1] * p2[1]
+            combined_im += p1[0] * p2[1] - p1[1] * p2[0]
+    angle = math.atan2(combined_im, combined_re) / (2 * math.pi)
+    eps_frac = int(round(angle * 65536))
+    eps_frac = ((eps_frac + 32768) % 65536) - 32768
     contrast_pass = contrast == 0 or 4 * num * sum_den >= contrast * den * sum_num
     top = reference.bit_length() - 1 if reference > 0 else 0
     fft_exp = 0 if top <= 22 else min(10, (top - 21) >> 1)

@@ -115,8 +115,6 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     candidates, metric, p1, p2, r = fine_metric(y, mask, t0, search_win)
     best = int(np.argmax(metric))
     d = int(candidates[best])
-    combined = np.sum(np.conj(p1[:, best]) * p2[:, best])
-    eps_frac = float(np.angle(combined) / (2 * np.pi))
     num = np.sum(np.abs(p1) ** 2, axis=0)
     den = np.sum(r ** 2, axis=0)
     contrast_pass = contrast == 0 or \
@@ -134,6 +132,12 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
         dead = energy[a] * 2 ** dead_shift < reference
         if in_mask[a] and not dead and not saturated[a]:
             burst_mask |= 1 << a
+
+    # Fractional offset over the burst mask, over the search mask when that is empty
+    angle_mask = burst_mask if burst_mask else mask
+    chosen = [a for a in range(nm.NUM_ANT) if (angle_mask >> a) & 1]
+    combined = np.sum(np.conj(p1[chosen, best]) * p2[chosen, best])
+    eps_frac = float(np.angle(combined) / (2 * np.pi))
     return {"timing_index": d, "metric": float(metric[best]), "eps_frac": eps_frac,
             "metric_pass": bool(metric[best] >= thresh), "contrast_pass": bool(contrast_pass),
             "pass": bool(metric[best] >= thresh) and bool(contrast_pass) and burst_mask != 0,

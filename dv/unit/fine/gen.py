@@ -151,20 +151,6 @@ def expected(case, re, im, clip, base):
     sum_num = sum(result[0] for result in results)
     sum_den = sum(result[1] for result in results)
 
-    s_re = 0
-    s_im = 0
-    for ant in range(NUM_ANT):
-        if not mask >> ant & 1:
-            continue
-        ar, ai = re[ant, d + 768 + m], im[ant, d + 768 + m]
-        br, bi = re[ant, d + 1024 - m], im[ant, d + 1024 - m]
-        qr = int(np.sum(ar * br - ai * bi))
-        qi = int(np.sum(ar * bi + ai * br))
-        pr, pi = p1[ant]
-        s_re += pr * qr + pi * qi
-        s_im += pr * qi - pi * qr
-    eps = np.arctan2(float(s_im), float(s_re)) / (2 * np.pi) * 65536.0
-
     metric = min(0xFFFF, (num << 16) // max(1, den))
     metric_passed = (num << 16) >= case["thresh"] * max(1, den)
     contrast_passed, contrast_ratio = contrast_test(case, num, den, sum_num, sum_den)
@@ -191,6 +177,22 @@ def expected(case, re, im, clip, base):
     else:
         top = max(r[a] for a in range(NUM_ANT) if burst_mask >> a & 1).bit_length() - 1
         fft_exp = 0 if top <= 22 else min(10, (top - 21) >> 1)
+
+    # fractional offset over the burst mask, over the search mask when that is empty
+    angle_mask = burst_mask if burst_mask else mask
+    s_re = 0
+    s_im = 0
+    for ant in range(NUM_ANT):
+        if not angle_mask >> ant & 1:
+            continue
+        ar, ai = re[ant, d + 768 + m], im[ant, d + 768 + m]
+        br, bi = re[ant, d + 1024 - m], im[ant, d + 1024 - m]
+        qr = int(np.sum(ar * br - ai * bi))
+        qi = int(np.sum(ar * bi + ai * br))
+        pr, pi = p1[ant]
+        s_re += pr * qr + pi * qi
+        s_im += pr * qi - pi * qr
+    eps = np.arctan2(float(s_im), float(s_re)) / (2 * np.pi) * 65536.0
 
     # dead mask of the rule without the saturation step, to show a case matters
     old_reference = max([r[a] for a in range(NUM_ANT) if mask >> a & 1], default=0)
