@@ -409,8 +409,10 @@ DC bin of ``Z`` taken from its smaller neighbour and a floating-point
 logarithm (interface specification, section 3.5), and the demapper and beat
 packing of the interface specification. The fine engine model also applies
 the contrast test and the antenna exclusion of interface section 3.6
-exactly, in integers. The float model applies the same rules in floating
-point, with the search mask taken from the block power of the raw samples.
+exactly, in integers, and forms the angle over the burst mask (over the
+search mask when the burst mask is empty). The float model applies the same
+rules in floating point, with the search mask taken from the block power of
+the raw samples.
 ``round`` is half up by default. The demapper check also accepts half away
 from zero on exact ties and reports their number. ``fft_bittrue.py``
 computes the flow graph of the FFT (architecture specification, section
@@ -1081,6 +1083,13 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        mask (by clip count, or by block power from the search mask), count
        in ``CNT_EXCLUDED``, and the burst must be decoded from the other
        three antennas
+   * - ``clip_after_preroll``
+     - Three bursts. The second has antenna 2 about 20 dB above the others
+       and starts 421 samples after its job's PREROLL has ended, so the
+       antenna's last block power is still that of noise and it stays in
+       the search mask. It must leave the burst mask, the fractional offset
+       must be formed without it (``eps_frac`` within its tolerance), and
+       the burst must be decoded with EVM within 0.5 dB of the float model
    * - ``dc_carry_over``
      - Four bursts 12,000 samples apart with no DC in the stimulus, at
        offsets that put FFT bin 0 on a data subcarrier. Every burst's EVM
@@ -2517,8 +2526,10 @@ M31 to M34 were drawn in their place.
 10.2 Run
 --------
 
-``make mutants`` runs ``scripts/run_mutants.py``. Every row is applied to
-its own copy of the last commit, and its test runs in that copy. Each test
+``make mutants`` runs ``scripts/run_mutants.py``, which refuses a table
+that differs from the last commit. Every row is applied to its own copy of
+the last commit, and its test runs in that copy. ``MUTANT_JOBS`` sets the
+number of copies that run at once (half the cores by default). Each test
 that the table names first runs on an unchanged copy, and a row is killed
 only when that run passed and the test fails with the fault in place. A
 failed check, a failed assertion and the testbench's cycle watchdog are
