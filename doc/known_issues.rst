@@ -62,6 +62,51 @@ test yet.
        the subtracted DC carries some of the signal. The AGC case with a
        step inside the training symbol passes, but its inner subcarriers
        near DC are the weakest.
+   * - Back-to-back bursts with a long listen hold-off
+     - A one-symbol burst costs the FFT three blocks for two symbol periods
+       on the air, so the next burst's training read waits about 2,070
+       cycles and every cycle of hold-off counts twice. By the schedule the
+       pair misses 15,360 cycles from ``HOLDOFF`` of about 97 with no gap
+       between the bursts. The pairs are measured at the reset value of 32
+       only (interface specification, section 3.4).
+   * - Detection kept behind a false alarm
+     - A weaker detection that arrives during the search of a stronger false
+       alarm (for example a tone that the contrast test rejects only after a
+       full search) is searched only after that search fails. Its first LLR
+       can come about 900 cycles past the bound when the two are less than
+       about 310 samples apart.
+   * - Contrast test with a small search window
+     - The contrast sums include the winner, so no burst passes when
+       ``CONTRAST / 4`` reaches ``SEARCH_WIN``, and windows below 8 pass only
+       bursts whose other candidates are weak. Firmware must clear
+       ``CONTRAST`` for such windows. The design does not refuse the
+       combination with ``BAD_JOB``.
+   * - Zone charge next to the DC bin
+     - At shifts of +-71 and +-72 the only training bin that the zone charge
+       would see falls on FFT bin 0, which the charge replaces by its
+       smaller neighbour, so the decision between those two shifts rests on
+       the ratio metric alone. Residual DC also enters ``Lambda`` through
+       bin 0 for offsets 71, 441, -72 and -440. The integer-offset
+       statistics draw random offsets and do not measure these four.
+   * - DC window after a burst meeting the next cyclic prefix
+     - The estimate taken 272 samples after a burst leaves the air may be
+       used as long as it was taken no later than ``T0 - 1087``, so after a
+       gap of 80 to 255 samples it averages up to 176 samples of the next
+       burst's cyclic prefix. After a 263-sample gap the following burst
+       was measured 1.1 dB worse than the float model in a job stream.
+   * - DC of the previous burst after a gain step inside it
+     - A burst with no clean DC estimate of its own takes the previous
+       burst's, unless a gain step came between. When the step fell inside
+       the previous burst's training symbol the estimate belongs to the old
+       gain, and the alternative, the live estimate, averages the new
+       burst's own cyclic prefix.
+   * - Strong burst while the AGC is still stepping
+     - A burst far above the listening level clips on every antenna during
+       the first part of its training symbol while the AGC pulls the gain
+       down (about 38 dB above at the reset settings, about 24 dB with
+       ``MAX_STEP = 4``). Every antenna then exceeds ``SAT_LIMIT`` and the
+       burst ends as ``ALL_EXCLUDED``. Clips before a recorded gain step are
+       not told apart from clips of a saturated antenna.
    * - Fine engine and lost samples
      - The fine engine uses a response flagged lost as it is. A search can
        only meet overwritten samples when it starts more than about 3,000
