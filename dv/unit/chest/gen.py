@@ -25,25 +25,27 @@ CENTRE = tables.CENTRE
 # at one bin per cycle and taken by an equalizer that never stalls. A timed
 # burst is written at one bin per four cycles, its reads are refused only in
 # write cycles, as in the spectrum buffer, and the equalizer never stalls.
+# The equalizer stops taking outputs for a while from the first output of a
+# stalled burst's last data symbol, so the next training symbol waits for it.
 BURSTS = [
     dict(tag=1, serial=3, eps=0, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=1, timed=0),
+         lost=[], slopes={}, fast=1, timed=0, stall=0),
     dict(tag=2, serial=4, eps=5, nsym=4, mask=0xB, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={1: 40, 2: -12}, fast=0, timed=0),
+         lost=[], slopes={1: 40, 2: -12}, fast=0, timed=0, stall=1),
     dict(tag=3, serial=5, eps=-7, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[2], slopes={}, fast=0, timed=0),
+         lost=[2], slopes={}, fast=0, timed=0, stall=0),
     dict(tag=4, serial=6, eps=2, nsym=2, mask=0xF, backoff=8, train_lost=1, ifo_valid=0,
-         lost=[], slopes={}, fast=0, timed=0),
+         lost=[], slopes={}, fast=0, timed=0, stall=0),
     dict(tag=5, serial=7, eps=1, nsym=1, mask=0xF, backoff=8, train_lost=0, ifo_valid=0,
-         lost=[], slopes={}, fast=0, timed=0),
+         lost=[], slopes={}, fast=0, timed=0, stall=0),
     dict(tag=6, serial=8, eps=-300, nsym=2, mask=0x7, backoff=16, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=1, timed=0),
+         lost=[], slopes={}, fast=1, timed=0, stall=0),
     dict(tag=7, serial=9, eps=-70, nsym=2, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=0, timed=1),
+         lost=[], slopes={}, fast=0, timed=1, stall=0),
     dict(tag=0, serial=10, eps=511, nsym=1, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=0, timed=1),
+         lost=[], slopes={}, fast=0, timed=1, stall=0),
     dict(tag=1, serial=11, eps=-512, nsym=2, mask=0xD, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=0, timed=1),
+         lost=[], slopes={}, fast=0, timed=1, stall=0),
 ]
 
 
@@ -164,7 +166,7 @@ def main():
         train_spec = spectrum({f: chan[f] * TRAIN_X[f] for f in TRAIN_X}, 0)
         sym_lines.append(f"0 {burst['tag']} {burst['serial']} 0 {burst['nsym']} "
                          f"{burst['train_lost']} {mask} {backoff} {eps} {burst['ifo_valid']} "
-                         f"{burst['fast']} {burst['timed']} {start} 0")
+                         f"{burst['fast']} {burst['timed']} {start} 0 {burst['stall']}")
         for b in range(N):
             spec_lines.append(" ".join(f"{int(v.real)} {int(v.imag)}" for v in train_spec[b]))
 
@@ -199,7 +201,8 @@ def main():
             upd = burst["slopes"].get(m, 0)
             sym_lines.append(f"1 {burst['tag']} {burst['serial']} {m} {burst['nsym']} "
                              f"{int(lost)} {mask} {backoff} {eps} {burst['ifo_valid']} "
-                             f"{burst['fast']} {burst['timed']} {start} {upd}")
+                             f"{burst['fast']} {burst['timed']} {start} {upd} "
+                             f"{burst['stall']}")
             for b in range(N):
                 spec_lines.append(" ".join(f"{int(v.real)} {int(v.imag)}" for v in spec[b]))
 

@@ -28,6 +28,7 @@ module tb_chest;
   localparam int LoopSymbols = 90;
   localparam int LoopLost = 40;
   localparam int ResetCycle = 41_000;
+  localparam int StallCycles = 12_000;
 
   logic clk;
   logic rst_n;
@@ -83,6 +84,7 @@ module tb_chest;
   int    sym_timed   [                 MaxSymbols];
   int    sym_start   [                 MaxSymbols];
   int    sym_slope   [                 MaxSymbols];
+  int    sym_stall   [                 MaxSymbols];
   int    spec_mem    [MaxSymbols*FftSize*2*NumAnt];
   int    expect_fd;
   int    loop_ok;
@@ -102,11 +104,11 @@ module tb_chest;
       $fatal(1, "symbols.txt: bad symbol count");
     end
     for (int s = 0; s < num_symbols; s++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d", sym_kind[s], sym_tag[s],
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", sym_kind[s], sym_tag[s],
                      sym_serial[s], sym_index[s], sym_nsym[s], sym_lost[s], sym_mask[s],
                      sym_backoff[s], sym_eps[s], sym_ifo_ok[s], sym_fast[s], sym_timed[s],
-                     sym_start[s], sym_slope[s]);
-      if (code != 14) $fatal(1, "symbols.txt: symbol %0d short", s);
+                     sym_start[s], sym_slope[s], sym_stall[s]);
+      if (code != 15) $fatal(1, "symbols.txt: symbol %0d short", s);
     end
     $fclose(fd);
 
@@ -215,6 +217,8 @@ module tb_chest;
   int first_bin[MaxSymbols];
   int ref_cycle[MaxSymbols];
   int first_out_cycle[MaxSymbols];
+  int final_cycle[MaxSymbols];
+  int train_floor;
   bit fast_sink;
 
   // The slow writer adds a bin in the next cycle, which takes the bank of its
@@ -245,6 +249,7 @@ module tb_chest;
       progress     <= '0;
       present_sym  <= 0;
       release_sym  <= 0;
+      train_floor  <= 0;
       sym_valid    <= 1'b0;
       sym          <= '0;
       grant_q      <= 1'b0;
@@ -307,6 +312,9 @@ module tb_chest;
         sym_valid <= 1'b0;
         accept_cycle[present_sym] <= cycle;
         present_sym <= present_sym + 1;
+        if (sym_kind[present_sym] == 0) begin
+          train_floor <= present_sym;
+        end
       end else if (!sym_valid && present_sym < num_symbols
                    && slot_busy[present_sym%2] && slot_sym[present_sym%2] == present_sym
                    && progress[present_sym%2] != '0) begin
@@ -331,8 +339,16 @@ module tb_chest;
       end
       pipe_valid[0] <= 0;
       if (rd_req_valid && rd_req_ready) begin
+        int floor_now;
         check(slot_busy[rd_req.slot] && ({1'b0, rd_req.bin} < progress[rd_req.slot]),
               "read of a written bin in a held slot");
+        // A training symbol is taken only after every job of the data symbol
+        // before it, so no earlier symbol is read once it has been taken.
+        floor_now = (sym_valid && sym_ready && sym_kind[present_sym] == 0) ? present_sym
+                                                                           : train_floor;
+        check(slot_sym[rd_req.slot] >= floor_now,
+              $sformatf("read of symbol %0d after training symbol %0d was taken",
+                        slot_sym[rd_req.slot], floor_now));
         pipe_valid[0] <= 1;
         pipe_sym[0]   <= slot_sym[rd_req.slot];
         pipe_bin[0]   <= int'(rd_req.bin);
@@ -405,6 +421,8 @@ module tb_chest;
   int  timed_seen;
   int  ref_done_cycle;
   bit  ref_pending_q;
+  int  stall_until;
+  int  stall_sym;
 
   // CSI_ref of the burst becomes known
   always @(posedge clk) begin
@@ -548,6 +566,7 @@ module tb_chest;
     out_count++;
     if (item.final_bin) begin
       check(out_count == NumUsed, $sformatf("symbol carries %0d subcarriers", out_count));
+      final_cycle[s] = cycle;
       // the next symbol's slope update, as the tracking loop would send it
       slope_due.push_back(cycle + SlopeDelay);
       slope_value.push_back(sym_slope[s]);
@@ -572,8 +591,10 @@ module tb_chest;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_ready <= 1'b0;
-      out_sym   = 0;
-      out_count = 0;
+      out_sym     = 0;
+      out_count   = 0;
+      stall_until = 0;
+      stall_sym   = -1;
       if (expect_fd != 0) begin
         $fclose(expect_fd);
         expect_fd = $fopen({outdir, "/expect.txt"}, "r");
@@ -582,12 +603,21 @@ module tb_chest;
       int s;
       s = data_symbol(out_sym);
       fast_sink = (s >= 0) && (sym_fast[s] != 0);
-      eq_ready <= fast_sink || ((next_random() % 100) < ReadyPercent);
+      eq_ready <= (fast_sink || ((next_random() % 100) < ReadyPercent)) && (cycle >= stall_until);
       if (eq_valid && eq_ready) begin
+        // output stall from the first subcarrier of a stalled burst's last symbol
+        if (eq.first && s >= 0 && sym_stall[s] != 0 && sym_index[s] == sym_nsym[s]) begin
+          stall_until = cycle + StallCycles;
+          stall_sym   = s;
+        end
         if (eq.first && eq.desc.index == NsymWidth'(1) && !eq.desc.lost && s >= 0) begin
           int start;
           int took;
           start = (ifo_cycle[s-1] > first_bin_cycle[s]) ? ifo_cycle[s-1] : first_bin_cycle[s];
+          // after a stall the least squares waits for the last output before it
+          if (s >= 2 && sym_stall[s-2] != 0 && final_cycle[s-2] > start) begin
+            start = final_cycle[s-2];
+          end
           took  = cycle - start;
           if (took > worst_ls) worst_ls = took;
           check(took <= LsBudget, $sformatf("first subcarrier %0d cycles after its inputs", took));
@@ -887,6 +917,16 @@ module tb_chest;
     check(inner_db < outer_db + InnerMarginDb, "inner region within a few dB of the outer");
     check(loop_ok == 1, "loop stability script");
     check(timed_seen >= 3, $sformatf("%0d timed bursts measured", timed_seen));
+    check(stall_sym >= 0 && stall_sym + 1 < num_symbols && sym_kind[stall_sym+1] == 0,
+          "stall before a training symbol");
+    if (stall_sym >= 0 && stall_sym + 1 < num_symbols) begin
+      int train;
+      train = stall_sym + 1;
+      $display("stall until cycle %0d: integer offset at %0d, training taken at %0d",
+               stall_until, ifo_cycle[train], accept_cycle[train]);
+      check(ifo_cycle[train] < stall_until, "integer offset held during the stall");
+      check(accept_cycle[train] > stall_until, "training symbol waits for the stalled symbol");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $error("tb_chest failed");
