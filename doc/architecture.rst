@@ -2510,14 +2510,20 @@ gain ``(1 + cos(2 pi tau / 1024)) / 2``, which is 0.990 at 32 samples
 (amplitude 2).
 
 The training symbol starts when its integer-offset result (matched by
-``serial``) is held and the beat pipeline is empty. Its bins are walked in
-the order of the data symbols (section 9.12.7), from ``S`` upwards, so the
-walk enters a run at ``S`` and leaves it at ``S - 1``, and the run that
-holds ``S`` is split in two. The filter of ``S`` needs ``S - 1`` and the
-filter of ``S - 1`` needs ``S``, so the walk starts with a tap job for
-``S - 1`` and ends with a tap job for ``S``. A tap only feeds the filter
-of its neighbour and is never written. Every stored value is the same as
-in an unsplit run. The sequence below shows ``S`` in the positive run.
+``serial``) is held and the beat pipeline is empty. Like every symbol, it is
+taken only when the data sequence generator has issued every job of the
+symbol before it, so its least squares never writes the estimate memory or
+``CSI_ref`` while a data symbol of an earlier burst still has jobs to issue,
+however long the output stalls (``make case-stall_estimate_handover``).
+
+Its bins are walked in the order of the data symbols (section 9.12.7), from
+``S`` upwards, so the walk enters a run at ``S`` and leaves it at
+``S - 1``, and the run that holds ``S`` is split in two. The filter of
+``S`` needs ``S - 1`` and the filter of ``S - 1`` needs ``S``, so the walk
+starts with a tap job for ``S - 1`` and ends with a tap job for ``S``. A
+tap only feeds the filter of its neighbour and is never written. Every
+stored value is the same as in an unsplit run. The sequence below shows
+``S`` in the positive run.
 
 .. code-block:: text
 
