@@ -1090,6 +1090,13 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        the search mask. It must leave the burst mask, the fractional offset
        must be formed without it (``eps_frac`` within its tolerance), and
        the burst must be decoded with EVM within 0.5 dB of the float model
+   * - ``stall_estimate_handover``
+     - Burst A (256QAM, two data symbols) and burst B right after it on
+       another flat channel, with an LLR stall of 16,000 cycles from A's
+       first beat. B's integer-offset result is held while A's second
+       symbol still has jobs to issue, and that symbol must still be
+       equalized with A's estimate (bit-true back-end check, BER at most
+       0.001, no lost symbol)
    * - ``dc_carry_over``
      - Four bursts 12,000 samples apart with no DC in the stimulus, at
        offsets that put FFT bin 0 on a data subcarrier. Every burst's EVM
@@ -1690,7 +1697,9 @@ antenna, with the backoff phase slope, integer offsets 0, 5, -7, 2, 1,
 -300, -70, 511 and -512 (the last three also cover both wraps of the
 cyclic order and a split training run), antenna masks 0xF, 0xD, 0xB and
 0x7, 30 dB SNR, a lost data symbol, a lost training symbol, an invalid
-integer-offset result and two slope updates. It
+integer-offset result, two slope updates and an output stall of 12,000
+cycles from the first output of the last data symbol of the burst at
+offset 5. It
 also writes the expected outputs of a floating-point model of the estimator
 and runs the stability script. The testbench emulates the spectrum buffer
 (two slots, progress, three-cycle reads with a random grant, release
@@ -1730,6 +1739,10 @@ their limits are listed below.
        same bursts
      - 770 cycles (measured 766 to 767)
    * - Reads only of written bins in held slots, release order
+     - Exact
+   * - No spectrum read of an earlier symbol after a training symbol is
+       taken; the next burst's integer-offset result arrives during the
+       stall and its training symbol is taken after it
      - Exact
    * - Loop after 90 symbols with 0.01 turns per symbol of offset and a
        drifting slope
