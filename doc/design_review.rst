@@ -266,3 +266,100 @@ The findings are listed in the order they were raised.
        previous burst's (interface specification, section 7).
      - cases ``dc_carry_over``, ``pair_n1_r512``, ``pair_n2_r512``,
        ``tags_wrap_n1``
+   * - 26
+     - A second burst right after a two-symbol burst, with the LLR stream
+       stalled for 16,000 cycles from the first beat. The second burst's
+       integer-offset result is held while the first burst's last symbol
+       still has jobs to issue, and its least squares could overwrite the
+       estimate that symbol needs.
+     - serious
+     - No change. A symbol is taken only when the data sequence is idle and
+       symbols arrive in order, so the training symbol waits for every job
+       of the symbol before it (architecture specification, section
+       9.12.5).
+     - case ``stall_estimate_handover``, ``unit-chest``
+   * - 27
+     - A one-symbol burst followed at once by another, with ``HOLDOFF`` of
+       97 or more: every hold-off cycle counts twice, and the second burst's
+       first LLR passes 15,360 cycles.
+     - serious
+     - None in the design. The interface specification (section 3.4)
+       states the limit and the known-issues list carries it.
+     - schedule of architecture specification section 9.7.5; pairs
+       measured at ``HOLDOFF = 32`` only
+   * - 28
+     - ``SEARCH_WIN = 2`` with the reset ``CONTRAST`` rejects every burst,
+       with no error, because the contrast sums include the winner.
+     - serious
+     - The interface specification (section 3.6) requires ``CONTRAST = 0``
+       for windows below 8. The design does not refuse the combination.
+     - ``unit-fine`` (contrast at the tie); listed as a known issue
+   * - 29
+     - At offsets of +-71 and +-72 the zone charge loses the only training
+       bin it would see to the DC substitution, and residual DC enters
+       ``Lambda`` at 71, 441, -72 and -440.
+     - serious
+     - None yet. Listed as a known issue, with the statistics at these
+       offsets not run.
+     - none
+   * - 30
+     - A gap of 80 to 255 samples between bursts: the DC estimate taken
+       after the first burst may reach into the second burst's cyclic
+       prefix and is used ahead of the first burst's clean estimate.
+     - serious
+     - None yet. Listed as a known issue. Measured 1.1 dB worse than float
+       after a 263-sample gap in a job stream.
+     - ``make test-streams``
+   * - 31
+     - The previous burst's DC estimate is reused after a gain step inside
+       that burst's training symbol, or the live estimate averages the new
+       cyclic prefix.
+     - serious
+     - None yet. Listed as a known issue.
+     - none
+   * - 32
+     - A burst far above the listening level clips on every antenna while
+       the AGC still steps, so every antenna exceeds ``SAT_LIMIT`` and the
+       burst is lost as ``ALL_EXCLUDED``.
+     - serious
+     - None yet. Listed as a known issue.
+     - none
+   * - 33
+     - A weaker detection kept behind a false alarm is searched only after
+       the false alarm's full search, and its first LLR can pass the bound.
+     - serious
+     - The interface specification (section 3.4) states the exception.
+     - none
+   * - 34
+     - A burst accepted after its own air end: the burst-end DC restart and
+       the AGC freeze act when the sample count reaches a time that has
+       already passed.
+     - minor
+     - No change. Every such time is compared as a signed 32-bit
+       difference, so a time already passed acts at once.
+     - ``formal`` sequencer retirement proof
+   * - 35
+     - A lost training symbol left ``EPS_INT``, ``START_SC`` and the order
+       of the zero outputs unspecified.
+     - minor
+     - The interface specification (section 5.3) states that ``START_SC``
+       follows the meaningless ``EPS_INT`` of the lost samples and that
+       every LLR is zero.
+     - case ``stall_training_lost``
+   * - 36
+     - The interface and architecture specifications disagreed on the end
+       of the AGC freeze after a burst and on the latest time of the
+       settling-window DC estimate.
+     - minor
+     - Interface section 7 now states both as built (256 samples after the
+       burst, ``T0 - 1087``).
+     - cases ``dc_carry_over``, ``pair_n1_r512``
+   * - 37
+     - An antenna that clips only under a burst which starts after its
+       job's PREROLL stays in the search mask, because only the listen lane
+       measures in LISTEN, and its clipped correlations pulled the
+       fractional offset off.
+     - serious
+     - The fractional offset is formed over the burst mask (interface
+       specification, section 3.6).
+     - case ``clip_after_preroll``, ``make test-streams``
