@@ -9,13 +9,16 @@ Pecan-RX design review
 1 Scope
 =======
 
-The architecture was reviewed twice before and during design by readers
-who had no part in it and who were given only the requirements and the
-plan. Each finding below was shown with a failing case. The table records
+The architecture was reviewed twice before and during design, and once
+more after the changes to the LLR order, the integer-offset search, burst
+acceptance, the receive schedule and the DC estimates (rows 26 to 37), by
+readers who had no part in it and who were given only the requirements and
+the specification. Each finding below was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
 case of the top-level suite (``dv/tests/cases``) or a unit test
-(``dv/unit``), run by ``make test``.
+(``dv/unit``), run by ``make test``. Rows without a covering test are also
+in the known-issues list.
 
 2 Findings
 ==========
