@@ -211,7 +211,9 @@ module pcn_sequencer
   // are stale. A burst takes the newest valid periodic estimate taken before
   // its cyclic prefix began, else the regime estimate if that was taken
   // before the training symbol proper, else the estimate of the burst before
-  // if no gain step came since, else the live one.
+  // if no gain step came since, else the live one. A regime estimate that
+  // reaches into the cyclic prefix is not taken when the regime began at a
+  // burst end.
   localparam int SnapPeriod   = 704;
   localparam int SnapWidth    = $clog2(SnapPeriod);
   localparam int SnapDepth    = 3;
@@ -230,6 +232,7 @@ module pcn_sequencer
   dc_entry_t              snap_q [SnapDepth];
   dc_entry_t              regime_entry_q;
   logic                   regime_armed_q;
+  logic                   regime_after_air_q;
   logic                   dc_started_q;
   logic [TimeWidth-1:0]   regime_time_q;
   logic [TimeWidth-1:0]   step_seen_q;
@@ -250,16 +253,17 @@ module pcn_sequencer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snap_count_q   <= '0;
-      sample_seen_q  <= 1'b0;
-      last_count_q   <= '0;
-      regime_entry_q <= '0;
-      regime_armed_q <= 1'b0;
-      dc_started_q   <= 1'b0;
-      regime_time_q  <= '0;
-      step_seen_q    <= '0;
-      carry_valid_q  <= 1'b0;
-      carry_dc_q     <= '0;
+      snap_count_q       <= '0;
+      sample_seen_q      <= 1'b0;
+      last_count_q       <= '0;
+      regime_entry_q     <= '0;
+      regime_armed_q     <= 1'b0;
+      regime_after_air_q <= 1'b0;
+      dc_started_q       <= 1'b0;
+      regime_time_q      <= '0;
+      step_seen_q        <= '0;
+      carry_valid_q      <= 1'b0;
+      carry_dc_q         <= '0;
       for (int entry = 0; entry < SnapDepth; entry++) begin
         snap_q[entry] <= '0;
       end
@@ -280,20 +284,23 @@ module pcn_sequencer
       end
 
       if (preroll_o && !dc_started_q) begin
-        dc_started_q   <= 1'b1;
-        regime_time_q  <= sample_count_i;
-        regime_armed_q <= 1'b1;
-        regime_entry_q <= '0;
+        dc_started_q       <= 1'b1;
+        regime_time_q      <= sample_count_i;
+        regime_armed_q     <= 1'b1;
+        regime_after_air_q <= 1'b0;
+        regime_entry_q     <= '0;
       end else if (step_valid_i && (step_index_i != step_seen_q)) begin
-        step_seen_q    <= step_index_i;
-        regime_time_q  <= step_index_i;
-        regime_armed_q <= 1'b1;
-        regime_entry_q <= '0;
-        carry_valid_q  <= 1'b0;
+        step_seen_q        <= step_index_i;
+        regime_time_q      <= step_index_i;
+        regime_armed_q     <= 1'b1;
+        regime_after_air_q <= 1'b0;
+        regime_entry_q     <= '0;
+        carry_valid_q      <= 1'b0;
       end else if (air_over) begin
-        regime_time_q  <= air_end_q;
-        regime_armed_q <= 1'b1;
-        regime_entry_q <= '0;
+        regime_time_q      <= air_end_q;
+        regime_armed_q     <= 1'b1;
+        regime_after_air_q <= 1'b1;
+        regime_entry_q     <= '0;
       end else if (regime_armed_q && reached(sample_count_i, regime_settled)) begin
         regime_armed_q <= 1'b0;
         regime_entry_q <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
@@ -320,10 +327,13 @@ module pcn_sequencer
         found        = 1'b1;
       end
     end
-    // The regime estimate may reach into the cyclic prefix, because any
-    // older estimate belongs to another gain or was never taken
+    // After a gain step or the first PREROLL the regime estimate may reach
+    // into the cyclic prefix, because any older estimate belongs to another
+    // gain or was never taken. After a burst end it may not, because the
+    // estimate of the burst before is clean and at the same gain.
     if (!found && regime_entry_q.valid &&
-        reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index)) begin
+        reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index) &&
+        (!regime_after_air_q || reached(dc_limit, regime_entry_q.time_index))) begin
       dc_for_burst = regime_entry_q.dc;
       found        = 1'b1;
     end
