@@ -3083,8 +3083,11 @@ the regime is kept as the regime estimate. Entries taken before the
 current regime settled are stale. A burst takes the newest valid periodic
 estimate taken no later than ``T0 - 1343``, which is 64 samples before its
 cyclic prefix. When there is none, it takes the regime estimate if that was
-taken no later than ``T0 - 1087``, then the estimate of the burst accepted
-before it if no gain step came since, and otherwise the live estimate.
+taken no later than ``T0 - 1343``, or no later than ``T0 - 1087`` when the
+regime began with the first PREROLL or a gain step
+(``regime_after_air_q`` low). It then takes the estimate of the burst
+accepted before it if no gain step came since, and otherwise the live
+estimate.
 
 When a search passes, the sequencer records the end of the burst's air
 time, ``timing_index + 1280 NSYM + 1024``. When the sample count reaches it,

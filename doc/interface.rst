@@ -1133,10 +1133,14 @@ first ran after reset, or before the latest gain step or burst end, are
 stale. When no valid estimate precedes the cyclic prefix, the one taken at
 the end of the settling window (272 samples after PREROLL first starts,
 after the step or after the burst end) is used if it was taken no later
-than sample T0 - 1087. Otherwise the burst takes the estimate of the burst
-accepted before it, unless a gain step came between, and only then the
-current estimate. A burst whose cyclic prefix starts right after an earlier
-burst therefore reuses the earlier burst's estimate.
+than sample T0 - 1343. When its window followed the first PREROLL or a
+gain step, it is also used if it was taken later, up to sample T0 - 1087,
+because every older estimate belongs to another gain or was never taken. Otherwise the burst
+takes the estimate of the burst accepted before it, unless a gain step
+came between, and only then the current estimate. A burst whose cyclic
+prefix starts less than 336 samples after an earlier burst has left the
+air therefore reuses the earlier burst's estimate, which holds none of its
+own samples.
 
 8 Reset
 =======
