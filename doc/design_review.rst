@@ -310,9 +310,11 @@ The findings are listed in the order they were raised.
        after the first burst may reach into the second burst's cyclic
        prefix and is used ahead of the first burst's clean estimate.
      - serious
-     - None yet. Listed as a known issue. Measured 1.1 dB worse than float
-       after a 263-sample gap in a job stream.
-     - ``make test-streams``
+     - A settling-window estimate that reaches into the cyclic prefix is
+       used only after the first PREROLL or a gain step. After a burst end
+       the next burst takes the previous burst's estimate (interface
+       specification, section 7).
+     - case ``dc_short_gap``, ``make test-streams``
    * - 31
      - The previous burst's DC estimate is reused after a gain step inside
        that burst's training symbol, or the live estimate averages the new

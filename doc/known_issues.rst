@@ -88,12 +88,12 @@ test yet.
        the ratio metric alone. Residual DC also enters ``Lambda`` through
        bin 0 for offsets 71, 441, -72 and -440. The integer-offset
        statistics draw random offsets and do not measure these four.
-   * - DC window after a burst meeting the next cyclic prefix
-     - The estimate taken 272 samples after a burst leaves the air may be
-       used as long as it was taken no later than ``T0 - 1087``, so after a
-       gap of 80 to 255 samples it averages up to 176 samples of the next
-       burst's cyclic prefix. After a 263-sample gap the following burst
-       was measured 1.1 dB worse than the float model in a job stream.
+   * - EVM of job streams against the float model
+     - The job streams check every LLR against the bit-true model but not
+       the EVM against the float model. With such a check added by hand,
+       job 18 of ``stream-1`` (a clipping antenna, ``eps_int = -448``) is
+       0.65 dB worse than float and a few jobs without a fault are 0.33 to
+       0.46 dB worse. The cause is not found.
    * - DC of the previous burst after a gain step inside it
      - A burst with no clean DC estimate of its own takes the previous
        burst's, unless a gain step came between. When the step fell inside

@@ -1097,6 +1097,11 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        symbol still has jobs to issue, and that symbol must still be
        equalized with A's estimate (bit-true back-end check, BER at most
        0.001, no lost symbol)
+   * - ``dc_short_gap``
+     - Three pairs of bursts with gaps of 100, 200 and 300 samples between
+       the end of one burst and the cyclic prefix of the next, no DC in the
+       stimulus, offsets that put FFT bin 0 on a data subcarrier. Every
+       burst's EVM must be within 0.5 dB of the float model
    * - ``dc_carry_over``
      - Four bursts 12,000 samples apart with no DC in the stimulus, at
        offsets that put FFT bin 0 on a data subcarrier. Every burst's EVM
