@@ -84,3 +84,4 @@ tools-check:
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@$(TOOL_VERSIONS)
+include $(TOOLS_DIR)/gatelevel.mk
