@@ -7,8 +7,11 @@ set target 0.15
 
 proc read_figures {path} {
   set handle [open $path]
-  set words [split [string trim [read $handle]]]
+  set words [regexp -all -inline {\S+} [gets $handle]]
   close $handle
+  if {[llength $words] != 4} {
+    error "no figure line in $path"
+  }
   return [lrange $words 1 3]
 }
 

@@ -1,0 +1,102 @@
+# =============================================================================
+# power.mk : listen and receive power, runs of the synthesized netlist
+# =============================================================================
+
+POWER       := $(BUILD)/power
+GATE        := $(BUILD)/gate
+NETLIST     ?= $(BUILD)/synth/$(TOP).v
+CELL_DIR    := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS := $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
+SRAM_MODELS := $(sort $(wildcard rtl/macros/*.sv))
+
+.PHONY: gate gate-files power-units
+
+# -----------------------------------------------------------------------------
+# Netlist testbench
+# -----------------------------------------------------------------------------
+# The testbench top without the monitors that probe inside the block, then
+# the SRAM models, the netlist and the cell models. The cell models come last
+# because they set their own time unit.
+$(GATE)/files.f: $(NETLIST) dv/tb/tb_top.sv dv/tb/tb.f scripts/gate_tb.py
+	@mkdir -p $(GATE)
+	$(PYTHON) scripts/gate_tb.py dv/tb/tb_top.sv dv/tb/tb.f $(GATE)
+	{ echo rtl/common/pcn_pkg.sv; cat $(GATE)/tb_files.f; \
+	  for file in $(SRAM_MODELS) $(NETLIST) $(CELL_MODELS); do echo $$file; done; } > $@
+
+gate-files: $(GATE)/files.f
+
+# -----------------------------------------------------------------------------
+# Gate-level runs (outside continuous integration, after synth)
+# -----------------------------------------------------------------------------
+# A case runs on the RTL and on the netlist from unknown state. The RTL run
+# must pass its checks, and the netlist must give the same output trace,
+# with no unknown output from the first edge under reset.
+GATE_CASES := smoke evm_256qam_30db
+
+gate: $(addprefix gate-,$(GATE_CASES))
+
+gate-%: $(GATE)/files.f | $(RESULTS)
+	@mkdir -p $(GATE)/$*/rtl $(GATE)/$*/netlist
+	@status=PASS; \
+	for run in rtl netlist; do \
+	  $(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json $(GATE)/$*/$$run \
+	    > $(GATE)/$*/$$run/gen.log 2>&1 || status=FAIL; \
+	done; \
+	if [ $$status = PASS ]; then \
+	  $(call sim_gate,-f dv/tb/tb.f scripts/gate_ports.sv,$(SEED),+outdir=$(GATE)/$*/rtl \
+	    +seed=$(SEED) +port_trace=$(GATE)/$*/rtl/ports.txt,pcn_gate_ports) \
+	    > $(GATE)/$*/rtl/sim.log 2>&1 || status=FAIL; \
+	fi; \
+	if [ $$status = PASS ]; then \
+	  $(PYTHON) dv/model/check.py $(GATE)/$*/rtl > $(GATE)/$*/rtl/check.log 2>&1 || status=FAIL; \
+	fi; \
+	if [ $$status = PASS ]; then \
+	  $(call sim_gate,-f $(GATE)/files.f scripts/gate_ports.sv,$(SEED),+outdir=$(GATE)/$*/netlist \
+	    +seed=$(SEED) +port_trace=$(GATE)/$*/netlist/ports.txt,pcn_gate_ports) \
+	    > $(GATE)/$*/netlist/sim.log 2>&1 || status=FAIL; \
+	fi; \
+	$(PYTHON) scripts/gate_compare.py $(GATE)/$*/rtl $(GATE)/$*/netlist \
+	  > $(GATE)/$*/compare.log 2>&1 || status=FAIL; \
+	cat $(GATE)/$*/compare.log; \
+	echo $$status > $(RESULTS)/gate-$*; \
+	echo "gate-$*: $$status"
+
+# -----------------------------------------------------------------------------
+# Power: listen against 256QAM receive (outside continuous integration)
+# -----------------------------------------------------------------------------
+# The netlist runs each case from unknown state, and a third top dumps every
+# net of the block over a window of cycles. The dump is written again with
+# each net under the names of its cell pins, because the power tool annotates
+# pins, so registers, clock-gate outputs, macro pins and combinational gates
+# all carry their simulated activity.
+POWER_JOB_listen     := scripts/power_listen.json
+POWER_JOB_receive    := dv/tests/cases/evm_256qam_30db.json
+POWER_CYCLES_listen  := +vcd_from=16000 +vcd_to=48000
+POWER_CYCLES_receive := +vcd_from=29000 +vcd_to=41000
+LIBERTY_DIR          := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# The run fails on the ratio, and on a unit outside the listen set that draws
+# power in LISTEN; both tables are printed either way.
+power: $(POWER)/listen.txt $(POWER)/receive.txt
+	@status=0; \
+	tclsh scripts/power_ratio.tcl $^ || status=1; \
+	$(PYTHON) scripts/power_units.py $(NETLIST) $(LIBERTY_DIR) $(POWER)/listen \
+	  $(POWER)/receive || status=1; \
+	exit $$status
+
+$(POWER)/%.txt: $(POWER)/%.vcd
+	$(PYTHON) scripts/power_pins.py $(NETLIST) $< tb_top.u_dut $(POWER)/$*_pins.vcd \
+	  > $(POWER)/$*_pins.log 2>&1 || { cat $(POWER)/$*_pins.log; exit 1; }
+	NETLIST=$(NETLIST) VCD=$(POWER)/$*_pins.vcd MODE=$* OUT=$@ INSTANCES=$(POWER)/$*_instances.txt \
+	  sta -threads 4 -no_splash -exit scripts/power_mode.tcl \
+	  > $(POWER)/$*_sta.log 2>&1 || { grep -v "^Warning" $(POWER)/$*_sta.log | tail -20; exit 1; }
+	rm -f $< $(POWER)/$*_pins.vcd
+
+$(POWER)/%.vcd: $(GATE)/files.f
+	@mkdir -p $(POWER)/$*
+	$(PYTHON) dv/model/gen_case.py $(POWER_JOB_$*) $(POWER)/$* > $(POWER)/$*/gen.log 2>&1
+	$(call sim_gate_dump,-f $(GATE)/files.f scripts/gate_ports.sv scripts/power_window.sv,$(SEED), \
+	  +outdir=$(POWER)/$* +seed=$(SEED) +port_trace=$(POWER)/$*/ports.txt \
+	  +vcd_file=$@ +vcd_depth=1 $(POWER_CYCLES_$*),pcn_gate_ports,pcn_power_window) \
+	  > $(POWER)/$*/sim.log 2>&1 || { tail -20 $(POWER)/$*/sim.log; exit 1; }
+	@grep "^activity window:" $(POWER)/$*/sim.log || { tail -20 $(POWER)/$*/sim.log; exit 1; }
