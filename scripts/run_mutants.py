@@ -65,7 +65,7 @@ COMPILE_ERROR = re.compile(r"^\S+:\d+: error:", re.M)
 
 
 # First line of a log that tells why a test failed
-FAILURE_LINE = re.compile(r"^.*(ERROR|%Error|FAIL\b|watchdog|[1-9][0-9]* failed).*$", re.M)
+FAILURE_LINE = re.compile(r"^(FAIL\b.*|.*(ERROR:|%Error|watchdog|\b[1-9][0-9]* failed).*)$", re.M)
 
 
 def run_test(copy, test, timeout):
