@@ -1827,8 +1827,9 @@ run passed. A run fails on a failed build, a non-zero exit, a
 time-out, any ``%Error`` line, a missing pass line (unit tests) or a failed
 ``check.py`` (top-level cases). Runs go on after a failed assertion so that
 their coverage is kept, but the failure is reported and fails the target.
-A failing run that the known-issues list names is reported as such, and its
-coverage up to the failure is counted.
+A failing run that the known-issues list names is reported as a known
+issue and does not fail the target. Its coverage up to the failure is
+counted.
 
 The settings below can be given on the make command line.
 
@@ -1898,9 +1899,9 @@ report. No point is excluded.
 8.4 Results
 -----------
 
-The table below gives the figures of the last full run, 10 unit tests and 50
-top-level cases. It took 2 minutes on eight cores and 8 minutes of processor
-time, so about 5 minutes are expected on two cores.
+The table below gives the figures of the last run of ``make coverage``, on
+the last commit, with 10 unit tests, 73 top-level cases and one statistics
+shard. It took 11 minutes with two runs at a time.
 
 .. list-table::
    :header-rows: 1
@@ -1911,25 +1912,33 @@ time, so about 5 minutes are expected on two cores.
      - Total
      - Coverage
    * - Line points
-     - 1,496
-     - 1,550
-     - 96.5 %
+     - 1,596
+     - 1,652
+     - 96.6 %
    * - Branch points
-     - 1,766
-     - 1,858
-     - 95.0 %
-   * - Cover points of the testbench
-     - 26
-     - 26
+     - 1,949
+     - 2,048
+     - 95.2 %
+   * - Cover points of the test plan
+     - 35
+     - 35
      - 100 %
    * - Runs passed
-     - 59
-     - 60
+     - 80
+     - 84
      -
 
-Both figures are above the minimum, but the target failed because the case
-``mixed_queue_s2`` fails its model check (integer offset of job 3), as it
-does in the simulator. Its coverage up to the end of the run is counted.
+Both figures are above the minimum and every cover point is hit, but the
+target fails because four runs fail. Three of them (``antenna_dead_sat``,
+``listen_dead_failover`` and ``listen_dead_hold``) pass in the simulator,
+while in Verilator the testbench's RFIC model refuses their antenna fault
+lines, because Verilator's ``$sscanf`` counts a line that ends before the
+last conversion as a failure. The fourth (``reset_mid_job``) trips the
+bound checker of the symbol reader after the reset, because the checker
+keeps the capture responses that were outstanding at the reset. Neither is
+a fault of the RTL. The coverage of the four runs up to their end is
+counted.
+
 The files below 90 % in either measure are listed in the next table.
 
 .. list-table::
@@ -1948,6 +1957,9 @@ The files below 90 % in either measure are listed in the next table.
    * - ``pcn_fine_seq.sv``
      - 100.0
      - 83.3
+   * - ``pcn_fine_step.sv``
+     - 89.5
+     - 90.0
    * - ``pcn_chest_inner.sv``
      - 91.7
      - 66.7
@@ -1959,7 +1971,7 @@ The files below 90 % in either measure are listed in the next table.
      - 83.3
    * - ``pcn_cordic.sv``
      - 67.1
-     - 91.5
+     - 89.0
    * - ``pcn_ram_sp.sv``
      - 100.0
      - 75.0
@@ -2564,8 +2576,9 @@ listed and not run. The file holds every test that the table names.
 10.3 Results
 ------------
 
-The last run of ``make mutants`` killed 29 rows and proved one equivalent,
-with none waived. The table below gives the rows by test.
+The last run of ``make mutants``, on the table as committed after the
+rework, killed 29 rows and proved one equivalent, with none waived. The
+table below gives the rows by test.
 
 .. list-table::
    :header-rows: 1
