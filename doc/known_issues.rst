@@ -27,10 +27,17 @@ or not yet run.
    * - Item
      - State
    * - Layout
-     - Only the job queue has been placed and routed (``make
-       pnr-pcn_job_queue``). The full design and the other units have not,
-       and no routed netlist has been checked for equivalence with its RTL.
-       The full-design timing figure is a synthesis estimate before layout.
+     - Every unit of the top level is placed and routed at both corners
+       (``make -j2 pnr-all``), the fine timing engine whole at 409,904
+       cells. The full design is not, so its timing figure is a synthesis
+       estimate before layout. The ports of a unit are timed against
+       neighbouring registers on a clock tree like the unit's own, which the
+       top-level tree has yet to provide. The conditioning was laid out with
+       its default parameters, as the reader's instance; the eight-pass
+       search instance was not laid out on its own. The routed netlist of
+       every unit but the demapper is proved equal to its RTL (``make
+       equivalence``). The demapper's check ended without an answer within
+       its 30-minute budget, so its routed netlist is not proved.
    * - Power target
      - Not established. ``make power`` first gave 35.1 % (listen 8.27 mW,
        receive 23.57 mW dynamic), with the SRAM macros clocked every cycle
