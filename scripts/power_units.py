@@ -41,8 +41,13 @@ LISTEN_UNITS = {
 
 # A register that holds an unknown value through the whole dump gets one
 # transition from the power tool, so a unit counts as active only where its
-# cells draw internal power: a clock edge, a macro access or a gate that
-# switches.
+# own cells draw internal power: a clock edge, a macro access or a gate that
+# switches and drives this unit alone. A gate that also drives other units
+# (a counter read by several, say) marks none of them, and a clock gate cell
+# always draws power from the free clock at its input. Gates at the inputs
+# of an idle unit still follow the signals of active units, which costs well
+# under a microwatt, so a unit counts from 1 uW of its own internal power.
+ACTIVE_FLOOR = 1e-6
 
 GROUPS = ("sequential", "combinational", "clock", "macro")
 
@@ -235,7 +240,8 @@ def read_instances(prefix, units, kinds):
             group = cell_group(kind)
             for unit in share:
                 by_unit[unit][group] += dynamic / len(share)
-                internal_by_unit[unit] += float(internal) / len(share)
+            if len(share) == 1:
+                internal_by_unit[next(iter(share))] += float(internal)
             total += dynamic
             count += 1
     if count != len(kinds):
@@ -296,10 +302,11 @@ def main():
         print(row)
 
     # Listen activity outside the named units
-    active = [unit for unit in names if internal["listen"][unit] > 0.0]
+    active = [unit for unit in names
+              if internal["listen"][unit] > ACTIVE_FLOOR and not unit.startswith("u_gate_")]
     outside = [unit for unit in active if unit not in LISTEN_UNITS]
     print()
-    print("Units with dynamic power in LISTEN: " + " ".join(active))
+    print("Units active in LISTEN: " + " ".join(active))
     if outside:
         print("Units active in LISTEN beyond the listen set: " + " ".join(outside))
         print("listen activity: FAIL")
