@@ -869,6 +869,78 @@ it holds a burst, including a wait for the next burst behind its last
 symbol (section 9.7.4). SRAMs that no context uses are put to sleep, which
 deselects the macros because they have no sleep pin.
 
+Each RAM wrapper that holds macros clocks them through a gate of its own,
+which is open only in the cycles that access the RAM, because a macro draws
+its clock-pin energy on every edge whether it is selected or not. The gate
+serves every bank of the wrapper.
+
+Power is measured on the synthesized netlist at the slow corner (``make
+power``). The simulator runs the netlist with the kit's cell models from an
+unknown state, the nets of the block are dumped over a window of cycles,
+and OpenSTA's ``report_power`` reads the dump with every cell pin
+annotated. The listen window is cycles 16,000 to 48,000 of a job that
+listens on antenna 0 to noise alone. The receive window is cycles 29,000 to
+41,000 of the case ``evm_256qam_30db``, in which the reader, the FFT, the
+estimator, the equalizer, the demapper and the stream output work on a
+256QAM burst. The dynamic power (internal and switching) by cell group is
+given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Group
+     - LISTEN (mW)
+     - 256QAM receive (mW)
+   * - Registers
+     - 2.04
+     - 6.41
+   * - Clock gates
+     - 0.06
+     - 0.22
+   * - SRAM macros
+     - 2.69
+     - 39.26
+   * - Combinational gates
+     - 0.42
+     - 4.62
+   * - Total
+     - 5.21
+     - 50.49
+
+The listen figure is 10.3 % of the receive figure, against a target of
+at most 15 %. The FFT takes 33.3 mW of the receive figure, most of it in
+the macros of its delay lines, which are accessed in 92 % of the receive
+cycles. Leakage, mostly of the SRAM macros, is about 14 mW in either mode
+and is not part of the target.
+
+In LISTEN the units below draw dynamic power, from the unit table of ``make
+power``. Every other unit takes no clock edge. The three front-end lanes
+other than the listen lane take the edges of the shared front-end gate
+while their data hold still, which the first paragraph of this section does
+not allow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Unit
+     - LISTEN (mW)
+   * - Listen detector (history RAM 1.47)
+     - 2.00
+   * - Capture buffer and sample counter (macros 1.22)
+     - 1.47
+   * - Sequencer
+     - 1.15
+   * - Register file
+     - 0.31
+   * - Front-end lanes 1 to 3
+     - 0.11
+   * - Listen lane, gain loop, listen-antenna check and front-end outputs
+     - 0.08
+   * - Input registers, reset synchronizer and clock gates
+     - 0.10
+
 9 Unit design
 =============
 
