@@ -3229,56 +3229,147 @@ event sets an ``ERR_STATUS`` bit, also if that bit was set already. An
 event and a write-one-to-clear of the same bit in one cycle leave the bit
 set. Counters saturate at 0xFFFF_FFFF.
 
-10 Implementation estimates
-===========================
+10 Implementation
+=================
 
-Each unit below was synthesized on its own for the ASAP7 RVT cells at the
-slow corner (SS) with a 2,778 ps clock and no port constraints. The figures
-are estimates of the synthesis run, not of a layout.
+Every unit is synthesized on its own at full size for the ASAP7 RVT cells
+at the slow corner with a 2,778 ps clock (``make synth-unit-<unit>``), then
+placed and routed at both corners from one configuration and one set of
+constraints (``make -j2 pnr-all``). The table gives the synthesis figures
+and the worst setup and hold slack after routing, in ps. Every net is
+routed and the router reports no design-rule violation. ``pcn_condition``
+was laid out with its default parameters, those of the reader's instance.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 14 28
+   :widths: 22 13 13 13 20 19
 
    * - Unit
      - Cells
-     - Registers
+     - Flip-flops
      - Area (um^2)
-     - Timing
+     - Slow corner setup / hold
+     - Fast corner setup / hold
+   * - ``pcn_frontend``
+     - 9,766
+     - 1,064
+     - 1,262
+     - +1,137 / +24
+     - +1,458 / +13
+   * - ``pcn_capture``
+     - 4,156
+     - 654
+     - 17,286
+     - +569 / +44
+     - +754 / +10
+   * - ``pcn_condition``
+     - 24,451
+     - 1,502
+     - 3,018
+     - +1,300 / +30
+     - +1,533 / +13
+   * - ``pcn_listen``
+     - 38,173
+     - 3,385
+     - 5,934
+     - +1,148 / +24
+     - +1,434 / +12
+   * - ``pcn_fft``
+     - 73,218
+     - 14,553
+     - 20,421
+     - +463 / +51
+     - +688 / +9
+   * - ``pcn_specbuf``
+     - 3,333
+     - 690
+     - 11,468
+     - +610 / +20
+     - +768 / +4
+   * - ``pcn_job_queue``
+     - 1,897
+     - 514
+     - 295
+     - +770 / +14
+     - +890 / +12
    * - ``pcn_fine_sync``
-     - 296,179
-     - 64,072
-     - 43,438
-     - +54 ps slack (lane accumulator add)
+     - 409,694
+     - 64,653
+     - 57,970
+     - +560 / +21
+     - +1,040 / +7
+   * - ``pcn_reader``
+     - 6,183
+     - 1,589
+     - 905
+     - +1,255 / +22
+     - +1,576 / +13
+   * - ``pcn_nco``
+     - 20,500
+     - 3,783
+     - 2,826
+     - +728 / +35
+     - +859 / +10
+   * - ``pcn_ifo``
+     - 14,292
+     - 2,335
+     - 3,335
+     - +1,462 / +36
+     - +1,609 / +9
    * - ``pcn_chest``
-     - 59,391
-     - 11,646
-     -
-     - 1,088 ps period
+     - 64,254
+     - 12,833
+     - 14,233
+     - +313 / +37
+     - +636 / +8
    * - ``pcn_track``
-     - 17,211
-     - 1,993
-     -
-     - 961 ps period
-   * - ``pcn_condition``, pairs, ``Passes`` = 1
-     - 43,700
-     -
-     -
-     - +1,190 ps slack
-   * - ``pcn_condition``, pairs, ``Passes`` = 8
-     - 9,900
-     -
-     -
-     - +1,230 ps slack
-   * - ``pcn_frontend``, ``pcn_capture``, ``pcn_condition``, ``pcn_listen``
-     -
-     -
-     -
-     - At least 900 ps slack each
+     - 18,271
+     - 2,111
+     - 2,352
+     - +1,271 / +35
+     - +1,519 / +13
+   * - ``pcn_mrc``
+     - 20,724
+     - 3,542
+     - 2,877
+     - +1,237 / +34
+     - +1,537 / +8
+   * - ``pcn_demap``
+     - 3,787
+     - 364
+     - 484
+     - +841 / +32
+     - +930 / +13
+   * - ``pcn_llr_out``
+     - 2,061
+     - 485
+     - 4,443
+     - +751 / +17
+     - +863 / +14
+   * - ``pcn_sequencer``
+     - 14,580
+     - 3,253
+     - 2,206
+     - +445 / +26
+     - +719 / +14
+   * - ``pcn_csr``
+     - 3,843
+     - 857
+     - 611
+     - +543 / +29
+     - +771 / +16
+
+The whole design synthesizes to 600,218 cells and 140,866 um^2 with a worst
+slack of +336 ps, on a path inside the fine engine's CORDIC (``make
+synth``).
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
-lane accumulators (10,496 bits), the two stream queues (8,192 bits, kept in
-flops because they are written and read in the same cycle) and the arg max
-pipeline. The estimate memory of ``pcn_chest`` is 738 words of 160 bits in
-15 macros of 256 x 32, and its point store (13 points of four antennas),
-queues and symbol contexts are in flops.
+lane accumulators (10,496 bits), the two stream queues (8,192 bits) and the
+arg max pipeline. The stream queues stay in flops, because the macros are
+single-port and each queue is written and read in the same cycle, and four
+128 x 64 macros (1,445 um^2) would be larger than the 4,096 flops they
+replace. Halving the stream depth to 8 would save 4.4 % of the engine's
+cells but lengthen the search past 3,650 cycles at response latencies above
+16, so it was not made. The estimate memory of ``pcn_chest`` is 738 words of
+160 bits in 15 macros of 256 x 32, and its point store, queues and symbol
+contexts are in flops.

@@ -31,15 +31,24 @@ Firmware drives it through an APB4 register file and one interrupt.
 - Four antennas of 12-bit I/Q at 90 Msps each, one core clock of 360 MHz.
 - Job queue of eight scheduled windows, with PREROLL, listen, search and
   receive contexts that overlap across bursts.
-- Listening on one antenna with the rest of the receiver clock-gated.
+- Listening on one antenna with the rest of the receiver clock-gated, and
+  gain steps compensated inside the listen detector.
 - Fine timing from the metric `M(d) = sum |P1_a|^2 / sum R_a^2` over 64
-  candidates, fractional offset by CORDIC, integer offset by a log-domain
-  search over up to ±512 subcarriers.
+  candidates, with a peak-contrast test that rejects tones and other
+  stationary signals, and antenna exclusion by clipping over the training
+  symbol.
+- Fractional offset by CORDIC over the burst's antennas, integer offset by a
+  log-domain search over up to ±512 subcarriers with a charge for energy on
+  the training symbol's empty bins.
 - Radix-2² single-path delay-feedback FFT, four antennas interleaved, delay
-  lines in SRAM, block exponent per burst.
-- Least-squares channel estimate with frequency smoothing, pilot-based inner
-  band, common-phase and slope tracking loop.
-- QPSK to 256QAM, max-log LLRs weighted by channel state, eight per beat.
+  lines in SRAM, block exponent per burst, and a spectrum buffer with one
+  bank per symbol slot.
+- Least-squares channel estimate with frequency smoothing, formed in the LLR
+  order so that the first data symbol trails it, pilot-based inner band,
+  common-phase and slope tracking loop matched to each burst by its serial.
+- QPSK to 256QAM, max-log LLRs weighted by channel state, eight per beat, in
+  a cyclic subcarrier order from the first outer pilot that leaves the FFT,
+  with its start subcarrier in `SYNC_METRIC` and `TUSER`.
 
 ## Documents
 
@@ -62,46 +71,65 @@ make lint test elab coverage formal formal-sva mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the shipped build
-(`rtl/pcn_rx_top.f`), `make test` runs the unit tests, the model's
+(`rtl/pcn_rx_top.f`). `make test` runs the unit tests, the model's
 self-test, every top-level case, two cases with every register of the block
-starting at a random value, and the acquisition statistics, and `make elab`
-checks the whole design
-in synthesis for latches, loops and bad drivers. `make coverage` reruns
-the unit tests and cases in Verilator and measures line and branch coverage
-of the RTL, `make formal` proves the job queue, the LLR stream and the
-spectrum-buffer slots with SymbiYosys, and `make formal-sva` runs the same
-properties as concurrent assertions in simulation. `make mutants` applies
-each of the thirty deliberate test bugs of `dv/mutants/mutants.tsv` to a
-copy of the tree and runs the test that must catch it. `.ci/run` installs
-what is missing and runs the same command. The simulator and synthesis commands are
-kept in `tools/`.
+starting at a random value, three job streams that the testbench draws
+itself, and the acquisition and integer-offset statistics. `make elab`
+checks the whole design in synthesis for latches, loops and bad drivers and
+fails on any warning not waived. `make coverage` reruns the unit tests and
+cases in Verilator and measures line and branch coverage of the RTL, `make
+formal` proves the job queue, the LLR stream, the spectrum-buffer slots,
+the capture margins, the symbol reader's order and the retirement of every
+job with SymbiYosys, and `make formal-sva` runs the same properties as
+concurrent assertions in simulation. `make mutants` applies each of the
+thirty deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the
+tree and runs the test that must catch it. `.ci/run` installs what is
+missing and runs the same command.
+
+Longer runs stay outside continuous integration: `make test-stats-long`
+(acquisition statistics with the integer-offset charge off),
+`make test-streams-long` (40 job streams), `make synth`, `make -j2 pnr-all`,
+`make equivalence`, `make power` and `make gate`. The flow tools and the
+steps they run are described in `tools/README.rst`.
 
 ## Measured results
 
 Results are filled in only from runs of the make target named in each row.
+The statistics compare the design with the floating-point model on the same
+recorded input samples.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Timing correct detection, ε = 0.7, 10 dB, 500 bursts | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
-| Integer-offset correct detection, ε = 0.7 | within 2 points of float (96.8 %) | 97.0 % | `make test` (`test-stats`) |
-| Fractional-offset MSE, ε = 0.7 | within 1 dB of float (-37.32 dB) | -37.33 dB | `make test` (`test-stats`) |
+| Integer-offset correct detection, ε = 0.7 | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
+| Fractional-offset MSE, ε = 0.7 | within 1 dB of float (-37.12 dB) | -37.12 dB | `make test` (`test-stats`) |
 | Timing correct detection, ε = 5.7, 10 dB, 500 bursts | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
-| Integer-offset correct detection, ε = 5.7 | within 2 points of float (98.0 %) | 98.2 % | `make test` (`test-stats`) |
-| Fractional-offset MSE, ε = 5.7 | within 1 dB of float (-37.11 dB) | -37.11 dB | `make test` (`test-stats`) |
-| EVM, 256QAM, 30 dB SNR, four-antenna multipath | at most 0.3 dB worse than float (-32.51 dB) | -32.48 dB | `make case-evm_256qam_30db` |
-| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 575,498 cells, 138,358 µm², WNS +381 ps | `make synth` |
-| Layout of the job queue, both corners | routed, no DRC, no setup or hold violation | routed, 0 DRC, 0 violations, worst setup slack +704 ps | `make pnr-pcn_job_queue` |
-| RTL line coverage | 90 % | 96.5 % | `make coverage` |
-| RTL branch coverage | 90 % | 95.0 % | `make coverage` |
-| Testbench cover points hit | all | 26 of 26 | `make coverage` |
+| Integer-offset correct detection, ε = 5.7 | within 2 points of float (99.6 %) | 99.6 % | `make test` (`test-stats`) |
+| Fractional-offset MSE, ε = 5.7 | within 1 dB of float (-37.08 dB) | -37.08 dB | `make test` (`test-stats`) |
+| Integer-offset correct detection with the charge off, ε = 0.7 and 5.7 | within 2 points of float (98.8 %, 97.6 %) | 98.8 %, 97.6 % | `make test-stats-long` |
+| Integer-offset correct detection, flat and multipath, 10 dB, 200 bursts each | within 2 points of float (99.5 %, 100.0 %) | 99.5 %, 99.5 % | `make test` (`test-stats`) |
+| Integer-offset correct detection, flat and multipath, 20 dB, 200 bursts each | within 2 points of float | 100.0 %, 100.0 % | `make test` (`test-stats`) |
+| Integer-offset decisions, flat and multipath, 30 dB, 500 bursts each | no wrong decision | 0 wrong of 1,000 | `make test` (`test-stats`) |
+| EVM, 256QAM, 30 dB SNR, four-antenna multipath | at most 0.3 dB worse than float (-32.64 dB) | -32.54 dB | `make case-evm_256qam_30db` |
+| First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,103 cycles (back-to-back pair after a one-symbol burst; single bursts 13,035) | `make test` (`latency_*`, `pair_*`, `second_burst_*`) |
+| Listen dynamic power against 256QAM receive | at most 15 % | 10.3 % (5.21 mW against 50.49 mW, slow corner) | `make power` (steps run one by one, see known issues) |
+| Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass | `make gate` |
+| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 600,218 cells, 140,866 µm², WNS +336 ps | `make synth` |
+| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met, each at full size | `make -j2 pnr-all` |
+| Equivalence of each routed unit with its RTL | every unit proved | 17 of 18 proved, the demapper without an answer | `make equivalence` |
+| Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
+| RTL line coverage | 90 % | 96.6 % | `make coverage` |
+| RTL branch coverage | 90 % | 95.2 % | `make coverage` |
+| Testbench cover points hit | all | 35 of 35 | `make coverage` |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
-| First LLR after the training symbol, worst of the latency cases | 15,360 cycles | 15,072 cycles | `make test` (`latency_*`, `second_burst_*`) |
 
 Timing counts as correct when the training FFT window is free of
 inter-symbol interference (timing error from -216 to +8 samples in the
 multipath model), for the design and for the floating-point model alike.
-The floating-point model processes the samples that the testbench recorded
-at the block's input.
+The per-unit figures (cells, flip-flops, area, and slack at both corners
+after layout) are printed by `make pnr-table` and listed in section 10 of
+the architecture specification. The known-issues list gives every open item
+and limit.
 
 ## Layout
 
@@ -110,7 +138,8 @@ at the block's input.
 | `rtl/` | Synthesizable RTL, file lists, simulation models of the SRAM macros |
 | `dv/` | Top-level testbench, unit tests, reference model, test cases |
 | `doc/` | Specifications and review |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints and the layout configuration |
 | `sw/` | Register header |
-| `scripts/` | Table generators and test helpers |
+| `mk/` | Make includes for coverage, proofs, job streams, layout and power |
+| `scripts/` | Table generators, test helpers, power and layout tables |
 | `tools/` | Flow-tool commands and notes |
