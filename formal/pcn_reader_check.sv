@@ -234,12 +234,18 @@ module pcn_reader_check
   logic     response_lost;
   logic     window_lost_q;
 
+  // Responses still outstanding at a reset never reach the reader, so the
+  // queue is emptied while reset is asserted
   always_ff @(posedge clk_i) begin
-    if (cap_rsp_valid_i) begin
-      response_queue.push_back(cap_rsp_i);
-    end
-    if (data_out && sample_end && response_queue.size() != 0) begin
-      void'(response_queue.pop_front());
+    if (!rst_ni) begin
+      response_queue.delete();
+    end else begin
+      if (cap_rsp_valid_i) begin
+        response_queue.push_back(cap_rsp_i);
+      end
+      if (data_out && sample_end && response_queue.size() != 0) begin
+        void'(response_queue.pop_front());
+      end
     end
   end
 

@@ -228,15 +228,19 @@ module pcn_tb_rfic
           drift = ppm * 1.0e-6;
         end
         "fault": begin
-          count = $sscanf(line, "%s %s %d %f %f", key, word, number, value[0], value[1]);
-          if (count < 3 || number < 0 || number >= NumAnt) begin
+          // The stuck values are scanned apart, because one simulator's
+          // $sscanf returns -1 when the line ends before every conversion.
+          count = $sscanf(line, "%s %s %d", key, word, number);
+          if (count != 3 || number < 0 || number >= NumAnt) begin
             tb_fail({"channel.txt: bad fault line: ", line});
             count = 2;
           end else if (word == "dead") begin
             ant_state[number] = ANT_DEAD;
           end else if (word == "saturated") begin
             ant_state[number] = ANT_SATURATED;
-          end else if (word == "stuck" && count == 5) begin
+          end else if (word == "stuck" &&
+                       $sscanf(line, "%s %s %d %f %f", key, word, number, value[0], value[1]) == 5)
+          begin
             ant_state[number] = ANT_STUCK;
             stuck_re[number]  = value[0];
             stuck_im[number]  = value[1];
