@@ -12,51 +12,26 @@ import re
 import sys
 from collections import defaultdict
 
+from netlist_walk import connections
+
 CHUNK = 1 << 24
 
 
 # -----------------------------------------------------------------------------
 # Pins of each net
 # -----------------------------------------------------------------------------
-def split_nets(text):
-    text = text.strip()
-    if text.startswith("{"):
-        text = text[1:-1]
-    nets = []
-    for word in re.findall(r"\\\S+\s|[^,\s]+", text):
-        word = word.strip()
-        nets.append(None if re.match(r"^\d+'[bhd]", word) else word.lstrip("\\"))
-    return nets
-
-
 def read_pins(path):
     """Return the pins on each net, as instance/pin or instance/bus[bit]."""
     pins = defaultdict(list)
-    head = re.compile(r"^\s*(\w+)\s+(\\\S+|[\w$]+)\s+\($")
-    connection = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
-    instance = None
-    with open(path) as handle:
-        for line in handle:
-            if instance is None:
-                match = head.match(line)
-                if match and match.group(1) != "module":
-                    instance = match.group(2).lstrip("\\")
-                continue
-            if line.strip() == ");":
-                instance = None
-                continue
-            match = connection.match(line)
-            if not match:
-                continue
-            pin, nets = match.group(1), split_nets(match.group(2))
-            if len(nets) == 1:
-                if nets[0] is not None:
-                    pins[nets[0]].append(f"{instance}/{pin}")
-                continue
-            # A concatenation lists the bus from its highest bit down
-            for position, net in enumerate(nets):
-                if net is not None:
-                    pins[net].append(f"{instance}/{pin}[{len(nets) - 1 - position}]")
+    for _, instance, pin, nets in connections(path):
+        if len(nets) == 1:
+            if nets[0] is not None:
+                pins[nets[0]].append(f"{instance}/{pin}")
+            continue
+        # A concatenation lists the bus from its highest bit down
+        for position, net in enumerate(nets):
+            if net is not None:
+                pins[net].append(f"{instance}/{pin}[{len(nets) - 1 - position}]")
     return pins
 
 

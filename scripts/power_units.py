@@ -19,6 +19,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+from netlist_walk import connections
+
 # Units clocked in LISTEN (architecture, power section): the listen lane of
 # the front end with its gain loop and listen-antenna check, the listen
 # detector, the capture writes and sample counter, the sequencer and the
@@ -87,55 +89,18 @@ def read_outputs(liberty_dir):
 # -----------------------------------------------------------------------------
 # Netlist
 # -----------------------------------------------------------------------------
-def split_nets(text):
-    text = text.strip()
-    if text.startswith("{"):
-        text = text[1:-1]
-    nets = []
-    for word in re.findall(r"\\\S+\s|[^,\s]+", text):
-        word = word.strip()
-        if word and not re.match(r"^\d+'[bhd]", word):
-            nets.append(word.lstrip("\\"))
-    return nets
-
-
 def read_netlist(path, outputs):
     """Return cell kinds, driven nets, readers of each net and output ports."""
     kinds, driven, readers = {}, defaultdict(list), defaultdict(list)
     ports = set()
-    head = re.compile(r"^\s*(\w+)\s+(\\\S+|[\w$]+)\s+\($")
-    connection = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
-    port = re.compile(r"^\s*output\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
-    instance = None
-    with open(path) as handle:
-        for line in handle:
-            if instance is None:
-                match = head.match(line)
-                if match and match.group(1) != "module":
-                    cell, instance = match.group(1), match.group(2).lstrip("\\")
-                    kinds[instance] = cell
-                    continue
-                match = port.match(line)
-                if match:
-                    if match.group(1) is None:
-                        ports.add(match.group(3))
-                    else:
-                        high, low = int(match.group(1)), int(match.group(2))
-                        for bit in range(min(high, low), max(high, low) + 1):
-                            ports.add(f"{match.group(3)}[{bit}]")
-                continue
-            if line.strip() == ");":
-                instance = None
-                continue
-            match = connection.match(line)
-            if not match:
-                continue
-            pin, nets = match.group(1), split_nets(match.group(2))
-            if pin in outputs[kinds[instance]]:
-                driven[instance].extend(nets)
-            else:
-                for net in nets:
-                    readers[net].append(instance)
+    for cell, instance, pin, nets in connections(path, ports):
+        kinds[instance] = cell
+        nets = [net for net in nets if net is not None]
+        if pin in outputs[cell]:
+            driven[instance].extend(nets)
+        else:
+            for net in nets:
+                readers[net].append(instance)
     return kinds, driven, readers, ports
 
 
