@@ -1067,6 +1067,11 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        79 and -434 (first outer pilot latest out of the FFT) and -72.
        The sweep showed no dependence of the latency on the offset, so
        these are the offsets that the order makes hardest
+   * - ``pair_n1_holdoff96``
+     - The pairs of ``pair_n1_r512`` with ``HOLDOFF`` at 96, the largest
+       value for which the interface specification (section 3.4) states
+       the bound for a burst right after a one-symbol burst. The second
+       burst of each pair measured 15,359 cycles
    * - ``tags_wrap_n1``
      - Ten back-to-back one-symbol bursts with 4 ppm sampling offset and a
        residual carrier offset, so the tags wrap while loop updates flow

@@ -111,7 +111,7 @@ recorded input samples.
 | Integer-offset correct detection, flat and multipath, 20 dB, 200 bursts each | within 2 points of float | 100.0 %, 100.0 % | `make test` (`test-stats`) |
 | Integer-offset decisions, flat and multipath, 30 dB, 500 bursts each | no wrong decision | 0 wrong of 1,000 | `make test` (`test-stats`) |
 | EVM, 256QAM, 30 dB SNR, four-antenna multipath | at most 0.3 dB worse than float (-32.64 dB) | -32.54 dB | `make case-evm_256qam_30db` |
-| First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,103 cycles (back-to-back pair after a one-symbol burst; single bursts 13,035) | `make test` (`latency_*`, `pair_*`, `second_burst_*`) |
+| First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,103 cycles (back-to-back pair after a one-symbol burst; single bursts 13,035). Not met in two cases: a burst right after a one-symbol burst with `HOLDOFF` above 96, and a burst whose detection is kept behind a stronger false alarm (up to about 900 cycles late) | `make test` (`latency_*`, `pair_*`, `second_burst_*`) |
 | Listen dynamic power against 256QAM receive | at most 15 % | 10.3 % (5.21 mW against 50.49 mW, slow corner) | `make power` (steps run one by one, see known issues) |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass | `make gate` |
 | Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 600,218 cells, 140,866 µm², WNS +336 ps | `make synth` |
