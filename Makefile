@@ -37,7 +37,7 @@ help:
 	@echo "elab   synthesis read of the whole design"
 	@echo "synth  full-size synthesis and timing"
 	@echo "power  listen against receive dynamic power (after synth)"
-	@echo "pnr UNIT=NAME  layout of one unit; pnr-all every unit, then the table"
+	@echo "pnr    layout of every unit, judged; pnr UNIT=NAME one unit"
 	@echo "mutants  deliberate test bugs against their tests"
 	@echo "coverage  line and branch coverage of the RTL"
 	@echo "formal  proofs of the queue, stream and slot properties"

@@ -2,13 +2,15 @@
 # impl.mk : unit synthesis, layout and equivalence
 # =============================================================================
 
-# Units of the top level, in the order they are laid out by pnr-all
+# Units of the top level, in the order they are laid out. A shorter list
+# may be given on the command line, as PNR_UNITS="pcn_csr pcn_llr_out".
 PNR_UNITS := pcn_frontend pcn_capture pcn_condition pcn_listen pcn_fft pcn_specbuf \
              pcn_job_queue pcn_fine_sync pcn_reader pcn_nco pcn_ifo pcn_chest pcn_track \
              pcn_mrc pcn_demap pcn_llr_out pcn_sequencer pcn_csr
-UNIT      ?= pcn_job_queue
+UNIT      ?=
 UNIT_SYN  := $(BUILD)/synth_unit
 PNR_DIR   := $(BUILD)/pnr
+PNR_SLOTS := 2
 
 .PHONY: pnr pnr-all pnr-table equivalence eq-table
 
@@ -22,21 +24,34 @@ synth-unit-%: | $(BUILD)
 	@cat $(UNIT_SYN)/$*/synth_report.txt
 
 # -----------------------------------------------------------------------------
-# Layout of one unit, from its synthesized netlist, at both corners
+# Layout of each unit, from its synthesized netlist, at both corners
 # -----------------------------------------------------------------------------
 # One configuration and one set of constraints serve every unit. Each run
-# starts from an empty folder.
+# starts from an empty folder. make pnr lays out every unit of PNR_UNITS and
+# make pnr UNIT=NAME one unit; both then judge the reports of the layout.
+ifeq ($(strip $(UNIT)),)
+pnr: pnr-all
+else
 pnr: pnr-$(UNIT)
+endif
 
-pnr-%: synth-unit-%
+# A layout holds one of PNR_SLOTS lock files while it runs, so that at most
+# two run at once under any -j. make -j2 pnr keeps both busy.
+layout-%: synth-unit-%
 	rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*
+	@slot=0; while :; do \
+	  exec 9> $(PNR_DIR)/slot$$slot.lock; flock -n 9 && break; \
+	  slot=$$(( (slot + 1) % $(PNR_SLOTS) )); [ $$slot -ne 0 ] || sleep 10; \
+	done; \
+	echo "layout of $* in slot $$slot"; \
 	$(call pnr_flow,$*,$(CURDIR)/syn/config.mk,$(CURDIR)/$(PNR_DIR)/$*,$(CURDIR)/$(UNIT_SYN)/$*/$*.v) \
 	  > $(PNR_DIR)/$*.log 2>&1 || { tail -40 $(PNR_DIR)/$*.log; exit 1; }
+
+pnr-%: layout-%
 	$(PYTHON) scripts/layout_table.py $(BUILD) $*
 
-# At most two layouts at once: make -j2 pnr-all
-pnr-all: $(addprefix pnr-,$(PNR_UNITS))
+pnr-all: $(addprefix layout-,$(PNR_UNITS))
 	$(PYTHON) scripts/layout_table.py $(BUILD) $(PNR_UNITS)
 
 pnr-table:

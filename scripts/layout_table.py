@@ -4,11 +4,14 @@
 # =============================================================================
 """Usage: layout_table.py BUILD UNIT [UNIT ...]
 
-Reads each unit's synthesis report and the summary that the layout writes at
-its finish, prints one table, and exits 1 if a report is missing, a line
-cannot be parsed, a figure is absent or a unit misses a layout target.
+Reads each unit's synthesis report, the summary that the layout writes at its
+finish and the flow's own timing, metric and router reports, prints one
+table, and exits 1 if a report is missing, a section or line cannot be
+parsed, a figure is absent, the reports disagree or a unit misses a layout
+target.
 """
 
+import json
 import os
 import re
 import sys
@@ -24,6 +27,21 @@ LAYOUT_LINES = [
     ("instances", re.compile(r"^(std_cells|macros) ([0-9]+)$")),
 ]
 CORNERS = ("WC", "BC")
+
+# Sections of the flow's final report and the one line each must hold
+FINISH_SECTIONS = {
+    "report_worst_slack": ("setup_ws", re.compile(rf"^worst slack max {NUMBER}$")),
+    "setup_violation_count": ("setup_count", re.compile(r"^setup violation count ([0-9]+)$")),
+    "hold_violation_count": ("hold_count", re.compile(r"^hold violation count ([0-9]+)$")),
+}
+METRICS = {
+    "6_report.json": {"finish__timing__setup__ws": "setup_ws_metric",
+                      "finish__timing__hold__ws": "hold_ws_metric"},
+    "5_2_route.json": {"detailedroute__route__drc_errors": "drc_metric"},
+}
+VIOLATION = re.compile(r"^\s*violation type:")
+# The summary rounds slack to 0.1 ps and the final report to 0.01 ps
+SLACK_TOLERANCE = 0.06
 
 
 class ReportError(Exception):
@@ -79,7 +97,96 @@ def read_layout(path, unit):
     return figures
 
 
-def faults_of(layout):
+def read_finish(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing final report {path}")
+    with open(path, encoding="utf-8") as handle:
+        lines = [line.rstrip("\n") for line in handle]
+
+    # A section is a rule of '=', its title, a rule of '-' and its lines
+    sections = {}
+    body = None
+    number = 0
+    while number < len(lines):
+        if re.match(r"^=+$", lines[number]) and number + 2 < len(lines) and \
+                re.match(r"^-+$", lines[number + 2]):
+            body = sections.setdefault(lines[number + 1], [])
+            number += 3
+            continue
+        if body is not None and lines[number].strip():
+            body.append((number + 1, lines[number]))
+        number += 1
+
+    figures = {}
+    for title, (name, pattern) in FINISH_SECTIONS.items():
+        if f"finish {title}" not in sections:
+            raise ReportError(f"{path}: no section 'finish {title}'")
+        body = sections[f"finish {title}"]
+        if len(body) != 1:
+            raise ReportError(f"{path}: section 'finish {title}' holds {len(body)} lines, not one")
+        number, line = body[0]
+        found = pattern.match(line)
+        if not found:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        figures[name] = float(found[1]) if name.endswith("_ws") else int(found[1])
+    return figures
+
+
+def read_route_drc(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing router DRC report {path}")
+    violations = 0
+    written = 0
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            written += bool(line.strip())
+            violations += bool(VIOLATION.match(line))
+    # Text without a violation in the known form is not taken as clean
+    if written and not violations:
+        raise ReportError(f"{path}: no violation in a known form among {written} lines")
+    return violations
+
+
+def read_metrics(logs):
+    figures = {}
+    for name, keys in METRICS.items():
+        path = os.path.join(logs, name)
+        if not os.path.isfile(path):
+            raise ReportError(f"missing metrics {path}")
+        try:
+            with open(path, encoding="utf-8") as handle:
+                metrics = json.load(handle)
+        except ValueError as error:
+            raise ReportError(f"{path}: cannot parse ({error})") from error
+        for key, field in keys.items():
+            value = metrics.get(key)
+            if isinstance(value, bool) or not isinstance(value, (int, float)):
+                raise ReportError(f"{path}: no number for {key}")
+            figures[field] = value
+    return figures
+
+
+def read_flow(build, unit):
+    base = os.path.join(build, "pnr", unit, "{}", "asap7", unit, "base")
+    reports = base.format("reports")
+    flow = read_finish(os.path.join(reports, "6_finish.rpt"))
+    flow["route_drc"] = read_route_drc(os.path.join(reports, "5_route_drc.rpt"))
+    flow.update(read_metrics(base.format("logs")))
+    return flow
+
+
+def disagreements(layout, flow):
+    corners = layout["corners"]
+    setup = min(corners[corner][0] for corner in CORNERS)
+    hold = min(corners[corner][1] for corner in CORNERS)
+    pairs = [("setup slack", setup, flow["setup_ws"]),
+             ("setup slack", setup, flow["setup_ws_metric"]),
+             ("hold slack", hold, flow["hold_ws_metric"])]
+    return [f"{name} {mine:+.1f} ps against {theirs:+.2f} ps in the flow's report"
+            for name, mine, theirs in pairs if abs(mine - theirs) > SLACK_TOLERANCE]
+
+
+def faults_of(layout, flow):
     faults = []
     for corner in CORNERS:
         setup, hold = layout["corners"][corner]
@@ -92,6 +199,13 @@ def faults_of(layout):
             faults.append(f"{name} {layout[name]}")
     if layout["ports"] == 0 or layout["nets"] == 0:
         faults.append("no ports or nets")
+    for name in ("setup_ws", "setup_ws_metric", "hold_ws_metric"):
+        if flow[name] < 0:
+            faults.append(f"flow {name} {flow[name]:+.1f} ps")
+    for name in ("setup_count", "hold_count", "route_drc", "drc_metric"):
+        if flow[name]:
+            faults.append(f"flow {name} {flow[name]}")
+    faults += disagreements(layout, flow)
     return faults
 
 
@@ -108,19 +222,21 @@ def main():
             synth = read_synth(os.path.join(build, "synth_unit", unit, "synth_report.txt"))
             layout = read_layout(os.path.join(build, "pnr", unit, "reports", "asap7", unit,
                                               "base", "6_finish_summary.rpt"), unit)
+            flow = read_flow(build, unit)
         except ReportError as error:
             print(f"{unit}: {error}")
             rows.append((unit,) + ("-",) * (len(header) - 2) + ("no report",))
             failed += 1
             continue
-        faults = faults_of(layout)
+        faults = faults_of(layout, flow)
         failed += bool(faults)
         corners = layout["corners"]
         rows.append((unit, f"{synth['cells']:,}", f"{synth['registers']:,}",
                      f"{synth['area']:,.0f}", f"{layout['core_area']:,.0f}",
                      f"{corners['WC'][0]:+.0f}", f"{corners['WC'][1]:+.0f}",
                      f"{corners['BC'][0]:+.0f}", f"{corners['BC'][1]:+.0f}",
-                     str(layout["unrouted_nets"]), str(layout["route_violations"]),
+                     str(layout["unrouted_nets"]),
+                     str(max(layout["route_violations"], flow["route_drc"])),
                      "met" if not faults else "; ".join(faults)))
     widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
     for row in rows:
