@@ -8,6 +8,10 @@ boxes, compared at their pins. The inner stages of the unit's synthesis
 guide the search. Only an equivalent verdict (exit 0) passes; a difference,
 no answer within the budget or a refused input fails, and the verdict is
 written to OUTDIR/result.txt.
+
+With --synthesized the proof is split in two jobs: the reference against the
+synthesized netlist, with the stages, then the synthesized netlist against
+the routed one, register by register from any state.
 """
 
 import argparse
@@ -16,6 +20,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 CELL_GROUPS = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
 VERDICTS = {0: "equivalent", 1: "not equivalent", 2: "no answer", 3: "netlist refused",
@@ -42,19 +47,43 @@ def quoted(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
+def unknowns_of(findings):
+    """Findings after which gatesyn ref asks for x as don't care"""
+    kinds = ("x", "undriven", "full_case", "parallel_case")
+    if not os.path.isfile(findings):
+        sys.exit(f"no findings of the reference in {findings}")
+    with open(findings, encoding="utf-8") as handle:
+        return [line.strip() for line in handle if line.split(" ", 1)[0] in kinds]
+
+
+def run_job(out, name, lines):
+    """Run one job in OUT/NAME, inputs below it in OUT/NAME/in; exit status and seconds"""
+    folder = os.path.join(out, name)
+    with open(os.path.join(folder, "job.yaml"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+    start = time.monotonic()
+    with open(os.path.join(folder, "run.log"), "w", encoding="utf-8") as log:
+        status = subprocess.call(["eqcheck", "--config", "job.yaml"], cwd=folder,
+                                 stdout=log, stderr=subprocess.STDOUT)
+    return status, time.monotonic() - start
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
     parser.add_argument("--netlist", required=True)
+    parser.add_argument("--synthesized", help="netlist that entered the layout, for a split proof")
     parser.add_argument("--stages", required=True)
     parser.add_argument("--file-list", required=True)
     parser.add_argument("--macro", action="append", default=[], help="macro model file")
+    parser.add_argument("--golden-x", choices=("free", "dont_care", "findings"), default="free",
+                        help="findings: don't care only where the reference findings ask for it")
     parser.add_argument("--out", required=True)
-    parser.add_argument("--budget", type=int, default=1800, help="wall-clock seconds")
+    parser.add_argument("--budget", type=int, default=1800, help="wall-clock seconds per job")
     parser.add_argument("--threads", type=int, default=4)
     args = parser.parse_args()
 
-    for path in (args.netlist, args.file_list, *args.macro):
+    for path in (args.netlist, args.file_list, *args.macro, *filter(None, [args.synthesized])):
         if not os.path.isfile(path):
             sys.exit(f"missing input {path}")
     if not os.path.isfile(os.path.join(args.stages, "hints.lec")):
@@ -62,7 +91,8 @@ def main():
 
     # The checker refuses inputs in its own folder and paths through links
     out = os.path.realpath(args.out)
-    inputs = os.path.join(out, "in")
+    first = "rtl" if args.synthesized else "."
+    inputs = os.path.join(out, first, "in")
     shutil.rmtree(out, ignore_errors=True)
     os.makedirs(inputs)
     # Reference from the RTL, macros as black boxes. The checker then takes
@@ -70,9 +100,9 @@ def main():
     # compared at their pins and the synthesis stages can be read as hints.
     boxes = [os.path.splitext(os.path.basename(path))[0] for path in args.macro]
     libraries = libraries_of(boxes)
+    findings = os.path.join(out, "findings.txt")
     command = ["gatesyn", "ref", "--top", args.top, "-D", "PCN_ASAP7_CELLS",
-               "-o", os.path.join(inputs, "ref.v"),
-               "--findings", os.path.join(out, "findings.txt")]
+               "-o", os.path.join(inputs, "ref.v"), "--findings", findings]
     for library in libraries[:-len(boxes) or None]:
         command += ["--lib", library]
     for box in boxes:
@@ -83,10 +113,20 @@ def main():
             print(f"{args.top}: reference refused, see {out}/ref.log")
             return 1
 
-    shutil.copyfile(args.netlist, os.path.join(inputs, "net.v"))
+    golden_x = args.golden_x
+    notes = []
+    if golden_x == "findings":
+        unknowns = unknowns_of(findings)
+        golden_x = "dont_care" if unknowns else "free"
+        for line in unknowns:
+            print(f"{args.top}: reference finding '{line}', x taken as don't care")
+        if unknowns:
+            notes.append(f"x of the RTL as don't care ({', '.join(unknowns)})")
+
+    shutil.copyfile(args.synthesized or args.netlist, os.path.join(inputs, "net.v"))
     shutil.copytree(args.stages, os.path.join(inputs, "stages"))
 
-    job = [
+    jobs = [(first, [
         "input_paths:",
         "  - ['in/ref.v']",
         "  - ['in/net.v']",
@@ -94,7 +134,7 @@ def main():
         f"verilog_design2_top: '{args.top}'",
         f"liberty_files: {quoted(libraries)}",
         "mode: replace",
-        "golden_x: free",
+        f"golden_x: {golden_x}",
         "coarse_cells: true",
         "clock: ['clk_i']",
         "reset: {rst_ni: 0}",
@@ -104,17 +144,44 @@ def main():
         f"threads: {args.threads}",
         "report_json: report.json",
         "log_file: eqcheck.log",
-    ]
-    with open(os.path.join(out, "job.yaml"), "w", encoding="utf-8") as handle:
-        handle.write("\n".join(job) + "\n")
+    ])]
 
-    with open(os.path.join(out, "run.log"), "w", encoding="utf-8") as log:
-        status = subprocess.call(["eqcheck", "--config", "job.yaml"], cwd=out,
-                                 stdout=log, stderr=subprocess.STDOUT)
-    verdict = VERDICTS.get(status, f"exit {status}")
+    # Layout keeps every register and its name, so the routed netlist is
+    # held to the synthesized one register by register, from any state.
+    if args.synthesized:
+        os.makedirs(os.path.join(out, "layout", "in"))
+        shutil.copyfile(args.synthesized, os.path.join(out, "layout", "in", "syn.v"))
+        shutil.copyfile(args.netlist, os.path.join(out, "layout", "in", "net.v"))
+        jobs.append(("layout", [
+            "input_paths:",
+            "  - ['in/syn.v']",
+            "  - ['in/net.v']",
+            f"verilog_design1_top: '{args.top}'",
+            f"verilog_design2_top: '{args.top}'",
+            f"liberty_files: {quoted(libraries)}",
+            "registers: paired",
+            "mode: strict",
+            "clock: ['clk_i']",
+            f"budget_wall_s: {args.budget}",
+            f"threads: {args.threads}",
+            "report_json: report.json",
+            "log_file: eqcheck.log",
+        ]))
+
+    verdicts = []
+    status = 0
+    for name, lines in jobs:
+        status, seconds = run_job(out, name, lines)
+        verdict = VERDICTS.get(status, f"exit {status}")
+        step = {"rtl": "RTL to synthesis", "layout": "synthesis to layout"}.get(name, "RTL to layout")
+        verdicts.append(f"{step} {verdict} in {seconds:.0f} s")
+        print(f"{args.top}: {step}: {verdict} (exit {status}, {seconds:.0f} s)")
+        if status != 0:
+            break
+
+    summary = "; ".join(verdicts + (notes if status == 0 else []))
     with open(os.path.join(out, "result.txt"), "w", encoding="utf-8") as handle:
-        handle.write(f"{args.top} {'pass' if status == 0 else 'fail'} {verdict}\n")
-    print(f"{args.top}: {verdict} (exit {status})")
+        handle.write(f"{args.top} {'pass' if status == 0 else 'fail'} {summary}\n")
     return 0 if status == 0 else 1
 
 

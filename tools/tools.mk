@@ -72,6 +72,15 @@ eq_unit = $(PYTHON) $(TOOLS_DIR)/eq_unit.py --top $(1) --netlist $(2) --stages $
           --file-list $(RTL_F) $(foreach m,$(wildcard rtl/macros/*.sv),--macro $(m)) \
           --out $(4) --budget $(EQ_BUDGET) --threads $(PNR_CORES)
 
+# The same in two jobs: the RTL against the synthesized netlist, then that
+# netlist against the routed one, register by register. An x that the
+# reference findings name is taken as don't care, and the result says so.
+# $(call eq_split,UNIT,ROUTED,SYNTHESIZED,STAGES,OUTDIR)
+eq_split = $(PYTHON) $(TOOLS_DIR)/eq_unit.py --top $(1) --netlist $(2) --synthesized $(3) \
+           --stages $(4) --golden-x findings \
+           --file-list $(RTL_F) $(foreach m,$(wildcard rtl/macros/*.sv),--macro $(m)) \
+           --out $(5) --budget $(EQ_BUDGET) --threads $(PNR_CORES)
+
 TOOL_VERSIONS = $(SIM_BIN) --version; $(SYN_BIN) --version | head -1; \
                 $(PNR_BIN) -version | head -1; $(EQC_BIN) --version | head -1
 
