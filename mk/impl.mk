@@ -71,7 +71,19 @@ eq-%:
 	cmp $(UNIT_SYN)/$*/$*.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
 	$(call eq_unit,$*,$(call eq_netlist,$*),$(UNIT_SYN)/$*/stages,$(EQ_DIR)/$*)
 
-equivalence: $(addprefix eq-,$(PNR_UNITS))
+# Split proof: the RTL against the synthesized netlist, with its stages, and
+# that netlist against the routed one. The demapper's single proof ended
+# without an answer, because its reference reads past the end of the pending
+# word in states that the reset never reaches.
+EQ_SPLIT_UNITS := pcn_demap
+
+eq-split-%:
+	cmp $(UNIT_SYN)/$*/$*.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
+	$(call eq_split,$*,$(call eq_netlist,$*),$(UNIT_SYN)/$*/$*.v,$(UNIT_SYN)/$*/stages,$(EQ_DIR)/$*)
+
+eq_target = $(if $(filter $(1),$(EQ_SPLIT_UNITS)),eq-split-$(1),eq-$(1))
+
+equivalence: $(foreach unit,$(PNR_UNITS),$(call eq_target,$(unit)))
 	@cat $(foreach unit,$(PNR_UNITS),$(EQ_DIR)/$(unit)/result.txt)
 
 eq-table:
