@@ -21,9 +21,9 @@ COV_VERILATE := verilator --binary --timing --assert -Wno-fatal \
 COV_PLUSARGS := +verilator+error+limit+100000
 
 # Checkers of the formal properties, bound into the builds holding their unit
-COV_SVA_top     := job_queue llr_out specbuf capture reader sequencer
+COV_SVA_top     := job_queue llr_out specbuf capture reader sequencer demap
 COV_SVA_capture := capture
-COV_SVA_demap   := llr_out
+COV_SVA_demap   := llr_out demap
 COV_SVA_reader  := reader
 COV_SVA_specbuf := specbuf
 cov_sva = $(foreach unit,$(COV_SVA_$(1)),formal/pcn_$(unit)_check.sv formal/pcn_$(unit)_bind.sv)

@@ -10,12 +10,13 @@ FORMAL_TASKS   := job_queue.small job_queue.full job_queue.cover \
                   specbuf.prove specbuf.cover \
                   capture.prove capture.cover \
                   reader.prove reader.cover \
-                  sequencer.prove sequencer.bound sequencer.cover
+                  sequencer.prove sequencer.bound sequencer.cover \
+                  demap.prove demap.cover
 
 # Units whose checkers run in the simulator, and the test that carries each
-SVA_UNITS      := llr_out:demap specbuf:specbuf capture:capture reader:reader
+SVA_UNITS      := llr_out:demap demap:demap specbuf:specbuf capture:capture reader:reader
 SVA_CASES      := smoke stall_data_lost queue_full bad_job
-SVA_TOP        := job_queue llr_out specbuf capture reader sequencer
+SVA_TOP        := job_queue llr_out specbuf capture reader sequencer demap
 
 .PHONY: formal formal-sva
 
