@@ -3235,10 +3235,23 @@ set. Counters saturate at 0xFFFF_FFFF.
 Every unit is synthesized on its own at full size for the ASAP7 RVT cells
 at the slow corner with a 2,778 ps clock (``make synth-unit-<unit>``), then
 placed and routed at both corners from one configuration and one set of
-constraints (``make -j2 pnr-all``). The table gives the synthesis figures
-and the worst setup and hold slack after routing, in ps. Every net is
-routed and the router reports no design-rule violation. ``pcn_condition``
-was laid out with its default parameters, those of the reader's instance.
+constraints. ``make pnr`` lays out every unit of the top level, at most two
+at once, and ``make pnr UNIT=<unit>`` lays out one. Both then judge each
+unit from the flow's final report, its timing and routing metrics, the
+router's design-rule report and a summary of both corners written at the
+finish. A unit fails on an unrouted net, a design-rule violation, negative
+setup or hold slack at either corner, a missing report or section, a line
+that cannot be read, or a summary that disagrees with the flow's own
+figures.
+
+The table gives the synthesis figures and the worst setup and hold slack
+after routing, in ps, from a run of ``make -j2 pnr-all`` (the target that
+``make pnr`` now runs) made before the flow's own reports were judged.
+Every net is routed and the router reports no design-rule violation.
+``pcn_condition`` was laid out with its default parameters, those of the
+reader's instance. On this revision ``pcn_job_queue``, ``pcn_csr``,
+``pcn_llr_out`` and ``pcn_demap`` were laid out again with ``make pnr`` and
+gave the figures of the table, and the other units were not rerun.
 
 .. list-table::
    :header-rows: 1

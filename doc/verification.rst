@@ -2133,6 +2133,18 @@ the machine. ``make formal-sva`` took 64 s.
      - 60
      - reached
      - 151
+   * - ``demap prove``
+     - full size
+     - pdr
+     - unbounded
+     - proved
+     - 1
+   * - ``demap cover``
+     - full size
+     - cover
+     - 16
+     - reached
+     - 2
 
 9.2 Job queue
 -------------
@@ -2459,6 +2471,9 @@ own.
    * - ``pcn_sequencer_check``
      - none
      - ``tb_top``
+   * - ``pcn_demap_check``
+     - ``tb_demap``
+     - ``tb_top``
 
 9.9 Not proved
 --------------
@@ -2678,3 +2693,83 @@ table below gives the rows by test.
 
 M17 changes a cast width in a comparison with the constant 2^18, which
 both widths hold, so the proof shows the reciprocal unchanged.
+
+
+11 Netlist equivalence
+======================
+
+11.1 Method
+-----------
+
+The routed netlist of every unit is proved equal to the unit's RTL, one
+unit at a time (``make eq-<unit>``, or ``make equivalence`` for every unit).
+The reference is the RTL read flat, with the SRAM macros as black boxes
+that are compared at their pins. The proof starts with two cycles of reset,
+after which every power-up state of the netlist must behave as some
+power-up state of the RTL. An unknown value of the RTL must be matched
+whatever it holds. The inner stages that synthesis writes guide the search.
+Before the proof, the netlist that entered the layout is compared byte for
+byte with the unit's synthesized netlist, because the stages come from that
+synthesis.
+
+A unit passes only on an equivalent verdict. A difference, a refused input
+and a proof without an answer within its budget (1,800 s by default) fail.
+Every verdict is written to ``build/eq/<unit>/result.txt``, and ``make
+eq-table`` fails unless every unit passed.
+
+11.2 Split proof
+----------------
+
+A unit of ``EQ_SPLIT_UNITS`` in ``mk/impl.mk`` is proved in two steps by
+``make eq-split-<unit>``, which ``make equivalence`` runs in place of the
+single proof:
+
+1. The RTL against the synthesized netlist, from reset, with the stages.
+2. The synthesized netlist against the routed netlist, register by
+   register, from any state and without the reset. Layout keeps every
+   register and its name and only adds buffers, clock-tree cells and
+   resized cells, so this step needs no search.
+
+Each step has its own budget. Together they give the claim of the single
+proof, and the second step is the stronger of the two. Where the reference
+holds an unknown value (an ``x`` finding of the reference, an undriven net
+or a case with ``full_case`` or ``parallel_case``), step 1 takes it as
+don't care. The netlist is then proved equal to the RTL wherever the RTL
+defines a value, and the finding is printed and written to the result line.
+
+The demapper is the only split unit. Its beat reads ``pending_q[lane]`` for
+every lane below ``pending_count_q`` and so would read past the eighth lane
+if the count exceeded eight. The reset never lets that happen, but the
+single proof has to match the unknown value of that read and did not find
+the bound as an invariant. It ended without an answer after 30 and 10
+minutes, and step 1 alone after 10 minutes. The bound is proved instead by
+``demap prove`` of section 9.1, from reset and for every input, together
+with a second property that a group holds at most eight LLRs. So the read
+that step 1 takes as don't care never happens.
+
+11.3 Results
+------------
+
+The table gives the runs made on the RTL of this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 26 18
+
+   * - Unit
+     - Make target
+     - Result
+     - Time (s)
+   * - ``pcn_demap``
+     - ``make eq-split-pcn_demap``
+     - equivalent in both steps
+     - 11 and 2
+   * - ``pcn_job_queue``
+     - ``make eq-pcn_job_queue``
+     - equivalent
+     - 4
+
+The split proof was also checked against faults planted in copies of the
+netlists. An XOR gate turned into XNOR in the routed netlist failed step 2,
+and an AND gate turned into OR in the synthesized netlist failed step 1.
+The other units were not rerun on this revision.
