@@ -2146,6 +2146,13 @@ the machine. ``make formal-sva`` took 64 s.
      - reached
      - 2
 
+The two demapper tasks came later and were run on their own, through the
+same rule of ``mk/formal.mk`` (``make build/formal/status/demap.prove``).
+Its checker was run in ``tb_demap`` and in the ``smoke`` case with the other
+checkers, and ``make formal`` and ``make formal-sva`` were not run again as
+a whole. The demapper's property is the bound that its equivalence proof
+rests on (section 11.2).
+
 9.2 Job queue
 -------------
 
