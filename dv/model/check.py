@@ -460,7 +460,7 @@ class Checker:
     def float_values(self, job):
         rec = self.rf()
         y = rf.to_float(rec, self.case)
-        clip = rf.antenna_clips(rec)
+        clip = self.float_clips(rec)
         base = int(rec["sample"][0])
         dut = self.dut_base() if job.get("after_reset") else 0
         jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
@@ -511,6 +511,91 @@ class Checker:
                 self.result(f"{name} vs float", evm <= evm_float + options["vs_float_db"],
                             f"RTL {evm:.2f} dB, float {evm_float:.2f} dB, "
                             f"allowed {options['vs_float_db']} dB worse")
+
+    # -------------------------------------------------------------------------
+    # EVM next to the receiver's DC bin
+    # -------------------------------------------------------------------------
+    def float_clips(self, rec):
+        """Clip flags for the float model. With float_clips = final_gain a clip counts
+        only when the gain 1,023 samples later is the same, so clips taken before a
+        gain step inside a training symbol do not exclude an antenna."""
+        clip = rf.antenna_clips(rec)
+        rule = self.case.get("float_clips", "all")
+        if rule == "all":
+            return clip
+        if rule != "final_gain":
+            raise ValueError(f"unknown float_clips rule {rule}")
+        gain = rec["gain"]
+        later = gain[np.minimum(np.arange(gain.size) + nm.N - 1, gain.size - 1)]
+        return clip & (gain == later)[None, :]
+
+    def float_receive(self, job):
+        """Float values of a job on rec_rf.txt, computed once per job."""
+        def loader():
+            rec = self.rf()
+            y = rf.to_float(rec, self.case)
+            base = int(rec["sample"][0])
+            dut = self.dut_base()
+            jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
+                    for j in self.case["jobs"]]
+            syncs = rf.acquire_jobs(y, self.float_clips(rec), jobs, self.case["registers"],
+                                    base, rf.raw_energy(rec))
+            sync = syncs[job["index"]]
+            if sync is None:
+                return None
+            _, values, _ = rf.receive(y, sync, self.case["registers"], int(job["mcs"]),
+                                      int(job["nsym"]))
+            return values
+        return self.load(("float", job["index"]), loader)
+
+    def near_dc(self, freqs, eps_int, half_width):
+        bins = np.mod(np.asarray(freqs) + eps_int, nm.N)
+        return np.minimum(bins, nm.N - bins) <= half_width
+
+    def check_evm_dc(self, options):
+        """EVM of the data subcarriers whose FFT bin lies within half_width bins of
+        bin 0, against the float model on the same symbols."""
+        eq = self.eq()
+        half_width = int(options.get("half_width", 8))
+        allowed = float(options["vs_float_db"])
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "lost_some"):
+                continue
+            name = f"evm_dc job {job['index']}"
+            burst = self.burst_of(job)
+            bits = self.bits_per_sc(job)
+            truth = self.truth_bits(burst, bits)
+            error = 0.0
+            reference = 0.0
+            counted = 0
+            symbols = []
+            for m, rows in sorted(self.eq_symbols(job).items()):
+                if np.any(eq["lost"][rows]) or rows.size != nm.NUM_DATA:
+                    continue
+                freqs = eq["freq"][rows]
+                pick = self.near_dc(freqs, burst["eps_int"], half_width)
+                order_rows = [rf.DATA_INDEX[int(f)] for f in freqs[pick]]
+                pam = nm.map_bits(truth[m - 1], bits)[order_rows]
+                values = (eq["re"][rows][pick] + 1j * eq["im"][rows][pick]) / 256.0
+                error += float(np.sum(np.abs(values - pam) ** 2))
+                reference += float(np.sum(np.abs(pam) ** 2))
+                counted += int(np.sum(pick))
+                symbols.append(m)
+            if reference == 0:
+                self.result(name, False, "no equalized subcarrier next to DC recorded")
+                continue
+            evm = 10 * np.log10(max(error, 1e-30) / reference)
+            values = self.float_receive(job)
+            if values is None:
+                self.result(name, False, f"RTL {evm:.2f} dB, float model found no burst")
+                continue
+            near = self.near_dc(nm.DATA_FREQS, burst["eps_int"], half_width)
+            rows = np.array(symbols) - 1
+            pam = np.array([nm.map_bits(truth[m], bits) for m in rows])
+            evm_float = rf.evm_db(values[rows][:, near], pam[:, near])
+            self.result(name, evm <= evm_float + allowed,
+                        f"RTL {evm:.2f} dB, float {evm_float:.2f} dB over {counted} values "
+                        f"within {half_width} bins of DC, allowed {allowed} dB worse")
 
     def check_demap(self, options):
         eq = self.eq()
@@ -635,6 +720,7 @@ class Checker:
                  ("acq", self.check_acq),
                  ("framing", self.check_framing),
                  ("ber", self.check_ber), ("evm", self.check_evm),
+                 ("evm_dc", self.check_evm_dc),
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("fft", self.check_fft), ("backend", self.check_backend)]
         known = {key for key, _ in table}
