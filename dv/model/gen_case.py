@@ -129,10 +129,11 @@ def build_stimulus(case, bursts, jobs, rng):
     ref = bursts[0]["start"] if bursts else 0
     channel = {"length": length, "ppm": ppm, "ref": ref,
                "seed": int(case.get("noise_seed", case.get("seed", 1))),
-               "bursts": [], "tones": [], "faults": [], "library": []}
+               "bursts": [], "tones": [], "faults": [], "library": [], "noise": []}
     build_library(case, rng, level, channel)
 
     truth_bursts = []
+    burst_noise = []
     for index, spec in enumerate(bursts):
         kind = spec.get("kind", "burst")
         mcs = int(spec.get("mcs", 0))
@@ -146,6 +147,8 @@ def build_stimulus(case, bursts, jobs, rng):
         channel_spec = spec.get("channel", default_channel)
         delays, gains = ch.channel_taps(rng, channel_spec)
         amplitude = level * 10.0 ** (spec.get("level_db", 0.0) / 20.0)
+        if "peak_at_gain" in spec:
+            amplitude = full_scale_amplitude(samples, delays, gains, int(spec["peak_at_gain"]))
         if "level_step" in spec:
             step = spec["level_step"]
             at = nm.CP + int(step["at"])
@@ -158,6 +161,8 @@ def build_stimulus(case, bursts, jobs, rng):
                                      ppm, length)
         stop = min(first + rx.shape[1], length)
         stim[:, first:stop] += rx[:, :stop - first]
+        if "snr_db" in spec:
+            burst_noise.append((first, stop, amplitude / 10.0 ** (spec["snr_db"] / 20.0)))
 
         if kind != "burst":
             continue
@@ -178,6 +183,7 @@ def build_stimulus(case, bursts, jobs, rng):
             "eps_frac_reg": frac_register(frac),
             "start_sc": nm.start_subcarrier(eps_int),
             "max_delay": int(delays.max()),
+            "level_db": float(20.0 * np.log10(amplitude / level)),
             "channel_power": [float(p) for p in np.sum(np.abs(gains) ** 2, axis=1)],
             "bits": ["".join(str(int(b)) for b in bits[m].reshape(-1))
                      for m in range(spec["nsym"])],
@@ -216,6 +222,13 @@ def build_stimulus(case, bursts, jobs, rng):
     stim += noise * noise_rms / np.sqrt(2.0)
     channel["noise_rms"] = noise_rms
 
+    # Noise that comes with a burst, so that its own SNR holds at any level
+    for start, stop, total_rms in burst_noise:
+        rms = math.sqrt(max(total_rms ** 2 - noise_rms ** 2, 0.0))
+        channel["noise"].append((start, stop, rms))
+        extra = rng.standard_normal((2, nm.NUM_ANT, stop - start))
+        stim[:, start:stop] += (extra[0] + 1j * extra[1]) * rms / np.sqrt(2.0)
+
     # Antenna faults
     for a in case.get("dead", []):
         stim[a] = 0
@@ -228,6 +241,14 @@ def build_stimulus(case, bursts, jobs, rng):
         stim[int(a)] = complex(value[0], value[1])
         channel["faults"].append(f"stuck {int(a)} {float(value[0])} {float(value[1])}")
     return stim, truth_bursts, noise_rms, channel
+
+
+def full_scale_amplitude(samples, delays, gains, gain_word):
+    """Amplitude at which the strongest antenna's largest magnitude is just full scale
+    at gain_word."""
+    _, rx = ch.receive_burst(samples, delays, gains, 0, 0, 0.0, samples.size)
+    linear = 10.0 ** ((gain_word - 64) / 20.0)
+    return (ch.FULL_SCALE - 1.0) / (linear * float(np.max(np.abs(rx))))
 
 
 def build_library(case, rng, level, channel):
@@ -261,6 +282,7 @@ def write_channel(path, channel):
              f"noise_rms {channel['noise_rms']:.6f}", f"ppm {channel['ppm']:.6f}",
              f"ref {channel['ref']}"]
     lines += [f"fault {fault}" for fault in channel["faults"]]
+    lines += [f"noise {start} {stop} {rms:.6f}" for start, stop, rms in channel["noise"]]
     for tone in channel["tones"]:
         phases = " ".join(f"{p:.9f}" for p in tone["phase"])
         lines.append(f"tone {tone['freq']:.9f} {tone['rms']:.6f} {tone['start']} "

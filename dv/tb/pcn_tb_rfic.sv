@@ -63,6 +63,11 @@ module pcn_tb_rfic
   int          tone_stop[$];
   real         tone_phase[$];
 
+  // noise that comes with a burst, on top of noise_rms
+  int          extra_start[$];
+  int          extra_stop[$];
+  real         extra_rms[$];
+
   // carrier phase, accumulated strobe by strobe
   real         carrier_phase;
 
@@ -263,6 +268,17 @@ module pcn_tb_rfic
           end
           count = 2;
         end
+        "noise": begin
+          count = $sscanf(line, "%s %d %d %f", key, start, stop, value[0]);
+          if (count != 4 || stop < start || value[0] < 0.0) begin
+            tb_fail({"channel.txt: bad noise line: ", line});
+          end else begin
+            extra_start.push_back(start);
+            extra_stop.push_back(stop);
+            extra_rms.push_back(value[0]);
+          end
+          count = 2;
+        end
         "burst", "library": begin
           read_burst(fd, line);
           count = 2;
@@ -399,6 +415,14 @@ module pcn_tb_rfic
         normal_pair(first, second);
         re[a] += first * noise_rms / $sqrt(2.0);
         im[a] += second * noise_rms / $sqrt(2.0);
+      end
+      for (int k = 0; k < extra_rms.size(); k++) begin
+        if (n < extra_start[k] || n >= extra_stop[k]) continue;
+        for (int a = 0; a < NumAnt; a++) begin
+          normal_pair(first, second);
+          re[a] += first * extra_rms[k] / $sqrt(2.0);
+          im[a] += second * extra_rms[k] / $sqrt(2.0);
+        end
       end
       for (int a = 0; a < NumAnt; a++) begin
         case (ant_state[a])
