@@ -87,6 +87,9 @@ units at gain word 64 (0 dB). The lines are listed below.
      - Sampling-clock offset and the sample at which it is zero
    * - ``fault dead a``, ``fault saturated a``, ``fault stuck a re im``
      - Antenna faults over the whole record
+   * - ``noise start stop rms``
+     - Further complex noise of ``rms`` on every antenna from sample
+       ``start`` to ``stop``, which comes with a burst that sets its own SNR
    * - ``tone freq rms start stop p0 p1 p2 p3``
      - Tone of ``freq`` subcarrier spacings from ``start`` to ``stop``,
        with its phase on each antenna
@@ -336,6 +339,9 @@ noise. The parameters are listed below.
        the mean received data power of the case divided by the SNR
    * - ``noise_dbfs``
      - Noise level of cases without a burst
+   * - burst ``snr_db``
+     - Noise added over the burst's own samples, so that the burst has this
+       SNR whatever its level. The case noise counts towards it
    * - ``noise_seed``
      - Seed of the testbench's noise, default the case seed
    * - ``tones``
@@ -367,7 +373,13 @@ true offsets are ``eps_int = floor(eps + 1/2)``, wrapped to -512..511, and
 
 ``rx_float.py`` takes ``rec_rf.txt``, removes the recorded gain and the
 known DC, and runs the chain of the architecture specification in floating
-point. Its listen detector starts its history at the job's PREROLL, or at
+point. It thus stands for an ideal receiver that knows the true DC of every
+sample at its own gain, before and after any gain step, and compensates
+every gain step of a training symbol. A case with ``"float_clips":
+"final_gain"`` also has the float model count a clip only when the gain
+1,023 samples later is the same, so that only clips at the gain a burst is
+received with exclude an antenna. By default every clip of the training
+symbol counts, as in interface specification section 3.6. Its listen detector starts its history at the job's PREROLL, or at
 the previous burst's peak if that is later. The fine search, ``eps_frac``,
 derotation by the NCO law, FFT windows with ``BACKOFF``, the IFO search and
 the bin selection with ``j^(-eps_int m)`` follow the specification. Choices
@@ -644,6 +656,14 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
        noise-only windows, the others bursts of random MCS (from ``mcs``)
        and 1..``max_nsym`` symbols, with windows of 1,024..2,048 samples and
        at least ``gap`` samples of silence between bursts
+   * - burst ``snr_db``, ``peak_at_gain``
+     - SNR of the burst at any level (section 4.3), and a level at which the
+       largest magnitude of the strongest antenna, without noise, is 2,047
+       LSB at that gain word. ``truth.json`` gives each burst's resulting
+       ``level_db``
+   * - ``float_clips``
+     - ``all`` (default) or ``final_gain``, the clip rule of the float
+       model (section 4.4)
    * - ``listen_fault``
      - The default sequence waits for ``LISTEN_ANT_FAULT`` after ``ARM``
    * - ``config``
@@ -1023,6 +1043,11 @@ fails every check that needs it. The checks are listed below.
        the transmitted symbols, at most ``max_db``, and at most
        ``vs_float_db`` above the float model's EVM on ``rec_rf.txt``. The
        subcarrier order of each symbol is checked too
+   * - ``evm_dc``
+     - EVM of the equalizer values of the data subcarriers whose FFT bin
+       lies within ``half_width`` bins of bin 0 (``|f + eps_int| <=
+       half_width``, default 8, true ``eps_int``), at most ``vs_float_db``
+       above the float model's EVM on the same subcarriers and symbols
    * - ``demap``
      - LLRs of ``rec_llr.txt`` equal to the bit-true demapper on the values
        and weights of ``rec_eq.txt``
@@ -1107,6 +1132,162 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        offsets that put FFT bin 0 on a data subcarrier. Every burst's EVM
        must be within 0.5 dB of the float model, which subtracts the true
        DC
+
+5.9 DC after gain steps
+-----------------------
+
+The two cases below have a per-antenna DC that scales with the gain, six
+times the vector of ``dc_gain_step`` (up to 283 LSB at gain word 64, about
+2 dB under the data level of -15 dBFS). The AGC runs with ``TARGET`` 127,
+``MAX_STEP`` 3, ``DEADBAND`` 2 and ``SETTLE`` 255. In PREROLL the listen
+antenna's power is that of its DC, 1.3 dB above the target, so the gain
+stays at 64. A burst 7 dB above the target then draws one step of -3 dB in
+its cyclic prefix and, after ``SETTLE``, a second one inside its training
+symbol. ``STEP_INDEX`` must lie in the training symbol and the final
+``GAIN`` must be 58, so a change of the AGC that moves the steps fails the
+case rather than passing it untested. Both cases run 256QAM at 30 dB SNR
+on the flat channel of the other DC cases, with offsets that put FFT bin 0
+on a data subcarrier.
+
+Every burst is checked for its status, events, framing, BER (at most
+0.001) and demapping, and for two EVM figures against the float model on
+the same recorded samples, each at most 0.3 dB worse: the whole burst
+(``evm``) and the data subcarriers within eight bins of the DC bin
+(``evm_dc``). The float model subtracts the true DC (section 4.4). The
+cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Content
+   * - ``dc_step_in_training``
+     - One burst (six data symbols, ``eps`` 15.3) whose second gain step
+       falls inside its training symbol, so that the DC window after the
+       step averages part of the burst
+   * - ``dc_prev_step_burst``
+     - Burst A as above (two data symbols), then burst B 200 samples after
+       A has left the air (six data symbols, ``eps`` -46.8, ``IFO_RANGE``
+       512). B has no DC estimate of its own and no gain step comes
+       between, so it takes A's estimate, which belongs to the gain before
+       A's last step
+
+The results of ``make case-dc_step_in_training`` and ``make
+case-dc_prev_step_burst`` on the current design are given below as RTL /
+float model in dB. Both cases fail and are listed in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Burst
+     - EVM
+     - EVM within 8 bins of DC
+     - Result
+   * - ``dc_step_in_training``
+     - -29.74 / -31.97
+     - -17.23 / -32.41
+     - Fails both, BER 2.9e-3
+   * - ``dc_prev_step_burst``, A
+     - -31.04 / -32.41
+     - -20.34 / -33.96
+     - Fails both
+   * - ``dc_prev_step_burst``, B
+     - -31.78 / -32.46
+     - -23.68 / -33.63
+     - Fails both
+
+5.10 Signal level sweep
+-----------------------
+
+A burst at any level from the listening level up to full scale at the
+lowest gain must be acquired with every antenna that does not clip at the
+gain the burst is received with, and decoded. The listening level is the
+input level that the AGC, settled on a noise-only PREROLL, places at its
+``TARGET``. With the reset settings and the weak noise of these cases the
+AGC climbs from 64 to ``MAX_GAIN`` (127) during PREROLL and holds it, so
+the listening level is the reset ``TARGET`` (144, 512 LSB rms, -12.04 dBFS)
+at gain 127, or -75.04 dBFS at gain word 64. The noise outside the burst
+lies 30 dB under it.
+
+Every case holds one 256QAM burst of six data symbols on ``multipath4``
+with ``eps`` 0.37 and its own SNR of 30 dB at every level (burst
+``snr_db``). All twelve share the seed, so bits and channel are the same
+and only the level and the AGC change. The seed gives a channel whose float
+EVM at the listening level is near that of the flat 256QAM case. Other
+draws of ``multipath4`` can leave the float model itself far worse at this
+SNR, because the fractional offset then keeps a residual error whose phase
+drift the tracking loop does not remove within six symbols. The job's
+window is 4,096 samples with T0 3,500 samples in, so that the AGC has
+reached 127 before the burst also with steps of 4 dB. The program reads the
+status after ``SYNC_DONE`` or ``JOB_TIMEOUT`` and waits at most 70,000
+cycles for the packet, so a lost burst still reaches the counter reads.
+
+The float model counts clips only at the final gain (``float_clips``,
+section 4.4). Each case checks the status (timing within -216..8 samples,
+``eps_int``, ``eps_frac`` within 0.05 spacings, ``BURST_MASK`` 0xF),
+``SYNC_DONE`` and ``JOB_DONE`` seen and no ``JOB_TIMEOUT``, no
+``ALL_EXCLUDED``, ``CNT_EXCLUDED`` 0, the exact LLR count, and the EVM of
+the whole burst at most 0.3 dB worse than the float model. The cases are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cases
+     - Level above the listening level
+   * - ``level_reset_00`` .. ``level_reset_45``
+     - 0, 20, 30, 38 and 45 dB, AGC at its reset settings
+   * - ``level_reset_fs``
+     - 127.6 dB, where the strongest antenna's largest magnitude is just
+       2,047 LSB at gain word 0 (burst ``peak_at_gain``)
+   * - ``level_step4_00`` .. ``level_step4_fs``
+     - The same six levels with ``AGC_CFG.MAX_STEP`` 4
+
+The table below gives the results of ``make case-<name>`` on the current
+design, with the EVM as RTL / float model in dB. A burst that the block
+does not detect leaves no EVM. Every failing case is listed in the
+known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Level
+     - Reset settings
+     - ``MAX_STEP`` 4
+   * - 0 dB
+     - Pass, -31.79 / -31.65
+     - Pass, -31.79 / -31.65
+   * - 20 dB
+     - Pass, -32.12 / -32.31
+     - Fails. Antenna 1 excluded for clips before the last gain step,
+       ``EPS_INT`` 1 (true 0), +13.02 / -27.03
+   * - 30 dB
+     - Fails. Antenna 1 excluded for clips before the last gain step,
+       -9.24 / -31.01
+     - Fails. Not acquired (one false alarm, then ``JOB_TIMEOUT``),
+       float -13.21
+   * - 38 dB
+     - Fails. Not detected, ``JOB_TIMEOUT``
+     - Fails. Not detected, ``JOB_TIMEOUT``
+   * - 45 dB
+     - Fails. Not detected, ``JOB_TIMEOUT``
+     - Fails. Not detected, ``JOB_TIMEOUT``
+   * - Full scale at gain 0
+     - Fails. Not detected, ``JOB_TIMEOUT``
+     - Fails. Not detected, ``JOB_TIMEOUT``
+
+No lost burst sets ``ALL_EXCLUDED``. From 38 dB at the reset settings the
+listen detector itself misses the burst, in the float model as well,
+because the cyclic prefix clips at the listening gain and, once the gain
+is compensated, is far weaker than the end of the training symbol it is
+correlated with, and the listen metric stays under ``LISTEN_CFG.THRESH``.
+At 20 dB with
+``MAX_STEP`` 4, two gain steps fall inside the training symbol and only the
+last one is compensated.
 
 6 Top-level testbench
 =====================
@@ -1193,7 +1374,8 @@ The RFIC drives one strobe every fourth cycle and forms each sample from
    sinc (Hann window over +-16 samples), otherwise at ``n - start``.
 3. Carrier offset. The phase grows by ``2 pi eps / 1024`` per sample, with
    the ``eps`` of the last burst whose start less 64 samples has passed.
-4. Tones, then complex Gaussian noise of ``noise_rms``, drawn by the
+4. Tones, then complex Gaussian noise of ``noise_rms`` and of every
+   ``noise`` line that covers the sample, drawn by the
    Box-Muller transform from a xorshift64* generator seeded by ``seed``.
 5. Antenna faults replace the antenna's signal: zero, random signs at
    10^5 LSB, or a constant.
