@@ -16,6 +16,14 @@ import records as rc
 import registers as rg
 import rx_float as rf
 
+# Search checks: ACQ_STATE of SEARCH, samples allowed past the hold-off for the
+# detection to be reported, the search budget of the fine engine and the
+# polling period's slack
+SEARCH_STATE  = 3
+DETECT_MARGIN = 64
+SEARCH_BUDGET = 3650
+POLL_SLACK    = 128
+
 
 class Checker:
     def __init__(self, outdir):
@@ -567,6 +575,125 @@ class Checker:
             self.result(name, latency <= bound, f"{latency} cycles, bound {bound}")
 
     # -------------------------------------------------------------------------
+    # Detections that meet a running search
+    # -------------------------------------------------------------------------
+    def t0_cycle(self, burst):
+        rec = self.rf()
+        hit = np.nonzero(rec["sample"] == burst["t0"])[0]
+        if hit.size == 0:
+            raise rc.RecordError(f"T0 strobe {burst['t0']} not recorded")
+        return int(rec["cycle"][hit[0]])
+
+    def polled(self, register):
+        reads, _, _ = self.apb()
+        address = rg.ADDRESS[register]
+        return [(r["cycle"], r["data"]) for r in reads if r["addr"] == address]
+
+    def float_peaks(self, job):
+        """Listen peaks of the float model in the job's window, each with the verdict
+        of the float fine search."""
+        rec = self.rf()
+        y = rf.to_float(rec, self.case)
+        clip = rf.antenna_clips(rec)
+        energy = rf.raw_energy(rec)
+        base = int(rec["sample"][0])
+        registers = self.case["registers"]
+        rx_cfg = registers["RX_CFG"]
+        listen_cfg = registers["LISTEN_CFG"]
+        fine_cfg = registers["FINE_CFG"]
+        start = job["window_start"] - base
+        peaks = rf.listen(y[rx_cfg["LISTEN_ANT"]], start, start + job["window_len"],
+                          listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"],
+                          start - nm.PREROLL)
+        found = []
+        for t0, metric in peaks:
+            mask = rf.search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
+            sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
+                                  fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
+                                  fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"])
+            found.append({"t0": t0 + base, "metric": float(metric), "pass": sync["pass"]})
+        return found
+
+    def search_trace(self, job):
+        """Polled ACQ_STATE and CNT_FALSE_ALARM, the cycle of T0 and the first search."""
+        burst = self.burst_of(job)
+        t0_cycle = self.t0_cycle(burst)
+        states = [(cycle, rg.unpack("QUEUE_STATUS", data)["ACQ_STATE"])
+                  for cycle, data in self.polled("QUEUE_STATUS")]
+        counts = self.polled("CNT_FALSE_ALARM")
+        early = [cycle for cycle, state in states if state == SEARCH_STATE and cycle < t0_cycle]
+        return burst, t0_cycle, states, counts, (early[0] if early else None)
+
+    def check_kept(self, options):
+        """A weaker burst detected during the search of a stronger false alarm is kept
+        and searched once that search has failed."""
+        job = self.case["jobs"][options.get("job", 0)]
+        name = f"kept job {job['index']}"
+        burst, t0_cycle, states, counts, started = self.search_trace(job)
+
+        # Float model: a stronger peak that fails the fine search comes shortly before T0
+        peaks = self.float_peaks(job)
+        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= 2]
+        apart = options.get("apart_max", 310)
+        stronger = [p for p in peaks if own and 0 < burst["t0"] - p["t0"] <= apart and
+                    p["metric"] > own[0]["metric"] and not p["pass"]]
+        listed = ", ".join(f"{p['t0']} ({p['metric']:.3f}, {'pass' if p['pass'] else 'fail'})"
+                           for p in peaks)
+        self.result(f"{name} float listen", bool(own) and bool(stronger),
+                    f"T0 {burst['t0']}, peaks {listed or 'none'}")
+
+        # Records: the false alarm's search runs before T0 and past the burst's detection
+        holdoff = self.case["registers"]["LISTEN_CFG"]["HOLDOFF"]
+        detected = t0_cycle + 4 * (holdoff + DETECT_MARGIN)
+        if started is None:
+            self.result(f"{name} search before T0", False,
+                        f"no SEARCH read before cycle {t0_cycle} in {len(states)} reads")
+            return
+        still = [c for c, n in counts if c >= detected and n == 0]
+        steady = all(state == SEARCH_STATE for cycle, state in states
+                     if started <= cycle <= (still[0] if still else started))
+        ended = [c for c, n in counts if c > started and n >= 1]
+        self.result(f"{name} search before T0", bool(still) and steady,
+                    f"SEARCH read at {started}, T0 strobe at {t0_cycle}, no false alarm yet at "
+                    f"{still[0] if still else None} (detection not before {detected})")
+        self.result(f"{name} false alarm ends it", bool(ended),
+                    f"CNT_FALSE_ALARM first read non-zero at {ended[0] if ended else None}, "
+                    f"{ended[0] - t0_cycle if ended else None} cycles after T0")
+
+    def check_abort(self, options):
+        """A stronger burst detected during the search of a weaker event aborts that search
+        and is searched at once."""
+        job = self.case["jobs"][options.get("job", 0)]
+        name = f"abort job {job['index']}"
+        burst, t0_cycle, states, counts, started = self.search_trace(job)
+
+        # Float model: a weaker peak comes before T0
+        peaks = self.float_peaks(job)
+        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= 2]
+        weaker = [p for p in peaks if own and p["t0"] < burst["t0"] and
+                  p["metric"] < own[0]["metric"]]
+        listed = ", ".join(f"{p['t0']} ({p['metric']:.3f}, {'pass' if p['pass'] else 'fail'})"
+                           for p in peaks)
+        self.result(f"{name} float listen", bool(own) and bool(weaker),
+                    f"T0 {burst['t0']}, peaks {listed or 'none'}")
+
+        # Records: one search state from before T0 for longer than a search may take
+        budget = options.get("search_cycles", SEARCH_BUDGET)
+        if started is None:
+            self.result(f"{name} search before T0", False,
+                        f"no SEARCH read before cycle {t0_cycle} in {len(states)} reads")
+            return
+        span = [(cycle, state) for cycle, state in states
+                if started <= cycle <= started + budget]
+        steady = bool(span) and span[-1][0] >= started + budget - POLL_SLACK and \
+            all(state == SEARCH_STATE for _, state in span)
+        alarms = [c for c, n in counts if n != 0]
+        self.result(f"{name} search restarted", steady and not alarms,
+                    f"SEARCH read at {started}, T0 strobe at {t0_cycle}, SEARCH held over "
+                    f"{budget} cycles: {steady}, first false alarm read "
+                    f"{alarms[0] if alarms else None}")
+
+    # -------------------------------------------------------------------------
     # FFT
     # -------------------------------------------------------------------------
     def check_fft(self, options):
@@ -636,6 +763,7 @@ class Checker:
                  ("framing", self.check_framing),
                  ("ber", self.check_ber), ("evm", self.check_evm),
                  ("demap", self.check_demap), ("latency", self.check_latency),
+                 ("kept", self.check_kept), ("abort", self.check_abort),
                  ("fft", self.check_fft), ("backend", self.check_backend)]
         known = {key for key, _ in table}
         for key in checks:
