@@ -24,6 +24,9 @@ DETECT_MARGIN = 64
 SEARCH_BUDGET = 3650
 POLL_SLACK    = 128
 
+# Block kind of a flush in the FFT record
+FLUSH_KIND = 2
+
 
 class Checker:
     def __init__(self, outdir):
@@ -737,6 +740,65 @@ class Checker:
                     f"worst block {worst if worst is None else round(worst, 1)} dB, "
                     f"bound {bound} dB")
 
+    def check_fft_sat(self, options):
+        """Saturated FFT blocks of each job, from the bit-true FFT on the recorded inputs,
+        against FFT_SAT, ERROR and the CNT_FFT_SAT step read after the job."""
+        import fft_bittrue as fb
+        inputs, outputs, starts = rc.read_fft(self.outdir)
+        block = nm.NUM_ANT * nm.N
+        blocks = min(inputs.shape[0] // block, outputs.shape[0] // block, len(starts))
+        self.result("fft_sat blocks recorded", blocks > 0,
+                    f"{len(starts)} blocks started, {outputs.shape[0]} outputs")
+        rx_cfg = self.case["registers"]["RX_CFG"]
+        jobs = [j for j, e in self.expected_jobs() if e in nm.LLR_OUTCOMES]
+        masks = {j["tag"]: j.get("burst_mask", rx_cfg["ANT_MASK"]) for j in jobs}
+        predicted = {j["tag"]: 0 for j in jobs}
+        faults = []
+        for k in range(blocks):
+            tag, index, kind = starts[k]
+            if kind == FLUSH_KIND or tag not in predicted:
+                continue
+            chunk = inputs[k * block:(k + 1) * block]
+            out = outputs[k * block:(k + 1) * block]
+            exponent = int(out[0, 4])
+            any_sat = False
+            for a in range(nm.NUM_ANT):
+                x_re = np.zeros(nm.N, dtype=np.int64)
+                x_im = np.zeros(nm.N, dtype=np.int64)
+                rows = chunk[chunk[:, 0] == a]
+                x_re[rows[:, 1]] = rows[:, 2]
+                x_im[rows[:, 1]] = rows[:, 3]
+                _, _, sat = fb.fft_block(x_re, x_im, exponent)
+                seen = np.zeros(nm.N, dtype=bool)
+                mine = out[out[:, 0] == a]
+                seen[mine[:, 1]] = mine[:, 5] != 0
+                if not np.array_equal(sat, seen):
+                    faults.append(f"tag {tag} block {index} antenna {a}: {int(sat.sum())} bins "
+                                  f"saturate in the model, {int(seen.sum())} flagged")
+                any_sat |= bool(sat.any()) and bool((masks[tag] >> a) & 1)
+            predicted[tag] += int(any_sat)
+        self.result("fft_sat flags", not faults, "; ".join(faults[:6]))
+
+        # One ERR_STATUS, IRQ_STATUS and CNT_FFT_SAT read after each job, in job order
+        errors = [data for _, data in self.polled("ERR_STATUS")]
+        events = [data for _, data in self.polled("IRQ_STATUS")]
+        counts = [data for _, data in self.polled("CNT_FFT_SAT")]
+        previous = 0
+        for position, job in enumerate(jobs):
+            name = f"fft_sat job {job['index']}"
+            if position >= min(len(errors), len(events), len(counts)):
+                self.result(name, False, "no reads after the job")
+                continue
+            blocks_sat = predicted[job["tag"]]
+            flag = (errors[position] >> rg.ERR_BITS["FFT_SAT"]) & 1
+            error = (events[position] >> rg.IRQ_BITS["ERROR"]) & 1
+            step = counts[position] - previous
+            previous = counts[position]
+            ok = flag == int(blocks_sat > 0) and error == int(blocks_sat > 0) and \
+                step == blocks_sat
+            self.result(name, ok, f"{blocks_sat} saturated symbols in the model, FFT_SAT "
+                        f"{flag}, ERROR {error}, CNT_FFT_SAT step {step}")
+
     # -------------------------------------------------------------------------
     # Bit-true back end
     # -------------------------------------------------------------------------
@@ -764,7 +826,8 @@ class Checker:
                  ("ber", self.check_ber), ("evm", self.check_evm),
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("kept", self.check_kept), ("abort", self.check_abort),
-                 ("fft", self.check_fft), ("backend", self.check_backend)]
+                 ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
+                 ("backend", self.check_backend)]
         known = {key for key, _ in table}
         for key in checks:
             if key not in known:
