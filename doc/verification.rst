@@ -1027,11 +1027,31 @@ fails every check that needs it. The checks are listed below.
      - LLRs of ``rec_llr.txt`` equal to the bit-true demapper on the values
        and weights of ``rec_eq.txt``
    * - ``latency``
-     - First beat of the job minus the cycle of T0's strobe, at most 15,360
+     - First beat of the job minus the cycle of T0's strobe, at most ``max``
+       (default 15,360)
+   * - ``kept``
+     - The float model's listen detector finds a peak that is stronger than
+       the burst's, fails the float fine search and lies at most
+       ``apart_max`` samples before T0. A polled ``ACQ_STATE`` of SEARCH
+       comes before T0's strobe, the search is still running with
+       ``CNT_FALSE_ALARM`` at 0 at least ``HOLDOFF`` + 64 samples after T0,
+       and the count then rises
+   * - ``abort``
+     - The float model finds a weaker peak before the burst's. A polled
+       ``ACQ_STATE`` of SEARCH comes before T0's strobe and holds for the
+       3,650 cycles of a search (architecture specification, section 5.5),
+       and every polled ``CNT_FALSE_ALARM`` is 0
    * - ``fft``
      - Every block of ``rec_fft.txt`` has each offset once per antenna, bins
        in natural order and one exponent, and an SQNR against NumPy's FFT
        scaled by ``2^-exp`` of at least ``sqnr_db`` over unsaturated bins
+   * - ``fft_sat``
+     - The bit-true FFT of each recorded training and data block, at the
+       block's exponent, saturates exactly the bins that the record flags.
+       The ``ERR_STATUS``, ``IRQ_STATUS`` and ``CNT_FFT_SAT`` reads that the
+       program makes after each job show ``FFT_SAT`` and ``ERROR`` set
+       exactly when one of its blocks saturated on an antenna of the burst
+       mask, and a count step equal to the number of such blocks
    * - ``acq``
      - One IRQ record and one snapshot per job of a statistics shard
    * - ``backend``
@@ -1112,6 +1132,82 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        offsets that put FFT bin 0 on a data subcarrier. Every burst's EVM
        must be within 0.5 dB of the float model, which subtracts the true
        DC
+
+5.9 Limit cases
+---------------
+
+The cases below measure the limits that the interface specification states
+for acquisition (sections 3.3, 3.4 and 3.6) and the behaviour on FFT
+saturation (section 4.5). The kept and abort cases poll ``QUEUE_STATUS``
+and ``CNT_FALSE_ALARM`` every 64 cycles around the burst, so that the
+order of the searches can be read from ``rec_apb.txt``. Their first event
+is placed on the listen antenna only, or as a tone 15 dB or more below the
+burst on the other antennas, because an event closer than about 900
+samples overlaps the burst's training symbol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Content
+   * - ``limit_kept_detection``
+     - A 1,280-sample tone at 480.8 spacings, 5 dB above the burst on the
+       listen antenna and 15 dB below it on the others, whose correlation
+       peak comes 260 samples before the burst's T0. Its listen metric is
+       higher than the burst's, so the burst's detection is kept while the
+       tone is searched. ``IFO_RANGE`` is 512, ``LISTEN_CFG.THRESH`` 0.375.
+       The listen antenna is dead for the burst, which is decoded from the
+       other three. The first LLR may come up to 900 cycles past 15,360
+   * - ``limit_abort_search``
+     - A decoy symbol on the listen antenna, 800 samples before a burst
+       whose listen metric is twice the decoy's. The decoy's search must be
+       aborted and restarted on the burst, with no false alarm and the
+       first LLR within 15,360 cycles
+   * - ``limit_contrast_win4_off``, ``limit_contrast_win4_reset``
+     - One burst with ``SEARCH_WIN = 4`` and ``CONTRAST`` 0 or 2.0. The
+       float model accepts both, because the other three candidates of a
+       flat channel are below 0.1 of the peak's metric
+   * - ``limit_contrast_win2_off``, ``limit_contrast_win2_reset``
+     - The same burst with ``SEARCH_WIN = 2``. With ``CONTRAST`` 0 it is
+       acquired. At the reset value ``CONTRAST / 4`` reaches the window, so
+       the job must time out with a false alarm
+   * - ``limit_tone_fft_sat``
+     - Six bursts, each under a tone at 123.37 spacings that starts 200
+       samples before its cyclic prefix and lasts through the burst, 12,
+       10, 8, 7, 6 and 4 dB below the burst. Exact LLR counts, bit error
+       rate at most 0.02, EVM within 0.5 dB of the float model and the
+       ``fft_sat`` check per job. ``eps_frac_tol`` is 0.04, because the tone
+       biases the fractional offset of the float model by up to 0.027
+
+The last run of each case with ``make case-<case>`` gave the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Result
+   * - ``limit_kept_detection``
+     - The tone's search was running 886 cycles before T0 and ended as a
+       false alarm 2,708 cycles after it. First LLR at 15,567 cycles, 207
+       past 15,360. ``CNT_FALSE_ALARM`` 1, ``CNT_EXCLUDED`` 1, no bit error,
+       EVM 0.08 dB above the float model
+   * - ``limit_abort_search``
+     - One search state from 3,023 cycles before T0 to about 3,700 cycles
+       after it, twice a search's length, with no false alarm. First LLR at
+       12,780 cycles, no bit error
+   * - ``limit_contrast_win4_off``, ``limit_contrast_win4_reset``
+     - Both acquired, first LLR at 11,724 cycles, no bit error
+   * - ``limit_contrast_win2_off``, ``limit_contrast_win2_reset``
+     - Acquired at 11,732 cycles with the test off. Timed out with one false
+       alarm at the reset contrast
+   * - ``limit_tone_fft_sat``
+     - ``FFT_SAT``, ``ERROR`` and three ``CNT_FFT_SAT`` steps (training and
+       both data symbols) from the tone 8 dB below the burst on, none at 10
+       and 12 dB. Bit error rates from 2.1e-3 to 1.2e-2, EVM within 0.06 dB
+       of the float model, exact LLR counts and 12,787 cycles to the first
+       LLR for every burst
 
 6 Top-level testbench
 =====================
