@@ -636,7 +636,8 @@ class Checker:
 
         # Float model: a stronger peak that fails the fine search comes shortly before T0
         peaks = self.float_peaks(job)
-        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= 2]
+        reach = self.case["registers"]["RX_CFG"]["SEARCH_WIN"] // 2
+        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= reach]
         apart = options.get("apart_max", 310)
         stronger = [p for p in peaks if own and 0 < burst["t0"] - p["t0"] <= apart and
                     p["metric"] > own[0]["metric"] and not p["pass"]]
@@ -645,22 +646,26 @@ class Checker:
         self.result(f"{name} float listen", bool(own) and bool(stronger),
                     f"T0 {burst['t0']}, peaks {listed or 'none'}")
 
-        # Records: the false alarm's search runs before T0 and past the burst's detection
+        # Records: the false alarm's search runs before T0 and past the burst's detection.
+        # With prior false alarms, that search is the one after them.
         holdoff = self.case["registers"]["LISTEN_CFG"]["HOLDOFF"]
+        prior = options.get("prior_alarms", 0)
         detected = t0_cycle + 4 * (holdoff + DETECT_MARGIN)
         if started is None:
             self.result(f"{name} search before T0", False,
                         f"no SEARCH read before cycle {t0_cycle} in {len(states)} reads")
             return
-        still = [c for c, n in counts if c >= detected and n == 0]
-        steady = all(state == SEARCH_STATE for cycle, state in states
-                     if started <= cycle <= (still[0] if still else started))
-        ended = [c for c, n in counts if c > started and n >= 1]
+        still = [c for c, n in counts if c >= detected and n == prior]
+        since = [c for c, n in counts if c >= started and n == prior]
+        steady = bool(since) and all(state == SEARCH_STATE for cycle, state in states
+                                     if since[0] <= cycle <= (still[0] if still else since[0]))
+        ended = [c for c, n in counts if c > started and n > prior]
         self.result(f"{name} search before T0", bool(still) and steady,
-                    f"SEARCH read at {started}, T0 strobe at {t0_cycle}, no false alarm yet at "
-                    f"{still[0] if still else None} (detection not before {detected})")
+                    f"SEARCH read at {started}, T0 strobe at {t0_cycle}, {prior} false alarms "
+                    f"still at {still[0] if still else None} (detection not before {detected})")
         self.result(f"{name} false alarm ends it", bool(ended),
-                    f"CNT_FALSE_ALARM first read non-zero at {ended[0] if ended else None}, "
+                    f"CNT_FALSE_ALARM first read above {prior} at "
+                    f"{ended[0] if ended else None}, "
                     f"{ended[0] - t0_cycle if ended else None} cycles after T0")
 
     def check_abort(self, options):
@@ -672,7 +677,8 @@ class Checker:
 
         # Float model: a weaker peak comes before T0
         peaks = self.float_peaks(job)
-        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= 2]
+        reach = self.case["registers"]["RX_CFG"]["SEARCH_WIN"] // 2
+        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= reach]
         weaker = [p for p in peaks if own and p["t0"] < burst["t0"] and
                   p["metric"] < own[0]["metric"]]
         listed = ", ".join(f"{p['t0']} ({p['metric']:.3f}, {'pass' if p['pass'] else 'fail'})"
