@@ -1159,6 +1159,20 @@ samples overlaps the burst's training symbol.
        tone is searched. ``IFO_RANGE`` is 512, ``LISTEN_CFG.THRESH`` 0.375.
        The listen antenna is dead for the burst, which is decoded from the
        other three. The first LLR may come up to 900 cycles past 15,360
+   * - ``limit_kept_chain``
+     - Two tone segments at -479.7 and 480.8 spacings with correlation peaks
+       950 and 330 samples before the burst's T0, the first stronger than
+       the second and both stronger than the burst on the listen antenna.
+       The second is kept during the first one's search, and the burst is
+       kept during the second one's search, which starts only when the
+       first has failed. The first LLR is held to the same 900 cycles past
+       15,360, and the ``kept`` check counts one earlier false alarm
+   * - ``limit_kept_drop``
+     - The tones of ``limit_kept_chain`` with the first peak 850 samples
+       before T0, so the burst is detected while the first tone is still
+       searched and the second one is kept. The burst's detection is the
+       weakest and is not kept, so the job must time out after two false
+       alarms
    * - ``limit_abort_search``
      - A decoy symbol on the listen antenna, 800 samples before a burst
        whose listen metric is twice the decoy's. The decoy's search must be
@@ -1193,6 +1207,15 @@ The last run of each case with ``make case-<case>`` gave the results below.
        false alarm 2,708 cycles after it. First LLR at 15,567 cycles, 207
        past 15,360. ``CNT_FALSE_ALARM`` 1, ``CNT_EXCLUDED`` 1, no bit error,
        EVM 0.08 dB above the float model
+   * - ``limit_kept_chain``
+     - Fails. The first false alarm's search ended 40 to 103 cycles before
+       T0 and the second one's then ran until 3,551 cycles after T0. The
+       first LLR came at 16,379 cycles, 1,019 past 15,360. The delay is
+       bounded by a whole search (about 3,600 cycles), not by the spacing of
+       the burst and the false alarm, so it can reach about 1,280 cycles past
+       15,360
+   * - ``limit_kept_drop``
+     - Timed out with two false alarms and no status
    * - ``limit_abort_search``
      - One search state from 3,023 cycles before T0 to about 3,700 cycles
        after it, twice a search's length, with no false alarm. First LLR at
