@@ -1141,7 +1141,7 @@ for acquisition (sections 3.3, 3.4 and 3.6) and the behaviour on FFT
 saturation (section 4.5). The kept and abort cases poll ``QUEUE_STATUS``
 and ``CNT_FALSE_ALARM`` every 64 cycles around the burst, so that the
 order of the searches can be read from ``rec_apb.txt``. Their first event
-is placed on the listen antenna only, or as a tone 15 dB or more below the
+is placed on the listen antenna only, or as a tone 12 dB or more below the
 burst on the other antennas, because an event closer than about 900
 samples overlaps the burst's training symbol.
 
