@@ -16,6 +16,17 @@ import records as rc
 import registers as rg
 import rx_float as rf
 
+# Search checks: ACQ_STATE of SEARCH, samples allowed past the hold-off for the
+# detection to be reported, the search budget of the fine engine and the
+# polling period's slack
+SEARCH_STATE  = 3
+DETECT_MARGIN = 64
+SEARCH_BUDGET = 3650
+POLL_SLACK    = 128
+
+# Block kind of a flush in the FFT record
+FLUSH_KIND = 2
+
 
 class Checker:
     def __init__(self, outdir):
@@ -652,6 +663,131 @@ class Checker:
             self.result(name, latency <= bound, f"{latency} cycles, bound {bound}")
 
     # -------------------------------------------------------------------------
+    # Detections that meet a running search
+    # -------------------------------------------------------------------------
+    def t0_cycle(self, burst):
+        rec = self.rf()
+        hit = np.nonzero(rec["sample"] == burst["t0"])[0]
+        if hit.size == 0:
+            raise rc.RecordError(f"T0 strobe {burst['t0']} not recorded")
+        return int(rec["cycle"][hit[0]])
+
+    def polled(self, register):
+        reads, _, _ = self.apb()
+        address = rg.ADDRESS[register]
+        return [(r["cycle"], r["data"]) for r in reads if r["addr"] == address]
+
+    def float_peaks(self, job):
+        """Listen peaks of the float model in the job's window, each with the verdict
+        of the float fine search."""
+        rec = self.rf()
+        y = rf.to_float(rec, self.case)
+        clip = rf.antenna_clips(rec)
+        energy = rf.raw_energy(rec)
+        base = int(rec["sample"][0])
+        registers = self.case["registers"]
+        rx_cfg = registers["RX_CFG"]
+        listen_cfg = registers["LISTEN_CFG"]
+        fine_cfg = registers["FINE_CFG"]
+        start = job["window_start"] - base
+        peaks = rf.listen(y[rx_cfg["LISTEN_ANT"]], start, start + job["window_len"],
+                          listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"],
+                          start - nm.PREROLL)
+        found = []
+        for t0, metric in peaks:
+            mask = rf.search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
+            sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
+                                  fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
+                                  fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"])
+            found.append({"t0": t0 + base, "metric": float(metric), "pass": sync["pass"]})
+        return found
+
+    def search_trace(self, job):
+        """Polled ACQ_STATE and CNT_FALSE_ALARM, the cycle of T0 and the first search."""
+        burst = self.burst_of(job)
+        t0_cycle = self.t0_cycle(burst)
+        states = [(cycle, rg.unpack("QUEUE_STATUS", data)["ACQ_STATE"])
+                  for cycle, data in self.polled("QUEUE_STATUS")]
+        counts = self.polled("CNT_FALSE_ALARM")
+        early = [cycle for cycle, state in states if state == SEARCH_STATE and cycle < t0_cycle]
+        return burst, t0_cycle, states, counts, (early[0] if early else None)
+
+    def check_kept(self, options):
+        """A weaker burst detected during the search of a stronger false alarm is kept
+        and searched once that search has failed."""
+        job = self.case["jobs"][options.get("job", 0)]
+        name = f"kept job {job['index']}"
+        burst, t0_cycle, states, counts, started = self.search_trace(job)
+
+        # Float model: a stronger peak that fails the fine search comes shortly before T0
+        peaks = self.float_peaks(job)
+        reach = self.case["registers"]["RX_CFG"]["SEARCH_WIN"] // 2
+        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= reach]
+        apart = options.get("apart_max", 310)
+        stronger = [p for p in peaks if own and 0 < burst["t0"] - p["t0"] <= apart and
+                    p["metric"] > own[0]["metric"] and not p["pass"]]
+        listed = ", ".join(f"{p['t0']} ({p['metric']:.3f}, {'pass' if p['pass'] else 'fail'})"
+                           for p in peaks)
+        self.result(f"{name} float listen", bool(own) and bool(stronger),
+                    f"T0 {burst['t0']}, peaks {listed or 'none'}")
+
+        # Records: the false alarm's search runs before T0 and past the burst's detection.
+        # With prior false alarms, that search is the one after them.
+        holdoff = self.case["registers"]["LISTEN_CFG"]["HOLDOFF"]
+        prior = options.get("prior_alarms", 0)
+        detected = t0_cycle + 4 * (holdoff + DETECT_MARGIN)
+        if started is None:
+            self.result(f"{name} search before T0", False,
+                        f"no SEARCH read before cycle {t0_cycle} in {len(states)} reads")
+            return
+        still = [c for c, n in counts if c >= detected and n == prior]
+        since = [c for c, n in counts if c >= started and n == prior]
+        steady = bool(since) and all(state == SEARCH_STATE for cycle, state in states
+                                     if since[0] <= cycle <= (still[0] if still else since[0]))
+        ended = [c for c, n in counts if c > started and n > prior]
+        self.result(f"{name} search before T0", bool(still) and steady,
+                    f"SEARCH read at {started}, T0 strobe at {t0_cycle}, {prior} false alarms "
+                    f"still at {still[0] if still else None} (detection not before {detected})")
+        self.result(f"{name} false alarm ends it", bool(ended),
+                    f"CNT_FALSE_ALARM first read above {prior} at "
+                    f"{ended[0] if ended else None}, "
+                    f"{ended[0] - t0_cycle if ended else None} cycles after T0")
+
+    def check_abort(self, options):
+        """A stronger burst detected during the search of a weaker event aborts that search
+        and is searched at once."""
+        job = self.case["jobs"][options.get("job", 0)]
+        name = f"abort job {job['index']}"
+        burst, t0_cycle, states, counts, started = self.search_trace(job)
+
+        # Float model: a weaker peak comes before T0
+        peaks = self.float_peaks(job)
+        reach = self.case["registers"]["RX_CFG"]["SEARCH_WIN"] // 2
+        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= reach]
+        weaker = [p for p in peaks if own and p["t0"] < burst["t0"] and
+                  p["metric"] < own[0]["metric"]]
+        listed = ", ".join(f"{p['t0']} ({p['metric']:.3f}, {'pass' if p['pass'] else 'fail'})"
+                           for p in peaks)
+        self.result(f"{name} float listen", bool(own) and bool(weaker),
+                    f"T0 {burst['t0']}, peaks {listed or 'none'}")
+
+        # Records: one search state from before T0 for longer than a search may take
+        budget = options.get("search_cycles", SEARCH_BUDGET)
+        if started is None:
+            self.result(f"{name} search before T0", False,
+                        f"no SEARCH read before cycle {t0_cycle} in {len(states)} reads")
+            return
+        span = [(cycle, state) for cycle, state in states
+                if started <= cycle <= started + budget]
+        steady = bool(span) and span[-1][0] >= started + budget - POLL_SLACK and \
+            all(state == SEARCH_STATE for _, state in span)
+        alarms = [c for c, n in counts if n != 0]
+        self.result(f"{name} search restarted", steady and not alarms,
+                    f"SEARCH read at {started}, T0 strobe at {t0_cycle}, SEARCH held over "
+                    f"{budget} cycles: {steady}, first false alarm read "
+                    f"{alarms[0] if alarms else None}")
+
+    # -------------------------------------------------------------------------
     # FFT
     # -------------------------------------------------------------------------
     def check_fft(self, options):
@@ -695,6 +831,65 @@ class Checker:
                     f"worst block {worst if worst is None else round(worst, 1)} dB, "
                     f"bound {bound} dB")
 
+    def check_fft_sat(self, options):
+        """Saturated FFT blocks of each job, from the bit-true FFT on the recorded inputs,
+        against FFT_SAT, ERROR and the CNT_FFT_SAT step read after the job."""
+        import fft_bittrue as fb
+        inputs, outputs, starts = rc.read_fft(self.outdir)
+        block = nm.NUM_ANT * nm.N
+        blocks = min(inputs.shape[0] // block, outputs.shape[0] // block, len(starts))
+        self.result("fft_sat blocks recorded", blocks > 0,
+                    f"{len(starts)} blocks started, {outputs.shape[0]} outputs")
+        rx_cfg = self.case["registers"]["RX_CFG"]
+        jobs = [j for j, e in self.expected_jobs() if e in nm.LLR_OUTCOMES]
+        masks = {j["tag"]: j.get("burst_mask", rx_cfg["ANT_MASK"]) for j in jobs}
+        predicted = {j["tag"]: 0 for j in jobs}
+        faults = []
+        for k in range(blocks):
+            tag, index, kind = starts[k]
+            if kind == FLUSH_KIND or tag not in predicted:
+                continue
+            chunk = inputs[k * block:(k + 1) * block]
+            out = outputs[k * block:(k + 1) * block]
+            exponent = int(out[0, 4])
+            any_sat = False
+            for a in range(nm.NUM_ANT):
+                x_re = np.zeros(nm.N, dtype=np.int64)
+                x_im = np.zeros(nm.N, dtype=np.int64)
+                rows = chunk[chunk[:, 0] == a]
+                x_re[rows[:, 1]] = rows[:, 2]
+                x_im[rows[:, 1]] = rows[:, 3]
+                _, _, sat = fb.fft_block(x_re, x_im, exponent)
+                seen = np.zeros(nm.N, dtype=bool)
+                mine = out[out[:, 0] == a]
+                seen[mine[:, 1]] = mine[:, 5] != 0
+                if not np.array_equal(sat, seen):
+                    faults.append(f"tag {tag} block {index} antenna {a}: {int(sat.sum())} bins "
+                                  f"saturate in the model, {int(seen.sum())} flagged")
+                any_sat |= bool(sat.any()) and bool((masks[tag] >> a) & 1)
+            predicted[tag] += int(any_sat)
+        self.result("fft_sat flags", not faults, "; ".join(faults[:6]))
+
+        # One ERR_STATUS, IRQ_STATUS and CNT_FFT_SAT read after each job, in job order
+        errors = [data for _, data in self.polled("ERR_STATUS")]
+        events = [data for _, data in self.polled("IRQ_STATUS")]
+        counts = [data for _, data in self.polled("CNT_FFT_SAT")]
+        previous = 0
+        for position, job in enumerate(jobs):
+            name = f"fft_sat job {job['index']}"
+            if position >= min(len(errors), len(events), len(counts)):
+                self.result(name, False, "no reads after the job")
+                continue
+            blocks_sat = predicted[job["tag"]]
+            flag = (errors[position] >> rg.ERR_BITS["FFT_SAT"]) & 1
+            error = (events[position] >> rg.IRQ_BITS["ERROR"]) & 1
+            step = counts[position] - previous
+            previous = counts[position]
+            ok = flag == int(blocks_sat > 0) and error == int(blocks_sat > 0) and \
+                step == blocks_sat
+            self.result(name, ok, f"{blocks_sat} saturated symbols in the model, FFT_SAT "
+                        f"{flag}, ERROR {error}, CNT_FFT_SAT step {step}")
+
     # -------------------------------------------------------------------------
     # Bit-true back end
     # -------------------------------------------------------------------------
@@ -722,7 +917,9 @@ class Checker:
                  ("ber", self.check_ber), ("evm", self.check_evm),
                  ("evm_dc", self.check_evm_dc),
                  ("demap", self.check_demap), ("latency", self.check_latency),
-                 ("fft", self.check_fft), ("backend", self.check_backend)]
+                 ("kept", self.check_kept), ("abort", self.check_abort),
+                 ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
+                 ("backend", self.check_backend)]
         known = {key for key, _ in table}
         for key in checks:
             if key not in known:
