@@ -217,8 +217,8 @@ module pcn_demap
 
   always_comb begin
     for (int lane = 0; lane < GroupLanes; lane++) begin
-      if (lane < int'(pending_count_q)) begin
-        combined[lane] = pending_q[lane];
+      if (lane < Lanes && lane < int'(pending_count_q)) begin
+        combined[lane] = pending_q[LaneIndexWidth'(unsigned'(lane))];
       end else if (lane < int'(total)) begin
         combined[lane] = group_q[LaneIndexWidth'(unsigned'(lane)-32'(pending_count_q))];
       end else begin
