@@ -406,19 +406,31 @@ request, which rejects a tone or any other stationary signal.
 CORDIC, with the sum over the burst mask defined below, or over the search
 mask when the burst mask is empty. ``metric_peak`` is M in 2^-16 units,
 saturated, formed by a shift-and-subtract division. ``power[a] = min(R_a >>
-20, 0xFFFF)`` at the winner. ``clip_count[a]`` counts the clipped samples of antenna ``a`` among
-``d^ + 1 .. d^ + 1023``, the training symbol of the winner, saturated at
-1,023.
+20, 0xFFFF)`` at the winner. ``clip_count[a]`` counts the clipped samples of
+antenna ``a`` among ``d^ + 1 .. d^ + 1023``, the training symbol of the
+winner, that were taken at the burst's final gain, saturated at 1,023. The
+request carries the gain log that the sequencer latched at the detection
+(``step_valid``, ``step_index``), the same one that the burst's
+conditioning uses. A sample ``t`` is at the final gain when ``step_valid``
+is clear or ``(t - step_index) mod 2^32 < 2^31``, which is the complement
+of the conditioning's test for a sample to be scaled (section 5.3).
 
 The antenna masks are decided at the winner, over the antennas of the
 search mask. An antenna is saturated when its clip count exceeds
 ``SAT_LIMIT``, so an antenna that clips only while the burst is present is
-caught. It is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
+caught, while clips before the burst's gain step do not count. The AGC can
+clip every antenna during the first part of a strong burst's training
+symbol, and counting those clips would exclude every antenna of exactly
+the strongest bursts. It is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
 of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
 index of the most significant one of the largest ``R_a`` of the burst mask
 (the search mask less the dead and saturated antennas). It is 0 for ``b <=
 22`` and ``min(10, (b - 21) >> 1)`` otherwise, and 0 when the burst mask is
 empty.
+
+``lost`` is set when any capture response of the search came back flagged
+lost, and ``pass`` is then clear whatever the metric. The sequencer handles
+such a result as a failed search (section 9.5.10).
 
 The response comes no later than 3,650 cycles after the request in a run
 with ``SEARCH_WIN = 64``.
@@ -1275,6 +1287,17 @@ input unchanged. The pipeline stages are listed below.
    * - 5
      - Partial products joined, rounded and saturated
 
+The step stage scales a sample by its index alone. A sample that clipped
+before the step is scaled like any other, so its components end near
+``2048 x 16 x G(step_db) / 2^14`` with the phase bent by clipping each
+component on its own, and its clip flag is passed on unchanged. With
+several steps inside one training symbol, only the last is in the gain log,
+so samples before an earlier step are brought down by the last step only
+and stay too strong by the steps between. The fine engine counts no clip
+before the step (section 9.5.5) but uses these samples in its sums, and the
+symbol reader passes them to the FFT of the training symbol, from which the
+least-squares estimate is formed.
+
 9.4 Listen detector
 -------------------
 
@@ -1510,9 +1533,12 @@ The response fields are formed as listed below.
    * - ``power``
      - ``min(R_a >> 20, 0xFFFF)`` of the winner, 0 outside the mask
    * - ``clip_count``
-     - Clipped samples among ``d + 1 .. d + 1023``, 0 outside the mask
+     - Clipped samples at the final gain among ``d + 1 .. d + 1023``, 0
+       outside the mask
    * - ``sat_mask``
      - ``clip_count > SAT_LIMIT``, antennas of the mask only
+   * - ``lost``
+     - Any response of the search flagged lost by the capture buffer
    * - ``dead_mask``
      - ``R_a x 2^DEAD_SHIFT < R_ref``, antennas of the mask only, where
        ``R_ref`` is the largest ``R`` of the mask antennas that are not
@@ -1529,13 +1555,33 @@ the base count less the heads below k plus the tails below k, so it covers
 ``d0 + k + 1 .. d0 + k + 1023``. The count is read at the winner's index,
 which makes the span ``d^ + 1 .. d^ + 1023``, the training symbol of the
 winner less its first sample. Clips before the burst or in its cyclic
-prefix do not count. The unit test checks the counts against a reference
-that sums the clip flags over exactly this span.
+prefix do not count. A clip flag enters the base count and the maps only
+when its sample is at the final gain. The test is formed from ``t -
+step_index`` in the register stage after the response, where sample ``t +
+1`` of a pair is at the final gain also when ``t - step_index`` is -1.
+Masking the flags before the maps gives the count over exactly the samples
+of the span at the final gain for every candidate. The unit test checks the
+counts against a reference that sums the clip flags over exactly these
+samples.
 
 The masks are formed in three register stages once the clip counts are
 known. ``R_ref`` is also the largest ``R`` of the burst mask, because the
 antenna that sets it is never dead, so ``fft_exp`` follows the burst mask
 without a second maximum.
+
+The clipped samples before the step are left out of the clip count only.
+P1, R and P2, and with them the winner, the metric, the contrast test, the
+dead test and the fractional offset, are formed from every sample of their
+spans as the conditioning delivers it. The conditioning has scaled those
+samples by ``G(step_db)`` (section 9.3). An antenna that clipped only before
+the step is now in the burst mask, so its P1 and P2 enter the fractional
+offset with that distortion. Because the AGC gain is common to all
+antennas, the energy that the early samples add to or take from R is
+similar on every antenna of a flat channel, and the dead test compares R
+values that are distorted alike. An antenna whose channel is much weaker
+clips less, so its R can fall by more than ``DEAD_SHIFT`` allows against a
+strong antenna whose early samples are too strong, and it is then taken as
+dead.
 
 9.5.6 Word widths
 ~~~~~~~~~~~~~~~~~
@@ -1679,6 +1725,21 @@ registers and turns every tag in flight into a drop. No response follows.
 accepted by the capture buffer have returned, so the engine clock must run
 while ``busy_o`` is high. Between searches every control register holds
 its reset value or a value that the next request overwrites.
+
+9.5.10 Lost responses
+~~~~~~~~~~~~~~~~~~~~~
+
+A capture response flagged lost carries samples of a later pass of the
+buffer. The engine keeps a flag that is set by any response of the search
+with ``lost`` high, and cleared by the request. The response then reports
+``lost`` with ``pass`` clear, so the sequencer takes the detection as a
+false alarm, returns to LISTEN and counts it in ``CNT_FALSE_ALARM``, as for
+a metric below the threshold. An assertion that no lost response reaches
+the engine could not be proved. A detection kept behind a running search is
+searched only when that search fails, and in LISTEN it waits while the
+search mask is empty, so its samples can be older than the buffer when the
+search starts. The other fields of a lost result are formed as usual and
+are not used.
 
 9.6 CORDIC
 ----------

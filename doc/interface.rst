@@ -300,8 +300,17 @@ the precision of the comparison.
 
 The burst's antenna mask is decided at the winner. An antenna of the search
 mask is saturated when it has more than ``FINE_CFG.SAT_LIMIT`` clipped
-samples among the 1,023 samples ``d^ + 1 .. d^ + 1023`` of the training
-symbol, so an antenna that clips only while the burst is present is caught.
+samples among the samples ``d^ + 1 .. d^ + 1023`` of the training symbol
+that were taken at the gain the burst is received with, so an antenna that
+clips only while the burst is present is caught. These are the samples at
+or after ``STEP_INDEX`` when the gain log holds a step (section 7), which is
+the first sample at the gain frozen for the burst, and all 1,023 otherwise.
+A step before ``d^ + 1`` therefore leaves the whole span counted, several
+steps inside the training symbol leave the part after the last one, and a
+step after ``d^ + 1023`` leaves no sample, so the clip count is 0 and no
+antenna of that burst is saturated. A burst that clips on every antenna
+only while the AGC pulls the gain down is thereby kept, and an antenna that
+still clips at the final gain is excluded as before.
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
 of the search-mask antennas that are not saturated. The burst mask is the
 search mask less the dead and saturated antennas. A burst whose mask is
@@ -905,7 +914,8 @@ The block reacts to faults and exceptional cases as listed below.
    * - Window already over when the job is taken
      - Job retired at once
      - ``JOB_TIMEOUT``
-   * - Fine metric below ``FINE_CFG.THRESH``
+   * - Fine metric below ``FINE_CFG.THRESH``, or a sample of the search
+       already overwritten in the capture buffer
      - False alarm, back to LISTEN in the same window
      - ``CNT_FALSE_ALARM``
    * - Every antenna dead or saturated
@@ -1103,6 +1113,20 @@ that follows the burst), so that a following job's PREROLL cannot step the
 gain under a burst still being captured or into that window. A step inside a burst's training symbol
 is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales earlier
 samples of the burst to the new gain.
+
+Only the last step before the detection is recorded. A burst far above the
+listening level (the input level that the gain of LISTEN places at
+``TARGET``) clips on every antenna until the AGC has pulled the gain down,
+and a step can then fall inside its training symbol. The samples before the
+recorded step are scaled by ``STEP_DB`` whether they clipped or not. A
+clipped sample keeps the bent phase and the reduced magnitude of its
+clipping after the scaling, and a sample taken before an earlier step of
+the same burst stays too strong by the size of the steps between, because
+only the last step is compensated. The fine timing, the fractional offset
+and the least-squares channel estimate use these samples as they are. Only
+the saturation decision of section 3.6 leaves them out. Their effect is
+therefore a distortion of the training symbol, which lowers the fine metric
+and adds an error to the channel estimate of every antenna alike.
 
 The listen antenna is declared dead only while the gain is at ``MAX_GAIN``
 and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
