@@ -39,7 +39,8 @@ def shard_results(outdir):
     if len(syncs) != len(jobs):
         raise rc.RecordError(f"{outdir}: {len(syncs)} SYNC records for {len(jobs)} jobs")
     rows = []
-    float_syncs = rf.acquire_jobs(y, clip, jobs, cfg, base, rf.raw_energy(rec))
+    float_syncs = rf.acquire_jobs(y, clip, jobs, cfg, base, rf.raw_energy(rec),
+                                     rec["gain"])
     for job, status, sync in zip(jobs, syncs, float_syncs):
         burst = truth[job["burst"]]
         row = {"eps_int": burst["eps_int"], "eps_frac": burst["eps_frac"]}

@@ -103,10 +103,18 @@ def fine_sums(y_re, y_im, d):
     return p1, r, p2
 
 
+def at_final_gain(index, step_valid, step_index):
+    """Samples taken at or after the recorded gain step, compared modulo 2^32."""
+    index = np.asarray(index, dtype=np.int64)
+    if not step_valid:
+        return np.ones(index.shape, dtype=bool)
+    return ((index - int(step_index)) % (1 << 32)) < (1 << 31)
+
+
 def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x4000,
-                dead_shift=4, sat_limit=16, contrast=8):
+                dead_shift=4, sat_limit=16, contrast=8, step_valid=False, step_index=0):
     """y_re, y_im, clip: [ant, n] arrays starting at sample index base. mask is the
-    search mask."""
+    search mask. Clips before the recorded gain step do not count."""
     centre = t0 - 1023
     best = None
     sum_num = 0
@@ -138,7 +146,9 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
         sums[a] = (p1, p2)
         energy[a] = r
         power[a] = min(r >> 20, 0xFFFF)
-        clips[a] = min(int(np.sum(clip[a, local + 1:local + 1024])), 1023)
+        span = np.arange(d + 1, d + 1024)
+        counted = clip[a, local + 1:local + 1024] & at_final_gain(span, step_valid, step_index)
+        clips[a] = min(int(np.sum(counted)), 1023)
     metric = 0 if den == 0 else min((num << 16) // den, 0xFFFF)
     saturated = 0
     for a in range(nm.NUM_ANT):

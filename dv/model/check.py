@@ -465,7 +465,8 @@ class Checker:
         dut = self.dut_base() if job.get("after_reset") else 0
         jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
                 for j in self.case["jobs"]]
-        syncs = rf.acquire_jobs(y, clip, jobs, self.case["registers"], base, rf.raw_energy(rec))
+        syncs = rf.acquire_jobs(y, clip, jobs, self.case["registers"], base, rf.raw_energy(rec),
+                                rec["gain"])
         sync = syncs[job["index"]]
         if sync is None:
             return None

@@ -148,7 +148,7 @@ def main(argv):
     y = rf.to_float(rec, case)
     clip = rf.antenna_clips(rec)
     syncs = rf.acquire_jobs(y, clip, case["jobs"], case["registers"], int(rec["sample"][0]),
-                          rf.raw_energy(rec))
+                          rf.raw_energy(rec), rec["gain"])
     for job in case["jobs"]:
         report_job(outdir, case, truth, eq, job, rec, y, clip, syncs)
     return 0

@@ -109,9 +109,10 @@ def search_mask(energy, ant_mask, t0, holdoff):
 
 
 def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit=16,
-                clip=None, contrast=8):
+                clip=None, contrast=8, final_from=None):
     """mask is the search mask. The winner passes on M, on its contrast against the
-    window and on a non-empty burst mask."""
+    window and on a non-empty burst mask. Clips before sample final_from, the first
+    sample at the burst's final gain, do not count."""
     candidates, metric, p1, p2, r = fine_metric(y, mask, t0, search_win)
     best = int(np.argmax(metric))
     d = int(candidates[best])
@@ -120,11 +121,13 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     contrast_pass = contrast == 0 or \
         4 * num[best] * np.sum(den) >= contrast * den[best] * np.sum(num)
 
-    # Saturated by clip count over the training symbol, dead against the healthy ones
+    # Saturated by clip count at the final gain over the training symbol, dead
+    # against the healthy ones
     energy = r[:, best]
     in_mask = [(mask >> a) & 1 == 1 for a in range(nm.NUM_ANT)]
+    first = d + 1 if final_from is None else min(max(d + 1, final_from), d + 1024)
     saturated = [in_mask[a] and clip is not None and
-                 int(np.sum(clip[a, d + 1:d + 1024])) > sat_limit for a in range(nm.NUM_ANT)]
+                 int(np.sum(clip[a, first:d + 1024])) > sat_limit for a in range(nm.NUM_ANT)]
     healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
     reference = max(healthy) if healthy else 0.0
     burst_mask = 0
@@ -295,9 +298,24 @@ def acq_tune(cfg):
     return cfg.get("ACQ_TUNE", {"CONTRAST": 8, "IFO_CHARGE": bt.IFO_CHARGE_DEFAULT})
 
 
-def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=None):
+def final_gain_start(gain, t0, cfg):
+    """First sample of the constant-gain run that holds the gain frozen at the
+    detection of the peak at t0. The AGC stops at the detection, HOLDOFF samples after
+    T0 and a few cycles more, and its last change reaches the antenna LATENCY + 1
+    samples after it was applied, so the gain 16 samples later is the frozen one."""
+    if gain is None:
+        return None
+    latency = cfg.get("AGC_LIMITS", {}).get("LATENCY", 4)
+    probe = min(t0 + cfg["LISTEN_CFG"]["HOLDOFF"] + latency + 16, gain.size - 1)
+    changes = np.nonzero(gain[1:probe + 1] != gain[:probe])[0]
+    return int(changes[-1]) + 1 if changes.size else 0
+
+
+def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=None,
+            gain=None):
     """Float acquisition of one window. Returns the accepted sync or None. energy holds
-    the raw sample energies for the search mask, |y|^2 when not given."""
+    the raw sample energies for the search mask, |y|^2 when not given. gain holds the
+    gain word at which each sample was taken."""
     if history_start is None:
         history_start = window_start - nm.PREROLL
     if energy is None:
@@ -313,14 +331,15 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
         mask = search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
         sync = fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
                            fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
-                           fine_cfg["SAT_LIMIT"], clip, acq_tune(cfg)["CONTRAST"])
+                           fine_cfg["SAT_LIMIT"], clip, acq_tune(cfg)["CONTRAST"],
+                           final_gain_start(gain, t0, cfg))
         if sync["pass"]:
             sync["t0"] = t0
             return sync
     return None
 
 
-def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None):
+def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None):
     """Acquisition of every job in order. A job's detector history starts at its
     PREROLL, and never before the previous burst's peak, because the job is taken
     only after that burst has been handed over."""
@@ -331,7 +350,7 @@ def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None):
         history = start - nm.PREROLL
         if previous_t0 is not None:
             history = max(history, previous_t0 + 1)
-        sync = acquire(y, clip, start, job["window_len"], cfg, history, energy)
+        sync = acquire(y, clip, start, job["window_len"], cfg, history, energy, gain)
         if sync is not None:
             previous_t0 = sync["t0"]
         results.append(sync)
@@ -373,7 +392,8 @@ def main(argv):
     y = to_float(rec, case)
     clip = antenna_clips(rec)
     base = int(rec["sample"][0])
-    syncs = acquire_jobs(y, clip, case["jobs"], case["registers"], base, raw_energy(rec))
+    syncs = acquire_jobs(y, clip, case["jobs"], case["registers"], base, raw_energy(rec),
+                         rec["gain"])
     for job, sync in zip(case["jobs"], syncs):
         if sync is None:
             print(f"job {job['index']}: no burst")

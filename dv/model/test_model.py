@@ -318,6 +318,48 @@ def test_exclusion():
            and ratio > 16, f"sat {exact['sat_mask']:x}, dead {exact['dead_mask']:x}, energy "
            f"ratio {ratio:.1f}")
 
+    # Every antenna clips until a gain step 200 samples into the training symbol
+    re, im, truth = received(base_case(), seed=7)
+    t0 = truth[0]["t0"]
+    step = t0 - 1022 + 200
+    hot = np.arange(re.shape[1]) < step
+    lift = 10.0 ** (14 / 20.0)
+    re = np.where(hot, np.clip(np.round(re * lift), -2048, 2047), re).astype(np.int64)
+    im = np.where(hot, np.clip(np.round(im * lift), -2048, 2047), im).astype(np.int64)
+    clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
+    early = int(np.sum(clip[:, t0 - 1022:step]))
+    late = int(np.sum(clip[:, step:t0 + 1]))
+    y = np.where(hot, (re + 1j * im) / lift, re + 1j * im)
+    whole = rf.fine_search(y, 0xF, t0, clip=clip)
+    final = rf.fine_search(y, 0xF, t0, clip=clip, final_from=step)
+    result("float counts no clip before the gain step",
+           early > 4 * 16 and late == 0 and whole["burst_mask"] == 0 and
+           final["burst_mask"] == 0xF and final["pass"],
+           f"{early} clips before the step, {late} after, burst mask {whole['burst_mask']:x} "
+           f"over the whole span, {final['burst_mask']:x} from the step")
+    base = t0 - 2200
+    index = np.arange(base, re.shape[1])
+    cond = [bt.condition(re[a, base:], im[a, base:], (0, 0), step_valid=True,
+                         step_index=step, step_db=-14, index=index) for a in range(nm.NUM_ANT)]
+    cond_re = np.array([c[0] for c in cond])
+    cond_im = np.array([c[1] for c in cond])
+    cond_clip = np.array([c[2] for c in cond])
+    outcomes = {}
+    for name, step_valid, step_index in (("inside", True, step), ("before", True, t0 - 1500),
+                                         ("after", True, t0 + 10), ("none", False, 0)):
+        outcomes[name] = bt.fine_search(cond_re, cond_im, cond_clip, base, t0,
+                                        step_valid=step_valid, step_index=step_index)
+    winner = outcomes["inside"]["timing_index"]
+    expected = [int(np.sum(cond_clip[a, winner + 1 - base:winner + 1024 - base]
+                           & (index[winner + 1 - base:winner + 1024 - base] >= step)))
+                for a in range(nm.NUM_ANT)]
+    result("bit-true clip count starts at the gain step",
+           outcomes["inside"]["clip_count"] == expected and outcomes["inside"]["sat_mask"] == 0
+           and outcomes["inside"]["pass"] and outcomes["before"]["sat_mask"] == 0xF and
+           outcomes["none"]["sat_mask"] == 0xF and outcomes["after"]["clip_count"] == [0] * 4,
+           f"counts {outcomes['inside']['clip_count']} against {expected}, sat masks "
+           f"{[outcomes[k]['sat_mask'] for k in ('inside', 'before', 'after', 'none')]}")
+
     result("block power law", bt.block_power(63) == 0 and bt.block_power(64) == 0 and
            bt.block_power(64 * 2 ** 22) == 176 and bt.block_power(2 ** 30 - 1) == 191 and
            bt.block_power(140 * 2 ** 28 // 128) == 177,
