@@ -13,6 +13,9 @@ module pcn_fine_clip #(
     input  logic                                 start_i,
     input  logic [ TimeWidth-1:0]                first_i,
     input  logic [           6:0]                search_win_i,
+    // gain log of the burst
+    input  logic                                 step_valid_i,
+    input  logic [ TimeWidth-1:0]                step_index_i,
     // responses in any order
     input  logic                                 rsp_valid_i,
     input  logic [ TimeWidth-1:0]                rsp_index_i,
@@ -37,17 +40,29 @@ module pcn_fine_clip #(
   // samples (head map) plus the k samples after it (tail map).
   logic [TimeWidth-1:0] first_q;
   logic [          6:0] win_q;
+  logic                 step_valid_q;
+  logic [TimeWidth-1:0] step_index_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      first_q <= first_i;
-      win_q   <= search_win_i;
+      first_q      <= first_i;
+      win_q        <= search_win_i;
+      step_valid_q <= step_valid_i;
+      step_index_q <= step_index_i;
     end
   end
 
-  logic                      stage_valid_q;
-  logic [1:0][TimeWidth-1:0] offset_q;
-  logic [1:0][   NumAnt-1:0] clip_q;
+  logic                                stage_valid_q;
+  logic [          1:0][TimeWidth-1:0] offset_q;
+  logic [          1:0][   NumAnt-1:0] clip_q;
+  logic [TimeWidth-1:0]                step_offset;
+  logic [          1:0]                final_gain;
+
+  // Clips before the gain step were taken while the AGC was still pulling
+  // the gain down, so they are dropped here and never reach the counts.
+  assign step_offset   = rsp_index_i - step_index_q;
+  assign final_gain[0] = !step_valid_q || !step_offset[TimeWidth-1];
+  assign final_gain[1] = !step_valid_q || !step_offset[TimeWidth-1] || (step_offset == '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -61,7 +76,8 @@ module pcn_fine_clip #(
     if (rsp_valid_i) begin
       offset_q[0] <= rsp_index_i - first_q;
       offset_q[1] <= rsp_index_i - first_q + TimeWidth'(1);
-      clip_q      <= rsp_clip_i;
+      clip_q[0]   <= final_gain[0] ? rsp_clip_i[0] : '0;
+      clip_q[1]   <= final_gain[1] ? rsp_clip_i[1] : '0;
     end
   end
 

@@ -46,6 +46,7 @@ module pcn_fine_ports #(
     input  logic                        [ NumPorts-1:0]             cap_req_ready_i,
     input  logic                        [ NumPorts-1:0]             cap_rsp_valid_i,
     input  pcn_pkg::pcn_cond_pair_rsp_t [ NumPorts-1:0]             cap_rsp_i,
+    output logic                                                    lost_o,
     output logic                                                    inflight_o
 );
 
@@ -261,16 +262,15 @@ module pcn_fine_ports #(
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  // The search leaves overwritten samples unflagged, as the reader reports them.
-  logic unused_lost;
+  // Overwritten samples of the search
   always_comb begin
-    unused_lost = 1'b0;
+    lost_o = 1'b0;
     for (int port = 0; port < NumPorts; port++) begin
-      unused_lost = unused_lost ^ cap_rsp_i[port].lost;
+      if (rsp_tag[port].dest != DestDrop && cap_rsp_i[port].lost) begin
+        lost_o = 1'b1;
+      end
     end
   end
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Assertions

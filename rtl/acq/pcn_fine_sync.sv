@@ -240,6 +240,7 @@ module pcn_fine_sync #(
   // Request ports
   // ---------------------------------------------------------------------------
   logic                             running;
+  logic                             rsp_lost;
   logic                             clip_rsp_valid;
   logic [TimeWidth-1:0]             clip_rsp_index;
   logic [          1:0][NumAnt-1:0] clip_rsp_flags;
@@ -281,8 +282,22 @@ module pcn_fine_sync #(
       .cap_req_ready_i (cap_req_ready_i),
       .cap_rsp_valid_i (cap_rsp_valid_i),
       .cap_rsp_i       (cap_rsp_i),
+      .lost_o          (rsp_lost),
       .inflight_o      (inflight_any)
   );
+
+  // A lost response fails the search
+  logic lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+    end else if (req_fire) begin
+      lost_q <= 1'b0;
+    end else if (rsp_lost) begin
+      lost_q <= 1'b1;
+    end
+  end
 
   // Open clip requests
   logic [9:0] clip_open_q;
@@ -630,6 +645,8 @@ module pcn_fine_sync #(
       .start_i      (req_fire),
       .first_i      (req_first_cand + TimeWidth'(ClipFirst)),
       .search_win_i (req_i.search_win),
+      .step_valid_i (req_i.step_valid),
+      .step_index_i (req_i.step_index),
       .rsp_valid_i  (clip_rsp_valid),
       .rsp_index_i  (clip_rsp_index),
       .rsp_clip_i   (clip_rsp_flags),
@@ -724,7 +741,8 @@ module pcn_fine_sync #(
 
   always_ff @(posedge clk_i) begin
     if (respond) begin
-      rsp_o.pass         <= (metric_peak >= fine_thresh_q) && contrast_pass;
+      rsp_o.pass         <= (metric_peak >= fine_thresh_q) && contrast_pass && !lost_q;
+      rsp_o.lost         <= lost_q;
       rsp_o.timing_index <= winner_q;
       rsp_o.eps_frac     <= eps_q;
       rsp_o.metric_peak  <= metric_peak;
@@ -772,6 +790,9 @@ module pcn_fine_sync #(
 
   angle_before_response_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) respond |-> angle_sent_q);
+
+  lost_fails_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o && rsp_o.lost |-> !rsp_o.pass);
   // verilator lint_on SYNCASYNCNET
 `endif
 

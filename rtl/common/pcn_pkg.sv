@@ -162,6 +162,8 @@ package pcn_pkg;
     logic [3:0]           dead_shift;
     logic [ClipWidth-1:0] sat_clip_limit;
     logic [3:0]           contrast;
+    logic                 step_valid;
+    logic [TimeWidth-1:0] step_index;
   } pcn_search_req_t;
 
   typedef struct packed {
@@ -174,6 +176,7 @@ package pcn_pkg;
     logic [NumAnt-1:0]                 dead_mask;
     logic [NumAnt-1:0]                 sat_mask;
     logic [ExpWidth-1:0]               fft_exp;
+    logic                              lost;
   } pcn_search_rsp_t;
 
   // ---------------------------------------------------------------------------

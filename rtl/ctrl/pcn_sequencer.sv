@@ -584,6 +584,8 @@ module pcn_sequencer
   assign search_req_o.dead_shift     = shadow_q.dead_shift;
   assign search_req_o.sat_clip_limit = shadow_q.sat_clip_limit;
   assign search_req_o.contrast       = shadow_q.fine_contrast;
+  assign search_req_o.step_valid     = step_valid_latched_q;
+  assign search_req_o.step_index     = step_index_latched_q;
 
   assign burst_valid_o = (state_q == S_HANDOVER);
   assign burst_o       = burst_q;
