@@ -115,6 +115,24 @@ def contrast_test(case, num, den, sum_num, sum_den):
     return int(passed), ratio
 
 
+def at_final_gain(case, index):
+    """Architecture specification 9.5.5: at or after the recorded step, modulo 2^32."""
+    if not case.get("step_valid"):
+        return True
+    return (index - case["step_index"]) % WRAP < WRAP // 2
+
+
+def gain_compensate(case, values, base):
+    """Conditioning of samples before the recorded step (architecture specification,
+    section 9.3): times round(2^14 10^(step_db / 20)), rounded half up, saturated."""
+    g = int(round(2 ** 14 * 10 ** (case["step_db"] / 20.0)))
+    out = values.copy()
+    for i in range(values.shape[1]):
+        if not at_final_gain(case, (base + i) % WRAP):
+            out[:, i] = np.clip((values[:, i] * g + (1 << 13)) >> 14, -32768, 32767)
+    return out
+
+
 def expected(case, re, im, clip, base):
     win = case["win"]
     mask = case["mask"]
@@ -157,13 +175,18 @@ def expected(case, re, im, clip, base):
 
     # saturation at the winner, then the dead test against the antennas
     # that are not saturated, then fft_exp over the burst mask
+    # (clips count only at samples taken at the final gain, from the recorded step)
     power = [0] * NUM_ANT
     clips = [0] * NUM_ANT
+    whole_clips = [0] * NUM_ANT
     sat = 0
+    span = np.arange(d + 1, d + 1024)
+    final = np.array([at_final_gain(case, (base + i) % WRAP) for i in span])
     for ant in range(NUM_ANT):
         if mask >> ant & 1:
             power[ant] = min(r[ant] >> 20, 0xFFFF)
-            clips[ant] = min(1023, int(np.sum(clip[ant, d + 1: d + 1024])))
+            clips[ant] = min(1023, int(np.sum(clip[ant, span] & final)))
+            whole_clips[ant] = int(np.sum(clip[ant, span]))
             if clips[ant] > case["sat_limit"]:
                 sat |= 1 << ant
     reference = max([r[a] for a in range(NUM_ANT) if (mask & ~sat) >> a & 1], default=0)
@@ -200,10 +223,14 @@ def expected(case, re, im, clip, base):
                    if mask >> a & 1 and (r[a] << case["dead_shift"]) < old_reference)
 
     timing = (first + best) % WRAP
-    return dict(timing=timing, passed=int(metric_passed and contrast_passed), metric=metric,
+    # a response flagged lost fails the search, the other fields stay as formed
+    lost = int(case.get("lost_pair") is not None)
+    passed = int(metric_passed and contrast_passed and not lost)
+    return dict(timing=timing, passed=passed, metric=metric,
                 power=power, clips=clips, dead=dead, sat=sat, fft_exp=fft_exp, eps=eps,
                 best=best, contrast_ratio=contrast_ratio, old_dead=old_dead,
-                metric_passed=int(metric_passed), contrast_passed=contrast_passed)
+                metric_passed=int(metric_passed), contrast_passed=contrast_passed,
+                whole_clips=whole_clips, lost=lost)
 
 
 # -----------------------------------------------------------------------------
@@ -268,6 +295,25 @@ def build_cases(rng):
              start=160014, offset=6, tone=3.0),
         dict(name="clip_in_training", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
              start=170015, offset=2),
+        dict(name="step_inside_training", gains=flat, eps=0.3, snr=30, win=64, start=180016,
+             offset=1, hot=[(200, 18.0)], step_db=-18),
+        dict(name="steps_two_inside", gains=flat, eps=-0.6, snr=30, win=64, start=190017,
+             offset=-3, hot=[(90, 10.0), (231, 8.0)], step_db=-8),
+        dict(name="steps_two_strong", gains=flat, eps=-0.6, snr=30, win=64, start=190017,
+             offset=-3, hot=[(120, 12.0), (301, 8.0)], step_db=-8),
+        dict(name="step_odd_first", gains=flat, eps=0.3, snr=30, win=64, start=180016,
+             offset=1, hot=[(200, 18.0)], step_db=-18, step_shift=-3,
+             data_of="step_inside_training"),
+        dict(name="step_before_window", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
+             start=170015, offset=2, hot=[(-300, 6.0)], step_db=-6),
+        dict(name="step_after_training", gains=flat, eps=0.3, snr=30, win=64, start=200018,
+             offset=0, hot=[(1030, 12.0)], step_db=-12),
+        dict(name="step_final_clip", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
+             start=210019, offset=-1, hot=[(150, 18.0)], step_db=-18),
+        dict(name="step_wrap_2e32", gains=flat, eps=-0.45, snr=30, win=64, start=WRAP - 120,
+             offset=0, hot=[(180, 18.0)], step_db=-18),
+        dict(name="lost_response", gains=flat, eps=0.7, snr=30, win=64, start=220020,
+             offset=0, lost_pair=1),
         dict(name="abort_early", gains=rayleigh(rng), eps=0.7, snr=30, win=64, start=120010,
              offset=0, abort=600),
         dict(name="after_abort", gains=rayleigh(rng), eps=0.7, snr=30, win=64, start=120010,
@@ -289,6 +335,9 @@ def build_cases(rng):
 
 def write_case(outdir, index, case, rng, handle):
     win = case["win"]
+    if "hot" in case:
+        case["step_valid"] = 1
+        case["step_index"] = (case["start"] + case["hot"][-1][0] + case.get("step_shift", 0)) % WRAP
     case.setdefault("mask", 0xF)
     case.setdefault("thresh", 0x4000)
     case.setdefault("dead_shift", 4)
@@ -311,7 +360,13 @@ def write_case(outdir, index, case, rng, handle):
         clip = np.ones((NUM_ANT, length), dtype=bool)
     else:
         signal = burst_samples(rng, case, length, start_local)
+        # gain too high before each step of the AGC, lowest step last
+        for offset, lift_db in case.get("hot", []):
+            signal[:, :start_local + offset] *= 10 ** (lift_db / 20.0)
         re, im, clip = quantize(signal)
+        if case.get("step_valid"):
+            re = gain_compensate(case, re, base)
+            im = gain_compensate(case, im, base)
 
     result = expected(case, re, im, clip, base)
 
@@ -332,10 +387,13 @@ def write_case(outdir, index, case, rng, handle):
         written = max(0, min(written, length)) & ~1
     else:
         written = length
+    lost_pair = case.get("lost_pair")
+    lost_local = -1 if lost_pair is None else (start_local + lost_pair) & ~1
     fields = [
         index, case["centre"], win, case["mask"], case["thresh"], case["dead_shift"],
         case["sat_limit"], case["contrast"], base, length, written, case.get("abort", 0),
-        result["timing"], result["passed"], result["metric"], *result["power"],
+        int(case.get("step_valid", 0)), case.get("step_index", 0), lost_local,
+        result["timing"], result["passed"], result["lost"], result["metric"], *result["power"],
         *result["clips"], result["dead"], result["sat"], result["fft_exp"],
     ]
     handle.write(" ".join(str(int(v)) for v in fields) + f" {result['eps']:.4f} "
@@ -363,6 +421,25 @@ def check_meaning(results, cases):
     assert clipped["sat"] == 0b1000 and clipped["dead"] == 0 and clipped["old_dead"] != 0
     assert clipped["passed"] and clipped["timing"] == starts["clip_in_training"]
     assert by_name["all_equal_tie_sat"]["fft_exp"] == -1
+    # clips before the step would exclude every antenna, the rule keeps them all
+    for name in ("step_inside_training", "steps_two_inside", "step_odd_first",
+                 "step_wrap_2e32"):
+        stepped = by_name[name]
+        assert min(stepped["whole_clips"]) > 16 and stepped["sat"] == 0, (name, stepped["whole_clips"])
+        assert stepped["passed"] and stepped["timing"] == starts[name], name
+    # the same samples with the step one earlier, on the second sample of a pair
+    assert sum(by_name["step_odd_first"]["clips"]) > sum(by_name["step_inside_training"]["clips"])
+    # only the last step is compensated, and a long segment before an earlier
+    # step, too strong and clipped, pulls the metric below the threshold
+    strong = by_name["steps_two_strong"]
+    assert strong["sat"] == 0 and not strong["metric_passed"]
+    assert by_name["step_before_window"]["sat"] == 0b1000
+    after = by_name["step_after_training"]
+    assert after["clips"] == [0] * NUM_ANT and max(after["whole_clips"]) > 16 and after["sat"] == 0
+    assert by_name["step_final_clip"]["sat"] == 0b1000
+    assert min(by_name["step_final_clip"]["whole_clips"]) > 16
+    lost = by_name["lost_response"]
+    assert lost["lost"] and not lost["passed"] and lost["metric_passed"] and lost["contrast_passed"]
 
 
 def main():

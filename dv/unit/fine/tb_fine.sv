@@ -102,6 +102,7 @@ module tb_fine;
   int                          written_loads;
   int                          written_seen;
   int                          written_limit;
+  int                          lost_local;
   bit                          ramp;
   logic        [          2:0] phase;
   int                          bad_requests;
@@ -132,6 +133,7 @@ module tb_fine;
         result.clip[half][ant]      = mem_clip[local_index][ant];
       end
     end
+    result.lost = int'(index - mem_base) == lost_local;
     return result;
   endfunction
 
@@ -209,8 +211,12 @@ module tb_fine;
     int    length;
     int    written;
     int    abort_after;
+    int    step_valid;
+    longint step_index;
+    int    lost_at;
     int    exp_timing;
     int    exp_pass;
+    int    exp_lost;
     int    exp_metric;
     int    exp_power[NumAnt];
     int    exp_clip[NumAnt];
@@ -241,6 +247,7 @@ module tb_fine;
     written_start = 0;
     written_loads = 0;
     written_limit = 0;
+    lost_local    = -1;
     ramp          = 1'b0;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = "build/fine";
     if (!$value$plusargs("latency=%d", rsp_latency)) rsp_latency = RspLatency;
@@ -264,7 +271,7 @@ module tb_fine;
     for (int case_index = 0; case_index < case_count; case_index++) begin
       if ($fscanf(
               cases_fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               index,
               centre,
               win,
@@ -277,16 +284,34 @@ module tb_fine;
               length,
               written,
               abort_after,
+              step_valid,
+              step_index,
+              lost_at,
               exp_timing,
               exp_pass,
+              exp_lost,
               exp_metric
-          ) != 15) begin
+          ) != 19) begin
         check(1'b0, "short case line");
         break;
       end
-      if ($fscanf(cases_fd, "%d %d %d %d %d %d %d %d %d %d %d %f %s", exp_power[0], exp_power[1],
-                  exp_power[2], exp_power[3], exp_clip[0], exp_clip[1], exp_clip[2], exp_clip[3],
-                  exp_dead, exp_sat, exp_fft_exp, exp_eps, name) != 13) begin
+      if ($fscanf(
+              cases_fd,
+              "%d %d %d %d %d %d %d %d %d %d %d %f %s",
+              exp_power[0],
+              exp_power[1],
+              exp_power[2],
+              exp_power[3],
+              exp_clip[0],
+              exp_clip[1],
+              exp_clip[2],
+              exp_clip[3],
+              exp_dead,
+              exp_sat,
+              exp_fft_exp,
+              exp_eps,
+              name
+          ) != 13) begin
         check(1'b0, "short case line");
         break;
       end
@@ -299,8 +324,19 @@ module tb_fine;
         continue;
       end
       for (int i = 0; i < length; i++) begin
-        if ($fscanf(sample_fd, "%d %d %d %d %d %d %d %d %d", values[0], values[1], values[2],
-                    values[3], values[4], values[5], values[6], values[7], values[8]) != 9) begin
+        if ($fscanf(
+                sample_fd,
+                "%d %d %d %d %d %d %d %d %d",
+                values[0],
+                values[1],
+                values[2],
+                values[3],
+                values[4],
+                values[5],
+                values[6],
+                values[7],
+                values[8]
+            ) != 9) begin
           check(1'b0, $sformatf("samples_%0d.txt ends at line %0d", index, i + 1));
           break;
         end
@@ -315,6 +351,7 @@ module tb_fine;
       @(posedge clk);
       mem_base <= TimeWidth'(base);
       mem_length    = length;
+      lost_local    = lost_at;
       written_start = written;
       written_loads++;
       written_limit = length;
@@ -330,6 +367,8 @@ module tb_fine;
       req.dead_shift     <= 4'(dead_shift);
       req.sat_clip_limit <= ClipWidth'(sat_limit);
       req.contrast       <= 4'(contrast);
+      req.step_valid     <= step_valid[0];
+      req.step_index     <= TimeWidth'(step_index);
       @(posedge clk);
       while (!req_ready) @(posedge clk);
       start_cycle = cycle;
@@ -364,6 +403,8 @@ module tb_fine;
             "%s: timing %h, expected %h", name, rsp.timing_index, exp_timing));
       check(rsp.pass == exp_pass[0], $sformatf(
             "%s: pass %0d, expected %0d", name, rsp.pass, exp_pass));
+      check(rsp.lost == exp_lost[0], $sformatf(
+            "%s: lost %0d, expected %0d", name, rsp.lost, exp_lost));
       check(rsp.metric_peak == 16'(exp_metric), $sformatf(
             "%s: metric %0d, expected %0d", name, rsp.metric_peak, exp_metric));
       for (int ant = 0; ant < NumAnt; ant++) begin
