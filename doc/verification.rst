@@ -412,7 +412,9 @@ the contrast test and the antenna exclusion of interface section 3.6
 exactly, in integers, and forms the angle over the burst mask (over the
 search mask when the burst mask is empty). The float model applies the same
 rules in floating point, with the search mask taken from the block power of
-the raw samples.
+the raw samples. Its clip count starts at the first sample of the last run
+of constant recorded gain that reaches 16 samples past T0 plus
+``HOLDOFF`` plus ``LATENCY``, which is the gain frozen for the burst.
 ``round`` is half up by default. The demapper check also accepts half away
 from zero on exact ties and reports their number. ``fft_bittrue.py``
 computes the flow graph of the FFT (architecture specification, section
@@ -1596,7 +1598,7 @@ The two tests are listed below.
    * - Test
      - Content
    * - ``dv/unit/fine``
-     - 42 searches built from the training symbol (architecture
+     - 51 searches built from the training symbol (architecture
        specification, section 3.1) through four antennas: flat channel
        h = (1, j, -1, -j), Rayleigh gains with multipath, eps = 0.7, 5.7
        and random, 10 dB to 30 dB SNR, a dead and a clipped antenna,
@@ -1610,7 +1612,17 @@ The two tests are listed below.
        constant data at the exact tie (``CONTRAST`` 4 passes, 5 fails). An
        antenna at eight times the level of the others clips only in the
        training symbol and must be excluded as saturated while the others
-       stay neither dead nor saturated.
+       stay neither dead nor saturated. Gain steps are modelled by raising
+       every antenna before each step, so that it clips, and scaling the
+       samples before the recorded step as the conditioning does. The
+       search carries the step in the training symbol (no antenna
+       saturated), two steps (counted from the last), two steps with a long
+       early segment (metric below the threshold), the step on the second
+       sample of a pair, the step before the window (the clipped antenna
+       still saturated), the step after the training symbol (no clip
+       counted), an antenna still clipping at the final gain (saturated),
+       and the step across 2^32. One search gets a response flagged lost
+       and must fail with ``lost`` set.
        Expected values are exact integer sums. Every field is checked
        exactly but ``eps_frac``, which must lie within 1 LSB of the angle
        of the exact sum (worst seen 0.48 LSB). The capture model checks that
