@@ -434,7 +434,9 @@ search at +-16 and -512, the IFO metric (``W = 0`` equal to the ratio
 metric, the DC rule and 142 terms for every shift, a neighbouring shift
 that wins the ratio metric and loses with the charge, the tie rule), the
 contrast test on a tone in float and bit-true, the exclusion of an antenna
-that clips only in the training symbol, the dead-antenna reference without
+that clips only in the training symbol, clips before a gain step left out
+of the count in float and bit-true (and counted when the step lies before
+the window), the dead-antenna reference without
 the saturated antenna, the front-end power law, the float chain's EVM at 30
 dB in 256QAM, the checks themselves on model-made records, with injected
 faults that must fail, and the self-test of the bit-true back end.
