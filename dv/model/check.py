@@ -540,7 +540,7 @@ class Checker:
             jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
                     for j in self.case["jobs"]]
             syncs = rf.acquire_jobs(y, self.float_clips(rec), jobs, self.case["registers"],
-                                    base, rf.raw_energy(rec))
+                                    base, rf.raw_energy(rec), rec["gain"])
             sync = syncs[job["index"]]
             if sync is None:
                 return None
