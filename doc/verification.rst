@@ -1243,12 +1243,14 @@ listed below.
    * - Cases
      - Level above the listening level
    * - ``level_reset_00`` .. ``level_reset_45``
-     - 0, 20, 30, 38 and 45 dB, AGC at its reset settings
+     - 0, 20, 30, 34, 36, 38 and 45 dB, AGC at its reset settings. At 34
+       dB one gain step falls inside the training symbol, at 36 dB two
    * - ``level_reset_fs``
      - 127.6 dB, where the strongest antenna's largest magnitude is just
        2,047 LSB at gain word 0 (burst ``peak_at_gain``)
    * - ``level_step4_00`` .. ``level_step4_fs``
-     - The same six levels with ``AGC_CFG.MAX_STEP`` 4
+     - The same six levels and 18 dB (one gain step inside the training
+       symbol) with ``AGC_CFG.MAX_STEP`` 4
 
 The table below gives the results of ``make case-<name>`` on the current
 design, with the EVM as RTL / float model in dB. A burst that the block
@@ -1265,15 +1267,25 @@ known-issues list.
    * - 0 dB
      - Pass, -31.79 / -31.65
      - Pass, -31.79 / -31.65
+   * - 18 dB
+     - Not run
+     - Pass, -31.42 / -31.28
    * - 20 dB
      - Pass, -32.12 / -32.31
-     - Fails. Antenna 1 excluded for clips before the last gain step,
-       ``EPS_INT`` 1 (true 0), +13.02 / -27.03
+     - Fails. Acquired with every antenna and the right offsets, but two
+       gain steps inside the training symbol leave -22.84 / -27.03
    * - 30 dB
-     - Fails. Antenna 1 excluded for clips before the last gain step,
-       -9.24 / -31.01
-     - Fails. Not acquired (one false alarm, then ``JOB_TIMEOUT``),
-       float -13.21
+     - Pass, -31.38 / -31.01
+     - Fails. Not acquired. Four gain steps inside the training symbol
+       pull the fine metric to 0.24, under ``FINE_CFG.THRESH`` (one false
+       alarm, then ``JOB_TIMEOUT``), float -13.21
+   * - 34 dB
+     - Pass, -25.20 / -25.18
+     - Not run
+   * - 36 dB
+     - Fails. Two gain steps inside the training symbol, ``EPS_INT`` 4
+       (true 0), +10.09 / -21.64
+     - Not run
    * - 38 dB
      - Fails. Not detected, ``JOB_TIMEOUT``
      - Fails. Not detected, ``JOB_TIMEOUT``
@@ -1284,14 +1296,19 @@ known-issues list.
      - Fails. Not detected, ``JOB_TIMEOUT``
      - Fails. Not detected, ``JOB_TIMEOUT``
 
-No lost burst sets ``ALL_EXCLUDED``. From 38 dB at the reset settings the
+Clips before the burst's gain step no longer count against an antenna, so
+no antenna is excluded in these cases. No lost burst sets
+``ALL_EXCLUDED``. From 38 dB at the reset settings the
 listen detector itself misses the burst, in the float model as well,
 because the cyclic prefix clips at the listening gain and, once the gain
 is compensated, is far weaker than the end of the training symbol it is
 correlated with, and the listen metric stays under ``LISTEN_CFG.THRESH``.
-At 20 dB with
-``MAX_STEP`` 4, two gain steps fall inside the training symbol and only the
-last one is compensated.
+Where two or more gain steps fall inside the training symbol (36 dB at the
+reset settings, 20 dB and more with ``MAX_STEP`` 4), only the last one is
+compensated, and the training samples before the earlier steps stay too
+strong. The integer offset, the fine metric or the channel estimate then
+fail, while the float model, which divides every sample by its own gain,
+does not.
 
 6 Top-level testbench
 =====================
