@@ -1128,6 +1128,34 @@ the saturation decision of section 3.6 leaves them out. Their effect is
 therefore a distortion of the training symbol, which lowers the fine metric
 and adds an error to the channel estimate of every antenna alike.
 
+The highest burst levels that were acquired on every antenna and decoded
+are given in the table below, for 256QAM bursts on a multipath channel at
+30 dB SNR (verification specification, section 5.10). Levels are in dB
+above the listening level, and each figure comes from ``make
+case-level_<settings>_<level>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - AGC settings
+     - Highest level
+     - First failure above it
+   * - Reset values
+     - 34 dB
+     - 36 dB, two steps inside the training symbol, wrong integer
+       offset. From 38 dB the burst is not detected, because its cyclic
+       prefix clips at the listening gain
+   * - ``MAX_STEP`` = 4
+     - 18 dB
+     - 20 dB, two steps inside the training symbol, EVM 4.2 dB worse than
+       the float model. From 30 dB the burst is not acquired
+
+A burst is acquired up to these levels whenever at most one gain step falls
+inside its training symbol. The figures hold for one seed and one channel,
+and where the steps fall depends on the timing of the AGC blocks against
+the burst.
+
 The listen antenna is declared dead only while the gain is at ``MAX_GAIN``
 and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
 is declared saturated only while the gain is at ``MIN_GAIN`` and after
