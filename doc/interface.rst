@@ -1151,10 +1151,9 @@ case-level_<settings>_<level>``.
      - 20 dB, two steps inside the training symbol, EVM 4.2 dB worse than
        the float model. From 30 dB the burst is not acquired
 
-A burst is acquired up to these levels whenever at most one gain step falls
-inside its training symbol. The figures hold for one seed and one channel,
-and where the steps fall depends on the timing of the AGC blocks against
-the burst.
+The figures hold for one seed and one channel. Where the steps fall depends
+on the timing of the AGC blocks against the burst, so other bursts near
+these levels can have one step more or less inside the training symbol.
 
 The listen antenna is declared dead only while the gain is at ``MAX_GAIN``
 and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
