@@ -303,8 +303,9 @@ mask is saturated when it has more than ``FINE_CFG.SAT_LIMIT`` clipped
 samples among the samples ``d^ + 1 .. d^ + 1023`` of the training symbol
 that were taken at the gain the burst is received with, so an antenna that
 clips only while the burst is present is caught. These are the samples at
-or after ``STEP_INDEX`` when the gain log holds a step (section 7), which is
-the first sample at the gain frozen for the burst, and all 1,023 otherwise.
+or after the first sample at the new gain of the last gain step logged
+before the detection (``STEP_INDEX`` at that time, section 7), and all
+1,023 when no step has been logged since reset.
 A step before ``d^ + 1`` therefore leaves the whole span counted, several
 steps inside the training symbol leave the part after the last one, and a
 step after ``d^ + 1023`` leaves no sample, so the clip count is 0 and no
