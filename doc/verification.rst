@@ -1251,6 +1251,11 @@ listed below.
    * - ``level_step4_00`` .. ``level_step4_fs``
      - The same six levels and 18 dB (one gain step inside the training
        symbol) with ``AGC_CFG.MAX_STEP`` 4
+   * - ``clip_cp_in_preroll``
+     - 20 dB at the reset settings, with a window of 2,048 samples that
+       starts at the training symbol. PREROLL then ends inside the clipped
+       cyclic prefix, and the last block power of every lane but the
+       listen lane is taken there
 
 The table below gives the results of ``make case-<name>`` on the current
 design, with the EVM as RTL / float model in dB. A burst that the block
