@@ -413,7 +413,10 @@ request carries the gain log that the sequencer latched at the detection
 (``step_valid``, ``step_index``), the same one that the burst's
 conditioning uses. A sample ``t`` is at the final gain when ``step_valid``
 is clear or ``(t - step_index) mod 2^32 < 2^31``, which is the complement
-of the conditioning's test for a sample to be scaled (section 5.3).
+of the conditioning's test for a sample to be scaled (section 5.3). The gain
+log is never cleared, so a step logged more than 2^31 samples (about 24 s)
+before the burst reads as a step after it. The conditioning then scales
+every sample of the burst and no clip is counted.
 
 The antenna masks are decided at the winner, over the antennas of the
 search mask. An antenna is saturated when its clip count exceeds
