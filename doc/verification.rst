@@ -1252,10 +1252,10 @@ listed below.
      - The same six levels and 18 dB (one gain step inside the training
        symbol) with ``AGC_CFG.MAX_STEP`` 4
    * - ``clip_cp_in_preroll``
-     - 20 dB at the reset settings, with a window of 2,048 samples that
+     - 26 dB at the reset settings, with a window of 2,048 samples that
        starts at the training symbol. PREROLL then ends inside the clipped
        cyclic prefix, and the last block power of every lane but the
-       listen lane is taken there
+       listen lane is taken there at a gain 8 dB above the final one
 
 The table below gives the results of ``make case-<name>`` on the current
 design, with the EVM as RTL / float model in dB. A burst that the block
@@ -1302,7 +1302,10 @@ known-issues list.
      - Fails. Not detected, ``JOB_TIMEOUT``
 
 Clips before the burst's gain step no longer count against an antenna, so
-no antenna is excluded in these cases. No lost burst sets
+no antenna of the level cases is excluded. ``clip_cp_in_preroll`` fails.
+Antenna 1 leaves the search mask for a block power of at least 176 taken
+before the last gain step, with no clip at the final gain, and the
+burst is decoded from three antennas at -9.28 / -32.53. No lost burst sets
 ``ALL_EXCLUDED``. From 38 dB at the reset settings the
 listen detector itself misses the burst, in the float model as well,
 because the cyclic prefix clips at the listening gain and, once the gain
