@@ -1152,9 +1152,15 @@ case-level_<settings>_<level>``.
      - 20 dB, two steps inside the training symbol, EVM 4.2 dB worse than
        the float model. From 30 dB the burst is not acquired
 
-The figures hold for one seed and one channel. Where the steps fall depends
-on the timing of the AGC blocks against the burst, so other bursts near
-these levels can have one step more or less inside the training symbol.
+The figures hold for one seed and one channel, with the cyclic prefix in
+LISTEN. Where the steps fall depends on the timing of the AGC blocks
+against the burst, so other bursts near these levels can have one step
+more or less inside the training symbol. When PREROLL ends inside the
+burst's clipped cyclic prefix, the last block power of the antennas other
+than the listen antenna can be taken before the last gain step and leave
+them out of the search mask (section 3.6). A burst 26 dB above the
+listening level at the reset settings then loses one antenna (``make
+case-clip_cp_in_preroll``).
 
 The listen antenna is declared dead only while the gain is at ``MAX_GAIN``
 and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
