@@ -424,7 +424,9 @@ the contrast test and the antenna exclusion of interface section 3.6
 exactly, in integers, and forms the angle over the burst mask (over the
 search mask when the burst mask is empty). The float model applies the same
 rules in floating point, with the search mask taken from the block power of
-the raw samples.
+the raw samples. Its clip count starts at the first sample of the last run
+of constant recorded gain that reaches 16 samples past T0 plus
+``HOLDOFF`` plus ``LATENCY``, which is the gain frozen for the burst.
 ``round`` is half up by default. The demapper check also accepts half away
 from zero on exact ties and reports their number. ``fft_bittrue.py``
 computes the flow graph of the FFT (architecture specification, section
@@ -444,7 +446,9 @@ search at +-16 and -512, the IFO metric (``W = 0`` equal to the ratio
 metric, the DC rule and 142 terms for every shift, a neighbouring shift
 that wins the ratio metric and loses with the charge, the tie rule), the
 contrast test on a tone in float and bit-true, the exclusion of an antenna
-that clips only in the training symbol, the dead-antenna reference without
+that clips only in the training symbol, clips before a gain step left out
+of the count in float and bit-true (and counted when the step lies before
+the window), the dead-antenna reference without
 the saturated antenna, the front-end power law, the float chain's EVM at 30
 dB in 256QAM, the checks themselves on model-made records, with injected
 faults that must fail, and the self-test of the bit-true back end.
@@ -1264,12 +1268,19 @@ listed below.
    * - Cases
      - Level above the listening level
    * - ``level_reset_00`` .. ``level_reset_45``
-     - 0, 20, 30, 38 and 45 dB, AGC at its reset settings
+     - 0, 20, 30, 34, 36, 38 and 45 dB, AGC at its reset settings. At 34
+       dB one gain step falls inside the training symbol, at 36 dB two
    * - ``level_reset_fs``
      - 127.6 dB, where the strongest antenna's largest magnitude is just
        2,047 LSB at gain word 0 (burst ``peak_at_gain``)
    * - ``level_step4_00`` .. ``level_step4_fs``
-     - The same six levels with ``AGC_CFG.MAX_STEP`` 4
+     - The same six levels and 18 dB (one gain step inside the training
+       symbol) with ``AGC_CFG.MAX_STEP`` 4
+   * - ``clip_cp_in_preroll``
+     - 26 dB at the reset settings, with a window of 2,048 samples that
+       starts at the training symbol. PREROLL then ends inside the clipped
+       cyclic prefix, and the last block power of every lane but the
+       listen lane is taken there at a gain 8 dB above the final one
 
 The table below gives the results of ``make case-<name>`` on the current
 design, with the EVM as RTL / float model in dB. A burst that the block
@@ -1286,15 +1297,25 @@ known-issues list.
    * - 0 dB
      - Pass, -31.79 / -31.65
      - Pass, -31.79 / -31.65
+   * - 18 dB
+     - Not run
+     - Pass, -31.42 / -31.28
    * - 20 dB
      - Pass, -32.12 / -32.31
-     - Fails. Antenna 1 excluded for clips before the last gain step,
-       ``EPS_INT`` 1 (true 0), +13.02 / -27.03
+     - Fails. Acquired with every antenna and the right offsets, but two
+       gain steps inside the training symbol leave -22.84 / -27.03
    * - 30 dB
-     - Fails. Antenna 1 excluded for clips before the last gain step,
-       -9.24 / -31.01
-     - Fails. Not acquired (one false alarm, then ``JOB_TIMEOUT``),
-       float -13.21
+     - Pass, -31.38 / -31.01
+     - Fails. Not acquired. Four gain steps inside the training symbol
+       pull the fine metric to 0.24, under ``FINE_CFG.THRESH`` (one false
+       alarm, then ``JOB_TIMEOUT``), float -13.21
+   * - 34 dB
+     - Pass, -25.20 / -25.18
+     - Not run
+   * - 36 dB
+     - Fails. Two gain steps inside the training symbol, ``EPS_INT`` 4
+       (true 0), +10.09 / -21.64
+     - Not run
    * - 38 dB
      - Fails. Not detected, ``JOB_TIMEOUT``
      - Fails. Not detected, ``JOB_TIMEOUT``
@@ -1305,14 +1326,22 @@ known-issues list.
      - Fails. Not detected, ``JOB_TIMEOUT``
      - Fails. Not detected, ``JOB_TIMEOUT``
 
-No lost burst sets ``ALL_EXCLUDED``. From 38 dB at the reset settings the
+Clips before the burst's gain step no longer count against an antenna, so
+no antenna of the level cases is excluded. ``clip_cp_in_preroll`` fails.
+Antenna 1 leaves the search mask for a block power of at least 176 taken
+before the last gain step, with no clip at the final gain, and the
+burst is decoded from three antennas at -9.28 / -32.53. No lost burst sets
+``ALL_EXCLUDED``. From 38 dB at the reset settings the
 listen detector itself misses the burst, in the float model as well,
 because the cyclic prefix clips at the listening gain and, once the gain
 is compensated, is far weaker than the end of the training symbol it is
 correlated with, and the listen metric stays under ``LISTEN_CFG.THRESH``.
-At 20 dB with
-``MAX_STEP`` 4, two gain steps fall inside the training symbol and only the
-last one is compensated.
+Where two or more gain steps fall inside the training symbol (36 dB at the
+reset settings, 20 dB and more with ``MAX_STEP`` 4), only the last one is
+compensated, and the training samples before the earlier steps stay too
+strong. The integer offset, the fine metric or the channel estimate then
+fail, while the float model, which divides every sample by its own gain,
+does not.
 
 5.11 Limit cases
 ---------------
@@ -1902,7 +1931,7 @@ The two tests are listed below.
    * - Test
      - Content
    * - ``dv/unit/fine``
-     - 42 searches built from the training symbol (architecture
+     - 51 searches built from the training symbol (architecture
        specification, section 3.1) through four antennas: flat channel
        h = (1, j, -1, -j), Rayleigh gains with multipath, eps = 0.7, 5.7
        and random, 10 dB to 30 dB SNR, a dead and a clipped antenna,
@@ -1916,7 +1945,17 @@ The two tests are listed below.
        constant data at the exact tie (``CONTRAST`` 4 passes, 5 fails). An
        antenna at eight times the level of the others clips only in the
        training symbol and must be excluded as saturated while the others
-       stay neither dead nor saturated.
+       stay neither dead nor saturated. Gain steps are modelled by raising
+       every antenna before each step, so that it clips, and scaling the
+       samples before the recorded step as the conditioning does. The
+       search carries the step in the training symbol (no antenna
+       saturated), two steps (counted from the last), two steps with a long
+       early segment (metric below the threshold), the step on the second
+       sample of a pair, the step before the window (the clipped antenna
+       still saturated), the step after the training symbol (no clip
+       counted), an antenna still clipping at the final gain (saturated),
+       and the step across 2^32. One search gets a response flagged lost
+       and must fail with ``lost`` set.
        Expected values are exact integer sums. Every field is checked
        exactly but ``eps_frac``, which must lie within 1 LSB of the angle
        of the exact sum (worst seen 0.48 LSB). The capture model checks that
