@@ -25,6 +25,9 @@ LONG_STAT_CASES := $(filter acq_w0_%,$(CASES))
 STAT_CASES      := $(filter-out $(LONG_STAT_CASES),$(filter acq_%,$(CASES)))
 PLAIN_CASES     := $(filter-out acq_%,$(CASES))
 
+# Figures that the summary prints after the results
+FIGURES := $(BUILD)/figures
+
 .PHONY: all lint lint-verilator lint-slang test test-units test-model test-cases \
         test-stats test-stats-long stats-ifo-charge test-random elab synth power mutants \
         clean help
@@ -58,6 +61,9 @@ lint-slang:
 	@tail -1 $(BUILD)/slang.log
 
 $(BUILD) $(RESULTS):
+	mkdir -p $@
+
+$(FIGURES):
 	mkdir -p $@
 
 lint-slang: | $(BUILD)
@@ -107,6 +113,7 @@ mutants:
 # failures with the tests listed in the known-issues document.
 test: | $(RESULTS)
 	rm -f $(RESULTS)/*
+	rm -f $(FIGURES)/*
 	$(MAKE) --no-print-directory -k test-units test-model test-cases test-random test-streams \
 	  test-stats || true
 	$(PYTHON) scripts/summarize.py $(RESULTS) doc/known_issues.rst

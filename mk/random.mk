@@ -13,8 +13,10 @@ test-streams-long: $(addprefix stream-,$(STREAM_SEEDS_LONG))
 
 # The seed of the target is the testbench's seed, from which it draws the
 # schedule; the burst library is the same for every seed.
-stream-%: | $(RESULTS)
+stream-%: | $(RESULTS) $(FIGURES)
 	@mkdir -p $(BUILD)/streams/$*
+	@rm -f $(BUILD)/streams/$*/evm.log $(BUILD)/streams/$*/evm_float.json \
+	  $(FIGURES)/evm-stream-$*.txt
 	@status=PASS; \
 	$(PYTHON) dv/model/gen_case.py $(STREAM_CASE) $(BUILD)/streams/$* \
 	  > $(BUILD)/streams/$*/gen.log 2>&1 || status=FAIL; \
@@ -29,6 +31,9 @@ stream-%: | $(RESULTS)
 	if [ $$status = PASS ]; then \
 	  $(PYTHON) dv/model/check.py $(BUILD)/streams/$* > $(BUILD)/streams/$*/check.log 2>&1 || \
 	    status=FAIL; \
+	  $(PYTHON) dv/model/evm_report.py stream stream-$* $(FIGURES)/evm-stream-$*.txt \
+	    $(BUILD)/streams/$* > $(BUILD)/streams/$*/evm.log 2>&1 || status=FAIL; \
 	fi; \
 	echo $$status > $(RESULTS)/stream-$*; \
-	echo "stream-$*: $$status"
+	echo "stream-$*: $$status"; \
+	if [ -f $(BUILD)/streams/$*/evm.log ]; then head -1 $(BUILD)/streams/$*/evm.log; fi

@@ -13,6 +13,13 @@ def known_failures(document):
     return set(re.findall(r"``test:([A-Za-z0-9_.-]+)``", text))
 
 
+def figures(results):
+    folder = results.parent / "figures"
+    if not folder.is_dir():
+        return []
+    return [line for path in sorted(folder.iterdir()) for line in path.read_text().splitlines()]
+
+
 def main():
     results = pathlib.Path(sys.argv[1])
     known = known_failures(sys.argv[2])
@@ -36,6 +43,8 @@ def main():
     for name in unexpected:
         print(f"FAILED: {name}")
 
+    for line in figures(results):
+        print(line)
     print(f"{len(passed)} passed, {len(unexpected)} failed")
     return 1 if unexpected else 0
 

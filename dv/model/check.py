@@ -512,6 +512,150 @@ class Checker:
                             f"RTL {evm:.2f} dB, float {evm_float:.2f} dB, "
                             f"allowed {options['vs_float_db']} dB worse")
 
+    # -------------------------------------------------------------------------
+    # EVM loss against the float model, job by job
+    # -------------------------------------------------------------------------
+    def float_receptions(self):
+        """Float acquisition of every job on the recorded samples."""
+        def loader():
+            rec = self.rf()
+            y = rf.to_float(rec, self.case)
+            base = int(rec["sample"][0])
+            shifted = any(j.get("after_reset") for j in self.case["jobs"])
+            dut = self.dut_base() if shifted else 0
+            jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
+                    for j in self.case["jobs"]]
+            syncs = rf.acquire_jobs(y, rf.antenna_clips(rec), jobs, self.case["registers"],
+                                    base, rf.raw_energy(rec))
+            return y, syncs
+        return self.load("float_receptions", loader)
+
+    def burst_snr(self, burst):
+        if burst.get("snr_db") is not None:
+            return float(burst["snr_db"])
+        if "snr_db" in self.case:
+            return float(self.case["snr_db"])
+        if "noise_dbfs" in self.case:
+            return float(self.case.get("level_dbfs", -15.0)) + \
+                float(burst.get("level_db", 0.0)) - float(self.case["noise_dbfs"])
+        return None
+
+    def burst_fault(self, burst):
+        if "fault" in burst:
+            return burst["fault"]
+        faults = [f"dead {a}" for a in self.case.get("dead", [])]
+        faults += [f"saturated {a}" for a in self.case.get("saturated", [])]
+        faults += [f"stuck {a}" for a in self.case.get("stuck", {})]
+        faults += ["tone"] if self.case.get("tones") else []
+        return ", ".join(faults) if faults else "none"
+
+    def evm_kind(self, mcs, snr, fault, lost, options):
+        # Lost symbols are left out on both sides, but the RTL loop holds its
+        # state across them and the float loop does not.
+        if lost:
+            return "lost"
+        if fault != "none":
+            return "fault"
+        if mcs in options.get("target_mcs", [3]) and snr is not None and \
+                snr >= options.get("target_snr_db", 30.0):
+            return "target"
+        return "other"
+
+    def check_evm_float(self, options):
+        report = os.path.join(self.outdir, "evm_float.json")
+        if os.path.exists(report):
+            os.remove(report)
+        eq = self.eq()
+        y, syncs = self.float_receptions()
+        bound = float(options.get("bound_db", 0.3))
+        guard = float(options.get("guard_db", 1.0))
+        rows_out = []
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "lost_some", "lossy"):
+                continue
+            name = f"evm float job {job['index']}"
+            burst = self.burst_of(job)
+            mcs = int(job["mcs"])
+            bits = self.bits_per_sc(job)
+            truth = self.truth_bits(burst, bits)
+            snr = self.burst_snr(burst)
+            fault = self.burst_fault(burst)
+            sync = syncs[job["index"]]
+            entry = {"job": job["index"], "burst": burst["index"], "mcs": mcs,
+                     "nsym": int(job["nsym"]), "snr_db": snr, "fault": fault,
+                     "level_db": burst.get("level_db", 0.0), "eps": burst["eps"],
+                     "eps_int": burst["eps_int"], "eps_frac": burst["eps_frac"],
+                     "timing_index": burst["timing_index"],
+                     "t0_in_window": burst["t0"] - job["window_start"],
+                     "window_len": job["window_len"], "burst_mask": job.get("burst_mask", 15),
+                     "float_mask": None if sync is None else sync["burst_mask"],
+                     "ppm": self.case.get("ppm", 0.0), "max_delay": burst.get("max_delay", 0)}
+
+            # RTL values of the symbols not lost
+            chunks = self.eq_symbols(job)
+            kept = []
+            rtl_error = 0.0
+            reference = 0.0
+            lost = False
+            for m, rows in sorted(chunks.items()):
+                if np.any(eq["lost"][rows]):
+                    lost = True
+                    continue
+                if rows.size != nm.NUM_DATA or m > len(truth):
+                    continue
+                pam = nm.map_bits(truth[m - 1], bits)
+                order_rows = [rf.DATA_INDEX[int(f)] for f in eq["freq"][rows]]
+                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+                rtl_error += float(np.sum(np.abs(values - pam[order_rows]) ** 2))
+                reference += float(np.sum(np.abs(pam[order_rows]) ** 2))
+                kept.append(m)
+            lost = lost or len(chunks) < int(job["nsym"])
+            kind = self.evm_kind(mcs, snr, fault, lost, options)
+            limit = bound if kind == "target" and options.get("bound_fails", True) else guard
+            entry.update({"kind": kind, "lost": lost, "symbols": len(kept),
+                          "bound_db": bound, "fail_db": limit})
+
+            # Float values of the same symbols on the same samples
+            reason = None
+            if not kept:
+                reason = "no equalized symbol recorded"
+            elif sync is None:
+                reason = "float model found no burst"
+            else:
+                eps_int, float_values, _ = rf.receive(y, sync, self.case["registers"], mcs,
+                                                      int(job["nsym"]))
+                entry["float_eps_int"] = eps_int
+                if float_values is None:
+                    reason = "float model ran out of samples"
+                elif eps_int != burst["eps_int"]:
+                    reason = f"float model took eps_int {eps_int}"
+            if reason is not None:
+                entry.update({"verdict": "not judged", "reason": reason})
+                rows_out.append(entry)
+                self.result(name, kind != "target", f"{kind}, not judged: {reason}")
+                continue
+            float_error = 0.0
+            for m in kept:
+                pam = nm.map_bits(truth[m - 1], bits)
+                float_error += float(np.sum(np.abs(float_values[m - 1] - pam) ** 2))
+            rtl_db = 10 * np.log10(max(rtl_error, 1e-30) / reference)
+            float_db = 10 * np.log10(max(float_error, 1e-30) / reference)
+            loss = rtl_db - float_db
+            verdict = "fail" if loss > limit else ("over" if loss > bound else "pass")
+            entry.update({"rtl_db": round(rtl_db, 3), "float_db": round(float_db, 3),
+                          "loss_db": round(loss, 3), "verdict": verdict})
+            rows_out.append(entry)
+            snr_text = "SNR unknown" if snr is None else f"{snr:.1f} dB"
+            note = ", over the bound, reported only" if verdict == "over" else ""
+            self.result(name, verdict != "fail",
+                        f"{kind}, MCS {mcs}, {snr_text}, fault {fault}, {len(kept)} symbols, "
+                        f"RTL {rtl_db:.2f} dB, float {float_db:.2f} dB, loss {loss:+.2f} dB, "
+                        f"bound {bound:.2f} dB, fails above {limit:.2f} dB{note}")
+        with open(report, "w") as handle:
+            json.dump(rows_out, handle, indent=1)
+        if not rows_out:
+            self.result("evm float", False, "no job to judge")
+
     def check_demap(self, options):
         eq = self.eq()
         scale = self.case["registers"]["RX_TUNE"]["LLR_SCALE"]
@@ -637,6 +781,7 @@ class Checker:
                  ("ber", self.check_ber), ("evm", self.check_evm),
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("fft", self.check_fft), ("backend", self.check_backend)]
+        table.append(("evm_float", self.check_evm_float))
         known = {key for key, _ in table}
         for key in checks:
             if key not in known:

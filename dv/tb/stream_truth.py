@@ -4,6 +4,7 @@
 # =============================================================================
 
 import json
+import math
 import os
 import sys
 
@@ -39,6 +40,16 @@ def read_schedule(path):
     return bursts, jobs, masks
 
 
+def burst_snr(case, gains, mask):
+    """Mean data power of the antennas in the burst mask over the noise power, in dB.
+    The library carries the stream's signal level, and data symbols have unit power."""
+    used = [power for a, power in enumerate(gains) if (mask >> a) & 1]
+    if not used:
+        return None
+    ratio = case["level_dbfs"] - case["noise_dbfs"]
+    return ratio + 10.0 * math.log10(sum(used) / len(used))
+
+
 def main(argv):
     if len(argv) != 2:
         print("usage: stream_truth.py <outdir>", file=sys.stderr)
@@ -71,6 +82,11 @@ def main(argv):
                 scale = 10.0 ** (CLIP_DB / 20.0)
             gains.append((re * re + im * im) * scale * scale)
         job["burst_mask"] = masks[job["index"]]
+        fault = "none"
+        if burst["fault"] > 0:
+            fault = f"dead {burst['fault']}"
+        elif burst["fault"] < 0:
+            fault = f"clip {-burst['fault']}"
         truth.append({
             "index": job["burst"], "t0": t0, "timing_index": t0 - (nm.N - 1),
             "start": burst["start"], "mcs": entry["mcs"], "nsym": entry["nsym"],
@@ -78,7 +94,8 @@ def main(argv):
             "eps_frac_reg": gen_case.frac_register(frac),
             "start_sc": nm.start_subcarrier(eps_int), "max_delay": 0,
             "channel_power": gains, "bits": entry["bits"], "tag": job["tag"],
-            "job": job["index"]})
+            "job": job["index"], "level_db": burst["level_db"], "fault": fault,
+            "snr_db": burst_snr(case, gains, job["burst_mask"])})
 
     case["jobs"] = sorted(jobs, key=lambda j: j["index"])
     case["bursts"] = [{"index": b["index"], "start": b["start"], "t0": b["t0"],
