@@ -25,8 +25,12 @@ LONG_STAT_CASES := $(filter acq_w0_%,$(CASES))
 STAT_CASES      := $(filter-out $(LONG_STAT_CASES),$(filter acq_%,$(CASES)))
 PLAIN_CASES     := $(filter-out acq_%,$(CASES))
 
-# Figures that the summary prints after the results
-FIGURES := $(BUILD)/figures
+# EVM statistics against the float model. Shards 0 to 4 run in make test, all
+# twenty in test-evm-stats-long.
+EVM_STAT_CASES      := $(addprefix evm_stats_s,00 01 02 03 04)
+EVM_STAT_CASES_LONG := $(filter evm_stats_%,$(CASES))
+PLAIN_CASES         := $(filter-out $(EVM_STAT_CASES_LONG),$(PLAIN_CASES))
+FIGURES             := $(BUILD)/figures
 
 .PHONY: all lint lint-verilator lint-slang test test-units test-model test-cases \
         test-stats test-stats-long stats-ifo-charge test-random elab synth power mutants \
@@ -115,7 +119,7 @@ test: | $(RESULTS)
 	rm -f $(RESULTS)/*
 	rm -f $(FIGURES)/*
 	$(MAKE) --no-print-directory -k test-units test-model test-cases test-random test-streams \
-	  test-stats || true
+	  test-stats test-evm-stats || true
 	$(PYTHON) scripts/summarize.py $(RESULTS) doc/known_issues.rst
 
 test-units: $(addprefix unit-,$(UNITS))
@@ -134,6 +138,23 @@ test-stats-long: $(addprefix case-,$(LONG_STAT_CASES))
 	     > $(BUILD)/acq_stats_long.log 2>&1; \
 	then echo PASS > $(RESULTS)/acq_stats_long; else echo FAIL > $(RESULTS)/acq_stats_long; fi; \
 	cat $(BUILD)/acq_stats_long.log
+
+# EVM loss of every statistics burst against the float model on its own samples
+.PHONY: test-evm-stats test-evm-stats-long
+
+test-evm-stats: $(addprefix case-,$(EVM_STAT_CASES)) | $(FIGURES)
+	@if $(PYTHON) dv/model/evm_report.py stats evm_stats $(FIGURES)/evm_stats.txt \
+	     --min-bursts 20 $(addprefix $(BUILD)/cases/,$(EVM_STAT_CASES)) \
+	     > $(BUILD)/evm_stats.log 2>&1; \
+	then echo PASS > $(RESULTS)/evm_stats; else echo FAIL > $(RESULTS)/evm_stats; fi; \
+	cat $(BUILD)/evm_stats.log
+
+test-evm-stats-long: $(addprefix case-,$(EVM_STAT_CASES_LONG)) | $(FIGURES)
+	@if $(PYTHON) dv/model/evm_report.py stats evm_stats_long $(FIGURES)/evm_stats_long.txt \
+	     --min-bursts 100 $(addprefix $(BUILD)/cases/,$(EVM_STAT_CASES_LONG)) \
+	     > $(BUILD)/evm_stats_long.log 2>&1; \
+	then echo PASS > $(RESULTS)/evm_stats_long; else echo FAIL > $(RESULTS)/evm_stats_long; fi; \
+	cat $(BUILD)/evm_stats_long.log
 
 # Float-model error rates of the integer-offset search for each charge weight
 stats-ifo-charge: | $(RESULTS)
