@@ -46,14 +46,19 @@ lines are named in the flow-tool notes in ``tools/``.
    * - Target
      - Runs
    * - ``make test``
-     - Every unit test, the model self-test, every case and the acquisition
-       statistics. Failures listed in the known-issues list do not fail it
+     - Every unit test, the model self-test, every case, three job streams
+       and the acquisition and EVM statistics. Failures listed in the
+       known-issues list do not fail it
    * - ``make unit-<unit>``
      - One unit test (section 7)
    * - ``make case-<case>``
      - One case of ``dv/tests/cases``
    * - ``make test-stats``
      - The statistics shards and ``acq_stats.py`` (section 5.6)
+   * - ``make test-evm-stats``
+     - Five EVM statistics shards and ``evm_report.py`` (section 5.10)
+   * - ``make stream-<seed>``
+     - One random job stream (section 6.11)
    * - ``make coverage``
      - Line and branch coverage (section 8)
    * - ``make formal``, ``make formal-sva``
@@ -189,7 +194,9 @@ unless stated. The APB host runs the operations below in order.
 ``eps_frac`` in register units, order, tag, job, largest path delay and the
 data bits of each symbol (in-phase bits first, data subcarriers in
 increasing frequency). It also holds ``dut_base``, the estimated stimulus
-index of the block's sample 0 after a reset.
+index of the block's sample 0 after a reset. In a job stream every burst
+also carries its level relative to the library level, its antenna fault and
+its SNR (section 5.9).
 
 3 Files written by the testbench
 ================================
@@ -277,6 +284,9 @@ below.
        float model, for locating a loss
    * - ``acq_stats.py``
      - Acquisition statistics over the statistics shards
+   * - ``evm_report.py``
+     - EVM loss against the float model, worst job of a stream or merged
+       over the EVM statistics shards
    * - ``ifo_charge.py``
      - Integer-offset errors of the float model for every charge weight
    * - ``synthetic.py``
@@ -1037,6 +1047,10 @@ fails every check that needs it. The checks are listed below.
    * - ``backend``
      - Every equalizer output, LLR beat, pilot and loop update of the job
        equal to the bit-true back-end model of section 4.7
+   * - ``evm_float``
+     - EVM loss of every job with LLRs against the float model on the same
+       recorded samples, judged by the job's kind (section 5.9). Writes
+       ``evm_float.json``
 
 5.8 Latency, interference and exclusion cases
 ---------------------------------------------
@@ -1107,6 +1121,173 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        offsets that put FFT bin 0 on a data subcarrier. Every burst's EVM
        must be within 0.5 dB of the float model, which subtracts the true
        DC
+
+5.9 EVM against the float model
+-------------------------------
+
+The ``evm_float`` check compares the EVM of the equalizer values
+(``rec_eq.txt``) with the EVM of the float model of section 4.4 run on the
+same ``rec_rf.txt``. Both are measured against the transmitted symbols over
+the data symbols that the design delivered without the lost flag, and the
+loss is the design's EVM less the float model's, in dB. The float model
+acquires every job itself, so its timing, offsets and burst mask are its
+own. A job is not judged when the design delivered no whole symbol, or when
+the float model finds no burst or takes an integer offset other than the
+true one, because the two EVMs would then describe different receptions.
+
+The SNR of a burst is the mean data power per antenna over the antennas of
+its burst mask, divided by the noise power. A case gives it as ``snr_db``.
+In a job stream it follows from the burst's level, the library gains and
+the stream's ``level_dbfs - noise_dbfs``, and ``stream_truth.py`` writes it
+to ``truth.json`` with the burst's level and fault.
+
+Every job falls into the first kind of the table below that fits it, and is
+judged by that kind's bound. The options of the check are ``bound_db``
+(0.3), ``guard_db`` (1.0), ``target_mcs`` (``[3]``), ``target_snr_db`` (30)
+and ``bound_fails`` (true).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 12 46
+
+   * - Kind
+     - Jobs
+     - Fails above
+     - Reason
+   * - ``lost``
+     - A data symbol lost or missing
+     - 1 dB
+     - The lost symbols are left out on both sides, but the design's loop
+       holds its state across them and the float model's keeps tracking,
+       so the symbols after a gap differ by more than rounding
+   * - ``fault``
+     - A dead, clipping, saturated or stuck antenna, or a tone
+     - 1 dB
+     - The burst is received on fewer antennas, and the faulty antenna can
+       still reach the others' processing (block powers, search mask). The
+       requirement covers bursts without a fault
+   * - ``target``
+     - 256QAM at an SNR of 30 dB or more
+     - 0.3 dB
+     - The EVM requirement
+   * - ``other``
+     - Every other MCS or SNR
+     - 1 dB
+     - No requirement binds them
+
+Every kind is reported against the 0.3 dB bound as well, and a loss between
+the bound and 1 dB is marked as reported only. The rounding noise of the
+chain does not depend on the MCS, because the EVM is taken before the
+demapper, and it matters less as the SNR falls, so a job of another kind
+over 0.3 dB points at the same fault as a target job. A loss above 1 dB
+cannot come from rounding at these levels and fails a job of any kind. A
+target job that is not judged fails, because its requirement could not be
+checked. Jobs of the other kinds that are not judged are listed with the
+reason.
+
+The check writes the figures and parameters of every job (offsets, T0 in its
+window, masks, fault, level, SNR and sampling offset) to ``evm_float.json``
+in the case folder. ``evm_report.py stream`` prints the worst target job and
+the worst job of any kind of a stream, and ``evm_report.py stats`` merges
+the statistics shards. Both leave their lines in ``build/figures``, which
+the summary of ``make test`` prints after the results. A missing or
+unreadable ``evm_float.json`` fails the report.
+
+5.10 EVM statistics
+-------------------
+
+The shards ``evm_stats_s00`` to ``evm_stats_s19`` hold five 256QAM bursts
+each (NSYM 6, 30 dB, ``multipath4``, ``IFO_RANGE`` 512), one job per burst,
+16,000 samples apart, with T0 anywhere in a 2,048-sample window at least 128
+samples from either end. Every burst draws ``eps_int`` from -512..511 and
+the fraction from -0.45..0.45, from the seed of its shard. Each shard has a
+sampling offset of its own between -4 and +4 ppm. The values below differ
+from the defaults for the reasons given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Setting
+     - Reason
+   * - ``FINE_CFG.THRESH`` 0x2000
+     - As in the acquisition statistics. At the reset value the fine metric
+       of a multipath burst can stay below the threshold, in the float model
+       as in the design, and the job then times out
+   * - Fraction within 0.45
+     - The fractional estimate in multipath errs by about 0.014 spacings rms
+       (section 5.6). A fraction close to one half can be taken as the
+       neighbouring integer offset with the opposite fraction, which is a
+       correct reception that the truth's ``eps_int`` would reject
+   * - Sampling offset up to 4 ppm
+     - At 12 ppm the fractional estimate is biased by about 0.003 spacings,
+       and the EVM of six symbols falls to about -20 dB in both chains while
+       the loop settles, so the loss would measure the loop and not the
+       datapath
+
+Each shard checks the status (timing within -216..8 of the truth, the
+interference-free range of ``multipath4``, ``eps_int`` exact and the
+fraction within 0.08 spacings), the framing, the demapper and
+``evm_float`` with ``bound_fails`` false. A shard thus fails only on the
+1 dB guard or a burst that it cannot judge, and the 0.3 dB bound is applied
+once, by the merge. ``evm_report.py stats`` fails when a burst is over
+0.3 dB, a burst is not judged or fewer bursts than required were judged. It
+prints the worst and the mean loss and the parameters of the worst burst.
+The targets are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Shards
+     - Result
+   * - ``make test-evm-stats``
+     - 00 to 04
+     - ``evm_stats``, at least 20 bursts, run by ``make test``
+   * - ``make test-evm-stats-long``
+     - 00 to 19
+     - ``evm_stats_long``, at least 100 bursts
+
+The last runs on the current design gave the figures below. The loss is
+the design's EVM less the float model's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 16 16 32
+
+   * - Target
+     - Bursts
+     - Worst loss (dB)
+     - Mean loss (dB)
+     - Float model's EVM (dB)
+   * - ``make test-evm-stats``
+     - 25
+     - +0.02
+     - -0.20
+     - -30.0 to -4.5
+   * - ``make test-evm-stats-long``
+     - 100
+     - +0.35
+     - -0.16
+     - -33.0 to -3.2
+
+The worst burst of the long run is job 3 of ``evm_stats_s17`` (eps
+-447.708, T0 1,361 samples into its window, -3.8 ppm), at -26.10 dB
+against -26.45 dB, the only burst over the bound. The test passes on the
+five shards of ``make test``.
+
+In multipath these figures are a weak test of the datapath, for two
+reasons. The float model's own EVM is spread widely (median -14 dB),
+because the fractional offset of a ``multipath4`` burst is estimated with
+an error of about 0.014 spacings rms and the loop does not remove the
+remainder within six symbols. The common error then hides a difference of
+rounding. Where the float model's EVM lies within 3 dB of the SNR, the
+design is 0.4 to 3.3 dB better than the float model, with identical
+status values, and ``eq_report.py`` places the difference in the inner
+region (|f| < 72), which the float model interpolates linearly between
+pilots (section 4.4). A multipath loss is thus biased in the design's
+favour. The job streams, whose channels are flat, are the stronger test.
 
 6 Top-level testbench
 =====================
@@ -1521,8 +1702,10 @@ every burst's packet has arrived and the last window has passed, and fails
 ``burst``, ``job``, ``mask`` and ``poison`` lines). ``stream_truth.py`` in
 ``dv/tb`` turns it into the ``case.json`` and ``truth.json`` that
 ``check.py`` reads, and the checks of ``dv/tests/streams/stream.json``
-(status fields, events, framing, hard decisions and demapping of every job)
-then run as for a case. The make targets are listed below.
+(status fields, events, framing, hard decisions, demapping and EVM against
+the float model of every job) then run as for a case. After its result,
+``make stream-<seed>`` prints the stream's worst target job and its worst
+job of any kind (section 5.9). The make targets are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1536,6 +1719,44 @@ then run as for a case. The make targets are listed below.
      - Seeds 1, 2 and 3
    * - ``make test-streams-long``
      - Seeds 1 to 40
+
+The EVM lines of the last runs on the current design are listed below. A
+stream fails on EVM when a target job is more than 0.3 dB worse than the
+float model, or any job more than 1 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 40 30
+
+   * - Stream
+     - Result
+     - Worst target job
+     - Worst job of any kind
+   * - ``stream-1``
+     - FAIL
+     - job 20, +0.39 dB (two over 0.3 dB)
+     - job 18, +0.69 dB (clipping antenna 2)
+   * - ``stream-2``
+     - FAIL
+     - job 4, +0.33 dB
+     - job 4
+   * - ``stream-3``
+     - PASS
+     - job 8, +0.07 dB
+     - job 17, +0.26 dB (16QAM)
+
+The three streams ran in ``make test``. ``make test-streams-long`` judged
+all 831 jobs of seeds 1 to 40, and 28 streams failed on EVM. Of 147 target jobs, 33 were over 0.3 dB. Three
+patterns stand out. The first job of a stream can lose several dB, almost
+all of it on the data subcarrier where FFT bin 0 falls and its neighbours
+(up to +10.5 dB, ``stream-18`` job 0, with a clipping antenna, and +5.3 dB
+on a target job of ``stream-28``). Bursts 16 to 18 dB below the library
+level lose up to 1.6 dB in QPSK with the error spread over the band
+(``stream-32`` job 9). Apart from these, the loss of faultless jobs grows
+with the SNR, with a mean of +0.21 dB where the float model's EVM is below
+-36 dB and +0.09 dB between -33 and -25 dB, as a rounding noise near -48 to
+-50 dB would give. The 256QAM jobs of the streams lie at 32 to 35 dB, where
+such a floor costs more than at 30 dB.
 
 7 Unit tests
 ============
