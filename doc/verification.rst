@@ -3310,15 +3310,14 @@ or a case with ``full_case`` or ``parallel_case``), step 1 takes it as
 don't care. The netlist is then proved equal to the RTL wherever the RTL
 defines a value, and the finding is printed and written to the result line.
 
-The demapper is the only split unit. Its beat reads ``pending_q[lane]`` for
-every lane below ``pending_count_q`` and so would read past the eighth lane
-if the count exceeded eight. The reset never lets that happen, but the
-single proof has to match the unknown value of that read and did not find
-the bound as an invariant. It ended without an answer after 30 and 10
-minutes, and step 1 alone after 10 minutes. The bound is proved instead by
-``demap prove`` of section 9.1, from reset and for every input, together
-with a second property that a group holds at most eight LLRs. So the read
-that step 1 takes as don't care never happens.
+The demapper once needed it. Its beat read ``pending_q[lane]`` for every
+lane below ``pending_count_q``, which would have read past the eighth lane
+had the count exceeded eight. The reset never lets that happen, and ``demap
+prove`` of section 9.1 shows it, but the single proof had to match the
+unknown value of that read and ended without an answer after 30 and 10
+minutes. The beat now reads a pending lane only below eight, the reference
+holds no unknown value, and the single proof of the routed demapper is
+equivalent (section 11.3).
 
 11.3 Results
 ------------
@@ -3334,15 +3333,17 @@ The table gives the runs made on the RTL of this revision.
      - Result
      - Time (s)
    * - ``pcn_demap``
-     - ``make eq-split-pcn_demap``
-     - equivalent in both steps
-     - 11 and 2
+     - ``make eq-pcn_demap``
+     - equivalent
+     - 26
    * - ``pcn_job_queue``
      - ``make eq-pcn_job_queue``
      - equivalent
      - 4
 
-The split proof was also checked against faults planted in copies of the
-netlists. An XOR gate turned into XNOR in the routed netlist failed step 2,
-and an AND gate turned into OR in the synthesized netlist failed step 1.
+The demapper's figure is from its RTL with the bounded pending read. The
+split proof was checked on the earlier demapper against faults planted in
+copies of the netlists. An XOR gate turned into XNOR in the routed netlist
+failed step 2, and an AND gate turned into OR in the synthesized netlist
+failed step 1.
 The other units were not rerun on this revision.

@@ -72,10 +72,9 @@ eq-%:
 	$(call eq_unit,$*,$(call eq_netlist,$*),$(UNIT_SYN)/$*/stages,$(EQ_DIR)/$*)
 
 # Split proof: the RTL against the synthesized netlist, with its stages, and
-# that netlist against the routed one. The demapper's single proof ended
-# without an answer, because its reference reads past the end of the pending
-# word in states that the reset never reaches.
-EQ_SPLIT_UNITS := pcn_demap
+# that netlist against the routed one, for a unit whose single proof ends
+# without an answer. No unit needs it at present.
+EQ_SPLIT_UNITS ?=
 
 eq-split-%:
 	cmp $(UNIT_SYN)/$*/$*.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
