@@ -1043,6 +1043,10 @@ and its timing are given in the table below, with ``L = LATENCY`` and
    * - Samples on which every DC estimator runs
      - a + 1 .. a + L + 256
 
+The DC window after a step that falls inside a burst averages samples of
+the burst itself. A burst then takes the estimate from before the step,
+scaled by the step, when one exists (section 9.17.3).
+
 With no change the next block follows the last one without a gap. A step
 therefore takes 64 + L + S + 2 samples, 86 at the reset values. The gain
 word is 64 after reset and keeps its value across jobs. ``preroll_i`` does
@@ -3152,14 +3156,55 @@ entries, each with the sample count at which it was taken. A regime starts
 when the estimators first run after reset, at every gain step and at the
 end of an accepted burst, and the estimate 272 samples after the start of
 the regime is kept as the regime estimate. Entries taken before the
-current regime settled are stale. A burst takes the newest valid periodic
-estimate taken no later than ``T0 - 1343``, which is 64 samples before its
-cyclic prefix. When there is none, it takes the regime estimate if that was
-taken no later than ``T0 - 1343``, or no later than ``T0 - 1087`` when the
-regime began with the first PREROLL or a gain step
-(``regime_after_air_q`` low). It then takes the estimate of the burst
-accepted before it if no gain step came since, and otherwise the live
-estimate.
+current regime settled are stale.
+
+A gain step that ends a settled regime also leaves a pre-step estimate.
+This is the newest periodic entry of that regime, or else its regime
+estimate, taken no later than 320 samples before the step index, with the
+step's ``step_db`` as the step sum. A burst whose training symbol holds the
+step begins its cyclic prefix no earlier than that. A further step before
+the new regime settles adds its ``step_db`` to the sum, saturated to
+-32..31. A step in an unsettled regime without a pre-step estimate, the end
+of an accepted burst and the first PREROLL leave none. The scaled pre-step
+estimate is the pre-step estimate times ``G`` of the step sum, with the
+table and rounding of the conditioning (section 9.3), saturated to 16 bits.
+One multiplier forms it one antenna component per cycle, so it follows a
+new pre-step estimate within 10 cycles.
+
+A burst takes the first of the estimates below that exists, with
+``T0 - 1343`` the sample 64 samples before its cyclic prefix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rank
+     - Estimate
+   * - 1
+     - The newest valid periodic estimate taken no later than ``T0 - 1343``
+   * - 2
+     - The regime estimate, if taken no later than ``T0 - 1343``
+   * - 3
+     - The scaled pre-step estimate, if the pre-step estimate was taken no
+       later than ``T0 - 1343``
+   * - 4
+     - The regime estimate, if taken no later than ``T0 - 1087`` and the
+       regime began with the first PREROLL or a gain step
+       (``regime_after_air_q`` low)
+   * - 5
+     - The estimate of the burst accepted before it, if no gain step came
+       since
+   * - 6
+     - The live estimate
+
+Rank 3 serves a burst with a gain step in its cyclic prefix or training
+symbol, whose every estimate at the new gain averages samples of the burst
+itself. It rests on the assumption that the RFIC's DC offset scales with
+its gain, as an offset that arises ahead of the variable-gain stage does,
+and as the testbench's RFIC model does with ``dc_scales_with_gain``. An
+offset that stays fixed across a step of ``s`` dB leaves an error of
+``|1 - 10^(s/20)|`` times the offset. A burst right behind such a burst
+takes its estimate by rank 5, so it inherits the scaled estimate too.
 
 When a search passes, the sequencer records the end of the burst's air
 time, ``timing_index + 1280 NSYM + 1024``. When the sample count reaches it,

@@ -1133,11 +1133,20 @@ first ran after reset, or before the latest gain step or burst end, are
 stale. When no valid estimate precedes the cyclic prefix, the one taken at
 the end of the settling window (272 samples after PREROLL first starts,
 after the step or after the burst end) is used if it was taken no later
-than sample T0 - 1343. When its window followed the first PREROLL or a
-gain step, it is also used if it was taken later, up to sample T0 - 1087,
-because every older estimate belongs to another gain or was never taken. Otherwise the burst
-takes the estimate of the burst accepted before it, unless a gain step
-came between, and only then the current estimate. A burst whose cyclic
+than sample T0 - 1343. When the burst's cyclic prefix or training symbol
+holds a gain step, every estimate at the new gain averages samples of the
+burst. The block then takes the newest valid estimate from before the step
+(taken at least 320 samples before the step reached the antenna and no
+later than sample T0 - 1343) and scales it by the gain steps since, in the
+same way as the samples before ``STEP_INDEX`` are scaled. This assumes that
+the RFIC's DC offset scales with its gain. An offset that does not change
+with the gain is left with an error of ``|1 - 10^(STEP_DB/20)|`` of its
+size. Failing that, the estimate at the end of the settling window after
+the first PREROLL or a gain step is also used if it was taken later, up to
+sample T0 - 1087, because every older estimate belongs to another gain or
+was never taken. Otherwise the burst takes the estimate of the burst
+accepted before it, unless a gain step came between, and only then the
+current estimate. A burst whose cyclic
 prefix starts less than 336 samples after an earlier burst has left the
 air therefore reuses the earlier burst's estimate, which holds none of its
 own samples.
