@@ -213,12 +213,30 @@ module pcn_sequencer
   // before the training symbol proper, else the estimate of the burst before
   // if no gain step came since, else the live one. A regime estimate that
   // reaches into the cyclic prefix is not taken when the regime began at a
-  // burst end.
+  // burst end. Every estimate after a step inside a burst holds samples of
+  // the burst, so the estimate from before the step, scaled by the step,
+  // ranks ahead of such a regime estimate.
   localparam int SnapPeriod   = 704;
   localparam int SnapWidth    = $clog2(SnapPeriod);
   localparam int SnapDepth    = 3;
   localparam int RegimeSettle = 256 + 16;
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
+  localparam logic [TimeWidth-1:0] PreStepLead = TimeWidth'(CpLen + 64);
+
+  // scaling of the pre-step estimate
+  localparam int StepDbWidth   = 6;
+  localparam int ScaleWidth    = 20;
+  localparam int ScaleHalf     = ScaleWidth / 2;
+  localparam int ScaleFrac     = 14;
+  localparam int ScaleSumWidth = SampleWidth + ScaleWidth + 2;
+  localparam int Components    = 2 * NumAnt;
+  localparam int ComponentW    = $clog2(Components);
+  localparam int ScaleSettle   = Components + 2;
+  localparam int SettleWidth   = $clog2(ScaleSettle + 1);
+  localparam logic signed [StepDbWidth-1:0] StepDbMax = StepDbWidth'(31);
+  localparam logic signed [StepDbWidth-1:0] StepDbMin = StepDbWidth'(-32);
+  localparam logic signed [SampleWidth-1:0] SampleMax = SampleWidth'(32767);
+  localparam logic signed [SampleWidth-1:0] SampleMin = SampleWidth'(-32768);
 
   typedef struct packed {
     logic                 valid;
@@ -238,7 +256,22 @@ module pcn_sequencer
   logic [TimeWidth-1:0]   step_seen_q;
   logic [TimeWidth-1:0]   regime_settled;
   pcn_iq_vec_t            dc_for_burst;
+  logic                   dc_take_scaled;
   logic [TimeWidth-1:0]   dc_limit;
+
+  // estimate from before a gain step and the steps since
+  logic                          pre_valid_q;
+  logic [TimeWidth-1:0]          pre_time_q;
+  pcn_iq_vec_t                   pre_dc_q;
+  logic signed [StepDbWidth-1:0] pre_db_q;
+  pcn_iq_vec_t                   pre_scaled_q;
+  logic [SettleWidth-1:0]        pre_settle_q;
+  dc_entry_t                     pre_candidate;
+  logic                          pre_found;
+  logic                          step_new;
+  logic [TimeWidth-1:0]          pre_limit;
+  logic signed [StepDbWidth:0]   pre_db_sum;
+  logic signed [StepDbWidth-1:0] pre_db_next;
 
   // air time of the latest accepted burst
   logic                   air_pending_q;
@@ -250,6 +283,29 @@ module pcn_sequencer
 
   assign regime_settled = regime_time_q + TimeWidth'(RegimeSettle);
   assign dc_limit       = (detect_in_window ? detect_i.peak_index : saved_q.peak_index) - BurstLead;
+  assign step_new       = step_valid_i && (step_index_i != step_seen_q);
+  assign pre_limit      = step_index_i - PreStepLead;
+
+  // Pre-step candidate of a settled regime, newest first
+  always_comb begin
+    pre_candidate = '0;
+    if (regime_entry_q.valid && reached(pre_limit, regime_entry_q.time_index)) begin
+      pre_candidate = regime_entry_q;
+    end
+    for (int entry = SnapDepth - 1; entry >= 0; entry--) begin
+      if (snap_q[entry].valid && reached(snap_q[entry].time_index, regime_settled) &&
+          reached(pre_limit, snap_q[entry].time_index)) begin
+        pre_candidate = snap_q[entry];
+      end
+    end
+  end
+
+  assign pre_found = pre_candidate.valid;
+
+  assign pre_db_sum  = (StepDbWidth + 1)'(pre_db_q) + (StepDbWidth + 1)'(step_db_i);
+  assign pre_db_next = (pre_db_sum > (StepDbWidth + 1)'(StepDbMax)) ? StepDbMax :
+                       (pre_db_sum < (StepDbWidth + 1)'(StepDbMin)) ? StepDbMin :
+                       StepDbWidth'(pre_db_sum);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,6 +320,10 @@ module pcn_sequencer
       step_seen_q        <= '0;
       carry_valid_q      <= 1'b0;
       carry_dc_q         <= '0;
+      pre_valid_q        <= 1'b0;
+      pre_time_q         <= '0;
+      pre_dc_q           <= '0;
+      pre_db_q           <= '0;
       for (int entry = 0; entry < SnapDepth; entry++) begin
         snap_q[entry] <= '0;
       end
@@ -289,18 +349,30 @@ module pcn_sequencer
         regime_armed_q     <= 1'b1;
         regime_after_air_q <= 1'b0;
         regime_entry_q     <= '0;
-      end else if (step_valid_i && (step_index_i != step_seen_q)) begin
+        pre_valid_q        <= 1'b0;
+      end else if (step_new) begin
         step_seen_q        <= step_index_i;
         regime_time_q      <= step_index_i;
         regime_armed_q     <= 1'b1;
         regime_after_air_q <= 1'b0;
         regime_entry_q     <= '0;
         carry_valid_q      <= 1'b0;
+        if (dc_started_q && !regime_armed_q) begin
+          pre_valid_q <= pre_found;
+          pre_time_q  <= pre_candidate.time_index;
+          pre_dc_q    <= pre_candidate.dc;
+          pre_db_q    <= step_db_i;
+        end else if (pre_valid_q && !regime_after_air_q) begin
+          pre_db_q <= pre_db_next;
+        end else begin
+          pre_valid_q <= 1'b0;
+        end
       end else if (air_over) begin
         regime_time_q      <= air_end_q;
         regime_armed_q     <= 1'b1;
         regime_after_air_q <= 1'b1;
         regime_entry_q     <= '0;
+        pre_valid_q        <= 1'b0;
       end else if (regime_armed_q && reached(sample_count_i, regime_settled)) begin
         regime_armed_q <= 1'b0;
         regime_entry_q <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
@@ -327,13 +399,22 @@ module pcn_sequencer
         found        = 1'b1;
       end
     end
+    dc_take_scaled = 1'b0;
+    if (!found && regime_entry_q.valid && reached(dc_limit, regime_entry_q.time_index)) begin
+      dc_for_burst = regime_entry_q.dc;
+      found        = 1'b1;
+    end
+    if (!found && pre_valid_q && reached(dc_limit, pre_time_q)) begin
+      dc_for_burst   = pre_scaled_q;
+      dc_take_scaled = 1'b1;
+      found          = 1'b1;
+    end
     // After a gain step or the first PREROLL the regime estimate may reach
     // into the cyclic prefix, because any older estimate belongs to another
     // gain or was never taken. After a burst end it may not, because the
     // estimate of the burst before is clean and at the same gain.
-    if (!found && regime_entry_q.valid &&
-        reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index) &&
-        (!regime_after_air_q || reached(dc_limit, regime_entry_q.time_index))) begin
+    if (!found && regime_entry_q.valid && !regime_after_air_q &&
+        reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index)) begin
       dc_for_burst = regime_entry_q.dc;
       found        = 1'b1;
     end
@@ -341,6 +422,81 @@ module pcn_sequencer
     // next burst, so the estimate of the burst before is the better one
     if (!found && carry_valid_q) begin
       dc_for_burst = carry_dc_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scaled pre-step estimate
+  // ---------------------------------------------------------------------------
+  // One multiplier visits the eight components in turn after every step,
+  // with G split in two 10-bit halves as in the conditioning. It is idle
+  // otherwise, to save power while listening.
+  logic        [ ScaleWidth-1:0]       pre_gain;
+  logic                                scale_issue;
+  logic        [ ComponentW-1:0]       scale_select_q;
+  logic        [ ComponentW-1:0]       scale_product_select_q;
+  logic                                scale_product_valid_q;
+  logic signed [SampleWidth-1:0]       scale_operand;
+  logic signed [SampleWidth+ScaleHalf:0] scale_low_q;
+  logic signed [SampleWidth+ScaleHalf:0] scale_high_q;
+  logic signed [ScaleSumWidth-1:0]     scale_sum;
+  logic signed [ScaleSumWidth-1:0]     scale_rounded;
+  logic signed [SampleWidth-1:0]       scale_result;
+
+  pcn_gain_table u_pre_gain (
+      .step_db_i(pre_db_q),
+      .gain_o   (pre_gain)
+  );
+
+  // Settle count, issue and write of one component per cycle
+  assign scale_issue = pre_settle_q > SettleWidth'(ScaleSettle - Components);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_settle_q           <= '0;
+      scale_select_q         <= '0;
+      scale_product_select_q <= '0;
+      scale_product_valid_q  <= 1'b0;
+    end else begin
+      if (step_new) begin
+        pre_settle_q   <= SettleWidth'(ScaleSettle);
+        scale_select_q <= '0;
+      end else if (pre_settle_q != '0) begin
+        pre_settle_q <= pre_settle_q - 1'b1;
+        if (scale_issue) begin
+          scale_select_q <= scale_select_q + 1'b1;
+        end
+      end
+      scale_product_select_q <= scale_select_q;
+      scale_product_valid_q  <= scale_issue && !step_new;
+    end
+  end
+
+  assign scale_operand = scale_select_q[0] ? pre_dc_q[scale_select_q >> 1].im :
+                                             pre_dc_q[scale_select_q >> 1].re;
+
+  always_ff @(posedge clk_i) begin
+    if (scale_issue) begin
+      scale_low_q  <= scale_operand * $signed({1'b0, pre_gain[ScaleHalf-1:0]});
+      scale_high_q <= scale_operand * $signed({1'b0, pre_gain[ScaleWidth-1:ScaleHalf]});
+    end
+  end
+
+  assign scale_sum     = ScaleSumWidth'(scale_low_q) + (ScaleSumWidth'(scale_high_q) <<< ScaleHalf);
+  assign scale_rounded = (scale_sum + ScaleSumWidth'(1 << (ScaleFrac - 1))) >>> ScaleFrac;
+  assign scale_result  = (scale_rounded > ScaleSumWidth'(SampleMax)) ? SampleMax :
+                         (scale_rounded < ScaleSumWidth'(SampleMin)) ? SampleMin :
+                         SampleWidth'(scale_rounded);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_scaled_q <= '0;
+    end else if (scale_product_valid_q) begin
+      if (scale_product_select_q[0]) begin
+        pre_scaled_q[scale_product_select_q >> 1].im <= scale_result;
+      end else begin
+        pre_scaled_q[scale_product_select_q >> 1].re <= scale_result;
+      end
     end
   end
 
@@ -848,6 +1004,11 @@ module pcn_sequencer
   // No gain step may restart the estimators inside the window after a burst
   a_dc_window_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
     after_burst_q |-> agc_freeze_o);
+
+  // A scaled estimate is taken only once the multiplier has caught up
+  a_dc_scaled_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == S_LISTEN) && (detect_in_window || saved_valid_q) && dc_take_scaled |->
+    pre_settle_q == '0);
 
   a_fine_clock_on : assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_req_valid_o || search_abort_o |-> clk_en_o.fine);
