@@ -18,6 +18,7 @@ sys.path.insert(0, HERE)
 
 import bittrue as bt  # noqa: E402
 import check  # noqa: E402
+import dc_select as ds  # noqa: E402
 import fft_bittrue as fb  # noqa: E402
 import gen_case as gc  # noqa: E402
 import numerology as nm  # noqa: E402
@@ -478,12 +479,83 @@ def test_backend():
     result("bit-true back-end self-test", failures == 0, f"{failures} failed checks")
 
 
+# -----------------------------------------------------------------------------
+# DC estimates
+# -----------------------------------------------------------------------------
+def dc_record(dc64, steps, bursts, length=16000, seed=3):
+    """Noise-free record of an RFIC whose DC scales with its gain. steps holds
+    (first sample at the new gain, new word), bursts (first sample, length)."""
+    rng = np.random.default_rng(seed)
+    samples = np.arange(length)
+    gain = np.full(length, 70)
+    for index, word in steps:
+        gain[index:] = word
+    linear = 10.0 ** ((gain - 64) / 20.0)
+    signal = np.zeros((nm.NUM_ANT, length), dtype=complex)
+    for start, size in bursts:
+        signal[:, start:start + size] = 200.0 * (rng.standard_normal((nm.NUM_ANT, size)) +
+                                                 1j * rng.standard_normal((nm.NUM_ANT, size)))
+    dc = np.array([complex(*d) for d in dc64])[:, None]
+    raw = np.round((signal + dc) * linear[None, :])
+    return {"sample": samples, "gain": gain, "raw_re": raw.real.astype(np.int64),
+            "raw_im": raw.imag.astype(np.int64)}
+
+
+def test_dc_select():
+    dc64 = [(40, -25), (-30, 10), (15, 35), (-20, -40)]
+    case = {"registers": {"AGC_LIMITS": {"LATENCY": 4}}}
+    t0 = 4000
+    start = t0 - (nm.SYM - 1)
+    first = {"t0": t0, "nsym": 2, "preroll": 1632, "window_start": 2976}
+    second = {"t0": start + 3 * nm.SYM + 100 + nm.SYM - 1, "nsym": 2,
+              "preroll": 6000, "window_start": 7000}
+    bursts = [(start, 3 * nm.SYM), (second["t0"] - (nm.SYM - 1), 3 * nm.SYM)]
+    new_dc = [16 * v * 10.0 ** (-14 / 20.0) for d in dc64 for v in d]
+
+    # Steps of -10 dB in the cyclic prefix and in the training symbol
+    rec = dc_record(dc64, [(2740, 60), (3010, 50)], bursts)
+    exact = ds.run(rec, case, [first, second])
+    loose = ds.run(rec, case, [first, second], exact=False)
+    # The RFIC rounds its samples, so the estimate at gain 70 is off by up to 8
+    # units, 0.8 after the scaling.
+    error = max(abs(a - b) for a, b in zip(exact[0]["dc"], new_dc))
+    result("step in the training symbol takes the scaled pre-step estimate",
+           exact[0]["rank"] == 3 and error <= 1.5, f"rank {exact[0]['rank']}, error {error:.2f}")
+    result("burst right behind inherits it", exact[1]["rank"] == 5 and
+           exact[1]["dc"] == exact[0]["dc"], f"rank {exact[1]['rank']}")
+    gap = max(abs(a - b) for a, b in zip(exact[0]["dc"], loose[0]["dc"]))
+    result("float and bit-true estimates agree", gap <= 1.0, f"largest difference {gap:.2f}")
+
+    # Without a clean estimate before the steps only the live one is left
+    late = dict(first, preroll=2600, window_start=3944)
+    rec = dc_record(dc64, [(2740, 60), (3010, 50)], bursts[:1])
+    chosen = ds.run(rec, case, [late])[0]
+    result("no pre-step estimate without a settled regime before the step",
+           chosen["rank"] == 6, f"rank {chosen['rank']}")
+
+    # No step: a periodic estimate of the PREROLL regime
+    rec = dc_record(dc64, [], bursts[:1])
+    chosen = ds.run(rec, case, [first])[0]
+    rounded = [16 * round(v * 10.0 ** (6 / 20.0)) for d in dc64 for v in d]
+    error = max(abs(a - b) for a, b in zip(chosen["dc"], rounded))
+    result("without a step a periodic estimate is taken", chosen["rank"] == 1 and error <= 1,
+           f"rank {chosen['rank']}, error {error}")
+
+    # Scaling rounds and saturates as the conditioning does
+    values = [32767, -32768, 1000, -1000, 3, -3, 0, 1]
+    scaled = ds.scale(values, 31)
+    expected = [int(bt.saturate(bt.round_shift(v * bt.GAIN_TABLE[31], 14), 16)) for v in values]
+    result("pre-step scaling", scaled == expected and scaled[0] == 32767 and
+           scaled[1] == -32768 and ds.scale([1000], -40) == ds.scale([1000], -32))
+
+
 def main():
     workdir = tempfile.mkdtemp(prefix="pcn_model_")
     try:
         test_sequences()
         test_mapping()
         test_bittrue()
+        test_dc_select()
         test_fine_metric()
         test_offsets()
         test_ifo_charge()

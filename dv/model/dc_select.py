@@ -1,0 +1,230 @@
+#!/usr/bin/env python3
+# =============================================================================
+# dc_select.py : DC estimators and the choice of a burst's DC estimates
+# =============================================================================
+
+import math
+
+import numpy as np
+
+import bittrue as bt
+import numerology as nm
+
+SNAP_PERIOD = 704
+SNAP_DEPTH = 3
+REGIME_SETTLE = 272
+BURST_LEAD = nm.SYM + 64 - 1
+PRE_STEP_LEAD = nm.CP + 64
+DC_WINDOW = 256
+MAX_SHIFT = 10
+ACC_BITS = 28
+
+
+# -----------------------------------------------------------------------------
+# Estimators
+# -----------------------------------------------------------------------------
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+class Estimator:
+    """Growing average of one antenna, re and im. Bit-true in raw x 16 units, or float
+    in the same units."""
+
+    def __init__(self, exact=True):
+        self.exact = exact
+        self.acc = [0, 0]
+        self.value = [0.0, 0.0]
+        self.count = 0
+
+    def restart(self):
+        self.count = 0
+
+    def dc(self):
+        if self.exact:
+            return [wrap(a >> MAX_SHIFT, 16) for a in self.acc]
+        return list(self.value)
+
+    def update(self, raw):
+        n = self.count + 1
+        shift = min(MAX_SHIFT, int(math.floor(math.log2(n))))
+        current = self.dc()
+        for k in range(2):
+            d = 16 * raw[k] - current[k]
+            if self.exact:
+                self.acc[k] = wrap(self.acc[k] + (d << (MAX_SHIFT - shift)), ACC_BITS)
+            else:
+                self.value[k] += d * 2.0 ** -shift
+        self.count = min(n, 1 << MAX_SHIFT)
+
+
+def scale(dc, step_db, exact=True):
+    """A pre-step estimate times G of the step sum, saturated to 16 bits."""
+    step_db = int(min(max(step_db, -32), 31))
+    if not exact:
+        return [v * 10.0 ** (step_db / 20.0) for v in dc]
+    g = bt.GAIN_TABLE[step_db]
+    return [int(bt.saturate(bt.round_shift(int(v) * g, 14), 16)) for v in dc]
+
+
+# -----------------------------------------------------------------------------
+# Choice of the estimates
+# -----------------------------------------------------------------------------
+class Selector:
+    """History, regimes and pre-step estimate of the sequencer. Events must come in
+    sample order. Every dc is a list of eight values (re and im of four antennas)."""
+
+    def __init__(self, exact=True):
+        self.exact = exact
+        self.snaps = []
+        self.started = False
+        self.regime_time = 0
+        self.regime_kind = None
+        self.regime_entry = None
+        self.pre = None
+        self.carry = None
+
+    def settled(self):
+        return self.started and self.regime_entry is not None
+
+    def snapshot(self, time, dc):
+        self.snaps = ([(time, list(dc))] + self.snaps)[:SNAP_DEPTH]
+
+    def settle(self, time, dc):
+        """Call at regime_time + 272 while the regime is not settled."""
+        self.regime_entry = (time, list(dc))
+
+    def preroll(self, time):
+        if self.started:
+            return
+        self.started = True
+        self.regime_time, self.regime_kind, self.regime_entry = time, "preroll", None
+        self.pre = None
+
+    def step(self, step_index, step_db):
+        if self.started and self.regime_entry is not None:
+            self.pre = self.pre_candidate(step_index)
+            if self.pre is not None:
+                self.pre = {"time": self.pre[0], "dc": self.pre[1], "db": int(step_db)}
+        elif self.pre is not None and self.regime_kind != "air":
+            self.pre["db"] = int(min(max(self.pre["db"] + step_db, -32), 31))
+        else:
+            self.pre = None
+        self.regime_time, self.regime_kind, self.regime_entry = step_index, "step", None
+        self.carry = None
+
+    def air_end(self, time):
+        self.regime_time, self.regime_kind, self.regime_entry = time, "air", None
+        self.pre = None
+
+    def handover(self, dc):
+        self.carry = list(dc)
+
+    def current(self, time):
+        """Entries of the settled regime, newest first."""
+        settled = self.regime_time + REGIME_SETTLE
+        return [s for s in self.snaps if s[0] >= settled and s[0] <= time]
+
+    def pre_candidate(self, step_index):
+        limit = step_index - PRE_STEP_LEAD
+        for entry in self.current(limit):
+            return entry
+        if self.regime_entry is not None and self.regime_entry[0] <= limit:
+            return self.regime_entry
+        return None
+
+    def choose(self, t0, live):
+        """The estimates a burst with this T0 takes, and the rank of the rule."""
+        limit = t0 - BURST_LEAD
+        if self.regime_entry is not None:
+            for entry in self.current(limit):
+                return list(entry[1]), 1
+            if self.regime_entry[0] <= limit:
+                return list(self.regime_entry[1]), 2
+        if self.pre is not None and self.pre["time"] <= limit:
+            return scale(self.pre["dc"], self.pre["db"], self.exact), 3
+        if self.regime_entry is not None and self.regime_kind != "air" and \
+                self.regime_entry[0] <= limit + nm.CP:
+            return list(self.regime_entry[1]), 4
+        if self.carry is not None:
+            return list(self.carry), 5
+        return list(live), 6
+
+
+# -----------------------------------------------------------------------------
+# Whole record
+# -----------------------------------------------------------------------------
+def step_events(rec, latency):
+    """(a, step_index, step_db) of every gain change in the record."""
+    gain = rec["gain"]
+    changes = np.nonzero(np.diff(gain) != 0)[0]
+    return [(int(rec["sample"][i]), int(rec["sample"][i]) + 1 + latency,
+             int(gain[i + 1] - gain[i])) for i in changes]
+
+
+def run(rec, case, bursts, exact=True, detect_delay=37):
+    """Replays the estimators and the sequencer over a record of one reset.
+
+    bursts: accepted bursts in order, dicts with t0 (sample of the peak), nsym and
+    preroll (first sample of the job's PREROLL) and window_start. The record's
+    gain word is that seen at the antenna, so a change shows LATENCY samples after
+    the word changed. Returns the estimates of every burst and their ranks."""
+    latency = int(case["registers"]["AGC_LIMITS"]["LATENCY"])
+    raw = np.stack([rec["raw_re"], rec["raw_im"]], axis=-1)
+    samples = rec["sample"]
+    steps = {index - latency - 1: (index, db) for _, index, db in
+             step_events(rec, 0)}
+    estimators = [Estimator(exact) for _ in range(nm.NUM_ANT)]
+    selector = Selector(exact)
+    windows = [(b["preroll"], b["window_start"]) for b in bursts]
+    chosen = []
+    pending = list(bursts)
+    dc_count = 0
+    track_until = None
+    air_ends = []
+    for position, n in enumerate(samples):
+        n = int(n)
+
+        # Restarts and the sample itself
+        in_preroll = any(lo <= n < hi for lo, hi in windows)
+        if in_preroll and not selector.started:
+            selector.preroll(n)
+            for e in estimators:
+                e.restart()
+        if air_ends and n >= air_ends[0]:
+            selector.air_end(air_ends.pop(0))
+            for e in estimators:
+                e.restart()
+            track_until = n + DC_WINDOW
+        tracking = in_preroll or (track_until is not None and n < track_until)
+        if dc_count > DC_WINDOW:
+            for e in estimators:
+                e.restart()
+        elif tracking or dc_count > 0:
+            for a, e in enumerate(estimators):
+                e.update((int(raw[a, position, 0]), int(raw[a, position, 1])))
+        if dc_count > 0:
+            dc_count -= 1
+
+        # A step decided on this sample restarts the regime
+        if n in steps:
+            index, db = steps[n]
+            selector.step(index, db)
+            dc_count = latency + DC_WINDOW
+
+        # History at the sample count after this sample
+        now = n + 1
+        dc = [v for e in estimators for v in e.dc()]
+        if now % SNAP_PERIOD == 0:
+            selector.snapshot(now, dc)
+        if selector.started and selector.regime_entry is None and \
+                now >= selector.regime_time + REGIME_SETTLE:
+            selector.settle(now, dc)
+        if pending and now == pending[0]["t0"] + detect_delay:
+            burst = pending.pop(0)
+            value, rank = selector.choose(burst["t0"], dc)
+            chosen.append({"dc": value, "rank": rank})
+            selector.handover(value)
+            air_ends.append(burst["t0"] - (nm.N - 1) + nm.SYM * burst["nsym"] + nm.N)
+    return chosen
