@@ -309,9 +309,11 @@ The ports of ``pcn_condition`` are listed below.
    out_valid_o  1            out  fixed latency
    out_o        out_t        out
 
-For each antenna, with ``r`` the raw sample and ``dc`` in raw x 16 units::
+For each antenna, with ``r`` the raw sample and the estimates ``dc`` and
+``dc_pre`` in raw x 16 units::
 
-   d   = 16 r - dc
+   d   = 16 r - dc_pre               if step_valid and index < step_index
+   d   = 16 r - dc                   otherwise
    re1 = d.re
    im1 = round((GAIN x d.im + PHASE x d.re) / 2^14)
    if step_valid and index < step_index:
@@ -321,7 +323,9 @@ For each antenna, with ``r`` the raw sample and ``dc`` in raw x 16 units::
    out = saturate16(re2, im2);   clip = r.re or r.im at -2048 or +2047
 
 ``G(s) = round(2^14 x 10^(s / 20))`` for s = -32..31, a constant table.
-Every ``round`` here is ``floor(x + 1/2)``.
+Every ``round`` here is ``floor(x + 1/2)``. ``dc_pre`` is the estimate at
+the gain before the recorded step (section 9.17.3), so the DC of the
+samples taken at the old gain is removed before they are scaled.
 
 5.4 pcn_listen
 --------------
@@ -1251,7 +1255,8 @@ below.
 
 .. code-block:: text
 
-   d        = 16 r - dc                                   (17 bits)
+   d        = 16 r - dc_pre   if step_valid and (index - step_index) mod 2^32 >= 2^31
+   d        = 16 r - dc       otherwise                   (17 bits)
    im1      = (GAIN d.im + PHASE d.re + 2^13) >> 14       (20 bits)
    g        = G(step_db) if step_valid and (index - step_index) mod 2^32 >= 2^31
               else 2^14
@@ -3158,18 +3163,21 @@ end of an accepted burst, and the estimate 272 samples after the start of
 the regime is kept as the regime estimate. Entries taken before the
 current regime settled are stale.
 
-A gain step that ends a settled regime also leaves a pre-step estimate.
-This is the newest periodic entry of that regime, or else its regime
-estimate, taken no later than 320 samples before the step index, with the
-step's ``step_db`` as the step sum. A burst whose training symbol holds the
-step begins its cyclic prefix no earlier than that. A further step before
-the new regime settles adds its ``step_db`` to the sum, saturated to
--32..31. A step in an unsettled regime without a pre-step estimate, the end
-of an accepted burst and the first PREROLL leave none. The scaled pre-step
-estimate is the pre-step estimate times ``G`` of the step sum, with the
-table and rounding of the conditioning (section 9.3), saturated to 16 bits.
-One multiplier forms it one antenna component per cycle, so it follows a
-new pre-step estimate within 10 cycles.
+Every gain step also updates a pre-step estimate. When the regime that the
+step ends has settled and holds a periodic entry or a regime estimate taken
+no later than 320 samples before the step index, the newest such entry
+becomes the pre-step estimate and the step's ``step_db`` its step sum. A
+burst whose training symbol holds the step begins its cyclic prefix no
+earlier than that. Otherwise the pre-step estimate of an earlier step
+stays, and the step's ``step_db`` is added to its sum, saturated to
+-32..31. The end of an accepted burst and the first PREROLL clear the
+pre-step estimate.
+
+The scaled pre-step estimate is the pre-step estimate times ``G`` of the
+step sum, with the table and rounding of the conditioning (section 9.3),
+saturated to 16 bits. One multiplier forms it one component per cycle after
+every step, so it is ready 10 cycles after the step. A burst detected
+before that does not take rank 3.
 
 A burst takes the first of the estimates below that exists, with
 ``T0 - 1343`` the sample 64 samples before its cyclic prefix.
@@ -3205,6 +3213,14 @@ and as the testbench's RFIC model does with ``dc_scales_with_gain``. An
 offset that stays fixed across a step of ``s`` dB leaves an error of
 ``|1 - 10^(s/20)|`` times the offset. A burst right behind such a burst
 takes its estimate by rank 5, so it inherits the scaled estimate too.
+
+The burst's ``dc_pre``, which the conditioning subtracts from the samples
+before the recorded step, is its chosen estimate times ``G(-step_db)``
+(``G(31)`` for a step of -32 dB), with the same rounding and saturation. The
+multiplier forms it in the first 10 cycles of SEARCH, once any pre-step
+scaling has ended, and the search itself takes the chosen estimate for
+every sample. Like rank 3 this assumes that the RFIC's DC offset scales
+with its gain.
 
 When a search passes, the sequencer records the end of the burst's air
 time, ``timing_index + 1280 NSYM + 1024``. When the sample count reaches it,

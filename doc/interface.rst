@@ -1102,7 +1102,8 @@ the last sample of the burst's last data symbol (the end of the DC window
 that follows the burst), so that a following job's PREROLL cannot step the
 gain under a burst still being captured or into that window. A step inside a burst's training symbol
 is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales earlier
-samples of the burst to the new gain.
+samples of the burst to the new gain, after removing from them the burst's
+DC estimate scaled back to the old gain.
 
 The listen antenna is declared dead only while the gain is at ``MAX_GAIN``
 and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
