@@ -45,17 +45,21 @@ GAIN_TABLE = gain_table()
 
 
 def condition(raw_re, raw_im, dc, corr_gain=0x4000, corr_phase=0, step_valid=False,
-              step_index=0, step_db=0, index=None, ties="up"):
-    """raw_*: integer arrays of one antenna. dc in raw x 16 units. Returns (re, im, clip)."""
+              step_index=0, step_db=0, index=None, ties="up", dc_pre=None):
+    """raw_*: integer arrays of one antenna. dc and dc_pre (the estimate at the gain
+    before the step, dc when not given) in raw x 16 units. Returns (re, im, clip)."""
     raw_re = np.asarray(raw_re, dtype=np.int64)
     raw_im = np.asarray(raw_im, dtype=np.int64)
-    d_re = 16 * raw_re - int(dc[0])
-    d_im = 16 * raw_im - int(dc[1])
-    re1 = d_re
-    im1 = round_shift(corr_gain * d_im + corr_phase * d_re, 14, ties)
+    dc_pre = dc if dc_pre is None else dc_pre
+    early = np.zeros(raw_re.shape, dtype=bool)
     if step_valid:
         index = np.asarray(index, dtype=np.int64)
         early = index < step_index
+    d_re = 16 * raw_re - np.where(early, int(dc_pre[0]), int(dc[0]))
+    d_im = 16 * raw_im - np.where(early, int(dc_pre[1]), int(dc[1]))
+    re1 = d_re
+    im1 = round_shift(corr_gain * d_im + corr_phase * d_re, 14, ties)
+    if step_valid:
         g = GAIN_TABLE[int(step_db)]
         re2 = np.where(early, round_shift(re1 * g, 14, ties), re1)
         im2 = np.where(early, round_shift(im1 * g, 14, ties), im1)

@@ -68,6 +68,11 @@ def scale(dc, step_db, exact=True):
     return [int(bt.saturate(bt.round_shift(int(v) * g, 14), 16)) for v in dc]
 
 
+def before_step(dc, step_db, exact=True):
+    """dc_pre of a burst: its estimates times G(-step_db), G(31) for -32 dB."""
+    return scale(dc, min(-int(step_db), 31), exact)
+
+
 # -----------------------------------------------------------------------------
 # Choice of the estimates
 # -----------------------------------------------------------------------------
@@ -103,14 +108,13 @@ class Selector:
         self.pre = None
 
     def step(self, step_index, step_db):
+        candidate = None
         if self.started and self.regime_entry is not None:
-            self.pre = self.pre_candidate(step_index)
-            if self.pre is not None:
-                self.pre = {"time": self.pre[0], "dc": self.pre[1], "db": int(step_db)}
-        elif self.pre is not None and self.regime_kind != "air":
+            candidate = self.pre_candidate(step_index)
+        if candidate is not None:
+            self.pre = {"time": candidate[0], "dc": candidate[1], "db": int(step_db)}
+        elif self.pre is not None:
             self.pre["db"] = int(min(max(self.pre["db"] + step_db, -32), 31))
-        else:
-            self.pre = None
         self.regime_time, self.regime_kind, self.regime_entry = step_index, "step", None
         self.carry = None
 

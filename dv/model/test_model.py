@@ -548,6 +548,15 @@ def test_dc_select():
     result("pre-step scaling", scaled == expected and scaled[0] == 32767 and
            scaled[1] == -32768 and ds.scale([1000], -40) == ds.scale([1000], -32))
 
+    # Samples before the step lose the estimate at the old gain
+    dc_pre = ds.before_step([32, -16], -6)
+    re, im, _ = bt.condition([100, 100], [5, 5], (32, -16), step_valid=True, step_index=1,
+                             step_db=-6, index=[0, 1], dc_pre=dc_pre)
+    result("estimates before the step", dc_pre == [(32 * 32690 + 8192) >> 14,
+                                                   (-16 * 32690 + 8192) >> 14] and
+           list(re) == [((1600 - dc_pre[0]) * 8211 + 8192) >> 14, 1568] and
+           ds.before_step([1000], -32) == ds.scale([1000], 31), f"dc_pre {dc_pre}")
+
 
 def main():
     workdir = tempfile.mkdtemp(prefix="pcn_model_")

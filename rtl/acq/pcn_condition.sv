@@ -65,16 +65,18 @@ module pcn_condition
   logic        [StepWidth-1:0] in_step_gain;
   logic                        step_apply;
   logic signed [TimeWidth-1:0] step_distance;
+  pcn_iq_vec_t                 in_dc;
 
   assign in_bits  = in_i;
   assign in_index = in_bits[InBits-1-:TimeWidth];
   assign in_lost  = in_bits[0];
   assign in_raw   = in_bits[1+:Lanes*2*RawWidth];
 
-  // Samples before the recorded step were taken at the old gain
+  // Samples before the recorded step were taken at the old gain and DC
   assign step_distance = $signed(in_index - cond_i.step_index);
   assign step_apply    = cond_i.step_valid && (step_distance < 0);
   assign in_step_gain  = step_apply ? table_gain : UnityGain;
+  assign in_dc         = step_apply ? cond_i.dc_pre : cond_i.dc;
 
   pcn_gain_table u_gain_table (
       .step_db_i(cond_i.step_db),
@@ -101,7 +103,7 @@ module pcn_condition
     assign feed_step_gain = in_step_gain;
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       assign feed_raw[lane]  = in_raw[lane];
-      assign feed_dc[lane]   = cond_i.dc[lane%NumAnt];
+      assign feed_dc[lane]   = in_dc[lane%NumAnt];
       assign feed_corr[lane] = cond_i.iq_corr[lane%NumAnt];
     end
   end else begin : g_shared
@@ -132,7 +134,7 @@ module pcn_condition
         held_index_q     <= in_index;
         held_lost_q      <= in_lost;
         held_raw_q       <= in_raw;
-        held_dc_q        <= cond_i.dc;
+        held_dc_q        <= in_dc;
         held_corr_q      <= cond_i.iq_corr;
         held_step_gain_q <= in_step_gain;
       end
@@ -152,7 +154,7 @@ module pcn_condition
         antenna = AntWidth'(source % NumAnt);
         if (in_valid_i) begin
           feed_raw[lane]  = in_raw[lane];
-          feed_dc[lane]   = cond_i.dc[lane%NumAnt];
+          feed_dc[lane]   = in_dc[lane%NumAnt];
           feed_corr[lane] = cond_i.iq_corr[lane%NumAnt];
         end else begin
           feed_raw[lane]  = held_raw_q[source];

@@ -181,6 +181,7 @@ package pcn_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     pcn_iq_vec_t               dc;
+    pcn_iq_vec_t               dc_pre;
     pcn_iq_corr_t [NumAnt-1:0] iq_corr;
     logic                      step_valid;
     logic [TimeWidth-1:0]      step_index;

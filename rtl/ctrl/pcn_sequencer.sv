@@ -256,7 +256,6 @@ module pcn_sequencer
   logic [TimeWidth-1:0]   step_seen_q;
   logic [TimeWidth-1:0]   regime_settled;
   pcn_iq_vec_t            dc_for_burst;
-  logic                   dc_take_scaled;
   logic [TimeWidth-1:0]   dc_limit;
 
   // estimate from before a gain step and the steps since
@@ -357,15 +356,13 @@ module pcn_sequencer
         regime_after_air_q <= 1'b0;
         regime_entry_q     <= '0;
         carry_valid_q      <= 1'b0;
-        if (dc_started_q && !regime_armed_q) begin
-          pre_valid_q <= pre_found;
+        if (dc_started_q && !regime_armed_q && pre_found) begin
+          pre_valid_q <= 1'b1;
           pre_time_q  <= pre_candidate.time_index;
           pre_dc_q    <= pre_candidate.dc;
           pre_db_q    <= step_db_i;
-        end else if (pre_valid_q && !regime_after_air_q) begin
-          pre_db_q <= pre_db_next;
         end else begin
-          pre_valid_q <= 1'b0;
+          pre_db_q <= pre_db_next;
         end
       end else if (air_over) begin
         regime_time_q      <= air_end_q;
@@ -399,15 +396,13 @@ module pcn_sequencer
         found        = 1'b1;
       end
     end
-    dc_take_scaled = 1'b0;
     if (!found && regime_entry_q.valid && reached(dc_limit, regime_entry_q.time_index)) begin
       dc_for_burst = regime_entry_q.dc;
       found        = 1'b1;
     end
-    if (!found && pre_valid_q && reached(dc_limit, pre_time_q)) begin
-      dc_for_burst   = pre_scaled_q;
-      dc_take_scaled = 1'b1;
-      found          = 1'b1;
+    if (!found && pre_valid_q && (pre_settle_q == '0) && reached(dc_limit, pre_time_q)) begin
+      dc_for_burst = pre_scaled_q;
+      found        = 1'b1;
     end
     // After a gain step or the first PREROLL the regime estimate may reach
     // into the cyclic prefix, because any older estimate belongs to another
@@ -428,57 +423,86 @@ module pcn_sequencer
   // ---------------------------------------------------------------------------
   // Scaled pre-step estimate
   // ---------------------------------------------------------------------------
-  // One multiplier visits the eight components in turn after every step,
-  // with G split in two 10-bit halves as in the conditioning. It is idle
-  // otherwise, to save power while listening.
-  logic        [ ScaleWidth-1:0]       pre_gain;
-  logic                                scale_issue;
-  logic        [ ComponentW-1:0]       scale_select_q;
-  logic        [ ComponentW-1:0]       scale_product_select_q;
-  logic                                scale_product_valid_q;
-  logic signed [SampleWidth-1:0]       scale_operand;
+  // One multiplier visits the eight components in turn, with G split in two
+  // 10-bit halves as in the conditioning. After every step it scales the
+  // pre-step estimate. In SEARCH it forms the estimates for the samples of the
+  // burst before its recorded step, the latched ones times G(-step_db). It is
+  // idle otherwise, to save power while listening.
+  logic                                  scale_pre;
+  logic                                  scale_burst;
+  logic                                  scale_issue;
+  logic signed [      StepDbWidth-1:0]   scale_db;
+  logic        [       ScaleWidth-1:0]   scale_gain;
+  logic        [       ComponentW-1:0]   scale_select_q;
+  logic        [       ComponentW-1:0]   scale_product_select_q;
+  logic                                  scale_product_valid_q;
+  logic                                  scale_product_pre_q;
+  logic signed [      SampleWidth-1:0]   scale_operand;
   logic signed [SampleWidth+ScaleHalf:0] scale_low_q;
   logic signed [SampleWidth+ScaleHalf:0] scale_high_q;
-  logic signed [ScaleSumWidth-1:0]     scale_sum;
-  logic signed [ScaleSumWidth-1:0]     scale_rounded;
-  logic signed [SampleWidth-1:0]       scale_result;
+  logic signed [    ScaleSumWidth-1:0]   scale_sum;
+  logic signed [    ScaleSumWidth-1:0]   scale_rounded;
+  logic signed [      SampleWidth-1:0]   scale_result;
+  logic        [      SettleWidth-1:0]   burst_settle_q;
+  pcn_iq_vec_t                           dc_pre_q;
 
-  pcn_gain_table u_pre_gain (
-      .step_db_i(pre_db_q),
-      .gain_o   (pre_gain)
+  assign scale_pre   = pre_settle_q > SettleWidth'(ScaleSettle - Components);
+  assign scale_burst = (state_q == S_SEARCH) && (pre_settle_q == '0) &&
+                       (burst_settle_q > SettleWidth'(ScaleSettle - Components));
+  assign scale_issue = scale_pre || scale_burst;
+
+  // A step of -32 dB is undone by G(31)
+  assign scale_db = scale_pre ? pre_db_q :
+                    (step_db_latched_q == StepDbMin) ? StepDbMax : -step_db_latched_q;
+
+  pcn_gain_table u_scale_gain (
+      .step_db_i(scale_db),
+      .gain_o   (scale_gain)
   );
 
-  // Settle count, issue and write of one component per cycle
-  assign scale_issue = pre_settle_q > SettleWidth'(ScaleSettle - Components);
-
+  // Settle counts, issue and write of one component per cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pre_settle_q           <= '0;
+      burst_settle_q         <= '0;
       scale_select_q         <= '0;
       scale_product_select_q <= '0;
       scale_product_valid_q  <= 1'b0;
+      scale_product_pre_q    <= 1'b0;
     end else begin
       if (step_new) begin
-        pre_settle_q   <= SettleWidth'(ScaleSettle);
-        scale_select_q <= '0;
+        pre_settle_q <= SettleWidth'(ScaleSettle);
       end else if (pre_settle_q != '0) begin
         pre_settle_q <= pre_settle_q - 1'b1;
-        if (scale_issue) begin
-          scale_select_q <= scale_select_q + 1'b1;
-        end
+      end
+
+      if (state_q != S_SEARCH) begin
+        burst_settle_q <= SettleWidth'(ScaleSettle);
+      end else if ((pre_settle_q == '0) && (burst_settle_q != '0)) begin
+        burst_settle_q <= burst_settle_q - 1'b1;
+      end
+
+      if (step_new || ((state_q != S_SEARCH) && (pre_settle_q == '0))) begin
+        scale_select_q <= '0;
+      end else if (scale_issue) begin
+        scale_select_q <= scale_select_q + 1'b1;
       end
       scale_product_select_q <= scale_select_q;
       scale_product_valid_q  <= scale_issue && !step_new;
+      scale_product_pre_q    <= scale_pre;
     end
   end
 
-  assign scale_operand = scale_select_q[0] ? pre_dc_q[scale_select_q >> 1].im :
-                                             pre_dc_q[scale_select_q >> 1].re;
+  always_comb begin
+    pcn_iq_t source;
+    source        = scale_pre ? pre_dc_q[scale_select_q >> 1] : dc_latched_q[scale_select_q >> 1];
+    scale_operand = scale_select_q[0] ? source.im : source.re;
+  end
 
   always_ff @(posedge clk_i) begin
     if (scale_issue) begin
-      scale_low_q  <= scale_operand * $signed({1'b0, pre_gain[ScaleHalf-1:0]});
-      scale_high_q <= scale_operand * $signed({1'b0, pre_gain[ScaleWidth-1:ScaleHalf]});
+      scale_low_q  <= scale_operand * $signed({1'b0, scale_gain[ScaleHalf-1:0]});
+      scale_high_q <= scale_operand * $signed({1'b0, scale_gain[ScaleWidth-1:ScaleHalf]});
     end
   end
 
@@ -491,11 +515,16 @@ module pcn_sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pre_scaled_q <= '0;
+      dc_pre_q     <= '0;
     end else if (scale_product_valid_q) begin
-      if (scale_product_select_q[0]) begin
+      if (scale_product_pre_q && scale_product_select_q[0]) begin
         pre_scaled_q[scale_product_select_q >> 1].im <= scale_result;
-      end else begin
+      end else if (scale_product_pre_q) begin
         pre_scaled_q[scale_product_select_q >> 1].re <= scale_result;
+      end else if (scale_product_select_q[0]) begin
+        dc_pre_q[scale_product_select_q >> 1].im <= scale_result;
+      end else begin
+        dc_pre_q[scale_product_select_q >> 1].re <= scale_result;
       end
     end
   end
@@ -667,6 +696,7 @@ module pcn_sequencer
               burst_q.ctx.llr_scale     <= shadow_q.llr_scale;
               burst_q.timing_index      <= search_rsp_i.timing_index;
               burst_q.cond.dc           <= dc_latched_q;
+              burst_q.cond.dc_pre       <= dc_pre_q;
               burst_q.cond.iq_corr      <= shadow_q.iq_corr;
               burst_q.cond.step_valid   <= step_valid_latched_q;
               burst_q.cond.step_index   <= step_index_latched_q;
@@ -779,6 +809,7 @@ module pcn_sequencer
   assign job_cfg_o    = acq_active ? shadow_q : cfg_i;
 
   assign search_cond_o.dc         = dc_latched_q;
+  assign search_cond_o.dc_pre     = dc_latched_q;
   assign search_cond_o.iq_corr    = shadow_q.iq_corr;
   assign search_cond_o.step_valid = step_valid_latched_q;
   assign search_cond_o.step_index = step_index_latched_q;
@@ -1005,10 +1036,9 @@ module pcn_sequencer
   a_dc_window_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
     after_burst_q |-> agc_freeze_o);
 
-  // A scaled estimate is taken only once the multiplier has caught up
-  a_dc_scaled_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == S_LISTEN) && (detect_in_window || saved_valid_q) && dc_take_scaled |->
-    pre_settle_q == '0);
+  // The estimates before the burst's step are formed before the search ends
+  a_dc_pre_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == S_SEARCH) && search_rsp_valid_i |-> burst_settle_q == '0);
 
   a_fine_clock_on : assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_req_valid_o || search_abort_o |-> clk_en_o.fine);

@@ -36,7 +36,7 @@ def condition(vector):
     for sample in vector["raw"]:
         values = []
         for ant, (re, im) in enumerate(sample):
-            dc_re, dc_im = vector["dc"][ant]
+            dc_re, dc_im = vector["dc_pre" if step_valid and before else "dc"][ant]
             gain, phase = vector["corr"][ant]
             d_re = 16 * re - dc_re
             d_im = 16 * im - dc_im
@@ -63,6 +63,7 @@ def boundary_vectors(samples):
             vectors.append({
                 "index": 100, "lost": 0, "step_valid": 0, "step_index": 0, "step_db": 0,
                 "dc": [(dc, dc)] * 4,
+                "dc_pre": [(dc, dc)] * 4,
                 "corr": [(gain, phase)] * 4,
                 "raw": [[(raw, raw)] * 4] * samples,
             })
@@ -92,6 +93,9 @@ def cond_vectors(rng, samples, count):
                      else (16384 + int(rng.integers(-2000, 2000)), int(rng.integers(-1500, 1500)))
                      for _ in range(4)],
             "raw": [[(random_raw(rng), random_raw(rng)) for _ in range(4)] for _ in range(samples)],
+            "dc_pre": [(int(rng.integers(-32768, 32768)), int(rng.integers(-32768, 32768))) if wide
+                       else (int(rng.integers(-3000, 3000)), int(rng.integers(-3000, 3000)))
+                       for _ in range(4)],
         }
         vectors.append(vector)
     return vectors
@@ -110,6 +114,8 @@ def write_cond(path, vectors):
             for sample in condition(vector):
                 for re, im, clip in sample:
                     fields += [re, im, clip]
+            for ant in range(4):
+                fields += list(vector["dc_pre"][ant])
             out.write(" ".join(str(value) for value in fields) + "\n")
 
 

@@ -11,7 +11,7 @@ module tb_capture;
   localparam int WatchdogCycles = 500_000;
   localparam int MaxSamples = 26_000;
   localparam int MaxVectors = 4_096;
-  localparam int VectorFields = 64;
+  localparam int VectorFields = 72;
   localparam int CondLatency = 5;
   localparam int SharedForms = 2;
   localparam int SharedPasses[SharedForms] = '{8, 2};
@@ -689,7 +689,7 @@ module tb_capture;
     int samples;
     int fields;
     samples          = kind + 1;
-    fields           = 5 + 16 + samples * 8 + samples * 12;
+    fields           = 5 + 16 + samples * 8 + samples * 12 + 8;
     fd               = open_file(name);
     cond_count[kind] = 0;
     if (fd == 0) return;
@@ -718,6 +718,8 @@ module tb_capture;
       value.dc[ant].im         = 16'(cond_vec[kind][number][6+4*ant]);
       value.iq_corr[ant].gain  = 16'(cond_vec[kind][number][7+4*ant]);
       value.iq_corr[ant].phase = 16'(cond_vec[kind][number][8+4*ant]);
+      value.dc_pre[ant].re     = 16'(cond_vec[kind][number][21+(kind+1)*20+2*ant]);
+      value.dc_pre[ant].im     = 16'(cond_vec[kind][number][22+(kind+1)*20+2*ant]);
     end
     return value;
   endfunction
@@ -753,6 +755,7 @@ module tb_capture;
     value.step_db    = 6'($urandom);
     for (int ant = 0; ant < NumAnt; ant++) begin
       value.dc[ant]      = $urandom;
+      value.dc_pre[ant]  = $urandom;
       value.iq_corr[ant] = $urandom;
     end
     return value;

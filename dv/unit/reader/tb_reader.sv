@@ -10,6 +10,7 @@ module tb_reader;
   localparam int MaxBursts = 10;
   localparam int MaxWindows = 16;
   localparam int WindowTransfers = FftSize * NumAnt;
+  localparam int CondWords = ($bits(pcn_cond_t) + 31) / 32;
   localparam int ErrorPrintLimit = 20;
   localparam real Pi = 3.14159265358979323846;
   localparam real AngleTolerance = 1.0e-3;
@@ -682,7 +683,7 @@ module tb_reader;
     int phi;
     int rate;
     bit file_ok;
-    logic [319:0] cond_random;
+    logic [32*CondWords-1:0] cond_random;
 
     cycle           = 0;
     passed          = 0;
@@ -756,7 +757,7 @@ module tb_reader;
     for (int b = 0; b < burst_count; b++) begin
       if (b > 0) present(b);
       timing_of[b] = written_count + 32'(lead_of[b]);
-      for (int word = 0; word < 10; word++) cond_random[32*word+:32] = $urandom;
+      for (int word = 0; word < CondWords; word++) cond_random[32*word+:32] = $urandom;
       cond_of[b] = cond_random[$bits(pcn_cond_t)-1:0];
       burst_valid        <= 1'b1;
       burst              <= '0;
