@@ -418,6 +418,19 @@ from zero on exact ties and reports their number. ``fft_bittrue.py``
 computes the flow graph of the FFT (architecture specification, section
 9.9) on integers.
 
+``dc_select.py`` replays the DC estimators and the sequencer's choice of a
+burst's estimates (architecture specification, sections 9.1.1, 9.1.3 and
+9.17.3) on the recorded raw samples and gain words, bit-true or in floating
+point. Every step in the record restarts the regime ``LATENCY + 1`` samples
+after the gain word changed at the antenna, detection is taken 37 samples
+after T0, and each job's PREROLL starts at ``window_start - 1344``, so a job
+that starts late is not modelled. No case compares it with the design yet,
+because the testbench records no DC estimate. Its estimates equalled the
+ones the sequencer latched, read from the simulator by hand, for every
+burst of ``dc_step_in_training``, ``dc_prev_step_burst``, ``dc_early_t0``,
+``dc_carry_over`` and four further runs with a gain step in the cyclic
+prefix and one in the training symbol.
+
 4.6 Self-test
 -------------
 
@@ -435,7 +448,15 @@ contrast test on a tone in float and bit-true, the exclusion of an antenna
 that clips only in the training symbol, the dead-antenna reference without
 the saturated antenna, the front-end power law, the float chain's EVM at 30
 dB in 256QAM, the checks themselves on model-made records, with injected
-faults that must fail, and the self-test of the bit-true back end.
+faults that must fail, and the self-test of the bit-true back end. The DC
+tests replay a noise-free RFIC whose DC scales with its gain. A burst with
+gain steps in its cyclic prefix and training symbol must take the scaled
+pre-step estimate within 1.5 units (raw x 16) of the DC at the new gain,
+and the burst right behind it must inherit that estimate. Without a settled
+estimate before the steps only the live estimate is left, and without a
+step a periodic estimate is taken. The pre-step scaling, the estimate for
+the samples before the step and their use in the conditioning are checked
+against the gain table.
 
 4.7 Bit-true back end
 ---------------------
@@ -1563,7 +1584,8 @@ given in the table below.
    * - Capture, 10,000 sample periods, random reads on all five ports,
        a write gap with sleep and one with odd edges
      - 27,700 reads exact, 3,500 of them lost, margin assertions quiet
-   * - Conditioning, single and pair, random and saturation cases
+   * - Conditioning, single and pair, random and saturation cases, with
+       separate estimates before and after the recorded step
      - 2,008 + 2,008 vectors bit-exact
    * - Conditioning of pairs with ``Passes`` = 8 and 2, inputs at the
        closest spacing or up to 3 cycles later, coefficients changing
