@@ -3176,7 +3176,7 @@ pre-step estimate.
 The scaled pre-step estimate is the pre-step estimate times ``G`` of the
 step sum, with the table and rounding of the conditioning (section 9.3),
 saturated to 16 bits. One multiplier forms it one component per cycle after
-every step, so it is ready 10 cycles after the step. A burst detected
+every step, so it is ready 11 cycles after the step. A burst detected
 before that does not take rank 3.
 
 A burst takes the first of the estimates below that exists, with
@@ -3217,7 +3217,7 @@ takes its estimate by rank 5, so it inherits the scaled estimate too.
 The burst's ``dc_pre``, which the conditioning subtracts from the samples
 before the recorded step, is its chosen estimate times ``G(-step_db)``
 (``G(31)`` for a step of -32 dB), with the same rounding and saturation. The
-multiplier forms it in the first 10 cycles of SEARCH, once any pre-step
+multiplier forms it in the first 11 cycles of SEARCH, once any pre-step
 scaling has ended, and the search itself takes the chosen estimate for
 every sample. Like rank 3 this assumes that the RFIC's DC offset scales
 with its gain.

@@ -231,7 +231,7 @@ module pcn_sequencer
   localparam int ScaleSumWidth = SampleWidth + ScaleWidth + 2;
   localparam int Components    = 2 * NumAnt;
   localparam int ComponentW    = $clog2(Components);
-  localparam int ScaleSettle   = Components + 2;
+  localparam int ScaleSettle   = Components + 3;
   localparam int SettleWidth   = $clog2(ScaleSettle + 1);
   localparam logic signed [StepDbWidth-1:0] StepDbMax = StepDbWidth'(31);
   localparam logic signed [StepDbWidth-1:0] StepDbMin = StepDbWidth'(-32);
@@ -434,6 +434,11 @@ module pcn_sequencer
   logic signed [      StepDbWidth-1:0]   scale_db;
   logic        [       ScaleWidth-1:0]   scale_gain;
   logic        [       ComponentW-1:0]   scale_select_q;
+  logic        [       ComponentW-1:0]   scale_operand_select_q;
+  logic                                  scale_operand_valid_q;
+  logic                                  scale_operand_pre_q;
+  logic signed [      SampleWidth-1:0]   scale_operand_q;
+  logic        [       ScaleWidth-1:0]   scale_gain_q;
   logic        [       ComponentW-1:0]   scale_product_select_q;
   logic                                  scale_product_valid_q;
   logic                                  scale_product_pre_q;
@@ -466,6 +471,9 @@ module pcn_sequencer
       pre_settle_q           <= '0;
       burst_settle_q         <= '0;
       scale_select_q         <= '0;
+      scale_operand_select_q <= '0;
+      scale_operand_valid_q  <= 1'b0;
+      scale_operand_pre_q    <= 1'b0;
       scale_product_select_q <= '0;
       scale_product_valid_q  <= 1'b0;
       scale_product_pre_q    <= 1'b0;
@@ -487,9 +495,12 @@ module pcn_sequencer
       end else if (scale_issue) begin
         scale_select_q <= scale_select_q + 1'b1;
       end
-      scale_product_select_q <= scale_select_q;
-      scale_product_valid_q  <= scale_issue && !step_new;
-      scale_product_pre_q    <= scale_pre;
+      scale_operand_select_q <= scale_select_q;
+      scale_operand_valid_q  <= scale_issue && !step_new;
+      scale_operand_pre_q    <= scale_pre;
+      scale_product_select_q <= scale_operand_select_q;
+      scale_product_valid_q  <= scale_operand_valid_q && !step_new;
+      scale_product_pre_q    <= scale_operand_pre_q;
     end
   end
 
@@ -499,10 +510,15 @@ module pcn_sequencer
     scale_operand = scale_select_q[0] ? source.im : source.re;
   end
 
+  // Operand and G are registered, so the multiply has its own stage
   always_ff @(posedge clk_i) begin
     if (scale_issue) begin
-      scale_low_q  <= scale_operand * $signed({1'b0, scale_gain[ScaleHalf-1:0]});
-      scale_high_q <= scale_operand * $signed({1'b0, scale_gain[ScaleWidth-1:ScaleHalf]});
+      scale_operand_q <= scale_operand;
+      scale_gain_q    <= scale_gain;
+    end
+    if (scale_operand_valid_q) begin
+      scale_low_q  <= scale_operand_q * $signed({1'b0, scale_gain_q[ScaleHalf-1:0]});
+      scale_high_q <= scale_operand_q * $signed({1'b0, scale_gain_q[ScaleWidth-1:ScaleHalf]});
     end
   end
 
