@@ -3176,8 +3176,7 @@ pre-step estimate.
 The scaled pre-step estimate is the pre-step estimate times ``G`` of the
 step sum, with the table and rounding of the conditioning (section 9.3),
 saturated to 16 bits. One multiplier forms it one component per cycle after
-every step, so it is ready 11 cycles after the step. A burst detected
-before that does not take rank 3.
+every step, so it is ready 11 cycles after the step.
 
 A burst takes the first of the estimates below that exists, with
 ``T0 - 1343`` the sample 64 samples before its cyclic prefix.
@@ -3212,7 +3211,8 @@ its gain, as an offset that arises ahead of the variable-gain stage does,
 and as the testbench's RFIC model does with ``dc_scales_with_gain``. An
 offset that stays fixed across a step of ``s`` dB leaves an error of
 ``|1 - 10^(s/20)|`` times the offset. A burst right behind such a burst
-takes its estimate by rank 5, so it inherits the scaled estimate too.
+takes its estimate by rank 5, so it inherits the scaled estimate too. A
+burst detected within 11 cycles of a step skips rank 3.
 
 The burst's ``dc_pre``, which the conditioning subtracts from the samples
 before the recorded step, is its chosen estimate times ``G(-step_db)``
