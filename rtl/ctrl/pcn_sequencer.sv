@@ -230,7 +230,7 @@ module pcn_sequencer
   localparam int ScaleFrac     = 14;
   localparam int ScaleSumWidth = SampleWidth + ScaleWidth + 2;
   localparam int Components    = 2 * NumAnt;
-  localparam int ComponentW    = $clog2(Components);
+  localparam int ComponentWidth = $clog2(Components);
   localparam int ScaleSettle   = Components + 3;
   localparam int SettleWidth   = $clog2(ScaleSettle + 1);
   localparam logic signed [StepDbWidth-1:0] StepDbMax = StepDbWidth'(31);
@@ -285,7 +285,7 @@ module pcn_sequencer
   assign step_new       = step_valid_i && (step_index_i != step_seen_q);
   assign pre_limit      = step_index_i - PreStepLead;
 
-  // Pre-step candidate of a settled regime, newest first
+  // Newest entry of the settled regime at least 320 samples before the step
   always_comb begin
     pre_candidate = '0;
     if (regime_entry_q.valid && reached(pre_limit, regime_entry_q.time_index)) begin
@@ -431,24 +431,24 @@ module pcn_sequencer
   logic                                  scale_pre;
   logic                                  scale_burst;
   logic                                  scale_issue;
-  logic signed [      StepDbWidth-1:0]   scale_db;
-  logic        [       ScaleWidth-1:0]   scale_gain;
-  logic        [       ComponentW-1:0]   scale_select_q;
-  logic        [       ComponentW-1:0]   scale_operand_select_q;
+  logic signed         [StepDbWidth-1:0] scale_db;
+  logic                 [ScaleWidth-1:0] scale_gain;
+  logic             [ComponentWidth-1:0] scale_select_q;
+  logic             [ComponentWidth-1:0] scale_operand_select_q;
   logic                                  scale_operand_valid_q;
   logic                                  scale_operand_pre_q;
-  logic signed [      SampleWidth-1:0]   scale_operand_q;
-  logic        [       ScaleWidth-1:0]   scale_gain_q;
-  logic        [       ComponentW-1:0]   scale_product_select_q;
+  logic signed         [SampleWidth-1:0] scale_operand_q;
+  logic                 [ScaleWidth-1:0] scale_gain_q;
+  logic             [ComponentWidth-1:0] scale_product_select_q;
   logic                                  scale_product_valid_q;
   logic                                  scale_product_pre_q;
-  logic signed [      SampleWidth-1:0]   scale_operand;
+  logic signed         [SampleWidth-1:0] scale_operand;
   logic signed [SampleWidth+ScaleHalf:0] scale_low_q;
   logic signed [SampleWidth+ScaleHalf:0] scale_high_q;
-  logic signed [    ScaleSumWidth-1:0]   scale_sum;
-  logic signed [    ScaleSumWidth-1:0]   scale_rounded;
-  logic signed [      SampleWidth-1:0]   scale_result;
-  logic        [      SettleWidth-1:0]   burst_settle_q;
+  logic signed       [ScaleSumWidth-1:0] scale_sum;
+  logic signed       [ScaleSumWidth-1:0] scale_rounded;
+  logic signed         [SampleWidth-1:0] scale_result;
+  logic                [SettleWidth-1:0] burst_settle_q;
   pcn_iq_vec_t                           dc_pre_q;
 
   assign scale_pre   = pre_settle_q > SettleWidth'(ScaleSettle - Components);
