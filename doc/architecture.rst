@@ -309,9 +309,11 @@ The ports of ``pcn_condition`` are listed below.
    out_valid_o  1            out  fixed latency
    out_o        out_t        out
 
-For each antenna, with ``r`` the raw sample and ``dc`` in raw x 16 units::
+For each antenna, with ``r`` the raw sample and the estimates ``dc`` and
+``dc_pre`` in raw x 16 units::
 
-   d   = 16 r - dc
+   d   = 16 r - dc_pre               if step_valid and index < step_index
+   d   = 16 r - dc                   otherwise
    re1 = d.re
    im1 = round((GAIN x d.im + PHASE x d.re) / 2^14)
    if step_valid and index < step_index:
@@ -321,7 +323,9 @@ For each antenna, with ``r`` the raw sample and ``dc`` in raw x 16 units::
    out = saturate16(re2, im2);   clip = r.re or r.im at -2048 or +2047
 
 ``G(s) = round(2^14 x 10^(s / 20))`` for s = -32..31, a constant table.
-Every ``round`` here is ``floor(x + 1/2)``.
+Every ``round`` here is ``floor(x + 1/2)``. ``dc_pre`` is the estimate at
+the gain before the recorded step (section 9.17.3), so the DC of the
+samples taken at the old gain is removed before they are scaled.
 
 5.4 pcn_listen
 --------------
@@ -1058,6 +1062,10 @@ and its timing are given in the table below, with ``L = LATENCY`` and
    * - Samples on which every DC estimator runs
      - a + 1 .. a + L + 256
 
+The DC window after a step that falls inside a burst averages samples of
+the burst itself. A burst then takes the estimate from before the step,
+scaled by the step, when one exists (section 9.17.3).
+
 With no change the next block follows the last one without a gap. A step
 therefore takes 64 + L + S + 2 samples, 86 at the reset values. The gain
 word is 64 after reset and keeps its value across jobs. ``preroll_i`` does
@@ -1262,7 +1270,8 @@ below.
 
 .. code-block:: text
 
-   d        = 16 r - dc                                   (17 bits)
+   d        = 16 r - dc_pre   if step_valid and (index - step_index) mod 2^32 >= 2^31
+   d        = 16 r - dc       otherwise                   (17 bits)
    im1      = (GAIN d.im + PHASE d.re + 2^13) >> 14       (20 bits)
    g        = G(step_db) if step_valid and (index - step_index) mod 2^32 >= 2^31
               else 2^14
@@ -3216,14 +3225,66 @@ entries, each with the sample count at which it was taken. A regime starts
 when the estimators first run after reset, at every gain step and at the
 end of an accepted burst, and the estimate 272 samples after the start of
 the regime is kept as the regime estimate. Entries taken before the
-current regime settled are stale. A burst takes the newest valid periodic
-estimate taken no later than ``T0 - 1343``, which is 64 samples before its
-cyclic prefix. When there is none, it takes the regime estimate if that was
-taken no later than ``T0 - 1343``, or no later than ``T0 - 1087`` when the
-regime began with the first PREROLL or a gain step
-(``regime_after_air_q`` low). It then takes the estimate of the burst
-accepted before it if no gain step came since, and otherwise the live
-estimate.
+current regime settled are stale.
+
+Every gain step also updates a pre-step estimate. When the regime that the
+step ends has settled and holds a periodic entry or a regime estimate taken
+no later than 320 samples before the step index, the newest such entry
+becomes the pre-step estimate and the step's ``step_db`` its step sum. A
+burst whose training symbol holds the step begins its cyclic prefix no
+earlier than that. Otherwise the pre-step estimate of an earlier step
+stays, and the step's ``step_db`` is added to its sum, saturated to
+-32..31. The end of an accepted burst and the first PREROLL clear the
+pre-step estimate.
+
+The scaled pre-step estimate is the pre-step estimate times ``G`` of the
+step sum, with the table and rounding of the conditioning (section 9.3),
+saturated to 16 bits. One multiplier forms it one component per cycle after
+every step, so it is ready 11 cycles after the step.
+
+A burst takes the first of the estimates below that exists, with
+``T0 - 1343`` the sample 64 samples before its cyclic prefix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Rank
+     - Estimate
+   * - 1
+     - The newest valid periodic estimate taken no later than ``T0 - 1343``
+   * - 2
+     - The regime estimate, if taken no later than ``T0 - 1343``
+   * - 3
+     - The scaled pre-step estimate, if the pre-step estimate was taken no
+       later than ``T0 - 1343``
+   * - 4
+     - The regime estimate, if taken no later than ``T0 - 1087`` and the
+       regime began with the first PREROLL or a gain step
+       (``regime_after_air_q`` low)
+   * - 5
+     - The estimate of the burst accepted before it, if no gain step came
+       since
+   * - 6
+     - The live estimate
+
+Rank 3 serves a burst with a gain step in its cyclic prefix or training
+symbol, whose every estimate at the new gain averages samples of the burst
+itself. It rests on the assumption that the RFIC's DC offset scales with
+its gain, as an offset that arises ahead of the variable-gain stage does,
+and as the testbench's RFIC model does with ``dc_scales_with_gain``. An
+offset that stays fixed across a step of ``s`` dB leaves an error of
+``|1 - 10^(s/20)|`` times the offset. A burst right behind such a burst
+takes its estimate by rank 5, so it inherits the scaled estimate too. A
+burst detected within 11 cycles of a step skips rank 3.
+
+The burst's ``dc_pre``, which the conditioning subtracts from the samples
+before the recorded step, is its chosen estimate times ``G(-step_db)``
+(``G(31)`` for a step of -32 dB), with the same rounding and saturation. The
+multiplier forms it in the first 11 cycles of SEARCH, once any pre-step
+scaling has ended, and the search itself takes the chosen estimate for
+every sample. Like rank 3 this assumes that the RFIC's DC offset scales
+with its gain.
 
 When a search passes, the sequencer records the end of the burst's air
 time, ``timing_index + 1280 NSYM + 1024``. When the sample count reaches it,

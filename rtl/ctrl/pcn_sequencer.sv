@@ -213,12 +213,30 @@ module pcn_sequencer
   // before the training symbol proper, else the estimate of the burst before
   // if no gain step came since, else the live one. A regime estimate that
   // reaches into the cyclic prefix is not taken when the regime began at a
-  // burst end.
+  // burst end. Every estimate after a step inside a burst holds samples of
+  // the burst, so the estimate from before the step, scaled by the step,
+  // ranks ahead of such a regime estimate.
   localparam int SnapPeriod   = 704;
   localparam int SnapWidth    = $clog2(SnapPeriod);
   localparam int SnapDepth    = 3;
   localparam int RegimeSettle = 256 + 16;
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
+  localparam logic [TimeWidth-1:0] PreStepLead = TimeWidth'(CpLen + 64);
+
+  // scaling of the pre-step estimate
+  localparam int StepDbWidth   = 6;
+  localparam int ScaleWidth    = 20;
+  localparam int ScaleHalf     = ScaleWidth / 2;
+  localparam int ScaleFrac     = 14;
+  localparam int ScaleSumWidth = SampleWidth + ScaleWidth + 2;
+  localparam int Components    = 2 * NumAnt;
+  localparam int ComponentWidth = $clog2(Components);
+  localparam int ScaleSettle   = Components + 3;
+  localparam int SettleWidth   = $clog2(ScaleSettle + 1);
+  localparam logic signed [StepDbWidth-1:0] StepDbMax = StepDbWidth'(31);
+  localparam logic signed [StepDbWidth-1:0] StepDbMin = StepDbWidth'(-32);
+  localparam logic signed [SampleWidth-1:0] SampleMax = SampleWidth'(32767);
+  localparam logic signed [SampleWidth-1:0] SampleMin = SampleWidth'(-32768);
 
   typedef struct packed {
     logic                 valid;
@@ -240,6 +258,20 @@ module pcn_sequencer
   pcn_iq_vec_t            dc_for_burst;
   logic [TimeWidth-1:0]   dc_limit;
 
+  // estimate from before a gain step and the steps since
+  logic                          pre_valid_q;
+  logic [TimeWidth-1:0]          pre_time_q;
+  pcn_iq_vec_t                   pre_dc_q;
+  logic signed [StepDbWidth-1:0] pre_db_q;
+  pcn_iq_vec_t                   pre_scaled_q;
+  logic [SettleWidth-1:0]        pre_settle_q;
+  dc_entry_t                     pre_candidate;
+  logic                          pre_found;
+  logic                          step_new;
+  logic [TimeWidth-1:0]          pre_limit;
+  logic signed [StepDbWidth:0]   pre_db_sum;
+  logic signed [StepDbWidth-1:0] pre_db_next;
+
   // air time of the latest accepted burst
   logic                   air_pending_q;
   logic [TimeWidth-1:0]   air_end_q;
@@ -250,6 +282,29 @@ module pcn_sequencer
 
   assign regime_settled = regime_time_q + TimeWidth'(RegimeSettle);
   assign dc_limit       = (detect_in_window ? detect_i.peak_index : saved_q.peak_index) - BurstLead;
+  assign step_new       = step_valid_i && (step_index_i != step_seen_q);
+  assign pre_limit      = step_index_i - PreStepLead;
+
+  // Newest entry of the settled regime at least 320 samples before the step
+  always_comb begin
+    pre_candidate = '0;
+    if (regime_entry_q.valid && reached(pre_limit, regime_entry_q.time_index)) begin
+      pre_candidate = regime_entry_q;
+    end
+    for (int entry = SnapDepth - 1; entry >= 0; entry--) begin
+      if (snap_q[entry].valid && reached(snap_q[entry].time_index, regime_settled) &&
+          reached(pre_limit, snap_q[entry].time_index)) begin
+        pre_candidate = snap_q[entry];
+      end
+    end
+  end
+
+  assign pre_found = pre_candidate.valid;
+
+  assign pre_db_sum  = (StepDbWidth + 1)'(pre_db_q) + (StepDbWidth + 1)'(step_db_i);
+  assign pre_db_next = (pre_db_sum > (StepDbWidth + 1)'(StepDbMax)) ? StepDbMax :
+                       (pre_db_sum < (StepDbWidth + 1)'(StepDbMin)) ? StepDbMin :
+                       StepDbWidth'(pre_db_sum);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,6 +319,10 @@ module pcn_sequencer
       step_seen_q        <= '0;
       carry_valid_q      <= 1'b0;
       carry_dc_q         <= '0;
+      pre_valid_q        <= 1'b0;
+      pre_time_q         <= '0;
+      pre_dc_q           <= '0;
+      pre_db_q           <= '0;
       for (int entry = 0; entry < SnapDepth; entry++) begin
         snap_q[entry] <= '0;
       end
@@ -289,18 +348,28 @@ module pcn_sequencer
         regime_armed_q     <= 1'b1;
         regime_after_air_q <= 1'b0;
         regime_entry_q     <= '0;
-      end else if (step_valid_i && (step_index_i != step_seen_q)) begin
+        pre_valid_q        <= 1'b0;
+      end else if (step_new) begin
         step_seen_q        <= step_index_i;
         regime_time_q      <= step_index_i;
         regime_armed_q     <= 1'b1;
         regime_after_air_q <= 1'b0;
         regime_entry_q     <= '0;
         carry_valid_q      <= 1'b0;
+        if (dc_started_q && !regime_armed_q && pre_found) begin
+          pre_valid_q <= 1'b1;
+          pre_time_q  <= pre_candidate.time_index;
+          pre_dc_q    <= pre_candidate.dc;
+          pre_db_q    <= step_db_i;
+        end else begin
+          pre_db_q <= pre_db_next;
+        end
       end else if (air_over) begin
         regime_time_q      <= air_end_q;
         regime_armed_q     <= 1'b1;
         regime_after_air_q <= 1'b1;
         regime_entry_q     <= '0;
+        pre_valid_q        <= 1'b0;
       end else if (regime_armed_q && reached(sample_count_i, regime_settled)) begin
         regime_armed_q <= 1'b0;
         regime_entry_q <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
@@ -327,13 +396,20 @@ module pcn_sequencer
         found        = 1'b1;
       end
     end
+    if (!found && regime_entry_q.valid && reached(dc_limit, regime_entry_q.time_index)) begin
+      dc_for_burst = regime_entry_q.dc;
+      found        = 1'b1;
+    end
+    if (!found && pre_valid_q && (pre_settle_q == '0) && reached(dc_limit, pre_time_q)) begin
+      dc_for_burst = pre_scaled_q;
+      found        = 1'b1;
+    end
     // After a gain step or the first PREROLL the regime estimate may reach
     // into the cyclic prefix, because any older estimate belongs to another
     // gain or was never taken. After a burst end it may not, because the
     // estimate of the burst before is clean and at the same gain.
-    if (!found && regime_entry_q.valid &&
-        reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index) &&
-        (!regime_after_air_q || reached(dc_limit, regime_entry_q.time_index))) begin
+    if (!found && regime_entry_q.valid && !regime_after_air_q &&
+        reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index)) begin
       dc_for_burst = regime_entry_q.dc;
       found        = 1'b1;
     end
@@ -341,6 +417,131 @@ module pcn_sequencer
     // next burst, so the estimate of the burst before is the better one
     if (!found && carry_valid_q) begin
       dc_for_burst = carry_dc_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scaled pre-step estimate
+  // ---------------------------------------------------------------------------
+  // One multiplier visits the eight components in turn, with G split in two
+  // 10-bit halves as in the conditioning. After every step it scales the
+  // pre-step estimate. In SEARCH it forms the estimates for the samples of the
+  // burst before its recorded step, the latched ones times G(-step_db). It is
+  // idle otherwise, to save power while listening.
+  logic                                  scale_pre;
+  logic                                  scale_burst;
+  logic                                  scale_issue;
+  logic signed         [StepDbWidth-1:0] scale_db;
+  logic                 [ScaleWidth-1:0] scale_gain;
+  logic             [ComponentWidth-1:0] scale_select_q;
+  logic             [ComponentWidth-1:0] scale_operand_select_q;
+  logic                                  scale_operand_valid_q;
+  logic                                  scale_operand_pre_q;
+  logic signed         [SampleWidth-1:0] scale_operand_q;
+  logic                 [ScaleWidth-1:0] scale_gain_q;
+  logic             [ComponentWidth-1:0] scale_product_select_q;
+  logic                                  scale_product_valid_q;
+  logic                                  scale_product_pre_q;
+  logic signed         [SampleWidth-1:0] scale_operand;
+  logic signed [SampleWidth+ScaleHalf:0] scale_low_q;
+  logic signed [SampleWidth+ScaleHalf:0] scale_high_q;
+  logic signed       [ScaleSumWidth-1:0] scale_sum;
+  logic signed       [ScaleSumWidth-1:0] scale_rounded;
+  logic signed         [SampleWidth-1:0] scale_result;
+  logic                [SettleWidth-1:0] burst_settle_q;
+  pcn_iq_vec_t                           dc_pre_q;
+
+  assign scale_pre   = pre_settle_q > SettleWidth'(ScaleSettle - Components);
+  assign scale_burst = (state_q == S_SEARCH) && (pre_settle_q == '0) &&
+                       (burst_settle_q > SettleWidth'(ScaleSettle - Components));
+  assign scale_issue = scale_pre || scale_burst;
+
+  // A step of -32 dB is undone by G(31)
+  assign scale_db = scale_pre ? pre_db_q :
+                    (step_db_latched_q == StepDbMin) ? StepDbMax : -step_db_latched_q;
+
+  pcn_gain_table u_scale_gain (
+      .step_db_i(scale_db),
+      .gain_o   (scale_gain)
+  );
+
+  // Settle counts, issue and write of one component per cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_settle_q           <= '0;
+      burst_settle_q         <= '0;
+      scale_select_q         <= '0;
+      scale_operand_select_q <= '0;
+      scale_operand_valid_q  <= 1'b0;
+      scale_operand_pre_q    <= 1'b0;
+      scale_product_select_q <= '0;
+      scale_product_valid_q  <= 1'b0;
+      scale_product_pre_q    <= 1'b0;
+    end else begin
+      if (step_new) begin
+        pre_settle_q <= SettleWidth'(ScaleSettle);
+      end else if (pre_settle_q != '0) begin
+        pre_settle_q <= pre_settle_q - 1'b1;
+      end
+
+      if (state_q != S_SEARCH) begin
+        burst_settle_q <= SettleWidth'(ScaleSettle);
+      end else if ((pre_settle_q == '0) && (burst_settle_q != '0)) begin
+        burst_settle_q <= burst_settle_q - 1'b1;
+      end
+
+      if (step_new || ((state_q != S_SEARCH) && (pre_settle_q == '0))) begin
+        scale_select_q <= '0;
+      end else if (scale_issue) begin
+        scale_select_q <= scale_select_q + 1'b1;
+      end
+      scale_operand_select_q <= scale_select_q;
+      scale_operand_valid_q  <= scale_issue && !step_new;
+      scale_operand_pre_q    <= scale_pre;
+      scale_product_select_q <= scale_operand_select_q;
+      scale_product_valid_q  <= scale_operand_valid_q && !step_new;
+      scale_product_pre_q    <= scale_operand_pre_q;
+    end
+  end
+
+  always_comb begin
+    pcn_iq_t source;
+    source        = scale_pre ? pre_dc_q[scale_select_q >> 1] : dc_latched_q[scale_select_q >> 1];
+    scale_operand = scale_select_q[0] ? source.im : source.re;
+  end
+
+  // Operand and G are registered, so the multiply has its own stage
+  always_ff @(posedge clk_i) begin
+    if (scale_issue) begin
+      scale_operand_q <= scale_operand;
+      scale_gain_q    <= scale_gain;
+    end
+    if (scale_operand_valid_q) begin
+      scale_low_q  <= scale_operand_q * $signed({1'b0, scale_gain_q[ScaleHalf-1:0]});
+      scale_high_q <= scale_operand_q * $signed({1'b0, scale_gain_q[ScaleWidth-1:ScaleHalf]});
+    end
+  end
+
+  assign scale_sum     = ScaleSumWidth'(scale_low_q) + (ScaleSumWidth'(scale_high_q) <<< ScaleHalf);
+  assign scale_rounded = (scale_sum + ScaleSumWidth'(1 << (ScaleFrac - 1))) >>> ScaleFrac;
+  assign scale_result  = (scale_rounded > ScaleSumWidth'(SampleMax)) ? SampleMax :
+                         (scale_rounded < ScaleSumWidth'(SampleMin)) ? SampleMin :
+                         SampleWidth'(scale_rounded);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_scaled_q <= '0;
+      dc_pre_q     <= '0;
+    end else if (scale_product_valid_q) begin
+      if (scale_product_pre_q && scale_product_select_q[0]) begin
+        pre_scaled_q[scale_product_select_q >> 1].im <= scale_result;
+      end else if (scale_product_pre_q) begin
+        pre_scaled_q[scale_product_select_q >> 1].re <= scale_result;
+      end else if (scale_product_select_q[0]) begin
+        dc_pre_q[scale_product_select_q >> 1].im <= scale_result;
+      end else begin
+        dc_pre_q[scale_product_select_q >> 1].re <= scale_result;
+      end
     end
   end
 
@@ -511,6 +712,7 @@ module pcn_sequencer
               burst_q.ctx.llr_scale     <= shadow_q.llr_scale;
               burst_q.timing_index      <= search_rsp_i.timing_index;
               burst_q.cond.dc           <= dc_latched_q;
+              burst_q.cond.dc_pre       <= dc_pre_q;
               burst_q.cond.iq_corr      <= shadow_q.iq_corr;
               burst_q.cond.step_valid   <= step_valid_latched_q;
               burst_q.cond.step_index   <= step_index_latched_q;
@@ -625,6 +827,7 @@ module pcn_sequencer
   assign job_cfg_o    = acq_active ? shadow_q : cfg_i;
 
   assign search_cond_o.dc         = dc_latched_q;
+  assign search_cond_o.dc_pre     = dc_latched_q;
   assign search_cond_o.iq_corr    = shadow_q.iq_corr;
   assign search_cond_o.step_valid = step_valid_latched_q;
   assign search_cond_o.step_index = step_index_latched_q;
@@ -850,6 +1053,10 @@ module pcn_sequencer
   // No gain step may restart the estimators inside the window after a burst
   a_dc_window_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
     after_burst_q |-> agc_freeze_o);
+
+  // The estimates before the burst's step are formed before the search ends
+  a_dc_pre_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == S_SEARCH) && search_rsp_valid_i |-> burst_settle_q == '0);
 
   a_fine_clock_on : assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_req_valid_o || search_abort_o |-> clk_en_o.fine);
