@@ -20,9 +20,11 @@ CASES    := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.json))))
 RANDOM_CASES := smoke reset_mid_job
 
 # Shards of the acquisition statistics run last, in parallel. The shards with
-# the integer-offset charge off run only in the longer target test-stats-long.
+# the integer-offset charge off run only in the longer target test-stats-long,
+# and the long shards next to the DC bin only in test-stats-ifodc-long.
 LONG_STAT_CASES := $(filter acq_w0_%,$(CASES))
-STAT_CASES      := $(filter-out $(LONG_STAT_CASES),$(filter acq_%,$(CASES)))
+IFODC_LONG_CASES := $(filter acq_ifodc_long_%,$(CASES))
+STAT_CASES      := $(filter-out $(LONG_STAT_CASES) $(IFODC_LONG_CASES),$(filter acq_%,$(CASES)))
 PLAIN_CASES     := $(filter-out acq_%,$(CASES))
 
 .PHONY: all lint lint-verilator lint-slang test test-units test-model test-cases \
@@ -127,6 +129,14 @@ test-stats-long: $(addprefix case-,$(LONG_STAT_CASES))
 	     > $(BUILD)/acq_stats_long.log 2>&1; \
 	then echo PASS > $(RESULTS)/acq_stats_long; else echo FAIL > $(RESULTS)/acq_stats_long; fi; \
 	cat $(BUILD)/acq_stats_long.log
+
+.PHONY: test-stats-ifodc-long
+test-stats-ifodc-long: $(addprefix case-,$(IFODC_LONG_CASES))
+	@if $(PYTHON) dv/model/acq_stats.py $(addprefix $(BUILD)/cases/,$(IFODC_LONG_CASES)) \
+	     > $(BUILD)/acq_stats_ifodc_long.log 2>&1; \
+	then echo PASS > $(RESULTS)/acq_stats_ifodc_long; \
+	else echo FAIL > $(RESULTS)/acq_stats_ifodc_long; fi; \
+	cat $(BUILD)/acq_stats_ifodc_long.log
 
 # Float-model error rates of the integer-offset search for each charge weight
 stats-ifo-charge: | $(RESULTS)
