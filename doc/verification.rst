@@ -54,6 +54,9 @@ lines are named in the flow-tool notes in ``tools/``.
      - One case of ``dv/tests/cases``
    * - ``make test-stats``
      - The statistics shards and ``acq_stats.py`` (section 5.6)
+   * - ``make test-stats-ifodc-long``
+     - The long statistics at integer offsets next to the DC bin (section
+       5.6), outside ``make test``
    * - ``make coverage``
      - Line and branch coverage (section 8)
    * - ``make formal``, ``make formal-sva``
@@ -367,7 +370,11 @@ true offsets are ``eps_int = floor(eps + 1/2)``, wrapped to -512..511, and
 
 ``rx_float.py`` takes ``rec_rf.txt``, removes the recorded gain and the
 known DC, and runs the chain of the architecture specification in floating
-point. Its listen detector starts its history at the job's PREROLL, or at
+point. Removing the known DC leaves no residual in FFT bin 0, which the
+design cannot match. Statistics groups that measure the DC bin therefore
+have ``acq_stats.py`` estimate the DC from the recorded samples as the
+interface specification (section 7) defines it and subtract that estimate
+instead (section 5.6). Its listen detector starts its history at the job's PREROLL, or at
 the previous burst's peak if that is later. The fine search, ``eps_frac``,
 derotation by the NCO law, FFT windows with ``BACKOFF``, the IFO search and
 the bin selection with ``j^(-eps_int m)`` follow the specification. Choices
@@ -397,6 +404,11 @@ them can differ in EVM.
      - The front-end block power of an antenna is taken over the 64 raw
        samples that end at T0 plus ``HOLDOFF``, where the search starts.
        The front end's block boundaries are not modelled
+   * - DC estimate
+     - Only in groups with ``stats_float_dc``: the growing average of
+       interface section 7 in floating point, read at T0 - 1343 itself. The
+       grid of 704 samples on which the design keeps its estimates is not
+       modelled, so the float estimate can hold up to 703 samples more
 
 4.5 Bit-true models
 -------------------
@@ -664,6 +676,12 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
    * - ``stats_min_bursts``, ``stats_ifo_exact``
      - Bursts the group needs (default 500), and whether every integer
        offset of the group must be right
+   * - ``stats_float_dc``
+     - ``estimate`` has the float model subtract its own estimate of the
+       receiver DC instead of the DC of the case (section 5.6)
+   * - ``stats_ifo_paired``
+     - Every burst that the float model decides right must also be right in
+       the RTL
    * - ``rec_fft``
      - Written to ``tb_args.txt`` as ``rec_fft``, which turns on
        ``rec_fft.txt``. A case with the ``fft`` check sets it as well
@@ -975,6 +993,127 @@ Every weight from 2 up lowers the error rate several times against
 ``W = 0``, the ratio metric of the training-sequence reference. Weights 4
 and 6 differ by less than the spread of 1,000 bursts except in the
 edge-fade rows, where 6 is lower. The reset value is 4 (1/2).
+
+The shards ``acq_ifodc_<offset>`` and ``acq_ifodc_long_<offset>_s00`` to
+``_s03`` hold one integer offset each, at which a training bin or the empty
+bin next to a training run falls on FFT bin 0. The offsets and what they
+measure are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - ``eps_int``
+     - On FFT bin 0 and the shift it concerns
+   * - +72
+     - The strong bin f = -72, which the zone charge of shift 71 replaces by
+       its smaller neighbour, so 71 against 72 rests on ``Lambda``
+   * - -72
+     - The weak bin f = +72, the same for shift -71. ``Lambda(-72)``
+       subtracts bin 0
+   * - +71, -71
+     - The empty bin f = -71 or f = +71, which the strong term of
+       ``Lambda(72)`` or the weak term of ``Lambda(-72)`` takes in
+   * - +441
+     - The empty bin f = -441, which the strong term of ``Lambda(440)``
+       takes in
+   * - -440
+     - The weak bin f = +440, which ``Lambda(-440)`` subtracts
+
+Every burst has 10 dB SNR in ``multipath4``, ``eps_frac`` from -0.4..0.4,
+T0 at a random place of its 2,048-sample window, ``IFO_RANGE`` 512 and
+``ACQ_TUNE`` at its reset value (``IFO_CHARGE`` 4). Every antenna carries a
+raw DC of 38 - 22j, -41 + 15j, 19 + 44j and -29 - 35j LSB at gain word 64,
+about 45 LSB or -33 dBFS. That is up to 2 % of full scale per component,
+of the order that the offset calibration of a direct-conversion RFIC can
+leave, and the front end must remove it. Left in the samples, it would
+put 22 dB more power than the noise into FFT bin 0, 5 dB above a strong
+training bin. What the front end's estimate leaves is the estimate's own
+noise, because the estimate averages about 400 to 1,600 noise samples. The
+float model's estimates on these records leave 3.0 LSB per antenna at the
+median, 7.1 LSB at the 95th percentile and 15.3 LSB at most, which puts
+up to about the power of one noise bin into bin 0.
+
+The float model subtracts the DC estimate that the interface specification
+(section 7) defines, formed from the recorded raw samples on its own
+decisions. It runs the growing average over every PREROLL and over the 256
+samples after each burst it accepted, restarts it at the first PREROLL and
+at each burst end, feeds its listen detector with the live estimate, and
+conditions the burst with the estimate at T0 - 1343. ``acq_stats.py``
+prints the float figure with the case's known DC removed as well, which is
+not checked. The gain must stay at one word over the record, because the
+float estimate does not follow gain steps, and a record with a step fails
+the group.
+
+``make test-stats-ifodc-long`` runs four shards of 50 bursts per offset and
+passes as the other groups, at 200 bursts per offset. ``make test`` runs
+one shard of 10 bursts per offset as its own group. At 10 bursts the
+2-point limit allows no net loss against the float model, and such a group
+must in addition decide right every burst that the float model decides
+right (``stats_ifo_paired``). The last run gave the figures below as
+integer-offset correct detection, with timing correct on every burst of
+both sides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 18 18
+
+   * - ``eps_int``
+     - Bursts
+     - RTL (%)
+     - Float, estimated DC (%)
+     - Float, known DC (%)
+     - Short shard, RTL / float
+   * - +71
+     - 200
+     - 97.5
+     - 97.5
+     - 100.0
+     - 10 / 10 of 10
+   * - +72
+     - 200
+     - 99.0
+     - 99.0
+     - 99.0
+     - 9 / 9 of 10
+   * - -71
+     - 200
+     - 99.5
+     - 99.5
+     - 99.5
+     - 10 / 10 of 10
+   * - -72
+     - 200
+     - 91.5
+     - 92.5
+     - 93.5
+     - 9 / 9 of 10
+   * - +441
+     - 200
+     - 98.5
+     - 98.5
+     - 98.5
+     - 10 / 10 of 10
+   * - -440
+     - 200
+     - 100.0
+     - 100.0
+     - 100.0
+     - 10 / 10 of 10
+
+Every group passes. The errors at -72 go to -71 on both sides (16 RTL and
+14 float bursts of 200), the shift whose zone charge sees the training bin
+on bin 0 only through its neighbour, so the metric itself decides poorly
+there. The errors at +71 go mostly to 72, whose ``Lambda`` takes in the
+residual DC of bin 0. The float model with the known DC makes none of them.
+The RTL and the float model disagree on eight bursts of the 1,200, six at
++71 and two at -72, five of them in favour of the float model. The float
+model with its estimate read at one of eleven samples between T0 - 1983 and
+T0 - 1343 reproduces the RTL's decision on each of the eight. The
+disagreements are therefore consistent with the read time of the DC
+estimate, which the design takes from its 704-sample grid, and the short
+shards can fail on such a burst without a fault of the design, which the
+long target then shows.
 
 5.7 Checks
 ----------
