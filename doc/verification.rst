@@ -1031,8 +1031,8 @@ put 22 dB more power than the noise into FFT bin 0, 5 dB above a strong
 training bin. What the front end's estimate leaves is the estimate's own
 noise, because the estimate averages about 400 to 1,600 noise samples. The
 float model's estimates on these records leave 3.0 LSB per antenna at the
-median, 7.1 LSB at the 95th percentile and 15.3 LSB at most, which puts
-up to about the power of one noise bin into bin 0.
+median, 7.1 LSB at the 95th percentile and 15.3 LSB at most. At the
+median that puts about two thirds of a noise bin's power into bin 0.
 
 The float model subtracts the DC estimate that the interface specification
 (section 7) defines, formed from the recorded raw samples on its own
@@ -1050,9 +1050,10 @@ passes as the other groups, at 200 bursts per offset. ``make test`` runs
 one shard of 10 bursts per offset as its own group. At 10 bursts the
 2-point limit allows no net loss against the float model, and such a group
 must in addition decide right every burst that the float model decides
-right (``stats_ifo_paired``). The last run gave the figures below as
-integer-offset correct detection, with timing correct on every burst of
-both sides.
+right (``stats_ifo_paired``). The last runs of ``make
+test-stats-ifodc-long`` and of ``make test-stats`` (short shards) gave the
+figures below as integer-offset correct detection, with timing correct on
+every burst of both sides.
 
 .. list-table::
    :header-rows: 1
