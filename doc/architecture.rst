@@ -2633,24 +2633,29 @@ times ``p_j``. An anchor point is the stored estimate turned by the current
 slope sum.
 
 Before interpolation every point at frequency ``f`` is turned by ``exp(+j 2
-pi f (BACKOFF + 12) / 1024)``, and the result at the target ``f`` is turned
+pi f (BACKOFF + 8) / 1024)``, and the result at the target ``f`` is turned
 back by the opposite angle. The ``BACKOFF`` part removes the known slope of
-the early FFT window. The constant 12 moves the centre of the expected
-delay spread (0 to 24 samples) to zero, so that a real, symmetric
-interpolator covers it.
+the early FFT window. The constant 8 moves the centre of the delays that
+the interpolator covers, -4 to 20 samples after the window's slope is
+removed, to zero. That range holds a flat channel at its middle and nearly
+all the energy of a multipath channel, so a real, symmetric interpolator
+covers both.
 
 In the beat pipeline an anchor is turned once at the rate ``q = T + (BACKOFF
-+ 12) x 1024`` and a pilot point ``y p_j`` at ``q = (BACKOFF + 12) x 1024``,
++ 8) x 1024`` and a pilot point ``y p_j`` at ``q = (BACKOFF + 8) x 1024``,
 with ``T`` the slope sum and ``q`` in 2^-20 turns per subcarrier. The
 interpolated value is ``sat16((sum_i c_i point_i + 2^13) >> 14)`` per part
-and is turned at ``q = -(BACKOFF + 12) x 1024``.
+and is turned at ``q = -(BACKOFF + 8) x 1024``.
 
 Every target uses the two points below and the two points above it. The
 four coefficients minimize the mean squared error for a flat delay profile
-over delays -16..+16 (after the turn) with a ridge of 0.01 against noise.
-They are stored as 1.14 values in ``pcn_chest_tables``. The design was
-chosen from the results below, for a 25-tap exponential channel at 30 dB
-SNR.
+over delays -12..+12 (after the turn) with a ridge of 0.001 against noise.
+They are stored as 1.14 values in ``pcn_chest_tables``. The ridge is kept
+small because it shrinks the taps. A ridge of 0.01 leaves their sum near
+0.987, and the gain error of about -38 dB on the inner region then exceeds
+the pilot noise of a burst at 30 dB SNR. The errors of the estimate against
+the channel, for a 25-tap exponential channel at 30 dB SNR, are given below
+(``make unit-chest``).
 
 .. list-table::
    :header-rows: 1
@@ -2661,9 +2666,9 @@ SNR.
    * - Outer bins, training estimate
      - -30.9 dB
    * - Inner region, this interpolator
-     - -30.2 dB
+     - -30.8 dB
    * - Inner region, linear between pilots, no slope removal
-     - -10.1 dB
+     - -10.5 dB
 
 Anchors and pilots pass through the same beat pipeline as the outer bins
 and are written to the point store at stage 8. The sequence stops after the
