@@ -18,9 +18,9 @@ ANCHORS = [-96, -80, 81, 97]
 PILOTS = [-64, -48, -32, -16, 1, 17, 33, 49, 65]
 POINTS = sorted(ANCHORS + PILOTS)
 TAPS = 4
-CENTRE = 12
-BAND = 16
-RIDGE = 0.01
+CENTRE = 8
+BAND = 12
+RIDGE = 0.001
 
 
 def pn_bits(count):

@@ -158,7 +158,7 @@ INNER_TAPS = {f: tables.interpolator(f) for f in INNER_FREQS}
 
 
 def backoff_rate(backoff):
-    """exp(j 2 pi f (BACKOFF + 12) / 1024) as a rate in 2^-20 turns per subcarrier."""
+    """exp(j 2 pi f (BACKOFF + CENTRE) / 1024) as a rate in 2^-20 turns per subcarrier."""
     return (backoff + INNER_CENTRE) << (SLOPE_FRAC - 10)
 
 
