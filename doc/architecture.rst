@@ -690,7 +690,8 @@ The ports of ``pcn_mrc`` are listed below.
 (four cycles per subcarrier), and ``value = z / CSI`` in PAM units with 8
 fractional bits through a shared reciprocal unit. ``weight`` is ``W`` of the
 interface specification (section 5.4) in 2^-4 units. Pilots leave with
-their equalized value in transmitted units. ``start_sc`` passes from the
+``z / CSI_ref`` in transmitted units, which is their equalized value
+weighted by their CSI (section 9.14.3). ``start_sc`` passes from the
 request to the response unchanged.
 
 5.15 pcn_demap
@@ -2733,11 +2734,15 @@ subcarriers and 55 pilots.
 9.13.1 Measurement
 ~~~~~~~~~~~~~~~~~~
 
-For pilot ``j`` with equalized value ``v_j`` (8 fraction bits) the loop
-forms ``w_j = p_j v_j``. Over the outer pilots of a symbol it sums ``w_j``
-and ``w_j conj(w_i)`` for every outer pilot ``i`` exactly 16 subcarriers
-below ``j``, which are 44 pairs (22 in each half). The sums are exact
-(22 and 39 bits) and do not depend on the order of the pilots.
+For pilot ``j`` with value ``v_j`` (8 fraction bits) the loop forms ``w_j =
+p_j v_j``. The equalizer scales a pilot by ``CSI_ref`` rather than by its
+own CSI (section 9.14.3), so ``v_j`` is the pilot's combined value ``z``
+over the mean CSI. A weak pilot therefore counts in
+proportion to its CSI in both angles. Equal weights would let the estimate
+noise of weak pilots steer both loops. Over the outer pilots of a symbol it
+sums ``w_j`` and ``w_j conj(w_i)`` for every outer pilot ``i`` exactly 16
+subcarriers below ``j``, which are 44 pairs (22 in each half). The sums are
+exact (22 and 39 bits) and do not depend on the order of the pilots.
 
 The outer pilots arrive in ascending frequency modulo 1024 from the first
 one that the estimator sends (interface specification, section 5.2), so
@@ -2873,7 +2878,8 @@ below. Cycle 0 is the cycle in which the request is taken.
    * - 3 to 6
      - Accumulation over the antennas, ``z`` in 35 bits
    * - 7 to 13
-     - Reciprocal of ``csi`` (section 9.14.2), and the weight division
+     - Reciprocal of ``csi``, or of ``csi_ref`` for a pilot (section
+       9.14.2), and the weight division
        (section 9.14.4) in parallel
    * - 14
      - Scaled reciprocal ``s = floor(r x K_m / 2^16)`` (18 x 16 product)
@@ -2906,11 +2912,13 @@ parameter ``user_t``) alongside.
 9.14.3 Equalized value
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Because ``csi`` is ``(sum_a |H_a|^2) >> 2``, the transmitted value is
-``x = z / (4 csi)``. Data subcarriers are sent in PAM units,
-``value = x K_m`` with ``K_m = sqrt(2(M - 1)/3)``, and pilots in transmitted
-units (``K = 1``), both with 8 fraction bits. Each ``K`` is held as a
-16-bit mantissa and an exponent as listed below.
+Because ``csi`` is ``(sum_a |H_a|^2) >> 2``, the transmitted value is ``x =
+z / (4 csi)``. Data subcarriers are sent in PAM units, ``value = x K_m``
+with ``K_m = sqrt(2(M - 1)/3)``. Pilots are sent as ``z / (4 CSI_ref)`` in
+transmitted units (``K = 1``), which is ``x csi / CSI_ref``, and the
+reciprocal unit takes ``CSI_ref`` in place of ``csi`` for them. Both carry 8
+fraction bits. Below, ``c`` is ``csi`` for data and ``CSI_ref`` for pilots.
+Each ``K`` is held as a 16-bit mantissa and an exponent as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2947,7 +2955,7 @@ saturated to 22 bits, and the final value is ``(z' x s + 2^19) >> 20``. The resu
 -32768..32767. A saturated pre-shift only occurs when the result saturates
 as well.
 
-Against the exact ``z x K x 256 / (4 csi)``, saturated to 16 bits, the error
+Against the exact ``z x K x 256 / (4 c)``, saturated to 16 bits, the error
 is at most ``0.75 + 3.6 x 10^-5 |value|`` LSB. The relative part collects
 the reciprocal, the truncation of ``s`` and the rounding of the mantissas
 (2^-17.5, 2^-16 and 2^-16). The absolute part is the pre-shift truncation
