@@ -276,9 +276,10 @@ def scale_value(z, r, p, mantissa, exponent):
 
 
 def equalize(y, h, csi, csi_ref, mask, mcs, pilot):
-    """Equalized value (re, im) in 2^-8 units and weight in 2^-4 units."""
+    """Equalized value (re, im) in 2^-8 units and weight in 2^-4 units. A pilot is
+    scaled by csi_ref instead of its own csi."""
     z_re, z_im = combine(y, h, mask)
-    inverse = reciprocal(csi)
+    inverse = reciprocal(csi_ref if pilot else csi)
     if inverse is None:
         value = (0, 0)
     else:

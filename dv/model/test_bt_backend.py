@@ -204,6 +204,10 @@ def test_equalizer(r):
     h = [(1000, 0)] * 4
     value, weight = bb.equalize([(1000, 0)] * 4, h, 10 ** 6, 10 ** 6, 0xF, 0, True)
     r.check("pilot of a flat channel", value == (256, 0) and weight == 16, (value, weight))
+    pilot, _ = bb.equalize([(1000, 0)] * 4, h, 10 ** 6, 2 * 10 ** 6, 0xF, 0, True)
+    data, _ = bb.equalize([(707, -707)] * 4, h, 10 ** 6, 2 * 10 ** 6, 0xF, 0, False)
+    r.check("pilot over CSI_ref, data over its own CSI", pilot == (128, 0) and
+            data == (256, -256), (pilot, data))
     value, _ = bb.equalize([(707, -707)] * 4, h, 10 ** 6, 10 ** 6, 0xF, 0, False)
     r.check("QPSK value in PAM units", value == (256, -256), value)
     value, _ = bb.equalize([(707, -707)] * 4, h, 0, 10 ** 6, 0xF, 0, False)

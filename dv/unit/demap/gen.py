@@ -143,7 +143,7 @@ def main():
                            int(last), int(lost)]
                 requests.append(fields)
                 if pilot:
-                    re, im = equalized(z, csi, 1.0)
+                    re, im = equalized(z, csi_ref, 1.0)
                     pilot_rows.append((re, im, int(pilot_seen == 0),
                                        int(pilot_seen == NUM_PILOTS - 1), freq, bit,
                                        int(lost)))
