@@ -220,8 +220,11 @@ module pcn_mrc
 
   // The CSI copy is taken while the last antenna is multiplied. The next
   // subcarrier's last antenna comes four cycles later, after z has left.
+  // A pilot is divided by CSI_ref instead of its own CSI, so the tracking
+  // loop sums the pilots weighted by their CSI.
   logic     [CsiWidth-1:0] csi_cap;
   logic     [CsiWidth-1:0] csi_ref_cap;
+  logic     [CsiWidth-1:0] divisor_cap;
   logic                    pilot_cap;
   pcn_mcs_e                mcs_cap;
 
@@ -229,13 +232,14 @@ module pcn_mrc
     if (busy_q && last_ant) begin
       csi_cap     <= hold_csi;
       csi_ref_cap <= hold_csi_ref;
+      divisor_cap <= hold_pilot ? hold_csi_ref : hold_csi;
       pilot_cap   <= hold_pilot;
       mcs_cap     <= hold_mcs;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Reciprocal of CSI
+  // Reciprocal of CSI or CSI_ref
   // ---------------------------------------------------------------------------
   recip_user_t                  recip_in_user;
   recip_user_t                  recip_out_user;
@@ -257,7 +261,7 @@ module pcn_mrc
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (z_valid_q),
-      .in_value_i (csi_cap),
+      .in_value_i (divisor_cap),
       .in_user_i  (recip_in_user),
       .out_valid_o(recip_out_valid),
       .out_recip_o(recip_out),
