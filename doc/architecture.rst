@@ -2491,7 +2491,8 @@ given below, and the others carry the beat.
        word (read on beat 0, held for beats 1 to 3), interpolator read
    * - 1
      - Quarter-turn ``j^(-eps_int m)``, source (memory, pilot times
-       ``p_j``), rate ``q`` of the rotation
+       ``p_j``), rate ``q`` of the rotation. Both negate with saturation,
+       so -32768 turns into 32767
    * - 2
      - Rotation angle ``f x q`` modulo one turn, formed in 2^-20 turns and
        rounded half up to the 16-bit angle
