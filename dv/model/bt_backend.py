@@ -56,6 +56,14 @@ def quarter_turns(re, im, count):
     return re, im
 
 
+def turn_sample(re, im, count):
+    """(re + j im) times j^count on 16-bit parts, where a negated -32768 saturates."""
+    def negate(value):
+        return saturate(-value, SAMPLE_BITS)
+
+    return [(re, im), (negate(im), re), (negate(re), negate(im)), (im, negate(re))][count % 4]
+
+
 def pilot_sign(f):
     j = nm.PILOT_OF_FREQ.get(int(f))
     return None if j is None else int(nm.PILOT_SIGNS[j])
@@ -176,7 +184,7 @@ def symbol_requests(spectrum, m, eps_int, mask, store, csi_ref, slope_sum, backo
 
     def received(f):
         b = (f + eps_int) % nm.N
-        return [quarter_turns(int(re[a, b]), int(im[a, b]), -eps_int * m)
+        return [turn_sample(int(re[a, b]), int(im[a, b]), -eps_int * m)
                 for a in range(nm.NUM_ANT)]
 
     # Outer bins
@@ -199,7 +207,8 @@ def symbol_requests(spectrum, m, eps_int, mask, store, csi_ref, slope_sum, backo
         else:
             sign = pilot_sign(f)
             angle = angle_of(f, turn)
-            values = [rotate(sign * v[0], sign * v[1], angle) for v in received(f)]
+            values = [rotate(*turn_sample(*v, 0 if sign > 0 else 2), angle)
+                      for v in received(f)]
         points.append(values)
 
     # Inner bins

@@ -123,6 +123,10 @@ def test_rotation(r):
             bb.rotate(1000, 0, 16384))
     r.check("rotate by an eighth", bb.rotate(1000, 0, 8192) == (707, 707),
             bb.rotate(1000, 0, 8192))
+    r.check("quarter turns negate with saturation",
+            [bb.turn_sample(-32768, 5, 2), bb.turn_sample(3, -32768, 1),
+             bb.turn_sample(-32768, -32768, 3)] == [(32767, -5), (32767, 3), (-32768, 32767)],
+            [bb.turn_sample(-32768, 5, 2), bb.turn_sample(3, -32768, 1)])
     r.check("rotate by a half", bb.rotate(300, -200, 32768) == (-300, 200),
             bb.rotate(300, -200, 32768))
     # 440 x 96 = 42240 in 2^-20 turns is 2640 in 2^-16 turns
