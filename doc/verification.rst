@@ -1779,9 +1779,10 @@ The two tests are listed below.
        job with every symbol lost, zero-channel bins, a zero and a tiny
        ``csi_ref``, SNR from -10 to 35 dB). The testbench checks every
        equalized value within ``0.76 + 4 x 10^-5 |value|`` LSB (measured at
-       most 0.68 LSB), every weight exactly, the attributes, first and final
-       flags and pilots, then computes the LLRs from the equalizer's own
-       output and checks every beat (lanes, ``TKEEP``, ``TLAST``,
+       most 0.69 LSB), every weight exactly, the attributes, first and final
+       flags and pilots (divided by ``csi_ref``), then computes the LLRs
+       from the equalizer's own output and checks every beat (lanes,
+       ``TKEEP``, ``TLAST``,
        ``TUSER``), beats per symbol, job completions, the request spacing
        and that nothing is lost or duplicated. Requests arrive with random
        gaps, and the sink applies random backpressure at changing rates and
