@@ -16,6 +16,8 @@ import gen_chest_tables as tables  # noqa: E402
 N = 1024
 SEED = 20261220
 SNR_DB = 30.0
+FLAT_SNR_DB = 40.0
+FLAT_MARGIN_DB = 1.5
 H_RMS = 2500.0
 TAPS = 25
 CENTRE = tables.CENTRE
@@ -115,6 +117,32 @@ def channel(rng, backoff):
 
 def rotate_turns(value, turns):
     return value * np.exp(2j * np.pi * turns)
+
+
+def flat_inner_error(rng, coef_table, backoff=8, snr_db=FLAT_SNR_DB, trials=400):
+    """Inner-region error of the interpolator and of linear interpolation after the
+    backoff slope is removed, the reference model's rule, on a flat channel."""
+    points = np.array(tables.POINTS)
+    targets = np.array([f for f in range(-71, 72) if f != 0])
+    sigma = 10 ** (-snr_db / 20) / np.sqrt(2)
+    error = np.zeros(2)
+    power = 0.0
+    for _ in range(trials):
+        gain = np.exp(2j * np.pi * rng.uniform())
+        truth = gain * np.exp(-2j * np.pi * targets * backoff / N)
+        seen = gain * np.exp(-2j * np.pi * points * backoff / N) + sigma * (
+            rng.standard_normal(points.size) + 1j * rng.standard_normal(points.size))
+        centred = rotate_turns(seen, points * (backoff + CENTRE) / N)
+        design = np.array([sum(coef_table[f][1][t] * centred[coef_table[f][0] + t]
+                               for t in range(4)) for f in targets])
+        design = rotate_turns(design, -targets * (backoff + CENTRE) / N)
+        level = rotate_turns(seen, points * backoff / N)
+        linear = np.interp(targets, points, level.real) + 1j * np.interp(targets, points,
+                                                                          level.imag)
+        linear = rotate_turns(linear, -targets * backoff / N)
+        error += [np.sum(np.abs(design - truth) ** 2), np.sum(np.abs(linear - truth) ** 2)]
+        power += targets.size
+    return 10 * np.log10(error / power)
 
 
 def smooth_run(values):
@@ -288,7 +316,14 @@ def main():
     linear = 10 * np.log10(summary["linear_err"] / summary["inner_pow"])
     print(f"model error: outer {outer:.1f} dB, inner {inner:.1f} dB, "
           f"linear without slope removal {linear:.1f} dB")
-    return 0 if stability.returncode == 0 else 1
+
+    # The tables against linear interpolation on a flat channel
+    flat_design, flat_linear = flat_inner_error(np.random.default_rng(SEED + 1), coef_table)
+    flat_ok = flat_design <= flat_linear + FLAT_MARGIN_DB
+    print(f"flat channel at {FLAT_SNR_DB:.0f} dB: interpolator {flat_design:.1f} dB, "
+          f"linear after slope removal {flat_linear:.1f} dB, "
+          f"{'PASS' if flat_ok else 'FAIL'} (margin {FLAT_MARGIN_DB} dB)")
+    return 0 if stability.returncode == 0 and flat_ok else 1
 
 
 if __name__ == "__main__":
