@@ -1705,8 +1705,9 @@ cyclic order and a split training run), antenna masks 0xF, 0xD, 0xB and
 integer-offset result, two slope updates and an output stall of 12,000
 cycles from the first output of the last data symbol of the burst at
 offset 5. It
-also writes the expected outputs of a floating-point model of the estimator
-and runs the stability script. The testbench emulates the spectrum buffer
+also writes the expected outputs of a floating-point model of the estimator,
+runs the stability script and compares the interpolator tables with linear
+interpolation on a flat channel. The testbench emulates the spectrum buffer
 (two slots, progress, three-cycle reads with a random grant, release
 order, a read refused only in a cycle that writes the requested slot), the
 integer-offset result and the slope updates, takes the outputs
@@ -1732,7 +1733,10 @@ their limits are listed below.
    * - Error against the channel, outer bins
      - Below -27 dB (measured -30.7 dB)
    * - Error against the channel, inner region
-     - Below -26 dB and within 3 dB of the outer bins (measured -30.1 dB)
+     - Below -26 dB and within 3 dB of the outer bins (measured -30.6 dB)
+   * - Interpolator tables on a flat channel at 40 dB SNR, against linear
+       interpolation after the backoff slope is removed (``gen.py``)
+     - Within 1.5 dB (measured -40.7 against -41.8 dB)
    * - Cycles per data symbol, spectrum written, sink ready
      - 4,096 (measured 3,621)
    * - Least squares of the training symbol
