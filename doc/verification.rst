@@ -1764,7 +1764,7 @@ their limits are listed below.
      - Stable at the default gains
 
 Turning off the slope removal in the estimator raises the inner error to
--11.6 dB and fails the test.
+-12.8 dB and fails the test.
 
 7.6 Equalizer, demapper, stream port and register file
 ------------------------------------------------------
