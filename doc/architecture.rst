@@ -709,7 +709,8 @@ The ports of ``pcn_mrc`` are listed below.
 (four cycles per subcarrier), and ``value = z / CSI`` in PAM units with 8
 fractional bits through a shared reciprocal unit. ``weight`` is ``W`` of the
 interface specification (section 5.4) in 2^-4 units. Pilots leave with
-their equalized value in transmitted units. ``start_sc`` passes from the
+``z / CSI_ref`` in transmitted units, which is their equalized value
+weighted by their CSI (section 9.14.3). ``start_sc`` passes from the
 request to the response unchanged.
 
 5.15 pcn_demap
@@ -2563,7 +2564,8 @@ given below, and the others carry the beat.
        word (read on beat 0, held for beats 1 to 3), interpolator read
    * - 1
      - Quarter-turn ``j^(-eps_int m)``, source (memory, pilot times
-       ``p_j``), rate ``q`` of the rotation
+       ``p_j``), rate ``q`` of the rotation. Both negate with saturation,
+       so -32768 turns into 32767
    * - 2
      - Rotation angle ``f x q`` modulo one turn, formed in 2^-20 turns and
        rounded half up to the 16-bit angle
@@ -2706,24 +2708,29 @@ times ``p_j``. An anchor point is the stored estimate turned by the current
 slope sum.
 
 Before interpolation every point at frequency ``f`` is turned by ``exp(+j 2
-pi f (BACKOFF + 12) / 1024)``, and the result at the target ``f`` is turned
+pi f (BACKOFF + 8) / 1024)``, and the result at the target ``f`` is turned
 back by the opposite angle. The ``BACKOFF`` part removes the known slope of
-the early FFT window. The constant 12 moves the centre of the expected
-delay spread (0 to 24 samples) to zero, so that a real, symmetric
-interpolator covers it.
+the early FFT window. The constant 8 moves the centre of the delays that
+the interpolator covers, -4 to 20 samples after the window's slope is
+removed, to zero. That range holds a flat channel at its middle and nearly
+all the energy of a multipath channel, so a real, symmetric interpolator
+covers both.
 
 In the beat pipeline an anchor is turned once at the rate ``q = T + (BACKOFF
-+ 12) x 1024`` and a pilot point ``y p_j`` at ``q = (BACKOFF + 12) x 1024``,
++ 8) x 1024`` and a pilot point ``y p_j`` at ``q = (BACKOFF + 8) x 1024``,
 with ``T`` the slope sum and ``q`` in 2^-20 turns per subcarrier. The
 interpolated value is ``sat16((sum_i c_i point_i + 2^13) >> 14)`` per part
-and is turned at ``q = -(BACKOFF + 12) x 1024``.
+and is turned at ``q = -(BACKOFF + 8) x 1024``.
 
 Every target uses the two points below and the two points above it. The
 four coefficients minimize the mean squared error for a flat delay profile
-over delays -16..+16 (after the turn) with a ridge of 0.01 against noise.
-They are stored as 1.14 values in ``pcn_chest_tables``. The design was
-chosen from the results below, for a 25-tap exponential channel at 30 dB
-SNR.
+over delays -12..+12 (after the turn) with a ridge of 0.001 against noise.
+They are stored as 1.14 values in ``pcn_chest_tables``. The ridge is kept
+small because it shrinks the taps. A ridge of 0.01 leaves their sum near
+0.987, and the gain error of about -38 dB on the inner region then exceeds
+the pilot noise of a burst at 30 dB SNR. The errors of the estimate against
+the channel, for a 25-tap exponential channel at 30 dB SNR, are given below
+(``make unit-chest``).
 
 .. list-table::
    :header-rows: 1
@@ -2734,9 +2741,9 @@ SNR.
    * - Outer bins, training estimate
      - -30.9 dB
    * - Inner region, this interpolator
-     - -30.2 dB
+     - -30.8 dB
    * - Inner region, linear between pilots, no slope removal
-     - -10.1 dB
+     - -10.5 dB
 
 Anchors and pilots pass through the same beat pipeline as the outer bins
 and are written to the point store at stage 8. The sequence stops after the
@@ -2801,11 +2808,15 @@ subcarriers and 55 pilots.
 9.13.1 Measurement
 ~~~~~~~~~~~~~~~~~~
 
-For pilot ``j`` with equalized value ``v_j`` (8 fraction bits) the loop
-forms ``w_j = p_j v_j``. Over the outer pilots of a symbol it sums ``w_j``
-and ``w_j conj(w_i)`` for every outer pilot ``i`` exactly 16 subcarriers
-below ``j``, which are 44 pairs (22 in each half). The sums are exact
-(22 and 39 bits) and do not depend on the order of the pilots.
+For pilot ``j`` with value ``v_j`` (8 fraction bits) the loop forms ``w_j =
+p_j v_j``. The equalizer scales a pilot by ``CSI_ref`` rather than by its
+own CSI (section 9.14.3), so ``v_j`` is the pilot's combined value ``z``
+over the mean CSI. A weak pilot therefore counts in
+proportion to its CSI in both angles. Equal weights would let the estimate
+noise of weak pilots steer both loops. Over the outer pilots of a symbol it
+sums ``w_j`` and ``w_j conj(w_i)`` for every outer pilot ``i`` exactly 16
+subcarriers below ``j``, which are 44 pairs (22 in each half). The sums are
+exact (22 and 39 bits) and do not depend on the order of the pilots.
 
 The outer pilots arrive in ascending frequency modulo 1024 from the first
 one that the estimator sends (interface specification, section 5.2), so
@@ -2941,7 +2952,8 @@ below. Cycle 0 is the cycle in which the request is taken.
    * - 3 to 6
      - Accumulation over the antennas, ``z`` in 35 bits
    * - 7 to 13
-     - Reciprocal of ``csi`` (section 9.14.2), and the weight division
+     - Reciprocal of ``csi``, or of ``csi_ref`` for a pilot (section
+       9.14.2), and the weight division
        (section 9.14.4) in parallel
    * - 14
      - Scaled reciprocal ``s = floor(r x K_m / 2^16)`` (18 x 16 product)
@@ -2974,11 +2986,13 @@ parameter ``user_t``) alongside.
 9.14.3 Equalized value
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Because ``csi`` is ``(sum_a |H_a|^2) >> 2``, the transmitted value is
-``x = z / (4 csi)``. Data subcarriers are sent in PAM units,
-``value = x K_m`` with ``K_m = sqrt(2(M - 1)/3)``, and pilots in transmitted
-units (``K = 1``), both with 8 fraction bits. Each ``K`` is held as a
-16-bit mantissa and an exponent as listed below.
+Because ``csi`` is ``(sum_a |H_a|^2) >> 2``, the transmitted value is ``x =
+z / (4 csi)``. Data subcarriers are sent in PAM units, ``value = x K_m``
+with ``K_m = sqrt(2(M - 1)/3)``. Pilots are sent as ``z / (4 CSI_ref)`` in
+transmitted units (``K = 1``), which is ``x csi / CSI_ref``, and the
+reciprocal unit takes ``CSI_ref`` in place of ``csi`` for them. Both carry 8
+fraction bits. Below, ``c`` is ``csi`` for data and ``CSI_ref`` for pilots.
+Each ``K`` is held as a 16-bit mantissa and an exponent as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3015,7 +3029,7 @@ saturated to 22 bits, and the final value is ``(z' x s + 2^19) >> 20``. The resu
 -32768..32767. A saturated pre-shift only occurs when the result saturates
 as well.
 
-Against the exact ``z x K x 256 / (4 csi)``, saturated to 16 bits, the error
+Against the exact ``z x K x 256 / (4 c)``, saturated to 16 bits, the error
 is at most ``0.75 + 3.6 x 10^-5 |value|`` LSB. The relative part collects
 the reciprocal, the truncation of ``s`` and the rounding of the mantissas
 (2^-17.5, 2^-16 and 2^-16). The absolute part is the pre-shift truncation

@@ -2433,8 +2433,9 @@ cyclic order and a split training run), antenna masks 0xF, 0xD, 0xB and
 integer-offset result, two slope updates and an output stall of 12,000
 cycles from the first output of the last data symbol of the burst at
 offset 5. It
-also writes the expected outputs of a floating-point model of the estimator
-and runs the stability script. The testbench emulates the spectrum buffer
+also writes the expected outputs of a floating-point model of the estimator,
+runs the stability script and compares the interpolator tables with linear
+interpolation on a flat channel. The testbench emulates the spectrum buffer
 (two slots, progress, three-cycle reads with a random grant, release
 order, a read refused only in a cycle that writes the requested slot), the
 integer-offset result and the slope updates, takes the outputs
@@ -2460,7 +2461,10 @@ their limits are listed below.
    * - Error against the channel, outer bins
      - Below -27 dB (measured -30.7 dB)
    * - Error against the channel, inner region
-     - Below -26 dB and within 3 dB of the outer bins (measured -30.1 dB)
+     - Below -26 dB and within 3 dB of the outer bins (measured -30.6 dB)
+   * - Interpolator tables on a flat channel at 40 dB SNR, against linear
+       interpolation after the backoff slope is removed (``gen.py``)
+     - Within 1.5 dB (measured -40.7 against -41.8 dB)
    * - Cycles per data symbol, spectrum written, sink ready
      - 4,096 (measured 3,621)
    * - Least squares of the training symbol
@@ -2488,7 +2492,7 @@ their limits are listed below.
      - Stable at the default gains
 
 Turning off the slope removal in the estimator raises the inner error to
--11.6 dB and fails the test.
+-12.8 dB and fails the test.
 
 7.6 Equalizer, demapper, stream port and register file
 ------------------------------------------------------
@@ -2507,9 +2511,10 @@ The two tests are listed below.
        job with every symbol lost, zero-channel bins, a zero and a tiny
        ``csi_ref``, SNR from -10 to 35 dB). The testbench checks every
        equalized value within ``0.76 + 4 x 10^-5 |value|`` LSB (measured at
-       most 0.68 LSB), every weight exactly, the attributes, first and final
-       flags and pilots, then computes the LLRs from the equalizer's own
-       output and checks every beat (lanes, ``TKEEP``, ``TLAST``,
+       most 0.69 LSB), every weight exactly, the attributes, first and final
+       flags and pilots (divided by ``csi_ref``), then computes the LLRs
+       from the equalizer's own output and checks every beat (lanes,
+       ``TKEEP``, ``TLAST``,
        ``TUSER``), beats per symbol, job completions, the request spacing
        and that nothing is lost or duplicated. Requests arrive with random
        gaps, and the sink applies random backpressure at changing rates and

@@ -56,6 +56,14 @@ def quarter_turns(re, im, count):
     return re, im
 
 
+def turn_sample(re, im, count):
+    """(re + j im) times j^count on 16-bit parts, where a negated -32768 saturates."""
+    def negate(value):
+        return saturate(-value, SAMPLE_BITS)
+
+    return [(re, im), (negate(im), re), (negate(re), negate(im)), (im, negate(re))][count % 4]
+
+
 def pilot_sign(f):
     j = nm.PILOT_OF_FREQ.get(int(f))
     return None if j is None else int(nm.PILOT_SIGNS[j])
@@ -158,7 +166,7 @@ INNER_TAPS = {f: tables.interpolator(f) for f in INNER_FREQS}
 
 
 def backoff_rate(backoff):
-    """exp(j 2 pi f (BACKOFF + 12) / 1024) as a rate in 2^-20 turns per subcarrier."""
+    """exp(j 2 pi f (BACKOFF + CENTRE) / 1024) as a rate in 2^-20 turns per subcarrier."""
     return (backoff + INNER_CENTRE) << (SLOPE_FRAC - 10)
 
 
@@ -176,7 +184,7 @@ def symbol_requests(spectrum, m, eps_int, mask, store, csi_ref, slope_sum, backo
 
     def received(f):
         b = (f + eps_int) % nm.N
-        return [quarter_turns(int(re[a, b]), int(im[a, b]), -eps_int * m)
+        return [turn_sample(int(re[a, b]), int(im[a, b]), -eps_int * m)
                 for a in range(nm.NUM_ANT)]
 
     # Outer bins
@@ -199,7 +207,8 @@ def symbol_requests(spectrum, m, eps_int, mask, store, csi_ref, slope_sum, backo
         else:
             sign = pilot_sign(f)
             angle = angle_of(f, turn)
-            values = [rotate(sign * v[0], sign * v[1], angle) for v in received(f)]
+            values = [rotate(*turn_sample(*v, 0 if sign > 0 else 2), angle)
+                      for v in received(f)]
         points.append(values)
 
     # Inner bins
@@ -276,9 +285,10 @@ def scale_value(z, r, p, mantissa, exponent):
 
 
 def equalize(y, h, csi, csi_ref, mask, mcs, pilot):
-    """Equalized value (re, im) in 2^-8 units and weight in 2^-4 units."""
+    """Equalized value (re, im) in 2^-8 units and weight in 2^-4 units. A pilot is
+    scaled by csi_ref instead of its own csi."""
     z_re, z_im = combine(y, h, mask)
-    inverse = reciprocal(csi)
+    inverse = reciprocal(csi_ref if pilot else csi)
     if inverse is None:
         value = (0, 0)
     else:

@@ -123,6 +123,10 @@ def test_rotation(r):
             bb.rotate(1000, 0, 16384))
     r.check("rotate by an eighth", bb.rotate(1000, 0, 8192) == (707, 707),
             bb.rotate(1000, 0, 8192))
+    r.check("quarter turns negate with saturation",
+            [bb.turn_sample(-32768, 5, 2), bb.turn_sample(3, -32768, 1),
+             bb.turn_sample(-32768, -32768, 3)] == [(32767, -5), (32767, 3), (-32768, 32767)],
+            [bb.turn_sample(-32768, 5, 2), bb.turn_sample(3, -32768, 1)])
     r.check("rotate by a half", bb.rotate(300, -200, 32768) == (-300, 200),
             bb.rotate(300, -200, 32768))
     # 440 x 96 = 42240 in 2^-20 turns is 2640 in 2^-16 turns
@@ -204,6 +208,10 @@ def test_equalizer(r):
     h = [(1000, 0)] * 4
     value, weight = bb.equalize([(1000, 0)] * 4, h, 10 ** 6, 10 ** 6, 0xF, 0, True)
     r.check("pilot of a flat channel", value == (256, 0) and weight == 16, (value, weight))
+    pilot, _ = bb.equalize([(1000, 0)] * 4, h, 10 ** 6, 2 * 10 ** 6, 0xF, 0, True)
+    data, _ = bb.equalize([(707, -707)] * 4, h, 10 ** 6, 2 * 10 ** 6, 0xF, 0, False)
+    r.check("pilot over CSI_ref, data over its own CSI", pilot == (128, 0) and
+            data == (256, -256), (pilot, data))
     value, _ = bb.equalize([(707, -707)] * 4, h, 10 ** 6, 10 ** 6, 0xF, 0, False)
     r.check("QPSK value in PAM units", value == (256, -256), value)
     value, _ = bb.equalize([(707, -707)] * 4, h, 0, 10 ** 6, 0xF, 0, False)
