@@ -211,6 +211,9 @@ While a search runs the listen detector keeps detecting. A new detection
 with T0 in the window and a higher listen metric than the one being searched
 aborts the search and restarts it on the new peak. A weaker one is kept (one
 entry, replaced by a stronger one) and searched if the running search fails.
+Only one detection is kept. A detection that arrives while a stronger one is
+kept is dropped, and its burst is lost unless a later detection of the same
+burst passes (case ``limit_kept_drop``).
 
 Clearing ``ARM`` stops jobs from being taken from the queue. The job in
 acquisition and every burst on the receive side complete normally.
@@ -238,7 +241,9 @@ measured at ``HOLDOFF = 32`` and, by the schedule of the architecture
 specification (section 9.7.5), holds up to ``HOLDOFF = 96``. A burst whose
 detection is kept behind a stronger false alarm (section 3.3) is searched
 only after that search fails, and its first LLR can then come up to about
-900 cycles late.
+900 cycles late. When that false alarm was itself searched after an earlier
+one, the delay can reach one more search, about 1,300 cycles by the
+schedule (1,019 cycles past the bound in ``limit_kept_chain``).
 
 3.5 Acquisition limits
 ----------------------
