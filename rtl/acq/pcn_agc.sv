@@ -46,6 +46,10 @@ module pcn_agc
   localparam int CountWidth = 9;
   localparam int DcRunAfterStep = 256;
 
+  // Attack step for a block read at the clip ceiling
+  localparam logic [PowerWidth-1:0] ClipPower = PowerWidth'(180);
+  localparam logic signed [DbWidth-1:0] AttackStep = DbWidth'(32);
+
   // ---------------------------------------------------------------------------
   // Stage A: error in dB, round half up
   // ---------------------------------------------------------------------------
@@ -53,6 +57,7 @@ module pcn_agc
   logic signed [ScaledWidth-1:0] scaled;
   logic signed [    DbWidth-1:0] db_q;
   logic                          db_valid_q;
+  logic                          clipped_q;
   logic                          restore_q;
   logic        [  GainWidth-1:0] restore_gain_q;
 
@@ -71,7 +76,8 @@ module pcn_agc
 
   always_ff @(posedge clk_i) begin
     if (check_i) begin
-      db_q <= DbWidth'(scaled >>> DbShift);
+      db_q      <= DbWidth'(scaled >>> DbShift);
+      clipped_q <= power_i >= ClipPower;
     end
     if (fault_i) begin
       restore_gain_q <= restore_gain_i;
@@ -89,9 +95,12 @@ module pcn_agc
 
   assign db_magnitude = db_q < 0 ? DbWidth'(-db_q) : DbWidth'(db_q);
 
+  // A clipped block under-reads the input, so its step is the attack step
   always_comb begin
     step = db_q;
-    if (db_q > $signed(DbWidth'(cfg_i.agc_max_step))) begin
+    if (clipped_q && db_q < -$signed(DbWidth'(cfg_i.agc_max_step))) begin
+      step = -AttackStep;
+    end else if (db_q > $signed(DbWidth'(cfg_i.agc_max_step))) begin
       step = DbWidth'(cfg_i.agc_max_step);
     end else if (db_q < -$signed(DbWidth'(cfg_i.agc_max_step))) begin
       step = -$signed(DbWidth'(cfg_i.agc_max_step));
