@@ -363,6 +363,8 @@ def write_listen(outdir, raw, expected, quiet, clears, steps, detections, dc):
 # -----------------------------------------------------------------------------
 FRACTION_THRESHOLDS = [math.ceil(128 * 2 ** (k / 8)) for k in range(1, 8)]
 STUCK = (2047, -2048)
+CLIP_POWER = 180
+ATTACK_STEP = 32
 
 CFG_DEFAULT = {
     "ant_mask": 0b1011, "listen_ant": 0, "failover": 1, "agc_en": 1, "target": 144,
@@ -500,6 +502,8 @@ def agc_model(ref, stuck, events):
                     db = (error * 1541 + 2048) >> 12
                     if abs(db) > cfg["deadband"]:
                         step = max(-cfg["max_step"], min(cfg["max_step"], db))
+                        if power >= CLIP_POWER and db < -cfg["max_step"]:
+                            step = -ATTACK_STEP
                         new = max(cfg["min_gain"], min(cfg["max_gain"], gain + step))
                         if new != gain:
                             pending = {"at": n + 2, "gain": new, "restore": False}
