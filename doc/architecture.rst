@@ -1033,8 +1033,23 @@ ends the strobe cycle of sample a = n + 2. The decision is formed as below.
    error = TARGET - power                         (2^-3 log2 units)
    db    = floor((1541 error + 2048) / 4096)      (3.0098 dB per log2 unit, round half up)
    no step while |db| <= DEADBAND
-   step  = min(max(db, -MAX_STEP), MAX_STEP)
+   step  = -32                                    if power >= 180 and db < -MAX_STEP (attack)
+   step  = min(max(db, -MAX_STEP), MAX_STEP)      otherwise
    new   = min(max(gain + step, MIN_GAIN), MAX_GAIN)      a change only if new != gain
+
+A block of raw samples at full scale on both components reads a power of
+183, and a block in which most components clip reads close to it. Such a
+block no longer measures the input, because its power stays near 183
+however far the input is above full scale. The loop then takes the attack
+step of 32 dB instead of ``MAX_STEP``, so the gain for a burst far above
+the listening level falls by 32 dB at the first decision, and the next
+blocks correct it in steps of at most ``MAX_STEP``. The attack depends on
+the power alone, not on ``TARGET``, and it only replaces a step that would
+otherwise be ``-MAX_STEP``. In the level sweep of the verification
+specification, the blocks of the burst 20 dB above the listening level read
+at most 179 and those of the burst 30 dB above it read 180 to 182. The
+attack step is the largest step that the gain log and the listen
+detector's step sums hold (-32 dB).
 
 A pending step is dropped when the loop stops before sample a, and it is
 not applied when the loop does not run in the strobe cycle of a. The change
@@ -1352,11 +1367,15 @@ sample ``t``, ``s`` is the sum of the sizes of the entries with ``t - 1024
 leaves eight samples for the last pair that needs it to launch and keeps
 the steps up to 64 samples ahead. The list is kept through ``clear_i``,
 because the pairs after a late PREROLL still reach back to the steps before
-it. The AGC steps no more than once in ``65 + LATENCY + SETTLE`` samples,
-so at most 16 entries are in use, which is asserted. The sum of the sizes
-with the table lookup, and the two partial products of ``d x G(s)`` (low
-and high 10 bits of G, joined and rounded in the next stage) add three
-pipeline stages ahead of the correlation.
+it. An attack step of section 9.1.3 followed by a further step down inside
+1,024 samples leaves ``s`` at its limit of -32 dB. The delayed sample of
+such a pair was taken before the attack while the input clipped, so the
+pair is distorted by the clipping in any case. The AGC steps no more than
+once in ``65 + LATENCY + SETTLE`` samples, so at most 16 entries are in
+use, which is asserted. The sum of the sizes with the table lookup, and the
+two partial products of ``d x G(s)`` (low and high 10 bits of G, joined and
+rounded in the next stage) add three pipeline stages ahead of the
+correlation.
 
 9.4.4 Metric tests
 ~~~~~~~~~~~~~~~~~~

@@ -1106,7 +1106,10 @@ skipping ``SETTLE`` samples after a step has taken effect (``LATENCY``
 samples after the word changed). It steps the gain by the error between
 ``TARGET`` and ``log2`` of the measured power, converted to dB (3.01 dB per
 unit of log2) and rounded, limited to ``MAX_STEP`` and applied only when the
-error exceeds ``DEADBAND``. The gain stays within ``MIN_GAIN..MAX_GAIN``. The
+error exceeds ``DEADBAND``. A block whose power reads at least 180 (2^-3
+log2 units, most components clipped) under-reads the input, and a step down
+by more than ``MAX_STEP`` is then taken as an attack step of 32 dB. The
+gain stays within ``MIN_GAIN..MAX_GAIN``. The
 AGC runs in PREROLL and LISTEN. It is frozen from a detection until the
 detection is rejected or, for an accepted burst, until 256 samples after
 the last sample of the burst's last data symbol (the end of the DC window
@@ -1143,14 +1146,19 @@ case-level_<settings>_<level>``.
      - Highest level
      - First failure above it
    * - Reset values
-     - 34 dB
-     - 36 dB, two steps inside the training symbol, wrong integer
-       offset. From 38 dB the burst is not detected, because its cyclic
-       prefix clips at the listening gain
+     - 45 dB
+     - Full scale at gain word 0, not detected. Four attack steps are
+       needed and the cyclic prefix clips throughout
    * - ``MAX_STEP`` = 4
-     - 18 dB
-     - 20 dB, two steps inside the training symbol, EVM 4.2 dB worse than
-       the float model. From 30 dB the burst is not acquired
+     - 45 dB
+     - Full scale at gain word 0, as above
+
+A burst received at the top of the deadband, 2 dB above ``TARGET``, is
+acquired and decoded, but clips at a few peaks and shows an EVM up to 0.53
+dB worse than the float model (``make case-level_reset_02``, and 34 dB at
+the reset settings, where the attack step leaves it there). With ``MAX_STEP`` = 4 a burst 20 dB above the
+listening level takes five steps, two inside the training symbol, and its
+EVM is 4.2 dB worse than the float model's.
 
 The figures hold for one seed and one channel, with the cyclic prefix in
 LISTEN. Where the steps fall depends on the timing of the AGC blocks

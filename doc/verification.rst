@@ -1242,7 +1242,7 @@ lies 30 dB under it.
 
 Every case holds one 256QAM burst of six data symbols on ``multipath4``
 with ``eps`` 0.37 and its own SNR of 30 dB at every level (burst
-``snr_db``). All twelve share the seed, so bits and channel are the same
+``snr_db``). All share the seed, so bits and channel are the same
 and only the level and the AGC change. The seed gives a channel whose float
 EVM at the listening level is near that of the flat 256QAM case. Other
 draws of ``multipath4`` can leave the float model itself far worse at this
@@ -1268,8 +1268,11 @@ listed below.
    * - Cases
      - Level above the listening level
    * - ``level_reset_00`` .. ``level_reset_45``
-     - 0, 20, 30, 34, 36, 38 and 45 dB, AGC at its reset settings. At 34
-       dB one gain step falls inside the training symbol, at 36 dB two
+     - 0, 20, 30, 34, 36, 38 and 45 dB, AGC at its reset settings
+   * - ``level_reset_02``
+     - 2 dB at the reset settings. The error stays within ``DEADBAND``, so
+       the gain stays at 127 and the burst is received 2 dB above
+       ``TARGET``
    * - ``level_reset_fs``
      - 127.6 dB, where the strongest antenna's largest magnitude is just
        2,047 LSB at gain word 0 (burst ``peak_at_gain``)
@@ -1283,9 +1286,10 @@ listed below.
        listen lane is taken there at a gain 8 dB above the final one
 
 The table below gives the results of ``make case-<name>`` on the current
-design, with the EVM as RTL / float model in dB. A burst that the block
-does not detect leaves no EVM. Every failing case is listed in the
-known-issues list.
+design, with the EVM as RTL / float model in dB and the gain words the AGC
+stepped to during the burst (its cyclic prefix starts at sample 4,721 and
+its training symbol at 4,977). A burst that the block does not detect
+leaves no EVM. Every failing case is listed in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -1295,53 +1299,75 @@ known-issues list.
      - Reset settings
      - ``MAX_STEP`` 4
    * - 0 dB
-     - Pass, -31.79 / -31.65
-     - Pass, -31.79 / -31.65
+     - Pass, -31.79 / -31.65, no step
+     - Pass, -31.79 / -31.65, no step
+   * - 2 dB
+     - Fails. Acquired, -32.01 / -32.36, no step
+     - Not run
    * - 18 dB
      - Not run
-     - Pass, -31.42 / -31.28
+     - Pass, -31.42 / -31.28, steps to 123, 119, 115 and 111, the last at
+       sample 5,032
    * - 20 dB
-     - Pass, -32.12 / -32.31
-     - Fails. Acquired with every antenna and the right offsets, but two
-       gain steps inside the training symbol leave -22.84 / -27.03
+     - Pass, -32.12 / -32.31, steps to 119, 111 and 108
+     - Fails. Acquired with every antenna and the right offsets, but five
+       gain steps, two of them inside the training symbol, leave -22.84 /
+       -27.03
    * - 30 dB
-     - Pass, -31.38 / -31.01
-     - Fails. Not acquired. Four gain steps inside the training symbol
-       pull the fine metric to 0.24, under ``FINE_CFG.THRESH`` (one false
-       alarm, then ``JOB_TIMEOUT``), float -13.21
+     - Pass, -32.38 / -32.37, attack to 95, then 98
+     - Pass, -32.36 / -32.37, attack to 95, then 98
    * - 34 dB
-     - Pass, -25.20 / -25.18
+     - Fails. Acquired, -32.02 / -32.55, attack to 95 and no further
+       step, so the burst lies 2 dB above ``TARGET`` as at 2 dB
      - Not run
    * - 36 dB
-     - Fails. Two gain steps inside the training symbol, ``EPS_INT`` 4
-       (true 0), +10.09 / -21.64
+     - Pass, -32.39 / -32.38, attack to 95, then 92
      - Not run
    * - 38 dB
-     - Fails. Not detected, ``JOB_TIMEOUT``
-     - Fails. Not detected, ``JOB_TIMEOUT``
+     - Pass, -32.43 / -32.39, attack to 95, then 90
+     - Pass, -32.31 / -32.55, attack to 95, then 91
    * - 45 dB
-     - Fails. Not detected, ``JOB_TIMEOUT``
-     - Fails. Not detected, ``JOB_TIMEOUT``
+     - Pass, -32.24 / -32.36, attack to 95, then 87 and 83
+     - Pass, -32.19 / -32.04, attack to 95, then 91, 87 and 83
    * - Full scale at gain 0
-     - Fails. Not detected, ``JOB_TIMEOUT``
-     - Fails. Not detected, ``JOB_TIMEOUT``
+     - Fails. Not detected, ``JOB_TIMEOUT``. Attacks to 95, 63, 31 and 0,
+       the last at sample 5,048
+     - Fails. Not detected, ``JOB_TIMEOUT``. Attacks to 95, 63, 31 and 0,
+       the last at sample 5,032
+
+The attack step of the gain loop (architecture specification, section
+9.1.3) takes the gain of every burst from 30 dB on down by 32 dB in the
+cyclic prefix, at sample 4,790 (4,774 with ``MAX_STEP`` 4). The listen
+metric of the float model on the recorded samples then peaks at 0.84 to
+0.90 from 34 to 45 dB. Without the attack the burst clipped at the
+listening gain through the whole cyclic prefix, and once the gain was
+compensated the prefix was far weaker than the end of the training symbol
+it is correlated with, so the metric peaked at 0.45 at 38 dB and at 0.23 at
+45 dB, under ``LISTEN_CFG.THRESH`` (0.5), and the burst was lost. Bursts at
+30 and 34 dB took four gain steps before, the last inside the training
+symbol, and at 36 dB two steps inside it gave a wrong integer offset. At
+full scale the gain must fall by about 125 dB, so four attacks are needed
+and the cyclic prefix still clips throughout. The listen metric then peaks
+at 0.09.
+
+A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
+clips at a few peaks of the training symbol and the data, on every
+antenna. Its EVM is then 0.35 to 0.53 dB worse than the float model's, with
+no gain step involved. Before the attack, the 34 dB burst ended at the same
+gain but with steps inside the training symbol, which cost the float model
+as much as the RTL (-25.20 / -25.18).
 
 Clips before the burst's gain step no longer count against an antenna, so
 no antenna of the level cases is excluded. ``clip_cp_in_preroll`` fails.
 Antenna 1 leaves the search mask for a block power of at least 176 taken
 before the last gain step, with no clip at the final gain, and the
-burst is decoded from three antennas at -9.28 / -32.53. No lost burst sets
-``ALL_EXCLUDED``. From 38 dB at the reset settings the
-listen detector itself misses the burst, in the float model as well,
-because the cyclic prefix clips at the listening gain and, once the gain
-is compensated, is far weaker than the end of the training symbol it is
-correlated with, and the listen metric stays under ``LISTEN_CFG.THRESH``.
-Where two or more gain steps fall inside the training symbol (36 dB at the
-reset settings, 20 dB and more with ``MAX_STEP`` 4), only the last one is
-compensated, and the training samples before the earlier steps stay too
-strong. The integer offset, the fine metric or the channel estimate then
-fail, while the float model, which divides every sample by its own gain,
-does not.
+burst is decoded from three antennas at -9.28 / -32.53. Its blocks read
+below 180, so the attack does not act on it. No lost burst sets
+``ALL_EXCLUDED``. Where two or more gain steps fall inside the training
+symbol (20 dB with ``MAX_STEP`` 4), only the last one is compensated, and
+the training samples before the earlier steps stay too strong. The integer
+offset, the fine metric or the channel estimate then fail, while the float
+model, which divides every sample by its own gain, does not.
 
 5.11 Limit cases
 ---------------
