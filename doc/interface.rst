@@ -760,7 +760,8 @@ Fields not listed read as zero and ignore writes.
      - 27:24
      - ``MAX_STEP``
      - 8
-     - Largest gain step in dB
+     - Largest gain step in dB, but for the attack step of 32 dB down
+       (section 7)
    * - ``AGC_CFG``
      - 31:28
      - ``DEADBAND``
