@@ -250,6 +250,7 @@ module pcn_rx_top
   pcn_frontend u_frontend (
     .clk_i          (clk_frontend),
     .rst_ni         (rst_n),
+    .test_mode_i    (test_mode_i),
     .cfg_i          (job_cfg),
     .preroll_i      (preroll),
     .lane_en_i      (lane_en),

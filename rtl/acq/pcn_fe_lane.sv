@@ -18,7 +18,8 @@ module pcn_fe_lane
     output pcn_iq_t                       dc_o,
     output logic                          block_valid_o,
     output logic     [    PowerWidth-1:0] power_o,
-    output logic     [ClipCountWidth-1:0] clips_o
+    output logic     [ClipCountWidth-1:0] clips_o,
+    output logic                          busy_o
 );
 
   // ---------------------------------------------------------------------------
@@ -209,6 +210,11 @@ module pcn_fe_lane
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Pipeline stages still to run, for the lane's clock gate
+  // ---------------------------------------------------------------------------
+  assign busy_o = square_valid_q || norm_valid_q || power_valid_q || block_valid_o;
 
   // ---------------------------------------------------------------------------
   // Helpers

@@ -7,6 +7,7 @@ module pcn_frontend
 (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
+    input  logic                                         test_mode_i,
     input  pcn_cfg_t                                     cfg_i,
     input  logic                                         preroll_i,
     input  logic         [   NumAnt-1:0]                 lane_en_i,
@@ -94,25 +95,49 @@ module pcn_frontend
   end
 
   // ---------------------------------------------------------------------------
+  // Lane clocks
+  // ---------------------------------------------------------------------------
+  // A lane takes an edge only where one of its registers can change: a
+  // measured or DC strobe, a restart, or a block still in its pipeline. An
+  // idle lane therefore stays still in LISTEN, while the DC window after a
+  // gain step still clocks all four estimators.
+  logic              dc_run;
+  logic [NumAnt-1:0] lane_busy;
+  logic [NumAnt-1:0] lane_clock_en;
+  logic [NumAnt-1:0] lane_clk;
+
+  assign dc_run = dc_track_i || dc_window;
+  assign lane_clock_en = restart | lane_busy | {NumAnt{dc_restart}} |
+                         ({NumAnt{rf_valid_i}} & (measure | {NumAnt{dc_run}}));
+
+  // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
   logic [NumAnt-1:0]                     block_valid;
   logic [NumAnt-1:0][ClipCountWidth-1:0] clips;
 
   for (genvar ant = 0; ant < NumAnt; ant++) begin : g_lane
+    pcn_clock_gate u_gate (
+        .clk_i        (clk_i),
+        .enable_i     (lane_clock_en[ant]),
+        .test_enable_i(test_mode_i),
+        .clk_o        (lane_clk[ant])
+    );
+
     pcn_fe_lane u_lane (
-        .clk_i         (clk_i),
+        .clk_i         (lane_clk[ant]),
         .rst_ni        (rst_ni),
         .sample_valid_i(rf_valid_i),
         .sample_i      (rf_sample_i[ant]),
         .measure_i     (measure[ant]),
         .restart_i     (restart[ant]),
-        .dc_run_i      (dc_track_i || dc_window),
+        .dc_run_i      (dc_run),
         .dc_restart_i  (dc_restart),
         .dc_o          (dc_o[ant]),
         .block_valid_o (block_valid[ant]),
         .power_o       (power_o[ant]),
-        .clips_o       (clips[ant])
+        .clips_o       (clips[ant]),
+        .busy_o        (lane_busy[ant])
     );
   end
 

@@ -171,10 +171,12 @@ module tb_capture;
   pcn_frontend u_frontend (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .test_mode_i    (1'b0),
       .cfg_i          (cfg),
       .preroll_i      (preroll),
       .lane_en_i      (lane_en),
       .dc_track_i     (dc_track),
+      .dc_restart_i   (1'b0),
       .agc_run_i      (agc_run),
       .agc_freeze_i   (agc_freeze),
       .rf_valid_i     (rf_valid),
