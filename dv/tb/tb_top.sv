@@ -226,16 +226,16 @@ module tb_top;
   pcn_tb_clock_monitor u_clock_monitor (
     .clk_i        (clk),
     .rst_ni       (int_rst_n),
-    .acq_state_i  (u_dut.live.acq_state),
-    .listen_ant_i (u_dut.listen_ant),
+    .acq_state_i  (u_dut.u_sequencer.live_o.acq_state),
+    .listen_ant_i (u_dut.u_frontend.listen_ant_o),
     .lane_clk_i   ({u_dut.u_frontend.g_lane[3].u_lane.clk_i,
                     u_dut.u_frontend.g_lane[2].u_lane.clk_i,
                     u_dut.u_frontend.g_lane[1].u_lane.clk_i,
                     u_dut.u_frontend.g_lane[0].u_lane.clk_i}),
-    .dc_track_i   (u_dut.dc_track),
-    .dc_window_i  (u_dut.u_frontend.dc_window),
-    .dc_restart_i (u_dut.u_frontend.dc_restart),
-    .gain_apply_i (u_dut.u_frontend.apply)
+    .dc_track_i   (u_dut.u_frontend.dc_track_i),
+    .dc_window_i  (u_dut.u_frontend.u_agc.dc_window_o),
+    .dc_restart_i (u_dut.u_frontend.g_lane[0].u_lane.dc_restart_i),
+    .gain_apply_i (u_dut.u_frontend.u_agc.apply_o)
   );
 
   // ---------------------------------------------------------------------------
