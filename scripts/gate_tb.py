@@ -6,7 +6,9 @@
 
 Writes OUT_DIR/tb_top.sv, the testbench top without the instances that probe
 inside the block, and OUT_DIR/tb_files.f, the testbench files that the
-netlist run reads after the cell models, the netlist and the SRAM models."""
+netlist run reads after the cell models, the netlist and the SRAM models.
+An instance probes inside the block when its connections name u_dut
+internals, or when its module reaches them by a path of its own."""
 
 import re
 import sys
@@ -18,9 +20,9 @@ INSTANCE = re.compile(r"^\s*(\w+)\s+(u_\w+)\s*\(\s*$")
 # -----------------------------------------------------------------------------
 # Instances that reach inside the block
 # -----------------------------------------------------------------------------
-def strip_probes(text):
-    """Return the text without instances connected to u_dut internals, and
-    the names of their modules."""
+def strip_probes(text, probing):
+    """Return the text without instances connected to u_dut internals or of
+    a module in probing, and the names of their modules."""
     lines = text.splitlines(keepends=True)
     kept, dropped = [], []
     index = 0
@@ -34,7 +36,7 @@ def strip_probes(text):
         while not lines[end].strip().endswith(");"):
             end += 1
         block = lines[index:end + 1]
-        if any("u_dut." in line for line in block):
+        if match.group(1) in probing or any("u_dut." in line for line in block):
             dropped.append(match.group(1))
         else:
             kept.extend(block)
@@ -58,7 +60,9 @@ def main():
     out = Path(out_dir)
     out.mkdir(parents=True, exist_ok=True)
 
-    text, dropped = strip_probes(Path(top).read_text())
+    probing = {Path(f).stem for f in read_list(file_list)
+               if Path(f).name != Path(top).name and "u_dut." in Path(f).read_text()}
+    text, dropped = strip_probes(Path(top).read_text(), probing)
     if "u_dut." in text:
         sys.exit("gate_tb.py: a reference inside the block is left outside any instance")
     if "pcn_rx_top u_dut" not in text:
