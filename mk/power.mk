@@ -12,6 +12,14 @@ SRAM_MODELS := $(sort $(wildcard rtl/macros/*.sv))
 .PHONY: gate gate-files power-units
 
 # -----------------------------------------------------------------------------
+# Netlist
+# -----------------------------------------------------------------------------
+# Synthesis runs first when the netlist is missing. An existing netlist is
+# kept, so a netlist from an earlier run must be removed to follow the RTL.
+$(BUILD)/synth/$(TOP).v:
+	$(MAKE) --no-print-directory synth
+
+# -----------------------------------------------------------------------------
 # Netlist testbench
 # -----------------------------------------------------------------------------
 # The testbench top without the monitors that probe inside the block, then
@@ -74,6 +82,7 @@ POWER_JOB_receive    := dv/tests/cases/evm_256qam_30db.json
 POWER_CYCLES_listen  := +vcd_from=16000 +vcd_to=48000
 POWER_CYCLES_receive := +vcd_from=29000 +vcd_to=41000
 LIBERTY_DIR          := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+STA_THREADS          ?= 4
 
 # The run fails on the ratio, and on a unit outside the listen set that draws
 # power in LISTEN; both tables are printed either way.
@@ -85,18 +94,23 @@ power: $(POWER)/listen.txt $(POWER)/receive.txt
 	exit $$status
 
 $(POWER)/%.txt: $(POWER)/%.vcd
+	@rm -f $@ $(POWER)/$*_instances.txt
 	$(PYTHON) scripts/power_pins.py $(NETLIST) $< tb_top.u_dut $(POWER)/$*_pins.vcd \
 	  > $(POWER)/$*_pins.log 2>&1 || { cat $(POWER)/$*_pins.log; exit 1; }
 	NETLIST=$(NETLIST) VCD=$(POWER)/$*_pins.vcd MODE=$* OUT=$@ INSTANCES=$(POWER)/$*_instances.txt \
-	  sta -threads 4 -no_splash -exit scripts/power_mode.tcl \
+	  sta -threads $(STA_THREADS) -no_splash -exit scripts/power_mode.tcl \
 	  > $(POWER)/$*_sta.log 2>&1 || { grep -v "^Warning" $(POWER)/$*_sta.log | tail -20; exit 1; }
 	rm -f $< $(POWER)/$*_pins.vcd
 
+# The dump is written under a temporary name and kept only when the window
+# was reached, so that a failed run never leaves a dump behind for the next.
 $(POWER)/%.vcd: $(GATE)/files.f
 	@mkdir -p $(POWER)/$*
+	@rm -f $@ $@.part
 	$(PYTHON) dv/model/gen_case.py $(POWER_JOB_$*) $(POWER)/$* > $(POWER)/$*/gen.log 2>&1
 	$(call sim_gate_dump,-f $(GATE)/files.f scripts/gate_ports.sv scripts/power_window.sv,$(SEED), \
 	  +outdir=$(POWER)/$* +seed=$(SEED) +port_trace=$(POWER)/$*/ports.txt \
-	  +vcd_file=$@ +vcd_depth=1 $(POWER_CYCLES_$*),pcn_gate_ports,pcn_power_window) \
-	  > $(POWER)/$*/sim.log 2>&1 || { tail -20 $(POWER)/$*/sim.log; exit 1; }
-	@grep "^activity window:" $(POWER)/$*/sim.log || { tail -20 $(POWER)/$*/sim.log; exit 1; }
+	  +vcd_file=$@.part +vcd_depth=1 $(POWER_CYCLES_$*),pcn_gate_ports,pcn_power_window) \
+	  > $(POWER)/$*/sim.log 2>&1 || { tail -20 $(POWER)/$*/sim.log; rm -f $@.part; exit 1; }
+	@grep "^activity window:" $(POWER)/$*/sim.log || { tail -20 $(POWER)/$*/sim.log; rm -f $@.part; exit 1; }
+	@mv $@.part $@
