@@ -34,14 +34,37 @@ read_sdc syn/pcn_rx_top.sdc
 read_vcd -scope tb_top/u_dut $vcd
 
 # Every cell pin is named in the dump, so a pin left to the tool's defaults
-# means a dump that does not match the netlist.
+# means a dump that does not match the netlist. Each line of the report is
+# either a count by source or an unannotated pin.
 with_output_to_variable annotation { report_activity_annotation -report_unannotated }
-if {![regexp {unannotated\s+(\d+)} $annotation -> unannotated]} {
+puts [join [lrange [split $annotation "\n"] 0 40] "\n"]
+
+set counts  [dict create]
+set listed  0
+set in_list 0
+foreach line [split $annotation "\n"] {
+  if {[string trim $line] eq ""} {
+    continue
+  }
+  if {[regexp {^(\w+)\s+(\d+)$} $line -> source count]} {
+    dict set counts $source $count
+    set in_list 0
+  } elseif {$line eq "Unannotated pins:"} {
+    set in_list 1
+  } elseif {$in_list && [regexp {^ \S+$} $line]} {
+    incr listed
+  } else {
+    error "activity report line not understood: $line"
+  }
+}
+if {![dict exists $counts unannotated]} {
   error "no unannotated count in the activity report"
 }
-puts [join [lrange [split $annotation "\n"] 0 40] "\n"]
-if {$unannotated != 0} {
-  error "$unannotated pins without activity from the dump"
+if {![dict exists $counts vcd] || [dict get $counts vcd] == 0} {
+  error "no pin annotated from the dump"
+}
+if {[dict get $counts unannotated] != 0 || $listed != 0} {
+  error "[dict get $counts unannotated] pins without activity from the dump"
 }
 
 # -----------------------------------------------------------------------------
@@ -52,14 +75,37 @@ if {$unannotated != 0} {
 with_output_to_variable report { report_power -digits 6 }
 puts $report
 
-set groups {sequential combinational clock macro pad total}
+# Every line must be a heading, a rule, a group row or the share row, and
+# every group must come exactly once.
+set groups  {sequential combinational clock macro pad total}
+set number  {[-+]?[0-9]+(?:\.[0-9]+)?(?:[eE][-+]?[0-9]+)?}
+set percent {[0-9]+(?:\.[0-9]+)?%}
 set figures [dict create]
 foreach line [split $report "\n"] {
   set words [regexp -all -inline {\S+} $line]
-  set group [string tolower [lindex $words 0]]
-  if {[llength $words] >= 5 && $group in $groups && [string is double [lindex $words 1]]} {
-    dict set figures $group [lrange $words 1 3]
+  if {[llength $words] == 0 || [regexp {^-+$} $line]} {
+    continue
   }
+  if {$words eq {Group Internal Switching Leakage Total} ||
+      $words eq {Power Power Power Power (Watts)}} {
+    continue
+  }
+  if {[llength $words] == 3 && [regexp "^$percent\$" [lindex $words 0]] &&
+      [regexp "^$percent\$" [lindex $words 1]] && [regexp "^$percent\$" [lindex $words 2]]} {
+    continue
+  }
+  set group [string tolower [lindex $words 0]]
+  if {[llength $words] == 6 && $group in $groups &&
+      [regexp "^$number\$" [lindex $words 1]] && [regexp "^$number\$" [lindex $words 2]] &&
+      [regexp "^$number\$" [lindex $words 3]] && [regexp "^$number\$" [lindex $words 4]] &&
+      [regexp "^$percent\$" [lindex $words 5]]} {
+    if {[dict exists $figures $group]} {
+      error "power report row $group twice"
+    }
+    dict set figures $group [lrange $words 1 3]
+    continue
+  }
+  error "power report line not understood: $line"
 }
 foreach group $groups {
   if {![dict exists $figures $group]} {
