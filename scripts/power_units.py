@@ -11,7 +11,9 @@ macros and outputs that it drives, through other gates, and its power is
 shared evenly among them. The listen run may only clock and toggle the units
 that the specification names for LISTEN; any other unit that draws internal
 power is reported and fails the run. The listen case listens on antenna 0,
-so lane 0 of the front end is the listen lane."""
+so lane 0 of the front end is the listen lane. The clock gates of the four
+lanes run from the front-end clock and form a unit of their own.
+Every line of the figure files must parse."""
 
 import gzip
 import re
@@ -28,6 +30,7 @@ from netlist_walk import connections
 # feed them.
 LISTEN_UNITS = {
     "u_frontend/listen lane",
+    "u_frontend/lane gates",
     "u_frontend/u_agc",
     "u_frontend/u_fault",
     "u_frontend/other",
@@ -114,6 +117,8 @@ def named_unit(name):
     head = re.sub(r"^g_\w+\[\d+\]\.", "", head)
     if head == "u_frontend":
         second = rest.split("/", 1)[0]
+        if re.match(r"^g_lane\[\d+\]\.u_gate$", second):
+            return "u_frontend/lane gates"
         if second.startswith("g_lane[0]."):
             return "u_frontend/listen lane"
         if second.startswith("g_lane["):
@@ -177,12 +182,16 @@ def cell_group(kind):
 # Figures
 # -----------------------------------------------------------------------------
 def read_design(prefix):
-    lines = Path(prefix + ".txt").read_text().split("\n")
+    lines = Path(prefix + ".txt").read_text().splitlines()
     figures = {}
-    for line in lines[1:]:
+    for number, line in enumerate(lines[1:], 2):
         words = line.split()
-        if len(words) == 4:
+        try:
+            if len(words) != 4:
+                raise ValueError
             figures[words[0]] = [float(word) for word in words[1:]]
+        except ValueError:
+            sys.exit(f"power_units.py: {prefix}.txt line {number} not understood: {line}")
     for group in ("total",) + GROUPS:
         if group not in figures:
             sys.exit(f"power_units.py: no {group} line in {prefix}.txt")
@@ -195,18 +204,26 @@ def read_instances(prefix, units, kinds):
     total = 0.0
     count = 0
     with open(prefix + "_instances.txt") as handle:
-        for line in handle:
-            name, kind, internal, switching, _ = line.split()
+        for number, line in enumerate(handle, 1):
+            words = line.split()
+            try:
+                if len(words) != 5:
+                    raise ValueError
+                name, kind = words[0], words[1]
+                internal, switching, _ = (float(word) for word in words[2:])
+            except ValueError:
+                sys.exit(f"power_units.py: {prefix}_instances.txt line {number} "
+                         f"not understood: {line.strip()}")
             name = name.lstrip("\\")
             if name not in kinds:
                 sys.exit(f"power_units.py: instance {name} is not in the netlist")
-            dynamic = float(internal) + float(switching)
+            dynamic = internal + switching
             share = units[name]
             group = cell_group(kind)
             for unit in share:
                 by_unit[unit][group] += dynamic / len(share)
             if len(share) == 1:
-                internal_by_unit[next(iter(share))] += float(internal)
+                internal_by_unit[next(iter(share))] += internal
             total += dynamic
             count += 1
     if count != len(kinds):
