@@ -241,6 +241,7 @@ The ports of ``pcn_frontend`` are listed below.
 
 .. code-block:: text
 
+   test_mode_i        1              in   opens every lane clock gate
    cfg_i              pcn_cfg_t      in   job shadow copy (register copy when idle)
    preroll_i          1              in   pulse, start of PREROLL: load listen_ant, clear fault hold
    lane_en_i          4              in   lanes that compute power, DC and clips
@@ -861,10 +862,13 @@ newer one, because it carries the earlier burst's serial (section 9.17.1).
 
 Per-unit clock enables come from the sequencer through clock-gate wrappers.
 In LISTEN only the capture write path, the listen detector, the listen
-lane, the sample counter, the sequencer and the register file are clocked.
-The fine engine is clocked only in SEARCH. The four front-end lanes are
-also clocked for the 256 samples after each accepted burst in which the DC
-estimators run again (section 9.17.3). The receive side is clocked while
+lane with the gain loop and the listen-antenna check, the sample counter,
+the sequencer and the register file are clocked. Each front-end lane has a
+gate of its own behind the front-end gate (section 9.1.6), so the other
+three lanes are clocked in LISTEN only while their DC estimators run after
+a gain step. The fine engine is clocked only in SEARCH. The four front-end
+lanes are also clocked for the 256 samples after each accepted burst in
+which the DC estimators run again (section 9.17.3). The receive side is clocked while
 it holds a burst, including a wait for the next burst behind its last
 symbol (section 9.7.4). SRAMs that no context uses are put to sleep, which
 deselects the macros because they have no sleep pin.
@@ -1104,6 +1108,40 @@ is active. ``listen_sample_o`` is ``16 r - dc`` of the listen antenna,
 saturated to 16 bits, with the DC estimate of the strobe cycle (before its
 update by this sample), and ``listen_index_o`` is ``sample_index_i`` of the
 strobe. ``listen_dc_o`` and ``dc_o`` show the registered estimates.
+
+9.1.6 Lane clocks
+~~~~~~~~~~~~~~~~~
+
+Every lane is clocked through a gate of its own (``g_lane[k].u_gate``),
+which is placed behind the front-end gate of the top level. A lane's gate is
+open in the cycles listed below, which are the only cycles in which a
+register of the lane can change, so a lane behaves exactly as it would on a
+free clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cycle
+     - Registers that change
+   * - Strobe of a measured sample
+     - Squares and their valid flag
+   * - Strobe while ``dc_track_i`` is high or in the DC window of section
+       9.1.3
+     - DC accumulators and sample count
+   * - DC restart
+     - DC sample count
+   * - Block restart (activation, gain change, listen-lane restart)
+     - Block count, energy and clip count
+   * - A block still in the lane's pipeline (``busy_o``)
+     - Accumulation, normalization, ``power_o``, ``clips_o`` and
+       ``block_valid_o``
+
+In LISTEN only the listen lane measures. The other three lanes take edges
+only during the DC restart and DC window after a gain change, in the cycle
+of the change and for at most four cycles after their last measured strobe,
+which follows the entry into LISTEN and a listen-antenna failover.
+``test_mode_i`` opens every lane gate.
 
 9.2 Capture buffer
 ------------------
