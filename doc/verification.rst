@@ -1115,7 +1115,7 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
 --------------
 
 ``tb_top`` instantiates ``pcn_rx_top`` as ``u_dut`` with models of the
-outside world, two protocol checkers and five monitors that are attached by
+outside world, two protocol checkers and six monitors that are attached by
 hierarchical reference to unit ports. Only ports are observed, never a unit's
 internal signals. The components are listed below.
 
@@ -1159,6 +1159,9 @@ internal signals. The components are listed below.
      - ``u_backend_monitor``
      - Estimator requests, pilots, loop updates and FFT blocks,
        ``rec_backend.txt``
+   * - ``pcn_tb_clock_monitor``
+     - ``u_clock_monitor``
+     - Clock edges of the front-end lanes in LISTEN
 
 Shared state (case arguments, record files, the job list, check counters and
 the record of raw samples) is held in ``pcn_tb_pkg``. The file list is
@@ -1363,8 +1366,9 @@ Samples with ``|in|`` below 64 or above 32,000 are not checked.
 6.8 Assertions
 --------------
 
-The concurrent assertions of the two protocol checkers are listed below. A
-failing assertion is counted as a failed check in the closing line.
+The concurrent assertions of the two protocol checkers and the clock
+monitor are listed below. A failing assertion is counted as a failed check
+in the closing line.
 
 .. list-table::
    :header-rows: 1
@@ -1399,6 +1403,12 @@ failing assertion is counted as a failed check in the closing line.
      - ``TVALID`` is known outside reset, the payload while ``TVALID`` is high
    * - ``a_quiet_in_reset``
      - ``TVALID`` is low during the internal reset
+   * - ``a_idle_lane_still``
+     - In LISTEN a lane other than the listen lane takes a clock edge only
+       while the DC estimators run or restart, or in a gain-change cycle,
+       from the fourth cycle after LISTEN begins or the listen antenna
+       moves. Its closing line counts the LISTEN cycles and each lane's
+       edges while another antenna listens
 
 6.9 Cover points
 ----------------
@@ -1536,6 +1546,20 @@ then run as for a case. The make targets are listed below.
      - Seeds 1, 2 and 3
    * - ``make test-streams-long``
      - Seeds 1 to 40
+
+6.12 Netlist runs
+-----------------
+
+``make gate`` runs the cases ``smoke`` and ``evm_256qam_30db`` on the RTL
+and on the synthesized netlist, which starts from an unknown state with the
+kit's cell models and no timing. Both runs must pass the testbench's own
+checks, and the netlist run must give the same trace of the block's outputs
+line for line, with no unknown control output and no unknown payload in a
+transfer. ``make power`` runs
+the same netlist testbench. Every monitor that reaches inside the block,
+by its connections or by a path in its own body, is left out of the
+netlist testbench, so the unit monitors, the lane clock check and the cover
+points run on the RTL only.
 
 7 Unit tests
 ============
@@ -2487,11 +2511,14 @@ top-level testbench only.
 10.1 Table
 ----------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They are deliberate
+``dv/mutants/mutants.tsv`` holds 31 one-line RTL faults. They are deliberate
 test bugs, each applied to a copy of the tree and never to the product. A
 row gives the identifier, file, line, kind, the test that must catch the
-fault, the old text and the new text. Fifteen rows are in control logic and
-fifteen in data paths. A line counts as control logic when it names a
+fault, the old text and the new text. Thirty rows are drawn as described
+below, fifteen in control logic and fifteen in data paths. M35 is written
+by hand. It holds the clock gate of every front-end lane open, which clocks
+the idle lanes in LISTEN, and the lane clock check of the testbench
+(``a_idle_lane_still``) must catch it in ``case-second_burst_n1``. A line counts as control logic when it names a
 state, valid, ready, count, pointer, flag or similar control signal.
 
 ``scripts/draw_mutants.py`` lists the candidate lines of every unit's RTL,
