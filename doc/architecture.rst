@@ -878,16 +878,25 @@ which is open only in the cycles that access the RAM, because a macro draws
 its clock-pin energy on every edge whether it is selected or not. The gate
 serves every bank of the wrapper.
 
-Power is measured on the synthesized netlist at the slow corner (``make
-power``). The simulator runs the netlist with the kit's cell models from an
+Power is measured on the synthesized netlist at the slow corner by ``make
+power``, which runs synthesis first when no netlist is present. The
+simulator runs the netlist with the kit's cell models from an
 unknown state, the nets of the block are dumped over a window of cycles,
 and OpenSTA's ``report_power`` reads the dump with every cell pin
 annotated. The listen window is cycles 16,000 to 48,000 of a job that
 listens on antenna 0 to noise alone. The receive window is cycles 29,000 to
 41,000 of the case ``evm_256qam_30db``, in which the reader, the FFT, the
 estimator, the equalizer, the demapper and the stream output work on a
-256QAM burst. The dynamic power (internal and switching) by cell group is
-given in the table below.
+256QAM burst. The run fails when a cell pin is left without activity from
+the dump, when a section of a report is missing or a line of it cannot be
+read, when the ratio misses its target, and when a unit outside the LISTEN
+set of the first paragraph draws power in the listen window.
+
+The figures below were measured before each front-end lane had a clock
+gate of its own, from the steps of ``make power`` run one by one on that
+netlist. A run of ``make power`` on the current design has not yet
+completed, so they are not yet updated. The dynamic power (internal and
+switching) by cell group is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -918,11 +927,10 @@ the macros of its delay lines, which are accessed in 92 % of the receive
 cycles. Leakage, mostly of the SRAM macros, is about 14 mW in either mode
 and is not part of the target.
 
-In LISTEN the units below draw dynamic power, from the unit table of ``make
-power``. Every other unit takes no clock edge. The three front-end lanes
-other than the listen lane take the edges of the shared front-end gate
-while their data hold still, which the first paragraph of this section does
-not allow.
+In LISTEN the units below drew dynamic power in the same run, from the
+unit table of ``make power``. The three front-end lanes other than the
+listen lane then took the edges of the shared front-end gate, which their
+own gates of section 9.1.6 now remove.
 
 .. list-table::
    :header-rows: 1
