@@ -2791,9 +2791,8 @@ Every target uses the two points below and the two points above it. The
 four coefficients minimize the mean squared error for a flat delay profile
 over delays -12..+12 (after the turn) with a ridge of 0.001 against noise.
 They are stored as 1.14 values in ``pcn_chest_tables``. The ridge is kept
-small because it shrinks the taps. A ridge of 0.01 leaves their sum near
-0.987, and the gain error of about -38 dB on the inner region then exceeds
-the pilot noise of a burst at 30 dB SNR. The errors of the estimate against
+small, because a larger ridge shrinks the taps and leaves a gain error on
+the inner region. The errors of the estimate against
 the channel, for a 25-tap exponential channel at 30 dB SNR, are given below
 (``make unit-chest``).
 
