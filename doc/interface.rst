@@ -298,29 +298,39 @@ only bursts whose other candidates are weak. Firmware must therefore set
 ``CONTRAST = 0`` for ``SEARCH_WIN`` below 8. The architecture specification (section 9.5) gives
 the precision of the comparison.
 
-The burst's antenna mask is decided at the winner. An antenna of the search
-mask is saturated when it has more than ``FINE_CFG.SAT_LIMIT`` clipped
-samples among the samples ``d^ + 1 .. d^ + 1023`` of the training symbol
-that were taken at the gain the burst is received with, so an antenna that
-clips only while the burst is present is caught. These are the samples at
-or after the first sample at the new gain of the last gain step logged
-before the detection (``STEP_INDEX`` at that time, section 7), and all
-1,023 when no step has been logged since reset.
-A step before ``d^ + 1`` therefore leaves the whole span counted, several
-steps inside the training symbol leave the part after the last one, and a
-step after ``d^ + 1023`` leaves no sample, so the clip count is 0 and no
-antenna of that burst is saturated. A burst that clips on every antenna
-only while the AGC pulls the gain down is thereby kept, and an antenna that
-still clips at the final gain is excluded as before.
+The burst's antenna mask is decided at the winner. The samples ``d^ + 1 ..
+d^ + 1023`` of the training symbol that were taken at the gain the burst is
+received with are those at or after the first sample at the new gain of the
+burst's gain step (section 7), and all 1,023 when the burst has no gain
+step. With ``n`` the number of these samples and ``clips`` the number of
+them that clipped, an antenna of the search mask is saturated when
+
+.. code-block:: text
+
+   clips x 1023  >  FINE_CFG.SAT_LIMIT x max(n, 128)
+
+``SAT_LIMIT`` is therefore a limit on clips per 1,023 samples at the final
+gain, and with no step in the span the test is ``clips > SAT_LIMIT``. An
+antenna that clips only while the burst is present is caught. A step before
+``d^ + 1`` leaves the whole span counted, and several steps inside the
+training symbol leave the part after the last one. A step late in the
+training symbol leaves few samples, and an antenna that clips often among
+them is still excluded, while the floor of 128 keeps two or fewer clips
+(at ``SAT_LIMIT = 16``) from excluding it. A step after ``d^ + 1023``
+leaves no sample, so the clip count is 0 and no antenna of that burst is
+saturated. A burst that clips on every antenna only while the AGC pulls the
+gain down is thereby kept.
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
 of the search-mask antennas that are not saturated. The burst mask is the
 search mask less the dead and saturated antennas. A burst whose mask is
 smaller than ``ANT_MASK`` counts in ``CNT_EXCLUDED``, and the fractional
 offset, the integer-offset search, the channel estimate and the combiner use
-the burst mask only. The fractional offset must leave out an antenna that
-clips only under the burst even when it is still in the search mask,
-because clipping each component separately bends the phase of its
-correlations.
+the burst mask only. An antenna saturated at the final gain is thus left out
+of the fractional offset even when it is still in the search mask, because
+clipping each component separately bends the phase of its correlations.
+Note that an antenna whose clips all came before the burst's gain step is
+in the burst mask, and its correlations, clipped samples included, enter
+the fractional offset.
 
 4 Registers
 ===========
@@ -919,8 +929,13 @@ The block reacts to faults and exceptional cases as listed below.
        already overwritten in the capture buffer
      - False alarm, back to LISTEN in the same window
      - ``CNT_FALSE_ALARM``
-   * - Every antenna dead or saturated
+   * - Every antenna dead or saturated, in a search that met the fine
+       threshold and the contrast test with no sample overwritten
      - Treated as a false alarm
+     - ``CNT_FALSE_ALARM``, ``ALL_EXCLUDED``, ``ERROR``
+   * - Detection with no antenna left in the search mask (block power of
+       every ``ANT_MASK`` antenna at least 176)
+     - Treated as a false alarm at once
      - ``CNT_FALSE_ALARM``, ``ALL_EXCLUDED``, ``ERROR``
    * - Listen antenna dead or saturated (section 7)
      - AGC restored to the last good gain and held, optional failover
@@ -938,6 +953,14 @@ The block reacts to faults and exceptional cases as listed below.
    * - Status not consumed before the next
      - Overwritten
      - ``STATUS_OVERWRITTEN``, ``ERROR``
+
+A fine search reports one outcome, taken in the order of the table: a
+search with a sample overwritten in the capture buffer is a false alarm
+without ``ALL_EXCLUDED``, whatever its metric and masks, then a metric or
+contrast below its limit, and only then an empty burst mask. A detection
+kept behind a running search and taken up after that search failed waits
+while no antenna is left in the search mask. It is searched once an
+antenna returns, and dropped when its window times out.
 
 5 LLR stream
 ============
@@ -1113,7 +1136,12 @@ the last sample of the burst's last data symbol (the end of the DC window
 that follows the burst), so that a following job's PREROLL cannot step the
 gain under a burst still being captured or into that window. A step inside a burst's training symbol
 is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales earlier
-samples of the burst to the new gain.
+samples of the burst to the new gain. A burst detected at ``T0`` has a gain
+step only when the last recorded step falls at or after sample ``T0 -
+1343``, compared modulo 2^32 (``(STEP_INDEX - (T0 - 1343)) mod 2^32 <
+2^31``). An older step moves no sample of the burst, and it is ignored, so
+that a step logged more than 2^31 samples before the burst can never read
+as a later one.
 
 Only the last step before the detection is recorded. A burst far above the
 listening level (the input level that the gain of LISTEN places at
