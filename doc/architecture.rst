@@ -314,14 +314,17 @@ For each antenna, with ``r`` the raw sample and ``dc`` in raw x 16 units::
    d   = 16 r - dc
    re1 = d.re
    im1 = round((GAIN x d.im + PHASE x d.re) / 2^14)
-   if step_valid and index < step_index:
+   if step_valid and (index - step_index) mod 2^32 >= 2^31:
        (re2, im2) = round((re1, im1) x G(step_db) / 2^14)
    else:
        (re2, im2) = (re1, im1)
    out = saturate16(re2, im2);   clip = r.re or r.im at -2048 or +2047
 
 ``G(s) = round(2^14 x 10^(s / 20))`` for s = -32..31, a constant table.
-Every ``round`` here is ``floor(x + 1/2)``.
+Every ``round`` here is ``floor(x + 1/2)``. The gain log in ``cond_i`` is
+the one the sequencer latched for the burst (section 9.17.4), so
+``step_valid`` is clear when the step came before the burst's first
+readable sample.
 
 5.4 pcn_listen
 --------------
@@ -388,8 +391,8 @@ with ``centre = T0 - 1023``. The search mask is ``ANT_MASK`` less every
 antenna whose last block power from the front end is at least 176 (log2 of
 22 in 2^-3 units, within 1 dB of a full-scale square wave). A stuck or
 saturated antenna would otherwise dominate the denominator of M and make the
-healthy antennas fail the dead test. When no antenna is left, the detection
-counts as a false alarm with ``ALL_EXCLUDED``. The timing metric is formed
+healthy antennas fail the dead test. A detection that finds the search mask
+empty is handled by the sequencer (section 9.17.5). The timing metric is formed
 over the search mask. For antenna ``a`` in the search mask::
 
    P1_a(d) = sum n = 1..383  y_a[d + n] x y_a[d + 768 - n]
@@ -413,18 +416,30 @@ request carries the gain log that the sequencer latched at the detection
 (``step_valid``, ``step_index``), the same one that the burst's
 conditioning uses. A sample ``t`` is at the final gain when ``step_valid``
 is clear or ``(t - step_index) mod 2^32 < 2^31``, which is the complement
-of the conditioning's test for a sample to be scaled (section 5.3). The gain
-log is never cleared, so a step logged more than 2^31 samples (about 24 s)
-before the burst reads as a step after it. The conditioning then scales
-every sample of the burst and no clip is counted.
+of the conditioning's test for a sample to be scaled (section 5.3). The
+sequencer clears ``step_valid`` unless ``(step_index - (T0 - 1343)) mod
+2^32 < 2^31`` (section 9.17.4), so a step too old to matter can never read
+as a later one.
 
 The antenna masks are decided at the winner, over the antennas of the
-search mask. An antenna is saturated when its clip count exceeds
-``SAT_LIMIT``, so an antenna that clips only while the burst is present is
-caught, while clips before the burst's gain step do not count. The AGC can
-clip every antenna during the first part of a strong burst's training
-symbol, and counting those clips would exclude every antenna of exactly
-the strongest bursts. It is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
+search mask. With ``n`` the number of samples of ``d^ + 1 .. d^ + 1023`` at
+the final gain (1,023 when ``step_valid`` is clear), an antenna is
+saturated when
+
+.. code-block:: text
+
+   clip_count x 1023  >  SAT_LIMIT x max(n, 128)
+
+so ``SAT_LIMIT`` is a number of clips per 1,023 samples at the final gain,
+and the test is ``clip_count > SAT_LIMIT`` when the whole span is at that
+gain. An antenna that clips only while the burst is present is caught,
+while clips before the burst's gain step do not count. The AGC can clip
+every antenna during the first part of a strong burst's training symbol,
+and counting those clips would exclude every antenna of exactly the
+strongest bursts. The floor of 128 keeps a few clips just after a late step
+from excluding an antenna on their own. A step after ``d^ + 1023`` leaves
+no sample at the final gain in the span, so no clip is counted and no
+antenna is saturated by the clip test. An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
 of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
 index of the most significant one of the largest ``R_a`` of the burst mask
 (the search mask less the dead and saturated antennas). It is 0 for ``b <=
@@ -1270,7 +1285,9 @@ below.
    out      = min(max(re2 or im2, -32768), 32767)
 
 ``G`` is the 20-bit table ``pcn_gain_table``, written by
-``scripts/gen_gain_table.py``. With g = 2^14 the step stage passes its
+``scripts/gen_gain_table.py``. The gain log is the copy that the sequencer
+latched for the burst, with a step before ``T0 - 1343`` already dropped
+(section 9.17.4). With g = 2^14 the step stage passes its
 input unchanged. The pipeline stages are listed below.
 
 .. list-table::
@@ -1539,7 +1556,8 @@ The response fields are formed as listed below.
      - Clipped samples at the final gain among ``d + 1 .. d + 1023``, 0
        outside the mask
    * - ``sat_mask``
-     - ``clip_count > SAT_LIMIT``, antennas of the mask only
+     - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)``, antennas of the mask
+       only, with ``n`` the span samples at the final gain (section 5.5)
    * - ``lost``
      - Any response of the search flagged lost by the capture buffer
    * - ``dead_mask``
@@ -1563,7 +1581,14 @@ when its sample is at the final gain. The test is formed from ``t -
 step_index`` in the register stage after the response, where sample ``t +
 1`` of a pair is at the final gain also when ``t - step_index`` is -1.
 Masking the flags before the maps gives the count over exactly the samples
-of the span at the final gain for every candidate. The unit test checks the
+of the span at the final gain for every candidate. ``n`` is formed in the
+same module as ``d0 + 1024 - step_index`` plus the winner's index k,
+limited to 128..1023 (1,023 with ``step_valid`` clear, 128 when negative).
+The difference ``d0 + 1024 - step_index`` is registered after the request,
+the index is added at the query, and the limit follows with the count. The
+result module then registers ``clip_count x 1023`` as a shift and a
+subtraction and ``SAT_LIMIT x n`` in its own multiply stage, and compares
+them in the next stage. The unit test checks the
 counts against a reference that sums the clip flags over exactly these
 samples.
 
@@ -1740,8 +1765,8 @@ false alarm, returns to LISTEN and counts it in ``CNT_FALSE_ALARM``, as for
 a metric below the threshold. An assertion that no lost response reaches
 the engine could not be proved. A detection kept behind a running search is
 searched only when that search fails, and in LISTEN it waits while the
-search mask is empty, so its samples can be older than the buffer when the
-search starts. The other fields of a lost result are formed as usual and
+search mask is empty (section 9.17.5), so its samples can be older than the
+buffer when the search starts. The other fields of a lost result are formed as usual and
 are not used.
 
 9.6 CORDIC
@@ -3232,6 +3257,46 @@ next 256 samples, so the front end restarts its estimators and runs them on
 samples after the burst, as after a gain step. The sequencer holds
 ``agc_freeze_o`` until the end of that window (``timing_index + 1280 (NSYM
 + 1)``), so no gain step can fall into it.
+
+9.17.4 Gain log
+~~~~~~~~~~~~~~~
+
+The sequencer latches the front end's gain log (``step_valid``,
+``step_index``, ``step_db``) when it starts the search of a detection at
+``T0``, and the search request, the search ports' conditioning and the
+burst's ``pcn_cond_t`` all take this copy. The step is kept only when it
+falls at or after ``T0 - 1343``, 64 samples before the cyclic prefix:
+
+.. code-block:: text
+
+   keep = step_valid and (step_index - (T0 - 1343)) mod 2^32 < 2^31
+
+No sample before ``T0 - 1343`` is read for the burst, so dropping an older
+step changes no conditioned sample. Without it a step logged more than 2^31
+samples (about 24 s at 90 Msps) before the burst would read as a later one,
+scale the whole burst by ``G(step_db)`` and leave every clip count at 0.
+``step_index + 1343`` is registered with the latch, the difference to
+``T0`` is tested in the first cycle of SEARCH, and the search request is
+held back for that cycle. An assertion checks every search request against
+the rule.
+
+9.17.5 Detections and the search mask
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A detection in LISTEN starts a search over the search mask of section 5.5.
+When that mask is empty, the detection is dropped at once and counts as a
+false alarm with ``ALL_EXCLUDED``, and the sequencer stays in LISTEN. A
+detection kept behind a running search is different. After that search
+fails, it waits in LISTEN while the search mask is empty and is searched
+once an antenna is back in the mask. It is dropped when the window times
+out or a PREROLL begins. Such a late search can find its samples
+overwritten, and then fails as lost without ``ALL_EXCLUDED``.
+
+A search result sets one event. A result with a lost response is a false
+alarm, whatever its metric and masks. Otherwise a metric below
+``FINE_THRESH`` or a failed contrast test is a false alarm, and a result
+that passes with an empty burst mask is a false alarm with
+``ALL_EXCLUDED``.
 
 9.18 Register file
 ------------------
