@@ -55,7 +55,7 @@ def condition(raw_re, raw_im, dc, corr_gain=0x4000, corr_phase=0, step_valid=Fal
     im1 = round_shift(corr_gain * d_im + corr_phase * d_re, 14, ties)
     if step_valid:
         index = np.asarray(index, dtype=np.int64)
-        early = index < step_index
+        early = ((index - int(step_index)) % (1 << 32)) >= (1 << 31)
         g = GAIN_TABLE[int(step_db)]
         re2 = np.where(early, round_shift(re1 * g, 14, ties), re1)
         im2 = np.where(early, round_shift(im1 * g, 14, ties), im1)
@@ -70,6 +70,8 @@ def condition(raw_re, raw_im, dc, corr_gain=0x4000, corr_phase=0, step_valid=Fal
 # -----------------------------------------------------------------------------
 POWER_STEPS = [140, 153, 166, 182, 198, 216, 235]
 SEARCH_POWER_LIMIT = 176
+BURST_LEAD = 1343
+SAT_SPAN_MIN = 128
 
 
 def block_power(energy):
@@ -101,6 +103,13 @@ def fine_sums(y_re, y_im, d):
     p2 = _complex_sum(y_re[d + 768 + n2], y_im[d + 768 + n2],
                       y_re[d + 1024 - n2], y_im[d + 1024 - n2])
     return p1, r, p2
+
+
+def burst_gain_log(step_valid, step_index, t0):
+    """Gain log latched for the burst detected at t0. A step before sample
+    t0 - 1343 is dropped."""
+    kept = step_valid and ((int(step_index) - (t0 - BURST_LEAD)) % (1 << 32)) < (1 << 31)
+    return kept, int(step_index)
 
 
 def at_final_gain(index, step_valid, step_index):
@@ -138,6 +147,9 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
     power = [0] * nm.NUM_ANT
     energy = [0] * nm.NUM_ANT
     clips = [0] * nm.NUM_ANT
+    span = np.arange(d + 1, d + 1024)
+    final = at_final_gain(span, step_valid, step_index)
+    rate_span = max(int(np.sum(final)), SAT_SPAN_MIN)
     sums = {}
     for a in range(nm.NUM_ANT):
         if not (mask >> a) & 1:
@@ -146,13 +158,12 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
         sums[a] = (p1, p2)
         energy[a] = r
         power[a] = min(r >> 20, 0xFFFF)
-        span = np.arange(d + 1, d + 1024)
-        counted = clip[a, local + 1:local + 1024] & at_final_gain(span, step_valid, step_index)
+        counted = clip[a, local + 1:local + 1024] & final
         clips[a] = min(int(np.sum(counted)), 1023)
     metric = 0 if den == 0 else min((num << 16) // den, 0xFFFF)
     saturated = 0
     for a in range(nm.NUM_ANT):
-        if (mask >> a) & 1 and clips[a] > sat_limit:
+        if (mask >> a) & 1 and clips[a] * 1023 > sat_limit * rate_span:
             saturated |= 1 << a
     reference = max([energy[a] for a in range(nm.NUM_ANT)
                      if (mask >> a) & 1 and not (saturated >> a) & 1] + [0])
@@ -186,6 +197,7 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
         "power": power,
         "energy": energy,
         "clip_count": clips,
+        "rate_span": rate_span,
         "dead_mask": dead,
         "sat_mask": saturated,
         "burst_mask": burst_mask,

@@ -112,7 +112,8 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
                 clip=None, contrast=8, final_from=None):
     """mask is the search mask. The winner passes on M, on its contrast against the
     window and on a non-empty burst mask. Clips before sample final_from, the first
-    sample at the burst's final gain, do not count."""
+    sample at the burst's final gain, do not count, and the saturation limit is a
+    rate over the span samples at the final gain (at least 128 of them)."""
     candidates, metric, p1, p2, r = fine_metric(y, mask, t0, search_win)
     best = int(np.argmax(metric))
     d = int(candidates[best])
@@ -126,8 +127,10 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     energy = r[:, best]
     in_mask = [(mask >> a) & 1 == 1 for a in range(nm.NUM_ANT)]
     first = d + 1 if final_from is None else min(max(d + 1, final_from), d + 1024)
+    rate_span = max(d + 1024 - first, bt.SAT_SPAN_MIN)
     saturated = [in_mask[a] and clip is not None and
-                 int(np.sum(clip[a, first:d + 1024])) > sat_limit for a in range(nm.NUM_ANT)]
+                 int(np.sum(clip[a, first:d + 1024])) * 1023 > sat_limit * rate_span
+                 for a in range(nm.NUM_ANT)]
     healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
     reference = max(healthy) if healthy else 0.0
     burst_mask = 0

@@ -360,6 +360,54 @@ def test_exclusion():
            f"counts {outcomes['inside']['clip_count']} against {expected}, sat masks "
            f"{[outcomes[k]['sat_mask'] for k in ('inside', 'before', 'after', 'none')]}")
 
+    # Gain log of a burst: a step before T0 - 1343 is dropped, modulo 2^32
+    t0 = 5000
+    kept = {offset: bt.burst_gain_log(True, (t0 + offset) % 2 ** 32, t0)[0]
+            for offset in (-1343, -1344, 40, -2 ** 31 - 7, 2 ** 31 - 1344, 2 ** 31 - 1343)}
+    wrapped = bt.burst_gain_log(True, 2 ** 32 - 100, 1000)[0]
+    result("gain log keeps steps from T0 - 1343 on",
+           kept == {-1343: True, -1344: False, 40: True, -2 ** 31 - 7: False,
+                    2 ** 31 - 1344: True, 2 ** 31 - 1343: False} and wrapped and
+           not bt.burst_gain_log(False, t0, t0)[0], f"{kept}, across the wrap {wrapped}")
+    index = np.array([2 ** 32 - 2, 2 ** 32 - 1, 0, 1])
+    re, _, _ = bt.condition([100] * 4, [0] * 4, (0, 0), step_valid=True, step_index=0,
+                            step_db=-6, index=index)
+    result("conditioning scales samples before the step modulo 2^32",
+           list(re) == [802, 802, 1600, 1600], f"{list(re)}")
+
+    # Saturation as a rate over the span samples at the final gain
+    re, im, truth = received(base_case(), seed=7)
+    t0 = truth[0]["t0"]
+    base = t0 - 2200
+    clip = np.zeros(re.shape, dtype=bool)
+    clip[1, ::5] = True
+    cond = [bt.condition(re[a, base:], im[a, base:], (0, 0)) for a in range(nm.NUM_ANT)]
+    cond_re = np.array([c[0] for c in cond])
+    cond_im = np.array([c[1] for c in cond])
+    outcomes = {}
+    for name, step in (("late", t0 - 29), ("small", t0 - 299), ("none", None),
+                       ("after", t0 + 20)):
+        outcomes[name] = bt.fine_search(cond_re, cond_im, clip[:, base:], base, t0,
+                                        step_valid=step is not None,
+                                        step_index=0 if step is None else step)
+    winner = outcomes["none"]["timing_index"]
+    late_span = winner + 1024 - (t0 - 29)
+    result("saturation is a clip rate at the final gain",
+           outcomes["late"]["sat_mask"] == 0x2 and outcomes["late"]["rate_span"] == 128 and
+           outcomes["small"]["sat_mask"] == 0x2 and outcomes["none"]["sat_mask"] == 0x2 and
+           outcomes["after"]["sat_mask"] == 0 and outcomes["after"]["clip_count"] == [0] * 4
+           and 0 < late_span < 128,
+           f"sat masks {[outcomes[k]['sat_mask'] for k in outcomes]}, spans "
+           f"{[outcomes[k]['rate_span'] for k in outcomes]}, counts "
+           f"{[outcomes[k]['clip_count'][1] for k in outcomes]}")
+    sparse = np.zeros(re.shape, dtype=bool)
+    sparse[1, t0 - 299:t0 + 1:80] = True
+    light = bt.fine_search(cond_re, cond_im, sparse[:, base:], base, t0, step_valid=True,
+                           step_index=t0 - 299)
+    result("a light clip rate after a late step is kept",
+           light["sat_mask"] == 0 and light["clip_count"][1] == 4,
+           f"count {light['clip_count'][1]} over {light['rate_span']}, sat {light['sat_mask']:x}")
+
     result("block power law", bt.block_power(63) == 0 and bt.block_power(64) == 0 and
            bt.block_power(64 * 2 ** 22) == 176 and bt.block_power(2 ** 30 - 1) == 191 and
            bt.block_power(140 * 2 ** 28 // 128) == 177,
