@@ -184,6 +184,9 @@ module pcn_sequencer
   logic                 step_valid_latched_q;
   logic [TimeWidth-1:0] step_index_latched_q;
   logic signed [5:0]    step_db_latched_q;
+  logic                 step_check_q;
+  logic [TimeWidth-1:0] step_reach_q;
+  logic [TimeWidth-1:0] step_age;
   logic [NumAnt-1:0]    burst_mask;
   logic                 search_pass;
   logic [TimeWidth-1:0] freeze_until_q;
@@ -421,6 +424,8 @@ module pcn_sequencer
       step_valid_latched_q <= 1'b0;
       step_index_latched_q <= '0;
       step_db_latched_q <= '0;
+      step_check_q      <= 1'b0;
+      step_reach_q      <= '0;
       freeze_until_q    <= '0;
       freeze_active_q   <= 1'b0;
     end else begin
@@ -467,6 +472,8 @@ module pcn_sequencer
             step_valid_latched_q <= step_valid_i;
             step_index_latched_q <= step_index_i;
             step_db_latched_q    <= step_db_i;
+            step_check_q         <= 1'b1;
+            step_reach_q         <= step_index_i + BurstLead;
             state_q              <= S_SEARCH;
           end else if (saved_valid_q && (search_mask != '0)) begin
             searching_q          <= saved_q;
@@ -477,6 +484,8 @@ module pcn_sequencer
             step_valid_latched_q <= step_valid_i;
             step_index_latched_q <= step_index_i;
             step_db_latched_q    <= step_db_i;
+            step_check_q         <= 1'b1;
+            step_reach_q         <= step_index_i + BurstLead;
             state_q              <= S_SEARCH;
           end else if (reached(sample_count_i, timeout_mark) && !detect_pending_i) begin
             state_q <= S_IDLE;
@@ -485,7 +494,16 @@ module pcn_sequencer
 
         // ---------------------------------------------------------------------
         S_SEARCH: begin
-          if (request_pending_q && search_req_ready_i) begin
+          // A step older than the burst's first readable sample would read as
+          // a later one once 2^31 samples have passed, so it is dropped here.
+          if (step_check_q) begin
+            step_check_q <= 1'b0;
+            if (step_age[TimeWidth-1]) begin
+              step_valid_latched_q <= 1'b0;
+            end
+          end
+
+          if (request_pending_q && !step_check_q && search_req_ready_i) begin
             request_pending_q <= 1'b0;
             search_due_q      <= sample_count_i + SearchSpan;
           end
@@ -576,7 +594,9 @@ module pcn_sequencer
   assign search_abort_o = (state_q == S_SEARCH) && !request_pending_q && !search_rsp_valid_i &&
                           detect_in_window && detect_stronger;
 
-  assign search_req_valid_o          = (state_q == S_SEARCH) && request_pending_q;
+  assign step_age = step_reach_q - searching_q.peak_index;
+
+  assign search_req_valid_o          = (state_q == S_SEARCH) && request_pending_q && !step_check_q;
   assign search_req_o.centre         = searching_q.peak_index - TrainingSpan;
   assign search_req_o.search_win     = shadow_q.search_win;
   assign search_req_o.ant_mask       = search_mask_q;
@@ -850,6 +870,14 @@ module pcn_sequencer
   // No gain step may restart the estimators inside the window after a burst
   a_dc_window_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
     after_burst_q |-> agc_freeze_o);
+
+  // The gain log of a search holds no step before sample T0 - 1343
+  logic [TimeWidth-1:0] request_step_age;
+
+  assign request_step_age = search_req_o.step_index + BurstLead - searching_q.peak_index;
+
+  a_gain_log_reach : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    search_req_valid_o && search_req_o.step_valid |-> !request_step_age[TimeWidth-1]);
 
   a_fine_clock_on : assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_req_valid_o || search_abort_o |-> clk_en_o.fine);
