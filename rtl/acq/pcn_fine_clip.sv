@@ -25,13 +25,15 @@ module pcn_fine_clip #(
     input  logic                                 query_i,
     input  logic [IndexWidth-1:0]                query_index_i,
     output logic                                 count_valid_o,
-    output logic [    NumAnt-1:0][ClipWidth-1:0] count_o
+    output logic [    NumAnt-1:0][ClipWidth-1:0] count_o,
+    output logic [ ClipWidth-1:0]                rate_span_o
 );
 
   import pcn_pkg::*;
 
   localparam int Span = FftSize - 1;
   localparam int MapWidth = SearchCandidates;
+  localparam int RateSpanMin = 128;
 
   // ---------------------------------------------------------------------------
   // Sample offsets
@@ -42,6 +44,8 @@ module pcn_fine_clip #(
   logic [          6:0] win_q;
   logic                 step_valid_q;
   logic [TimeWidth-1:0] step_index_q;
+  logic [TimeWidth-1:0] reach_q;
+  logic [TimeWidth-1:0] step_base_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -49,7 +53,14 @@ module pcn_fine_clip #(
       win_q        <= search_win_i;
       step_valid_q <= step_valid_i;
       step_index_q <= step_index_i;
+      reach_q      <= first_i + TimeWidth'(Span);
     end
+  end
+
+  // Samples of candidate 0's span at the final gain, less the candidate
+  // index. Settled long before the query, which follows the last response.
+  always_ff @(posedge clk_i) begin
+    step_base_q <= reach_q - step_index_q;
   end
 
   logic                                stage_valid_q;
@@ -135,6 +146,8 @@ module pcn_fine_clip #(
   logic [NumAnt-1:0][ PopWidth-1:0] tail_pop_q;
   logic                             result_valid_q;
   logic [NumAnt-1:0][ClipWidth-1:0] result_q;
+  logic [   TimeWidth-1:0]          final_age_q;
+  logic [   ClipWidth-1:0]          rate_span_q;
 
   function automatic logic [PopWidth-1:0] popcount(logic [MapWidth-1:0] bits);
     logic [PopWidth-1:0] total;
@@ -171,8 +184,25 @@ module pcn_fine_clip #(
     end
   end
 
+  // Span samples at the final gain, at least 128
+  always_ff @(posedge clk_i) begin
+    if (query_i) begin
+      final_age_q <= step_base_q + TimeWidth'(query_index_i);
+    end
+    if (query_q) begin
+      if (!step_valid_q || (!final_age_q[TimeWidth-1] && final_age_q >= TimeWidth'(Span))) begin
+        rate_span_q <= ClipWidth'(Span);
+      end else if (final_age_q[TimeWidth-1] || final_age_q < TimeWidth'(RateSpanMin)) begin
+        rate_span_q <= ClipWidth'(RateSpanMin);
+      end else begin
+        rate_span_q <= ClipWidth'(final_age_q);
+      end
+    end
+  end
+
   assign count_valid_o = result_valid_q;
   assign count_o       = result_q;
+  assign rate_span_o   = rate_span_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -457,6 +457,7 @@ module pcn_fine_sync #(
   logic                                        clip_query;
   logic                                        clip_count_valid;
   logic        [    NumAnt-1:0][ClipWidth-1:0] clip_count;
+  logic        [ ClipWidth-1:0]                rate_span;
   logic                                        eps_ready_q;
   logic                                        clip_ready_q;
   logic                                        clip_asked_q;
@@ -654,7 +655,8 @@ module pcn_fine_sync #(
       .query_i      (clip_query),
       .query_index_i(win_index),
       .count_valid_o(clip_count_valid),
-      .count_o      (clip_count)
+      .count_o      (clip_count),
+      .rate_span_o  (rate_span)
   );
 
   // ---------------------------------------------------------------------------
@@ -716,6 +718,7 @@ module pcn_fine_sync #(
       .r_i          (win_r),
       .clip_valid_i (clip_count_valid),
       .clip_count_i (clip_count),
+      .rate_span_i  (rate_span),
       .sat_limit_i  (sat_limit_q),
       .done_o       (result_done),
       .metric_peak_o(metric_peak),

@@ -180,14 +180,17 @@ def expected(case, re, im, clip, base):
     clips = [0] * NUM_ANT
     whole_clips = [0] * NUM_ANT
     sat = 0
+    # (saturated above SAT_LIMIT clips per 1,023 span samples at the final
+    # gain, counting at least 128 such samples, section 9.5.5)
     span = np.arange(d + 1, d + 1024)
     final = np.array([at_final_gain(case, (base + i) % WRAP) for i in span])
+    rate_span = max(128, int(np.sum(final)))
     for ant in range(NUM_ANT):
         if mask >> ant & 1:
             power[ant] = min(r[ant] >> 20, 0xFFFF)
             clips[ant] = min(1023, int(np.sum(clip[ant, span] & final)))
             whole_clips[ant] = int(np.sum(clip[ant, span]))
-            if clips[ant] > case["sat_limit"]:
+            if clips[ant] * 1023 > case["sat_limit"] * rate_span:
                 sat |= 1 << ant
     reference = max([r[a] for a in range(NUM_ANT) if (mask & ~sat) >> a & 1], default=0)
     dead = 0
@@ -310,6 +313,10 @@ def build_cases(rng):
              offset=0, hot=[(1030, 12.0)], step_db=-12),
         dict(name="step_final_clip", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
              start=210019, offset=-1, hot=[(150, 18.0)], step_db=-18),
+        dict(name="step_late_clip", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
+             start=230021, offset=1, hot=[(994, 6.0)], step_db=-6),
+        dict(name="step_after_clip", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
+             start=240022, offset=0, hot=[(1030, 12.0)], step_db=-12),
         dict(name="step_wrap_2e32", gains=flat, eps=-0.45, snr=30, win=64, start=WRAP - 120,
              offset=0, hot=[(180, 18.0)], step_db=-18),
         dict(name="lost_response", gains=flat, eps=0.7, snr=30, win=64, start=220020,
@@ -438,6 +445,13 @@ def check_meaning(results, cases):
     assert after["clips"] == [0] * NUM_ANT and max(after["whole_clips"]) > 16 and after["sat"] == 0
     assert by_name["step_final_clip"]["sat"] == 0b1000
     assert min(by_name["step_final_clip"]["whole_clips"]) > 16
+    # a step late in the training symbol leaves a few samples at the final
+    # gain, whose clip rate still excludes the antenna
+    late = by_name["step_late_clip"]
+    assert late["sat"] == 0b1000 and 0 < late["clips"][3] <= 16, late["clips"]
+    # a step after the span leaves no sample to judge, so nothing is saturated
+    after = by_name["step_after_clip"]
+    assert after["clips"] == [0] * NUM_ANT and after["whole_clips"][3] > 16 and after["sat"] == 0
     lost = by_name["lost_response"]
     assert lost["lost"] and not lost["passed"] and lost["metric_passed"] and lost["contrast_passed"]
 
