@@ -552,6 +552,7 @@ module pcn_sequencer
             if (detect_stronger) begin
               searching_q       <= detect_i;
               request_pending_q <= 1'b1;
+              step_check_q      <= 1'b1;
             end else if (detect_beats_saved) begin
               saved_q       <= detect_i;
               saved_valid_q <= 1'b1;
