@@ -1144,6 +1144,26 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        the search mask. It must leave the burst mask, the fractional offset
        must be formed without it (``eps_frac`` within its tolerance), and
        the burst must be decoded with EVM within 0.5 dB of the float model
+   * - ``gain_log_reach_in``, ``gain_log_reach_out``
+     - A tone 20 dB above the noise-level target ends before the burst,
+       and the AGC steps the gain back up with ``STEP_INDEX`` 4403. The
+       burst is placed so that this is sample ``T0 - 1343`` (kept in the
+       burst's gain log) or ``T0 - 1344`` (dropped). Both bursts must be
+       acquired and decoded with every antenna. The sequencer's assertion
+       on the gain log of every search request fails in the second case
+       when the older step is not dropped
+   * - ``clip_step_late``
+     - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2 and
+       ``SETTLE`` 228, so five gain steps of 2 dB reach the training
+       symbol and the last has ``STEP_INDEX`` 21 samples before ``T0``
+       (checked within ``T0 - 40 .. T0 - 1``). Antenna 2 is 13 dB above the
+       listen antenna and clips often at the final gain. It must leave the
+       burst mask by its clip rate (``CNT_EXCLUDED`` 1), and the burst must
+       be decoded with a BER of at most 0.001. The case fails on the BER
+       (0.010), with ``BURST_MASK`` 0xB as required. The earlier steps of
+       the training symbol are not compensated. With the plain count
+       against ``SAT_LIMIT`` the antenna stays in the mask and the BER is
+       0.096
    * - ``stall_estimate_handover``
      - Burst A (256QAM, two data symbols) and burst B right after it on
        another flat channel, with an LLR stall of 16,000 cycles from A's
