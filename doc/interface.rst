@@ -1136,7 +1136,8 @@ the last sample of the burst's last data symbol (the end of the DC window
 that follows the burst), so that a following job's PREROLL cannot step the
 gain under a burst still being captured or into that window. A step inside a burst's training symbol
 is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales earlier
-samples of the burst to the new gain. A burst detected at ``T0`` has a gain
+samples of the burst to the new gain, after removing from them the burst's
+DC estimate scaled back to the old gain. A burst detected at ``T0`` has a gain
 step only when the last recorded step falls at or after sample ``T0 -
 1343``, compared modulo 2^32 (``(STEP_INDEX - (T0 - 1343)) mod 2^32 <
 2^31``). An older step moves no sample of the burst, and it is ignored, so
@@ -1219,11 +1220,20 @@ first ran after reset, or before the latest gain step or burst end, are
 stale. When no valid estimate precedes the cyclic prefix, the one taken at
 the end of the settling window (272 samples after PREROLL first starts,
 after the step or after the burst end) is used if it was taken no later
-than sample T0 - 1343. When its window followed the first PREROLL or a
-gain step, it is also used if it was taken later, up to sample T0 - 1087,
-because every older estimate belongs to another gain or was never taken. Otherwise the burst
-takes the estimate of the burst accepted before it, unless a gain step
-came between, and only then the current estimate. A burst whose cyclic
+than sample T0 - 1343. When the burst's cyclic prefix or training symbol
+holds a gain step, every estimate at the new gain averages samples of the
+burst. The block then takes the newest valid estimate from before the step
+(taken at least 320 samples before the step reached the antenna and no
+later than sample T0 - 1343) and scales it by the gain steps since, in the
+same way as the samples before ``STEP_INDEX`` are scaled. This assumes that
+the RFIC's DC offset scales with its gain. An offset that does not change
+with the gain is left with an error of ``|1 - 10^(STEP_DB/20)|`` of its
+size. Failing that, the estimate at the end of the settling window after
+the first PREROLL or a gain step is also used if it was taken later, up to
+sample T0 - 1087, because every older estimate belongs to another gain or
+was never taken. Otherwise the burst takes the estimate of the burst
+accepted before it, unless a gain step came between, and only then the
+current estimate. A burst whose cyclic
 prefix starts less than 336 samples after an earlier burst has left the
 air therefore reuses the earlier burst's estimate, which holds none of its
 own samples.
