@@ -187,6 +187,7 @@ module pcn_sequencer
   logic                 step_check_q;
   logic [TimeWidth-1:0] step_reach_q;
   logic [TimeWidth-1:0] step_age;
+  logic                 step_valid_search;
   logic [NumAnt-1:0]    burst_mask;
   logic                 search_pass;
   logic [TimeWidth-1:0] freeze_until_q;
@@ -697,6 +698,7 @@ module pcn_sequencer
         S_SEARCH: begin
           // A step older than the burst's first readable sample would read as
           // a later one once 2^31 samples have passed, so it is dropped here.
+          // The request of this cycle already carries the cleared bit.
           if (step_check_q) begin
             step_check_q <= 1'b0;
             if (step_age[TimeWidth-1]) begin
@@ -704,7 +706,7 @@ module pcn_sequencer
             end
           end
 
-          if (request_pending_q && !step_check_q && search_req_ready_i) begin
+          if (request_pending_q && search_req_ready_i) begin
             request_pending_q <= 1'b0;
             search_due_q      <= sample_count_i + SearchSpan;
           end
@@ -797,9 +799,10 @@ module pcn_sequencer
   assign search_abort_o = (state_q == S_SEARCH) && !request_pending_q && !search_rsp_valid_i &&
                           detect_in_window && detect_stronger;
 
-  assign step_age = step_reach_q - searching_q.peak_index;
+  assign step_age          = step_reach_q - searching_q.peak_index;
+  assign step_valid_search = step_valid_latched_q && !(step_check_q && step_age[TimeWidth-1]);
 
-  assign search_req_valid_o          = (state_q == S_SEARCH) && request_pending_q && !step_check_q;
+  assign search_req_valid_o          = (state_q == S_SEARCH) && request_pending_q;
   assign search_req_o.centre         = searching_q.peak_index - TrainingSpan;
   assign search_req_o.search_win     = shadow_q.search_win;
   assign search_req_o.ant_mask       = search_mask_q;
@@ -807,7 +810,7 @@ module pcn_sequencer
   assign search_req_o.dead_shift     = shadow_q.dead_shift;
   assign search_req_o.sat_clip_limit = shadow_q.sat_clip_limit;
   assign search_req_o.contrast       = shadow_q.fine_contrast;
-  assign search_req_o.step_valid     = step_valid_latched_q;
+  assign search_req_o.step_valid     = step_valid_search;
   assign search_req_o.step_index     = step_index_latched_q;
 
   assign burst_valid_o = (state_q == S_HANDOVER);
@@ -850,7 +853,7 @@ module pcn_sequencer
   assign search_cond_o.dc         = dc_latched_q;
   assign search_cond_o.dc_pre     = dc_latched_q;
   assign search_cond_o.iq_corr    = shadow_q.iq_corr;
-  assign search_cond_o.step_valid = step_valid_latched_q;
+  assign search_cond_o.step_valid = step_valid_search;
   assign search_cond_o.step_index = step_index_latched_q;
   assign search_cond_o.step_db    = step_db_latched_q;
 
@@ -1075,13 +1078,18 @@ module pcn_sequencer
   a_dc_window_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
     after_burst_q |-> agc_freeze_o);
 
-  // The gain log of a search holds no step before sample T0 - 1343
-  logic [TimeWidth-1:0] request_step_age;
+  // The gain log of a search and of its burst holds no step before T0 - 1343
+  logic [TimeWidth-1:0] search_step_age;
+  logic [TimeWidth-1:0] burst_step_age;
 
-  assign request_step_age = search_req_o.step_index + BurstLead - searching_q.peak_index;
+  assign search_step_age = search_cond_o.step_index + BurstLead - searching_q.peak_index;
+  assign burst_step_age  = burst_o.cond.step_index + BurstLead - searching_q.peak_index;
 
-  a_gain_log_reach : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    search_req_valid_o && search_req_o.step_valid |-> !request_step_age[TimeWidth-1]);
+  a_gain_log_search : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == S_SEARCH) && search_cond_o.step_valid |-> !search_step_age[TimeWidth-1]);
+
+  a_gain_log_burst : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_valid_o && burst_o.cond.step_valid |-> !burst_step_age[TimeWidth-1]);
 
   // The estimates before the burst's step are formed before the search ends
   a_dc_pre_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
