@@ -13,6 +13,7 @@ module pcn_fine_clip #(
     input  logic                                 start_i,
     input  logic [ TimeWidth-1:0]                first_i,
     input  logic [           6:0]                search_win_i,
+    input  logic [ ClipWidth-1:0]                sat_limit_i,
     // gain log of the burst
     input  logic                                 step_valid_i,
     input  logic [ TimeWidth-1:0]                step_index_i,
@@ -26,7 +27,7 @@ module pcn_fine_clip #(
     input  logic [IndexWidth-1:0]                query_index_i,
     output logic                                 count_valid_o,
     output logic [    NumAnt-1:0][ClipWidth-1:0] count_o,
-    output logic [ ClipWidth-1:0]                rate_span_o
+    output logic [2*ClipWidth-1:0]               limit_o
 );
 
   import pcn_pkg::*;
@@ -53,13 +54,13 @@ module pcn_fine_clip #(
       win_q        <= search_win_i;
       step_valid_q <= step_valid_i;
       step_index_q <= step_index_i;
-      reach_q      <= first_i + TimeWidth'(Span);
     end
   end
 
   // Samples of candidate 0's span at the final gain, less the candidate
   // index. Settled long before the query, which follows the last response.
   always_ff @(posedge clk_i) begin
+    reach_q     <= first_q + TimeWidth'(Span);
     step_base_q <= reach_q - step_index_q;
   end
 
@@ -146,8 +147,9 @@ module pcn_fine_clip #(
   logic [NumAnt-1:0][ PopWidth-1:0] tail_pop_q;
   logic                             result_valid_q;
   logic [NumAnt-1:0][ClipWidth-1:0] result_q;
-  logic [   TimeWidth-1:0]          final_age_q;
+  logic [   TimeWidth-1:0]          final_age;
   logic [   ClipWidth-1:0]          rate_span_q;
+  logic [ 2*ClipWidth-1:0]          limit_q;
 
   function automatic logic [PopWidth-1:0] popcount(logic [MapWidth-1:0] bits);
     logic [PopWidth-1:0] total;
@@ -184,25 +186,27 @@ module pcn_fine_clip #(
     end
   end
 
-  // Span samples at the final gain, at least 128
+  // Span samples at the final gain, at least 128, times SAT_LIMIT
+  assign final_age = step_base_q + TimeWidth'(query_index_i);
+
   always_ff @(posedge clk_i) begin
     if (query_i) begin
-      final_age_q <= step_base_q + TimeWidth'(query_index_i);
-    end
-    if (query_q) begin
-      if (!step_valid_q || (!final_age_q[TimeWidth-1] && final_age_q >= TimeWidth'(Span))) begin
+      if (!step_valid_q || (!final_age[TimeWidth-1] && final_age >= TimeWidth'(Span))) begin
         rate_span_q <= ClipWidth'(Span);
-      end else if (final_age_q[TimeWidth-1] || final_age_q < TimeWidth'(RateSpanMin)) begin
+      end else if (final_age[TimeWidth-1] || final_age < TimeWidth'(RateSpanMin)) begin
         rate_span_q <= ClipWidth'(RateSpanMin);
       end else begin
-        rate_span_q <= ClipWidth'(final_age_q);
+        rate_span_q <= ClipWidth'(final_age);
       end
+    end
+    if (query_q) begin
+      limit_q <= (2 * ClipWidth)'(sat_limit_i) * (2 * ClipWidth)'(rate_span_q);
     end
   end
 
   assign count_valid_o = result_valid_q;
   assign count_o       = result_q;
-  assign rate_span_o   = rate_span_q;
+  assign limit_o       = limit_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

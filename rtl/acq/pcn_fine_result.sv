@@ -23,8 +23,7 @@ module pcn_fine_result #(
     // clip counts at the winner, after start_i
     input  logic                                  clip_valid_i,
     input  logic [   NumAnt-1:0][  ClipWidth-1:0] clip_count_i,
-    input  logic [ClipWidth-1:0]                  rate_span_i,
-    input  logic [ClipWidth-1:0]                  sat_limit_i,
+    input  logic [2*ClipWidth-1:0]                clip_limit_i,
     output logic                                  done_o,
     output logic [         15:0]                  metric_peak_o,
     output logic [   NumAnt-1:0][ PowerWidth-1:0] power_o,
@@ -113,9 +112,7 @@ module pcn_fine_result #(
   // set the reference of the dead test. That reference is also the largest
   // energy of the burst mask, since its own antenna is never dead.
   logic [     NumAnt-1:0][EnergyWidth-1:0] r_q;
-  logic                                    rate_valid_q;
-  logic [     NumAnt-1:0][  RateWidth-1:0] clip_rate_q;
-  logic [  RateWidth-1:0]                  limit_rate_q;
+  logic [     NumAnt-1:0][  RateWidth-1:0] clip_rate;
   logic                                    sat_valid_q;
   logic [     NumAnt-1:0]                  sat_q;
   logic                                    reference_valid_q;
@@ -138,18 +135,15 @@ module pcn_fine_result #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rate_valid_q      <= 1'b0;
       sat_valid_q       <= 1'b0;
       reference_valid_q <= 1'b0;
       masks_done_q      <= 1'b0;
     end else if (abort_i || start_i) begin
-      rate_valid_q      <= 1'b0;
       sat_valid_q       <= 1'b0;
       reference_valid_q <= 1'b0;
       masks_done_q      <= 1'b0;
     end else begin
-      rate_valid_q      <= clip_valid_i;
-      sat_valid_q       <= rate_valid_q;
+      sat_valid_q       <= clip_valid_i;
       reference_valid_q <= sat_valid_q;
       if (reference_valid_q) begin
         masks_done_q <= 1'b1;
@@ -166,20 +160,15 @@ module pcn_fine_result #(
   end
 
   // Saturated above SAT_LIMIT clips per 1,023 samples at the final gain
-  always_ff @(posedge clk_i) begin
-    if (clip_valid_i) begin
-      for (int ant = 0; ant < NumAnt; ant++) begin
-        clip_rate_q[ant] <= (RateWidth'(clip_count_i[ant]) << SpanShift)
-            - RateWidth'(clip_count_i[ant]);
-      end
-      limit_rate_q <= RateWidth'(sat_limit_i) * RateWidth'(rate_span_i);
-    end
+  for (genvar ant = 0; ant < NumAnt; ant++) begin : g_rate
+    assign clip_rate[ant] = (RateWidth'(clip_count_i[ant]) << SpanShift)
+        - RateWidth'(clip_count_i[ant]);
   end
 
   always_ff @(posedge clk_i) begin
-    if (rate_valid_q) begin
+    if (clip_valid_i) begin
       for (int ant = 0; ant < NumAnt; ant++) begin
-        sat_q[ant] <= ant_mask_i[ant] && (clip_rate_q[ant] > limit_rate_q);
+        sat_q[ant] <= ant_mask_i[ant] && (clip_rate[ant] > clip_limit_i);
       end
     end
   end
@@ -236,7 +225,7 @@ module pcn_fine_result #(
 
   one_clip_result_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clip_valid_i |-> !masks_done_q && !rate_valid_q && !sat_valid_q && !reference_valid_q);
+    clip_valid_i |-> !masks_done_q && !sat_valid_q && !reference_valid_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

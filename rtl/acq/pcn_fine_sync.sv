@@ -457,7 +457,7 @@ module pcn_fine_sync #(
   logic                                        clip_query;
   logic                                        clip_count_valid;
   logic        [    NumAnt-1:0][ClipWidth-1:0] clip_count;
-  logic        [ ClipWidth-1:0]                rate_span;
+  logic        [2*ClipWidth-1:0]               clip_limit;
   logic                                        eps_ready_q;
   logic                                        clip_ready_q;
   logic                                        clip_asked_q;
@@ -646,6 +646,7 @@ module pcn_fine_sync #(
       .start_i      (req_fire),
       .first_i      (req_first_cand + TimeWidth'(ClipFirst)),
       .search_win_i (req_i.search_win),
+      .sat_limit_i  (sat_limit_q),
       .step_valid_i (req_i.step_valid),
       .step_index_i (req_i.step_index),
       .rsp_valid_i  (clip_rsp_valid),
@@ -656,7 +657,7 @@ module pcn_fine_sync #(
       .query_index_i(win_index),
       .count_valid_o(clip_count_valid),
       .count_o      (clip_count),
-      .rate_span_o  (rate_span)
+      .limit_o      (clip_limit)
   );
 
   // ---------------------------------------------------------------------------
@@ -718,8 +719,7 @@ module pcn_fine_sync #(
       .r_i          (win_r),
       .clip_valid_i (clip_count_valid),
       .clip_count_i (clip_count),
-      .rate_span_i  (rate_span),
-      .sat_limit_i  (sat_limit_q),
+      .clip_limit_i (clip_limit),
       .done_o       (result_done),
       .metric_peak_o(metric_peak),
       .power_o      (power),
