@@ -1631,11 +1631,11 @@ Masking the flags before the maps gives the count over exactly the samples
 of the span at the final gain for every candidate. ``n`` is formed in the
 same module as ``d0 + 1024 - step_index`` plus the winner's index k,
 limited to 128..1023 (1,023 with ``step_valid`` clear, 128 when negative).
-The difference ``d0 + 1024 - step_index`` is registered after the request,
-the index is added at the query, and the limit follows with the count. The
-result module then registers ``clip_count x 1023`` as a shift and a
-subtraction and ``SAT_LIMIT x n`` in its own multiply stage, and compares
-them in the next stage. The unit test checks the
+The difference ``d0 + 1024 - step_index`` is registered after the request.
+The index is added and the sum limited in the query cycle, and ``SAT_LIMIT
+x n`` is formed in its own multiply stage next to the count. The result
+module compares it with ``clip_count x 1023``, a shift and a subtraction,
+in its saturation stage, so the rate adds no cycle to the search. The unit test checks the
 counts against a reference that sums the clip flags over exactly these
 samples.
 
@@ -3374,10 +3374,13 @@ No sample before ``T0 - 1343`` is read for the burst, so dropping an older
 step changes no conditioned sample. Without it a step logged more than 2^31
 samples (about 24 s at 90 Msps) before the burst would read as a later one,
 scale the whole burst by ``G(step_db)`` and leave every clip count at 0.
-``step_index + 1343`` is registered with the latch, the difference to
-``T0`` is tested in the first cycle of SEARCH, and the search request is
-held back for that cycle. An assertion checks every search request against
-the rule.
+``step_index + 1343`` is registered with the latch, and the difference to
+``T0`` is tested in the first cycle of SEARCH, when the search request
+may already be taken. The request and the search ports' conditioning take
+the cleared bit in that cycle, and the register holds it from the next one.
+A stronger peak that restarts the search repeats the test for its own
+``T0``. Assertions check the gain log of the search and of the burst
+against the rule.
 
 9.17.5 Detections and the search mask
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1181,10 +1181,9 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        listen antenna and clips often at the final gain. It must leave the
        burst mask by its clip rate (``CNT_EXCLUDED`` 1), and the burst must
        be decoded with a BER of at most 0.001. The case fails on the BER
-       (0.010), with ``BURST_MASK`` 0xB as required. The earlier steps of
-       the training symbol are not compensated. With the plain count
-       against ``SAT_LIMIT`` the antenna stays in the mask and the BER is
-       0.096
+       (0.0015), with ``BURST_MASK`` 0xB as required, because the earlier
+       steps of the training symbol are not compensated. With the plain
+       count against ``SAT_LIMIT`` the antenna stays in the mask
    * - ``stall_estimate_handover``
      - Burst A (256QAM, two data symbols) and burst B right after it on
        another flat channel, with an LLR stall of 16,000 cycles from A's
