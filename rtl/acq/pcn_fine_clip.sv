@@ -13,6 +13,7 @@ module pcn_fine_clip #(
     input  logic                                 start_i,
     input  logic [ TimeWidth-1:0]                first_i,
     input  logic [           6:0]                search_win_i,
+    input  logic [ ClipWidth-1:0]                sat_limit_i,
     // gain log of the burst
     input  logic                                 step_valid_i,
     input  logic [ TimeWidth-1:0]                step_index_i,
@@ -25,13 +26,15 @@ module pcn_fine_clip #(
     input  logic                                 query_i,
     input  logic [IndexWidth-1:0]                query_index_i,
     output logic                                 count_valid_o,
-    output logic [    NumAnt-1:0][ClipWidth-1:0] count_o
+    output logic [    NumAnt-1:0][ClipWidth-1:0] count_o,
+    output logic [2*ClipWidth-1:0]               limit_o
 );
 
   import pcn_pkg::*;
 
   localparam int Span = FftSize - 1;
   localparam int MapWidth = SearchCandidates;
+  localparam int RateSpanMin = 128;
 
   // ---------------------------------------------------------------------------
   // Sample offsets
@@ -42,6 +45,8 @@ module pcn_fine_clip #(
   logic [          6:0] win_q;
   logic                 step_valid_q;
   logic [TimeWidth-1:0] step_index_q;
+  logic [TimeWidth-1:0] reach_q;
+  logic [TimeWidth-1:0] step_base_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -50,6 +55,13 @@ module pcn_fine_clip #(
       step_valid_q <= step_valid_i;
       step_index_q <= step_index_i;
     end
+  end
+
+  // Samples of candidate 0's span at the final gain, less the candidate
+  // index. Settled long before the query, which follows the last response.
+  always_ff @(posedge clk_i) begin
+    reach_q     <= first_q + TimeWidth'(Span);
+    step_base_q <= reach_q - step_index_q;
   end
 
   logic                                stage_valid_q;
@@ -135,6 +147,9 @@ module pcn_fine_clip #(
   logic [NumAnt-1:0][ PopWidth-1:0] tail_pop_q;
   logic                             result_valid_q;
   logic [NumAnt-1:0][ClipWidth-1:0] result_q;
+  logic [   TimeWidth-1:0]          final_age;
+  logic [   ClipWidth-1:0]          rate_span_q;
+  logic [ 2*ClipWidth-1:0]          limit_q;
 
   function automatic logic [PopWidth-1:0] popcount(logic [MapWidth-1:0] bits);
     logic [PopWidth-1:0] total;
@@ -171,8 +186,27 @@ module pcn_fine_clip #(
     end
   end
 
+  // Span samples at the final gain, at least 128, times SAT_LIMIT
+  assign final_age = step_base_q + TimeWidth'(query_index_i);
+
+  always_ff @(posedge clk_i) begin
+    if (query_i) begin
+      if (!step_valid_q || (!final_age[TimeWidth-1] && final_age >= TimeWidth'(Span))) begin
+        rate_span_q <= ClipWidth'(Span);
+      end else if (final_age[TimeWidth-1] || final_age < TimeWidth'(RateSpanMin)) begin
+        rate_span_q <= ClipWidth'(RateSpanMin);
+      end else begin
+        rate_span_q <= ClipWidth'(final_age);
+      end
+    end
+    if (query_q) begin
+      limit_q <= (2 * ClipWidth)'(sat_limit_i) * (2 * ClipWidth)'(rate_span_q);
+    end
+  end
+
   assign count_valid_o = result_valid_q;
   assign count_o       = result_q;
+  assign limit_o       = limit_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

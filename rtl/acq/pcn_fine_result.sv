@@ -23,7 +23,7 @@ module pcn_fine_result #(
     // clip counts at the winner, after start_i
     input  logic                                  clip_valid_i,
     input  logic [   NumAnt-1:0][  ClipWidth-1:0] clip_count_i,
-    input  logic [ClipWidth-1:0]                  sat_limit_i,
+    input  logic [2*ClipWidth-1:0]                clip_limit_i,
     output logic                                  done_o,
     output logic [         15:0]                  metric_peak_o,
     output logic [   NumAnt-1:0][ PowerWidth-1:0] power_o,
@@ -40,6 +40,8 @@ module pcn_fine_result #(
   localparam int ExpLowBit = 22;
   localparam int ExpOffset = 21;
   localparam int ExpMax = 10;
+  localparam int RateWidth = 2 * ClipWidth;
+  localparam int SpanShift = 10;
 
   // ---------------------------------------------------------------------------
   // Metric peak by restoring division
@@ -110,6 +112,7 @@ module pcn_fine_result #(
   // set the reference of the dead test. That reference is also the largest
   // energy of the burst mask, since its own antenna is never dead.
   logic [     NumAnt-1:0][EnergyWidth-1:0] r_q;
+  logic [     NumAnt-1:0][  RateWidth-1:0] clip_rate;
   logic                                    sat_valid_q;
   logic [     NumAnt-1:0]                  sat_q;
   logic                                    reference_valid_q;
@@ -156,10 +159,16 @@ module pcn_fine_result #(
     end
   end
 
+  // Saturated above SAT_LIMIT clips per 1,023 samples at the final gain
+  for (genvar ant = 0; ant < NumAnt; ant++) begin : g_rate
+    assign clip_rate[ant] = (RateWidth'(clip_count_i[ant]) << SpanShift)
+        - RateWidth'(clip_count_i[ant]);
+  end
+
   always_ff @(posedge clk_i) begin
     if (clip_valid_i) begin
       for (int ant = 0; ant < NumAnt; ant++) begin
-        sat_q[ant] <= ant_mask_i[ant] && (clip_count_i[ant] > sat_limit_i);
+        sat_q[ant] <= ant_mask_i[ant] && (clip_rate[ant] > clip_limit_i);
       end
     end
   end
