@@ -255,6 +255,8 @@
  * ----------------------------------------------------------------------------- */
 #define PCN_AGC_CFG_EN_SHIFT                  0u
 #define PCN_AGC_CFG_EN_MASK                   0x00000001u
+#define PCN_AGC_CFG_DC_SCALED_SHIFT           1u
+#define PCN_AGC_CFG_DC_SCALED_MASK            0x00000002u
 #define PCN_AGC_CFG_INIT_GAIN_SHIFT           8u
 #define PCN_AGC_CFG_INIT_GAIN_MASK            0x00007F00u
 #define PCN_AGC_CFG_TARGET_SHIFT              16u

@@ -51,7 +51,7 @@ FIELDS = {
     "IRQ_ENABLE": {"MASK": (0, 5, 0)},
     "LISTEN_CFG": {"THRESH": (0, 16, 0x8000), "HOLDOFF": (16, 8, 32)},
     "FINE_CFG": {"THRESH": (0, 16, 0x4000), "DEAD_SHIFT": (16, 4, 4), "SAT_LIMIT": (20, 10, 16)},
-    "AGC_CFG": {"EN": (0, 1, 1), "INIT_GAIN": (8, 7, 64), "TARGET": (16, 8, 144),
+    "AGC_CFG": {"EN": (0, 1, 1), "DC_SCALED": (1, 1, 0), "INIT_GAIN": (8, 7, 64), "TARGET": (16, 8, 144),
                 "MAX_STEP": (24, 4, 8), "DEADBAND": (28, 4, 2)},
     "AGC_LIMITS": {"MIN_GAIN": (0, 7, 0), "MAX_GAIN": (8, 7, 127), "SETTLE": (16, 8, 16),
                    "LATENCY": (24, 4, 4)},

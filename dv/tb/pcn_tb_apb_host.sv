@@ -60,7 +60,7 @@ module pcn_tb_apb_host
     32'h0000_001F,  // IRQ_ENABLE
     32'h00FF_FFFF,  // LISTEN_CFG
     32'h3FFF_FFFF,  // FINE_CFG
-    32'hFFFF_7F01,  // AGC_CFG
+    32'hFFFF_7F03,  // AGC_CFG
     32'h0FFF_7F7F,  // AGC_LIMITS
     32'h0000_FFFF,  // FAULT_CFG
     32'h00FF_FFFF,  // RX_TUNE

@@ -115,6 +115,7 @@ package pcn_pkg;
 
     // AGC
     logic               agc_en;
+    logic               dc_scaled;
     logic [GainWidth-1:0] agc_init_gain;
     logic [GainWidth-1:0] agc_min_gain;
     logic [GainWidth-1:0] agc_max_gain;

@@ -130,7 +130,7 @@ module pcn_csr
     32'h00FF_FFFF,  // RX_TUNE
     32'h0000_FFFF,  // FAULT_CFG
     32'h0FFF_7F7F,  // AGC_LIMITS
-    32'hFFFF_7F01,  // AGC_CFG
+    32'hFFFF_7F03,  // AGC_CFG
     32'h3FFF_FFFF,  // FINE_CFG
     32'h00FF_FFFF,  // LISTEN_CFG
     32'h0000_001F,  // IRQ_ENABLE
@@ -392,6 +392,7 @@ module pcn_csr
     cfg_o.ifo_charge       = rw_q[RwAcqTune][11:8];
 
     cfg_o.agc_en           = rw_q[RwAgcCfg][0];
+    cfg_o.dc_scaled        = rw_q[RwAgcCfg][1];
     cfg_o.agc_init_gain    = rw_q[RwAgcCfg][14:8];
     cfg_o.agc_target       = rw_q[RwAgcCfg][23:16];
     cfg_o.agc_max_step     = rw_q[RwAgcCfg][27:24];

@@ -324,6 +324,7 @@ module tb_capture;
     value.dead_shift       = 4'd4;
     value.sat_clip_limit   = 10'd16;
     value.agc_en           = 1'b1;
+    value.dc_scaled        = 1'b0;
     value.agc_init_gain    = 7'd64;
     value.agc_min_gain     = 7'd0;
     value.agc_max_gain     = 7'd127;

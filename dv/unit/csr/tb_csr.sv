@@ -300,6 +300,7 @@ module tb_csr;
     value.ifo_charge       = word[11:8];
     word                   = model_rw['h088];
     value.agc_en           = word[0];
+    value.dc_scaled        = word[1];
     value.agc_init_gain    = word[14:8];
     value.agc_target       = word[23:16];
     value.agc_max_step     = word[27:24];
