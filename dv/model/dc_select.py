@@ -14,7 +14,7 @@ SNAP_PERIOD = 704
 SNAP_DEPTH = 3
 REGIME_SETTLE = 272
 BURST_LEAD = nm.SYM + 64 - 1
-PRE_STEP_LEAD = nm.CP + 64
+PRE_STEP_LEAD = 64 - 1
 DC_WINDOW = 256
 MAX_SHIFT = 10
 ACC_BITS = 28
@@ -68,8 +68,11 @@ def scale(dc, step_db, exact=True):
     return [int(bt.saturate(bt.round_shift(int(v) * g, 14), 16)) for v in dc]
 
 
-def before_step(dc, step_db, exact=True):
-    """dc_pre of a burst: its estimates times G(-step_db), G(31) for -32 dB."""
+def before_step(dc, step_db, exact=True, scaled=True):
+    """dc_pre of a burst: its estimates times G(-step_db), G(31) for -32 dB, or the
+    estimates themselves when the RFIC's DC does not scale with its gain."""
+    if not scaled:
+        return scale(dc, 0, exact)
     return scale(dc, min(-int(step_db), 31), exact)
 
 
@@ -77,11 +80,13 @@ def before_step(dc, step_db, exact=True):
 # Choice of the estimates
 # -----------------------------------------------------------------------------
 class Selector:
-    """History, regimes and pre-step estimate of the sequencer. Events must come in
-    sample order. Every dc is a list of eight values (re and im of four antennas)."""
+    """History, regimes and pre-step entries of the sequencer. Events must come in
+    sample order. Every dc is a list of eight values (re and im of four antennas).
+    scaled is AGC_CFG.DC_SCALED."""
 
-    def __init__(self, exact=True):
+    def __init__(self, exact=True, scaled=True):
         self.exact = exact
+        self.scaled = scaled
         self.snaps = []
         self.started = False
         self.regime_time = 0
@@ -108,11 +113,11 @@ class Selector:
         self.pre = None
 
     def step(self, step_index, step_db):
-        candidate = None
+        candidates = []
         if self.started and self.regime_entry is not None:
-            candidate = self.pre_candidate(step_index)
-        if candidate is not None:
-            self.pre = {"time": candidate[0], "dc": candidate[1], "db": int(step_db)}
+            candidates = self.pre_candidates(step_index)
+        if candidates:
+            self.pre = {"entries": candidates, "db": int(step_db)}
         elif self.pre is not None:
             self.pre["db"] = int(min(max(self.pre["db"] + step_db, -32), 31))
         self.regime_time, self.regime_kind, self.regime_entry = step_index, "step", None
@@ -130,13 +135,14 @@ class Selector:
         settled = self.regime_time + REGIME_SETTLE
         return [s for s in self.snaps if s[0] >= settled and s[0] <= time]
 
-    def pre_candidate(self, step_index):
+    def pre_candidates(self, step_index):
+        """Entries of the settled regime that the step ends, newest first, no later
+        than the latest limit of a burst whose cyclic prefix holds the step."""
         limit = step_index - PRE_STEP_LEAD
-        for entry in self.current(limit):
-            return entry
+        entries = self.current(limit)
         if self.regime_entry is not None and self.regime_entry[0] <= limit:
-            return self.regime_entry
-        return None
+            entries.append(self.regime_entry)
+        return [(time, list(dc)) for time, dc in entries]
 
     def choose(self, t0, live):
         """The estimates a burst with this T0 takes, and the rank of the rule."""
@@ -146,8 +152,10 @@ class Selector:
                 return list(entry[1]), 1
             if self.regime_entry[0] <= limit:
                 return list(self.regime_entry[1]), 2
-        if self.pre is not None and self.pre["time"] <= limit:
-            return scale(self.pre["dc"], self.pre["db"], self.exact), 3
+        if self.scaled and self.pre is not None:
+            for time, dc in self.pre["entries"]:
+                if time <= limit:
+                    return scale(dc, self.pre["db"], self.exact), 3
         if self.regime_entry is not None and self.regime_kind != "air" and \
                 self.regime_entry[0] <= limit + nm.CP:
             return list(self.regime_entry[1]), 4
@@ -175,12 +183,13 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
     gain word is that seen at the antenna, so a change shows LATENCY samples after
     the word changed. Returns the estimates of every burst and their ranks."""
     latency = int(case["registers"]["AGC_LIMITS"]["LATENCY"])
+    scaled = bool(case["registers"].get("AGC_CFG", {}).get("DC_SCALED", 0))
     raw = np.stack([rec["raw_re"], rec["raw_im"]], axis=-1)
     samples = rec["sample"]
     steps = {index - latency - 1: (index, db) for _, index, db in
              step_events(rec, 0)}
     estimators = [Estimator(exact) for _ in range(nm.NUM_ANT)]
-    selector = Selector(exact)
+    selector = Selector(exact, scaled)
     windows = [(b["preroll"], b["window_start"]) for b in bursts]
     chosen = []
     pending = list(bursts)

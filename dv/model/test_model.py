@@ -545,7 +545,8 @@ def dc_record(dc64, steps, bursts, length=16000, seed=3):
 
 def test_dc_select():
     dc64 = [(40, -25), (-30, 10), (15, 35), (-20, -40)]
-    case = {"registers": {"AGC_LIMITS": {"LATENCY": 4}}}
+    case = {"registers": {"AGC_LIMITS": {"LATENCY": 4}, "AGC_CFG": {"DC_SCALED": 1}}}
+    fixed = {"registers": {"AGC_LIMITS": {"LATENCY": 4}, "AGC_CFG": {"DC_SCALED": 0}}}
     t0 = 4000
     start = t0 - (nm.SYM - 1)
     first = {"t0": t0, "nsym": 2, "preroll": 1632, "window_start": 2976}
@@ -567,6 +568,21 @@ def test_dc_select():
            exact[1]["dc"] == exact[0]["dc"], f"rank {exact[1]['rank']}")
     gap = max(abs(a - b) for a, b in zip(exact[0]["dc"], loose[0]["dc"]))
     result("float and bit-true estimates agree", gap <= 1.0, f"largest difference {gap:.2f}")
+
+    # An offset that does not scale with the gain keeps rank 3 out
+    chosen = ds.run(rec, fixed, [first, second])[0]
+    result("no scaled estimate while DC_SCALED is clear", chosen["rank"] != 3,
+           f"rank {chosen['rank']}")
+
+    # Step 300 samples before T0, entries 700, 1404 and 2108 samples before T0
+    late_t0 = 6 * ds.SNAP_PERIOD + 700
+    late_burst = {"t0": late_t0, "nsym": 2, "preroll": 1000, "window_start": 3600}
+    rec = dc_record(dc64, [(late_t0 - 300, 60)], [(late_t0 - (nm.SYM - 1), 3 * nm.SYM)])
+    chosen = ds.run(rec, case, [late_burst])[0]
+    target = [16 * v * 10.0 ** (-4 / 20.0) for d in dc64 for v in d]
+    error = max(abs(a - b) for a, b in zip(chosen["dc"], target))
+    result("step late in the training symbol takes the entry before the cyclic prefix",
+           chosen["rank"] == 3 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
 
     # Without a clean estimate before the steps only the live one is left
     late = dict(first, preroll=2600, window_start=3944)
@@ -597,7 +613,8 @@ def test_dc_select():
     result("estimates before the step", dc_pre == [(32 * 32690 + 8192) >> 14,
                                                    (-16 * 32690 + 8192) >> 14] and
            list(re) == [((1600 - dc_pre[0]) * 8211 + 8192) >> 14, 1568] and
-           ds.before_step([1000], -32) == ds.scale([1000], 31), f"dc_pre {dc_pre}")
+           ds.before_step([1000], -32) == ds.scale([1000], 31) and
+           ds.before_step([32, -16], -6, scaled=False) == [32, -16], f"dc_pre {dc_pre}")
 
 
 def main():
