@@ -214,14 +214,15 @@ module pcn_sequencer
   // if no gain step came since, else the live one. A regime estimate that
   // reaches into the cyclic prefix is not taken when the regime began at a
   // burst end. Every estimate after a step inside a burst holds samples of
-  // the burst, so the estimate from before the step, scaled by the step,
-  // ranks ahead of such a regime estimate.
+  // the burst, so an estimate from before the step, scaled by the step,
+  // ranks ahead of such a regime estimate when the RFIC's DC scales with its
+  // gain.
   localparam int SnapPeriod   = 704;
   localparam int SnapWidth    = $clog2(SnapPeriod);
   localparam int SnapDepth    = 3;
   localparam int RegimeSettle = 256 + 16;
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
-  localparam logic [TimeWidth-1:0] PreStepLead = TimeWidth'(CpLen + 64);
+  localparam logic [TimeWidth-1:0] PreStepLead = TimeWidth'(64 - 1);
 
   // scaling of the pre-step estimate
   localparam int StepDbWidth   = 6;
@@ -230,9 +231,14 @@ module pcn_sequencer
   localparam int ScaleFrac     = 14;
   localparam int ScaleSumWidth = SampleWidth + ScaleWidth + 2;
   localparam int Components    = 2 * NumAnt;
-  localparam int ComponentWidth = $clog2(Components);
+  localparam int PreDepth      = SnapDepth + 1;
+  localparam int PreComponents = PreDepth * Components;
+  localparam int AntWidth      = $clog2(NumAnt);
+  localparam int EntryWidth    = $clog2(PreDepth);
+  localparam int ComponentWidth = $clog2(PreComponents);
   localparam int ScaleSettle   = Components + 3;
-  localparam int SettleWidth   = $clog2(ScaleSettle + 1);
+  localparam int PreSettle     = PreComponents + 3;
+  localparam int SettleWidth   = $clog2(PreSettle + 1);
   localparam logic signed [StepDbWidth-1:0] StepDbMax = StepDbWidth'(31);
   localparam logic signed [StepDbWidth-1:0] StepDbMin = StepDbWidth'(-32);
   localparam logic signed [SampleWidth-1:0] SampleMax = SampleWidth'(32767);
@@ -258,15 +264,15 @@ module pcn_sequencer
   pcn_iq_vec_t            dc_for_burst;
   logic [TimeWidth-1:0]   dc_limit;
 
-  // estimate from before a gain step and the steps since
-  logic                          pre_valid_q;
-  logic [TimeWidth-1:0]          pre_time_q;
-  pcn_iq_vec_t                   pre_dc_q;
+  // estimates from before a gain step and the steps since
+  dc_entry_t                     pre_entry_q  [PreDepth];
+  pcn_iq_vec_t                   pre_scaled_q [PreDepth];
   logic signed [StepDbWidth-1:0] pre_db_q;
-  pcn_iq_vec_t                   pre_scaled_q;
   logic [SettleWidth-1:0]        pre_settle_q;
-  dc_entry_t                     pre_candidate;
+  dc_entry_t                     pre_candidate[PreDepth];
   logic                          pre_found;
+  logic                          pre_chosen;
+  pcn_iq_vec_t                   pre_for_burst;
   logic                          step_new;
   logic [TimeWidth-1:0]          pre_limit;
   logic signed [StepDbWidth:0]   pre_db_sum;
@@ -283,23 +289,43 @@ module pcn_sequencer
   assign regime_settled = regime_time_q + TimeWidth'(RegimeSettle);
   assign dc_limit       = (detect_in_window ? detect_i.peak_index : saved_q.peak_index) - BurstLead;
   assign step_new       = step_valid_i && (step_index_i != step_seen_q);
-  assign pre_limit      = step_index_i - PreStepLead;
 
-  // Newest entry of the settled regime at least 320 samples before the step
+  // Entries of the settled regime that a step ends, the regime estimate last
+  // because it is the oldest. An entry later than 63 samples before the step
+  // is later than the limit of every burst whose cyclic prefix or training
+  // symbol holds the step, so it is left out.
+  assign pre_limit = step_index_i - PreStepLead;
+
   always_comb begin
-    pre_candidate = '0;
-    if (regime_entry_q.valid && reached(pre_limit, regime_entry_q.time_index)) begin
-      pre_candidate = regime_entry_q;
+    for (int entry = 0; entry < SnapDepth; entry++) begin
+      pre_candidate[entry]       = snap_q[entry];
+      pre_candidate[entry].valid = snap_q[entry].valid && dc_started_q && !regime_armed_q &&
+                                   reached(snap_q[entry].time_index, regime_settled) &&
+                                   reached(pre_limit, snap_q[entry].time_index);
     end
-    for (int entry = SnapDepth - 1; entry >= 0; entry--) begin
-      if (snap_q[entry].valid && reached(snap_q[entry].time_index, regime_settled) &&
-          reached(pre_limit, snap_q[entry].time_index)) begin
-        pre_candidate = snap_q[entry];
-      end
+    pre_candidate[SnapDepth]       = regime_entry_q;
+    pre_candidate[SnapDepth].valid = regime_entry_q.valid && dc_started_q && !regime_armed_q &&
+                                     reached(pre_limit, regime_entry_q.time_index);
+  end
+
+  always_comb begin
+    pre_found = 1'b0;
+    for (int entry = 0; entry < PreDepth; entry++) begin
+      pre_found = pre_found || pre_candidate[entry].valid;
     end
   end
 
-  assign pre_found = pre_candidate.valid;
+  // Newest kept entry taken no later than the burst's limit
+  always_comb begin
+    pre_chosen    = 1'b0;
+    pre_for_burst = pre_scaled_q[0];
+    for (int entry = PreDepth - 1; entry >= 0; entry--) begin
+      if (pre_entry_q[entry].valid && reached(dc_limit, pre_entry_q[entry].time_index)) begin
+        pre_chosen    = 1'b1;
+        pre_for_burst = pre_scaled_q[entry];
+      end
+    end
+  end
 
   assign pre_db_sum  = (StepDbWidth + 1)'(pre_db_q) + (StepDbWidth + 1)'(step_db_i);
   assign pre_db_next = (pre_db_sum > (StepDbWidth + 1)'(StepDbMax)) ? StepDbMax :
@@ -319,12 +345,12 @@ module pcn_sequencer
       step_seen_q        <= '0;
       carry_valid_q      <= 1'b0;
       carry_dc_q         <= '0;
-      pre_valid_q        <= 1'b0;
-      pre_time_q         <= '0;
-      pre_dc_q           <= '0;
       pre_db_q           <= '0;
       for (int entry = 0; entry < SnapDepth; entry++) begin
         snap_q[entry] <= '0;
+      end
+      for (int entry = 0; entry < PreDepth; entry++) begin
+        pre_entry_q[entry] <= '0;
       end
     end else begin
       last_count_q  <= sample_count_i;
@@ -348,7 +374,9 @@ module pcn_sequencer
         regime_armed_q     <= 1'b1;
         regime_after_air_q <= 1'b0;
         regime_entry_q     <= '0;
-        pre_valid_q        <= 1'b0;
+        for (int entry = 0; entry < PreDepth; entry++) begin
+          pre_entry_q[entry].valid <= 1'b0;
+        end
       end else if (step_new) begin
         step_seen_q        <= step_index_i;
         regime_time_q      <= step_index_i;
@@ -356,10 +384,8 @@ module pcn_sequencer
         regime_after_air_q <= 1'b0;
         regime_entry_q     <= '0;
         carry_valid_q      <= 1'b0;
-        if (dc_started_q && !regime_armed_q && pre_found) begin
-          pre_valid_q <= 1'b1;
-          pre_time_q  <= pre_candidate.time_index;
-          pre_dc_q    <= pre_candidate.dc;
+        if (pre_found) begin
+          pre_entry_q <= pre_candidate;
           pre_db_q    <= step_db_i;
         end else begin
           pre_db_q <= pre_db_next;
@@ -369,7 +395,9 @@ module pcn_sequencer
         regime_armed_q     <= 1'b1;
         regime_after_air_q <= 1'b1;
         regime_entry_q     <= '0;
-        pre_valid_q        <= 1'b0;
+        for (int entry = 0; entry < PreDepth; entry++) begin
+          pre_entry_q[entry].valid <= 1'b0;
+        end
       end else if (regime_armed_q && reached(sample_count_i, regime_settled)) begin
         regime_armed_q <= 1'b0;
         regime_entry_q <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
@@ -400,8 +428,8 @@ module pcn_sequencer
       dc_for_burst = regime_entry_q.dc;
       found        = 1'b1;
     end
-    if (!found && pre_valid_q && (pre_settle_q == '0) && reached(dc_limit, pre_time_q)) begin
-      dc_for_burst = pre_scaled_q;
+    if (!found && shadow_q.dc_scaled && pre_chosen && (pre_settle_q == '0)) begin
+      dc_for_burst = pre_for_burst;
       found        = 1'b1;
     end
     // After a gain step or the first PREROLL the regime estimate may reach
@@ -423,11 +451,12 @@ module pcn_sequencer
   // ---------------------------------------------------------------------------
   // Scaled pre-step estimate
   // ---------------------------------------------------------------------------
-  // One multiplier visits the eight components in turn, with G split in two
-  // 10-bit halves as in the conditioning. After every step it scales the
-  // pre-step estimate. In SEARCH it forms the estimates for the samples of the
-  // burst before its recorded step, the latched ones times G(-step_db). It is
-  // idle otherwise, to save power while listening.
+  // One multiplier visits the components in turn, with G split in two 10-bit
+  // halves as in the conditioning. After every step it scales the kept
+  // pre-step entries. In SEARCH it forms the estimates for the samples of the
+  // burst before its recorded step, the latched ones times G(-step_db), or
+  // times one when the RFIC's DC does not scale with its gain. It is idle
+  // otherwise, to save power while listening.
   logic                                  scale_pre;
   logic                                  scale_burst;
   logic                                  scale_issue;
@@ -440,6 +469,10 @@ module pcn_sequencer
   logic signed         [SampleWidth-1:0] scale_operand_q;
   logic                 [ScaleWidth-1:0] scale_gain_q;
   logic             [ComponentWidth-1:0] scale_product_select_q;
+  logic                   [AntWidth-1:0] scale_antenna;
+  logic                   [AntWidth-1:0] scale_product_antenna;
+  logic             [EntryWidth-1:0] scale_entry;
+  logic             [EntryWidth-1:0] scale_product_entry;
   logic                                  scale_product_valid_q;
   logic                                  scale_product_pre_q;
   logic signed         [SampleWidth-1:0] scale_operand;
@@ -451,13 +484,14 @@ module pcn_sequencer
   logic                [SettleWidth-1:0] burst_settle_q;
   pcn_iq_vec_t                           dc_pre_q;
 
-  assign scale_pre   = pre_settle_q > SettleWidth'(ScaleSettle - Components);
+  assign scale_pre   = pre_settle_q > SettleWidth'(PreSettle - PreComponents);
   assign scale_burst = (state_q == S_SEARCH) && (pre_settle_q == '0) &&
                        (burst_settle_q > SettleWidth'(ScaleSettle - Components));
   assign scale_issue = scale_pre || scale_burst;
 
   // A step of -32 dB is undone by G(31)
   assign scale_db = scale_pre ? pre_db_q :
+                    !shadow_q.dc_scaled ? '0 :
                     (step_db_latched_q == StepDbMin) ? StepDbMax : -step_db_latched_q;
 
   pcn_gain_table u_scale_gain (
@@ -479,7 +513,7 @@ module pcn_sequencer
       scale_product_pre_q    <= 1'b0;
     end else begin
       if (step_new) begin
-        pre_settle_q <= SettleWidth'(ScaleSettle);
+        pre_settle_q <= SettleWidth'(PreSettle);
       end else if (pre_settle_q != '0) begin
         pre_settle_q <= pre_settle_q - 1'b1;
       end
@@ -504,9 +538,16 @@ module pcn_sequencer
     end
   end
 
+  // component select: entry, antenna, then re or im
+  assign scale_antenna         = scale_select_q[1+:AntWidth];
+  assign scale_entry           = scale_select_q[1+AntWidth+:EntryWidth];
+  assign scale_product_antenna = scale_product_select_q[1+:AntWidth];
+  assign scale_product_entry   = scale_product_select_q[1+AntWidth+:EntryWidth];
+
   always_comb begin
     pcn_iq_t source;
-    source        = scale_pre ? pre_dc_q[scale_select_q >> 1] : dc_latched_q[scale_select_q >> 1];
+    source        = scale_pre ? pre_entry_q[scale_entry].dc[scale_antenna] :
+                                dc_latched_q[scale_antenna];
     scale_operand = scale_select_q[0] ? source.im : source.re;
   end
 
@@ -530,17 +571,19 @@ module pcn_sequencer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pre_scaled_q <= '0;
-      dc_pre_q     <= '0;
+      for (int entry = 0; entry < PreDepth; entry++) begin
+        pre_scaled_q[entry] <= '0;
+      end
+      dc_pre_q <= '0;
     end else if (scale_product_valid_q) begin
       if (scale_product_pre_q && scale_product_select_q[0]) begin
-        pre_scaled_q[scale_product_select_q >> 1].im <= scale_result;
+        pre_scaled_q[scale_product_entry][scale_product_antenna].im <= scale_result;
       end else if (scale_product_pre_q) begin
-        pre_scaled_q[scale_product_select_q >> 1].re <= scale_result;
+        pre_scaled_q[scale_product_entry][scale_product_antenna].re <= scale_result;
       end else if (scale_product_select_q[0]) begin
-        dc_pre_q[scale_product_select_q >> 1].im <= scale_result;
+        dc_pre_q[scale_product_antenna].im <= scale_result;
       end else begin
-        dc_pre_q[scale_product_select_q >> 1].re <= scale_result;
+        dc_pre_q[scale_product_antenna].re <= scale_result;
       end
     end
   end
@@ -823,7 +866,8 @@ module pcn_sequencer
   assign dc_track_o   = (state_q == S_PREROLL) || after_burst_q;
   assign lane_en_o    = dc_track_o ? {NumAnt{1'b1}} : '0;
   assign agc_run_o    = (state_q == S_PREROLL) || (state_q == S_LISTEN);
-  assign agc_freeze_o = (state_q == S_SEARCH) || (state_q == S_HANDOVER) || freeze_active_q;
+  assign agc_freeze_o = ((state_q == S_LISTEN) && detect_pending_i) || (state_q == S_SEARCH) ||
+                        (state_q == S_HANDOVER) || freeze_active_q;
   assign job_cfg_o    = acq_active ? shadow_q : cfg_i;
 
   assign search_cond_o.dc         = dc_latched_q;
