@@ -119,6 +119,7 @@ module tb_csr;
     add_field('h084, 29, 20, 16);
     add_reg('h088, KIND_RW);
     add_field('h088, 0, 0, 1);
+    add_field('h088, 1, 1, 0);
     add_field('h088, 14, 8, 64);
     add_field('h088, 23, 16, 144);
     add_field('h088, 27, 24, 8);
