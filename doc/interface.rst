@@ -746,6 +746,12 @@ Fields not listed read as zero and ignore writes.
      - 1
      - AGC loop enable
    * - ``AGC_CFG``
+     - 1
+     - ``DC_SCALED``
+     - 0
+     - The RFIC's DC offset scales with its gain, so the DC estimate from
+       before a gain step is scaled by the step (section 7)
+   * - ``AGC_CFG``
      - 14:8
      - ``INIT_GAIN``
      - 64
@@ -1107,14 +1113,18 @@ samples after the word changed). It steps the gain by the error between
 ``TARGET`` and ``log2`` of the measured power, converted to dB (3.01 dB per
 unit of log2) and rounded, limited to ``MAX_STEP`` and applied only when the
 error exceeds ``DEADBAND``. The gain stays within ``MIN_GAIN..MAX_GAIN``. The
-AGC runs in PREROLL and LISTEN. It is frozen from a detection until the
-detection is rejected or, for an accepted burst, until 256 samples after
+AGC runs in PREROLL and LISTEN. It is frozen from the listen detector's
+candidate (the first sample above threshold) until the detection is
+rejected or, for an accepted burst, until 256 samples after
 the last sample of the burst's last data symbol (the end of the DC window
 that follows the burst), so that a following job's PREROLL cannot step the
-gain under a burst still being captured or into that window. A step inside a burst's training symbol
-is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales earlier
-samples of the burst to the new gain, after removing from them the burst's
-DC estimate scaled back to the old gain.
+gain under a burst still being captured or into that window. The candidate
+is never later than T0, so a step decided before it reaches the antenna no
+later than sample T0 + ``LATENCY`` + 1. A step inside a burst's training
+symbol is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales
+earlier samples of the burst to the new gain, after removing from them the
+burst's DC estimate. With ``AGC_CFG.DC_SCALED`` set that estimate is first
+scaled back to the old gain, and with it clear it is removed as it is.
 
 Only the last step before the detection is recorded. A burst far above the
 listening level (the input level that the gain of LISTEN places at
@@ -1184,31 +1194,48 @@ seen since the restart and then becomes a 1,024-sample leaky average. The
 restart at the end of a burst keeps the samples of that burst, which a
 following job's PREROLL may have averaged, out of every later estimate.
 The block keeps the estimates taken every 704 samples and at the end of
-each window after a restart, with the sample index of each. A burst's
-conditioning subtracts the newest estimate taken at least 64 samples before
-its cyclic prefix began (sample T0 - 1343 or earlier), so that the burst's
-own training symbol does not bias it. Estimates taken before the estimators
-first ran after reset, or before the latest gain step or burst end, are
-stale. When no valid estimate precedes the cyclic prefix, the one taken at
-the end of the settling window (272 samples after PREROLL first starts,
-after the step or after the burst end) is used if it was taken no later
-than sample T0 - 1343. When the burst's cyclic prefix or training symbol
-holds a gain step, every estimate at the new gain averages samples of the
-burst. The block then takes the newest valid estimate from before the step
-(taken at least 320 samples before the step reached the antenna and no
-later than sample T0 - 1343) and scales it by the gain steps since, in the
-same way as the samples before ``STEP_INDEX`` are scaled. This assumes that
-the RFIC's DC offset scales with its gain. An offset that does not change
-with the gain is left with an error of ``|1 - 10^(STEP_DB/20)|`` of its
-size. Failing that, the estimate at the end of the settling window after
-the first PREROLL or a gain step is also used if it was taken later, up to
-sample T0 - 1087, because every older estimate belongs to another gain or
-was never taken. Otherwise the burst takes the estimate of the burst
-accepted before it, unless a gain step came between, and only then the
-current estimate. A burst whose cyclic
-prefix starts less than 336 samples after an earlier burst has left the
-air therefore reuses the earlier burst's estimate, which holds none of its
-own samples.
+each window after a restart, with the sample index of each. Estimates
+taken before the estimators first ran after reset, or before the latest
+gain step or burst end, are stale. A burst's conditioning subtracts the
+first of the estimates below that exists, with sample T0 - 1343 lying 64
+samples before the cyclic prefix, so that the burst's own training symbol
+does not bias the estimate.
+
+1. The newest valid estimate taken no later than sample T0 - 1343.
+2. The estimate at the end of the settling window (272 samples after
+   PREROLL first starts, after the step or after the burst end), if taken
+   no later than sample T0 - 1343.
+3. Only with ``AGC_CFG.DC_SCALED`` set, the newest estimate of the
+   settled period that the latest gain step ended, taken no later than
+   sample T0 - 1343, scaled by the gain steps since in the same way as the
+   samples before ``STEP_INDEX`` are scaled.
+4. The estimate at the end of the settling window after the first
+   PREROLL or a gain step, if taken no later than sample T0 - 1087.
+5. The estimate of the burst accepted before it, unless a gain step came
+   between.
+6. The current estimate.
+
+Rule 3 serves a burst whose cyclic prefix or training symbol holds a gain
+step, and a burst whose cyclic prefix begins less than 336 samples after a
+step, because every estimate at the new gain then averages samples of the
+burst or was never taken. At a step, estimates of the period it ends that
+were taken more than 63 samples before the step replace those kept from an
+earlier step. When there are none, those kept stay and the step is added to
+their scaling.
+
+Rule 3 and the scaling of the samples before ``STEP_INDEX`` require an RFIC
+whose DC offset at the sampler scales with its gain, as an offset that
+arises ahead of the variable-gain stage does. The integrator must set
+``DC_SCALED`` only for such an RFIC. An offset that stays fixed across a
+step of ``STEP_DB`` dB would be left with an error of ``|1 -
+10^(STEP_DB/20)|`` of its size, more than the error of the estimate taken
+after the step, which misses only the training symbol's empty band near DC.
+With ``DC_SCALED`` clear (the reset value) rule 3 is skipped and the samples
+before ``STEP_INDEX`` lose the chosen estimate as it is.
+
+A burst whose cyclic prefix starts less than 336 samples after an earlier
+burst has left the air therefore reuses the earlier burst's estimate, which
+holds none of its own samples.
 
 8 Reset
 =======
