@@ -247,7 +247,7 @@ The ports of ``pcn_frontend`` are listed below.
    dc_track_i         1              in   run all four DC estimators (PREROLL, after a burst)
    dc_restart_i       1              in   pulse, restart the DC estimators (end of a burst)
    agc_run_i          1              in   AGC loop may step (PREROLL, LISTEN)
-   agc_freeze_i       1              in   hold the gain (detection to burst end)
+   agc_freeze_i       1              in   hold the gain (candidate to burst end)
    rf_valid_i         1              in   sample strobe
    rf_sample_i        pcn_raw_vec_t  in   four raw samples
    sample_index_i     32             in   index of the sample on rf_sample_i
@@ -1063,8 +1063,11 @@ and its timing are given in the table below, with ``L = LATENCY`` and
      - a + 1 .. a + L + 256
 
 The DC window after a step that falls inside a burst averages samples of
-the burst itself. A burst then takes the estimate from before the step,
-scaled by the step, when one exists (section 9.17.3).
+the burst itself. A burst then takes an estimate from before the step,
+scaled by the step, when one exists and ``AGC_CFG.DC_SCALED`` is set
+(section 9.17.3). The sequencer holds the loop from the listen detector's
+candidate, so a step decided before the candidate reaches the antenna no
+later than sample T0 + L + 1.
 
 With no change the next block follows the last one without a gap. A step
 therefore takes 64 + L + S + 2 samples, 86 at the reset values. The gain
@@ -3227,20 +3230,20 @@ end of an accepted burst, and the estimate 272 samples after the start of
 the regime is kept as the regime estimate. Entries taken before the
 current regime settled are stale.
 
-Every gain step also updates a pre-step estimate. When the regime that the
-step ends has settled and holds a periodic entry or a regime estimate taken
-no later than 320 samples before the step index, the newest such entry
-becomes the pre-step estimate and the step's ``step_db`` its step sum. A
-burst whose training symbol holds the step begins its cyclic prefix no
-earlier than that. Otherwise the pre-step estimate of an earlier step
-stays, and the step's ``step_db`` is added to its sum, saturated to
--32..31. The end of an accepted burst and the first PREROLL clear the
-pre-step estimate.
+Every gain step also updates four pre-step entries. When the regime that
+the step ends has settled, its three periodic entries and its regime
+estimate that were taken no later than ``step_index - 63`` become the
+pre-step entries and the step's ``step_db`` their step sum. Sample
+``step_index - 63`` is the latest ``T0 - 1343`` of a burst whose cyclic
+prefix or training symbol holds the step. When no such entry exists, the
+entries of an earlier step stay and the step's ``step_db`` is added to
+their sum, saturated to -32..31. The end of an accepted burst and the first
+PREROLL clear the entries.
 
-The scaled pre-step estimate is the pre-step estimate times ``G`` of the
-step sum, with the table and rounding of the conditioning (section 9.3),
-saturated to 16 bits. One multiplier forms it one component per cycle after
-every step, so it is ready 11 cycles after the step.
+Each scaled pre-step entry is its entry times ``G`` of the step sum, with
+the table and rounding of the conditioning (section 9.3), saturated to 16
+bits. One multiplier forms them one component per cycle after every step,
+so they are ready 35 cycles after the step.
 
 A burst takes the first of the estimates below that exists, with
 ``T0 - 1343`` the sample 64 samples before its cyclic prefix.
@@ -3256,8 +3259,8 @@ A burst takes the first of the estimates below that exists, with
    * - 2
      - The regime estimate, if taken no later than ``T0 - 1343``
    * - 3
-     - The scaled pre-step estimate, if the pre-step estimate was taken no
-       later than ``T0 - 1343``
+     - With ``dc_scaled`` set, the scaled pre-step entry of the newest
+       pre-step entry taken no later than ``T0 - 1343``
    * - 4
      - The regime estimate, if taken no later than ``T0 - 1087`` and the
        regime began with the first PREROLL or a gain step
@@ -3269,22 +3272,31 @@ A burst takes the first of the estimates below that exists, with
      - The live estimate
 
 Rank 3 serves a burst with a gain step in its cyclic prefix or training
-symbol, whose every estimate at the new gain averages samples of the burst
-itself. It rests on the assumption that the RFIC's DC offset scales with
-its gain, as an offset that arises ahead of the variable-gain stage does,
-and as the testbench's RFIC model does with ``dc_scales_with_gain``. An
-offset that stays fixed across a step of ``s`` dB leaves an error of
-``|1 - 10^(s/20)|`` times the offset. A burst right behind such a burst
-takes its estimate by rank 5, so it inherits the scaled estimate too. A
-burst detected within 11 cycles of a step skips rank 3.
+symbol, or less than 336 samples before its cyclic prefix, whose every
+estimate at the new gain averages samples of the burst itself or was never
+taken. A step at ``T0 - 1400`` therefore takes rank 3 as well. The rank
+rests on the RFIC's DC offset scaling with its gain, which
+``AGC_CFG.DC_SCALED`` declares (``dc_scaled`` of the job's configuration)
+and the testbench's RFIC model does with ``dc_scales_with_gain``. A burst
+right behind such a burst takes its estimate by rank 5, so it inherits the
+scaled estimate too. A burst detected within 35 cycles of a step skips
+rank 3.
+
+When a second step falls in the same cyclic prefix and training symbol
+more than 335 samples after the first, the regime between them has settled
+with an entry no later than ``step_index - 63``. That entry replaces those
+from before the first step and is later than ``T0 - 1343``, so the burst
+falls through to rank 4 or lower. With ``SETTLE`` at most 255 the AGC
+spaces steps by at most 325 samples unless a block in between stays inside
+the deadband.
 
 The burst's ``dc_pre``, which the conditioning subtracts from the samples
 before the recorded step, is its chosen estimate times ``G(-step_db)``
 (``G(31)`` for a step of -32 dB), with the same rounding and saturation. The
 multiplier forms it in the first 11 cycles of SEARCH, once any pre-step
 scaling has ended, and the search itself takes the chosen estimate for
-every sample. Like rank 3 this assumes that the RFIC's DC offset scales
-with its gain.
+every sample. With ``dc_scaled`` clear the multiplier forms the chosen
+estimate times ``G(0)``, which is the estimate itself.
 
 When a search passes, the sequencer records the end of the burst's air
 time, ``timing_index + 1280 NSYM + 1024``. When the sample count reaches it,
