@@ -1200,7 +1200,7 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
 5.9 DC after gain steps
 -----------------------
 
-The two cases below have a per-antenna DC that scales with the gain, six
+The cases below have a per-antenna DC, six
 times the vector of ``dc_gain_step`` (up to 283 LSB at gain word 64, about
 2 dB under the data level of -15 dBFS). The AGC runs with ``TARGET`` 127,
 ``MAX_STEP`` 3, ``DEADBAND`` 2 and ``SETTLE`` 255. In PREROLL the listen
@@ -1236,10 +1236,17 @@ cases are listed below.
        512). B has no DC estimate of its own and no gain step comes
        between, so it takes A's estimate, which belongs to the gain before
        A's last step
+   * - ``dc_fixed_step``
+     - One burst with the same steps and level but a fixed DC, ``DC_SCALED``
+       clear. The DC does not fall with the gain, so the AGC takes a third
+       step inside the training symbol
+   * - ``dc_step_late_training``
+     - One burst at -9 dBFS, ``seed`` 98, whose fourth step falls in the
+       last 320 samples of its training symbol (``STEP_INDEX`` 3680 to 4000)
 
-The results of ``make case-dc_step_in_training`` and ``make
-case-dc_prev_step_burst`` on the current design are given below as RTL /
-float model in dB. Both cases fail and are listed in the known-issues list.
+``dc_step_in_training``, ``dc_prev_step_burst`` and ``dc_step_late_training``
+set ``DC_SCALED``. The results of ``make case-NAME`` on the current design
+are given below as RTL / float model in dB.
 
 .. list-table::
    :header-rows: 1
@@ -1250,17 +1257,29 @@ float model in dB. Both cases fail and are listed in the known-issues list.
      - EVM within 8 bins of DC
      - Result
    * - ``dc_step_in_training``
-     - -29.74 / -31.97
-     - -17.23 / -32.41
-     - Fails both, BER 2.9e-3
+     - -31.92 / -31.97
+     - -30.88 / -32.41
+     - Fails ``evm_dc``
    * - ``dc_prev_step_burst``, A
-     - -31.04 / -32.41
-     - -20.34 / -33.96
-     - Fails both
+     - -32.32 / -32.41
+     - -32.81 / -33.96
+     - Fails ``evm_dc``
    * - ``dc_prev_step_burst``, B
-     - -31.78 / -32.46
-     - -23.68 / -33.63
-     - Fails both
+     - -32.34 / -32.46
+     - -32.59 / -33.63
+     - Fails ``evm_dc``
+   * - ``dc_fixed_step``
+     - -20.72 / -31.86
+     - -22.15 / -32.37
+     - Fails both, BER 6.3e-2
+   * - ``dc_step_late_training``
+     - 7.33 / -31.69
+     - 6.18 / -32.61
+     - Fails, integer offset 16 instead of 15
+
+The near-DC figures of the first two cases are limited by the noise of the
+estimators. The causes of the failures of the last two cases were not
+established.
 
 5.10 Signal level sweep
 -----------------------
