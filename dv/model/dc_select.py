@@ -116,7 +116,10 @@ class Selector:
         candidates = []
         if self.started and self.regime_entry is not None:
             candidates = self.pre_candidates(step_index)
-        if candidates:
+        # Entries from before the step before stay while a burst could hold both
+        hold = self.pre is not None and (
+            self.regime_entry is None or self.regime_entry[0] > step_index - BURST_LEAD + 1)
+        if candidates and not hold:
             self.pre = {"entries": candidates, "db": int(step_db)}
         elif self.pre is not None:
             self.pre["db"] = int(min(max(self.pre["db"] + step_db, -32), 31))
@@ -152,10 +155,10 @@ class Selector:
                 return list(entry[1]), 1
             if self.regime_entry[0] <= limit:
                 return list(self.regime_entry[1]), 2
-        if self.scaled and self.pre is not None:
+        if self.pre is not None:
             for time, dc in self.pre["entries"]:
                 if time <= limit:
-                    return scale(dc, self.pre["db"], self.exact), 3
+                    return scale(dc, self.pre["db"] if self.scaled else 0, self.exact), 3
         if self.regime_entry is not None and self.regime_kind != "air" and \
                 self.regime_entry[0] <= limit + nm.CP:
             return list(self.regime_entry[1]), 4

@@ -569,10 +569,12 @@ def test_dc_select():
     gap = max(abs(a - b) for a, b in zip(exact[0]["dc"], loose[0]["dc"]))
     result("float and bit-true estimates agree", gap <= 1.0, f"largest difference {gap:.2f}")
 
-    # An offset that does not scale with the gain keeps rank 3 out
+    # With DC_SCALED clear the entry from before the steps is taken as it is
     chosen = ds.run(rec, fixed, [first, second])[0]
-    result("no scaled estimate while DC_SCALED is clear", chosen["rank"] != 3,
-           f"rank {chosen['rank']}")
+    unscaled = [16 * v * 10.0 ** (6 / 20.0) for d in dc64 for v in d]
+    error = max(abs(a - b) for a, b in zip(chosen["dc"], unscaled))
+    result("no scaling while DC_SCALED is clear", chosen["rank"] == 3 and error <= 8,
+           f"rank {chosen['rank']}, error {error:.2f}")
 
     # Step 300 samples before T0, entries 700, 1404 and 2108 samples before T0
     late_t0 = 6 * ds.SNAP_PERIOD + 700
@@ -582,6 +584,15 @@ def test_dc_select():
     target = [16 * v * 10.0 ** (-4 / 20.0) for d in dc64 for v in d]
     error = max(abs(a - b) for a, b in zip(chosen["dc"], target))
     result("step late in the training symbol takes the entry before the cyclic prefix",
+           chosen["rank"] == 3 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
+
+    # Steps in the cyclic prefix and late in the training symbol, the regime
+    # between them settled before the second
+    rec = dc_record(dc64, [(late_t0 - 1200, 66), (late_t0 - 300, 60)],
+                    [(late_t0 - (nm.SYM - 1), 3 * nm.SYM)])
+    chosen = ds.run(rec, case, [late_burst])[0]
+    error = max(abs(a - b) for a, b in zip(chosen["dc"], target))
+    result("two steps far apart in one burst keep the entries from before the first",
            chosen["rank"] == 3 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
 
     # Without a clean estimate before the steps only the live one is left
