@@ -214,9 +214,9 @@ module pcn_sequencer
   // if no gain step came since, else the live one. A regime estimate that
   // reaches into the cyclic prefix is not taken when the regime began at a
   // burst end. Every estimate after a step inside a burst holds samples of
-  // the burst, so an estimate from before the step, scaled by the step,
-  // ranks ahead of such a regime estimate when the RFIC's DC scales with its
-  // gain.
+  // the burst, so an estimate from before the step, scaled by the step when
+  // the RFIC's DC scales with its gain, ranks ahead of such a regime
+  // estimate.
   localparam int SnapPeriod   = 704;
   localparam int SnapWidth    = $clog2(SnapPeriod);
   localparam int SnapDepth    = 3;
@@ -275,6 +275,9 @@ module pcn_sequencer
   pcn_iq_vec_t                   pre_for_burst;
   logic                          step_new;
   logic [TimeWidth-1:0]          pre_limit;
+  logic [TimeWidth-1:0]          pre_earliest;
+  logic                          pre_kept;
+  logic                          pre_hold;
   logic signed [StepDbWidth:0]   pre_db_sum;
   logic signed [StepDbWidth-1:0] pre_db_next;
 
@@ -294,7 +297,22 @@ module pcn_sequencer
   // because it is the oldest. An entry later than 63 samples before the step
   // is later than the limit of every burst whose cyclic prefix or training
   // symbol holds the step, so it is left out.
-  assign pre_limit = step_index_i - PreStepLead;
+  assign pre_limit    = step_index_i - PreStepLead;
+  assign pre_earliest = step_index_i - BurstLead + 1'b1;
+
+  // A burst whose cyclic prefix or training symbol holds both this step and
+  // the one before needs the entries kept from before that one. They stay
+  // while the regime between the steps settled later than the earliest limit
+  // of a burst holding this step.
+  always_comb begin
+    pre_kept = 1'b0;
+    for (int entry = 0; entry < PreDepth; entry++) begin
+      pre_kept = pre_kept || pre_entry_q[entry].valid;
+    end
+  end
+
+  assign pre_hold = pre_kept &&
+                    (!regime_entry_q.valid || !reached(pre_earliest, regime_entry_q.time_index));
 
   always_comb begin
     for (int entry = 0; entry < SnapDepth; entry++) begin
@@ -315,14 +333,15 @@ module pcn_sequencer
     end
   end
 
-  // Newest kept entry taken no later than the burst's limit
+  // Newest kept entry taken no later than the burst's limit, as it is when
+  // the RFIC's DC does not scale with its gain
   always_comb begin
     pre_chosen    = 1'b0;
     pre_for_burst = pre_scaled_q[0];
     for (int entry = PreDepth - 1; entry >= 0; entry--) begin
       if (pre_entry_q[entry].valid && reached(dc_limit, pre_entry_q[entry].time_index)) begin
         pre_chosen    = 1'b1;
-        pre_for_burst = pre_scaled_q[entry];
+        pre_for_burst = shadow_q.dc_scaled ? pre_scaled_q[entry] : pre_entry_q[entry].dc;
       end
     end
   end
@@ -384,7 +403,7 @@ module pcn_sequencer
         regime_after_air_q <= 1'b0;
         regime_entry_q     <= '0;
         carry_valid_q      <= 1'b0;
-        if (pre_found) begin
+        if (pre_found && !pre_hold) begin
           pre_entry_q <= pre_candidate;
           pre_db_q    <= step_db_i;
         end else begin
@@ -428,7 +447,7 @@ module pcn_sequencer
       dc_for_burst = regime_entry_q.dc;
       found        = 1'b1;
     end
-    if (!found && shadow_q.dc_scaled && pre_chosen && (pre_settle_q == '0)) begin
+    if (!found && pre_chosen && (pre_settle_q == '0)) begin
       dc_for_burst = pre_for_burst;
       found        = 1'b1;
     end
