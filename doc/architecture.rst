@@ -241,6 +241,7 @@ The ports of ``pcn_frontend`` are listed below.
 
 .. code-block:: text
 
+   test_mode_i        1              in   opens every lane clock gate
    cfg_i              pcn_cfg_t      in   job shadow copy (register copy when idle)
    preroll_i          1              in   pulse, start of PREROLL: load listen_ant, clear fault hold
    lane_en_i          4              in   lanes that compute power, DC and clips
@@ -312,11 +313,11 @@ The ports of ``pcn_condition`` are listed below.
 For each antenna, with ``r`` the raw sample and the estimates ``dc`` and
 ``dc_pre`` in raw x 16 units::
 
-   d   = 16 r - dc_pre               if step_valid and index < step_index
-   d   = 16 r - dc                   otherwise
+   d   = 16 r - dc_pre    if step_valid and (index - step_index) mod 2^32 >= 2^31
+   d   = 16 r - dc        otherwise
    re1 = d.re
    im1 = round((GAIN x d.im + PHASE x d.re) / 2^14)
-   if step_valid and index < step_index:
+   if step_valid and (index - step_index) mod 2^32 >= 2^31:
        (re2, im2) = round((re1, im1) x G(step_db) / 2^14)
    else:
        (re2, im2) = (re1, im1)
@@ -325,7 +326,10 @@ For each antenna, with ``r`` the raw sample and the estimates ``dc`` and
 ``G(s) = round(2^14 x 10^(s / 20))`` for s = -32..31, a constant table.
 Every ``round`` here is ``floor(x + 1/2)``. ``dc_pre`` is the estimate at
 the gain before the recorded step (section 9.17.3), so the DC of the
-samples taken at the old gain is removed before they are scaled.
+samples taken at the old gain is removed before they are scaled. The gain
+log in ``cond_i`` is the one the sequencer latched for the burst (section
+9.17.4), so ``step_valid`` is clear when the step came before the burst's
+first readable sample.
 
 5.4 pcn_listen
 --------------
@@ -392,8 +396,8 @@ with ``centre = T0 - 1023``. The search mask is ``ANT_MASK`` less every
 antenna whose last block power from the front end is at least 176 (log2 of
 22 in 2^-3 units, within 1 dB of a full-scale square wave). A stuck or
 saturated antenna would otherwise dominate the denominator of M and make the
-healthy antennas fail the dead test. When no antenna is left, the detection
-counts as a false alarm with ``ALL_EXCLUDED``. The timing metric is formed
+healthy antennas fail the dead test. A detection that finds the search mask
+empty is handled by the sequencer (section 9.17.5). The timing metric is formed
 over the search mask. For antenna ``a`` in the search mask::
 
    P1_a(d) = sum n = 1..383  y_a[d + n] x y_a[d + 768 - n]
@@ -417,18 +421,30 @@ request carries the gain log that the sequencer latched at the detection
 (``step_valid``, ``step_index``), the same one that the burst's
 conditioning uses. A sample ``t`` is at the final gain when ``step_valid``
 is clear or ``(t - step_index) mod 2^32 < 2^31``, which is the complement
-of the conditioning's test for a sample to be scaled (section 5.3). The gain
-log is never cleared, so a step logged more than 2^31 samples (about 24 s)
-before the burst reads as a step after it. The conditioning then scales
-every sample of the burst and no clip is counted.
+of the conditioning's test for a sample to be scaled (section 5.3). The
+sequencer clears ``step_valid`` unless ``(step_index - (T0 - 1343)) mod
+2^32 < 2^31`` (section 9.17.4), so a step too old to matter can never read
+as a later one.
 
 The antenna masks are decided at the winner, over the antennas of the
-search mask. An antenna is saturated when its clip count exceeds
-``SAT_LIMIT``, so an antenna that clips only while the burst is present is
-caught, while clips before the burst's gain step do not count. The AGC can
-clip every antenna during the first part of a strong burst's training
-symbol, and counting those clips would exclude every antenna of exactly
-the strongest bursts. It is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
+search mask. With ``n`` the number of samples of ``d^ + 1 .. d^ + 1023`` at
+the final gain (1,023 when ``step_valid`` is clear), an antenna is
+saturated when
+
+.. code-block:: text
+
+   clip_count x 1023  >  SAT_LIMIT x max(n, 128)
+
+so ``SAT_LIMIT`` is a number of clips per 1,023 samples at the final gain,
+and the test is ``clip_count > SAT_LIMIT`` when the whole span is at that
+gain. An antenna that clips only while the burst is present is caught,
+while clips before the burst's gain step do not count. The AGC can clip
+every antenna during the first part of a strong burst's training symbol,
+and counting those clips would exclude every antenna of exactly the
+strongest bursts. The floor of 128 keeps a few clips just after a late step
+from excluding an antenna on their own. A step after ``d^ + 1023`` leaves
+no sample at the final gain in the span, so no clip is counted and no
+antenna is saturated by the clip test. An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
 of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
 index of the most significant one of the largest ``R_a`` of the burst mask
 (the search mask less the dead and saturated antennas). It is 0 for ``b <=
@@ -880,10 +896,13 @@ newer one, because it carries the earlier burst's serial (section 9.17.1).
 
 Per-unit clock enables come from the sequencer through clock-gate wrappers.
 In LISTEN only the capture write path, the listen detector, the listen
-lane, the sample counter, the sequencer and the register file are clocked.
-The fine engine is clocked only in SEARCH. The four front-end lanes are
-also clocked for the 256 samples after each accepted burst in which the DC
-estimators run again (section 9.17.3). The receive side is clocked while
+lane with the gain loop and the listen-antenna check, the sample counter,
+the sequencer and the register file are clocked. Each front-end lane has a
+gate of its own behind the front-end gate (section 9.1.6), so the other
+three lanes are clocked in LISTEN only while their DC estimators run after
+a gain step. The fine engine is clocked only in SEARCH. The four front-end
+lanes are also clocked for the 256 samples after each accepted burst in
+which the DC estimators run again (section 9.17.3). The receive side is clocked while
 it holds a burst, including a wait for the next burst behind its last
 symbol (section 9.7.4). SRAMs that no context uses are put to sleep, which
 deselects the macros because they have no sleep pin.
@@ -1131,6 +1150,40 @@ saturated to 16 bits, with the DC estimate of the strobe cycle (before its
 update by this sample), and ``listen_index_o`` is ``sample_index_i`` of the
 strobe. ``listen_dc_o`` and ``dc_o`` show the registered estimates.
 
+9.1.6 Lane clocks
+~~~~~~~~~~~~~~~~~
+
+Every lane is clocked through a gate of its own (``g_lane[k].u_gate``),
+which is placed behind the front-end gate of the top level. A lane's gate is
+open in the cycles listed below, which are the only cycles in which a
+register of the lane can change, so a lane behaves exactly as it would on a
+free clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cycle
+     - Registers that change
+   * - Strobe of a measured sample
+     - Squares and their valid flag
+   * - Strobe while ``dc_track_i`` is high or in the DC window of section
+       9.1.3
+     - DC accumulators and sample count
+   * - DC restart
+     - DC sample count
+   * - Block restart (activation, gain change, listen-lane restart)
+     - Block count, energy and clip count
+   * - A block still in the lane's pipeline (``busy_o``)
+     - Accumulation, normalization, ``power_o``, ``clips_o`` and
+       ``block_valid_o``
+
+In LISTEN only the listen lane measures. The other three lanes take edges
+only during the DC restart and DC window after a gain change, in the cycle
+of the change and for at most four cycles after their last measured strobe,
+which follows the entry into LISTEN and a listen-antenna failover.
+``test_mode_i`` opens every lane gate.
+
 9.2 Capture buffer
 ------------------
 
@@ -1282,7 +1335,9 @@ below.
    out      = min(max(re2 or im2, -32768), 32767)
 
 ``G`` is the 20-bit table ``pcn_gain_table``, written by
-``scripts/gen_gain_table.py``. With g = 2^14 the step stage passes its
+``scripts/gen_gain_table.py``. The gain log is the copy that the sequencer
+latched for the burst, with a step before ``T0 - 1343`` already dropped
+(section 9.17.4). With g = 2^14 the step stage passes its
 input unchanged. The pipeline stages are listed below.
 
 .. list-table::
@@ -1551,7 +1606,8 @@ The response fields are formed as listed below.
      - Clipped samples at the final gain among ``d + 1 .. d + 1023``, 0
        outside the mask
    * - ``sat_mask``
-     - ``clip_count > SAT_LIMIT``, antennas of the mask only
+     - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)``, antennas of the mask
+       only, with ``n`` the span samples at the final gain (section 5.5)
    * - ``lost``
      - Any response of the search flagged lost by the capture buffer
    * - ``dead_mask``
@@ -1575,7 +1631,14 @@ when its sample is at the final gain. The test is formed from ``t -
 step_index`` in the register stage after the response, where sample ``t +
 1`` of a pair is at the final gain also when ``t - step_index`` is -1.
 Masking the flags before the maps gives the count over exactly the samples
-of the span at the final gain for every candidate. The unit test checks the
+of the span at the final gain for every candidate. ``n`` is formed in the
+same module as ``d0 + 1024 - step_index`` plus the winner's index k,
+limited to 128..1023 (1,023 with ``step_valid`` clear, 128 when negative).
+The difference ``d0 + 1024 - step_index`` is registered after the request,
+the index is added at the query, and the limit follows with the count. The
+result module then registers ``clip_count x 1023`` as a shift and a
+subtraction and ``SAT_LIMIT x n`` in its own multiply stage, and compares
+them in the next stage. The unit test checks the
 counts against a reference that sums the clip flags over exactly these
 samples.
 
@@ -1752,8 +1815,8 @@ false alarm, returns to LISTEN and counts it in ``CNT_FALSE_ALARM``, as for
 a metric below the threshold. An assertion that no lost response reaches
 the engine could not be proved. A detection kept behind a running search is
 searched only when that search fails, and in LISTEN it waits while the
-search mask is empty, so its samples can be older than the buffer when the
-search starts. The other fields of a lost result are formed as usual and
+search mask is empty (section 9.17.5), so its samples can be older than the
+buffer when the search starts. The other fields of a lost result are formed as usual and
 are not used.
 
 9.6 CORDIC
@@ -3305,6 +3368,46 @@ next 256 samples, so the front end restarts its estimators and runs them on
 samples after the burst, as after a gain step. The sequencer holds
 ``agc_freeze_o`` until the end of that window (``timing_index + 1280 (NSYM
 + 1)``), so no gain step can fall into it.
+
+9.17.4 Gain log
+~~~~~~~~~~~~~~~
+
+The sequencer latches the front end's gain log (``step_valid``,
+``step_index``, ``step_db``) when it starts the search of a detection at
+``T0``, and the search request, the search ports' conditioning and the
+burst's ``pcn_cond_t`` all take this copy. The step is kept only when it
+falls at or after ``T0 - 1343``, 64 samples before the cyclic prefix:
+
+.. code-block:: text
+
+   keep = step_valid and (step_index - (T0 - 1343)) mod 2^32 < 2^31
+
+No sample before ``T0 - 1343`` is read for the burst, so dropping an older
+step changes no conditioned sample. Without it a step logged more than 2^31
+samples (about 24 s at 90 Msps) before the burst would read as a later one,
+scale the whole burst by ``G(step_db)`` and leave every clip count at 0.
+``step_index + 1343`` is registered with the latch, the difference to
+``T0`` is tested in the first cycle of SEARCH, and the search request is
+held back for that cycle. An assertion checks every search request against
+the rule.
+
+9.17.5 Detections and the search mask
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A detection in LISTEN starts a search over the search mask of section 5.5.
+When that mask is empty, the detection is dropped at once and counts as a
+false alarm with ``ALL_EXCLUDED``, and the sequencer stays in LISTEN. A
+detection kept behind a running search is different. After that search
+fails, it waits in LISTEN while the search mask is empty and is searched
+once an antenna is back in the mask. It is dropped when the window times
+out or a PREROLL begins. Such a late search can find its samples
+overwritten, and then fails as lost without ``ALL_EXCLUDED``.
+
+A search result sets one event. A result with a lost response is a false
+alarm, whatever its metric and masks. Otherwise a metric below
+``FINE_THRESH`` or a failed contrast test is a false alarm, and a result
+that passes with an empty burst mask is a false alarm with
+``ALL_EXCLUDED``.
 
 9.18 Register file
 ------------------

@@ -1179,6 +1179,26 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        the search mask. It must leave the burst mask, the fractional offset
        must be formed without it (``eps_frac`` within its tolerance), and
        the burst must be decoded with EVM within 0.5 dB of the float model
+   * - ``gain_log_reach_in``, ``gain_log_reach_out``
+     - A tone 20 dB above the noise-level target ends before the burst,
+       and the AGC steps the gain back up with ``STEP_INDEX`` 4403. The
+       burst is placed so that this is sample ``T0 - 1343`` (kept in the
+       burst's gain log) or ``T0 - 1344`` (dropped). Both bursts must be
+       acquired and decoded with every antenna. The sequencer's assertion
+       on the gain log of every search request fails in the second case
+       when the older step is not dropped
+   * - ``clip_step_late``
+     - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2 and
+       ``SETTLE`` 228, so five gain steps of 2 dB reach the training
+       symbol and the last has ``STEP_INDEX`` 21 samples before ``T0``
+       (checked within ``T0 - 40 .. T0 - 1``). Antenna 2 is 13 dB above the
+       listen antenna and clips often at the final gain. It must leave the
+       burst mask by its clip rate (``CNT_EXCLUDED`` 1), and the burst must
+       be decoded with a BER of at most 0.001. The case fails on the BER
+       (0.010), with ``BURST_MASK`` 0xB as required. The earlier steps of
+       the training symbol are not compensated. With the plain count
+       against ``SAT_LIMIT`` the antenna stays in the mask and the BER is
+       0.096
    * - ``stall_estimate_handover``
      - Burst A (256QAM, two data symbols) and burst B right after it on
        another flat channel, with an LLR stall of 16,000 cycles from A's
@@ -1670,7 +1690,7 @@ favour. The job streams, whose channels are flat, are the stronger test.
 --------------
 
 ``tb_top`` instantiates ``pcn_rx_top`` as ``u_dut`` with models of the
-outside world, two protocol checkers and five monitors that are attached by
+outside world, two protocol checkers and six monitors that are attached by
 hierarchical reference to unit ports. Only ports are observed, never a unit's
 internal signals. The components are listed below.
 
@@ -1714,6 +1734,9 @@ internal signals. The components are listed below.
      - ``u_backend_monitor``
      - Estimator requests, pilots, loop updates and FFT blocks,
        ``rec_backend.txt``
+   * - ``pcn_tb_clock_monitor``
+     - ``u_clock_monitor``
+     - Clock edges of the front-end lanes in LISTEN
 
 Shared state (case arguments, record files, the job list, check counters and
 the record of raw samples) is held in ``pcn_tb_pkg``. The file list is
@@ -1919,8 +1942,9 @@ Samples with ``|in|`` below 64 or above 32,000 are not checked.
 6.8 Assertions
 --------------
 
-The concurrent assertions of the two protocol checkers are listed below. A
-failing assertion is counted as a failed check in the closing line.
+The concurrent assertions of the two protocol checkers and the clock
+monitor are listed below. A failing assertion is counted as a failed check
+in the closing line.
 
 .. list-table::
    :header-rows: 1
@@ -1955,6 +1979,12 @@ failing assertion is counted as a failed check in the closing line.
      - ``TVALID`` is known outside reset, the payload while ``TVALID`` is high
    * - ``a_quiet_in_reset``
      - ``TVALID`` is low during the internal reset
+   * - ``a_idle_lane_still``
+     - In LISTEN a lane other than the listen lane takes a clock edge only
+       while the DC estimators run or restart, or in a gain-change cycle,
+       from the fourth cycle after LISTEN begins or the listen antenna
+       moves. Its closing line counts the LISTEN cycles and each lane's
+       edges while another antenna listens
 
 6.9 Cover points
 ----------------
@@ -2132,6 +2162,20 @@ with the SNR, with a mean of +0.21 dB where the float model's EVM is below
 -36 dB and +0.09 dB between -33 and -25 dB, as a rounding noise near -48 to
 -50 dB would give. The 256QAM jobs of the streams lie at 32 to 35 dB, where
 such a floor costs more than at 30 dB.
+
+6.12 Netlist runs
+-----------------
+
+``make gate`` runs the cases ``smoke`` and ``evm_256qam_30db`` on the RTL
+and on the synthesized netlist, which starts from an unknown state with the
+kit's cell models and no timing. Both runs must pass the testbench's own
+checks, and the netlist run must give the same trace of the block's outputs
+line for line, with no unknown control output and no unknown payload in a
+transfer. ``make power`` runs
+the same netlist testbench. Every monitor that reaches inside the block,
+by its connections or by a path in its own body, is left out of the
+netlist testbench, so the unit monitors, the lane clock check and the cover
+points run on the RTL only.
 
 7 Unit tests
 ============
@@ -3116,11 +3160,14 @@ top-level testbench only.
 10.1 Table
 ----------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They are deliberate
+``dv/mutants/mutants.tsv`` holds 31 one-line RTL faults. They are deliberate
 test bugs, each applied to a copy of the tree and never to the product. A
 row gives the identifier, file, line, kind, the test that must catch the
-fault, the old text and the new text. Fifteen rows are in control logic and
-fifteen in data paths. A line counts as control logic when it names a
+fault, the old text and the new text. Thirty rows are drawn as described
+below, fifteen in control logic and fifteen in data paths. M35 is written
+by hand. It holds the clock gate of every front-end lane open, which clocks
+the idle lanes in LISTEN, and the lane clock check of the testbench
+(``a_idle_lane_still``) must catch it in ``case-second_burst_n1``. A line counts as control logic when it names a
 state, valid, ready, count, pointer, flag or similar control signal.
 
 ``scripts/draw_mutants.py`` lists the candidate lines of every unit's RTL,
