@@ -3298,10 +3298,14 @@ the step ends has settled, its three periodic entries and its regime
 estimate that were taken no later than ``step_index - 63`` become the
 pre-step entries and the step's ``step_db`` their step sum. Sample
 ``step_index - 63`` is the latest ``T0 - 1343`` of a burst whose cyclic
-prefix or training symbol holds the step. When no such entry exists, the
-entries of an earlier step stay and the step's ``step_db`` is added to
-their sum, saturated to -32..31. The end of an accepted burst and the first
-PREROLL clear the entries.
+prefix or training symbol holds the step. The entries of an earlier step
+stay instead, and the step's ``step_db`` is added to their sum (saturated to
+-32..31), when no such entry exists or when the regime estimate is later
+than ``step_index - 1342``. That sample is the earliest ``T0 - 1343`` of a
+burst holding the step, so a later regime estimate means that one burst can
+hold both steps, and only entries from before the earlier step are clean
+for it. The end of an accepted burst and the first PREROLL clear the
+entries.
 
 Each scaled pre-step entry is its entry times ``G`` of the step sum, with
 the table and rounding of the conditioning (section 9.3), saturated to 16
@@ -3322,8 +3326,8 @@ A burst takes the first of the estimates below that exists, with
    * - 2
      - The regime estimate, if taken no later than ``T0 - 1343``
    * - 3
-     - With ``dc_scaled`` set, the scaled pre-step entry of the newest
-       pre-step entry taken no later than ``T0 - 1343``
+     - The newest pre-step entry taken no later than ``T0 - 1343``, scaled
+       with ``dc_scaled`` set and as it is with ``dc_scaled`` clear
    * - 4
      - The regime estimate, if taken no later than ``T0 - 1087`` and the
        regime began with the first PREROLL or a gain step
@@ -3337,21 +3341,14 @@ A burst takes the first of the estimates below that exists, with
 Rank 3 serves a burst with a gain step in its cyclic prefix or training
 symbol, or less than 336 samples before its cyclic prefix, whose every
 estimate at the new gain averages samples of the burst itself or was never
-taken. A step at ``T0 - 1400`` therefore takes rank 3 as well. The rank
+taken. A step at ``T0 - 1400`` therefore takes rank 3 as well. The scaling
 rests on the RFIC's DC offset scaling with its gain, which
 ``AGC_CFG.DC_SCALED`` declares (``dc_scaled`` of the job's configuration)
-and the testbench's RFIC model does with ``dc_scales_with_gain``. A burst
-right behind such a burst takes its estimate by rank 5, so it inherits the
-scaled estimate too. A burst detected within 35 cycles of a step skips
-rank 3.
-
-When a second step falls in the same cyclic prefix and training symbol
-more than 335 samples after the first, the regime between them has settled
-with an entry no later than ``step_index - 63``. That entry replaces those
-from before the first step and is later than ``T0 - 1343``, so the burst
-falls through to rank 4 or lower. With ``SETTLE`` at most 255 the AGC
-spaces steps by at most 325 samples unless a block in between stays inside
-the deadband.
+and the testbench's RFIC model does with ``dc_scales_with_gain``. With the
+bit clear the offset is taken to be fixed, and the entry from before the
+step is then right at the new gain as it is. A burst right behind such a
+burst takes its estimate by rank 5, so it inherits the estimate too. A
+burst detected within 35 cycles of a step skips rank 3.
 
 The burst's ``dc_pre``, which the conditioning subtracts from the samples
 before the recorded step, is its chosen estimate times ``G(-step_db)``

@@ -1233,10 +1233,10 @@ does not bias the estimate.
 2. The estimate at the end of the settling window (272 samples after
    PREROLL first starts, after the step or after the burst end), if taken
    no later than sample T0 - 1343.
-3. Only with ``AGC_CFG.DC_SCALED`` set, the newest estimate of the
-   settled period that the latest gain step ended, taken no later than
-   sample T0 - 1343, scaled by the gain steps since in the same way as the
-   samples before ``STEP_INDEX`` are scaled.
+3. The newest estimate from before the gain steps since, taken no later
+   than sample T0 - 1343. With ``AGC_CFG.DC_SCALED`` set it is scaled by
+   those steps in the same way as the samples before ``STEP_INDEX`` are
+   scaled, and with the bit clear it is taken as it is.
 4. The estimate at the end of the settling window after the first
    PREROLL or a gain step, if taken no later than sample T0 - 1087.
 5. The estimate of the burst accepted before it, unless a gain step came
@@ -1248,18 +1248,17 @@ step, and a burst whose cyclic prefix begins less than 336 samples after a
 step, because every estimate at the new gain then averages samples of the
 burst or was never taken. At a step, estimates of the period it ends that
 were taken more than 63 samples before the step replace those kept from an
-earlier step. When there are none, those kept stay and the step is added to
-their scaling.
+earlier step, unless the period settled after sample ``STEP_INDEX`` - 1342,
+so that one burst can hold both steps. Otherwise those kept stay and the
+step is added to their scaling.
 
-Rule 3 and the scaling of the samples before ``STEP_INDEX`` require an RFIC
-whose DC offset at the sampler scales with its gain, as an offset that
-arises ahead of the variable-gain stage does. The integrator must set
-``DC_SCALED`` only for such an RFIC. An offset that stays fixed across a
-step of ``STEP_DB`` dB would be left with an error of ``|1 -
-10^(STEP_DB/20)|`` of its size, more than the error of the estimate taken
-after the step, which misses only the training symbol's empty band near DC.
-With ``DC_SCALED`` clear (the reset value) rule 3 is skipped and the samples
-before ``STEP_INDEX`` lose the chosen estimate as it is.
+``DC_SCALED`` states a property of the RFIC, which the integrator must set
+to match it. It is set when the DC offset at the sampler scales with the
+gain, as an offset that arises ahead of the variable-gain stage does, and
+left clear (the reset value) when the offset stays fixed across a gain
+change. An offset that behaves otherwise than ``DC_SCALED`` states is left
+with an error of ``|1 - 10^(s/20)|`` of its size after the steps of ``s``
+dB in total.
 
 A burst whose cyclic prefix starts less than 336 samples after an earlier
 burst has left the air therefore reuses the earlier burst's estimate, which
