@@ -1220,18 +1220,20 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
 5.9 DC after gain steps
 -----------------------
 
-The cases below have a per-antenna DC, six
-times the vector of ``dc_gain_step`` (up to 283 LSB at gain word 64, about
-2 dB under the data level of -15 dBFS). The AGC runs with ``TARGET`` 127,
-``MAX_STEP`` 3, ``DEADBAND`` 2 and ``SETTLE`` 255. In PREROLL the listen
-antenna's power is that of its DC, 1.3 dB above the target, so the gain
-stays at 64. A burst 7 dB above the target then draws one step of -3 dB in
-its cyclic prefix and, after ``SETTLE``, a second one inside its training
-symbol. ``STEP_INDEX`` must lie in the training symbol and the final
-``GAIN`` must be 58, so a change of the AGC that moves the steps fails the
-case rather than passing it untested. Both cases run 256QAM at 30 dB SNR
-on the flat channel of the other DC cases, with offsets that put FFT bin 0
-on a data subcarrier.
+The cases below have a per-antenna DC six times the vector of
+``dc_gain_step`` (up to 283 LSB at gain word 64, about 2 dB under the data
+level of -15 dBFS). It scales with the gain and ``AGC_CFG.DC_SCALED`` is
+set, unless the table says that the DC is fixed, in which case the bit is
+clear. The AGC runs with ``TARGET`` 127, ``MAX_STEP`` 3, ``DEADBAND`` 2 and
+``SETTLE`` 255. In PREROLL the listen antenna's power is that of its DC, 1.3
+dB above the target, so the gain stays at 64. A burst 7 dB above the target
+then draws one step of -3 dB in its cyclic prefix and, after ``SETTLE``, a
+second one inside its training symbol. ``STEP_INDEX`` must lie in the
+training symbol, and where the table gives a final ``GAIN`` it is checked
+too, so a change of the AGC that moves the steps fails the case rather than
+passing it untested. Every case runs 256QAM at 30 dB SNR on the flat
+channel of the other DC cases, with offsets that put FFT bin 0 on a data
+subcarrier.
 
 Every burst is checked for its status, events, framing, BER (at most
 0.001) and demapping, and for two EVM figures against the float model on
@@ -1249,24 +1251,31 @@ cases are listed below.
    * - ``dc_step_in_training``
      - One burst (six data symbols, ``eps`` 15.3) whose second gain step
        falls inside its training symbol, so that the DC window after the
-       step averages part of the burst
+       step averages part of the burst. ``GAIN`` 58
    * - ``dc_prev_step_burst``
      - Burst A as above (two data symbols), then burst B 200 samples after
        A has left the air (six data symbols, ``eps`` -46.8, ``IFO_RANGE``
        512). B has no DC estimate of its own and no gain step comes
        between, so it takes A's estimate, which belongs to the gain before
-       A's last step
+       A's last step. ``GAIN`` 58
+   * - ``dc_step_gap_training``
+     - As ``dc_step_in_training`` at -17.5 dBFS. A block after the first
+       step stays inside the deadband, so the second step comes 581
+       samples after the first (``STEP_INDEX`` 3300 to 4000), after the
+       regime between them has settled. ``GAIN`` 58
+   * - ``dc_fixed_step_two``
+     - As ``dc_step_in_training`` with a fixed DC and ``DEADBAND`` 3, so the
+       same two steps fall in the cyclic prefix and the training symbol
    * - ``dc_fixed_step``
-     - One burst with the same steps and level but a fixed DC, ``DC_SCALED``
-       clear. The DC does not fall with the gain, so the AGC takes a third
-       step inside the training symbol
+     - As ``dc_step_in_training`` with a fixed DC. The DC does not fall with
+       the gain, so the AGC takes a third step inside the training symbol
    * - ``dc_step_late_training``
-     - One burst at -9 dBFS, ``seed`` 98, whose fourth step falls in the
-       last 320 samples of its training symbol (``STEP_INDEX`` 3680 to 4000)
+     - As ``dc_step_in_training`` at -9 dBFS (``seed`` 98). The fourth step
+       falls in the last 320 samples of the training symbol (``STEP_INDEX``
+       3680 to 4000)
 
-``dc_step_in_training``, ``dc_prev_step_burst`` and ``dc_step_late_training``
-set ``DC_SCALED``. The results of ``make case-NAME`` on the current design
-are given below as RTL / float model in dB.
+The results of ``make case-NAME`` on the current design are given below as
+RTL / float model in dB.
 
 .. list-table::
    :header-rows: 1
@@ -1288,18 +1297,32 @@ are given below as RTL / float model in dB.
      - -32.34 / -32.46
      - -32.59 / -33.63
      - Fails ``evm_dc``
+   * - ``dc_step_gap_training``
+     - -32.02 / -32.02
+     - -30.83 / -32.46
+     - Fails ``evm_dc``
+   * - ``dc_fixed_step_two``
+     - -31.88 / -31.96
+     - -28.26 / -32.50
+     - Fails ``evm_dc``
    * - ``dc_fixed_step``
-     - -20.72 / -31.86
-     - -22.15 / -32.37
+     - -20.76 / -31.86
+     - -26.12 / -32.37
      - Fails both, BER 6.3e-2
    * - ``dc_step_late_training``
      - 7.33 / -31.69
      - 6.18 / -32.61
-     - Fails, integer offset 16 instead of 15
+     - Fails both, integer offset 16 instead of 15
 
-The near-DC figures of the first two cases are limited by the noise of the
-estimators. The causes of the failures of the last two cases were not
-established.
+Every case fails its near-DC check, which the noise of the estimators
+limits. The last two cases hold three and four steps inside the cyclic
+prefix and the training symbol, of which only the last is compensated
+(interface specification, section 7). Their cause was not established
+further. No case places a single step late in the training symbol, or a
+step after T0, because the AGC's blocks put a step either within 70 +
+``SETTLE`` samples of the burst's start or after a chain of steps. The
+model's own test (``make test-model``) covers a single step 300 samples
+before T0 and two steps 900 samples apart in one burst.
 
 5.10 Signal level sweep
 -----------------------
