@@ -912,16 +912,25 @@ which is open only in the cycles that access the RAM, because a macro draws
 its clock-pin energy on every edge whether it is selected or not. The gate
 serves every bank of the wrapper.
 
-Power is measured on the synthesized netlist at the slow corner (``make
-power``). The simulator runs the netlist with the kit's cell models from an
+Power is measured on the synthesized netlist at the slow corner by ``make
+power``, which runs synthesis first when no netlist is present. The
+simulator runs the netlist with the kit's cell models from an
 unknown state, the nets of the block are dumped over a window of cycles,
 and OpenSTA's ``report_power`` reads the dump with every cell pin
 annotated. The listen window is cycles 16,000 to 48,000 of a job that
 listens on antenna 0 to noise alone. The receive window is cycles 29,000 to
 41,000 of the case ``evm_256qam_30db``, in which the reader, the FFT, the
 estimator, the equalizer, the demapper and the stream output work on a
-256QAM burst. The dynamic power (internal and switching) by cell group is
-given in the table below.
+256QAM burst. The run fails when a cell pin is left without activity from
+the dump, when a section of a report is missing or a line of it cannot be
+read, when the ratio misses its target, and when a unit outside the LISTEN
+set of the first paragraph draws power in the listen window.
+
+The figures below were measured before each front-end lane had a clock
+gate of its own, from the steps of ``make power`` run one by one on that
+netlist. A run of ``make power`` on the current design has not yet
+completed, so they are not yet updated. The dynamic power (internal and
+switching) by cell group is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -952,11 +961,10 @@ the macros of its delay lines, which are accessed in 92 % of the receive
 cycles. Leakage, mostly of the SRAM macros, is about 14 mW in either mode
 and is not part of the target.
 
-In LISTEN the units below draw dynamic power, from the unit table of ``make
-power``. Every other unit takes no clock edge. The three front-end lanes
-other than the listen lane take the edges of the shared front-end gate
-while their data hold still, which the first paragraph of this section does
-not allow.
+In LISTEN the units below drew dynamic power in the same run, from the
+unit table of ``make power``. The three front-end lanes other than the
+listen lane then took the edges of the shared front-end gate, which their
+own gates of section 9.1.6 now remove.
 
 .. list-table::
    :header-rows: 1
@@ -1634,11 +1642,11 @@ Masking the flags before the maps gives the count over exactly the samples
 of the span at the final gain for every candidate. ``n`` is formed in the
 same module as ``d0 + 1024 - step_index`` plus the winner's index k,
 limited to 128..1023 (1,023 with ``step_valid`` clear, 128 when negative).
-The difference ``d0 + 1024 - step_index`` is registered after the request,
-the index is added at the query, and the limit follows with the count. The
-result module then registers ``clip_count x 1023`` as a shift and a
-subtraction and ``SAT_LIMIT x n`` in its own multiply stage, and compares
-them in the next stage. The unit test checks the
+The difference ``d0 + 1024 - step_index`` is registered after the request.
+The index is added and the sum limited in the query cycle, and ``SAT_LIMIT
+x n`` is formed in its own multiply stage next to the count. The result
+module compares it with ``clip_count x 1023``, a shift and a subtraction,
+in its saturation stage, so the rate adds no cycle to the search. The unit test checks the
 counts against a reference that sums the clip flags over exactly these
 samples.
 
@@ -3383,10 +3391,13 @@ No sample before ``T0 - 1343`` is read for the burst, so dropping an older
 step changes no conditioned sample. Without it a step logged more than 2^31
 samples (about 24 s at 90 Msps) before the burst would read as a later one,
 scale the whole burst by ``G(step_db)`` and leave every clip count at 0.
-``step_index + 1343`` is registered with the latch, the difference to
-``T0`` is tested in the first cycle of SEARCH, and the search request is
-held back for that cycle. An assertion checks every search request against
-the rule.
+``step_index + 1343`` is registered with the latch, and the difference to
+``T0`` is tested in the first cycle of SEARCH, when the search request
+may already be taken. The request and the search ports' conditioning take
+the cleared bit in that cycle, and the register holds it from the next one.
+A stronger peak that restarts the search repeats the test for its own
+``T0``. Assertions check the gain log of the search and of the burst
+against the rule.
 
 9.17.5 Detections and the search mask
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
