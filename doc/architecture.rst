@@ -3526,12 +3526,14 @@ figures.
 
 The table gives the synthesis figures and the worst setup and hold slack
 after routing, in ps, from a run of ``make -j2 pnr-all`` (the target that
-``make pnr`` now runs) made before the flow's own reports were judged.
-Every net is routed and the router reports no design-rule violation.
-``pcn_condition`` was laid out with its default parameters, those of the
-reader's instance. On this revision ``pcn_job_queue``, ``pcn_csr``,
-``pcn_llr_out`` and ``pcn_demap`` were laid out again with ``make pnr`` and
-gave the figures of the table, and the other units were not rerun.
+``make pnr`` now runs) on an earlier revision of the RTL, made before the
+flow's own reports were judged. Every net was routed and the router
+reported no design-rule violation. ``pcn_condition`` was laid out with its
+default parameters, those of the reader's instance. The front end, the
+conditioning, the fine engine, the sequencer, the register file, the
+equalizer, the estimator and the demapper have changed since, and the
+table has not been rerun on the current RTL. The sequencer alone grew from
+14,580 to 19,475 cells in its own synthesis (``make synth-unit-pcn_sequencer``).
 
 .. list-table::
    :header-rows: 1
@@ -3652,9 +3654,9 @@ gave the figures of the table, and the other units were not rerun.
      - +543 / +29
      - +771 / +16
 
-The whole design synthesizes to 600,218 cells and 140,866 um^2 with a worst
-slack of +336 ps, on a path inside the fine engine's CORDIC (``make
-synth``).
+On the same earlier revision the whole design synthesized to 600,218
+cells and 140,866 um^2 with a worst slack of +336 ps, on a path inside the
+fine engine's CORDIC (``make synth``).
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
 lane accumulators (10,496 bits), the two stream queues (8,192 bits) and the

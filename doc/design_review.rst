@@ -13,7 +13,11 @@ The architecture was reviewed twice before and during design, and once
 more after the changes to the LLR order, the integer-offset search, burst
 acceptance, the receive schedule and the DC estimates (rows 26 to 37), by
 readers who had no part in it and who were given only the requirements and
-the specification. Each finding below was shown with a failing case. The table records
+the specification. Rows 38 to 52 were found by the tests and measurements
+that followed (strong bursts, DC after gain steps, EVM over many bursts,
+integer offsets next to the DC bin and the stated limits), and rows 53 to
+60 by one more such review of the changes they brought. Each finding below
+was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
 case of the top-level suite (``dv/tests/cases``) or a unit test
@@ -368,3 +372,175 @@ The findings are listed in the order they were raised.
      - The fractional offset is formed over the burst mask (interface
        specification, section 3.6).
      - case ``clip_after_preroll``, ``make test-streams``
+   * - 38
+     - A burst far above the listening level clips on every antenna while
+       the AGC pulls the gain down, every antenna exceeds ``SAT_LIMIT`` and
+       the burst ends as ``ALL_EXCLUDED`` (about 38 dB above at the reset
+       settings, 24 dB with ``MAX_STEP = 4``).
+     - serious
+     - Only clips at the burst's final gain count (interface specification,
+       section 3.6).
+     - unit test ``fine``, cases ``level_reset_30``, ``level_reset_34``,
+       ``level_step4_18``
+   * - 39
+     - The fine engine used a capture response flagged lost as it was.
+     - minor
+     - A lost response fails the search, which the sequencer takes as a
+       false alarm (architecture specification, section 9.5.10).
+     - unit test ``fine`` (lost-response search)
+   * - 40
+     - From 38 dB above the listening level the whole cyclic prefix clips
+       at the listening gain, and the listen metric stays under its
+       threshold (0.45 at 38 dB, 0.23 at 45 dB), in the float model as
+       well.
+     - serious
+     - The gain loop takes a 32 dB attack step on a block read at the clip
+       ceiling (architecture specification, section 9.1.3). Bursts up to 45
+       dB above are detected. A burst at full scale at gain word 0 is still
+       missed.
+     - cases ``level_reset_38``, ``level_reset_45``, ``level_step4_38``,
+       ``level_step4_45``; ``level_reset_fs`` and ``level_step4_fs`` fail
+       and are listed
+   * - 41
+     - Only the last gain step inside a training symbol is compensated
+       (``level_step4_20``: EPS_INT wrong before the clip rule, EVM 4.2 dB
+       worse than float after it).
+     - serious
+     - None yet. A log of the last steps, latched per burst, with the
+       conditioning scaling each sample by the sum of the later steps, is
+       the planned fix.
+     - cases ``level_step4_20`` and ``clip_step_late`` fail and are listed
+   * - 42
+     - An antenna is dropped from the search mask by a block power measured
+       before the burst's last gain step.
+     - minor
+     - None yet.
+     - case ``clip_cp_in_preroll`` fails and is listed
+   * - 43
+     - The DC window after a gain step inside a training symbol averages
+       the burst (``dc_step_in_training``: 2.2 dB worse than float over the
+       burst, 15 dB near DC).
+     - serious
+     - The burst takes the estimate from before the step, scaled by the
+       step, and samples before the step subtract it at the old gain
+       (architecture specification, section 9.17.3).
+     - case ``dc_step_in_training`` (whole burst)
+   * - 44
+     - A burst that reuses the previous burst's estimate inherits that
+       burst's fault when a step fell inside its training symbol (0.7 dB
+       over the burst, 10 dB near DC).
+     - serious
+     - As row 43. The scaled estimate is kept for the next burst.
+     - case ``dc_prev_step_burst`` (whole burst)
+   * - 45
+     - The inner-band interpolator's ridge shrank its taps, and flat 256QAM
+       bursts lost up to 0.39 dB against float on the 142 inner
+       subcarriers.
+     - serious
+     - New interpolator centre, delay profile and ridge (architecture
+       specification, section 9.12.6).
+     - unit test ``chest`` (flat-channel check), ``make test-streams``,
+       ``make test-evm-stats``
+   * - 46
+     - The tracking loop weighted every pilot equally, unlike the float
+       model, and lost 0.63 dB on a 24-symbol burst.
+     - serious
+     - Pilots leave the equalizer divided by ``CSI_ref``, so the loop
+       weights them by channel strength (sections 9.13.1 and 9.14.3).
+     - unit test ``demap``, ``make test-streams``
+   * - 47
+     - The bit-true model did not saturate the estimator's quarter turn,
+       and the back-end check mismatched on a clipping antenna.
+     - minor
+     - Saturation stated (section 9.12.3) and modelled.
+     - model self-test
+   * - 48
+     - The demapper's beat read past its pending word in states the reset
+       never reaches, so its equivalence proof ended without an answer.
+     - minor
+     - The beat reads a pending lane only below eight.
+     - ``make eq-pcn_demap``, ``demap`` proof of ``make formal``
+   * - 49
+     - A burst kept behind a chain of two false alarms gets its first LLR
+       1,019 cycles past the bound, more than the 900 cycles stated for one
+       false alarm.
+     - serious
+     - None. The interface specification (section 3.4) states the chain.
+     - case ``limit_kept_chain`` fails and is listed
+   * - 50
+     - A detection that arrives while a stronger one is kept is dropped,
+       and its burst is lost.
+     - minor
+     - Stated in the interface specification (section 3.3).
+     - case ``limit_kept_drop``
+   * - 51
+     - At ``eps_int = -72`` about 8 % of bursts at 10 dB are decided as
+       -71, in the float model as well, and at +71 residual DC costs 2.5
+       points.
+     - minor
+     - None. The design is within 2 points of float at every offset next to
+       the DC bin.
+     - ``make test-stats-ifodc-long``, shards ``acq_ifodc_*``
+   * - 52
+     - In four-antenna multipath the float model's fractional offset errs
+       by about 0.014 spacings rms, and 256QAM at 30 dB reaches a median
+       EVM of about -14 dB in both chains.
+     - serious
+     - None yet. The implementation loss is met, and the fault is listed.
+     - ``make test-evm-stats-long``
+   * - 53
+     - The gain log never expired, so a burst after 2^31 samples without a
+       step was scaled throughout and judged with no clip count.
+     - serious
+     - A burst keeps the logged step only when it falls on or after its
+       first readable sample, ``T0 - 1343`` (interface specification,
+       section 7).
+     - cases ``gain_log_reach_in``, ``gain_log_reach_out``, sequencer
+       assertions
+   * - 54
+     - The clip count covered a variable number of samples, so a step late
+       in the training symbol left a strongly clipping antenna under
+       ``SAT_LIMIT``.
+     - serious
+     - Saturation is judged as a clip rate over the samples at the final
+       gain, at least 128 of them (section 3.6).
+     - unit test ``fine``, case ``clip_step_late`` (burst mask)
+   * - 55
+     - The interface specification still kept an antenna that clipped only
+       before the step out of the fractional offset.
+     - minor
+     - Reworded (section 3.6).
+     - none, text
+   * - 56
+     - The empty search mask was described two ways, and a lost result had
+       no place in the event order.
+     - minor
+     - Stated once (architecture specification, section 9.17.5) with an
+       event order (interface specification, section 4.5).
+     - none, text
+   * - 57
+     - The pre-step DC estimate was taken too late for a step late in the
+       training symbol, and a step between T0 and the detection took the
+       live estimate.
+     - serious
+     - See the entry of this row in the closing state of the DC rules
+       (architecture specification, section 9.17.3).
+     - DC cases
+   * - 58
+     - The scaled pre-step estimate is worse than the old rule when the
+       RFIC's DC does not scale with its gain.
+     - serious
+     - See the DC rules (section 9.17.3).
+     - DC cases
+   * - 59
+     - The two specifications chose the DC estimate differently for a step
+       just before the cyclic prefix.
+     - minor
+     - One rule in both.
+     - none, text
+   * - 60
+     - The inner-band ridge was argued with figures of an earlier delay
+       profile.
+     - minor
+     - Figures removed.
+     - none, text

@@ -9,16 +9,56 @@ Pecan-RX known issues
 1 Failing tests
 ===============
 
-No test of ``make test`` fails on the current design. A test that fails
-stays in the suite and is listed here with its reason as
-``test:<name>``, and ``make test`` then reports it as a known issue and
-does not fail on it.
+The tests below fail on the current design. Each stays in the suite, and
+``make test`` reports it as a known issue and does not fail on it. The
+figures are from ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``test:case-dc_step_in_training``
+     - The whole burst is within 0.3 dB of the float model, but the data
+       subcarriers within eight bins of the DC bin are about 1.5 dB worse.
+       The float model subtracts the exact DC of the stimulus, and the
+       remaining loss is the noise of the design's own DC estimate, which
+       averages about 1,000 samples. A float replay with the estimate that
+       the design latched loses no more than 0.1 dB there.
+   * - ``test:case-dc_prev_step_burst``
+     - As above, on both bursts (about 1.4 and 0.7 dB worse near DC).
+   * - ``test:case-level_reset_02``, ``test:case-level_reset_34``
+     - A burst that ends 2 dB above ``AGC_CFG.TARGET`` clips at a few
+       peaks, and its EVM is 0.35 and 0.53 dB worse than the float model
+       on the same samples, with no gain step inside the burst.
+   * - ``test:case-level_step4_20``, ``test:case-clip_step_late``
+     - Several gain steps fall inside the training symbol, and only the
+       last one is compensated (interface specification, section 7). The
+       training symbol is then distorted by the earlier steps, and the EVM
+       is 4.2 dB worse than the float model at 20 dB above the listening
+       level with ``MAX_STEP = 4``.
+   * - ``test:case-level_reset_fs``, ``test:case-level_step4_fs``
+     - A burst that reaches 12-bit full scale only at gain word 0 needs
+       about 125 dB of gain change, four attack steps of 86 samples each,
+       so its whole cyclic prefix clips and the listen detector misses it.
+       Bursts up to 45 dB above the listening level are detected.
+   * - ``test:case-clip_cp_in_preroll``
+     - An antenna is left out of the search mask by its last front-end
+       block power, which was measured before the burst's last gain step
+       and reads at the clip ceiling. The burst is then decoded from three
+       antennas.
+   * - ``test:case-limit_kept_chain``
+     - A burst kept behind a false alarm that was itself searched after an
+       earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
+       900 cycles that the interface specification (section 3.4) gives for
+       one false alarm.
 
 2 Unmet targets and open work
 =============================
 
 The items below are targets or deliverables of the requirements not yet met
-or not yet run.
+or not yet run on the current design.
 
 .. list-table::
    :header-rows: 1
@@ -26,36 +66,40 @@ or not yet run.
 
    * - Item
      - State
-   * - Layout
-     - Every unit of the top level is placed and routed at both corners
-       (``make -j2 pnr-all``), the fine timing engine whole at 409,904
-       cells. The full design is not, so its timing figure is a synthesis
-       estimate before layout. The ports of a unit are timed against
-       neighbouring registers on a clock tree like the unit's own, which the
-       top-level tree has yet to provide. The conditioning was laid out with
-       its default parameters, as the reader's instance; the eight-pass
-       search instance was not laid out on its own. The routed netlist of
-       every unit but the demapper is proved equal to its RTL (``make
-       equivalence``). The demapper's check ended without an answer within
-       its 30-minute budget, so its routed netlist is not proved.
-   * - Clocking in LISTEN
-     - The three front-end lanes other than the listen lane take the edges
-       of the shared front-end clock gate in LISTEN (0.11 mW, their data
-       hold still), against section 8 of the architecture. ``make power``
-       fails its unit check on this, although the power ratio is met.
-   * - Power run
-     - The power figures of section 8 of the architecture come from the
-       steps of ``make power`` run one by one on the same netlist. The
-       receive dump then covered cycles 23,000 to 41,775 and was cut to its
-       window, and in the listen dump the five pins of one input register
-       were left to the power tool's defaults. ``make power`` has not yet
-       run as one command.
+   * - Power
+     - The front-end lanes now have a clock gate each, and the testbench
+       checks in every case that no idle lane is clocked in LISTEN.
+       ``make power`` builds the synthesized netlist when it is missing and
+       fails on any unparsed report line, but it has not completed on the
+       current design. On a shared machine the netlist dumps took 35 to 75
+       minutes and the power report more than 88. The figure of the
+       architecture specification (section 8) is from the design before
+       the lane gates.
+   * - Layout, synthesis, equivalence and netlist runs
+     - The implementation figures of the architecture specification
+       (section 10) and of the README come from an earlier revision of the
+       RTL. The front end, the conditioning, the fine engine, the
+       sequencer, the equalizer, the estimator tables, the gain loop and
+       the demapper have changed since, and ``make synth``, ``make pnr``,
+       ``make equivalence``, ``make gate`` and ``make power`` have not been
+       run on the current design as a whole. The demapper's routed netlist
+       is proved equal to its RTL (``make eq-pcn_demap``). The ports of a
+       unit are timed against a virtual clock that follows the unit's own
+       clock tree, which the top-level tree has yet to provide.
+   * - 256QAM in multipath
+     - In the four-antenna multipath model at 30 dB SNR the float model
+       itself reaches only -33 to -3 dB of EVM (median about -14 dB over
+       100 bursts), mostly from a fractional-offset error of about 0.014
+       subcarrier spacings rms that the tracking loop does not remove
+       within six symbols. The design follows the float model there
+       (``make test-evm-stats-long``), so the implementation loss is met,
+       but 256QAM bursts in such channels are not decoded.
 
-3 Weaknesses found by reasoning
-===============================
+3 Weaknesses found by reasoning and probes
+==========================================
 
-The weaknesses below were found by reading the design. None has a failing
-test yet.
+The weaknesses below were found by reading the design or by probes. None
+has a failing test.
 
 .. list-table::
    :header-rows: 1
@@ -63,60 +107,46 @@ test yet.
 
    * - Weakness
      - Effect
-   * - DC of a burst right after a gain step inside its training symbol
-     - The post-step DC window then averages part of the burst itself, so
-       the subtracted DC carries some of the signal. The AGC case with a
-       step inside the training symbol passes, but its inner subcarriers
-       near DC are the weakest.
+   * - DC of the first burst after PREROLL
+     - A burst whose cyclic prefix starts soon after its PREROLL takes the
+       PREROLL estimate, which can average up to 192 samples of its own
+       cyclic prefix. ``dc_early_t0`` is 0.47 dB worse than the float model
+       over the burst and about 7 dB near DC. In the 40 job streams of
+       ``make test-streams-long`` the first job of a stream loses up to
+       several dB on the subcarriers next to the DC bin.
+   * - DC that does not scale with the gain
+     - The DC estimate taken before a gain step is scaled by the step, which
+       assumes that the RFIC's DC scales with its gain (interface
+       specification, section 7). An RFIC whose DC stays fixed is left with
+       part of it after a step.
    * - Back-to-back bursts with a long listen hold-off
      - A one-symbol burst costs the FFT three blocks for two symbol periods
        on the air, so the next burst's training read waits about 2,070
-       cycles and every cycle of hold-off counts twice. By the schedule the
-       pair misses 15,360 cycles from ``HOLDOFF`` of about 97 with no gap
-       between the bursts. The pairs are measured at the reset value of 32
-       only (interface specification, section 3.4).
-   * - Detection kept behind a false alarm
-     - A weaker detection that arrives during the search of a stronger false
-       alarm (for example a tone that the contrast test rejects only after a
-       full search) is searched only after that search fails. Its first LLR
-       can come about 900 cycles past the bound when the two are less than
-       about 310 samples apart.
+       cycles and every cycle of hold-off counts twice. The bound holds at
+       ``HOLDOFF = 96`` (15,359 cycles in ``pair_n1_holdoff96``) and is
+       missed above it.
    * - Contrast test with a small search window
-     - The contrast sums include the winner, so no burst passes when
-       ``CONTRAST / 4`` reaches ``SEARCH_WIN``, and windows below 8 pass only
-       bursts whose other candidates are weak. Firmware must clear
-       ``CONTRAST`` for such windows. The design does not refuse the
-       combination with ``BAD_JOB``.
+     - No burst passes when ``CONTRAST / 4`` reaches ``SEARCH_WIN``. The
+       design does not refuse the combination with ``BAD_JOB``. Windows of
+       2 and 4 are measured by the ``limit_contrast_*`` cases.
+   * - One kept detection
+     - A detection that arrives while a stronger one is kept is dropped,
+       and its burst is lost (``limit_kept_drop``).
+   * - Tones near a burst's level
+     - A continuous tone within about 8 dB of a burst saturates its FFT bin
+       and raises ``FFT_SAT`` and ``ERROR``, although the decoded LLRs stay
+       as good as the float model's (``limit_tone_fft_sat``).
    * - Zone charge next to the DC bin
-     - At shifts of +-71 and +-72 the only training bin that the zone charge
-       would see falls on FFT bin 0, which the charge replaces by its
-       smaller neighbour, so the decision between those two shifts rests on
-       the ratio metric alone. Residual DC also enters ``Lambda`` through
-       bin 0 for offsets 71, 441, -72 and -440. The integer-offset
-       statistics draw random offsets and do not measure these four.
-   * - EVM of job streams against the float model
-     - The job streams check every LLR against the bit-true model but not
-       the EVM against the float model. With such a check added by hand,
-       job 18 of ``stream-1`` (a clipping antenna, ``eps_int = -448``) is
-       0.65 dB worse than float and a few jobs without a fault are 0.33 to
-       0.46 dB worse. The cause is not found.
-   * - DC of the previous burst after a gain step inside it
-     - A burst with no clean DC estimate of its own takes the previous
-       burst's, unless a gain step came between. When the step fell inside
-       the previous burst's training symbol the estimate belongs to the old
-       gain, and the alternative, the live estimate, averages the new
-       burst's own cyclic prefix.
-   * - Strong burst while the AGC is still stepping
-     - A burst far above the listening level clips on every antenna during
-       the first part of its training symbol while the AGC pulls the gain
-       down (about 38 dB above at the reset settings, about 24 dB with
-       ``MAX_STEP = 4``). Every antenna then exceeds ``SAT_LIMIT`` and the
-       burst ends as ``ALL_EXCLUDED``. Clips before a recorded gain step are
-       not told apart from clips of a saturated antenna.
-   * - Fine engine and lost samples
-     - The fine engine uses a response flagged lost as it is. A search can
-       only meet overwritten samples when it starts more than about 3,000
-       sample periods late, which the sequencer never does.
+     - At ``eps_int = -72`` about 8 % of bursts at 10 dB are decided as
+       -71, in the design (91.5 %) and in the float model (92.5 %) alike,
+       because the only training bin that the zone charge would see falls
+       on FFT bin 0, which the charge replaces by its smaller neighbour.
+       At +71 the residual DC costs 2.5 points against a known DC
+       (``make test-stats-ifodc-long``).
+   * - Clipping antenna after a late gain step
+     - A gain step after the training symbol leaves no sample at the final
+       gain to judge, so an antenna that clips at that gain stays in the
+       burst mask.
    * - Abort of a running search
      - On ``abort_i`` the fine engine drops a pending capture request
        without a transfer, an exception to the valid/ready rule that the
