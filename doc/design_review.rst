@@ -409,7 +409,8 @@ The findings are listed in the order they were raised.
      - None yet. A log of the last steps, latched per burst, with the
        conditioning scaling each sample by the sum of the later steps, is
        the planned fix.
-     - cases ``level_step4_20`` and ``clip_step_late`` fail and are listed
+     - cases ``level_step4_20``, ``clip_step_late``, ``dc_fixed_step`` and
+       ``dc_step_late_training`` fail and are listed
    * - 42
      - An antenna is dropped from the search mask by a block power measured
        before the burst's last gain step.
@@ -521,22 +522,28 @@ The findings are listed in the order they were raised.
    * - 57
      - The pre-step DC estimate was taken too late for a step late in the
        training symbol, and a step between T0 and the detection took the
-       live estimate.
+       live estimate, which averages the next symbol's cyclic prefix.
      - serious
-     - See the entry of this row in the closing state of the DC rules
-       (architecture specification, section 9.17.3).
-     - DC cases
+     - The sequencer keeps the estimates of the gain period that a step
+       ends and takes the newest one no later than T0 - 1343. The AGC is
+       frozen from the listen candidate, so no step reaches the antenna
+       later than T0 + LATENCY + 1 (interface specification, section 7).
+     - case ``dc_step_gap_training``, model self-test. No case yet puts a
+       step between T0 and the detection
    * - 58
      - The scaled pre-step estimate is worse than the old rule when the
-       RFIC's DC does not scale with its gain.
+       RFIC's DC does not scale with its gain (1.9 dB of burst EVM at -40
+       dBFS of DC).
      - serious
-     - See the DC rules (section 9.17.3).
-     - DC cases
+     - ``AGC_CFG.DC_SCALED`` (reset 0) states whether the RFIC's DC scales
+       with its gain. With it clear the pre-step estimate is used as it is
+       (interface specification, section 7).
+     - case ``dc_fixed_step_two``
    * - 59
      - The two specifications chose the DC estimate differently for a step
        just before the cyclic prefix.
      - minor
-     - One rule in both.
+     - One rule in both, as a numbered list of ranks.
      - none, text
    * - 60
      - The inner-band ridge was argued with figures of an earlier delay
