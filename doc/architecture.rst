@@ -445,9 +445,10 @@ with ``SEARCH_WIN = 64``.
 5.6 pcn_cordic
 --------------
 
-Parameters ``Width`` (data), ``Iterations`` and ``Vectoring``. Angles are in
-turns, ``AngleWidth`` bits per turn (2^16 is one turn). One input and one
-output per cycle, fixed latency, gain-compensated output.
+Parameters ``Width`` (data), ``Iterations``, ``Vectoring`` and ``OutShift``.
+Angles are in turns, ``AngleWidth`` bits per turn (2^16 is one turn). One
+input and one output per cycle, fixed latency, gain-compensated output
+scaled by ``2^-OutShift`` (0 by default).
 
 The ports of ``pcn_cordic`` are listed below.
 
@@ -518,7 +519,8 @@ The ports of ``pcn_nco`` are listed below.
 Phase is in turns with 32 bits per turn. The rate is ``w = -eps_frac x
 2^6 + f_loop`` per sample. With ``Phi_0 = 0`` at the training window
 start, ``Phi_(m+1) = Phi_m + 1280 w_m + phase_loop(m+1)``, and sample ``u``
-of window ``m`` is rotated by ``exp(j 2 pi (Phi_m + w_m u))``. An update
+of window ``m`` is rotated by ``exp(j 2 pi (Phi_m + w_m u))`` and halved
+(section 9.8.3). An update
 measured on symbol ``m`` (``apply_index = m + 3``) sets ``f_loop`` and the
 phase step from window ``m + 3`` on, and the NCO waits for it before it
 starts that window. An update is taken only when its ``serial`` is that of
@@ -551,8 +553,10 @@ input after a flush block, with ``in_ready_o`` low, so that every bin of the
 symbol ahead of the flush leaves. The ``lost`` flag of a block's descriptor
 is the OR over all its input transfers. Internal words grow by
 one bit per radix-2 stage, so no stage can overflow. The output is
-``saturate16(round(Y / 2^fft_exp))`` with ``fft_exp`` from the symbol
-descriptor (the block exponent), and ``sat`` marks a saturated bin.
+``saturate16(round(2 Y / 2^fft_exp))`` with ``fft_exp`` from the symbol
+descriptor (the block exponent), and ``sat`` marks a saturated bin. The
+factor 2 undoes the halving in the NCO, so a bin keeps the scale for which
+the fine engine chose ``fft_exp``.
 ``sat_event_o`` counts only bins of antennas in the burst mask, because an
 excluded stuck antenna saturates by nature.
 
@@ -1781,8 +1785,9 @@ stage per iteration give ``Latency = Iterations + 3`` (a localparam), with
 one input per cycle. A quadrant fold before the first iteration turns a
 rotation angle into the range -1/8 .. 1/8 turn, or a vector of the left
 half-plane by a quarter turn. The gain 1/K is applied by a split constant
-multiply and the outputs are rounded and saturated to ``Width`` bits. The
-arctangent table and the gain are constants of the elaboration.
+multiply, together with ``2^-OutShift``, and the outputs are rounded once
+and saturated to ``Width`` bits. The arctangent table and the gain are
+constants of the elaboration.
 Internally x and y carry ``log2(Iterations) + 2`` fraction bits, and six
 more when vectoring, and the angle carries ``log2(Iterations) + 2`` bits
 below the 16-bit output. The pipeline registers load only behind a valid
@@ -1808,6 +1813,10 @@ bounds in the last column.
      - x, y
      - 1.33 LSB
      - as above
+   * - Rotation, 16 bits, 16 iterations, ``OutShift = 1``
+     - x, y
+     - 0.86 LSB
+     - as above, the ``|v|`` and truncation terms halved
    * - Vectoring, 16 bits, 16 iterations
      - angle
      - 0.85 LSB
@@ -2053,8 +2062,16 @@ measured on data symbol 1 and applies to window 4.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The phase is rounded to 16 bits and rotates the sample through
-``pcn_cordic`` (rotation mode, width 16, 16 iterations, latency 19). Flush
-blocks are sent through with angle 0, so their zero samples stay zero. The
+``pcn_cordic`` (rotation mode, width 16, 16 iterations, ``OutShift = 1``,
+latency 19), which also halves it. A conditioned sample can reach 16 x 2,048
+x sqrt(2), about 46,341, in magnitude once the input is close to full scale,
+and a 16-bit word cannot hold that at every angle. The rotated word would
+then saturate at about the angles a quarter turn apart, and the error lands
+on the FFT of exactly the strongest antennas. Halved, the magnitude stays
+below 23,171 and no rotation saturates. The FFT doubles its output
+(section 9.9.3), so the halving costs only the rounding of the rotated
+word, 1/32 of an input LSB. Flush blocks are sent through with angle 0, so
+their zero samples stay zero. The
 CORDIC cannot stall. Every accepted sample therefore holds a credit of the
 32-entry output FIFO until it leaves, and ``in_ready_o`` is low while all
 credits are taken. The descriptor is kept in two registers, one per window
@@ -2068,10 +2085,12 @@ given below.
 
    * - Item
      - Value
+   * - Gain
+     - 1/2, rounded once
    * - Angle quantization at the CORDIC input
      - 2^-16 turns, error at most 4.8e-5 rad
-   * - Worst error measured in the unit test
-     - 2.8e-4 rad, 2.4e-4 in magnitude
+   * - Worst error measured in the unit test (``make unit-reader``)
+     - 4.5e-4 rad, 4.4e-4 in magnitude against half the input
    * - Latency, input to output
      - 23 cycles (three stages, the CORDIC and the FIFO)
    * - Throughput
@@ -2208,11 +2227,13 @@ is half up. Only the multipliers and the output scaling round.
 
    re  = (x_re w_re - x_im w_im + 2^13) >> 14
    im  = (x_re w_im + x_im w_re + 2^13) >> 14
-   y   = (Y + 2^(fft_exp - 1)) >> fft_exp      (y = Y for fft_exp = 0)
+   y   = (2 Y + 2^(fft_exp - 1)) >> fft_exp    (y = 2 Y for fft_exp = 0)
    out = min(max(y, -32768), 32767),  sat = (out != y) for re or im
 
-The quantization figures are given in the table below. The reference is
-NumPy's FFT of the same integer input, scaled by ``2^-fft_exp``.
+The doubling undoes the halving of the NCO (section 9.8.3). ``2 Y`` fits
+the 28-bit scaling word for any 16-bit input. The quantization figures are
+given in the table below. The reference is NumPy's FFT of the same integer
+input, scaled by ``2^(1 - fft_exp)``.
 
 .. list-table::
    :header-rows: 1
@@ -2222,9 +2243,9 @@ NumPy's FFT of the same integer input, scaled by ``2^-fft_exp``.
      - SQNR
    * - Pipeline before output scaling, Gaussian input at -12 dBFS
      - 87.5 dB
-   * - Output, Gaussian input at -12 dBFS, ``fft_exp = 6`` (rms near 2^12),
-       worst of 12 antenna blocks
-     - 79.0 dB
+   * - Output, Gaussian input at -12 dBFS, ``fft_exp = 6`` (rms near 2^13),
+       worst of 12 antenna blocks (``make unit-fft``)
+     - 83.5 dB
 
 9.9.4 Delay lines in SRAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~
