@@ -961,7 +961,7 @@ class Checker:
                              np.arange(nm.N)[:, None])
             if not natural:
                 faults.append(f"block {k}: bins not in natural order")
-            reference = np.fft.fft(x, axis=1) / 2.0 ** exponent
+            reference = np.fft.fft(x, axis=1) * 2.0 / 2.0 ** exponent
             good = np.zeros((nm.NUM_ANT, nm.N), dtype=bool)
             good[out[:, 0], out[:, 1]] = out[:, 5] == 0
             signal = np.sum(np.abs(reference[good]) ** 2)

@@ -107,8 +107,11 @@ def scale(value, exponent):
 
 
 def fft_block(x_re, x_im, exponent):
-    """Output of one antenna block: (re, im, sat) per bin."""
+    """Output of one antenna block: (re, im, sat) per bin.
+
+    The output scaling doubles Y, which undoes the halving in the NCO.
+    """
     y_re, y_im = transform(x_re, x_im)
-    out_re, sat_re = scale(y_re, exponent)
-    out_im, sat_im = scale(y_im, exponent)
+    out_re, sat_re = scale(2 * y_re, exponent)
+    out_im, sat_im = scale(2 * y_im, exponent)
     return out_re, out_im, sat_re | sat_im

@@ -123,7 +123,7 @@ def main():
             results = []
             for x_re, x_im in antennas:
                 out_re, out_im, sat = fft_bittrue.fft_block(x_re, x_im, fft_exp)
-                reference = np.fft.fft(x_re + 1j * x_im) / float(1 << fft_exp)
+                reference = np.fft.fft(x_re + 1j * x_im) * 2.0 / float(1 << fft_exp)
                 results.append((out_re, out_im, sat, reference))
             fields = descriptor(rng, kind, fft_exp, number)
             any_sat = int(any(r[2].any() for r in results))
