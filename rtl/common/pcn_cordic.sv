@@ -6,6 +6,7 @@ module pcn_cordic #(
     parameter  int Width      = 16,
     parameter  int Iterations = 16,
     parameter  bit Vectoring  = 1'b0,
+    parameter  int OutShift   = 0,
     localparam int AngleWidth = pcn_pkg::AngleWidth,
     localparam int Latency    = Iterations + 3
 ) (
@@ -34,7 +35,7 @@ module pcn_cordic #(
   localparam int GainLowBits = GainFrac / 2;
   localparam int GainHighBits = GainFrac - GainLowBits;
   localparam int ProductWidth = DataWidth + GainFrac + 1;
-  localparam int RoundShift = GuardBits + GainFrac;
+  localparam int RoundShift = GuardBits + GainFrac + OutShift;
 
   // ---------------------------------------------------------------------------
   // Constants
@@ -191,7 +192,8 @@ module pcn_cordic #(
   // Gain compensation
   // ---------------------------------------------------------------------------
   // The gain constant is split in two halves so that each partial product
-  // stays near a 16 x 16 multiply and has its own register stage.
+  // stays near a 16 x 16 multiply and has its own register stage. OutShift
+  // joins the final rounding, so a scaled output is rounded only once.
   logic signed [ProductWidth-1:0] x_high_q;
   logic signed [ProductWidth-1:0] x_low_q;
   logic signed [ProductWidth-1:0] y_high_q;
@@ -255,6 +257,8 @@ module pcn_cordic #(
     else $fatal(1, "pcn_cordic: Iterations out of range");
     assert (Width >= 4 && Width + 2 + GainFrac <= 62)
     else $fatal(1, "pcn_cordic: Width out of range");
+    assert (OutShift >= 0 && OutShift <= 2)
+    else $fatal(1, "pcn_cordic: OutShift out of range");
   end
 
   valid_latency_a :

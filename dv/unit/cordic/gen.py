@@ -35,7 +35,7 @@ def inputs(rng, width, count):
 # -----------------------------------------------------------------------------
 # Files
 # -----------------------------------------------------------------------------
-def write(path, width, vectoring, vectors, angles):
+def write(path, width, vectoring, vectors, angles, shift=0):
     full = (1 << (width - 1)) - 1
     with open(path, "w") as out:
         for (x, y), a in zip(vectors, angles):
@@ -45,8 +45,8 @@ def write(path, width, vectoring, vectors, angles):
                 ea = np.arctan2(y, x) / (2 * np.pi) * TURN
             else:
                 phi = 2 * np.pi * a / TURN
-                ex = x * np.cos(phi) - y * np.sin(phi)
-                ey = x * np.sin(phi) + y * np.cos(phi)
+                ex = (x * np.cos(phi) - y * np.sin(phi)) / 2 ** shift
+                ey = (x * np.sin(phi) + y * np.cos(phi)) / 2 ** shift
                 ea = 0.0
             ex = min(max(ex, -full - 1), full)
             ey = min(max(ey, -full - 1), full)
@@ -57,11 +57,12 @@ def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(20261220)
-    for name, width, vectoring in (("rot16", 16, 0), ("rot18", 18, 0),
-                                   ("vec16", 16, 1), ("vec24", 24, 1)):
+    for name, width, vectoring, shift in (("rot16", 16, 0, 0), ("rot18", 18, 0, 0),
+                                          ("vec16", 16, 1, 0), ("vec24", 24, 1, 0),
+                                          ("rot16_shift1", 16, 0, 1)):
         vectors, angles = inputs(rng, width, 2000)
         write(os.path.join(outdir, f"cordic_{name}.txt"), width, vectoring,
-              vectors, angles)
+              vectors, angles, shift)
 
 
 if __name__ == "__main__":

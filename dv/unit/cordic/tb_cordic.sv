@@ -4,16 +4,17 @@
 
 module tb_cordic;
 
-  localparam int NumConfigs = 4;
+  localparam int NumConfigs = 5;
   localparam int MaxVectors = 4096;
   localparam int WatchdogCycles = 200_000;
   localparam real Turn = 65536.0;
   localparam real Pi = 3.14159265358979323846;
 
-  // width, iterations and mode of every configuration
-  localparam int Widths[NumConfigs] = '{16, 18, 16, 24};
-  localparam int IterationCounts[NumConfigs] = '{16, 18, 16, 20};
-  localparam bit Modes[NumConfigs] = '{1'b0, 1'b0, 1'b1, 1'b1};
+  // width, iterations, mode and output shift of every configuration
+  localparam int Widths[NumConfigs] = '{16, 18, 16, 24, 16};
+  localparam int IterationCounts[NumConfigs] = '{16, 18, 16, 20, 16};
+  localparam bit Modes[NumConfigs] = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
+  localparam int OutShifts[NumConfigs] = '{0, 0, 0, 0, 1};
 
   logic clk;
   logic rst_n;
@@ -56,6 +57,7 @@ module tb_cordic;
     localparam int W = Widths[c];
     localparam int N = IterationCounts[c];
     localparam bit V = Modes[c];
+    localparam int S = OutShifts[c];
     localparam int Guard = $clog2(N) + 2 + (V ? 6 : 0);
     localparam int Latency = N + 3;
 
@@ -84,7 +86,8 @@ module tb_cordic;
     pcn_cordic #(
         .Width     (W),
         .Iterations(N),
-        .Vectoring (V)
+        .Vectoring (V),
+        .OutShift  (S)
     ) u_dut (
         .clk_i      (clk),
         .rst_ni     (rst_n),
@@ -104,6 +107,7 @@ module tb_cordic;
       string name;
       string path;
       name = V ? $sformatf("vec%0d", W) : $sformatf("rot%0d", W);
+      if (S != 0) name = $sformatf("%s_shift%0d", name, S);
       path = {outdir, "/cordic_", name, ".txt"};
       fd = $fopen(path, "r");
       count = 0;
@@ -218,11 +222,12 @@ module tb_cordic;
               failed++;
             end
           end else begin
-            tol_xy = 0.6 + magnitude * (2.0 ** (1 - N)) + real'(N) * (2.0 ** (-Guard));
-            err_x  = real'(out_x) - exp_x[received];
-            err_y  = real'(out_y) - exp_y[received];
-            err_x  = (err_x < 0) ? -err_x : err_x;
-            err_y  = (err_y < 0) ? -err_y : err_y;
+            tol_xy = 0.6 + (magnitude * (2.0 ** (1 - N)) + real'(N) * (2.0 ** (-Guard))) /
+                (2.0 ** S);
+            err_x = real'(out_x) - exp_x[received];
+            err_y = real'(out_y) - exp_y[received];
+            err_x = (err_x < 0) ? -err_x : err_x;
+            err_y = (err_y < 0) ? -err_y : err_y;
             if (err_x > worst_xy) worst_xy = err_x;
             if (err_y > worst_xy) worst_xy = err_y;
             if (err_x <= tol_xy && err_y <= tol_xy) begin
@@ -242,8 +247,9 @@ module tb_cordic;
                  received, worst_angle);
         $display("  (vectors of %0d bits or more), worst magnitude %.3f LSB", W / 2, worst_xy);
       end else begin
-        $display("rotation, width %0d, %0d iterations: %0d vectors, worst x or y %.3f LSB", W, N,
-                 received, worst_xy);
+        $display(
+            "rotation, width %0d, %0d iterations, output shift %0d: %0d vectors, worst x or y %.3f LSB",
+            W, N, S, received, worst_xy);
       end
       config_done[c] = 1'b1;
     end
@@ -256,7 +262,7 @@ module tb_cordic;
     @(posedge rst_n);
     forever begin
       @(posedge clk);
-      if (config_done[0] && config_done[1] && config_done[2] && config_done[3]) break;
+      if (config_done.and()) break;
     end
     repeat (4) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed);
