@@ -18,10 +18,10 @@ module pcn_tb_nco_monitor
   input pcn_tsample_t out_i
 );
 
-  // Small samples carry little angle information, and large ones may saturate
-  // once rotated, so both are left out.
+  // Small samples carry little angle information and are left out. The NCO
+  // halves every sample, so even a full-scale one cannot saturate.
   localparam real    MinMagnitude    = 64.0;
-  localparam real    MaxMagnitude    = 32000.0;
+  localparam real    Gain            = 0.5;
   // Quantization of the output is at most about one LSB per axis, plus the
   // 16-bit angle of the rotator.
   localparam real    ErrorLsb        = 3.0;
@@ -127,7 +127,7 @@ module pcn_tb_nco_monitor
     out_re    = real'(result.data.re);
     out_im    = real'(result.data.im);
     magnitude = $sqrt(in_re * in_re + in_im * in_im);
-    if (magnitude < MinMagnitude || magnitude > MaxMagnitude) begin
+    if (magnitude < MinMagnitude) begin
       seen_nco_skipped++;
       return;
     end
@@ -137,11 +137,11 @@ module pcn_tb_nco_monitor
     expected      = real'(angle) / real'(PhaseModulus);
     measured      = ($atan2(out_im, out_re) - $atan2(in_im, in_re)) / (2.0 * Pi);
     error         = wrap_turns(measured - expected);
-    tolerance     = ErrorLsb / magnitude / (2.0 * Pi) + AngleFloor;
+    tolerance     = ErrorLsb / (Gain * magnitude) / (2.0 * Pi) + AngleFloor;
     out_magnitude = $sqrt(out_re * out_re + out_im * out_im);
     tb_check(error <= tolerance && error >= -tolerance &&
-             out_magnitude <= magnitude * (1.0 + GainTolerance) + ErrorLsb &&
-             out_magnitude >= magnitude * (1.0 - GainTolerance) - ErrorLsb,
+             out_magnitude <= Gain * magnitude * (1.0 + GainTolerance) + ErrorLsb &&
+             out_magnitude >= Gain * magnitude * (1.0 - GainTolerance) - ErrorLsb,
              $sformatf("NCO: tag %0d window %0d offset %0d ant %0d rotated by %f turns, expected %f (tolerance %f), magnitude %f to %f",
                        tag, window, source.offset, source.ant, measured, expected, tolerance,
                        magnitude, out_magnitude));

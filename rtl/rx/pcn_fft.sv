@@ -246,10 +246,12 @@ module pcn_fft
   pcn_sym_desc_t                   scale_desc_q;
   logic          [   ExpWidth-1:0] exponent;
 
+  // The output is 2 Y / 2^exponent, which undoes the halving in the NCO. The
+  // doubled core word of any 16-bit input fits ScaledWidth.
   assign exponent = attach_desc_q.ctx.fft_exp;
   assign rounding = (exponent == '0) ? '0 : ScaledWidth'(1) <<< (exponent - ExpWidth'(1));
-  assign round_re = ScaledWidth'(attach_re_q) + rounding;
-  assign round_im = ScaledWidth'(attach_im_q) + rounding;
+  assign round_re = (ScaledWidth'(attach_re_q) <<< 1) + rounding;
+  assign round_im = (ScaledWidth'(attach_im_q) <<< 1) + rounding;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

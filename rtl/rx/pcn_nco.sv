@@ -310,10 +310,14 @@ module pcn_nco
   logic signed [SampleWidth-1:0] rot_im;
   logic        [ AngleWidth-1:0] rot_angle;
 
+  // The rotation halves the sample. A conditioned sample close to full scale
+  // is up to sqrt(2) x 32,768 long and would saturate a 16-bit rotated word.
+  // The FFT doubles its output to restore the scale.
   pcn_cordic #(
       .Width     (SampleWidth),
       .Iterations(CordicIterations),
-      .Vectoring (1'b0)
+      .Vectoring (1'b0),
+      .OutShift  (1)
   ) u_cordic (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

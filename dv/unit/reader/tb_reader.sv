@@ -15,6 +15,7 @@ module tb_reader;
   localparam real Pi = 3.14159265358979323846;
   localparam real AngleTolerance = 1.0e-3;
   localparam real MagnitudeTolerance = 1.0e-3;
+  localparam real NcoGain = 0.5;
 
   // How the burst after this one is presented while its last symbol waits
   typedef enum int {
@@ -153,13 +154,21 @@ module tb_reader;
     return timing_of[b] - 32'(backoff_of[b]) + 32'(SymSamples * m);
   endfunction
 
-  // Each sample encodes its time index and antenna
+  // Each sample encodes its time index and antenna. Samples with t[4] set lie
+  // close to full scale, up to 46,300 long, where only the halving rotation
+  // keeps the NCO output from saturating.
+  localparam int NearFullScale = 14336;
+
   function automatic pcn_iq_t sample_value(logic [31:0] t, int a);
     int      re;
     int      im;
     pcn_iq_t value;
     re = 2048 + int'({t[11:0], 2'(a)});
     im = 2048 + int'({t[23:12], 2'(a)});
+    if (t[4]) begin
+      re += NearFullScale;
+      im += NearFullScale;
+    end
     if (t[1] ^ a[0]) re = -re;
     if (t[2] ^ a[1]) im = -im;
     value.re = 16'(re);
@@ -522,7 +531,7 @@ module tb_reader;
           angle_error = $atan2(real'(nco_sample.data.im), real'(nco_sample.data.re)) - expect_angle;
           angle_error = angle_error - 2.0 * Pi * $floor(angle_error / (2.0 * Pi) + 0.5);
           magnitude_error = $sqrt(real'(nco_sample.data.re) ** 2 + real'(nco_sample.data.im) ** 2) /
-              $sqrt(real'(value.re) ** 2 + real'(value.im) ** 2) - 1.0;
+              ($sqrt(real'(value.re) ** 2 + real'(value.im) ** 2) * NcoGain) - 1.0;
           if (angle_error < 0.0) angle_error = -angle_error;
           if (magnitude_error < 0.0) magnitude_error = -magnitude_error;
           if (angle_error > worst_angle) worst_angle = angle_error;
