@@ -1244,7 +1244,8 @@ fails every check that needs it. The checks are listed below.
    * - ``fft``
      - Every block of ``rec_fft.txt`` has each offset once per antenna, bins
        in natural order and one exponent, and an SQNR against NumPy's FFT
-       scaled by ``2^-exp`` of at least ``sqnr_db`` over unsaturated bins
+       scaled by ``2^(1 - exp)`` of at least ``sqnr_db`` over unsaturated
+       bins
    * - ``fft_sat``
      - The bit-true FFT of each recorded training and data block, at the
        block's exponent, saturates exactly the bins that the record flags.
@@ -1474,36 +1475,36 @@ leaves no EVM. Every failing case is listed in the known-issues list.
      - Reset settings
      - ``MAX_STEP`` 4
    * - 0 dB
-     - Pass, -31.79 / -31.65, no step
-     - Pass, -31.79 / -31.65, no step
+     - Pass, -31.84 / -31.65, no step
+     - Pass, -31.85 / -31.65, no step
    * - 2 dB
-     - Fails. Acquired, -32.01 / -32.36, no step
+     - Pass, -32.58 / -32.36, no step
      - Not run
    * - 18 dB
      - Not run
-     - Pass, -31.42 / -31.28, steps to 123, 119, 115 and 111, the last at
+     - Pass, -31.54 / -31.28, steps to 123, 119, 115 and 111, the last at
        sample 5,032
    * - 20 dB
-     - Pass, -32.12 / -32.31, steps to 119, 111 and 108
+     - Pass, -32.58 / -32.31, steps to 119, 111 and 108
      - Fails. Acquired with every antenna and the right offsets, but five
-       gain steps, two of them inside the training symbol, leave -22.84 /
+       gain steps, two of them inside the training symbol, leave -22.33 /
        -27.03
    * - 30 dB
-     - Pass, -32.38 / -32.37, attack to 95, then 98
-     - Pass, -32.36 / -32.37, attack to 95, then 98
+     - Pass, -32.67 / -32.37, attack to 95, then 98
+     - Pass, -32.69 / -32.37, attack to 95, then 98
    * - 34 dB
-     - Fails. Acquired, -32.02 / -32.55, attack to 95 and no further
-       step, so the burst lies 2 dB above ``TARGET`` as at 2 dB
+     - Pass, -32.90 / -32.55, attack to 95 and no further step, so the
+       burst lies 2 dB above ``TARGET`` as at 2 dB
      - Not run
    * - 36 dB
-     - Pass, -32.39 / -32.38, attack to 95, then 92
+     - Pass, -32.66 / -32.38, attack to 95, then 92
      - Not run
    * - 38 dB
-     - Pass, -32.43 / -32.39, attack to 95, then 90
-     - Pass, -32.31 / -32.55, attack to 95, then 91
+     - Pass, -32.70 / -32.39, attack to 95, then 90
+     - Pass, -32.90 / -32.55, attack to 95, then 91
    * - 45 dB
-     - Pass, -32.24 / -32.36, attack to 95, then 87 and 83
-     - Pass, -32.19 / -32.04, attack to 95, then 91, 87 and 83
+     - Pass, -32.66 / -32.36, attack to 95, then 87 and 83
+     - Pass, -32.29 / -32.04, attack to 95, then 91, 87 and 83
    * - Full scale at gain 0
      - Fails. Not detected, ``JOB_TIMEOUT``. Attacks to 95, 63, 31 and 0,
        the last at sample 5,048
@@ -1527,10 +1528,18 @@ at 0.09.
 
 A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
 clips at a few peaks of the training symbol and the data, on every
-antenna. Its EVM is then 0.35 to 0.53 dB worse than the float model's, with
-no gain step involved. Before the attack, the 34 dB burst ended at the same
-gain but with steps inside the training symbol, which cost the float model
-as much as the RTL (-25.20 / -25.18).
+antenna. Many more of its samples stay below the clip level on each axis
+but exceed 2,048 LSB in magnitude. Before the NCO halved its output
+(architecture specification, section 9.8.3), the rotation of those samples
+saturated the 16-bit rotated word while the FFT saturated no bin, and the
+two cases were 0.15 and 0.18 dB worse than the float model (-32.21 /
+-32.36 and -32.37 / -32.55). The error was largest on the positive outer
+subcarriers, whose training bins are 12 dB weaker, so the saturation left
+in the training symbol weighed most on their estimate. The NCO monitor
+checks every sample up to full scale (section 6.7), so a rotated word that
+saturates fails every case that reaches it. Before the attack, the 34 dB
+burst ended at the same gain but with steps inside the training symbol,
+which cost the float model as much as the RTL (-25.20 / -25.18).
 
 Clips before the burst's gain step no longer count against an antenna, so
 no antenna of the level cases is excluded. ``clip_cp_in_preroll`` fails.
@@ -2059,9 +2068,11 @@ unrotated. For other samples the monitor keeps its own phase per burst, in
    expected rotation:     Phi + w x offset
 
 A data window from 4 on without its update fails. The measured rotation is
-``angle(out) - angle(in)``. It must be within ``3 / (2 pi |in|) + 2^-11``
-turns of the expected one, and ``|out|`` within 2 % plus 3 LSB of ``|in|``.
-Samples with ``|in|`` below 64 or above 32,000 are not checked.
+``angle(out) - angle(in)``. It must be within ``3 / (pi |in|) + 2^-11``
+turns of the expected one, and ``|out|`` within 2 % plus 3 LSB of
+``|in| / 2``, the gain of the NCO. Samples with ``|in|`` below 64 are not
+checked. Samples up to full scale are, so a rotated word that saturates
+fails the check.
 
 6.8 Assertions
 --------------
@@ -2401,8 +2412,9 @@ The two tests are listed below.
        one-cycle hold of one-symbol bursts and the one-block limit. Every
        descriptor carries the burst serial. At the NCO output the rotation of
        every sample against the phase model, within 1e-3 rad in angle and
-       1e-3 in relative magnitude for inputs with magnitude 2,900 to
-       26,100, updates applied at their window, late updates and updates of
+       1e-3 in magnitude relative to half the input, for inputs with
+       magnitude 2,900 to 46,300 (every other 16 samples close to full
+       scale), updates applied at their window, late updates and updates of
        another serial ignored (one decoy carries the same tag and another
        serial), and waits for two late updates
    * - ``dv/unit/ifo``
