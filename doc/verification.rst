@@ -1545,7 +1545,7 @@ Clips before the burst's gain step no longer count against an antenna, so
 no antenna of the level cases is excluded. ``clip_cp_in_preroll`` fails.
 Antenna 1 leaves the search mask for a block power of at least 176 taken
 before the last gain step, with no clip at the final gain, and the
-burst is decoded from three antennas at -9.28 / -32.53. Its blocks read
+burst is decoded from three antennas at -9.29 / -32.53. Its blocks read
 below 180, so the attack does not act on it. No lost burst sets
 ``ALL_EXCLUDED``. Where two or more gain steps fall inside the training
 symbol (20 dB with ``MAX_STEP`` 4), only the last one is compensated, and
