@@ -19,25 +19,33 @@ figures are from ``make test``.
 
    * - Test
      - Reason
-   * - ``test:case-dc_step_in_training``
+   * - ``test:case-dc_step_in_training``, ``test:case-dc_step_gap_training``
      - The whole burst is within 0.3 dB of the float model, but the data
-       subcarriers within eight bins of the DC bin are about 1.5 dB worse.
+       subcarriers within eight bins of the DC bin are about 1.6 dB worse.
        The float model subtracts the exact DC of the stimulus, and the
        remaining loss is the noise of the design's own DC estimate, which
        averages about 1,000 samples. A float replay with the estimate that
        the design latched loses no more than 0.1 dB there.
    * - ``test:case-dc_prev_step_burst``
-     - As above, on both bursts (about 1.4 and 0.7 dB worse near DC).
-   * - ``test:case-level_reset_02``, ``test:case-level_reset_34``
-     - A burst that ends 2 dB above ``AGC_CFG.TARGET`` clips at a few
-       peaks, and its EVM is 0.35 and 0.53 dB worse than the float model
-       on the same samples, with no gain step inside the burst.
-   * - ``test:case-level_step4_20``, ``test:case-clip_step_late``
-     - Several gain steps fall inside the training symbol, and only the
-       last one is compensated (interface specification, section 7). The
-       training symbol is then distorted by the earlier steps, and the EVM
-       is 4.2 dB worse than the float model at 20 dB above the listening
-       level with ``MAX_STEP = 4``.
+     - As above, on both bursts.
+   * - ``test:case-dc_fixed_step_two``
+     - A DC that does not scale with the gain, two gain steps and
+       ``DC_SCALED`` clear. The whole burst passes, and the subcarriers
+       near DC are 4.4 dB worse than the float model. The share of the
+       estimate's noise in this is not established.
+   * - ``test:case-level_step4_20``, ``test:case-dc_fixed_step``,
+       ``test:case-dc_step_late_training``
+     - Several gain steps fall inside the cyclic prefix and training
+       symbol, and only the last one is compensated (interface
+       specification, section 7). The training symbol is then distorted by
+       the earlier steps. The EVM is 4.7 dB worse than the float model at
+       20 dB above the listening level with ``MAX_STEP = 4``, 11 dB worse
+       with three steps, and with four steps the integer offset is wrong.
+   * - ``test:case-clip_step_late``
+     - The case was written for a gain step 21 samples before T0. Since the
+       AGC is frozen from the listen candidate that step no longer happens,
+       and the case fails its check of ``STEP_INDEX``. Its stimulus must be
+       retuned to reach a late step again.
    * - ``test:case-level_reset_fs``, ``test:case-level_step4_fs``
      - A burst that reaches 12-bit full scale only at gain word 0 needs
        about 125 dB of gain change, four attack steps of 86 samples each,
@@ -114,11 +122,14 @@ has a failing test.
        over the burst and about 7 dB near DC. In the 40 job streams of
        ``make test-streams-long`` the first job of a stream loses up to
        several dB on the subcarriers next to the DC bin.
-   * - DC that does not scale with the gain
-     - The DC estimate taken before a gain step is scaled by the step, which
-       assumes that the RFIC's DC scales with its gain (interface
-       specification, section 7). An RFIC whose DC stays fixed is left with
-       part of it after a step.
+   * - Setting of ``AGC_CFG.DC_SCALED``
+     - The field must state whether the RFIC's DC follows its gain. A wrong
+       setting leaves ``|1 - 10^(s/20)|`` of the DC after a gain step of
+       ``s`` dB inside a burst.
+   * - Gain step between T0 and the detection
+     - The AGC is frozen from the listen candidate, so no step reaches the
+       antenna later than ``T0 + LATENCY + 1``. No case produces such a
+       step, so this is shown by reasoning only.
    * - Back-to-back bursts with a long listen hold-off
      - A one-symbol burst costs the FFT three blocks for two symbol periods
        on the air, so the next burst's training read waits about 2,070

@@ -31,21 +31,29 @@ Firmware drives it through an APB4 register file and one interrupt.
 - Four antennas of 12-bit I/Q at 90 Msps each, one core clock of 360 MHz.
 - Job queue of eight scheduled windows, with PREROLL, listen, search and
   receive contexts that overlap across bursts.
-- Listening on one antenna with the rest of the receiver clock-gated, and
-  gain steps compensated inside the listen detector.
+- Listening on one antenna with the rest of the receiver clock-gated (each
+  front-end lane behind its own clock gate), and gain steps compensated
+  inside the listen detector.
+- Gain loop with settle blanking and a 32 dB attack step on a block read at
+  the clip ceiling, so bursts up to 45 dB above the listening level are
+  detected.
 - Fine timing from the metric `M(d) = sum |P1_a|^2 / sum R_a^2` over 64
   candidates, with a peak-contrast test that rejects tones and other
-  stationary signals, and antenna exclusion by clipping over the training
-  symbol.
+  stationary signals, and antenna exclusion by the clip rate at the gain
+  that the burst is received with.
 - Fractional offset by CORDIC over the burst's antennas, integer offset by a
   log-domain search over up to ±512 subcarriers with a charge for energy on
   the training symbol's empty bins.
+- DC estimates kept per gain period and carried across a gain step inside
+  a burst, scaled by the step where the RFIC's DC follows its gain
+  (`AGC_CFG.DC_SCALED`).
 - Radix-2² single-path delay-feedback FFT, four antennas interleaved, delay
   lines in SRAM, block exponent per burst, and a spectrum buffer with one
   bank per symbol slot.
 - Least-squares channel estimate with frequency smoothing, formed in the LLR
   order so that the first data symbol trails it, pilot-based inner band,
-  common-phase and slope tracking loop matched to each burst by its serial.
+  common-phase and slope tracking loop weighted by channel state and matched
+  to each burst by its serial.
 - QPSK to 256QAM, max-log LLRs weighted by channel state, eight per beat, in
   a cyclic subcarrier order from the first outer pilot that leaves the FFT,
   with its start subcarrier in `SYNC_METRIC` and `TUSER`.
@@ -74,7 +82,8 @@ make lint test elab coverage formal formal-sva mutants
 (`rtl/pcn_rx_top.f`). `make test` runs the unit tests, the model's
 self-test, every top-level case, two cases with every register of the block
 starting at a random value, three job streams that the testbench draws
-itself, and the acquisition and integer-offset statistics. `make elab`
+itself and whose every job is judged against the float model's EVM, and
+the acquisition, integer-offset and EVM statistics. `make elab`
 checks the whole design in synthesis for latches, loops and bad drivers and
 fails on any warning not waived. `make coverage` reruns the unit tests and
 cases in Verilator and measures line and branch coverage of the RTL, `make
@@ -88,9 +97,22 @@ missing and runs the same command.
 
 Longer runs stay outside continuous integration: `make test-stats-long`
 (acquisition statistics with the integer-offset charge off),
-`make test-streams-long` (40 job streams), `make synth`, `make -j2 pnr-all`,
-`make equivalence`, `make power` and `make gate`. The flow tools and the
-steps they run are described in `tools/README.rst`.
+`make test-stats-ifodc-long` (integer offsets next to the DC bin, 200 bursts
+each), `make test-evm-stats-long` (EVM of 100 bursts), `make
+test-streams-long` (40 job streams), `make synth`, `make pnr`, `make
+equivalence`, `make power` and `make gate`. The flow tools and the steps
+they run are described in `tools/README.rst`.
+
+The design is past 40,000 cells, so it is laid out unit by unit at full
+size. `make pnr` synthesizes each unit of the top level on its own and
+places and routes it at both corners from one configuration and one set of
+constraints (`make pnr UNIT=<name>` takes one unit), and it fails on an
+unrouted net, a router design-rule violation or negative slack at either
+corner. Every port delay is a budget against a virtual clock with the core
+clock's period, which during layout follows the unit's own clock tree. The
+top-level clock tree must therefore reach neighbouring units with the same
+latency as each unit's own tree, and skew between units comes out of the
+port slack.
 
 ## Measured results
 
