@@ -475,7 +475,7 @@ def test_fft_check(workdir):
     x = rng.integers(-3000, 3000, size=(nm.NUM_ANT, nm.N)) + \
         1j * rng.integers(-3000, 3000, size=(nm.NUM_ANT, nm.N))
     exponent = 5
-    y = np.fft.fft(x, axis=1) / 2 ** exponent
+    y = np.fft.fft(x, axis=1) * 2 / 2 ** exponent
     lines = ["10 S 0 0 0"]
     for p, offset in enumerate(fb.BITREV):
         for a in range(nm.NUM_ANT):
