@@ -13,7 +13,7 @@ The architecture was reviewed twice before and during design, and once
 more after the changes to the LLR order, the integer-offset search, burst
 acceptance, the receive schedule and the DC estimates (rows 26 to 37), by
 readers who had no part in it and who were given only the requirements and
-the specification. Rows 38 to 52 were found by the tests and measurements
+the specification. Rows 38 to 52 and 61 were found by the tests and measurements
 that followed (strong bursts, DC after gain steps, EVM over many bursts,
 integer offsets next to the DC bin and the stated limits), and rows 53 to
 60 by one more such review of the changes they brought. Each finding below
@@ -551,3 +551,14 @@ The findings are listed in the order they were raised.
      - minor
      - Figures removed.
      - none, text
+   * - 61
+     - A conditioned sample can reach about 46,341 in magnitude, but the
+       NCO's rotated 16-bit word held 32,767 per axis, so samples near full
+       scale saturated after rotation (a burst 2 dB above ``TARGET``: 0.35
+       dB worse than float before the DC changes, up to 0.5 dB at the top
+       of the sweep).
+     - serious
+     - The NCO halves the rotated sample and the FFT doubles its output
+       (architecture specification, sections 9.8.3 and 9.9.3).
+     - NCO monitor up to full scale, unit tests ``cordic`` and ``reader``,
+       cases ``level_reset_02``, ``level_reset_34``
