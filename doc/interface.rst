@@ -1177,33 +1177,31 @@ the saturation decision of section 3.6 leaves them out. Their effect is
 therefore a distortion of the training symbol, which lowers the fine metric
 and adds an error to the channel estimate of every antenna alike.
 
-The highest burst levels that were acquired on every antenna and decoded
-are given in the table below, for 256QAM bursts on a multipath channel at
-30 dB SNR (verification specification, section 5.10). Levels are in dB
-above the listening level, and each figure comes from ``make
-case-level_<settings>_<level>``.
+The burst levels that were acquired on every antenna and decoded within
+the EVM target are given in the table below, for 256QAM bursts on a
+multipath channel at 30 dB SNR (verification specification, section 5.10).
+Levels are in dB above the listening level, and each figure comes from
+``make case-level_<settings>_<level>``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 56
+   :widths: 22 30 48
 
    * - AGC settings
-     - Highest level
-     - First failure above it
+     - Levels acquired and decoded
+     - Levels that fail
    * - Reset values
-     - 45 dB
+     - 0, 2, 20, 30, 34, 36, 38 and 45 dB
      - Full scale at gain word 0, not detected. Four attack steps are
        needed and the cyclic prefix clips throughout
    * - ``MAX_STEP`` = 4
-     - 45 dB
-     - Full scale at gain word 0, as above
+     - 0, 18, 30, 38 and 45 dB
+     - 20 dB, acquired but decoded 4.7 dB worse than the float model,
+       because five steps put two inside the training symbol. Full scale
+       at gain word 0, as above
 
-A burst received at the top of the deadband, 2 dB above ``TARGET``, is
-acquired and decoded, but clips at a few peaks and shows an EVM up to 0.53
-dB worse than the float model (``make case-level_reset_02``, and 34 dB at
-the reset settings, where the attack step leaves it there). With ``MAX_STEP`` = 4 a burst 20 dB above the
-listening level takes five steps, two inside the training symbol, and its
-EVM is 4.2 dB worse than the float model's.
+A burst at the top of the deadband, 2 dB above ``TARGET``, clips at a few
+peaks and is decoded within the target (``make case-level_reset_02``).
 
 The figures hold for one seed and one channel, with the cyclic prefix in
 LISTEN. Where the steps fall depends on the timing of the AGC blocks
