@@ -2338,30 +2338,28 @@ float model, or any job more than 1 dB.
      - Worst target job
      - Worst job of any kind
    * - ``stream-1``
-     - FAIL
-     - job 20, +0.39 dB (two over 0.3 dB)
-     - job 18, +0.69 dB (clipping antenna 2)
+     - PASS
+     - job 0, +0.05 dB
+     - job 4, +0.16 dB (16QAM)
    * - ``stream-2``
-     - FAIL
-     - job 4, +0.33 dB
-     - job 4
+     - PASS
+     - job 13, +0.15 dB
+     - job 6, +0.31 dB (QPSK)
    * - ``stream-3``
      - PASS
-     - job 8, +0.07 dB
-     - job 17, +0.26 dB (16QAM)
+     - job 8, +0.10 dB
+     - job 11, +0.12 dB (16QAM)
 
-The three streams ran in ``make test``. ``make test-streams-long`` judged
-all 831 jobs of seeds 1 to 40, and 28 streams failed on EVM. Of 147 target jobs, 33 were over 0.3 dB. Three
-patterns stand out. The first job of a stream can lose several dB, almost
-all of it on the data subcarrier where FFT bin 0 falls and its neighbours
-(up to +10.5 dB, ``stream-18`` job 0, with a clipping antenna, and +5.3 dB
-on a target job of ``stream-28``). Bursts 16 to 18 dB below the library
-level lose up to 1.6 dB in QPSK with the error spread over the band
-(``stream-32`` job 9). Apart from these, the loss of faultless jobs grows
-with the SNR, with a mean of +0.21 dB where the float model's EVM is below
--36 dB and +0.09 dB between -33 and -25 dB, as a rounding noise near -48 to
--50 dB would give. The 256QAM jobs of the streams lie at 32 to 35 dB, where
-such a floor costs more than at 30 dB.
+The three streams ran in ``make test``. ``make test-streams-long`` was last
+run on an earlier revision of the RTL, before the changes to the inner-band
+interpolator, the loop's pilot weights, the NCO word and the DC rules. It
+judged all 831 jobs of seeds 1 to 40, and 28 streams failed on EVM. Of 147
+target jobs, 33 were over 0.3 dB. The first job of a stream could lose
+several dB, almost all of it on the data subcarrier where FFT bin 0 falls
+and its neighbours (up to +10.5 dB, ``stream-18`` job 0, with a clipping
+antenna, and +5.3 dB on a target job of ``stream-28``), and bursts 16 to
+18 dB below the library level lost up to 1.6 dB in QPSK with the error
+spread over the band (``stream-32`` job 9).
 
 6.12 Netlist runs
 -----------------
