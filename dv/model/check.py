@@ -857,6 +857,16 @@ class Checker:
         early = [cycle for cycle, state in states if state == SEARCH_STATE and cycle < t0_cycle]
         return burst, t0_cycle, states, counts, (early[0] if early else None)
 
+    def float_neighbours(self, job, burst):
+        """Float listen peaks of a job, those within the search reach of the burst's
+        own T0, and a printable list."""
+        peaks = self.float_peaks(job)
+        reach = self.case["registers"]["RX_CFG"]["SEARCH_WIN"] // 2
+        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= reach]
+        listed = ", ".join(f"{p['t0']} ({p['metric']:.3f}, {'pass' if p['pass'] else 'fail'})"
+                           for p in peaks)
+        return peaks, own, listed
+
     def check_kept(self, options):
         """A weaker burst detected during the search of a stronger false alarm is kept
         and searched once that search has failed."""
@@ -865,14 +875,10 @@ class Checker:
         burst, t0_cycle, states, counts, started = self.search_trace(job)
 
         # Float model: a stronger peak that fails the fine search comes shortly before T0
-        peaks = self.float_peaks(job)
-        reach = self.case["registers"]["RX_CFG"]["SEARCH_WIN"] // 2
-        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= reach]
+        peaks, own, listed = self.float_neighbours(job, burst)
         apart = options.get("apart_max", 310)
         stronger = [p for p in peaks if own and 0 < burst["t0"] - p["t0"] <= apart and
                     p["metric"] > own[0]["metric"] and not p["pass"]]
-        listed = ", ".join(f"{p['t0']} ({p['metric']:.3f}, {'pass' if p['pass'] else 'fail'})"
-                           for p in peaks)
         self.result(f"{name} float listen", bool(own) and bool(stronger),
                     f"T0 {burst['t0']}, peaks {listed or 'none'}")
 
@@ -906,13 +912,9 @@ class Checker:
         burst, t0_cycle, states, counts, started = self.search_trace(job)
 
         # Float model: a weaker peak comes before T0
-        peaks = self.float_peaks(job)
-        reach = self.case["registers"]["RX_CFG"]["SEARCH_WIN"] // 2
-        own = [p for p in peaks if abs(p["t0"] - burst["t0"]) <= reach]
+        peaks, own, listed = self.float_neighbours(job, burst)
         weaker = [p for p in peaks if own and p["t0"] < burst["t0"] and
                   p["metric"] < own[0]["metric"]]
-        listed = ", ".join(f"{p['t0']} ({p['metric']:.3f}, {'pass' if p['pass'] else 'fail'})"
-                           for p in peaks)
         self.result(f"{name} float listen", bool(own) and bool(weaker),
                     f"T0 {burst['t0']}, peaks {listed or 'none'}")
 
