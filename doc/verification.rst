@@ -2755,8 +2755,8 @@ report. No point is excluded.
 -----------
 
 The table below gives the figures of the last run of ``make coverage``, on
-the last commit, with 10 unit tests, 73 top-level cases and one statistics
-shard. It took 11 minutes with two runs at a time.
+the current design, with 10 unit tests, 109 top-level cases and one
+statistics shard, eight runs at a time.
 
 .. list-table::
    :header-rows: 1
@@ -2767,32 +2767,24 @@ shard. It took 11 minutes with two runs at a time.
      - Total
      - Coverage
    * - Line points
-     - 1,596
-     - 1,652
+     - 1,642
+     - 1,700
      - 96.6 %
    * - Branch points
-     - 1,949
-     - 2,048
-     - 95.2 %
+     - 2,031
+     - 2,130
+     - 95.4 %
    * - Cover points of the test plan
      - 35
      - 35
      - 100 %
    * - Runs passed
-     - 80
-     - 84
+     - 108
+     - 120
      -
 
-Both figures are above the minimum and every cover point is hit, but the
-target fails because four runs fail. Three of them (``antenna_dead_sat``,
-``listen_dead_failover`` and ``listen_dead_hold``) pass in the simulator,
-while in Verilator the testbench's RFIC model refuses their antenna fault
-lines, because Verilator's ``$sscanf`` counts a line that ends before the
-last conversion as a failure. The fourth (``reset_mid_job``) trips the
-bound checker of the symbol reader after the reset, because the checker
-keeps the capture responses that were outstanding at the reset. Neither is
-a fault of the RTL. The coverage of the four runs up to their end is
-counted.
+The twelve runs that fail are the failing tests of the known-issues list,
+and their coverage up to their end is counted.
 
 The files below 90 % in either measure are listed in the next table.
 
@@ -2805,7 +2797,7 @@ The files below 90 % in either measure are listed in the next table.
      - Branches (%)
    * - ``pcn_condition.sv``
      - 100.0
-     - 86.4
+     - 87.1
    * - ``pcn_fine_mult.sv``
      - 100.0
      - 50.0
@@ -2825,8 +2817,8 @@ The files below 90 % in either measure are listed in the next table.
      - 84.6
      - 83.3
    * - ``pcn_cordic.sv``
-     - 67.1
-     - 89.0
+     - 68.0
+     - 91.7
    * - ``pcn_ram_sp.sv``
      - 100.0
      - 75.0
@@ -3453,8 +3445,9 @@ listed and not run. The file holds every test that the table names.
 10.3 Results
 ------------
 
-The last run of ``make mutants``, on the table as committed after the
-rework, killed 29 rows and proved one equivalent, with none waived. The
+The last run of ``make mutants``, on the current design with the line
+numbers of the table moved to the changed files, killed 29 rows and proved
+one equivalent, with none waived. The
 table below gives the rows by test.
 
 .. list-table::

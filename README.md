@@ -121,27 +121,33 @@ The statistics compare the design with the floating-point model on the same
 recorded input samples.
 
 | Figure | Target | Measured | Make target |
-|---|---|---|---|
+| --- | --- | --- | --- |
 | Timing correct detection, ε = 0.7, 10 dB, 500 bursts | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
 | Integer-offset correct detection, ε = 0.7 | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
 | Fractional-offset MSE, ε = 0.7 | within 1 dB of float (-37.12 dB) | -37.12 dB | `make test` (`test-stats`) |
 | Timing correct detection, ε = 5.7, 10 dB, 500 bursts | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
 | Integer-offset correct detection, ε = 5.7 | within 2 points of float (99.6 %) | 99.6 % | `make test` (`test-stats`) |
 | Fractional-offset MSE, ε = 5.7 | within 1 dB of float (-37.08 dB) | -37.08 dB | `make test` (`test-stats`) |
-| Integer-offset correct detection with the charge off, ε = 0.7 and 5.7 | within 2 points of float (98.8 %, 97.6 %) | 98.8 %, 97.6 % | `make test-stats-long` |
+| Integer-offset correct detection with the charge off, ε = 0.7 and 5.7 | within 2 points of float (98.8 %, 97.6 %) | 98.8 %, 97.6 % (earlier revision of the RTL, not rerun) | `make test-stats-long` |
 | Integer-offset correct detection, flat and multipath, 10 dB, 200 bursts each | within 2 points of float (99.5 %, 100.0 %) | 99.5 %, 99.5 % | `make test` (`test-stats`) |
 | Integer-offset correct detection, flat and multipath, 20 dB, 200 bursts each | within 2 points of float | 100.0 %, 100.0 % | `make test` (`test-stats`) |
 | Integer-offset decisions, flat and multipath, 30 dB, 500 bursts each | no wrong decision | 0 wrong of 1,000 | `make test` (`test-stats`) |
-| EVM, 256QAM, 30 dB SNR, four-antenna multipath | at most 0.3 dB worse than float (-32.64 dB) | -32.54 dB | `make case-evm_256qam_30db` |
-| First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,103 cycles (back-to-back pair after a one-symbol burst; single bursts 13,035). Not met in two cases: a burst right after a one-symbol burst with `HOLDOFF` above 96, and a burst whose detection is kept behind a stronger false alarm (up to about 900 cycles late) | `make test` (`latency_*`, `pair_*`, `second_burst_*`) |
-| Listen dynamic power against 256QAM receive | at most 15 % | 10.3 % (5.21 mW against 50.49 mW, slow corner) | `make power` (steps run one by one, see known issues) |
-| Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass | `make gate` |
-| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 600,218 cells, 140,866 µm², WNS +336 ps | `make synth` |
-| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met, each at full size | `make -j2 pnr-all` |
-| Equivalence of each routed unit with its RTL | every unit proved | 17 of 18 proved, the demapper without an answer | `make equivalence` |
+| Integer-offset correct detection next to the DC bin, ε_int = +71, +72, -71, -72, +441, -440, multipath, 10 dB, residual DC, 200 bursts each | within 2 points of float (97.5, 99.0, 99.5, 92.5, 98.5, 100.0 %) | 97.5, 99.0, 99.5, 91.5, 98.5, 100.0 % | `make test-stats-ifodc-long` |
+| The same offsets, 10 bursts each | every burst that float decides right is right | 6 of 6 groups pass | `make test` (`test-stats`) |
+| EVM, 256QAM, 30 dB SNR, four-antenna multipath, 25 bursts over all offsets and ±4 ppm, worst burst | at most 0.3 dB worse than float | +0.02 dB (mean -0.06 dB) | `make test` (`test-evm-stats`) |
+| The same, 100 bursts | at most 0.3 dB worse than float | +0.13 dB (mean -0.11 dB) | `make test-evm-stats-long` |
+| EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.15 dB (stream 2, job 13) | `make test` (`test-streams`) |
+| EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.64 dB) | -32.56 dB | `make case-evm_256qam_30db` |
+| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 45 dB at the reset settings. With `MAX_STEP = 4` 0 to 45 dB except 20 dB (4.7 dB worse than float). Full scale at gain word 0 is not detected | `make test` (`level_*`) |
+| First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
+| Listen dynamic power against 256QAM receive | at most 15 % | not measured on the current design. 10.3 % on an earlier revision, before each front-end lane had its own clock gate | `make power` |
+| Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass on an earlier revision, not rerun | `make gate` |
+| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 608,037 cells, 142,187 µm², WNS +292 ps | `make synth` |
+| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met at full size on an earlier revision, not rerun | `make pnr` |
+| Equivalence of each routed unit with its RTL | every unit proved | 17 of 18 on an earlier revision. The demapper is proved on its current RTL | `make equivalence`, `make eq-pcn_demap` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
 | RTL line coverage | 90 % | 96.6 % | `make coverage` |
-| RTL branch coverage | 90 % | 95.2 % | `make coverage` |
+| RTL branch coverage | 90 % | 95.4 % | `make coverage` |
 | Testbench cover points hit | all | 35 of 35 | `make coverage` |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 
@@ -150,7 +156,7 @@ inter-symbol interference (timing error from -216 to +8 samples in the
 multipath model), for the design and for the floating-point model alike.
 The per-unit figures (cells, flip-flops, area, and slack at both corners
 after layout) are printed by `make pnr-table` and listed in section 10 of
-the architecture specification. The known-issues list gives every open item
+the architecture specification, from a layout of an earlier revision. The known-issues list gives every open item
 and limit.
 
 ## Layout
