@@ -1440,8 +1440,8 @@ Only samples whose sums cover 256 pairs are tested.
 Every new step the AGC reports (``step_valid_i`` with a ``step_index_i``
 other than the last one seen, and a size other than 0) takes a free entry
 of a 16-entry list holding its index and its size. For the pair of current
-sample ``t``, ``s`` is the sum of the sizes of the entries with ``t - 1024
-< index <= t``, limited to -32..31 dB, so ``b`` carries the gain of sample
+sample ``t``, ``s`` is the sum of the sizes of the entries whose age ``(t - index) mod 2^32`` is
+below 1,024, limited to -32..31 dB, so ``b`` carries the gain of sample
 ``t``. An entry is freed when a current sample arrives whose age
 ``(t - index) mod 2^32`` for it lies between 1,032 and 2^32 - 65, which
 leaves eight samples for the last pair that needs it to launch and keeps
@@ -1563,7 +1563,7 @@ Port 0 reads the forward sequence and port 1 the backward one. Ports 2 and
 3 help them while their queue has at least three free entries, which covers
 the window loads and P2, and otherwise read the clip sequence. A request
 is committed to a port register when its pair has been written
-(``written_count_i > index + 1``), its queue has a free entry and the port
+(``written_count_i - index - 2``, taken modulo 2^32, below 2^31), its queue has a free entry and the port
 register is empty, and it then waits for the port slot with a stable
 payload. Each port keeps a four-entry queue of tags (destination and queue
 entry) for its requests in flight, so the responses of a port may come at

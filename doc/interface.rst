@@ -157,6 +157,16 @@ burst raises ``JOB_TIMEOUT`` and the block listens for the next job.
 after reset is sample 0, and the count wraps at 2^32. A sample's index is the
 count before its own strobe. Every time in this section is a sample index.
 
+Because the count wraps, two indices are compared by their difference. In
+this specification ``a >= b`` for sample indices means that ``(a - b) mod
+2^32`` is below 2^31, and the block compares every pair of indices, window
+bounds, step indices and estimate times included, in this way. A window is
+therefore judged correctly only while ``window_start`` lies within 2^31
+samples (about 23.9 s) of ``SAMPLE_COUNT`` when the job is taken. Firmware
+must push jobs no further ahead than that, and must not leave a job in the
+queue for more than 2^31 samples after its window has ended, because such a
+window reads as a future one and the job then waits in IDLE.
+
 A job names a window ``[window_start, window_start + window_len)``. The
 block detects a burst by the cyclic-prefix correlation peak of its training
 symbol, which lies on the last sample of the training symbol. This sample is
