@@ -3031,6 +3031,13 @@ against a frequency offset with a drift. The results are given below.
 
 A drifting offset leaves a constant lag of drift / Ki.
 
+Over every pair of the two 4-bit fields, the poles of both loops lie
+inside the unit circle exactly when ``KP_SHIFT`` is 1 to 13 and
+``KI_SHIFT`` is at least ``max(4, KP_SHIFT + 2)``. The script's own
+stability test also asks the loop to settle within 600 symbols, which only
+the pairs (1, 5), (1, 6), (2, 4) to (2, 7), (3, 6) to (3, 8), (4, 8) and
+(4, 9) do. The register file accepts every pair.
+
 9.14 Equalizer
 --------------
 

@@ -839,7 +839,10 @@ Fields not listed read as zero and ignore writes.
      - 11:8
      - ``KP_SHIFT``
      - 2
-     - Proportional gain of the tracking loop, 2^-KP_SHIFT
+     - Proportional gain of the tracking loop, 2^-KP_SHIFT. The loop is
+       stable only for ``KP_SHIFT`` 1 to 13 with ``KI_SHIFT`` at least
+       ``max(4, KP_SHIFT + 2)`` (architecture specification, section 9.13).
+       Other settings are accepted and make the loop diverge
    * - ``RX_TUNE``
      - 15:12
      - ``KI_SHIFT``
@@ -881,6 +884,13 @@ Fields not listed read as zero and ignore writes.
 copied into a job's shadow copy when the job enters PREROLL. The job uses
 only its shadow copy, so firmware may change these registers while earlier
 jobs run.
+
+Each register is copied as it stands at PREROLL entry, and a job that has
+been taken enters PREROLL whatever ``ARM`` is. Two fields written in
+separate accesses can therefore reach a job apart, when its PREROLL begins
+between the writes. Fields that depend on each other (``SEARCH_WIN`` and
+``CONTRAST``, section 3.6) must be written before the jobs that need them
+are pushed.
 
 A push with ``WINDOW_LEN = 0`` or ``NSYM = 0`` is dropped with ``BAD_JOB``. A
 job whose shadow copy has ``ANT_MASK = 0``, ``LISTEN_ANT`` outside
@@ -1141,6 +1151,12 @@ zeros with ``LOST`` set, so the job keeps its exact LLR count. When the
 training symbol is lost, every LLR of the job is zero with ``LOST`` set and
 ``EPS_INT_VALID`` is clear. Every lost symbol sets ``OVERRUN`` and counts in
 ``CNT_LOST_SYMBOL``.
+
+``JOB_DONE_INFO`` describes only the last completed job. After a stall the
+skid buffer can release several short jobs within a few hundred cycles, and
+firmware then reads the tag and ``LOST`` of the last of them only. The
+stream itself marks every lost symbol in ``TUSER``, which is therefore the
+record of loss per job.
 
 7 AGC and front end
 ===================
