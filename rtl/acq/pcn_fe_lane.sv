@@ -13,12 +13,14 @@ module pcn_fe_lane
     input  pcn_raw_t                      sample_i,
     input  logic                          measure_i,
     input  logic                          restart_i,
+    input  logic                          gain_step_i,
     input  logic                          dc_run_i,
     input  logic                          dc_restart_i,
     output pcn_iq_t                       dc_o,
     output logic                          block_valid_o,
     output logic     [    PowerWidth-1:0] power_o,
     output logic     [ClipCountWidth-1:0] clips_o,
+    output logic                          current_o,
     output logic                          busy_o
 );
 
@@ -212,6 +214,33 @@ module pcn_fe_lane
   end
 
   // ---------------------------------------------------------------------------
+  // Block taken at the current gain
+  // ---------------------------------------------------------------------------
+  // A gain step restarts the block, so every block that ends after a step was
+  // measured at the new gain. A step that comes while a block is still in the
+  // normalization pipeline leaves that block stale.
+  logic stepped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stepped_q <= 1'b0;
+      current_o <= 1'b0;
+    end else begin
+      if (gain_step_i) begin
+        stepped_q <= 1'b1;
+      end else if (block_end) begin
+        stepped_q <= 1'b0;
+      end
+
+      if (gain_step_i) begin
+        current_o <= 1'b0;
+      end else if (power_valid_q) begin
+        current_o <= !stepped_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Pipeline stages still to run, for the lane's clock gate
   // ---------------------------------------------------------------------------
   assign busy_o = square_valid_q || norm_valid_q || power_valid_q || block_valid_o;
@@ -229,6 +258,9 @@ module pcn_fe_lane
 `ifndef SYNTHESIS
   block_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) norm_valid_q |=> !norm_valid_q [* 3]);
+
+  step_restarts_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gain_step_i |-> restart_i);
 `endif
 
 endmodule

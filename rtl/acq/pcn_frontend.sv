@@ -36,6 +36,10 @@ module pcn_frontend
   localparam int ClipCountWidth = 7;
   localparam int DiffWidth = SampleWidth + 1;
 
+  // Largest SETTLE for which the block after a step ends 16 samples or more
+  // before the DC window does
+  localparam int StepBlockMaxSettle = 176;
+
   // ---------------------------------------------------------------------------
   // Lane activity and block restarts
   // ---------------------------------------------------------------------------
@@ -44,6 +48,9 @@ module pcn_frontend
   logic [NumAnt-1:0] listen_onehot;
   logic [NumAnt-1:0] restart;
   logic [NumAnt-1:0] measure;
+  logic [NumAnt-1:0] step_block;
+  logic [NumAnt-1:0] lane_current;
+  logic              step_block_fits_q;
   logic              agc_active;
   logic              agc_active_q;
   logic              listen_restart_q;
@@ -60,9 +67,14 @@ module pcn_frontend
   assign agc_active = agc_run_i && !agc_freeze_i && !hold;
   // The listen lane keeps feeding the detector while the gain is frozen,
   // because detection goes on during a search.
-  assign lane_active = lane_en_i |
+  assign lane_active = lane_en_i | step_block |
                        (listen_onehot & {NumAnt{agc_run_i || agc_freeze_i || dc_track_i}});
   assign measure = lane_active & {NumAnt{!blank}};
+
+  // Every lane of ANT_MASK without a block at the current gain measures one
+  // inside the DC window after a step, which clocks the lane anyway. With a
+  // longer SETTLE the block would outlast the window, so none is taken.
+  assign step_block = cfg_i.ant_mask & ~lane_current & {NumAnt{dc_window && step_block_fits_q}};
 
   // A gain change restarts every lane, because the gain word is shared. The
   // listen lane also restarts when the loop resumes or the antenna changes,
@@ -84,13 +96,15 @@ module pcn_frontend
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lane_active_q    <= '0;
-      agc_active_q     <= 1'b0;
-      listen_restart_q <= 1'b0;
+      lane_active_q     <= '0;
+      agc_active_q      <= 1'b0;
+      listen_restart_q  <= 1'b0;
+      step_block_fits_q <= 1'b0;
     end else begin
-      lane_active_q    <= lane_active;
-      agc_active_q     <= agc_active;
-      listen_restart_q <= preroll_i || fault_now;
+      lane_active_q     <= lane_active;
+      agc_active_q      <= agc_active;
+      listen_restart_q  <= preroll_i || fault_now;
+      step_block_fits_q <= cfg_i.agc_settle <= 8'(StepBlockMaxSettle);
     end
   end
 
@@ -114,6 +128,7 @@ module pcn_frontend
   // Lanes
   // ---------------------------------------------------------------------------
   logic [NumAnt-1:0]                     block_valid;
+  logic [NumAnt-1:0][    PowerWidth-1:0] power;
   logic [NumAnt-1:0][ClipCountWidth-1:0] clips;
 
   for (genvar ant = 0; ant < NumAnt; ant++) begin : g_lane
@@ -131,14 +146,19 @@ module pcn_frontend
         .sample_i      (rf_sample_i[ant]),
         .measure_i     (measure[ant]),
         .restart_i     (restart[ant]),
+        .gain_step_i   (apply),
         .dc_run_i      (dc_run),
         .dc_restart_i  (dc_restart),
         .dc_o          (dc_o[ant]),
         .block_valid_o (block_valid[ant]),
-        .power_o       (power_o[ant]),
+        .power_o       (power[ant]),
         .clips_o       (clips[ant]),
+        .current_o     (lane_current[ant]),
         .busy_o        (lane_busy[ant])
     );
+
+    // The search mask judges only a block taken at the current gain
+    assign power_o[ant] = lane_current[ant] ? power[ant] : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -155,7 +175,7 @@ module pcn_frontend
       .cfg_i         (cfg_i),
       .preroll_i     (preroll_i),
       .check_i       (check),
-      .power_i       (power_o[listen_ant_o]),
+      .power_i       (power[listen_ant_o]),
       .clips_i       (clips[listen_ant_o]),
       .gain_i        (rf_gain_o),
       .fault_o       (fault_now),
@@ -184,7 +204,7 @@ module pcn_frontend
       .strobe_i      (rf_valid_i),
       .sample_index_i(sample_index_i),
       .check_i       (check),
-      .power_i       (power_o[listen_ant_o]),
+      .power_i       (power[listen_ant_o]),
       .fault_i       (agc_restore),
       .restore_gain_i(agc_restore_gain),
       .gain_o        (rf_gain_o),
