@@ -259,7 +259,7 @@ The ports of ``pcn_frontend`` are listed below.
    listen_ant_o       2              out  antenna listening now
    listen_dc_o        pcn_iq_t       out  DC estimate of the listen antenna
    dc_o               pcn_iq_vec_t   out  DC estimates, raw x 16 units
-   power_o            4 x 16         out  log2 block power per lane, 2^-3 per LSB
+   power_o            4 x 16         out  log2 block power per lane at the current gain, 2^-3 per LSB
    step_valid_o       1              out  a gain step is recorded
    step_index_o       32             out  first sample at the new gain
    step_db_o          6 signed       out  step size, new minus old
@@ -393,8 +393,9 @@ The ports of ``pcn_fine_sync`` are listed below.
 
 The candidates are ``d = centre - SEARCH_WIN/2 .. centre + SEARCH_WIN/2 - 1``
 with ``centre = T0 - 1023``. The search mask is ``ANT_MASK`` less every
-antenna whose last block power from the front end is at least 176 (log2 of
-22 in 2^-3 units, within 1 dB of a full-scale square wave). A stuck or
+antenna whose last block power at the current gain from the front end
+(section 9.1.2) is at least 176 (log2 of 22 in 2^-3 units, within 1 dB of
+a full-scale square wave). A stuck or
 saturated antenna would otherwise dominate the denominator of M and make the
 healthy antennas fail the dead test. A detection that finds the search mask
 empty is handled by the sequencer (section 9.17.5). The timing metric is formed
@@ -905,7 +906,7 @@ lane with the gain loop and the listen-antenna check, the sample counter,
 the sequencer and the register file are clocked. Each front-end lane has a
 gate of its own behind the front-end gate (section 9.1.6), so the other
 three lanes are clocked in LISTEN only while their DC estimators run after
-a gain step. The fine engine is clocked only in SEARCH. The four front-end
+a gain step, and they measure one block power in that time. The fine engine is clocked only in SEARCH. The four front-end
 lanes are also clocked for the 256 samples after each accepted burst in
 which the DC estimators run again (section 9.17.3). The receive side is clocked while
 it holds a burst, including a wait for the next burst behind its last
@@ -1035,8 +1036,13 @@ is the base-2 logarithm of the mean in 2^-3 units.
    e = floor(log2 E),  m = floor(E 2^(7 - e))      (8-bit mantissa, 128..255)
    T_k = ceil(128 x 2^(k/8)),  k = 1..7  =  140, 153, 166, 182, 198, 216, 235
 
-The largest power is 191. ``power_o`` and the clip count of a lane change
-four cycles after the strobe of the block's last sample.
+The largest power is 191. The lane's power and clip count change four
+cycles after the strobe of the block's last sample. The lane also flags
+whether its power was measured at the current gain. The flag is cleared by
+every gain change and set with a new power, unless a gain change came
+after the block's last sample. ``power_o`` shows the power of a flagged
+lane and 0 for the others, while the gain loop and the listen-antenna
+check read the power as it is.
 
 9.1.2 Activity and blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1047,6 +1053,15 @@ A lane is active while its ``lane_en_i`` bit is set. The lane of
 Only active lanes measure. All four DC estimators run on every strobe while
 ``dc_track_i`` is high, and during the DC window after a gain change
 (section 9.1.3), whatever ``lane_en_i`` is.
+
+A lane of ``ANT_MASK`` whose power is not flagged as taken at the current
+gain is also active during the DC window, so after every gain step it
+measures one block from the first sample after the settle blanking and
+stops when that block's power appears. The block ends ``LATENCY + SETTLE +
+64`` samples after the step, which leaves at least 16 samples of the
+window for the lane's pipeline when ``SETTLE`` is at most 176. With a
+longer ``SETTLE`` no such block is taken, and a lane idle in LISTEN has
+no power at the current gain until it next measures.
 
 A lane discards its partial block (a restart) when it becomes active and on
 every gain change. The listen lane also restarts in the cycle after
@@ -1206,10 +1221,12 @@ free clock.
      - Accumulation, normalization, ``power_o``, ``clips_o`` and
        ``block_valid_o``
 
-In LISTEN only the listen lane measures. The other three lanes take edges
-only during the DC restart and DC window after a gain change, in the cycle
-of the change and for at most four cycles after their last measured strobe,
-which follows the entry into LISTEN and a listen-antenna failover.
+In LISTEN only the listen lane measures, apart from the block that each
+lane of ``ANT_MASK`` measures inside the DC window after a gain change
+(section 9.1.2). The other three lanes take edges only during the DC
+restart and DC window after a gain change, in the cycle of the change and
+for at most four cycles after their last measured strobe, which follows
+the entry into LISTEN and a listen-antenna failover.
 ``test_mode_i`` opens every lane gate.
 
 9.2 Capture buffer

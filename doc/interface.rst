@@ -284,10 +284,22 @@ reference exactly.
 For every candidate ``d`` the fine engine forms ``num(d) = sum_a
 |P1_a(d)|^2`` and ``den(d) = sum_a R_a(d)^2`` over the search mask, so
 ``M(d) = num(d) / den(d)``. The search mask is ``ANT_MASK`` less every
-antenna whose last front-end block power before the search was at least
-176 (2^-3 units of log2). Only the listen antenna's lane measures during
-LISTEN, so for the other antennas that block can be the last one of
-PREROLL, taken before the burst began. The winner ``d^`` passes when ``M(d^) >=
+antenna whose last front-end block power at the current gain word was at
+least 176 (2^-3 units of log2) when the search began. A block counts when
+all of its samples were taken after the last gain step had reached the
+antenna and settled (section 7). Only the listen antenna's lane measures
+during LISTEN, but after every gain step each other antenna of
+``ANT_MASK`` measures one block, from the first sample after the settle
+blanking. The block judged is therefore the last one of PREROLL when the
+gain has not changed since, and otherwise the block after the last step.
+An antenna with no block at the current gain stays in the search mask.
+This is the case when the search begins less than ``LATENCY + SETTLE +
+64`` samples after the step reached the antenna, and after every step in
+LISTEN when ``SETTLE`` is above 176, because such a block would outlast
+the 256 samples in which the DC estimators run. An antenna stuck at full
+scale reads at least 176 at any gain and is left out of the search, except
+in these two cases, where only the saturation test below removes it from
+the burst. The winner ``d^`` passes when ``M(d^) >=
 FINE_CFG.THRESH`` and when its metric stands out from the window:
 
 .. code-block:: text
@@ -945,8 +957,8 @@ The block reacts to faults and exceptional cases as listed below.
        threshold and the contrast test with no sample overwritten
      - Treated as a false alarm
      - ``CNT_FALSE_ALARM``, ``ALL_EXCLUDED``, ``ERROR``
-   * - Detection with no antenna left in the search mask (block power of
-       every ``ANT_MASK`` antenna at least 176)
+   * - Detection with no antenna left in the search mask (block power at
+       the current gain of every ``ANT_MASK`` antenna at least 176)
      - Treated as a false alarm at once
      - ``CNT_FALSE_ALARM``, ``ALL_EXCLUDED``, ``ERROR``
    * - Listen antenna dead or saturated (section 7)
@@ -1207,11 +1219,12 @@ The figures hold for one seed and one channel, with the cyclic prefix in
 LISTEN. Where the steps fall depends on the timing of the AGC blocks
 against the burst, so other bursts near these levels can have one step
 more or less inside the training symbol. When PREROLL ends inside the
-burst's clipped cyclic prefix, the last block power of the antennas other
-than the listen antenna can be taken before the last gain step and leave
-them out of the search mask (section 3.6). A burst 26 dB above the
-listening level at the reset settings then loses one antenna (``make
-case-clip_cp_in_preroll``).
+burst's clipped cyclic prefix, the last PREROLL block of the antennas other
+than the listen antenna reads at the clip ceiling. These antennas measure
+again after each later gain step (section 3.6), so the search mask is
+judged at the gain the burst is received with, and a burst 26 dB above the
+listening level at the reset settings is acquired on every antenna
+(``make case-clip_cp_in_preroll``).
 
 The listen antenna is declared dead only while the gain is at ``MAX_GAIN``
 and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It

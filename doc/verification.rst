@@ -425,7 +425,10 @@ them can differ in EVM.
    * - Search mask
      - The front-end block power of an antenna is taken over the 64 raw
        samples that end at T0 plus ``HOLDOFF``, where the search starts.
-       The front end's block boundaries are not modelled
+       The front end's block boundaries are not modelled, nor that the
+       design judges an antenna idle in LISTEN by its block after the last
+       gain step, or by the last one of PREROLL, and keeps an antenna that
+       has no block at the current gain
    * - DC estimate
      - Only in groups with ``stats_float_dc``: the growing average of
        interface section 7 in floating point, read at T0 - 1343 itself. The
@@ -1320,6 +1323,14 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        the search mask. It must leave the burst mask, the fractional offset
        must be formed without it (``eps_frac`` within its tolerance), and
        the burst must be decoded with EVM within 0.5 dB of the float model
+   * - ``sat_listen_step``
+     - Antenna 3 at full scale at every gain, and the burst of
+       ``level_reset_30``, whose gain steps all fall in LISTEN. The block
+       that antenna 3 measures after each step must keep it out of the
+       search, and the burst must be decoded from the other three antennas
+       with EVM within 0.3 dB of the float model. A design that keeps the
+       antenna in the search fails the burst's search as a false alarm,
+       and the job times out
    * - ``gain_log_reach_in``, ``gain_log_reach_out``
      - A tone 20 dB above the noise-level target ends before the burst,
        and the AGC steps the gain back up with ``STEP_INDEX`` 4403. The
@@ -1519,8 +1530,8 @@ listed below.
    * - ``clip_cp_in_preroll``
      - 26 dB at the reset settings, with a window of 2,048 samples that
        starts at the training symbol. PREROLL then ends inside the clipped
-       cyclic prefix, and the last block power of every lane but the
-       listen lane is taken there at a gain 8 dB above the final one
+       cyclic prefix, and the last PREROLL block power of every lane but
+       the listen lane is taken there at a gain 8 dB above the final one
 
 The table below gives the results of ``make case-<name>`` on the current
 design, with the EVM as RTL / float model in dB and the gain words the AGC
@@ -1603,12 +1614,13 @@ burst ended at the same gain but with steps inside the training symbol,
 which cost the float model as much as the RTL (-25.20 / -25.18).
 
 Clips before the burst's gain step no longer count against an antenna, so
-no antenna of the level cases is excluded. ``clip_cp_in_preroll`` fails.
-Antenna 1 leaves the search mask for a block power of at least 176 taken
-before the last gain step, with no clip at the final gain, and the
-burst is decoded from three antennas at -9.29 / -32.53. Its blocks read
-below 180, so the attack does not act on it. No lost burst sets
-``ALL_EXCLUDED``. Where two or more gain steps fall inside the training
+no antenna of the level cases is excluded. In ``clip_cp_in_preroll`` the
+last PREROLL block of antennas 1 to 3 reads 176, 173 and 172, at the gain
+before the burst's last step, which PREROLL ends too early to measure
+after. The three antennas measure one block after that step in LISTEN,
+which reads 162, 153 and 156, so every antenna stays in the search mask
+and the burst is decoded from all four at -32.93 / -32.53. No lost burst
+sets ``ALL_EXCLUDED``. Where two or more gain steps fall inside the training
 symbol (20 dB with ``MAX_STEP`` 4), only the last one is compensated, and
 the training samples before the earlier steps stay too strong. The integer
 offset, the fine metric or the channel estimate then fail, while the float
