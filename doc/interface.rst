@@ -294,7 +294,7 @@ blanking. The block judged is therefore the last one of PREROLL when the
 gain has not changed since, and otherwise the block after the last step.
 An antenna with no block at the current gain stays in the search mask.
 This is the case when the search begins less than ``LATENCY + SETTLE +
-64`` samples after the step reached the antenna, and after every step in
+64`` samples after the gain word changed, and after every step in
 LISTEN when ``SETTLE`` is above 176, because such a block would outlast
 the 256 samples in which the DC estimators run. An antenna stuck at full
 scale reads at least 176 at any gain and is left out of the search, except
@@ -1220,7 +1220,7 @@ LISTEN. Where the steps fall depends on the timing of the AGC blocks
 against the burst, so other bursts near these levels can have one step
 more or less inside the training symbol. When PREROLL ends inside the
 burst's clipped cyclic prefix, the last PREROLL block of the antennas other
-than the listen antenna reads at the clip ceiling. These antennas measure
+than the listen antenna reads near the clip ceiling. These antennas measure
 again after each later gain step (section 3.6), so the search mask is
 judged at the gain the burst is received with, and a burst 26 dB above the
 listening level at the reset settings is acquired on every antenna
