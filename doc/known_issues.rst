@@ -51,11 +51,6 @@ figures are from ``make test``.
        about 125 dB of gain change, four attack steps of 86 samples each,
        so its whole cyclic prefix clips and the listen detector misses it.
        Bursts up to 45 dB above the listening level are detected.
-   * - ``test:case-clip_cp_in_preroll``
-     - An antenna is left out of the search mask by its last front-end
-       block power, which was measured before the burst's last gain step
-       and reads at the clip ceiling. The burst is then decoded from three
-       antennas.
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
