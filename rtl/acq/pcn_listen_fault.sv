@@ -68,6 +68,40 @@ module pcn_listen_fault
   end
 
   // ---------------------------------------------------------------------------
+  // Failover kept across jobs
+  // ---------------------------------------------------------------------------
+  // A failed-over antenna stays in use at the next PREROLL while FAILOVER is
+  // set and LISTEN_ANT still names the antenna that failed. Outside a job
+  // cfg_i is the live register, so a write of either field between jobs ends
+  // it, as does a failed-over antenna that left ANT_MASK.
+  logic [1:0] configured_ant_q;
+  logic       failover_kept_q;
+  logic       failover_now;
+  logic       keep_failover;
+
+  assign failover_now = fault_o && cfg_i.failover_en && next_found;
+  assign keep_failover = failover_kept_q && cfg_i.failover_en &&
+                         (cfg_i.listen_ant == configured_ant_q) &&
+                         faulted_q[cfg_i.listen_ant] &&
+                         cfg_i.ant_mask[listen_ant_o];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      configured_ant_q <= '0;
+      failover_kept_q  <= 1'b0;
+    end else begin
+      if (preroll_i) begin
+        configured_ant_q <= cfg_i.listen_ant;
+        failover_kept_q  <= keep_failover;
+      end else if (failover_now) begin
+        failover_kept_q <= 1'b1;
+      end else if (fault_o || !keep_failover) begin
+        failover_kept_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,13 +117,15 @@ module pcn_listen_fault
         restore_code_q <= gain_i ^ InitGain;
       end
 
-      if (preroll_i) begin
+      if (preroll_i && keep_failover) begin
+        hold_o <= 1'b0;
+      end else if (preroll_i) begin
         listen_ant_o <= cfg_i.listen_ant;
         hold_o       <= 1'b0;
         faulted_q    <= '0;
       end else if (fault_o) begin
         faulted_q <= faulted_now;
-        if (cfg_i.failover_en && next_found) begin
+        if (failover_now) begin
           listen_ant_o <= next_ant;
         end else begin
           hold_o <= 1'b1;
@@ -110,6 +146,32 @@ module pcn_listen_fault
 
   hold_until_preroll_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_o && !preroll_i |=> hold_o);
+
+  logic kept_preroll;
+  logic cleared_preroll;
+
+  assign kept_preroll    = preroll_i && keep_failover;
+  assign cleared_preroll = preroll_i && !keep_failover;
+
+  kept_antenna_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_preroll |=> $stable(listen_ant_o));
+
+  kept_record_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_preroll |=> $stable(faulted_q));
+
+  kept_no_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kept_preroll |=> !hold_o);
+
+  cleared_record_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cleared_preroll |=> faulted_q == '0);
+
+  configured_antenna_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cleared_preroll |=> listen_ant_o == configured_ant_q);
+
+  kept_after_failover_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      failover_kept_q |-> faulted_q[configured_ant_q] && !hold_o);
 `endif
 
 endmodule
