@@ -92,6 +92,10 @@ module pcn_sequencer
   localparam logic [9:0]           MaxIfoRange   = 10'(FftSize / 2);
   // log2 block power of 22 (2^-3 units) is within 1 dB of a full-scale square
   localparam logic [PowerWidth-1:0] SatPowerLevel = PowerWidth'(176);
+  // A detection 1,024 or more samples after the searched peak never aborts
+  // the search. It can be the burst's own data symbol 1, whose cyclic prefix
+  // peaks 1,280 samples after the training symbol.
+  localparam logic [TimeWidth-1:0] AbortReach    = TimeWidth'(1024);
   // A search answers within 3,650 cycles of its request
   localparam logic [TimeWidth-1:0] SearchSpan    = TimeWidth'((3650 + CyclesPerSample - 1) /
                                                               CyclesPerSample);
@@ -175,6 +179,9 @@ module pcn_sequencer
   logic [NumAnt-1:0]    search_mask_q;
   logic                 detect_in_window;
   logic                 detect_stronger;
+  logic [TimeWidth-1:0] detect_distance;
+  logic                 detect_late;
+  logic                 detect_aborts;
   logic                 detect_beats_saved;
 
   // burst assembly
@@ -657,6 +664,9 @@ module pcn_sequencer
                             reached(detect_i.peak_index, job_q.window_start) &&
                             !reached(detect_i.peak_index, window_end);
   assign detect_stronger    = detect_i.peak_metric > searching_q.peak_metric;
+  assign detect_distance    = detect_i.peak_index - searching_q.peak_index;
+  assign detect_late        = reached(detect_distance, AbortReach);
+  assign detect_aborts      = detect_stronger && !detect_late;
   assign detect_beats_saved = !saved_valid_q || (detect_i.peak_metric > saved_q.peak_metric);
 
   // A stuck or saturated lane would dominate the metric's denominator and the
@@ -815,7 +825,7 @@ module pcn_sequencer
               state_q <= S_LISTEN;
             end
           end else if (detect_in_window && !request_pending_q) begin
-            if (detect_stronger) begin
+            if (detect_aborts) begin
               searching_q       <= detect_i;
               request_pending_q <= 1'b1;
               step_check_q      <= 1'b1;
@@ -859,7 +869,7 @@ module pcn_sequencer
 
   // Abort the running search when a stronger peak arrives
   assign search_abort_o = (state_q == S_SEARCH) && !request_pending_q && !search_rsp_valid_i &&
-                          detect_in_window && detect_stronger;
+                          detect_in_window && detect_aborts;
 
   assign step_age          = step_reach_q - searching_q.peak_index;
   assign step_valid_search = step_valid_latched_q && !(step_check_q && step_age[TimeWidth-1]);
@@ -1157,6 +1167,23 @@ module pcn_sequencer
   // The estimates before the burst's step are formed before the search ends
   a_dc_pre_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == S_SEARCH) && search_rsp_valid_i |-> burst_settle_q == '0);
+
+  // A detection 1,024 or more samples after the searched peak is kept
+  logic [TimeWidth-1:0] abort_mark;
+
+  assign abort_mark = searching_q.peak_index + AbortReach;
+
+  a_late_detection_no_abort : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    search_abort_o |-> !reached(detect_i.peak_index, abort_mark));
+
+  a_late_detection_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == S_SEARCH) && !request_pending_q && !search_rsp_valid_i && detect_in_window &&
+    reached(detect_i.peak_index, abort_mark) && detect_beats_saved |=>
+    saved_valid_q && saved_q == $past(detect_i) && !request_pending_q);
+
+  a_aborted_replaced : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    search_abort_o |=> searching_q == $past(detect_i) && request_pending_q &&
+                       $stable(saved_q) && $stable(saved_valid_q));
 
   a_fine_clock_on : assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_req_valid_o || search_abort_o |-> clk_en_o.fine);
