@@ -1162,12 +1162,31 @@ the gain word back to the restore gain at sample n + 2 as in section 9.1.3.
 
 With ``FAILOVER`` set, ``listen_ant_o`` moves to the first antenna of
 ``ANT_MASK`` after the faulty one in increasing order with wrap, and the
-loop goes on there. An antenna that failed since the last ``preroll_i`` ends
-the tour. When there is no such antenna, or ``FAILOVER`` is clear, the
-fault hold is set instead. ``fault_o`` shows the hold, which stops the loop
-and the check but not a restore already decided. ``preroll_i`` clears the
-hold and the record of failed antennas and loads ``listen_ant_o`` from
-``cfg_i.listen_ant``.
+loop goes on there. An antenna on the record of failed antennas ends the
+tour. When there is no such antenna, or ``FAILOVER`` is clear, the fault
+hold is set instead. ``fault_o`` shows the hold, which stops the loop and
+the check but not a restore already decided.
+
+``preroll_i`` clears the hold. It also clears the record and loads
+``listen_ant_o`` from ``cfg_i.listen_ant``, except while a failover is kept,
+and then both stay as they are. A failover is kept from the cycle in which
+it happens for as long as every condition below holds.
+
+* ``cfg_i.failover_en`` is set.
+* ``cfg_i.listen_ant`` equals the value loaded at the last ``preroll_i``,
+  and that antenna is on the record.
+* ``cfg_i.ant_mask`` holds ``listen_ant_o``.
+* No fault has set the hold since.
+
+``cfg_i`` is the live configuration outside a job and the shadow copy
+inside one, so a register write is seen between jobs and at ``preroll_i``.
+A failover inside a job leaves the listen detector unreliable for a while
+(interface specification, section 7). The restore is logged saturated to
+-32 dB (section 9.1.3), and the pairs whose current sample lies less than
+1,024 samples after the restore scale their delayed sample, taken at the
+gain of the dead antenna, by that limited size (section 9.4.3). The
+detector is reliable again once its 256-pair sums hold no such pair. A
+kept failover avoids this in every later job.
 
 9.1.5 Listen output
 ~~~~~~~~~~~~~~~~~~~

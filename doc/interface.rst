@@ -219,11 +219,17 @@ even if its hold-off and search end after the window has closed.
 
 While a search runs the listen detector keeps detecting. A new detection
 with T0 in the window and a higher listen metric than the one being searched
-aborts the search and restarts it on the new peak. A weaker one is kept (one
-entry, replaced by a stronger one) and searched if the running search fails.
-Only one detection is kept. A detection that arrives while a stronger one is
-kept is dropped, and its burst is lost unless a later detection of the same
-burst passes (case ``limit_kept_drop``).
+aborts the search and restarts it on the new peak. The aborted detection is
+discarded, and a kept detection stays kept. A detection whose T0 lies 1,024
+or more samples after the searched T0 (``(T0_new - T0_searched - 1024) mod
+2^32 < 2^31``) never aborts the search, because it can be the burst's own
+first data symbol, whose cyclic prefix peaks 1,280 samples after T0 (case
+``limit_kept_data_symbol``). It is handled as a weaker one. A weaker one is
+kept (one entry, replaced by a stronger one) and searched if the running
+search fails. It is dropped when the search passes. Only one detection is
+kept. A detection that arrives while a stronger one is kept is dropped, and
+its burst is lost unless a later detection of the same burst passes (case
+``limit_kept_drop``).
 
 Clearing ``ARM`` stops jobs from being taken from the queue. The job in
 acquisition and every burst on the receive side complete normally.
@@ -1230,8 +1236,29 @@ settling, when a block has more than ``CLIP_LIMIT`` clipped samples (a
 component at -2048 or +2047). On either, the gain word returns to the last
 gain at which a block was in range (64 when no block has been in range
 since reset), the AGC is held, and ``LISTEN_ANT_FAULT`` is raised. With ``FAILOVER`` set, listening moves to the next antenna of
-``ANT_MASK`` in increasing order (wrapping) and the AGC resumes there. The
-fault hold ends at the next PREROLL.
+``ANT_MASK`` in increasing order (wrapping) and the AGC resumes there. An
+antenna on the record of failed antennas is not tried again, and when none
+is left the fault hold is set as without ``FAILOVER``. The fault hold ends
+at the next PREROLL.
+
+After a failover the following jobs start on the antenna in use, with the
+record of failed antennas kept, while ``FAILOVER`` stays set and
+``LISTEN_ANT`` still names the antenna that failed. A reset ends this, as
+does a change of ``LISTEN_ANT``, a cleared ``FAILOVER``, a fault hold or the
+antenna in use leaving ``ANT_MASK``, and the next PREROLL then starts on
+``LISTEN_ANT`` with an empty record. A register change is seen while no job
+is in acquisition and at PREROLL. To retry the antenna that failed,
+firmware changes ``LISTEN_ANT`` or clears ``FAILOVER`` between jobs.
+
+In the job in which the failover happens the listen detector can miss a
+burst for a while. The restore of the gain word is logged saturated to
+-32 dB, and the delayed samples that the detector pairs with the new
+antenna's were taken while the gain climbed on the dead antenna. The
+detector's sums are free of such pairs 1,279 samples after the first sample
+at the restored gain. With the reset AGC settings and the gain at 64, a dead
+antenna is found after eight steps, about 758 samples into PREROLL, so a
+burst with T0 up to about 700 samples into the window can be missed (about
+1,380 at ``MAX_STEP`` = 4).
 
 All four DC estimators run during PREROLL, for 256 samples after every
 gain step has reached the antenna and for 256 samples after every accepted
