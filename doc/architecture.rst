@@ -1118,8 +1118,11 @@ later than sample T0 + L + 1.
 
 With no change the next block follows the last one without a gap. A step
 therefore takes 64 + L + S + 2 samples, 86 at the reset values. The gain
-word is 64 after reset and keeps its value across jobs. ``preroll_i`` does
-not load it.
+word is 64 after reset. The first ``preroll_i`` after reset loads
+``cfg_i.agc_init_gain`` through the restore path of section 9.1.4
+(``init_load`` of ``pcn_frontend``), so it is applied even while the loop
+is held and logged like a restore. From then on the word keeps its value
+across jobs, and later PREROLLs do not load it.
 
 The gain word, the pending word and the restore gain are stored as their
 XOR with 64, so every register of the front end resets to zero. The front
@@ -3517,9 +3520,14 @@ of the job queue.
 9.18.2 Sync status
 ~~~~~~~~~~~~~~~~~~
 
-The sequencer publishes the status in the cycle after the integer-offset
-result of the burst arrives, with the fine-timing fields it kept since the
-hand-over and ``START_SC = start_subcarrier(eps_int)`` of ``pcn_pkg``.
+The sequencer writes the fine-timing fields of every burst (tag, serial,
+timing index, fractional offset, fine metric, burst mask and powers) into
+a four-entry FIFO at the hand-over, where they wait for the integer-offset
+result of the same burst. The result pops the head entry, and an
+assertion checks that its tag and serial match that entry's. Another
+checks that no hand-over finds the FIFO full. The status
+is published in the cycle after the pop, with the head entry's fields and
+``START_SC = start_subcarrier(eps_int)`` of ``pcn_pkg``.
 ``status_valid_i`` loads the published status and sets ``SYNC_PENDING``. A
 read of ``SYNC_TIMING`` returns the published timing, copies the published
 status into the snapshot and clears ``SYNC_PENDING``. The other ``SYNC_*``

@@ -926,6 +926,16 @@ as follows.
      - The job's shadow copy takes the old value
    * - ``ARM`` cleared while a job runs
      - The queue is frozen and the running job and received bursts complete
+   * - ``ARM`` cleared in the cycle the head job would be taken
+     - The job is taken and runs, because the write takes effect at the end
+       of its access cycle. No further job is taken
+   * - Stronger detection in the cycle the running search responds
+     - The response is taken and the search is not aborted. The detection is
+       kept as a weaker one would be (section 3.3)
+   * - Status published in the cycle of a ``SYNC_TIMING`` read
+     - The read returns the older status and the other ``SYNC_*`` registers
+       return its snapshot. The new status is pending without
+       ``STATUS_OVERWRITTEN`` and waits for the next ``SYNC_TIMING`` read
    * - ``CNT_CLEAR`` in the cycle a counter increments
      - The counter reads 0 afterwards
 
