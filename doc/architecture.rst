@@ -1133,8 +1133,11 @@ later than sample T0 + L + 1.
 
 With no change the next block follows the last one without a gap. A step
 therefore takes 64 + L + S + 2 samples, 86 at the reset values. The gain
-word is 64 after reset and keeps its value across jobs. ``preroll_i`` does
-not load it.
+word is 64 after reset. The first ``preroll_i`` after reset loads
+``cfg_i.agc_init_gain`` through the restore path of section 9.1.4
+(``init_load`` of ``pcn_frontend``), so it is applied even while the loop
+is held and logged like a restore. From then on the word keeps its value
+across jobs, and later PREROLLs do not load it.
 
 The gain word, the pending word and the restore gain are stored as their
 XOR with 64, so every register of the front end resets to zero. The front
@@ -1177,12 +1180,31 @@ the gain word back to the restore gain at sample n + 2 as in section 9.1.3.
 
 With ``FAILOVER`` set, ``listen_ant_o`` moves to the first antenna of
 ``ANT_MASK`` after the faulty one in increasing order with wrap, and the
-loop goes on there. An antenna that failed since the last ``preroll_i`` ends
-the tour. When there is no such antenna, or ``FAILOVER`` is clear, the
-fault hold is set instead. ``fault_o`` shows the hold, which stops the loop
-and the check but not a restore already decided. ``preroll_i`` clears the
-hold and the record of failed antennas and loads ``listen_ant_o`` from
-``cfg_i.listen_ant``.
+loop goes on there. An antenna on the record of failed antennas ends the
+tour. When there is no such antenna, or ``FAILOVER`` is clear, the fault
+hold is set instead. ``fault_o`` shows the hold, which stops the loop and
+the check but not a restore already decided.
+
+``preroll_i`` clears the hold. It also clears the record and loads
+``listen_ant_o`` from ``cfg_i.listen_ant``, except while a failover is kept,
+and then both stay as they are. A failover is kept from the cycle in which
+it happens for as long as every condition below holds.
+
+* ``cfg_i.failover_en`` is set.
+* ``cfg_i.listen_ant`` equals the value loaded at the last ``preroll_i``,
+  and that antenna is on the record.
+* ``cfg_i.ant_mask`` holds ``listen_ant_o``.
+* No fault has set the hold since.
+
+``cfg_i`` is the live configuration outside a job and the shadow copy
+inside one, so a register write is seen between jobs and at ``preroll_i``.
+A failover inside a job leaves the listen detector unreliable for a while
+(interface specification, section 7). The restore is logged saturated to
+-32 dB (section 9.1.3), and the pairs whose current sample lies less than
+1,024 samples after the restore scale their delayed sample, taken at the
+gain of the dead antenna, by that limited size (section 9.4.3). The
+detector is reliable again once its 256-pair sums hold no such pair. A
+kept failover avoids this in every later job.
 
 9.1.5 Listen output
 ~~~~~~~~~~~~~~~~~~~
@@ -3522,9 +3544,14 @@ of the job queue.
 9.18.2 Sync status
 ~~~~~~~~~~~~~~~~~~
 
-The sequencer publishes the status in the cycle after the integer-offset
-result of the burst arrives, with the fine-timing fields it kept since the
-hand-over and ``START_SC = start_subcarrier(eps_int)`` of ``pcn_pkg``.
+The sequencer writes the fine-timing fields of every burst (tag, serial,
+timing index, fractional offset, fine metric, burst mask and powers) into
+a four-entry FIFO at the hand-over, where they wait for the integer-offset
+result of the same burst. The result pops the head entry, and an
+assertion checks that its tag and serial match that entry's. Another
+checks that no hand-over finds the FIFO full. The status
+is published in the cycle after the pop, with the head entry's fields and
+``START_SC = start_subcarrier(eps_int)`` of ``pcn_pkg``.
 ``status_valid_i`` loads the published status and sets ``SYNC_PENDING``. A
 read of ``SYNC_TIMING`` returns the published timing, copies the published
 status into the snapshot and clears ``SYNC_PENDING``. The other ``SYNC_*``
