@@ -1011,7 +1011,9 @@ The DC estimator is a growing average. After a restart, sample ``n``
 (n = 1, 2, ..) enters with weight ``2^-s``, so the estimate follows the mean
 of the samples seen since the restart and then becomes a 1,024-sample leaky
 average. The accumulator has 28 bits per component, and the estimate is
-bits 25:10 in raw x 16 units.
+bits 25:10 in raw x 16 units. A sample with a clipped component (-2048 or
++2047) is skipped and does not advance ``n``, so the estimate of an antenna
+held at full scale stays as it was before the clipping began.
 
 .. code-block:: text
 

@@ -1269,7 +1269,10 @@ burst has left the air (from the sample after its last data sample,
 restart (the first PREROLL after reset, every gain step and the end of
 every accepted burst) sample ``n`` enters with weight ``2^-floor(log2
 n)``, down to 2^-10, so the estimate is close to the mean of the samples
-seen since the restart and then becomes a 1,024-sample leaky average. The
+seen since the restart and then becomes a 1,024-sample leaky average. A
+sample with a component at -2048 or +2047 does not enter the estimate and
+does not count as a sample, so an antenna held at full scale keeps the
+estimate it had before. The
 restart at the end of a burst keeps the samples of that burst, which a
 following job's PREROLL may have averaged, out of every later estimate.
 The block keeps the estimates taken every 704 samples and at the end of

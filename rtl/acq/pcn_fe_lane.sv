@@ -59,8 +59,14 @@ module pcn_fe_lane
   logic        [DcShiftWidth-1:0] dc_shift;
   logic signed [   SampleWidth:0] dc_diff_re;
   logic signed [   SampleWidth:0] dc_diff_im;
+  logic                           dc_take;
 
   assign dc_ordinal = dc_count_q + 1'b1;
+
+  // A clipped sample stays out of the estimate, so that an antenna held at
+  // full scale cannot hand a false DC to a later burst through the kept
+  // estimates.
+  assign dc_take = sample_valid_i && dc_run_i && !is_clipped(sample_i.re) && !is_clipped(sample_i.im);
 
   always_comb begin
     dc_shift = '0;
@@ -81,7 +87,7 @@ module pcn_fe_lane
       dc_count_q  <= '0;
     end else if (dc_restart_i) begin
       dc_count_q <= '0;
-    end else if (sample_valid_i && dc_run_i) begin
+    end else if (dc_take) begin
       dc_acc_re_q <= dc_acc_re_q + (DcAccWidth'(dc_diff_re) <<< (DcMaxShift - int'(dc_shift)));
       dc_acc_im_q <= dc_acc_im_q + (DcAccWidth'(dc_diff_im) <<< (DcMaxShift - int'(dc_shift)));
       if (dc_count_q != DcCountWidth'(1 << DcMaxShift)) begin
