@@ -156,6 +156,9 @@ class DcEstimator:
         self.count = 0
 
     def update(self, re, im):
+        # a sample with a clipped component is skipped
+        if any(int(x) in (-2048, 2047) for x in (re, im)):
+            return
         shift = min(DC_MAX_SHIFT, (self.count + 1).bit_length() - 1)
         for part, x in enumerate((re, im)):
             diff = 16 * int(x) - (self.acc[part] >> DC_MAX_SHIFT)
