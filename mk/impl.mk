@@ -2,11 +2,12 @@
 # impl.mk : unit synthesis, layout and equivalence
 # =============================================================================
 
-# Units of the top level, in the order they are laid out. A shorter list
-# may be given on the command line, as PNR_UNITS="pcn_csr pcn_llr_out".
-PNR_UNITS := pcn_frontend pcn_capture pcn_condition pcn_listen pcn_fft pcn_specbuf \
-             pcn_job_queue pcn_fine_sync pcn_reader pcn_nco pcn_ifo pcn_chest pcn_track \
-             pcn_mrc pcn_demap pcn_llr_out pcn_sequencer pcn_csr
+# Units of the top level, largest first, so that the longest layout starts
+# at once under make -j2. A shorter list may be given on the command line,
+# as PNR_UNITS="pcn_csr pcn_llr_out".
+PNR_UNITS := pcn_fine_sync pcn_fft pcn_chest pcn_listen pcn_condition pcn_sequencer \
+             pcn_mrc pcn_nco pcn_track pcn_ifo pcn_frontend pcn_reader pcn_capture \
+             pcn_csr pcn_demap pcn_specbuf pcn_llr_out pcn_job_queue
 UNIT      ?=
 UNIT_SYN  := $(BUILD)/synth_unit
 PNR_DIR   := $(BUILD)/pnr
