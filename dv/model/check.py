@@ -108,7 +108,19 @@ class Checker:
     # Jobs and packets
     # -------------------------------------------------------------------------
     def expected_jobs(self):
-        return [(job, nm.expected_outcome(job)) for job in self.case["jobs"]]
+        return [(job, self.outcome(job)) for job in self.case["jobs"]]
+
+    def outcome(self, job):
+        """A job that may lose its burst at a limit (expect "either") counts as received
+        when a packet opens with its tag, and as timed out otherwise."""
+        expect = nm.expected_outcome(job)
+        if expect != "either":
+            return expect
+        shared = [j for j in self.case["jobs"] if j is not job and j.get("tag") == job.get("tag")]
+        if job.get("tag") is None or shared:
+            raise ValueError(f"job {job['index']} expects either outcome but its tag is not unique")
+        opened = any(beat["job_first"] and beat["tag"] == job["tag"] for beat in self.beats())
+        return "burst" if opened else "timeout"
 
     def occurrence(self, job, outcomes):
         """How many earlier jobs with these outcomes carry the same tag (tags wrap at 8)."""
@@ -169,7 +181,7 @@ class Checker:
         for job, expect in self.expected_jobs():
             if expect == "timeout" and job.get("tag") is not None:
                 self.check_no_sync(job, syncs)
-            if expect not in nm.SYNC_OUTCOMES:
+            if expect not in nm.SYNC_OUTCOMES or job.get("sync") is False:
                 continue
             burst = self.burst_of(job)
             name = f"sync job {job['index']}"
@@ -257,7 +269,11 @@ class Checker:
             if not values:
                 self.result(f"read {register}", False, "never read")
                 continue
-            value = values[-1]
+            position = bounds.get("read", -1)
+            if not -len(values) <= position < len(values):
+                self.result(f"read {register}", False, f"read {position} of {len(values)} missing")
+                continue
+            value = values[position]
             field = bounds.get("field")
             if field:
                 value = rg.unpack(register, value)[field]
@@ -303,6 +319,22 @@ class Checker:
                     f"{len(syncs)} SYNC and {len(irqs)} IRQ records for {len(jobs)} jobs")
         matched = sum(1 for j, s in zip(jobs, syncs) if s["tag"] == j["tag"])
         self.result("acq bursts found", matched > 0, f"{matched} of {len(jobs)} with their tag")
+
+    def check_outcomes(self, options):
+        """Jobs that may lose their burst at a limit: the counters must agree with the
+        outcome that the stream shows for every job."""
+        reads, _, _ = self.apb()
+        outcomes = self.expected_jobs()
+        for job, expect in outcomes:
+            if nm.expected_outcome(job) == "either":
+                self.figure(f"job {job['index']}: "
+                            f"{'received' if expect == 'burst' else 'not received'}")
+        expected = {"CNT_JOB_DONE": sum(1 for _, e in outcomes if e in nm.LLR_OUTCOMES),
+                    "CNT_TIMEOUT": sum(1 for _, e in outcomes if e == "timeout")}
+        for register, count in expected.items():
+            values = [r["data"] for r in reads if r["addr"] == rg.ADDRESS[register]]
+            self.result(f"outcomes {register}", bool(values) and values[-1] == count,
+                        f"{values[-1] if values else 'never read'}, {count} by the stream")
 
     # -------------------------------------------------------------------------
     # LLR stream framing
@@ -403,7 +435,7 @@ class Checker:
 
     def check_ber(self, options):
         for job, expect in self.expected_jobs():
-            if expect not in ("burst", "lost_some", "lossy"):
+            if expect not in ("burst", "lost_some", "lossy") or job.get("ber") is False:
                 continue
             name = f"ber job {job['index']}"
             packet = self.packet_of(job)
@@ -793,10 +825,10 @@ class Checker:
     # -------------------------------------------------------------------------
     def check_latency(self, options):
         rec = self.rf()
-        bound = options.get("max", nm.LATENCY_LIMIT)
         for job, expect in self.expected_jobs():
             if expect != "burst" or job.get("latency") is False:
                 continue
+            bound = job.get("latency_max", options.get("max", nm.LATENCY_LIMIT))
             name = f"latency job {job['index']}"
             burst = self.burst_of(job)
             packet = self.packet_of(job)
@@ -806,6 +838,117 @@ class Checker:
                 continue
             latency = packet[0]["cycle"] - int(rec["cycle"][hit[0]])
             self.result(name, latency <= bound, f"{latency} cycles, bound {bound}")
+
+    # -------------------------------------------------------------------------
+    # Figures of a limit case
+    # -------------------------------------------------------------------------
+    def figure(self, text):
+        print(f"FIGURE {text}")
+
+    def gain_steps(self, first, last):
+        """Gain changes in force from sample first to sample last, as (sample, old, new)."""
+        rec = self.rf()
+        pick = np.nonzero((rec["sample"] >= first) & (rec["sample"] <= last))[0]
+        gain = rec["gain"]
+        return [(int(rec["sample"][i]), int(gain[i - 1]), int(gain[i]))
+                for i in pick if i > 0 and gain[i] != gain[i - 1]]
+
+    def evm_groups(self, job, burst, span):
+        """EVM of the design and of the float model over all symbols and over the first
+        and the last span symbols, with lost symbols left out on both sides."""
+        eq = self.eq()
+        bits = self.bits_per_sc(job)
+        truth = self.truth_bits(burst, bits)
+        nsym = int(job["nsym"])
+        chunks = self.eq_symbols(job)
+        y, syncs = self.float_receptions()
+        sync = syncs[job["index"]]
+        float_values, float_eps_int = None, None
+        if sync is not None:
+            float_eps_int, float_values, _ = rf.receive(y, sync, self.case["registers"],
+                                                        int(job["mcs"]), nsym)
+        groups = [("all", range(1, nsym + 1))]
+        if span:
+            groups += [(f"first {span}", range(1, min(span, nsym) + 1)),
+                       (f"last {span}", range(max(nsym - span + 1, 1), nsym + 1))]
+        texts = []
+        for label, symbols in groups:
+            rtl_error, float_error, reference, used = 0.0, 0.0, 0.0, 0
+            for m in symbols:
+                rows = chunks.get(m)
+                if rows is None or rows.size != nm.NUM_DATA or np.any(eq["lost"][rows]):
+                    continue
+                pam = nm.map_bits(truth[m - 1], bits)
+                order_rows = [rf.DATA_INDEX[int(f)] for f in eq["freq"][rows]]
+                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+                rtl_error += float(np.sum(np.abs(values - pam[order_rows]) ** 2))
+                reference += float(np.sum(np.abs(pam[order_rows]) ** 2))
+                if float_values is not None:
+                    float_error += float(np.sum(np.abs(float_values[m - 1] - pam) ** 2))
+                used += 1
+            if used == 0:
+                texts.append(f"{label}: no symbol")
+                continue
+            rtl_db = 10 * np.log10(max(rtl_error, 1e-30) / reference)
+            if float_values is None:
+                float_text = "float model found no burst"
+            else:
+                float_db = 10 * np.log10(max(float_error, 1e-30) / reference)
+                float_text = f"float {float_db:.2f} dB (eps_int {float_eps_int})"
+            texts.append(f"{label} ({used} symbols): RTL {rtl_db:.2f} dB, {float_text}")
+        return texts
+
+    def check_figures(self, options):
+        """Prints the figures of a limit case: reception, status against the truth,
+        first-LLR latency, gain steps over the cyclic prefix and training symbol, and
+        EVM against the float model. Figures are not judged, but one that cannot be
+        formed fails."""
+        rec = self.rf()
+        reads, syncs, _ = self.apb()
+        span = int(options.get("evm_span", 0))
+        for job, expect in self.expected_jobs():
+            burst = self.burst_of(job)
+            if burst is None:
+                continue
+            name = f"job {job['index']}"
+            y, float_syncs = self.float_receptions()
+            float_sync = float_syncs[job["index"]]
+            float_text = "float model finds no burst" if float_sync is None else \
+                f"float model mask {float_sync['burst_mask']:x}"
+            steps = self.gain_steps(burst["timing_index"] - nm.CP, burst["t0"])
+            inside = [s for s in steps if s[0] > burst["timing_index"]]
+            step_text = ", ".join(f"{g0}->{g1} at {t - burst['timing_index']:+d}"
+                                  for t, g0, g1 in steps) or "none"
+            self.figure(f"{name}: T0 {burst['t0']}, gain steps over prefix and training "
+                        f"(sample from training start) {step_text}, {len(inside)} inside "
+                        f"the training symbol, {float_text}")
+            if expect not in nm.SYNC_OUTCOMES:
+                self.figure(f"{name}: not received")
+                continue
+            found = [s for s in syncs if s["tag"] == job["tag"]]
+            if not found:
+                self.result(f"figures {name}", False, "no SYNC snapshot")
+                continue
+            status = found[self.occurrence(job, nm.SYNC_OUTCOMES)]
+            timing = status["timing_index"] - burst["timing_index"]
+            frac = ((status["eps_frac"] - burst["eps_frac_reg"] + 32768) % 65536 - 32768) / 65536
+            self.figure(f"{name}: received, timing error {timing:+d}, EPS_INT "
+                        f"{status['eps_int']} (truth {burst['eps_int']}), eps_frac error "
+                        f"{frac:+.4f}, BURST_MASK {status['burst_mask']:x}, METRIC_PEAK "
+                        f"{status['metric_peak']:#06x}")
+            packet = self.packet_of(job)
+            hit = np.nonzero(rec["sample"] == burst["t0"])[0]
+            if packet is None or hit.size == 0:
+                self.result(f"figures {name}", False, "no packet or T0 strobe not recorded")
+                continue
+            self.figure(f"{name}: first LLR {packet[0]['cycle'] - int(rec['cycle'][hit[0]])} "
+                        f"cycles after T0, last beat at cycle {packet[-1]['cycle']}")
+            for text in self.evm_groups(job, burst, span):
+                self.figure(f"{name}: EVM {text}")
+        for register in options.get("reads", []):
+            address = rg.ADDRESS[register]
+            values = [f"{r['data']:#x} at {r['cycle']}" for r in reads if r["addr"] == address]
+            self.figure(f"{register} reads: {', '.join(values) or 'none'}")
 
     # -------------------------------------------------------------------------
     # Detections that meet a running search
@@ -1059,14 +1202,14 @@ class Checker:
         checks = self.case.get("checks", {})
         table = [("sync", self.check_sync), ("irq", self.check_irq), ("err", self.check_err),
                  ("reads", self.check_reads), ("snapshot", self.check_snapshot),
-                 ("acq", self.check_acq),
+                 ("acq", self.check_acq), ("outcomes", self.check_outcomes),
                  ("framing", self.check_framing),
                  ("ber", self.check_ber), ("evm", self.check_evm),
                  ("evm_dc", self.check_evm_dc),
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("kept", self.check_kept), ("abort", self.check_abort),
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
-                 ("backend", self.check_backend)]
+                 ("backend", self.check_backend), ("figures", self.check_figures)]
         table.append(("evm_float", self.check_evm_float))
         known = {key for key, _ in table}
         for key in checks:

@@ -353,6 +353,8 @@ def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None):
         history = start - nm.PREROLL
         if previous_t0 is not None:
             history = max(history, previous_t0 + 1)
+        if "preroll_from" in job:
+            history = max(history, int(job["preroll_from"]) - base)
         sync = acquire(y, clip, start, job["window_len"], cfg, history, energy, gain)
         if sync is not None:
             previous_t0 = sync["t0"]
