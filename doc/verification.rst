@@ -780,10 +780,17 @@ the window). ``mcs`` and ``nsym`` default to the burst's. The key
      - Packet cut by a reset, no count or ``TLAST`` check
    * - ``bad_job``, ``dropped``
      - No beats. A dropped push gets no tag
+   * - ``either``
+     - A burst that a limit may lose. The job counts as ``burst`` when a
+       packet opens with its tag and as ``timeout`` otherwise, and is
+       checked as such. Its tag must be unique in the case
 
 ``burst_mask`` overrides the expected burst mask, and ``after_reset`` marks
 a job pushed after a ``RESET`` step, whose window is given in stimulus
-indices and converted to the block's sample count.
+indices and converted to the block's sample count. ``latency_max`` sets the
+first-LLR bound of one job, and ``sync`` or ``ber`` set to false leave the
+job out of that check. ``preroll_from`` is the sample at which a job pushed
+late begins its PREROLL, and the float model's listen history starts there.
 
 5.3 Program steps
 -----------------
@@ -1203,7 +1210,7 @@ fails every check that needs it. The checks are listed below.
      - The same on the ``ERR_STATUS`` reads
    * - ``reads``
      - Last read of a register (or a ``field``) against ``eq``, ``min``,
-       ``max``
+       ``max``. ``read`` picks another read by its position
    * - ``snapshot``
      - ``SYNC_FREQ`` read after a lone ``SYNC_TIMING`` read belongs to the
        same burst, and the next status is kept for the next ``SYNC``
@@ -1265,6 +1272,18 @@ fails every check that needs it. The checks are listed below.
      - EVM loss of every job with LLRs against the float model on the same
        recorded samples, judged by the job's kind (section 5.12). Writes
        ``evm_float.json``
+   * - ``outcomes``
+     - The last ``CNT_JOB_DONE`` and ``CNT_TIMEOUT`` reads equal the number of
+       jobs that the stream shows received and timed out. The outcome of
+       every ``either`` job is printed
+   * - ``figures``
+     - Prints the figures of a limit case as ``FIGURE`` lines, which are not
+       judged: per job the gain steps over the cyclic prefix and training
+       symbol, whether the float model finds the burst, the status against
+       the truth, the first-LLR latency, and the EVM of the design and the
+       float model over all symbols and over the first and last
+       ``evm_span``, then every read of the registers in ``reads``. A
+       figure that cannot be formed fails
 
 5.8 Latency, interference and exclusion cases
 ---------------------------------------------
@@ -1630,8 +1649,14 @@ model, which divides every sample by its own gain, does not.
 ---------------
 
 The cases below measure the limits that the interface specification states
-for acquisition (sections 3.3, 3.4 and 3.6) and the behaviour on FFT
-saturation (section 4.5). The kept and abort cases poll ``QUEUE_STATUS``
+for acquisition (sections 3.3, 3.4 and 3.6), the behaviour on FFT
+saturation (section 4.5), the AGC (section 7), lost symbols (section 6) and
+the FFT windows of a long burst (architecture specification, section 5.7).
+A case of the last six holds the block to what it must still guarantee at
+the limit: the exact LLR count of every job, no hang, the specified status
+and error bits, and a following normal job that decodes. A burst that the
+limit may lose is a job of the ``either`` outcome (section 5.2), and the
+``figures`` check prints what the case measures. The kept and abort cases poll ``QUEUE_STATUS``
 and ``CNT_FALSE_ALARM`` every 64 cycles around the burst, so that the
 order of the searches can be read from ``rec_apb.txt``. Their first event
 is placed on the listen antenna only, or as a tone 12 dB or more below the
@@ -1686,6 +1711,54 @@ samples overlaps the burst's training symbol.
        rate at most 0.02, EVM within 0.5 dB of the float model and the
        ``fft_sat`` check per job. ``eps_frac_tol`` is 0.04, because the tone
        biases the fractional offset of the float model by up to 0.027
+   * - ``limit_pair_n1_holdoff``
+     - Three pairs of ``second_burst_n1_worst`` (eps = 511.2, ``IFO_RANGE``
+       512, the second cyclic prefix right after a one-symbol burst), with
+       ``HOLDOFF`` written to 96, 97 and 128 before each pair is pushed. The
+       first LLR of each burst is held to 15,360 + 4 (``HOLDOFF`` - 96)
+       cycles
+   * - ``limit_search_strong``
+     - Six tone segments of 1,280 samples at 200.3 spacings at the listening
+       level, each a false alarm that the contrast test rejects, and after
+       each a QPSK burst 30 dB above the listening level whose cyclic prefix
+       starts 50, 400, 600, 700, 800 or 900 samples after the tone's
+       detection. Reset AGC settings, flat channel. ``CNT_FALSE_ALARM`` must
+       reach 6, and a 256QAM burst at the listening level follows
+   * - ``limit_strong_neighbour``
+     - A QPSK burst 30 dB above the listening level with a 256QAM burst of
+       four data symbols at the listening level right after it (cyclic
+       prefix after its last sample), then a burst at the listening level
+       with a 256QAM burst 38 dB above it right after it. Reset AGC
+       settings. The second burst of each pair is not held to its status or
+       bit error rate. A 256QAM burst at the listening level follows
+   * - ``limit_sampling_drift``
+     - QPSK bursts of 200 and 100 data symbols and one of two symbols at
+       +40 ppm sampling offset. The receiver's sample clock is fast, so a
+       burst's symbols start earlier than the windows placed at
+       ``timing_index + 1280 m - BACKOFF``, by 0.0512 samples per symbol.
+       The last window of the first burst starts 2.2 samples after the
+       symbol's own samples begin and takes in the next cyclic prefix, and
+       that of the second burst still starts 2.9 samples ahead of them.
+       ``eps_frac_tol`` is 0.02, because the sampling offset biases the
+       fractional offset
+   * - ``limit_late_job``
+     - Six QPSK jobs pushed late, so that their PREROLL starts 1,400,
+       1,180, 1,160, 1,150, 1,140 and 1,120 samples before the burst's T0
+       (window from T0 - 512), between a normal job and a 256QAM job
+   * - ``limit_done_info_stall``
+     - A 256QAM burst of four data symbols, a one-symbol QPSK burst right
+       after it and another at T0 21,000. A stall of 30,000 cycles from the
+       first status loses the first QPSK burst's training symbol, and a
+       second stall of 32,000 cycles from cycle 69,600 holds both QPSK jobs
+       in the skid buffer. ``JOB_DONE_INFO`` read after the second must show
+       tag 2 without ``LOST``, with ``OVERRUN``, ``ERROR`` and two lost
+       symbols reported
+   * - ``limit_stall_next_job``
+     - The first two bursts of ``limit_done_info_stall`` with the third 3,000
+       samples after the second, and only the first stall. The second
+       burst's job waits in HANDOVER behind the stalled reader, so the
+       third job may be taken too late for its burst (``either``). A burst
+       12,000 samples later follows
 
 The last run of each case with ``make case-<case>`` gave the results below.
 
@@ -1724,6 +1797,57 @@ The last run of each case with ``make case-<case>`` gave the results below.
        and 12 dB. Bit error rates from 2.1e-3 to 1.2e-2, EVM within 0.06 dB
        of the float model, exact LLR counts and 12,787 cycles to the first
        LLR for every burst
+   * - ``limit_pair_n1_holdoff``
+     - First LLR of the first and second burst at ``HOLDOFF`` 96: 13,285 and
+       15,359 cycles, at 97: 13,289 and 15,363, at 128: 13,413 and 15,487.
+       Both grow by 4 cycles per sample of hold-off, so the bound of 15,360
+       holds up to 96 at the worst offset too. No bit error
+   * - ``limit_search_strong``
+     - The attack step of -32 dB (127 to 95) came 662, 312, 112 and 12
+       samples into the training symbol of the bursts at 50, 400, 600 and
+       700 samples, which were not detected (``JOB_TIMEOUT``, no false alarm
+       of their own, no ``ALL_EXCLUDED``). The float model finds none of
+       them either. At 800 and 900 samples the step fell 88 and 188 samples
+       before the training symbol, and both bursts were acquired with every
+       antenna and decoded at -32.39 and -32.51 dB against -32.42 and
+       -32.67 dB for the float model.
+       ``CNT_FALSE_ALARM`` 6, and the 256QAM burst after them decoded at
+       -32.57 dB against -32.59 dB
+   * - ``limit_strong_neighbour``
+     - Fails. The burst at the listening level took four steps of about 8 dB
+       inside its training symbol (95 to 126, 70 to 328 samples in) and was
+       acquired with the right offsets, but decoded at -8.64 dB against
+       -31.94 dB for the float model (bit error rate 0.16). The burst 38 dB
+       above its predecessor took steps to 92 and 87 at 70 and 156 samples
+       into its training symbol and was not detected, nor by the float
+       model. The 256QAM burst after them failed its bit error rate
+       (2.3e-3, -29.98 dB against -32.24 dB), because the DC estimators had
+       run over the lost burst (interface specification, section 7)
+   * - ``limit_sampling_drift``
+     - EVM of the design over ten symbols of the 200-symbol burst -10.0 dB
+       for the first ten, while the loop settles, about -28 dB from symbol
+       31, falling from symbol 150 on to -20.98 dB for the last ten. The
+       100-symbol burst ended at -28.11 dB. The float model's loop does not
+       hold 40 ppm (-1.6 dB at symbols 131 to 140), so it is no reference
+       there. The fractional offset was biased by -0.009 to -0.014 spacings
+       and the two-symbol burst decoded at -13.8 dB in both chains
+   * - ``limit_late_job``
+     - Received with PREROLL from 1,400, 1,130 and 1,110 samples before T0,
+       lost at 1,120, 1,100 and 1,000, with two false alarms among the
+       lost. Runs of the case with other offsets (1,140 to 1,200, and 1,000
+       to 1,100) agree. Every burst from 1,130 samples up was received, every
+       one from 1,100 down was lost, and 1,110 and 1,120 went either way.
+       The float model, whose listen history needs 1,280 samples, loses
+       every burst below 1,248. The 256QAM job after them decoded without bit error
+   * - ``limit_done_info_stall``
+     - The first QPSK job was sent as 207 zero beats with ``LOST`` and
+       ``EPS_INT_VALID`` clear, the second 207 cycles later without loss.
+       ``JOB_DONE_INFO`` read 0x9 right after the first and 0x2 after the
+       second. ``ERR_STATUS`` 0x4, ``IRQ_STATUS`` 0x12, ``CNT_LOST_SYMBOL`` 2
+   * - ``limit_stall_next_job``
+     - The third burst was lost with ``JOB_TIMEOUT`` and no false alarm,
+       while the second lost its training symbol. The burst after them was
+       decoded without bit error
 
 5.12 EVM against the float model
 -------------------------------
