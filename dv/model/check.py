@@ -517,6 +517,15 @@ class Checker:
                                   int(job["nsym"]))
         return values
 
+    def symbol_error(self, rows, bits_of_symbol, bits):
+        """Squared error and reference power of one equalized symbol against its PAM."""
+        eq = self.eq()
+        pam = nm.map_bits(bits_of_symbol, bits)
+        order_rows = [rf.DATA_INDEX[int(f)] for f in eq["freq"][rows]]
+        values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+        return (float(np.sum(np.abs(values - pam[order_rows]) ** 2)),
+                float(np.sum(np.abs(pam[order_rows]) ** 2)))
+
     def check_evm(self, options):
         eq = self.eq()
         for job, expect in self.expected_jobs():
@@ -533,11 +542,9 @@ class Checker:
             for m, rows in chunks.items():
                 if np.any(eq["lost"][rows]) or rows.size != nm.NUM_DATA:
                     continue
-                pam = nm.map_bits(truth[m - 1], bits)
-                order_rows = [rf.DATA_INDEX[int(f)] for f in eq["freq"][rows]]
-                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
-                error += float(np.sum(np.abs(values - pam[order_rows]) ** 2))
-                reference += float(np.sum(np.abs(pam[order_rows]) ** 2))
+                symbol_error, symbol_reference = self.symbol_error(rows, truth[m - 1], bits)
+                error += symbol_error
+                reference += symbol_reference
             if reference == 0:
                 self.result(name, False, "no equalized symbol recorded")
                 continue
@@ -878,12 +885,11 @@ class Checker:
                 rows = chunks.get(m)
                 if rows is None or rows.size != nm.NUM_DATA or np.any(eq["lost"][rows]):
                     continue
-                pam = nm.map_bits(truth[m - 1], bits)
-                order_rows = [rf.DATA_INDEX[int(f)] for f in eq["freq"][rows]]
-                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
-                rtl_error += float(np.sum(np.abs(values - pam[order_rows]) ** 2))
-                reference += float(np.sum(np.abs(pam[order_rows]) ** 2))
+                symbol_error, symbol_reference = self.symbol_error(rows, truth[m - 1], bits)
+                rtl_error += symbol_error
+                reference += symbol_reference
                 if float_values is not None:
+                    pam = nm.map_bits(truth[m - 1], bits)
                     float_error += float(np.sum(np.abs(float_values[m - 1] - pam) ** 2))
                 used += 1
             if used == 0:
