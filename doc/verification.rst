@@ -1652,16 +1652,16 @@ The cases below measure the limits that the interface specification states
 for acquisition (sections 3.3, 3.4 and 3.6), the behaviour on FFT
 saturation (section 4.5), the AGC (section 7), lost symbols (section 6) and
 the FFT windows of a long burst (architecture specification, section 5.7).
-A case of the last six holds the block to what it must still guarantee at
-the limit: the exact LLR count of every job, no hang, the specified status
-and error bits, and a following normal job that decodes. A burst that the
-limit may lose is a job of the ``either`` outcome (section 5.2), and the
-``figures`` check prints what the case measures. The kept and abort cases poll ``QUEUE_STATUS``
-and ``CNT_FALSE_ALARM`` every 64 cycles around the burst, so that the
-order of the searches can be read from ``rec_apb.txt``. Their first event
-is placed on the listen antenna only, or as a tone 12 dB or more below the
-burst on the other antennas, because an event closer than about 900
-samples overlaps the burst's training symbol.
+The cases from ``limit_pair_n1_holdoff`` on hold the block to what it must
+still guarantee at the limit: the exact LLR count of every job, no hang,
+the specified status and error bits, and a following normal job that
+decodes. A burst that the limit may lose is a job of the ``either`` outcome
+(section 5.2), and the ``figures`` check prints what the case measures. The
+kept and abort cases poll ``QUEUE_STATUS`` and ``CNT_FALSE_ALARM`` every 64
+cycles around the burst, so that the order of the searches can be read from
+``rec_apb.txt``. Their first event is placed on the listen antenna only, or
+as a tone 12 dB or more below the burst on the other antennas, because an
+event closer than about 900 samples overlaps the burst's training symbol.
 
 .. list-table::
    :header-rows: 1
