@@ -1743,7 +1743,7 @@ event closer than about 900 samples overlaps the burst's training symbol.
        fractional offset
    * - ``limit_late_job``
      - Six QPSK jobs pushed late, so that their PREROLL starts 1,400,
-       1,180, 1,160, 1,150, 1,140 and 1,120 samples before the burst's T0
+       1,130, 1,120, 1,110, 1,100 and 1,000 samples before the burst's T0
        (window from T0 - 512), between a normal job and a 256QAM job
    * - ``limit_done_info_stall``
      - A 256QAM burst of four data symbols, a one-symbol QPSK burst right
