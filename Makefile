@@ -11,6 +11,7 @@ RTL_F    := rtl/pcn_rx_syn.f
 SIM_F    := rtl/pcn_rx_top.f
 SEED     ?= 1
 PYTHON   ?= python3
+CASE_DIR ?= dv/tests/cases
 RESULTS  := $(BUILD)/results
 
 UNITS    := $(sort $(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
@@ -49,6 +50,8 @@ help:
 	@echo "pnr    layout of every unit, judged; pnr UNIT=NAME one unit"
 	@echo "mutants  deliberate test bugs against their tests"
 	@echo "coverage  line and branch coverage of the RTL"
+	@echo "level-sweep  gain steps in the burst over level and MAX_STEP"
+	@echo "level-report  gain steps, listen peak and EVM of the level cases"
 	@echo "formal  proofs of the queue, stream and slot properties"
 	@echo "unit-NAME, case-NAME  one test"
 
@@ -195,7 +198,7 @@ unit-%: | $(RESULTS)
 case-%: | $(RESULTS)
 	@mkdir -p $(BUILD)/cases/$*
 	@status=PASS; \
-	$(PYTHON) dv/model/gen_case.py dv/tests/cases/$*.json $(BUILD)/cases/$* \
+	$(PYTHON) dv/model/gen_case.py $(CASE_DIR)/$*.json $(BUILD)/cases/$* \
 	  > $(BUILD)/cases/$*/gen.log 2>&1 || status=FAIL; \
 	if [ $$status = PASS ]; then \
 	  $(call sim_run,dv/tb/tb.f,tb_top,$(SEED),+outdir=$(BUILD)/cases/$* +seed=$(SEED)) \
@@ -230,3 +233,4 @@ include mk/coverage.mk
 include mk/formal.mk
 include mk/impl.mk
 include mk/power.mk
+include mk/levels.mk
