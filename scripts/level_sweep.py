@@ -70,7 +70,10 @@ def read_run(folder):
     prefix = [s for s in steps if start < s[0] <= t0 - 1022]
     training = [s for s in steps if t0 - 1022 < s[0] <= t0]
 
-    check = (folder / "check.log").read_text()
+    # A burst that is not detected ends the simulation on its time-out, and
+    # the checks do not run.
+    log = folder / "check.log"
+    check = log.read_text() if log.is_file() else "FAIL simulation, no checks run\n"
     match = EVM_LINE.search(check)
     return {
         "prefix": len(prefix),
@@ -113,7 +116,7 @@ def report(folder, output):
             for offset in OFFSETS:
                 name = case_name(step, level, offset)
                 run = folder / name
-                if not (run / "check.log").is_file():
+                if not (run / "rec_gain.txt").is_file():
                     lines.append(f"{name}  no result")
                     missing += 1
                     continue
@@ -153,7 +156,7 @@ def report(folder, output):
 def report_cases(folders):
     status = 0
     for folder in folders:
-        if not (folder / "check.log").is_file():
+        if not (folder / "rec_gain.txt").is_file():
             print(f"{folder.name}  no result")
             status = 1
             continue
