@@ -1177,6 +1177,46 @@ the saturation decision of section 3.6 leaves them out. Their effect is
 therefore a distortion of the training symbol, which lowers the fine metric
 and adds an error to the channel estimate of every antenna alike.
 
+Whether a burst takes more than one step inside its training symbol
+depends on ``MAX_STEP``. The table below gives, for bursts 10 to 45 dB
+above the listening level with ``SETTLE`` and ``LATENCY`` at their reset
+values, the most steps that reached the antenna inside the training
+symbol, the levels at which two or more did, and the largest EVM loss
+against the float model (``make level-sweep``, 256QAM on a multipath
+channel at 30 dB SNR, at two burst timings 32 samples apart).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 24 36
+
+   * - ``MAX_STEP``
+     - Most steps inside the training symbol
+     - Levels with two or more
+     - Largest EVM loss against the float model
+   * - 4
+     - 3
+     - 20, 25 and 27 dB
+     - 31.9 dB, with a wrong integer offset
+   * - 6
+     - 2
+     - 25 and 27 dB
+     - 9.2 dB
+   * - 8 (reset value)
+     - 1
+     - None
+     - None
+   * - 10, 12 and 15
+     - 1
+     - None
+     - None
+
+Firmware must set ``MAX_STEP`` to 8 or more, so that a burst up to 45 dB
+above the listening level takes at most one step inside its training
+symbol. At the reset settings the level cases up to 80 dB also take at
+most one (``make level-report``). Settings of ``SETTLE`` and ``LATENCY``
+other than the reset values change the spacing of the steps and are not
+covered.
+
 The burst levels that were acquired on every antenna and decoded within
 the EVM target are given in the table below, for 256QAM bursts on a
 multipath channel at 30 dB SNR (verification specification, section 5.10).
@@ -1191,17 +1231,22 @@ Levels are in dB above the listening level, and each figure comes from
      - Levels acquired and decoded
      - Levels that fail
    * - Reset values
-     - 0, 2, 20, 30, 34, 36, 38 and 45 dB
-     - Full scale at gain word 0, not detected. Four attack steps are
-       needed and the cyclic prefix clips throughout
+     - 0, 2, 20, 30, 34, 36, 38, 45, 50, 55, 65 and 80 dB
+     - 85 dB, not detected. A third attack step is needed and the cyclic
+       prefix clips until it. Full scale at gain word 0, not detected.
+       Four attack steps are needed and the cyclic prefix clips throughout
    * - ``MAX_STEP`` = 4
-     - 0, 18, 30, 38 and 45 dB
-     - 20 dB, acquired but decoded 4.7 dB worse than the float model,
-       because five steps put two inside the training symbol. Full scale
-       at gain word 0, as above
+     - 0, 18, 30, 38, 45, 50, 65 and 70 dB
+     - 20 and 55 dB, acquired but decoded 4.7 and 10.4 dB worse than the
+       float model, because two steps fall inside the training symbol.
+       80 dB, three steps inside it and a wrong integer offset. Full scale
+       at gain word 0, not detected as at the reset values
 
-A burst at the top of the deadband, 2 dB above ``TARGET``, clips at a few
-peaks and is decoded within the target (``make case-level_reset_02``).
+The highest level acquired and decoded at the reset settings is therefore
+80 dB above the listening level, where the listen metric of the burst is
+just at the reset ``LISTEN_CFG.THRESH``. A burst at the top of the
+deadband, 2 dB above ``TARGET``, clips at a few peaks and is decoded within
+the target (``make case-level_reset_02``).
 
 The figures hold for one seed and one channel, with the cyclic prefix in
 LISTEN. Where the steps fall depends on the timing of the AGC blocks

@@ -1329,16 +1329,20 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        on the gain log of every search request fails in the second case
        when the older step is not dropped
    * - ``clip_step_late``
-     - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2 and
-       ``SETTLE`` 228, so five gain steps of 2 dB reach the training
-       symbol and the last has ``STEP_INDEX`` 21 samples before ``T0``
-       (checked within ``T0 - 40 .. T0 - 1``). Antenna 2 is 13 dB above the
-       listen antenna and clips often at the final gain. It must leave the
-       burst mask by its clip rate (``CNT_EXCLUDED`` 1), and the burst must
-       be decoded with a BER of at most 0.001. The case fails on the BER
-       (0.0015), with ``BURST_MASK`` 0xB as required, because the earlier
-       steps of the training symbol are not compensated. With the plain
-       count against ``SAT_LIMIT`` the antenna stays in the mask
+     - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2,
+       ``SETTLE`` 228 and ``LISTEN_CFG.THRESH`` 0.92. The AGC is frozen
+       from the listen candidate, which at the reset threshold comes about
+       150 samples before ``T0`` for this burst. The raised threshold
+       delays it to about 17 samples before ``T0``, so the fifth gain step
+       of 2 dB, the fourth inside the training symbol, has ``STEP_INDEX``
+       22 samples before ``T0`` (checked within ``T0 - 40 .. T0 - 1``).
+       Antenna 2 is 13 dB above the listen antenna and clips often at the
+       final gain. It must leave the burst mask by its clip rate
+       (``CNT_EXCLUDED`` 1), and the burst must be decoded with a BER of
+       at most 0.001. The case fails on the BER (0.0015), with
+       ``BURST_MASK`` 0xB as required, because the earlier steps of the
+       training symbol are not compensated. With the plain count against
+       ``SAT_LIMIT`` the antenna stays in the mask
    * - ``stall_estimate_handover``
      - Burst A (256QAM, two data symbols) and burst B right after it on
        another flat channel, with an LLR stall of 16,000 cycles from A's
@@ -1506,6 +1510,9 @@ listed below.
      - Level above the listening level
    * - ``level_reset_00`` .. ``level_reset_45``
      - 0, 20, 30, 34, 36, 38 and 45 dB, AGC at its reset settings
+   * - ``level_reset_50`` .. ``level_reset_85``
+     - 50, 55, 65, 80 and 85 dB at the reset settings, which bound the
+       highest level acquired and decoded
    * - ``level_reset_02``
      - 2 dB at the reset settings. The error stays within ``DEADBAND``, so
        the gain stays at 127 and the burst is received 2 dB above
@@ -1516,6 +1523,16 @@ listed below.
    * - ``level_step4_00`` .. ``level_step4_fs``
      - The same six levels and 18 dB (one gain step inside the training
        symbol) with ``AGC_CFG.MAX_STEP`` 4
+   * - ``level_step4_50`` .. ``level_step4_80``
+     - 50, 55, 65, 70 and 80 dB with ``MAX_STEP`` 4
+   * - ``level_step6_25``, ``level_step6_27_late``
+     - 25 dB, and 27 dB with T0 3,532 samples into the window, with
+       ``MAX_STEP`` 6. Five gain steps, two of them inside the training
+       symbol
+   * - ``level_reset_29_late``
+     - 29 dB at the reset settings with T0 3,532 samples into the window.
+       Four gain steps of the largest chain at this setting, the last
+       inside the training symbol
    * - ``clip_cp_in_preroll``
      - 26 dB at the reset settings, with a window of 2,048 samples that
        starts at the training symbol. PREROLL then ends inside the clipped
@@ -1548,7 +1565,7 @@ leaves no EVM. Every failing case is listed in the known-issues list.
    * - 20 dB
      - Pass, -32.58 / -32.31, steps to 119, 111 and 108
      - Fails. Acquired with every antenna and the right offsets, but five
-       gain steps, two of them inside the training symbol, leave -22.33 /
+       gain steps, two of them inside the training symbol, leave -22.34 /
        -27.03
    * - 30 dB
      - Pass, -32.67 / -32.37, attack to 95, then 98
@@ -1566,6 +1583,32 @@ leaves no EVM. Every failing case is listed in the known-issues list.
    * - 45 dB
      - Pass, -32.66 / -32.36, attack to 95, then 87 and 83
      - Pass, -32.29 / -32.04, attack to 95, then 91, 87 and 83
+   * - 50 dB
+     - Pass, -32.89 / -32.55, attack to 95, then 87 and 79
+     - Pass, -24.02 / -23.49, attack to 95, then 91, 87, 83 and 79, the
+       last two inside the training symbol
+   * - 55 dB
+     - Pass, -32.88 / -32.53, attacks to 95 and 63, then 71 and 74, the
+       last at sample 5,240
+     - Fails. Acquired with every antenna and the right offsets, but
+       attacks to 95 and 63, then 67, 71 and 74, the last two inside the
+       training symbol, leave -22.17 / -32.52
+   * - 65 dB
+     - Pass, -32.65 / -32.36, attacks to 95 and 63
+     - Pass, -32.63 / -32.36, attacks to 95 and 63
+   * - 70 dB
+     - Not run
+     - Pass, -32.90 / -32.55, attacks to 95 and 63, then 59
+   * - 80 dB
+     - Pass, -27.89 / -27.75, attacks to 95 and 63, then 55 and 48, the
+       last at sample 5,048
+     - Fails. Attacks to 95 and 63, then 59, 55, 51 and 47, three inside
+       the training symbol. ``eps_int`` is 6 instead of 0, and the EVM is
+       10.30 / -19.84
+   * - 85 dB
+     - Fails. Not detected, ``JOB_TIMEOUT``. Attacks to 95, 63 and 31,
+       then 39 and 44
+     - Not run
    * - Full scale at gain 0
      - Fails. Not detected, ``JOB_TIMEOUT``. Attacks to 95, 63, 31 and 0,
        the last at sample 5,048
@@ -1586,6 +1629,51 @@ symbol, and at 36 dB two steps inside it gave a wrong integer offset. At
 full scale the gain must fall by about 125 dB, so four attacks are needed
 and the cyclic prefix still clips throughout. The listen metric then peaks
 at 0.09.
+
+Above 45 dB the attacks set the limit. From 55 dB on a second attack takes
+the gain to 63 at sample 4,876 (4,860 with ``MAX_STEP`` 4), and at the
+reset settings the burst is acquired and decoded up to 80 dB. There the
+float listen metric on the recorded samples peaks at 0.50 (``make
+level-report``), just at ``LISTEN_CFG.THRESH``, so 80 dB is the edge for
+this burst. At 85 dB a third attack to 31 comes at sample 4,962, after most
+of the cyclic prefix has clipped, the metric peaks at 0.40 and the burst is
+not detected. The float model loses 4.6 dB at 80 dB because the first 75
+samples of the training symbol are taken 7 dB above the final gain and clip
+on every antenna. With ``MAX_STEP`` 4 the number of steps inside the
+training symbol decides instead. Bursts at 65 and 70 dB take no step or one
+after the second attack and pass, while 55 dB (two steps) and 80 dB (three)
+fail. At 55 dB no sample of the training symbol clips, so its loss of 10.4
+dB comes from the uncompensated earlier step alone. At 50 dB the RTL
+follows the float model, but both lose about 9 dB, because the samples
+before the two steps are taken 8 and 4 dB above the final gain and clip.
+
+``make level-sweep`` measures how many gain steps fall inside the training
+symbol for each ``MAX_STEP``. It runs the burst of these cases at 10, 15,
+20, 25, 27, 29, 31, 35, 40 and 45 dB with ``MAX_STEP`` 4, 6, 8, 10, 12 and
+15 (the largest value of the field), each with T0 3,500 and 3,532 samples
+into the window, so that the AGC's blocks meet the burst at two phases.
+Each of the 120 points is generated, run and checked as a level case.
+``level_sweep.py`` then counts the steps whose first sample at the new
+gain (the recorded change of the gain word plus ``LATENCY``) lies in the
+cyclic prefix and in samples T0 - 1021 .. T0, and reads the EVM against
+the float model and the largest float listen metric near T0. Its summary
+is the table of the interface specification (section 7), and the points
+are written to ``level_sweep.txt`` in the build folder.
+
+Every point with two or more steps inside the training symbol fails its EVM
+check, and every other point passes. These points lie at 20 to 27 dB with
+``MAX_STEP`` 4 or 6. They take five or six steps, either a chain of steps
+down or an attack that overshoots followed by a chain of steps back up, and
+the fourth and later steps reach the training symbol. At ``MAX_STEP`` 8 and
+above a burst takes at most four steps, and only the last of them reaches
+the training symbol (at the reset value ``level_reset_29_late``, -32.43 /
+-32.27). ``level_step6_25`` fails at -24.75 / -30.34 and
+``level_step6_27_late`` at -18.45 / -27.67. With ``MAX_STEP`` 15 the first
+step at 40 and 45 dB is a plain step of 12 to 15 dB instead of the attack,
+the cyclic prefix clips longer, and the float listen metric at 45 dB peaks
+at 0.59 and 0.65 against 0.84 and 0.72 at the reset value. The sweep covers
+one seed and one channel, two phases of the blocks, the levels of the grid
+only, and ``SETTLE`` and ``LATENCY`` at their reset values.
 
 A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
 clips at a few peaks of the training symbol and the data, on every
@@ -1609,7 +1697,8 @@ before the last gain step, with no clip at the final gain, and the
 burst is decoded from three antennas at -9.29 / -32.53. Its blocks read
 below 180, so the attack does not act on it. No lost burst sets
 ``ALL_EXCLUDED``. Where two or more gain steps fall inside the training
-symbol (20 dB with ``MAX_STEP`` 4), only the last one is compensated, and
+symbol (20, 55 and 80 dB with ``MAX_STEP`` 4, the two cases with
+``MAX_STEP`` 6), only the last one is compensated, and
 the training samples before the earlier steps stay too strong. The integer
 offset, the fine metric or the channel estimate then fail, while the float
 model, which divides every sample by its own gain, does not.
