@@ -33,24 +33,40 @@ figures are from ``make test``.
        ``DC_SCALED`` clear. The whole burst passes, and the subcarriers
        near DC are 4.4 dB worse than the float model. The share of the
        estimate's noise in this is not established.
-   * - ``test:case-level_step4_20``, ``test:case-dc_fixed_step``,
+   * - ``test:case-level_step4_20``, ``test:case-level_step4_55``,
+       ``test:case-level_step4_80``, ``test:case-level_step6_25``,
+       ``test:case-level_step6_27_late``, ``test:case-dc_fixed_step``,
        ``test:case-dc_step_late_training``
-     - Several gain steps fall inside the cyclic prefix and training
-       symbol, and only the last one is compensated (interface
-       specification, section 7). The training symbol is then distorted by
-       the earlier steps. The EVM is 4.7 dB worse than the float model at
-       20 dB above the listening level with ``MAX_STEP = 4``, 11 dB worse
-       with three steps, and with four steps the integer offset is wrong.
+     - Several gain steps fall inside the training symbol, and only the
+       last one is compensated (interface specification, section 7). The
+       training symbol is then distorted by the earlier steps. With
+       ``MAX_STEP = 4`` the EVM is 4.7 dB worse than the float model at
+       20 dB above the listening level and 10.4 dB worse at 55 dB, and at
+       80 dB (three steps) the integer offset is 6 instead of 0. With
+       ``MAX_STEP = 6`` it is 5.6 dB worse at 25 dB and 9.2 dB worse at
+       27 dB. The DC cases are 11 dB worse with three steps, and with four
+       the integer offset is wrong. The interface specification requires
+       ``MAX_STEP`` of 8 or more, at which no burst of the level sweep
+       takes more than one step there.
    * - ``test:case-clip_step_late``
-     - The case was written for a gain step 21 samples before T0. Since the
-       AGC is frozen from the listen candidate that step no longer happens,
-       and the case fails its check of ``STEP_INDEX``. Its stimulus must be
-       retuned to reach a late step again.
-   * - ``test:case-level_reset_fs``, ``test:case-level_step4_fs``
-     - A burst that reaches 12-bit full scale only at gain word 0 needs
-       about 125 dB of gain change, four attack steps of 86 samples each,
-       so its whole cyclic prefix clips and the listen detector misses it.
-       Bursts up to 45 dB above the listening level are detected.
+     - The last of five gain steps has ``STEP_INDEX`` 22 samples before
+       T0, and antenna 2 leaves the burst mask by its clip rate as
+       required, but the BER is 1.5e-3 against 1e-3 (5 errors in 3,300
+       bits). Four steps fall inside the training symbol and only the last
+       one is compensated.
+   * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
+       ``test:case-level_step4_fs``
+     - A burst 85 dB above the listening level needs a third attack step,
+       and one at full scale at gain word 0 needs four. The cyclic prefix
+       clips until the last attack, and the listen detector misses the
+       burst (float listen metric 0.40 at 85 dB). Bursts up to 80 dB above
+       the listening level are detected at the reset settings.
+   * - ``test:case-limit_strong_neighbour``
+     - The 256QAM burst at the end of the case, at the listening level
+       after an AGC that ramped back up from a lost burst 38 dB stronger,
+       takes one compensated 3 dB step inside its training symbol and
+       decodes with a bit error rate of 2.3e-3 (bound 1e-3), 2.3 dB worse
+       than the float model. The cause is not established.
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
