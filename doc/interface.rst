@@ -215,7 +215,16 @@ through these states.
 
 A job that starts late (its PREROLL begins after ``window_start - 1344``)
 runs a shortened PREROLL. A detection whose T0 lies in the window is honoured
-even if its hold-off and search end after the window has closed.
+even if its hold-off and search end after the window has closed. The listen
+detector needs the history of a whole symbol after PREROLL begins, so a
+burst is detected only when the PREROLL began at least about 1,130 samples
+before its T0. A burst whose PREROLL began 1,100 samples or less before T0
+was lost with ``JOB_TIMEOUT`` (``limit_late_job``).
+
+An accepted burst waits in HANDOVER while the receive side is held by LLR
+backpressure, and the next job is taken only after the hand-over. A job
+whose window has passed by then times out, and its burst is lost whole
+(``limit_stall_next_job``).
 
 While a search runs the listen detector keeps detecting. A new detection
 with T0 in the window and a higher listen metric than the one being searched
@@ -251,15 +260,27 @@ offset in -512..511, provided that ``m_axis_tready_i`` is held high. The
 bound also holds for a burst whose cyclic prefix starts right after the end
 of the previous burst, whatever that burst's length, with two exceptions.
 A one-symbol burst costs the FFT three blocks for two symbol periods of air
-time, so the next burst's training read starts about 2,070 cycles late and
-every cycle of listen hold-off counts twice. The bound for such a pair is
-measured at ``HOLDOFF = 32`` and, by the schedule of the architecture
-specification (section 9.7.5), holds up to ``HOLDOFF = 96``. A burst whose
+time, so the next burst's training read starts about 2,070 cycles late.
+Each sample of listen hold-off delays the first LLR of either burst by 4
+cycles. At the worst integer offset (``eps = 511.2``, ``IFO_RANGE = 512``)
+the second burst's first LLR comes 15,359 cycles after its T0 at
+``HOLDOFF = 96``, 15,363 at 97 and 15,487 at 128, so the bound holds for
+such a pair up to ``HOLDOFF = 96`` (``limit_pair_n1_holdoff``). A burst whose
 detection is kept behind a stronger false alarm (section 3.3) is searched
 only after that search fails, and its first LLR can then come up to about
 900 cycles late. When that false alarm was itself searched after an earlier
 one, the delay can reach one more search, about 1,300 cycles by the
 schedule (1,019 cycles past the bound in ``limit_kept_chain``).
+
+The FFT windows of a burst are placed at ``timing_index + 1280 m -
+BACKOFF`` for data symbol ``m`` and are not moved during the burst. With a
+sampling clock fast by ``delta`` against the transmitter's, symbol ``m``
+starts ``1280 m delta`` samples early, and once this passes ``BACKOFF`` the
+window takes in the next cyclic prefix. Bursts longer than ``BACKOFF / (1280
+delta)`` symbols are therefore decoded worse towards their end. At +40 ppm a
+QPSK burst of 200 symbols fell from about -28 dB to -21.0 dB of EVM over its
+last ten symbols, while one of 100 symbols ended at -28.1 dB
+(``limit_sampling_drift``).
 
 3.5 Acquisition limits
 ----------------------
@@ -1184,7 +1205,10 @@ training symbol is lost, every LLR of the job is zero with ``LOST`` set and
 skid buffer can release several short jobs within a few hundred cycles, and
 firmware then reads the tag and ``LOST`` of the last of them only. The
 stream itself marks every lost symbol in ``TUSER``, which is therefore the
-record of loss per job.
+record of loss per job. In ``limit_done_info_stall`` two one-symbol jobs
+leave 207 cycles apart after a stall, and ``JOB_DONE_INFO`` read afterwards
+shows the second without ``LOST``, although the first lost every symbol.
+``OVERRUN``, ``ERROR`` and ``CNT_LOST_SYMBOL`` report the loss.
 
 7 AGC and front end
 ===================
@@ -1312,6 +1336,22 @@ again after each later gain step (section 3.6), so the search mask is
 judged at the gain the burst is received with, and a burst 26 dB above the
 listening level at the reset settings is acquired on every antenna
 (``make case-clip_cp_in_preroll``).
+
+The freeze of the AGC sets two further limits. While a false alarm is
+searched the gain cannot move, so a burst far above the listening level
+whose cyclic prefix begins during that search takes its attack step inside
+its training symbol once the search has failed, and is then not detected.
+Its job times out without a status. At the reset settings a burst 30 dB
+above the listening level was lost when its prefix began up to 700 samples
+after the false alarm's detection, and received from 800 samples on
+(``make case-limit_search_strong``). The freeze also lasts until 256
+samples after an accepted burst, so a burst whose cyclic prefix starts
+right after a much stronger or weaker one takes its gain steps inside its
+training symbol, of which only the last is compensated. A 256QAM burst at
+the listening level right after one 30 dB above it took four steps there
+and decoded at -8.6 dB of EVM against -31.9 dB for the float model, and a
+burst 38 dB above one at the listening level was not detected (``make
+case-limit_strong_neighbour``).
 
 The listen antenna is declared dead only while the gain is at ``MAX_GAIN``
 and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
