@@ -2,7 +2,7 @@
 # power_mode.tcl : power of one netlist activity dump at the slow corner
 # =============================================================================
 # Environment: NETLIST, VCD (a dump of the netlist run with every cell pin
-# named), MODE, OUT, INSTANCES (per-instance figures written there) and
+# named), MODE, OUT, INSTANCES (the power report of every instance) and
 # FLOW_HOME for the platform.
 
 set netlist   $::env(NETLIST)
@@ -127,11 +127,7 @@ close $handle
 # -----------------------------------------------------------------------------
 # Per-instance figures for the unit and group breakdown
 # -----------------------------------------------------------------------------
-set handle [open $instances w]
-foreach instance [get_cells *] {
-  lassign [sta::instance_power $instance [sta::cmd_scene]] internal switching leakage
-  puts $handle [format "%s %s %.6e %.6e %.6e" [get_full_name $instance] \
-                  [get_property $instance ref_name] $internal $switching $leakage]
-}
-close $handle
-puts "power figures written to $out"
+# Every instance goes into one report from the figures of the analysis above,
+# because a Tcl call per instance is far slower on a netlist of this size.
+report_power -instances [get_cells *] -digits 6 > $instances
+puts "power figures written to $out and $instances"

@@ -5,7 +5,7 @@
 """Usage: power_units.py NETLIST.v LIBERTY_DIR LISTEN_PREFIX RECEIVE_PREFIX
 
 Each prefix P names P.txt, the design figures of report_power, and
-P_instances.txt, the figures of every instance. Registers, clock gates and
+P_instances.txt, the power report of every instance. Registers, clock gates and
 macros carry the name of their unit. A gate takes the units of the registers,
 macros and outputs that it drives, through other gates, and its power is
 shared evenly among them. The listen run may only clock and toggle the units
@@ -16,6 +16,7 @@ lanes run from the front-end clock and form a unit of their own.
 Every line of the figure files must parse."""
 
 import gzip
+import math
 import re
 import sys
 from collections import defaultdict
@@ -199,35 +200,49 @@ def read_design(prefix):
 
 
 def read_instances(prefix, units, kinds):
+    """Sum the instance report by unit. Every line must be a heading, the
+    rule or one instance of the netlist, each instance exactly once."""
     by_unit = defaultdict(lambda: defaultdict(float))
     internal_by_unit = defaultdict(float)
     total = 0.0
-    count = 0
+    seen = set()
+    headings = (["Internal", "Switching", "Leakage", "Total"],
+                ["Power", "Power", "Power", "Power", "(Watts)"])
     with open(prefix + "_instances.txt") as handle:
         for number, line in enumerate(handle, 1):
             words = line.split()
+            if not words or words in headings or re.match(r"^-+$", line.strip()):
+                continue
             try:
                 if len(words) != 5:
                     raise ValueError
-                name, kind = words[0], words[1]
-                internal, switching, _ = (float(word) for word in words[2:])
+                values = [float(word) for word in words[:4]]
+                if not all(math.isfinite(value) for value in values):
+                    raise ValueError
+                internal, switching = values[:2]
             except ValueError:
                 sys.exit(f"power_units.py: {prefix}_instances.txt line {number} "
                          f"not understood: {line.strip()}")
-            name = name.lstrip("\\")
+
+            # The power tool escapes the hierarchy divider and brackets of a
+            # flat netlist's escaped names
+            name = re.sub(r"\\(.)", r"\1", words[4].lstrip("\\"))
             if name not in kinds:
                 sys.exit(f"power_units.py: instance {name} is not in the netlist")
+            if name in seen:
+                sys.exit(f"power_units.py: instance {name} reported twice")
+            seen.add(name)
+
             dynamic = internal + switching
             share = units[name]
-            group = cell_group(kind)
+            group = cell_group(kinds[name])
             for unit in share:
                 by_unit[unit][group] += dynamic / len(share)
             if len(share) == 1:
                 internal_by_unit[next(iter(share))] += internal
             total += dynamic
-            count += 1
-    if count != len(kinds):
-        sys.exit(f"power_units.py: {count} instances with figures, {len(kinds)} in the netlist")
+    if len(seen) != len(kinds):
+        sys.exit(f"power_units.py: {len(seen)} instances with figures, {len(kinds)} in the netlist")
     return by_unit, internal_by_unit, total
 
 
