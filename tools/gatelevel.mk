@@ -12,7 +12,9 @@
 sim_gate = $(SIM_BIN) sim $(1) --top tb_top --top $(4) --seed $(2) \
            --timescale 1ps/1ps -nospecify $(3)
 
-# Same run with a VCD of the whole netlist, written by a third top
+# Same run with a VCD of the whole netlist, written by a third top. The power
+# runs go two at a time, so each simulates on at most SIM_THREADS threads.
+SIM_THREADS ?= 2
 # $(call sim_gate_dump,FILES,SEED,PLUSARGS,SECOND_TOP,DUMP_TOP)
 sim_gate_dump = $(SIM_BIN) sim $(1) --top tb_top --top $(4) --top $(5) --seed $(2) \
-                --timescale 1ps/1ps -nospecify $(3)
+                --timescale 1ps/1ps -nospecify --threads $(SIM_THREADS) $(3)
