@@ -77,18 +77,29 @@ gate-%: $(GATE)/files.f | $(RESULTS)
 # each net under the names of its cell pins, because the power tool annotates
 # pins, so registers, clock-gate outputs, macro pins and combinational gates
 # all carry their simulated activity.
+#
+# The listen window is 2,816 samples long, a whole number of AGC blocks (64
+# samples), listen-history turns (256) and DC history periods (704), and it
+# starts once the listen detector's sums are full. The receive window is the
+# symbol period whose FFT input starts at cycle 36,500, in which the reader,
+# FFT, estimator, equalizer, demapper and stream output each handle exactly
+# one data symbol.
 POWER_JOB_listen     := scripts/power_listen.json
 POWER_JOB_receive    := dv/tests/cases/evm_256qam_30db.json
-POWER_CYCLES_listen  := +vcd_from=16000 +vcd_to=48000
-POWER_CYCLES_receive := +vcd_from=29000 +vcd_to=41000
+POWER_CYCLES_listen  := +vcd_from=16000 +vcd_to=27264
+POWER_CYCLES_receive := +vcd_from=36500 +vcd_to=41620
+POWER_MODES          := listen receive
+POWER_JOBS           ?= 2
 LIBERTY_DIR          := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-STA_THREADS          ?= 4
+STA_THREADS          ?= 2
 
-# The run fails on the ratio, and on a unit outside the listen set that draws
-# power in LISTEN; both tables are printed either way.
-power: $(POWER)/listen.txt $(POWER)/receive.txt
+# The two modes run side by side. The run fails on the ratio, and on a unit
+# outside the listen set that draws power in LISTEN; both tables are printed
+# either way.
+power:
+	@$(MAKE) --no-print-directory -j$(POWER_JOBS) $(foreach mode,$(POWER_MODES),$(POWER)/$(mode).txt)
 	@status=0; \
-	tclsh scripts/power_ratio.tcl $^ || status=1; \
+	tclsh scripts/power_ratio.tcl $(POWER)/listen.txt $(POWER)/receive.txt || status=1; \
 	$(PYTHON) scripts/power_units.py $(NETLIST) $(LIBERTY_DIR) $(POWER)/listen \
 	  $(POWER)/receive || status=1; \
 	exit $$status
