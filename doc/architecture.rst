@@ -922,19 +922,44 @@ power``, which runs synthesis first when no netlist is present. The
 simulator runs the netlist with the kit's cell models from an
 unknown state, the nets of the block are dumped over a window of cycles,
 and OpenSTA's ``report_power`` reads the dump with every cell pin
-annotated. The listen window is cycles 16,000 to 48,000 of a job that
-listens on antenna 0 to noise alone. The receive window is cycles 29,000 to
-41,000 of the case ``evm_256qam_30db``, in which the reader, the FFT, the
-estimator, the equalizer, the demapper and the stream output work on a
-256QAM burst. The run fails when a cell pin is left without activity from
-the dump, when a section of a report is missing or a line of it cannot be
-read, when the ratio misses its target, and when a unit outside the LISTEN
-set of the first paragraph draws power in the listen window.
+annotated. The two modes are simulated and analysed side by side.
+
+The listen window is cycles 16,000 to 27,264 of a job that listens on
+antenna 0 to noise alone. Its PREROLL starts capture and the listen
+detector at sample 656 and LISTEN begins at sample 2,000, so the detector's
+sums cover 256 pairs well before the window, which starts near sample
+4,000. The window is 2,816 samples long. This is a whole number of AGC
+blocks (44 of 64 samples), turns of the listen history (11 of 256 pairs)
+and periods of the sequencer's DC history (4 of 704 samples), and it holds
+1,408 capture writes. The gain does not step in this job, so no DC window
+after a step falls inside it.
+
+The receive window is cycles 36,500 to 41,620 of the case
+``evm_256qam_30db``, the symbol period in which the FFT takes data symbol
+4 of the 256QAM burst. In it the reader and the FFT handle the 1,024
+samples of each antenna for one symbol, the back end takes its 880 used
+subcarriers with the 55 pilots, and the equalizer, the demapper and the
+stream output each handle its 825 data subcarriers. The training symbol
+and data symbols 1 to 3 are read from the capture buffer at one per 4,096
+cycles, faster than they arrived, so a window over them would overstate
+the steady receive power.
+
+The unit table is formed from the power tool's report of every instance.
+Registers, clock gates and macros count to the unit in their instance
+name, and a combinational gate is shared evenly among the units of the
+registers, macros and outputs that it drives. A unit is active in LISTEN
+when its own cells draw more than 1 uW of internal power in the listen
+window. The run fails when a cell pin is left without activity from the
+dump, when a section of a report is missing or a line of it cannot be read,
+when an instance of the netlist is missing from the instance report, when
+the ratio misses its target, and when a unit outside the LISTEN set of the
+first paragraph is active.
 
 The figures below were measured before each front-end lane had a clock
 gate of its own, from the steps of ``make power`` run one by one on that
-netlist. A run of ``make power`` on the current design has not yet
-completed, so they are not yet updated. The dynamic power (internal and
+netlist over the earlier windows (listen cycles 16,000 to 48,000, receive
+cycles 29,000 to 41,000). A run of ``make power`` on the current design
+has not yet completed, so they are not yet updated. The dynamic power (internal and
 switching) by cell group is given in the table below.
 
 .. list-table::
