@@ -1,5 +1,7 @@
 # Pecan-RX
 
+Version 1.0
+
 Pecan-RX is a four-antenna OFDM inner receiver IP in SystemVerilog for ASAP7
 at 360 MHz. It listens for scheduled bursts at low power, acquires timing and
 carrier offset from a conjugate-symmetric training symbol over offsets of up
