@@ -60,7 +60,13 @@ figures are from ``make test``.
        and one at full scale at gain word 0 needs four. The cyclic prefix
        clips until the last attack, and the listen detector misses the
        burst (float listen metric 0.40 at 85 dB). Bursts up to 80 dB above
-       the listening level are detected at the reset settings.
+       the listening level are detected at the reset settings. A design
+       with longer attack steps (32 dB, then 64 dB, then straight to
+       ``MIN_GAIN``) and a listen detector that pairs clipped delayed
+       samples by their quadrant detected full scale, but decoded bursts
+       52 to 64 dB above the listening level 10 to 17 dB worse than the
+       float model, because the 64 dB step overshoots there. It was not
+       taken.
    * - ``test:case-limit_strong_neighbour``
      - The 256QAM burst at the end of the case, at the listening level
        after an AGC that ramped back up from a lost burst 38 dB stronger,
