@@ -16,7 +16,10 @@ readers who had no part in it and who were given only the requirements and
 the specification. Rows 38 to 52 and 61 were found by the tests and measurements
 that followed (strong bursts, DC after gain steps, EVM over many bursts,
 integer offsets next to the DC bin and the stated limits), and rows 53 to
-60 by one more such review of the changes they brought. Each finding below
+60 by one more such review of the changes they brought. Rows 62 to 81 come
+from a review of the interface and architecture specifications before
+release, by a reader given only the requirements and the two
+specifications, and rows 82 to 84 from the tests that followed. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
@@ -324,21 +327,22 @@ The findings are listed in the order they were raised.
        that burst's training symbol, or the live estimate averages the new
        cyclic prefix.
      - serious
-     - None yet. Listed as a known issue.
-     - none
+     - Fixed by rows 47 and 57 (pre-step estimates per gain period).
+     - cases ``dc_prev_step_burst``, ``dc_step_in_training``
    * - 32
      - A burst far above the listening level clips on every antenna while
        the AGC still steps, so every antenna exceeds ``SAT_LIMIT`` and the
        burst is lost as ``ALL_EXCLUDED``.
      - serious
-     - None yet. Listed as a known issue.
-     - none
+     - Fixed by rows 38, 39 and 54 (clip rate at the final gain, attack
+       step).
+     - cases ``level_reset_*``
    * - 33
      - A weaker detection kept behind a false alarm is searched only after
        the false alarm's full search, and its first LLR can pass the bound.
      - serious
      - The interface specification (section 3.4) states the exception.
-     - none
+     - cases ``limit_kept_detection``, ``limit_kept_chain``
    * - 34
      - A burst accepted after its own air end: the burst-end DC restart and
        the AGC freeze act when the sample count reaches a time that has
@@ -562,3 +566,160 @@ The findings are listed in the order they were raised.
        (architecture specification, sections 9.8.3 and 9.9.3).
      - NCO monitor up to full scale, unit tests ``cordic`` and ``reader``,
        cases ``level_reset_02``, ``level_reset_34``
+   * - 62
+     - A search read was committed on a plain comparison of the written count
+       with the sample index, so the pair at the 2^32 wrap would never be
+       read and the search would wait forever.
+     - blocker
+     - The design already compares by the difference modulo 2^32. The
+       specifications now say so for every comparison of indices
+       (interface specification, section 3.2).
+     - none. No test crosses the wrap, listed
+   * - 63
+     - The window comparisons of the interface specification read as
+       unsigned, so a window pushed right after reset would wait 47.7 s,
+       and no range of ``window_start`` was stated.
+     - serious
+     - Comparisons stated as differences modulo 2^32, with the range of
+       2^31 samples firmware must keep (section 3.2).
+     - none, text
+   * - 64
+     - The listen detector's step sum and the DC history's "no later than"
+       were stated without wrap arithmetic.
+     - minor
+     - Stated as ages modulo 2^32, as the design computes them.
+     - none, text
+   * - 65
+     - The hold-off limit of a pair behind a one-symbol burst was claimed
+       wrong at ``IFO_RANGE = 512``.
+     - serious
+     - Measured: 4 cycles per sample of hold-off, 15,359 cycles at 96 and
+       15,363 at 97 at the worst offset. The limit of 96 stands, and the
+       text that counted hold-off twice was corrected (section 3.4).
+     - case ``limit_pair_n1_holdoff``
+   * - 66
+     - A listen-antenna failover was undone at every PREROLL, so with a dead
+       listen antenna each job listened blind for its first samples.
+     - serious
+     - The failed-over antenna and the record of failed antennas are kept
+       across jobs while ``FAILOVER`` is set and ``LISTEN_ANT`` names the
+       antenna that failed (section 7).
+     - case ``listen_dead_failover_two``
+   * - 67
+     - A strong burst whose cyclic prefix begins while a false alarm is
+       searched finds the AGC frozen.
+     - serious
+     - Limit stated with its figures (section 7): lost up to 700 samples
+       after the false alarm's detection, received from 800.
+     - case ``limit_search_strong``
+   * - 68
+     - The AGC frozen until 256 samples after a burst puts several gain
+       steps inside the training symbol of a burst right behind a much
+       stronger or weaker one.
+     - serious
+     - Limit stated (section 7). Compensating several steps needs a log of
+       steps per burst, not built.
+     - case ``limit_strong_neighbour``, listed
+   * - 69
+     - ``INIT_GAIN`` was specified two ways.
+     - minor
+     - The architecture specification now states the load at the first
+       PREROLL, as the design does.
+     - none, text
+   * - 70
+     - The end of the AGC freeze was undefined for a detection that is never
+       searched.
+     - minor
+     - Covered by the freeze rule of section 7 as the design applies it. Not
+       changed.
+     - none
+   * - 71
+     - FFT windows are not re-timed during a burst, and no limit on the
+       sampling offset was stated.
+     - serious
+     - Limit stated with its figures (section 3.4).
+     - case ``limit_sampling_drift``
+   * - 72
+     - ``JOB_DONE_INFO`` holds only the last completed job, so the loss of an
+       earlier one can be missed after a stall.
+     - minor
+     - Stated, with ``TUSER`` as the record of loss per job (section 6).
+     - case ``limit_done_info_stall``
+   * - 73
+     - Two shadowed fields written in separate accesses can reach a job
+       apart.
+     - minor
+     - Stated, with the rule to write dependent fields before pushing jobs
+       (section 4.3).
+     - none, text
+   * - 74
+     - The fate of an aborted detection was unspecified, and a chain of
+       aborts could delay a kept detection past the capture margin.
+     - minor
+     - Stated (section 3.3). The aborted detection is discarded and the
+       kept one stays kept.
+     - cases ``limit_abort_search``, ``limit_kept_chain``
+   * - 75
+     - An LLR stall of about 2^32 samples could return samples of another
+       period as good ones.
+     - minor
+     - Not changed. A stall of 47.7 s is outside any use of the block.
+     - none
+   * - 76
+     - The review record and the known-issues list disagreed on rows 31 to
+       33.
+     - minor
+     - Rows corrected.
+     - none, text
+   * - 77
+     - A short PREROLL left block powers of an earlier job in the search
+       mask, and a late job listens blind at first.
+     - minor
+     - Only a block taken at the current gain counts (row 82). The late job's
+       limit is stated with its figure (section 3.3).
+     - cases ``limit_late_job``, ``sat_listen_step``
+   * - 78
+     - Tracking-loop gains outside the stable set are accepted.
+     - minor
+     - The stable set is stated (section 4.2, architecture specification
+       section 9.13.3). The register file still accepts every pair.
+     - ``dv/unit/chest/loop_stability.py``
+   * - 79
+     - A kept burst searched late could be aborted by the detection of its
+       own first data symbol.
+     - serious
+     - A detection 1,024 or more samples after the searched peak never
+       aborts the search (section 3.3).
+     - case ``limit_kept_data_symbol``
+   * - 80
+     - The status of back-to-back bursts was thought to share one set of
+       fine-timing fields.
+     - serious
+     - The design keeps a four-entry status queue matched by serial, now
+       stated (architecture specification, section 9.18.2).
+     - cases ``second_burst_*``, ``tags_wrap_n1``
+   * - 81
+     - Three collisions lacked an outcome in the interface specification.
+     - minor
+     - Rows added (section 4.4), from the design.
+     - none, text
+   * - 82
+     - An antenna left the search mask by a block power taken before the
+       burst's last gain step.
+     - serious
+     - Only a block taken at the current gain counts, and every lane
+       measures one block after each step (section 3.6).
+     - cases ``clip_cp_in_preroll``, ``sat_listen_step``
+   * - 83
+     - An antenna held at full scale passed its DC estimate, averaged over
+       clipped samples, to a later burst in which it was good.
+     - serious
+     - A clipped sample stays out of the DC estimate (section 7).
+     - unit test ``capture``, stress streams 4 and 10
+   * - 84
+     - The DC estimators average any burst on the air in PREROLL or after a
+       gain step, and a burst that is not accepted brings no restart, so a
+       later burst can take an estimate that holds it.
+     - serious
+     - Not changed. Listed.
+     - case ``limit_strong_neighbour``, listed
