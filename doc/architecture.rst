@@ -3409,11 +3409,15 @@ pre-step entries and the step's ``step_db`` their step sum. Sample
 ``step_index - 63`` is the latest ``T0 - 1343`` of a burst whose cyclic
 prefix or training symbol holds the step. The entries of an earlier step
 stay instead, and the step's ``step_db`` is added to their sum (saturated to
--32..31), when no such entry exists or when the regime estimate is later
-than ``step_index - 1342``. That sample is the earliest ``T0 - 1343`` of a
-burst holding the step, so a later regime estimate means that one burst can
-hold both steps, and only entries from before the earlier step are clean
-for it. The end of an accepted burst and the first PREROLL clear the
+-32..31), when no such entry exists, or when the regime estimate is later
+than ``step_index - 1342`` and the step at which the entries were kept is
+not earlier than that sample. That sample is the earliest ``T0 - 1343`` of
+a burst holding the step, so one burst can then hold both steps, and only
+entries from before the earlier step are clean for it. The step index at
+which the entries were kept is stored with them, because after a ramp of
+several steps the entries from before its first step serve no burst that
+holds the next step, and the settled estimates of the ramp's last gain must
+replace them. The end of an accepted burst and the first PREROLL clear the
 entries.
 
 Each scaled pre-step entry is its entry times ``G`` of the step sum, with

@@ -1339,9 +1339,13 @@ step, and a burst whose cyclic prefix begins less than 336 samples after a
 step, because every estimate at the new gain then averages samples of the
 burst or was never taken. At a step, estimates of the period it ends that
 were taken more than 63 samples before the step replace those kept from an
-earlier step, unless the period settled after sample ``STEP_INDEX`` - 1342,
-so that one burst can hold both steps. Otherwise those kept stay and the
-step is added to their scaling.
+earlier step. Those kept stay instead, and the step is added to their
+scaling, when the period has no such estimate, or when it settled after
+sample ``STEP_INDEX`` - 1342 and the step at which those were kept falls at
+or after that sample, because one burst can then hold both steps. Estimates
+kept before a ramp of several steps are therefore replaced at the next step
+once the ramp's last gain has settled, because no burst can hold both the
+ramp's first step and the new one.
 
 ``DC_SCALED`` states a property of the RFIC, which the integrator must set
 to match it. It is set when the DC offset at the sampler scales with the

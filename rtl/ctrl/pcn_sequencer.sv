@@ -287,6 +287,7 @@ module pcn_sequencer
   logic                          step_new;
   logic [TimeWidth-1:0]          pre_limit;
   logic [TimeWidth-1:0]          pre_earliest;
+  logic [TimeWidth-1:0]          pre_step_q;
   logic                          pre_kept;
   logic                          pre_hold;
   logic signed [StepDbWidth:0]   pre_db_sum;
@@ -314,7 +315,10 @@ module pcn_sequencer
   // A burst whose cyclic prefix or training symbol holds both this step and
   // the one before needs the entries kept from before that one. They stay
   // while the regime between the steps settled later than the earliest limit
-  // of a burst holding this step.
+  // of a burst holding this step, and only while the step at which they were
+  // kept is no earlier than that limit. Entries kept before a ramp of several
+  // steps serve no burst holding this step and would otherwise displace the
+  // settled estimates of the ramp's last gain.
   always_comb begin
     pre_kept = 1'b0;
     for (int entry = 0; entry < PreDepth; entry++) begin
@@ -322,7 +326,7 @@ module pcn_sequencer
     end
   end
 
-  assign pre_hold = pre_kept &&
+  assign pre_hold = pre_kept && reached(pre_step_q, pre_earliest) &&
                     (!regime_entry_q.valid || !reached(pre_earliest, regime_entry_q.time_index));
 
   always_comb begin
@@ -417,6 +421,7 @@ module pcn_sequencer
         if (pre_found && !pre_hold) begin
           pre_entry_q <= pre_candidate;
           pre_db_q    <= step_db_i;
+          pre_step_q  <= step_index_i;
         end else begin
           pre_db_q <= pre_db_next;
         end
