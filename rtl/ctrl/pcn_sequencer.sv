@@ -380,6 +380,7 @@ module pcn_sequencer
       carry_valid_q      <= 1'b0;
       carry_dc_q         <= '0;
       pre_db_q           <= '0;
+      pre_step_q         <= '0;
       for (int entry = 0; entry < SnapDepth; entry++) begin
         snap_q[entry] <= '0;
       end
