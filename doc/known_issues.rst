@@ -68,11 +68,17 @@ figures are from ``make test``.
        float model, because the 64 dB step overshoots there. It was not
        taken.
    * - ``test:case-limit_strong_neighbour``
-     - The 256QAM burst at the end of the case, at the listening level
-       after an AGC that ramped back up from a lost burst 38 dB stronger,
-       takes one compensated 3 dB step inside its training symbol and
-       decodes with a bit error rate of 2.3e-3 (bound 1e-3), 2.3 dB worse
-       than the float model. The cause is not established.
+     - The 256QAM burst at the end of the case decodes with a bit error
+       rate of 1.2e-3 against a bound of 1e-3, at -32.21 dB of EVM against
+       -32.24 dB for the float model, whose own symbols give 1.3e-3. The
+       burst at the listening level right after one 30 dB stronger takes
+       four gain steps inside its training symbol and decodes at -8.6 dB
+       (interface specification, section 7).
+   * - ``test:case-dc_step_after_ramp``
+     - The whole bursts are within 0.3 dB of the float model, but the data
+       subcarriers within eight bins of DC are about 1 dB worse on two of
+       them. After a ramp of gain steps the estimate of the last gain
+       averages only 272 samples of noise.
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
