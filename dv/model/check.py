@@ -501,21 +501,8 @@ class Checker:
                     f"{len(chunks)} symbols, {bad} out of order")
 
     def float_values(self, job):
-        rec = self.rf()
-        y = rf.to_float(rec, self.case)
-        clip = self.float_clips(rec)
-        base = int(rec["sample"][0])
-        dut = self.dut_base() if job.get("after_reset") else 0
-        jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
-                for j in self.case["jobs"]]
-        syncs = rf.acquire_jobs(y, clip, jobs, self.case["registers"], base, rf.raw_energy(rec),
-                                rec["gain"])
-        sync = syncs[job["index"]]
-        if sync is None:
-            return None
-        _, values, _ = rf.receive(y, sync, self.case["registers"], int(job["mcs"]),
-                                  int(job["nsym"]))
-        return values
+        """Float values of a job, its samples less the DC estimate of the rule."""
+        return self.float_receive(job)
 
     def symbol_error(self, rows, bits_of_symbol, bits):
         """Squared error and reference power of one equalized symbol against its PAM."""
@@ -580,24 +567,41 @@ class Checker:
         later = gain[np.minimum(np.arange(gain.size) + nm.N - 1, gain.size - 1)]
         return clip & (gain == later)[None, :]
 
-    def float_receive(self, job):
-        """Float values of a job on rec_rf.txt, computed once per job."""
+    def float_jobs(self):
+        """Jobs with the window starts of the jobs after a reset moved to the block's count."""
+        shifted = any(j.get("after_reset") for j in self.case["jobs"])
+        dut = self.dut_base() if shifted else 0
+        jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
+                for j in self.case["jobs"]]
+        return jobs, dut
+
+    def float_receptions(self, known_dc=False):
+        """Float acquisition of every job on the recorded samples. The float receiver
+        removes the DC estimates of the interface specification (section 7), or with
+        known_dc the DC of the case."""
         def loader():
             rec = self.rf()
-            y = rf.to_float(rec, self.case)
             base = int(rec["sample"][0])
-            dut = self.dut_base()
-            jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
-                    for j in self.case["jobs"]]
-            syncs = rf.acquire_jobs(y, self.float_clips(rec), jobs, self.case["registers"],
-                                    base, rf.raw_energy(rec), rec["gain"])
-            sync = syncs[job["index"]]
+            jobs, dut = self.float_jobs()
+            clip = self.float_clips(rec)
+            if known_dc:
+                y = rf.to_float(rec, self.case)
+                return rf.acquire_jobs(y, clip, jobs, self.case["registers"], base,
+                                       rf.raw_energy(rec), rec["gain"])
+            return rf.acquire_rule(rec, clip, jobs, self.case, base, dut)
+        return self.load(("float_receptions", known_dc), loader)
+
+    def float_receive(self, job, known_dc=False):
+        """Float values of a job, computed once per job and DC removal."""
+        def loader():
+            sync = self.float_receptions(known_dc)[job["index"]]
             if sync is None:
                 return None
+            y = rf.burst_samples(self.rf(), self.case, sync)
             _, values, _ = rf.receive(y, sync, self.case["registers"], int(job["mcs"]),
                                       int(job["nsym"]))
             return values
-        return self.load(("float", job["index"]), loader)
+        return self.load(("float", job["index"], known_dc), loader)
 
     def near_dc(self, freqs, eps_int, half_width):
         bins = np.mod(np.asarray(freqs) + eps_int, nm.N)
@@ -605,7 +609,8 @@ class Checker:
 
     def check_evm_dc(self, options):
         """EVM of the data subcarriers whose FFT bin lies within half_width bins of
-        bin 0, against the float model on the same symbols."""
+        bin 0, against the float model on the same symbols. The float model with the
+        known DC is reported beside it and not judged."""
         eq = self.eq()
         half_width = int(options.get("half_width", 8))
         allowed = float(options["vs_float_db"])
@@ -618,6 +623,8 @@ class Checker:
             truth = self.truth_bits(burst, bits)
             error = 0.0
             reference = 0.0
+            whole_error = 0.0
+            whole_reference = 0.0
             counted = 0
             symbols = []
             for m, rows in sorted(self.eq_symbols(job).items()):
@@ -625,11 +632,13 @@ class Checker:
                     continue
                 freqs = eq["freq"][rows]
                 pick = self.near_dc(freqs, burst["eps_int"], half_width)
-                order_rows = [rf.DATA_INDEX[int(f)] for f in freqs[pick]]
+                order_rows = [rf.DATA_INDEX[int(f)] for f in freqs]
                 pam = nm.map_bits(truth[m - 1], bits)[order_rows]
-                values = (eq["re"][rows][pick] + 1j * eq["im"][rows][pick]) / 256.0
-                error += float(np.sum(np.abs(values - pam) ** 2))
-                reference += float(np.sum(np.abs(pam) ** 2))
+                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+                error += float(np.sum(np.abs(values[pick] - pam[pick]) ** 2))
+                reference += float(np.sum(np.abs(pam[pick]) ** 2))
+                whole_error += float(np.sum(np.abs(values - pam) ** 2))
+                whole_reference += float(np.sum(np.abs(pam) ** 2))
                 counted += int(np.sum(pick))
                 symbols.append(m)
             if reference == 0:
@@ -648,24 +657,24 @@ class Checker:
                         f"RTL {evm:.2f} dB, float {evm_float:.2f} dB over {counted} values "
                         f"within {half_width} bins of DC, allowed {allowed} dB worse")
 
+            # Loss of the DC rule itself, against the float model with the known DC
+            whole = 10 * np.log10(max(whole_error, 1e-30) / whole_reference)
+            whole_float = rf.evm_db(values[rows], pam)
+            known = self.float_receive(job, known_dc=True)
+            if known is None:
+                print(f"INFO {name} known DC: float model with the known DC found no burst")
+                continue
+            near_known = rf.evm_db(known[rows][:, near], pam[:, near])
+            whole_known = rf.evm_db(known[rows], pam)
+            print(f"INFO {name} known DC: within {half_width} bins of DC RTL {evm:.2f} dB, "
+                  f"float {evm_float:.2f} dB, float with the known DC {near_known:.2f} dB, "
+                  f"rule loss {evm_float - near_known:+.2f} dB; whole burst RTL {whole:.2f} dB, "
+                  f"float {whole_float:.2f} dB, float with the known DC {whole_known:.2f} dB, "
+                  f"rule loss {whole_float - whole_known:+.2f} dB")
+
     # -------------------------------------------------------------------------
     # EVM loss against the float model, job by job
     # -------------------------------------------------------------------------
-    def float_receptions(self):
-        """Float acquisition of every job on the recorded samples."""
-        def loader():
-            rec = self.rf()
-            y = rf.to_float(rec, self.case)
-            base = int(rec["sample"][0])
-            shifted = any(j.get("after_reset") for j in self.case["jobs"])
-            dut = self.dut_base() if shifted else 0
-            jobs = [dict(j, window_start=j["window_start"] + (dut if j.get("after_reset") else 0))
-                    for j in self.case["jobs"]]
-            syncs = rf.acquire_jobs(y, self.float_clips(rec), jobs, self.case["registers"],
-                                    base, rf.raw_energy(rec), rec["gain"])
-            return y, syncs
-        return self.load("float_receptions", loader)
-
     def burst_snr(self, burst):
         if burst.get("snr_db") is not None:
             return float(burst["snr_db"])
@@ -702,7 +711,8 @@ class Checker:
         if os.path.exists(report):
             os.remove(report)
         eq = self.eq()
-        y, syncs = self.float_receptions()
+        rec = self.rf()
+        syncs = self.float_receptions()
         bound = float(options.get("bound_db", 0.3))
         guard = float(options.get("guard_db", 1.0))
         rows_out = []
@@ -758,6 +768,7 @@ class Checker:
             elif sync is None:
                 reason = "float model found no burst"
             else:
+                y = rf.burst_samples(rec, self.case, sync)
                 eps_int, float_values, _ = rf.receive(y, sync, self.case["registers"], mcs,
                                                       int(job["nsym"]))
                 entry["float_eps_int"] = eps_int
@@ -868,10 +879,10 @@ class Checker:
         truth = self.truth_bits(burst, bits)
         nsym = int(job["nsym"])
         chunks = self.eq_symbols(job)
-        y, syncs = self.float_receptions()
-        sync = syncs[job["index"]]
+        sync = self.float_receptions()[job["index"]]
         float_values, float_eps_int = None, None
         if sync is not None:
+            y = rf.burst_samples(self.rf(), self.case, sync)
             float_eps_int, float_values, _ = rf.receive(y, sync, self.case["registers"],
                                                         int(job["mcs"]), nsym)
         groups = [("all", range(1, nsym + 1))]
@@ -917,8 +928,7 @@ class Checker:
             if burst is None:
                 continue
             name = f"job {job['index']}"
-            y, float_syncs = self.float_receptions()
-            float_sync = float_syncs[job["index"]]
+            float_sync = self.float_receptions()[job["index"]]
             float_text = "float model finds no burst" if float_sync is None else \
                 f"float model mask {float_sync['burst_mask']:x}"
             steps = self.gain_steps(burst["timing_index"] - nm.CP, burst["t0"])
@@ -973,9 +983,9 @@ class Checker:
 
     def float_peaks(self, job):
         """Listen peaks of the float model in the job's window, each with the verdict
-        of the float fine search."""
+        of the float fine search. The earlier jobs run first, so that the DC estimates
+        are those the job meets."""
         rec = self.rf()
-        y = rf.to_float(rec, self.case)
         clip = rf.antenna_clips(rec)
         energy = rf.raw_energy(rec)
         base = int(rec["sample"][0])
@@ -983,12 +993,27 @@ class Checker:
         rx_cfg = registers["RX_CFG"]
         listen_cfg = registers["LISTEN_CFG"]
         fine_cfg = registers["FINE_CFG"]
-        start = job["window_start"] - base
-        peaks = rf.listen(y[rx_cfg["LISTEN_ANT"]], start, start + job["window_len"],
-                          listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"],
-                          start - nm.PREROLL)
+        jobs, dut = self.float_jobs()
+        position = [j["index"] for j in jobs].index(job["index"])
+        replay = rf.dcf.DcReplay(rec, self.case, base, dut)
+        earlier = rf.acquire_jobs(None, clip, jobs[:position], registers, base, energy,
+                                  rec["gain"], replay)
+        start = jobs[position]["window_start"] - base
+        history = start - nm.PREROLL
+        accepted = [sync["t0"] for sync in earlier if sync is not None]
+        if accepted:
+            history = max(history, accepted[-1] + 1)
+        if "preroll_from" in jobs[position]:
+            history = max(history, int(jobs[position]["preroll_from"]) - base)
+        replay.preroll(history, start)
+        listen_y = replay.listen_samples(max(history, 0), start + job["window_len"]
+                                         + listen_cfg["HOLDOFF"] + 1)
+        peaks = rf.listen(listen_y, start, start + job["window_len"],
+                          listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"], history)
         found = []
         for t0, metric in peaks:
+            front = replay.choose(t0)
+            y = rf.dcf.burst_samples(rec, front)
             mask = rf.search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
             sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
                                   fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],

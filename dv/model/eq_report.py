@@ -67,7 +67,7 @@ HEADER = ("  {:<22} {:>7} {:>6} {:>7} {:>7} {:>5}   {:>7} {:>5}".format(
 # -----------------------------------------------------------------------------
 # One job
 # -----------------------------------------------------------------------------
-def report_job(outdir, case, truth, eq, job, rec, y, clip, syncs):
+def report_job(outdir, case, truth, eq, job, rec, clip, syncs):
     burst = next((b for b in truth["bursts"] if b["index"] == job.get("burst")), None)
     if burst is None or job.get("tag") is None:
         return
@@ -81,6 +81,7 @@ def report_job(outdir, case, truth, eq, job, rec, y, clip, syncs):
     float_values = None
     sync = syncs[job["index"]] if syncs else None
     if sync is not None:
+        y = rf.burst_samples(rec, case, sync)
         _, float_values, _ = rf.receive(y, sync, case["registers"], int(job["mcs"]),
                                         int(job["nsym"]))
 
@@ -145,12 +146,10 @@ def main(argv):
         truth = json.load(handle)
     eq = rc.read_eq(outdir)
     rec = rf.load_rec_rf(rc.path_of(outdir, "rec_rf.txt"))
-    y = rf.to_float(rec, case)
     clip = rf.antenna_clips(rec)
-    syncs = rf.acquire_jobs(y, clip, case["jobs"], case["registers"], int(rec["sample"][0]),
-                          rf.raw_energy(rec), rec["gain"])
+    syncs = rf.acquire_rule(rec, clip, case["jobs"], case, int(rec["sample"][0]))
     for job in case["jobs"]:
-        report_job(outdir, case, truth, eq, job, rec, y, clip, syncs)
+        report_job(outdir, case, truth, eq, job, rec, clip, syncs)
     return 0
 
 

@@ -8,6 +8,7 @@ import sys
 import numpy as np
 
 import bittrue as bt
+import dc_float as dcf
 import numerology as nm
 
 SMOOTH_TAPS = np.array([1.0, 2.0, 1.0])
@@ -33,6 +34,14 @@ def to_float(rec, case):
     dc = np.array([complex(d[0], d[1]) for d in case.get("dc", [[0, 0]] * 4)])
     dc_scale = gain if case.get("dc_scales_with_gain") else np.ones_like(gain)
     return (rec["raw"] - dc[:, None] * dc_scale[None, :]) / gain[None, :]
+
+
+def burst_samples(rec, case, sync):
+    """Samples that a burst is received from, less the DC estimate it chose, or less
+    the known DC for a sync acquired on to_float."""
+    if sync.get("front") is None:
+        return to_float(rec, case)
+    return dcf.burst_samples(rec, sync["front"])
 
 
 # -----------------------------------------------------------------------------
@@ -315,10 +324,12 @@ def final_gain_start(gain, t0, cfg):
 
 
 def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=None,
-            gain=None):
+            gain=None, replay=None):
     """Float acquisition of one window. Returns the accepted sync or None. energy holds
     the raw sample energies for the search mask, |y|^2 when not given. gain holds the
-    gain word at which each sample was taken."""
+    gain word at which each sample was taken. With a DC replay, y is not used: the
+    listen detector takes the live DC estimate and each search the estimate its
+    burst chooses, which the sync keeps as front."""
     if history_start is None:
         history_start = window_start - nm.PREROLL
     if energy is None:
@@ -326,28 +337,44 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
     rx_cfg = cfg["RX_CFG"]
     listen_cfg = cfg["LISTEN_CFG"]
     fine_cfg = cfg["FINE_CFG"]
-    peaks = listen(y[rx_cfg["LISTEN_ANT"]], window_start, window_start + window_len,
-                   listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"], history_start)
+    holdoff = listen_cfg["HOLDOFF"]
+    if replay is None:
+        size = y.shape[1]
+        listen_y = y[rx_cfg["LISTEN_ANT"]]
+    else:
+        size = replay.raw.shape[1]
+        listen_y = replay.listen_samples(max(history_start, 0),
+                                         window_start + window_len + holdoff + 1)
+    peaks = listen(listen_y, window_start, window_start + window_len,
+                   listen_cfg["THRESH"] / 65536.0, holdoff, history_start)
     for t0, _ in peaks:
-        if t0 - 1023 - 64 < 0 or t0 + 64 > y.shape[1]:
+        if t0 - 1023 - 64 < 0 or t0 + 64 > size:
             continue
-        mask = search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
-        sync = fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
+        front = None
+        samples = y
+        if replay is not None:
+            front = replay.choose(t0)
+            samples = replay.samples(front)
+        mask = search_mask(energy, rx_cfg["ANT_MASK"], t0, holdoff)
+        sync = fine_search(samples, mask, t0, rx_cfg["SEARCH_WIN"],
                            fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
                            fine_cfg["SAT_LIMIT"], clip, acq_tune(cfg)["CONTRAST"],
                            final_gain_start(gain, t0, cfg))
         if sync["pass"]:
             sync["t0"] = t0
+            sync["front"] = front
             return sync
     return None
 
 
-def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None):
+def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None):
     """Acquisition of every job in order. A job's detector history starts at its
     PREROLL, and never before the previous burst's peak, because the job is taken
-    only after that burst has been handed over."""
+    only after that burst has been handed over. A replay runs the DC estimators over
+    each PREROLL and restarts them where each accepted burst leaves the air."""
     results = []
     previous_t0 = None
+    taken = None
     for job in jobs:
         start = job["window_start"] - base
         history = start - nm.PREROLL
@@ -355,11 +382,27 @@ def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None):
             history = max(history, previous_t0 + 1)
         if "preroll_from" in job:
             history = max(history, int(job["preroll_from"]) - base)
-        sync = acquire(y, clip, start, job["window_len"], cfg, history, energy, gain)
+        if replay is not None:
+            replay.preroll(history if taken is None else max(history, taken), start)
+        sync = acquire(y, clip, start, job["window_len"], cfg, history, energy, gain, replay)
         if sync is not None:
             previous_t0 = sync["t0"]
+            taken = None
+            if replay is not None:
+                replay.accept(sync["front"], sync["timing_index"] + nm.SYM * int(job["nsym"])
+                              + nm.N)
+        else:
+            taken = start + job["window_len"] + cfg["LISTEN_CFG"]["HOLDOFF"]
         results.append(sync)
     return results
+
+
+def acquire_rule(rec, clip, jobs, case, base=0, origin=0):
+    """acquire_jobs on the recorded samples with the DC estimates of the interface
+    specification (section 7) in place of the known DC."""
+    replay = dcf.DcReplay(rec, case, base, origin)
+    return acquire_jobs(None, clip, jobs, case["registers"], base, raw_energy(rec),
+                        rec["gain"], replay)
 
 
 def receive(y, sync, cfg, mcs, nsym, ifo_range=None):
@@ -394,16 +437,15 @@ def main(argv):
     with open(os.path.join(outdir, "case.json")) as handle:
         case = json.load(handle)
     rec = load_rec_rf(os.path.join(outdir, "rec_rf.txt"))
-    y = to_float(rec, case)
     clip = antenna_clips(rec)
     base = int(rec["sample"][0])
-    syncs = acquire_jobs(y, clip, case["jobs"], case["registers"], base, raw_energy(rec),
-                         rec["gain"])
+    syncs = acquire_rule(rec, clip, case["jobs"], case, base)
     for job, sync in zip(case["jobs"], syncs):
         if sync is None:
             print(f"job {job['index']}: no burst")
             continue
-        eps_int, _, _ = receive(y, sync, case["registers"], job["mcs"], 0)
+        eps_int, _, _ = receive(burst_samples(rec, case, sync), sync, case["registers"],
+                                job["mcs"], 0)
         print(f"job {job['index']}: timing {sync['timing_index'] + base} "
               f"eps_frac {sync['eps_frac']:+.4f} eps_int {eps_int} mask {sync['burst_mask']:x}")
     return 0

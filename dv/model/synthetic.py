@@ -63,7 +63,6 @@ def make_records(outdir, fault=None, case_path=None):
     re, im = rfic(stim, case)
     write_rf(outdir, re, im)
     rec = rf.load_rec_rf(os.path.join(outdir, "rec_rf.txt"))
-    y = rf.to_float(rec, case)
     clip = rf.antenna_clips(rec)
     cfg = case["registers"]
     scale = cfg["RX_TUNE"]["LLR_SCALE"]
@@ -72,7 +71,7 @@ def make_records(outdir, fault=None, case_path=None):
     cycle_llr = 0
     irq_status = 0
     last_sync = None
-    syncs = rf.acquire_jobs(y, clip, case["jobs"], cfg, 0, rf.raw_energy(rec))
+    syncs = rf.acquire_rule(rec, clip, case["jobs"], case)
     for job, sync in zip(case["jobs"], syncs):
         if job.get("burst") is None:
             continue
@@ -81,6 +80,7 @@ def make_records(outdir, fault=None, case_path=None):
                 apb.append(f"{last_sync[0] + 4} IRQ 4")
                 apb.append(f"{last_sync[0] + 8} {last_sync[1]}")
             continue
+        y = rf.burst_samples(rec, case, sync)
         eps_int, values, weights = rf.receive(y, sync, cfg, job["mcs"], job["nsym"])
         t0_cycle = START_CYCLE + 4 * sync["t0"]
         start = nm.start_subcarrier(eps_int)

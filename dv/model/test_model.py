@@ -18,6 +18,7 @@ sys.path.insert(0, HERE)
 
 import bittrue as bt  # noqa: E402
 import check  # noqa: E402
+import dc_float as dcf  # noqa: E402
 import dc_select as ds  # noqa: E402
 import fft_bittrue as fb  # noqa: E402
 import gen_case as gc  # noqa: E402
@@ -588,7 +589,20 @@ def dc_record(dc64, steps, bursts, length=16000, seed=3):
     dc = np.array([complex(*d) for d in dc64])[:, None]
     raw = np.round((signal + dc) * linear[None, :])
     return {"sample": samples, "gain": gain, "raw_re": raw.real.astype(np.int64),
-            "raw_im": raw.imag.astype(np.int64)}
+            "raw_im": raw.imag.astype(np.int64), "raw": raw}
+
+
+def float_replay(rec, case, bursts):
+    """The float receiver's DC replay on bursts accepted at their true timing."""
+    registers = dict(case["registers"], LISTEN_CFG={"HOLDOFF": 32}, RX_CFG={"LISTEN_ANT": 0})
+    replay = dcf.DcReplay(rec, {"registers": registers})
+    fronts = []
+    for burst in bursts:
+        replay.preroll(burst["preroll"], burst["window_start"])
+        front = replay.choose(burst["t0"])
+        replay.accept(front, burst["t0"] - (nm.N - 1) + nm.SYM * burst["nsym"] + nm.N)
+        fronts.append(front)
+    return fronts
 
 
 def test_dc_select():
@@ -616,6 +630,26 @@ def test_dc_select():
            exact[1]["dc"] == exact[0]["dc"], f"rank {exact[1]['rank']}")
     gap = max(abs(a - b) for a, b in zip(exact[0]["dc"], loose[0]["dc"]))
     result("float and bit-true estimates agree", gap <= 1.0, f"largest difference {gap:.2f}")
+
+    # Float receiver: same choice as the float replay of the sequencer, and the
+    # estimate at the old gain removed before the recorded step only
+    fronts = float_replay(rec, case, [first, second])
+    flat = [[v for c in f["dc"] for v in (16 * c.real, 16 * c.imag)] for f in fronts]
+    gap = max(abs(a - b) for f, c in zip(flat, loose) for a, b in zip(f, c["dc"]))
+    result("float receiver takes the estimates of the rule",
+           [f["rank"] for f in fronts] == [3, 5] and gap < 1e-6 and
+           fronts[0]["step_index"] == 3010 and fronts[1]["step_index"] is None,
+           f"ranks {[f['rank'] for f in fronts]}, difference {gap:.1e}")
+    y = dcf.burst_samples(dc_record(dc64, [(2740, 60), (3010, 50)], []), fronts[0])
+    truth = np.array([complex(*d) for d in dc64])
+    residual = [np.max(np.abs(y[:, 2800:3000].mean(axis=1))),
+                np.max(np.abs(y[:, 3100:3300].mean(axis=1)))]
+    pre = fronts[0]["dc_pre"] / fronts[0]["dc"]
+    # The record rounds its DC to whole units, which leaves up to 0.8 at gain 60.
+    result("float receiver removes the estimate at the old gain before the step",
+           np.allclose(pre, 10.0 ** (10 / 20.0)) and max(residual) < 1.0 and
+           np.max(np.abs(fronts[0]["dc"] / 10.0 ** (-14 / 20.0) - truth)) < 1.0,
+           f"dc_pre / dc {np.round(pre[0], 3)}, residual DC {max(residual):.2f}")
 
     # With DC_SCALED clear the entry from before the steps is taken as it is
     chosen = ds.run(rec, fixed, [first, second])[0]

@@ -1,0 +1,185 @@
+#!/usr/bin/env python3
+# =============================================================================
+# dc_float.py : float DC estimates on the float receiver's own bursts
+# =============================================================================
+
+import math
+
+import numpy as np
+
+import dc_select as ds
+
+# Detection follows T0 by the listen hold-off and the detector's pipeline
+DETECT_EXTRA = 5
+
+
+class EstimatorState:
+    """Growing averages of the four antennas and the windows they run in."""
+
+    def __init__(self, antennas):
+        self.now = 0
+        self.value = np.zeros(antennas, dtype=complex)
+        self.count = 0
+        self.started = False
+        self.step_count = 0
+        self.track_until = -1
+        self.air_ends = []
+
+    def copy(self):
+        other = EstimatorState(self.value.size)
+        other.__dict__.update(self.__dict__)
+        other.value = self.value.copy()
+        other.air_ends = list(self.air_ends)
+        return other
+
+
+class DcReplay:
+    """Replays the DC estimators of every antenna in floating point over a record and
+    chooses each burst's estimate by the rule of the interface specification
+    (section 7), on the bursts that the float receiver accepts. Times are positions
+    in the record. origin is the position of the block's sample 0, after a reset
+    inside the record."""
+
+    def __init__(self, rec, case, base=0, origin=0):
+        registers = case["registers"]
+        self.latency = int(registers["AGC_LIMITS"]["LATENCY"])
+        self.delay = int(registers["LISTEN_CFG"]["HOLDOFF"]) + DETECT_EXTRA
+        self.scaled = bool(registers.get("AGC_CFG", {}).get("DC_SCALED", 0))
+        self.listen_ant = int(registers["RX_CFG"]["LISTEN_ANT"])
+        self.raw = rec["raw"]
+        self.word = rec["gain"]
+        self.gain = 10.0 ** ((rec["gain"] - 64) / 20.0)
+        self.origin = max(int(origin) - int(base), 0)
+        size = self.raw.shape[1]
+
+        # Gain changes at the antenna, keyed by the sample on which the AGC decided
+        word = np.asarray(rec["gain"], dtype=np.int64)
+        changes = np.nonzero(word[1:] != word[:-1])[0]
+        self.steps = {int(i) - self.latency: (int(i) + 1, int(word[i + 1] - word[i]))
+                      for i in changes}
+        self.step_list = sorted((index, db) for index, db in self.steps.values())
+
+        self.preroll_mask = np.zeros(size, dtype=bool)
+        self.live = np.zeros(size, dtype=complex)
+        self.state = EstimatorState(self.raw.shape[0])
+        self.selector = ds.Selector(exact=False, scaled=self.scaled)
+
+    # -------------------------------------------------------------------------
+    # Estimators
+    # -------------------------------------------------------------------------
+    def advance(self, state, stop, live=None, feed=False):
+        """Runs state up to position stop. live receives the listen antenna's
+        estimate before each sample's update, and feed passes the estimates and
+        regimes on to the selector."""
+        stop = min(stop, self.raw.shape[1])
+        selector = self.selector
+        for p in range(state.now, stop):
+            if p == self.origin and p > 0:
+                fresh = EstimatorState(state.value.size)
+                fresh.now = p
+                state.__dict__.update(fresh.__dict__)
+                if feed:
+                    self.selector = selector = ds.Selector(exact=False, scaled=self.scaled)
+
+            # Restarts
+            in_preroll = self.preroll_mask[p]
+            if in_preroll and not state.started:
+                state.started = True
+                state.count = 0
+                if feed:
+                    selector.preroll(p)
+            if state.air_ends and p >= state.air_ends[0]:
+                end = state.air_ends.pop(0)
+                state.count = 0
+                state.track_until = p + ds.DC_WINDOW
+                if feed:
+                    selector.air_end(end)
+
+            if live is not None:
+                live[p] = state.value[self.listen_ant]
+
+            # Sample update, held after a step until the first sample at the new gain
+            if state.step_count > ds.DC_WINDOW:
+                state.count = 0
+            elif in_preroll or p < state.track_until or state.step_count > 0:
+                n = state.count + 1
+                shift = min(ds.MAX_SHIFT, int(math.floor(math.log2(n))))
+                state.value += (self.raw[:, p] - state.value) * 2.0 ** -shift
+                state.count = min(n, 1 << ds.MAX_SHIFT)
+            if state.step_count > 0:
+                state.step_count -= 1
+
+            if p in self.steps:
+                index, db = self.steps[p]
+                state.step_count = self.latency + ds.DC_WINDOW
+                if feed:
+                    selector.step(index, db)
+
+            # Kept estimates, at the sample count after this sample
+            if feed:
+                now = p + 1
+                if (now - self.origin) % ds.SNAP_PERIOD == 0:
+                    selector.snapshot(now, list(state.value))
+                if selector.started and selector.regime_entry is None and \
+                        now >= selector.regime_time + ds.REGIME_SETTLE:
+                    selector.settle(now, list(state.value))
+        state.now = max(state.now, stop)
+
+    def commit(self, stop):
+        self.advance(self.state, stop, self.live, feed=True)
+
+    # -------------------------------------------------------------------------
+    # Job events
+    # -------------------------------------------------------------------------
+    def preroll(self, start, stop):
+        """Estimators run over a job's PREROLL, positions start .. stop - 1."""
+        start = max(start, self.state.now, 0)
+        if stop > start:
+            self.preroll_mask[start:stop] = True
+
+    def listen_samples(self, first, stop):
+        """Listen antenna over first .. stop - 1 with the live estimate removed, zero
+        elsewhere. Runs ahead on a copy, so later events still apply."""
+        size = self.raw.shape[1]
+        first, stop = max(first, 0), min(stop, size)
+        live = self.live.copy()
+        self.advance(self.state.copy(), stop, live)
+        y = np.zeros(size, dtype=complex)
+        a = self.listen_ant
+        y[first:stop] = (self.raw[a, first:stop] - live[first:stop]) / self.gain[first:stop]
+        return y
+
+    def choose(self, t0):
+        """The burst's estimate, chosen at its detection, and the estimate removed
+        from the samples before its recorded gain step."""
+        self.commit(t0 + self.delay)
+        dc, rank = self.selector.choose(t0, list(self.state.value))
+        dc = np.array(dc, dtype=complex)
+        front = {"dc": dc, "dc_pre": None, "step_index": None, "rank": rank}
+        recorded = [(index, db) for index, db in self.step_list
+                    if index - self.latency - 1 < t0 + self.delay]
+        if recorded and recorded[-1][0] >= t0 - ds.BURST_LEAD:
+            index, db = recorded[-1]
+            front["step_index"] = index
+            front["dc_pre"] = np.array(ds.before_step(list(dc), db, exact=False,
+                                                      scaled=self.scaled), dtype=complex)
+        return front
+
+    def samples(self, front):
+        return burst_samples({"raw": self.raw, "gain": self.word}, front)
+
+    def accept(self, front, air_end):
+        """A burst accepted with this estimate leaves the air at position air_end."""
+        self.selector.handover(list(front["dc"]))
+        self.state.air_ends.append(air_end)
+        self.state.air_ends.sort()
+
+
+def burst_samples(rec, front):
+    """Recorded samples less the burst's estimates, at gain word 64."""
+    gain = 10.0 ** ((rec["gain"] - 64) / 20.0)
+    y = rec["raw"] - front["dc"][:, None]
+    if front["step_index"] is not None:
+        index = front["step_index"]
+        y[:, :index] += (front["dc"] - front["dc_pre"])[:, None]
+    return y / gain[None, :]
