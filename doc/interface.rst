@@ -1440,6 +1440,42 @@ A burst whose cyclic prefix starts less than 336 samples after an earlier
 burst has left the air therefore reuses the earlier burst's estimate, which
 holds none of its own samples.
 
+The estimate that a burst subtracts averages 272 to about 1,000 samples and
+keeps part of their noise. Once the carrier offset has been removed, this
+residual DC falls on the data subcarriers next to the receiver's DC bin, in
+every receiver that follows the rule. The rule thus has a loss of its own
+against the exact DC of the input. It is given below for the cases of the
+verification specification (section 5.9), with 256QAM at 30 dB SNR, as the
+EVM of a floating-point receiver that follows the rule less that of one that
+removes the exact DC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Data subcarriers within eight bins of the DC bin (dB)
+     - Whole burst (dB)
+   * - ``dc_step_in_training``
+     - 1.0
+     - 0.0
+   * - ``dc_step_gap_training``
+     - 1.0
+     - 0.0
+   * - ``dc_prev_step_burst``, first and second burst
+     - 1.2 and 0.6
+     - 0.0
+   * - ``dc_fixed_step_two``
+     - 3.9
+     - 0.1
+
+The loss is largest with a fixed DC across gain steps
+(``dc_fixed_step_two``), because the error of an estimate taken before the
+steps keeps its size while the signal falls with the gain. Each figure is
+printed by ``make case-<name>``. The EVM target of the requirements is an
+implementation loss, and it is measured against a floating-point receiver
+that follows this rule.
+
 8 Reset
 =======
 
