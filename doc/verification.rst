@@ -384,24 +384,42 @@ true offsets are ``eps_int = floor(eps + 1/2)``, wrapped to -512..511, and
 4.4 Floating-point receiver
 ---------------------------
 
-``rx_float.py`` takes ``rec_rf.txt``, removes the recorded gain and the
-known DC, and runs the chain of the architecture specification in floating
-point. It thus stands for an ideal receiver that knows the true DC of every
-sample at its own gain, before and after any gain step, and compensates
-every gain step of a training symbol. A case with ``"float_clips":
-"final_gain"`` also has the float model count a clip only when the gain
-1,023 samples later is the same, so that only clips at the gain a burst is
-received with exclude an antenna. By default every clip of the training
-symbol counts, as in interface specification section 3.6. Removing the known DC leaves no residual in FFT bin 0, which the
-design cannot match. Statistics groups that measure the DC bin therefore
-have ``acq_stats.py`` estimate the DC from the recorded samples as the
-interface specification (section 7) defines it and subtract that estimate
-instead (section 5.6). Its listen detector starts its history at the job's PREROLL, or at
-the previous burst's peak if that is later. The fine search, ``eps_frac``,
-derotation by the NCO law, FFT windows with ``BACKOFF``, the IFO search and
-the bin selection with ``j^(-eps_int m)`` follow the specification. Choices
-that the specification leaves open are listed below. An RTL that differs in
-them can differ in EVM.
+``rx_float.py`` takes ``rec_rf.txt``, removes the recorded gain and the DC
+estimates of the interface specification (section 7), and runs the chain of
+the architecture specification in floating point. The DC removal is a unit
+of the chain, so the float model follows the rule that the design follows
+and knows no more of the DC than the design does. It compensates every
+gain step of a training symbol with the gain word recorded for each sample.
+A case with ``"float_clips": "final_gain"`` also has the float model count
+a clip only when the gain 1,023 samples later is the same, so that only
+clips at the gain a burst is received with exclude an antenna. By default
+every clip of the training symbol counts, as in interface specification
+section 3.6. Its listen detector starts its history at the job's PREROLL,
+or at the previous burst's peak if that is later.
+
+``dc_float.py`` forms the DC estimates. It runs the growing average of every
+antenna in floating point on the recorded raw samples, over each job's
+PREROLL, over the 256 samples after each gain change in the record and over
+the 256 samples after each burst that the float model accepted, from that
+burst's ``timing_index + 1280 NSYM + 1024``. It restarts at the first
+PREROLL, at each gain change and at each such burst end, keeps the
+estimates on the 704-sample grid and at the end of each settling window,
+and chooses a burst's estimate at its detection (``HOLDOFF + 5`` samples
+after T0) with the choice of ``dc_select.py`` in floating point (section
+4.5). The listen detector takes the live estimate, the fine search and the
+receiver take the chosen one, and samples before the recorded gain step
+take it scaled back to the old gain when ``AGC_CFG.DC_SCALED`` is set. A
+job's PREROLL starts at ``window_start - 1344``, at the previous burst's
+peak or at the end of the previous job's window and hold-off, whichever is
+latest. The float model with the known DC of the case (``to_float``) is
+kept for two reported figures: the loss of the DC rule itself in the
+``evm_dc`` check (section 5.9) and the ``known`` row of the acquisition
+statistics (section 5.6).
+
+The fine search, ``eps_frac``, derotation by the NCO law, FFT windows with
+``BACKOFF``, the IFO search and the bin selection with ``j^(-eps_int m)``
+follow the specification. Choices that the specification leaves open are
+listed below. An RTL that differs in them can differ in EVM.
 
 .. list-table::
    :header-rows: 1
@@ -430,10 +448,12 @@ them can differ in EVM.
        gain step, or by the last one of PREROLL, and keeps an antenna that
        has no block at the current gain
    * - DC estimate
-     - Only in groups with ``stats_float_dc``: the growing average of
-       interface section 7 in floating point, read at T0 - 1343 itself. The
-       grid of 704 samples on which the design keeps its estimates is not
-       modelled, so the float estimate can hold up to 703 samples more
+     - An estimate kept within the 272 samples after a restart is stale,
+       as in the architecture specification (section 9.17.3). The interface
+       specification (section 7) calls only estimates from before the
+       restart stale, under which rule 2 would never be reached. The
+       listen detector removes from each sample the live estimate of its
+       own time
 
 4.5 Bit-true models
 -------------------
@@ -460,7 +480,7 @@ computes the flow graph of the FFT (architecture specification, section
 ``dc_select.py`` replays the DC estimators and the sequencer's choice of a
 burst's estimates (architecture specification, sections 9.1.1, 9.1.3 and
 9.17.3) on the recorded raw samples and gain words, bit-true or in floating
-point. Every step in the record restarts the regime ``LATENCY + 1`` samples
+point. The float model takes its choice in floating point (section 4.4). Every step in the record restarts the regime ``LATENCY + 1`` samples
 after the gain word changed at the antenna, detection is taken 37 samples
 after T0, and each job's PREROLL starts at ``window_start - 1344``, so a job
 that starts late is not modelled. No case compares it with the design yet,
@@ -497,7 +517,11 @@ and the burst right behind it must inherit that estimate. Without a settled
 estimate before the steps only the live estimate is left, and without a
 step a periodic estimate is taken. The pre-step scaling, the estimate for
 the samples before the step and their use in the conditioning are checked
-against the gain table.
+against the gain table. On the same record the float receiver's DC replay
+must take the estimates of the floating-point sequencer model for both
+bursts, and its samples must keep less than one unit of DC before and after
+the recorded step, which fails when the estimate at the old gain is not
+removed before the step.
 
 4.7 Bit-true back end
 ---------------------
@@ -734,9 +758,9 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
    * - ``stats_min_bursts``, ``stats_ifo_exact``
      - Bursts the group needs (default 500), and whether every integer
        offset of the group must be right
-   * - ``stats_float_dc``
-     - ``estimate`` has the float model subtract its own estimate of the
-       receiver DC instead of the DC of the case (section 5.6)
+   * - ``stats_known_dc``
+     - The group also prints the figures of the float model with the DC of
+       the case removed, which are not checked (section 5.6)
    * - ``stats_ifo_paired``
      - Every burst that the float model decides right must also be right in
        the RTL
@@ -1099,16 +1123,10 @@ float model's estimates on these records leave 3.0 LSB per antenna at the
 median, 7.1 LSB at the 95th percentile and 15.3 LSB at most. At the
 median that puts about two thirds of a noise bin's power into bin 0.
 
-The float model subtracts the DC estimate that the interface specification
-(section 7) defines, formed from the recorded raw samples on its own
-decisions. It runs the growing average over every PREROLL and over the 256
-samples after each burst it accepted, restarts it at the first PREROLL and
-at each burst end, feeds its listen detector with the live estimate, and
-conditions the burst with the estimate at T0 - 1343. ``acq_stats.py``
-prints the float figure with the case's known DC removed as well, which is
-not checked. The gain must stay at one word over the record, because the
-float estimate does not follow gain steps, and a record with a step fails
-the group.
+As in every case, the float model subtracts the DC estimates of the
+interface specification (section 7) that it forms itself (section 4.4).
+These groups set ``stats_known_dc``, so ``acq_stats.py`` prints the float
+figure with the case's DC removed as well, which is not checked.
 
 ``make test-stats-ifodc-long`` runs four shards of 50 bursts per offset and
 passes as the other groups, at 200 bursts per offset. ``make test`` runs
@@ -1118,7 +1136,10 @@ must in addition decide right every burst that the float model decides
 right (``stats_ifo_paired``). The last runs of ``make
 test-stats-ifodc-long`` and of ``make test-stats`` (short shards) gave the
 figures below as integer-offset correct detection, with timing correct on
-every burst of both sides.
+every burst of both sides. The long target ran with an earlier float
+estimate, read at T0 - 1343 itself rather than on the 704-sample grid, and
+has not been run with the current float model. The short shards give the
+same figures with both.
 
 .. list-table::
    :header-rows: 1
@@ -1177,9 +1198,8 @@ The RTL and the float model disagree on eight bursts of the 1,200, six at
 model with its estimate read at one of eleven samples between T0 - 1983 and
 T0 - 1343 reproduces the RTL's decision on each of the eight. The
 disagreements are therefore consistent with the read time of the DC
-estimate, which the design takes from its 704-sample grid, and the short
-shards can fail on such a burst without a fault of the design, which the
-long target then shows.
+estimate, which the design takes from its 704-sample grid and the current
+float model takes from the same grid.
 
 5.7 Checks
 ----------
@@ -1388,8 +1408,7 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
    * - ``dc_carry_over``
      - Four bursts 12,000 samples apart with no DC in the stimulus, at
        offsets that put FFT bin 0 on a data subcarrier. Every burst's EVM
-       must be within 0.5 dB of the float model, which subtracts the true
-       DC
+       must be within 0.5 dB of the float model
 
 5.9 DC after gain steps
 -----------------------
@@ -1413,7 +1432,11 @@ Every burst is checked for its status, events, framing, BER (at most
 0.001) and demapping, and for two EVM figures against the float model on
 the same recorded samples, each at most 0.3 dB worse: the whole burst
 (``evm``) and the data subcarriers within eight bins of the DC bin
-(``evm_dc``). The float model subtracts the true DC (section 4.4). The
+(``evm_dc``). The float model removes the DC estimates of the interface
+specification (section 7) as the design does (section 4.4). The ``evm_dc``
+check also prints, without judging them, both EVM figures of the float model
+with the exact DC of the stimulus removed. The difference is the loss of the
+DC rule itself, which the interface specification (section 7) states. The
 cases are listed below.
 
 .. list-table::
@@ -1448,55 +1471,63 @@ cases are listed below.
        falls in the last 320 samples of the training symbol (``STEP_INDEX``
        3680 to 4000)
 
-The results of ``make case-NAME`` on the current design are given below as
-RTL / float model in dB.
+The results of ``make case-NAME`` on the current design are given below in
+dB, as RTL / float model / float model with the exact DC.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 30 24 24 22
 
    * - Burst
      - EVM
      - EVM within 8 bins of DC
      - Result
    * - ``dc_step_in_training``
-     - -31.92 / -31.97
-     - -30.88 / -32.41
+     - -32.00 / -31.95 / -31.97
+     - -30.82 / -31.44 / -32.41
      - Fails ``evm_dc``
    * - ``dc_prev_step_burst``, A
-     - -32.32 / -32.41
-     - -32.81 / -33.96
-     - Fails ``evm_dc``
+     - -32.37 / -32.40 / -32.41
+     - -32.64 / -32.80 / -33.96
+     - Passes
    * - ``dc_prev_step_burst``, B
-     - -32.34 / -32.46
-     - -32.59 / -33.63
-     - Fails ``evm_dc``
+     - -32.39 / -32.45 / -32.46
+     - -32.91 / -33.01 / -33.63
+     - Passes
    * - ``dc_step_gap_training``
-     - -32.02 / -32.02
-     - -30.83 / -32.46
+     - -32.05 / -32.00 / -32.02
+     - -30.75 / -31.42 / -32.46
      - Fails ``evm_dc``
    * - ``dc_fixed_step_two``
-     - -31.88 / -31.96
-     - -28.26 / -32.50
+     - -31.93 / -31.86 / -31.96
+     - -28.14 / -28.65 / -32.50
      - Fails ``evm_dc``
    * - ``dc_fixed_step``
-     - -20.76 / -31.86
-     - -26.12 / -32.37
+     - -20.73 / -31.64 / -31.86
+     - -26.01 / -26.41 / -32.37
      - Fails both, BER 6.3e-2
    * - ``dc_step_late_training``
-     - 7.33 / -31.69
-     - 6.18 / -32.61
+     - 7.44 / -31.61 / -31.69
+     - 7.34 / -32.03 / -32.61
      - Fails both, integer offset 16 instead of 15
 
-Every case fails its near-DC check, which the noise of the estimators
-limits. The last two cases hold three and four steps inside the cyclic
-prefix and the training symbol, of which only the last is compensated
-(interface specification, section 7). Their cause was not established
-further. No case places a single step late in the training symbol, or a
-step after T0, because the AGC's blocks put a step either within 70 +
-``SETTLE`` samples of the burst's start or after a chain of steps. The
-model's own test (``make test-model``) covers a single step 300 samples
-before T0 and two steps 900 samples apart in one burst.
+Against the float model that follows the rule, the bursts of
+``dc_prev_step_burst`` pass, and the other three cases with two steps are
+0.5 to 0.7 dB worse than the float model next to DC, where they were 1.6 to
+4.4 dB worse than the float model with the exact DC. The float
+model took the same estimates as the bit-true model of the sequencer
+(``dc_select.py``), to 0.03 LSB, and a probe on the records of ``make
+case-dc_step_in_training`` with the bit-true estimate in the float chain
+gave the same near-DC EVM to 0.01 dB. The remaining loss near DC is
+therefore not that of the estimate, and its cause was not established. The
+last two cases hold three and four steps inside the cyclic prefix and the
+training symbol, of which only the last is compensated (interface
+specification, section 7). Their cause was not established further. No case
+places a single step late in the training symbol, or a step after T0,
+because the AGC's blocks put a step either within 70 + ``SETTLE`` samples of
+the burst's start or after a chain of steps. The model's own test (``make
+test-model``) covers a single step 300 samples before T0 and two steps 900
+samples apart in one burst.
 
 5.10 Signal level sweep
 -----------------------
@@ -2066,7 +2097,12 @@ The targets are listed below.
      - ``evm_stats_long``, at least 100 bursts
 
 The last runs on the current design gave the figures below. The loss is
-the design's EVM less the float model's.
+the design's EVM less the float model's. ``make test-evm-stats`` ran with
+the float model that removes the DC estimates of the rule (section 4.4),
+and gave a worst loss of +0.02 dB and a mean of -0.06 dB with the
+earlier float model, which removed the known DC of the case (none in these
+shards). ``make test-evm-stats-long`` ran with the earlier float model and
+has not been run with the rule.
 
 .. list-table::
    :header-rows: 1
@@ -2079,8 +2115,8 @@ the design's EVM less the float model's.
      - Float model's EVM (dB)
    * - ``make test-evm-stats``
      - 25
-     - +0.02
-     - -0.20
+     - -0.01
+     - -0.06
      - -30.0 to -4.5
    * - ``make test-evm-stats-long``
      - 100
