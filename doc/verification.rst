@@ -940,6 +940,11 @@ right.
 
 The last run of ``make test`` (``test-stats``, default ``ACQ_TUNE``) gave
 the figures below, each as RTL / float model on the same recorded samples.
+It ran with the earlier float model, which removed the known DC of the case.
+On ten of the shards (``acq_e07_s00`` to ``_s02``, ``acq_e57_s00`` to
+``_s02``, ``acq_ifo_flat30_s00`` and ``_s01``, ``acq_ifo_mp10_s00`` and
+``_s01``) the float model with the DC rule gave the same detection rates,
+and a fractional-offset MSE that moved by at most 0.04 dB.
 
 .. list-table::
    :header-rows: 1
@@ -2600,27 +2605,32 @@ float model, or any job more than 1 dB.
      - Worst job of any kind
    * - ``stream-1``
      - PASS
-     - job 0, +0.05 dB
+     - job 0, +0.06 dB
      - job 4, +0.16 dB (16QAM)
    * - ``stream-2``
      - PASS
-     - job 13, +0.15 dB
-     - job 6, +0.31 dB (QPSK)
+     - job 13, +0.14 dB
+     - job 6, +0.22 dB (QPSK)
    * - ``stream-3``
      - PASS
-     - job 8, +0.10 dB
-     - job 11, +0.12 dB (16QAM)
+     - job 8, +0.11 dB
+     - job 16, +0.12 dB (16QAM)
 
-The three streams ran in ``make test``. ``make test-streams-long`` was last
-run on an earlier revision of the RTL, before the changes to the inner-band
-interpolator, the loop's pilot weights, the NCO word and the DC rules. It
-judged all 831 jobs of seeds 1 to 40, and 28 streams failed on EVM. Of 147
+The three streams ran in ``make test-streams`` with the float model of the
+DC rule (section 4.4). With the earlier float model, which removed no DC in
+these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
+worst jobs +0.16, +0.31 and +0.12 dB. ``make test-streams-long`` was last
+run with the earlier float model on an earlier revision of the RTL, before
+the changes to the inner-band interpolator, the loop's pilot weights, the
+NCO word and the DC rules. It judged all 831 jobs of seeds 1 to 40, and 28 streams failed on EVM. Of 147
 target jobs, 33 were over 0.3 dB. The first job of a stream could lose
 several dB, almost all of it on the data subcarrier where FFT bin 0 falls
 and its neighbours (up to +10.5 dB, ``stream-18`` job 0, with a clipping
 antenna, and +5.3 dB on a target job of ``stream-28``), and bursts 16 to
 18 dB below the library level lost up to 1.6 dB in QPSK with the error
-spread over the band (``stream-32`` job 9).
+spread over the band (``stream-32`` job 9). The first job's loss next to
+the DC bin is of the kind that the float model now shares, because the
+earlier float model removed no DC from these streams.
 
 6.12 Netlist runs
 -----------------
