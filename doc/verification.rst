@@ -1521,7 +1521,7 @@ Against the float model that follows the rule, the bursts of
 0.5 to 0.7 dB worse than the float model next to DC, where they were 1.6 to
 4.4 dB worse than the float model with the exact DC. The float
 model took the same estimates as the bit-true model of the sequencer
-(``dc_select.py``), to 0.03 LSB, and a probe on the records of ``make
+(``dc_select.py``), to 0.05 LSB, and a probe on the records of ``make
 case-dc_step_in_training`` with the bit-true estimate in the float chain
 gave the same near-DC EVM to 0.01 dB. The remaining loss near DC is
 therefore not that of the estimate, and its cause was not established. The

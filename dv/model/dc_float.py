@@ -157,7 +157,7 @@ class DcReplay:
         dc = np.array(dc, dtype=complex)
         front = {"dc": dc, "dc_pre": None, "step_index": None, "rank": rank}
         recorded = [(index, db) for index, db in self.step_list
-                    if index - self.latency - 1 < t0 + self.delay]
+                    if self.origin <= index - self.latency - 1 < t0 + self.delay]
         if recorded and recorded[-1][0] >= t0 - ds.BURST_LEAD:
             index, db = recorded[-1]
             front["step_index"] = index
