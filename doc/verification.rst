@@ -2629,8 +2629,11 @@ and its neighbours (up to +10.5 dB, ``stream-18`` job 0, with a clipping
 antenna, and +5.3 dB on a target job of ``stream-28``), and bursts 16 to
 18 dB below the library level lost up to 1.6 dB in QPSK with the error
 spread over the band (``stream-32`` job 9). The first job's loss next to
-the DC bin is of the kind that the float model now shares, because the
-earlier float model removed no DC from these streams.
+the DC bin is the DC rule's own loss, which the float model now shares. On
+the current design ``make stream-18`` and ``make stream-28`` pass, and their
+first jobs lose -0.03 and +0.02 dB against the float model of the rule,
+where they lost +10.45 and +5.25 dB against the earlier float model on the
+same records.
 
 6.12 Netlist runs
 -----------------
