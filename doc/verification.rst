@@ -1252,12 +1252,16 @@ fails every check that needs it. The checks are listed below.
      - EVM of the equalizer values (``rec_eq.txt``, 2^-8 PAM units) against
        the transmitted symbols, at most ``max_db``, and at most
        ``vs_float_db`` above the float model's EVM on ``rec_rf.txt``. The
-       subcarrier order of each symbol is checked too
+       subcarrier order of each symbol is checked too. With ``known_dc``
+       the figures of ``evm_dc``'s report are printed as well
    * - ``evm_dc``
      - EVM of the equalizer values of the data subcarriers whose FFT bin
        lies within ``half_width`` bins of bin 0 (``|f + eps_int| <=
        half_width``, default 8, true ``eps_int``), at most ``vs_float_db``
-       above the float model's EVM on the same subcarriers and symbols
+       above the float model's EVM on the same subcarriers and symbols.
+       An ``INFO`` line, which is not judged, gives the EVM near DC and
+       over the burst of the design, of the float model and of the float
+       model with the known DC of the case, and the loss of the DC rule
    * - ``demap``
      - LLRs of ``rec_llr.txt`` equal to the bit-true demapper on the values
        and weights of ``rec_eq.txt``

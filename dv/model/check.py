@@ -549,6 +549,8 @@ class Checker:
                 self.result(f"{name} vs float", evm <= evm_float + options["vs_float_db"],
                             f"RTL {evm:.2f} dB, float {evm_float:.2f} dB, "
                             f"allowed {options['vs_float_db']} dB worse")
+            if options.get("known_dc"):
+                self.report_known_dc(job)
 
     # -------------------------------------------------------------------------
     # EVM next to the receiver's DC bin
@@ -623,8 +625,6 @@ class Checker:
             truth = self.truth_bits(burst, bits)
             error = 0.0
             reference = 0.0
-            whole_error = 0.0
-            whole_reference = 0.0
             counted = 0
             symbols = []
             for m, rows in sorted(self.eq_symbols(job).items()):
@@ -632,13 +632,11 @@ class Checker:
                     continue
                 freqs = eq["freq"][rows]
                 pick = self.near_dc(freqs, burst["eps_int"], half_width)
-                order_rows = [rf.DATA_INDEX[int(f)] for f in freqs]
+                order_rows = [rf.DATA_INDEX[int(f)] for f in freqs[pick]]
                 pam = nm.map_bits(truth[m - 1], bits)[order_rows]
-                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
-                error += float(np.sum(np.abs(values[pick] - pam[pick]) ** 2))
-                reference += float(np.sum(np.abs(pam[pick]) ** 2))
-                whole_error += float(np.sum(np.abs(values - pam) ** 2))
-                whole_reference += float(np.sum(np.abs(pam) ** 2))
+                values = (eq["re"][rows][pick] + 1j * eq["im"][rows][pick]) / 256.0
+                error += float(np.sum(np.abs(values - pam) ** 2))
+                reference += float(np.sum(np.abs(pam) ** 2))
                 counted += int(np.sum(pick))
                 symbols.append(m)
             if reference == 0:
@@ -657,20 +655,44 @@ class Checker:
                         f"RTL {evm:.2f} dB, float {evm_float:.2f} dB over {counted} values "
                         f"within {half_width} bins of DC, allowed {allowed} dB worse")
 
-            # Loss of the DC rule itself, against the float model with the known DC
-            whole = 10 * np.log10(max(whole_error, 1e-30) / whole_reference)
-            whole_float = rf.evm_db(values[rows], pam)
-            known = self.float_receive(job, known_dc=True)
-            if known is None:
-                print(f"INFO {name} known DC: float model with the known DC found no burst")
+            self.report_known_dc(job, half_width)
+
+    def report_known_dc(self, job, half_width=8):
+        """Prints, without judging it, the EVM of the float model with the known DC of
+        the case beside the RTL and the float model of the DC rule, near DC and over the
+        burst. The difference of the two float figures is the DC rule's own loss."""
+        eq = self.eq()
+        name = f"known DC job {job['index']}"
+        burst = self.burst_of(job)
+        bits = self.bits_per_sc(job)
+        truth = self.truth_bits(burst, bits)
+        rule = self.float_receive(job)
+        known = self.float_receive(job, known_dc=True)
+        if rule is None or known is None:
+            print(f"INFO {name}: not measured, a float model found no burst")
+            return
+        near = self.near_dc(nm.DATA_FREQS, burst["eps_int"], half_width)
+        sums = np.zeros((3, 2, 2))
+        for m, rows in sorted(self.eq_symbols(job).items()):
+            if np.any(eq["lost"][rows]) or rows.size != nm.NUM_DATA:
                 continue
-            near_known = rf.evm_db(known[rows][:, near], pam[:, near])
-            whole_known = rf.evm_db(known[rows], pam)
-            print(f"INFO {name} known DC: within {half_width} bins of DC RTL {evm:.2f} dB, "
-                  f"float {evm_float:.2f} dB, float with the known DC {near_known:.2f} dB, "
-                  f"rule loss {evm_float - near_known:+.2f} dB; whole burst RTL {whole:.2f} dB, "
-                  f"float {whole_float:.2f} dB, float with the known DC {whole_known:.2f} dB, "
-                  f"rule loss {whole_float - whole_known:+.2f} dB")
+            order_rows = [rf.DATA_INDEX[int(f)] for f in eq["freq"][rows]]
+            pam = nm.map_bits(truth[m - 1], bits)
+            rtl = np.zeros(nm.NUM_DATA, dtype=complex)
+            rtl[order_rows] = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+            for side, values in enumerate((rtl, rule[m - 1], known[m - 1])):
+                for region, pick in enumerate((near, np.ones_like(near))):
+                    sums[side, region, 0] += np.sum(np.abs(values[pick] - pam[pick]) ** 2)
+                    sums[side, region, 1] += np.sum(np.abs(pam[pick]) ** 2)
+        if sums[0, 1, 1] == 0:
+            print(f"INFO {name}: not measured, no equalized symbol recorded")
+            return
+        evm = 10 * np.log10(np.maximum(sums[:, :, 0], 1e-30) / sums[:, :, 1])
+        print(f"INFO {name}: within {half_width} bins of DC RTL {evm[0, 0]:.2f} dB, "
+              f"float {evm[1, 0]:.2f} dB, float with the known DC {evm[2, 0]:.2f} dB, "
+              f"rule loss {evm[1, 0] - evm[2, 0]:+.2f} dB; whole burst RTL {evm[0, 1]:.2f} dB, "
+              f"float {evm[1, 1]:.2f} dB, float with the known DC {evm[2, 1]:.2f} dB, "
+              f"rule loss {evm[1, 1] - evm[2, 1]:+.2f} dB")
 
     # -------------------------------------------------------------------------
     # EVM loss against the float model, job by job
