@@ -20,19 +20,20 @@ figures are from ``make test``.
    * - Test
      - Reason
    * - ``test:case-dc_step_in_training``, ``test:case-dc_step_gap_training``
-     - The whole burst is within 0.3 dB of the float model, but the data
-       subcarriers within eight bins of the DC bin are about 1.6 dB worse.
-       The float model subtracts the exact DC of the stimulus, and the
-       remaining loss is the noise of the design's own DC estimate, which
-       averages about 1,000 samples. A float replay with the estimate that
-       the design latched loses no more than 0.1 dB there.
-   * - ``test:case-dc_prev_step_burst``
-     - As above, on both bursts.
+     - The whole burst is within 0.1 dB of the float model, which removes
+       the DC estimates of the interface rule (interface specification,
+       section 7) as the design does, but the data subcarriers within
+       eight bins of the DC bin are 0.6 and 0.7 dB worse than it. The
+       float model given the estimate of the bit-true sequencer model
+       reaches the same near-DC EVM to 0.01 dB, so the excess does not
+       come from the estimate, and its cause is not established. The
+       rule's own loss against the exact DC, 1.0 dB there, is printed by
+       the case and stated in the interface specification.
    * - ``test:case-dc_fixed_step_two``
      - A DC that does not scale with the gain, two gain steps and
-       ``DC_SCALED`` clear. The whole burst passes, and the subcarriers
-       near DC are 4.4 dB worse than the float model. The share of the
-       estimate's noise in this is not established.
+       ``DC_SCALED`` clear. The whole burst is within 0.1 dB of the float
+       model, and the subcarriers near DC are 0.5 dB worse than it. Of the
+       4.4 dB against the exact DC, 3.9 dB is the rule's own loss.
    * - ``test:case-level_step4_20``, ``test:case-level_step4_55``,
        ``test:case-level_step4_80``, ``test:case-level_step6_25``,
        ``test:case-level_step6_27_late``, ``test:case-dc_fixed_step``,
@@ -141,10 +142,22 @@ has a failing test.
    * - DC of the first burst after PREROLL
      - A burst whose cyclic prefix starts soon after its PREROLL takes the
        PREROLL estimate, which can average up to 192 samples of its own
-       cyclic prefix. ``dc_early_t0`` is 0.47 dB worse than the float model
-       over the burst and about 7 dB near DC. In the 40 job streams of
-       ``make test-streams-long`` the first job of a stream loses up to
-       several dB on the subcarriers next to the DC bin.
+       cyclic prefix. The float model follows the same rule, and
+       ``dc_early_t0`` is within 0.1 dB of it over the burst and 0.3 dB
+       near DC. Against the exact DC the rule loses 0.3 dB over the burst
+       and 6.5 dB near DC there. The first jobs of ``stream-18`` and
+       ``stream-28`` lose -0.03 and +0.02 dB against the float model.
+   * - Loss next to the DC bin
+     - In cases without a near-DC check the design is 0.3 to 1.2 dB worse
+       than the float model on the data subcarriers within eight bins of
+       the DC bin (``dc_static``, ``dc_carry_over``, ``evm_256qam_30db``),
+       and within 0.1 dB over the whole burst. The float model uses the
+       design's own DC rule. The cause is not established.
+   * - Stale estimates
+     - The interface specification (section 7) calls only estimates from
+       before the latest restart stale, which leaves its rule 2
+       unreachable. The design and the models treat estimates taken before
+       the 272-sample settling window ends as stale.
    * - Setting of ``AGC_CFG.DC_SCALED``
      - The field must state whether the RFIC's DC follows its gain. A wrong
        setting leaves ``|1 - 10^(s/20)|`` of the DC after a gain step of
