@@ -37,7 +37,7 @@ Firmware drives it through an APB4 register file and one interrupt.
   front-end lane behind its own clock gate), and gain steps compensated
   inside the listen detector.
 - Gain loop with settle blanking and a 32 dB attack step on a block read at
-  the clip ceiling, so bursts up to 45 dB above the listening level are
+  the clip ceiling, so bursts up to 80 dB above the listening level are
   detected.
 - Fine timing from the metric `M(d) = sum |P1_a|^2 / sum R_a^2` over 64
   candidates, with a peak-contrast test that rejects tones and other
@@ -140,7 +140,7 @@ recorded input samples.
 | The same, 100 bursts | at most 0.3 dB worse than float | +0.13 dB (mean -0.11 dB) | `make test-evm-stats-long` |
 | EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.15 dB (stream 2, job 13) | `make test` (`test-streams`) |
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.64 dB) | -32.56 dB | `make case-evm_256qam_30db` |
-| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 45 dB at the reset settings. With `MAX_STEP = 4` 0 to 45 dB except 20 dB (4.7 dB worse than float). Full scale at gain word 0 is not detected | `make test` (`level_*`) |
+| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings (85 dB and full scale at gain word 0 not detected). `MAX_STEP` must be 8 or more: with `MAX_STEP = 4` 0 to 70 dB except 20 and 55 dB (4.7 and 10.4 dB worse than float, two gain steps in the training symbol) | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
 | Listen dynamic power against 256QAM receive | at most 15 % | not measured on the current design. 10.3 % on an earlier revision, before each front-end lane had its own clock gate | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass on an earlier revision, not rerun | `make gate` |
