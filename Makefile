@@ -121,7 +121,7 @@ test: | $(RESULTS)
 	rm -f $(RESULTS)/*
 	rm -f $(FIGURES)/*
 	$(MAKE) --no-print-directory -k test-units test-model test-cases test-random test-streams \
-	  test-stats test-evm-stats || true
+	  test-stress test-stats test-evm-stats || true
 	$(PYTHON) scripts/summarize.py $(RESULTS) doc/known_issues.rst
 
 test-units: $(addprefix unit-,$(UNITS))

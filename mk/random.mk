@@ -37,3 +37,33 @@ stream-%: | $(RESULTS) $(FIGURES)
 	echo $$status > $(RESULTS)/stream-$*; \
 	echo "stream-$*: $$status"; \
 	if [ -f $(BUILD)/streams/$*/evm.log ]; then head -1 $(BUILD)/streams/$*/evm.log; fi
+
+# -----------------------------------------------------------------------------
+# Stress streams: resets, disarms, overruns and faults on top of a stream
+# -----------------------------------------------------------------------------
+STRESS_CASE       := dv/tests/streams/stress.json
+STRESS_SEEDS      ?= 1 2
+STRESS_SEEDS_LONG ?= $(shell seq 1 24)
+
+.PHONY: test-stress test-stress-long
+
+test-stress: $(addprefix stress-,$(STRESS_SEEDS))
+test-stress-long: $(addprefix stress-,$(STRESS_SEEDS_LONG))
+
+stress-%: | $(RESULTS)
+	@mkdir -p $(BUILD)/stress/$*
+	@status=PASS; \
+	$(PYTHON) dv/model/gen_case.py $(STRESS_CASE) $(BUILD)/stress/$* \
+	  > $(BUILD)/stress/$*/gen.log 2>&1 || status=FAIL; \
+	if [ $$status = PASS ]; then \
+	  $(call sim_run,dv/tb/tb.f,tb_top,$*,+outdir=$(BUILD)/stress/$* +seed=$*) \
+	    > $(BUILD)/stress/$*/sim.log 2>&1 || status=FAIL; \
+	fi; \
+	if [ -f $(BUILD)/stress/$*/rec_stress.txt ]; then \
+	  $(PYTHON) dv/tb/stress_check.py $(BUILD)/stress/$* > $(BUILD)/stress/$*/check.log 2>&1 || \
+	    status=FAIL; \
+	else \
+	  status=FAIL; \
+	fi; \
+	echo $$status > $(RESULTS)/stress-$*; \
+	echo "stress-$*: $$status"

@@ -86,6 +86,7 @@ module pcn_tb_apb_host
   bit                     queue_known;
   bit                     full_expected;
   bit                     sync_fresh;
+  logic [31:0]            last_sync_freq;
 
   // coverage samples
   logic [4:0]             cov_status;
@@ -329,6 +330,7 @@ module pcn_tb_apb_host
   task automatic do_reset(int unsigned length);
     @(negedge clk_i);
     rst_no = 1'b0;
+    reset_epoch++;
     $fdisplay(fd_reset, "%0d low", cycle);
     clear_mirror();
     repeat (length) @(negedge clk_i);
@@ -393,6 +395,7 @@ module pcn_tb_apb_host
     end
     $fdisplay(fd_apb, "%0d SYNC %08h %08h %08h %08h %08h", first_cycle, value[0], value[1],
               value[2], value[3], value[4]);
+    last_sync_freq = value[1];
     check_sync_start(value[1], value[2]);
   endtask
 
@@ -767,6 +770,758 @@ module pcn_tb_apb_host
   endtask
 
   // ---------------------------------------------------------------------------
+  // Stress stream
+  // ---------------------------------------------------------------------------
+  // A job stream with the fault events of the interface specification: resets
+  // and disarms in every state, windows in the past or over another job's,
+  // stalls that overrun the next training symbol, dead and saturated
+  // antennas, shadowed writes right after PREROLL begins, and dropped pushes.
+  // The last job is a clean burst that must decode.
+  localparam int StressEventTries = 40;
+  localparam int StressSpacing    = 6000;
+  localparam int StressSettle     = 2000;
+  localparam int StressLate       = 24000;
+  localparam int StressTail       = 40000;
+  localparam int StressDrain      = 400000;
+  localparam int RecoveryGap      = 9000;
+  localparam int NumResetReads    = 35;
+  localparam int AcqPreroll       = 1;
+
+  // every register with a reset value, and those values (interface
+  // specification, section 4.2)
+  localparam logic [11:0] ResetAddr[NumResetReads] = '{
+    12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020,
+    12'h024, 12'h028, 12'h02C, 12'h030, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050,
+    12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h094, 12'h098, 12'h0A0, 12'h0A4,
+    12'h0A8, 12'h0AC, 12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC, 12'h0D0, 12'h0D4
+  };
+  localparam logic [31:0] ResetValue[NumResetReads] = '{
+    32'h5043_4E01, 32'h0000_0000, 32'h0010_400F, 32'h0000_0000, 32'h0000_0000,
+    32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000,
+    32'h0000_0040, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000,
+    32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0020_8000, 32'h0104_4000,
+    32'h2890_4001, 32'h0410_7F00, 32'h0000_2030, 32'h0040_5208, 32'h0000_0408,
+    32'h0000_4000, 32'h0000_4000, 32'h0000_4000, 32'h0000_4000, 32'h0000_0000,
+    32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000
+  };
+
+  // per job, beside the stream's schedule
+  string       stress_kind[$];
+  string       stress_class[$];
+  int          stress_span[$];
+  bit          stress_shadow[$];
+  int          stress_epoch[$];
+  int          stress_number[$];
+  bit          stress_killed[$];
+  bit          stress_synced[$];
+
+  // events
+  string       event_kind[$];
+  string       event_phase[$];
+  int          event_job[$];
+  int          event_at[$];
+  int          event_length[$];
+
+  logic [31:0] stress_config[NumRw];
+  int          bad_pushes;
+
+  function automatic int burst_t0(int j);
+    return stream_start[j] + SymSamples - 1;
+  endfunction
+
+  function automatic int burst_end(int j);
+    return stream_start[j] + SymSamples * (library_nsym[stream_library[j]] + 1);
+  endfunction
+
+  function automatic int preroll_start(int j);
+    return stream_window_start[j] - PrerollSamples;
+  endfunction
+
+  // sample by which a job has surely ended, whatever its outcome
+  function automatic int stress_horizon(int j);
+    int last;
+    last = stream_window_start[j] + stream_window_len[j];
+    if (stream_library[j] >= 0 && burst_end(j) > last) last = burst_end(j);
+    return last + StressLate;
+  endfunction
+
+  function automatic void stress_job(string kind, string class_name);
+    stress_kind.push_back(kind);
+    stress_class.push_back(class_name);
+    stress_span.push_back(-1);
+    stress_shadow.push_back(1'b0);
+    stress_epoch.push_back(-1);
+    stress_number.push_back(-1);
+    stress_killed.push_back(1'b0);
+    stress_synced.push_back(1'b0);
+    stream_stall.push_back(0);
+    stream_mask.push_back(4'hF);
+    stream_fault.push_back(0);
+    stream_tag.push_back(-1);
+  endfunction
+
+  function automatic void stress_burst(int entry, int position, int previous_t0,
+                                       int previous_end, int gap, int stall, real level);
+    int j;
+    int t0;
+    int nsym;
+    int window_len;
+    int offset;
+    int limit;
+    j          = stream_library.size();
+    nsym       = library_nsym[entry];
+    t0         = position + SymSamples - 1;
+    window_len = stream_int(1024, 4096);
+    offset     = stream_int(StreamMargin, window_len - StreamMargin);
+    if (offset > t0 - previous_t0 - StreamMargin) offset = t0 - previous_t0 - StreamMargin;
+    limit = SymSamples * (nsym + 1) + gap - StreamMargin;
+    if (window_len - offset > limit) window_len = offset + limit;
+    stream_library.push_back(entry);
+    stream_start.push_back(position);
+    stream_eps.push_back(1024.0 * stream_uniform() - 512.0);
+    stream_level.push_back(level);
+    stream_window_start.push_back(t0 - offset);
+    stream_window_len.push_back(window_len);
+    stress_job(entry < 0 ? "empty" : "burst", "decode");
+    stream_stall[j] = stall;
+  endfunction
+
+  // Bursts come one cyclic prefix apart upwards, and no window holds a
+  // neighbour's T0. Past and overlapping windows take no air time.
+  function automatic void stress_draw(int jobs);
+    int  position;
+    int  previous_t0;
+    int  previous_end;
+    int  previous_burst;
+    int  lossy_until;
+    int  entry;
+    int  gap;
+    int  stall;
+    int  window_len;
+    int  j;
+    int  span;
+    int  ant;
+    real level;
+    real draw;
+
+    position       = int'(rf_strobes) + StreamLead;
+    previous_t0    = -FftSize;
+    previous_end   = 0;
+    previous_burst = -1;
+    lossy_until    = 0;
+    for (int n = 0; n < jobs; n++) begin
+      j    = stream_library.size();
+      draw = stream_uniform();
+
+      // recovery job: a clean 256QAM burst well after every event
+      if (n == jobs - 1) begin
+        entry = 3;
+        while (entry + 4 < library_mcs.size() && library_nsym[entry] > 8) entry += 4;
+        position += RecoveryGap;
+        stress_burst(entry, position, previous_t0, previous_end, RecoveryGap, 0, 0.0);
+        stress_kind[j] = "recovery";
+        position += SymSamples * (library_nsym[entry] + 1) + CpLen;
+        break;
+      end
+
+      if (draw < 0.10) begin
+        window_len = stream_int(256, 2048);
+        stream_library.push_back(-1);
+        stream_start.push_back(0);
+        stream_eps.push_back(0.0);
+        stream_level.push_back(0.0);
+        stream_window_start.push_back(position + stream_int(0, 512));
+        stream_window_len.push_back(window_len);
+        stress_job("empty", "none");
+        position = stream_window_start[j] + window_len + stream_int(CpLen, 2000);
+        continue;
+      end
+
+      if (draw < 0.16) begin
+        stream_library.push_back(-1);
+        stream_start.push_back(0);
+        stream_eps.push_back(0.0);
+        stream_level.push_back(0.0);
+        stream_window_start.push_back(-1);
+        stream_window_len.push_back(stream_int(256, 2048));
+        stress_job("past", "none");
+        continue;
+      end
+
+      // over the previous burst's window, ending before its first data symbol
+      if (draw < 0.24 && previous_burst >= 0) begin
+        stream_library.push_back(-1);
+        stream_start.push_back(0);
+        stream_eps.push_back(0.0);
+        stream_level.push_back(0.0);
+        stream_window_start.push_back(stream_int(stream_window_start[previous_burst],
+                                                 previous_t0 - 1));
+        stream_window_len.push_back(previous_t0 + stream_int(1, 200) -
+                                    stream_window_start[j]);
+        stress_job("overlap", "any");
+        continue;
+      end
+
+      entry = stream_int(0, library_mcs.size() - 1);
+      level = LevelFloorDb[library_mcs[entry]] * (1.0 - stream_uniform());
+      stall = 0;
+      if (stream_uniform() < 0.15) stall = stream_int(30000, 60000);
+      if (stream_uniform() < 0.4) gap = CpLen + stream_int(0, StreamMargin);
+      else if (stream_uniform() < 0.8) gap = stream_int(CpLen, 3000);
+      else gap = stream_int(3000, 8000);
+      stress_burst(entry, position, previous_t0, previous_end, gap, stall, level);
+      if (stall != 0 || position < lossy_until) stress_class[j] = "lossy";
+      if (stall != 0) lossy_until = burst_t0(j) + stall / CyclesPerSample + 12000;
+
+      // an antenna dead or saturated from before PREROLL to the end of the burst
+      if (stream_uniform() < 0.2) begin
+        ant   = stream_int(0, NumAnt - 1);
+        span  = span_ant.size();
+        if (level < FaultMinDb) stream_level[j] = FaultMinDb;
+        span_ant.push_back(ant);
+        span_kind.push_back(stream_uniform() < 0.5 ? 1 : 2);
+        span_from.push_back(preroll_start(j) - StreamMargin > previous_end + StreamMargin ?
+                            preroll_start(j) - StreamMargin : previous_end + StreamMargin);
+        span_to.push_back(burst_end(j) + StreamMargin);
+        stress_span[j] = span;
+        if (ant == 0) stress_class[j] = "none";
+        else stream_mask[j] = 4'hF & ~(1 << ant);
+      end
+      stress_shadow[j] = stream_uniform() < 0.25 && stress_class[j] != "none";
+
+      previous_t0    = burst_t0(j);
+      previous_end   = burst_end(j);
+      previous_burst = j;
+      position      += SymSamples * (library_nsym[entry] + 1) + gap;
+    end
+  endfunction
+
+  // Resets and disarms, each aimed at a state of one burst's job
+  function automatic void stress_events(int count, string kind, int last_at);
+    int  j;
+    int  at;
+    int  t0;
+    bit  clear;
+    string phase;
+    for (int tries = 0; tries < StressEventTries && count > 0; tries++) begin
+      j = stream_int(0, stream_library.size() - 2);
+      if (stress_kind[j] != "burst") continue;
+      t0 = burst_t0(j);
+      case (stream_int(0, 3))
+        0: begin
+          phase = "preroll";
+          at    = stream_window_start[j] - stream_int(StreamMargin, PrerollSamples);
+        end
+        1: begin
+          phase = "listen";
+          at    = stream_int(stream_window_start[j], t0 - 200 > stream_window_start[j] ?
+                                                     t0 - 200 : stream_window_start[j]);
+        end
+        2: begin
+          phase = "search";
+          at    = t0 + stream_int(40, 400);
+        end
+        default: begin
+          phase = "receive";
+          at    = t0 + 1500 + stream_int(0, SymSamples * library_nsym[stream_library[j]]);
+        end
+      endcase
+      clear = at < last_at && at > int'(rf_strobes) + StreamLead;
+      for (int k = 0; k < event_at.size(); k++)
+        if (at > event_at[k] - StressSpacing && at < event_at[k] + StressSpacing) clear = 1'b0;
+      if (!clear) continue;
+      event_kind.push_back(kind);
+      event_phase.push_back(phase);
+      event_job.push_back(j);
+      event_at.push_back(at);
+      event_length.push_back(kind == "reset" ? stream_int(1, 24) : stream_int(0, 6000));
+      count--;
+    end
+  endfunction
+
+  function automatic void stress_sort_events();
+    for (int a = 0; a < event_at.size(); a++) begin
+      for (int b = a + 1; b < event_at.size(); b++) begin
+        if (event_at[b] < event_at[a]) begin
+          string text;
+          int    value;
+          value = event_at[a];     event_at[a]     = event_at[b];     event_at[b]     = value;
+          value = event_job[a];    event_job[a]    = event_job[b];    event_job[b]    = value;
+          value = event_length[a]; event_length[a] = event_length[b]; event_length[b] = value;
+          text  = event_kind[a];   event_kind[a]   = event_kind[b];   event_kind[b]   = text;
+          text  = event_phase[a];  event_phase[a]  = event_phase[b];  event_phase[b]  = text;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void stress_place(int fd);
+    real gain;
+    for (int j = 0; j < stream_library.size(); j++) begin
+      $fdisplay(fd, "job %0d %s %s %0d %0d %0d %0d %0d %0d %0d %0d %0d", j, stress_kind[j],
+                stress_class[j], stream_window_start[j], stream_window_len[j],
+                stream_library[j] < 0 ? 0 : library_mcs[stream_library[j]],
+                stream_library[j] < 0 ? 1 : library_nsym[stream_library[j]], stream_mask[j],
+                stream_stall[j], stress_shadow[j],
+                stress_span[j] < 0 ? -1 : span_ant[stress_span[j]],
+                stress_span[j] < 0 ? 0 : span_kind[stress_span[j]]);
+      if (stream_library[j] < 0) continue;
+      place_library.push_back(stream_library[j]);
+      place_start.push_back(stream_start[j]);
+      place_eps.push_back(stream_eps[j]);
+      gain = 10.0 ** (stream_level[j] / 20.0);
+      for (int a = 0; a < NumAnt; a++) place_gain.push_back(gain);
+      $fdisplay(fd, "burst %0d %0d %0d %.9f %.6f", j, stream_library[j], stream_start[j],
+                stream_eps[j], stream_level[j]);
+    end
+    for (int k = 0; k < event_at.size(); k++)
+      $fdisplay(fd, "event %0d %s %s %0d %0d %0d", k, event_kind[k], event_phase[k],
+                event_job[k], event_at[k], event_length[k]);
+  endfunction
+
+  task automatic stress_write(logic [11:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    bit          error;
+    apb_access(addr, 1'b1, data, unused, error);
+    tb_check(!error, $sformatf("STRESS: write of %03h with PSLVERR", addr));
+  endtask
+
+  task automatic stress_read(logic [11:0] addr, output logic [31:0] data);
+    bit error;
+    apb_access(addr, 1'b0, 32'h0, data, error);
+    tb_check(!error, $sformatf("STRESS: read of %03h with PSLVERR", addr));
+  endtask
+
+  task automatic stress_configure();
+    for (int r = 0; r < NumRw; r++) stress_write(RwAddr[r], stress_config[r]);
+    stress_write(AddrRxCtrl, 32'h1);
+  endtask
+
+  // The first access after the release comes in the first cycle the block may
+  // take it, and every register must hold its reset value.
+  task automatic stress_after_reset(int fd);
+    logic [31:0] value;
+    int          first;
+    bit          enable_written;
+    first          = stream_int(0, 2);
+    enable_written = first == 1;
+    if (first == 1) stress_write(AddrIrqEnable, 32'h1F);
+    else stress_read(first == 0 ? 12'h000 : AddrQueueStatus, value);
+    for (int k = 0; k < NumResetReads; k++) begin
+      stress_read(ResetAddr[k], value);
+      if (ResetAddr[k] == AddrSampleCount) continue;
+      if (ResetAddr[k] == AddrIrqEnable && enable_written) begin
+        tb_check(value == 32'h1F,
+                 $sformatf("STRESS: IRQ_ENABLE written first after reset reads %08h", value));
+        continue;
+      end
+      tb_check(value == ResetValue[k],
+               $sformatf("STRESS: %03h reads %08h after reset, reset value %08h", ResetAddr[k],
+                         value, ResetValue[k]));
+    end
+    $fdisplay(fd, "epoch %0d base %0d cycle %0d first %0d", reset_epoch, dut_base, cycle, first);
+  endtask
+
+  // Job number j among the pushes of this epoch with the given tag, the
+  // oldest that has not finished
+  function automatic int stress_owner(int tag, int after);
+    for (int j = after + 1; j < stress_epoch.size(); j++)
+      if (stress_epoch[j] == int'(reset_epoch) && !stress_killed[j] && stream_tag[j] == tag)
+        return j;
+    return -1;
+  endfunction
+
+  function automatic bit stress_closed(int j);
+    for (int p = 0; p < packet_epoch.size(); p++)
+      if (packet_epoch[p] == stress_epoch[j] && packet_number[p] == stress_number[j])
+        return packet_closed[p];
+    return 1'b0;
+  endfunction
+
+  function automatic void stress_reclass(int fd, int j, string class_name, string reason);
+    if (stress_class[j] == class_name) return;
+    stress_class[j] = class_name;
+    $fdisplay(fd, "class %0d %s %s", j, class_name, reason);
+  endfunction
+
+  task automatic stress_push(int fd, int j);
+    logic [31:0] start;
+    int          block_now;
+    int          window_start;
+    int          window_len;
+    int          mcs;
+    int          nsym;
+
+    // A bad push now and then, which must be dropped with BAD_JOB
+    if (stream_uniform() < 0.05) begin
+      stress_write(AddrRxJob, stream_uniform() < 0.5 ? 32'h0004_0000 : 32'h0000_0400);
+      bad_pushes++;
+      $fdisplay(fd, "bad %0d %0d", reset_epoch, cycle);
+    end
+
+    block_now    = int'(rf_strobes) - int'(dut_base);
+    window_len   = stream_window_len[j];
+    window_start = stream_window_start[j] - int'(dut_base);
+    if (stress_kind[j] == "past") begin
+      if (window_len > block_now - 8) window_len = block_now - 8 > 1 ? block_now - 8 : 1;
+      window_start = block_now - 8 - window_len > 0 ? block_now - 8 - window_len : 0;
+    end else if (window_start < 0) begin
+      // The window began before the reset: its part after sample 0 is kept.
+      window_len  += window_start;
+      window_start = 0;
+      if (window_len < 1) window_len = 1;
+      stress_reclass(fd, j, stress_class[j] == "none" ? "none" : "any", "window cut by reset");
+    end
+    if (stress_class[j] != "none" && stress_kind[j] != "past" && reset_epoch != 0 &&
+        window_start - PrerollSamples < StressSettle)
+      stress_reclass(fd, j, "any", "PREROLL right after a reset");
+
+    mcs  = stream_library[j] < 0 ? 0 : library_mcs[stream_library[j]];
+    nsym = stream_library[j] < 0 ? 1 : library_nsym[stream_library[j]];
+    start = 32'(window_start);
+    stress_epoch[j]  = int'(reset_epoch);
+    stress_number[j] = int'(queue_pushed);
+    stream_tag[j]    = int'(next_tag);
+    stress_write(AddrJobStart, start);
+    stress_write(AddrRxJob, {4'h0, 10'(nsym), 2'(mcs), 16'(window_len)});
+    $fdisplay(fd, "push %0d %0d %0d %0d %0d %0d %0d", j, reset_epoch, stress_number[j],
+              stream_tag[j], window_start, window_len, cycle);
+  endtask
+
+  task automatic stress_reset(int fd, int k, inout int pushed);
+    int now;
+    int first;
+    now   = int'(rf_strobes);
+    first = pushed;
+
+    // Jobs of the ending epoch without a closed packet are cut off, but one
+    // whose window and burst are long gone must have ended, and is judged.
+    for (int j = 0; j < stress_epoch.size(); j++) begin
+      if (stress_epoch[j] != int'(reset_epoch) || stress_killed[j] || stress_closed(j)) continue;
+      if (stress_horizon(j) < now) continue;
+      stress_killed[j] = 1'b1;
+      $fdisplay(fd, "killed %0d %0d", j, reset_epoch);
+
+      // Firmware pushes again a job whose window is still to come.
+      if (preroll_start(j) > now + StressSettle) begin
+        stress_killed[j] = 1'b0;
+        stress_epoch[j]  = -1;
+        stress_number[j] = -1;
+        if (j < first) first = j;
+        $fdisplay(fd, "repush %0d", j);
+      end
+    end
+    pushed     = first;
+    bad_pushes = 0;
+    cov_busy = packet_open_i || job_list.size() != 0;
+    cov_reset.sample();
+    do_reset(event_length[k]);
+    stress_after_reset(fd);
+    stress_configure();
+  endtask
+
+  // Jobs that may be taken while ARM is clear, or just after, lose their
+  // outcome, but the job in acquisition and the receive side finish.
+  function automatic void stress_disarm(int fd, int rearm_at, logic [31:0] queue_status);
+    int taken;
+    int tag;
+    taken = -1;
+    for (int j = 0; j < stress_epoch.size(); j++)
+      if (stress_epoch[j] == int'(reset_epoch) && (stress_synced[j] || stress_closed(j)))
+        taken = j;
+    if (queue_status[10:8] != 0) begin
+      tag = int'(queue_status[18:16]);
+      taken = stress_owner(tag, taken);
+    end
+    for (int j = taken + 1; j < stream_library.size(); j++) begin
+      if (stress_class[j] == "none" || stress_kind[j] == "recovery" || stress_killed[j] ||
+          stress_synced[j] || stress_epoch[j] >= 0 && stress_epoch[j] != int'(reset_epoch))
+        continue;
+      if (preroll_start(j) < rearm_at + StressSettle)
+        stress_reclass(fd, j, "any", "taken near a disarm");
+    end
+  endfunction
+
+  task automatic stress_poison(int fd, int j);
+    stress_write(12'h008, stress_config[0] & ~32'hF);
+    stress_write(12'h080, stress_config[3] | 32'hFFFF);
+    stress_write(12'h084, stress_config[4] | 32'hFFFF);
+    $fdisplay(fd, "shadow %0d %0d", j, cycle);
+  endtask
+
+  task automatic stress_restore();
+    stress_write(12'h008, stress_config[0]);
+    stress_write(12'h080, stress_config[3]);
+    stress_write(12'h084, stress_config[4]);
+  endtask
+
+  // Every job of the last epoch must have ended, the counters must account
+  // for each, and the outcome of each job must be one the specification allows.
+  task automatic stress_judge(int fd);
+    logic [31:0] status;
+    logic [31:0] done_count_read;
+    logic [31:0] timeout_count;
+    logic [31:0] lost_count;
+    logic [31:0] errors;
+    logic [31:0] done_info;
+    longint unsigned deadline;
+    int          closed;
+    int          lost;
+    int          last;
+    bit          drained;
+    bit          found;
+
+    deadline = cycle + StressDrain;
+    drained  = 1'b0;
+    while (!drained && cycle < deadline) begin
+      stress_read(AddrQueueStatus, status);
+      drained = status[3:0] == 0 && status[10:8] == 0 && status[13:12] == 0 && !packet_open_i;
+      if (!drained) repeat (200) @(posedge clk_i);
+    end
+    tb_check(drained, $sformatf("STRESS: not idle %0d cycles after the last job, QUEUE_STATUS %08h",
+                                StressDrain, status));
+    tb_check(!packet_open_i, "STRESS: a packet is still open after the last job");
+    tb_check(status[28] == 0,
+             $sformatf("STRESS: SYNC_PENDING with every status read, QUEUE_STATUS %08h", status));
+
+    stress_read(12'h0C4, done_count_read);
+    stress_read(12'h0C8, timeout_count);
+    stress_read(12'h0CC, lost_count);
+    stress_read(AddrErrStatus, errors);
+    stress_read(12'h030, done_info);
+    closed = 0;
+    lost   = 0;
+    last   = -1;
+    for (int p = 0; p < packet_epoch.size(); p++) begin
+      if (packet_epoch[p] != reset_epoch) continue;
+      tb_check(packet_closed[p], $sformatf("STRESS: packet of tag %0d open at the end",
+                                           packet_tag[p]));
+      if (packet_closed[p]) closed++;
+      lost += int'(packet_lost[p]);
+      last  = p;
+    end
+    tb_check(done_count_read == closed && timeout_count == queue_pushed - closed,
+             $sformatf("STRESS: CNT_JOB_DONE %0d, CNT_TIMEOUT %0d, %0d jobs accepted, %0d packets",
+                       done_count_read, timeout_count, queue_pushed, closed));
+    tb_check(errors[2] == (lost != 0) && (lost_count != 0) == (lost != 0),
+             $sformatf("STRESS: OVERRUN %0d, CNT_LOST_SYMBOL %0d, %0d lost symbols on the stream",
+                       errors[2], lost_count, lost));
+    tb_check(errors[1] == (bad_pushes != 0),
+             $sformatf("STRESS: BAD_JOB %0d after %0d bad pushes", errors[1], bad_pushes));
+    if (last >= 0)
+      tb_check(done_info[2:0] == packet_tag[last] && done_info[3] == (packet_lost[last] != 0),
+               $sformatf("STRESS: JOB_DONE_INFO %08h, last packet tag %0d with %0d lost",
+                         done_info, packet_tag[last], packet_lost[last]));
+
+    for (int j = 0; j < stream_library.size(); j++) begin
+      string seen;
+      int    packet;
+      packet = -1;
+      for (int p = 0; p < packet_epoch.size(); p++)
+        if (stress_epoch[j] >= 0 && packet_epoch[p] == stress_epoch[j] &&
+            packet_number[p] == stress_number[j])
+          packet = p;
+      if (stress_epoch[j] < 0) seen = "unpushed";
+      else if (packet < 0) seen = "none";
+      else if (!packet_closed[packet]) seen = "truncated";
+      else if (packet_lost[packet] != 0) seen = "lossy";
+      else seen = "decode";
+      $fdisplay(fd, "outcome %0d %s %s %0d %0d", j, stress_class[j], seen, stress_killed[j],
+                packet);
+      if (stress_killed[j]) continue;
+      found = seen == "decode" || seen == "lossy";
+      if (stress_class[j] == "decode")
+        tb_check(seen == "decode", $sformatf("STRESS: job %0d (%s) should decode, seen %s", j,
+                                             stress_kind[j], seen));
+      else if (stress_class[j] == "none")
+        tb_check(seen == "none", $sformatf("STRESS: job %0d (%s) should end without LLRs, seen %s",
+                                           j, stress_kind[j], seen));
+      else
+        tb_check(found || seen == "none", $sformatf("STRESS: job %0d (%s) ended %s", j,
+                                                    stress_kind[j], seen));
+    end
+    for (int p = 0; p < packet_epoch.size(); p++)
+      $fdisplay(fd, "packet %0d %0d %0d %0d %0d %0d %0d %0d %0d", p, packet_epoch[p],
+                packet_number[p], packet_tag[p], packet_first[p], packet_last[p],
+                packet_llrs[p], packet_lost[p], packet_closed[p]);
+  endtask
+
+  task automatic do_stress(int jobs, int seed);
+    int              fd;
+    int              pushed;
+    int              next_event;
+    int              end_sample;
+    int              rearm_at;
+    int              shadow_job;
+    int              restore_at;
+    int              synced_upto;
+    int              owner;
+    int              recovery;
+    longint unsigned deadline;
+    logic [31:0]     status;
+    logic [31:0]     rdata;
+    logic [31:0]     unused;
+    bit              error;
+    bit              disarmed;
+    bit              poisoned;
+
+    wait (library_ready);
+    if (library_mcs.size() == 0) begin
+      tb_fail("STRESS without a burst library in channel.txt");
+      return;
+    end
+    fd = $fopen({outdir, "/rec_stress.txt"}, "w");
+    if (fd == 0) begin
+      tb_fail({"cannot write ", outdir, "/rec_stress.txt"});
+      return;
+    end
+    for (int r = 0; r < NumRw; r++) stress_read(RwAddr[r], stress_config[r]);
+    stream_state = 64'hC2B2_AE3D_27D4_EB4F ^ (longint'(seed) * 64'hD1B5_4A32_D192_ED03);
+    if (stream_state == 0) stream_state = 1;
+    stress_draw(jobs);
+    recovery = stream_library.size() - 1;
+    stress_events(stream_int(2, 3), "reset", preroll_start(recovery) - StressSpacing);
+    stress_events(stream_int(2, 3), "disarm", preroll_start(recovery) - StressSpacing);
+    stress_sort_events();
+    bp_percent = stream_int(0, 50);
+    $fdisplay(fd, "bp %0d", bp_percent);
+    stress_place(fd);
+
+    end_sample = 0;
+    for (int j = 0; j < jobs; j++) begin
+      if (stream_window_start[j] + stream_window_len[j] > end_sample)
+        end_sample = stream_window_start[j] + stream_window_len[j];
+      if (stream_library[j] >= 0 && burst_end(j) > end_sample) end_sample = burst_end(j);
+    end
+    if (end_sample + StressTail > channel_length)
+      tb_fail($sformatf("STRESS: the schedule ends at sample %0d, the channel at %0d",
+                        end_sample, channel_length));
+
+    pushed      = 0;
+    next_event  = 0;
+    disarmed    = 1'b0;
+    poisoned    = 1'b0;
+    shadow_job  = -1;
+    restore_at  = 0;
+    rearm_at    = 0;
+    synced_upto = -1;
+    bad_pushes  = 0;
+    deadline    = cycle + 64'(CyclesPerSample) * 64'(end_sample - int'(rf_strobes) + StressTail);
+    forever begin
+      // A push into a queue that is surely full must be dropped with QUEUE_FULL.
+      if (queued_min() >= QueueDepth && stream_uniform() < 0.02) begin
+        stress_write(AddrRxJob, 32'h0004_0400);
+        $fdisplay(fd, "full %0d %0d", reset_epoch, cycle);
+      end
+
+      // The recovery job waits for the last event.
+      while (pushed < jobs && queued_max() < QueueDepth &&
+             (stress_kind[pushed] != "recovery" || next_event == event_at.size())) begin
+        if (stress_epoch[pushed] < 0 && !stress_killed[pushed]) stress_push(fd, pushed);
+        pushed++;
+      end
+      if (!armed && !disarmed) stress_write(AddrRxCtrl, 32'h1);
+
+      // resets and disarms
+      if (next_event < event_at.size() && int'(rf_strobes) >= event_at[next_event]) begin
+        stress_read(AddrQueueStatus, status);
+        $fdisplay(fd, "fired %0d %0d %0d %0d %0d %0d", next_event, status[10:8], status[13:12],
+                  status[3:0], packet_open_i, cycle);
+        if (event_kind[next_event] == "reset") begin
+          if (poisoned) poisoned = 1'b0;
+          shadow_job  = -1;
+          disarmed    = 1'b0;
+          synced_upto = -1;
+          stress_reset(fd, next_event, pushed);
+        end else if (!disarmed) begin
+          stress_write(AddrRxCtrl, 32'h0);
+          disarmed = 1'b1;
+          rearm_at = int'(rf_strobes) + event_length[next_event];
+          stress_disarm(fd, rearm_at, status);
+        end
+        next_event++;
+      end
+      if (disarmed && int'(rf_strobes) >= rearm_at) begin
+        stress_write(AddrRxCtrl, 32'h1);
+        disarmed = 1'b0;
+      end
+
+      // events and status
+      if (irq_i === 1'b1) begin
+        stress_read(AddrIrqStatus, status);
+        $fdisplay(fd_apb, "%0d IRQ %08h", cycle, status);
+        stress_write(AddrIrqStatus, status);
+        if (status[IrqSyncDone]) events_seen++;
+        if (status[IrqJobTimeout]) events_seen++;
+        if (status[IrqSyncDone]) begin
+          sync_fresh = 1'b1;
+          do_sync();
+          owner = stress_owner(int'(last_sync_freq[31:29]), synced_upto);
+          if (owner >= 0) begin
+            stress_synced[owner] = 1'b1;
+            synced_upto = owner;
+            $fdisplay(fd, "sync %0d %0d %0d", owner, reset_epoch, cycle);
+            if (stream_stall[owner] != 0) begin
+              stall_from  = cycle + 2;
+              stall_until = cycle + longint'(stream_stall[owner]) + 1;
+            end
+          end else begin
+            $fdisplay(fd, "sync -1 %0d %0d", reset_epoch, cycle);
+          end
+        end
+      end
+
+      // shadowed registers changed in the first cycles of a job's PREROLL
+      if (shadow_job < 0) begin
+        for (int j = 0; j < pushed; j++)
+          if (stress_shadow[j] && stress_epoch[j] == int'(reset_epoch) && !stress_killed[j] &&
+              int'(rf_strobes) < stream_window_start[j]) begin
+            shadow_job = j;
+            break;
+          end
+      end
+      if (shadow_job >= 0 && !poisoned && armed &&
+          int'(rf_strobes) >= preroll_start(shadow_job) - StreamMargin) begin
+        stress_read(AddrQueueStatus, status);
+        if (status[10:8] == AcqPreroll && int'(status[18:16]) == stream_tag[shadow_job]) begin
+          stress_poison(fd, shadow_job);
+          poisoned   = 1'b1;
+          restore_at = int'(rf_strobes) + stream_int(16, 100);
+        end else if (int'(rf_strobes) >= stream_window_start[shadow_job]) begin
+          $fdisplay(fd, "shadow_missed %0d %08h", shadow_job, status);
+          stress_shadow[shadow_job] = 1'b0;
+          shadow_job = -1;
+        end
+      end
+      if (poisoned && int'(rf_strobes) >= restore_at) begin
+        stress_restore();
+        poisoned = 1'b0;
+        stress_shadow[shadow_job] = 1'b0;
+        shadow_job = -1;
+      end
+
+      if (stream_uniform() < 0.05) begin
+        stress_read(RandomReads[stream_int(0, ReadChoices - 1)], rdata);
+      end
+
+      if (pushed == jobs && next_event == event_at.size() && stress_closed(recovery) &&
+          int'(rf_strobes) > end_sample)
+        break;
+      if (cycle >= deadline) begin
+        tb_fail($sformatf("STRESS: recovery job without a packet %0d samples after the last window",
+                          StressTail));
+        break;
+      end
+      if (shadow_job >= 0 && int'(rf_strobes) >= preroll_start(shadow_job) - StreamMargin)
+        @(posedge clk_i);
+      else repeat (stream_int(1, 40)) @(posedge clk_i);
+    end
+    if (poisoned) stress_restore();
+    stress_judge(fd);
+    $fclose(fd);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Program
   // ---------------------------------------------------------------------------
   initial begin
@@ -878,6 +1633,11 @@ module pcn_tb_apb_host
           end
           "SYNC": do_sync();
           "STRB": do_strobe_walk();
+          "STRESS": begin
+            count = $sscanf(line, "%s %d", op, arg0);
+            if (count != 2) tb_fail($sformatf("prog.txt line %0d malformed", line_number));
+            else do_stress(int'(arg0), int'(seed));
+          end
           "STREAM": begin
             // The schedule is drawn from the run's seed.
             count = $sscanf(line, "%s %d", op, arg0);

@@ -123,6 +123,14 @@ module pcn_tb_llr_sink
     symbol    = 0;
     beat      = 0;
     llr_count = 0;
+    packet_epoch.push_back(reset_epoch);
+    packet_number.push_back(job_known ? int'(job.number) : -1);
+    packet_tag.push_back(tag);
+    packet_first.push_back(cycle);
+    packet_last.push_back(cycle);
+    packet_llrs.push_back(0);
+    packet_lost.push_back(0);
+    packet_closed.push_back(1'b0);
   endfunction
 
   function automatic void take_beat();
@@ -196,6 +204,10 @@ module pcn_tb_llr_sink
 
     seen_llr_beats++;
     llr_count += $countones(tkeep_i);
+    packet_last[$]  = cycle;
+    packet_llrs[$] += $countones(tkeep_i);
+    if (beat == 0 && lost) packet_lost[$]++;
+    if (tlast_i) packet_closed[$] = 1'b1;
     beat++;
     if (symbol_end) begin
       beat = 0;

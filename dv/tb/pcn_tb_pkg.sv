@@ -86,6 +86,26 @@ package pcn_tb_pkg;
   int unsigned     queue_pushed;
   int unsigned     queue_left_seen;
 
+  // resets since the run began, and the channel index of the block's sample 0
+  int unsigned     reset_epoch;
+  int unsigned     dut_base;
+
+  // packets as the sink saw them, in arrival order
+  int unsigned     packet_epoch[$];
+  int              packet_number[$];
+  int unsigned     packet_tag[$];
+  longint unsigned packet_first[$];
+  longint unsigned packet_last[$];
+  int unsigned     packet_llrs[$];
+  int unsigned     packet_lost[$];
+  bit              packet_closed[$];
+
+  // antenna faults over a span of channel samples (1 dead, 2 saturated)
+  int              span_ant[$];
+  int              span_kind[$];
+  int              span_from[$];
+  int              span_to[$];
+
   // monitor activity
   int unsigned     seen_capture_reads;
   int unsigned     seen_nco_samples;

@@ -441,6 +441,16 @@ module pcn_tb_rfic
           default: ;
         endcase
       end
+      for (int k = 0; k < span_ant.size(); k++) begin
+        if (n < span_from[k] || n >= span_to[k]) continue;
+        if (span_kind[k] == 1) begin
+          re[span_ant[k]] = 0.0;
+          im[span_ant[k]] = 0.0;
+        end else begin
+          re[span_ant[k]] = uniform() < 0.5 ? -SaturatedLevel : SaturatedLevel;
+          im[span_ant[k]] = uniform() < 0.5 ? -SaturatedLevel : SaturatedLevel;
+        end
+      end
     end
     for (int a = 0; a < NumAnt; a++) begin
       value[2*a]   = re[a];

@@ -263,6 +263,7 @@ module tb_top;
         sample[a].im = rf_q[a];
       end
       raw_store(sample_index, sample);
+      if (sample_index == 0) dut_base = rf_strobes - 1;
       sample_index <= sample_index + 1;
     end
   end
@@ -362,6 +363,8 @@ module tb_top;
     fail_count   = 0;
     program_done = 1'b0;
     args_ready   = 1'b0;
+    reset_epoch  = 0;
+    dut_base     = 0;
     raw_clear();
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
