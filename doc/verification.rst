@@ -46,9 +46,9 @@ lines are named in the flow-tool notes in ``tools/``.
    * - Target
      - Runs
    * - ``make test``
-     - Every unit test, the model self-test, every case, three job streams
-       and the acquisition and EVM statistics. Failures listed in the
-       known-issues list do not fail it
+     - Every unit test, the model self-test, every case, three job
+       streams, two stress streams and the acquisition and EVM statistics.
+       Failures listed in the known-issues list do not fail it
    * - ``make unit-<unit>``
      - One unit test (section 7)
    * - ``make case-<case>``
@@ -59,6 +59,8 @@ lines are named in the flow-tool notes in ``tools/``.
      - Five EVM statistics shards and ``evm_report.py`` (section 5.13)
    * - ``make stream-<seed>``
      - One random job stream (section 6.11)
+   * - ``make stress-<seed>``
+     - One stress stream (section 6.12)
    * - ``make test-stats-ifodc-long``
      - The long statistics at integer offsets next to the DC bin (section
        5.6), outside ``make test``
@@ -189,6 +191,9 @@ unless stated. The APB host runs the operations below in order.
    * - ``STREAM n``
      - Run a random job stream of ``n`` jobs (decimal) drawn from
        ``+seed`` (section 6.11)
+   * - ``STRESS n``
+     - Run a stress stream of ``n`` jobs (decimal) drawn from ``+seed``
+       (section 6.12)
    * - ``END``
      - End of the program. The test ends when the watchdog has not fired
        and every check passed
@@ -247,6 +252,9 @@ listed below.
    * - ``rec_stream.txt``
      - The schedule of a random job stream (section 6.11). It has no cycle
        column
+   * - ``rec_stress.txt``
+     - The schedule, the events and the outcome of every job of a stress
+       stream (section 6.12)
 
 4 Reference model
 =================
@@ -1905,7 +1913,8 @@ internal signals. The components are listed below.
    * - ``pcn_tb_apb_host``
      - ``u_apb_host``
      - Runs ``prog.txt``, drives ``rst_ni``, job-queue model, random job
-       streams, ``rec_apb.txt``, ``rec_reset.txt``, ``rec_stream.txt``
+       streams, ``rec_apb.txt``, ``rec_reset.txt``, ``rec_stream.txt``,
+       ``rec_stress.txt``
    * - ``pcn_tb_llr_sink``
      - ``u_llr_sink``
      - Backpressure, stream checks, ``rec_llr.txt``
@@ -1972,7 +1981,8 @@ The RFIC drives one strobe every fourth cycle and forms each sample from
    ``noise`` line that covers the sample, drawn by the
    Box-Muller transform from a xorshift64* generator seeded by ``seed``.
 5. Antenna faults replace the antenna's signal: zero, random signs at
-   10^5 LSB, or a constant.
+   10^5 LSB, or a constant. In a stress stream a dead or saturated antenna
+   holds over a span of samples only.
 
 Steps 1 to 5 stop at ``length``, after which the signal is zero. The
 channel is the NumPy model's own (section 4.3), and with the noise turned
@@ -2361,7 +2371,173 @@ antenna, and +5.3 dB on a target job of ``stream-28``), and bursts 16 to
 18 dB below the library level lost up to 1.6 dB in QPSK with the error
 spread over the band (``stream-32`` job 9).
 
-6.12 Netlist runs
+6.12 Stress streams
+-------------------
+
+A stress stream is a random job stream with the fault events of the
+interface specification added. The block is driven through resets,
+disarms, capture overruns, faulted antennas and shadowed writes in every
+state, and must still give each job the outcome that the specification
+states for it and then recover. The testbench draws the schedule and the
+events from ``+seed`` (operation ``STRESS``) on the burst library of
+section 6.11, with the case ``dv/tests/streams/stress.json`` of 28 jobs.
+The last job is a clean 256QAM burst, pushed after the last event, which
+must decode. The schedule is drawn as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - Drawn
+   * - Burst
+     - 76 % of the jobs, a burst of the library at the levels of section
+       6.11. The gap to the previous burst is one cyclic prefix to 64
+       samples more in 40 % of the bursts, and otherwise up to 3,000
+       samples or 3,000 to 8,000 samples
+   * - Noise-only window
+     - 10 % of the jobs, 256 to 2,048 samples
+   * - Window in the past
+     - 6 % of the jobs, ending before the sample count at the push
+   * - Overlapping window
+     - 8 % of the jobs, starting inside the previous burst's window and
+       ending up to 200 samples after its T0
+   * - Antenna fault
+     - 20 % of the bursts. One antenna, the listen antenna included, is
+       dead (zero) or saturated (random signs at 10^5 LSB) from 64 samples
+       before PREROLL to 64 samples after the burst
+   * - Stall
+     - 15 % of the bursts, 30,000 to 60,000 cycles from the status read.
+       The gaps are not grown, so the training symbols of the next bursts
+       can be overwritten
+   * - Reset
+     - Two or three, ``rst_ni`` low for 1 to 24 cycles
+   * - Disarm
+     - Two or three, ``ARM`` clear for 0 to 6,000 samples
+   * - Shadowed write
+     - 25 % of the bursts. ``RX_CFG`` with ``ANT_MASK`` 0 and
+       ``LISTEN_CFG.THRESH`` and ``FINE_CFG.THRESH`` of 0xFFFF are written
+       as soon as a ``QUEUE_STATUS`` read shows the job in PREROLL, and
+       restored 16 to 100 samples later
+   * - Bad push
+     - Before 5 % of the pushes, a push with ``WINDOW_LEN`` or ``NSYM``
+       zero. While the queue is surely full, a push with a chance of 2 %
+       per poll
+   * - Backpressure
+     - ``BP`` of 0 to 50 % for the run
+
+Each reset and disarm is aimed at the PREROLL, LISTEN, search or LLR
+output of one burst, at least 6,000 samples from any other event. The
+``ACQ_STATE``, ``RX_STATE``, queue count and open packet at the event are
+read just before it and printed with the result. The interface
+specification defines one reset and no abort command, so clearing ``ARM``
+is the event that stops the block taking jobs.
+
+After a reset the first APB transfer starts in the first cycle after the
+internal reset is released (a read of ``ID`` or ``QUEUE_STATUS``, or a
+write of ``IRQ_ENABLE``). In one reset of four a write of ``IRQ_ENABLE``
+starts while ``rst_ni`` is low instead, waits for ``PREADY`` and must take
+effect. Every register is then read against its reset value before the
+configuration is written again and ``ARM`` set. A job
+pushed before the reset that had not ended is cut off, unless its window
+and burst ended more than 24,000 samples before, in which case it is
+judged. A job whose PREROLL is still ahead is pushed again, with its window
+moved to the new sample count.
+
+Every job has an expected outcome, one of the four below. A job taken
+while ``ARM`` is clear or less than 2,000 samples after the re-arm,
+apart from the job in acquisition and those on the receive side, becomes
+``any``, and so does a job whose PREROLL begins less than 2,000 samples
+after a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Outcome
+     - Jobs
+     - Required
+   * - ``decode``
+     - Bursts without a stall before them, listen antenna good
+     - A closed packet of ``NSYM x 825 x B`` LLRs with no lost symbol, a
+       bit error rate of at most 0.002 against the transmitted bits, and
+       a status with the timing index within 2 samples, the right
+       ``EPS_INT`` and a ``BURST_MASK`` without the faulted antenna
+   * - ``none``
+     - Windows in the past or of noise only, bursts with the listen
+       antenna dead or saturated
+     - No LLR
+   * - ``lossy``
+     - The stalled burst, and each later burst whose training symbol a
+       model of the receive side reaches late (below)
+     - A closed packet of the exact count, or no LLR. The symbols not
+       lost meet the bit error rate of ``decode``
+   * - ``any``
+     - Overlapping windows, jobs near a disarm or a reset
+     - A closed packet of the exact count, or no LLR
+
+After a stall the receive side is behind the air, and it gains only 256
+samples back per symbol, since it takes one FFT block of 1,024 sample
+periods for every symbol of 1,280, lost or not. The draw therefore follows
+a model of the receive side. It reads a burst's training symbol 2,200
+samples after the burst starts, or when it has finished the bursts before,
+whichever is later, and then needs 1,024 samples per symbol, one block more
+per burst and the stall. A burst after a stall is ``lossy`` while the
+model reaches it late, and ``decode`` again from the first burst it reaches
+in time.
+
+The checks of the whole run are listed below. The watchdog, the protocol
+checkers, the monitors and the sink's beat and count checks of section 6.6
+run throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - Drain
+     - Within 400,000 cycles of the recovery job's packet, ``QUEUE_STATUS``
+       shows no job queued, ``ACQ_STATE`` and ``RX_STATE`` idle and
+       ``SYNC_PENDING`` clear, and no packet is open
+   * - Accounting
+     - Since the last reset, ``CNT_JOB_DONE`` equals the closed packets and
+       ``CNT_TIMEOUT`` the accepted pushes less those packets
+   * - Errors
+     - ``OVERRUN`` set, and ``CNT_LOST_SYMBOL`` non-zero, exactly when a
+       symbol since the last reset was flagged lost. ``BAD_JOB`` set
+       exactly when a bad push was made since the last reset.
+       ``QUEUE_FULL`` as the queue model of section 6.4 expects
+   * - ``JOB_DONE_INFO``
+     - The tag and the lost flag of the last packet
+   * - Lost training
+     - A status with ``EPS_INT_VALID`` clear belongs to a job whose every
+       LLR is zero with ``LOST`` set
+   * - Outcome
+     - Every job that was not cut off by a reset ends as its outcome
+       requires
+   * - Recovery
+     - The last job decodes
+
+``dv/tb/stress_check.py`` runs the bit error rate, status and lost-training
+checks on ``rec_stress.txt``, ``rec_llr.txt`` and ``rec_apb.txt`` and
+prints the state at each event and the outcomes by kind of job. The make
+targets are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Runs
+   * - ``make stress-<seed>``
+     - One stress stream of 28 jobs
+   * - ``make test-stress``
+     - Seeds 1 and 2, in ``make test``
+   * - ``make test-stress-long``
+     - Seeds 1 to 16
+
+6.13 Netlist runs
 -----------------
 
 ``make gate`` runs the cases ``smoke`` and ``evm_256qam_30db`` on the RTL

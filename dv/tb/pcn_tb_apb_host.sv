@@ -786,6 +786,7 @@ module pcn_tb_apb_host
   localparam int RecoveryGap      = 9000;
   localparam int NumResetReads    = 35;
   localparam int AcqPreroll       = 1;
+  localparam int ReaderReach      = 2200;
 
   // every register with a reset value, and those values (interface
   // specification, section 4.2)
@@ -893,7 +894,9 @@ module pcn_tb_apb_host
     int  previous_t0;
     int  previous_end;
     int  previous_burst;
-    int  lossy_until;
+    int  reader_free;
+    int  reader_start;
+    bit  behind;
     int  entry;
     int  gap;
     int  stall;
@@ -908,7 +911,8 @@ module pcn_tb_apb_host
     previous_t0    = -FftSize;
     previous_end   = 0;
     previous_burst = -1;
-    lossy_until    = 0;
+    reader_free    = 0;
+    behind         = 1'b0;
     for (int n = 0; n < jobs; n++) begin
       j    = stream_library.size();
       draw = stream_uniform();
@@ -970,8 +974,20 @@ module pcn_tb_apb_host
       else if (stream_uniform() < 0.8) gap = stream_int(CpLen, 3000);
       else gap = stream_int(3000, 8000);
       stress_burst(entry, position, previous_t0, previous_end, gap, stall, level);
-      if (stall != 0 || position < lossy_until) stress_class[j] = "lossy";
-      if (stall != 0) lossy_until = burst_t0(j) + stall / CyclesPerSample + 12000;
+
+      // A stall leaves the receive side behind the air, and it gains only
+      // 256 samples a symbol back (one FFT block of 1,024 sample periods per
+      // symbol of 1,280), so the bursts after a stall may lose symbols until
+      // the model's reader is again free when their training symbol is read.
+      reader_start = position + ReaderReach;
+      if (behind && reader_free > reader_start) stress_class[j] = "lossy";
+      else behind = 1'b0;
+      if (reader_free > reader_start) reader_start = reader_free;
+      reader_free = reader_start + FftSize * (library_nsym[entry] + 2) + stall / CyclesPerSample;
+      if (stall != 0) begin
+        stress_class[j] = "lossy";
+        behind          = 1'b1;
+      end
 
       // an antenna dead or saturated from before PREROLL to the end of the burst
       if (stream_uniform() < 0.2) begin
@@ -1099,19 +1115,19 @@ module pcn_tb_apb_host
 
   // The first access after the release comes in the first cycle the block may
   // take it, and every register must hold its reset value.
-  task automatic stress_after_reset(int fd);
+  task automatic stress_after_reset(int fd, int first);
     logic [31:0] value;
-    int          first;
+    logic [31:0] enable;
     bit          enable_written;
-    first          = stream_int(0, 2);
-    enable_written = first == 1;
-    if (first == 1) stress_write(AddrIrqEnable, 32'h1F);
-    else stress_read(first == 0 ? 12'h000 : AddrQueueStatus, value);
+    enable_written = first == 1 || first == 3;
+    enable         = first == 3 ? 32'h15 : 32'h1F;
+    if (first == 1) stress_write(AddrIrqEnable, enable);
+    else if (first != 3) stress_read(first == 0 ? 12'h000 : AddrQueueStatus, value);
     for (int k = 0; k < NumResetReads; k++) begin
       stress_read(ResetAddr[k], value);
       if (ResetAddr[k] == AddrSampleCount) continue;
       if (ResetAddr[k] == AddrIrqEnable && enable_written) begin
-        tb_check(value == 32'h1F,
+        tb_check(value == enable,
                  $sformatf("STRESS: IRQ_ENABLE written first after reset reads %08h", value));
         continue;
       end
@@ -1190,9 +1206,10 @@ module pcn_tb_apb_host
 
   task automatic stress_reset(int fd, int k, inout int pushed);
     int now;
+    int earliest;
     int first;
-    now   = int'(rf_strobes);
-    first = pushed;
+    now      = int'(rf_strobes);
+    earliest = pushed;
 
     // Jobs of the ending epoch without a closed packet are cut off, but one
     // whose window and burst are long gone must have ended, and is judged.
@@ -1207,16 +1224,31 @@ module pcn_tb_apb_host
         stress_killed[j] = 1'b0;
         stress_epoch[j]  = -1;
         stress_number[j] = -1;
-        if (j < first) first = j;
+        if (j < earliest) earliest = j;
         $fdisplay(fd, "repush %0d", j);
       end
     end
-    pushed     = first;
+    pushed     = earliest;
     bad_pushes = 0;
     cov_busy = packet_open_i || job_list.size() != 0;
     cov_reset.sample();
-    do_reset(event_length[k]);
-    stress_after_reset(fd);
+
+    // The first access after the release is a read, a write, or a write
+    // started while rst_ni is low, which must wait for PREADY and complete
+    // once the block leaves reset.
+    first = stream_int(0, 3);
+    if (first == 3) begin
+      fork
+        do_reset(event_length[k]);
+        begin
+          wait (rst_no == 1'b0);
+          stress_write(AddrIrqEnable, 32'h15);
+        end
+      join
+    end else begin
+      do_reset(event_length[k]);
+    end
+    stress_after_reset(fd, first);
     stress_configure();
   endtask
 
