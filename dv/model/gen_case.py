@@ -129,7 +129,8 @@ def build_stimulus(case, bursts, jobs, rng):
     ref = bursts[0]["start"] if bursts else 0
     channel = {"length": length, "ppm": ppm, "ref": ref,
                "seed": int(case.get("noise_seed", case.get("seed", 1))),
-               "bursts": [], "tones": [], "faults": [], "library": [], "noise": []}
+               "bursts": [], "tones": [], "faults": [], "spans": [], "library": [],
+               "noise": []}
     build_library(case, rng, level, channel)
 
     truth_bursts = []
@@ -237,6 +238,14 @@ def build_stimulus(case, bursts, jobs, rng):
         channel["faults"].append(f"saturated {int(a)}")
         signs = rng.integers(0, 2, size=(2, length)) * 2 - 1
         stim[a] = ch.SATURATED_LEVEL * (signs[0] + 1j * signs[1])
+    for span in case.get("spans", []):
+        a, start, stop = int(span["ant"]), int(span["from"]), int(span["to"])
+        channel["spans"].append(f"span {span['kind']} {a} {start} {stop}")
+        if span["kind"] == "dead":
+            stim[a, start:stop] = 0
+        else:
+            signs = rng.integers(0, 2, size=(2, stop - start)) * 2 - 1
+            stim[a, start:stop] = ch.SATURATED_LEVEL * (signs[0] + 1j * signs[1])
     for a, value in case.get("stuck", {}).items():
         stim[int(a)] = complex(value[0], value[1])
         channel["faults"].append(f"stuck {int(a)} {float(value[0])} {float(value[1])}")
@@ -282,6 +291,7 @@ def write_channel(path, channel):
              f"noise_rms {channel['noise_rms']:.6f}", f"ppm {channel['ppm']:.6f}",
              f"ref {channel['ref']}"]
     lines += [f"fault {fault}" for fault in channel["faults"]]
+    lines += channel.get("spans", [])
     lines += [f"noise {start} {stop} {rms:.6f}" for start, stop, rms in channel["noise"]]
     for tone in channel["tones"]:
         phases = " ".join(f"{p:.9f}" for p in tone["phase"])

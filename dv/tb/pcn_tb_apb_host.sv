@@ -1002,6 +1002,12 @@ module pcn_tb_apb_host
         stress_span[j] = span;
         if (ant == 0) stress_class[j] = "none";
         else stream_mask[j] = 4'hF & ~(1 << ant);
+
+        // An antenna that saturates only after PREROLL has begun may stay in
+        // the search mask, and its clipped samples can then fail the search.
+        if (ant != 0 && span_kind[span] == 2 && stress_class[j] == "decode" &&
+            span_from[span] > preroll_start(j) - StreamMargin)
+          stress_class[j] = "any";
       end
       stress_shadow[j] = stream_uniform() < 0.25 && stress_class[j] != "none";
 

@@ -254,6 +254,20 @@ module pcn_tb_rfic
           end
           count = 2;
         end
+        "span": begin
+          // an antenna dead or saturated over a span of samples only
+          count = $sscanf(line, "%s %s %d %d %d", key, word, number, start, stop);
+          if (count != 5 || number < 0 || number >= NumAnt || stop < start ||
+              !(word == "dead" || word == "saturated")) begin
+            tb_fail({"channel.txt: bad span line: ", line});
+          end else begin
+            span_ant.push_back(number);
+            span_kind.push_back(word == "dead" ? 1 : 2);
+            span_from.push_back(start);
+            span_to.push_back(stop);
+          end
+          count = 2;
+        end
         "tone": begin
           count = $sscanf(line, "%s %f %f %d %d %f %f %f %f", key, value[0], value[1], start,
                           stop, value[2], value[3], value[4], value[5]);
