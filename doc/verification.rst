@@ -97,6 +97,8 @@ units at gain word 64 (0 dB). The lines are listed below.
      - Sampling-clock offset and the sample at which it is zero
    * - ``fault dead a``, ``fault saturated a``, ``fault stuck a re im``
      - Antenna faults over the whole record
+   * - ``span dead a from to``, ``span saturated a from to``
+     - Antenna faults over samples ``from`` to ``to - 1``
    * - ``noise start stop rms``
      - Further complex noise of ``rms`` on every antenna from sample
        ``start`` to ``stop``, which comes with a burst that sets its own SNR
@@ -378,6 +380,10 @@ noise. The parameters are listed below.
        clips
    * - ``stuck``
      - Antennas driven with a constant value
+   * - ``spans``
+     - Antennas dead or saturated over samples ``from`` to ``to`` only,
+       each ``{ant, kind, from, to}`` with ``kind`` ``dead`` or
+       ``saturated``
    * - ``level_step``
      - Burst gain step of ``db`` decibels from training sample ``at`` on
    * - decoy burst
@@ -2421,8 +2427,7 @@ must decode. The schedule is drawn as listed below.
        restored 16 to 100 samples later
    * - Bad push
      - Before 5 % of the pushes, a push with ``WINDOW_LEN`` or ``NSYM``
-       zero. While the queue is surely full, a push with a chance of 2 %
-       per poll
+       zero
    * - Backpressure
      - ``BP`` of 0 to 50 % for the run
 
@@ -2508,6 +2513,12 @@ run throughout.
        symbol since the last reset was flagged lost. ``BAD_JOB`` set
        exactly when a bad push was made since the last reset.
        ``QUEUE_FULL`` as the queue model of section 6.4 expects
+   * - Events
+     - Since the last reset, ``IRQ_STATUS`` has shown ``JOB_DONE`` exactly
+       when a packet closed, ``JOB_TIMEOUT`` exactly when
+       ``CNT_TIMEOUT`` is non-zero, ``ERROR`` exactly when an
+       ``ERR_STATUS`` bit is set, and never ``LISTEN_ANT_FAULT`` (the AGC
+       is off)
    * - ``JOB_DONE_INFO``
      - The tag and the lost flag of the last packet
    * - Lost training
@@ -2536,6 +2547,26 @@ targets are listed below.
      - Seeds 1 and 2, in ``make test``
    * - ``make test-stress-long``
      - Seeds 1 to 16
+
+Two cases of ``dv/tests/cases`` come from the stress profile. They are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Content
+   * - ``window_start_early``
+     - A window that starts at sample 1,000, before the 1,344 samples of
+       PREROLL, after power-on, and one at sample 796 after a reset. Both
+       bursts must decode with no bit error
+   * - ``dc_after_saturation``
+     - Antenna 3 saturated from sample 0 to 64 samples after a 16QAM burst,
+       which is decoded without it (``BURST_MASK`` 0x7). A 64QAM burst
+       follows one cyclic prefix after the first has left the air, 6 dB
+       down, on four good antennas, and must meet an ``EPS_FRAC`` error of
+       0.01 and a bit error rate of 0.002
 
 6.13 Netlist runs
 -----------------

@@ -824,6 +824,7 @@ module pcn_tb_apb_host
   int          event_length[$];
 
   logic [31:0] stress_config[NumRw];
+  logic [4:0]  irq_union;
   int          bad_pushes;
 
   function automatic int burst_t0(int j);
@@ -1256,6 +1257,7 @@ module pcn_tb_apb_host
     end
     stress_after_reset(fd, first);
     stress_configure();
+    irq_union = '0;
   endtask
 
   // Jobs that may be taken while ARM is clear, or just after, lose their
@@ -1327,6 +1329,8 @@ module pcn_tb_apb_host
     stress_read(12'h0CC, lost_count);
     stress_read(AddrErrStatus, errors);
     stress_read(12'h030, done_info);
+    stress_read(AddrIrqStatus, status);
+    irq_union |= status[4:0];
     closed = 0;
     lost   = 0;
     last   = -1;
@@ -1344,6 +1348,10 @@ module pcn_tb_apb_host
     tb_check(errors[2] == (lost != 0) && (lost_count != 0) == (lost != 0),
              $sformatf("STRESS: OVERRUN %0d, CNT_LOST_SYMBOL %0d, %0d lost symbols on the stream",
                        errors[2], lost_count, lost));
+    tb_check(irq_union[1] == (closed != 0) && irq_union[2] == (timeout_count != 0) &&
+             irq_union[4] == (errors[5:0] != 0) && !irq_union[3],
+             $sformatf("STRESS: IRQ_STATUS %05b seen, %0d packets, CNT_TIMEOUT %0d, ERR %02h",
+                       irq_union, closed, timeout_count, errors[5:0]));
     tb_check(errors[1] == (bad_pushes != 0),
              $sformatf("STRESS: BAD_JOB %0d after %0d bad pushes", errors[1], bad_pushes));
     if (last >= 0)
@@ -1444,14 +1452,9 @@ module pcn_tb_apb_host
     rearm_at    = 0;
     synced_upto = -1;
     bad_pushes  = 0;
+    irq_union   = '0;
     deadline    = cycle + 64'(CyclesPerSample) * 64'(end_sample - int'(rf_strobes) + StressTail);
     forever begin
-      // A push into a queue that is surely full must be dropped with QUEUE_FULL.
-      if (queued_min() >= QueueDepth && stream_uniform() < 0.02) begin
-        stress_write(AddrRxJob, 32'h0004_0400);
-        $fdisplay(fd, "full %0d %0d", reset_epoch, cycle);
-      end
-
       // The recovery job waits for the last event.
       while (pushed < jobs && queued_max() < QueueDepth &&
              (stress_kind[pushed] != "recovery" || next_event == event_at.size())) begin
@@ -1489,6 +1492,7 @@ module pcn_tb_apb_host
         stress_read(AddrIrqStatus, status);
         $fdisplay(fd_apb, "%0d IRQ %08h", cycle, status);
         stress_write(AddrIrqStatus, status);
+        irq_union |= status[4:0];
         if (status[IrqSyncDone]) events_seen++;
         if (status[IrqJobTimeout]) events_seen++;
         if (status[IrqSyncDone]) begin

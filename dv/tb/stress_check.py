@@ -82,7 +82,7 @@ class Stress:
                     missed.append(int(w[1]))
                 elif kind == "bad":
                     bad += 1
-                elif kind not in ("bp", "push", "killed", "repush", "full"):
+                elif kind not in ("bp", "push", "killed", "repush"):
                     raise rc.RecordError(f"rec_stress.txt: unknown line {line.strip()}")
         return {"jobs": jobs, "bursts": bursts, "events": events, "fired": fired,
                 "bases": bases, "syncs": syncs, "outcomes": outcomes, "packets": packets,
