@@ -2366,16 +2366,52 @@ float model, or any job more than 1 dB.
      - job 8, +0.10 dB
      - job 11, +0.12 dB (16QAM)
 
-The three streams ran in ``make test``. ``make test-streams-long`` was last
-run on an earlier revision of the RTL, before the changes to the inner-band
-interpolator, the loop's pilot weights, the NCO word and the DC rules. It
-judged all 831 jobs of seeds 1 to 40, and 28 streams failed on EVM. Of 147
-target jobs, 33 were over 0.3 dB. The first job of a stream could lose
-several dB, almost all of it on the data subcarrier where FFT bin 0 falls
-and its neighbours (up to +10.5 dB, ``stream-18`` job 0, with a clipping
-antenna, and +5.3 dB on a target job of ``stream-28``), and bursts 16 to
-18 dB below the library level lost up to 1.6 dB in QPSK with the error
-spread over the band (``stream-32`` job 9).
+The three streams ran in ``make test``. ``make test-streams-long`` ran on
+the current design and judged all 831 jobs of seeds 1 to 40. Six streams
+failed, all on EVM, and none had a fault of count, order, framing, status
+or hang. Of 147 target jobs, 2 were over 0.3 dB. The failing jobs are
+listed below with the loss against the float model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 12 38
+
+   * - Stream
+     - Job
+     - Loss
+     - Where
+   * - ``stream-17``
+     - 2, 256QAM, 20 symbols, target
+     - +0.47 dB
+     - Over the whole band, growing in symbols 9 to 17, where the design's
+       timing track leaves the float loop's
+   * - ``stream-18``
+     - 0, 256QAM, 1 symbol, clipping antenna
+     - +10.45 dB
+     - Within 8 bins of the DC bin
+   * - ``stream-23``
+     - 0, 64QAM, 24 symbols
+     - +4.25 dB
+     - Mostly within 8 bins of the DC bin
+   * - ``stream-26``
+     - 0, 64QAM, 12 symbols
+     - +6.99 dB
+     - Within 8 bins of the DC bin
+   * - ``stream-28``
+     - 0, 256QAM, 20 symbols, target
+     - +5.25 dB
+     - Mostly within 8 bins of the DC bin
+   * - ``stream-29``
+     - 2, 256QAM, 20 symbols, 15 lost
+     - +1.22 dB
+     - The symbol after the lost ones, +3.8 dB
+
+The four first jobs are bursts whose PREROLL starts 167 to 257 samples
+before their cyclic prefix, so that the DC estimate they take (interface
+specification, section 7, rule 4) averages the first samples of the burst.
+In ``stream-29`` the design's loop keeps its state across the 15 lost
+symbols and the float loop does not, so the comparison of the last symbol
+is not like for like.
 
 6.12 Stress streams
 -------------------
@@ -2473,8 +2509,10 @@ after a reset.
        antenna dead or saturated
      - No LLR
    * - ``lossy``
-     - The stalled burst, and each later burst whose training symbol a
-       model of the receive side reaches late (below)
+     - The stalled burst, each later burst whose training symbol a model
+       of the receive side reaches late (below), and a burst whose other
+       antenna saturates only after its PREROLL has begun, which can stay
+       in the search mask and fail the search
      - A closed packet of the exact count, or no LLR. The symbols not
        lost meet the bit error rate of ``decode``
    * - ``any``

@@ -1005,10 +1005,11 @@ module pcn_tb_apb_host
         else stream_mask[j] = 4'hF & ~(1 << ant);
 
         // An antenna that saturates only after PREROLL has begun may stay in
-        // the search mask, and its clipped samples can then fail the search.
+        // the search mask, and its clipped samples can then fail the search,
+        // but a burst that is found must still decode.
         if (ant != 0 && span_kind[span] == 2 && stress_class[j] == "decode" &&
             span_from[span] > preroll_start(j) - StreamMargin)
-          stress_class[j] = "any";
+          stress_class[j] = "lossy";
       end
       stress_shadow[j] = stream_uniform() < 0.25 && stress_class[j] != "none";
 
