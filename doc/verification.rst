@@ -2479,11 +2479,11 @@ internal reset is released (a read of ``ID`` or ``QUEUE_STATUS``, or a
 write of ``IRQ_ENABLE``). In one reset of four a write of ``IRQ_ENABLE``
 starts while ``rst_ni`` is low instead, waits for ``PREADY`` and must take
 effect. Every register is then read against its reset value before the
-configuration is written again and ``ARM`` set. A job
-pushed before the reset that had not ended is cut off, unless its window
-and burst ended more than 24,000 samples before, in which case it is
-judged. A job whose PREROLL is still ahead is pushed again, with its window
-moved to the new sample count.
+configuration is written again and ``ARM`` set. A job pushed before the
+reset that had not ended is cut off, unless its window and burst ended more
+than 24,000 samples before, in which case it is judged. A job whose PREROLL
+is still ahead is pushed again, with its window moved to the new sample
+count.
 
 Every job has an expected outcome, one of the four below. A job taken
 while ``ARM`` is clear or less than 2,000 samples after the re-arm,
@@ -2605,6 +2605,62 @@ listed below.
        follows one cyclic prefix after the first has left the air, 6 dB
        down, on four good antennas, and must meet an ``EPS_FRAC`` error of
        0.01 and a bit error rate of 0.002
+
+The results of ``make test-stress-long`` on the current design are given
+below. The 16 streams drew 448 jobs, of which 334 were judged to the end
+and the rest were cut off by a reset. There were 41 resets and 40 disarms,
+38 of them with a packet open, 237 packets judged for their bit error rate,
+37 packets with lost symbols (20 with every symbol lost), 72 shadowed writes
+in PREROLL (8 more found the job past PREROLL and were not made) and 28
+bad pushes. The states seen at the events are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Event
+     - PREROLL
+     - LISTEN
+     - SEARCH
+     - HANDOVER
+     - IDLE
+   * - Reset
+     - 5
+     - 15
+     - 15
+     - 1
+     - 5
+   * - Disarm
+     - 11
+     - 9
+     - 11
+     - 1
+     - 8
+
+The receive side was in RECEIVE at 37 events, in FLUSH at 18 and idle at
+26. Two streams fail, both on the bit error rate of bursts that follow an
+antenna's saturation, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Stream
+     - Fault
+   * - ``stress-4``
+     - Antenna 3 is saturated up to 64 samples after burst 23. Bursts 24
+       and 25 follow one cyclic prefix apart on four good antennas and
+       decode with a bit error rate of 4.75 10^-2 and 0.34, with
+       ``EPS_FRAC`` biased towards zero, exact counts and no error flag
+   * - ``stress-10``
+     - Antenna 1 is saturated up to 64 samples after burst 16. Bursts 17
+       and 18, 492 and then 265 samples apart, decode with 2.1 10^-3 and
+       2.3 10^-3, every error on the subcarriers next to the DC bin
+
+In both, the burst takes a DC estimate that averaged the antenna's
+saturated samples (interface specification, section 7, rules 2 and 5),
+and ``case-dc_after_saturation`` fails in the same way. No stream had a
+fault of count, order, hang, reset value, status or interrupt.
 
 6.13 Netlist runs
 -----------------
