@@ -617,6 +617,18 @@ module pcn_tb_apb_host
     tb_check(!error, "STREAM: RX_JOB write with PSLVERR");
   endtask
 
+  // Waits for the burst library and opens the run's schedule record
+  task automatic stream_open(string op, string name, output int fd);
+    fd = 0;
+    wait (library_ready);
+    if (library_mcs.size() == 0) begin
+      tb_fail({op, " without a burst library in channel.txt"});
+      return;
+    end
+    fd = $fopen({outdir, "/", name}, "w");
+    if (fd == 0) tb_fail({"cannot write ", outdir, "/", name});
+  endtask
+
   // Shadowed registers are changed while a burst is received and restored
   // before the next job can enter PREROLL, so the burst must not see them.
   task automatic stream_poison(output logic [31:0] saved[3]);
@@ -658,16 +670,8 @@ module pcn_tb_apb_host
     bit              poisoned;
     int unsigned     done_total;
 
-    wait (library_ready);
-    if (library_mcs.size() == 0) begin
-      tb_fail("STREAM without a burst library in channel.txt");
-      return;
-    end
-    fd = $fopen({outdir, "/rec_stream.txt"}, "w");
-    if (fd == 0) begin
-      tb_fail({"cannot write ", outdir, "/rec_stream.txt"});
-      return;
-    end
+    stream_open("STREAM", "rec_stream.txt", fd);
+    if (fd == 0) return;
     stream_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'(seed) * 64'hD1B5_4A32_D192_ED03);
     if (stream_state == 0) stream_state = 1;
     stream_draw(jobs);
@@ -1407,21 +1411,11 @@ module pcn_tb_apb_host
     longint unsigned deadline;
     logic [31:0]     status;
     logic [31:0]     rdata;
-    logic [31:0]     unused;
-    bit              error;
     bit              disarmed;
     bit              poisoned;
 
-    wait (library_ready);
-    if (library_mcs.size() == 0) begin
-      tb_fail("STRESS without a burst library in channel.txt");
-      return;
-    end
-    fd = $fopen({outdir, "/rec_stress.txt"}, "w");
-    if (fd == 0) begin
-      tb_fail({"cannot write ", outdir, "/rec_stress.txt"});
-      return;
-    end
+    stream_open("STRESS", "rec_stress.txt", fd);
+    if (fd == 0) return;
     for (int r = 0; r < NumRw; r++) stress_read(RwAddr[r], stress_config[r]);
     stream_state = 64'hC2B2_AE3D_27D4_EB4F ^ (longint'(seed) * 64'hD1B5_4A32_D192_ED03);
     if (stream_state == 0) stream_state = 1;
