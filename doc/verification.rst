@@ -2584,7 +2584,7 @@ targets are listed below.
    * - ``make test-stress``
      - Seeds 1 and 2, in ``make test``
    * - ``make test-stress-long``
-     - Seeds 1 to 16
+     - Seeds 1 to 26
 
 Two cases of ``dv/tests/cases`` come from the stress profile. They are
 listed below.
@@ -2607,12 +2607,13 @@ listed below.
        0.01 and a bit error rate of 0.002
 
 The results of ``make test-stress-long`` on the current design are given
-below. The 16 streams drew 448 jobs, of which 334 were judged to the end
-and the rest were cut off by a reset. There were 41 resets and 40 disarms,
-38 of them with a packet open, 237 packets judged for their bit error rate,
-37 packets with lost symbols (20 with every symbol lost), 72 shadowed writes
-in PREROLL (8 more found the job past PREROLL and were not made) and 28
-bad pushes. The states seen at the events are listed below.
+below. The 26 streams drew 728 jobs, of which 555 were judged to the end
+and the rest were cut off by a reset. There were 68 resets (15 of them with
+a write pending across the reset) and 63 disarms, 51 of them with a packet
+open, 384 packets judged for their bit error rate, 60 packets with lost
+symbols (27 with every symbol lost), 122 shadowed writes in PREROLL (10
+more found the job past PREROLL and were not made) and 43 bad pushes. The
+states seen at the events are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2625,20 +2626,20 @@ bad pushes. The states seen at the events are listed below.
      - HANDOVER
      - IDLE
    * - Reset
-     - 5
-     - 15
-     - 15
+     - 20
+     - 21
+     - 21
      - 1
      - 5
    * - Disarm
+     - 17
+     - 17
+     - 16
+     - 2
      - 11
-     - 9
-     - 11
-     - 1
-     - 8
 
-The receive side was in RECEIVE at 37 events, in FLUSH at 18 and idle at
-26. Two streams fail, both on the bit error rate of bursts that follow an
+The receive side was in RECEIVE at 58 events, in FLUSH at 26 and idle at
+47. Four streams fail, all on the bit error rate of bursts that follow an
 antenna's saturation, as listed below.
 
 .. list-table::
@@ -2656,10 +2657,21 @@ antenna's saturation, as listed below.
      - Antenna 1 is saturated up to 64 samples after burst 16. Bursts 17
        and 18, 492 and then 265 samples apart, decode with 2.1 10^-3 and
        2.3 10^-3, every error on the subcarriers next to the DC bin
+   * - ``stress-17``
+     - The listen antenna is saturated over job 0, which times out. Burst
+       1, 4,400 samples after the saturation, decodes with 4.0 10^-3 next
+       to the DC bin
+   * - ``stress-18``
+     - As ``stress-17`` for the last clean burst, 9,000 samples after a
+       saturated listen antenna (2.9 10^-3), and a burst 300 samples after
+       one that followed antenna 2's saturation (5.5 10^-3 on the symbols
+       not lost)
 
-In both, the burst takes a DC estimate that averaged the antenna's
-saturated samples (interface specification, section 7, rules 2 and 5),
-and ``case-dc_after_saturation`` fails in the same way. No stream had a
+In every one the burst takes a DC estimate that averaged the antenna's
+saturated samples (interface specification, section 7). The estimators
+run only in PREROLL and in the windows after a gain step or a burst, so
+such an estimate can last until a later job, and rule 5 hands it on to the
+next burst. ``case-dc_after_saturation`` fails in the same way. No stream had a
 fault of count, order, hang, reset value, status or interrupt.
 
 6.13 Netlist runs

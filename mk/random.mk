@@ -43,7 +43,7 @@ stream-%: | $(RESULTS) $(FIGURES)
 # -----------------------------------------------------------------------------
 STRESS_CASE       := dv/tests/streams/stress.json
 STRESS_SEEDS      ?= 1 2
-STRESS_SEEDS_LONG ?= $(shell seq 1 16)
+STRESS_SEEDS_LONG ?= $(shell seq 1 26)
 
 .PHONY: test-stress test-stress-long
 
