@@ -46,9 +46,9 @@ lines are named in the flow-tool notes in ``tools/``.
    * - Target
      - Runs
    * - ``make test``
-     - Every unit test, the model self-test, every case, three job streams
-       and the acquisition and EVM statistics. Failures listed in the
-       known-issues list do not fail it
+     - Every unit test, the model self-test, every case, three job
+       streams, two stress streams and the acquisition and EVM statistics.
+       Failures listed in the known-issues list do not fail it
    * - ``make unit-<unit>``
      - One unit test (section 7)
    * - ``make case-<case>``
@@ -59,6 +59,8 @@ lines are named in the flow-tool notes in ``tools/``.
      - Five EVM statistics shards and ``evm_report.py`` (section 5.13)
    * - ``make stream-<seed>``
      - One random job stream (section 6.11)
+   * - ``make stress-<seed>``
+     - One stress stream (section 6.12)
    * - ``make test-stats-ifodc-long``
      - The long statistics at integer offsets next to the DC bin (section
        5.6), outside ``make test``
@@ -95,6 +97,8 @@ units at gain word 64 (0 dB). The lines are listed below.
      - Sampling-clock offset and the sample at which it is zero
    * - ``fault dead a``, ``fault saturated a``, ``fault stuck a re im``
      - Antenna faults over the whole record
+   * - ``span dead a from to``, ``span saturated a from to``
+     - Antenna faults over samples ``from`` to ``to - 1``
    * - ``noise start stop rms``
      - Further complex noise of ``rms`` on every antenna from sample
        ``start`` to ``stop``, which comes with a burst that sets its own SNR
@@ -189,6 +193,9 @@ unless stated. The APB host runs the operations below in order.
    * - ``STREAM n``
      - Run a random job stream of ``n`` jobs (decimal) drawn from
        ``+seed`` (section 6.11)
+   * - ``STRESS n``
+     - Run a stress stream of ``n`` jobs (decimal) drawn from ``+seed``
+       (section 6.12)
    * - ``END``
      - End of the program. The test ends when the watchdog has not fired
        and every check passed
@@ -247,6 +254,9 @@ listed below.
    * - ``rec_stream.txt``
      - The schedule of a random job stream (section 6.11). It has no cycle
        column
+   * - ``rec_stress.txt``
+     - The schedule, the events and the outcome of every job of a stress
+       stream (section 6.12)
 
 4 Reference model
 =================
@@ -370,6 +380,10 @@ noise. The parameters are listed below.
        clips
    * - ``stuck``
      - Antennas driven with a constant value
+   * - ``spans``
+     - Antennas dead or saturated over samples ``from`` to ``to`` only,
+       each ``{ant, kind, from, to}`` with ``kind`` ``dead`` or
+       ``saturated``
    * - ``level_step``
      - Burst gain step of ``db`` decibels from training sample ``at`` on
    * - decoy burst
@@ -2175,7 +2189,8 @@ internal signals. The components are listed below.
    * - ``pcn_tb_apb_host``
      - ``u_apb_host``
      - Runs ``prog.txt``, drives ``rst_ni``, job-queue model, random job
-       streams, ``rec_apb.txt``, ``rec_reset.txt``, ``rec_stream.txt``
+       streams, ``rec_apb.txt``, ``rec_reset.txt``, ``rec_stream.txt``,
+       ``rec_stress.txt``
    * - ``pcn_tb_llr_sink``
      - ``u_llr_sink``
      - Backpressure, stream checks, ``rec_llr.txt``
@@ -2242,7 +2257,8 @@ The RFIC drives one strobe every fourth cycle and forms each sample from
    ``noise`` line that covers the sample, drawn by the
    Box-Muller transform from a xorshift64* generator seeded by ``seed``.
 5. Antenna faults replace the antenna's signal: zero, random signs at
-   10^5 LSB, or a constant.
+   10^5 LSB, or a constant. In a stress stream a dead or saturated antenna
+   holds over a span of samples only.
 
 Steps 1 to 5 stop at ``length``, after which the signal is zero. The
 channel is the NumPy model's own (section 4.3), and with the noise turned
@@ -2623,23 +2639,323 @@ float model, or any job more than 1 dB.
 The three streams ran in ``make test-streams`` with the float model of the
 DC rule (section 4.4). With the earlier float model, which removed no DC in
 these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
-worst jobs +0.16, +0.31 and +0.12 dB. ``make test-streams-long`` was last
-run with the earlier float model on an earlier revision of the RTL, before
-the changes to the inner-band interpolator, the loop's pilot weights, the
-NCO word and the DC rules. It judged all 831 jobs of seeds 1 to 40, and 28 streams failed on EVM. Of 147
-target jobs, 33 were over 0.3 dB. The first job of a stream could lose
-several dB, almost all of it on the data subcarrier where FFT bin 0 falls
-and its neighbours (up to +10.5 dB, ``stream-18`` job 0, with a clipping
-antenna, and +5.3 dB on a target job of ``stream-28``), and bursts 16 to
-18 dB below the library level lost up to 1.6 dB in QPSK with the error
-spread over the band (``stream-32`` job 9). The first job's loss next to
-the DC bin is the DC rule's own loss, which the float model now shares. On
-the current design ``make stream-18`` and ``make stream-28`` pass, and their
-first jobs lose -0.03 and +0.02 dB against the float model of the rule,
-where they lost +10.45 and +5.25 dB against the earlier float model on the
-same records.
+worst jobs +0.16, +0.31 and +0.12 dB.
 
-6.12 Netlist runs
+``make test-streams-long`` ran with the earlier float model on an earlier
+revision of the RTL than the one released (before the search mask judged
+at the current gain, the failover kept across jobs, the abort rule for
+late detections and the DC changes). It judged all 831 jobs of seeds 1 to
+40. Six streams failed, all on EVM, and none had a fault of count, order,
+framing, status or hang. Of 147 target jobs, 2 were over 0.3 dB. The
+failing jobs are listed below with the loss against that float model. The
+first job's loss next to the DC bin in four of them is the DC rule's own
+loss, which the float model now shares: ``make stream-18`` and ``make
+stream-28`` pass with it, their first jobs losing -0.03 and +0.02 dB where
+they lost +10.45 and +5.25 dB against the earlier float model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 12 38
+
+   * - Stream
+     - Job
+     - Loss
+     - Where
+   * - ``stream-17``
+     - 2, 256QAM, 20 symbols, target
+     - +0.47 dB
+     - Over the whole band, growing in symbols 9 to 17, where the design's
+       timing track leaves the float loop's
+   * - ``stream-18``
+     - 0, 256QAM, 1 symbol, clipping antenna
+     - +10.45 dB
+     - Within 8 bins of the DC bin
+   * - ``stream-23``
+     - 0, 64QAM, 24 symbols
+     - +4.25 dB
+     - Mostly within 8 bins of the DC bin
+   * - ``stream-26``
+     - 0, 64QAM, 12 symbols
+     - +6.99 dB
+     - Within 8 bins of the DC bin
+   * - ``stream-28``
+     - 0, 256QAM, 20 symbols, target
+     - +5.25 dB
+     - Mostly within 8 bins of the DC bin
+   * - ``stream-29``
+     - 2, 256QAM, 20 symbols, 15 lost
+     - +1.22 dB
+     - The symbol after the lost ones, +3.8 dB
+
+The four first jobs are bursts whose PREROLL starts 167 to 257 samples
+before their cyclic prefix, so that the DC estimate they take (interface
+specification, section 7, rule 4) averages the first samples of the burst.
+In ``stream-29`` the design's loop keeps its state across the 15 lost
+symbols and the float loop does not, so the comparison of the last symbol
+is not like for like.
+
+6.12 Stress streams
+-------------------
+
+A stress stream is a random job stream with the fault events of the
+interface specification added. The block is driven through resets,
+disarms, capture overruns, faulted antennas and shadowed writes in every
+state, and must still give each job the outcome that the specification
+states for it and then recover. The testbench draws the schedule and the
+events from ``+seed`` (operation ``STRESS``) on the burst library of
+section 6.11, with the case ``dv/tests/streams/stress.json`` of 28 jobs.
+The last job is a clean 256QAM burst, pushed after the last event, which
+must decode. The schedule is drawn as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - Drawn
+   * - Burst
+     - 76 % of the jobs, a burst of the library at the levels of section
+       6.11. The gap to the previous burst is one cyclic prefix to 64
+       samples more in 40 % of the bursts, and otherwise up to 3,000
+       samples or 3,000 to 8,000 samples
+   * - Noise-only window
+     - 10 % of the jobs, 256 to 2,048 samples
+   * - Window in the past
+     - 6 % of the jobs, ending before the sample count at the push
+   * - Overlapping window
+     - 8 % of the jobs, starting inside the previous burst's window and
+       ending up to 200 samples after its T0
+   * - Antenna fault
+     - 20 % of the bursts. One antenna, the listen antenna included, is
+       dead (zero) or saturated (random signs at 10^5 LSB) from 64 samples
+       before PREROLL to 64 samples after the burst
+   * - Stall
+     - 15 % of the bursts, 30,000 to 60,000 cycles from the status read.
+       The gaps are not grown, so the training symbols of the next bursts
+       can be overwritten
+   * - Reset
+     - Two or three, ``rst_ni`` low for 1 to 24 cycles
+   * - Disarm
+     - Two or three, ``ARM`` clear for 0 to 6,000 samples
+   * - Shadowed write
+     - 25 % of the bursts. ``RX_CFG`` with ``ANT_MASK`` 0 and
+       ``LISTEN_CFG.THRESH`` and ``FINE_CFG.THRESH`` of 0xFFFF are written
+       as soon as a ``QUEUE_STATUS`` read shows the job in PREROLL, and
+       restored 16 to 100 samples later
+   * - Bad push
+     - Before 5 % of the pushes, a push with ``WINDOW_LEN`` or ``NSYM``
+       zero
+   * - Backpressure
+     - ``BP`` of 0 to 50 % for the run
+
+Each reset and disarm is aimed at the PREROLL, LISTEN, search or LLR
+output of one burst, at least 6,000 samples from any other event. The
+``ACQ_STATE``, ``RX_STATE``, queue count and open packet at the event are
+read just before it and printed with the result. The interface
+specification defines one reset and no abort command, so clearing ``ARM``
+is the event that stops the block taking jobs.
+
+After a reset the first APB transfer starts in the first cycle after the
+internal reset is released (a read of ``ID`` or ``QUEUE_STATUS``, or a
+write of ``IRQ_ENABLE``). In one reset of four a write of ``IRQ_ENABLE``
+starts while ``rst_ni`` is low instead, waits for ``PREADY`` and must take
+effect. Every register is then read against its reset value before the
+configuration is written again and ``ARM`` set. A job pushed before the
+reset that had not ended is cut off, unless its window and burst ended more
+than 24,000 samples before, in which case it is judged. A job whose PREROLL
+is still ahead is pushed again, with its window moved to the new sample
+count.
+
+Every job has an expected outcome, one of the four below. A job taken
+while ``ARM`` is clear or less than 2,000 samples after the re-arm,
+apart from the job in acquisition and those on the receive side, becomes
+``any``, and so does a job whose PREROLL begins less than 2,000 samples
+after a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Outcome
+     - Jobs
+     - Required
+   * - ``decode``
+     - Bursts without a stall before them, listen antenna good
+     - A closed packet of ``NSYM x 825 x B`` LLRs with no lost symbol, a
+       bit error rate of at most 0.002 against the transmitted bits, and
+       a status with the timing index within 2 samples, the right
+       ``EPS_INT`` and a ``BURST_MASK`` without the faulted antenna
+   * - ``none``
+     - Windows in the past or of noise only, bursts with the listen
+       antenna dead or saturated
+     - No LLR
+   * - ``lossy``
+     - The stalled burst, each later burst whose training symbol a model
+       of the receive side reaches late (below), and a burst whose other
+       antenna saturates only after its PREROLL has begun, which can stay
+       in the search mask and fail the search
+     - A closed packet of the exact count, or no LLR. The symbols not
+       lost meet the bit error rate of ``decode``
+   * - ``any``
+     - Overlapping windows, jobs near a disarm or a reset
+     - A closed packet of the exact count, or no LLR
+
+After a stall the receive side is behind the air, and it gains only 256
+samples back per symbol, since it takes one FFT block of 1,024 sample
+periods for every symbol of 1,280, lost or not. The draw therefore follows
+a model of the receive side. It reads a burst's training symbol 2,200
+samples after the burst starts, or when it has finished the bursts before,
+whichever is later, and then needs 1,024 samples per symbol, one block more
+per burst and the stall. A burst after a stall is ``lossy`` while the
+model reaches it late, and ``decode`` again from the first burst it reaches
+in time.
+
+The checks of the whole run are listed below. The watchdog, the protocol
+checkers, the monitors and the sink's beat and count checks of section 6.6
+run throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Check
+     - Rule
+   * - Drain
+     - Within 400,000 cycles of the recovery job's packet, ``QUEUE_STATUS``
+       shows no job queued, ``ACQ_STATE`` and ``RX_STATE`` idle and
+       ``SYNC_PENDING`` clear, and no packet is open
+   * - Accounting
+     - Since the last reset, ``CNT_JOB_DONE`` equals the closed packets and
+       ``CNT_TIMEOUT`` the accepted pushes less those packets
+   * - Errors
+     - ``OVERRUN`` set, and ``CNT_LOST_SYMBOL`` non-zero, exactly when a
+       symbol since the last reset was flagged lost. ``BAD_JOB`` set
+       exactly when a bad push was made since the last reset.
+       ``QUEUE_FULL`` as the queue model of section 6.4 expects
+   * - Events
+     - Since the last reset, ``IRQ_STATUS`` has shown ``JOB_DONE`` exactly
+       when a packet closed, ``JOB_TIMEOUT`` exactly when
+       ``CNT_TIMEOUT`` is non-zero, ``ERROR`` exactly when an
+       ``ERR_STATUS`` bit is set, and never ``LISTEN_ANT_FAULT`` (the AGC
+       is off)
+   * - ``JOB_DONE_INFO``
+     - The tag and the lost flag of the last packet
+   * - Lost training
+     - A status with ``EPS_INT_VALID`` clear belongs to a job whose every
+       LLR is zero with ``LOST`` set
+   * - Outcome
+     - Every job that was not cut off by a reset ends as its outcome
+       requires
+   * - Recovery
+     - The last job decodes
+
+``dv/tb/stress_check.py`` runs the bit error rate, status and lost-training
+checks on ``rec_stress.txt``, ``rec_llr.txt`` and ``rec_apb.txt`` and
+prints the state at each event and the outcomes by kind of job. The make
+targets are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Runs
+   * - ``make stress-<seed>``
+     - One stress stream of 28 jobs
+   * - ``make test-stress``
+     - Seeds 1 and 2, in ``make test``
+   * - ``make test-stress-long``
+     - Seeds 1 to 26
+
+Two cases of ``dv/tests/cases`` come from the stress profile. They are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Content
+   * - ``window_start_early``
+     - A window that starts at sample 1,000, before the 1,344 samples of
+       PREROLL, after power-on, and one at sample 796 after a reset. Both
+       bursts must decode with no bit error
+   * - ``dc_after_saturation``
+     - Antenna 3 saturated from sample 0 to 64 samples after a 16QAM burst,
+       which is decoded without it (``BURST_MASK`` 0x7). A 64QAM burst
+       follows one cyclic prefix after the first has left the air, 6 dB
+       down, on four good antennas, and must meet an ``EPS_FRAC`` error of
+       0.01 and a bit error rate of 0.002
+
+The results of ``make test-stress-long`` on the current design are given
+below. The 26 streams drew 728 jobs, of which 555 were judged to the end
+and the rest were cut off by a reset. There were 68 resets (15 of them with
+a write pending across the reset) and 63 disarms, 51 of them with a packet
+open, 384 packets judged for their bit error rate, 60 packets with lost
+symbols (27 with every symbol lost), 122 shadowed writes in PREROLL (10
+more found the job past PREROLL and were not made) and 43 bad pushes. The
+states seen at the events are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Event
+     - PREROLL
+     - LISTEN
+     - SEARCH
+     - HANDOVER
+     - IDLE
+   * - Reset
+     - 20
+     - 21
+     - 21
+     - 1
+     - 5
+   * - Disarm
+     - 17
+     - 17
+     - 16
+     - 2
+     - 11
+
+The receive side was in RECEIVE at 58 events, in FLUSH at 26 and idle at
+47. Four streams fail, all on the bit error rate of bursts that follow an
+antenna's saturation, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Stream
+     - Fault
+   * - ``stress-4``
+     - Antenna 3 is saturated up to 64 samples after burst 23. Bursts 24
+       and 25 follow one cyclic prefix apart on four good antennas and
+       decode with a bit error rate of 4.75 10^-2 and 0.34, with
+       ``EPS_FRAC`` biased towards zero, exact counts and no error flag
+   * - ``stress-10``
+     - Antenna 1 is saturated up to 64 samples after burst 16. Bursts 17
+       and 18, 492 and then 265 samples apart, decode with 2.1 10^-3 and
+       2.3 10^-3, every error on the subcarriers next to the DC bin
+   * - ``stress-17``
+     - The listen antenna is saturated over job 0, which times out. Burst
+       1, 4,400 samples after the saturation, decodes with 4.0 10^-3 next
+       to the DC bin
+   * - ``stress-18``
+     - As ``stress-17`` for the last clean burst, 9,000 samples after a
+       saturated listen antenna (2.9 10^-3), and a burst 300 samples after
+       one that followed antenna 2's saturation (5.5 10^-3 on the symbols
+       not lost)
+
+In every one the burst takes a DC estimate that averaged the antenna's
+saturated samples (interface specification, section 7). The estimators
+run only in PREROLL and in the windows after a gain step or a burst, so
+such an estimate can last until a later job, and rule 5 hands it on to the
+next burst. ``case-dc_after_saturation`` fails in the same way. No stream had a
+fault of count, order, hang, reset value, status or interrupt.
+
+6.13 Netlist runs
 -----------------
 
 ``make gate`` runs the cases ``smoke`` and ``evm_256qam_30db`` on the RTL
