@@ -3,8 +3,6 @@
 # dc_float.py : float DC estimates on the float receiver's own bursts
 # =============================================================================
 
-import math
-
 import numpy as np
 
 import dc_select as ds
@@ -19,7 +17,7 @@ class EstimatorState:
     def __init__(self, antennas):
         self.now = 0
         self.value = np.zeros(antennas, dtype=complex)
-        self.count = 0
+        self.count = np.zeros(antennas, dtype=np.int64)
         self.started = False
         self.step_count = 0
         self.track_until = -1
@@ -29,6 +27,7 @@ class EstimatorState:
         other = EstimatorState(self.value.size)
         other.__dict__.update(self.__dict__)
         other.value = self.value.copy()
+        other.count = self.count.copy()
         other.air_ends = list(self.air_ends)
         return other
 
@@ -47,6 +46,8 @@ class DcReplay:
         self.scaled = bool(registers.get("AGC_CFG", {}).get("DC_SCALED", 0))
         self.listen_ant = int(registers["RX_CFG"]["LISTEN_ANT"])
         self.raw = rec["raw"]
+        self.clipped = np.isin(self.raw.real, ds.FULL_SCALE) | \
+            np.isin(self.raw.imag, ds.FULL_SCALE)
         self.word = rec["gain"]
         self.gain = 10.0 ** ((rec["gain"] - 64) / 20.0)
         self.origin = max(int(origin) - int(base), 0)
@@ -85,12 +86,12 @@ class DcReplay:
             in_preroll = self.preroll_mask[p]
             if in_preroll and not state.started:
                 state.started = True
-                state.count = 0
+                state.count[:] = 0
                 if feed:
                     selector.preroll(p)
             if state.air_ends and p >= state.air_ends[0]:
                 end = state.air_ends.pop(0)
-                state.count = 0
+                state.count[:] = 0
                 state.track_until = p + ds.DC_WINDOW
                 if feed:
                     selector.air_end(end)
@@ -100,12 +101,13 @@ class DcReplay:
 
             # Sample update, held after a step until the first sample at the new gain
             if state.step_count > ds.DC_WINDOW:
-                state.count = 0
+                state.count[:] = 0
             elif in_preroll or p < state.track_until or state.step_count > 0:
-                n = state.count + 1
-                shift = min(ds.MAX_SHIFT, int(math.floor(math.log2(n))))
-                state.value += (self.raw[:, p] - state.value) * 2.0 ** -shift
-                state.count = min(n, 1 << ds.MAX_SHIFT)
+                used = ~self.clipped[:, p]
+                n = state.count[used] + 1
+                shift = np.minimum(ds.MAX_SHIFT, np.floor(np.log2(n)))
+                state.value[used] += (self.raw[used, p] - state.value[used]) * 2.0 ** -shift
+                state.count[used] = np.minimum(n, 1 << ds.MAX_SHIFT)
             if state.step_count > 0:
                 state.step_count -= 1
 

@@ -18,11 +18,16 @@ PRE_STEP_LEAD = 64 - 1
 DC_WINDOW = 256
 MAX_SHIFT = 10
 ACC_BITS = 28
+FULL_SCALE = (-2048, 2047)
 
 
 # -----------------------------------------------------------------------------
 # Estimators
 # -----------------------------------------------------------------------------
+def clipped(raw):
+    return any(int(v) in FULL_SCALE for v in raw)
+
+
 def wrap(value, bits):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value
@@ -47,6 +52,8 @@ class Estimator:
         return list(self.value)
 
     def update(self, raw):
+        if clipped(raw):
+            return
         n = self.count + 1
         shift = min(MAX_SHIFT, int(math.floor(math.log2(n))))
         current = self.dc()
@@ -116,11 +123,13 @@ class Selector:
         candidates = []
         if self.started and self.regime_entry is not None:
             candidates = self.pre_candidates(step_index)
-        # Entries from before the step before stay while a burst could hold both
+        # Entries kept at an earlier step stay while a burst could hold both steps
+        earliest = step_index - BURST_LEAD + 1
         hold = self.pre is not None and (
-            self.regime_entry is None or self.regime_entry[0] > step_index - BURST_LEAD + 1)
+            not candidates or
+            (self.regime_entry[0] > earliest and self.pre["step"] >= earliest))
         if candidates and not hold:
-            self.pre = {"entries": candidates, "db": int(step_db)}
+            self.pre = {"entries": candidates, "db": int(step_db), "step": step_index}
         elif self.pre is not None:
             self.pre["db"] = int(min(max(self.pre["db"] + step_db, -32), 31))
         self.regime_time, self.regime_kind, self.regime_entry = step_index, "step", None

@@ -692,6 +692,43 @@ def test_dc_select():
     result("without a step a periodic estimate is taken", chosen["rank"] == 1 and error <= 1,
            f"rank {chosen['rank']}, error {error}")
 
+    # Full-scale samples inside the PREROLL window leave the estimates as they were
+    clean = dc_record(dc64, [], bursts[:1])
+    clipped = dc_record(dc64, [], bursts[:1])
+    clipped["raw_re"][1, 1700:1760] = 2047
+    clipped["raw_im"][2, 2000:2050] = -2048
+    clipped["raw"] = clipped["raw_re"] + 1j * clipped["raw_im"]
+    chosen = ds.run(clipped, case, [first])[0]
+    reference = ds.run(clean, case, [first])[0]
+    fronts = float_replay(clipped, case, [first])
+    gap = np.max(np.abs(fronts[0]["dc"] - float_replay(clean, case, [first])[0]["dc"]))
+    result("clipped samples stay out of the estimates",
+           chosen == reference and fronts[0]["rank"] == 1 and gap < 1e-9,
+           f"rank {chosen['rank']}, bit-true {chosen['dc'][2:6]} against "
+           f"{reference['dc'][2:6]}, float difference {gap:.1e}")
+
+    # Ramp of -3 dB steps, then a step late in the training symbol. The RFIC's DC
+    # moves during the ramp, so only the entries settled at the ramp's last gain fit.
+    ramp = [(3050, 67), (3150, 64), (3250, 61), (late_t0 - 300, 58)]
+    moved = [(v + 30, w - 20) for v, w in dc64]
+    burst = [(late_t0 - (nm.SYM - 1), 3 * nm.SYM)]
+    rec = dc_record(dc64, ramp, burst)
+    after = dc_record(moved, ramp, burst)
+    for key in ("raw_re", "raw_im", "raw"):
+        rec[key][:, 3050:] = after[key][:, 3050:]
+    chosen = ds.run(rec, case, [late_burst])[0]
+    front = float_replay(rec, case, [late_burst])[0]
+    # The record rounds its DC to whole units, so the target is its own value at gain 61
+    target = [16 * v * 10.0 ** (-3 / 20.0) for a in range(nm.NUM_ANT)
+              for v in (rec["raw_re"][a, 3500], rec["raw_im"][a, 3500])]
+    error = max(abs(a - b) for a, b in zip(chosen["dc"], target))
+    flat = [v for c in front["dc"] for v in (16 * c.real, 16 * c.imag)]
+    loose = max(abs(a - b) for a, b in zip(flat, target))
+    result("step after a settled ramp takes the entries at the ramp's last gain",
+           chosen["rank"] == 3 and error <= 1.5 and front["rank"] == 3 and loose <= 1.5,
+           f"rank {chosen['rank']}, error {error:.2f}, float rank {front['rank']}, "
+           f"error {loose:.2f}")
+
     # Scaling rounds and saturates as the conditioning does
     values = [32767, -32768, 1000, -1000, 3, -3, 0, 1]
     scaled = ds.scale(values, 31)
