@@ -401,20 +401,21 @@ or at the previous burst's peak if that is later.
 antenna in floating point on the recorded raw samples, over each job's
 PREROLL, over the 256 samples after each gain change in the record and over
 the 256 samples after each burst that the float model accepted, from that
-burst's ``timing_index + 1280 NSYM + 1024``. It restarts at the first
-PREROLL, at each gain change and at each such burst end, keeps the
-estimates on the 704-sample grid and at the end of each settling window,
-and chooses a burst's estimate at its detection (``HOLDOFF + 5`` samples
-after T0) with the choice of ``dc_select.py`` in floating point (section
-4.5). The listen detector takes the live estimate, the fine search and the
-receiver take the chosen one, and samples before the recorded gain step
-take it scaled back to the old gain when ``AGC_CFG.DC_SCALED`` is set. A
-job's PREROLL starts at ``window_start - 1344``, at the previous burst's
-peak or at the end of the previous job's window and hold-off, whichever is
-latest. The float model with the known DC of the case (``to_float``) is
-kept for two reported figures: the loss of the DC rule itself in the
-``evm_dc`` check (section 5.9) and the ``known`` row of the acquisition
-statistics (section 5.6).
+burst's ``timing_index + 1280 NSYM + 1024``. A sample with a component at
+-2048 or +2047 is left out of its antenna's estimate and sample count, as in
+the design. The estimators restart at the first PREROLL, at each gain change
+and at each such burst end, keep the estimates on the 704-sample grid and at
+the end of each settling window, and a burst's estimate is chosen at its
+detection (``HOLDOFF + 5`` samples after T0) with the choice of
+``dc_select.py`` in floating point (section 4.5). The listen detector takes
+the live estimate, the fine search and the receiver take the chosen one, and
+samples before the recorded gain step take it scaled back to the old gain
+when ``AGC_CFG.DC_SCALED`` is set. A job's PREROLL starts at
+``window_start - 1344``, at the previous burst's peak or at the end of the
+previous job's window and hold-off, whichever is latest. The float model
+with the known DC of the case (``to_float``) is kept for two reported
+figures: the loss of the DC rule itself in the ``evm_dc`` check (section
+5.9) and the ``known`` row of the acquisition statistics (section 5.6).
 
 The fine search, ``eps_frac``, derotation by the NCO law, FFT windows with
 ``BACKOFF``, the IFO search and the bin selection with ``j^(-eps_int m)``
@@ -515,9 +516,14 @@ gain steps in its cyclic prefix and training symbol must take the scaled
 pre-step estimate within 1.5 units (raw x 16) of the DC at the new gain,
 and the burst right behind it must inherit that estimate. Without a settled
 estimate before the steps only the live estimate is left, and without a
-step a periodic estimate is taken. The pre-step scaling, the estimate for
-the samples before the step and their use in the conditioning are checked
-against the gain table. On the same record the float receiver's DC replay
+step a periodic estimate is taken. A run of full-scale samples on two
+antennas inside PREROLL must leave the bit-true estimates unchanged and the
+float ones within 1e-9 of those of the same record without it. After a ramp
+of three steps that has settled, and a DC that moved during the ramp, a step
+late in the training symbol must take the entries of the ramp's last gain
+within 1.5 units, in bit-true and float, and not those kept before the ramp.
+The pre-step scaling, the estimate for the samples before the step and
+their use in the conditioning are checked against the gain table. On the same record the float receiver's DC replay
 must take the estimates of the floating-point sequencer model for both
 bursts, and its samples must keep less than one unit of DC before and after
 the recorded step, which fails when the estimate at the old gain is not
