@@ -71,15 +71,15 @@ figures are from ``make test``.
    * - ``test:case-limit_strong_neighbour``
      - The 256QAM burst at the end of the case decodes with a bit error
        rate of 1.2e-3 against a bound of 1e-3, at -32.21 dB of EVM against
-       -32.24 dB for the float model, whose own symbols give 1.3e-3. The
+       -32.19 dB for the float model, whose own symbols give 1.3e-3. The
        burst at the listening level right after one 30 dB stronger takes
        four gain steps inside its training symbol and decodes at -8.6 dB
        (interface specification, section 7).
    * - ``test:case-dc_step_after_ramp``
-     - The whole bursts are within 0.3 dB of the float model, but the data
-       subcarriers within eight bins of DC are about 1 dB worse on two of
-       them. After a ramp of gain steps the estimate of the last gain
-       averages only 272 samples of noise.
+     - The whole bursts are within 0.3 dB of the float model, but on the
+       burst after the ramp the data subcarriers within eight bins of DC
+       are 0.51 dB worse than it (-28.81 dB against -29.32 dB), as in the
+       other cases of the loss next to the DC bin (section 3).
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
