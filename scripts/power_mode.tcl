@@ -127,7 +127,6 @@ close $handle
 # -----------------------------------------------------------------------------
 # Per-instance figures for the unit and group breakdown
 # -----------------------------------------------------------------------------
-# Every instance goes into one report from the figures of the analysis above,
-# because a Tcl call per instance is far slower on a netlist of this size.
+# Every instance goes into one report, from the figures of the analysis above
 report_power -instances [get_cells *] -digits 6 > $instances
 puts "power figures written to $out and $instances"
