@@ -315,6 +315,16 @@ the shift of smaller magnitude wins, and of two with equal magnitude the
 negative one. ``W = 0`` gives the ratio metric of the training-sequence
 reference exactly.
 
+The fractional offset comes from the training symbol alone, and in the
+four-antenna multipath model at 30 dB SNR it errs by about 0.014
+subcarrier spacings rms, in the float model as in the design. The tracking
+loop does not remove that error within six symbols, so 256QAM bursts of a
+few symbols in such channels reach a median EVM of only about -14 dB (-33
+to -3 dB over 100 bursts of ``make test-evm-stats-long``) and are not
+decoded, while flat channels reach -32.6 dB (``make
+case-evm_256qam_30db``). The implementation loss against the float model
+stays within its bound in both.
+
 3.6 Acceptance and antenna exclusion
 ------------------------------------
 
