@@ -84,8 +84,10 @@ make lint test elab coverage formal formal-sva mutants
 (`rtl/pcn_rx_top.f`). `make test` runs the unit tests, the model's
 self-test, every top-level case, two cases with every register of the block
 starting at a random value, three job streams that the testbench draws
-itself and whose every job is judged against the float model's EVM, and
-the acquisition, integer-offset and EVM statistics. `make elab`
+itself and whose every job is judged against the float model's EVM, two
+stress streams with resets, disarms, stalls and antenna faults whose every
+job is held to its exact LLR count and specified outcome, and the
+acquisition, integer-offset and EVM statistics. `make elab`
 checks the whole design in synthesis for latches, loops and bad drivers and
 fails on any warning not waived. `make coverage` reruns the unit tests and
 cases in Verilator and measures line and branch coverage of the RTL, `make
@@ -101,8 +103,9 @@ Longer runs stay outside continuous integration: `make test-stats-long`
 (acquisition statistics with the integer-offset charge off),
 `make test-stats-ifodc-long` (integer offsets next to the DC bin, 200 bursts
 each), `make test-evm-stats-long` (EVM of 100 bursts), `make
-test-streams-long` (40 job streams), `make synth`, `make pnr`, `make
-equivalence`, `make power` and `make gate`. The flow tools and the steps
+test-streams-long` (40 job streams), `make test-stress-long` (26 stress
+streams), `make level-sweep` (burst levels against `MAX_STEP`), `make
+synth`, `make pnr`, `make equivalence`, `make power` and `make gate`. The flow tools and the steps
 they run are described in `tools/README.rst`.
 
 The design is past 40,000 cells, so it is laid out unit by unit at full
