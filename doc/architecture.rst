@@ -3628,15 +3628,11 @@ that cannot be read, or a summary that disagrees with the flow's own
 figures.
 
 The table gives the synthesis figures and the worst setup and hold slack
-after routing, in ps, from a run of ``make -j2 pnr-all`` (the target that
-``make pnr`` now runs) on an earlier revision of the RTL, made before the
-flow's own reports were judged. Every net was routed and the router
-reported no design-rule violation. ``pcn_condition`` was laid out with its
-default parameters, those of the reader's instance. The front end, the
-conditioning, the fine engine, the sequencer, the register file, the
-equalizer, the estimator and the demapper have changed since, and the
-table has not been rerun on the current RTL. The sequencer alone grew from
-14,580 to 19,475 cells in its own synthesis (``make synth-unit-pcn_sequencer``).
+after routing, in ps, from a run of ``make pnr`` on the released RTL, from
+a clean tree, which took 65 minutes with two layouts at a time on a
+shared eight-core machine. Every net was routed, the router reported no design-rule violation,
+and every unit met setup and hold at both corners. ``pcn_condition`` was
+laid out with its default parameters, those of the reader's instance.
 
 .. list-table::
    :header-rows: 1
@@ -3649,11 +3645,11 @@ table has not been rerun on the current RTL. The sequencer alone grew from
      - Slow corner setup / hold
      - Fast corner setup / hold
    * - ``pcn_frontend``
-     - 9,766
-     - 1,064
-     - 1,262
-     - +1,137 / +24
-     - +1,458 / +13
+     - 10,509
+     - 1,110
+     - 1,342
+     - +1,133 / +29
+     - +1,450 / +15
    * - ``pcn_capture``
      - 4,156
      - 654
@@ -3661,23 +3657,23 @@ table has not been rerun on the current RTL. The sequencer alone grew from
      - +569 / +44
      - +754 / +10
    * - ``pcn_condition``
-     - 24,451
+     - 24,982
      - 1,502
-     - 3,018
-     - +1,300 / +30
-     - +1,533 / +13
+     - 3,068
+     - +1,264 / +26
+     - +1,516 / +15
    * - ``pcn_listen``
-     - 38,173
+     - 38,130
      - 3,385
-     - 5,934
-     - +1,148 / +24
-     - +1,434 / +12
+     - 5,924
+     - +1,215 / +17
+     - +1,479 / +11
    * - ``pcn_fft``
-     - 73,218
+     - 72,471
      - 14,553
-     - 20,421
-     - +463 / +51
-     - +688 / +9
+     - 20,342
+     - +419 / +44
+     - +661 / +9
    * - ``pcn_specbuf``
      - 3,333
      - 690
@@ -3691,23 +3687,23 @@ table has not been rerun on the current RTL. The sequencer alone grew from
      - +770 / +14
      - +890 / +12
    * - ``pcn_fine_sync``
-     - 409,694
-     - 64,653
-     - 57,970
-     - +560 / +21
-     - +1,040 / +7
+     - 410,046
+     - 64,782
+     - 57,897
+     - +704 / +18
+     - +1,138 / +7
    * - ``pcn_reader``
-     - 6,183
-     - 1,589
-     - 905
-     - +1,255 / +22
-     - +1,576 / +13
+     - 6,613
+     - 1,717
+     - 964
+     - +1,295 / +25
+     - +1,572 / +14
    * - ``pcn_nco``
-     - 20,500
+     - 20,485
      - 3,783
-     - 2,826
-     - +728 / +35
-     - +859 / +10
+     - 2,827
+     - +778 / +30
+     - +875 / +10
    * - ``pcn_ifo``
      - 14,292
      - 2,335
@@ -3715,11 +3711,11 @@ table has not been rerun on the current RTL. The sequencer alone grew from
      - +1,462 / +36
      - +1,609 / +9
    * - ``pcn_chest``
-     - 64,254
-     - 12,833
-     - 14,233
-     - +313 / +37
-     - +636 / +8
+     - 65,361
+     - 12,831
+     - 14,348
+     - +205 / +32
+     - +570 / +7
    * - ``pcn_track``
      - 18,271
      - 2,111
@@ -3727,11 +3723,11 @@ table has not been rerun on the current RTL. The sequencer alone grew from
      - +1,271 / +35
      - +1,519 / +13
    * - ``pcn_mrc``
-     - 20,724
-     - 3,542
-     - 2,877
-     - +1,237 / +34
-     - +1,537 / +8
+     - 21,065
+     - 3,606
+     - 2,931
+     - +1,219 / +33
+     - +1,488 / +9
    * - ``pcn_demap``
      - 3,787
      - 364
@@ -3745,21 +3741,21 @@ table has not been rerun on the current RTL. The sequencer alone grew from
      - +751 / +17
      - +863 / +14
    * - ``pcn_sequencer``
-     - 14,580
-     - 3,253
-     - 2,206
-     - +445 / +26
-     - +719 / +14
+     - 23,910
+     - 4,844
+     - 3,602
+     - +410 / +27
+     - +698 / +12
    * - ``pcn_csr``
-     - 3,843
-     - 857
-     - 611
-     - +543 / +29
-     - +771 / +16
+     - 3,773
+     - 858
+     - 607
+     - +558 / +24
+     - +782 / +14
 
-On the same earlier revision the whole design synthesized to 600,218
-cells and 140,866 um^2 with a worst slack of +336 ps, on a path inside the
-fine engine's CORDIC (``make synth``).
+The whole design of the released RTL synthesizes to 604,343 cells, 122,510
+of them flip-flops, and 141,869 um^2 with a worst slack of +377 ps before
+layout (``make synth``).
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
 lane accumulators (10,496 bits), the two stream queues (8,192 bits) and the
