@@ -4201,28 +4201,74 @@ equivalent (section 11.3).
 11.3 Results
 ------------
 
-The table gives the runs made on the RTL of this revision.
+``make equivalence`` ran from a clean tree on the released RTL, after
+``make pnr`` on the same tree, and proved every routed unit equal to its
+RTL with the single proof, in 16 minutes in all. The table gives each
+unit's proof time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 34 26 18
+   :widths: 30 35 35
 
    * - Unit
-     - Make target
      - Result
      - Time (s)
-   * - ``pcn_demap``
-     - ``make eq-pcn_demap``
+   * - ``pcn_fine_sync``
      - equivalent
-     - 26
-   * - ``pcn_job_queue``
-     - ``make eq-pcn_job_queue``
+     - 429
+   * - ``pcn_fft``
+     - equivalent
+     - 87
+   * - ``pcn_chest``
+     - equivalent
+     - 224
+   * - ``pcn_listen``
+     - equivalent
+     - 54
+   * - ``pcn_condition``
+     - equivalent
+     - 24
+   * - ``pcn_sequencer``
+     - equivalent
+     - 23
+   * - ``pcn_mrc``
+     - equivalent
+     - 14
+   * - ``pcn_nco``
+     - equivalent
+     - 20
+   * - ``pcn_track``
+     - equivalent
+     - 42
+   * - ``pcn_ifo``
+     - equivalent
+     - 20
+   * - ``pcn_frontend``
+     - equivalent
+     - 8
+   * - ``pcn_reader``
+     - equivalent
+     - 5
+   * - ``pcn_capture``
      - equivalent
      - 4
+   * - ``pcn_csr``
+     - equivalent
+     - 4
+   * - ``pcn_demap``
+     - equivalent
+     - 9
+   * - ``pcn_specbuf``
+     - equivalent
+     - 4
+   * - ``pcn_llr_out``
+     - equivalent
+     - 2
+   * - ``pcn_job_queue``
+     - equivalent
+     - 2
 
-The demapper's figure is from its RTL with the bounded pending read. The
-split proof was checked on the earlier demapper against faults planted in
-copies of the netlists. An XOR gate turned into XNOR in the routed netlist
-failed step 2, and an AND gate turned into OR in the synthesized netlist
-failed step 1.
-The other units were not rerun on this revision.
+The split proof was checked on an earlier demapper against faults planted
+in copies of the netlists. An XOR gate turned into XNOR in the routed
+netlist failed step 2, and an AND gate turned into OR in the synthesized
+netlist failed step 1. No unit of the released RTL needs it.

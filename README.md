@@ -149,7 +149,7 @@ recorded input samples.
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass: traces equal over 458 and 9,944 output changes, no unknown control output or transfer | `make gate` |
 | Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 604,343 cells, 141,869 µm², WNS +377 ps | `make synth` |
 | Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met at full size. Worst setup slack +205 ps (`pcn_chest`, slow corner), worst hold slack +4 ps (`pcn_specbuf`, fast corner) | `make pnr` |
-| Equivalence of each routed unit with its RTL | every unit proved | 17 of 18 on an earlier revision. The demapper is proved on its current RTL | `make equivalence`, `make eq-pcn_demap` |
+| Equivalence of each routed unit with its RTL | every unit proved | 18 of 18 proved, the longest `pcn_fine_sync` in 429 s | `make equivalence` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
 | RTL line coverage | 90 % | 96.6 % | `make coverage` |
 | RTL branch coverage | 90 % | 95.4 % | `make coverage` |
