@@ -107,17 +107,12 @@ or not yet run on the current design.
        minutes and the power report more than 88. The figure of the
        architecture specification (section 8) is from the design before
        the lane gates.
-   * - Layout, synthesis, equivalence and netlist runs
-     - The implementation figures of the architecture specification
-       (section 10) and of the README come from an earlier revision of the
-       RTL. The front end, the conditioning, the fine engine, the
-       sequencer, the equalizer, the estimator tables, the gain loop and
-       the demapper have changed since, and ``make synth``, ``make pnr``,
-       ``make equivalence``, ``make gate`` and ``make power`` have not been
-       run on the current design as a whole. The demapper's routed netlist
-       is proved equal to its RTL (``make eq-pcn_demap``). The ports of a
-       unit are timed against a virtual clock that follows the unit's own
-       clock tree, which the top-level tree has yet to provide.
+   * - Top-level clock tree
+     - Every unit was laid out and met timing at both corners on the
+       released RTL (``make pnr``), with its ports timed against a virtual
+       clock that follows the unit's own clock tree. The top-level clock
+       tree must reach neighbouring units with the same latency, which no
+       top-level layout has yet shown.
    * - Long job streams
      - ``make test-streams-long`` ran on an earlier revision of the RTL,
        before the DC changes, with the earlier float model. Six of 40
