@@ -192,7 +192,7 @@ has a failing test.
        as good as the float model's (``limit_tone_fft_sat``).
    * - Zone charge next to the DC bin
      - At ``eps_int = -72`` about 8 % of bursts at 10 dB are decided as
-       -71, in the design (91.5 %) and in the float model (92.5 %) alike,
+       -71, in the design and in the float model alike (91.5 % both),
        because the only training bin that the zone charge would see falls
        on FFT bin 0, which the charge replaces by its smaller neighbour.
        At +71 the residual DC costs 2.5 points against a known DC
