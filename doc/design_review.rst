@@ -715,7 +715,8 @@ The findings are listed in the order they were raised.
        clipped samples, to a later burst in which it was good.
      - serious
      - A clipped sample stays out of the DC estimate (section 7).
-     - unit test ``capture``, stress streams 4 and 10
+     - case ``dc_after_saturation``, unit test ``capture``, ``make
+       test-stress-long`` (streams 4, 10, 17 and 18)
    * - 84
      - The DC estimators average any burst on the air in PREROLL or after a
        gain step, and a burst that is not accepted brings no restart, so a
