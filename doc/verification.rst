@@ -2893,8 +2893,9 @@ listed below.
        down, on four good antennas, and must meet an ``EPS_FRAC`` error of
        0.01 and a bit error rate of 0.002
 
-The results of ``make test-stress-long`` on the current design are given
-below. The 26 streams drew 728 jobs, of which 555 were judged to the end
+On the released RTL all 26 streams of ``make test-stress-long`` pass. The
+figures below are of a run on an earlier revision, before clipped samples
+were kept out of the DC estimate. The 26 streams drew 728 jobs, of which 555 were judged to the end
 and the rest were cut off by a reset. There were 68 resets (15 of them with
 a write pending across the reset) and 63 disarms, 51 of them with a packet
 open, 384 packets judged for their bit error rate, 60 packets with lost
@@ -2926,8 +2927,8 @@ states seen at the events are listed below.
      - 11
 
 The receive side was in RECEIVE at 58 events, in FLUSH at 26 and idle at
-47. Four streams fail, all on the bit error rate of bursts that follow an
-antenna's saturation, as listed below.
+47. Four streams failed there, all on the bit error rate of bursts that
+followed an antenna's saturation, as listed below.
 
 .. list-table::
    :header-rows: 1
@@ -2954,12 +2955,13 @@ antenna's saturation, as listed below.
        one that followed antenna 2's saturation (5.5 10^-3 on the symbols
        not lost)
 
-In every one the burst takes a DC estimate that averaged the antenna's
-saturated samples (interface specification, section 7). The estimators
-run only in PREROLL and in the windows after a gain step or a burst, so
-such an estimate can last until a later job, and rule 5 hands it on to the
-next burst. ``case-dc_after_saturation`` fails in the same way. No stream had a
-fault of count, order, hang, reset value, status or interrupt.
+In every one the burst took a DC estimate that averaged the antenna's
+saturated samples. The estimators run only in PREROLL and in the windows
+after a gain step or a burst, so such an estimate could last until a later
+job, and rule 5 handed it on to the next burst. A clipped sample now stays
+out of the estimate (interface specification, section 7), and these four
+streams and ``case-dc_after_saturation`` pass. No stream had a fault of
+count, order, hang, reset value, status or interrupt.
 
 6.13 Netlist runs
 -----------------
