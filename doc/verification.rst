@@ -3356,9 +3356,9 @@ report. No point is excluded.
 8.4 Results
 -----------
 
-The table below gives the figures of the last run of ``make coverage``, on
-the current design, with 10 unit tests, 109 top-level cases and one
-statistics shard, eight runs at a time.
+The table below gives the figures of the run of ``make coverage`` on the
+released RTL, in ``.ci/run`` on a clean clone, with 146 runs (the unit
+tests, every top-level case and one statistics shard) eight at a time.
 
 .. list-table::
    :header-rows: 1
@@ -3369,24 +3369,24 @@ statistics shard, eight runs at a time.
      - Total
      - Coverage
    * - Line points
-     - 1,642
-     - 1,700
+     - 1,649
+     - 1,707
      - 96.6 %
    * - Branch points
-     - 2,031
-     - 2,130
+     - 2,043
+     - 2,142
      - 95.4 %
    * - Cover points of the test plan
      - 35
      - 35
      - 100 %
    * - Runs passed
-     - 108
-     - 120
+     - 129
+     - 146
      -
 
-The twelve runs that fail are the failing tests of the known-issues list,
-and their coverage up to their end is counted.
+The 17 runs that fail are the failing tests of the known-issues list, and
+their coverage up to their end is counted.
 
 The files below 90 % in either measure are listed in the next table.
 
