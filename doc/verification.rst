@@ -4044,9 +4044,9 @@ listed and not run. The file holds every test that the table names.
 10.3 Results
 ------------
 
-The last run of ``make mutants``, on the current design with the line
-numbers of the table moved to the changed files, killed 29 rows and proved
-one equivalent, with none waived. The
+The run of ``make mutants`` on the released RTL, in ``.ci/run`` on a
+clean clone and with the line numbers of the table moved to the changed
+files, killed 29 rows and proved one equivalent, with none waived. The
 table below gives the rows by test.
 
 .. list-table::
