@@ -114,17 +114,15 @@ or not yet run on the current design.
        tree must reach neighbouring units with the same latency, which no
        top-level layout has yet shown.
    * - Long job streams
-     - ``make test-streams-long`` ran on an earlier revision of the RTL,
-       before the DC changes, with the earlier float model. Six of 40
-       streams failed on EVM, none on count, order, status or hang.
-       ``stream-17`` lost +0.47 dB on a 20-symbol 256QAM job, from the
-       timing tracking of symbols 9 to 17. ``stream-29`` lost +1.22 dB on
-       the one symbol after 15 lost ones, because the design's loop keeps
-       its state across lost symbols and the float loop does not. The
-       first jobs of ``stream-18``, ``-23``, ``-26`` and ``-28`` lost up to
-       +10.45 dB next to the DC bin, the DC rule's own loss, and
-       ``stream-18`` and ``stream-28`` pass on the current design. The
-       target has not been rerun on the current design.
+     - ``make test-streams-long`` on the released RTL passes 38 of 40
+       streams, with no fault of count, order, status or hang.
+       ``stream-17`` loses +0.48 dB against the float model on a 20-symbol
+       256QAM job at 32.6 dB without fault, from the design's timing
+       tracking, whose phase slope departs from the float loop's in
+       symbols 9 to 17. ``stream-29`` loses +1.22 dB on the one symbol
+       after 15 lost ones, because the design's loop keeps its state across
+       lost symbols and the float loop does not. The EVM target is
+       therefore missed on one target job.
    * - 256QAM in multipath
      - In the four-antenna multipath model at 30 dB SNR the float model
        itself reaches only -33 to -3 dB of EVM (median about -14 dB over

@@ -142,6 +142,7 @@ recorded input samples.
 | EVM, 256QAM, 30 dB SNR, four-antenna multipath, 25 bursts over all offsets and ±4 ppm, worst burst | at most 0.3 dB worse than float | -0.01 dB (mean -0.06 dB) | `make test` (`test-evm-stats`) |
 | The same, 100 bursts | at most 0.3 dB worse than float | +0.02 dB (mean -0.12 dB) | `make test-evm-stats-long` |
 | EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.14 dB (stream 2, job 13) | `make test` (`test-streams`) |
+| The same, 40 job streams | at most 0.3 dB worse than float | +0.48 dB (stream 17, job 2, a 20-symbol burst, from the timing tracking), missed. 38 of 40 streams pass | `make test-streams-long` |
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.61 dB) | -32.56 dB | `make case-evm_256qam_30db` |
 | Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings (85 dB and full scale at gain word 0 not detected). `MAX_STEP` must be 8 or more: with `MAX_STEP = 4` 0 to 70 dB except 20 and 55 dB (4.7 and 10.4 dB worse than float, two gain steps in the training symbol) | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
