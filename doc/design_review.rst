@@ -19,7 +19,8 @@ integer offsets next to the DC bin and the stated limits), and rows 53 to
 60 by one more such review of the changes they brought. Rows 62 to 81 come
 from a review of the interface and architecture specifications before
 release, by a reader given only the requirements and the two
-specifications, and rows 82 to 84 from the tests that followed. Each finding below
+specifications, and rows 82 to 84 from the tests that followed. The
+changes made for rows 62 to 84 have not had a review of their own. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
