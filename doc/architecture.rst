@@ -956,11 +956,11 @@ when an instance of the netlist is missing from the instance report, when
 the ratio misses its target, and when a unit outside the LISTEN set of the
 first paragraph is active.
 
-The figures below were measured before each front-end lane had a clock
-gate of its own, from the steps of ``make power`` run one by one on that
-netlist over the earlier windows (listen cycles 16,000 to 48,000, receive
-cycles 29,000 to 41,000). A run of ``make power`` on the current design
-has not yet completed, so they are not yet updated. The dynamic power (internal and
+The figures below come from a run of ``make power`` on the released RTL
+from a clean tree, which took 101 minutes. Most of that is the power
+analysis of each mode, about 46 minutes of one processor, because the tool
+evaluates every instance once and the complex AND-OR cells of the library
+carry many internal-power tables each. The dynamic power (internal and
 switching) by cell group is given in the table below.
 
 .. list-table::
@@ -971,31 +971,28 @@ switching) by cell group is given in the table below.
      - LISTEN (mW)
      - 256QAM receive (mW)
    * - Registers
-     - 2.04
-     - 6.41
+     - 2.61
+     - 6.39
    * - Clock gates
      - 0.06
-     - 0.22
+     - 0.19
    * - SRAM macros
      - 2.69
-     - 39.26
+     - 33.48
    * - Combinational gates
      - 0.42
-     - 4.62
+     - 4.01
    * - Total
-     - 5.21
-     - 50.49
+     - 5.78
+     - 44.06
 
-The listen figure is 10.3 % of the receive figure, against a target of
-at most 15 %. The FFT takes 33.3 mW of the receive figure, most of it in
-the macros of its delay lines, which are accessed in 92 % of the receive
-cycles. Leakage, mostly of the SRAM macros, is about 14 mW in either mode
-and is not part of the target.
+The listen figure is 13.1 % of the receive figure, against a target of at
+most 15 %. The FFT takes 28.4 mW of the receive figure, most of it in the
+macros of its delay lines. Leakage, mostly of the SRAM macros, is about
+14 mW in either mode and is not part of the target.
 
 In LISTEN the units below drew dynamic power in the same run, from the
-unit table of ``make power``. The three front-end lanes other than the
-listen lane then took the edges of the shared front-end gate, which their
-own gates of section 9.1.6 now remove.
+unit table of ``make power``.
 
 .. list-table::
    :header-rows: 1
@@ -1004,19 +1001,26 @@ own gates of section 9.1.6 now remove.
    * - Unit
      - LISTEN (mW)
    * - Listen detector (history RAM 1.47)
-     - 2.00
-   * - Capture buffer and sample counter (macros 1.22)
-     - 1.47
+     - 1.98
    * - Sequencer
-     - 1.15
+     - 1.74
+   * - Capture buffer and sample counter (macros 1.22)
+     - 1.48
    * - Register file
      - 0.31
-   * - Front-end lanes 1 to 3
-     - 0.11
    * - Listen lane, gain loop, listen-antenna check and front-end outputs
-     - 0.08
+     - 0.14
+   * - Front-end lanes 1 to 3
+     - 0.03
    * - Input registers, reset synchronizer and clock gates
-     - 0.10
+     - 0.09
+
+Lanes 1 to 3 take no clock edge and no register power in the window, but
+their combinational gates draw 0.03 mW, because the input samples of all
+four antennas change at every strobe and reach the lanes' arithmetic. The
+unit check of ``make power`` counts that as activity, so the run fails on
+it although the ratio meets its target. Gating the lane inputs with the
+lane's enable would remove it.
 
 9 Unit design
 =============

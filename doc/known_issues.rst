@@ -99,14 +99,14 @@ or not yet run on the current design.
    * - Item
      - State
    * - Power
-     - The front-end lanes now have a clock gate each, and the testbench
-       checks in every case that no idle lane is clocked in LISTEN.
-       ``make power`` builds the synthesized netlist when it is missing and
-       fails on any unparsed report line, but it has not completed on the
-       current design. On a shared machine the netlist dumps took 35 to 75
-       minutes and the power report more than 88. The figure of the
-       architecture specification (section 8) is from the design before
-       the lane gates.
+     - ``make power`` ran as one command on the released RTL and took 101
+       minutes. The listen dynamic power is 13.1 % of the receive power,
+       within the target of 15 %, but the run fails its own unit check:
+       front-end lanes 1 to 3 take no clock edge and no register power in
+       LISTEN, yet their combinational gates draw 0.03 mW because the
+       input samples of every antenna change at each strobe. Gating the
+       lane inputs with the lane's enable would remove it. The power
+       analysis takes about 46 minutes of one processor per mode.
    * - Top-level clock tree
      - Every unit was laid out and met timing at both corners on the
        released RTL (``make pnr``), with its ports timed against a virtual

@@ -2647,6 +2647,10 @@ DC rule (section 4.4). With the earlier float model, which removed no DC in
 these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
 worst jobs +0.16, +0.31 and +0.12 dB.
 
+On the released RTL, with the float model of the DC rule, ``make
+test-streams-long`` passes 38 of 40 streams. ``stream-17`` and
+``stream-29`` fail as in the table below, and the other four streams of
+the table pass. The table itself comes from an earlier run.
 ``make test-streams-long`` ran with the earlier float model on an earlier
 revision of the RTL than the one released (before the search mask judged
 at the current gain, the failover kept across jobs, the abort rule for
@@ -4274,3 +4278,79 @@ The split proof was checked on an earlier demapper against faults planted
 in copies of the netlists. An XOR gate turned into XNOR in the routed
 netlist failed step 2, and an AND gate turned into OR in the synthesized
 netlist failed step 1. No unit of the released RTL needs it.
+
+12 Checks on the released RTL
+=============================
+
+Release 1.0 was checked on one RTL, with the constraints, layout settings
+and flow scripts that it carries. Every check that gives a figure of the
+README ran on that RTL, each as one command from a clean clone. The table
+lists the checks, where they ran and their results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Make target
+     - Run
+     - Result
+   * - ``make lint``, ``make elab``
+     - ``.ci/run``, clean clone, empty home folder
+     - No warning, no waiver
+   * - ``make test``
+     - ``.ci/run``
+     - 205 passed, 0 failed. The 17 failing tests of the known-issues
+       list fail as listed
+   * - ``make coverage``
+     - ``.ci/run``
+     - 96.6 % of lines, 95.4 % of branches, 35 of 35 cover points
+   * - ``make formal``, ``make formal-sva``
+     - ``.ci/run``
+     - Every task proved or covered, every property passed in simulation
+   * - ``make mutants``
+     - ``.ci/run``
+     - 29 killed, 1 proved equivalent, none waived
+   * - ``make synth``
+     - Clean clone
+     - 604,343 cells, 141,869 um^2, worst slack +377 ps
+   * - ``make pnr``
+     - Clean clone, 65 minutes
+     - 18 of 18 units met at both corners
+   * - ``make equivalence``
+     - Same clone, after ``make pnr``, 16 minutes
+     - 18 of 18 units proved
+   * - ``make gate``
+     - Same clone, after ``make synth``
+     - Both cases pass
+   * - ``make power``
+     - Same clone, after ``make synth``
+     - Ran to the end in 101 minutes. Listen 13.1 % of receive, within
+       the target. The unit check fails on 0.03 mW of combinational power
+       in front-end lanes 1 to 3 (known-issues list)
+   * - ``make test-evm-stats-long``
+     - Clean clone
+     - 100 bursts, worst +0.02 dB against float
+   * - ``make test-stats-ifodc-long``
+     - Clean clone
+     - Every offset equal to the float model
+   * - ``make test-stress-long``
+     - Clean clone
+     - 26 of 26 streams pass
+   * - ``make test-streams-long``
+     - Clean clone
+     - 38 of 40 streams pass. ``stream-17`` misses the EVM bound by
+       0.18 dB and ``stream-29`` fails on a model mismatch (known-issues
+       list)
+   * - ``make test-stats-long``
+     - Clean clone
+     - 500 bursts at each offset, equal to the float model (98.8 % and
+       97.6 % integer-offset detection with the charge off)
+   * - ``make level-sweep``
+     - Not run on the released RTL
+     - Ran on an earlier revision, before the search mask judged at the
+       current gain and the DC changes. The level cases of ``make test``
+       ran on the released RTL
+
+The flow tools of each step are listed in the flow-tool notes (tools
+folder). The runs shared one eight-core machine with other jobs, so their
+times are upper bounds.

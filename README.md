@@ -146,7 +146,7 @@ recorded input samples.
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.61 dB) | -32.56 dB | `make case-evm_256qam_30db` |
 | Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings (85 dB and full scale at gain word 0 not detected). `MAX_STEP` must be 8 or more: with `MAX_STEP = 4` 0 to 70 dB except 20 and 55 dB (4.7 and 10.4 dB worse than float, two gain steps in the training symbol) | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
-| Listen dynamic power against 256QAM receive | at most 15 % | not measured on the current design. 10.3 % on an earlier revision, before each front-end lane had its own clock gate | `make power` |
+| Listen dynamic power against 256QAM receive | at most 15 % | 13.1 % (5.78 mW against 44.06 mW). The run's own unit check fails: front-end lanes 1 to 3 take no clock edge in LISTEN but draw 0.03 mW in combinational gates from the changing input samples | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass: traces equal over 458 and 9,944 output changes, no unknown control output or transfer | `make gate` |
 | Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 604,343 cells, 141,869 µm², WNS +377 ps | `make synth` |
 | Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met at full size. Worst setup slack +205 ps (`pcn_chest`, slow corner), worst hold slack +4 ps (`pcn_specbuf`, fast corner) | `make pnr` |
