@@ -1795,7 +1795,7 @@ offset, the fine metric or the channel estimate then fail, while the float
 model, which divides every sample by its own gain, does not.
 
 5.11 Limit cases
----------------
+----------------
 
 The cases below measure the limits that the interface specification states
 for acquisition (sections 3.3, 3.4 and 3.6), the behaviour on FFT
