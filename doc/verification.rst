@@ -1999,7 +1999,7 @@ The last run of each case with ``make case-<case>`` gave the results below.
        decoded without bit error
 
 5.12 EVM against the float model
--------------------------------
+--------------------------------
 
 The ``evm_float`` check compares the EVM of the equalizer values
 (``rec_eq.txt``) with the EVM of the float model of section 4.4 run on the
@@ -2166,7 +2166,7 @@ remainder within six symbols. The common error then hides a difference of
 rounding. Where the float model's EVM lies within 3 dB of the SNR, the
 design is 0.4 to 3.3 dB better than the float model, with identical
 status values, and ``eq_report.py`` places the difference in the inner
-region (|f| < 72), which the float model interpolates linearly between
+region (``|f| < 72``), which the float model interpolates linearly between
 pilots (section 4.4). A multipath loss is thus biased in the design's
 favour. The job streams, whose channels are flat, are the stronger test.
 
