@@ -498,6 +498,18 @@ module pcn_tb_apb_host
     return low + $rtoi($floor(stream_uniform() * real'(high - low + 1)));
   endfunction
 
+  // A window around T0 that holds no neighbour's T0 and ends before the
+  // next burst's air time
+  function automatic void stream_window(int t0, int previous_t0, int nsym, int gap,
+                                        output int window_len, output int offset);
+    int limit;
+    window_len = stream_int(1024, 4096);
+    offset     = stream_int(StreamMargin, window_len - StreamMargin);
+    if (offset > t0 - previous_t0 - StreamMargin) offset = t0 - previous_t0 - StreamMargin;
+    limit = SymSamples * (nsym + 1) + gap - StreamMargin;
+    if (window_len - offset > limit) window_len = offset + limit;
+  endfunction
+
   // Bursts follow each other from one cyclic prefix apart upwards. Every
   // window holds its own T0 and neither neighbour's, so a job can only take
   // its own burst.
@@ -511,7 +523,6 @@ module pcn_tb_apb_host
     int  stall;
     int  window_len;
     int  offset;
-    int  limit;
     int  fault;
     real level;
 
@@ -551,11 +562,7 @@ module pcn_tb_apb_host
       else gap = stream_int(3000, 8000);
       if (stall != 0) gap += stall / CyclesPerSample + 8000;
 
-      window_len = stream_int(1024, 4096);
-      offset     = stream_int(StreamMargin, window_len - StreamMargin);
-      if (offset > t0 - previous_t0 - StreamMargin) offset = t0 - previous_t0 - StreamMargin;
-      limit = SymSamples * (nsym + 1) + gap - StreamMargin;
-      if (window_len - offset > limit) window_len = offset + limit;
+      stream_window(t0, previous_t0, nsym, gap, window_len, offset);
 
       stream_library.push_back(entry);
       stream_start.push_back(position);
@@ -873,15 +880,10 @@ module pcn_tb_apb_host
     int nsym;
     int window_len;
     int offset;
-    int limit;
     j          = stream_library.size();
     nsym       = library_nsym[entry];
     t0         = position + SymSamples - 1;
-    window_len = stream_int(1024, 4096);
-    offset     = stream_int(StreamMargin, window_len - StreamMargin);
-    if (offset > t0 - previous_t0 - StreamMargin) offset = t0 - previous_t0 - StreamMargin;
-    limit = SymSamples * (nsym + 1) + gap - StreamMargin;
-    if (window_len - offset > limit) window_len = offset + limit;
+    stream_window(t0, previous_t0, nsym, gap, window_len, offset);
     stream_library.push_back(entry);
     stream_start.push_back(position);
     stream_eps.push_back(1024.0 * stream_uniform() - 512.0);
