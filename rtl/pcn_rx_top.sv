@@ -202,8 +202,8 @@ module pcn_rx_top
   pcn_spec_rsp_t         spec_rsp;
   logic                  spec_release;
   logic                  spec_release_slot;
-  logic                  slope_valid;
-  pcn_slope_upd_t        slope;
+  logic                  pred_valid;
+  pcn_pred_upd_t         pred;
   logic                  eq_req_valid;
   pcn_eq_req_t           eq_req;
   logic                  eq_req_ready;
@@ -478,8 +478,8 @@ module pcn_rx_top
     .release_slot_o(spec_release_slot),
     .ifo_valid_i   (ifo_valid),
     .ifo_i         (ifo),
-    .slope_valid_i (slope_valid),
-    .slope_i       (slope),
+    .pred_valid_i  (pred_valid),
+    .pred_i        (pred),
     .eq_valid_o    (eq_req_valid),
     .eq_o          (eq_req),
     .eq_ready_i    (eq_req_ready)
@@ -492,8 +492,8 @@ module pcn_rx_top
     .pilot_i      (pilot),
     .nco_valid_o  (nco_upd_valid),
     .nco_o        (nco_upd),
-    .slope_valid_o(slope_valid),
-    .slope_o      (slope)
+    .pred_valid_o (pred_valid),
+    .pred_o       (pred)
   );
 
   pcn_mrc u_mrc (

@@ -28,6 +28,7 @@
 #define PCN_SYNC_METRIC           0x048u
 #define PCN_SYNC_POWER01          0x04Cu
 #define PCN_SYNC_POWER23          0x050u
+#define PCN_SYNC_APPLIED          0x054u
 #define PCN_LISTEN_CFG            0x080u
 #define PCN_FINE_CFG              0x084u
 #define PCN_AGC_CFG               0x088u
@@ -35,6 +36,7 @@
 #define PCN_FAULT_CFG             0x090u
 #define PCN_RX_TUNE               0x094u
 #define PCN_ACQ_TUNE              0x098u
+#define PCN_TRACK_CFG             0x09Cu
 #define PCN_IQ_CORR(a)            (0x0A0u + 4u * (unsigned)(a))
 #define PCN_IQ_CORR0              0x0A0u
 #define PCN_IQ_CORR1              0x0A4u
@@ -229,6 +231,13 @@
 #define PCN_SYNC_POWER23_POWER3_SHIFT         16u
 #define PCN_SYNC_POWER23_POWER3_MASK          0xFFFF0000u
 #define PCN_SYNC_POWER23_RESET                0x00000000u
+#define PCN_SYNC_APPLIED_EPS_APPLIED_SHIFT    0u
+#define PCN_SYNC_APPLIED_EPS_APPLIED_MASK     0x0003FFFFu
+#define PCN_SYNC_APPLIED_CP_USED_SHIFT        24u
+#define PCN_SYNC_APPLIED_CP_USED_MASK         0x01000000u
+#define PCN_SYNC_APPLIED_TAG_SHIFT            29u
+#define PCN_SYNC_APPLIED_TAG_MASK             0xE0000000u
+#define PCN_SYNC_APPLIED_RESET                0x00000000u
 
 /* -----------------------------------------------------------------------------
  * LISTEN_CFG (RW)
@@ -310,6 +319,16 @@
 #define PCN_ACQ_TUNE_IFO_CHARGE_SHIFT         8u
 #define PCN_ACQ_TUNE_IFO_CHARGE_MASK          0x00000F00u
 #define PCN_ACQ_TUNE_RESET                    0x00000408u
+#define PCN_TRACK_CFG_CP_WEIGHT_SHIFT         0u
+#define PCN_TRACK_CFG_CP_WEIGHT_MASK          0x0000001Fu
+#define PCN_TRACK_CFG_CP_WEIGHT_MAX           16u
+#define PCN_TRACK_CFG_CP_LIMIT_SHIFT          8u
+#define PCN_TRACK_CFG_CP_LIMIT_MASK           0x0000FF00u
+#define PCN_TRACK_CFG_RUN_LEAK_SHIFT          16u
+#define PCN_TRACK_CFG_RUN_LEAK_MASK           0x00030000u
+#define PCN_TRACK_CFG_PRED_WEIGHT_SHIFT       20u
+#define PCN_TRACK_CFG_PRED_WEIGHT_MASK        0x00F00000u
+#define PCN_TRACK_CFG_RESET                   0x00825010u
 
 /* -----------------------------------------------------------------------------
  * IQ_CORR0 .. IQ_CORR3 (RW)

@@ -21,6 +21,7 @@ ADDRESS = {
     "SYNC_METRIC": 0x048,
     "SYNC_POWER01": 0x04C,
     "SYNC_POWER23": 0x050,
+    "SYNC_APPLIED": 0x054,
     "LISTEN_CFG": 0x080,
     "FINE_CFG": 0x084,
     "AGC_CFG": 0x088,
@@ -28,6 +29,7 @@ ADDRESS = {
     "FAULT_CFG": 0x090,
     "RX_TUNE": 0x094,
     "ACQ_TUNE": 0x098,
+    "TRACK_CFG": 0x09C,
     "IQ_CORR0": 0x0A0,
     "IQ_CORR1": 0x0A4,
     "IQ_CORR2": 0x0A8,
@@ -59,6 +61,8 @@ FIELDS = {
     "RX_TUNE": {"BACKOFF": (0, 8, 8), "KP_SHIFT": (8, 4, 2), "KI_SHIFT": (12, 4, 5),
                 "LLR_SCALE": (16, 8, 64)},
     "ACQ_TUNE": {"CONTRAST": (0, 4, 8), "IFO_CHARGE": (8, 4, 4)},
+    "TRACK_CFG": {"CP_WEIGHT": (0, 5, 16), "CP_LIMIT": (8, 8, 80), "RUN_LEAK": (16, 2, 2),
+                  "PRED_WEIGHT": (20, 4, 8)},
     "IQ_CORR0": {"GAIN": (0, 16, 0x4000), "PHASE": (16, 16, 0)},
     "IQ_CORR1": {"GAIN": (0, 16, 0x4000), "PHASE": (16, 16, 0)},
     "IQ_CORR2": {"GAIN": (0, 16, 0x4000), "PHASE": (16, 16, 0)},
@@ -83,6 +87,7 @@ FIELDS = {
                     "START_SC": (20, 10, 0)},
     "SYNC_POWER01": {"POWER0": (0, 16, 0), "POWER1": (16, 16, 0)},
     "SYNC_POWER23": {"POWER2": (0, 16, 0), "POWER3": (16, 16, 0)},
+    "SYNC_APPLIED": {"EPS_APPLIED": (0, 18, 0), "CP_USED": (24, 1, 0), "TAG": (29, 3, 0)},
     "CNT_FALSE_ALARM": {"COUNT": (0, 32, 0)},
     "CNT_JOB_DONE": {"COUNT": (0, 32, 0)},
     "CNT_TIMEOUT": {"COUNT": (0, 32, 0)},
@@ -94,15 +99,15 @@ FIELDS = {
 # Access type of every register
 ACCESS = {name: "RW" for name in ("RX_CTRL", "RX_CFG", "JOB_START", "RX_JOB", "IRQ_ENABLE",
                                   "LISTEN_CFG", "FINE_CFG", "AGC_CFG", "AGC_LIMITS",
-                                  "FAULT_CFG", "RX_TUNE", "ACQ_TUNE", "IQ_CORR0",
-                                  "IQ_CORR1", "IQ_CORR2", "IQ_CORR3")}
+                                  "FAULT_CFG", "RX_TUNE", "ACQ_TUNE", "TRACK_CFG",
+                                  "IQ_CORR0", "IQ_CORR1", "IQ_CORR2", "IQ_CORR3")}
 ACCESS.update({name: "W1C" for name in ("IRQ_STATUS", "ERR_STATUS")})
 ACCESS.update({name: "RO" for name in ADDRESS if name not in ACCESS})
 
 # Configuration registers written by the firmware sequence
 CONFIG_REGISTERS = ["RX_CFG", "LISTEN_CFG", "FINE_CFG", "AGC_CFG", "AGC_LIMITS",
-                    "FAULT_CFG", "RX_TUNE", "ACQ_TUNE", "IQ_CORR0", "IQ_CORR1", "IQ_CORR2",
-                    "IQ_CORR3"]
+                    "FAULT_CFG", "RX_TUNE", "ACQ_TUNE", "TRACK_CFG", "IQ_CORR0", "IQ_CORR1",
+                    "IQ_CORR2", "IQ_CORR3"]
 
 IRQ_BITS = {"SYNC_DONE": 0, "JOB_DONE": 1, "JOB_TIMEOUT": 2, "LISTEN_ANT_FAULT": 3,
             "ERROR": 4}
@@ -111,7 +116,7 @@ ERR_BITS = {"QUEUE_FULL": 0, "BAD_JOB": 1, "OVERRUN": 2, "STATUS_OVERWRITTEN": 3
 
 
 # Offsets inside the 4 KiB window that hold no register
-UNMAPPED_PROBES = [0x034, 0x03C, 0x054, 0x07C, 0x09C, 0x0B0, 0x0BC, 0x0D8, 0x100,
+UNMAPPED_PROBES = [0x034, 0x03C, 0x058, 0x07C, 0x0B0, 0x0BC, 0x0D8, 0x100,
                    0x800, 0xFFC]
 
 

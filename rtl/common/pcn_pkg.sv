@@ -54,6 +54,8 @@ package pcn_pkg;
   localparam int CsiWidth    = 32;
   localparam int FreqWidth   = 11;
   localparam int TuserWidth  = 16;
+  localparam int GammaWidth  = 17;
+  localparam int FracWidth   = AngleWidth + 2;
 
   // ---------------------------------------------------------------------------
   // Samples
@@ -137,6 +139,12 @@ package pcn_pkg;
     logic [3:0]         loop_kp_shift;
     logic [3:0]         loop_ki_shift;
     logic [7:0]         llr_scale;
+
+    // frequency refinement and running phase
+    logic [4:0]         cp_weight;
+    logic [7:0]         cp_limit;
+    logic [1:0]         run_leak;
+    logic [3:0]         pred_weight;
   } pcn_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -151,8 +159,11 @@ package pcn_pkg;
   } pcn_job_t;
 
   typedef struct packed {
-    logic [TimeWidth-1:0] peak_index;
-    logic [15:0]          peak_metric;
+    logic [TimeWidth-1:0]          peak_index;
+    logic [15:0]                   peak_metric;
+    logic signed [GammaWidth-1:0]  gamma_re;
+    logic signed [GammaWidth-1:0]  gamma_im;
+    logic                          cp_clip;
   } pcn_detect_t;
 
   typedef struct packed {
@@ -165,12 +176,20 @@ package pcn_pkg;
     logic [3:0]           contrast;
     logic                 step_valid;
     logic [TimeWidth-1:0] step_index;
+    logic signed [GammaWidth-1:0] gamma_re;
+    logic signed [GammaWidth-1:0] gamma_im;
+    logic                 cp_clip;
+    logic [1:0]           listen_ant;
+    logic [4:0]           cp_weight;
+    logic [7:0]           cp_limit;
   } pcn_search_req_t;
 
   typedef struct packed {
     logic                              pass;
     logic [TimeWidth-1:0]              timing_index;
     logic signed [AngleWidth-1:0]      eps_frac;
+    logic signed [FracWidth-1:0]       eps_applied;
+    logic                              cp_used;
     logic [15:0]                       metric_peak;
     logic [NumAnt-1:0][PowerWidth-1:0] power;
     logic [NumAnt-1:0][ClipWidth-1:0]  clip_count;
@@ -234,7 +253,7 @@ package pcn_pkg;
     pcn_mcs_e             mcs;
     logic [NsymWidth-1:0] nsym;
     logic [NumAnt-1:0]    ant_mask;
-    logic signed [AngleWidth-1:0] eps_frac;
+    logic signed [FracWidth-1:0] eps_applied;
     logic [ExpWidth-1:0]  fft_exp;
     logic [7:0]           backoff;
     logic [9:0]           ifo_range;
@@ -242,6 +261,8 @@ package pcn_pkg;
     logic [3:0]           loop_kp_shift;
     logic [3:0]           loop_ki_shift;
     logic [7:0]           llr_scale;
+    logic [1:0]           run_leak;
+    logic [3:0]           pred_weight;
   } pcn_rxctx_t;
 
   typedef struct packed {
@@ -348,8 +369,10 @@ package pcn_pkg;
   typedef struct packed {
     logic [SerialWidth-1:0]         serial;
     logic [NsymWidth-1:0]           apply_index;
+    logic signed [AngleWidth-1:0]   phase;
     logic signed [AngleWidth-1:0]   slope;
-  } pcn_slope_upd_t;
+    logic                           weighted;
+  } pcn_pred_upd_t;
 
   typedef struct packed {
     logic [7:0][LlrWidth-1:0]       llr;
@@ -407,6 +430,8 @@ package pcn_pkg;
     logic [TagWidth-1:0]            tag;
     logic [TimeWidth-1:0]           timing_index;
     logic signed [AngleWidth-1:0]   eps_frac;
+    logic signed [FracWidth-1:0]    eps_applied;
+    logic                           cp_used;
     logic signed [EpsIntWidth-1:0]  eps_int;
     logic                           eps_int_valid;
     logic signed [FreqWidth-1:0]    start_sc;

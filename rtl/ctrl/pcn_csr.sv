@@ -68,6 +68,7 @@ module pcn_csr
   localparam word_t WordSyncMetric = word_t'('h048 >> 2);
   localparam word_t WordSyncPower01 = word_t'('h04C >> 2);
   localparam word_t WordSyncPower23 = word_t'('h050 >> 2);
+  localparam word_t WordSyncApplied = word_t'('h054 >> 2);
   localparam word_t WordListenCfg = word_t'('h080 >> 2);
   localparam word_t WordFineCfg = word_t'('h084 >> 2);
   localparam word_t WordAgcCfg = word_t'('h088 >> 2);
@@ -75,6 +76,7 @@ module pcn_csr
   localparam word_t WordFaultCfg = word_t'('h090 >> 2);
   localparam word_t WordRxTune = word_t'('h094 >> 2);
   localparam word_t WordAcqTune = word_t'('h098 >> 2);
+  localparam word_t WordTrackCfg = word_t'('h09C >> 2);
   localparam word_t WordIqCorr0 = word_t'('h0A0 >> 2);
   localparam word_t WordCounter0 = word_t'('h0C0 >> 2);
 
@@ -83,7 +85,7 @@ module pcn_csr
   // ---------------------------------------------------------------------------
   // Read-write registers
   // ---------------------------------------------------------------------------
-  localparam int RwCount = 12 + NumAnt;
+  localparam int RwCount = 13 + NumAnt;
 
   localparam int RwRxCtrl = 0;
   localparam int RwRxCfg = 1;
@@ -98,11 +100,13 @@ module pcn_csr
   localparam int RwRxTune = 10;
   localparam int RwAcqTune = 11;
   localparam int RwIqCorr0 = 12;
+  localparam int RwTrackCfg = 12 + NumAnt;
 
   typedef logic [RwCount-1:0][WordWidth-1:0] rw_words_t;
   typedef logic [RwCount-1:0][DataWidth-1:0] rw_values_t;
 
   localparam rw_words_t RwWord = {
+    WordTrackCfg,
     word_t'(WordIqCorr0 + word_t'(3)),
     word_t'(WordIqCorr0 + word_t'(2)),
     word_t'(WordIqCorr0 + word_t'(1)),
@@ -122,6 +126,7 @@ module pcn_csr
   };
 
   localparam rw_values_t RwMask = {
+    32'h00F3_FF1F,  // TRACK_CFG
     32'hFFFF_FFFF,  // IQ_CORR3
     32'hFFFF_FFFF,  // IQ_CORR2
     32'hFFFF_FFFF,  // IQ_CORR1
@@ -141,6 +146,7 @@ module pcn_csr
   };
 
   localparam rw_values_t RwReset = {
+    32'h0082_5010,  // TRACK_CFG
     32'h0000_4000,  // IQ_CORR3
     32'h0000_4000,  // IQ_CORR2
     32'h0000_4000,  // IQ_CORR1
@@ -186,6 +192,9 @@ module pcn_csr
   localparam int CntFftSat = 4;
   localparam int CntExcluded = 5;
 
+  // Largest combining weight of the cyclic-prefix estimate, sixteenths
+  localparam logic [4:0] CpWeightMax = 5'd16;
+
 
   // ---------------------------------------------------------------------------
   // APB access
@@ -199,6 +208,8 @@ module pcn_csr
   logic                  mapped;
   logic                  read_only;
   logic  [DataWidth-1:0] read_value;
+  logic  [DataWidth-1:0] write_value;
+  logic                  refused;
 
   // The released reset is itself the output of a synchronizer flop, so it
   // marks the first cycle after release without a further register.
@@ -206,7 +217,7 @@ module pcn_csr
 
   assign word   = paddr_i[AddrWidth-1:2];
   assign access = psel_i && penable_i && apb_ready;
-  assign write  = access && pwrite_i && mapped && !read_only;
+  assign write  = access && pwrite_i && mapped && !read_only && !refused;
   assign read   = access && !pwrite_i && mapped;
 
   always_comb begin
@@ -214,6 +225,10 @@ module pcn_csr
       byte_mask[i*8+:8] = {8{pstrb_i[i]}};
     end
   end
+
+  // Settings outside the specified range are refused whole
+  assign write_value = (rw_q[RwTrackCfg] & ~byte_mask) | (pwdata_i & byte_mask);
+  assign refused     = (word == WordTrackCfg) && (write_value[4:0] > CpWeightMax);
 
   // ---------------------------------------------------------------------------
   // Read-write storage
@@ -415,6 +430,11 @@ module pcn_csr
     cfg_o.loop_kp_shift = rw_q[RwRxTune][11:8];
     cfg_o.loop_ki_shift = rw_q[RwRxTune][15:12];
     cfg_o.llr_scale     = rw_q[RwRxTune][23:16];
+
+    cfg_o.cp_weight   = rw_q[RwTrackCfg][4:0];
+    cfg_o.cp_limit    = rw_q[RwTrackCfg][15:8];
+    cfg_o.run_leak    = rw_q[RwTrackCfg][17:16];
+    cfg_o.pred_weight = rw_q[RwTrackCfg][23:20];
   end
 
   // ---------------------------------------------------------------------------
@@ -483,13 +503,18 @@ module pcn_csr
         end
         WordSyncPower01: read_value = {snapshot_q.power[1], snapshot_q.power[0]};
         WordSyncPower23: read_value = {snapshot_q.power[3], snapshot_q.power[2]};
+        WordSyncApplied: begin
+          read_value[FracWidth-1:0] = snapshot_q.eps_applied;
+          read_value[24]            = snapshot_q.cp_used;
+          read_value[31:29]         = snapshot_q.tag;
+        end
         default:         mapped = 1'b0;
       endcase
     end
   end
 
   assign pready_o  = apb_ready;
-  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
+  assign pslverr_o = access && (!mapped || (pwrite_i && (read_only || refused)));
   assign prdata_o  = read ? read_value : '0;
 
   // ---------------------------------------------------------------------------

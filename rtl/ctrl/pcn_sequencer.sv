@@ -114,6 +114,8 @@ module pcn_sequencer
     logic [SerialWidth-1:0]            serial;
     logic [TimeWidth-1:0]              timing_index;
     logic signed [AngleWidth-1:0]      eps_frac;
+    logic signed [FracWidth-1:0]       eps_applied;
+    logic                              cp_used;
     logic [15:0]                       metric_peak;
     logic [NumAnt-1:0]                 burst_mask;
     logic [NumAnt-1:0][PowerWidth-1:0] power;
@@ -800,7 +802,7 @@ module pcn_sequencer
               burst_q.ctx.mcs           <= job_q.mcs;
               burst_q.ctx.nsym          <= job_q.nsym;
               burst_q.ctx.ant_mask      <= burst_mask;
-              burst_q.ctx.eps_frac      <= search_rsp_i.eps_frac;
+              burst_q.ctx.eps_applied   <= search_rsp_i.eps_applied;
               burst_q.ctx.fft_exp       <= search_rsp_i.fft_exp;
               burst_q.ctx.backoff       <= shadow_q.backoff;
               burst_q.ctx.ifo_range     <= shadow_q.ifo_range;
@@ -808,6 +810,8 @@ module pcn_sequencer
               burst_q.ctx.loop_kp_shift <= shadow_q.loop_kp_shift;
               burst_q.ctx.loop_ki_shift <= shadow_q.loop_ki_shift;
               burst_q.ctx.llr_scale     <= shadow_q.llr_scale;
+              burst_q.ctx.run_leak      <= shadow_q.run_leak;
+              burst_q.ctx.pred_weight   <= shadow_q.pred_weight;
               burst_q.timing_index      <= search_rsp_i.timing_index;
               burst_q.cond.dc           <= dc_latched_q;
               burst_q.cond.dc_pre       <= dc_pre_q;
@@ -819,6 +823,8 @@ module pcn_sequencer
               fine_status_q.serial       <= serial_q;
               fine_status_q.timing_index <= search_rsp_i.timing_index;
               fine_status_q.eps_frac     <= search_rsp_i.eps_frac;
+              fine_status_q.eps_applied  <= search_rsp_i.eps_applied;
+              fine_status_q.cp_used      <= search_rsp_i.cp_used;
               fine_status_q.metric_peak  <= search_rsp_i.metric_peak;
               fine_status_q.burst_mask   <= burst_mask;
               fine_status_q.power        <= search_rsp_i.power;
@@ -890,6 +896,12 @@ module pcn_sequencer
   assign search_req_o.contrast       = shadow_q.fine_contrast;
   assign search_req_o.step_valid     = step_valid_search;
   assign search_req_o.step_index     = step_index_latched_q;
+  assign search_req_o.gamma_re       = searching_q.gamma_re;
+  assign search_req_o.gamma_im       = searching_q.gamma_im;
+  assign search_req_o.cp_clip        = searching_q.cp_clip;
+  assign search_req_o.listen_ant     = listen_ant_i;
+  assign search_req_o.cp_weight      = shadow_q.cp_weight;
+  assign search_req_o.cp_limit       = shadow_q.cp_limit;
 
   assign burst_valid_o = (state_q == S_HANDOVER);
   assign burst_o       = burst_q;
@@ -1016,6 +1028,8 @@ module pcn_sequencer
         status_o.tag           <= status_head.tag;
         status_o.timing_index  <= status_head.timing_index;
         status_o.eps_frac      <= status_head.eps_frac;
+        status_o.eps_applied   <= status_head.eps_applied;
+        status_o.cp_used       <= status_head.cp_used;
         status_o.eps_int       <= ifo_i.eps_int;
         status_o.eps_int_valid <= ifo_i.valid;
         status_o.start_sc      <= start_subcarrier(ifo_i.eps_int);
