@@ -20,8 +20,8 @@ module pcn_tb_backend_monitor
   input pcn_pilot_t     pilot_i,
   input logic           nco_valid_i,
   input pcn_nco_upd_t   nco_i,
-  input logic           slope_valid_i,
-  input pcn_slope_upd_t slope_i
+  input logic           pred_valid_i,
+  input pcn_pred_upd_t  pred_i
 );
 
   int fd;
@@ -73,8 +73,8 @@ module pcn_tb_backend_monitor
   endfunction
 
   function automatic void take_slope();
-    $fdisplay(fd, "%0d L %0d %0d %0d", cycle, slope_i.apply_index, int'(slope_i.slope),
-              slope_i.serial);
+    $fdisplay(fd, "%0d L %0d %0d %0d", cycle, pred_i.apply_index, int'(pred_i.slope),
+              pred_i.serial);
   endfunction
 
   initial fd = 0;
@@ -94,7 +94,7 @@ module pcn_tb_backend_monitor
   always @(posedge track_clk_i) begin
     if (rst_ni) begin
       if (nco_valid_i && ready_to_write()) take_nco();
-      if (slope_valid_i && ready_to_write()) take_slope();
+      if (pred_valid_i && ready_to_write()) take_slope();
     end
   end
 

@@ -106,7 +106,7 @@ module pcn_tb_nco_monitor
         for (int m = 0; m < 1024; m++) updates[serial][m] = '0;
         window     = 0;
         phi        = 0;
-        eps_rate   = -longint'(source.desc.ctx.eps_frac) * EpsScale;
+        eps_rate   = -longint'(source.desc.ctx.eps_applied) * EpsScale;
         rate       = eps_rate;
         burst_open = 1'b1;
       end else if (!burst_open || source.desc.ctx.serial != serial ||

@@ -219,8 +219,8 @@ module tb_top;
     .pilot_i       (u_dut.u_mrc.pilot_o),
     .nco_valid_i   (u_dut.u_track.nco_valid_o),
     .nco_i         (u_dut.u_track.nco_o),
-    .slope_valid_i (u_dut.u_track.slope_valid_o),
-    .slope_i       (u_dut.u_track.slope_o)
+    .pred_valid_i  (u_dut.u_track.pred_valid_o),
+    .pred_i        (u_dut.u_track.pred_o)
   );
 
   pcn_tb_clock_monitor u_clock_monitor (

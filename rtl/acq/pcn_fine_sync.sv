@@ -748,6 +748,8 @@ module pcn_fine_sync #(
       rsp_o.lost         <= lost_q;
       rsp_o.timing_index <= winner_q;
       rsp_o.eps_frac     <= eps_q;
+      rsp_o.eps_applied  <= FracWidth'(eps_q);
+      rsp_o.cp_used      <= 1'b0;
       rsp_o.metric_peak  <= metric_peak;
       rsp_o.power        <= power;
       rsp_o.dead_mask    <= dead_mask;

@@ -753,6 +753,9 @@ module pcn_listen
     if (report_q && metric_done_q) begin
       detect_o.peak_index  <= peak_index_q;
       detect_o.peak_metric <= metric_q;
+      detect_o.gamma_re    <= '0;
+      detect_o.gamma_im    <= '0;
+      detect_o.cp_clip     <= 1'b0;
     end
   end
 

@@ -32,8 +32,8 @@ module pcn_chest
     // The search metric is for status only
     input  pcn_ifo_rsp_t                     ifo_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                             slope_valid_i,
-    input  pcn_slope_upd_t                   slope_i,
+    input  logic                             pred_valid_i,
+    input  pcn_pred_upd_t                    pred_i,
     output logic                             eq_valid_o,
     output eq_req_t                          eq_o,
     input  logic                             eq_ready_i
@@ -189,7 +189,7 @@ module pcn_chest
   // Slope updates
   // ---------------------------------------------------------------------------
   pcn_chest_slope #(
-      .slope_t(pcn_slope_upd_t),
+      .pred_t (pcn_pred_upd_t),
       .Depth  (SlopeDepth)
   ) u_slope (
       .clk_i          (clk_i),
@@ -199,8 +199,8 @@ module pcn_chest
       .burst_nsym_i   (burst_nsym_q),
       .start_i        (start_data),
       .index_i        (desc.index),
-      .slope_valid_i  (slope_valid_i),
-      .slope_i        (slope_i),
+      .pred_valid_i   (pred_valid_i),
+      .pred_i         (pred_i),
       .slope_sum_o    (slope_sum),
       .applied_index_o(applied_index)
   );

@@ -5,7 +5,7 @@
 module pcn_chest_slope
   import pcn_pkg::*;
 #(
-    parameter type slope_t = pcn_slope_upd_t,
+    parameter type pred_t  = pcn_pred_upd_t,
     parameter int  Depth   = 4
 ) (
     input  logic                          clk_i,
@@ -15,8 +15,8 @@ module pcn_chest_slope
     input  logic        [  NsymWidth-1:0] burst_nsym_i,
     input  logic                          start_i,
     input  logic        [  NsymWidth-1:0] index_i,
-    input  logic                          slope_valid_i,
-    input  slope_t                        slope_i,
+    input  logic                          pred_valid_i,
+    input  pred_t                         pred_i,
     output logic signed [ AngleWidth-1:0] slope_sum_o,
     output logic        [  NsymWidth-1:0] applied_index_o
 );
@@ -26,7 +26,7 @@ module pcn_chest_slope
   // Updates apply from symbol m + 2, so symbols 1 and 2 never wait
   localparam logic [NsymWidth-1:0] FirstApplied = NsymWidth'(2);
 
-  slope_t                  fifo_q          [Depth];
+  pred_t                  fifo_q          [Depth];
   logic   [CountWidth-1:0] count_q;
   logic   [  PtrWidth-1:0] rd_q;
   logic   [  PtrWidth-1:0] wr_q;
@@ -34,7 +34,7 @@ module pcn_chest_slope
   logic                    push;
   logic                    pop;
   logic                    apply;
-  slope_t                  head;
+  pred_t                  head;
 
   // ---------------------------------------------------------------------------
   // Queue
@@ -42,15 +42,15 @@ module pcn_chest_slope
   // An update is applied once the symbol before its apply index has taken
   // its slope, and one of an older burst is dropped.
   assign head = fifo_q[rd_q];
-  assign push = slope_valid_i && !clear_i && (slope_i.serial == burst_serial_i)
-             && (slope_i.apply_index <= burst_nsym_i);
+  assign push = pred_valid_i && !clear_i && (pred_i.serial == burst_serial_i)
+             && (pred_i.apply_index <= burst_nsym_i);
   assign apply = (count_q != '0) && (head.serial == burst_serial_i)
               && (head.apply_index <= started_index_q + 1'b1);
   assign pop = (count_q != '0) && ((head.serial != burst_serial_i) || apply);
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      fifo_q[wr_q] <= slope_i;
+      fifo_q[wr_q] <= pred_i;
     end
   end
 

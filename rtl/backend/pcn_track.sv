@@ -7,7 +7,7 @@ module pcn_track
 #(
     parameter type pilot_t = pcn_pilot_t,
     parameter type nco_t   = pcn_nco_upd_t,
-    parameter type slope_t = pcn_slope_upd_t
+    parameter type pred_t  = pcn_pred_upd_t
 ) (
     input  logic   clk_i,
     input  logic   rst_ni,
@@ -18,8 +18,8 @@ module pcn_track
     // verilator lint_on UNUSEDSIGNAL
     output logic   nco_valid_o,
     output nco_t   nco_o,
-    output logic   slope_valid_o,
-    output slope_t slope_o
+    output logic   pred_valid_o,
+    output pred_t  pred_o
 );
 
   localparam int CountWidth = $clog2(NumPilots + 1);
@@ -463,18 +463,20 @@ module pcn_track
       slope_sent_q  <= '0;
       serial_q      <= '0;
       nco_valid_o   <= 1'b0;
-      slope_valid_o <= 1'b0;
+      pred_valid_o <= 1'b0;
       nco_o         <= '0;
-      slope_o       <= '0;
+      pred_o       <= '0;
     end else begin
       nco_valid_o   <= loop_valid_q;
-      slope_valid_o <= loop_valid_q;
+      pred_valid_o <= loop_valid_q;
       if (loop_valid_q) begin
         serial_q            <= loop_desc_q.ctx.serial;
         nco_o.serial        <= loop_desc_q.ctx.serial;
         nco_o.apply_index   <= loop_desc_q.index + NcoLead;
-        slope_o.serial      <= loop_desc_q.ctx.serial;
-        slope_o.apply_index <= loop_desc_q.index + SlopeLead;
+        pred_o.serial      <= loop_desc_q.ctx.serial;
+        pred_o.apply_index <= loop_desc_q.index + SlopeLead;
+        pred_o.phase       <= '0;
+        pred_o.weighted    <= 1'b0;
         if (hold) begin
           freq_q        <= freq_base;
           slope_int_q   <= slope_base;
@@ -482,7 +484,7 @@ module pcn_track
           slope_sent_q  <= slope_sent_base;
           nco_o.freq    <= freq_base;
           nco_o.phase   <= '0;
-          slope_o.slope <= '0;
+          pred_o.slope <= '0;
         end else begin
           freq_q        <= freq_next;
           slope_int_q   <= slope_next;
@@ -490,7 +492,7 @@ module pcn_track
           slope_sent_q  <= slope_sent_next;
           nco_o.freq    <= freq_next;
           nco_o.phase   <= phase_step;
-          slope_o.slope <= saturate(slope_rounded);
+          pred_o.slope <= saturate(slope_rounded);
         end
       end
     end
@@ -505,7 +507,7 @@ module pcn_track
       pilot_valid_i && (count_q != '0) |-> pilot_i.desc.index == p1_desc_q.index);
 
   updates_paired_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nco_valid_o == slope_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nco_valid_o == pred_valid_o);
 
   finish_before_next_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> !norm_valid_q && !second_q);

@@ -208,7 +208,7 @@ module pcn_csr
   logic                  mapped;
   logic                  read_only;
   logic  [DataWidth-1:0] read_value;
-  logic  [DataWidth-1:0] write_value;
+  logic  [          4:0] cp_weight_next;
   logic                  refused;
 
   // The released reset is itself the output of a synchronizer flop, so it
@@ -226,15 +226,15 @@ module pcn_csr
     end
   end
 
-  // Settings outside the specified range are refused whole
-  assign write_value = (rw_q[RwTrackCfg] & ~byte_mask) | (pwdata_i & byte_mask);
-  assign refused     = (word == WordTrackCfg) && (write_value[4:0] > CpWeightMax);
-
   // ---------------------------------------------------------------------------
   // Read-write storage
   // ---------------------------------------------------------------------------
   rw_values_t               rw_q;
   logic       [RwCount-1:0] rw_hit;
+
+  // Settings outside the specified range are refused whole
+  assign cp_weight_next = pstrb_i[0] ? pwdata_i[4:0] : rw_q[RwTrackCfg][4:0];
+  assign refused        = (word == WordTrackCfg) && (cp_weight_next > CpWeightMax);
 
   for (genvar i = 0; i < RwCount; i++) begin : g_rw
     assign rw_hit[i] = word == RwWord[i];

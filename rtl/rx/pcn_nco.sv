@@ -101,7 +101,7 @@ module pcn_nco
   phase_t                          freq_next_q;
   phase_t                          rate_training;
 
-  assign rate_training = -(PhaseWidth'(in_i.desc.ctx.eps_frac) <<< EpsShift);
+  assign rate_training = -(PhaseWidth'(in_i.desc.ctx.eps_applied) <<< EpsShift);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

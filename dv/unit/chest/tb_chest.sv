@@ -167,7 +167,7 @@ module tb_chest;
   logic                             ifo_valid;
   pcn_ifo_rsp_t                     ifo;
   logic                             slope_valid;
-  pcn_slope_upd_t                   slope;
+  pcn_pred_upd_t                    slope;
   logic                             eq_valid;
   pcn_eq_req_t                      eq;
   logic                             eq_ready;
@@ -189,8 +189,8 @@ module tb_chest;
       .release_slot_o(release_slot),
       .ifo_valid_i   (ifo_valid),
       .ifo_i         (ifo),
-      .slope_valid_i (slope_valid),
-      .slope_i       (slope),
+      .pred_valid_i  (slope_valid),
+      .pred_i        (slope),
       .eq_valid_o    (eq_valid),
       .eq_o          (eq),
       .eq_ready_i    (eq_ready)
@@ -648,7 +648,7 @@ module tb_chest;
   logic           nco_valid;
   pcn_nco_upd_t   nco;
   logic           track_slope_valid;
-  pcn_slope_upd_t track_slope;
+  pcn_pred_upd_t  track_slope;
 
   pcn_track u_track (
       .clk_i        (clk),
@@ -657,8 +657,8 @@ module tb_chest;
       .pilot_i      (pilot),
       .nco_valid_o  (nco_valid),
       .nco_o        (nco),
-      .slope_valid_o(track_slope_valid),
-      .slope_o      (track_slope)
+      .pred_valid_o (track_slope_valid),
+      .pred_o       (track_slope)
   );
 
   localparam real TwoPi = 6.283185307179586;
