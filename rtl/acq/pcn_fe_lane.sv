@@ -46,6 +46,19 @@ module pcn_fe_lane
   };
 
   // ---------------------------------------------------------------------------
+  // Input gate
+  // ---------------------------------------------------------------------------
+  // The samples of all four antennas change at every strobe. A lane that
+  // neither measures nor runs its DC estimator sees zero instead, so its
+  // arithmetic stays still while its clock is stopped.
+  logic     lane_enable;
+  pcn_raw_t sample;
+
+  assign lane_enable = measure_i || dc_run_i;
+  assign sample.re   = sample_i.re & {RawWidth{lane_enable}};
+  assign sample.im   = sample_i.im & {RawWidth{lane_enable}};
+
+  // ---------------------------------------------------------------------------
   // DC estimator, growing average
   // ---------------------------------------------------------------------------
   // After a restart the gain of sample n is 2^-floor(log2 n), down to 2^-10,
@@ -66,7 +79,7 @@ module pcn_fe_lane
   // A clipped sample stays out of the estimate, so that an antenna held at
   // full scale cannot hand a false DC to a later burst through the kept
   // estimates.
-  assign dc_take = sample_valid_i && dc_run_i && !is_clipped(sample_i.re) && !is_clipped(sample_i.im);
+  assign dc_take = sample_valid_i && dc_run_i && !is_clipped(sample.re) && !is_clipped(sample.im);
 
   always_comb begin
     dc_shift = '0;
@@ -77,8 +90,8 @@ module pcn_fe_lane
     end
   end
 
-  assign dc_diff_re = $signed({sample_i.re, 4'b0000}) - (SampleWidth + 1)'(dc_o.re);
-  assign dc_diff_im = $signed({sample_i.im, 4'b0000}) - (SampleWidth + 1)'(dc_o.im);
+  assign dc_diff_re = $signed({sample.re, 4'b0000}) - (SampleWidth + 1)'(dc_o.re);
+  assign dc_diff_im = $signed({sample.im, 4'b0000}) - (SampleWidth + 1)'(dc_o.im);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,9 +122,9 @@ module pcn_fe_lane
 
   always_ff @(posedge clk_i) begin
     if (sample_valid_i && measure_i) begin
-      square_re_q   <= SquareWidth'(sample_i.re * sample_i.re);
-      square_im_q   <= SquareWidth'(sample_i.im * sample_i.im);
-      square_clip_q <= is_clipped(sample_i.re) || is_clipped(sample_i.im);
+      square_re_q   <= SquareWidth'(sample.re * sample.re);
+      square_im_q   <= SquareWidth'(sample.im * sample.im);
+      square_clip_q <= is_clipped(sample.re) || is_clipped(sample.im);
     end
   end
 

@@ -1,11 +1,12 @@
 // =============================================================================
-// pcn_fine_angle.sv : fractional offset from the P1 and P2 sums
+// pcn_fine_angle.sv : angles of the P1, P2 sums and of Gamma
 // =============================================================================
 
 module pcn_fine_angle #(
     localparam int NumAnt     = pcn_pkg::NumAnt,
     localparam int AccWidth   = 41,
-    localparam int AngleWidth = pcn_pkg::AngleWidth
+    localparam int AngleWidth = pcn_pkg::AngleWidth,
+    localparam int GammaWidth = pcn_pkg::GammaWidth
 ) (
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
@@ -17,7 +18,12 @@ module pcn_fine_angle #(
     input  logic signed [    NumAnt-1:0][AccWidth-1:0] p2_re_i,
     input  logic signed [    NumAnt-1:0][AccWidth-1:0] p2_im_i,
     output logic                                       done_o,
-    output logic signed [AngleWidth-1:0]               eps_o
+    output logic signed [AngleWidth-1:0]               eps_o,
+    input  logic                                       cp_start_i,
+    input  logic signed [GammaWidth-1:0]               gamma_re_i,
+    input  logic signed [GammaWidth-1:0]               gamma_im_i,
+    output logic                                       cp_done_o,
+    output logic signed [AngleWidth-1:0]               cp_angle_o
 );
 
   localparam int ProductWidth = 2 * AccWidth;
@@ -194,6 +200,7 @@ module pcn_fine_angle #(
   sum_t                          shift_re_q;
   sum_t                          shift_im_q;
   logic                          cordic_in_valid;
+  logic                          cordic_in_cp_q;
   logic signed [CordicWidth-1:0] cordic_x_q;
   logic signed [CordicWidth-1:0] cordic_y_q;
 
@@ -209,7 +216,7 @@ module pcn_fine_angle #(
     end else begin
       norm_valid_q <= sum_done_q;
       shift_valid_q <= norm_valid_q;
-      cordic_in_valid <= shift_valid_q;
+      cordic_in_valid <= shift_valid_q || cp_start_i;
     end
   end
 
@@ -242,9 +249,18 @@ module pcn_fine_angle #(
     shift_im_q <= norm_im_q;
   end
 
+  // Gamma has 17 bits, below KeepBits, so its normalization shift is zero
+  // and it enters the CORDIC as it is. It takes the CORDIC at the start of a
+  // search, long before the P2 sums are drained.
   always_ff @(posedge clk_i) begin
-    cordic_x_q <= CordicWidth'(shift_re_q >>> shift_q);
-    cordic_y_q <= CordicWidth'(shift_im_q >>> shift_q);
+    cordic_in_cp_q <= cp_start_i;
+    if (cp_start_i) begin
+      cordic_x_q <= CordicWidth'(gamma_re_i);
+      cordic_y_q <= CordicWidth'(gamma_im_i);
+    end else begin
+      cordic_x_q <= CordicWidth'(shift_re_q >>> shift_q);
+      cordic_y_q <= CordicWidth'(shift_im_q >>> shift_q);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -280,19 +296,25 @@ module pcn_fine_angle #(
 
   // An abort in flight leaves a stale CORDIC output, which is masked here.
   logic [CordicLatency-1:0] live_q;
+  logic [CordicLatency-1:0] cp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
+      cp_q   <= '0;
     end else if (abort_i) begin
       live_q <= '0;
+      cp_q   <= '0;
     end else begin
       live_q <= {live_q[CordicLatency-2:0], cordic_in_valid};
+      cp_q   <= {cp_q[CordicLatency-2:0], cordic_in_valid && cordic_in_cp_q};
     end
   end
 
-  assign done_o = cordic_out_valid && live_q[CordicLatency-1];
-  assign eps_o  = $signed(cordic_angle);
+  assign done_o     = cordic_out_valid && live_q[CordicLatency-1] && !cp_q[CordicLatency-1];
+  assign eps_o      = $signed(cordic_angle);
+  assign cp_done_o  = cordic_out_valid && live_q[CordicLatency-1] && cp_q[CordicLatency-1];
+  assign cp_angle_o = $signed(cordic_angle);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -308,12 +330,19 @@ module pcn_fine_angle #(
   start_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !feed_q && !(|prod_valid_q));
 
+  // Gamma never meets the P1 and P2 sums at the CORDIC input
+  cp_alone_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cp_start_i |-> !shift_valid_q && !norm_valid_q && !sum_done_q && !(|prod_valid_q) && !feed_q);
+
   // Each pipeline valid follows the one before it
   shift_follows_norm_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) shift_valid_q |-> $past(norm_valid_q));
 
   cordic_follows_shift_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_in_valid |-> $past(shift_valid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_in_valid |-> $past(
+      shift_valid_q || cp_start_i
+  ));
   // verilator lint_on SYNCASYNCNET
 `endif
 

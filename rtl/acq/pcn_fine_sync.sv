@@ -42,6 +42,11 @@ module pcn_fine_sync #(
   localparam int StepWidth = 9;
   localparam int LaneWidth = $clog2(NumLanes);
   localparam int ClipSettleCycles = 3;
+  localparam int CpLimitShift = 6;
+  localparam int DiffWidth = AngleWidth + 1;
+  localparam int WeightShift = 4;
+  localparam int WeightWidth = 5;
+  localparam int CorrWidth = FracWidth + WeightShift;
 
   // Sequences from the first candidate of a pass
   localparam int P1Mirror = 768;
@@ -71,18 +76,26 @@ module pcn_fine_sync #(
   // ---------------------------------------------------------------------------
   // Search parameters
   // ---------------------------------------------------------------------------
-  state_e                 state_q;
-  logic   [TimeWidth-1:0] first_cand_q;
-  logic   [          6:0] search_win_q;
-  logic   [   NumAnt-1:0] ant_mask_q;
-  logic   [         15:0] fine_thresh_q;
-  logic   [          3:0] dead_shift_q;
-  logic   [ClipWidth-1:0] sat_limit_q;
-  logic   [          3:0] contrast_q;
-  logic                   two_passes_q;
+  state_e                        state_q;
+  logic        [  TimeWidth-1:0] first_cand_q;
+  logic        [            6:0] search_win_q;
+  logic        [     NumAnt-1:0] ant_mask_q;
+  logic        [           15:0] fine_thresh_q;
+  logic        [            3:0] dead_shift_q;
+  logic        [  ClipWidth-1:0] sat_limit_q;
+  logic        [            3:0] contrast_q;
+  logic                          two_passes_q;
 
-  logic                   req_fire;
-  logic                   inflight_any;
+  // cyclic-prefix estimate of the detection
+  logic signed [ GammaWidth-1:0] gamma_re_q;
+  logic signed [ GammaWidth-1:0] gamma_im_q;
+  logic                          cp_clip_q;
+  logic        [            1:0] listen_ant_q;
+  logic        [WeightWidth-1:0] cp_weight_q;
+  logic        [            7:0] cp_limit_q;
+
+  logic                          req_fire;
+  logic                          inflight_any;
 
   assign req_ready_o = (state_q == StateIdle) && !inflight_any;
   assign req_fire    = req_valid_i && req_ready_o;
@@ -97,6 +110,12 @@ module pcn_fine_sync #(
       sat_limit_q   <= req_i.sat_clip_limit;
       contrast_q    <= req_i.contrast;
       two_passes_q  <= req_i.search_win > 7'(NumLanes);
+      gamma_re_q    <= req_i.gamma_re;
+      gamma_im_q    <= req_i.gamma_im;
+      cp_clip_q     <= req_i.cp_clip;
+      listen_ant_q  <= req_i.listen_ant;
+      cp_weight_q   <= req_i.cp_weight;
+      cp_limit_q    <= req_i.cp_limit;
     end
   end
 
@@ -448,25 +467,25 @@ module pcn_fine_sync #(
   // ---------------------------------------------------------------------------
   // Search state
   // ---------------------------------------------------------------------------
-  logic                                        merge_sent_q;
-  logic        [ TimeWidth-1:0]                winner_q;
-  logic                                        angle_done;
-  logic signed [AngleWidth-1:0]                angle_eps;
-  logic                                        result_start;
-  logic                                        result_done;
-  logic                                        clip_query;
-  logic                                        clip_count_valid;
-  logic        [    NumAnt-1:0][ClipWidth-1:0] clip_count;
-  logic        [2*ClipWidth-1:0]               clip_limit;
-  logic                                        eps_ready_q;
-  logic                                        clip_ready_q;
-  logic                                        clip_asked_q;
-  logic        [           1:0]                clip_settle_q;
-  logic                                        p2_drained;
-  logic                                        p2_sums_q;
-  logic signed [AngleWidth-1:0]                eps_q;
-  logic        [    NumAnt-1:0][ClipWidth-1:0] clip_count_q;
-  logic                                        respond;
+  logic                                         merge_sent_q;
+  logic        [  TimeWidth-1:0]                winner_q;
+  logic                                         angle_done;
+  logic signed [ AngleWidth-1:0]                angle_eps;
+  logic                                         result_start;
+  logic                                         result_done;
+  logic                                         clip_query;
+  logic                                         clip_count_valid;
+  logic        [     NumAnt-1:0][ClipWidth-1:0] clip_count;
+  logic        [2*ClipWidth-1:0]                clip_limit;
+  logic                                         eps_ready_q;
+  logic                                         clip_ready_q;
+  logic                                         clip_asked_q;
+  logic        [            1:0]                clip_settle_q;
+  logic                                         p2_drained;
+  logic                                         p2_sums_q;
+  logic signed [ AngleWidth-1:0]                eps_q;
+  logic        [     NumAnt-1:0][ClipWidth-1:0] clip_count_q;
+  logic                                         respond;
 
   assign merge        = (state_q == StateMerge) && !merge_sent_q && argmax_idle;
   assign p2_issue     = (state_q == StateSecond) && !p2_sums_q && fwd_valid && bwd_valid;
@@ -663,15 +682,19 @@ module pcn_fine_sync #(
   // ---------------------------------------------------------------------------
   // Angle and metric
   // ---------------------------------------------------------------------------
-  logic [        15:0]                 metric_peak;
-  logic [  NumAnt-1:0][PowerWidth-1:0] power;
-  logic [  NumAnt-1:0]                 dead_mask;
-  logic [  NumAnt-1:0]                 sat_mask;
-  logic [ExpWidth-1:0]                 fft_exp;
-  logic [  NumAnt-1:0]                 burst_mask;
-  logic                                angle_start;
-  logic                                angle_sent_q;
-  logic [  NumAnt-1:0]                 angle_mask;
+  logic        [          15:0]                 metric_peak;
+  logic        [    NumAnt-1:0][PowerWidth-1:0] power;
+  logic        [    NumAnt-1:0]                 dead_mask;
+  logic        [    NumAnt-1:0]                 sat_mask;
+  logic        [  ExpWidth-1:0]                 fft_exp;
+  logic        [    NumAnt-1:0]                 burst_mask;
+  logic                                         angle_start;
+  logic                                         angle_sent_q;
+  logic        [    NumAnt-1:0]                 angle_mask;
+  logic                                         cp_start;
+  logic                                         cp_pending_q;
+  logic                                         cp_done;
+  logic signed [AngleWidth-1:0]                 cp_angle;
 
   // The angle waits for the burst mask, because an antenna that clips only
   // under the burst can still be in the search mask and would bias eps_frac.
@@ -693,6 +716,17 @@ module pcn_fine_sync #(
     end
   end
 
+  // The angle of Gamma goes first, from the registered request
+  assign cp_start = cp_pending_q && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cp_pending_q <= 1'b0;
+    end else begin
+      cp_pending_q <= req_fire;
+    end
+  end
+
   pcn_fine_angle u_angle (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -704,7 +738,12 @@ module pcn_fine_sync #(
       .p2_re_i   (lane_p2_re),
       .p2_im_i   (lane_p2_im),
       .done_o    (angle_done),
-      .eps_o     (angle_eps)
+      .eps_o     (angle_eps),
+      .cp_start_i(cp_start),
+      .gamma_re_i(gamma_re_q),
+      .gamma_im_i(gamma_im_q),
+      .cp_done_o (cp_done),
+      .cp_angle_o(cp_angle)
   );
 
   pcn_fine_result u_result (
@@ -729,6 +768,54 @@ module pcn_fine_sync #(
   );
 
   // ---------------------------------------------------------------------------
+  // Fraction applied: eps_frac refined by the cyclic-prefix angle
+  // ---------------------------------------------------------------------------
+  logic                         theta_ready_q;
+  logic signed [AngleWidth-1:0] theta_q;
+  logic                         gamma_zero;
+  logic signed [AngleWidth-1:0] diff_q;
+  logic signed [ DiffWidth-1:0] diff_limit;
+  logic                         diff_inside;
+  logic                         cp_use;
+  logic signed [ WeightWidth:0] weight;
+  logic signed [ CorrWidth-1:0] weighted;
+  logic signed [ FracWidth-1:0] correction;
+  logic signed [ FracWidth-1:0] eps_applied;
+
+  assign gamma_zero = (gamma_re_q == '0) && (gamma_im_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      theta_ready_q <= 1'b0;
+    end else if (req_fire) begin
+      theta_ready_q <= 1'b0;
+    end else if (cp_done) begin
+      theta_ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cp_done) begin
+      theta_q <= gamma_zero ? '0 : cp_angle;
+    end
+    if (angle_done) begin
+      diff_q <= theta_q - angle_eps;
+    end
+  end
+
+  // |d| <= CP_LIMIT x 64, with |-32768| = 32768 outside every limit
+  assign diff_limit = DiffWidth'({cp_limit_q, CpLimitShift'(0)});
+  assign diff_inside = (DiffWidth'(diff_q) <= diff_limit) && (DiffWidth'(diff_q) >= -diff_limit);
+
+  assign cp_use = (cp_weight_q != '0) && burst_mask[listen_ant_q] && !cp_clip_q && !gamma_zero
+      && diff_inside;
+
+  assign weight = $signed({1'b0, cp_weight_q});
+  assign weighted = CorrWidth'(diff_q) * CorrWidth'(weight) + CorrWidth'(1 << (WeightShift - 1));
+  assign correction = FracWidth'(weighted >>> WeightShift);
+  assign eps_applied = cp_use ? FracWidth'(eps_q) + correction : FracWidth'(eps_q);
+
+  // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
   assign respond = (state_q == StateFinish) && eps_ready_q && result_done && clip_ready_q
@@ -748,8 +835,8 @@ module pcn_fine_sync #(
       rsp_o.lost         <= lost_q;
       rsp_o.timing_index <= winner_q;
       rsp_o.eps_frac     <= eps_q;
-      rsp_o.eps_applied  <= FracWidth'(eps_q);
-      rsp_o.cp_used      <= 1'b0;
+      rsp_o.eps_applied  <= eps_applied;
+      rsp_o.cp_used      <= cp_use;
       rsp_o.metric_peak  <= metric_peak;
       rsp_o.power        <= power;
       rsp_o.dead_mask    <= dead_mask;
@@ -795,6 +882,21 @@ module pcn_fine_sync #(
 
   angle_before_response_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) respond |-> angle_sent_q);
+
+  // The CORDIC is free for Gamma at the start of a search and done with it
+  // long before the P1 and P2 sums need it
+  theta_before_eps_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) angle_start |-> theta_ready_q);
+
+  weight_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_fire |-> req_i.cp_weight <= WeightWidth'(16));
+
+  applied_fraction_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o |-> (rsp_o.cp_used || rsp_o.eps_applied == FracWidth'(rsp_o.eps_frac))
+        && (!rsp_o.cp_used || (rsp_o.eps_applied - FracWidth'(rsp_o.eps_frac) <= FracWidth'(16320)
+        && rsp_o.eps_applied - FracWidth'(rsp_o.eps_frac) >= -FracWidth'(16320))));
 
   lost_fails_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o && rsp_o.lost |-> !rsp_o.pass);

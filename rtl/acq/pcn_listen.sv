@@ -70,6 +70,9 @@ module pcn_listen
   localparam int PartWidth = DiffWidth + ScaleHalf + 1;
   localparam int ScaledWidth = DiffWidth + ScaleWidth + 1;
   localparam int GainShift = 14;
+  localparam int ClipAgeWidth = PtrWidth + 1;
+  localparam int RawHigh = 16 * ((1 << (RawWidth - 1)) - 1);
+  localparam int RawLow = -16 * (1 << (RawWidth - 1));
 
   typedef logic signed [TermWidth-1:0] term_t;
   typedef logic signed [SumWidth-1:0] sum_t;
@@ -84,6 +87,7 @@ module pcn_listen
   logic     [TimeWidth-1:0] old_held_index_q;
   logic                     cur_held_q;
   pcn_iq_t                  cur_held_sample_q;
+  logic                     cur_held_clip_q;
   logic     [TimeWidth-1:0] cur_held_index_q;
   logic     [TimeWidth-1:0] index_gap;
   logic                     both_held;
@@ -115,6 +119,25 @@ module pcn_listen
     end
   end
 
+  // The current sample arrives as 16 r - dc with the DC estimate of its strobe
+  // cycle, one cycle before cur_valid_i, so that estimate is kept here to
+  // recover 16 r. A sample saturated to 16 bits cannot be recovered and
+  // counts as clipped. The delayed sample arrives raw.
+  pcn_iq_t                     dc_strobe_q;
+  logic signed [DiffWidth-1:0] cur_raw_re;
+  logic signed [DiffWidth-1:0] cur_raw_im;
+  logic                        cur_clip;
+  logic                        old_clip;
+
+  always_ff @(posedge clk_i) begin
+    dc_strobe_q <= old_dc_i;
+  end
+
+  assign cur_raw_re = DiffWidth'(cur_sample_i.re) + DiffWidth'(dc_strobe_q.re);
+  assign cur_raw_im = DiffWidth'(cur_sample_i.im) + DiffWidth'(dc_strobe_q.im);
+  assign cur_clip   = raw_limit(cur_raw_re, cur_raw_im) || sample_limit(cur_sample_i);
+  assign old_clip   = is_clipped(old_held_sample_q.re) || is_clipped(old_held_sample_q.im);
+
   always_ff @(posedge clk_i) begin
     if (old_valid_i && accept) begin
       old_held_sample_q <= old_sample_i;
@@ -123,6 +146,7 @@ module pcn_listen
     if (cur_valid_i && accept) begin
       cur_held_sample_q <= cur_sample_i;
       cur_held_index_q  <= cur_index_i;
+      cur_held_clip_q   <= cur_clip;
     end
   end
 
@@ -204,6 +228,7 @@ module pcn_listen
   logic signed [DiffWidth-1:0] old_im_1;
   logic        [TimeWidth-1:0] index_1;
   logic        [StepSlots-1:0] hit_1;
+  logic                        clip_1;
   logic signed [DiffWidth-1:0] old_re;
   logic signed [DiffWidth-1:0] old_im;
 
@@ -217,6 +242,7 @@ module pcn_listen
       old_im_1 <= old_im;
       index_1  <= cur_held_index_q;
       hit_1    <= slot_hit;
+      clip_1   <= cur_held_clip_q || old_clip;
     end
   end
 
@@ -229,6 +255,7 @@ module pcn_listen
   logic signed [  DiffWidth-1:0] old_im_2;
   logic        [  TimeWidth-1:0] index_2;
   logic        [ ScaleWidth-1:0] gain_2;
+  logic                          clip_2;
   logic signed [SpanDbWidth-1:0] span_db;
   logic signed [StepDbWidth-1:0] span_db_limited;
   logic        [ ScaleWidth-1:0] span_gain;
@@ -259,6 +286,7 @@ module pcn_listen
       old_im_2 <= old_im_1;
       index_2  <= index_1;
       gain_2   <= span_gain;
+      clip_2   <= clip_1;
     end
   end
 
@@ -272,6 +300,7 @@ module pcn_listen
   logic signed [PartWidth-1:0] re_high_3;
   logic signed [PartWidth-1:0] im_low_3;
   logic signed [PartWidth-1:0] im_high_3;
+  logic                        clip_3;
   logic signed [  ScaleHalf:0] gain_low;
   logic signed [  ScaleHalf:0] gain_high;
 
@@ -282,6 +311,7 @@ module pcn_listen
     if (valid_2) begin
       cur_3     <= cur_2;
       index_3   <= index_2;
+      clip_3    <= clip_2;
       re_low_3  <= PartWidth'(old_re_2) * PartWidth'(gain_low);
       re_high_3 <= PartWidth'(old_re_2) * PartWidth'(gain_high);
       im_low_3  <= PartWidth'(old_im_2) * PartWidth'(gain_low);
@@ -297,6 +327,7 @@ module pcn_listen
   pcn_iq_t                 old_4;
   logic    [TimeWidth-1:0] index_4;
   logic                    subtract_4;
+  logic                    clip_4;
   logic    [ PtrWidth-1:0] ptr_q;
   logic    [FillWidth-1:0] fill_q;
 
@@ -307,6 +338,7 @@ module pcn_listen
       old_4.im   <= scale_sample(im_high_3, im_low_3);
       index_4    <= index_3;
       subtract_4 <= fill_q == FillWidth'(Window);
+      clip_4     <= clip_3;
     end
   end
 
@@ -323,6 +355,7 @@ module pcn_listen
   mul_t                  old_re_5;
   mul_t                  old_im_5;
   logic  [TimeWidth-1:0] index_5;
+  logic                  clip_5;
   term_t                 expire_re_5;
   term_t                 expire_im_5;
   logic  [TermWidth-1:0] expire_energy_5;
@@ -339,6 +372,7 @@ module pcn_listen
       old_re_5 <= old_4.re * old_4.re;
       old_im_5 <= old_4.im * old_4.im;
       index_5 <= index_4;
+      clip_5 <= clip_4;
       {expire_re_5, expire_im_5, expire_energy_5} <= subtract_4 ? hist_rdata : '0;
     end
   end
@@ -351,6 +385,7 @@ module pcn_listen
   term_t                 term_im_6;
   logic  [TermWidth-1:0] energy_6;
   logic  [TimeWidth-1:0] index_6;
+  logic                  clip_6;
   term_t                 expire_re_6;
   term_t                 expire_im_6;
   logic  [TermWidth-1:0] expire_energy_6;
@@ -365,6 +400,7 @@ module pcn_listen
       term_im_6       <= saturate_term((MulWidth + 1)'(im_re_5) - (MulWidth + 1)'(re_im_5));
       energy_6        <= TermWidth'(energy_sum >> 1);
       index_6         <= index_5;
+      clip_6          <= clip_5;
       expire_re_6     <= expire_re_5;
       expire_im_6     <= expire_im_5;
       expire_energy_6 <= expire_energy_5;
@@ -383,6 +419,32 @@ module pcn_listen
   logic [FillWidth-1:0] fill_next;
 
   assign fill_next = (fill_q == FillWidth'(Window)) ? fill_q : fill_q + 1'b1;
+
+  // Pairs since the last clipped one, held at 256 when there is none in the
+  // sums, so a clip flag covers exactly the pairs of Gamma
+  logic [ClipAgeWidth-1:0] clip_age_q;
+  logic [ClipAgeWidth-1:0] clip_age_next;
+  logic                    clip_7;
+
+  always_comb begin
+    if (clip_6) begin
+      clip_age_next = '0;
+    end else if (clip_age_q == ClipAgeWidth'(Window)) begin
+      clip_age_next = clip_age_q;
+    end else begin
+      clip_age_next = clip_age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_age_q <= ClipAgeWidth'(Window);
+    end else if (clear_i) begin
+      clip_age_q <= ClipAgeWidth'(Window);
+    end else if (valid_6) begin
+      clip_age_q <= clip_age_next;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -409,6 +471,7 @@ module pcn_listen
     if (valid_6) begin
       index_7 <= index_6;
       armed_7 <= fill_next == FillWidth'(Window);
+      clip_7  <= clip_age_next != ClipAgeWidth'(Window);
     end
   end
 
@@ -436,6 +499,7 @@ module pcn_listen
   logic        [   PnWidth-1:0] pn_8;
   logic        [ TimeWidth-1:0] index_8;
   logic                         armed_8;
+  logic                         clip_8;
   logic        [ShiftWidth-1:0] shift;
   sum_t                         gamma_re_shifted;
   sum_t                         gamma_im_shifted;
@@ -457,6 +521,7 @@ module pcn_listen
       pn_8    <= PnWidth'(phi_q >> shift);
       index_8 <= index_7;
       armed_8 <= armed_7;
+      clip_8  <= clip_7;
     end
   end
 
@@ -469,7 +534,13 @@ module pcn_listen
   logic        [     BWidth-1:0] b_9;
   logic        [  TimeWidth-1:0] index_9;
   logic                          armed_9;
+  logic signed [    GnWidth-1:0] gn_re_9;
+  logic signed [    GnWidth-1:0] gn_im_9;
+  logic                          clip_9;
 
+  // Gamma and the clip flag stop here rather than follow the sample to stage
+  // 12. Pairs launch four cycles apart, so stage 9 still holds the sample
+  // that stage 12 decides on.
   always_ff @(posedge clk_i) begin
     if (valid_8) begin
       gn_re_square_9 <= gn_re_8 * gn_re_8;
@@ -477,6 +548,9 @@ module pcn_listen
       b_9            <= pn_8 * pn_8;
       index_9        <= index_8;
       armed_9        <= armed_8;
+      gn_re_9        <= gn_re_8;
+      gn_im_9        <= gn_im_8;
+      clip_9         <= clip_8;
     end
   end
 
@@ -663,11 +737,18 @@ module pcn_listen
     end
   end
 
+  logic signed [GnWidth-1:0] peak_gamma_re_q;
+  logic signed [GnWidth-1:0] peak_gamma_im_q;
+  logic                      peak_clip_q;
+
   always_ff @(posedge clk_i) begin
     if (take) begin
-      peak_a_q     <= a_12;
-      peak_b_q     <= b_12;
-      peak_index_q <= index_12;
+      peak_a_q        <= a_12;
+      peak_b_q        <= b_12;
+      peak_index_q    <= index_12;
+      peak_gamma_re_q <= gn_re_9;
+      peak_gamma_im_q <= gn_im_9;
+      peak_clip_q     <= clip_9;
     end
   end
 
@@ -753,9 +834,9 @@ module pcn_listen
     if (report_q && metric_done_q) begin
       detect_o.peak_index  <= peak_index_q;
       detect_o.peak_metric <= metric_q;
-      detect_o.gamma_re    <= '0;
-      detect_o.gamma_im    <= '0;
-      detect_o.cp_clip     <= 1'b0;
+      detect_o.gamma_re    <= peak_gamma_re_q;
+      detect_o.gamma_im    <= peak_gamma_im_q;
+      detect_o.cp_clip     <= peak_clip_q;
     end
   end
 
@@ -805,6 +886,29 @@ module pcn_listen
     return total[SampleWidth-1:0];
   endfunction
 
+  function automatic logic is_clipped(logic signed [RawWidth-1:0] value);
+    return (value == {1'b1, {(RawWidth - 1) {1'b0}}}) || (value == {1'b0, {(RawWidth - 1) {1'b1}}});
+  endfunction
+
+  // Either part at -2048 or +2047, in raw x 16 units
+  function automatic logic raw_limit(logic signed [DiffWidth-1:0] re,
+                                     logic signed [DiffWidth-1:0] im);
+    return (re == DiffWidth'(RawLow)) || (re == DiffWidth'(RawHigh))
+        || (im == DiffWidth'(RawLow)) || (im == DiffWidth'(RawHigh));
+  endfunction
+
+  function automatic logic sample_limit(pcn_iq_t value);
+    localparam logic signed [SampleWidth-1:0] Low = {1'b1, {(SampleWidth - 1) {1'b0}}};
+    localparam logic signed [SampleWidth-1:0] High = {1'b0, {(SampleWidth - 1) {1'b1}}};
+    return (value.re == Low) || (value.re == High) || (value.im == Low) || (value.im == High);
+  endfunction
+
+  function automatic logic [SquareWidth-1:0] square(logic signed [GnWidth-1:0] value);
+    logic signed [SquareWidth-1:0] wide;
+    wide = SquareWidth'(value);
+    return unsigned'(wide * wide);
+  endfunction
+
   function automatic term_t saturate_term(logic signed [MulWidth:0] value);
     if (value[MulWidth] != value[MulWidth-1]) begin
       return {value[MulWidth], {(TermWidth - 1) {!value[MulWidth]}}};
@@ -821,6 +925,10 @@ module pcn_listen
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [AWidth-1:0] magnitude_9;
+
+  assign magnitude_9 = AWidth'(square(gn_re_9)) + AWidth'(square(gn_im_9));
+
   launch_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch |=> !launch [* 3]);
 
@@ -839,6 +947,25 @@ module pcn_listen
   step_slot_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_new && step_db_i != '0 |-> slot_free != '0);
+
+  // Stage 9 holds the Gamma of the sample decided in stage 12
+  gamma_of_decision_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_12 |-> a_12 == magnitude_9);
+
+  // A clipped pair flags the next 256 sums and no others
+  clip_flag_set_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_6 && clip_6 |=> clip_7);
+
+  clip_flag_clear_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_6 && !clip_6 && clip_age_q >= ClipAgeWidth'(Window - 1) |=> !clip_7);
+
+  // The record carries the correlation and clip flag of its own peak
+  detect_record_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      detect_valid_o |-> detect_o.peak_index == peak_index_q
+          && detect_o.gamma_re == peak_gamma_re_q && detect_o.gamma_im == peak_gamma_im_q
+          && detect_o.cp_clip == peak_clip_q);
 `endif
 
 endmodule
