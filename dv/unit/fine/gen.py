@@ -3,6 +3,7 @@
 # gen.py : fine timing vectors and exact expected results
 # =============================================================================
 
+import math
 import os
 import sys
 
@@ -25,6 +26,18 @@ TONE_FREQ = 0.0917
 # Reduced widths of the contrast comparison (architecture specification, 9.5.7)
 CONTRAST_DEN_BITS = 84
 CONTRAST_NUM_BITS = 83
+# Angle of the fine engine (architecture specification, 9.5.5 and 9.6): sums
+# shifted until the larger part fits 22 bits, 24-bit vectoring CORDIC with 20
+# iterations, 13 guard bits on x and y, 7 below the 16-bit angle
+ANGLE_KEEP_BITS = 22
+CORDIC_ITERATIONS = 20
+CORDIC_GUARD = 13
+CORDIC_ANGLE_GUARD = 7
+TURN = 1 << 16
+# Refinement by the cyclic-prefix estimate (TRACK_CFG, interface specification)
+CP_WEIGHT_DEFAULT = 16
+CP_LIMIT_DEFAULT = 80
+GAMMA_RADIUS = 50000
 
 
 # -----------------------------------------------------------------------------
@@ -97,6 +110,61 @@ def quantize(signal):
 # -----------------------------------------------------------------------------
 # Exact reference
 # -----------------------------------------------------------------------------
+def wrap16(value):
+    return ((value + TURN // 2) % TURN) - TURN // 2
+
+
+def vector_angle(x, y):
+    """Vectoring CORDIC angle of (x, y) in 2^-16 turns, rounded half up."""
+    unit = 1 << (16 + CORDIC_ANGLE_GUARD)
+    z = 0
+    if x < 0:
+        if y >= 0:
+            x, y, z = y, -x, unit // 4
+        else:
+            x, y, z = -y, x, -(unit // 4)
+    x <<= CORDIC_GUARD
+    y <<= CORDIC_GUARD
+    for i in range(CORDIC_ITERATIONS):
+        step = math.floor(math.atan(2.0 ** -i) / (2 * math.pi) * unit + 0.5)
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + step
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - step
+    return wrap16((z + (1 << (CORDIC_ANGLE_GUARD - 1))) >> CORDIC_ANGLE_GUARD)
+
+
+def sum_angle(s_re, s_im):
+    """Angle of an exact sum after the engine's normalization shift."""
+    shift = max(0, (abs(s_re) | abs(s_im)).bit_length() - ANGLE_KEEP_BITS)
+    return vector_angle(s_re >> shift, s_im >> shift)
+
+
+def applied_fraction(case, eps_frac, burst_mask):
+    """eps_applied and cp_used of the fine engine from the request's fields."""
+    g_re, g_im = case["gamma"]
+    theta = 0 if (g_re, g_im) == (0, 0) else sum_angle(g_re, g_im)
+    d = wrap16(theta - eps_frac)
+    weight = case["cp_weight"]
+    use = (weight != 0 and burst_mask >> case["listen_ant"] & 1 and not case["cp_clip"]
+           and (g_re, g_im) != (0, 0) and abs(d) <= case["cp_limit"] * 64)
+    applied = eps_frac + ((d * weight + 8) >> 4) if use else eps_frac
+    return applied, int(bool(use)), d
+
+
+def gamma_at(angle, radius=GAMMA_RADIUS):
+    """17-bit Gamma whose CORDIC angle is exactly angle (2^-16 turns)."""
+    phi = 2 * math.pi * angle / TURN
+    x0 = int(round(radius * math.cos(phi)))
+    y0 = int(round(radius * math.sin(phi)))
+    for reach in range(8):
+        for dx in range(-reach, reach + 1):
+            for dy in range(-reach, reach + 1):
+                if vector_angle(x0 + dx, y0 + dy) == wrap16(angle):
+                    return x0 + dx, y0 + dy
+    raise AssertionError(f"no Gamma at angle {angle}")
+
+
 def contrast_test(case, num, den, sum_num, sum_den):
     """Interface specification 3.6, with the rounding band of the reduced compare."""
     contrast = case["contrast"]
@@ -219,6 +287,10 @@ def expected(case, re, im, clip, base):
         s_re += pr * qr + pi * qi
         s_im += pr * qi - pi * qr
     eps = np.arctan2(float(s_im), float(s_re)) / (2 * np.pi) * 65536.0
+    eps_exact = sum_angle(s_re, s_im)
+    error = abs((eps_exact - eps + 32768) % 65536 - 32768)
+    assert error < 1.0, f"{case['name']}: CORDIC model {eps_exact} against {eps:.2f}"
+    eps_applied, cp_used, cp_diff = applied_fraction(case, eps_exact, burst_mask)
 
     # dead mask of the rule without the saturation step, to show a case matters
     old_reference = max([r[a] for a in range(NUM_ANT) if mask >> a & 1], default=0)
@@ -233,7 +305,9 @@ def expected(case, re, im, clip, base):
                 power=power, clips=clips, dead=dead, sat=sat, fft_exp=fft_exp, eps=eps,
                 best=best, contrast_ratio=contrast_ratio, old_dead=old_dead,
                 metric_passed=int(metric_passed), contrast_passed=contrast_passed,
-                whole_clips=whole_clips, lost=lost)
+                whole_clips=whole_clips, lost=lost, eps_exact=eps_exact,
+                eps_applied=eps_applied, cp_used=cp_used, cp_diff=cp_diff,
+                burst_mask=burst_mask)
 
 
 # -----------------------------------------------------------------------------
@@ -337,6 +411,42 @@ def build_cases(rng):
                           win=win, start=int(rng.integers(0, WRAP)),
                           offset=int(rng.integers(-win // 2, win // 2)),
                           taps=multipath, ramp=bool(index % 3 == 0)))
+
+    # Refinement by the cyclic-prefix estimate. cp_diff places Gamma at that
+    # distance (2^-16 turns) from the exact eps_frac of the data's own case.
+    base = "flat_eps0p7_30db"
+    cases += [
+        dict(cases[0], name="cp_weight16", data_of=base, cp_diff=1000),
+        dict(cases[0], name="cp_weight8", data_of=base, cp_diff=-777, cp_weight=8),
+        dict(cases[0], name="cp_weight0", data_of=base, cp_diff=1000, cp_weight=0),
+        dict(cases[0], name="cp_weight1_round", data_of=base, cp_diff=-8, cp_weight=1),
+        dict(cases[0], name="cp_limit_inside", data_of=base, cp_diff=1280, cp_limit=20),
+        dict(cases[0], name="cp_limit_inside_neg", data_of=base, cp_diff=-1280, cp_limit=20),
+        dict(cases[0], name="cp_limit_outside", data_of=base, cp_diff=1281, cp_limit=20),
+        dict(cases[0], name="cp_limit_outside_neg", data_of=base, cp_diff=-1281, cp_limit=20),
+        dict(cases[0], name="cp_limit_largest", data_of=base, cp_diff=-16320, cp_limit=255),
+        dict(cases[0], name="cp_limit_zero", data_of=base, cp_diff=0, cp_limit=0),
+        dict(cases[0], name="cp_clip", data_of=base, cp_diff=1000, cp_clip=1),
+        dict(cases[0], name="cp_gamma_zero", data_of=base, gamma=(0, 0)),
+        dict(cases[0], name="cp_gamma_zero_near", data_of=base, gamma=(0, -1)),
+        dict(name="frac_p0p49", gains=flat, eps=0.49, snr=30, win=64, start=250023, offset=0),
+        dict(name="frac_m0p49", gains=flat, eps=-0.49, snr=30, win=64, start=260024, offset=1),
+    ]
+    cases += [
+        dict(cases[-2], name="cp_past_p0p5", data_of="frac_p0p49", cp_diff=900),
+        dict(cases[-1], name="cp_past_m0p5", data_of="frac_m0p49", cp_diff=-900),
+    ]
+    clipped = next(c for c in cases if c["name"] == "dead_and_clipped")
+    masked = next(c for c in cases if c["name"] == "mask_0101")
+    cases += [
+        dict(clipped, name="cp_listen_dead", data_of="dead_and_clipped", cp_diff=500,
+             listen_ant=2),
+        dict(clipped, name="cp_listen_saturated", data_of="dead_and_clipped", cp_diff=500,
+             listen_ant=1),
+        dict(clipped, name="cp_listen_kept", data_of="dead_and_clipped", cp_diff=500,
+             listen_ant=3),
+        dict(masked, name="cp_listen_unmasked", data_of="mask_0101", cp_diff=500, listen_ant=3),
+    ]
     return cases
 
 
@@ -350,6 +460,12 @@ def write_case(outdir, index, case, rng, handle):
     case.setdefault("dead_shift", 4)
     case.setdefault("sat_limit", 16)
     case.setdefault("contrast", 8)
+    case.setdefault("listen_ant", 0)
+    case.setdefault("cp_weight", CP_WEIGHT_DEFAULT)
+    case.setdefault("cp_limit", CP_LIMIT_DEFAULT)
+    case.setdefault("cp_clip", 0)
+    # Gamma of a clean cyclic prefix, turned by the true offset
+    case.setdefault("gamma", gamma_at(int(round(case["eps"] * TURN))))
     true_start = case["start"] % WRAP
     case["centre"] = (true_start + case["offset"]) % WRAP
     first = (case["centre"] - win // 2) % WRAP
@@ -402,6 +518,8 @@ def write_case(outdir, index, case, rng, handle):
         int(case.get("step_valid", 0)), case.get("step_index", 0), lost_local,
         result["timing"], result["passed"], result["lost"], result["metric"], *result["power"],
         *result["clips"], result["dead"], result["sat"], result["fft_exp"],
+        *case["gamma"], case["cp_clip"], case["listen_ant"], case["cp_weight"], case["cp_limit"],
+        result["eps_applied"], result["cp_used"],
     ]
     handle.write(" ".join(str(int(v)) for v in fields) + f" {result['eps']:.4f} "
                  + case["name"] + "\n")
@@ -455,6 +573,28 @@ def check_meaning(results, cases):
     lost = by_name["lost_response"]
     assert lost["lost"] and not lost["passed"] and lost["metric_passed"] and lost["contrast_passed"]
 
+    # cyclic-prefix refinement: each case lands on the side of its condition
+    for case in cases:
+        if "cp_diff" in case:
+            assert by_name[case["name"]]["cp_diff"] == case["cp_diff"], case["name"]
+    used = {name: by_name[name]["cp_used"] for name in by_name}
+    for name in ("cp_weight16", "cp_weight8", "cp_weight1_round", "cp_limit_inside",
+                 "cp_limit_inside_neg", "cp_limit_largest", "cp_limit_zero", "cp_past_p0p5",
+                 "cp_past_m0p5", "cp_listen_kept", "cp_gamma_zero_near"):
+        assert used[name], name
+    for name in ("cp_weight0", "cp_limit_outside", "cp_limit_outside_neg", "cp_clip",
+                 "cp_gamma_zero", "cp_listen_dead", "cp_listen_saturated",
+                 "cp_listen_unmasked"):
+        assert not used[name], name
+    assert by_name["cp_past_p0p5"]["eps_applied"] > 32767
+    assert by_name["cp_past_m0p5"]["eps_applied"] < -32768
+    assert by_name["cp_listen_dead"]["dead"] >> 2 & 1
+    assert by_name["cp_listen_saturated"]["sat"] >> 1 & 1
+    assert not by_name["cp_listen_unmasked"]["burst_mask"] >> 3 & 1
+    # half a step rounds up: (-8 x 1 + 8) >> 4 = 0
+    rounding = by_name["cp_weight1_round"]
+    assert rounding["eps_applied"] == rounding["eps_exact"]
+
 
 def main():
     outdir = sys.argv[1]
@@ -491,6 +631,9 @@ def main():
                 case["thresh"] = min(0xFFFF, by_name[case["data_of"]]["metric"] + 1)
             if case["name"] == "sat_at_limit":
                 case["sat_limit"] = by_name[case["data_of"]]["clips"][1]
+            if "cp_diff" in case:
+                source = by_name[case["data_of"]]
+                case["gamma"] = gamma_at(source["eps_exact"] + case["cp_diff"])
             if case["name"] in ("contrast_at_ratio", "contrast_above_ratio"):
                 ratio = by_name[case["data_of"]]["contrast_ratio"]
                 assert 1 <= ratio < 15 and ratio != int(ratio), ratio
@@ -501,7 +644,9 @@ def main():
             print(f"{index:2d} {case['name']:24s} win {case['win']:2d} best {result['best']:2d} "
                   f"metric {result['metric']:5d} pass {result['passed']} eps {result['eps']:9.1f} "
                   f"dead {result['dead']:x} sat {result['sat']:x} exp {result['fft_exp']:2d} "
-                  f"contrast {case['contrast']:2d} ratio {result['contrast_ratio']:.3g}")
+                  f"contrast {case['contrast']:2d} ratio {result['contrast_ratio']:.3g} "
+                  f"d {result['cp_diff']:6d} used {result['cp_used']} "
+                  f"applied {result['eps_applied']:6d}")
     check_meaning(results, cases)
 
 

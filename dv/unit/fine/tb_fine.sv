@@ -223,6 +223,15 @@ module tb_fine;
     int    exp_dead;
     int    exp_sat;
     int    exp_fft_exp;
+    int    gamma_re;
+    int    gamma_im;
+    int    cp_clip;
+    int    listen_ant;
+    int    cp_weight;
+    int    cp_limit;
+    int    exp_applied;
+    int    exp_cp_used;
+    int    cp_cases;
     real   exp_eps;
     string name;
     int    start_cycle;
@@ -239,6 +248,7 @@ module tb_fine;
     bad_requests  = 0;
     worst_budget  = 0;
     worst_eps     = 0.0;
+    cp_cases      = 0;
     req_valid     = 1'b0;
     req           = '0;
     abort         = 1'b0;
@@ -297,7 +307,7 @@ module tb_fine;
       end
       if ($fscanf(
               cases_fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %f %s",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %s",
               exp_power[0],
               exp_power[1],
               exp_power[2],
@@ -309,9 +319,17 @@ module tb_fine;
               exp_dead,
               exp_sat,
               exp_fft_exp,
+              gamma_re,
+              gamma_im,
+              cp_clip,
+              listen_ant,
+              cp_weight,
+              cp_limit,
+              exp_applied,
+              exp_cp_used,
               exp_eps,
               name
-          ) != 13) begin
+          ) != 21) begin
         check(1'b0, "short case line");
         break;
       end
@@ -369,6 +387,12 @@ module tb_fine;
       req.contrast       <= 4'(contrast);
       req.step_valid     <= step_valid[0];
       req.step_index     <= TimeWidth'(step_index);
+      req.gamma_re       <= GammaWidth'(gamma_re);
+      req.gamma_im       <= GammaWidth'(gamma_im);
+      req.cp_clip        <= cp_clip[0];
+      req.listen_ant     <= 2'(listen_ant);
+      req.cp_weight      <= 5'(cp_weight);
+      req.cp_limit       <= 8'(cp_limit);
       @(posedge clk);
       while (!req_ready) @(posedge clk);
       start_cycle = cycle;
@@ -424,13 +448,20 @@ module tb_fine;
       end
       check(eps_error <= EpsTolerance, $sformatf(
             "%s: eps %0d, expected %.2f", name, rsp.eps_frac, exp_eps));
+      check(rsp.eps_applied == FracWidth'(exp_applied), $sformatf(
+            "%s: eps_applied %0d, expected %0d", name, rsp.eps_applied, exp_applied));
+      check(rsp.cp_used == exp_cp_used[0], $sformatf(
+            "%s: cp_used %0d, expected %0d", name, rsp.cp_used, exp_cp_used));
+      if (exp_cp_used != 0) cp_cases++;
       if (!ramp && win == SearchCandidates) begin
         if (cycles > worst_budget) worst_budget = cycles;
         check(cycles <= BudgetCycles, $sformatf(
               "%s: %0d cycles, budget %0d", name, cycles, BudgetCycles));
       end
-      $display("case %2d %s win %2d: %0d cycles, timing %h, metric %0d, eps %0d (%.2f)", index,
-               name, win, cycles, rsp.timing_index, rsp.metric_peak, rsp.eps_frac, exp_eps);
+      $display(
+          "case %2d %s win %2d: %0d cycles, timing %h, metric %0d, eps %0d (%.2f), applied %0d%s",
+          index, name, win, cycles, rsp.timing_index, rsp.metric_peak, rsp.eps_frac, exp_eps,
+          rsp.eps_applied, rsp.cp_used ? " with the cyclic prefix" : "");
 
       @(posedge clk);
       check(responses == 1, $sformatf("%s: %0d responses", name, responses));
@@ -445,6 +476,8 @@ module tb_fine;
             "worst search %0d cycles, stated %0d", worst_budget, StatedCycles));
     end
     $display("worst eps error %.3f LSB", worst_eps);
+    $display("%0d cases applied the cyclic-prefix estimate", cp_cases);
+    check(cp_cases > 0, "no case applied the cyclic-prefix estimate");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("fine timing test failed");
     $finish;
