@@ -1282,6 +1282,14 @@ for at most four cycles after their last measured strobe, which follows
 the entry into LISTEN and a listen-antenna failover.
 ``test_mode_i`` opens every lane gate.
 
+A stopped clock does not keep the lane's arithmetic still, because the
+samples of all four antennas change at every strobe. Each lane therefore
+ANDs its raw input with its enable, ``measure_i`` or ``dc_run_i``, which
+are the only conditions under which a register of the lane takes the
+sample. While both are low the squarers, the DC difference and the clip
+tests see zero. The gate adds one AND level ahead of the squarers and
+changes no result and no cycle.
+
 9.2 Capture buffer
 ------------------
 
@@ -1573,6 +1581,46 @@ candidate is taken. With ``HOLDOFF = 32`` the detection comes 144 cycles
 after the strobe of T0. ``pending_o`` is high from the candidate until the
 cycle of ``detect_valid_o``, that cycle included.
 
+9.4.6 Detection record
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every time a candidate is taken, the detector also latches the normalized
+correlation ``Gn`` of that sample (the 17-bit ``Gamma >> s`` of section
+9.4.4) and a clip flag, and the detection reports them in
+``detect_o.gamma_re``, ``detect_o.gamma_im`` and ``detect_o.cp_clip``.
+A replacement candidate overwrites them with its own, so the record always
+belongs to its peak index, and a detection kept behind a running search
+keeps its own values. Gamma carries the gain-step compensation of section
+9.4.3, because every pair in its sum does. The sequencer passes the three
+fields to the fine engine with the search (section 9.5.11).
+
+``cp_clip`` is set when one of the 256 pairs in the sums had a raw part of
+the listen antenna at -2048 or +2047 in its current or its delayed sample.
+The delayed sample arrives raw and is tested as it is. The current sample
+arrives as ``16 r - dc`` saturated to 16 bits, formed with the DC estimate
+of its strobe cycle (section 9.1.5), which is one cycle before
+``cur_valid_i``. The detector registers ``old_dc_i`` in every cycle, adds
+that estimate back and compares ``16 r`` with -32,768 and +32,752. A
+current part saturated at -32,768 or +32,767 also counts as clipped,
+because ``16 r`` cannot be recovered from it. This widens the raw test only
+for a sample within ``|dc| / 16`` raw steps of full scale, on the side
+towards which the DC estimate pushes it, and the bit-true model must
+follow the same rule.
+
+A counter of the pairs since the last clipped one runs beside the sums. It
+is 0 after a clipped pair, counts up to 256 and stays there, and
+``clear_i`` sets it to 256. A tested sample is flagged while the counter
+is below 256, which covers exactly the pairs of its Gamma. The clip test of
+a pair travels down the pipeline with it.
+
+The detector keeps Gn and the flag in stage 9 and latches them from there
+when stage 12 takes the candidate. Pairs launch at most once every four
+cycles, so stage 9 still holds the sample that stage 12 decides on, and an
+assertion compares A of stage 12 with the squares of the stage-9 Gn. The
+record adds about 155 flops (32 of them for the DC estimate) and the adders
+of the DC add-back, and it leaves the timing of ``detect_valid_o`` as it
+was.
+
 9.5 Fine timing engine
 ----------------------
 
@@ -1592,7 +1640,8 @@ all in ``rtl/acq``.
    * - Module
      - Content
    * - ``pcn_fine_sync``
-     - Request and pass sequencing, P2 sequencing, response
+     - Request and pass sequencing, P2 sequencing, applied fraction,
+       response
    * - ``pcn_fine_step``
      - Window loads and the step sequence of one pass
    * - ``pcn_fine_ports``
@@ -1611,7 +1660,8 @@ all in ``rtl/acq``.
    * - ``pcn_fine_clip``
      - Clip counts of every candidate span
    * - ``pcn_fine_angle``
-     - Sum of conj(P1_a) P2_a, normalization, CORDIC angle
+     - Sum of conj(P1_a) P2_a, normalization, CORDIC angle of the sum and
+       of the listen detector's Gamma
    * - ``pcn_fine_result``
      - Metric peak division, power, saturated and dead masks, ``fft_exp``
    * - ``pcn_fine_mult``
@@ -1702,6 +1752,11 @@ The response fields are formed as listed below.
        mask if the burst mask is empty) in 2^-16 turns. The sum is shifted right until its larger part fits in 22 bits
        and then vectored by a 24-bit CORDIC with 20 iterations. The products
        start when the P2 sums are drained and the masks are known
+   * - ``eps_applied``
+     - ``eps_frac`` refined by the cyclic-prefix estimate, 18 bits signed
+       (section 9.5.11)
+   * - ``cp_used``
+     - Set when the cyclic-prefix estimate entered ``eps_applied``
    * - ``power``
      - ``min(R_a >> 20, 0xFFFF)`` of the winner, 0 outside the mask
    * - ``clip_count``
@@ -1810,6 +1865,18 @@ and cannot overflow.
    * - ``CONTRAST x sum num``
      - 93 unsigned
      - 15 x 2^88.2
+   * - Gamma of the request
+     - 17 signed
+     - as delivered by the listen detector
+   * - ``theta_cp``, ``d``
+     - 16 signed
+     - angles modulo one turn
+   * - ``d x w + 8``
+     - 22 signed
+     - 2^15 x 16 + 8 < 2^20
+   * - ``eps_applied``
+     - 18 signed
+     - 2^15 + 255 x 64 < 2^16
 
 Multiplies wider than 16 x 16 go through ``pcn_fine_mult``, which splits
 each operand into two (41 bits) or four (84 bits) chunks of at most 21 bits,
@@ -1896,6 +1963,13 @@ search takes about 2,540 cycles. The response latency adds to the first window l
 to P2 only. The unit test gives 3,551 cycles at a latency of 1 and 3,612 at
 27.
 
+The cyclic-prefix refinement of section 9.5.11 adds no cycle. The angle of
+Gamma passes the CORDIC in cycles 2 to 25 of the search, and the
+difference and the weighted sum fill the two cycles between the CORDIC
+output and the response register that the search had before. Every case
+that ``make unit-fine`` shares with the earlier design takes the same
+number of cycles to the cycle.
+
 9.5.9 Abort and idle
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1920,6 +1994,56 @@ searched only when that search fails, and in LISTEN it waits while the
 search mask is empty (section 9.17.5), so its samples can be older than the
 buffer when the search starts. The other fields of a lost result are formed as usual and
 are not used.
+
+9.5.11 Cyclic-prefix refinement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The request carries the listen detector's correlation of the detection
+being searched (``gamma_re``, ``gamma_im``, ``cp_clip``, section 9.4.6), the
+listen antenna in use and the job's ``TRACK_CFG.CP_WEIGHT`` and
+``CP_LIMIT``. A cyclic prefix and its copy pass the same channel, so the
+angle of Gamma estimates the fractional offset without the multipath bias
+of ``eps_frac``. For a carrier offset of eps spacings
+``y[t] conj(y[t - 1024])`` turns by ``+2 pi eps``, the same sign as
+``eps_frac``. The response carries both ``eps_frac`` and the applied value,
+formed as below (all angles in 2^-16 turns, which equal 2^-16 subcarrier
+spacings here).
+
+.. code-block:: text
+
+   theta_cp    = angle of (gamma_re, gamma_im),  0 when Gamma is zero
+   d           = (theta_cp - eps_frac) mod 2^16, signed 16 bits
+   use         = CP_WEIGHT != 0 and burst_mask[listen_ant] and not cp_clip
+                 and Gamma != 0 and |d| <= CP_LIMIT x 64     (|-32768| = 32768)
+   eps_applied = eps_frac + ((d x CP_WEIGHT + 8) >>> 4)      when use
+   eps_applied = eps_frac                                    otherwise
+   cp_used     = use
+
+``theta_cp`` is formed with the normalization and CORDIC of ``eps_frac``
+(section 9.5.5). Gamma has 17 bits, below the 22 that the normalization
+keeps, so its shift is zero and it enters the CORDIC as it is. Bit-exact,
+the CORDIC folds a vector with x < 0 by a quarter turn (to ``(y, -x)`` and
++1/4 when y >= 0, to ``(-y, x)`` and -1/4 otherwise), shifts x and y left
+by 13 guard bits, runs 20 iterations that turn towards y = 0 (y >= 0 counts
+as positive) with truncating shifts and arctangents rounded to 2^-23
+turns, and rounds the angle to 16 bits half up. ``burst_mask`` is the
+engine's own, the search mask less the dead and saturated antennas of this
+search, so an excluded listen antenna, a clipped correlation window, a
+zero Gamma, a weight of 0 and a difference beyond the limit each leave
+``eps_applied = eps_frac``. ``>>>`` is an arithmetic shift, so the
+correction rounds half up. With ``CP_LIMIT`` at most 255, ``|d|`` is at
+most 16,320 when the estimate is used, and ``eps_applied`` lies within
+about 0.75 spacings of zero. It can pass half a spacing, so the
+integer-offset search and the status report one total, ``eps_int +
+eps_applied``.
+
+The angle of Gamma starts in the cycle after the request is accepted, from
+the registered request, and the CORDIC is free then. Its result is kept
+until the angle of the P1 and P2 sums arrives, which an assertion checks.
+In the cycle of that angle ``d`` is registered, and in the next one the
+limit test, the 16 x 5 product, the rounding and the 18-bit sum feed the
+response register. A ``CP_WEIGHT`` above 16 is refused by the register
+file, and the engine asserts that no request carries one.
 
 9.6 CORDIC
 ----------
@@ -2166,11 +2290,12 @@ every sixteenth ``eps_int`` and both ends of the range (``IFO_RANGE =
 
 Phase is a 32-bit two's complement word in turns (2^-32 turns per LSB). For
 every window m the NCO holds the window phase Phi_m and the rate w_m, formed
-as below.
+as below. The offset rate comes from the applied fraction ``eps_applied`` of
+the burst context (section 9.5.5), not from ``eps_frac``.
 
 .. code-block:: text
 
-   w_off    = -eps_frac x 2^6                     (eps_frac in 2^-16 subcarriers)
+   w_off    = -eps_applied x 2^6                  (eps_applied in 2^-16 subcarriers)
    Phi_0    = 0,   f_loop = 0,   w_0 = w_off      at every training window
    Phi_m+1  = Phi_m + 1280 w_m + upd.phase        upd.phase = 0 without update
    w_m+1    = w_off + f_loop                      f_loop = upd.freq with update
@@ -2180,6 +2305,11 @@ All sums wrap modulo 2^32. The product ``w_m x u`` (32 x 10 bits, low 32
 bits kept) is formed by its own register stage from the sample's offset, so
 the phase depends on the time index alone and not on the read order. The
 product 1280 w is formed as ``(w << 10) + (w << 8)``.
+
+``eps_applied`` is an 18-bit signed value, and its magnitude can exceed half
+a subcarrier spacing. Sign-extended and shifted by 6 it stays below 2^24 in
+magnitude, and every later step is a sum or a product modulo 2^32, so no
+part of the NCO relies on a fraction of at most half a spacing.
 
 The next window's Phi and w are computed during the current window, four
 cycles after it starts, and as soon as its loop update is present. A window

@@ -285,12 +285,51 @@ last ten symbols, while one of 100 symbols ended at -28.1 dB
 3.5 Acquisition limits
 ----------------------
 
-The block acquires carrier offsets ``eps = eps_int + eps_frac`` with
-``eps_frac`` in [-0.5, 0.5) and ``eps_int`` in ``-IFO_RANGE..min(IFO_RANGE,
-511)`` subcarrier spacings. A fractional part just past 0.5 is reported as
-its negative complement plus an integer step (``eps = 0.7`` gives
-``eps_frac = -0.3`` and ``eps_int = 1``). Offsets of +512 and -512 are the
-same cyclic shift and are reported as -512.
+The block acquires carrier offsets ``eps = eps_int + eps_applied`` with
+``eps_int`` in ``-IFO_RANGE..min(IFO_RANGE, 511)`` subcarrier spacings. The
+fractional estimate ``eps_frac`` of the training symbol lies in [-0.5, 0.5),
+and a fractional part just past 0.5 is reported as its negative complement
+plus an integer step (``eps = 0.7`` gives ``eps_frac = -0.3`` and ``eps_int
+= 1``). Offsets of +512 and -512 are the same cyclic shift and are reported
+as -512.
+
+``eps_applied`` is ``eps_frac`` refined by the cyclic prefix of the
+training symbol. The listen detector keeps, with every detection, its
+correlation Gamma of the listen antenna at T0, the sum of ``y[t]
+conj(y[t - 1024])`` over the 256 samples ending at T0 with gain steps
+compensated. A cyclic prefix and its copy pass the same channel, so the
+angle of Gamma is free of the multipath bias of ``eps_frac``. With
+``theta_cp`` that angle in 2^-16 turns (0 for a zero Gamma), formed by the
+CORDIC of ``eps_frac`` (architecture specification, section 9.5.11), and
+every value in 2^-16 spacings, the fine engine forms:
+
+.. code-block:: text
+
+   d           = (theta_cp - eps_frac) mod 2^16, signed 16 bits
+   eps_applied = eps_frac + ((d x CP_WEIGHT + 8) >> 4)   (arithmetic shift)
+
+The NCO derotates the training symbol and every data symbol by
+``eps_applied``, and the integer-offset search works on the spectrum so
+derotated, so ``EPS_INT`` completes ``EPS_APPLIED``. ``EPS_APPLIED`` is not
+wrapped into [-0.5, 0.5). It can reach about 0.75 spacings in magnitude,
+and ``EPS_INT + EPS_APPLIED`` is then still the offset, where a wrapped
+field would disagree with ``EPS_INT`` by one. ``EPS_INT + EPS_FRAC``
+differs from that total by the refinement alone, at most ``CP_LIMIT``
+x 2^-10 spacings. ``EPS_FRAC`` keeps the estimate of the training symbol,
+on which the acquisition targets are measured.
+
+The cyclic-prefix estimate is not used, and ``EPS_APPLIED`` equals
+``EPS_FRAC`` with ``CP_USED`` clear, in each of these cases:
+
+* ``CP_WEIGHT`` is 0.
+* The listen antenna in use is not in the burst mask (dead, saturated or
+  outside ``ANT_MASK``).
+* A raw part of the listen antenna was at -2048 or +2047 in a current or
+  delayed sample of the 256 pairs in Gamma. A current sample so close to
+  full scale that it saturates the detector's 16-bit input once its DC
+  estimate is removed counts as clipped as well.
+* Gamma is zero.
+* ``|d|`` exceeds ``CP_LIMIT x 64``, where ``d = -32768`` counts as 32,768.
 
 The integer offset maximizes, over the shifts ``s`` of the search range,
 
@@ -315,7 +354,7 @@ the shift of smaller magnitude wins, and of two with equal magnitude the
 negative one. ``W = 0`` gives the ratio metric of the training-sequence
 reference exactly.
 
-The fractional offset comes from the training symbol alone, and in the
+``EPS_FRAC`` comes from the training symbol alone, and in the
 four-antenna multipath model at 30 dB SNR it errs by about 0.014
 subcarrier spacings rms, in the float model as in the design. The tracking
 loop does not remove that error within six symbols, so 256QAM bursts of a
@@ -323,7 +362,9 @@ few symbols in such channels reach a median EVM of only about -14 dB (-33
 to -3 dB over 100 bursts of ``make test-evm-stats-long``) and are not
 decoded, while flat channels reach -32.6 dB (``make
 case-evm_256qam_30db``). The implementation loss against the float model
-stays within its bound in both.
+stays within its bound in both. These EVM figures were measured with the
+NCO applying ``EPS_FRAC``, before the refinement above, and have not been
+measured again.
 
 3.6 Acceptance and antenna exclusion
 ------------------------------------
@@ -486,6 +527,10 @@ clear.
      - ``SYNC_POWER23``
      - RO
      - Training power of antennas 2 and 3 (snapshot)
+   * - 0x054
+     - ``SYNC_APPLIED``
+     - RO
+     - Applied fractional offset, cyclic-prefix use and tag (snapshot)
    * - 0x080
      - ``LISTEN_CFG``
      - RW
@@ -514,6 +559,11 @@ clear.
      - ``ACQ_TUNE``
      - RW
      - Peak contrast and integer-offset charge weight
+   * - 0x09C
+     - ``TRACK_CFG``
+     - RW
+     - Cyclic-prefix weight and limit, running-phase leak and prediction
+       weight
    * - 0x0A0 + 4a
      - ``IQ_CORR0`` .. ``IQ_CORR3``
      - RW
@@ -750,7 +800,8 @@ Fields not listed read as zero and ignore writes.
      - 15:0
      - ``EPS_FRAC``
      - 0
-     - Fractional offset, signed, 2^-16 subcarrier spacings per LSB
+     - Fractional offset of the training symbol alone, signed, 2^-16
+       subcarrier spacings per LSB (section 3.5)
    * - ``SYNC_FREQ``
      - 26:16
      - ``EPS_INT``
@@ -787,6 +838,23 @@ Fields not listed read as zero and ignore writes.
      - 0
      - Training energy ``R_a`` of the antenna shifted right by 20 bits,
        saturated at 0xFFFF
+   * - ``SYNC_APPLIED``
+     - 17:0
+     - ``EPS_APPLIED``
+     - 0
+     - Fractional offset applied by the NCO and the integer-offset search,
+       signed, 2^-16 subcarrier spacings per LSB. The burst's offset is
+       ``EPS_INT + EPS_APPLIED`` (section 3.5)
+   * - ``SYNC_APPLIED``
+     - 24
+     - ``CP_USED``
+     - 0
+     - The cyclic-prefix estimate entered ``EPS_APPLIED``
+   * - ``SYNC_APPLIED``
+     - 31:29
+     - ``TAG``
+     - 0
+     - Job tag of the burst
    * - ``LISTEN_CFG``
      - 15:0
      - ``THRESH``
@@ -913,6 +981,34 @@ Fields not listed read as zero and ignore writes.
      - 4
      - Weight of the zero-bin charge of the integer-offset search, 2^-3 per
        LSB. 0 gives the ratio metric of the training-sequence reference
+   * - ``TRACK_CFG``
+     - 4:0
+     - ``CP_WEIGHT``
+     - 16
+     - Weight of the cyclic-prefix estimate in ``EPS_APPLIED``, 2^-4 per
+       LSB, 0..16. 0 applies ``EPS_FRAC`` alone. A write that would leave
+       a value above 16 is refused (section 4.4)
+   * - ``TRACK_CFG``
+     - 15:8
+     - ``CP_LIMIT``
+     - 80
+     - Largest difference between the cyclic-prefix estimate and
+       ``EPS_FRAC`` for which the estimate is used, 2^-10 subcarrier
+       spacings per LSB
+   * - ``TRACK_CFG``
+     - 17:16
+     - ``RUN_LEAK``
+     - 2
+     - Leak of the channel estimator's running phase sum, ``1 -
+       2^-RUN_LEAK`` per outer pilot, with 0 turning the running phase off
+       (architecture specification, section 9.12)
+   * - ``TRACK_CFG``
+     - 23:20
+     - ``PRED_WEIGHT``
+     - 8
+     - Weight of the tracking loop's prediction in the channel estimator's
+       running phase, in eighths of a reference pilot (architecture
+       specification, section 9.12)
    * - ``IQ_CORRa``
      - 15:0
      - ``GAIN``
@@ -928,8 +1024,8 @@ Fields not listed read as zero and ignore writes.
 ----------------------------
 
 ``RX_CFG``, ``LISTEN_CFG``, ``FINE_CFG``, ``AGC_CFG`` (but for ``EN`` and
-``INIT_GAIN``), ``AGC_LIMITS``, ``FAULT_CFG``, ``RX_TUNE``, ``ACQ_TUNE`` and
-``IQ_CORRa`` are
+``INIT_GAIN``), ``AGC_LIMITS``, ``FAULT_CFG``, ``RX_TUNE``, ``ACQ_TUNE``,
+``TRACK_CFG`` and ``IQ_CORRa`` are
 copied into a job's shadow copy when the job enters PREROLL. The job uses
 only its shadow copy, so firmware may change these registers while earlier
 jobs run.
@@ -950,7 +1046,10 @@ job whose shadow copy has ``ANT_MASK = 0``, ``LISTEN_ANT`` outside
 -------------------------
 
 An access to an offset that is not in the map, and a write to a RO register,
-complete with ``PSLVERR`` and have no effect. A read of any mapped register
+complete with ``PSLVERR`` and have no effect. A write to ``TRACK_CFG`` whose
+result, after its byte strobes, would have ``CP_WEIGHT`` above 16 is refused
+whole in the same way: every field keeps its value and ``PSLVERR`` is
+asserted. A read of any mapped register
 is an ordinary read. Requests that meet on one register or resource resolve
 as follows.
 
