@@ -47,6 +47,7 @@ module pcn_fine_sync #(
   localparam int WeightShift = 4;
   localparam int WeightWidth = 5;
   localparam int CorrWidth = FracWidth + WeightShift;
+  localparam int LargestCorrection = 255 << CpLimitShift;
 
   // Sequences from the first candidate of a pass
   localparam int P1Mirror = 768;
@@ -86,7 +87,7 @@ module pcn_fine_sync #(
   logic        [            3:0] contrast_q;
   logic                          two_passes_q;
 
-  // cyclic-prefix estimate of the detection
+  // Cyclic-prefix estimate of the detection
   logic signed [ GammaWidth-1:0] gamma_re_q;
   logic signed [ GammaWidth-1:0] gamma_im_q;
   logic                          cp_clip_q;
@@ -768,7 +769,7 @@ module pcn_fine_sync #(
   );
 
   // ---------------------------------------------------------------------------
-  // Fraction applied: eps_frac refined by the cyclic-prefix angle
+  // Applied fraction
   // ---------------------------------------------------------------------------
   logic                         theta_ready_q;
   logic signed [AngleWidth-1:0] theta_q;
@@ -895,8 +896,9 @@ module pcn_fine_sync #(
   applied_fraction_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_valid_o |-> (rsp_o.cp_used || rsp_o.eps_applied == FracWidth'(rsp_o.eps_frac))
-        && (!rsp_o.cp_used || (rsp_o.eps_applied - FracWidth'(rsp_o.eps_frac) <= FracWidth'(16320)
-        && rsp_o.eps_applied - FracWidth'(rsp_o.eps_frac) >= -FracWidth'(16320))));
+        && (!rsp_o.cp_used
+        || (rsp_o.eps_applied - FracWidth'(rsp_o.eps_frac) <= FracWidth'(LargestCorrection)
+        && rsp_o.eps_applied - FracWidth'(rsp_o.eps_frac) >= -FracWidth'(LargestCorrection))));
 
   lost_fails_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o && rsp_o.lost |-> !rsp_o.pass);

@@ -26,7 +26,7 @@ TONE_FREQ = 0.0917
 # Reduced widths of the contrast comparison (architecture specification, 9.5.7)
 CONTRAST_DEN_BITS = 84
 CONTRAST_NUM_BITS = 83
-# Angle of the fine engine (architecture specification, 9.5.5 and 9.6): sums
+# Angle of the fine engine (architecture specification, 9.5.11): sums
 # shifted until the larger part fits 22 bits, 24-bit vectoring CORDIC with 20
 # iterations, 13 guard bits on x and y, 7 below the 16-bit angle
 ANGLE_KEEP_BITS = 22
@@ -34,7 +34,7 @@ CORDIC_ITERATIONS = 20
 CORDIC_GUARD = 13
 CORDIC_ANGLE_GUARD = 7
 TURN = 1 << 16
-# Refinement by the cyclic-prefix estimate (TRACK_CFG, interface specification)
+# Reset values of TRACK_CFG (interface specification, section 4.2)
 CP_WEIGHT_DEFAULT = 16
 CP_LIMIT_DEFAULT = 80
 GAMMA_RADIUS = 50000
