@@ -51,6 +51,7 @@ rtl/backend/pcn_demap.sv
 rtl/backend/pcn_llr_out.sv
 rtl/backend/pcn_mrc.sv
 rtl/backend/pcn_recip.sv
+rtl/backend/pcn_track_loop.sv
 rtl/backend/pcn_track.sv
 rtl/ctrl/pcn_csr.sv
 rtl/ctrl/pcn_job_queue.sv

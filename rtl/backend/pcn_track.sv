@@ -30,24 +30,8 @@ module pcn_track
   localparam int CordicWidth = 20;
   localparam int CordicIterations = 16;
   localparam int FitBits = CordicWidth - 2;
-  localparam int FreqGain = 52429;
-  localparam int FreqGainWidth = 18;
-  localparam int FreqProductWidth = AngleWidth + FreqGainWidth;
-  localparam int FreqShift = 10;
-  localparam int GainShiftWidth = 4;
-  localparam int AngleToPhase = PhaseWidth - AngleWidth;
-  // Eight bits below the measured slope keep the integrator's small
-  // per-symbol steps (sampling-clock drift) from truncating to zero.
-  localparam int SlopeExtra = 8;
-  localparam int SlopeIntWidth = 32;
-  localparam logic signed [SlopeIntWidth-1:0] SlopeHalf = SlopeIntWidth'(1 << (SlopeExtra - 1));
   localparam int PilotSpan = PilotSpacing;
   localparam logic [CountWidth-1:0] LastPilot = CountWidth'(NumPilots - 1);
-
-  // Symbols between a measurement and the window that takes its update
-  localparam logic [NsymWidth-1:0] NcoLead = NsymWidth'(3);
-  localparam logic [NsymWidth-1:0] SlopeLead = NsymWidth'(2);
-  localparam logic [NsymWidth-1:0] FirstDataIndex = NsymWidth'(1);
 
   localparam logic signed [SampleWidth-1:0] SampleMax = {1'b0, {(SampleWidth - 1) {1'b1}}};
   localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
@@ -362,141 +346,27 @@ module pcn_track
   assign angle_ready = cordic_out_valid && angle_second_q;
 
   // ---------------------------------------------------------------------------
-  // Loop filter
+  // Loop state and updates
   // ---------------------------------------------------------------------------
-  // Phase is in 2^-16 turns per symbol. The measured slope is in 2^-20 turns
-  // per subcarrier, because the pair angle spans 16 subcarriers, and the slope
-  // state is in 2^-28. Frequency is kept per sample, so Ki x theta / 1280
-  // becomes theta x 52429 / 2^10 in 2^-32 turns.
-  logic                                 loop_valid_q;
-  logic signed   [      AngleWidth-1:0] loop_theta_q;
-  logic signed   [      AngleWidth-1:0] loop_alpha_q;
-  logic signed   [FreqProductWidth-1:0] freq_prod_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Pilots come from data symbols only, so kind and last are not read
-  pcn_sym_desc_t                        loop_desc_q;
-  // verilator lint_on UNUSEDSIGNAL
+  logic signed [AngleWidth-1:0] alpha;
 
-  logic signed   [      PhaseWidth-1:0] freq_q;
-  logic signed   [   SlopeIntWidth-1:0] slope_int_q;
-  logic          [     SerialWidth-1:0] serial_q;
+  assign alpha = $signed(cordic_angle);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loop_valid_q <= 1'b0;
-    end else begin
-      loop_valid_q <= angle_ready;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (angle_ready) begin
-      loop_theta_q <= theta_q;
-      loop_alpha_q <= $signed(cordic_angle);
-      freq_prod_q  <= FreqProductWidth'(theta_q) * FreqProductWidth'(FreqGain);
-      loop_desc_q  <= done_desc_q;
-    end
-  end
-
-  logic                             new_burst;
-  logic                             restart;
-  logic                             hold;
-  logic        [GainShiftWidth-1:0] kp;
-  logic        [GainShiftWidth-1:0] ki;
-  logic signed [    PhaseWidth-1:0] freq_base;
-  logic signed [    PhaseWidth-1:0] freq_next;
-  logic signed [    PhaseWidth-1:0] phase_step;
-  logic signed [ SlopeIntWidth-1:0] alpha_wide;
-  logic signed [ SlopeIntWidth-1:0] slope_base;
-  logic signed [ SlopeIntWidth-1:0] slope_next;
-  logic signed [ SlopeIntWidth-1:0] slope_step;
-  logic signed [ SlopeIntWidth-1:0] slope_rounded;
-  logic signed [ SlopeIntWidth-1:0] slope_total_q;
-  logic signed [ SlopeIntWidth-1:0] slope_total_base;
-  logic signed [ SlopeIntWidth-1:0] slope_total_next;
-  logic signed [ SlopeIntWidth-1:0] slope_sent_q;
-  logic signed [ SlopeIntWidth-1:0] slope_sent_base;
-  logic signed [ SlopeIntWidth-1:0] slope_sent_next;
-
-  assign new_burst        = loop_desc_q.ctx.serial != serial_q;
-  assign restart          = (loop_desc_q.index == FirstDataIndex) || new_burst;
-  assign hold             = loop_desc_q.lost;
-  assign kp               = loop_desc_q.ctx.loop_kp_shift;
-  assign ki               = loop_desc_q.ctx.loop_ki_shift;
-  assign freq_base        = restart ? '0 : freq_q;
-  assign slope_base       = restart ? '0 : slope_int_q;
-  assign alpha_wide       = SlopeIntWidth'(loop_alpha_q) <<< SlopeExtra;
-
-  // The NCO adds its loop terms to the rotation, so a measured residual is
-  // fed back with the opposite sign.
-  assign freq_next        = freq_base - PhaseWidth'(freq_prod_q >>> (FreqShift + int'(ki)));
-  assign phase_step       = -((PhaseWidth'(loop_theta_q) <<< AngleToPhase) >>> kp);
-  assign slope_next       = slope_base + (alpha_wide >>> ki);
-  assign slope_step       = slope_next + (alpha_wide >>> kp);
-
-  // The estimator sums the updates, so each update is the change of the
-  // rounded running total. Rounding each step alone would drop the fraction
-  // and let a slow drift build up to several LSB before any correction.
-  assign slope_total_base = restart ? '0 : slope_total_q;
-  assign slope_sent_base  = restart ? '0 : slope_sent_q;
-  assign slope_total_next = slope_total_base + slope_step;
-  assign slope_sent_next  = (slope_total_next + SlopeHalf) >>> SlopeExtra;
-  assign slope_rounded    = slope_sent_next - slope_sent_base;
-
-  localparam logic signed [AngleWidth-1:0] AngleMax = {1'b0, {(AngleWidth - 1) {1'b1}}};
-  localparam logic signed [AngleWidth-1:0] AngleMin = {1'b1, {(AngleWidth - 1) {1'b0}}};
-
-  function automatic logic signed [AngleWidth-1:0] saturate(logic signed [SlopeIntWidth-1:0] value);
-    if (value > SlopeIntWidth'(AngleMax)) begin
-      return AngleMax;
-    end else if (value < SlopeIntWidth'(AngleMin)) begin
-      return AngleMin;
-    end
-    return AngleWidth'(value);
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freq_q        <= '0;
-      slope_int_q   <= '0;
-      slope_total_q <= '0;
-      slope_sent_q  <= '0;
-      serial_q      <= '0;
-      nco_valid_o   <= 1'b0;
-      pred_valid_o <= 1'b0;
-      nco_o         <= '0;
-      pred_o       <= '0;
-    end else begin
-      nco_valid_o   <= loop_valid_q;
-      pred_valid_o <= loop_valid_q;
-      if (loop_valid_q) begin
-        serial_q            <= loop_desc_q.ctx.serial;
-        nco_o.serial        <= loop_desc_q.ctx.serial;
-        nco_o.apply_index   <= loop_desc_q.index + NcoLead;
-        pred_o.serial      <= loop_desc_q.ctx.serial;
-        pred_o.apply_index <= loop_desc_q.index + SlopeLead;
-        pred_o.phase       <= '0;
-        pred_o.weighted    <= 1'b0;
-        if (hold) begin
-          freq_q        <= freq_base;
-          slope_int_q   <= slope_base;
-          slope_total_q <= slope_total_base;
-          slope_sent_q  <= slope_sent_base;
-          nco_o.freq    <= freq_base;
-          nco_o.phase   <= '0;
-          pred_o.slope <= '0;
-        end else begin
-          freq_q        <= freq_next;
-          slope_int_q   <= slope_next;
-          slope_total_q <= slope_total_next;
-          slope_sent_q  <= slope_sent_next;
-          nco_o.freq    <= freq_next;
-          nco_o.phase   <= phase_step;
-          pred_o.slope <= saturate(slope_rounded);
-        end
-      end
-    end
-  end
+  pcn_track_loop #(
+      .nco_t (nco_t),
+      .pred_t(pred_t)
+  ) u_loop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .meas_valid_i(angle_ready),
+      .meas_theta_i(theta_q),
+      .meas_alpha_i(alpha),
+      .meas_desc_i (done_desc_q),
+      .nco_valid_o (nco_valid_o),
+      .nco_o       (nco_o),
+      .pred_valid_o(pred_valid_o),
+      .pred_o      (pred_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -505,9 +375,6 @@ module pcn_track
   one_symbol_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pilot_valid_i && (count_q != '0) |-> pilot_i.desc.index == p1_desc_q.index);
-
-  updates_paired_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nco_valid_o == pred_valid_o);
 
   finish_before_next_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_q |-> !norm_valid_q && !second_q);

@@ -17,5 +17,6 @@ rtl/backend/pcn_chest_inner.sv
 rtl/backend/pcn_chest_ls.sv
 rtl/backend/pcn_chest_slope.sv
 rtl/backend/pcn_chest.sv
+rtl/backend/pcn_track_loop.sv
 rtl/backend/pcn_track.sv
 dv/unit/chest/tb_chest.sv
