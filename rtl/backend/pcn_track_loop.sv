@@ -31,10 +31,9 @@ module pcn_track_loop
   localparam int HalfWidth = AngleWidth;
   localparam int FreqGain = 52429;
   localparam int FreqGainWidth = 17;
-  localparam int FreqHighWidth = HalfWidth + FreqGainWidth;
-  localparam int FreqLowWidth = FreqGainWidth;
-  localparam int FreqScaledWidth = FreqHighWidth;
-  localparam int FreqShift = 10;
+  localparam int FreqProductWidth = HalfWidth + FreqGainWidth;
+  localparam int FreqShift = 26;
+  localparam int FreqSumWidth = FreqProductWidth + HalfWidth;
   localparam int DeltaWidth = PhaseWidth + 1;
   localparam int WindowWidth = DeltaWidth + 10;
   localparam int FftShift = 10;
@@ -42,49 +41,48 @@ module pcn_track_loop
   localparam int RoundWidth = PhaseWidth + 1;
 
   localparam logic [NsymWidth-1:0] FirstDataIndex = NsymWidth'(1);
+  localparam logic [DistanceWidth-1:0] NextLead = DistanceWidth'(1);
+  localparam logic [DistanceWidth-1:0] PredDistance = DistanceWidth'(2);
   localparam logic [NsymWidth-1:0] PredLead = NsymWidth'(2);
   localparam logic [NsymWidth-1:0] NcoLead = NsymWidth'(3);
   localparam logic signed [RoundWidth-1:0] SlopeHalf = RoundWidth'(1 << (SlopeExtra - 1));
-  localparam logic signed [FreqGainWidth-1:0] FreqGainWord = FreqGainWidth'(FreqGain);
-  localparam logic [FreqHighWidth-1:0] FreqGainWide = FreqHighWidth'(FreqGain);
+  localparam logic signed [FreqGainWidth-1:0] FreqGainNeg = -FreqGainWidth'(FreqGain);
+  localparam logic [FreqProductWidth-1:0] FreqGainWide = FreqProductWidth'(FreqGain);
+  localparam logic signed [FreqSumWidth-1:0] FreqCeil = FreqSumWidth'((1 << FreqShift) - 1);
+  localparam logic signed [AngleWidth-1:0] AngleZero = '0;
   localparam logic signed [AngleWidth-1:0] AngleMax = {1'b0, {(AngleWidth - 1) {1'b1}}};
   localparam logic signed [AngleWidth-1:0] AngleMin = {1'b1, {(AngleWidth - 1) {1'b0}}};
 
   typedef logic signed [PhaseWidth-1:0] word_t;
 
-  // One update per data symbol. The steps run in this order and every
-  // multiply has a step of its own.
+  // Four steps from the measurement to the updates. The terms of the
+  // innovation and of a lost symbol's prediction are prepared after the
+  // previous symbol, so that the updates leave while the back end is still
+  // clocked at the end of a burst.
   typedef enum logic [3:0] {
     STEP_IDLE,
-    STEP_DISTANCE,
-    STEP_MULTIPLY,
-    STEP_BASE,
-    STEP_ERROR,
-    STEP_SHIFT,
     STEP_UPDATE,
-    STEP_PRED_DISTANCE,
-    STEP_PRED_MULTIPLY,
-    STEP_PRED_BASE,
-    STEP_PRED_SUM,
-    STEP_FREQ_DELTA,
-    STEP_FREQ_WINDOW,
-    STEP_SEND
+    STEP_PREDICT,
+    STEP_SEND,
+    PREP_DELTA,
+    PREP_HALF,
+    PREP_WINDOW,
+    PREP_SUM,
+    PREP_LOST
   } step_e;
 
-  step_e                            step_q;
+  step_e                      step_q;
 
   // ---------------------------------------------------------------------------
-  // Measurement and symbol
+  // Symbol
   // ---------------------------------------------------------------------------
-  logic signed [    AngleWidth-1:0] theta_q;
-  logic signed [    AngleWidth-1:0] alpha_q;
-  logic        [     NsymWidth-1:0] index_q;
-  logic        [     NsymWidth-1:0] nsym_q;
-  logic                             lost_q;
-  logic        [GainShiftWidth-1:0] kp_q;
-  logic        [GainShiftWidth-1:0] ki_q;
-  logic        [   SerialWidth-1:0] serial_q;
-  logic                             restart;
+  logic  [     NsymWidth-1:0] index_q;
+  logic  [     NsymWidth-1:0] nsym_q;
+  logic                       lost_q;
+  logic  [GainShiftWidth-1:0] kp_q;
+  logic  [GainShiftWidth-1:0] ki_q;
+  logic  [   SerialWidth-1:0] serial_q;
+  logic                       restart;
 
   // The training symbol has no pilots, so the state restarts with data
   // symbol 1 of each burst and whenever the serial moves on.
@@ -108,13 +106,6 @@ module pcn_track_loop
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (meas_valid_i) begin
-      theta_q <= meas_theta_i;
-      alpha_q <= meas_alpha_i;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Step sequence
   // ---------------------------------------------------------------------------
@@ -123,21 +114,16 @@ module pcn_track_loop
       step_q <= STEP_IDLE;
     end else begin
       unique case (step_q)
-        STEP_IDLE:          step_q <= meas_valid_i ? STEP_DISTANCE : STEP_IDLE;
-        STEP_DISTANCE:      step_q <= STEP_MULTIPLY;
-        STEP_MULTIPLY:      step_q <= STEP_BASE;
-        STEP_BASE:          step_q <= STEP_ERROR;
-        STEP_ERROR:         step_q <= STEP_SHIFT;
-        STEP_SHIFT:         step_q <= STEP_UPDATE;
-        STEP_UPDATE:        step_q <= STEP_PRED_DISTANCE;
-        STEP_PRED_DISTANCE: step_q <= STEP_PRED_MULTIPLY;
-        STEP_PRED_MULTIPLY: step_q <= STEP_PRED_BASE;
-        STEP_PRED_BASE:     step_q <= STEP_PRED_SUM;
-        STEP_PRED_SUM:      step_q <= STEP_FREQ_DELTA;
-        STEP_FREQ_DELTA:    step_q <= STEP_FREQ_WINDOW;
-        STEP_FREQ_WINDOW:   step_q <= STEP_SEND;
-        STEP_SEND:          step_q <= STEP_IDLE;
-        default:            step_q <= STEP_IDLE;
+        STEP_IDLE:    step_q <= meas_valid_i ? STEP_UPDATE : STEP_IDLE;
+        STEP_UPDATE:  step_q <= STEP_PREDICT;
+        STEP_PREDICT: step_q <= STEP_SEND;
+        STEP_SEND:    step_q <= PREP_DELTA;
+        PREP_DELTA:   step_q <= PREP_HALF;
+        PREP_HALF:    step_q <= PREP_WINDOW;
+        PREP_WINDOW:  step_q <= PREP_SUM;
+        PREP_SUM:     step_q <= PREP_LOST;
+        PREP_LOST:    step_q <= STEP_IDLE;
+        default:      step_q <= STEP_IDLE;
       endcase
     end
   end
@@ -147,55 +133,55 @@ module pcn_track_loop
   // ---------------------------------------------------------------------------
   // psi_q and omega_q are the phase (2^-32 turns) and its rate per symbol,
   // slope_q and rate_q the slope (2^-28 turns per subcarrier) and its rate,
-  // all valid at base_q. freq_q is the NCO loop frequency sent last, which
-  // applies to window m + 2 while symbol m is worked on. window_q holds the
+  // all taken at symbol base_q. Between symbols, with m the next symbol,
+  // freq_q is the NCO loop frequency of window m + 2, window_q holds the
   // phase A that the loop frequency adds to windows m, m + 1 and m + 2, and
   // sent_*_q the predictions sent for symbols m and m + 1.
-  word_t                             psi_q;
-  word_t                             omega_q;
-  word_t                             slope_q;
-  word_t                             rate_q;
-  logic        [      NsymWidth-1:0] base_q;
-  logic                              weighted_q;
-  word_t                             freq_q;
-  word_t                             window_q        [3];
-  logic signed [     AngleWidth-1:0] sent_phase_q    [2];
-  logic signed [     AngleWidth-1:0] sent_slope_q    [2];
+  word_t                              psi_q;
+  word_t                              omega_q;
+  word_t                              slope_q;
+  word_t                              rate_q;
+  logic        [       NsymWidth-1:0] base_q;
+  logic                               weighted_q;
+  word_t                              freq_q;
+  word_t                              freq_prev_q;
+  word_t                              window_q           [3];
+  logic signed [      AngleWidth-1:0] sent_phase_q       [2];
+  logic signed [      AngleWidth-1:0] sent_slope_q       [2];
+
+  // Prepared for symbol m: the state carried to m, the predicted phase
+  // th_cur(m), and the prediction for m + 2 that a lost symbol sends.
+  word_t                              ready_phase_q;
+  word_t                              ready_slope_q;
+  word_t                              ready_cur_q;
+  word_t                              ready_lost_phase_q;
+  word_t                              ready_lost_slope_q;
 
   // Working registers
-  logic        [  DistanceWidth-1:0] distance_q;
-  logic        [     AngleWidth-1:0] meas_phase_q;
-  logic signed [  SlopeSumWidth-1:0] meas_slope_q;
-  word_t                             target_phase_q;
-  word_t                             target_slope_q;
-  word_t                             product_phase_q;
-  word_t                             product_slope_q;
-  word_t                             base_phase_q;
-  word_t                             base_slope_q;
-  word_t                             error_phase_q;
-  word_t                             error_slope_q;
-  word_t                             step_phase_q;
-  word_t                             step_omega_q;
-  word_t                             step_slope_q;
-  word_t                             step_rate_q;
-  word_t                             advance_q;
-  logic signed [  FreqHighWidth-1:0] freq_high_q;
-  logic        [   FreqLowWidth-1:0] freq_low_q;
-  logic signed [FreqScaledWidth-1:0] freq_scaled_q;
-  word_t                             freq_next_q;
-  logic signed [     DeltaWidth-1:0] freq_delta_q;
-  word_t                             window_step_q;
-  logic        [       AngleWidth:0] pred_phase_q;
-  logic signed [     RoundWidth-1:0] pred_slope_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Bits below the rounding bit of the phase are not sent.
-  word_t                             pred_phase_sum;
-  // verilator lint_on UNUSEDSIGNAL
+  word_t                              error_phase_q;
+  word_t                              error_slope_q;
+  logic signed [FreqProductWidth-1:0] freq_high_q;
+  logic        [FreqProductWidth-1:0] freq_low_q;
+  word_t                              pred_phase_q;
+  word_t                              pred_slope_q;
+  logic        [   DistanceWidth-1:0] distance_q;
+  word_t                              product_phase_q;
+  word_t                              product_slope_q;
+  logic signed [      DeltaWidth-1:0] freq_delta_q;
+  word_t                              advance_q;
+  word_t                              half_q;
 
-  logic        [  DistanceWidth-1:0] distance_next;
-  logic signed [    DistanceWidth:0] distance_signed;
-  logic signed [     AngleWidth-1:0] pred_phase;
-  logic signed [     AngleWidth-1:0] pred_slope;
+  logic        [      AngleWidth-1:0] meas_phase;
+  logic signed [   SlopeSumWidth-1:0] meas_slope;
+  word_t                              cur_phase;
+  word_t                              cur_slope;
+  logic        [   DistanceWidth-1:0] distance_pred;
+  logic signed [     DistanceWidth:0] multiplier;
+  logic signed [    FreqSumWidth-1:0] freq_sum;
+  word_t                              freq_next;
+  logic signed [      RoundWidth-1:0] pred_slope_round;
+  logic signed [      AngleWidth-1:0] pred_phase;
+  logic signed [      AngleWidth-1:0] pred_slope;
 
   function automatic logic signed [AngleWidth-1:0] saturate(logic signed [RoundWidth-1:0] value);
     if (value > RoundWidth'(AngleMax)) begin
@@ -206,121 +192,151 @@ module pcn_track_loop
     return AngleWidth'(value);
   endfunction
 
-  // Symbols since the base, for the innovation and then for m + 2
-  assign distance_next = (step_q == STEP_PRED_DISTANCE) ?
-      DistanceWidth'(index_q) + DistanceWidth'(PredLead) - DistanceWidth'(base_q) :
-      DistanceWidth'(index_q) - DistanceWidth'(base_q);
-  assign distance_signed = $signed({1'b0, distance_q});
+  // ---------------------------------------------------------------------------
+  // Innovation
+  // ---------------------------------------------------------------------------
+  // A restart reads the cleared state, which is zero throughout.
+  assign meas_phase = AngleWidth'(meas_theta_i + (restart ? AngleZero : sent_phase_q[0]));
+  assign meas_slope = SlopeSumWidth'(meas_alpha_i) +
+      SlopeSumWidth'(restart ? AngleZero : sent_slope_q[0]);
+  assign cur_phase = restart ? '0 : ready_cur_q;
+  assign cur_slope = restart ? '0 : ready_slope_q;
 
-  assign pred_phase_sum = base_phase_q + window_q[2];
-  assign pred_phase = AngleWidth'(pred_phase_q[AngleWidth:1] + AngleWidth'(pred_phase_q[0]));
-  assign pred_slope = saturate(pred_slope_q);
+  always_ff @(posedge clk_i) begin
+    if (meas_valid_i) begin
+      error_phase_q <= {meas_phase, {AngleToPhase{1'b0}}} - cur_phase;
+      error_slope_q <= (word_t'(meas_slope) <<< SlopeExtra) - cur_slope;
+    end
+  end
 
-  // Innovation against the state
+  // ---------------------------------------------------------------------------
+  // Prediction for m + 2 and NCO frequency for m + 3
+  // ---------------------------------------------------------------------------
+  // After a measured symbol the base is m, so m + 2 lies two symbols on.
+  // The frequency is -floor(omega x 52429 / 2^26), formed as a ceiling of
+  // the negated product.
+  assign freq_sum = (FreqSumWidth'(freq_high_q) <<< HalfWidth) - FreqSumWidth'($signed(
+      {1'b0, freq_low_q}
+  )) + FreqCeil;
+  assign freq_next = lost_q ? freq_q : word_t'(freq_sum >>> FreqShift);
+  assign pred_slope_round = RoundWidth'(pred_slope_q) + SlopeHalf;
+  assign pred_phase = AngleWidth'(pred_phase_q[PhaseWidth-1-:AngleWidth] +
+                                  AngleWidth'(pred_phase_q[AngleToPhase-1]));
+  assign pred_slope = saturate(pred_slope_round >>> SlopeExtra);
+
+  always_ff @(posedge clk_i) begin
+    if (step_q == STEP_PREDICT) begin
+      freq_high_q  <= $signed(omega_q[PhaseWidth-1-:HalfWidth]) * FreqGainNeg;
+      freq_low_q   <= FreqProductWidth'(omega_q[HalfWidth-1:0]) * FreqGainWide;
+      pred_phase_q <= lost_q ? ready_lost_phase_q : psi_q + (omega_q <<< 1) + window_q[2];
+      pred_slope_q <= lost_q ? ready_lost_slope_q : slope_q + (rate_q <<< 1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Preparation for symbol m + 1
+  // ---------------------------------------------------------------------------
+  assign distance_pred = distance_q + PredDistance;
+  assign multiplier = $signed({1'b0, (step_q == PREP_WINDOW) ? distance_pred : distance_q});
+
   always_ff @(posedge clk_i) begin
     unique case (step_q)
-      STEP_DISTANCE: begin
-        distance_q   <= distance_next;
-        meas_phase_q <= AngleWidth'(theta_q + sent_phase_q[0]);
-        meas_slope_q <= SlopeSumWidth'(alpha_q) + SlopeSumWidth'(sent_slope_q[0]);
-      end
-      STEP_MULTIPLY: begin
-        product_phase_q <= word_t'(omega_q * distance_signed);
-        product_slope_q <= word_t'(rate_q * distance_signed);
-        target_phase_q  <= {meas_phase_q, {AngleToPhase{1'b0}}} - window_q[0];
-        target_slope_q  <= word_t'(meas_slope_q) <<< SlopeExtra;
-      end
-      STEP_BASE: begin
-        base_phase_q <= psi_q + product_phase_q;
-        base_slope_q <= slope_q + product_slope_q;
-        advance_q    <= window_q[2] + (freq_q <<< FftShift) + (freq_q <<< PrefixShift);
-      end
-      STEP_ERROR: begin
-        error_phase_q <= target_phase_q - base_phase_q;
-        error_slope_q <= target_slope_q - base_slope_q;
-      end
-      STEP_SHIFT: begin
-        step_phase_q <= error_phase_q >>> kp_q;
-        step_omega_q <= error_phase_q >>> ki_q;
-        step_slope_q <= error_slope_q >>> kp_q;
-        step_rate_q  <= error_slope_q >>> ki_q;
-      end
-
-      // Prediction for m + 2 and the NCO frequency from the new state
-      STEP_PRED_DISTANCE: begin
-        distance_q <= distance_next;
-      end
-      STEP_PRED_MULTIPLY: begin
-        product_phase_q <= word_t'(omega_q * distance_signed);
-        product_slope_q <= word_t'(rate_q * distance_signed);
-        freq_high_q <= $signed(omega_q[PhaseWidth-1-:HalfWidth]) * FreqGainWord;
-        freq_low_q      <= FreqLowWidth'((FreqHighWidth'(omega_q[HalfWidth-1:0]) * FreqGainWide)
-                                         >> HalfWidth);
-      end
-      STEP_PRED_BASE: begin
-        base_phase_q  <= psi_q + product_phase_q;
-        base_slope_q  <= slope_q + product_slope_q;
-        freq_scaled_q <= freq_high_q + FreqScaledWidth'($signed({1'b0, freq_low_q}));
-      end
-      STEP_PRED_SUM: begin
-        pred_phase_q <= pred_phase_sum[PhaseWidth-1-:AngleWidth+1];
-        pred_slope_q <= (RoundWidth'(base_slope_q) + SlopeHalf) >>> SlopeExtra;
-        // A lost symbol leaves omega_q alone, so it sends the current F.
-        freq_next_q  <= lost_q ? freq_q : -word_t'(freq_scaled_q >>> FreqShift);
-      end
-      STEP_FREQ_DELTA: begin
-        freq_delta_q <= DeltaWidth'(freq_next_q) - DeltaWidth'(freq_q);
+      PREP_DELTA: begin
+        freq_delta_q <= DeltaWidth'(freq_q) - DeltaWidth'(freq_prev_q);
+        advance_q    <= window_q[2] + (freq_prev_q <<< FftShift) + (freq_prev_q <<< PrefixShift);
+        distance_q   <= DistanceWidth'(index_q) + NextLead - DistanceWidth'(base_q);
       end
       // 1023 / 2 of the frequency change, because the pilots see the mean
       // phase of samples 0 to 1023 and a new frequency starts at sample 0.
-      STEP_FREQ_WINDOW: begin
-        window_step_q <= advance_q + word_t'(((WindowWidth'(freq_delta_q) <<< FftShift) -
-                                              WindowWidth'(freq_delta_q)) >>> 1);
+      PREP_HALF: begin
+        half_q          <= word_t'(((WindowWidth'(freq_delta_q) <<< FftShift) -
+                                    WindowWidth'(freq_delta_q)) >>> 1);
+        product_phase_q <= word_t'(omega_q * multiplier);
+        product_slope_q <= word_t'(rate_q * multiplier);
+      end
+      PREP_WINDOW: begin
+        product_phase_q <= word_t'(omega_q * multiplier);
+        product_slope_q <= word_t'(rate_q * multiplier);
       end
       default: ;
     endcase
   end
 
+  // ---------------------------------------------------------------------------
   // State updates
+  // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      psi_q        <= '0;
-      omega_q      <= '0;
-      slope_q      <= '0;
-      rate_q       <= '0;
-      base_q       <= '0;
-      weighted_q   <= 1'b0;
-      freq_q       <= '0;
-      window_q     <= '{default: '0};
-      sent_phase_q <= '{default: '0};
-      sent_slope_q <= '{default: '0};
+      psi_q              <= '0;
+      omega_q            <= '0;
+      slope_q            <= '0;
+      rate_q             <= '0;
+      base_q             <= '0;
+      weighted_q         <= 1'b0;
+      freq_q             <= '0;
+      freq_prev_q        <= '0;
+      window_q           <= '{default: '0};
+      sent_phase_q       <= '{default: '0};
+      sent_slope_q       <= '{default: '0};
+      ready_phase_q      <= '0;
+      ready_slope_q      <= '0;
+      ready_cur_q        <= '0;
+      ready_lost_phase_q <= '0;
+      ready_lost_slope_q <= '0;
     end else if (meas_valid_i && restart) begin
-      psi_q        <= '0;
-      omega_q      <= '0;
-      slope_q      <= '0;
-      rate_q       <= '0;
-      base_q       <= '0;
-      weighted_q   <= 1'b0;
-      freq_q       <= '0;
-      window_q     <= '{default: '0};
-      sent_phase_q <= '{default: '0};
-      sent_slope_q <= '{default: '0};
-    end else if (step_q == STEP_UPDATE && !lost_q) begin
-      psi_q      <= base_phase_q + step_phase_q;
-      omega_q    <= omega_q + step_omega_q;
-      slope_q    <= base_slope_q + step_slope_q;
-      rate_q     <= rate_q + step_rate_q;
-      base_q     <= index_q;
-      weighted_q <= 1'b1;
-    end else if (step_q == STEP_SEND) begin
-      freq_q          <= freq_next_q;
-      window_q[0]     <= window_q[1];
-      window_q[1]     <= window_q[2];
-      window_q[2]     <= window_step_q;
-      sent_phase_q[0] <= sent_phase_q[1];
-      sent_phase_q[1] <= pred_phase;
-      sent_slope_q[0] <= sent_slope_q[1];
-      sent_slope_q[1] <= pred_slope;
+      psi_q              <= '0;
+      omega_q            <= '0;
+      slope_q            <= '0;
+      rate_q             <= '0;
+      base_q             <= '0;
+      weighted_q         <= 1'b0;
+      freq_q             <= '0;
+      freq_prev_q        <= '0;
+      window_q           <= '{default: '0};
+      sent_phase_q       <= '{default: '0};
+      sent_slope_q       <= '{default: '0};
+      ready_phase_q      <= '0;
+      ready_slope_q      <= '0;
+      ready_cur_q        <= '0;
+      ready_lost_phase_q <= '0;
+      ready_lost_slope_q <= '0;
+    end else begin
+      unique case (step_q)
+        STEP_UPDATE: begin
+          if (!lost_q) begin
+            psi_q      <= ready_phase_q + (error_phase_q >>> kp_q);
+            omega_q    <= omega_q + (error_phase_q >>> ki_q);
+            slope_q    <= ready_slope_q + (error_slope_q >>> kp_q);
+            rate_q     <= rate_q + (error_slope_q >>> ki_q);
+            base_q     <= index_q;
+            weighted_q <= 1'b1;
+          end
+        end
+        STEP_SEND: begin
+          freq_q          <= freq_next;
+          freq_prev_q     <= freq_q;
+          sent_phase_q[0] <= sent_phase_q[1];
+          sent_phase_q[1] <= pred_phase;
+          sent_slope_q[0] <= sent_slope_q[1];
+          sent_slope_q[1] <= pred_slope;
+        end
+        PREP_WINDOW: begin
+          window_q[0]   <= window_q[1];
+          window_q[1]   <= window_q[2];
+          window_q[2]   <= advance_q + half_q;
+          ready_phase_q <= psi_q + product_phase_q;
+          ready_slope_q <= slope_q + product_slope_q;
+        end
+        PREP_SUM: begin
+          ready_cur_q        <= ready_phase_q + window_q[0];
+          ready_lost_phase_q <= psi_q + product_phase_q;
+          ready_lost_slope_q <= slope_q + product_slope_q;
+        end
+        PREP_LOST: begin
+          ready_lost_phase_q <= ready_lost_phase_q + window_q[2];
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -337,11 +353,11 @@ module pcn_track_loop
     end else begin
       nco_valid_o <= (step_q == STEP_SEND);
       pred_valid_o <= (step_q == STEP_SEND) &&
-                      (DistanceWidth'(index_q) + DistanceWidth'(PredLead) <= DistanceWidth'(nsym_q));
+          (DistanceWidth'(index_q) + PredDistance <= DistanceWidth'(nsym_q));
       if (step_q == STEP_SEND) begin
         nco_o.serial       <= serial_q;
         nco_o.apply_index  <= index_q + NcoLead;
-        nco_o.freq         <= freq_next_q;
+        nco_o.freq         <= freq_next;
         nco_o.phase        <= '0;
         pred_o.serial      <= serial_q;
         pred_o.apply_index <= index_q + PredLead;
@@ -361,7 +377,7 @@ module pcn_track_loop
   function automatic word_t loop_frequency(word_t omega);
     logic signed [CheckWidth-1:0] product;
     product = CheckWidth'(omega) * CheckWidth'(FreqGain);
-    return -word_t'(product >>> (HalfWidth + FreqShift));
+    return -word_t'(product >>> FreqShift);
   endfunction
 
   one_update_at_a_time_a :
@@ -374,7 +390,7 @@ module pcn_track_loop
 
   base_not_ahead_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_q == STEP_DISTANCE |-> base_q <= index_q);
+      step_q == PREP_DELTA |-> base_q <= index_q);
 
   // Between symbols the frequency sent last is the one of the state.
   frequency_of_state_a :
