@@ -160,8 +160,8 @@ def check(kp_shift, ki_shift):
     radius = float(np.max(np.abs(poles(kp_shift, ki_shift))))
     settled = settle(kp_shift, ki_shift)
     lag, edge_lag, spread = drift_lag(kp_shift, ki_shift)
-    stable = radius < 1.0 and spread < TAIL_SPREAD
-    settles = settled is not None and settled <= SETTLE_LIMIT
+    stable = radius < 1.0
+    settles = settled is not None and settled <= SETTLE_LIMIT and spread < TAIL_SPREAD
     print(f"KP_SHIFT {kp_shift} KI_SHIFT {ki_shift}: pole radius {radius:.4f}, "
           f"settled from symbol {settled if settled else '-'}, drift lag {lag:+.2e} turns "
           f"(band edge {edge_lag:+.2e}), tail spread {spread:.1e}: "
