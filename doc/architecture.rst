@@ -695,20 +695,20 @@ The ports of ``pcn_track`` are listed below.
    pilot_i           pcn_pilot_t       in
    nco_valid_o       1                 out
    nco_o             pcn_nco_upd_t     out  one per data symbol
-   slope_valid_o     1                 out
-   slope_o           pcn_slope_upd_t   out  one per data symbol
+   pred_valid_o      1                 out
+   pred_o            pcn_pred_upd_t    out  one per data symbol up to NSYM - 2
 
-The loop measures the common phase error and the phase slope over the
-outer pilots (``|f| >= 72``) of each data symbol and runs a second-order
-loop with gains ``2^-KP_SHIFT`` and ``2^-KI_SHIFT``. The inner pilots are
-left out because they also form the inner channel estimate. The loop sends
-exactly one NCO update and one slope update per data symbol
-(``apply_index = m + 3`` and ``m + 2``), with zero correction for a lost
-symbol. The NCO adds its loop terms to the rotation, so a measured residual
-is fed back with the opposite sign. Each slope update is the change of the
-rounded running total, so that rounding never accumulates. Both updates
-carry the serial of the burst (``desc.ctx.serial``), and the state restarts
-at data symbol 1 of every burst.
+The loop measures the common phase and the phase slope over the outer
+pilots (``|f| >= 72``) of each data symbol, against the prediction that the
+estimator turned them by. The inner pilots are left out because they also
+form the inner channel estimate. An alpha-beta tracker with gains
+``2^-KP_SHIFT`` and ``2^-KI_SHIFT`` (``pcn_track_loop``) keeps phase, slope
+and their rates, and after every data symbol ``m`` it sends the NCO loop
+frequency for window ``m + 3`` and the predicted phase and slope of symbol
+``m + 2``, absolute values that the estimator applies as they are. A
+prediction past NSYM is not sent. A lost symbol leaves the state alone.
+Both updates carry the serial of the burst (``desc.ctx.serial``), and the
+state restarts at data symbol 1 of every burst (section 9.13).
 
 5.14 pcn_mrc
 ------------
@@ -3029,84 +3029,261 @@ symbol's sums start.
 9.13.2 Loop equations
 ~~~~~~~~~~~~~~~~~~~~~
 
-With ``Kp = 2^-KP_SHIFT`` and ``Ki = 2^-KI_SHIFT`` the loop updates its
-state and sends its updates as listed below (units in parentheses). The
-signs feed the measured residual back through the NCO's rotation.
+The loop is an alpha-beta tracker of phase and slope whose innovation is
+taken against its own state, so the updates in flight do not enter its
+dynamics. Its state is held in 32-bit two's complement words and is listed
+below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 22 30 48
 
-   * - Quantity
-     - Update
-   * - NCO frequency ``F`` (2^-32 turns per sample)
-     - ``F -= (theta x 52429) >> (10 + KI_SHIFT)``, which is
-       ``Ki theta / 1280`` per sample
-   * - NCO phase step (2^-32 turns)
-     - ``-((theta << 16) >> KP_SHIFT)``, applied once
-   * - Slope integrator ``I`` (2^-28 turns per subcarrier)
-     - ``I += (alpha << 8) >> KI_SHIFT``
-   * - Slope total ``T`` (2^-28 turns per subcarrier)
-     - ``T += I + ((alpha << 8) >> KP_SHIFT)``
-   * - Slope update (2^-20 turns per subcarrier)
-     - ``round(T / 2^8)`` less the same value of the previous symbol,
-       saturated to 16 bits
+   * - State
+     - Unit
+     - Meaning
+   * - ``Psi``
+     - 2^-32 turns
+     - Common phase at symbol ``mb``
+   * - ``Omega``
+     - 2^-32 turns per symbol
+     - Rate of the common phase
+   * - ``Sl``
+     - 2^-28 turns per subcarrier
+     - Slope at symbol ``mb``
+   * - ``R``
+     - 2^-28 turns per subcarrier per symbol
+     - Rate of the slope
+   * - ``mb``
+     - symbol index
+     - Base of the state, the last measured symbol
+   * - ``F``
+     - 2^-32 turns per sample
+     - NCO loop frequency sent last
+   * - ``A(n)``
+     - 2^-32 turns
+     - Phase that the NCO loop frequency adds to window ``n``
+   * - ``weighted``
+     - 1 bit
+     - Set by the first measured symbol of the burst
+   * - ``thp_sent``, ``sgp_sent``
+     - 16 bits each
+     - Predictions sent for the two symbols in flight
 
-The eight bits below the measured slope keep the integrator's small
-per-symbol steps, such as a sampling-clock drift, from truncating to zero.
-The NCO update carries ``apply_index = m + 3`` and the slope update
-``m + 2``. A lost symbol sends the current ``F``, a zero phase step and a
-zero slope, and leaves the state alone. The state restarts from zero at
-data symbol 1 of a burst or when the serial changes, because the training
-symbol itself produces no pilots. Both updates carry the serial of the
-measured symbol.
+Everything restarts from zero at data symbol 1 of a burst or when the
+serial of the symbol differs from the last one, because the training symbol
+produces no pilots. ``F(n)`` is then 0 for the windows up to ``m + 2``,
+``A`` is 0 for them, and the predictions of symbols ``m`` and ``m + 1``
+count as zero. The predicted values at symbol ``n`` are
+``th_cur(n) = Psi + (n - mb) Omega + A(n)`` and
+``sg_cur(n) = Sl + (n - mb) R``, both modulo 2^32.
+
+``A(n)`` follows the NCO of section 9.8.1. The loop frequency of window
+``n - 1`` advances the window phase by 1,280 samples, and a new frequency
+starts at sample 0 of window ``n``, whose pilots see the mean phase over
+samples 0 to 1,023.
+
+.. code-block:: text
+
+   A(first) = 0
+   A(n)     = A(n-1) + 1280 F(n-1) + ((1023 (F(n) - F(n-1))) >>> 1)    mod 2^32
+
+``F(n) - F(n-1)`` is taken exactly (33 bits) before the product. The exact
+mean is ``511.5 F(n)`` above the phase at sample 0, so the floor of each
+half step leaves ``A`` at most 2^-33 turns per window below the NCO. That
+is the only difference, and the recurrence is used as written.
+
+A measured symbol ``m`` updates the state as below, with ``Kp = 2^-KP_SHIFT``
+and ``Ki = 2^-KI_SHIFT`` applied as arithmetic right shifts. The sum
+``theta + thp_sent(m)`` wraps in 16 bits before the shift, and
+``alpha + sgp_sent(m)`` is exact in 17 bits.
+
+.. code-block:: text
+
+   e      = ((theta + thp_sent(m)) << 16) - th_cur(m)           mod 2^32, signed
+   ea     = ((alpha + sgp_sent(m)) << 8)  - sg_cur(m)           mod 2^32, signed
+   Psi   <- Psi + (m - mb) Omega + (e >>> KP_SHIFT)
+   Omega <- Omega + (e >>> KI_SHIFT)
+   Sl    <- Sl + (m - mb) R + (ea >>> KP_SHIFT)
+   R     <- R + (ea >>> KI_SHIFT)
+   mb    <- m,   weighted <- 1
+
+After every data symbol ``m``, measured or lost, the loop sends the two
+updates below. A lost symbol leaves the state alone, so it sends the current
+``F`` and the prediction for its own ``m + 2`` from the unchanged state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Update
+     - Fields
+   * - NCO (``nco_o``)
+     - ``apply_index = m + 3``, ``freq = F = -((Omega x 52429) >>> 26)``,
+       which is ``-Omega / 1280``, and ``phase = 0``
+   * - Prediction (``pred_o``)
+     - ``apply_index = m + 2``,
+       ``phase = ((th_cur(m+2) + 2^15) >> 16) mod 2^16``,
+       ``slope = sat16((sg_cur(m+2) + 2^7) >>> 8)`` with the sum exact in
+       33 bits, and ``weighted``
+
+The prediction is not sent when ``m + 2`` exceeds NSYM of the burst, and
+the NCO update is sent for every symbol (the NCO keeps none past NSYM).
+Both carry the serial of the symbol. The prediction sent is kept as
+``thp_sent(m + 2)`` and ``sgp_sent(m + 2)``, because the estimator turns the
+pilots of symbol ``m + 2`` by it and the measurement of that symbol is the
+residual against it.
 
 9.13.3 Stability
 ~~~~~~~~~~~~~~~~
 
-The phase step measured on symbol ``m`` acts on window ``m + 3``. The new
-frequency moves the mean phase of window ``m + 3`` by 511.5 of its 1,280
-samples and adds a full symbol of phase from window ``m + 4`` on. The
-slope update acts from symbol ``m + 2``. The phase loop obeys the equation
-below, and the slope loop the same equation with ``z^-2`` for both paths
-and no window term.
+The pilots of symbol ``m`` are turned by ``thp_sent(m)`` and by ``A(m)``
+through the NCO, and the innovation adds both back. The error therefore
+compares the true phase with ``Psi + (m - mb) Omega`` alone, whatever
+updates are in flight, and the loop is the plain alpha-beta tracker with the
+characteristic equation below.
 
 .. code-block:: text
 
-   (1 - z^-1)^2 + Ki z^-4 + Kp z^-3 (1 - z^-1) + 0.4 Ki z^-3 (1 - z^-1) = 0
+   z^2 - (2 - Kp - Ki) z + (1 - Kp) = 0
 
-``dv/unit/chest/loop_stability.py`` finds the roots and runs the recurrence
-against a frequency offset with a drift. The results are given below.
+It is stable for ``0 < Kp < 2`` and ``0 < Ki < 4 - 2 Kp``, which every pair
+of the two 4-bit fields satisfies. The slope loop has the same equation.
+A drifting offset leaves a constant lag of drift / ``Ki``.
+
+``dv/unit/chest/loop_stability.py`` runs the loop symbol by symbol with the
+predictions for ``m + 2``, the NCO frequency from window ``m + 3`` and its
+window phase, against a residual of 0.014 subcarrier spacings and a
+sampling offset of 20 ppm, with and without drift (2 x 10^-5 spacings and
+0.02 ppm per symbol). It fails when the pair given is unstable or does not
+settle, and ``make unit-chest`` runs it for the register defaults. Every
+pair has its poles inside the unit circle. The pairs that settle within
+1,300 symbols, with both residuals inside 10^-3 turns from then on, are
+``KP_SHIFT`` 0 to 6 with ``KI_SHIFT`` up to 8, 9, 10, 11, 11, 12 and 13
+respectively, and ``KP_SHIFT`` 7 with ``KI_SHIFT`` up to 6. Some of them
+are listed below.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 20 20 30
 
    * - Gains (KP_SHIFT, KI_SHIFT)
-     - Phase loop pole radius
-     - Slope loop pole radius
-     - Result
-   * - 2, 5 (default)
-     - 0.871
-     - 0.827
-     - stable
-   * - 1, 3
-     - 1.059
-     - 0.846
-     - unstable
+     - Pole radius
+     - Settled from symbol
+     - Lag under drift (turns)
+   * - 0, 0
+     - 0
+     - 3
+     - 7.5 x 10^-5
    * - 1, 2
-     - 1.169
-     - 1.000
-     - unstable
+     - 0.707
+     - 13
+     - 1.8 x 10^-4
+   * - 2, 2
+     - 0.866
+     - 29
+     - 1.5 x 10^-4
+   * - 2, 5
+     - 0.866
+     - 38
+     - 1.0 x 10^-3
+   * - 3, 6
+     - 0.935
+     - 77
+     - 1.8 x 10^-3
 
-A drifting offset leaves a constant lag of drift / Ki.
+The residuals that a burst sees early on are listed below for some of the
+pairs. The script prints them for ``KP_SHIFT`` 0 to 3 and ``KI_SHIFT`` 0
+to 6. Phase is the common phase left on the symbol after its prediction for
+the 0.014-spacing residual, band edge is the phase at subcarrier 440 for
+20 ppm, and NCO is the carrier offset left in that window. Noise gain is the
+rms phase left by the prediction per unit rms of measurement noise.
 
-Over every pair of the two 4-bit fields, the poles of both loops lie
-inside the unit circle exactly when ``KP_SHIFT`` is 1 to 13 and
-``KI_SHIFT`` is at least ``max(4, KP_SHIFT + 2)``. The script's own
-stability test also asks the loop to settle within 600 symbols, which only
-the pairs (1, 5), (1, 6), (2, 4) to (2, 7), (3, 6) to (3, 8), (4, 8) and
-(4, 9) do. The register file accepts every pair.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12 12
+
+   * - Gains
+     - Phase 6 (rad)
+     - Phase 24 (rad)
+     - Edge 6 (rad)
+     - Edge 24 (rad)
+     - NCO 6 (spacings)
+     - NCO 24 (spacings)
+     - Noise gain
+   * - 0, 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 3.60
+   * - 0, 2
+     - 0.070
+     - 0.0004
+     - 0.044
+     - 0.0003
+     - 0.0059
+     - 0.00003
+     - 1.51
+   * - 1, 2
+     - 0.038
+     - -0.0002
+     - 0.024
+     - -0.0001
+     - 0.0024
+     - -0.00001
+     - 1.16
+   * - 1, 3
+     - 0.150
+     - -0.0002
+     - 0.094
+     - -0.0001
+     - 0.0074
+     - -0.00001
+     - 0.89
+   * - 2, 2
+     - 0.031
+     - -0.0023
+     - 0.019
+     - -0.0015
+     - 0.0000
+     - 0.0000
+     - 1.21
+   * - 2, 5
+     - 0.375
+     - 0.0084
+     - 0.236
+     - 0.0053
+     - 0.0119
+     - -0.00023
+     - 0.53
+
+9.13.4 Schedule
+~~~~~~~~~~~~~~~
+
+The measurement takes 24 cycles from the 55th pilot at the input to the
+slope angle (four pilot stages, normalization and the two CORDIC passes).
+The updates then take four steps of ``pcn_track_loop``: the innovation,
+the state update (shift and add), the prediction sums with the products for
+``F``, and the output registers. ``nco_valid_o`` and ``pred_valid_o`` rise
+28 cycles after the 55th pilot (``make unit-track``). The estimator needs
+the prediction for ``m + 2`` only when symbol ``m + 2`` starts, more than
+a symbol of estimator time later.
+
+The terms of the next innovation, ``Psi + (m - mb) Omega``,
+``Sl + (m - mb) R`` and ``th_cur(m)``, the prediction that a lost symbol
+would send, and ``A(m + 3)`` are formed in six more steps after the updates
+leave. Two 32 x 12-bit multipliers (low 32 bits kept) form the products
+with ``m + 1 - mb`` and then ``m + 3 - mb``, and two 16 x 17-bit
+multipliers the halves of ``Omega x 52429``. Each multiply has a step of
+its own. The back-end clock stops once the last LLR of a burst has left,
+which can cut the preparation after the last symbol short. It resumes with
+the next burst, well before that burst's first measurement, which restarts
+the state anyway. The updates of the last symbol leave before the clock
+stops because they are not behind the preparation. Symbols of one burst
+reach the loop in index order, which an assertion checks, because the
+window phases and the predictions in flight are kept by position.
 
 9.14 Equalizer
 --------------
