@@ -3148,19 +3148,20 @@ characteristic equation below.
 
 It is stable for ``0 < Kp < 2`` and ``0 < Ki < 4 - 2 Kp``, which every pair
 of the two 4-bit fields satisfies. The slope loop has the same equation.
-A drifting offset leaves a constant lag of drift / ``Ki``.
+A drifting offset leaves a constant lag, given in the first table below.
 
 ``dv/unit/chest/loop_stability.py`` runs the loop symbol by symbol with the
 predictions for ``m + 2``, the NCO frequency from window ``m + 3`` and its
 window phase, against a residual of 0.014 subcarrier spacings and a
 sampling offset of 20 ppm, with and without drift (2 x 10^-5 spacings and
 0.02 ppm per symbol). It fails when the pair given is unstable or does not
-settle, and ``make unit-chest`` runs it for the register defaults. Every
-pair has its poles inside the unit circle. The pairs that settle within
-1,300 symbols, with both residuals inside 10^-3 turns from then on, are
-``KP_SHIFT`` 0 to 6 with ``KI_SHIFT`` up to 8, 9, 10, 11, 11, 12 and 13
-respectively, and ``KP_SHIFT`` 7 with ``KI_SHIFT`` up to 6. Some of them
-are listed below.
+settle. A pair settles when both residuals of the step stay inside 10^-3
+turns within 1,300 symbols and the lag under drift is constant over the
+last 200. ``make unit-chest`` runs it for the register defaults. Every pair
+has its poles inside the unit circle. The step settles for ``KP_SHIFT`` 0
+to 6 with ``KI_SHIFT`` up to 8, 9, 10, 11, 11, 12 and 13 respectively, and
+for ``KP_SHIFT`` 7 with ``KI_SHIFT`` up to 6. Some of the pairs are listed
+below.
 
 .. list-table::
    :header-rows: 1

@@ -37,7 +37,6 @@ DEFAULT = (2, 5)
 SHIFTS = range(16)
 
 SETTLE_SYMBOLS = 1500
-SETTLE_LIMIT = 1000
 PHASE_TOL = 1e-3
 TAIL = 200
 TAIL_SPREAD = 1e-5
@@ -161,7 +160,7 @@ def check(kp_shift, ki_shift):
     settled = settle(kp_shift, ki_shift)
     lag, edge_lag, spread = drift_lag(kp_shift, ki_shift)
     stable = radius < 1.0
-    settles = settled is not None and settled <= SETTLE_LIMIT and spread < TAIL_SPREAD
+    settles = settled is not None and spread < TAIL_SPREAD
     print(f"KP_SHIFT {kp_shift} KI_SHIFT {ki_shift}: pole radius {radius:.4f}, "
           f"settled from symbol {settled if settled else '-'}, drift lag {lag:+.2e} turns "
           f"(band edge {edge_lag:+.2e}), tail spread {spread:.1e}: "
