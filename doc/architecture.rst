@@ -3069,11 +3069,11 @@ below.
      - 16 bits each
      - Predictions sent for the two symbols in flight
 
-Everything restarts from zero at data symbol 1 of a burst or when the
-serial of the symbol differs from the last one, because the training symbol
-produces no pilots. ``F(n)`` is then 0 for the windows up to ``m + 2``,
-``A`` is 0 for them, and the predictions of symbols ``m`` and ``m + 1``
-count as zero. The predicted values at symbol ``n`` are
+Everything restarts from zero at a symbol ``m0`` that is data symbol 1 of
+a burst or whose serial differs from that of the symbol before, because the
+training symbol produces no pilots. ``F(n)`` and ``A(n)`` are then 0 for the
+windows ``m0`` to ``m0 + 2``, and the predictions of symbols ``m0`` and
+``m0 + 1`` count as zero. The predicted values at symbol ``n`` are
 ``th_cur(n) = Psi + (n - mb) Omega + A(n)`` and
 ``sg_cur(n) = Sl + (n - mb) R``, both modulo 2^32.
 
@@ -3084,8 +3084,8 @@ samples 0 to 1,023.
 
 .. code-block:: text
 
-   A(first) = 0
-   A(n)     = A(n-1) + 1280 F(n-1) + ((1023 (F(n) - F(n-1))) >>> 1)    mod 2^32
+   A(m0) = 0
+   A(n)  = A(n-1) + 1280 F(n-1) + ((1023 (F(n) - F(n-1))) >>> 1)    mod 2^32
 
 ``F(n) - F(n-1)`` is taken exactly (33 bits) before the product. The exact
 mean is ``511.5 F(n)`` above the phase at sample 0, so the floor of each
