@@ -210,6 +210,62 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
 
 
 # -----------------------------------------------------------------------------
+# Applied fraction from the cyclic-prefix correlation
+# -----------------------------------------------------------------------------
+# The angles of the fine engine are modelled in floating point. The design's
+# 24-bit CORDIC of 20 iterations agrees within CP_ANGLE_TOLERANCE for a
+# correlation whose larger part is at least 2^12.
+CP_ANGLE_TOLERANCE = 1
+CP_LIMIT_UNIT = 64
+CP_WEIGHT_SHIFT = 4
+
+
+def wrap16(value):
+    return ((int(value) + 32768) % 65536) - 32768
+
+
+def cp_angle(gamma_re, gamma_im):
+    """Angle of the correlation Gamma in 2^-16 turns, 0 when Gamma is zero."""
+    gamma_re = int(gamma_re)
+    gamma_im = int(gamma_im)
+    if gamma_re == 0 and gamma_im == 0:
+        return 0
+    angle = math.atan2(gamma_im, gamma_re) / (2 * math.pi)
+    return wrap16(int(round(angle * 65536)))
+
+
+def combine_fraction(eps_frac, theta_cp, gamma_zero, cp_clip, listen_ant, burst_mask,
+                     cp_weight, cp_limit):
+    """(eps_applied, cp_used) for a given angle of Gamma."""
+    eps_frac = wrap16(eps_frac)
+    d = wrap16(theta_cp - eps_frac)
+    use = (cp_weight != 0 and (int(burst_mask) >> int(listen_ant)) & 1 == 1 and not cp_clip
+           and not gamma_zero and abs(d) <= int(cp_limit) * CP_LIMIT_UNIT)
+    if not use:
+        return eps_frac, 0
+    correction = (d * int(cp_weight) + (1 << (CP_WEIGHT_SHIFT - 1))) >> CP_WEIGHT_SHIFT
+    return eps_frac + correction, 1
+
+
+def applied_fraction(eps_frac, gamma_re, gamma_im, cp_clip, listen_ant, burst_mask, cp_weight,
+                     cp_limit):
+    """Applied fraction (2^-16 spacings, 18-bit signed) and cp_used of one search."""
+    gamma_zero = int(gamma_re) == 0 and int(gamma_im) == 0
+    return combine_fraction(eps_frac, cp_angle(gamma_re, gamma_im), gamma_zero, cp_clip,
+                            listen_ant, burst_mask, cp_weight, cp_limit)
+
+
+def applied_fraction_outcomes(eps_frac, gamma_re, gamma_im, cp_clip, listen_ant, burst_mask,
+                              cp_weight, cp_limit, tolerance=CP_ANGLE_TOLERANCE):
+    """Every (eps_applied, cp_used) that an angle of Gamma within tolerance gives."""
+    gamma_zero = int(gamma_re) == 0 and int(gamma_im) == 0
+    theta = cp_angle(gamma_re, gamma_im)
+    spread = [0] if gamma_zero else range(-tolerance, tolerance + 1)
+    return {combine_fraction(eps_frac, wrap16(theta + k), gamma_zero, cp_clip, listen_ant,
+                             burst_mask, cp_weight, cp_limit) for k in spread}
+
+
+# -----------------------------------------------------------------------------
 # NCO phase law
 # -----------------------------------------------------------------------------
 def nco_phases(eps_frac, updates, nsym):
