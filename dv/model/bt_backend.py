@@ -171,15 +171,97 @@ def backoff_rate(backoff):
 
 
 # -----------------------------------------------------------------------------
+# Walk of the outer subcarriers
+# -----------------------------------------------------------------------------
+OUTER_PILOTS = [f for f in OUTER_FREQS if f in nm.PILOT_OF_FREQ]
+
+
+def walk_order(eps_int):
+    """Outer subcarriers, pilots included, from the start subcarrier upwards."""
+    start = nm.start_subcarrier(eps_int)
+    return sorted(OUTER_FREQS, key=lambda f: (f - start) % nm.N)
+
+
+# -----------------------------------------------------------------------------
+# Running phase
+# -----------------------------------------------------------------------------
+OBSERVATION_BITS = 24
+REFERENCE_BITS = 13
+
+
+def reference_shift(csi_ref):
+    """E, which leaves a reference pilot's observation in [2^14, 2^15)."""
+    return max(0, int(csi_ref).bit_length() - REFERENCE_BITS)
+
+
+def pilot_observation(y, h, mask, sign, csi_ref):
+    """r' of one outer pilot from its request's y and h."""
+    re, im = combine(y, h, mask)
+    if sign < 0:
+        re, im = -re, -im
+    shift = reference_shift(csi_ref)
+    return saturate(re >> shift, OBSERVATION_BITS), saturate(im >> shift, OBSERVATION_BITS)
+
+
+def prediction_weight(pred_weight, csi_ref, weighted):
+    """W, one reference pilot at PRED_WEIGHT = 8, or 0 for an unweighted prediction."""
+    if not weighted:
+        return 0
+    return (pred_weight * csi_ref) >> (reference_shift(csi_ref) + 1)
+
+
+def running_phases(walk, observations, run_leak, weight):
+    """c after every outer pilot of the walk, in 2^-16 turns."""
+    phases = {}
+    sum_re = 0
+    sum_im = 0
+    for f in walk:
+        if f not in observations:
+            continue
+        if run_leak == 0:
+            phases[f] = 0
+            continue
+        r_re, r_im = observations[f]
+        sum_re = saturate(sum_re - (sum_re >> run_leak) + r_re, OBSERVATION_BITS)
+        sum_im = saturate(sum_im - (sum_im >> run_leak) + r_im, OBSERVATION_BITS)
+        v_re = weight + sum_re
+        v_im = sum_im
+        phases[f] = 0 if (v_re, v_im) == (0, 0) else vector_angle(*normalize(v_re, v_im))
+    return phases
+
+
+def data_phases(walk, phases, m):
+    """c of every outer data subcarrier: the pilots passed plus the next one."""
+    pilots = [f for f in walk if f in phases]
+    out = {}
+    passed = 0
+    for f in walk:
+        if f in phases:
+            passed += 1
+            continue
+        if m == 1 and passed == 0:
+            out[f] = 0
+        else:
+            out[f] = phases[pilots[min(passed, len(pilots) - 1)]]
+    return out
+
+
+# -----------------------------------------------------------------------------
 # Data symbols
 # -----------------------------------------------------------------------------
-def symbol_requests(spectrum, m, eps_int, mask, store, csi_ref, slope_sum, backoff):
+NO_PREDICTION = (0, 0, 0)
+
+
+def symbol_requests(spectrum, m, eps_int, mask, store, csi_ref, prediction, backoff,
+                    run_leak, pred_weight, trace=None):
     """Equalizer requests {f: (y, h, csi)} of data symbol m.
 
-    y and h are lists of four (re, im) pairs. slope_sum in 2^-20 turns per
-    subcarrier.
+    y and h are lists of four (re, im) pairs. prediction is (thp, sgp, weighted)
+    with thp in 2^-16 turns and sgp in 2^-20 turns per subcarrier. trace, when
+    given, receives the running phase of every outer subcarrier.
     """
     re, im = spectrum
+    thp, sgp, weighted = prediction
     out = {}
 
     def received(f):
@@ -187,14 +269,33 @@ def symbol_requests(spectrum, m, eps_int, mask, store, csi_ref, slope_sum, backo
         return [turn_sample(int(re[a, b]), int(im[a, b]), -eps_int * m)
                 for a in range(nm.NUM_ANT)]
 
-    # Outer bins
-    for f in OUTER_FREQS:
+    def turned(stored, angle):
+        return [rotate(*stored[a], angle % (1 << ANGLE_BITS)) if (mask >> a) & 1 else (0, 0)
+                for a in range(nm.NUM_ANT)]
+
+    # Outer pilots turned by the prediction alone
+    predicted = {f: (angle_of(f, sgp) + thp) % (1 << ANGLE_BITS) for f in OUTER_FREQS}
+    observations = {}
+    for f in OUTER_PILOTS:
         y = received(f)
         stored, csi = store[f]
-        angle = angle_of(f, slope_sum)
-        h = [rotate(*stored[a], angle) if (mask >> a) & 1 else (0, 0)
-             for a in range(nm.NUM_ANT)]
+        h = turned(stored, predicted[f])
         out[f] = (y, h, csi)
+        observations[f] = pilot_observation(y, h, mask, pilot_sign(f), csi_ref)
+
+    # Running phase in walk order
+    walk = walk_order(eps_int)
+    weight = prediction_weight(pred_weight, csi_ref, weighted)
+    phases = running_phases(walk, observations, run_leak, weight)
+    data = data_phases(walk, phases, m)
+    if trace is not None:
+        trace.update(phases)
+        trace.update(data)
+
+    # Outer data bins
+    for f, c in data.items():
+        stored, csi = store[f]
+        out[f] = (received(f), turned(stored, predicted[f] + c), csi)
 
     # Points of the interpolator
     turn = backoff_rate(backoff)
@@ -202,7 +303,7 @@ def symbol_requests(spectrum, m, eps_int, mask, store, csi_ref, slope_sum, backo
     for f in tables.POINTS:
         if f in tables.ANCHORS:
             stored, _ = store[f]
-            angle = angle_of(f, slope_sum + turn)
+            angle = (angle_of(f, sgp + turn) + thp + phases[f]) % (1 << ANGLE_BITS)
             values = [rotate(*stored[a], angle) for a in range(nm.NUM_ANT)]
         else:
             sign = pilot_sign(f)
@@ -364,33 +465,85 @@ def pilot_measure(pilots):
     return theta, alpha
 
 
-class TrackLoop:
-    """Second-order loop over the data symbols of one burst."""
+STATE_BITS = 32
+NCO_DELAY = 3
+PREDICTION_DELAY = 2
+WINDOW_MEAN_TWICE = nm.N - 1
+FREQ_FACTOR = 52429
+FREQ_SHIFT = 26
+PHASE_SHIFT = 16
+SLOPE_SHIFT = 8
 
-    def __init__(self, kp_shift, ki_shift):
+
+class TrackLoop:
+    """Loop with prediction over the data symbols of one burst."""
+
+    def __init__(self, kp_shift, ki_shift, nsym=None):
         self.kp = kp_shift
         self.ki = ki_shift
-        self.freq = 0
-        self.integrator = 0
-        self.total = 0
-        self.sent = 0
+        self.nsym = nsym
+        self.psi = 0
+        self.omega = 0
+        self.slope = 0
+        self.rate = 0
+        self.base = 0
+        self.weighted = 0
+        self.freq_sent = {}
+        self.pred_sent = {}
 
-    def step(self, pilots, lost):
-        """Returns (nco_freq, nco_phase, slope) of one data symbol."""
-        if lost:
-            return self.freq, 0, 0
-        return self.update(*pilot_measure(pilots))
+    def loop_freq(self, n):
+        """F(n), the loop frequency of window n (2^-32 turns per sample)."""
+        return self.freq_sent.get(n, 0)
 
-    def update(self, theta, alpha):
-        self.freq -= (theta * 52429) >> (10 + self.ki)
-        self.freq = wrap(self.freq, 32)
-        phase = wrap(-((theta << 16) >> self.kp), 32)
-        self.integrator += (alpha << 8) >> self.ki
-        self.total += self.integrator + ((alpha << 8) >> self.kp)
-        rounded = round_up(self.total, 8)
-        slope = saturate(rounded - self.sent, ANGLE_BITS)
-        self.sent = rounded
-        return self.freq, phase, slope
+    def nco_phase(self, n):
+        """A(n), the phase that the loop frequency adds to the mean of window n."""
+        total = 0
+        for k in range(2, n + 1):
+            before = self.loop_freq(k - 1)
+            total += nm.SYM * before + ((WINDOW_MEAN_TWICE * (self.loop_freq(k) - before)) >> 1)
+        return wrap(total, STATE_BITS)
+
+    def phase_at(self, n):
+        """th_cur(n) in 2^-32 turns."""
+        return wrap(self.psi + (n - self.base) * self.omega + self.nco_phase(n), STATE_BITS)
+
+    def slope_at(self, n):
+        """sg_cur(n) in 2^-28 turns per subcarrier."""
+        return wrap(self.slope + (n - self.base) * self.rate, STATE_BITS)
+
+    def update(self, m, theta, alpha):
+        sent_phase, sent_slope = self.pred_sent.get(m, (0, 0))
+        measured = (theta + sent_phase) % (1 << ANGLE_BITS)
+        error = wrap((measured << PHASE_SHIFT) - self.phase_at(m), STATE_BITS)
+        error_slope = wrap(((alpha + sent_slope) << SLOPE_SHIFT) - self.slope_at(m), STATE_BITS)
+        span = m - self.base
+        self.psi = wrap(self.psi + span * self.omega + (error >> self.kp), STATE_BITS)
+        self.omega = wrap(self.omega + (error >> self.ki), STATE_BITS)
+        self.slope = wrap(self.slope + span * self.rate + (error_slope >> self.kp), STATE_BITS)
+        self.rate = wrap(self.rate + (error_slope >> self.ki), STATE_BITS)
+        self.base = m
+        self.weighted = 1
+
+    def outputs(self, m):
+        """NCO update (apply_index, freq, phase) and prediction (apply_index, thp,
+        sgp, weighted) after symbol m. The prediction is None beyond NSYM."""
+        freq = wrap(-((self.omega * FREQ_FACTOR) >> FREQ_SHIFT), STATE_BITS)
+        self.freq_sent[m + NCO_DELAY] = freq
+        nco = (m + NCO_DELAY, freq, 0)
+        n = m + PREDICTION_DELAY
+        if self.nsym is not None and n > self.nsym:
+            return nco, None
+        phase = ((self.phase_at(n) + (1 << (PHASE_SHIFT - 1))) % (1 << STATE_BITS)) >> PHASE_SHIFT
+        slope = saturate((self.slope_at(n) + (1 << (SLOPE_SHIFT - 1))) >> SLOPE_SHIFT,
+                         ANGLE_BITS)
+        self.pred_sent[n] = (phase, slope)
+        return nco, (n, wrap(phase, ANGLE_BITS), slope, self.weighted)
+
+    def step(self, m, pilots, lost):
+        """Updates of data symbol m. A lost symbol leaves the state alone."""
+        if not lost:
+            self.update(m, *pilot_measure(pilots))
+        return self.outputs(m)
 
 
 # -----------------------------------------------------------------------------
@@ -401,19 +554,21 @@ def receive(training, symbols, eps_int, valid, mask, mcs, tune):
 
     training: spectrum (re, im) or None when lost. symbols: list of
     (index, spectrum, lost) for data symbols 1..NSYM in order. tune: dict with
-    BACKOFF, KP_SHIFT, KI_SHIFT. Returns one dict per data symbol.
+    BACKOFF, KP_SHIFT, KI_SHIFT, RUN_LEAK and PRED_WEIGHT. Returns one dict per
+    data symbol.
     """
     nsym = len(symbols)
     trained = training is not None and valid
     if trained:
         store, csi_ref = train(training, eps_int, mask)
-    loop = TrackLoop(tune["KP_SHIFT"], tune["KI_SHIFT"])
-    updates = {}
+    loop = TrackLoop(tune["KP_SHIFT"], tune["KI_SHIFT"], nsym)
+    predictions = {}
     out = []
     for index, spectrum, lost in symbols:
         lost = lost or not trained
+        prediction = predictions.get(index, NO_PREDICTION)
         record = {"index": index, "lost": lost, "data": {}, "pilots": {}, "requests": {},
-                  "csi_ref": 0 if lost else csi_ref}
+                  "csi_ref": 0 if lost else csi_ref, "prediction": prediction, "phase": {}}
         if lost:
             # Zero outputs carry zero y, h, csi and csi_ref.
             zero = [(0, 0)] * nm.NUM_ANT
@@ -423,20 +578,20 @@ def receive(training, symbols, eps_int, valid, mask, mcs, tune):
                 (record["pilots"] if pilot else record["data"])[f] = \
                     equalize(zero, zero, 0, 0, mask, mcs, pilot)
         else:
-            slope_sum = sum(v for k, v in updates.items() if k <= index)
             requests = symbol_requests(spectrum, index, eps_int, mask, store, csi_ref,
-                                       slope_sum, tune["BACKOFF"])
+                                       prediction, tune["BACKOFF"], tune["RUN_LEAK"],
+                                       tune["PRED_WEIGHT"], record["phase"])
             record["requests"] = requests
             for f, (y, h, csi) in requests.items():
                 pilot = f in nm.PILOT_OF_FREQ
                 value, weight = equalize(y, h, csi, csi_ref, mask, mcs, pilot)
                 (record["pilots"] if pilot else record["data"])[f] = (value, weight)
         pilots = {f: v for f, (v, _) in record["pilots"].items()}
-        freq, phase, slope = loop.step(pilots, lost)
-        record["nco"] = (index + 3, freq, phase)
-        record["slope"] = (index + 2, slope)
-        if index + 2 <= nsym:
-            updates[index + 2] = slope
+        nco, pred = loop.step(index, pilots, lost)
+        record["nco"] = nco
+        record["pred"] = pred
+        if pred is not None:
+            predictions[pred[0]] = (pred[1] % (1 << ANGLE_BITS), pred[2], pred[3])
         out.append(record)
     return out
 

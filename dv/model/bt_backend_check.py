@@ -18,12 +18,20 @@ DETAIL_LIMIT = 4
 # -----------------------------------------------------------------------------
 # Records
 # -----------------------------------------------------------------------------
+# Words of a line after the cycle and the kind
+LINE_WORDS = {"B": 5, "Q": 27, "P": 8, "N": 4, "L": 5}
+
+
 def read_backend(outdir):
     """Blocks, requests, pilots and loop updates of rec_backend.txt."""
-    found = {"B": [], "Q": [], "P": [], "N": [], "L": []}
+    found = {kind: [] for kind in LINE_WORDS}
     for words in rc.read_lines(outdir, "rec_backend.txt"):
         try:
-            found[words[1]].append([int(w) for w in [words[0]] + words[2:]])
+            row = [int(w) for w in [words[0]] + words[2:]]
+            if len(row) != LINE_WORDS[words[1]] + 1:
+                raise ValueError(f"{len(row) - 1} words after the kind, "
+                                 f"{LINE_WORDS[words[1]]} expected")
+            found[words[1]].append(row)
         except (IndexError, KeyError, ValueError) as error:
             raise rc.RecordError(f"rec_backend.txt: bad line {' '.join(words)} ({error})")
     return found
@@ -106,14 +114,18 @@ def model_job(checker, blocks, job):
     training = burst["training"]
     spectrum = None if training["lost"] else (training["re"], training["im"])
     symbols = [(b["index"], (b["re"], b["im"]), b["lost"]) for b in data]
-    tune = checker.case["registers"]["RX_TUNE"]
+    registers = checker.case["registers"]
+    tune = dict(registers["RX_TUNE"])
+    tune.update({name: registers["TRACK_CFG"][name] for name in ("RUN_LEAK", "PRED_WEIGHT")})
     out = bb.receive(spectrum, symbols, sync["eps_int"], bool(sync["eps_int_valid"]),
                      sync["burst_mask"], int(job["mcs"]), tune)
     later = [b["cycle"] for b in blocks if b["tag"] == job["tag"] and
              b["kind"] == SYM_TRAINING and b["cycle"] > training["cycle"]]
+    reused = [b["cycle"] for b in blocks if b["serial"] == training["serial"] and
+              b["kind"] == SYM_TRAINING and b["cycle"] > training["cycle"]]
     return {"sync": sync, "symbols": out, "llr_scale": tune["LLR_SCALE"],
             "start": training["cycle"], "end": later[0] if later else None,
-            "serial": training["serial"]}, ""
+            "serial": training["serial"], "serial_end": reused[0] if reused else None}, ""
 
 
 # -----------------------------------------------------------------------------
@@ -215,8 +227,16 @@ def compare_llr(checker, job, model):
     return compared, faults
 
 
+def loop_updates(rows, model):
+    """Updates with the burst's serial from its training block up to the next
+    training block with the same serial."""
+    end = model.get("serial_end")
+    return [row for row in rows if row[-1] == model["serial"] and row[0] > model["start"] and
+            (end is None or row[0] < end)]
+
+
 def compare_loop(job, model, backend):
-    """Pilots and loop updates of the job's burst against the model."""
+    """Pilots, NCO updates and predictions of the job's burst against the model."""
     pilots = rows_of_burst(backend["P"], job, model)
     faults = []
     compared = 0
@@ -228,16 +248,15 @@ def compare_loop(job, model, backend):
         if seen != expected:
             wrong = [f for f in expected if seen.get(f) != expected[f]]
             faults.append(f"symbol {record['index']}: pilots {wrong[:5]} differ")
-    for name, kind, key in (("NCO update", "N", "nco"), ("slope update", "L", "slope")):
-        rows = [row for row in backend[kind]
-                if row[-1] == model["serial"] and row[0] > model["start"]]
-        expected = [record[key] for record in model["symbols"]]
-        seen = [tuple(row[1:-1]) for row in rows[:len(expected)]]
+    for name, kind, key in (("NCO update", "N", "nco"), ("prediction", "L", "pred")):
+        seen = [tuple(row[1:-1]) for row in loop_updates(backend[kind], model)]
+        expected = [tuple(record[key]) for record in model["symbols"]
+                    if record[key] is not None]
         compared += len(expected)
-        if len(seen) < len(expected):
+        if len(seen) != len(expected):
             faults.append(f"{len(seen)} {name}s recorded, model {len(expected)}")
         for a, b in zip(seen, expected):
-            if tuple(a) != tuple(b):
+            if a != b:
                 faults.append(f"{name} {b[0]}: {a}, model {b}")
     return compared, faults
 

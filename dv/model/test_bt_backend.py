@@ -4,7 +4,9 @@
 # =============================================================================
 
 import math
+import os
 import sys
+import tempfile
 
 import numpy as np
 
@@ -12,9 +14,11 @@ import bittrue as bt
 import bt_backend as bb
 import bt_backend_check as bc
 import numerology as nm
+import records as rc
 
 BACKOFF = 8
-TUNE = {"BACKOFF": BACKOFF, "KP_SHIFT": 2, "KI_SHIFT": 5, "LLR_SCALE": 64}
+TUNE = {"BACKOFF": BACKOFF, "KP_SHIFT": 2, "KI_SHIFT": 5, "LLR_SCALE": 64, "RUN_LEAK": 2,
+        "PRED_WEIGHT": 8}
 
 
 class Results:
@@ -38,14 +42,16 @@ def channel(f, gain):
     return gain * np.exp(-2j * np.pi * f * BACKOFF / nm.N)
 
 
-def spectrum_of(values_by_freq, eps_int=0, m=0, gains=(1500 - 700j,) * 4):
-    """Integer FFT output of one symbol: bin (f + eps_int) holds H X j^(eps_int m)."""
+def spectrum_of(values_by_freq, eps_int=0, m=0, gains=(1500 - 700j,) * 4, turns=None):
+    """Integer FFT output of one symbol: bin (f + eps_int) holds H X j^(eps_int m),
+    turned by turns(f) turns when given."""
     re = np.zeros((nm.NUM_ANT, nm.N), dtype=np.int64)
     im = np.zeros((nm.NUM_ANT, nm.N), dtype=np.int64)
     for f, x in values_by_freq.items():
         b = (f + eps_int) % nm.N
+        phasor = 1.0 if turns is None else np.exp(2j * np.pi * turns(f))
         for a, gain in enumerate(gains):
-            y = channel(f, gain) * x * (1j ** (eps_int * m))
+            y = channel(f, gain) * x * (1j ** (eps_int * m)) * phasor
             re[a, b] = int(round(y.real))
             im[a, b] = int(round(y.imag))
     return re, im
@@ -155,13 +161,14 @@ def test_symbol(r):
     rng = np.random.default_rng(5)
     bits = rng.integers(0, 2, (nm.NUM_DATA, 2))
     spectrum = spectrum_of(data_values(bits, 2), eps_int, m)
-    requests = bb.symbol_requests(spectrum, m, eps_int, 0xF, store, csi_ref, 0, BACKOFF)
+    requests = bb.symbol_requests(spectrum, m, eps_int, 0xF, store, csi_ref, bb.NO_PREDICTION,
+                                  BACKOFF, 0, 8)
     r.check("every used subcarrier", sorted(requests) == sorted(int(f) for f in nm.USED_FREQS))
     y_ok = all(requests[f][0][a] == (-int(spectrum[0][a, (f + 2) % 1024]),
                                      -int(spectrum[1][a, (f + 2) % 1024]))
                for f in (100, -300, 5) for a in range(4))
     r.check("quarter-turn j^(-eps_int m) of y", y_ok)
-    r.check("outer estimate unturned at slope 0",
+    r.check("outer estimate unturned without prediction and running phase",
             all(requests[f][1] == store[f][0] and requests[f][2] == store[f][1]
                 for f in (72, 300, -72, -440)))
     error = 0.0
@@ -174,12 +181,14 @@ def test_symbol(r):
     error_db = 10 * math.log10(error / power)
     r.check("inner region on a flat channel", error_db < -30, f"{error_db:.1f} dB")
 
-    # A slope of S turns the outer estimate by exp(j 2 pi S f)
-    turned = bb.symbol_requests(spectrum, m, eps_int, 0xF, store, csi_ref, 1000, BACKOFF)
+    # A predicted slope sgp and phase thp turn the outer estimate by exp(j 2 pi (sgp f + thp))
+    turned = bb.symbol_requests(spectrum, m, eps_int, 0xF, store, csi_ref, (3000, 1000, 0),
+                                BACKOFF, 0, 8)
     h0 = complex(*store[400][0][0])
     h1 = complex(*turned[400][1][0])
     angle = np.angle(h1 / h0) / (2 * np.pi)
-    r.check("slope rotation", abs(angle - 400 * 1000 / 2 ** 20) < 2e-3, f"{angle:.5f} turns")
+    expected = 400 * 1000 / 2 ** 20 + 3000 / 2 ** 16
+    r.check("prediction rotation", abs(angle - expected) < 2e-3, f"{angle:.5f} turns")
 
 
 # -----------------------------------------------------------------------------
@@ -236,8 +245,204 @@ def test_equalizer(r):
 
 
 # -----------------------------------------------------------------------------
+# Walk, pilot observation and running phase
+# -----------------------------------------------------------------------------
+GAINS = (6000 - 3000j, -2500 + 5200j, 4000 + 4000j, 5500 + 1000j)
+PHASE_EPS_INT = 5
+
+
+def wrapped(value):
+    return (value + 32768) % 65536 - 32768
+
+
+def phase_setup():
+    training = spectrum_of(training_values(), PHASE_EPS_INT, 0, GAINS)
+    store, csi_ref = bb.train(training, PHASE_EPS_INT, 0xF)
+    bits = np.random.default_rng(13).integers(0, 2, (nm.NUM_DATA, 2))
+    return store, csi_ref, data_values(bits, 2)
+
+
+def outer_error_db(requests, values):
+    """Error of the outer data bins after combining, against the sent values."""
+    error = 0.0
+    power = 0.0
+    for f in bb.OUTER_FREQS:
+        if f in nm.PILOT_OF_FREQ:
+            continue
+        y, h, csi = requests[f]
+        z = complex(*bb.combine(y, h, 0xF)) / (4 * csi)
+        error += abs(z - values[f]) ** 2
+        power += abs(values[f]) ** 2
+    return 10 * math.log10(error / power)
+
+
+def inner_error_db(requests, turns):
+    error = 0.0
+    power = 0.0
+    for f in bb.INNER_FREQS:
+        for a, gain in enumerate(GAINS):
+            expected = channel(f, gain) * np.exp(2j * np.pi * turns(f))
+            error += abs(complex(*requests[f][1][a]) - expected) ** 2
+            power += abs(expected) ** 2
+    return 10 * math.log10(error / power)
+
+
+def test_walk_and_observation(r):
+    good = True
+    for eps_int in (0, 511, -512, -72, -66, 3, 200):
+        walk = bb.walk_order(eps_int)
+        outer = [f for f in walk if f not in nm.PILOT_OF_FREQ]
+        llr = [int(f) for f in nm.llr_order(eps_int)[:len(outer)]]
+        pilots = [f for f in walk if f in nm.PILOT_OF_FREQ]
+        good &= outer == llr and len(pilots) == 46 and walk[0] == nm.start_subcarrier(eps_int)
+        good &= walk[-1] == walk[0] - 1 and walk[-1] in nm.PILOT_OF_FREQ
+    r.check("walk is the LLR order with the 46 outer pilots", good)
+
+    # csi_ref 35,342,902 has 26 bits, so E = 13 and csi_ref >> E = 4314
+    r.check("reference shift", [bb.reference_shift(v) for v in (0, 4095, 8191, 8192, 35342902)]
+            == [0, 0, 0, 1, 13])
+    h = [(3000, -1000)] * 4
+    csi_ref = bb.csi_of(h, 0xF)
+    positive = bb.pilot_observation(h, h, 0xF, 1, csi_ref)
+    negative = bb.pilot_observation(h, h, 0xF, -1, csi_ref)
+    size = abs(complex(*positive))
+    r.check("reference pilot in [2^14, 2^15)", 2 ** 14 <= size < 2 ** 15 and positive[1] == 0
+            and negative == ((-4 * 10 ** 7) >> 11, 0), (positive, negative))
+    y = [(1000, 0), (0, 1000), (-1000, 0), (0, -1000)]
+    turned = [(0, 1000), (-1000, 0), (0, -1000), (1000, 0)]
+    seen = bb.pilot_observation(turned, y, 0x3, 1, 1)
+    r.check("observation sums conj(h) y over the mask", seen == (0, 2000000), seen)
+    big = [(32767, 32767)] * 4
+    seen = [bb.pilot_observation(big, [(32767, 0)] * 4, 0xF, sign, 1) for sign in (1, -1)]
+    r.check("observation saturates at 24 bits",
+            seen == [(2 ** 23 - 1, 2 ** 23 - 1), (-(2 ** 23), -(2 ** 23))], seen)
+    r.check("prediction weight",
+            [bb.prediction_weight(8, 35342902, 1), bb.prediction_weight(8, 35342902, 0),
+             bb.prediction_weight(15, 4095, 1)] == [17257, 0, 30712])
+
+
+def test_running_phase(r):
+    store, csi_ref, values = phase_setup()
+    walk = bb.walk_order(PHASE_EPS_INT)
+    pilots = [f for f in walk if f in nm.PILOT_OF_FREQ]
+
+    def run(m, turns, leak=2, prediction=bb.NO_PREDICTION, weight=8):
+        spectrum = spectrum_of(values, PHASE_EPS_INT, m, GAINS, turns)
+        trace = {}
+        requests = bb.symbol_requests(spectrum, m, PHASE_EPS_INT, 0xF, store, csi_ref,
+                                      prediction, BACKOFF, leak, weight, trace)
+        return requests, trace
+
+    # Common phase of 0.06 turns, 3932 in 2^-16 turns
+    def common(f):
+        return 0.06
+
+    requests, trace = run(2, common)
+    worst = max(abs(wrapped(trace[f] - 3932)) for f in pilots)
+    r.check("running phase of a common phase", worst <= 3, f"worst {worst} LSB")
+    off, off_trace = run(2, common, leak=0)
+    on_db = outer_error_db(requests, values)
+    off_db = outer_error_db(off, values)
+    r.check("common phase removed from the outer bins", on_db < -45 and off_db > -10,
+            f"{on_db:.1f} dB, {off_db:.1f} dB with RUN_LEAK 0")
+    r.check("RUN_LEAK 0 gives c = 0", set(off_trace.values()) == {0})
+    first = [f for f in walk[:walk.index(pilots[0])]]
+    r.check("symbol 2 uses q_1 before q_1", all(trace[f] == trace[pilots[0]] for f in first))
+    one, one_trace = run(1, common)
+    r.check("symbol 1 uses c = 0 before q_1", len(first) == 15 and
+            all(one_trace[f] == 0 for f in first) and
+            all(one_trace[f] == one_trace[pilots[k + 1]]
+                for k in range(44) for f in walk[walk.index(pilots[k]) + 1:
+                                                walk.index(pilots[k + 1])]))
+    last = walk[walk.index(pilots[44]) + 1:walk.index(pilots[45])]
+    r.check("data after q_46 and before it use q_46",
+            all(trace[f] == trace[pilots[45]] for f in last))
+    pilots_ok = all(requests[f][1] == [bb.rotate(*v, 0) for v in store[f][0]]
+                    for f in bb.OUTER_PILOTS)
+    r.check("pilots to the equalizer turned by the prediction alone", pilots_ok)
+    on_db = inner_error_db(requests, common)
+    off_db = inner_error_db(off, common)
+    r.check("anchors take the running phase", on_db < -45 and off_db > -35,
+            f"inner region {on_db:.1f} dB, {off_db:.1f} dB with RUN_LEAK 0")
+
+    # Phase ramp and slope against the same leaky sum in floating point
+    worst = 0.0
+    for phase, slope, leak in ((0.06, 2e-5, 2), (0.02, 4e-5, 1), (-0.3, -3e-5, 3),
+                               (0.45, 1e-5, 2)):
+        def ramp(f):
+            return phase + slope * f
+
+        _, trace = run(2, ramp, leak)
+        total = 0
+        shift = bb.reference_shift(csi_ref)
+        for f in pilots:
+            r_float = sum(abs(channel(f, g)) ** 2 for g in GAINS) * np.exp(2j * np.pi * ramp(f))
+            total = total * (1 - 2.0 ** -leak) + r_float / 2 ** shift
+            exact = np.angle(total) / (2 * np.pi) * 65536
+            worst = max(worst, abs(wrapped(trace[f] - exact)))
+    r.check("leaky sum against floating point", worst <= 3, f"worst {worst:.2f} LSB")
+
+    def ramp(f):
+        return 0.02 + 4e-5 * f
+
+    on, _ = run(2, ramp)
+    off, _ = run(2, ramp, leak=0)
+    on_db = outer_error_db(on, values)
+    off_db = outer_error_db(off, values)
+    r.check("phase ramp and slope removed from the outer bins", on_db < -28 and off_db > -18,
+            f"{on_db:.1f} dB, {off_db:.1f} dB with RUN_LEAK 0")
+
+    # A weighted prediction of one reference pilot halves the first pilot's angle
+    _, trace = run(2, common, prediction=(0, 0, 1))
+    half = wrapped(trace[pilots[0]] - 1966)
+    _, unweighted = run(2, common, prediction=(0, 0, 1), weight=0)
+    r.check("prediction weight W", abs(half) <= 20 and
+            abs(wrapped(unweighted[pilots[0]] - 3932)) <= 3,
+            (trace[pilots[0]], unweighted[pilots[0]]))
+
+    # A prediction that matches the symbol leaves c near zero
+    _, trace = run(2, common, prediction=(3932, 0, 1))
+    worst = max(abs(wrapped(trace[f])) for f in pilots)
+    r.check("prediction that matches leaves c near 0", worst <= 40, f"worst {worst} LSB")
+
+    # RUN_LEAK 0: every outer estimate is turned by the prediction alone
+    prediction = (1000, 50, 1)
+    requests, _ = run(2, ramp, leak=0, prediction=prediction)
+    good = all(requests[f][1] == [bb.rotate(*v, (bb.angle_of(f, 50) + 1000) % 65536)
+                                  for v in store[f][0]] for f in bb.OUTER_FREQS)
+    r.check("RUN_LEAK 0 gives the prediction alone", good)
+
+
+# -----------------------------------------------------------------------------
 # Tracking loop
 # -----------------------------------------------------------------------------
+def plant_pilots(phase, slope):
+    """Pilots of a flat channel at phase + slope f (turns), large enough that their
+    rounding leaves no dead band."""
+    pilots = {}
+    for f, j in nm.PILOT_OF_FREQ.items():
+        value = int(nm.PILOT_SIGNS[j]) * 4096 * np.exp(2j * np.pi * (phase + slope * f))
+        pilots[f] = (int(round(value.real)), int(round(value.imag)))
+    return pilots
+
+
+def closed_loop(symbols, offset, slope, lost=(), kp=2, ki=5):
+    """Loop driven by pilots of a residual of offset turns per symbol and a slope in
+    turns per subcarrier, as seen after the NCO and the prediction."""
+    loop = bb.TrackLoop(kp, ki, symbols)
+    errors = []
+    predictions = {}
+    for m in range(1, symbols + 1):
+        thp, sgp = loop.pred_sent.get(m, (0, 0))
+        seen = offset * m + loop.nco_phase(m) / 2 ** 32 - thp / 2 ** 16
+        seen_slope = slope - sgp / 2 ** 20
+        errors.append(abs((seen + 0.5) % 1 - 0.5))
+        _, pred = loop.step(m, plant_pilots(seen, seen_slope), m in lost)
+        if pred is not None:
+            predictions[pred[0]] = pred
+    return loop, errors, predictions
+
+
 def test_loop(r):
     angles = [(1 << 16, 0, 0), (0, 1 << 16, 16384), (-(1 << 16), 0, -32768),
               (1 << 16, 1 << 16, 8192), (1 << 16, -(1 << 16), -8192),
@@ -256,21 +461,112 @@ def test_loop(r):
         worst = max(worst, abs((seen - exact + 32768) % 65536 - 32768))
     r.check("CORDIC angle within 1 LSB", worst <= 1.0, f"worst {worst:.2f} LSB")
 
-    # Equations of the loop, KP_SHIFT 2 and KI_SHIFT 5
-    loop = bb.TrackLoop(2, 5)
-    first = loop.update(8192, 64)
-    second = loop.update(0, 64)
-    r.check("loop update of theta and alpha", first == (-13107, -134217728, 18), first)
-    r.check("loop integrator", second == (-13107, 0, 20), second)
-    r.check("lost symbol holds the state", loop.step({}, True) == (-13107, 0, 0) and
-            loop.integrator == 1024 and loop.total == 9728)
-
-    # Outer pilots at one phase and no slope
     pilots = {f: (int(nm.PILOT_SIGNS[j]) * 1000, int(nm.PILOT_SIGNS[j]) * 1000)
               for f, j in nm.PILOT_OF_FREQ.items()}
     pilots[1] = (0, 5000)
     r.check("measurement of a common phase", bb.pilot_measure(pilots) == (8192, 0),
             bb.pilot_measure(pilots))
+
+    # A(n) by hand: F(4) = 1000, F(5) = 3000, F(6) = -1
+    loop = bb.TrackLoop(2, 5)
+    loop.freq_sent = {4: 1000, 5: 3000, 6: -1}
+    seen = [loop.nco_phase(n) for n in range(1, 7)]
+    expected = [0, 0, 0, 511500, 511500 + 1280000 + 1023000,
+                2814500 + 3840000 + ((1023 * -3001) >> 1)]
+    r.check("NCO phase A(n)", seen == expected, seen)
+
+    # First update by hand, KP_SHIFT 2 and KI_SHIFT 5, theta 8192 and alpha 64:
+    # e = 2^29, Psi = 2^27, Omega = 2^24, ea = 2^14, Sl = 2^12, R = 2^9,
+    # F = -floor(2^24 x 52429 / 2^26) = -13107, thp(3) = (2^27 + 2^25) / 2^16 = 2560,
+    # sgp(3) = (2^12 + 2^10 + 2^7) >> 8 = 20
+    loop = bb.TrackLoop(2, 5, 24)
+    loop.update(1, 8192, 64)
+    state = (loop.psi, loop.omega, loop.slope, loop.rate, loop.base, loop.weighted)
+    r.check("loop state after the first update",
+            state == (2 ** 27, 2 ** 24, 2 ** 12, 2 ** 9, 1, 1), state)
+    outputs = loop.outputs(1)
+    r.check("NCO update and prediction", outputs == ((4, -13107, 0), (3, 2560, 20, 1)), outputs)
+
+    # Lost symbol 2: state kept, F sent again, prediction for 4 from the same state.
+    # A(4) = (1023 x -13107) >> 1 = -6704231, th(4) = 2^27 + 3 x 2^24 - 6704231,
+    # thp(4) = 2714, sgp(4) = (2^12 + 3 x 2^9 + 2^7) >> 8 = 22
+    outputs = loop.step(2, {}, True)
+    r.check("lost symbol keeps the state and advances the prediction",
+            outputs == ((5, -13107, 0), (4, 2714, 22, 1)) and
+            (loop.psi, loop.omega, loop.base) == (2 ** 27, 2 ** 24, 1), outputs)
+
+    # The innovation adds back the prediction sent: symbol 3 measured at the prediction
+    # of (2560, 20) with theta = 0 and alpha = 0 sees e = 2560 x 2^16 - th(3)
+    before = loop.phase_at(3)
+    loop.update(3, 0, 0)
+    expected = 2 ** 27 + 2 * 2 ** 24 + ((2560 * 2 ** 16 - before) >> 2)
+    r.check("innovation against the prediction sent", loop.psi == expected and loop.base == 3,
+            (loop.psi, expected))
+
+    # Predictions beyond NSYM are dropped, and none is weighted before a measurement
+    loop = bb.TrackLoop(2, 5, 4)
+    seen = [loop.step(m, plant_pilots(0.01, 0), m <= 2) for m in range(1, 5)]
+    r.check("predictions up to NSYM, weighted after a measurement",
+            [p for _, p in seen][2:] == [None, None] and seen[0][1][3] == 0 and
+            seen[1][1][3] == 0 and [n[0] for n, _ in seen] == [4, 5, 6, 7], seen)
+
+    # Residual of 0.014 spacings (0.0175 turns per symbol) and a slope of 2e-5 turns
+    offset = 0.014 * nm.SYM / nm.N
+    loop, errors, predictions = closed_loop(80, offset, 2e-5)
+    omega = loop.omega / 2 ** 32
+    freq = loop.freq_sent[83] * nm.SYM / 2 ** 32
+    r.check("loop follows a residual offset",
+            abs(omega - offset) < 1e-3 * offset and abs(freq + offset) < 1e-3 * offset,
+            f"Omega {omega:.6f}, F x 1280 {freq:.6f} turns per symbol, offset {offset:.6f}")
+    r.check("NCO corrected from symbol 4", loop.freq_sent[4] != 0 and loop.nco_phase(5) != 0)
+    late = max(errors[60:])
+    r.check("prediction error after settling", late < 1e-4, f"{late:.2e} turns")
+    slope = predictions[80][2] / 2 ** 20
+    r.check("slope prediction", abs(slope - 2e-5) < 2e-7, f"{slope:.3e} turns per subcarrier")
+    _, errors_lost, _ = closed_loop(80, offset, 2e-5, lost=(6, 7, 15))
+    late = max(errors_lost[60:])
+    r.check("loop with lost symbols", late < 1e-4, f"{late:.2e} turns")
+    _, errors_gain, _ = closed_loop(80, -offset, -1e-5, kp=1, ki=3)
+    r.check("loop at KP_SHIFT 1 and KI_SHIFT 3", max(errors_gain[40:]) < 1e-4,
+            f"{max(errors_gain[40:]):.2e} turns")
+
+
+# -----------------------------------------------------------------------------
+# Applied fraction
+# -----------------------------------------------------------------------------
+def gamma_at(angle):
+    """17-bit correlation at an angle in 2^-16 turns."""
+    value = 60000 * np.exp(2j * np.pi * angle / 65536)
+    return int(round(value.real)), int(round(value.imag))
+
+
+def test_applied_fraction(r):
+    corners = [(0, 0), (1000, 0), (0, 1000), (-1000, 0), (1000, 1000), (0, -5), (-7, -7)]
+    seen = [bt.cp_angle(*g) for g in corners]
+    r.check("angle of Gamma", seen == [0, 0, 16384, -32768, 8192, -16384, -24576], seen)
+    r.check("angle of Gamma at 3000 and -32000",
+            [bt.cp_angle(*gamma_at(3000)), bt.cp_angle(*gamma_at(-32000))] == [3000, -32000])
+
+    def applied(eps_frac, angle, clip=0, ant=1, mask=0xF, weight=16, limit=80):
+        return bt.applied_fraction(eps_frac, *gamma_at(angle), clip, ant, mask, weight, limit)
+
+    # d = 2000: weight 16 takes Gamma's angle, 8 the mean, 3 gives (6000 + 8) >> 4 = 375
+    seen = [applied(1000, 3000), applied(1000, 3000, weight=8), applied(1000, 3000, weight=3),
+            applied(3000, 1000, weight=3)]
+    r.check("combination by weight", seen == [(3000, 1), (2000, 1), (1375, 1), (2625, 1)], seen)
+    seen = [applied(1000, 3000, weight=0), applied(1000, 3000, mask=0xD),
+            applied(1000, 3000, clip=1),
+            bt.applied_fraction(1000, 0, 0, 0, 1, 0xF, 16, 80)]
+    r.check("weight forced to 0", seen == [(1000, 0)] * 4, seen)
+    seen = [applied(1000, 3000, limit=31), applied(1000, 3000, limit=32),
+            applied(1000, 2984, limit=31), applied(0, -32768, limit=255)]
+    r.check("limit on |d| in 2^-10 spacings", seen == [(1000, 0), (3000, 1), (2984, 1), (0, 0)],
+            seen)
+    seen = [applied(32000, -32000), applied(-32000, 32000, weight=8)]
+    r.check("applied fraction passes +-0.5", seen == [(33536, 1), (-32768, 1)], seen)
+    outcomes = bt.applied_fraction_outcomes(1000, *gamma_at(2984), 0, 1, 0xF, 16, 31)
+    r.check("outcomes within the angle tolerance", outcomes == {(2983, 1), (2984, 1), (1000, 0)},
+            outcomes)
 
 
 # -----------------------------------------------------------------------------
@@ -345,12 +641,12 @@ def test_burst(r):
         else:
             errors += int(np.sum((llrs <= 0).astype(int) != bits[rows]))
     r.check("noise-free burst decodes", errors == 0, f"{errors} errors")
-    r.check("lost symbol", out[2]["lost"] and out[2]["slope"] == (5, 0) and
-            out[2]["csi_ref"] == 0 and
+    r.check("lost symbol", out[2]["lost"] and out[2]["pred"] is None and
+            out[2]["nco"] == (6, out[1]["nco"][1], 0) and out[2]["csi_ref"] == 0 and
             all(v == (0, 0) and w == 255 for v, w in out[2]["data"].values()))
-    r.check("loop updates carry m + 3 and m + 2",
+    r.check("loop updates carry m + 3 and m + 2 up to NSYM",
             [rec["nco"][0] for rec in out] == [4, 5, 6, 7] and
-            [rec["slope"][0] for rec in out] == [3, 4, 5, 6])
+            [rec["pred"][0] for rec in out[:2]] == [3, 4] and out[3]["pred"] is None)
     blind = bb.receive(None, symbols, eps_int, False, 0xF, mcs, TUNE)
     r.check("burst without training", all(rec["lost"] for rec in blind) and
             all(w == 255 for rec in blind for _, w in rec["data"].values()))
@@ -387,31 +683,105 @@ def test_burst(r):
     requests[2000][26] += 1
     _, faults = bc.compare_requests(job, model, {"Q": requests})
     r.check("request comparison catches an estimate and a csi", len(faults) == 2, len(faults))
-    loop_model = dict(model, start=0, end=None, serial=5)
+    loop_model = dict(model, start=0, end=None, serial=5, serial_end=100)
     loop_records = {"P": [], "N": [], "L": []}
     for cycle, record in enumerate(out, start=1):
         for f, (value, _) in record["pilots"].items():
             loop_records["P"].append([cycle, 0, record["index"], int(record["lost"]), f,
                                       value[0], value[1], 0, 0])
         loop_records["N"].append([cycle, *record["nco"], 5])
-        loop_records["L"].append([cycle, *record["slope"], 5])
+        if record["pred"] is not None:
+            loop_records["L"].append([cycle, *record["pred"], 5])
+    loop_records["N"].append([100, 4, 0, 0, 5])
     compared, faults = bc.compare_loop(job, loop_model, loop_records)
-    r.check("loop comparison on model records", compared == 12 and not faults, faults[:2])
-    loop_records["L"][1][2] += 1
-    loop_records["P"][60][5] += 1
-    loop_records["N"].insert(0, [0, 4, 0, 0, 6])
-    _, faults = bc.compare_loop(job, loop_model, loop_records)
-    r.check("loop comparison catches a pilot and a slope", len(faults) == 2, faults)
+    r.check("loop comparison on model records", compared == 10 and not faults, faults[:2])
+    changed = {kind: [list(row) for row in rows] for kind, rows in loop_records.items()}
+    changed["L"][1][2] += 1
+    changed["P"][60][5] += 1
+    changed["N"].insert(0, [0, 4, 0, 0, 6])
+    _, faults = bc.compare_loop(job, loop_model, changed)
+    r.check("loop comparison catches a pilot and a prediction phase", len(faults) == 2, faults)
+    for column, name in ((3, "slope"), (4, "weighted flag")):
+        changed = {kind: [list(row) for row in rows] for kind, rows in loop_records.items()}
+        changed["L"][0][column] ^= 1
+        _, faults = bc.compare_loop(job, loop_model, changed)
+        r.check(f"loop comparison catches a prediction {name}", len(faults) == 1, faults)
+    changed = {kind: [list(row) for row in rows] for kind, rows in loop_records.items()}
+    changed["L"].append([9, 5, 0, 0, 1, 5])
+    changed["N"][2][2] += 1
+    _, faults = bc.compare_loop(job, loop_model, changed)
+    r.check("loop comparison catches an extra prediction and an NCO frequency",
+            len(faults) == 2, faults)
     swapped = dict(eq_rows, freq=eq_rows["freq"].copy())
     swapped["freq"][10], swapped["freq"][11] = swapped["freq"][11], swapped["freq"][10]
     _, faults = bc.compare_eq(FakeChecker(model, job, swapped, beats), job, model)
     r.check("eq comparison catches swapped subcarriers", len(faults) >= 1, len(faults))
 
 
+def test_burst_phase(r):
+    """Burst whose data symbols carry a common phase and a slope against the training."""
+    eps_int = 7
+    mcs = 0
+    turns = {f: 0.03 + 1e-5 * f for f in range(-512, 512)}
+    training = spectrum_of(training_values(), eps_int, 0, GAINS)
+    rng = np.random.default_rng(17)
+    symbols = []
+    truth = []
+    for m in range(1, 9):
+        bits = rng.integers(0, 2, (nm.NUM_DATA, 2))
+        truth.append(bits)
+        symbols.append((m, spectrum_of(data_values(bits, 2), eps_int, m, GAINS, turns.get),
+                        False))
+    out = bb.receive(training, symbols, eps_int, True, 0xF, mcs, TUNE)
+    order = nm.llr_order(eps_int)
+    rows = [int(np.nonzero(nm.DATA_FREQS == f)[0][0]) for f in order]
+    errors = sum(int(np.sum((bb.symbol_llrs(record, order, mcs, TUNE["LLR_SCALE"]) <= 0)
+                            .astype(int) != bits[rows])) for record, bits in zip(out, truth))
+    r.check("burst with a phase and a slope decodes", errors == 0, f"{errors} errors")
+    r.check("predictions weighted from symbol 3",
+            [rec["prediction"][2] for rec in out] == [0, 0, 1, 1, 1, 1, 1, 1] and
+            [rec["pred"] is None for rec in out] == [False] * 6 + [True] * 2)
+    thp = [wrapped(rec["prediction"][0] - 1966) for rec in out[4:]]
+    sgp = [rec["prediction"][1] for rec in out[4:]]
+    r.check("prediction approaches the symbols' phase and slope",
+            abs(thp[-1]) < abs(thp[0]) and abs(thp[-1]) <= 200 and
+            all(abs(v - 10) <= 3 for v in sgp[1:]), (thp, sgp))
+
+    tune = dict(TUNE, RUN_LEAK=0)
+    plain = bb.receive(training, symbols, eps_int, True, 0xF, mcs, tune)
+    store, _ = bb.train(training, eps_int, 0xF)
+    alone = all(record["requests"][f][1] ==
+                [bb.rotate(*v, (bb.angle_of(f, record["prediction"][1]) +
+                                record["prediction"][0]) % 65536) for v in store[f][0]]
+                for record in plain for f in bb.OUTER_FREQS)
+    differs = any(out[k]["requests"][f][1] != plain[k]["requests"][f][1]
+                  for k in range(8) for f in (100, -300))
+    r.check("RUN_LEAK 0 turns the burst by the prediction alone", alone and differs)
+
+
+def test_records(r):
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "rec_backend.txt")
+        with open(path, "w") as handle:
+            handle.write("10 B 1 0 0 0 3\n20 N 4 -13107 0 3\n30 L 3 2560 -20 1 3\n")
+        found = bc.read_backend(folder)
+        r.check("new prediction line", found["L"] == [[30, 3, 2560, -20, 1, 3]] and
+                found["N"] == [[20, 4, -13107, 0, 3]], found["L"])
+        with open(path, "w") as handle:
+            handle.write("30 L 3 20 3\n")
+        try:
+            bc.read_backend(folder)
+            refused = False
+        except rc.RecordError:
+            refused = True
+        r.check("prediction line of the old format refused", refused)
+
+
 def main():
     r = Results()
-    for test in (test_least_squares, test_rotation, test_symbol, test_equalizer, test_loop,
-                 test_burst):
+    for test in (test_least_squares, test_rotation, test_symbol, test_equalizer,
+                 test_walk_and_observation, test_running_phase, test_loop, test_applied_fraction,
+                 test_burst, test_burst_phase, test_records):
         try:
             test(r)
         except Exception as error:  # a crash is a failure, never a skip
