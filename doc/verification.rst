@@ -492,6 +492,22 @@ from zero on exact ties and reports their number. ``fft_bittrue.py``
 computes the flow graph of the FFT (architecture specification, section
 9.9) on integers.
 
+``applied_fraction`` forms the fine engine's applied fraction and
+``CP_USED`` from ``eps_frac``, the correlation ``Gamma`` of the detection
+record, its clip flag, the listen antenna, the burst mask and the
+``CP_WEIGHT`` and ``CP_LIMIT`` fields of ``TRACK_CFG``, exactly as the
+specification gives them once the angle of ``Gamma`` is known.
+``cp_angle`` takes that angle in floating point and rounds it to 16 bits,
+as the model of ``eps_frac`` does, so neither angle is bit-exact. The
+design's 24-bit CORDIC of 20 iterations stays within 1 LSB of it for a
+``Gamma`` whose larger part is at least 2^12 (architecture specification,
+section 9.6), and the same CORDIC modelled in integers also stayed within
+1 LSB for 3,000 random vectors of 16 to 4,096 in magnitude.
+``applied_fraction_outcomes`` therefore gives every result that an angle
+within 1 LSB can give, and a comparison with ``SYNC_APPLIED`` must accept
+any of them. Next to the limit on ``|d|`` the set holds results with
+``CP_USED`` both set and clear.
+
 ``dc_select.py`` replays the DC estimators and the sequencer's choice of a
 burst's estimates (architecture specification, sections 9.1.1, 9.1.3 and
 9.17.3) on the recorded raw samples and gain words, bit-true or in floating
@@ -551,34 +567,80 @@ equalizer bit by bit (architecture specification, sections 9.12 to 9.14),
 and ``bt_backend_check.py`` compares a case with it. The model starts from
 the FFT output of each burst in ``rec_fft.txt``, which is itself compared
 with the FFT model, from the burst's ``EPS_INT``, ``EPS_INT_VALID`` and
-``BURST_MASK`` in its ``SYNC`` record, from the job's MCS and NSYM and from
-``RX_TUNE``. It forms the least-squares estimate, CSI and ``CSI_ref`` of the
-training symbol and, for every data symbol, the requests of all 880
-subcarriers with the slope sum of its own loop updates, the equalized
-values, weights and pilots, the NCO and slope updates, and the LLRs through
-the demapper of ``bittrue.py``. Values are formed per subcarrier and the
-LLRs are then put in the order of interface specification section 5.2
+``BURST_MASK`` in its ``SYNC`` record, from the job's MCS and NSYM, and from
+``RX_TUNE`` and the ``RUN_LEAK`` and ``PRED_WEIGHT`` fields of
+``TRACK_CFG``. It forms the least-squares estimate, CSI and ``CSI_ref`` of
+the training symbol and, for every data symbol, the requests of all 880
+subcarriers, the equalized values, weights and pilots, the loop's NCO
+updates and predictions, and the LLRs through the demapper of
+``bittrue.py``. Values are formed per subcarrier and the LLRs are then put
+in the order of interface specification section 5.2
 (``numerology.llr_order``), so the model does not depend on the order in
 which the estimator works. A lost symbol, and every symbol of a burst whose
 training symbol was lost or whose integer offset is not valid, gives zero
-values and zero LLRs. The loop then holds its state and sends a zero slope.
+values and zero LLRs.
+
+Each data symbol is estimated with the prediction that the loop sent for
+it, which is zero and unweighted for data symbols 1 and 2. Every outer
+estimate is turned by the predicted phase and slope. The outer pilots, as
+sent to the equalizer, give the pilot observations, and these are summed
+with the leak in the walk order (``walk_order``, the LLR order of the outer
+subcarriers with their 46 pilots in place). The running phase after each
+pilot is the angle of that sum plus the prediction's weight, from the
+loop's normalization and CORDIC. A data subcarrier takes the running phase
+after the next pilot of the walk, and in data symbol 1 the subcarriers
+before the first pilot take zero. An anchor takes the running phase right
+after its own pilot. With ``RUN_LEAK = 0`` every running phase is zero, so
+the prediction alone turns the estimates.
+
+The loop restarts at data symbol 1 of every burst. It takes each measured
+symbol's innovation against the prediction that the symbol's pilots were
+turned by, and after every data symbol it sends the NCO update for
+``m + 3`` and the prediction for ``m + 2``, which includes the phase
+``A(n)`` that its own NCO frequencies add to window ``n``. A lost symbol
+leaves the state alone and still sends both updates, so the prediction
+advances by the symbol index. The specification leaves the points below
+open, and the model reads them as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Point
+     - Reading of the model
+   * - Turn of an outer data estimate
+     - One rotation by ``angle_of(f, sgp) + thp + c`` modulo 2^16, so the
+       10-bit rotator rounds the sum once
+   * - Pilot observation of ``p_j = -1``
+     - The full-precision sum is negated before the shift by ``E``
+   * - Inner region
+     - Interpolated and turned back as before, with no further turn by the
+       prediction or the running phase
+   * - Slope innovation ``ea``
+     - ``alpha + sgp_sent`` in full precision, ``ea`` wrapped to 32 bits
+   * - ``F(n)`` in ``A(n)``
+     - The frequency sent with ``apply_index = n``, 0 for windows 1 to 3
+   * - Prediction for ``m + 2 > NSYM``
+     - Not sent by the loop
 
 The arithmetic follows the rounding steps that the architecture
 specification gives in sections 9.12.3 to 9.12.6, 9.13.1 and 9.14.3. The
 CORDIC of section 9.6 is modelled with arctangent constants rounded to
 nearest, a turn towards the x axis chosen by the sign of ``y`` (``y >= 0``
 turns clockwise) and the angle rounded half up to 16 bits. Section 9.6 does
-not state these three points. They are the usual choices, and the design's
-loop updates agree with them in every case run. Zero outputs carry a zero
-``CSI_ref`` (section 9.12.8), so their weight is 255.
+not state these three points. They are the usual choices, and the loop
+updates of the previous design agreed with them in every case run. Zero
+outputs carry a zero ``CSI_ref`` (section 9.12.8), so their weight is 255.
 
 The check needs the FFT record, so each case that uses it sets
 ``"rec_fft": true``. ``pcn_tb_backend_monitor`` then also writes
 ``rec_backend.txt`` with the lines listed below, and the check reads the
-block descriptors and the lost flags from it. A burst's records are those
-with its tag from its training block up to the next training block with the
-same tag, and its loop updates are those with its serial, so repeated tags
-and a reset in the middle of a job are handled.
+block descriptors and the lost flags from it. A line with another number of
+words fails the check. A burst's records are those with its tag from its
+training block up to the next training block with the same tag. Its loop
+updates are those with its serial from its training block up to the next
+training block with the same serial, so repeated tags and a reset in the
+middle of a job are handled.
 
 .. list-table::
    :header-rows: 1
@@ -595,9 +657,11 @@ and a reset in the middle of a job are handled.
        and ``csi csi_ref``, per estimator request
    * - ``P``
      - ``cycle P tag index lost freq re im pilot_sign first`` per pilot
-   * - ``N``, ``L``
-     - ``cycle N apply_index freq phase serial`` and ``cycle L apply_index
-       slope serial`` per loop update
+   * - ``N``
+     - ``cycle N apply_index freq phase serial`` per NCO update
+   * - ``L``
+     - ``cycle L apply_index phase slope weighted serial`` per prediction,
+       phase and slope signed
 
 The ``backend`` check reports the results below for every job that
 produces LLRs. A job whose snapshot, training block or data blocks are
@@ -622,88 +686,73 @@ lost symbol needs no bins.
      - Every beat of the job equals the model's beat in lanes, ``TKEEP``
        and ``LOST``
    * - ``backend job N loop``
-     - Every pilot of the burst in ``rec_backend.txt`` and every NCO and
-       slope update with the burst's serial, in order, equals the model
+     - Every pilot of the burst equals the model's, and the NCO updates and
+       predictions of the burst equal the model's in number, order and
+       every field
 
-The nine cases below use the check. Each ran with ``make case-<name>`` on
-the current design and passed with no mismatch. The counts are the items
-compared (loop items are the pilot sets of the symbols and their NCO and
-slope updates).
+The cases whose description sets ``"backend": true`` use the check. They
+are listed below.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 32 17 17 17 17
+.. code-block:: text
 
-   * - Case
-     - Requests
-     - Equalizer outputs
-     - LLR beats
-     - Loop items
-   * - ``smoke``
-     - 880
-     - 825
-     - 207
-     - 3
-   * - ``mcs_qpsk_bp``
-     - 4,400
-     - 4,125
-     - 1,035
-     - 15
-   * - ``mcs_16qam_bp``
-     - 2,640
-     - 2,475
-     - 1,239
-     - 9
-   * - ``mcs_64qam_bp``
-     - 4,400
-     - 4,125
-     - 3,095
-     - 15
-   * - ``mcs_256qam_bp``
-     - 2,640
-     - 2,475
-     - 2,475
-     - 9
-   * - ``evm_256qam_30db``
-     - 5,280
-     - 4,950
-     - 4,950
-     - 18
-   * - ``long_burst_tracking``
-     - 35,200
-     - 33,000
-     - 16,520
-     - 120
-   * - ``stall_data_lost``
-     - 8,800
-     - 8,250
-     - 8,250
-     - 30
-   * - ``stall_training_lost``
-     - 7,040
-     - 6,600
-     - 5,364
-     - 24
-   * - Total
-     - 71,280
-     - 66,825
-     - 43,135
-     - 243
+   smoke                    evm_256qam_30db          long_burst_tracking
+   mcs_qpsk_bp              mcs_16qam_bp             mcs_64qam_bp
+   mcs_256qam_bp            stall_data_lost          stall_training_lost
+   stall_estimate_handover  clip_after_preroll       clip_burst_only
+   latency_sweep_0          latency_sweep_3          limit_done_info_stall
+   limit_pair_n1_holdoff    limit_stall_next_job     pair_n1_holdoff96
+   pair_n1_r512             pair_n2_r512             tags_wrap_n1
+
+No case has yet run against an estimator with the running phase and a loop
+with prediction. ``make case-evm_256qam_30db`` was run with the previous
+estimator and loop, whose monitor still wrote the former ``L`` line. The
+check refused that line, and with the line read in the former layout it
+compared all 5,280 requests, 4,950 equalizer outputs, 4,950 beats and 16
+loop items. In data symbol 1 every request up to the first pilot of the
+walk agreed, and the first difference was at the subcarrier after it, as
+expected of an estimator without the running phase.
 
 ``dv/model/test_bt_backend.py`` tests the model on values derived by hand
-from the specification, and ``make test-model`` runs it. It checks ``2H`` at three training bins, the
-smoothing of an impulse and an unsmoothed run end, a flat channel through
-the least squares within 3 LSB, ``csi``, ``CSI_ref`` and the antenna mask,
-rotations by 0, 1/8, 1/4 and 1/2 turn and 500 random ones, the slope angle,
-the inner region of a flat channel (below -30 dB), the quarter turn of ``y``
-and the slope rotation, the reciprocal over every power of two and 20,000
-random inputs (within 2^-17.6 + 2^-18), equalized values against ``z K 256 /
-(4 csi)`` within the bound of section 9.14.3 for every scale, the weights,
-CORDIC angles within 1 LSB, the loop equations and a lost symbol, and a
-noise-free 16QAM burst with a lost symbol decoded without error. The
-comparisons of the check are run on model-made records and must fail on a
-changed estimate, ``csi``, value, weight, lane, lost flag, pilot, slope
-update and subcarrier order.
+from the specification, and ``make test-model`` runs it. It checks ``2H``
+at three training bins, the smoothing of an impulse and an unsmoothed run
+end, a flat channel through the least squares within 3 LSB, ``csi``,
+``CSI_ref`` and the antenna mask, rotations by 0, 1/8, 1/4 and 1/2 turn and
+500 random ones, the slope angle, the inner region of a flat channel (below
+-30 dB), the quarter turn of ``y`` and the rotation by a prediction, the
+reciprocal over every power of two and 20,000 random inputs (within
+2^-17.6 + 2^-18), equalized values against ``z K 256 / (4 csi)`` within the
+bound of section 9.14.3 for every scale, the weights, and CORDIC angles
+within 1 LSB.
+
+The running phase is tested on synthetic spectra of four antennas. The walk
+must be the LLR order with the 46 outer pilots for seven values of
+``eps_int``, and a reference pilot's observation must lie in [2^14, 2^15),
+with the sign, the mask and the 24-bit saturation checked by hand. A common
+phase must come out within 3 LSB after every pilot and leave the outer
+bins below -45 dB (above -10 dB with ``RUN_LEAK = 0``), and the anchors
+must bring the inner region below -45 dB (above -35 dB without). For four
+phase ramps and slopes, at leaks of 1 to 3, the running phase must stay
+within 3 LSB of the same leaky sum in floating point, and a ramp must leave the
+outer bins below -28 dB (above -18 dB without). The test also checks the
+zero phase before the first pilot of data symbol 1, the pilots turned by
+the prediction alone, a weighted prediction of one reference pilot that
+halves the first pilot's angle, and estimates turned by the prediction
+alone at ``RUN_LEAK = 0``.
+
+The loop is checked against ``A(n)``, the state, the NCO update and the
+prediction after a first update, a lost symbol and an innovation, all
+worked by hand, and against the weighted flag and the predictions up to
+NSYM. Driven by pilots of a residual of 0.014 spacings and a slope of
+2 x 10^-5 turns per subcarrier, its frequency must come within 0.1 % of
+the residual, its slope within 2 x 10^-7 turns per subcarrier and its
+prediction within 10^-4 turns from symbol 61 on, with and without three
+lost symbols. At ``KP_SHIFT = 1`` and ``KI_SHIFT = 3`` the prediction must
+be within 10^-4 turns from symbol 41 on. A noise-free 16QAM burst with a lost symbol and a QPSK
+burst with a phase ramp on every data symbol must decode without error.
+The comparisons of the check are run on model-made records and must fail on
+a changed estimate, ``csi``, value, weight, lane, lost flag, pilot, NCO
+frequency, prediction phase, slope and weighted flag, an extra prediction
+and a changed subcarrier order, and the former ``L`` line must be refused.
 
 5 Test cases
 ============
