@@ -320,6 +320,25 @@ def test_walk_and_observation(r):
             [bb.prediction_weight(8, 35342902, 1), bb.prediction_weight(8, 35342902, 0),
              bb.prediction_weight(15, 4095, 1)] == [17257, 0, 30712])
 
+    # Leaky sum by hand at RUN_LEAK 1: S = (1000, 0), then (1000 - 500, 0 + 1000), then
+    # (500 - 250 - 3, 1000 - 500) with the truncating shift; atan2(1000, 500) is 11548
+    walk = [81, 82, 97, 98, 113]
+    observations = {81: (1000, 0), 97: (0, 1000), 113: (-3, 0)}
+    seen = bb.running_phases(walk, observations, 1, 0)
+    expected = {81: 0, 97: 11548, 113: bb.vector_angle(247, 500)}
+    r.check("leaky sum by hand", seen == expected and
+            abs(expected[113] - math.atan2(500, 247) / (2 * math.pi) * 65536) <= 1, seen)
+    r.check("data take the next pilot", bb.data_phases(walk, seen, 2) == {82: 11548, 98: seen[113]}
+            and bb.data_phases([80] + walk, seen, 1)[80] == 0)
+    seen = bb.running_phases([81, 97], {81: (0, 0), 97: (-3, 0)}, 1, 0)
+    r.check("zero vector gives c = 0", seen[81] == 0 and abs(wrapped(seen[97] - 32768)) <= 1,
+            seen)
+    seen = bb.running_phases([81, 97], {81: (0, 0), 97: (0, 0)}, 2, 4314)
+    r.check("prediction weight alone gives c = 0", seen == {81: 0, 97: 0}, seen)
+    big = {f: (2 ** 23 - 1, -(2 ** 23)) for f in bb.OUTER_PILOTS}
+    seen = bb.running_phases(bb.OUTER_PILOTS, big, 3, 0)
+    r.check("running sum saturates at 24 bits", set(seen.values()) == {-8192}, set(seen.values()))
+
 
 def test_running_phase(r):
     store, csi_ref, values = phase_setup()
