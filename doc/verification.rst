@@ -727,7 +727,9 @@ within 1 LSB.
 The running phase is tested on synthetic spectra of four antennas. The walk
 must be the LLR order with the 46 outer pilots for seven values of
 ``eps_int``, and a reference pilot's observation must lie in [2^14, 2^15),
-with the sign, the mask and the 24-bit saturation checked by hand. A common
+with the sign, the mask and the 24-bit saturation checked by hand. The leaky
+sum, the choice of the next pilot, the zero vector and the saturation of the
+sum are also worked by hand. A common
 phase must come out within 3 LSB after every pilot and leave the outer
 bins below -45 dB (above -10 dB with ``RUN_LEAK = 0``), and the anchors
 must bring the inner region below -45 dB (above -35 dB without). For four
