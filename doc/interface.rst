@@ -956,10 +956,10 @@ Fields not listed read as zero and ignore writes.
      - 11:8
      - ``KP_SHIFT``
      - 2
-     - Proportional gain of the tracking loop, 2^-KP_SHIFT. The loop is
-       stable only for ``KP_SHIFT`` 1 to 13 with ``KI_SHIFT`` at least
-       ``max(4, KP_SHIFT + 2)`` (architecture specification, section 9.13).
-       Other settings are accepted and make the loop diverge
+     - Proportional gain of the tracking loop, 2^-KP_SHIFT. Every pair of
+       ``KP_SHIFT`` and ``KI_SHIFT`` is stable, because the loop takes its
+       innovation against the prediction that the pilots were turned by
+       (architecture specification, section 9.13)
    * - ``RX_TUNE``
      - 15:12
      - ``KI_SHIFT``
