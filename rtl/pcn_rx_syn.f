@@ -46,7 +46,8 @@ rtl/backend/pcn_chest_inner.sv
 rtl/backend/pcn_chest_ls.sv
 rtl/backend/pcn_chest_order.sv
 rtl/backend/pcn_chest_rotate.sv
-rtl/backend/pcn_chest_slope.sv
+rtl/backend/pcn_chest_predict.sv
+rtl/backend/pcn_chest_run.sv
 rtl/backend/pcn_demap.sv
 rtl/backend/pcn_llr_out.sv
 rtl/backend/pcn_mrc.sv

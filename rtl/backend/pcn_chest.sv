@@ -13,34 +13,35 @@ module pcn_chest
     parameter int  PendingDepth = 8,
     parameter int  OutDepth     = 8
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             sleep_i,
-    input  logic                             sym_valid_i,
-    input  sym_t                             sym_i,
-    output logic                             sym_ready_o,
-    input  logic           [1:0][BinWidth:0] progress_i,
-    output logic                             rd_req_valid_o,
-    output rd_req_t                          rd_req_o,
-    input  logic                             rd_req_ready_i,
-    input  logic                             rd_rsp_valid_i,
-    input  rd_rsp_t                          rd_rsp_i,
-    output logic                             release_o,
-    output logic                             release_slot_o,
-    input  logic                             ifo_valid_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            sleep_i,
+    input  logic                            sym_valid_i,
+    input  sym_t                            sym_i,
+    output logic                            sym_ready_o,
+    input  logic          [1:0][BinWidth:0] progress_i,
+    output logic                            rd_req_valid_o,
+    output rd_req_t                         rd_req_o,
+    input  logic                            rd_req_ready_i,
+    input  logic                            rd_rsp_valid_i,
+    input  rd_rsp_t                         rd_rsp_i,
+    output logic                            release_o,
+    output logic                            release_slot_o,
+    input  logic                            ifo_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // The search metric is for status only
-    input  pcn_ifo_rsp_t                     ifo_i,
+    input  pcn_ifo_rsp_t                    ifo_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                             pred_valid_i,
-    input  pcn_pred_upd_t                    pred_i,
-    output logic                             eq_valid_o,
-    output eq_req_t                          eq_o,
-    input  logic                             eq_ready_i
+    input  logic                            pred_valid_i,
+    input  pcn_pred_upd_t                   pred_i,
+    output logic                            eq_valid_o,
+    output eq_req_t                         eq_o,
+    input  logic                            eq_ready_i
 );
 
   localparam int NumBeats = 10;
-  localparam int SlopeDepth = 4;
+  localparam int PredDepth = 4;
+  localparam int PhaseSlots = 4;
   localparam int PendingWidth = $clog2(PendingDepth + 1);
   localparam int OutWidth = $clog2(OutDepth + 1);
   // Rotation slopes are carried in 2^-20 turns per subcarrier
@@ -49,7 +50,7 @@ module pcn_chest
   localparam int WaitWidth = 16;
   // Interpolator passband centre, applied with the backoff slope
   localparam int CentreDelay = pcn_chest_tables::InnerCentre;
-  localparam logic [NsymWidth-1:0] FirstSlopeSymbol = NsymWidth'(3);
+  localparam logic [NsymWidth-1:0] FirstPredSymbol = NsymWidth'(3);
 
   typedef logic signed [QWidth-1:0] q_t;
 
@@ -90,24 +91,29 @@ module pcn_chest
   logic                            data_busy;
   logic                            pipe_empty;
   logic                            ls_busy;
+  logic                            ref_pending;
   logic                            training_q;
-  logic                            need_slope;
-  logic                            slope_ready;
+  logic                            need_pred;
+  logic                            pred_ready;
 
   logic          [SerialWidth-1:0] burst_serial_q;
   logic signed   [EpsIntWidth-1:0] burst_eps_q;
   logic                            burst_ok_q;
   logic          [  NsymWidth-1:0] burst_nsym_q;
-  logic signed   [ AngleWidth-1:0] slope_sum;
+  logic          [            1:0] burst_leak_q;
+  logic          [            3:0] burst_weight_q;
+  logic          [ AngleWidth-1:0] pred_phase;
+  logic signed   [ AngleWidth-1:0] pred_slope;
+  logic                            pred_weighted;
   logic          [  NsymWidth-1:0] applied_index;
   logic                            context_q;
   sym_ctx_t                        ctx_q          [2];
 
   assign desc = sym_i.desc;
 
-  assign need_slope  = burst_ok_q && !desc.lost && (desc.index >= FirstSlopeSymbol)
-                    && (desc.ctx.serial == burst_serial_q);
-  assign slope_ready = !need_slope || (applied_index >= desc.index);
+  assign need_pred  = burst_ok_q && !desc.lost && (desc.index >= FirstPredSymbol)
+                   && (desc.ctx.serial == burst_serial_q);
+  assign pred_ready = !need_pred || (applied_index >= desc.index);
 
   // A data symbol may start while the least squares of its burst still runs,
   // because its outer jobs wait for their estimate words one by one.
@@ -118,7 +124,7 @@ module pcn_chest
                  && !training_q && !train_busy;
       end
       SYM_DATA: begin
-        can_start = slope_ready;
+        can_start = pred_ready;
       end
       default: begin
         can_start = pipe_empty && !training_q && !train_busy;
@@ -150,7 +156,11 @@ module pcn_chest
     new_ctx.desc.lost = desc.lost || (start_data && !data_ok);
     new_ctx.slot = sym_i.slot;
     new_ctx.quarter = 2'(-(ctx_eps[1:0] * desc.index[1:0]));
-    new_ctx.slope = slope_sum;
+    if (need_pred) begin
+      new_ctx.pred_phase = pred_phase;
+      new_ctx.pred_slope = pred_slope;
+      new_ctx.weighted   = pred_weighted;
+    end
     new_ctx.backoff_step = AngleWidth'((AngleWidth'(desc.ctx.backoff) + AngleWidth'(CentreDelay)) << 6);
     new_ctx.start_sc = start_subcarrier(ctx_eps);
   end
@@ -169,6 +179,8 @@ module pcn_chest
       burst_eps_q    <= '0;
       burst_ok_q     <= 1'b0;
       burst_nsym_q   <= '0;
+      burst_leak_q   <= '0;
+      burst_weight_q <= '0;
     end else begin
       if (start) begin
         context_q <= !context_q;
@@ -179,6 +191,8 @@ module pcn_chest
         burst_eps_q    <= ifo_eps_q;
         burst_ok_q     <= train_ok;
         burst_nsym_q   <= desc.ctx.nsym;
+        burst_leak_q   <= desc.ctx.run_leak;
+        burst_weight_q <= desc.ctx.pred_weight;
       end else if (training_q && !train_busy && !ls_busy) begin
         training_q <= 1'b0;
       end
@@ -186,12 +200,12 @@ module pcn_chest
   end
 
   // ---------------------------------------------------------------------------
-  // Slope updates
+  // Predictions
   // ---------------------------------------------------------------------------
-  pcn_chest_slope #(
-      .pred_t (pcn_pred_upd_t),
-      .Depth  (SlopeDepth)
-  ) u_slope (
+  pcn_chest_predict #(
+      .pred_t(pcn_pred_upd_t),
+      .Depth (PredDepth)
+  ) u_predict (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (start_training),
@@ -201,7 +215,9 @@ module pcn_chest
       .index_i        (desc.index),
       .pred_valid_i   (pred_valid_i),
       .pred_i         (pred_i),
-      .slope_sum_o    (slope_sum),
+      .phase_o        (pred_phase),
+      .slope_o        (pred_slope),
+      .weighted_o     (pred_weighted),
       .applied_index_o(applied_index)
   );
 
@@ -216,34 +232,83 @@ module pcn_chest
   logic data_ready;
 
   pcn_chest_order u_train_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_training && train_ok),
-      .mode_i      (MODE_TRAIN),
-      .start_sc_i  (new_ctx.start_sc),
-      .bin_offset_i(BinWidth'(ctx_eps)),
-      .context_i   (context_q),
-      .drained_i   (pipe_empty),
-      .job_valid_o (train_valid),
-      .job_o       (train_job),
-      .job_ready_i (train_ready),
-      .busy_o      (train_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_training && train_ok),
+      .mode_i        (MODE_TRAIN),
+      .start_sc_i    (new_ctx.start_sc),
+      .bin_offset_i  (BinWidth'(ctx_eps)),
+      .context_i     (context_q),
+      .run_on_i      (1'b0),
+      .first_symbol_i(1'b0),
+      .drained_i     (pipe_empty),
+      .job_valid_o   (train_valid),
+      .job_o         (train_job),
+      .job_ready_i   (train_ready),
+      .busy_o        (train_busy)
   );
 
   pcn_chest_order u_data_order (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_data),
-      .mode_i      (data_ok ? MODE_DATA : MODE_ZERO),
-      .start_sc_i  (new_ctx.start_sc),
-      .bin_offset_i(BinWidth'(ctx_eps)),
-      .context_i   (context_q),
-      .drained_i   (pipe_empty),
-      .job_valid_o (data_valid),
-      .job_o       (data_job),
-      .job_ready_i (data_ready),
-      .busy_o      (data_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_data),
+      .mode_i        (data_ok ? MODE_DATA : MODE_ZERO),
+      .start_sc_i    (new_ctx.start_sc),
+      .bin_offset_i  (BinWidth'(ctx_eps)),
+      .context_i     (context_q),
+      .run_on_i      (burst_leak_q != '0),
+      .first_symbol_i(desc.index == NsymWidth'(1)),
+      .drained_i     (pipe_empty),
+      .job_valid_o   (data_valid),
+      .job_o         (data_job),
+      .job_ready_i   (data_ready),
+      .busy_o        (data_busy)
   );
+
+  // ---------------------------------------------------------------------------
+  // Running phases of the current data symbol
+  // ---------------------------------------------------------------------------
+  // Phase k is kept in slot k mod 4. Pilot k + 4 is read only after the walk
+  // has passed pilot k + 2, so every job that takes phase k has been issued
+  // before its slot is written again.
+  localparam int SlotWidth = $clog2(PhaseSlots);
+
+  logic                     run_valid;
+  logic [   AngleWidth-1:0] run_phase;
+  logic                     run_anchor;
+  logic [              1:0] run_slot;
+  logic                     run_busy;
+  logic [   AngleWidth-1:0] phase_slot_q  [PhaseSlots];
+  logic [   AngleWidth-1:0] anchor_phase_q[NumAnchors];
+  logic [RunIndexWidth-1:0] produced_q;
+  logic [RunIndexWidth-1:0] produced_next;
+
+  assign produced_next = produced_q + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (run_valid) begin
+      phase_slot_q[produced_next[SlotWidth-1:0]] <= run_phase;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      produced_q <= '0;
+      for (int slot = 0; slot < NumAnchors; slot++) begin
+        anchor_phase_q[slot] <= '0;
+      end
+    end else if (start_data) begin
+      produced_q <= '0;
+      for (int slot = 0; slot < NumAnchors; slot++) begin
+        anchor_phase_q[slot] <= '0;
+      end
+    end else if (run_valid) begin
+      produced_q <= produced_next;
+      if (run_anchor) begin
+        anchor_phase_q[run_slot] <= run_phase;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -264,6 +329,8 @@ module pcn_chest
   logic                    job_spectrum;
   logic                    job_output;
   logic                    job_estimated;
+  logic                    job_phased;
+  job_t                    issue_job;
 
   assign gen_valid = train_valid || data_valid;
   assign gen_job = train_valid ? train_job : data_job;
@@ -277,8 +344,23 @@ module pcn_chest
 
   assign issue_ok = gen_valid && (pending_count_q < PendingWidth'(PendingDepth))
                  && (!job_output || (out_reserved_q < OutWidth'(OutDepth)))
-                 && (!job_spectrum || job_written) && job_estimated;
+                 && (!job_spectrum || job_written) && job_estimated && job_phased;
   assign issue = issue_ok && (!job_spectrum || rd_req_ready_i);
+
+  // A data job waits for its running phase, and a pilot read for CSI_ref,
+  // which sets the scale of its product
+  assign job_phased = (gen_job.kind == JOB_RUN) ? !ref_pending : (produced_q >= gen_job.run_index);
+
+  always_comb begin
+    issue_job = gen_job;
+    if (gen_job.kind == JOB_ANCHOR) begin
+      issue_job.phase = anchor_phase_q[anchor_slot(gen_job.freq)];
+    end else if (gen_job.run_index != '0) begin
+      issue_job.phase = phase_slot_q[gen_job.run_index[SlotWidth-1:0]];
+    end else begin
+      issue_job.phase = '0;
+    end
+  end
   assign train_ready = issue && train_valid;
   assign data_ready = issue && !train_valid;
 
@@ -332,7 +414,7 @@ module pcn_chest
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      pending_q[pending_wr_q] <= gen_job;
+      pending_q[pending_wr_q] <= issue_job;
     end
     if (rd_rsp_valid_i) begin
       rsp_q[rsp_wr_q] <= rd_rsp_i;
@@ -451,7 +533,6 @@ module pcn_chest
   logic      [AddrWidth-1:0] ls_addr;
   est_word_t                 ls_word;
   logic      [ CsiWidth-1:0] csi_ref;
-  logic                      ref_pending;
 
   pcn_chest_ls u_ls (
       .clk_i        (clk_i),
@@ -543,6 +624,7 @@ module pcn_chest
   pcn_iq_t                  beat_src_q   [NumBeats];
   logic    [  CsiWidth-1:0] beat_csi_q   [NumBeats];
   logic    [AngleWidth-1:0] beat_angle_q [NumBeats];
+  logic    [AngleWidth-1:0] beat_phase_q [       3];
   q_t                       beat_q_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -595,27 +677,30 @@ module pcn_chest
   q_t        step0;
 
   assign job0    = beat_job_q[0];
-  assign slope0  = q_t'(ctx_q[job0.ctx_sel].slope);
+  assign slope0  = q_t'(ctx_q[job0.ctx_sel].pred_slope);
   assign step0   = q_t'({1'b0, ctx_q[job0.ctx_sel].backoff_step}) <<< QFrac;
   assign word0   = (beat_ant_q[0] == 2'd0) ? mem_word : ram_hold_q;
   assign turned0 = turn(beat_y_q[0], ctx_q[job0.ctx_sel].quarter);
 
   always_ff @(posedge clk_i) begin
-    beat_job_q[1] <= job0;
-    beat_ant_q[1] <= beat_ant_q[0];
-    beat_y_q[1]   <= (job0.kind == JOB_ZERO) ? '0 : turned0;
-    beat_src_q[1] <= '0;
-    beat_csi_q[1] <= '0;
-    beat_q_q      <= '0;
+    beat_job_q[1]   <= job0;
+    beat_ant_q[1]   <= beat_ant_q[0];
+    beat_y_q[1]     <= (job0.kind == JOB_ZERO) ? '0 : turned0;
+    beat_src_q[1]   <= '0;
+    beat_csi_q[1]   <= '0;
+    beat_q_q        <= '0;
+    beat_phase_q[1] <= '0;
     unique case (job0.kind)
-      JOB_OUTER: begin
-        beat_src_q[1] <= word0.h[beat_ant_q[0]];
-        beat_csi_q[1] <= word0.csi;
-        beat_q_q      <= slope0;
+      JOB_OUTER, JOB_RUN: begin
+        beat_src_q[1]   <= word0.h[beat_ant_q[0]];
+        beat_csi_q[1]   <= word0.csi;
+        beat_q_q        <= slope0;
+        beat_phase_q[1] <= ctx_q[job0.ctx_sel].pred_phase + job0.phase;
       end
       JOB_ANCHOR: begin
-        beat_src_q[1] <= word0.h[beat_ant_q[0]];
-        beat_q_q      <= slope0 + step0;
+        beat_src_q[1]   <= word0.h[beat_ant_q[0]];
+        beat_q_q        <= slope0 + step0;
+        beat_phase_q[1] <= ctx_q[job0.ctx_sel].pred_phase + job0.phase;
       end
       JOB_PILOT: begin
         beat_src_q[1] <= job0.pilot_sign ? turn(turned0, 2'd2) : turned0;
@@ -640,10 +725,21 @@ module pcn_chest
     beat_src_q[2]   <= beat_src_q[1];
     beat_csi_q[2]   <= beat_csi_q[1];
     beat_angle_q[2] <= AngleWidth'((angle_fine + QWidth'(1 << (QFrac - 1))) >>> QFrac);
+    beat_phase_q[2] <= beat_phase_q[1];
   end
 
-  // Stages 3 to 9 carry the beat
-  for (genvar stage = 3; stage < NumBeats; stage++) begin : g_carry
+  // Stage 3: prediction phase and running phase
+  always_ff @(posedge clk_i) begin
+    beat_job_q[3]   <= beat_job_q[2];
+    beat_ant_q[3]   <= beat_ant_q[2];
+    beat_y_q[3]     <= beat_y_q[2];
+    beat_src_q[3]   <= beat_src_q[2];
+    beat_csi_q[3]   <= beat_csi_q[2];
+    beat_angle_q[3] <= beat_angle_q[2] + beat_phase_q[2];
+  end
+
+  // Stages 4 to 9 carry the beat
+  for (genvar stage = 4; stage < NumBeats; stage++) begin : g_carry
     always_ff @(posedge clk_i) begin
       beat_job_q[stage]   <= beat_job_q[stage-1];
       beat_ant_q[stage]   <= beat_ant_q[stage-1];
@@ -700,6 +796,30 @@ module pcn_chest
     square_re_q <= SquareWidth'(masked.re * masked.re);
     square_im_q <= SquareWidth'(masked.im * masked.im);
   end
+
+  // ---------------------------------------------------------------------------
+  // Running phase from the outer pilots
+  // ---------------------------------------------------------------------------
+  pcn_chest_run u_run (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .beat_valid_i   (beat_valid_q[9] && (beat_job_q[9].kind == JOB_RUN)),
+      .beat_antenna_i (beat_ant_q[9]),
+      .beat_first_i   (beat_job_q[9].run_first),
+      .beat_sign_i    (beat_job_q[9].pilot_sign),
+      .beat_weighted_i(ctx_q[beat_job_q[9].ctx_sel].weighted),
+      .beat_freq_i    (beat_job_q[9].freq),
+      .beat_h_i       (h9_q),
+      .beat_y_i       (beat_y_q[9]),
+      .leak_i         (burst_leak_q),
+      .weight_i       (burst_weight_q),
+      .csi_ref_i      (csi_ref),
+      .phase_valid_o  (run_valid),
+      .phase_o        (run_phase),
+      .anchor_o       (run_anchor),
+      .anchor_slot_o  (run_slot),
+      .busy_o         (run_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Assembly and output queue
@@ -809,26 +929,39 @@ module pcn_chest
     end
   end
 
-  assign pipe_empty = (pending_count_q == '0) && !hold_busy_q && (beat_valid_q == '0);
+  assign pipe_empty = (pending_count_q == '0) && !hold_busy_q && (beat_valid_q == '0) && !run_busy;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [WaitWidth-1:0] slope_wait_q;
+  logic [WaitWidth-1:0] pred_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slope_wait_q <= '0;
-    end else if (sym_valid_i && (desc.kind == SYM_DATA) && !slope_ready) begin
-      slope_wait_q <= slope_wait_q + 1'b1;
+      pred_wait_q <= '0;
+    end else if (sym_valid_i && (desc.kind == SYM_DATA) && !pred_ready) begin
+      pred_wait_q <= pred_wait_q + 1'b1;
     end else begin
-      slope_wait_q <= '0;
+      pred_wait_q <= '0;
     end
   end
 
-  slope_wait_short_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slope_wait_q < WaitWidth'(SymCycles));
+  pred_wait_short_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_wait_q < WaitWidth'(SymCycles));
+
+  // The running phases of a symbol are complete before the next one starts
+  run_idle_at_start_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_data |-> !run_busy);
+
+  run_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run_valid |-> produced_q < RunIndexWidth'(NumOuterPilots));
+
+  // A phase slot is written again only after its last reader was issued
+  phase_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue && (gen_job.run_index != '0) |-> gen_job.run_index + RunIndexWidth'(PhaseSlots) > produced_q);
 
   rd_req_stable_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

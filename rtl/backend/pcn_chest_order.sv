@@ -13,6 +13,8 @@ module pcn_chest_order
     input  logic signed [FreqWidth-1:0] start_sc_i,
     input  logic        [ BinWidth-1:0] bin_offset_i,
     input  logic                        context_i,
+    input  logic                        run_on_i,
+    input  logic                        first_symbol_i,
     input  logic                        drained_i,
     output logic                        job_valid_o,
     output job_t                        job_o,
@@ -45,19 +47,28 @@ module pcn_chest_order
   localparam logic [PointWidth-1:0] FirstPilotPoint = PointWidth'(2);
   localparam logic signed [FreqWidth-1:0] UpperEdge = FreqWidth'(UsedHalf);
   localparam logic signed [FreqWidth-1:0] LowerEdge = -FreqWidth'(TrainLow);
+  localparam logic [RunIndexWidth-1:0] RunLast = RunIndexWidth'(NumOuterPilots);
+  // Data symbol 1 lets its first subcarriers go ahead of the pilot reads,
+  // because they take no running phase and the first LLR must not wait
+  localparam logic [CountWidth-1:0] RunHoldoff = CountWidth'(4);
 
-  segment_e                     segment_q;
-  logic        [CountWidth-1:0] count_q;
-  logic signed [ FreqWidth-1:0] walk_q;
-  gen_mode_e                    mode_q;
-  logic        [  BinWidth-1:0] eps_q;
-  logic                         context_q;
+  segment_e                        segment_q;
+  logic        [   CountWidth-1:0] count_q;
+  logic signed [    FreqWidth-1:0] walk_q;
+  gen_mode_e                       mode_q;
+  logic        [     BinWidth-1:0] eps_q;
+  logic                            context_q;
+  logic                            run_on_q;
+  logic                            first_symbol_q;
+  logic        [RunIndexWidth-1:0] run_count_q;
+  logic        [RunIndexWidth-1:0] passed_q;
+  logic signed [    FreqWidth-1:0] probe_q;
 
   // ---------------------------------------------------------------------------
   // Cyclic walk over the outer subcarriers, guard band and inner region skipped
   // ---------------------------------------------------------------------------
-  logic signed [ FreqWidth-1:0] walk_next;
-  logic                         run_edge;
+  logic signed [    FreqWidth-1:0] walk_next;
+  logic                            run_edge;
 
   assign run_edge = (walk_q == UpperEdge) || (walk_q == LowerEdge);
 
@@ -70,6 +81,19 @@ module pcn_chest_order
       walk_next = walk_q + FreqWidth'(1);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Pilot reads of the running phase
+  // ---------------------------------------------------------------------------
+  // Outer pilot k + 2 is read once the walk has passed pilot k, so its phase
+  // is ready a whole pilot spacing before the first subcarrier that uses it.
+  logic                     run_due;
+  logic [RunIndexWidth-1:0] run_next;
+
+  assign run_due = run_on_q && (segment_q == SEG_OUTER) && (run_count_q < RunLast)
+                && (run_count_q < passed_q + RunIndexWidth'(2))
+                && (!first_symbol_q || (passed_q != '0) || (count_q >= RunHoldoff));
+  assign run_next = (passed_q < RunLast) ? passed_q + 1'b1 : RunLast;
 
   // ---------------------------------------------------------------------------
   // Job at the current position
@@ -100,14 +124,21 @@ module pcn_chest_order
         segment_done  = 1'b1;
       end
       SEG_OUTER: begin
-        next_valid    = 1'b1;
-        next_job.rank = count_q;
-        segment_done  = (count_q == OuterLast);
-        unique case (mode_q)
-          MODE_TRAIN: next_job.kind = JOB_TRAIN;
-          MODE_DATA:  next_job.kind = JOB_OUTER;
-          default:    next_job.kind = JOB_ZERO;
-        endcase
+        next_valid = 1'b1;
+        if (run_due) begin
+          freq               = probe_q;
+          next_job.kind      = JOB_RUN;
+          next_job.rank      = OuterLast;
+          next_job.run_first = (run_count_q == '0);
+        end else begin
+          next_job.rank = count_q;
+          segment_done  = (count_q == OuterLast);
+          unique case (mode_q)
+            MODE_TRAIN: next_job.kind = JOB_TRAIN;
+            MODE_DATA:  next_job.kind = JOB_OUTER;
+            default:    next_job.kind = JOB_ZERO;
+          endcase
+        end
       end
       SEG_RUN_END, SEG_FINAL_END: begin
         next_valid    = 1'b1;
@@ -161,7 +192,13 @@ module pcn_chest_order
     next_job.addr = train_addr(freq);
     next_job.pilot = (used[3:0] == 4'(PilotOffset)) && !is_training(next_job.kind);
     next_job.pilot_sign = next_job.pilot && pilot_bits[pilot_index];
-    next_job.first = (segment_q == SEG_OUTER) && (count_q == '0) && (mode_q != MODE_TRAIN);
+    next_job.first = (segment_q == SEG_OUTER) && (count_q == '0) && (mode_q != MODE_TRAIN)
+                  && !run_due;
+    // Subcarriers before the first pilot of data symbol 1 take no phase
+    if ((next_job.kind == JOB_OUTER) && run_on_q && !next_job.pilot
+        && (!first_symbol_q || (passed_q != '0))) begin
+      next_job.run_index = run_next;
+    end
     next_job.final_bin = (segment_q == SEG_INNER) && segment_done;
     next_job.last = (segment_q == SEG_TAP_LAST);
     next_job.release_slot = (mode_q == MODE_TRAIN) ? (segment_q == SEG_TAP_LAST)
@@ -210,24 +247,40 @@ module pcn_chest_order
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      segment_q <= SEG_IDLE;
-      count_q   <= '0;
-      walk_q    <= '0;
-      mode_q    <= MODE_TRAIN;
-      eps_q     <= '0;
-      context_q <= 1'b0;
+      segment_q      <= SEG_IDLE;
+      count_q        <= '0;
+      walk_q         <= '0;
+      mode_q         <= MODE_TRAIN;
+      eps_q          <= '0;
+      context_q      <= 1'b0;
+      run_on_q       <= 1'b0;
+      first_symbol_q <= 1'b0;
+      run_count_q    <= '0;
+      passed_q       <= '0;
+      probe_q        <= '0;
     end else if (start_i) begin
-      segment_q <= (mode_i == MODE_TRAIN) ? SEG_TAP_FIRST : SEG_OUTER;
-      count_q   <= '0;
-      walk_q    <= (mode_i == MODE_TRAIN) ? start_sc_i - FreqWidth'(1) : start_sc_i;
-      mode_q    <= mode_i;
-      eps_q     <= bin_offset_i;
-      context_q <= context_i;
+      run_on_q       <= run_on_i && (mode_i == MODE_DATA);
+      first_symbol_q <= first_symbol_i;
+      run_count_q    <= '0;
+      passed_q       <= '0;
+      probe_q        <= next_outer_pilot(start_sc_i - FreqWidth'(1));
+      segment_q      <= (mode_i == MODE_TRAIN) ? SEG_TAP_FIRST : SEG_OUTER;
+      count_q        <= '0;
+      walk_q         <= (mode_i == MODE_TRAIN) ? start_sc_i - FreqWidth'(1) : start_sc_i;
+      mode_q         <= mode_i;
+      eps_q          <= bin_offset_i;
+      context_q      <= context_i;
     end else if (advance) begin
       segment_q <= segment_next;
-      if (segment_q == SEG_OUTER) begin
+      if (run_due) begin
+        run_count_q <= run_count_q + 1'b1;
+        probe_q     <= next_outer_pilot(probe_q);
+      end else if (segment_q == SEG_OUTER) begin
         count_q <= segment_done ? '0 : count_q + 1'b1;
         walk_q  <= walk_next;
+        if (next_job.pilot) begin
+          passed_q <= passed_q + 1'b1;
+        end
       end else if (segment_q == SEG_TAP_FIRST) begin
         walk_q <= walk_next;
       end else if (segment_q inside {SEG_ANCHOR, SEG_PILOT, SEG_INNER}) begin
@@ -273,6 +326,12 @@ module pcn_chest_order
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> (start_sc_i > FreqWidth'(TrainLow) && start_sc_i <= UpperEdge)
              || (start_sc_i > -UpperEdge && start_sc_i <= LowerEdge));
+
+  // Every outer pilot of a data symbol is read once for its running phase
+  run_complete_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run_on_q && advance && (segment_q == SEG_OUTER) && segment_done |->
+      run_count_q == RunLast && passed_q == RunLast - 1'b1);
 
   walk_outer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,19 +17,22 @@ package pcn_chest_pkg;
   localparam int NumAnchors = 4;
   localparam int NumInnerPilots = 9;
   localparam int RankWidth = 10;
+  localparam int NumOuterPilots = 46;
+  localparam int RunIndexWidth = 6;
 
   // ---------------------------------------------------------------------------
   // Jobs
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    JOB_TRAIN   = 3'd0,
-    JOB_RUN_END = 3'd1,
-    JOB_OUTER   = 3'd2,
-    JOB_ANCHOR  = 3'd3,
-    JOB_PILOT   = 3'd4,
-    JOB_INNER   = 3'd5,
-    JOB_ZERO    = 3'd6,
-    JOB_TAP     = 3'd7
+  typedef enum logic [3:0] {
+    JOB_TRAIN   = 4'd0,
+    JOB_RUN_END = 4'd1,
+    JOB_OUTER   = 4'd2,
+    JOB_ANCHOR  = 4'd3,
+    JOB_PILOT   = 4'd4,
+    JOB_INNER   = 4'd5,
+    JOB_ZERO    = 4'd6,
+    JOB_TAP     = 4'd7,
+    JOB_RUN     = 4'd8
   } job_kind_e;
 
   typedef struct packed {
@@ -47,6 +50,9 @@ package pcn_chest_pkg;
     logic                        release_slot;
     logic                        last;
     logic                        ctx_sel;
+    logic [RunIndexWidth-1:0]    run_index;
+    logic                        run_first;
+    logic [AngleWidth-1:0]       phase;
   } job_t;
 
   // ---------------------------------------------------------------------------
@@ -64,7 +70,9 @@ package pcn_chest_pkg;
     pcn_sym_desc_t                desc;
     logic                         slot;
     logic [1:0]                   quarter;
-    logic signed [AngleWidth-1:0] slope;
+    logic [AngleWidth-1:0]        pred_phase;
+    logic signed [AngleWidth-1:0] pred_slope;
+    logic                         weighted;
     logic [AngleWidth-1:0]        backoff_step;
     logic signed [FreqWidth-1:0]  start_sc;
   } sym_ctx_t;
@@ -76,7 +84,7 @@ package pcn_chest_pkg;
   } gen_mode_e;
 
   function automatic logic needs_spectrum(job_kind_e kind);
-    return kind inside {JOB_TRAIN, JOB_TAP, JOB_OUTER, JOB_PILOT, JOB_INNER};
+    return kind inside {JOB_TRAIN, JOB_TAP, JOB_OUTER, JOB_PILOT, JOB_INNER, JOB_RUN};
   endfunction
 
   function automatic logic makes_output(job_kind_e kind);
@@ -88,7 +96,27 @@ package pcn_chest_pkg;
   endfunction
 
   function automatic logic reads_estimate(job_kind_e kind);
-    return kind inside {JOB_OUTER, JOB_ANCHOR};
+    return kind inside {JOB_OUTER, JOB_ANCHOR, JOB_RUN};
+  endfunction
+
+  // Outer pilots in walk order, across the band edge and the inner region
+  function automatic logic signed [FreqWidth-1:0] next_outer_pilot(
+      logic signed [FreqWidth-1:0] freq);
+    if (freq == FreqWidth'(UsedHalf - PilotOffset + 1)) begin
+      return -FreqWidth'(UsedHalf - PilotOffset);
+    end else if (freq == -FreqWidth'(TrainLow + PilotOffset)) begin
+      return FreqWidth'(TrainLow + PilotOffset + 1);
+    end
+    return freq + FreqWidth'(PilotSpacing);
+  endfunction
+
+  // Anchor slot of a trained point, in the order -96, -80, +81, +97
+  function automatic logic [1:0] anchor_slot(logic signed [FreqWidth-1:0] freq);
+    return {
+      !freq[FreqWidth-1],
+      freq[FreqWidth-1] ? (freq == -FreqWidth'(TrainLow + PilotOffset))
+                                                  : (freq != FreqWidth'(TrainLow + PilotOffset + 1))
+    };
   endfunction
 
   // Used index u, 0 at f = -440, skipping DC

@@ -15,7 +15,8 @@ rtl/backend/pcn_chest_order.sv
 rtl/backend/pcn_chest_rotate.sv
 rtl/backend/pcn_chest_inner.sv
 rtl/backend/pcn_chest_ls.sv
-rtl/backend/pcn_chest_slope.sv
+rtl/backend/pcn_chest_predict.sv
+rtl/backend/pcn_chest_run.sv
 rtl/backend/pcn_chest.sv
 rtl/backend/pcn_track.sv
 dv/unit/chest/tb_chest.sv

@@ -1,12 +1,12 @@
 // =============================================================================
-// pcn_chest_slope.sv : queue and sum of tracking slope updates
+// pcn_chest_predict.sv : queue of the tracking loop's predictions
 // =============================================================================
 
-module pcn_chest_slope
+module pcn_chest_predict
   import pcn_pkg::*;
 #(
-    parameter type pred_t  = pcn_pred_upd_t,
-    parameter int  Depth   = 4
+    parameter type pred_t = pcn_pred_upd_t,
+    parameter int  Depth  = 4
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -17,30 +17,33 @@ module pcn_chest_slope
     input  logic        [  NsymWidth-1:0] index_i,
     input  logic                          pred_valid_i,
     input  pred_t                         pred_i,
-    output logic signed [ AngleWidth-1:0] slope_sum_o,
+    output logic        [ AngleWidth-1:0] phase_o,
+    output logic signed [ AngleWidth-1:0] slope_o,
+    output logic                          weighted_o,
     output logic        [  NsymWidth-1:0] applied_index_o
 );
 
   localparam int CountWidth = $clog2(Depth + 1);
   localparam int PtrWidth = $clog2(Depth);
-  // Updates apply from symbol m + 2, so symbols 1 and 2 never wait
+  // Predictions apply from symbol m + 2, so symbols 1 and 2 never wait
   localparam logic [NsymWidth-1:0] FirstApplied = NsymWidth'(2);
 
   pred_t                  fifo_q          [Depth];
-  logic   [CountWidth-1:0] count_q;
-  logic   [  PtrWidth-1:0] rd_q;
-  logic   [  PtrWidth-1:0] wr_q;
-  logic   [ NsymWidth-1:0] started_index_q;
-  logic                    push;
-  logic                    pop;
-  logic                    apply;
+  logic  [CountWidth-1:0] count_q;
+  logic  [  PtrWidth-1:0] rd_q;
+  logic  [  PtrWidth-1:0] wr_q;
+  logic  [ NsymWidth-1:0] started_index_q;
+  logic                   push;
+  logic                   pop;
+  logic                   apply;
   pred_t                  head;
 
   // ---------------------------------------------------------------------------
   // Queue
   // ---------------------------------------------------------------------------
-  // An update is applied once the symbol before its apply index has taken
-  // its slope, and one of an older burst is dropped.
+  // A prediction is taken once the symbol before its apply index has
+  // started, and one of an older burst is dropped. It replaces the one
+  // before, because it carries absolute values.
   assign head = fifo_q[rd_q];
   assign push = pred_valid_i && !clear_i && (pred_i.serial == burst_serial_i)
              && (pred_i.apply_index <= burst_nsym_i);
@@ -60,14 +63,18 @@ module pcn_chest_slope
       rd_q            <= '0;
       wr_q            <= '0;
       started_index_q <= '0;
-      slope_sum_o     <= '0;
+      phase_o         <= '0;
+      slope_o         <= '0;
+      weighted_o      <= 1'b0;
       applied_index_o <= '0;
     end else if (clear_i) begin
       count_q         <= '0;
       rd_q            <= '0;
       wr_q            <= '0;
       started_index_q <= '0;
-      slope_sum_o     <= '0;
+      phase_o         <= '0;
+      slope_o         <= '0;
+      weighted_o      <= 1'b0;
       applied_index_o <= FirstApplied;
     end else begin
       count_q <= count_q + CountWidth'(push) - CountWidth'(pop);
@@ -78,7 +85,9 @@ module pcn_chest_slope
         rd_q <= rd_q + 1'b1;
       end
       if (apply) begin
-        slope_sum_o     <= slope_sum_o + head.slope;
+        phase_o         <= head.phase;
+        slope_o         <= head.slope;
+        weighted_o      <= head.weighted;
         applied_index_o <= head.apply_index;
       end
       if (start_i) begin
