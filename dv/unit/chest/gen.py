@@ -2,6 +2,7 @@
 # =============================================================================
 # gen.py : spectra, estimates and loop check for the estimator
 # =============================================================================
+import math
 import os
 import subprocess
 import sys
@@ -11,7 +12,11 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 import gen_chest_tables as tables  # noqa: E402
+# The tracking loop's normalization and vectoring CORDIC are the reference
+# numerics of the running phase
+from bt_backend import normalize, vector_angle  # noqa: E402
 
 N = 1024
 SEED = 20261220
@@ -22,33 +27,54 @@ H_RMS = 2500.0
 TAPS = 25
 CENTRE = tables.CENTRE
 
-# Bursts in order. slopes maps a data symbol m to the slope update that the
-# tracking loop sends after it (applied from m + 2). A fast burst is written
-# at one bin per cycle and taken by an equalizer that never stalls. A timed
-# burst is written at one bin per four cycles, its reads are refused only in
-# write cycles, as in the spectrum buffer, and the equalizer never stalls.
-# The equalizer stops taking outputs for a while from the first output of a
-# stalled burst's last data symbol, so the next training symbol waits for it.
+# Bursts in order. preds maps a data symbol m to the prediction (phase in
+# 2^-16 turns, slope in 2^-20 turns per subcarrier, weighted) that the
+# tracking loop sends after it for symbol m + 2. residual is the phase of the
+# channel beyond the prediction: (phase, phase per symbol) in turns and a slope
+# in turns per subcarrier. A fast burst is written at one bin per cycle and
+# taken by an equalizer that never stalls. A timed burst is written at one bin
+# per four cycles, its reads are refused only in write cycles, as in the
+# spectrum buffer, and the equalizer never stalls. The equalizer stops taking
+# outputs for a while from the first output of a stalled burst's last data
+# symbol, so the next training symbol waits for it.
 BURSTS = [
     dict(tag=1, serial=3, eps=0, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=1, timed=0, stall=0),
+         lost=[], preds={1: (1200, 35, 1), 2: (2600, 60, 1)}, leak=2, weight=8,
+         residual=(0.006, 0.002, 4.0e-6), fast=1, timed=0, stall=0),
     dict(tag=2, serial=4, eps=5, nsym=4, mask=0xB, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={1: 40, 2: -12}, fast=0, timed=0, stall=1),
-    dict(tag=3, serial=5, eps=-7, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[2], slopes={}, fast=0, timed=0, stall=0),
+         lost=[], preds={1: (0, 40, 1), 2: (0, 28, 1)}, leak=1, weight=15,
+         residual=(-0.004, 0.001, -3.0e-6), fast=0, timed=0, stall=1),
+    dict(tag=3, serial=5, eps=-7, nsym=5, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[2, 4], preds={1: (-900, -20, 1), 2: (-1500, -26, 1), 3: (-2100, -31, 1)},
+         leak=3, weight=0, residual=(0.008, -0.002, 6.0e-6), fast=0, timed=0, stall=0),
     dict(tag=4, serial=6, eps=2, nsym=2, mask=0xF, backoff=8, train_lost=1, ifo_valid=0,
-         lost=[], slopes={}, fast=0, timed=0, stall=0),
+         lost=[], preds={}, leak=2, weight=8, residual=(0.0, 0.0, 0.0), fast=0, timed=0,
+         stall=0),
     dict(tag=5, serial=7, eps=1, nsym=1, mask=0xF, backoff=8, train_lost=0, ifo_valid=0,
-         lost=[], slopes={}, fast=0, timed=0, stall=0),
-    dict(tag=6, serial=8, eps=-300, nsym=2, mask=0x7, backoff=16, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=1, timed=0, stall=0),
-    dict(tag=7, serial=9, eps=-70, nsym=2, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=0, timed=1, stall=0),
+         lost=[], preds={}, leak=2, weight=8, residual=(0.0, 0.0, 0.0), fast=0, timed=0,
+         stall=0),
+    dict(tag=6, serial=8, eps=-300, nsym=3, mask=0x7, backoff=16, train_lost=0, ifo_valid=1,
+         lost=[], preds={1: (3000, -50, 1)}, leak=0, weight=8, residual=(0.0, 0.0, 0.0),
+         fast=1, timed=0, stall=0),
+    dict(tag=7, serial=9, eps=-72, nsym=2, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], preds={}, leak=2, weight=8, residual=(0.005, 0.0, 2.0e-6), fast=0, timed=1,
+         stall=0),
     dict(tag=0, serial=10, eps=511, nsym=1, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=0, timed=1, stall=0),
+         lost=[], preds={}, leak=3, weight=15, residual=(-0.005, 0.0, 0.0), fast=0, timed=1,
+         stall=0),
     dict(tag=1, serial=11, eps=-512, nsym=2, mask=0xD, backoff=8, train_lost=0, ifo_valid=1,
-         lost=[], slopes={}, fast=0, timed=1, stall=0),
+         lost=[], preds={}, leak=2, weight=8, residual=(0.004, 0.0, -2.0e-6), fast=0,
+         timed=1, stall=0),
+    dict(tag=2, serial=12, eps=37, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], preds={1: (-700, 22, 1), 2: (-1400, 25, 1)}, leak=3, weight=15,
+         residual=(0.007, 0.003, -5.0e-6), fast=1, timed=0, stall=0),
 ]
+
+# Running phase numerics
+SUM_BITS = 24
+REF_BITS = 13
+NORM_BITS = 18
+NUM_OUTER_PILOTS = 46
 
 
 def used_freqs():
@@ -152,6 +178,111 @@ def smooth_run(values):
     return out
 
 
+def round_up(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def saturate(value, bits):
+    high = (1 << (bits - 1)) - 1
+    return max(-high - 1, min(high, value))
+
+
+def negate16(value):
+    return saturate(-value, 16)
+
+
+def quarter(value, count):
+    """(re, im) times j^count, a negated -32768 saturating."""
+    re, im = value
+    count %= 4
+    if count == 1:
+        return negate16(im), re
+    if count == 2:
+        return negate16(re), negate16(im)
+    if count == 3:
+        return im, negate16(re)
+    return re, im
+
+
+SINE = [int(round(tables.SINE_SCALE * math.sin(math.pi / 2 * s / tables.SINE_STEPS)))
+        for s in range(tables.SINE_STEPS + 1)]
+
+
+def table_rotate(value, angle):
+    """value exp(j 2 pi angle / 2^16) on the 10-bit table of the rotator."""
+    step = round_up(angle % 65536, 6) % 1024
+    quadrant, fine = step >> 8, step & 255
+    rise, fall = SINE[fine], SINE[256 - fine]
+    cos, sin = [(fall, rise), (-rise, fall), (-fall, -rise), (rise, -fall)][quadrant]
+    re, im = value
+    return (saturate(round_up(re * cos - im * sin, 15), 16),
+            saturate(round_up(re * sin + im * cos, 15), 16))
+
+
+def angle_of(freq, rate):
+    return ((freq * rate + 8) >> 4) % 65536
+
+
+def exact_store(train_spec, eps, mask):
+    """Stored estimate {f: [(re, im)] * 4} and its CSI, the training steps."""
+    store = {}
+    for run in (range(72, 441), range(-440, -71)):
+        twice = []
+        for f in run:
+            k = f % N
+            eighths = (3 * k) % 8
+            sign = 1 - 2 * TRAIN_BITS[(k if k < 512 else k - 512) - 72]
+            per_ant = []
+            for a in range(4):
+                v = train_spec[(f + eps) % N][a]
+                re, im = sign * int(v.real), sign * int(v.imag)
+                for _ in range(eighths // 2):
+                    re, im = -im, re
+                if eighths % 2:
+                    re, im = re - im, re + im
+                    re, im = round_up(re * 23170, 15), round_up(im * 23170, 15)
+                scale = 4 if f > 0 else 1
+                per_ant.append((re * scale, im * scale))
+            twice.append(per_ant)
+        for i, f in enumerate(run):
+            h = []
+            for a in range(4):
+                if not mask >> a & 1:
+                    h.append((0, 0))
+                elif i in (0, len(run) - 1):
+                    h.append(tuple(saturate(round_up(twice[i][a][t], 1), 16) for t in (0, 1)))
+                else:
+                    h.append(tuple(saturate(round_up(twice[i - 1][a][t] + 2 * twice[i][a][t]
+                                                     + twice[i + 1][a][t], 3), 16)
+                                   for t in (0, 1)))
+            store[f] = h
+    csi = {f: sum(re * re + im * im for re, im in h) >> 2 for f, h in store.items()}
+    csi_ref = ((sum(csi.values()) >> 10) * 90934) >> 16
+    return store, csi, csi_ref
+
+
+def running_phases(pilots, leak, weight, weighted, csi_ref):
+    """Running phase after each outer pilot in walk order.
+
+    pilots: list of (sign, [(h, y)] per antenna in the mask)."""
+    scale = max(0, csi_ref.bit_length() - REF_BITS)
+    bias = (weight * csi_ref) >> (scale + 1) if weighted else 0
+    sum_re, sum_im = 0, 0
+    phases = []
+    for sign, pairs in pilots:
+        r_re = sum(h[0] * y[0] + h[1] * y[1] for h, y in pairs) * sign
+        r_im = sum(h[0] * y[1] - h[1] * y[0] for h, y in pairs) * sign
+        r_re, r_im = saturate(r_re >> scale, SUM_BITS), saturate(r_im >> scale, SUM_BITS)
+        sum_re = saturate(sum_re - (sum_re >> leak) + r_re, SUM_BITS)
+        sum_im = saturate(sum_im - (sum_im >> leak) + r_im, SUM_BITS)
+        v_re, v_im = bias + sum_re, sum_im
+        if v_re == 0 and v_im == 0:
+            phases.append(0)
+        else:
+            phases.append(vector_angle(*normalize(v_re, v_im, NORM_BITS)) % 65536)
+    return phases
+
+
 def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
@@ -192,70 +323,101 @@ def main():
 
         # training symbol
         train_spec = spectrum({f: chan[f] * TRAIN_X[f] for f in TRAIN_X}, 0)
+        context = f"{burst['stall']} {burst['leak']} {burst['weight']}"
         sym_lines.append(f"0 {burst['tag']} {burst['serial']} 0 {burst['nsym']} "
                          f"{burst['train_lost']} {mask} {backoff} {eps} {burst['ifo_valid']} "
-                         f"{burst['fast']} {burst['timed']} {start} 0 {burst['stall']}")
+                         f"{burst['fast']} {burst['timed']} {start} 0 0 0 {context}")
         for b in range(N):
             spec_lines.append(" ".join(f"{int(v.real)} {int(v.imag)}" for v in train_spec[b]))
 
-        # model of the stored estimate
-        stored = {}
-        for run in (range(72, 441), range(-440, -71)):
-            freqs = list(run)
-            ls = [train_spec[(f + eps) % N] / TRAIN_X[f] for f in freqs]
-            for f, value in zip(freqs, smooth_run(ls)):
-                value = np.array([value[a] if mask >> a & 1 else 0 for a in range(4)])
-                stored[f] = np.clip(np.round(value.real), -32768, 32767) + \
-                    1j * np.clip(np.round(value.imag), -32768, 32767)
-        csi_of = {f: np.floor(np.sum(np.abs(v) ** 2) / 4) for f, v in stored.items()}
-        csi_ref = np.floor(sum(csi_of.values()) / len(csi_of))
+        # stored estimate, exact
+        store, csi_of, csi_ref = exact_store(train_spec, eps, mask)
+        turn = (backoff + CENTRE) << 10
+        walk_pilots = [f for f in order if abs(f) >= 72 and pilot_of(f)[0]]
+        assert len(walk_pilots) == NUM_OUTER_PILOTS and walk_pilots[-1] == start - 1
 
-        slope_sum = 0
+        def masked(values):
+            return [values[a] if mask >> a & 1 else (0, 0) for a in range(4)]
+
         for m in range(1, burst["nsym"] + 1):
-            if m - 2 in burst["slopes"]:
-                slope_sum += burst["slopes"][m - 2]
+            thp, sgp, weighted = burst["preds"].get(m - 2, (0, 0, 0)) if m >= 3 else (0, 0, 0)
             lost = m in burst["lost"]
-            truth = {f: rotate_turns(chan[f], slope_sum * f / 1048576.0) for f in used_freqs()}
+            phase0, rate, slope = burst["residual"]
+            common = thp / 65536.0 + phase0 + rate * m
+            ramp = sgp / 1048576.0 + slope
+            truth = {f: rotate_turns(chan[f], common + ramp * f) for f in used_freqs()}
             values = {}
-            data = {}
             for f in used_freqs():
                 is_pilot, sign = pilot_of(f)
                 if is_pilot:
-                    data[f] = 1 - 2 * sign
+                    data = 1 - 2 * sign
                 else:
-                    data[f] = (rng.choice([-1, 1]) + 1j * rng.choice([-1, 1])) / np.sqrt(2)
-                values[f] = truth[f] * data[f]
+                    data = (rng.choice([-1, 1]) + 1j * rng.choice([-1, 1])) / np.sqrt(2)
+                values[f] = truth[f] * data
             spec = spectrum(values, m)
-            upd = burst["slopes"].get(m, 0)
+            thp_next, sgp_next, weighted_next = burst["preds"].get(m, (0, 0, 0))
             sym_lines.append(f"1 {burst['tag']} {burst['serial']} {m} {burst['nsym']} "
                              f"{int(lost)} {mask} {backoff} {eps} {burst['ifo_valid']} "
-                             f"{burst['fast']} {burst['timed']} {start} {upd} "
-                             f"{burst['stall']}")
+                             f"{burst['fast']} {burst['timed']} {start} {thp_next % 65536} "
+                             f"{sgp_next} {weighted_next} {context}")
             for b in range(N):
                 spec_lines.append(" ".join(f"{int(v.real)} {int(v.imag)}" for v in spec[b]))
 
             out_lost = int(lost or not good)
             expect_lines.append(f"S {burst['tag']} {m} {out_lost} {start} "
-                                f"{int(csi_ref) if good else 0}")
-            turn = 1j ** (-(eps * m) % 4)
-            ymap = {f: spec[(f + eps) % N] * turn for f in used_freqs()}
+                                f"{csi_ref if good else 0}")
+            ymap = {}
+            for f in used_freqs():
+                ymap[f] = [quarter((int(v.real), int(v.imag)), -eps * m)
+                           for v in spec[(f + eps) % N]]
 
-            # inner region model
-            slope_turns = slope_sum / 1048576.0
-            centre = (backoff + CENTRE) / N
-            points = []
-            for freq in tables.POINTS:
-                if freq in tables.ANCHORS:
-                    points.append(rotate_turns(stored[freq], freq * (slope_turns + centre)))
+            exact = {}
+            if not out_lost:
+                # running phase over the outer pilots in walk order
+                observed = []
+                for f in walk_pilots:
+                    h = masked([table_rotate(v, angle_of(f, sgp) + thp) for v in store[f]])
+                    sign = 1 - 2 * pilot_of(f)[1]
+                    observed.append((sign, list(zip(h, ymap[f]))))
+                if burst["leak"]:
+                    phases = running_phases(observed, burst["leak"], burst["weight"], weighted,
+                                            csi_ref)
                 else:
-                    _, sign = pilot_of(freq)
-                    points.append(rotate_turns(ymap[freq] * (1 - 2 * sign), freq * centre))
-            inner = {}
-            for f in [f for f in range(-71, 72) if f != 0]:
-                base, coef = coef_table[f]
-                value = sum(coef[t] * points[base + t] for t in range(4))
-                value = rotate_turns(value, -f * centre)
-                inner[f] = np.array([value[a] if mask >> a & 1 else 0 for a in range(4)])
+                    phases = [0] * NUM_OUTER_PILOTS
+                passed = 0
+                for f in order[:738]:
+                    is_pilot, _ = pilot_of(f)
+                    if is_pilot:
+                        c = 0
+                        passed += 1
+                    elif m == 1 and passed == 0:
+                        c = 0
+                    else:
+                        c = phases[min(passed + 1, NUM_OUTER_PILOTS) - 1]
+                    h = masked([table_rotate(v, angle_of(f, sgp) + thp + c) for v in store[f]])
+                    exact[f] = (h, csi_of[f])
+
+                # inner region from anchors and pilots
+                points = []
+                for f in tables.POINTS:
+                    if f in tables.ANCHORS:
+                        c = phases[walk_pilots.index(f)]
+                        points.append([table_rotate(v, angle_of(f, sgp + turn) + thp + c)
+                                       for v in store[f]])
+                    else:
+                        flip = 2 if pilot_of(f)[1] else 0
+                        points.append([table_rotate(quarter(v, flip), angle_of(f, turn))
+                                       for v in ymap[f]])
+                for f in [f for f in range(-71, 72) if f != 0]:
+                    base, coef = tables.interpolator(f)
+                    h = []
+                    for a in range(4):
+                        acc = [sum(coef[t] * points[base + t][a][part] for t in range(4))
+                               for part in (0, 1)]
+                        value = tuple(saturate(round_up(v, tables.COEF_FRAC), 16) for v in acc)
+                        h.append(table_rotate(value, angle_of(f, -turn)))
+                    h = masked(h)
+                    exact[f] = (h, sum(re * re + im * im for re, im in h) >> 2)
 
             # linear interpolation without slope removal, for the record
             grid = [-80, -64, -48, -32, -16, 1, 17, 33, 49, 65, 81]
@@ -264,12 +426,12 @@ def main():
                 right = min(g for g in grid if g > f)
                 weight = (f - left) / (right - left)
 
-                def observed(g):
+                def seen(g):
                     if g in (-80, 81):
-                        return stored[g]
+                        return np.array([complex(*v) for v in store[g]])
                     _, sign = pilot_of(g)
-                    return ymap[g] * (1 - 2 * sign)
-                linear = (1 - weight) * observed(left) + weight * observed(right)
+                    return np.array([complex(*v) for v in ymap[g]]) * (1 - 2 * sign)
+                linear = (1 - weight) * seen(left) + weight * seen(right)
                 for a in range(4):
                     if mask >> a & 1 and good and not lost:
                         summary["linear_err"] += abs(linear[a] - truth[f][a]) ** 2
@@ -279,27 +441,22 @@ def main():
                 first = int(f == order[0])
                 final = int(f == 71)
                 if out_lost:
-                    y = np.zeros(4, complex)
-                    h = np.zeros(4, complex)
+                    y = [(0, 0)] * 4
+                    h = [(0, 0)] * 4
                     csi = 0
                 else:
                     y = ymap[f]
-                    if abs(f) >= 72:
-                        h = rotate_turns(stored[f], f * slope_turns)
-                        csi = csi_of[f]
-                    else:
-                        h = inner[f]
-                        csi = np.floor(np.sum(np.abs(h) ** 2) / 4)
+                    h, csi = exact[f]
                     region = "outer" if abs(f) >= 72 else "inner"
                     for a in range(4):
                         if mask >> a & 1:
-                            summary[region + "_err"] += abs(h[a] - truth[f][a]) ** 2
+                            summary[region + "_err"] += abs(complex(*h[a]) - truth[f][a]) ** 2
                             summary[region + "_pow"] += abs(truth[f][a]) ** 2
                 ht = truth[f] * np.array([mask >> a & 1 for a in range(4)])
                 fields = [f, is_pilot, sign, first, final]
-                fields += [int(v) for c in y for v in (c.real, c.imag)]
+                fields += [v for pair in y for v in pair]
+                fields += [v for pair in h for v in pair]
                 line = " ".join(str(v) for v in fields)
-                line += " " + " ".join(f"{v:.2f}" for c in h for v in (c.real, c.imag))
                 line += " " + " ".join(f"{v:.2f}" for c in ht for v in (c.real, c.imag))
                 line += f" {int(csi)}"
                 expect_lines.append(line)

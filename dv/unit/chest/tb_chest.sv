@@ -12,7 +12,7 @@ module tb_chest;
   localparam int RdLatency = 3;
   localparam int MaxSymbols = 64;
   localparam int IfoDelay = 300;
-  localparam int SlopeDelay = 150;
+  localparam int PredDelay = 150;
   localparam int Watchdog = 400_000;
   localparam int ReadyPercent = 70;
   localparam int GrantPercent = 80;
@@ -83,8 +83,12 @@ module tb_chest;
   int    sym_fast    [                 MaxSymbols];
   int    sym_timed   [                 MaxSymbols];
   int    sym_start   [                 MaxSymbols];
+  int    sym_phase   [                 MaxSymbols];
   int    sym_slope   [                 MaxSymbols];
+  int    sym_weighted[                 MaxSymbols];
   int    sym_stall   [                 MaxSymbols];
+  int    sym_leak    [                 MaxSymbols];
+  int    sym_weight  [                 MaxSymbols];
   int    spec_mem    [MaxSymbols*FftSize*2*NumAnt];
   int    expect_fd;
   int    loop_ok;
@@ -104,11 +108,30 @@ module tb_chest;
       $fatal(1, "symbols.txt: bad symbol count");
     end
     for (int s = 0; s < num_symbols; s++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", sym_kind[s], sym_tag[s],
-                     sym_serial[s], sym_index[s], sym_nsym[s], sym_lost[s], sym_mask[s],
-                     sym_backoff[s], sym_eps[s], sym_ifo_ok[s], sym_fast[s], sym_timed[s],
-                     sym_start[s], sym_slope[s], sym_stall[s]);
-      if (code != 15) $fatal(1, "symbols.txt: symbol %0d short", s);
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          sym_kind[s],
+          sym_tag[s],
+          sym_serial[s],
+          sym_index[s],
+          sym_nsym[s],
+          sym_lost[s],
+          sym_mask[s],
+          sym_backoff[s],
+          sym_eps[s],
+          sym_ifo_ok[s],
+          sym_fast[s],
+          sym_timed[s],
+          sym_start[s],
+          sym_phase[s],
+          sym_slope[s],
+          sym_weighted[s],
+          sym_stall[s],
+          sym_leak[s],
+          sym_weight[s]
+      );
+      if (code != 19) $fatal(1, "symbols.txt: symbol %0d short", s);
     end
     $fclose(fd);
 
@@ -143,6 +166,8 @@ module tb_chest;
     desc.ctx.loop_kp_shift = 4'd2;
     desc.ctx.loop_ki_shift = 4'd5;
     desc.ctx.llr_scale     = 8'd64;
+    desc.ctx.run_leak      = 2'(sym_leak[s]);
+    desc.ctx.pred_weight   = 4'(sym_weight[s]);
     desc.index             = NsymWidth'(sym_index[s]);
     desc.kind              = (sym_kind[s] == 0) ? SYM_TRAINING : SYM_DATA;
     desc.last              = (sym_kind[s] == 1) && (sym_index[s] == sym_nsym[s]);
@@ -153,24 +178,24 @@ module tb_chest;
   // ---------------------------------------------------------------------------
   // Estimator
   // ---------------------------------------------------------------------------
-  logic                             sym_valid;
-  pcn_spec_sym_t                    sym;
-  logic                             sym_ready;
-  logic           [1:0][BinWidth:0] progress;
-  logic                             rd_req_valid;
-  pcn_spec_req_t                    rd_req;
-  logic                             rd_req_ready;
-  logic                             rd_rsp_valid;
-  pcn_spec_rsp_t                    rd_rsp;
-  logic                             release_valid;
-  logic                             release_slot;
-  logic                             ifo_valid;
-  pcn_ifo_rsp_t                     ifo;
-  logic                             slope_valid;
-  pcn_pred_upd_t                    slope;
-  logic                             eq_valid;
-  pcn_eq_req_t                      eq;
-  logic                             eq_ready;
+  logic                            sym_valid;
+  pcn_spec_sym_t                   sym;
+  logic                            sym_ready;
+  logic          [1:0][BinWidth:0] progress;
+  logic                            rd_req_valid;
+  pcn_spec_req_t                   rd_req;
+  logic                            rd_req_ready;
+  logic                            rd_rsp_valid;
+  pcn_spec_rsp_t                   rd_rsp;
+  logic                            release_valid;
+  logic                            release_slot;
+  logic                            ifo_valid;
+  pcn_ifo_rsp_t                    ifo;
+  logic                            pred_valid;
+  pcn_pred_upd_t                   pred;
+  logic                            eq_valid;
+  pcn_eq_req_t                     eq;
+  logic                            eq_ready;
 
   pcn_chest u_chest (
       .clk_i         (clk),
@@ -189,8 +214,8 @@ module tb_chest;
       .release_slot_o(release_slot),
       .ifo_valid_i   (ifo_valid),
       .ifo_i         (ifo),
-      .pred_valid_i  (slope_valid),
-      .pred_i        (slope),
+      .pred_valid_i  (pred_valid),
+      .pred_i        (pred),
       .eq_valid_o    (eq_valid),
       .eq_o          (eq),
       .eq_ready_i    (eq_ready)
@@ -327,7 +352,7 @@ module tb_chest;
       // at random outside timed bursts
       write_now_q  <= write_next();
       write_slot_q <= 1'(write_sym % 2);
-      if (sym_timed[(write_sym < num_symbols) ? write_sym : num_symbols - 1] != 0) begin
+      if (sym_timed[(write_sym<num_symbols)?write_sym : num_symbols-1] != 0) begin
         grant_q <= 1'b1;
       end else begin
         grant_q <= (next_random() % 100) < GrantPercent;
@@ -346,9 +371,11 @@ module tb_chest;
         // before it, so no earlier symbol is read once it has been taken.
         floor_now = (sym_valid && sym_ready && sym_kind[present_sym] == 0) ? present_sym
                                                                            : train_floor;
-        check(slot_sym[rd_req.slot] >= floor_now,
-              $sformatf("read of symbol %0d after training symbol %0d was taken",
-                        slot_sym[rd_req.slot], floor_now));
+        check(slot_sym[rd_req.slot] >= floor_now, $sformatf(
+              "read of symbol %0d after training symbol %0d was taken",
+              slot_sym[rd_req.slot],
+              floor_now
+              ));
         pipe_valid[0] <= 1;
         pipe_sym[0]   <= slot_sym[rd_req.slot];
         pipe_bin[0]   <= int'(rd_req.bin);
@@ -370,32 +397,28 @@ module tb_chest;
   end
 
   // ---------------------------------------------------------------------------
-  // Slope updates, sent some time after a symbol's last subcarrier
+  // Predictions, sent some time after a symbol's last subcarrier
   // ---------------------------------------------------------------------------
-  int slope_due  [$];
-  int slope_value[$];
-  int slope_apply[$];
-  int slope_serial[$];
+  int pred_due[$];
+  int pred_sym[$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slope_valid <= 1'b0;
-      slope       <= '0;
-      slope_due.delete();
-      slope_value.delete();
-      slope_apply.delete();
-      slope_serial.delete();
+      pred_valid <= 1'b0;
+      pred       <= '0;
+      pred_due.delete();
+      pred_sym.delete();
     end else begin
-      slope_valid <= 1'b0;
-      if (slope_due.size() > 0 && slope_due[0] <= cycle) begin
-        slope_valid       <= 1'b1;
-        slope.serial      <= SerialWidth'(slope_serial[0]);
-        slope.apply_index <= NsymWidth'(slope_apply[0]);
-        slope.slope       <= AngleWidth'(slope_value[0]);
-        void'(slope_due.pop_front());
-        void'(slope_value.pop_front());
-        void'(slope_apply.pop_front());
-        void'(slope_serial.pop_front());
+      pred_valid <= 1'b0;
+      if (pred_due.size() > 0 && pred_due[0] <= cycle) begin
+        pred_valid       <= 1'b1;
+        pred.serial      <= SerialWidth'(sym_serial[pred_sym[0]]);
+        pred.apply_index <= NsymWidth'(sym_index[pred_sym[0]] + 2);
+        pred.phase       <= AngleWidth'(sym_phase[pred_sym[0]]);
+        pred.slope       <= AngleWidth'(sym_slope[pred_sym[0]]);
+        pred.weighted    <= sym_weighted[pred_sym[0]] != 0;
+        void'(pred_due.pop_front());
+        void'(pred_sym.pop_front());
       end
     end
   end
@@ -471,13 +494,13 @@ module tb_chest;
     int first;
     int final_bin;
     int y[8];
-    real hm[8];
+    int hm[8];
     real ht[8];
     int csi;
     int s;
     real err;
     real ref_pow;
-    real model_err;
+    bit h_ok;
 
     if (out_count == 0) begin
       string tag;
@@ -487,7 +510,7 @@ module tb_chest;
     end
     code = $fscanf(expect_fd, "%d %d %d %d %d", freq, pilot, sign, first, final_bin);
     for (int i = 0; i < 8; i++) code += $fscanf(expect_fd, "%d", y[i]);
-    for (int i = 0; i < 8; i++) code += $fscanf(expect_fd, "%f", hm[i]);
+    for (int i = 0; i < 8; i++) code += $fscanf(expect_fd, "%d", hm[i]);
     for (int i = 0; i < 8; i++) code += $fscanf(expect_fd, "%f", ht[i]);
     code += $fscanf(expect_fd, "%d", csi);
     if (code != 30) check(1'b0, $sformatf("expect.txt short at subcarrier %0d", out_count));
@@ -499,8 +522,8 @@ module tb_chest;
           "subcarrier %0d at position %0d is %0d", freq, out_count, item.freq));
     check(item.pilot == 1'(pilot) && item.pilot_sign == 1'(sign), "pilot flag and sign");
     check(item.first == 1'(first) && item.final_bin == 1'(final_bin), "first and final_bin");
-    check(int'(item.start_sc) == exp_start, $sformatf("start subcarrier %0d against %0d",
-                                                       item.start_sc, exp_start));
+    check(int'(item.start_sc) == exp_start, $sformatf(
+          "start subcarrier %0d against %0d", item.start_sc, exp_start));
     check(
         item.desc.ctx.tag == TagWidth'(exp_tag) && item.desc.index == NsymWidth'(exp_index)
           && item.desc.kind == SYM_DATA,
@@ -518,22 +541,19 @@ module tb_chest;
       end
       check(y_ok, $sformatf("y of subcarrier %0d", freq));
 
-      // estimate against the model and the true channel
-      err       = 0.0;
-      ref_pow   = 0.0;
-      model_err = 0.0;
+      // Estimate against the exact model, which holds the prediction and the
+      // running phase, and against the true channel
+      err     = 0.0;
+      ref_pow = 0.0;
+      h_ok    = 1;
       for (int ant = 0; ant < NumAnt; ant++) begin
         real dre;
         real dim;
-        real mre;
-        real mim;
         dre = real'(item.h[ant].re) - ht[2*ant];
         dim = real'(item.h[ant].im) - ht[2*ant+1];
         err += dre * dre + dim * dim;
         ref_pow += ht[2*ant] * ht[2*ant] + ht[2*ant+1] * ht[2*ant+1];
-        mre = real'(item.h[ant].re) - hm[2*ant];
-        mim = real'(item.h[ant].im) - hm[2*ant+1];
-        model_err += mre * mre + mim * mim;
+        h_ok &= (int'(item.h[ant].re) == hm[2*ant]) && (int'(item.h[ant].im) == hm[2*ant+1]);
       end
       if ((freq >= 72) || (freq <= -72)) begin
         outer_err += err;
@@ -542,36 +562,32 @@ module tb_chest;
         inner_err += err;
         inner_pow += ref_pow;
       end
-      // table rotation and rounding stay far below 1% of the channel
-      if (model_err > 1.0e-4 * (hm[0]*hm[0] + hm[1]*hm[1] + hm[2]*hm[2] + hm[3]*hm[3]
-                                + hm[4]*hm[4] + hm[5]*hm[5] + hm[6]*hm[6] + hm[7]*hm[7]) + 400.0) begin
+      if (!h_ok) begin
         model_misses++;
         if (model_misses < 10) begin
-          $display("estimate of f = %0d differs from the model by %.1f", freq, $sqrt(model_err));
+          $display(
+              "estimate of f = %0d (symbol %0d of tag %0d, position %0d) differs from the model",
+              freq, exp_index, exp_tag, out_count);
           for (int ant = 0; ant < NumAnt; ant++) begin
-            $display("  antenna %0d: %h against %.1f %.1f", ant, item.h[ant], hm[2*ant],
-                     hm[2*ant+1]);
+            $display("  antenna %0d: %0d %0d against %0d %0d", ant, item.h[ant].re, item.h[ant].im,
+                     hm[2*ant], hm[2*ant+1]);
           end
         end
       end
-      check(
-          item.csi <= CsiWidth'(csi + csi / 50 + 64) && item.csi + CsiWidth'(csi / 50 + 64) >= CsiWidth'(csi),
-          $sformatf("CSI of f = %0d: %0d against %0d", freq, item.csi, csi));
-      check(
-          item.csi_ref <= CsiWidth'(exp_csi_ref + exp_csi_ref / 200 + 4)
-            && item.csi_ref + CsiWidth'(exp_csi_ref / 200 + 4) >= CsiWidth'(exp_csi_ref),
-          $sformatf("CSI_ref %0d against %0d", item.csi_ref, exp_csi_ref));
+      check(h_ok, $sformatf("estimate of f = %0d", freq));
+      check(item.csi == CsiWidth'(csi), $sformatf(
+            "CSI of f = %0d: %0d against %0d", freq, item.csi, csi));
+      check(item.csi_ref == CsiWidth'(exp_csi_ref), $sformatf(
+            "CSI_ref %0d against %0d", item.csi_ref, exp_csi_ref));
     end
 
     out_count++;
     if (item.final_bin) begin
       check(out_count == NumUsed, $sformatf("symbol carries %0d subcarriers", out_count));
       final_cycle[s] = cycle;
-      // the next symbol's slope update, as the tracking loop would send it
-      slope_due.push_back(cycle + SlopeDelay);
-      slope_value.push_back(sym_slope[s]);
-      slope_apply.push_back(sym_index[s] + 2);
-      slope_serial.push_back(sym_serial[s]);
+      // the prediction for two symbols on, as the tracking loop would send it
+      pred_due.push_back(cycle + PredDelay);
+      pred_sym.push_back(s);
       // The first data symbol starts while the least squares runs, so its
       // time counts from CSI_ref
       if (sym_fast[s] != 0) begin
@@ -581,6 +597,8 @@ module tb_chest;
         if (sym_index[s] == 1 && ref_done_cycle > start) start = ref_done_cycle;
         took = cycle - start;
         if (took > worst_cycles) worst_cycles = took;
+        $display("fast burst %0d symbol %0d (running phase %s): %0d cycles", sym_tag[s],
+                 sym_index[s], (sym_leak[s] != 0) ? "on" : "off", took);
         check(took <= SymbolBudget, $sformatf("symbol took %0d cycles", took));
       end
       out_count = 0;
@@ -618,7 +636,7 @@ module tb_chest;
           if (s >= 2 && sym_stall[s-2] != 0 && final_cycle[s-2] > start) begin
             start = final_cycle[s-2];
           end
-          took  = cycle - start;
+          took = cycle - start;
           if (took > worst_ls) worst_ls = took;
           check(took <= LsBudget, $sformatf("first subcarrier %0d cycles after its inputs", took));
           if (sym_timed[s] != 0) begin
@@ -626,12 +644,13 @@ module tb_chest;
             int to_out;
             to_ref = ref_done_cycle - ifo_cycle[s-1];
             to_out = cycle - ifo_cycle[s-1];
-            $display("timed burst %0d (eps %0d): CSI_ref %0d, first output %0d cycles after the offset",
-                     sym_tag[s], sym_eps[s], to_ref, to_out);
-            check(to_ref > 0 && to_ref <= RefBudget,
-                  $sformatf("CSI_ref %0d cycles after the integer offset", to_ref));
-            check(to_out > to_ref && to_out <= FirstOutBudget,
-                  $sformatf("first output %0d cycles after the integer offset", to_out));
+            $display(
+                "timed burst %0d (eps %0d): CSI_ref %0d, first output %0d cycles after the offset",
+                sym_tag[s], sym_eps[s], to_ref, to_out);
+            check(to_ref > 0 && to_ref <= RefBudget, $sformatf(
+                  "CSI_ref %0d cycles after the integer offset", to_ref));
+            check(to_out > to_ref && to_out <= FirstOutBudget, $sformatf(
+                  "first output %0d cycles after the integer offset", to_out));
             timed_seen++;
           end
         end
@@ -643,12 +662,12 @@ module tb_chest;
   // ---------------------------------------------------------------------------
   // Tracking loop with a plant model
   // ---------------------------------------------------------------------------
-  logic           pilot_valid;
-  pcn_pilot_t     pilot;
-  logic           nco_valid;
-  pcn_nco_upd_t   nco;
-  logic           track_slope_valid;
-  pcn_pred_upd_t  track_slope;
+  logic          pilot_valid;
+  pcn_pilot_t    pilot;
+  logic          nco_valid;
+  pcn_nco_upd_t  nco;
+  logic          track_slope_valid;
+  pcn_pred_upd_t track_slope;
 
   pcn_track u_track (
       .clk_i        (clk),
@@ -922,8 +941,8 @@ module tb_chest;
     if (stall_sym >= 0 && stall_sym + 1 < num_symbols) begin
       int train;
       train = stall_sym + 1;
-      $display("stall until cycle %0d: integer offset at %0d, training taken at %0d",
-               stall_until, ifo_cycle[train], accept_cycle[train]);
+      $display("stall until cycle %0d: integer offset at %0d, training taken at %0d", stall_until,
+               ifo_cycle[train], accept_cycle[train]);
       check(ifo_cycle[train] < stall_until, "integer offset held during the stall");
       check(accept_cycle[train] > stall_until, "training symbol waits for the stalled symbol");
     end
