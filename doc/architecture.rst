@@ -991,6 +991,13 @@ most 15 %. The FFT takes 28.4 mW of the receive figure, most of it in the
 macros of its delay lines. Leakage, mostly of the SRAM macros, is about
 14 mW in either mode and is not part of the target.
 
+These figures are from the released RTL and were not rerun after the
+running phase was added to the channel estimator (section 9.12.9). It adds
+one complex multiplier (four 16 x 16 products), a 20-bit vectoring CORDIC
+of 16 iterations and their registers to the receive side. They work on the
+46 running-phase jobs of a data symbol, 184 of its about 3,845 estimator
+cycles, and are not clocked in LISTEN.
+
 In LISTEN the units below drew dynamic power in the same run, from the
 unit table of ``make power``.
 
@@ -2638,10 +2645,13 @@ into a sequence of jobs, one per subcarrier. On the training symbol the jobs
 form the least-squares estimate, smooth it and store it with its CSI. On a
 data symbol they send one equalizer request per used subcarrier in LLR
 order, with the stored estimate for the outer bins and an interpolated
-estimate for the inner region ``|f| < 72``. Two sequence generators run
-side by side, one for the training symbol and one for the data symbols,
-and share the read port, the pending queue and the estimate memory. The
-estimator is built from the modules below.
+estimate for the inner region ``|f| < 72``. Every estimate of a data
+symbol is turned by the tracking loop's prediction for that symbol, and a
+data subcarrier further by a running phase, which the estimator forms from
+the symbol's own outer pilots as it walks the band. Two sequence
+generators run side by side, one for the training symbol and one for the
+data symbols, and share the read port, the pending queue and the estimate
+memory. The estimator is built from the modules below.
 
 .. list-table::
    :header-rows: 1
@@ -2650,19 +2660,23 @@ estimator is built from the modules below.
    * - Module
      - Function
    * - ``pcn_chest``
-     - Symbol start conditions, integer-offset result, slope updates,
-       read issue, antenna beats, estimate memory, output queue
+     - Symbol start conditions, integer-offset result, read issue, antenna
+       beats, estimate memory, running phases of the symbol, output queue
    * - ``pcn_chest_order``
      - Job sequence of one symbol (cyclic walk of the outer subcarriers,
-       taps and run ends of the training, anchors, pilots, inner region)
+       taps and run ends of the training, pilot reads of the running
+       phase, anchors, pilots, inner region)
    * - ``pcn_chest_ls``
      - Training least squares, smoothing filter, CSI, CSI_ref
    * - ``pcn_chest_inner``
      - Point store and four-tap inner-region interpolator
    * - ``pcn_chest_rotate``
      - Table rotator, 10-bit angle, 1.15 cosine and sine
-   * - ``pcn_chest_slope``
-     - Queue and sum of the tracking slope updates
+   * - ``pcn_chest_predict``
+     - Queue of the tracking loop's predictions
+   * - ``pcn_chest_run``
+     - Running phase: pilot product, leaky sum, prediction weight,
+       normalization and vectoring CORDIC
    * - ``pcn_chest_pkg``
      - Job, context and memory word types of the estimator
    * - ``pcn_chest_tables``
@@ -2677,10 +2691,14 @@ written (``bin < progress``), when the pending queue has room and, for a
 job that makes an output, when the output queue has a free entry that no
 job in flight has reserved. A training job always goes first, and a data
 job is issued only in a cycle in which the training generator has no job.
-An outer or anchor job also waits until the least squares has written its
-estimate word. Jobs wait in an 8-entry pending queue and meet their
-spectrum responses in an 8-entry response queue, so any fixed read latency
-up to eight cycles keeps one read per cycle going.
+An outer, anchor or running-phase job also waits until the least squares
+has written its estimate word. A data subcarrier that takes a running
+phase waits until that phase is ready, and a running-phase job waits until
+``CSI_ref`` of the burst is known, because its product is scaled by it
+(section 9.12.9). The job carries its running phase from the issue on.
+Jobs wait in an 8-entry pending queue and meet their spectrum responses in
+an 8-entry response queue, so any fixed read latency up to eight cycles
+keeps one read per cycle going.
 
 Training jobs (``JOB_TRAIN``, ``JOB_TAP``, ``JOB_RUN_END``) enter the
 least-squares pipeline at one per cycle. Data jobs are split into four
@@ -2712,7 +2730,11 @@ job kinds are listed below.
      - Closes a run of training bins (unsmoothed last bin)
    * - ``JOB_OUTER``
      - both
-     - Stored estimate turned by the tracking slope, output
+     - Stored estimate turned by the prediction (and the running phase on a
+       data subcarrier), output
+   * - ``JOB_RUN``
+     - both
+     - Outer pilot for the running phase, no output
    * - ``JOB_ANCHOR``
      - memory
      - Trained point of the interpolator, into the point store
@@ -2748,21 +2770,52 @@ given below, and the others carry the beat.
        word (read on beat 0, held for beats 1 to 3), interpolator read
    * - 1
      - Quarter-turn ``j^(-eps_int m)``, source (memory, pilot times
-       ``p_j``), rate ``q`` of the rotation. Both negate with saturation,
-       so -32768 turns into 32767
+       ``p_j``), rate ``q`` of the rotation, added phase ``thp + c``. Both
+       negations saturate, so -32768 turns into 32767
    * - 2
      - Rotation angle ``f x q`` modulo one turn, formed in 2^-20 turns and
        rounded half up to the 16-bit angle
+   * - 3
+     - Added phase joined to the angle, modulo one turn
    * - 5
      - Rotator input, interpolator output for inner jobs
    * - 8
      - Rotator output, anchor and pilot written to the point store
    * - 9
-     - Antenna mask, CSI of an inner bin, entry assembled and queued on beat 3
+     - Antenna mask, CSI of an inner bin, entry assembled and queued on beat
+       3, pilot of a running-phase job handed to ``pcn_chest_run``
 
-The angle of stage 2 is ``(f x q + 8) >> 4`` modulo 2^16, in 2^-16 turns,
-with ``q`` in 2^-20 turns per subcarrier. The rotator rounds it half up to
-ten bits, takes the cosine and sine from the quarter-sine table of
+The angle of stage 2 is ``angle_of(f, q) = (f x q + 8) >> 4`` modulo 2^16,
+in 2^-16 turns, with ``q`` in 2^-20 turns per subcarrier. Stage 3 adds the
+phase of the job modulo 2^16. The rates and phases of every kind are
+listed below, with ``(thp, sgp)`` the symbol's prediction, ``c`` the
+running phase of the subcarrier, ``c_f`` that of an anchor and ``turn =
+(BACKOFF + 8) << 10``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Job
+     - Rate ``q``
+     - Added phase
+   * - Outer data subcarrier
+     - ``sgp``
+     - ``thp + c``
+   * - Outer pilot, output or running phase
+     - ``sgp``
+     - ``thp``
+   * - Anchor
+     - ``sgp + turn``
+     - ``thp + c_f``
+   * - Inner pilot
+     - ``turn``
+     - 0
+   * - Inner subcarrier
+     - ``-turn``
+     - 0
+
+The rotator rounds the angle half up to ten bits, takes the cosine and sine from the quarter-sine table of
 ``pcn_chest_tables`` by quadrant, and forms the result as below, each part
 saturated to 16 bits.
 
@@ -2791,7 +2844,7 @@ below. ``H`` is in spectrum units per unit of transmitted value, so
    * - ``csi``
      - 32-bit unsigned
      - ``floor(sum_a |H_a|^2 / 4)`` of the 16-bit estimate. An outer bin
-       sends the stored value, formed before any slope rotation, and an
+       sends the stored value, formed before any rotation, and an
        inner bin the value of its final estimate
    * - ``csi_ref``
      - 32-bit unsigned
@@ -2799,9 +2852,15 @@ below. ``H`` is in spectrum units per unit of transmitted value, so
    * - Memory word
      - 160 bits
      - ``{csi, h[3], h[2], h[1], h[0]}`` per trained bin
-   * - Slope sum
+   * - ``thp``
+     - 16-bit
+     - Predicted phase of the symbol, 2^-16 turns
+   * - ``sgp``
      - 16-bit signed
-     - Sum of applied slope updates, 2^-20 turns per subcarrier
+     - Predicted slope of the symbol, 2^-20 turns per subcarrier
+   * - ``c``
+     - 16-bit
+     - Running phase, 2^-16 turns
 
 ``CSI_ref`` is formed from the 42-bit sum of the 738 ``csi`` values,
 accumulated as a 24-bit low part and an 18-bit high part with a registered
@@ -2866,7 +2925,7 @@ so the FFT's writes of the next symbol never take a grant from it and the
 jobs are issued on consecutive cycles. The last memory write follows the
 last job by eleven cycles, and ``CSI_ref`` is ready five cycles after that.
 The counts measured by ``make unit-chest`` with the write pattern of the
-spectrum buffer are listed below, for ``eps_int`` of -70, 511 and -512.
+spectrum buffer are listed below, for ``eps_int`` of -72, 511 and -512.
 
 .. list-table::
    :header-rows: 1
@@ -2877,7 +2936,7 @@ spectrum buffer are listed below, for ``eps_int`` of -70, 511 and -512.
    * - ``CSI_ref`` ready
      - 762
    * - First equalizer request of data symbol 1
-     - 766 to 767
+     - 766 to 768
 
 The test fails when either count exceeds its bound of 765 or 770 cycles.
 
@@ -2888,8 +2947,9 @@ The 142 subcarriers with ``|f| < 72`` carry no training energy. They are
 estimated per symbol from 13 points, which are the nine inner pilots
 (f = -64, -48, -32, -16, +1, +17, +33, +49, +65) and four trained anchors on
 the same grid (f = -96, -80, +81, +97). A pilot point is the received value
-times ``p_j``. An anchor point is the stored estimate turned by the current
-slope sum.
+times ``p_j``. An anchor point is the stored estimate turned by the
+symbol's prediction and by the running phase right after that anchor was
+taken as a pilot (section 9.12.9).
 
 Before interpolation every point at frequency ``f`` is turned by ``exp(+j 2
 pi f (BACKOFF + 8) / 1024)``, and the result at the target ``f`` is turned
@@ -2900,9 +2960,10 @@ removed, to zero. That range holds a flat channel at its middle and nearly
 all the energy of a multipath channel, so a real, symmetric interpolator
 covers both.
 
-In the beat pipeline an anchor is turned once at the rate ``q = T + (BACKOFF
-+ 8) x 1024`` and a pilot point ``y p_j`` at ``q = (BACKOFF + 8) x 1024``,
-with ``T`` the slope sum and ``q`` in 2^-20 turns per subcarrier. The
+In the beat pipeline an anchor is turned once at the rate ``q = sgp +
+(BACKOFF + 8) x 1024`` with the added phase ``thp + c_f``, and a pilot point
+``y p_j`` at ``q = (BACKOFF + 8) x 1024``, with ``q`` in 2^-20 turns per
+subcarrier. The
 interpolated value is ``sat16((sum_i c_i point_i + 2^13) >> 14)`` per part
 and is turned at ``q = -(BACKOFF + 8) x 1024``.
 
@@ -2937,7 +2998,8 @@ jobs, which read the point store at stage 0.
 ~~~~~~~~~~~~~~~~~~~
 
 A data symbol issues 738 outer jobs, 4 anchor jobs, 9 pilot jobs and 142
-inner jobs in increasing frequency. The outer jobs walk the outer
+inner jobs in increasing frequency, and 46 running-phase jobs among its
+outer jobs unless ``RUN_LEAK`` is 0 (section 9.12.9). The outer jobs walk the outer
 subcarriers from ``S = start_subcarrier(eps_int)`` upwards, from +440 to
 -440 and from -72 to +72, pilots included, which is the LLR order of the
 interface specification (section 5.2). The bins therefore leave the FFT
@@ -2947,32 +3009,56 @@ and are written long before. Every output carries ``freq``, ``pilot`` and
 ``final_bin`` on f = +71, ``start_sc``, ``csi_ref`` and the symbol's
 descriptor.
 
-An outer job uses only its own bin and the stored estimate, so it never
-waits for a pilot. Where a data bin's lower pilot leaves the FFT late (at
-``eps_int = -72`` the subcarriers f = 72..80 sit at bins 0..8 and the pilot
-f = 65 at bin 1017, and likewise up to -66), the outer jobs run on, and
-only the inner region, which is last, waits for the inner pilots.
+An outer job uses its own bin, the stored estimate and a running phase
+from outer pilots read about two pilot spacings ahead of it. Those pilots
+leave the FFT before the bins that use them, or long before where the walk
+wraps below the bin of ``S``, so an estimator that catches up with the FFT
+trails it by about 32 bins. Where a data bin's lower inner pilot leaves the
+FFT late (at ``eps_int = -72`` the subcarriers f = 72..80 sit at bins 0..8
+and the pilot f = 65 at bin 1017, and likewise up to -66), the outer jobs
+run on, and only the inner region, which is last, waits for the inner
+pilots.
 
 Data symbol 1 starts as soon as the training symbol has started. Its outer
 job of rank ``r`` (position in the walk) is issued once the least squares
-has written ``r + 1`` estimate words, and its anchor jobs once all 738 are
-written. Because training jobs keep every read grant, its first jobs are
+has written ``r + 1`` estimate words, and its anchor and running-phase
+jobs once all 738 are written. Because training jobs keep every read grant, its first jobs are
 issued right after the last training job, and its first request reaches
 the output queue a few cycles after ``CSI_ref`` (section 9.12.5). A request
 that is assembled before ``CSI_ref`` is known waits at the head of the
 output queue and takes the value when it arrives.
 
-A slope update with ``apply_index = m + 2`` is queued (four entries) when
-its ``serial`` is the current burst's and its index is within ``NSYM``. It is
-added to the slope sum once the symbol before ``apply_index`` has started.
-A data symbol with index 3 or more waits before it starts until the update
-for its own index has been added. The memory itself is never rewritten by
-the slope.
+A prediction ``(thp, sgp, weighted)`` with ``apply_index = m + 2`` is
+queued (four entries) when its ``serial`` is the current burst's and its
+index is within ``NSYM``. It is taken once the symbol before
+``apply_index`` has started, and it replaces the prediction before it,
+because the loop sends absolute values. Symbols 1 and 2 use ``(0, 0, 0)``.
+A data symbol with index 3 or more waits before it starts until the
+prediction for its own index has been taken, and it keeps that prediction
+in its context. The memory itself is never rewritten.
 
-A data symbol takes 893 jobs at four cycles, 3,572 cycles, plus the drain
-before the inner region and the pipeline fill, which is 3,621 cycles when
-the spectrum is already written and the equalizer never stalls. The budget
-is 4,096 cycles.
+A data symbol takes 939 jobs at four cycles, 3,756 cycles, plus the drain
+before the inner region, the pipeline fill and the wait of its first
+subcarriers for the running phase after ``q_1``. With ``RUN_LEAK`` at 0 it
+takes 893 jobs and no wait. The budget is 4,096 cycles. The counts measured
+by ``make unit-chest``, with the spectrum already written and an
+equalizer that never stalls, are listed below. Data symbol 1 is counted
+from ``CSI_ref``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Data symbol
+     - Cycles
+   * - Running phase on, symbol 1
+     - 3,774 to 3,776
+   * - Running phase on, symbols 2 and later
+     - 3,843 to 3,845
+   * - Running phase off, symbol 1
+     - 3,590
+   * - Running phase off, symbols 2 and later
+     - 3,620
 
 9.12.8 Lost symbols
 ~~~~~~~~~~~~~~~~~~~
@@ -2984,6 +3070,69 @@ data symbol of a good burst is sent the same way with its own lost flag.
 Zero outputs read nothing, carry zero ``y``, ``h``, ``csi`` and ``csi_ref``,
 and keep the pilot flags, so the equalizer and the tracking loop see the usual 880
 subcarriers and 55 pilots.
+
+9.12.9 Running phase
+~~~~~~~~~~~~~~~~~~~~
+
+The prediction leaves a residual phase, which the estimator measures on the
+symbol's own outer pilots and follows across the band with a leaky sum.
+The outer pilots ``q_1 .. q_46`` are numbered in the order in which the
+walk of section 9.12.7 meets them, so ``q_46`` is the subcarrier ``S - 1``.
+
+For outer pilot ``q_k`` at subcarrier ``f`` with polarity ``p_j``, ``y_a``
+is its received value after the quarter turn and ``h_a`` its estimate
+turned by the prediction alone, both exactly as in the pilot's own
+equalizer request. The product is taken at full precision over the
+antennas of ``ant_mask`` and scaled to the burst's ``CSI_ref``, so a pilot
+of average strength (``|r|`` near ``4 CSI_ref``) gives ``|r'|`` in
+[2^14, 2^15).
+
+.. code-block:: text
+
+   r    = p_j x sum_a conj(h_a) y_a
+          re = sum h_re y_re + h_im y_im,  im = sum h_re y_im - h_im y_re
+   E    = max(0, bitlength(CSI_ref) - 13)
+   r'   = sat24(r >>> E) per part
+   S    = sat24(S - (S >>> L) + r') per part, S = (0, 0) before q_1
+   W    = (PRED_WEIGHT x CSI_ref) >> (E + 1) when weighted, else 0
+   v    = (W + S_re, S_im)
+   c_k  = 0 when v = (0, 0), else the angle of v
+
+``L`` is ``RUN_LEAK`` (1 to 3) and ``PRED_WEIGHT`` the field of the same
+name, both from the burst's context. ``W`` is one pilot of average strength
+at ``PRED_WEIGHT = 8``, so the prediction weighs as much as the pilots once
+the loop has measured a symbol. The angle is that of the tracking loop
+(section 9.13.1): ``v`` is normalized to 18 bits by a truncating arithmetic
+right shift that leaves the highest set bit of ``|v_re| | |v_im|`` at bit
+17, and the vectoring CORDIC of section 9.6 with 16 iterations gives ``c_k``
+in 2^-16 turns.
+
+A data subcarrier with ``u`` outer pilots before it in the walk takes
+``c_k`` with ``k = min(u + 1, 46)``, the pilots it has passed and the next
+one. In data symbol 1 the subcarriers before ``q_1`` take ``c = 0``, so the
+first request is not held back. An anchor takes ``c_f``, the phase right
+after it was taken as ``q_k``. Outer pilots sent to the equalizer take no
+running phase, so the tracking loop measures the residual against the
+prediction alone. With ``RUN_LEAK = 0`` every ``c`` is 0 and no
+running-phase job is issued.
+
+Each ``q_k`` is read once more by a ``JOB_RUN``, which runs through the
+beat pipeline like an outer job and hands its four antenna beats at stage
+9 to ``pcn_chest_run``. The order generator issues ``q_1`` and ``q_2``
+before the first outer job (after the first four outer jobs in data symbol
+1, which take no phase) and ``q_(k+2)`` right after the outer job of
+``q_k``. The phase that a subcarrier needs is therefore started a whole
+pilot spacing, about 64 cycles, before that subcarrier is issued, against
+about 45 cycles from issue to phase. ``pcn_chest_run`` forms one antenna
+product per cycle on four 16 x 16 multipliers, sums the antennas,
+applies the polarity, scale and leak, adds ``W``, normalizes and takes the
+angle on a 20-bit, 16-iteration vectoring CORDIC. The phases of the symbol
+are kept in four slots, ``c_k`` in slot ``k mod 4``, and a data job takes
+its phase from its slot at issue. ``q_(k+4)`` is read only after the walk
+has passed ``q_(k+2)``, so no slot is written while a job that needs its
+old value waits. The four anchor phases are kept apart for the inner
+region. A symbol's running phases are all formed before its last outer
+pilot, so the next symbol starts with an idle path.
 
 9.13 Tracking loop
 ------------------
@@ -3771,3 +3920,11 @@ cells but lengthen the search past 3,650 cycles at response latencies above
 16, so it was not made. The estimate memory of ``pcn_chest`` is 738 words of
 160 bits in 15 macros of 256 x 32, and its point store, queues and symbol
 contexts are in flops.
+
+The figures of ``pcn_chest`` in the table are from the released RTL and
+were not rerun. The running phase (section 9.12.9) adds to it one complex
+multiplier of four 16 x 16 products with its antenna sum, the 24-bit leaky
+sum, the normalization, a 20-bit vectoring CORDIC of 16 iterations like the
+tracking loop's, the phase slots, and the running-phase fields of every
+pending and beat-pipeline entry. Each 16 x 16 product has a register stage of its
+own.
