@@ -171,13 +171,6 @@ def flat_inner_error(rng, coef_table, backoff=8, snr_db=FLAT_SNR_DB, trials=400)
     return 10 * np.log10(error / power)
 
 
-def smooth_run(values):
-    out = list(values)
-    for i in range(1, len(values) - 1):
-        out[i] = (values[i - 1] + 2 * values[i] + values[i + 1]) / 4
-    return out
-
-
 def round_up(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
@@ -304,7 +297,7 @@ def main():
     spec_lines = []
     expect_lines = []
     summary = {"outer_err": 0.0, "outer_pow": 0.0, "inner_err": 0.0, "inner_pow": 0.0,
-               "linear_err": 0.0}
+               "linear_err": 0.0, "fixed_err": 0.0, "turned": 0}
 
     for burst in BURSTS:
         eps = burst["eps"]
@@ -396,6 +389,14 @@ def main():
                         c = phases[min(passed + 1, NUM_OUTER_PILOTS) - 1]
                     h = masked([table_rotate(v, angle_of(f, sgp) + thp + c) for v in store[f]])
                     exact[f] = (h, csi_of[f])
+                    # the same estimate without its running phase, for the record
+                    if burst["leak"] and not is_pilot:
+                        summary["turned"] += int(c != 0)
+                        fixed = masked([table_rotate(v, angle_of(f, sgp) + thp)
+                                        for v in store[f]])
+                        summary["fixed_err"] += sum(abs(complex(*fixed[a]) - truth[f][a]) ** 2
+                                                    - abs(complex(*h[a]) - truth[f][a]) ** 2
+                                                    for a in range(4) if mask >> a & 1)
 
                 # inner region from anchors and pilots
                 points = []
@@ -471,8 +472,13 @@ def main():
     outer = 10 * np.log10(summary["outer_err"] / summary["outer_pow"])
     inner = 10 * np.log10(summary["inner_err"] / summary["inner_pow"])
     linear = 10 * np.log10(summary["linear_err"] / summary["inner_pow"])
+    fixed = 10 * np.log10((summary["outer_err"] + summary["fixed_err"]) / summary["outer_pow"])
     print(f"model error: outer {outer:.1f} dB, inner {inner:.1f} dB, "
           f"linear without slope removal {linear:.1f} dB")
+    # A running phase that stays at zero would leave the check without a case
+    running_ok = summary["turned"] > 0 and fixed > outer
+    print(f"running phase: {summary['turned']} outer data subcarriers turned, outer error "
+          f"{fixed:.1f} dB without it, {'PASS' if running_ok else 'FAIL'}")
 
     # The tables against linear interpolation on a flat channel
     flat_design, flat_linear = flat_inner_error(np.random.default_rng(SEED + 1), coef_table)
@@ -480,7 +486,7 @@ def main():
     print(f"flat channel at {FLAT_SNR_DB:.0f} dB: interpolator {flat_design:.1f} dB, "
           f"linear after slope removal {flat_linear:.1f} dB, "
           f"{'PASS' if flat_ok else 'FAIL'} (margin {FLAT_MARGIN_DB} dB)")
-    return 0 if stability.returncode == 0 and flat_ok else 1
+    return 0 if stability.returncode == 0 and flat_ok and running_ok else 1
 
 
 if __name__ == "__main__":
