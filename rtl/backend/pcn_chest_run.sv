@@ -26,6 +26,8 @@ module pcn_chest_run
     output logic                         busy_o
 );
 
+  localparam int PredWeightWidth = 4;
+  localparam int WeightProductWidth = CsiWidth + PredWeightWidth;
   localparam int ProductWidth = 2 * SampleWidth;
   localparam int TermWidth = ProductWidth + 1;
   localparam int PilotWidth = TermWidth + 2;
@@ -56,9 +58,9 @@ module pcn_chest_run
   // Scale and prediction weight of the burst
   // ---------------------------------------------------------------------------
   // Both follow CSI_ref, which holds still while a symbol runs
-  logic [  ShiftWidth-1:0] scale_q;
-  logic [  CsiWidth+4-1:0] weight_product_q;
-  logic [ WeightWidth-1:0] weight_q;
+  logic [ShiftWidth-1:0] scale_q;
+  logic [WeightProductWidth-1:0] weight_product_q;
+  logic [WeightWidth-1:0] weight_q;
   logic [ShiftWidth+1-1:0] ref_length;
 
   always_comb begin
@@ -78,7 +80,7 @@ module pcn_chest_run
     end else begin
       scale_q          <= (ref_length > (ShiftWidth + 1)'(RefBits))
                         ? ShiftWidth'(ref_length - (ShiftWidth + 1)'(RefBits)) : '0;
-      weight_product_q <= (CsiWidth + 4)'(weight_i) * (CsiWidth + 4)'(csi_ref_i);
+      weight_product_q <= WeightProductWidth'(weight_i) * WeightProductWidth'(csi_ref_i);
       weight_q <= WeightWidth'(weight_product_q >> (scale_q + 1'b1));
     end
   end
