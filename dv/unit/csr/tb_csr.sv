@@ -11,6 +11,7 @@ module tb_csr;
   localparam int Watchdog = 200_000;
   localparam int RandomAccesses = 6_000;
   localparam int NumCounters = 6;
+  localparam int CpWeightMax = 16;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and score
@@ -110,6 +111,7 @@ module tb_csr;
     add_reg('h048, KIND_RO);
     add_reg('h04C, KIND_RO);
     add_reg('h050, KIND_RO);
+    add_reg('h054, KIND_RO);
     add_reg('h080, KIND_RW);
     add_field('h080, 15, 0, 'h8000);
     add_field('h080, 23, 16, 32);
@@ -140,6 +142,11 @@ module tb_csr;
     add_reg('h098, KIND_RW);
     add_field('h098, 3, 0, 8);
     add_field('h098, 11, 8, 4);
+    add_reg('h09C, KIND_RW);
+    add_field('h09C, 4, 0, 16);
+    add_field('h09C, 15, 8, 80);
+    add_field('h09C, 17, 16, 2);
+    add_field('h09C, 23, 20, 8);
     for (int a = 0; a < 4; a++) begin
       add_reg('h0A0 + 4 * a, KIND_RW);
       add_field('h0A0 + 4 * a, 15, 0, 'h4000);
@@ -270,6 +277,10 @@ module tb_csr;
       };
       'h04C: value = {model_snapshot.power[1], model_snapshot.power[0]};
       'h050: value = {model_snapshot.power[3], model_snapshot.power[2]};
+      'h054:
+      value = {
+        model_snapshot.tag, 4'd0, model_snapshot.cp_used, 6'd0, model_snapshot.eps_applied
+      };
       default: begin
         if (offset >= 'h0C0 && offset < 'h0C0 + 4 * NumCounters) begin
           value = model_count[(offset-'h0C0)/4];
@@ -324,7 +335,24 @@ module tb_csr;
     value.loop_kp_shift = word[11:8];
     value.loop_ki_shift = word[15:12];
     value.llr_scale     = word[23:16];
+    word                = model_rw['h09C];
+    value.cp_weight     = word[4:0];
+    value.cp_limit      = word[15:8];
+    value.run_leak      = word[17:16];
+    value.pred_weight   = word[23:20];
     return value;
+  endfunction
+
+  // A TRACK_CFG write that would leave CP_WEIGHT above 16 is refused whole
+  function automatic bit write_refused(int offset, logic [31:0] previous, logic [31:0] data,
+                                       logic [3:0] strobe);
+    logic [31:0] merged;
+    if (offset != 'h09C) return 1'b0;
+    merged = previous;
+    for (int b = 0; b < 4; b++) begin
+      if (strobe[b]) merged[b*8+:8] = data[b*8+:8];
+    end
+    return int'(merged[4:0]) > CpWeightMax;
   endfunction
 
   function automatic pcn_job_t model_job();
@@ -346,6 +374,7 @@ module tb_csr;
       bit          access;
       bit          mapped;
       bit          read_only;
+      bit          refused;
       logic [31:0] expected_rdata;
       logic [31:0] strobe_mask;
       logic [ 4:0] irq_set;
@@ -361,13 +390,15 @@ module tb_csr;
       access    = psel && penable && model_ready;
       mapped    = regs.exists(offset);
       read_only = mapped && regs[offset].kind == KIND_RO;
+      refused   = access && pwrite && mapped &&
+                  write_refused(offset, model_rw[offset], pwdata, pstrb);
       expected_rdata = (access && !pwrite && mapped) ? model_read(offset) : '0;
       for (int b = 0; b < 4; b++) begin
         strobe_mask[b*8+:8] = {8{pstrb[b]}};
       end
 
       check(pready === model_ready, $sformatf("pready %b, expected %b", pready, model_ready));
-      check(prdata === expected_rdata && pslverr === (access && (!mapped || (pwrite && read_only))),
+      check(prdata === expected_rdata && pslverr === (access && (!mapped || (pwrite && read_only) || refused)),
             $sformatf(
             "offset %h write %b: prdata %h pslverr %b, expected %h",
             offset,
@@ -409,7 +440,7 @@ module tb_csr;
         events.false_alarm
       };
 
-      if (access && pwrite && mapped && !read_only) begin
+      if (access && pwrite && mapped && !read_only && !refused) begin
         case (regs[offset].kind)
           KIND_RW: begin
             model_rw[offset] = ((model_rw[offset] & ~strobe_mask) | (pwdata & strobe_mask)) &
@@ -468,6 +499,8 @@ module tb_csr;
     value.tag           = 3'($urandom);
     value.timing_index  = $urandom;
     value.eps_frac      = 16'($urandom);
+    value.eps_applied   = 18'($urandom);
+    value.cp_used       = 1'($urandom);
     value.eps_int       = 11'($urandom);
     value.eps_int_valid = 1'($urandom);
     value.start_sc      = 11'($signed(10'($urandom)));
@@ -598,7 +631,7 @@ module tb_csr;
   task automatic access_types();
     logic [31:0] rdata;
     bit error;
-    int offsets_unmapped[9] = '{'h034, 'h03C, 'h054, 'h07C, 'h09C, 'h0B0, 'h0D8, 'h100, 'hFFC};
+    int offsets_unmapped[9] = '{'h034, 'h03C, 'h058, 'h07C, 'h0B0, 'h0BC, 'h0D8, 'h100, 'hFFC};
     foreach (offsets[i]) begin
       int offset;
       offset = offsets[i];
@@ -611,11 +644,16 @@ module tb_csr;
             logic [31:0] previous;
             value  = (pass == 0) ? '1 : (pass == 1) ? '0 : $urandom;
             strobe = (pass < 2) ? 4'hF : 4'($urandom);
+            bit          refusal;
             apb(1'b0, offset, '0, 4'h0, previous, error);
+            refusal = write_refused(offset, previous, value, strobe);
             apb(1'b1, offset, value, strobe, rdata, error);
-            check(!error, $sformatf("write to %h refused", offset));
-            for (int b = 0; b < 4; b++) begin
-              if (strobe[b]) previous[b*8+:8] = value[b*8+:8];
+            check(error == refusal, $sformatf("write of %h to %h with strobe %h: PSLVERR %b",
+                                              value, offset, strobe, error));
+            if (!refusal) begin
+              for (int b = 0; b < 4; b++) begin
+                if (strobe[b]) previous[b*8+:8] = value[b*8+:8];
+              end
             end
             read_expect(offset, previous & regs[offset].mask, $sformatf("write back %h", offset));
           end
@@ -694,6 +732,45 @@ module tb_csr;
     write_reg('h01C, 32'h1F);
   endtask
 
+  function automatic logic [31:0] applied_word(pcn_sync_status_t value);
+    return {value.tag, 4'd0, value.cp_used, 6'd0, value.eps_applied};
+  endfunction
+
+  // CP_WEIGHT above 16 is refused, also when only the strobed byte makes it so
+  task automatic track_cfg_cases();
+    logic [31:0] rdata;
+    bit error;
+    write_reg('h09C, 32'h0082_5010);
+    read_expect('h09C, 32'h0082_5010, "TRACK_CFG at its reset value");
+
+    apb(1'b1, 'h09C, 32'h00F3_FF11, 4'hF, rdata, error);
+    check(error, "CP_WEIGHT 17 without PSLVERR");
+    read_expect('h09C, 32'h0082_5010, "TRACK_CFG kept after a refused write");
+
+    apb(1'b1, 'h09C, 32'h00F3_FF10, 4'hF, rdata, error);
+    check(!error, "CP_WEIGHT 16 refused");
+    read_expect('h09C, 32'h00F3_FF10, "TRACK_CFG at CP_WEIGHT 16");
+
+    apb(1'b1, 'h09C, 32'h0000_001F, 4'h1, rdata, error);
+    check(error, "CP_WEIGHT 31 by byte 0 alone without PSLVERR");
+    read_expect('h09C, 32'h00F3_FF10, "TRACK_CFG kept after a refused byte write");
+
+    apb(1'b1, 'h09C, 32'h0011_22FF, 4'hE, rdata, error);
+    check(!error, "write without byte 0 refused");
+    read_expect('h09C, 32'h0011_2210, "bytes 1 to 3 written, CP_WEIGHT kept");
+
+    apb(1'b1, 'h09C, 32'hFFFF_FF1F, 4'h0, rdata, error);
+    check(!error, "write without strobes refused");
+    read_expect('h09C, 32'h0011_2210, "TRACK_CFG kept without strobes");
+
+    apb(1'b1, 'h09C, 32'h0000_0000, 4'h1, rdata, error);
+    check(!error, "CP_WEIGHT 0 refused");
+    read_expect('h09C, 32'h0011_2200, "TRACK_CFG at CP_WEIGHT 0");
+
+    write_reg('h09C, 32'h0082_5010);
+    read_expect('h09C, 32'h0082_5010, "TRACK_CFG restored");
+  endtask
+
   task automatic sync_cases();
     pcn_sync_status_t first;
     pcn_sync_status_t second;
@@ -719,11 +796,13 @@ module tb_csr;
                 "metric snapshot");
     read_expect('h04C, {first.power[1], first.power[0]}, "power 0 and 1 snapshot");
     read_expect('h050, {first.power[3], first.power[2]}, "power 2 and 3 snapshot");
+    read_expect('h054, applied_word(first), "applied fraction snapshot");
     read_expect('h020, 32'h00, "no overwrite after a consumed status");
     read_expect('h040, second.timing_index, "timing of the second status");
     read_expect('h044, {
                 second.tag, 1'b0, second.eps_int_valid, second.eps_int, second.eps_frac},
                 "second snapshot");
+    read_expect('h054, applied_word(second), "second applied fraction snapshot");
 
     // Overwrite
     publish(first);
@@ -740,6 +819,7 @@ module tb_csr;
     check(rdata == first.timing_index, "timing read in the publish cycle");
     read_expect('h044, {first.tag, 1'b0, first.eps_int_valid, first.eps_int, first.eps_frac},
                 "snapshot of the older status");
+    read_expect('h054, applied_word(first), "applied fraction of the older status");
     read_expect('h020, 32'h00, "no overwrite when the read consumes in that cycle");
     read_expect('h040, second.timing_index, "newer status waits");
     write_reg('h018, '1);
@@ -893,6 +973,7 @@ module tb_csr;
 
     reset_values();
     access_types();
+    track_cfg_cases();
     w1c_cases();
     irq_cases();
     sync_cases();
