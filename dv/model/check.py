@@ -27,6 +27,21 @@ POLL_SLACK    = 128
 # Block kind of a flush in the FFT record
 FLUSH_KIND = 2
 
+# Applied fraction: spacings of one register unit, the default tolerance of the
+# reported total eps_int + EPS_APPLIED, and the cyclic-prefix peak against the
+# centre of its search
+EPS_UNIT      = 1.0 / 65536
+EPS_TOTAL_TOL = 0.05
+CENTRE_LAG    = nm.N - 1
+
+# Loop frequency: first data window that a loop update must reach, and the NCO
+# frequency unit in subcarrier spacings (2^-32 turns per sample)
+FIRST_LOOP_WINDOW = 4
+FREQ_UNIT         = nm.N / 2.0 ** 32
+
+# Back end: estimator cycles allowed per data symbol
+SYMBOL_CYCLES = 4096
+
 
 class Checker:
     def __init__(self, outdir):
@@ -220,6 +235,110 @@ class Checker:
                         f"{status['burst_mask']:x} vs {mask:x}")
             self.result(f"{name} METRIC_PEAK", status["metric_peak"] >= fine_cfg["THRESH"],
                         f"{status['metric_peak']:#06x} vs threshold {fine_cfg['THRESH']:#06x}")
+            self.check_applied(job, burst, status, valid, options)
+
+    # -------------------------------------------------------------------------
+    # Applied fraction
+    # -------------------------------------------------------------------------
+    def acq(self):
+        return self.load("acq", lambda: rc.read_acq(self.outdir))
+
+    def searched_detection(self, status):
+        """The passing search result that a snapshot reports, the search request before it
+        and the listen detection at that request's centre."""
+        records = [r for r in self.acq() if r["cycle"] < status["cycle"]]
+        results = [k for k, r in enumerate(records) if r["kind"] == "F" and r["pass"] and
+                   r["timing_index"] == status["timing_index"] and
+                   r["eps_frac"] == status["eps_frac"]]
+        if not results:
+            raise rc.RecordError(f"no passing search result at timing index "
+                                 f"{status['timing_index']} before cycle {status['cycle']}")
+        position = results[-1]
+        requests = [k for k in range(position) if records[k]["kind"] == "S"]
+        if not requests:
+            raise rc.RecordError("search result without a search request")
+        request = records[requests[-1]]
+        peak = (request["centre"] + CENTRE_LAG) % 2 ** 32
+        detections = [records[k] for k in range(requests[-1])
+                      if records[k]["kind"] == "D" and records[k]["peak_index"] == peak]
+        if not detections:
+            raise rc.RecordError(f"no listen detection at peak {peak} before the search of "
+                                 f"centre {request['centre']}")
+        return detections[-1], request, records[position]
+
+    def expected_listen_ant(self, job):
+        return int(job.get("listen_ant", self.case["registers"]["RX_CFG"]["LISTEN_ANT"]))
+
+    def check_applied(self, job, burst, status, valid, options):
+        """SYNC_APPLIED against the bit-true rule on the searched detection's own
+        correlation, and the reported total against the truth."""
+        name = f"sync job {job['index']}"
+        try:
+            detection, request, response = self.searched_detection(status)
+        except rc.RecordError as error:
+            self.result(f"{name} applied fraction", False, str(error))
+            return
+        track = self.case["registers"]["TRACK_CFG"]
+        listen_ant = self.expected_listen_ant(job)
+
+        # Request and result against the detection and the status
+        own = (request["gamma_re"], request["gamma_im"], request["cp_clip"]) == \
+            (detection["gamma_re"], detection["gamma_im"], detection["cp_clip"])
+        self.result(f"{name} searched correlation", own,
+                    f"request ({request['gamma_re']}, {request['gamma_im']}, clip "
+                    f"{request['cp_clip']}), detection at {detection['peak_index']} "
+                    f"({detection['gamma_re']}, {detection['gamma_im']}, clip "
+                    f"{detection['cp_clip']})")
+        settings = (request["listen_ant"], request["cp_weight"], request["cp_limit"])
+        wanted = (listen_ant, track["CP_WEIGHT"], track["CP_LIMIT"])
+        self.result(f"{name} search settings", settings == wanted,
+                    f"listen antenna, CP_WEIGHT, CP_LIMIT {settings}, expected {wanted}")
+        published = (status["eps_applied"], status["cp_used"], status["applied_tag"])
+        reported = (response["eps_applied"], response["cp_used"], status["tag"])
+        self.result(f"{name} SYNC_APPLIED of the search", published == reported,
+                    f"EPS_APPLIED, CP_USED, TAG {published}, search result and tag {reported}")
+
+        flag = job.get("cp_used", options.get("cp_used"))
+        if flag is not None:
+            self.result(f"{name} CP_USED as the case sets", status["cp_used"] == int(bool(flag)),
+                        f"{status['cp_used']} vs {int(bool(flag))}")
+
+        # Residuals in spacings and the reported total
+        frac_error = ((status["eps_frac"] - burst["eps_frac_reg"] + 32768) % 65536 - 32768) \
+            * EPS_UNIT
+        applied_error = status["eps_applied"] * EPS_UNIT - burst["eps_frac"]
+        print(f"INFO {name}: residual of EPS_FRAC {frac_error:+.4f}, of EPS_APPLIED "
+              f"{applied_error:+.4f} spacings (truth {burst['eps']:+.4f})")
+        if valid:
+            self.check_total(name, burst, status, options)
+
+        # Bit-true rule
+        try:
+            expected, use = bt.applied_fraction(
+                status["eps_frac"], detection["gamma_re"], detection["gamma_im"],
+                detection["cp_clip"], listen_ant, status["burst_mask"], track["CP_WEIGHT"],
+                track["CP_LIMIT"])
+        except AttributeError as error:
+            self.result(f"{name} EPS_APPLIED", False, f"bit-true model: {error}")
+            return
+        self.result(f"{name} EPS_APPLIED", status["eps_applied"] == int(expected),
+                    f"{status['eps_applied']} vs {int(expected)} from EPS_FRAC "
+                    f"{status['eps_frac']}, Gamma ({detection['gamma_re']}, "
+                    f"{detection['gamma_im']}), clip {detection['cp_clip']}, listen antenna "
+                    f"{listen_ant}, mask {status['burst_mask']:x}")
+        self.result(f"{name} CP_USED", status["cp_used"] == int(bool(use)),
+                    f"{status['cp_used']} vs {int(bool(use))}")
+
+    def check_total(self, name, burst, status, options):
+        """The reported total eps_int + EPS_APPLIED against the truth."""
+        tolerance = float(options.get("eps_total_tol", EPS_TOTAL_TOL))
+        total = status["eps_int"] + status["eps_applied"] * EPS_UNIT
+        truth = burst["eps_int"] + burst["eps_frac"]
+        error = (total - truth + nm.N / 2) % nm.N - nm.N / 2
+        self.result(f"{name} total offset", abs(error) <= tolerance,
+                    f"EPS_INT {status['eps_int']} + EPS_APPLIED {status['eps_applied']} = "
+                    f"{total:+.4f}, truth {truth:+.4f} (error {error:+.4f}, tolerance "
+                    f"{tolerance})")
 
     def check_no_sync(self, job, syncs):
         """A job that times out publishes no status: snapshots of its tag belong to others."""
@@ -880,6 +999,105 @@ class Checker:
             self.result(name, latency <= bound, f"{latency} cycles, bound {bound}")
 
     # -------------------------------------------------------------------------
+    # Loop frequency in the NCO
+    # -------------------------------------------------------------------------
+    def nco_runs(self, job):
+        """NCO windows of a job's bursts, one list per burst in record order."""
+        runs = []
+        for row in rc.read_nco(self.outdir):
+            if row["tag"] != job["tag"] or row["cycle"] <= self.after_cycle(job):
+                continue
+            if row["window"] == 0 or not runs:
+                runs.append([])
+            runs[-1].append(row)
+        return runs
+
+    def check_nco_loop(self, options):
+        """The loop's frequency reaches the NCO from data window 4 on: every window from
+        there to the end of the burst runs with a non-zero loop frequency."""
+        first = int(options.get("from_window", FIRST_LOOP_WINDOW))
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "lost_some") or job.get("nco_loop") is False:
+                continue
+            name = f"nco loop job {job['index']}"
+            runs = self.nco_runs(job)
+            nth = self.occurrence(job, nm.LLR_OUTCOMES)
+            if nth >= len(runs):
+                self.result(name, False, f"{len(runs)} bursts of tag {job['tag']} in rec_nco.txt")
+                continue
+            windows = {row["window"]: row["freq"] for row in runs[nth]}
+            wanted = range(first, int(job["nsym"]) + 1)
+            missing = [m for m in wanted if m not in windows]
+            zero = [m for m in wanted if windows.get(m) == 0]
+            listed = ", ".join(f"{m}: {windows[m] * FREQ_UNIT:+.5f}"
+                               for m in sorted(windows) if m >= 1)
+            self.result(name, not missing and not zero and len(wanted) > 0,
+                        f"loop frequency in spacings by window {{{listed}}}, windows without "
+                        f"a record {missing}, at zero {zero}")
+
+    # -------------------------------------------------------------------------
+    # Back-end cycles per data symbol
+    # -------------------------------------------------------------------------
+    def symbol_requests(self):
+        """First and last estimator request of every data symbol as (tag, index, lost,
+        first cycle, last cycle) in arrival order, from rec_backend.txt where the case
+        records it and from the equalizer output otherwise."""
+        path = rc.path_of(self.outdir, "rec_backend.txt")
+        spans = []
+        if os.path.exists(path):
+            source = "estimator requests"
+            rows = [(int(w[0]), int(w[2]), int(w[3]), int(w[4]))
+                    for w in rc.read_lines(self.outdir, "rec_backend.txt") if w[1] == "Q"]
+        else:
+            source = "equalizer outputs"
+            eq = self.eq()
+            rows = list(zip(eq["cycle"].tolist(), eq["tag"].tolist(), eq["index"].tolist(),
+                            eq["lost"].tolist()))
+        for cycle, tag, index, lost in rows:
+            if spans and spans[-1][0] == tag and spans[-1][1] == index:
+                spans[-1][2] |= lost
+                spans[-1][4] = cycle
+            else:
+                spans.append([tag, index, lost, cycle, cycle])
+        return source, spans
+
+    def check_backend_rate(self, options):
+        """Cycles from the first to the last estimator request of every data symbol, held
+        to 4,096, with no symbol lost. The interval between the first requests of
+        neighbouring symbols is printed beside it."""
+        bound = int(options.get("max_cycles", SYMBOL_CYCLES))
+        source, spans = self.symbol_requests()
+        reads, _, _ = self.apb()
+        for job, expect in self.expected_jobs():
+            if expect not in nm.LLR_OUTCOMES:
+                continue
+            name = f"backend rate job {job['index']}"
+            mine = [span for span in spans if span[0] == job["tag"]]
+            symbols = [span for span in mine if 1 <= span[1] <= int(job["nsym"])]
+            symbols = symbols[:int(job["nsym"])]
+            if len(symbols) < int(job["nsym"]):
+                self.result(name, False, f"{len(symbols)} symbols in the {source}, "
+                            f"{job['nsym']} expected")
+                continue
+            lengths = [span[4] - span[3] + 1 for span in symbols]
+            starts = [span[3] for span in symbols]
+            intervals = np.diff(starts) if len(starts) > 1 else np.zeros(0)
+            worst = int(np.argmax(lengths))
+            interval_text = "none" if intervals.size == 0 else \
+                f"{int(intervals.min())} to {int(intervals.max())}"
+            self.result(name, max(lengths) <= bound,
+                        f"{source}: worst symbol {symbols[worst][1]} with {max(lengths)} cycles, "
+                        f"mean {np.mean(lengths):.0f}, bound {bound}; start to start "
+                        f"{interval_text} cycles")
+            lost = [span[1] for span in symbols if span[2]]
+            beats = [b for b in (self.packet_of(job) or []) if b["lost"]]
+            self.result(f"{name} no symbol lost", not lost and not beats,
+                        f"lost in the {source}: {lost}, lost LLR beats {len(beats)}")
+        counts = [r["data"] for r in reads if r["addr"] == rg.ADDRESS["CNT_LOST_SYMBOL"]]
+        if counts:
+            self.result("backend rate CNT_LOST_SYMBOL", counts[-1] == 0, f"{counts[-1]}")
+
+    # -------------------------------------------------------------------------
     # Figures of a limit case
     # -------------------------------------------------------------------------
     def figure(self, text):
@@ -1262,7 +1480,8 @@ class Checker:
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("kept", self.check_kept), ("abort", self.check_abort),
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
-                 ("backend", self.check_backend), ("figures", self.check_figures)]
+                 ("backend", self.check_backend), ("figures", self.check_figures),
+                 ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate)]
         table.append(("evm_float", self.check_evm_float))
         known = {key for key, _ in table}
         for key in checks:

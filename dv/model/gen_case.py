@@ -19,6 +19,10 @@ DEFAULT_FIRST_T0 = 4096
 DEFAULT_WINDOW = 2048
 DEFAULT_TAIL = 1024
 
+# Fields whose larger values a write may not set: the write is refused whole
+# with PSLVERR and the register keeps its value
+REFUSED_ABOVE = {"TRACK_CFG": ("CP_WEIGHT", 16)}
+
 
 # -----------------------------------------------------------------------------
 # Offsets
@@ -423,8 +427,11 @@ class Program:
                 self.write(register, 0xFFFFFFFF)
                 self.check_read(register, 0)
             elif register not in ("RX_CTRL", "RX_JOB"):
-                self.write(register, 0xFFFFFFFF)
-                self.check_read(register, rg.field_mask(register))
+                if register in REFUSED_ABOVE:
+                    self.refusal(register)
+                else:
+                    self.write(register, 0xFFFFFFFF)
+                    self.check_read(register, rg.field_mask(register))
                 self.write(register, 0)
                 self.check_read(register, 0)
                 self.write(register, reset)
@@ -454,6 +461,24 @@ class Program:
             self.lines.append(f"E {address:03X} 0 0")
             self.lines.append(f"E {address:03X} 1 FFFFFFFF")
         self.check_read("ID", rg.reset_value("ID"))
+
+    def refusal(self, register):
+        """Writes past the largest value of a field end with PSLVERR and change nothing,
+        the largest value itself is taken."""
+        address = rg.ADDRESS[register]
+        field, largest = REFUSED_ABOVE[register]
+        low = rg.FIELDS[register][field][0]
+        self.lines.append(f"E {address:03X} 1 FFFFFFFF")
+        self.check_read(register, rg.reset_value(register))
+        full = rg.pack(register, dict(rg.unpack(register, rg.field_mask(register)),
+                                      **{field: largest}))
+        self.write(register, full)
+        self.check_read(register, full)
+        above = rg.pack(register, dict(rg.unpack(register, full), **{field: largest + 1}))
+        self.lines.append(f"E {address:03X} 1 {above:08X}")
+        self.check_read(register, full)
+        self.lines.append(f"E {address:03X} 1 {(largest + 1) << low:08X}")
+        self.check_read(register, full)
 
     def push(self, index, accepted=True):
         job = self.jobs[index]

@@ -36,8 +36,11 @@ def read_apb(outdir):
                 reads.append({"cycle": cycle, "addr": int(words[2], 16),
                               "data": int(words[3], 16)})
             elif kind == "SYNC":
-                values = [int(w, 16) for w in words[2:7]]
-                record = rg.decode_sync(*values)
+                values = [int(w, 16) for w in words[2:8]]
+                if len(values) != 6:
+                    raise ValueError("six registers expected")
+                record = rg.decode_sync(*values[:5])
+                record.update(decode_applied(values[5]))
                 record["cycle"] = cycle
                 syncs.append(record)
             elif kind == "IRQ":
@@ -47,6 +50,12 @@ def read_apb(outdir):
         except (IndexError, ValueError) as error:
             raise RecordError(f"rec_apb.txt: bad line {' '.join(words)} ({error})")
     return reads, syncs, irqs
+
+
+def decode_applied(word):
+    fields = rg.unpack("SYNC_APPLIED", word)
+    return {"eps_applied": rg.signed(fields["EPS_APPLIED"], 18), "cp_used": fields["CP_USED"],
+            "applied_tag": fields["TAG"]}
 
 
 def read_llr(outdir):
@@ -109,3 +118,38 @@ def read_reset(outdir):
     for words in read_lines(outdir, "rec_reset.txt"):
         events.append((int(words[0]), words[1]))
     return events
+
+
+def read_acq(outdir):
+    """Listen detections (D), search requests (S) and search results (F) in file order."""
+    fields = {"D": ("peak_index", "peak_metric", "gamma_re", "gamma_im", "cp_clip"),
+              "S": ("centre", "ant_mask", "listen_ant", "cp_weight", "cp_limit", "gamma_re",
+                    "gamma_im", "cp_clip"),
+              "F": ("pass", "timing_index", "eps_frac", "eps_applied", "cp_used", "dead_mask",
+                    "sat_mask")}
+    records = []
+    for words in read_lines(outdir, "rec_acq.txt"):
+        try:
+            names = fields[words[1]]
+            if len(words) != len(names) + 2:
+                raise ValueError(f"{len(names)} fields expected")
+            record = {"cycle": int(words[0]), "kind": words[1]}
+            record.update({name: int(w) for name, w in zip(names, words[2:])})
+            records.append(record)
+        except (IndexError, KeyError, ValueError) as error:
+            raise RecordError(f"rec_acq.txt: bad line {' '.join(words)} ({error})")
+    return records
+
+
+def read_nco(outdir):
+    """Loop frequency in force for each NCO window: cycle, tag, serial, window, freq."""
+    rows = []
+    for words in read_lines(outdir, "rec_nco.txt"):
+        try:
+            if words[1] != "W" or len(words) != 7:
+                raise ValueError("W record of five fields expected")
+            rows.append({"cycle": int(words[0]), "tag": int(words[2]), "serial": int(words[3]),
+                         "window": int(words[4]), "freq": int(words[5])})
+        except (IndexError, ValueError) as error:
+            raise RecordError(f"rec_nco.txt: bad line {' '.join(words)} ({error})")
+    return rows

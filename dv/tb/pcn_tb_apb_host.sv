@@ -43,16 +43,25 @@ module pcn_tb_apb_host
   localparam logic [11:0] AddrErrStatus   = 12'h020;
   localparam logic [11:0] AddrSampleCount = 12'h024;
 
+  localparam logic [11:0] AddrTrackCfg    = 12'h09C;
+
+  // TRACK_CFG refuses a write that would leave CP_WEIGHT above 16
+  localparam int          CpWeightWidth = 5;
+  localparam int          CpWeightMax   = 16;
+
+  // SYNC_TIMING to SYNC_APPLIED, one snapshot
+  localparam int          NumSyncReads  = 6;
+
   localparam int IrqSyncDone   = 0;
   localparam int IrqJobTimeout = 2;
   localparam int ErrQueueFull  = 0;
 
   // Writable fields of the RW registers. RX_CTRL and RX_JOB are left out,
   // because their writes arm the block and push jobs.
-  localparam int          NumRw = 14;
+  localparam int          NumRw = 15;
   localparam logic [11:0] RwAddr[NumRw] = '{
     12'h008, 12'h00C, 12'h01C, 12'h080, 12'h084, 12'h088, 12'h08C,
-    12'h090, 12'h094, 12'h098, 12'h0A0, 12'h0A4, 12'h0A8, 12'h0AC
+    12'h090, 12'h094, 12'h098, 12'h09C, 12'h0A0, 12'h0A4, 12'h0A8, 12'h0AC
   };
   localparam logic [31:0] RwFields[NumRw] = '{
     32'h03FF_7F7F,  // RX_CFG
@@ -65,6 +74,7 @@ module pcn_tb_apb_host
     32'h0000_FFFF,  // FAULT_CFG
     32'h00FF_FFFF,  // RX_TUNE
     32'h0000_0F0F,  // ACQ_TUNE
+    32'h00F3_FF1F,  // TRACK_CFG
     32'hFFFF_FFFF,  // IQ_CORR0
     32'hFFFF_FFFF,  // IQ_CORR1
     32'hFFFF_FFFF,  // IQ_CORR2
@@ -385,16 +395,18 @@ module pcn_tb_apb_host
   endtask
 
   task automatic do_sync();
-    logic [31:0] value[5];
+    logic [31:0] value[NumSyncReads];
     bit error;
     longint unsigned first_cycle;
-    for (int k = 0; k < 5; k++) begin
+    for (int k = 0; k < NumSyncReads; k++) begin
       apb_access(12'(ApbSyncFirst + 4 * k), 1'b0, 32'h0, value[k], error);
       tb_check(!error, $sformatf("SYNC read of %03h with PSLVERR", ApbSyncFirst + 4 * k));
       if (k == 0) first_cycle = cycle;
     end
-    $fdisplay(fd_apb, "%0d SYNC %08h %08h %08h %08h %08h", first_cycle, value[0], value[1],
-              value[2], value[3], value[4]);
+    $fdisplay(fd_apb, "%0d SYNC %08h %08h %08h %08h %08h %08h", first_cycle, value[0],
+              value[1], value[2], value[3], value[4], value[5]);
+    tb_check(value[5][31:29] == value[1][31:29],
+             $sformatf("SYNC_APPLIED.TAG %0d, SYNC_FREQ.TAG %0d", value[5][31:29], value[1][31:29]));
     last_sync_freq = value[1];
     check_sync_start(value[1], value[2]);
   endtask
@@ -415,16 +427,23 @@ module pcn_tb_apb_host
     sync_fresh = 1'b0;
   endfunction
 
+  function automatic bit write_refused(logic [11:0] addr, logic [31:0] merged);
+    return addr == AddrTrackCfg && int'(merged[CpWeightWidth-1:0]) > CpWeightMax;
+  endfunction
+
   // Every byte lane of every writable register on its own: lanes with a low
   // strobe keep their value, and only the specified fields take the new one.
+  // A refused write keeps the whole register.
   task automatic do_strobe_walk();
     logic [31:0] original;
     logic [31:0] expected;
+    logic [31:0] merged;
     logic [31:0] pattern;
     logic [31:0] rdata;
     logic [31:0] unused;
     logic [31:0] lanes;
     bit          error;
+    bit          refusal;
     logic [3:0]  strobes[6];
     strobes = '{4'h1, 4'h2, 4'h4, 4'h8, 4'h5, 4'hA};
     for (int r = 0; r < NumRw; r++) begin
@@ -437,10 +456,12 @@ module pcn_tb_apb_host
         strobe  = k < 6 ? strobes[k] : 4'h0;
         pattern = ~expected;
         for (int b = 0; b < 4; b++) lanes[8*b+:8] = {8{strobe[b]}};
+        merged  = expected & ~lanes | pattern & lanes;
+        refusal = write_refused(RwAddr[r], merged);
         apb_transfer(RwAddr[r], 1'b1, pattern, strobe, unused, error);
-        tb_check(!error, $sformatf("STRB write of %03h with strobe %h ended with PSLVERR",
-                                   RwAddr[r], strobe));
-        expected = (expected & ~lanes | pattern & lanes) & RwFields[r];
+        tb_check(error == refusal, $sformatf("STRB write of %03h with strobe %h: PSLVERR %0d, expected %0d",
+                                             RwAddr[r], strobe, error, refusal));
+        if (!refusal) expected = merged & RwFields[r];
         apb_access(RwAddr[r], 1'b0, 32'h0, rdata, error);
         tb_check(!error && rdata == expected,
                  $sformatf("STRB %03h strobe %h data %08h read %08h, expected %08h",
@@ -795,7 +816,7 @@ module pcn_tb_apb_host
   localparam int StressTail       = 40000;
   localparam int StressDrain      = 400000;
   localparam int RecoveryGap      = 9000;
-  localparam int NumResetReads    = 35;
+  localparam int NumResetReads    = 37;
   localparam int AcqPreroll       = 1;
   localparam int ReaderReach      = 2200;
 
@@ -804,16 +825,17 @@ module pcn_tb_apb_host
   localparam logic [11:0] ResetAddr[NumResetReads] = '{
     12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020,
     12'h024, 12'h028, 12'h02C, 12'h030, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050,
-    12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h094, 12'h098, 12'h0A0, 12'h0A4,
-    12'h0A8, 12'h0AC, 12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC, 12'h0D0, 12'h0D4
+    12'h054, 12'h080, 12'h084, 12'h088, 12'h08C, 12'h090, 12'h094, 12'h098, 12'h09C,
+    12'h0A0, 12'h0A4, 12'h0A8, 12'h0AC, 12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC, 12'h0D0,
+    12'h0D4
   };
   localparam logic [31:0] ResetValue[NumResetReads] = '{
     32'h5043_4E01, 32'h0000_0000, 32'h0010_400F, 32'h0000_0000, 32'h0000_0000,
     32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000,
     32'h0000_0040, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000,
-    32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0020_8000, 32'h0104_4000,
-    32'h2890_4001, 32'h0410_7F00, 32'h0000_2030, 32'h0040_5208, 32'h0000_0408,
-    32'h0000_4000, 32'h0000_4000, 32'h0000_4000, 32'h0000_4000, 32'h0000_0000,
+    32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0020_8000,
+    32'h0104_4000, 32'h2890_4001, 32'h0410_7F00, 32'h0000_2030, 32'h0040_5208,
+    32'h0000_0408, 32'h0082_5010, 32'h0000_4000, 32'h0000_4000, 32'h0000_4000, 32'h0000_4000, 32'h0000_0000,
     32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000, 32'h0000_0000
   };
 

@@ -72,9 +72,9 @@ module pcn_tb_backend_monitor
               int'(nco_i.phase), nco_i.serial);
   endfunction
 
-  function automatic void take_slope();
-    $fdisplay(fd, "%0d L %0d %0d %0d", cycle, pred_i.apply_index, int'(pred_i.slope),
-              pred_i.serial);
+  function automatic void take_prediction();
+    $fdisplay(fd, "%0d L %0d %0d %0d %0d %0d", cycle, pred_i.apply_index, int'(pred_i.phase),
+              int'(pred_i.slope), pred_i.weighted, pred_i.serial);
   endfunction
 
   initial fd = 0;
@@ -94,7 +94,7 @@ module pcn_tb_backend_monitor
   always @(posedge track_clk_i) begin
     if (rst_ni) begin
       if (nco_valid_i && ready_to_write()) take_nco();
-      if (pred_valid_i && ready_to_write()) take_slope();
+      if (pred_valid_i && ready_to_write()) take_prediction();
     end
   end
 

@@ -50,7 +50,9 @@ module pcn_tb_nco_monitor
   longint               phi;
   longint               rate;
   longint               eps_rate;
+  longint               loop_freq;
   bit                   burst_open;
+  int                   fd;
 
   function automatic void clear_state();
     pending.delete();
@@ -59,7 +61,26 @@ module pcn_tb_nco_monitor
       for (int m = 0; m < 1024; m++) updates[s][m] = '0;
   endfunction
 
-  initial clear_state();
+  initial begin
+    fd = 0;
+    clear_state();
+  end
+
+  // Loop frequency in force for every window of a burst
+  function automatic void take_window();
+    if (fd == 0) begin
+      fd = $fopen({outdir, "/rec_nco.txt"}, "w");
+      if (fd == 0) begin
+        tb_fail({"cannot write ", outdir, "/rec_nco.txt"});
+        return;
+      end
+    end
+    $fdisplay(fd, "%0d W %0d %0d %0d %0d", cycle, tag, serial, window, loop_freq);
+  endfunction
+
+  final begin
+    if (fd != 0) $fclose(fd);
+  end
 
   function automatic longint wrap_phase(longint value);
     return value & (PhaseModulus - 1);
@@ -73,8 +94,9 @@ module pcn_tb_nco_monitor
       window++;
       update = updates[serial][window];
       if (update.valid) begin
-        phi  = wrap_phase(phi + longint'(update.phase));
-        rate = eps_rate + longint'(update.freq);
+        phi       = wrap_phase(phi + longint'(update.phase));
+        rate      = eps_rate + longint'(update.freq);
+        loop_freq = longint'(update.freq);
       end else if (window >= FirstLoopWindow) begin
         tb_fail($sformatf("NCO: window %0d of tag %0d started without its loop update", window,
                           tag));
@@ -108,7 +130,9 @@ module pcn_tb_nco_monitor
         phi        = 0;
         eps_rate   = -longint'(source.desc.ctx.eps_applied) * EpsScale;
         rate       = eps_rate;
+        loop_freq  = 0;
         burst_open = 1'b1;
+        take_window();
       end else if (!burst_open || source.desc.ctx.serial != serial ||
                    int'(source.desc.index) <= window) begin
         tb_fail($sformatf("NCO: data window %0d of tag %0d out of sequence", source.desc.index,
@@ -118,6 +142,7 @@ module pcn_tb_nco_monitor
         if (int'(source.desc.index) != window + 1)
           tb_fail($sformatf("NCO: window %0d follows window %0d", source.desc.index, window));
         advance(int'(source.desc.index));
+        take_window();
       end
     end
     if (!burst_open) return;

@@ -14,6 +14,7 @@ dv/tb/pcn_tb_nco_monitor.sv
 dv/tb/pcn_tb_fft_monitor.sv
 dv/tb/pcn_tb_mrc_monitor.sv
 dv/tb/pcn_tb_backend_monitor.sv
+dv/tb/pcn_tb_acq_monitor.sv
 dv/tb/pcn_tb_clock_monitor.sv
 dv/tb/pcn_tb_cover.sv
 dv/tb/tb_top.sv

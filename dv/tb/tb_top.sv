@@ -223,6 +223,19 @@ module tb_top;
     .pred_i        (u_dut.u_track.pred_o)
   );
 
+  pcn_tb_acq_monitor u_acq_monitor (
+    .listen_clk_i   (u_dut.u_listen.clk_i),
+    .fine_clk_i     (u_dut.u_fine.clk_i),
+    .rst_ni         (u_dut.u_listen.rst_ni),
+    .detect_valid_i (u_dut.u_listen.detect_valid_o),
+    .detect_i       (u_dut.u_listen.detect_o),
+    .req_valid_i    (u_dut.u_fine.req_valid_i),
+    .req_ready_i    (u_dut.u_fine.req_ready_o),
+    .req_i          (u_dut.u_fine.req_i),
+    .rsp_valid_i    (u_dut.u_fine.rsp_valid_o),
+    .rsp_i          (u_dut.u_fine.rsp_o)
+  );
+
   pcn_tb_clock_monitor u_clock_monitor (
     .clk_i        (clk),
     .rst_ni       (int_rst_n),
