@@ -170,6 +170,26 @@ class Checker:
         groups = self.packets()
         return groups[position] if position < len(groups) else None
 
+    def decided_eps_int(self, job, burst):
+        """The truth's eps_int. With "eps_split": "total" in the case, a fraction near 0.5
+        may be applied past it, so the reported eps_int one step off is taken when the
+        reported total still matches the truth."""
+        if self.case.get("eps_split") != "total" or job.get("tag") is None:
+            return burst["eps_int"]
+        _, syncs, _ = self.apb()
+        after = self.after_cycle(job)
+        found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
+        nth = self.occurrence(job, nm.SYNC_OUTCOMES)
+        if len(found) <= nth or not found[nth]["eps_int_valid"]:
+            return burst["eps_int"]
+        status = found[nth]
+        step = (status["eps_int"] - burst["eps_int"] + nm.N // 2) % nm.N - nm.N // 2
+        total = status["eps_int"] + status["eps_applied"] * EPS_UNIT
+        error = (total - burst["eps_int"] - burst["eps_frac"] + nm.N / 2) % nm.N - nm.N / 2
+        if abs(step) == 1 and abs(error) <= EPS_TOTAL_TOL:
+            return status["eps_int"]
+        return burst["eps_int"]
+
     def bits_per_sc(self, job):
         return nm.BITS_PER_MCS[int(job["mcs"])]
 
@@ -214,14 +234,15 @@ class Checker:
             valid = 0 if expect == "training_lost" else 1
             self.result(f"{name} EPS_INT_VALID", status["eps_int_valid"] == valid,
                         f"{status['eps_int_valid']} vs {valid}")
+            eps_int = self.decided_eps_int(job, burst)
             if valid:
-                self.result(f"{name} eps_int", status["eps_int"] == burst["eps_int"],
-                            f"{status['eps_int']} vs {burst['eps_int']}")
+                self.result(f"{name} eps_int", status["eps_int"] == eps_int,
+                            f"{status['eps_int']} vs {eps_int} (truth {burst['eps_int']})")
             frac_error = (status["eps_frac"] - burst["eps_frac_reg"] + 32768) % 65536 - 32768
             self.result(f"{name} eps_frac", abs(frac_error) <= frac_tol,
                         f"{status['eps_frac']} vs {burst['eps_frac_reg']} (error {frac_error})")
             if valid:
-                expected_start = nm.start_subcarrier(burst["eps_int"])
+                expected_start = nm.start_subcarrier(eps_int)
                 own = nm.start_subcarrier(status["eps_int"])
                 self.result(f"{name} START_SC", status["start_sc"] == expected_start and
                             status["start_sc"] == own,
@@ -306,7 +327,7 @@ class Checker:
         # Residuals in spacings and the reported total
         frac_error = ((status["eps_frac"] - burst["eps_frac_reg"] + 32768) % 65536 - 32768) \
             * EPS_UNIT
-        applied_error = status["eps_applied"] * EPS_UNIT - burst["eps_frac"]
+        applied_error = (status["eps_applied"] * EPS_UNIT - burst["eps_frac"] + 0.5) % 1.0 - 0.5
         print(f"INFO {name}: residual of EPS_FRAC {frac_error:+.4f}, of EPS_APPLIED "
               f"{applied_error:+.4f} spacings (truth {burst['eps']:+.4f})")
         if valid:
@@ -483,7 +504,7 @@ class Checker:
             burst = self.burst_of(job)
             expected_start = None
             if burst and expect != "training_lost":
-                expected_start = nm.start_subcarrier(burst["eps_int"])
+                expected_start = nm.start_subcarrier(self.decided_eps_int(job, burst))
             nth = self.occurrence(job, nm.SYNC_OUTCOMES)
             sync = [s for s in syncs if s["tag"] == job.get("tag")][nth:]
             for i, beat in enumerate(packet):
@@ -564,7 +585,7 @@ class Checker:
             burst = self.burst_of(job)
             bits = self.bits_per_sc(job)
             truth = self.truth_bits(burst, bits)
-            order = nm.llr_order(burst["eps_int"])
+            order = nm.llr_order(self.decided_eps_int(job, burst))
             rows = [rf.DATA_INDEX[int(f)] for f in order]
             errors = 0
             counted = 0
@@ -611,7 +632,7 @@ class Checker:
 
     def check_eq_order(self, job, chunks, burst):
         eq = self.eq()
-        order = nm.llr_order(burst["eps_int"])
+        order = nm.llr_order(self.decided_eps_int(job, burst))
         bad = 0
         for m, rows in chunks.items():
             if not np.array_equal(eq["freq"][rows], order):

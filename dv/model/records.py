@@ -146,8 +146,8 @@ def read_nco(outdir):
     rows = []
     for words in read_lines(outdir, "rec_nco.txt"):
         try:
-            if words[1] != "W" or len(words) != 7:
-                raise ValueError("W record of five fields expected")
+            if words[1] != "W" or len(words) != 6:
+                raise ValueError("W record of four fields expected")
             rows.append({"cycle": int(words[0]), "tag": int(words[2]), "serial": int(words[3]),
                          "window": int(words[4]), "freq": int(words[5])})
         except (IndexError, ValueError) as error:
