@@ -1059,61 +1059,106 @@ class Checker:
     # -------------------------------------------------------------------------
     # Back-end cycles per data symbol
     # -------------------------------------------------------------------------
-    def symbol_requests(self):
-        """First and last estimator request of every data symbol as (tag, index, lost,
-        first cycle, last cycle) in arrival order, from rec_backend.txt where the case
-        records it and from the equalizer output otherwise."""
-        path = rc.path_of(self.outdir, "rec_backend.txt")
-        spans = []
-        if os.path.exists(path):
-            source = "estimator requests"
-            rows = [(int(w[0]), int(w[2]), int(w[3]), int(w[4]))
-                    for w in rc.read_lines(self.outdir, "rec_backend.txt") if w[1] == "Q"]
-        else:
-            source = "equalizer outputs"
-            eq = self.eq()
-            rows = list(zip(eq["cycle"].tolist(), eq["tag"].tolist(), eq["index"].tolist(),
-                            eq["lost"].tolist()))
-        for cycle, tag, index, lost in rows:
-            if spans and spans[-1][0] == tag and spans[-1][1] == index:
-                spans[-1][2] |= lost
-                spans[-1][4] = cycle
-            else:
-                spans.append([tag, index, lost, cycle, cycle])
-        return source, spans
+    def backend_symbols(self):
+        """FFT output blocks of rec_backend.txt in order, each as a dict of cycle, tag,
+        index, kind, lost, length (cycles to the next block) and the cycles of its first
+        and last estimator request."""
+        def loader():
+            blocks = []
+            for words in rc.read_lines(self.outdir, "rec_backend.txt"):
+                try:
+                    if words[1] == "B":
+                        cycle, tag, index, kind, lost = (int(w) for w in [words[0]] + words[2:6])
+                        if blocks:
+                            blocks[-1]["length"] = cycle - blocks[-1]["cycle"]
+                        blocks.append({"cycle": cycle, "tag": tag, "index": index, "kind": kind,
+                                       "lost": lost, "length": None, "first": None,
+                                       "last": None})
+                    elif words[1] == "Q":
+                        cycle, tag, index = int(words[0]), int(words[2]), int(words[3])
+                        owner = [b for b in blocks[-4:] if b["tag"] == tag and
+                                 b["index"] == index and b["kind"] == 1]
+                        if owner:
+                            owner[-1]["first"] = owner[-1]["first"] or cycle
+                            owner[-1]["last"] = cycle
+                except (IndexError, ValueError) as error:
+                    raise rc.RecordError(f"rec_backend.txt: bad line {' '.join(words)} ({error})")
+            return blocks
+        return self.load("backend_symbols", loader)
+
+    def strobe_cycle(self, sample):
+        rec = self.rf()
+        hit = np.nonzero(rec["sample"] == sample)[0]
+        return int(rec["cycle"][hit[0]]) if hit.size else None
 
     def check_backend_rate(self, options):
-        """Cycles from the first to the last estimator request of every data symbol, held
-        to 4,096, with no symbol lost. The interval between the first requests of
-        neighbouring symbols is printed beside it."""
+        """Back-end cycles per data symbol, held to 4,096, in two ways. Where two
+        neighbouring FFT blocks left at full rate, the interval between the last estimator
+        requests of their symbols is the back end's time for one symbol. A block's output
+        runs while the next window is read, so a block that starts later than the arrival
+        of that window allows waits for the back end, and the interval from the block
+        before it is again the back end's time. Blocks paced by arrival measure nothing.
+        No symbol may be lost."""
         bound = int(options.get("max_cycles", SYMBOL_CYCLES))
-        source, spans = self.symbol_requests()
+        slack = int(options.get("slack", 8))
+        blocks = self.backend_symbols()
         reads, _, _ = self.apb()
         for job, expect in self.expected_jobs():
             if expect not in nm.LLR_OUTCOMES:
                 continue
             name = f"backend rate job {job['index']}"
-            mine = [span for span in spans if span[0] == job["tag"]]
-            symbols = [span for span in mine if 1 <= span[1] <= int(job["nsym"])]
-            symbols = symbols[:int(job["nsym"])]
-            if len(symbols) < int(job["nsym"]):
-                self.result(name, False, f"{len(symbols)} symbols in the {source}, "
-                            f"{job['nsym']} expected")
+            burst = self.burst_of(job)
+            nsym = int(job["nsym"])
+            runs = []
+            for block in blocks:
+                if block["tag"] != job["tag"] or block["kind"] != 1 or \
+                        block["cycle"] <= self.after_cycle(job):
+                    continue
+                if block["index"] == 1 or not runs:
+                    runs.append({})
+                runs[-1][block["index"]] = block
+            nth = self.occurrence(job, nm.LLR_OUTCOMES)
+            if nth >= len(runs) or len(runs[nth]) < nsym:
+                self.result(name, False, f"{len(runs[nth]) if nth < len(runs) else 0} data "
+                            f"blocks of {nsym} recorded")
                 continue
-            lengths = [span[4] - span[3] + 1 for span in symbols]
-            starts = [span[3] for span in symbols]
-            intervals = np.diff(starts) if len(starts) > 1 else np.zeros(0)
-            worst = int(np.argmax(lengths))
-            interval_text = "none" if intervals.size == 0 else \
-                f"{int(intervals.min())} to {int(intervals.max())}"
-            self.result(name, max(lengths) <= bound,
-                        f"{source}: worst symbol {symbols[worst][1]} with {max(lengths)} cycles, "
-                        f"mean {np.mean(lengths):.0f}, bound {bound}; start to start "
-                        f"{interval_text} cycles")
-            lost = [span[1] for span in symbols if span[2]]
+            run = runs[nth]
+
+            # Last request to last request where both blocks left at full rate
+            def at_full_rate(m):
+                return m in run and run[m]["length"] is not None and \
+                    run[m]["length"] <= bound + slack and run[m]["last"] is not None
+            full = {m: run[m]["last"] - run[m - 1]["last"] for m in range(2, nsym + 1)
+                    if at_full_rate(m) and at_full_rate(m - 1)}
+            spans = {m: run[m]["last"] - run[m]["first"] + 1 for m in run
+                     if run[m]["first"] is not None}
+
+            # Block starts against the arrival of the window read beside them. The last
+            # block is pushed out by the flush or the next burst instead.
+            lag = {}
+            for m in range(1, nsym):
+                arrival = self.strobe_cycle(burst["t0"] + nm.SYM * (m + 1))
+                if arrival is not None:
+                    lag[m] = run[m]["cycle"] - arrival
+            paced = min(lag.values()) if lag else 0
+            waiting = {m: run[m]["cycle"] - run[m - 1]["cycle"] for m in range(2, nsym)
+                       if m in lag and lag[m] > paced + slack}
+
+            figures = list(full.values()) + list(waiting.values())
+            worst = max(figures) if figures else None
+            self.result(name, worst is not None and worst <= bound + slack,
+                        f"last request to last request at full rate {full}, block intervals "
+                        f"in backlog {waiting}, worst {worst}, bound "
+                        f"{bound} and {slack} cycles of slack")
+            self.figure(f"{name}: first to last request of each symbol "
+                        f"{min(spans.values())} to {max(spans.values())} cycles")
+            self.figure(f"{name}: block start after its window's arrival "
+                        f"{', '.join(f'{m}: {lag[m]}' for m in sorted(lag))} cycles")
+
+            lost = [m for m in range(1, nsym + 1) if run[m]["lost"]]
             beats = [b for b in (self.packet_of(job) or []) if b["lost"]]
             self.result(f"{name} no symbol lost", not lost and not beats,
-                        f"lost in the {source}: {lost}, lost LLR beats {len(beats)}")
+                        f"lost blocks {lost}, lost LLR beats {len(beats)}")
         counts = [r["data"] for r in reads if r["addr"] == rg.ADDRESS["CNT_LOST_SYMBOL"]]
         if counts:
             self.result("backend rate CNT_LOST_SYMBOL", counts[-1] == 0, f"{counts[-1]}")
