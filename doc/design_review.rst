@@ -20,7 +20,10 @@ integer offsets next to the DC bin and the stated limits), and rows 53 to
 from a review of the interface and architecture specifications before
 release, by a reader given only the requirements and the two
 specifications, and rows 82 to 84 from the tests that followed. The
-changes made for rows 62 to 84 have not had a review of their own. Each finding below
+changes made for rows 62 to 84 have not had a review of their own. Rows 85
+to 90 come from a review of the release 1.1 change to the receive side
+(frequency from the cyclic prefix, phase on the symbol itself, loop with
+prediction) against the requirements and the specification. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
@@ -725,3 +728,74 @@ The findings are listed in the order they were raised.
      - serious
      - Not changed. Listed.
      - case ``limit_strong_neighbour``, listed
+   * - 85
+     - A running estimate of the common phase alone leaves a sampling
+       offset's phase slope two symbols late and unpredicted. At 10 ppm the
+       band edge turns 0.035 rad per symbol, and a six-symbol 256QAM burst
+       at 30 dB ends 7.6 dB worse than the genie chain (16QAM at 20 dB,
+       2.1 dB).
+     - serious
+     - The running phase is a leaky sum over the outer pilots in walk
+       order, so it follows the slope across the band, and the loop's
+       prediction carries phase and slope over the symbols in flight
+       (architecture specification, section 6).
+     - EVM statistics against the genie chain over sampling offsets within
+       ±20 ppm, six and 24 symbols (verification specification, section
+       5.13)
+   * - 86
+     - Pilots read one spacing ahead of the data that uses them leave less
+       time than a pilot's path to its phase (about 30 cycles), so every
+       outer interval stalls. A symbol takes about 4,820 cycles against
+       4,096, and reusing the equalizer's pilot result would pass the
+       5,120-cycle symbol period and lose symbols from about symbol 12 of
+       a 24-symbol burst.
+     - serious
+     - Pilots are read at least two spacings ahead, the pilot-to-phase
+       latency is bounded, the added multiplier and CORDIC are counted,
+       and a symbol takes at most 4,096 estimator cycles.
+     - cases ``track_pair_n24``, ``track_w0_residual`` (check
+       ``backend_rate``)
+   * - 87
+     - Waiting for the first pilot phase of data symbol 1 moves the first
+       LLR of a burst right after a one-symbol burst from 15,359 to about
+       15,390 cycles, and the bound had been narrowed to single bursts.
+     - serious
+     - The first interval of data symbol 1 runs with the running phase at
+       zero. The first-LLR bound holds for every burst, and the stated
+       limits may not grow.
+     - cases ``latency_*``, ``pair_n1_holdoff96``, ``second_burst_*``
+   * - 88
+     - The loop measured pilots already turned by the running phase and saw
+       almost none of the residual. Its measurement of data symbol 1 is 0
+       whatever the offset, and with ``CP_WEIGHT`` 0 the NCO update for
+       data symbol 4 is zero, so the interference near -32 dB stays.
+     - serious
+     - The loop measures each symbol against the prediction alone, the
+       prediction has no weight until a measured update reaches it, and
+       the loop's stability is shown with the prediction inside it.
+     - case ``track_w0_residual``, ``dv/unit/chest/loop_stability.py``
+   * - 89
+     - Near a fraction of ±0.5 the applied value can pass ±0.5, and a field
+       that wraps it disagrees with ``EPS_INT`` by one (a burst at 5.505
+       read as 6 + 0.49). The latched correlation could also be replaced by
+       a later candidate's, or biased by a clipping or excluded listen
+       antenna or by residual DC.
+     - minor
+     - The correlation travels in the detection record. Its weight is
+       forced to 0 when the listen antenna is outside the burst mask or
+       clipped in the correlation window, or when the wrapped difference
+       exceeds ``CP_LIMIT``. ``SYNC_APPLIED`` reports the applied fraction
+       in 18 bits, so ``EPS_INT`` and ``EPS_APPLIED`` form one total.
+     - cases ``frac_p049``, ``frac_m049``, ``frac_p051``, ``frac_m051``,
+       ``track_listen_clip``, ``track_listen_excluded``,
+       ``track_listen_failover``, ``track_kept_detection``
+   * - 90
+     - Inner-region anchors turned by the prediction alone disagree with
+       the inner pilots, and a lost symbol left the prediction one symbol
+       short.
+     - minor
+     - Inner anchors take the symbol's full running phase, and a lost
+       symbol sends the prediction for its own index plus two from the
+       unchanged loop state.
+     - cases ``track_lost_symbols``, ``stall_data_lost``, stress streams
+       with lost symbols (``make test-stress``)

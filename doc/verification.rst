@@ -171,7 +171,9 @@ unless stated. The APB host runs the operations below in order.
        write. ``timeout`` in cycles (decimal) fails the case
    * - ``SYNC``
      - Read ``SYNC_TIMING``, ``SYNC_FREQ``, ``SYNC_METRIC``,
-       ``SYNC_POWER01`` and ``SYNC_POWER23`` in this order and record them
+       ``SYNC_POWER01``, ``SYNC_POWER23`` and ``SYNC_APPLIED`` in this
+       order and record them. ``SYNC_APPLIED.TAG`` must equal
+       ``SYNC_FREQ.TAG``
    * - ``BP percent``
      - The sink holds ``TREADY`` low with this probability (decimal) per
        cycle from now on
@@ -186,7 +188,10 @@ unless stated. The APB host runs the operations below in order.
    * - ``STRB``
      - Write every RW register but ``RX_CTRL`` and ``RX_JOB`` with each
        single byte strobe, the strobes 0x5 and 0xA and no strobe, check
-       each read-back against the register's fields, then restore it
+       each read-back against the register's fields, then restore it. A
+       write that would leave ``TRACK_CFG.CP_WEIGHT`` above 16 must end
+       with ``PSLVERR`` and keep the register, and every other write must
+       complete without it
    * - ``COUNT n``
      - Read ``SAMPLE_COUNT`` ``n`` times (decimal), ``k mod 4`` cycles apart
        after read ``k``
@@ -233,8 +238,8 @@ listed below.
      - ``cycle tdata tkeep tuser tlast`` per transfer (``tdata``, ``tkeep``
        and ``tuser`` in hexadecimal)
    * - ``rec_apb.txt``
-     - ``cycle RD addr data``, ``cycle SYNC timing freq metric p01 p23`` and
-       ``cycle IRQ status`` (register values in hexadecimal)
+     - ``cycle RD addr data``, ``cycle SYNC timing freq metric p01 p23
+       applied`` and ``cycle IRQ status`` (register values in hexadecimal)
    * - ``rec_eq.txt``
      - ``cycle tag index freq re im weight lost start_sc`` per transfer on
        the equalizer's data output (``u_mrc``)
@@ -245,12 +250,24 @@ listed below.
    * - ``rec_reset.txt``
      - ``cycle low`` or ``cycle high`` at every change of ``rst_ni``
    * - ``rec_backend.txt``
-     - ``cycle B tag index kind lost`` per FFT output block, ``cycle Q tag
-       index lost freq pilot pilot_sign first final_bin ant_mask y0re y0im
-       .. y3im h0re .. h3im csi csi_ref`` per estimator request, ``cycle P
-       tag index lost freq re im pilot_sign first`` per pilot, ``cycle N
-       apply_index freq phase`` and ``cycle L apply_index slope`` per loop
-       update, when ``+rec_fft`` is set
+     - ``cycle B tag index kind lost serial`` per FFT output block, ``cycle
+       Q tag index lost freq pilot pilot_sign first final_bin ant_mask y0re
+       y0im .. y3im h0re .. h3im csi csi_ref`` per estimator request,
+       ``cycle P tag index lost freq re im pilot_sign first`` per pilot,
+       ``cycle N apply_index freq phase serial`` per NCO update and ``cycle
+       L apply_index phase slope weighted serial`` per prediction (phase and
+       slope signed), when ``+rec_fft`` is set
+   * - ``rec_acq.txt``
+     - ``cycle D peak_index peak_metric gamma_re gamma_im cp_clip`` per
+       detection of ``u_listen``, ``cycle S centre ant_mask listen_ant
+       cp_weight cp_limit gamma_re gamma_im cp_clip`` per search request
+       taken by ``u_fine`` and ``cycle F pass timing_index eps_frac
+       eps_applied cp_used dead_mask sat_mask`` per search result
+       (section 6.14)
+   * - ``rec_nco.txt``
+     - ``cycle W tag serial window freq`` at the first sample of every
+       window of a burst through ``u_nco``, with the loop frequency in
+       force for it (2^-32 turns per sample, 0 until the first update)
    * - ``rec_stream.txt``
      - The schedule of a random job stream (section 6.11). It has no cycle
        column
@@ -760,6 +777,12 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
        model (section 4.4)
    * - ``listen_fault``
      - The default sequence waits for ``LISTEN_ANT_FAULT`` after ``ARM``
+   * - ``eps_split``
+     - ``total`` lets a fraction near 0.5 be applied past it: a reported
+       ``EPS_INT`` one step from the truth's is taken as the burst's where
+       the reported total ``EPS_INT + EPS_APPLIED`` is within 0.05
+       spacings of the truth, for the ``sync``, ``framing``, ``ber`` and
+       ``evm`` checks
    * - ``config``
      - Register fields by register, for example
        ``{"RX_CFG": {"IFO_RANGE": 512}}``. ``AGC_CFG.TARGET`` may be
@@ -833,7 +856,9 @@ the window). ``mcs`` and ``nsym`` default to the burst's. The key
 a job pushed after a ``RESET`` step, whose window is given in stimulus
 indices and converted to the block's sample count. ``latency_max`` sets the
 first-LLR bound of one job, and ``sync`` or ``ber`` set to false leave the
-job out of that check. ``preroll_from`` is the sample at which a job pushed
+job out of that check. ``listen_ant`` is the listen antenna expected in the
+job's search (default ``RX_CFG.LISTEN_ANT``, another one after failover),
+and ``cp_used`` overrides the ``sync`` check's option of that name. ``preroll_from`` is the sample at which a job pushed
 late begins its PREROLL, and the float model's listen history starts there.
 
 5.3 Program steps
@@ -893,13 +918,18 @@ tag with the n-th snapshot, packet and equalizer run of that tag.
 
 ``REGMAP`` reads every register and compares it with its reset value
 (``SAMPLE_COUNT`` only for a clean response). Every RW register but
-``RX_CTRL`` and ``RX_JOB`` is written with all ones, read back as its field
-mask, written with zero and restored. A write to every RO register must end
+``RX_CTRL``, ``RX_JOB`` and ``TRACK_CFG`` is written with all ones, read
+back as its field mask, written with zero and restored. ``TRACK_CFG`` takes
+all ones with ``PSLVERR`` and keeps its reset value, takes every field at
+its largest value with ``CP_WEIGHT`` at 16, and then refuses, with
+``PSLVERR`` and no change, the same word with ``CP_WEIGHT`` at 17 and a
+word holding only ``CP_WEIGHT = 17``. It is then written with zero and
+restored. A write to every RO register must end
 with ``PSLVERR`` and leave the value. A write of all ones to a W1C register
 that holds no event must read back zero. ``RX_CTRL`` is checked with ``ARM``
 on an empty queue and with ``CNT_CLEAR``, which reads as zero. A push of all
 ones while disarmed is queued, and a push of zero is dropped with
-``BAD_JOB`` and ``ERROR``, which are then cleared. Reads and writes at twelve
+``BAD_JOB`` and ``ERROR``, which are then cleared. Reads and writes at ten
 offsets outside the map must end with ``PSLVERR``. ``GAIN_STATUS.GAIN`` is
 expected at 64 after reset, the gain word on ``rf_gain_o``.
 
@@ -1247,7 +1277,16 @@ fails every check that needs it. The checks are listed below.
        ``eps_int`` and from the reported one) and ``BURST_MASK``
        (``ANT_MASK`` less dead and saturated antennas), with
        ``METRIC_PEAK`` at or above ``FINE_CFG.THRESH``. A job that must
-       time out may leave no snapshot of its own
+       time out may leave no snapshot of its own. The applied fraction is
+       checked as in section 5.7.1
+   * - ``nco_loop``
+     - Every data window of the burst from ``from_window`` (default 4) to
+       NSYM runs in ``rec_nco.txt`` with a non-zero loop frequency. The
+       frequencies of all windows are printed in subcarrier spacings
+   * - ``backend_rate``
+     - Back-end cycles per data symbol at most ``max_cycles`` (default
+       4,096) plus ``slack`` (default 8), from ``rec_backend.txt``, and no
+       symbol lost (section 5.7.2)
    * - ``irq``
      - Bits of ``expect`` seen and bits of ``absent`` never seen, in the IRQ
        records and the ``IRQ_STATUS`` reads
@@ -1333,6 +1372,72 @@ fails every check that needs it. The checks are listed below.
        float model over all symbols and over the first and last
        ``evm_span``, then every read of the registers in ``reads``. A
        figure that cannot be formed fails
+
+5.7.1 Applied fraction
+~~~~~~~~~~~~~~~~~~~~~~
+
+For every snapshot that the ``sync`` check takes, the search result in
+``rec_acq.txt`` that passed at the snapshot's timing index and
+``EPS_FRAC`` before it is found, then the search request before that
+result, and the listen detection whose peak index is the request's centre
+plus 1,023. The results below are reported per job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Result
+     - Pass criterion
+   * - ``searched correlation``
+     - The request's ``gamma_re``, ``gamma_im`` and ``cp_clip`` equal the
+       detection's, so a kept detection is searched with its own
+       correlation
+   * - ``search settings``
+     - The request's listen antenna equals the job's ``listen_ant``, and
+       its ``cp_weight`` and ``cp_limit`` equal the case's ``TRACK_CFG``
+   * - ``SYNC_APPLIED of the search``
+     - ``EPS_APPLIED`` and ``CP_USED`` equal the search result's, and
+       ``SYNC_APPLIED.TAG`` the snapshot's tag
+   * - ``CP_USED as the case sets``
+     - Only with the option ``cp_used`` (``true`` or ``false``, or the
+       job's key): ``CP_USED`` equals it
+   * - ``total offset``
+     - ``EPS_INT + EPS_APPLIED x 2^-16`` within ``eps_total_tol`` (default
+       0.05) spacings of the truth, modulo 1,024, when ``EPS_INT_VALID`` is
+       set
+   * - ``EPS_APPLIED``, ``CP_USED``
+     - Equal to ``bittrue.applied_fraction`` (section 4) of ``EPS_FRAC``,
+       the detection's correlation and clip flag, the listen antenna,
+       ``BURST_MASK``, ``CP_WEIGHT`` and ``CP_LIMIT``, which returns the
+       applied fraction and the use flag
+
+An ``INFO`` line gives the residuals of ``EPS_FRAC`` and ``EPS_APPLIED``
+against the true fraction in spacings.
+
+5.7.2 Back-end rate
+~~~~~~~~~~~~~~~~~~~
+
+A data symbol's FFT block is emitted while the next window is read, so a
+block either waits for its window to arrive or, in a backlog, follows the
+block before it. The ``backend_rate`` check measures the back end only
+where it could be the limit, in two ways.
+
+1. Where two neighbouring blocks of a burst left the FFT at full rate
+   (at most 4,096 plus ``slack`` cycles from one block record to the next),
+   the interval between the last estimator requests of their symbols.
+2. Each block's start is taken against the strobe of the last sample of the
+   next window (``T0 + 1280 (m + 1)``). The smallest difference over the
+   burst is the block paced by arrival. A block that starts more than
+   ``slack`` cycles later than that is in a backlog, and its interval from
+   the block before it is taken.
+
+The worst of these intervals must be at most ``max_cycles`` plus ``slack``,
+and a burst in which none is found fails. The last block of a burst is
+pushed out by a flush or by the next burst and is left out of the second
+measure. ``FIGURE`` lines give every block's lag after its window and the
+span from the first to the last request of each symbol, which is not judged
+because the requests follow the FFT's output. A lost block, a lost beat of
+the job or a non-zero last ``CNT_LOST_SYMBOL`` read fails.
 
 5.8 Latency, interference and exclusion cases
 ---------------------------------------------
@@ -2170,6 +2275,63 @@ region (``|f| < 72``), which the float model interpolates linearly between
 pilots (section 4.4). A multipath loss is thus biased in the design's
 favour. The job streams, whose channels are flat, are the stronger test.
 
+5.14 Frequency refinement and tracking cases
+--------------------------------------------
+
+The cases below cover the applied fraction, the running phase and the loop
+with prediction (architecture specification, section 6). Every one also
+runs the applied-fraction results of section 5.7.1 on each burst. The four
+``frac_`` cases set ``eps_split`` to ``total``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Content
+   * - ``track_w0_residual``
+     - ``CP_WEIGHT`` 0, ``multipath4`` at 30 dB, 256QAM, NSYM 12, eps 2.3,
+       seed chosen for an ``EPS_FRAC`` residual of +0.0142 spacings. The
+       NCO runs with a non-zero loop frequency from data window 4, the EVM
+       is within 0.3 dB of the float model, and the back-end rate, first
+       LLR and bit-true back end are checked
+   * - ``frac_p049``, ``frac_m049``
+     - eps 7.49 and -12.49 in ``multipath4`` at 30 dB, 256QAM, NSYM 4. The
+       reported total within 0.05 spacings, EVM within 0.3 dB of the float
+       model, bit-true back end
+   * - ``frac_p051``, ``frac_m051``
+     - The same at 5.51 and -3.51. At 5.51 the design reports ``EPS_INT``
+       5 with the fraction past +0.49, which the check takes by the total
+   * - ``track_listen_clip``
+     - Two samples of the listen antenna at full scale in the training
+       symbol's cyclic prefix, inside the listen correlation and outside
+       the fine search (``SAT_LIMIT`` 1,023, so the antenna stays in the
+       mask): ``CP_USED`` 0 with ``BURST_MASK`` 0xF
+   * - ``track_listen_excluded``
+     - Listen antenna 20 dB below the others, detected on it and excluded
+       from the burst mask as dead: ``CP_USED`` 0
+   * - ``track_listen_failover``
+     - Listen antenna 0 dead with ``FAILOVER`` 1: the burst is searched
+       with listen antenna 1, which is in the mask, and ``CP_USED`` must
+       be 1
+   * - ``track_kept_detection``
+     - ``limit_kept_detection`` with the applied-fraction results: the
+       kept burst is searched with its own correlation, not the tone's,
+       and its listen antenna outside the mask gives ``CP_USED`` 0
+   * - ``track_lost_symbols``
+     - 256QAM, NSYM 16, 2 ppm, an LLR stall of 30,000 cycles after the
+       status loses data symbols and the later ones decode again. Bit-true
+       back end across the lost symbols, EVM of the kept symbols against
+       the float model, BER at most 0.001
+   * - ``track_pair_n24``
+     - Two 256QAM bursts of NSYM 24 one cyclic prefix apart, 2 ppm: no
+       symbol lost, back-end rate, first LLR of both within 15,360 cycles,
+       EVM within 0.3 dB of the float model, bit-true back end
+
+The refused ``TRACK_CFG`` write (``CP_WEIGHT`` 17, ``PSLVERR``, value
+kept) is covered by ``register_map`` (section 5.4) and, with byte strobes,
+by the register unit test (section 7).
+
 6 Top-level testbench
 =====================
 
@@ -2177,7 +2339,7 @@ favour. The job streams, whose channels are flat, are the stronger test.
 --------------
 
 ``tb_top`` instantiates ``pcn_rx_top`` as ``u_dut`` with models of the
-outside world, two protocol checkers and six monitors that are attached by
+outside world, two protocol checkers and seven monitors that are attached by
 hierarchical reference to unit ports. Only ports are observed, never a unit's
 internal signals. The components are listed below.
 
@@ -2211,7 +2373,7 @@ internal signals. The components are listed below.
      - Reader responses of ``u_capture``
    * - ``pcn_tb_nco_monitor``
      - ``u_nco_monitor``
-     - Phase law of ``u_nco``
+     - Phase law of ``u_nco``, ``rec_nco.txt``
    * - ``pcn_tb_fft_monitor``
      - ``u_fft_monitor``
      - Input order of ``u_fft``, ``rec_fft.txt``
@@ -2222,6 +2384,10 @@ internal signals. The components are listed below.
      - ``u_backend_monitor``
      - Estimator requests, pilots, loop updates and FFT blocks,
        ``rec_backend.txt``
+   * - ``pcn_tb_acq_monitor``
+     - ``u_acq_monitor``
+     - Detections of ``u_listen``, search requests and results of
+       ``u_fine``, ``rec_acq.txt``
    * - ``pcn_tb_clock_monitor``
      - ``u_clock_monitor``
      - Clock edges of the front-end lanes in LISTEN
@@ -2417,10 +2583,10 @@ unrotated. For other samples the monitor keeps its own phase per burst, in
 
 .. code-block:: text
 
-   window 0 (training):   Phi = 0,  w = -eps_frac x 64
+   window 0 (training):   Phi = 0,  w = -eps_applied x 64
    entering window k:     Phi += 1280 w
                           if an update with apply_index = k arrived:
-                              Phi += update.phase,  w = -eps_frac x 64 + update.freq
+                              Phi += update.phase,  w = -eps_applied x 64 + update.freq
    expected rotation:     Phi + w x offset
 
 A data window from 4 on without its update fails. The measured rotation is
@@ -2428,7 +2594,8 @@ A data window from 4 on without its update fails. The measured rotation is
 turns of the expected one, and ``|out|`` within 2 % plus 3 LSB of
 ``|in| / 2``, the gain of the NCO. Samples with ``|in|`` below 64 are not
 checked. Samples up to full scale are, so a rotated word that saturates
-fails the check.
+fails the check. The loop frequency in force (the last ``update.freq``) is
+written to ``rec_nco.txt`` at the first sample of every window.
 
 6.8 Assertions
 --------------
@@ -2981,6 +3148,19 @@ by its connections or by a path in its own body, is left out of the
 netlist testbench, so the unit monitors, the lane clock check and the cover
 points run on the RTL only.
 
+6.14 Acquisition record
+-----------------------
+
+``u_acq_monitor`` writes ``rec_acq.txt`` from the ports of two units. A
+detection (``detect_valid_o`` and ``detect_o`` of ``u_listen``) is taken on
+the listen detector's clock, and a search request (``req_valid_i``,
+``req_ready_o`` and ``req_i`` of ``u_fine``) and a search result
+(``rsp_valid_o`` and ``rsp_o``) on the fine engine's clock. The file is
+created when the case arguments are read, so a run without a detection
+leaves it empty. A search that is aborted leaves a request without a
+result. ``check.py`` pairs each result with the request before it and each
+request with the detection at its centre (section 5.7.1).
+
 7 Unit tests
 ============
 
@@ -3258,7 +3438,13 @@ The two tests are listed below.
        and saturation, job pushes, reset during an access and an access
        right after reset. ``ACQ_TUNE`` fields and reset values,
        ``SYNC_METRIC.START_SC`` and ``SYNC_FREQ`` bit 28 reading 0 are
-       checked, with 0x09C as the unmapped probe next to them. Random
+       checked, with 0x058 and 0x0BC as unmapped probes. ``TRACK_CFG``
+       (reset 0x0082_5010, field mask 0x00F3_FF1F) and ``SYNC_APPLIED``
+       (read-only, part of the snapshot taken at the ``SYNC_TIMING`` read)
+       are in the model. A write whose resulting ``CP_WEIGHT`` exceeds 16,
+       after the byte strobes, must end with ``PSLVERR`` and leave the
+       register unchanged. A directed part writes 16 and 17, 31 by byte 0
+       alone, bytes 1 to 3 with byte 0 at 0xFF, no strobe and 0. Random
        traffic with events, status and live values follows
 
 8 Coverage
