@@ -288,7 +288,23 @@ class Checker:
         return detections[-1], request, records[position]
 
     def expected_listen_ant(self, job):
-        return int(job.get("listen_ant", self.case["registers"]["RX_CFG"]["LISTEN_ANT"]))
+        """The job's listen_ant, or LISTEN_ANT moved by failover past every antenna that
+        the case makes dead, saturated or stuck, in ANT_MASK order."""
+        if "listen_ant" in job:
+            return int(job["listen_ant"])
+        rx_cfg = self.case["registers"]["RX_CFG"]
+        antenna = int(rx_cfg["LISTEN_ANT"])
+        faulty = set(self.case.get("dead", []) + self.case.get("saturated", []) +
+                     [int(a) for a in self.case.get("stuck", {})])
+        if not rx_cfg.get("FAILOVER"):
+            return antenna
+        for step in range(1, nm.NUM_ANT + 1):
+            if antenna not in faulty:
+                break
+            candidate = (int(rx_cfg["LISTEN_ANT"]) + step) % nm.NUM_ANT
+            if (rx_cfg["ANT_MASK"] >> candidate) & 1:
+                antenna = candidate
+        return antenna
 
     def check_applied(self, job, burst, status, valid, options):
         """SYNC_APPLIED against the bit-true rule on the searched detection's own
