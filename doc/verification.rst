@@ -2754,8 +2754,10 @@ schedule is drawn as listed below.
      - Between polls of ``irq_o``, one read in twenty of a status or counter
        register, and now and then a write of ``IRQ_ENABLE``
    * - Shadow rule
-     - After each status read, ``FINE_CFG``, ``RX_TUNE`` and ``ACQ_TUNE``
-       are changed while the burst is received and restored at least 300
+     - After each status read, ``FINE_CFG``, ``RX_TUNE``, ``ACQ_TUNE`` and
+       ``TRACK_CFG`` (``CP_WEIGHT`` between 0 and 16, the other fields
+       inverted in part) are changed while the burst is received and
+       restored at least 300
        samples before the next job can enter PREROLL, when its window allows
 
 The host pushes every job as soon as the queue model of section 6.4 shows

@@ -406,7 +406,8 @@ module pcn_tb_apb_host
     $fdisplay(fd_apb, "%0d SYNC %08h %08h %08h %08h %08h %08h", first_cycle, value[0],
               value[1], value[2], value[3], value[4], value[5]);
     tb_check(value[5][31:29] == value[1][31:29],
-             $sformatf("SYNC_APPLIED.TAG %0d, SYNC_FREQ.TAG %0d", value[5][31:29], value[1][31:29]));
+             $sformatf("SYNC_APPLIED.TAG %0d, SYNC_FREQ.TAG %0d", value[5][31:29],
+                       value[1][31:29]));
     last_sync_freq = value[1];
     check_sync_start(value[1], value[2]);
   endtask
@@ -459,8 +460,9 @@ module pcn_tb_apb_host
         merged  = expected & ~lanes | pattern & lanes;
         refusal = write_refused(RwAddr[r], merged);
         apb_transfer(RwAddr[r], 1'b1, pattern, strobe, unused, error);
-        tb_check(error == refusal, $sformatf("STRB write of %03h with strobe %h: PSLVERR %0d, expected %0d",
-                                             RwAddr[r], strobe, error, refusal));
+        tb_check(error == refusal,
+                 $sformatf("STRB write of %03h with strobe %h: PSLVERR %0d, expected %0d",
+                           RwAddr[r], strobe, error, refusal));
         if (!refusal) expected = merged & RwFields[r];
         apb_access(RwAddr[r], 1'b0, 32'h0, rdata, error);
         tb_check(!error && rdata == expected,
@@ -657,25 +659,40 @@ module pcn_tb_apb_host
     if (fd == 0) tb_fail({"cannot write ", outdir, "/", name});
   endtask
 
+  localparam int NumPoisoned = 4;
+
+  // CP_WEIGHT swaps between 0 and 16, because a larger value would be refused
+  function automatic logic [31:0] poisoned_track(logic [31:0] value);
+    logic [31:0] result;
+    result = value ^ 32'h0031_A500;
+    result[CpWeightWidth-1:0] = (value[CpWeightWidth-1:0] == '0) ?
+                                CpWeightWidth'(CpWeightMax) : '0;
+    return result;
+  endfunction
+
   // Shadowed registers are changed while a burst is received and restored
   // before the next job can enter PREROLL, so the burst must not see them.
-  task automatic stream_poison(output logic [31:0] saved[3]);
+  task automatic stream_poison(output logic [31:0] saved[NumPoisoned]);
     logic [31:0] unused;
     bit          error;
     apb_access(12'h084, 1'b0, 32'h0, saved[0], error);
     apb_access(12'h094, 1'b0, 32'h0, saved[1], error);
     apb_access(12'h098, 1'b0, 32'h0, saved[2], error);
+    apb_access(AddrTrackCfg, 1'b0, 32'h0, saved[3], error);
     apb_access(12'h084, 1'b1, saved[0] | 32'h0000_FFFF, unused, error);
     apb_access(12'h094, 1'b1, saved[1] ^ 32'h00A5_3300, unused, error);
     apb_access(12'h098, 1'b1, saved[2] ^ 32'h0000_0707, unused, error);
+    apb_access(AddrTrackCfg, 1'b1, poisoned_track(saved[3]), unused, error);
+    tb_check(!error, "STREAM: TRACK_CFG poison with PSLVERR");
   endtask
 
-  task automatic stream_restore(input logic [31:0] saved[3]);
+  task automatic stream_restore(input logic [31:0] saved[NumPoisoned]);
     logic [31:0] unused;
     bit          error;
     apb_access(12'h084, 1'b1, saved[0], unused, error);
     apb_access(12'h094, 1'b1, saved[1], unused, error);
     apb_access(12'h098, 1'b1, saved[2], unused, error);
+    apb_access(AddrTrackCfg, 1'b1, saved[3], unused, error);
     tb_check(!error, "STREAM: restore with PSLVERR");
   endtask
 
@@ -693,7 +710,7 @@ module pcn_tb_apb_host
     logic [31:0]     status;
     logic [31:0]     rdata;
     logic [31:0]     unused;
-    logic [31:0]     saved[3];
+    logic [31:0]     saved[NumPoisoned];
     bit              error;
     bit              poisoned;
     int unsigned     done_total;

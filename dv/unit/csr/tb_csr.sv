@@ -398,7 +398,8 @@ module tb_csr;
       end
 
       check(pready === model_ready, $sformatf("pready %b, expected %b", pready, model_ready));
-      check(prdata === expected_rdata && pslverr === (access && (!mapped || (pwrite && read_only) || refused)),
+      check(prdata === expected_rdata &&
+              pslverr === (access && (!mapped || (pwrite && read_only) || refused)),
             $sformatf(
             "offset %h write %b: prdata %h pslverr %b, expected %h",
             offset,
