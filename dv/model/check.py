@@ -310,6 +310,9 @@ class Checker:
         """SYNC_APPLIED against the bit-true rule on the searched detection's own
         correlation, and the reported total against the truth."""
         name = f"sync job {job['index']}"
+        if "eps_applied" not in status:
+            self.result(f"{name} applied fraction", False, "SYNC_APPLIED not recorded")
+            return
         try:
             detection, request, response = self.searched_detection(status)
         except rc.RecordError as error:

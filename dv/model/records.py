@@ -36,11 +36,14 @@ def read_apb(outdir):
                 reads.append({"cycle": cycle, "addr": int(words[2], 16),
                               "data": int(words[3], 16)})
             elif kind == "SYNC":
+                # SYNC_APPLIED is the sixth word. A record without it serves the
+                # checks that do not need it, and those that do fail.
                 values = [int(w, 16) for w in words[2:8]]
-                if len(values) != 6:
-                    raise ValueError("six registers expected")
+                if len(values) not in (5, 6):
+                    raise ValueError("five or six registers expected")
                 record = rg.decode_sync(*values[:5])
-                record.update(decode_applied(values[5]))
+                if len(values) == 6:
+                    record.update(decode_applied(values[5]))
                 record["cycle"] = cycle
                 syncs.append(record)
             elif kind == "IRQ":
