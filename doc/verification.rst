@@ -2315,9 +2315,10 @@ runs the applied-fraction results of section 5.7.1 on each burst. The four
        with listen antenna 1, which is in the mask, and ``CP_USED`` must
        be 1
    * - ``track_kept_detection``
-     - ``limit_kept_detection`` with the applied-fraction results: the
-       kept burst is searched with its own correlation, not the tone's,
-       and its listen antenna outside the mask gives ``CP_USED`` 0
+     - ``limit_kept_detection`` with ``DEAD_SHIFT`` 8, so that the weak
+       listen antenna stays in the burst mask. The kept burst is searched
+       with its own correlation, not the tone's (whose angle lies about
+       0.5 spacings from ``EPS_FRAC``), and ``CP_USED`` must be 1
    * - ``track_lost_symbols``
      - 256QAM, NSYM 16, 2 ppm, an LLR stall of 30,000 cycles after the
        status loses data symbols and the later ones decode again. Bit-true
