@@ -2297,11 +2297,13 @@ runs the applied-fraction results of section 5.7.1 on each burst. The four
        LLR and bit-true back end are checked
    * - ``frac_p049``, ``frac_m049``
      - eps 7.49 and -12.49 in ``multipath4`` at 30 dB, 256QAM, NSYM 4. The
-       reported total within 0.05 spacings, EVM within 0.3 dB of the float
-       model, bit-true back end
+       reported total within 0.05 spacings, ``CP_USED`` 1, EVM within 0.3 dB
+       of the float model, bit-true back end
    * - ``frac_p051``, ``frac_m051``
-     - The same at 5.51 and -3.51. At 5.51 the design reports ``EPS_INT``
-       5 with the fraction past +0.49, which the check takes by the total
+     - The same at 5.51 and -3.51. At 5.51 ``EPS_FRAC`` is +0.4965 with
+       ``EPS_INT`` 5, so the cyclic-prefix estimate (about -0.488) must be
+       unwrapped to carry the applied fraction past +0.5, and the check takes
+       ``EPS_INT`` 5 by the total
    * - ``track_listen_clip``
      - Two samples of the listen antenna at full scale in the training
        symbol's cyclic prefix, inside the listen correlation and outside
