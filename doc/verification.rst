@@ -1405,11 +1405,14 @@ plus 1,023. The results below are reported per job.
      - ``EPS_INT + EPS_APPLIED x 2^-16`` within ``eps_total_tol`` (default
        0.05) spacings of the truth, modulo 1,024, when ``EPS_INT_VALID`` is
        set
-   * - ``EPS_APPLIED``, ``CP_USED``
-     - Equal to ``bittrue.applied_fraction`` (section 4) of ``EPS_FRAC``,
-       the detection's correlation and clip flag, the listen antenna,
-       ``BURST_MASK``, ``CP_WEIGHT`` and ``CP_LIMIT``, which returns the
-       applied fraction and the use flag
+   * - ``EPS_APPLIED and CP_USED``
+     - The pair is one that ``bittrue.applied_fraction_outcomes`` (section
+       4) gives for ``EPS_FRAC``, the detection's correlation and clip
+       flag, the listen antenna, ``BURST_MASK``, ``CP_WEIGHT`` and
+       ``CP_LIMIT``. The model takes the angle of the correlation in
+       floating point, so the outcomes cover the angles within the fine
+       engine's CORDIC tolerance. The value of ``bittrue.applied_fraction``
+       is printed beside it
 
 An ``INFO`` line gives the residuals of ``EPS_FRAC`` and ``EPS_APPLIED``
 against the true fraction in spacings.

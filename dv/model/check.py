@@ -352,22 +352,25 @@ class Checker:
         if valid:
             self.check_total(name, burst, status, options)
 
-        # Bit-true rule
+        # Bit-true rule. The model's angle is in floating point, so where it offers the
+        # outcomes of the angles within the CORDIC's tolerance the status may be any one.
+        arguments = (status["eps_frac"], detection["gamma_re"], detection["gamma_im"],
+                     detection["cp_clip"], listen_ant, status["burst_mask"],
+                     track["CP_WEIGHT"], track["CP_LIMIT"])
         try:
-            expected, use = bt.applied_fraction(
-                status["eps_frac"], detection["gamma_re"], detection["gamma_im"],
-                detection["cp_clip"], listen_ant, status["burst_mask"], track["CP_WEIGHT"],
-                track["CP_LIMIT"])
+            expected, use = bt.applied_fraction(*arguments)
         except AttributeError as error:
             self.result(f"{name} EPS_APPLIED", False, f"bit-true model: {error}")
             return
-        self.result(f"{name} EPS_APPLIED", status["eps_applied"] == int(expected),
-                    f"{status['eps_applied']} vs {int(expected)} from EPS_FRAC "
-                    f"{status['eps_frac']}, Gamma ({detection['gamma_re']}, "
+        outcomes = getattr(bt, "applied_fraction_outcomes", None)
+        allowed = outcomes(*arguments) if outcomes else {(expected, use)}
+        allowed = {(int(value), int(bool(flag))) for value, flag in allowed}
+        seen = (status["eps_applied"], status["cp_used"])
+        self.result(f"{name} EPS_APPLIED and CP_USED", seen in allowed,
+                    f"{seen} vs {int(expected), int(bool(use))} (allowed {sorted(allowed)}) "
+                    f"from EPS_FRAC {status['eps_frac']}, Gamma ({detection['gamma_re']}, "
                     f"{detection['gamma_im']}), clip {detection['cp_clip']}, listen antenna "
                     f"{listen_ant}, mask {status['burst_mask']:x}")
-        self.result(f"{name} CP_USED", status["cp_used"] == int(bool(use)),
-                    f"{status['cp_used']} vs {int(bool(use))}")
 
     def check_total(self, name, burst, status, options):
         """The reported total eps_int + EPS_APPLIED against the truth."""
