@@ -27,6 +27,21 @@ POLL_SLACK    = 128
 # Block kind of a flush in the FFT record
 FLUSH_KIND = 2
 
+# Applied fraction: spacings of one register unit, the default tolerance of the
+# reported total eps_int + EPS_APPLIED, and the cyclic-prefix peak against the
+# centre of its search
+EPS_UNIT      = 1.0 / 65536
+EPS_TOTAL_TOL = 0.05
+CENTRE_LAG    = nm.N - 1
+
+# Loop frequency: first data window that a loop update must reach, and the NCO
+# frequency unit in subcarrier spacings (2^-32 turns per sample)
+FIRST_LOOP_WINDOW = 4
+FREQ_UNIT         = nm.N / 2.0 ** 32
+
+# Back end: estimator cycles allowed per data symbol
+SYMBOL_CYCLES = 4096
+
 
 class Checker:
     def __init__(self, outdir):
@@ -155,6 +170,26 @@ class Checker:
         groups = self.packets()
         return groups[position] if position < len(groups) else None
 
+    def decided_eps_int(self, job, burst):
+        """The truth's eps_int. With "eps_split": "total" in the case, a fraction near 0.5
+        may be applied past it, so the reported eps_int one step off is taken when the
+        reported total still matches the truth."""
+        if self.case.get("eps_split") != "total" or job.get("tag") is None:
+            return burst["eps_int"]
+        _, syncs, _ = self.apb()
+        after = self.after_cycle(job)
+        found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
+        nth = self.occurrence(job, nm.SYNC_OUTCOMES)
+        if len(found) <= nth or not found[nth]["eps_int_valid"]:
+            return burst["eps_int"]
+        status = found[nth]
+        step = (status["eps_int"] - burst["eps_int"] + nm.N // 2) % nm.N - nm.N // 2
+        total = status["eps_int"] + status["eps_applied"] * EPS_UNIT
+        error = (total - burst["eps_int"] - burst["eps_frac"] + nm.N / 2) % nm.N - nm.N / 2
+        if abs(step) == 1 and abs(error) <= EPS_TOTAL_TOL:
+            return status["eps_int"]
+        return burst["eps_int"]
+
     def bits_per_sc(self, job):
         return nm.BITS_PER_MCS[int(job["mcs"])]
 
@@ -199,14 +234,15 @@ class Checker:
             valid = 0 if expect == "training_lost" else 1
             self.result(f"{name} EPS_INT_VALID", status["eps_int_valid"] == valid,
                         f"{status['eps_int_valid']} vs {valid}")
+            eps_int = self.decided_eps_int(job, burst)
             if valid:
-                self.result(f"{name} eps_int", status["eps_int"] == burst["eps_int"],
-                            f"{status['eps_int']} vs {burst['eps_int']}")
+                self.result(f"{name} eps_int", status["eps_int"] == eps_int,
+                            f"{status['eps_int']} vs {eps_int} (truth {burst['eps_int']})")
             frac_error = (status["eps_frac"] - burst["eps_frac_reg"] + 32768) % 65536 - 32768
             self.result(f"{name} eps_frac", abs(frac_error) <= frac_tol,
                         f"{status['eps_frac']} vs {burst['eps_frac_reg']} (error {frac_error})")
             if valid:
-                expected_start = nm.start_subcarrier(burst["eps_int"])
+                expected_start = nm.start_subcarrier(eps_int)
                 own = nm.start_subcarrier(status["eps_int"])
                 self.result(f"{name} START_SC", status["start_sc"] == expected_start and
                             status["start_sc"] == own,
@@ -220,6 +256,132 @@ class Checker:
                         f"{status['burst_mask']:x} vs {mask:x}")
             self.result(f"{name} METRIC_PEAK", status["metric_peak"] >= fine_cfg["THRESH"],
                         f"{status['metric_peak']:#06x} vs threshold {fine_cfg['THRESH']:#06x}")
+            self.check_applied(job, burst, status, valid, options)
+
+    # -------------------------------------------------------------------------
+    # Applied fraction
+    # -------------------------------------------------------------------------
+    def acq(self):
+        return self.load("acq", lambda: rc.read_acq(self.outdir))
+
+    def searched_detection(self, status):
+        """The passing search result that a snapshot reports, the search request before it
+        and the listen detection at that request's centre."""
+        records = [r for r in self.acq() if r["cycle"] < status["cycle"]]
+        results = [k for k, r in enumerate(records) if r["kind"] == "F" and r["pass"] and
+                   r["timing_index"] == status["timing_index"] and
+                   r["eps_frac"] == status["eps_frac"]]
+        if not results:
+            raise rc.RecordError(f"no passing search result at timing index "
+                                 f"{status['timing_index']} before cycle {status['cycle']}")
+        position = results[-1]
+        requests = [k for k in range(position) if records[k]["kind"] == "S"]
+        if not requests:
+            raise rc.RecordError("search result without a search request")
+        request = records[requests[-1]]
+        peak = (request["centre"] + CENTRE_LAG) % 2 ** 32
+        detections = [records[k] for k in range(requests[-1])
+                      if records[k]["kind"] == "D" and records[k]["peak_index"] == peak]
+        if not detections:
+            raise rc.RecordError(f"no listen detection at peak {peak} before the search of "
+                                 f"centre {request['centre']}")
+        return detections[-1], request, records[position]
+
+    def expected_listen_ant(self, job):
+        """The job's listen_ant, or LISTEN_ANT moved by failover past every antenna that
+        the case makes dead, saturated or stuck, in ANT_MASK order."""
+        if "listen_ant" in job:
+            return int(job["listen_ant"])
+        rx_cfg = self.case["registers"]["RX_CFG"]
+        antenna = int(rx_cfg["LISTEN_ANT"])
+        faulty = set(self.case.get("dead", []) + self.case.get("saturated", []) +
+                     [int(a) for a in self.case.get("stuck", {})])
+        if not rx_cfg.get("FAILOVER"):
+            return antenna
+        for step in range(1, nm.NUM_ANT + 1):
+            if antenna not in faulty:
+                break
+            candidate = (int(rx_cfg["LISTEN_ANT"]) + step) % nm.NUM_ANT
+            if (rx_cfg["ANT_MASK"] >> candidate) & 1:
+                antenna = candidate
+        return antenna
+
+    def check_applied(self, job, burst, status, valid, options):
+        """SYNC_APPLIED against the bit-true rule on the searched detection's own
+        correlation, and the reported total against the truth."""
+        name = f"sync job {job['index']}"
+        if "eps_applied" not in status:
+            self.result(f"{name} applied fraction", False, "SYNC_APPLIED not recorded")
+            return
+        try:
+            detection, request, response = self.searched_detection(status)
+        except rc.RecordError as error:
+            self.result(f"{name} applied fraction", False, str(error))
+            return
+        track = self.case["registers"]["TRACK_CFG"]
+        listen_ant = self.expected_listen_ant(job)
+
+        # Request and result against the detection and the status
+        own = (request["gamma_re"], request["gamma_im"], request["cp_clip"]) == \
+            (detection["gamma_re"], detection["gamma_im"], detection["cp_clip"])
+        self.result(f"{name} searched correlation", own,
+                    f"request ({request['gamma_re']}, {request['gamma_im']}, clip "
+                    f"{request['cp_clip']}), detection at {detection['peak_index']} "
+                    f"({detection['gamma_re']}, {detection['gamma_im']}, clip "
+                    f"{detection['cp_clip']})")
+        settings = (request["listen_ant"], request["cp_weight"], request["cp_limit"])
+        wanted = (listen_ant, track["CP_WEIGHT"], track["CP_LIMIT"])
+        self.result(f"{name} search settings", settings == wanted,
+                    f"listen antenna, CP_WEIGHT, CP_LIMIT {settings}, expected {wanted}")
+        published = (status["eps_applied"], status["cp_used"], status["applied_tag"])
+        reported = (response["eps_applied"], response["cp_used"], status["tag"])
+        self.result(f"{name} SYNC_APPLIED of the search", published == reported,
+                    f"EPS_APPLIED, CP_USED, TAG {published}, search result and tag {reported}")
+
+        flag = job.get("cp_used", options.get("cp_used"))
+        if flag is not None:
+            self.result(f"{name} CP_USED as the case sets", status["cp_used"] == int(bool(flag)),
+                        f"{status['cp_used']} vs {int(bool(flag))}")
+
+        # Residuals in spacings and the reported total
+        frac_error = ((status["eps_frac"] - burst["eps_frac_reg"] + 32768) % 65536 - 32768) \
+            * EPS_UNIT
+        applied_error = (status["eps_applied"] * EPS_UNIT - burst["eps_frac"] + 0.5) % 1.0 - 0.5
+        print(f"INFO {name}: residual of EPS_FRAC {frac_error:+.4f}, of EPS_APPLIED "
+              f"{applied_error:+.4f} spacings (truth {burst['eps']:+.4f})")
+        if valid:
+            self.check_total(name, burst, status, options)
+
+        # Bit-true rule. The model's angle is in floating point, so where it offers the
+        # outcomes of the angles within the CORDIC's tolerance the status may be any one.
+        arguments = (status["eps_frac"], detection["gamma_re"], detection["gamma_im"],
+                     detection["cp_clip"], listen_ant, status["burst_mask"],
+                     track["CP_WEIGHT"], track["CP_LIMIT"])
+        try:
+            expected, use = bt.applied_fraction(*arguments)
+        except AttributeError as error:
+            self.result(f"{name} EPS_APPLIED", False, f"bit-true model: {error}")
+            return
+        outcomes = getattr(bt, "applied_fraction_outcomes", None)
+        allowed = outcomes(*arguments) if outcomes else {(expected, use)}
+        allowed = {(int(value), int(bool(flag))) for value, flag in allowed}
+        seen = (status["eps_applied"], status["cp_used"])
+        self.result(f"{name} EPS_APPLIED and CP_USED", seen in allowed,
+                    f"{seen} vs {int(expected), int(bool(use))} (allowed {sorted(allowed)}) "
+                    f"from EPS_FRAC {status['eps_frac']}, Gamma ({detection['gamma_re']}, "
+                    f"{detection['gamma_im']}), clip {detection['cp_clip']}, listen antenna "
+                    f"{listen_ant}, mask {status['burst_mask']:x}")
+
+    def check_total(self, name, burst, status, options):
+        """The reported total eps_int + EPS_APPLIED against the truth."""
+        tolerance = float(options.get("eps_total_tol", EPS_TOTAL_TOL))
+        total = status["eps_int"] + status["eps_applied"] * EPS_UNIT
+        truth = burst["eps_int"] + burst["eps_frac"]
+        error = (total - truth + nm.N / 2) % nm.N - nm.N / 2
+        self.result(f"{name} total offset", abs(error) <= tolerance,
+                    f"EPS_INT {status['eps_int']} + EPS_APPLIED {status['eps_applied']} = "
+                    f"{total:+.4f}, truth {truth:+.4f} (error {error:+.4f}, tolerance "
+                    f"{tolerance})")
 
     def check_no_sync(self, job, syncs):
         """A job that times out publishes no status: snapshots of its tag belong to others."""
@@ -364,7 +526,7 @@ class Checker:
             burst = self.burst_of(job)
             expected_start = None
             if burst and expect != "training_lost":
-                expected_start = nm.start_subcarrier(burst["eps_int"])
+                expected_start = nm.start_subcarrier(self.decided_eps_int(job, burst))
             nth = self.occurrence(job, nm.SYNC_OUTCOMES)
             sync = [s for s in syncs if s["tag"] == job.get("tag")][nth:]
             for i, beat in enumerate(packet):
@@ -445,7 +607,7 @@ class Checker:
             burst = self.burst_of(job)
             bits = self.bits_per_sc(job)
             truth = self.truth_bits(burst, bits)
-            order = nm.llr_order(burst["eps_int"])
+            order = nm.llr_order(self.decided_eps_int(job, burst))
             rows = [rf.DATA_INDEX[int(f)] for f in order]
             errors = 0
             counted = 0
@@ -492,7 +654,7 @@ class Checker:
 
     def check_eq_order(self, job, chunks, burst):
         eq = self.eq()
-        order = nm.llr_order(burst["eps_int"])
+        order = nm.llr_order(self.decided_eps_int(job, burst))
         bad = 0
         for m, rows in chunks.items():
             if not np.array_equal(eq["freq"][rows], order):
@@ -880,6 +1042,150 @@ class Checker:
             self.result(name, latency <= bound, f"{latency} cycles, bound {bound}")
 
     # -------------------------------------------------------------------------
+    # Loop frequency in the NCO
+    # -------------------------------------------------------------------------
+    def nco_runs(self, job):
+        """NCO windows of a job's bursts, one list per burst in record order."""
+        runs = []
+        for row in rc.read_nco(self.outdir):
+            if row["tag"] != job["tag"] or row["cycle"] <= self.after_cycle(job):
+                continue
+            if row["window"] == 0 or not runs:
+                runs.append([])
+            runs[-1].append(row)
+        return runs
+
+    def check_nco_loop(self, options):
+        """The loop's frequency reaches the NCO from data window 4 on: every window from
+        there to the end of the burst runs with a non-zero loop frequency."""
+        first = int(options.get("from_window", FIRST_LOOP_WINDOW))
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "lost_some") or job.get("nco_loop") is False:
+                continue
+            name = f"nco loop job {job['index']}"
+            runs = self.nco_runs(job)
+            nth = self.occurrence(job, nm.LLR_OUTCOMES)
+            if nth >= len(runs):
+                self.result(name, False, f"{len(runs)} bursts of tag {job['tag']} in rec_nco.txt")
+                continue
+            windows = {row["window"]: row["freq"] for row in runs[nth]}
+            wanted = range(first, int(job["nsym"]) + 1)
+            missing = [m for m in wanted if m not in windows]
+            zero = [m for m in wanted if windows.get(m) == 0]
+            listed = ", ".join(f"{m}: {windows[m] * FREQ_UNIT:+.5f}"
+                               for m in sorted(windows) if m >= 1)
+            self.result(name, not missing and not zero and len(wanted) > 0,
+                        f"loop frequency in spacings by window {{{listed}}}, windows without "
+                        f"a record {missing}, at zero {zero}")
+
+    # -------------------------------------------------------------------------
+    # Back-end cycles per data symbol
+    # -------------------------------------------------------------------------
+    def backend_symbols(self):
+        """FFT output blocks of rec_backend.txt in order, each as a dict of cycle, tag,
+        index, kind, lost, length (cycles to the next block) and the cycles of its first
+        and last estimator request."""
+        def loader():
+            blocks = []
+            for words in rc.read_lines(self.outdir, "rec_backend.txt"):
+                try:
+                    if words[1] == "B":
+                        cycle, tag, index, kind, lost = (int(w) for w in [words[0]] + words[2:6])
+                        if blocks:
+                            blocks[-1]["length"] = cycle - blocks[-1]["cycle"]
+                        blocks.append({"cycle": cycle, "tag": tag, "index": index, "kind": kind,
+                                       "lost": lost, "length": None, "first": None,
+                                       "last": None})
+                    elif words[1] == "Q":
+                        cycle, tag, index = int(words[0]), int(words[2]), int(words[3])
+                        owner = [b for b in blocks[-4:] if b["tag"] == tag and
+                                 b["index"] == index and b["kind"] == 1]
+                        if owner:
+                            owner[-1]["first"] = owner[-1]["first"] or cycle
+                            owner[-1]["last"] = cycle
+                except (IndexError, ValueError) as error:
+                    raise rc.RecordError(f"rec_backend.txt: bad line {' '.join(words)} ({error})")
+            return blocks
+        return self.load("backend_symbols", loader)
+
+    def strobe_cycle(self, sample):
+        rec = self.rf()
+        hit = np.nonzero(rec["sample"] == sample)[0]
+        return int(rec["cycle"][hit[0]]) if hit.size else None
+
+    def check_backend_rate(self, options):
+        """Back-end cycles per data symbol, held to 4,096, in two ways. Where two
+        neighbouring FFT blocks left at full rate, the interval between the last estimator
+        requests of their symbols is the back end's time for one symbol. A block's output
+        runs while the next window is read, so a block that starts later than the arrival
+        of that window allows waits for the back end, and the interval from the block
+        before it is again the back end's time. Blocks paced by arrival measure nothing.
+        No symbol may be lost."""
+        bound = int(options.get("max_cycles", SYMBOL_CYCLES))
+        slack = int(options.get("slack", 8))
+        blocks = self.backend_symbols()
+        reads, _, _ = self.apb()
+        for job, expect in self.expected_jobs():
+            if expect not in nm.LLR_OUTCOMES:
+                continue
+            name = f"backend rate job {job['index']}"
+            burst = self.burst_of(job)
+            nsym = int(job["nsym"])
+            runs = []
+            for block in blocks:
+                if block["tag"] != job["tag"] or block["kind"] != 1 or \
+                        block["cycle"] <= self.after_cycle(job):
+                    continue
+                if block["index"] == 1 or not runs:
+                    runs.append({})
+                runs[-1][block["index"]] = block
+            nth = self.occurrence(job, nm.LLR_OUTCOMES)
+            if nth >= len(runs) or len(runs[nth]) < nsym:
+                self.result(name, False, f"{len(runs[nth]) if nth < len(runs) else 0} data "
+                            f"blocks of {nsym} recorded")
+                continue
+            run = runs[nth]
+
+            # Last request to last request where both blocks left at full rate
+            def at_full_rate(m):
+                return m in run and run[m]["length"] is not None and \
+                    run[m]["length"] <= bound + slack and run[m]["last"] is not None
+            full = {m: run[m]["last"] - run[m - 1]["last"] for m in range(2, nsym + 1)
+                    if at_full_rate(m) and at_full_rate(m - 1)}
+            spans = {m: run[m]["last"] - run[m]["first"] + 1 for m in run
+                     if run[m]["first"] is not None}
+
+            # Block starts against the arrival of the window read beside them. The last
+            # block is pushed out by the flush or the next burst instead.
+            lag = {}
+            for m in range(1, nsym):
+                arrival = self.strobe_cycle(burst["t0"] + nm.SYM * (m + 1))
+                if arrival is not None:
+                    lag[m] = run[m]["cycle"] - arrival
+            paced = min(lag.values()) if lag else 0
+            waiting = {m: run[m]["cycle"] - run[m - 1]["cycle"] for m in range(2, nsym)
+                       if m in lag and lag[m] > paced + slack}
+
+            figures = list(full.values()) + list(waiting.values())
+            worst = max(figures) if figures else None
+            self.result(name, worst is not None and worst <= bound + slack,
+                        f"last request to last request at full rate {full}, block intervals "
+                        f"in backlog {waiting}, worst {worst}, bound "
+                        f"{bound} and {slack} cycles of slack")
+            self.figure(f"{name}: first to last request of each symbol "
+                        f"{min(spans.values())} to {max(spans.values())} cycles")
+            self.figure(f"{name}: block start after its window's arrival "
+                        f"{', '.join(f'{m}: {lag[m]}' for m in sorted(lag))} cycles")
+
+            lost = [m for m in range(1, nsym + 1) if run[m]["lost"]]
+            beats = [b for b in (self.packet_of(job) or []) if b["lost"]]
+            self.result(f"{name} no symbol lost", not lost and not beats,
+                        f"lost blocks {lost}, lost LLR beats {len(beats)}")
+        counts = [r["data"] for r in reads if r["addr"] == rg.ADDRESS["CNT_LOST_SYMBOL"]]
+        if counts:
+            self.result("backend rate CNT_LOST_SYMBOL", counts[-1] == 0, f"{counts[-1]}")
+
+    # -------------------------------------------------------------------------
     # Figures of a limit case
     # -------------------------------------------------------------------------
     def figure(self, text):
@@ -1262,7 +1568,8 @@ class Checker:
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("kept", self.check_kept), ("abort", self.check_abort),
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
-                 ("backend", self.check_backend), ("figures", self.check_figures)]
+                 ("backend", self.check_backend), ("figures", self.check_figures),
+                 ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate)]
         table.append(("evm_float", self.check_evm_float))
         known = {key for key, _ in table}
         for key in checks:
