@@ -805,7 +805,7 @@ module pcn_chest
       .rst_ni         (rst_ni),
       .beat_valid_i   (beat_valid_q[9] && (beat_job_q[9].kind == JOB_RUN)),
       .beat_antenna_i (beat_ant_q[9]),
-      .beat_first_i   (beat_job_q[9].run_first),
+      .beat_restart_i (beat_job_q[9].run_restart),
       .beat_sign_i    (beat_job_q[9].pilot_sign),
       .beat_weighted_i(ctx_q[beat_job_q[9].ctx_sel].weighted),
       .beat_freq_i    (beat_job_q[9].freq),

@@ -126,10 +126,10 @@ module pcn_chest_order
       SEG_OUTER: begin
         next_valid = 1'b1;
         if (run_due) begin
-          freq               = probe_q;
-          next_job.kind      = JOB_RUN;
-          next_job.rank      = OuterLast;
-          next_job.run_first = (run_count_q == '0);
+          freq                 = probe_q;
+          next_job.kind        = JOB_RUN;
+          next_job.rank        = OuterLast;
+          next_job.run_restart = (run_count_q == '0) || run_restart(probe_q);
         end else begin
           next_job.rank = count_q;
           segment_done  = (count_q == OuterLast);
@@ -194,10 +194,12 @@ module pcn_chest_order
     next_job.pilot_sign = next_job.pilot && pilot_bits[pilot_index];
     next_job.first = (segment_q == SEG_OUTER) && (count_q == '0) && (mode_q != MODE_TRAIN)
                   && !run_due;
-    // Subcarriers before the first pilot of data symbol 1 take no phase
+    // Subcarriers before the first pilot of data symbol 1 take no phase. The
+    // last subcarriers of a run take the phase of the pilot they passed, as
+    // the next one starts a new sum, and none when the run has no pilot.
     if ((next_job.kind == JOB_OUTER) && run_on_q && !next_job.pilot
         && (!first_symbol_q || (passed_q != '0))) begin
-      next_job.run_index = run_next;
+      next_job.run_index = run_tail(walk_q) ? passed_q : run_next;
     end
     next_job.final_bin = (segment_q == SEG_INNER) && segment_done;
     next_job.last = (segment_q == SEG_TAP_LAST);
@@ -332,6 +334,17 @@ module pcn_chest_order
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     run_on_q && advance && (segment_q == SEG_OUTER) && segment_done |->
       run_count_q == RunLast && passed_q == RunLast - 1'b1);
+
+  // A data subcarrier takes the phase of a pilot whose read has been issued
+  phase_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    advance && (next_job.kind == JOB_OUTER) |-> next_job.run_index <= run_count_q);
+
+  // and of the pilot it passed last or the next one, never one further on
+  phase_near_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    advance && (next_job.kind == JOB_OUTER) && (next_job.run_index != '0) |->
+      (next_job.run_index == passed_q) || (next_job.run_index == passed_q + 1'b1));
 
   walk_outer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,6 +20,12 @@ package pcn_chest_pkg;
   localparam int NumOuterPilots = 46;
   localparam int RunIndexWidth = 6;
 
+  // Outer pilots at the ends of the three runs of the walk
+  localparam int LowerFirstPilot = -(UsedHalf - PilotOffset);
+  localparam int LowerLastPilot = -(TrainLow + PilotOffset);
+  localparam int UpperFirstPilot = TrainLow + PilotOffset + 1;
+  localparam int UpperLastPilot = UsedHalf - PilotOffset + 1;
+
   // ---------------------------------------------------------------------------
   // Jobs
   // ---------------------------------------------------------------------------
@@ -51,7 +57,7 @@ package pcn_chest_pkg;
     logic                        last;
     logic                        ctx_sel;
     logic [RunIndexWidth-1:0]    run_index;
-    logic                        run_first;
+    logic                        run_restart;
     logic [AngleWidth-1:0]       phase;
   } job_t;
 
@@ -102,12 +108,23 @@ package pcn_chest_pkg;
   // Outer pilots in walk order, across the band edge and the inner region
   function automatic logic signed [FreqWidth-1:0] next_outer_pilot(
       logic signed [FreqWidth-1:0] freq);
-    if (freq == FreqWidth'(UsedHalf - PilotOffset + 1)) begin
-      return -FreqWidth'(UsedHalf - PilotOffset);
-    end else if (freq == -FreqWidth'(TrainLow + PilotOffset)) begin
-      return FreqWidth'(TrainLow + PilotOffset + 1);
+    if (freq == FreqWidth'(UpperLastPilot)) begin
+      return FreqWidth'(LowerFirstPilot);
+    end else if (freq == FreqWidth'(LowerLastPilot)) begin
+      return FreqWidth'(UpperFirstPilot);
     end
     return freq + FreqWidth'(PilotSpacing);
+  endfunction
+
+  // First outer pilot after the band wrap or the inner gap
+  function automatic logic run_restart(logic signed [FreqWidth-1:0] freq);
+    return (freq == FreqWidth'(LowerFirstPilot)) || (freq == FreqWidth'(UpperFirstPilot));
+  endfunction
+
+  // Outer subcarrier whose next pilot in the walk lies across a jump
+  function automatic logic run_tail(logic signed [FreqWidth-1:0] freq);
+    return (freq > FreqWidth'(UpperLastPilot))
+        || ((freq > FreqWidth'(LowerLastPilot)) && (freq < FreqWidth'(0)));
   endfunction
 
   // Anchor slot of a trained point, in the order -96, -80, +81, +97

@@ -10,7 +10,7 @@ module pcn_chest_run
     input  logic                         rst_ni,
     input  logic                         beat_valid_i,
     input  logic        [           1:0] beat_antenna_i,
-    input  logic                         beat_first_i,
+    input  logic                         beat_restart_i,
     input  logic                         beat_sign_i,
     input  logic                         beat_weighted_i,
     input  logic signed [ FreqWidth-1:0] beat_freq_i,
@@ -47,7 +47,7 @@ module pcn_chest_run
 
   // Fields of the pilot, carried with it
   typedef struct packed {
-    logic                        first;
+    logic                        restart;
     logic                        sign;
     logic                        weighted;
     logic [1:0]                  leak;
@@ -112,7 +112,7 @@ module pcn_chest_run
       re_im_q <= beat_h_i.re * beat_y_i.im;
       im_re_q <= beat_h_i.im * beat_y_i.re;
       product_info_q <= '{
-          first: beat_first_i,
+          restart: beat_restart_i,
           sign: beat_sign_i,
           weighted: beat_weighted_i,
           leak: leak_i,
@@ -181,7 +181,7 @@ module pcn_chest_run
   logic                         scaled_valid_q;
   sum_t                         scaled_re_q;
   sum_t                         scaled_im_q;
-  logic                         scaled_first_q;
+  logic                         scaled_restart_q;
   logic                         scaled_weighted_q;
   logic        [           1:0] scaled_leak_q;
   logic signed [ FreqWidth-1:0] scaled_freq_q;
@@ -203,7 +203,7 @@ module pcn_chest_run
     end
     // The pilot fields are still held here, as pilots come four cycles apart
     if (signed_valid_q) begin
-      scaled_first_q    <= pilot_info_q.first;
+      scaled_restart_q  <= pilot_info_q.restart;
       scaled_weighted_q <= pilot_info_q.weighted;
       scaled_leak_q     <= pilot_info_q.leak;
       scaled_freq_q     <= pilot_info_q.freq;
@@ -238,8 +238,10 @@ module pcn_chest_run
   logic                        sum_weighted_q;
   logic signed [FreqWidth-1:0] sum_freq_q;
 
-  assign base_re = scaled_first_q ? '0 : sum_re_q;
-  assign base_im = scaled_first_q ? '0 : sum_im_q;
+  // The sum starts again at the first pilot of the symbol and after each
+  // jump of the walk
+  assign base_re = scaled_restart_q ? '0 : sum_re_q;
+  assign base_im = scaled_restart_q ? '0 : sum_im_q;
 
   always_ff @(posedge clk_i) begin
     if (scaled_valid_q) begin
