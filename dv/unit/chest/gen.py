@@ -68,6 +68,20 @@ BURSTS = [
     dict(tag=2, serial=12, eps=37, nsym=4, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
          lost=[], preds={1: (-700, 22, 1), 2: (-1400, 25, 1)}, leak=3, weight=15,
          residual=(0.007, 0.003, -5.0e-6), fast=1, timed=0, stall=0),
+    # start subcarriers +434 and -79, whose first run holds no pilot, and two
+    # inside a run
+    dict(tag=3, serial=13, eps=-433, nsym=3, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], preds={1: (800, 18, 1)}, leak=2, weight=8,
+         residual=(0.006, 0.002, 5.0e-6), fast=1, timed=0, stall=0),
+    dict(tag=4, serial=14, eps=80, nsym=3, mask=0x7, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], preds={1: (-1100, -15, 1)}, leak=1, weight=8,
+         residual=(-0.005, 0.002, -4.0e-6), fast=0, timed=0, stall=0),
+    dict(tag=5, serial=15, eps=-200, nsym=3, mask=0xF, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], preds={1: (1500, 30, 1)}, leak=3, weight=15,
+         residual=(0.007, 0.001, 6.0e-6), fast=1, timed=0, stall=0),
+    dict(tag=6, serial=16, eps=200, nsym=2, mask=0xE, backoff=8, train_lost=0, ifo_valid=1,
+         lost=[], preds={}, leak=2, weight=8, residual=(-0.006, 0.0, 3.0e-6), fast=0,
+         timed=0, stall=0),
 ]
 
 # Running phase numerics
@@ -254,15 +268,32 @@ def exact_store(train_spec, eps, mask):
     return store, csi, csi_ref
 
 
+def walk_runs(order):
+    """Run of every outer subcarrier of the walk, counted from 0 and advanced
+    wherever the walk jumps (band wrap, inner gap)."""
+    runs = {}
+    run = 0
+    previous = None
+    for f in order:
+        if previous is not None and f != previous + 1:
+            run += 1
+        runs[f] = run
+        previous = f
+    return runs
+
+
 def running_phases(pilots, leak, weight, weighted, csi_ref):
     """Running phase after each outer pilot in walk order.
 
-    pilots: list of (sign, [(h, y)] per antenna in the mask)."""
+    pilots: list of (sign, [(h, y)] per antenna in the mask, restart), restart
+    set on the first pilot of each run of the walk."""
     scale = max(0, csi_ref.bit_length() - REF_BITS)
     bias = (weight * csi_ref) >> (scale + 1) if weighted else 0
     sum_re, sum_im = 0, 0
     phases = []
-    for sign, pairs in pilots:
+    for sign, pairs, restart in pilots:
+        if restart:
+            sum_re, sum_im = 0, 0
         r_re = sum(h[0] * y[0] + h[1] * y[1] for h, y in pairs) * sign
         r_im = sum(h[0] * y[1] - h[1] * y[0] for h, y in pairs) * sign
         r_re, r_im = saturate(r_re >> scale, SUM_BITS), saturate(r_im >> scale, SUM_BITS)
@@ -328,6 +359,8 @@ def main():
         turn = (backoff + CENTRE) << 10
         walk_pilots = [f for f in order if abs(f) >= 72 and pilot_of(f)[0]]
         assert len(walk_pilots) == NUM_OUTER_PILOTS and walk_pilots[-1] == start - 1
+        run_of = walk_runs(order[:738])
+        assert max(run_of.values()) == 2
 
         def masked(values):
             return [values[a] if mask >> a & 1 else (0, 0) for a in range(4)]
@@ -368,15 +401,18 @@ def main():
             if not out_lost:
                 # running phase over the outer pilots in walk order
                 observed = []
-                for f in walk_pilots:
+                for k, f in enumerate(walk_pilots):
                     h = masked([table_rotate(v, angle_of(f, sgp) + thp) for v in store[f]])
                     sign = 1 - 2 * pilot_of(f)[1]
-                    observed.append((sign, list(zip(h, ymap[f]))))
+                    restart = k == 0 or run_of[walk_pilots[k - 1]] != run_of[f]
+                    observed.append((sign, list(zip(h, ymap[f])), restart))
                 if burst["leak"]:
                     phases = running_phases(observed, burst["leak"], burst["weight"], weighted,
                                             csi_ref)
                 else:
                     phases = [0] * NUM_OUTER_PILOTS
+                # the pilots passed and the next one, or only those passed when
+                # the next one lies across a jump of the walk
                 passed = 0
                 for f in order[:738]:
                     is_pilot, _ = pilot_of(f)
@@ -385,8 +421,12 @@ def main():
                         passed += 1
                     elif m == 1 and passed == 0:
                         c = 0
+                    elif passed < NUM_OUTER_PILOTS and run_of[walk_pilots[passed]] == run_of[f]:
+                        c = phases[passed]
+                    elif passed > 0:
+                        c = phases[passed - 1]
                     else:
-                        c = phases[min(passed + 1, NUM_OUTER_PILOTS) - 1]
+                        c = 0
                     h = masked([table_rotate(v, angle_of(f, sgp) + thp + c) for v in store[f]])
                     exact[f] = (h, csi_of[f])
                     # the same estimate without its running phase, for the record
