@@ -3169,11 +3169,12 @@ in its context. The memory itself is never rewritten.
 
 A data symbol takes 939 jobs at four cycles, 3,756 cycles, plus the drain
 before the inner region, the pipeline fill and the wait of its first
-subcarriers for the running phase after ``q_1``. With ``RUN_LEAK`` at 0 it
-takes 893 jobs and no wait. The budget is 4,096 cycles. The counts measured
-by ``make unit-chest``, with the spectrum already written and an
-equalizer that never stalls, are listed below. Data symbol 1 is counted
-from ``CSI_ref``.
+subcarriers for the running phase after ``q_1``. That wait is shorter when
+the first run holds no pilot (``S`` = +434 or -79), because its subcarriers
+take no running phase (section 9.12.9). With ``RUN_LEAK`` at 0 it takes 893
+jobs and no wait. The budget is 4,096 cycles. The counts measured by
+``make unit-chest``, with the spectrum already written and an equalizer that
+never stalls, are listed below. Data symbol 1 is counted from ``CSI_ref``.
 
 .. list-table::
    :header-rows: 1
@@ -3184,7 +3185,7 @@ from ``CSI_ref``.
    * - Running phase on, symbol 1
      - 3,774 to 3,776
    * - Running phase on, symbols 2 and later
-     - 3,843 to 3,845
+     - 3,816 to 3,845
    * - Running phase off, symbol 1
      - 3,590
    * - Running phase off, symbols 2 and later
@@ -3208,6 +3209,12 @@ The prediction leaves a residual phase, which the estimator measures on the
 symbol's own outer pilots and follows across the band with a leaky sum.
 The outer pilots ``q_1 .. q_46`` are numbered in the order in which the
 walk of section 9.12.7 meets them, so ``q_46`` is the subcarrier ``S - 1``.
+The walk jumps twice, at the band wrap from +440 to -440 and at the inner
+gap from -72 to +72, and so falls into three runs. They are ``S .. +440``,
+``-440 .. -72`` and ``+72 .. S - 1`` when ``S`` is in the positive half,
+and ``S .. -72``, ``+72 .. +440`` and ``-440 .. S - 1`` otherwise. The
+residual slope turns the channel by a different amount on either side of a
+jump, so no run carries the sum of the run before it.
 
 For outer pilot ``q_k`` at subcarrier ``f`` with polarity ``p_j``, ``y_a``
 is its received value after the quarter turn and ``h_a`` its estimate
@@ -3223,7 +3230,8 @@ of average strength (``|r|`` near ``4 CSI_ref``) gives ``|r'|`` in
           re = sum h_re y_re + h_im y_im,  im = sum h_re y_im - h_im y_re
    E    = max(0, bitlength(CSI_ref) - 13)
    r'   = sat24(r >>> E) per part
-   S    = sat24(S - (S >>> L) + r') per part, S = (0, 0) before q_1
+   S    = sat24(S - (S >>> L) + r') per part
+          S = (0, 0) before q_1 and before the first pilot of a run
    W    = (PRED_WEIGHT x CSI_ref) >> (E + 1) when weighted, else 0
    v    = (W + S_re, S_im)
    c_k  = 0 when v = (0, 0), else the angle of v
@@ -3237,32 +3245,60 @@ right shift that leaves the highest set bit of ``|v_re| | |v_im|`` at bit
 17, and the vectoring CORDIC of section 9.6 with 16 iterations gives ``c_k``
 in 2^-16 turns.
 
-A data subcarrier with ``u`` outer pilots before it in the walk takes
-``c_k`` with ``k = min(u + 1, 46)``, the pilots it has passed and the next
-one. In data symbol 1 the subcarriers before ``q_1`` take ``c = 0``, so the
-first request is not held back. An anchor takes ``c_f``, the phase right
-after it was taken as ``q_k``. Outer pilots sent to the equalizer take no
+The sum starts from zero at ``q_1`` and again at the first pilot after each
+jump, which is -432 after the band wrap and +81 after the inner gap. A data
+subcarrier with ``u`` outer pilots before it in the walk takes ``c_k`` with
+``k = u + 1``, the pilots it has passed and the next one, when ``q_(u+1)``
+lies in its own run. The last subcarriers of a run, whose next pilot lies
+across a jump, take ``k = u``, the last pilot before the jump. A first run
+that holds no pilot (``S`` = +434 or -79) gives ``k = 0``, and its
+subcarriers take ``c = 0``. In data symbol 1 the subcarriers before ``q_1``
+also take ``c = 0``, so the first request is not held back. The subcarriers
+next to the jumps take the phases below, for ``S`` in the positive half.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Subcarriers
+     - Running phase
+   * - +434 .. +440
+     - ``c`` after +433
+   * - -440 .. -433
+     - ``c`` after -432, the first of a new sum
+   * - -79 .. -72
+     - ``c`` after -80
+   * - +72 .. +80
+     - ``c`` after +81, the first of a new sum
+
+An anchor takes ``c_f``, the phase right after it was taken as ``q_k``,
+from the sum of its own run. Outer pilots sent to the equalizer take no
 running phase, so the tracking loop measures the residual against the
 prediction alone. With ``RUN_LEAK = 0`` every ``c`` is 0 and no
 running-phase job is issued.
 
 Each ``q_k`` is read once more by a ``JOB_RUN``, which runs through the
-beat pipeline like an outer job and hands its four antenna beats at stage
-9 to ``pcn_chest_run``. The order generator issues ``q_1`` and ``q_2``
-before the first outer job (after the first four outer jobs in data symbol
-1, which take no phase) and ``q_(k+2)`` right after the outer job of
-``q_k``. The phase that a subcarrier needs is therefore started a whole
-pilot spacing, about 64 cycles, before that subcarrier is issued, against
-about 45 cycles from issue to phase. ``pcn_chest_run`` forms one antenna
-product per cycle on four 16 x 16 multipliers, sums the antennas,
-applies the polarity, scale and leak, adds ``W``, normalizes and takes the
-angle on a 20-bit, 16-iteration vectoring CORDIC. The phases of the symbol
-are kept in four slots, ``c_k`` in slot ``k mod 4``, and a data job takes
-its phase from its slot at issue. ``q_(k+4)`` is read only after the walk
-has passed ``q_(k+2)``, so no slot is written while a job that needs its
-old value waits. The four anchor phases are kept apart for the inner
-region. A symbol's running phases are all formed before its last outer
-pilot, so the next symbol starts with an idle path.
+beat pipeline like an outer job and hands its four antenna beats at stage 9
+to ``pcn_chest_run``. The order generator issues ``q_1`` and ``q_2`` before
+the first outer job (after the first four outer jobs in data symbol 1,
+which take no phase) and ``q_(k+2)`` right after the outer job of ``q_k``.
+The phase that a subcarrier needs is therefore started a whole pilot
+spacing, about 64 cycles, before that subcarrier is issued, against about
+45 cycles from issue to phase. Where the first pilot after a jump is
+``q_3`` or later, the lead is longer, because that pilot is read at least
+24 subcarriers ahead of the first subcarrier that takes it, and the
+subcarriers before the jump take a phase formed earlier. The order
+generator marks the reads of ``q_1``, -432 and +81, and ``pcn_chest_run``
+clears the sum for them. It forms one antenna product per cycle on four
+16 x 16 multipliers, sums the antennas, applies the polarity, scale and leak,
+adds ``W``, normalizes and takes the angle on a 20-bit, 16-iteration
+vectoring CORDIC. The phases of the symbol are kept in four slots, ``c_k``
+in slot ``k mod 4``, and a data job takes its phase from its slot at issue.
+``q_(k+4)`` is read only after the walk has passed ``q_(k+2)``, so no slot
+is written while a job that needs its old value waits. The four anchor
+phases are kept apart for the inner region. A symbol's running phases are
+all formed before its last outer pilot, so the next symbol starts with an
+idle path.
 
 9.13 Tracking loop
 ------------------
