@@ -25,8 +25,6 @@ module tb_chest;
   // specification
   localparam int RefBudget = 765;
   localparam int FirstOutBudget = 770;
-  localparam int LoopSymbols = 90;
-  localparam int LoopLost = 40;
   localparam int ResetCycle = 41_000;
   localparam int StallCycles = 12_000;
 
@@ -660,14 +658,32 @@ module tb_chest;
   end
 
   // ---------------------------------------------------------------------------
-  // Tracking loop with a plant model
+  // Tracking loop against a plant
   // ---------------------------------------------------------------------------
+  localparam real TwoPi         = 6.283185307179586;
+  localparam real Turns16       = 65536.0;
+  localparam real Turns20       = 1048576.0;
+  localparam real Turns32       = 4294967296.0;
+  localparam real SymbolRatio   = 1.25;
+  localparam real PilotLevel    = 256.0;
+  localparam real PilotNoise    = 1.0;
+  localparam real NoiseSigmas   = 5.0;
+  localparam real TransientLeft = 1.0e-4;
+  localparam int BandEdge       = 440;
+  localparam int OuterPilots    = 46;
+  localparam int OuterPairs     = 44;
+  localparam int FreqGain       = 52429;
+  localparam int UpdateWait     = 80;
+  localparam int MaxBurst       = 128;
+  localparam int LongBurst      = 100;
+  localparam int ShortBurst     = 40;
+
   logic          pilot_valid;
   pcn_pilot_t    pilot;
   logic          nco_valid;
   pcn_nco_upd_t  nco;
-  logic          track_slope_valid;
-  pcn_pred_upd_t track_slope;
+  logic          track_pred_valid;
+  pcn_pred_upd_t track_pred;
 
   pcn_track u_track (
       .clk_i        (clk),
@@ -676,17 +692,49 @@ module tb_chest;
       .pilot_i      (pilot),
       .nco_valid_o  (nco_valid),
       .nco_o        (nco),
-      .pred_valid_o (track_slope_valid),
-      .pred_o       (track_slope)
+      .pred_valid_o (track_pred_valid),
+      .pred_o       (track_pred)
   );
 
-  localparam real TwoPi = 6.283185307179586;
-  int pilot_freqs[NumPilots];
-  int pilot_signs[NumPilots];
+  int pilot_freqs    [NumPilots];
+  int pilot_signs    [NumPilots];
   bit loop_done;
-  real final_theta;
-  real final_alpha;
-  real final_freq_err;
+  int nco_total;
+  int pred_total;
+
+  // Plant state of one burst, indexed by symbol or window
+  bit plant_lost     [MaxBurst+4];
+  int plant_base     [MaxBurst+4];
+  bit plant_has_freq [MaxBurst+4];
+  int plant_freq     [MaxBurst+4];
+  int window_freq    [MaxBurst+4];
+  int window_phase   [MaxBurst+4];
+  int windows_known;
+  bit plant_has_pred [MaxBurst+4];
+  int plant_thp      [MaxBurst+4];
+  int plant_sgp      [MaxBurst+4];
+  int plant_pred_from[MaxBurst+4];
+
+  // The plant draws its own numbers, so the estimator sees the same read
+  // grants and output stalls as without the loop.
+  int unsigned plant_state = 32'h9e37_79b9;
+
+  function automatic real plant_noise();
+    plant_state ^= plant_state << 13;
+    plant_state ^= plant_state >> 17;
+    plant_state ^= plant_state << 5;
+    return PilotNoise * (real'(plant_state % 65536) / 32768.0 - 1.0);
+  endfunction
+
+  always @(posedge clk or negedge track_rst_n) begin
+    if (!track_rst_n) begin
+      nco_total  <= 0;
+      pred_total <= 0;
+    end else begin
+      if (nco_valid) nco_total <= nco_total + 1;
+      if (track_pred_valid) pred_total <= pred_total + 1;
+    end
+  end
 
   function automatic void pilot_table();
     int j;
@@ -717,57 +765,227 @@ module tb_chest;
     end
   endfunction
 
-  task automatic run_loop(input int serial, input int symbols, input real offset, input real phase0,
-                          input real slope0, input real drift, input bit expect_zero);
-    // plant state: NCO phase and frequency, estimator slope
-    real nco_freq  [0:255];
-    real nco_step  [0:255];
-    real est_step  [0:255];
-    bit  have_nco  [0:255];
-    bit  have_slope[0:255];
-    real phase_acc;
-    real freq_now;
-    real est_slope;
-    real theta;
-    real alpha;
-    int  got_nco;
-    int  got_slope;
-    int  prev_freq;
-    for (int m = 0; m < 256; m++) begin
-      have_nco[m]   = 0;
-      have_slope[m] = 0;
-    end
-    phase_acc = 0.0;
-    freq_now  = 0.0;
-    est_slope = 0.0;
-    prev_freq = 0;
-    for (int m = 1; m <= symbols; m++) begin
-      real truth;
-      bit  lost;
-      lost = (m == LoopLost);
-      // apply updates that are due
-      if (m > 1) begin
-        phase_acc += 1280.0 * freq_now;
-      end
-      if (have_nco[m]) begin
-        freq_now = nco_freq[m];
-        phase_acc += nco_step[m];
-      end
-      if (have_slope[m]) begin
-        est_slope += est_step[m];
-      end
-      truth = phase0 + offset * (real'(m) + 511.5 / 1280.0);
-      // The NCO adds its phase and rate to the rotation it applies
-      theta = truth + phase_acc + 511.5 * freq_now;
-      alpha = slope0 + drift * real'(m) - est_slope;
+  // ---------------------------------------------------------------------------
+  // Plant arithmetic
+  // ---------------------------------------------------------------------------
+  function automatic real wrap_turns(real turns, real span);
+    return turns - span * $floor(turns / span + 0.5);
+  endfunction
 
+  function automatic int wrap16(int value);
+    int low;
+    low = value & 32'hffff;
+    return (low >= 32768) ? low - 65536 : low;
+  endfunction
+
+  // Estimator's rotation of a subcarrier, 2^-16 turns
+  function automatic int angle_of(int freq, int slope);
+    return ((freq * slope + 8) >>> 4) & 32'hffff;
+  endfunction
+
+  // A(n), the phase that the NCO loop frequency adds to the mean of window n
+  function automatic int window_at(int n);
+    while (windows_known < n) begin
+      int     k;
+      longint step;
+      k = windows_known + 1;
+      window_freq[k] = plant_has_freq[k] ? plant_freq[k] : window_freq[k-1];
+      step = 1280 * longint'(window_freq[k-1])
+           + ((1023 * (longint'(window_freq[k]) - longint'(window_freq[k-1]))) >>> 1);
+      window_phase[k] = int'(longint'(window_phase[k-1]) + step);
+      windows_known = k;
+    end
+    return window_phase[n];
+  endfunction
+
+  function automatic real gain_of(int shift);
+    return 1.0 / real'(1 << shift);
+  endfunction
+
+  // rms error of the prediction k symbols ahead, or of the rate for k = 0,
+  // per unit of white measurement noise
+  function automatic real noise_gain(int kp_shift, int ki_shift, int k);
+    real phase;
+    real rate;
+    real innovation;
+    real error;
+    real sum;
+    phase = 0.0;
+    rate  = 0.0;
+    sum   = 0.0;
+    for (int t = 0; t < 4000; t++) begin
+      innovation = ((t == 0) ? 1.0 : 0.0) - (phase + rate);
+      phase += rate + gain_of(kp_shift) * innovation;
+      rate  += gain_of(ki_shift) * innovation;
+      error = (k == 0) ? rate : phase + real'(k) * rate;
+      sum += error * error;
+    end
+    return $sqrt(sum);
+  endfunction
+
+  // Steady lag of the prediction k symbols ahead under a constant drift
+  function automatic real prediction_lag(int kp_shift, int ki_shift, int k, real accel);
+    return accel * real'(k * (k - 1)) / 2.0
+         + (1.0 + real'(k - 1) * gain_of(kp_shift)) * accel / gain_of(ki_shift);
+  endfunction
+
+  // Steady lag of a window's loop frequency, j windows after the base of the
+  // state that sent it
+  function automatic real rate_lag(int kp_shift, int ki_shift, int j, real accel);
+    return real'(j - 1) * accel + gain_of(kp_shift) / gain_of(ki_shift) * accel;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One burst
+  // ---------------------------------------------------------------------------
+  // The truth is a carrier residual eps (spacings) and a sampling offset ppm,
+  // each with a drift per symbol. Symbol m is presented as the estimator
+  // would: turned by the NCO's window phase A(m) and against the prediction
+  // sent for it, with updates taken by their apply index as the NCO and the
+  // estimator take them.
+  task automatic run_burst(input int serial, input int nsym, input int kp_shift,
+                           input int ki_shift, input int settle, input real eps,
+                           input real eps_drift, input real ppm, input real ppm_drift);
+    real sigma_pilot;
+    real sigma_phase;
+    real sigma_edge;
+    real phase_lag;
+    real edge_lag;
+    real carrier_lag;
+    real worst_phase;
+    real worst_edge;
+    real worst_carrier;
+    real worst_phase_bound;
+    real worst_edge_bound;
+    real worst_carrier_bound;
+    int  gap;
+    int  longest_gap;
+    int  last_freq;
+    int  checked;
+
+    // measured symbols and the longest gap after the first
+    plant_base[0] = 0;
+    gap = 0;
+    longest_gap = 0;
+    for (int n = 1; n < MaxBurst + 4; n++) begin
+      plant_base[n] = (n <= nsym && !plant_lost[n]) ? n : plant_base[n-1];
+      gap = (plant_base[n] != n && plant_base[n] != 0) ? gap + 1 : 0;
+      if (n <= nsym && gap > longest_gap) longest_gap = gap;
+    end
+
+    // windows 1 to 3 run without loop frequency
+    for (int n = 0; n < MaxBurst + 4; n++) begin
+      plant_has_freq[n] = 0;
+      plant_has_pred[n] = 0;
+      window_freq[n]    = 0;
+      window_phase[n]   = 0;
+    end
+    windows_known = 1;
+    last_freq = 0;
+    checked = 0;
+
+    // Bounds. A pilot part carries the uniform noise and its rounding. The
+    // common phase averages 46 pilots, and the pair angle of each half
+    // telescopes to its two end pilots, so the slope noise is that of four
+    // pilots over 44 pairs of 16 subcarriers, plus the rounding of alpha.
+    sigma_pilot = $sqrt(PilotNoise * PilotNoise / 3.0 + 1.0 / 12.0) / PilotLevel / TwoPi;
+    sigma_phase = sigma_pilot / $sqrt(real'(OuterPilots));
+    sigma_edge = 2.0 * sigma_pilot * BandEdge / (OuterPairs * PilotSpacing);
+    sigma_edge = $sqrt(sigma_edge * sigma_edge + BandEdge * BandEdge / (12.0 * Turns20 * Turns20));
+    // A gap leaves its extra lag for some symbols after it, so the lag of the
+    // longest horizon holds for the whole burst.
+    phase_lag = prediction_lag(kp_shift, ki_shift, longest_gap + 2, SymbolRatio * eps_drift);
+    edge_lag = BandEdge * prediction_lag(kp_shift, ki_shift, longest_gap + 2,
+                                         SymbolRatio * 1.0e-6 * ppm_drift);
+    carrier_lag = rate_lag(kp_shift, ki_shift, longest_gap + 3, SymbolRatio * eps_drift);
+    if (phase_lag < 0.0) phase_lag = -phase_lag;
+    if (edge_lag < 0.0) edge_lag = -edge_lag;
+    if (carrier_lag < 0.0) carrier_lag = -carrier_lag;
+    worst_phase   = 0.0;
+    worst_edge    = 0.0;
+    worst_carrier = 0.0;
+    worst_phase_bound   = 0.0;
+    worst_edge_bound    = 0.0;
+    worst_carrier_bound = 0.0;
+
+    for (int m = 1; m <= nsym; m++) begin
+      real truth_phase;
+      real truth_slope;
+      int  applied;
+      int  thp;
+      int  sgp;
+      int  got_nco;
+      int  got_pred;
+      bit  lost;
+      lost = plant_lost[m];
+
+      // prediction and window phase of the symbol
+      applied = window_at(m);
+      thp = 0;
+      sgp = 0;
+      if (m >= 3) begin
+        check(plant_has_pred[m], $sformatf("burst %0d: prediction for symbol %0d", serial, m));
+        if (plant_has_pred[m]) begin
+          thp = plant_thp[m];
+          sgp = plant_sgp[m];
+        end
+      end
+      truth_phase = SymbolRatio * (eps * m + eps_drift * m * (m + 1) / 2.0);
+      truth_slope = SymbolRatio * 1.0e-6 * (ppm * m + ppm_drift * m * (m + 1) / 2.0);
+
+      // residuals against the truth once settled
+      if (m >= settle && plant_has_pred[m] && plant_base[plant_pred_from[m]] != 0) begin
+        real phase_left;
+        real edge_left;
+        real carrier_left;
+        real phase_bound;
+        real edge_bound;
+        real carrier_bound;
+        real spread;
+        int  horizon;
+        horizon = m - plant_base[plant_pred_from[m]];
+        phase_left = wrap_turns(truth_phase + real'(applied) / Turns32 - real'(thp) / Turns16, 1.0);
+        edge_left = BandEdge * (truth_slope - real'(sgp) / Turns20);
+        carrier_left = eps + eps_drift * m + 1024.0 * real'(window_freq[m]) / Turns32;
+        spread = NoiseSigmas * noise_gain(kp_shift, ki_shift, horizon);
+        phase_bound = phase_lag + spread * sigma_phase + 1.0 / Turns16 + TransientLeft;
+        edge_bound = edge_lag + spread * sigma_edge + 0.5 * BandEdge / Turns20 + TransientLeft;
+        spread = NoiseSigmas * noise_gain(kp_shift, ki_shift, 0);
+        carrier_bound = (carrier_lag + spread * sigma_phase + TransientLeft) / SymbolRatio;
+        checked++;
+        if (phase_left < 0.0) phase_left = -phase_left;
+        if (edge_left < 0.0) edge_left = -edge_left;
+        if (carrier_left < 0.0) carrier_left = -carrier_left;
+        check(phase_left <= phase_bound, $sformatf(
+              "burst %0d symbol %0d: phase left %.2e turns, bound %.2e", serial, m, phase_left,
+              phase_bound));
+        check(edge_left <= edge_bound, $sformatf(
+              "burst %0d symbol %0d: band-edge phase left %.2e turns, bound %.2e", serial, m,
+              edge_left, edge_bound));
+        check(carrier_left <= carrier_bound, $sformatf(
+              "burst %0d window %0d: carrier left %.2e spacings, bound %.2e", serial, m,
+              carrier_left, carrier_bound));
+        if (phase_left > worst_phase) begin
+          worst_phase = phase_left;
+          worst_phase_bound = phase_bound;
+        end
+        if (edge_left > worst_edge) begin
+          worst_edge = edge_left;
+          worst_edge_bound = edge_bound;
+        end
+        if (carrier_left > worst_carrier) begin
+          worst_carrier = carrier_left;
+          worst_carrier_bound = carrier_bound;
+        end
+      end
+
+      // pilots
       for (int j = 0; j < NumPilots; j++) begin
-        real angle;
-        real noise_re;
-        real noise_im;
-        angle = TwoPi * (theta + alpha * real'(pilot_freqs[j]));
-        noise_re = real'(int'(next_random() % 9) - 4);
-        noise_im = real'(int'(next_random() % 9) - 4);
+        real turns;
+        real sign;
+        turns = truth_phase + real'(applied) / Turns32 + truth_slope * real'(pilot_freqs[j])
+              - real'(thp + angle_of(pilot_freqs[j], sgp)) / Turns16;
+        sign = (pilot_signs[j] != 0) ? -1.0 : 1.0;
         @(posedge clk);
         pilot_valid <= 1'b1;
         pilot.freq <= FreqWidth'(pilot_freqs[j]);
@@ -776,76 +994,119 @@ module tb_chest;
         pilot.final_bin <= 1'b0;
         pilot.desc <= '0;
         pilot.desc.ctx.serial <= SerialWidth'(serial);
-        pilot.desc.ctx.loop_kp_shift <= 4'd2;
-        pilot.desc.ctx.loop_ki_shift <= 4'd5;
+        pilot.desc.ctx.nsym <= NsymWidth'(nsym);
+        pilot.desc.ctx.loop_kp_shift <= 4'(kp_shift);
+        pilot.desc.ctx.loop_ki_shift <= 4'(ki_shift);
         pilot.desc.index <= NsymWidth'(m);
         pilot.desc.kind <= SYM_DATA;
         pilot.desc.lost <= lost;
         if (lost) begin
           pilot.value <= '0;
         end else begin
-          real sign;
-          sign = (pilot_signs[j] != 0) ? -1.0 : 1.0;
-          pilot.value.re <= 16'($rtoi(sign * 256.0 * $cos(angle) + noise_re));
-          pilot.value.im <= 16'($rtoi(sign * 256.0 * $sin(angle) + noise_im));
+          pilot.value.re <= 16'(int'(sign * PilotLevel * $cos(TwoPi * turns) + plant_noise()));
+          pilot.value.im <= 16'(int'(sign * PilotLevel * $sin(TwoPi * turns) + plant_noise()));
         end
         @(posedge clk);
         pilot_valid <= 1'b0;
         repeat (2) @(posedge clk);
       end
 
-      // exactly one update of each kind
-      got_nco   = 0;
-      got_slope = 0;
-      repeat (80) begin
+      // updates of the symbol
+      got_nco  = 0;
+      got_pred = 0;
+      repeat (UpdateWait) begin
         @(posedge clk);
         if (nco_valid) begin
+          int index;
+          index = int'(nco.apply_index);
           got_nco++;
-          check(nco.serial == SerialWidth'(serial) && nco.apply_index == NsymWidth'(m + 3),
-                "NCO update serial and apply index");
-          if (m + 3 < 256) begin
-            have_nco[m+3] = 1;
-            nco_freq[m+3] = real'(nco.freq) / 4294967296.0;
-            nco_step[m+3] = real'(nco.phase) / 4294967296.0;
+          check(nco.serial == SerialWidth'(serial) && index == m + 3, $sformatf(
+                "burst %0d symbol %0d: NCO update for window %0d", serial, m, index));
+          check(nco.phase == '0, "NCO update without phase step");
+          if (plant_base[m] == 0) begin
+            check(nco.freq == '0, $sformatf("burst %0d symbol %0d: F restarts at zero", serial, m));
+          end else if (lost) begin
+            check(int'(nco.freq) == last_freq, $sformatf(
+                  "burst %0d lost symbol %0d holds F", serial, m));
           end
-          if (lost) begin
-            check(nco.phase == '0 && int'(nco.freq) == prev_freq, "lost symbol holds the NCO");
+          if (nco.serial == SerialWidth'(serial) && index <= nsym && index > m) begin
+            plant_has_freq[index] = 1;
+            plant_freq[index]     = int'(nco.freq);
           end
-          // the previous burst left about 33,500 in the frequency
-          if (expect_zero && m == 1) begin
-            check(
-                int'(nco.freq) < 1000 && int'(nco.freq) > -1000
-                  && int'(nco.phase) < (1 << 22) && int'(nco.phase) > -(1 << 22),
-                "loop state restarts at a new burst");
-          end
-          prev_freq = int'(nco.freq);
+          last_freq = int'(nco.freq);
         end
-        if (track_slope_valid) begin
-          got_slope++;
-          check(
-              track_slope.serial == SerialWidth'(serial)
-                && track_slope.apply_index == NsymWidth'(m + 2),
-              "slope update serial and apply index");
-          if (m + 2 < 256) begin
-            have_slope[m+2] = 1;
-            est_step[m+2]   = real'(track_slope.slope) / 1048576.0;
+        if (track_pred_valid) begin
+          int index;
+          index = int'(track_pred.apply_index);
+          got_pred++;
+          check(track_pred.serial == SerialWidth'(serial) && index == m + 2, $sformatf(
+                "burst %0d symbol %0d: prediction for symbol %0d", serial, m, index));
+          check(track_pred.weighted == (plant_base[m] != 0), $sformatf(
+                "burst %0d symbol %0d: weighted %0d", serial, m, track_pred.weighted));
+          if (plant_base[m] == 0) begin
+            check(track_pred.phase == '0 && track_pred.slope == '0, $sformatf(
+                  "burst %0d symbol %0d: prediction from the cleared state", serial, m));
           end
-          if (lost) begin
-            check(track_slope.slope == '0, "no slope correction for a lost symbol");
-          end
-          if (expect_zero && m == 1) begin
-            check(int'(track_slope.slope) <= 1 && int'(track_slope.slope) >= -1,
-                  "slope restarts at a new burst");
+          if (track_pred.serial == SerialWidth'(serial) && index <= nsym) begin
+            plant_has_pred[index]  = 1;
+            plant_thp[index]       = int'(track_pred.phase);
+            plant_sgp[index]       = int'(track_pred.slope);
+            plant_pred_from[index] = m;
           end
         end
       end
-      check(got_nco == 1 && got_slope == 1, $sformatf("one update of each kind for symbol %0d", m));
+      check(got_nco == 1, $sformatf("burst %0d symbol %0d: %0d NCO updates", serial, m, got_nco));
+      check(got_pred == ((m + 2 <= nsym) ? 1 : 0), $sformatf(
+            "burst %0d symbol %0d: %0d predictions with NSYM %0d", serial, m, got_pred, nsym));
+
+      // A lost symbol predicts from the state of the symbol before, one symbol
+      // further on. F gives Omega to within 1,280 (2^-32 turns), a fiftieth of
+      // the prediction's step.
+      if (lost && m >= 2 && plant_base[m] != 0 && m + 2 <= nsym
+          && plant_has_pred[m+1] && plant_has_pred[m+2]) begin
+        real omega;
+        real advance;
+        real step_error;
+        omega = (0.5 - real'(last_freq)) * real'(1 << 26) / real'(FreqGain);
+        advance = (omega + real'(window_at(m + 2) - window_at(m + 1))) / Turns16;
+        step_error = wrap_turns(real'(plant_thp[m+2] - plant_thp[m+1]) - advance, Turns16);
+        check(step_error < 1.02 && step_error > -1.02, $sformatf(
+              "burst %0d lost symbol %0d: phase advances %0d against %.1f", serial, m,
+              wrap16(plant_thp[m+2] - plant_thp[m+1]), advance));
+        // two lost in a row: three predictions on one straight line
+        if (m >= 3 && plant_lost[m-1] && plant_has_pred[m]) begin
+          real bend;
+          int  slope_bend;
+          bend = wrap_turns(
+              real'(plant_thp[m+2] - 2 * plant_thp[m+1] + plant_thp[m])
+              - real'(window_at(m + 2) - 2 * window_at(m + 1) + window_at(m)) / Turns16, Turns16);
+          slope_bend = plant_sgp[m+2] - 2 * plant_sgp[m+1] + plant_sgp[m];
+          check(bend <= 2.0 && bend >= -2.0 && slope_bend <= 1 && slope_bend >= -1, $sformatf(
+                "burst %0d lost symbols %0d and %0d: predictions bend by %.1f and %0d", serial,
+                m - 1, m, bend, slope_bend));
+        end
+      end
     end
-    final_theta    = theta;
-    final_alpha    = alpha;
-    final_freq_err = freq_now * 1280.0 + offset;
+
+    $display(
+        "loop burst %0d (KP_SHIFT %0d, KI_SHIFT %0d) from symbol %0d: phase %.2e turns (bound %.2e), band edge %.2e turns (%.2e), carrier %.2e spacings (%.2e)",
+        serial, kp_shift, ki_shift, settle, worst_phase, worst_phase_bound, worst_edge,
+        worst_edge_bound, worst_carrier, worst_carrier_bound);
+    check(checked == nsym - settle + 1, $sformatf(
+          "burst %0d: %0d symbols checked against the truth", serial, checked));
   endtask
 
+  function automatic void set_lost(int first, int last);
+    for (int m = first; m <= last; m++) plant_lost[m] = 1;
+  endfunction
+
+  function automatic void clear_lost();
+    for (int m = 0; m < MaxBurst + 4; m++) plant_lost[m] = 0;
+  endfunction
+
+  // Register defaults first, then a new serial with KP_SHIFT 1 and KI_SHIFT 2
+  // whose first two symbols are lost. The transient shrinks by the pole radius
+  // per symbol, 0.87 and 0.71, and is below 10^-4 turns by symbols 50 and 24.
   initial begin
     pilot_valid = 1'b0;
     pilot       = '0;
@@ -853,17 +1114,25 @@ module tb_chest;
     pilot_table();
     wait (rst_n);
     repeat (10) @(posedge clk);
-    // residual offset of 0.01 turns per symbol, a slope of 3 x 2^-16 turns
-    // per subcarrier that drifts by 0.02 x 2^-16 per symbol
-    run_loop(5, LoopSymbols, 0.01, 0.1, 3.0 / 65536.0, 0.02 / 65536.0, 0);
-    $display(
-        "loop: residual phase %.5f turns, slope %.3f x 2^-16, frequency error %.6f turns per symbol",
-        final_theta, final_alpha * 65536.0, final_freq_err);
-    check(final_theta < 0.003 && final_theta > -0.003, "loop phase converged");
-    check(final_alpha * 65536.0 < 1.0 && final_alpha * 65536.0 > -1.0, "loop slope converged");
-    check(final_freq_err < 2.0e-4 && final_freq_err > -2.0e-4, "loop frequency converged");
-    // new burst with no residual: the state must start from zero
-    run_loop(6, 3, 0.0, 0.0, 0.0, 0.0, 1);
+
+    clear_lost();
+    set_lost(6, 6);
+    set_lost(9, 10);
+    set_lost(64, 64);
+    set_lost(80, 81);
+    set_lost(99, 99);
+    run_burst(5, LongBurst, 2, 5, 50, 0.014, 2.0e-5, 20.0, 0.02);
+
+    clear_lost();
+    set_lost(1, 2);
+    set_lost(7, 7);
+    set_lost(28, 28);
+    set_lost(33, 34);
+    run_burst(6, ShortBurst, 1, 2, 24, -0.012, -2.0e-5, -15.0, -0.03);
+
+    repeat (UpdateWait) @(posedge clk);
+    check(nco_total == LongBurst + ShortBurst && pred_total == LongBurst + ShortBurst - 4,
+          $sformatf("%0d NCO updates and %0d predictions in all", nco_total, pred_total));
     loop_done = 1;
   end
 
