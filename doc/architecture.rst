@@ -659,8 +659,8 @@ The ports of ``pcn_chest`` are listed below.
    release_slot_o    1                 out
    ifo_valid_i       1                 in
    ifo_i             pcn_ifo_rsp_t     in
-   slope_valid_i     1                 in
-   slope_i           pcn_slope_upd_t   in
+   pred_valid_i      1                 in   from the tracking loop
+   pred_i            pcn_pred_upd_t    in
    eq_valid_o        1                 out  one per used subcarrier, LLR order
    eq_o              pcn_eq_req_t      out
    eq_ready_i        1                 in
@@ -678,11 +678,11 @@ training symbol is walked in the same cyclic order, so the first data
 symbol can start while the least squares still runs.
 The inner region ``|f| < 72`` is estimated per symbol from the symbol's own
 pilots and the nearest trained estimates, after the known phase slope of
-``BACKOFF`` is removed. A slope update measured on symbol ``m`` applies
-from symbol ``m + 2`` and is matched to the burst by ``desc.ctx.serial``.
-Slope updates are increments in 2^-20 turns per subcarrier, and the
-estimator rotates the estimate of subcarrier ``f`` by ``exp(j 2 pi T f)``
-with ``T`` the sum of the updates received so far.
+``BACKOFF`` is removed. The prediction sent after symbol ``m`` applies to
+symbol ``m + 2`` and is matched to the burst by its ``serial``. It holds
+absolute values, the phase ``thp`` in 2^-16 turns, the slope ``sgp``
+in 2^-20 turns per subcarrier and ``weighted``, and the estimator turns the
+estimate of subcarrier ``f`` by ``thp + sgp f`` (section 9.12.7).
 
 5.13 pcn_track
 --------------
@@ -3816,7 +3816,7 @@ is the OR of ``lost`` over the job's beats from its ``job_first`` beat.
 
 Every burst handed to the reader gets the next value of a 4-bit serial
 (reset 0) in ``ctx.serial``, which every symbol descriptor carries. The
-tracking loop tags its NCO and slope updates with the serial of the
+tracking loop tags its NCO updates and predictions with the serial of the
 measured symbol, and the NCO and the estimator take an update only when its
 serial is that of their burst. Job tags cannot serve here, because they
 repeat every eight jobs.
