@@ -3203,25 +3203,57 @@ passing.
 7.5 Channel estimator and tracking loop
 ---------------------------------------
 
-``dv/unit/chest`` holds the test. ``gen.py`` builds six bursts of training
-and data spectra through a 25-tap exponential multipath channel per
-antenna, with the backoff phase slope, integer offsets 0, 5, -7, 2, 1,
--300, -70, 511 and -512 (the last three also cover both wraps of the
-cyclic order and a split training run), antenna masks 0xF, 0xD, 0xB and
-0x7, 30 dB SNR, a lost data symbol, a lost training symbol, an invalid
-integer-offset result, two slope updates and an output stall of 12,000
-cycles from the first output of the last data symbol of the burst at
-offset 5. It
-also writes the expected outputs of a floating-point model of the estimator,
-runs the stability script and compares the interpolator tables with linear
-interpolation on a flat channel. The testbench emulates the spectrum buffer
-(two slots, progress, three-cycle reads with a random grant, release
-order, a read refused only in a cycle that writes the requested slot), the
-integer-offset result and the slope updates, takes the outputs
-with random backpressure, resets the estimator in mid-traffic and runs the
-whole sequence again. A second part drives ``pcn_track`` with pilots from a
-plant model that applies its updates with their delays. The checks and
-their limits are listed below.
+The two tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Test
+     - Target
+     - Content
+   * - ``dv/unit/chest``
+     - ``make unit-chest``
+     - The estimator against a bit-true model, and the tracking loop in
+       closed loop with a plant, as described below
+   * - ``dv/unit/track``
+     - ``make unit-track``
+     - 16 bursts of pilots, ten fixed and six with random gains, NSYM and
+       lost symbols, from a carrier residual and a sampling offset turned
+       by the loop's own NCO frequencies and predictions, with noise and
+       random pilot levels. ``gen.py`` runs the loop equations of
+       architecture specification section 9.13.2 on the measurement of the
+       bit-true model, and every NCO update and prediction must match it
+       exactly in count, order and fields. The bursts cover KP_SHIFT 0 with
+       KI_SHIFT 0 and 1, lost symbols including the first, two bursts in a
+       row with one serial, a burst that starts at data symbol 3 and a
+       reset in the middle of a symbol. Every prediction must leave with
+       its NCO update, and both within 100 cycles of the last pilot
+       (measured 28)
+
+``gen.py`` of the estimator test builds ten bursts of training and data
+spectra through a 25-tap exponential multipath channel per antenna at
+30 dB SNR, with the backoff phase slope, integer offsets 0, 5, -7, 2, 1,
+-300, -72, 511, -512 and 37 (the bursts at -72, 511 and -512 also cover
+both wraps of the cyclic order and a split training run), antenna masks
+0xF, 0xD, 0xB and 0x7, two lost data symbols, a lost training symbol, two
+invalid integer-offset results and an output stall of 12,000 cycles from
+the first output of the last data symbol of the burst at offset 5. Five
+bursts carry predictions on symbols 3 and later, seven bursts have a
+phase, phase rate or slope left beyond the prediction, and the bursts run
+with ``RUN_LEAK`` 0 to 3 and ``PRED_WEIGHT`` 0, 8 and 15. ``gen.py`` writes the exact outputs
+of a bit-true model of the estimator, prediction and running phase
+included, and the true channel. It also runs the stability script
+(architecture specification, section 9.13.3) and compares the
+interpolator tables with linear interpolation on a flat channel.
+
+The testbench emulates the spectrum buffer (two slots, progress,
+three-cycle reads with a random grant, release order, a read refused only
+in a cycle that writes the requested slot) and the integer-offset result.
+It sends each prediction 150 cycles after the last output of the symbol
+that it follows, takes the outputs with random backpressure, resets the
+estimator in mid-traffic and runs the whole sequence again. The checks of
+the estimator and their limits are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3231,47 +3263,163 @@ their limits are listed below.
      - Limit
    * - Order, count, pilot flags, first and final, descriptor, lost flag
      - Exact, against the model of interface specification section 5.2
-   * - ``y`` of every subcarrier
-     - Exact
-   * - ``h`` against the model
-     - Squared error below 10^-4 of ``sum |h|^2`` plus 400
-   * - ``csi`` and ``csi_ref`` against the model
-     - 2 % plus 64, and 0.5 % plus 4
+   * - ``y``, ``h``, ``csi`` and ``csi_ref`` of every subcarrier
+     - Exact, against the bit-true model
    * - Error against the channel, outer bins
-     - Below -27 dB (measured -30.7 dB)
+     - Below -27 dB (measured -29.2 dB)
    * - Error against the channel, inner region
-     - Below -26 dB and within 3 dB of the outer bins (measured -30.6 dB)
+     - Below -26 dB and within 3 dB of the outer bins (measured -31.2 dB)
+   * - Running phase in the model (``gen.py``)
+     - Outer data subcarriers turned, and the outer error higher without
+       it (measured -24.3 against -29.3 dB)
    * - Interpolator tables on a flat channel at 40 dB SNR, against linear
        interpolation after the backoff slope is removed (``gen.py``)
      - Within 1.5 dB (measured -40.7 against -41.8 dB)
    * - Cycles per data symbol, spectrum written, sink ready
-     - 4,096 (measured 3,621)
-   * - Least squares of the training symbol
-     - 1,500 cycles
-   * - ``CSI_ref`` after the integer-offset result, bursts at -70, 511
+     - 4,096 (measured 3,845 with the running phase, 3,620 without)
+   * - First subcarrier of data symbol 1 after its first bin and the
+       integer-offset result
+     - 1,500 cycles (measured 965)
+   * - ``CSI_ref`` after the integer-offset result, bursts at -72, 511
        and -512 with the read port refused as the spectrum buffer refuses it
      - 765 cycles (measured 762)
    * - First request of data symbol 1 after the integer-offset result,
        same bursts
-     - 770 cycles (measured 766 to 767)
+     - 770 cycles (measured 766 to 768)
    * - Reads only of written bins in held slots, release order
      - Exact
    * - No spectrum read of an earlier symbol after a training symbol is
-       taken; the next burst's integer-offset result arrives during the
+       taken. The next burst's integer-offset result arrives during the
        stall and its training symbol is taken after it
      - Exact
-   * - Loop after 90 symbols with 0.01 turns per symbol of offset and a
-       drifting slope
-     - Phase within 0.003 turns, slope within 1 x 2^-16, frequency within
-       2 x 10^-4 turns per symbol
-   * - Loop updates
-     - One of each per symbol, ``apply_index`` and tag, hold on a lost
-       symbol, restart at a new burst
    * - ``loop_stability.py``
-     - Stable at the default gains
+     - Stable and settled at the register defaults
 
-Turning off the slope removal in the estimator raises the inner error to
--12.8 dB and fails the test.
+In the model, linear interpolation without the slope removal leaves an
+inner error of -12.1 dB.
+
+The second part runs ``pcn_track`` on a reset of its own in closed loop
+with a plant. The plant holds a true carrier residual ``eps`` (subcarrier
+spacings) and sampling offset ``ppm``, each with a drift per symbol, and
+forms the 55 pilots of data symbol ``n`` at amplitude 256 with the phase
+below, in turns. Each part gets uniform noise of up to 1 LSB before it is
+rounded, and a lost symbol gets zero pilots.
+
+.. code-block:: text
+
+   phase(n, f) = th(n) + A(n) + sg(n) f - thp(n) - angle_of(f, sgp(n))
+   th(n)       = 1.25 (eps n + eps_drift n (n + 1) / 2)
+   sg(n)       = 1.25 x 10^-6 (ppm n + ppm_drift n (n + 1) / 2)
+
+``A(n)`` is the window phase of architecture specification section
+9.13.2, formed from the loop frequencies that the NCO holds for each
+window, and ``(thp(n), sgp(n))`` is the prediction that the estimator
+holds for symbol ``n``, zero for symbols 1 and 2. ``angle_of`` is the
+estimator's rotation of section 9.12.3. The plant takes every update by
+its ``apply_index``, serial and NSYM, as the NCO and the estimator take
+it. The two bursts are listed below. The second has a new serial and its
+first two symbols lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 30 20 16
+
+   * - Serial
+     - KP_SHIFT, KI_SHIFT
+     - NSYM
+     - eps, eps_drift, ppm, ppm_drift
+     - Lost symbols
+     - Checked from
+   * - 5
+     - 2, 5 (register defaults)
+     - 100
+     - 0.014, 2 x 10^-5, 20, 0.02
+     - 6, 9, 10, 64, 80, 81, 99
+     - Symbol 50
+   * - 6
+     - 1, 2
+     - 40
+     - -0.012, -2 x 10^-5, -15, -0.03
+     - 1, 2, 7, 28, 33, 34
+     - Symbol 24
+
+The bounds on the residuals follow from the gains. The innovation removes
+the prediction and ``A(n)``, so the loop is the alpha-beta tracker of
+architecture specification section 9.13.3. A constant drift ``a`` (turns
+per symbol squared) leaves the prediction ``k`` symbols ahead and the rate
+behind by the steady lags below, with ``Kp = 2^-KP_SHIFT`` and
+``Ki = 2^-KI_SHIFT``. A gap leaves its extra lag for some symbols after
+it, so ``k`` is 2 plus the longest run of lost symbols in the burst.
+
+.. code-block:: text
+
+   L_k = a k (k - 1) / 2 + (1 + (k - 1) Kp) a / Ki       prediction k ahead
+   L_F = k a + (Kp / Ki) a                               rate of the NCO window
+
+Measurement noise reaches the prediction through the gain ``G_h``, the rms
+of the recurrence's impulse response for the symbol's own horizon ``h``
+(0.52 at the defaults and 1.17 at KP_SHIFT 1, KI_SHIFT 2 for ``h = 2``),
+and reaches the rate through ``G_0``. The phase noise of one pilot,
+``sigma_p``, is 4.0 x 10^-4 turns. The common phase averages 46 outer
+pilots, so ``sigma_theta = sigma_p / sqrt(46)``, which is 5.9 x 10^-5
+turns. The pair angle of each half telescopes to its two end pilots, so
+the slope noise at the band edge is ``sigma_edge = 1.25 sigma_p`` with the
+rounding of ``alpha`` added, 5.2 x 10^-4 turns. The bounds are five
+standard deviations over the lag, plus the rounding of the prediction and
+10^-4 turns for the initial transient, as below.
+
+.. code-block:: text
+
+   B_phase   = L_k(a_theta) + 5 G_h sigma_theta + 2^-16 + 10^-4                turns
+   B_edge    = 440 L_k(a_slope) + 5 G_h sigma_edge + 440 x 2^-21 + 10^-4       turns
+   B_carrier = (L_F(a_theta) + 5 G_0 sigma_theta + 10^-4) / 1.25               spacings
+
+``a_theta = 1.25 eps_drift`` and ``a_slope = 1.25 x 10^-6 ppm_drift``. The
+initial transient shrinks by the pole radius ``sqrt(1 - Kp)`` per symbol,
+0.87 and 0.71, from about 0.06 and 0.015 turns, so it falls below 10^-4
+turns some 45 and 16 symbols after the first measured symbol. The lost
+symbols early in each burst and a margin of a few symbols place the start
+of the checks at symbols 50 and 24.
+The checks of the loop are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Check
+     - Limit
+   * - Updates after symbol ``m``: one NCO update with ``apply_index =
+       m + 3`` and phase 0, and one prediction with ``apply_index =
+       m + 2`` while ``m + 2`` is at most NSYM, with the burst's serial
+     - Exact, 140 NCO updates and 136 predictions in all
+   * - ``weighted``
+     - 0 until the first measured symbol of the burst, 1 after it
+   * - New serial, symbols before the first measured one
+     - ``F = 0`` and prediction (0, 0)
+   * - Lost symbol ``m``
+     - ``F`` equal to the one before. The prediction steps from the one
+       before by ``Omega + A(m + 2) - A(m + 1)``, with ``Omega`` taken
+       from ``F``, within 1.02 LSB
+   * - Two lost symbols in a row
+     - The three predictions of one state in line, phase within 2 LSB
+       once ``A`` is removed and slope within 1 LSB
+   * - Phase left, ``th(n) + A(n) - thp(n)``, every symbol from the
+       checked one
+     - ``B_phase`` (worst 1.56 x 10^-3 against 1.84 x 10^-3 turns, and
+       0.40 x 10^-3 against 1.03 x 10^-3)
+   * - Phase left at the band edge, ``440 (sg(n) - sgp(n))``
+     - ``B_edge`` (worst 0.95 x 10^-3 against 2.32 x 10^-3 turns, and
+       1.25 x 10^-3 against 5.04 x 10^-3)
+   * - Carrier left after the NCO, ``eps + eps_drift n + 1024 F(n)``
+     - ``B_carrier`` (worst 2.4 x 10^-4 against 3.3 x 10^-4 spacings,
+       and 1.1 x 10^-4 against 2.7 x 10^-4)
+
+The predictions alone do not show a wrong loop frequency, because the
+plant and the loop apply the same ``F``. The carrier check does. A
+prediction sent for ``m + 3``, an NCO update for ``m + 4``, a lost symbol
+that updates the state or predicts one symbol short, a shift of 25 in
+place of 26 for ``F``, and a window phase with a quarter of the frequency
+step in place of half each fail the test.
 
 7.6 Equalizer, demapper, stream port and register file
 ------------------------------------------------------
