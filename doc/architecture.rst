@@ -3068,7 +3068,7 @@ spectrum buffer are listed below, for ``eps_int`` of -72, 511 and -512.
    * - First equalizer request of data symbol 1
      - 766 to 768
 
-The test fails when either count exceeds its bound of 765 or 770 cycles.
+The test fails when either count exceeds its bound of 765 or 768 cycles.
 
 9.12.6 Inner region
 ~~~~~~~~~~~~~~~~~~~

@@ -3473,7 +3473,7 @@ the estimator and their limits are listed below.
      - 765 cycles (measured 762)
    * - First request of data symbol 1 after the integer-offset result,
        same bursts
-     - 770 cycles (measured 766 to 768)
+     - 768 cycles (measured 766 to 768)
    * - Reads only of written bins in held slots, release order
      - Exact
    * - No spectrum read of an earlier symbol after a training symbol is

@@ -24,7 +24,7 @@ module tb_chest;
   // Least squares at one read per cycle, section 9.12.5 of the architecture
   // specification
   localparam int RefBudget = 765;
-  localparam int FirstOutBudget = 770;
+  localparam int FirstOutBudget = 768;
   localparam int ResetCycle = 41_000;
   localparam int StallCycles = 12_000;
 
