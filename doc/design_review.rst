@@ -23,7 +23,9 @@ specifications, and rows 82 to 84 from the tests that followed. The
 changes made for rows 62 to 84 have not had a review of their own. Rows 85
 to 90 come from a review of the release 1.1 change to the receive side
 (frequency from the cyclic prefix, phase on the symbol itself, loop with
-prediction) against the requirements and the specification. Each finding below
+prediction) against the requirements and the specification, and rows 91
+to 97 from a second review of the same change, worked through the
+specification of the estimator and the loop as written. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
@@ -799,3 +801,65 @@ The findings are listed in the order they were raised.
        unchanged loop state.
      - cases ``track_lost_symbols``, ``stall_data_lost``, stress streams
        with lost symbols (``make test-stress``)
+   * - 91
+     - The running sum carried phase across the two jumps of the outer walk
+       (+440 to -440 and -72 to +72), and the next-pilot rule took a pilot
+       from across a jump. With a 20 ppm sampling offset and a six-symbol
+       256QAM burst at 30 dB, the subcarriers -440 to -433 of data symbol
+       2 were about 0.2 rad off, and symbols 1 and 2 lost about 2 dB.
+     - serious
+     - The walk is split into runs at its jumps. The running sum restarts
+       at the first pilot after a jump, and a data subcarrier whose next
+       pilot lies across a jump takes the last pilot it passed
+       (architecture specification, section 9.12.9).
+     - ``unit-chest`` (start subcarriers +434, -79, +210 and -191), EVM
+       statistics against the genie chain
+   * - 92
+     - The prediction counted as one pilot in the running phase however
+       far off it was. With ``CP_WEIGHT`` 0, a residual of 0.014 spacings
+       and slow loop gains, the prediction stayed 0.3 rad off on data
+       symbols 3 to 6 and the burst ended about 5 dB worse than the genie
+       chain.
+     - serious
+     - The prediction is weighted only once two symbols have been
+       measured, and the reset values of the loop gains and of
+       ``PRED_WEIGHT`` are set by measurement in the float model.
+     - case ``track_w0_residual``, EVM statistics against the genie chain
+   * - 93
+     - An NCO correction by data symbol 4 removes most of the residual only
+       with fast integral gain. At ``KI_SHIFT`` 5 it removed 3 % of it.
+     - minor
+     - The case checks that the loop frequency is applied from window 4
+       and judges the burst by its EVM. The gains are set by measurement.
+     - case ``track_w0_residual``
+   * - 94
+     - A gap of g lost symbols multiplied the rate gain by g. At gains
+       (0, 0) with two of every three symbols lost the loop diverged.
+     - minor
+     - The rate terms (Omega and R) are updated only when the symbol
+       before the measured one was measured too (architecture
+       specification, section 9.13).
+     - ``unit-track``, ``dv/unit/chest/loop_stability.py`` with loss
+       patterns
+   * - 95
+     - The description of ``RX_TUNE`` still called most gain pairs
+       unstable, which the new loop no longer is.
+     - minor
+     - The interface specification states that every pair is stable.
+     - ``unit-track`` (gains 0 and random), ``unit-chest`` closed loop
+   * - 96
+     - The use of the cyclic-prefix estimate tests the listen antenna in
+       use at the search, not the one that formed the correlation, so a
+       failover between them would test the wrong antenna.
+     - minor
+     - Not changed. The listen-antenna fault check is held from the
+       candidate peak through the search, so the antenna cannot change
+       between the two.
+     - case ``track_listen_failover``
+   * - 97
+     - The estimator's unit test bounded the first request of data symbol
+       1 at 770 cycles, while the first-LLR pair after a one-symbol burst
+       leaves no margin above 768.
+     - minor
+     - The bound is 768 cycles.
+     - ``unit-chest``, case ``pair_n1_holdoff96``
