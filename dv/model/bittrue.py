@@ -44,27 +44,84 @@ def gain_table():
 GAIN_TABLE = gain_table()
 
 
+GAIN_LOG_DEPTH = 21
+LOG_REACH = 1 << 20
+
+
+def clamp_db(value):
+    return int(min(max(int(value), -32), 31))
+
+
+def in_period_after(index, step_index):
+    """Samples at or after a step, compared modulo 2^32."""
+    return ((np.asarray(index, dtype=np.int64) - int(step_index)) % (1 << 32)) < (1 << 31)
+
+
+def period_gains(log):
+    """D_k of every gain period 0..K of a log of (step_index, step_db) in sample order:
+    the sum of the steps after the period, summed exactly and saturated once."""
+    sizes = [int(db) for _, db in log]
+    return [clamp_db(sum(sizes[k:])) for k in range(len(sizes) + 1)]
+
+
+def period_dc(dc, log, dc_scaled=True):
+    """dc_k of every gain period: the final estimate, or with DC_SCALED set the final
+    estimate times G(min(-D_k, 31)) for the periods before the last step."""
+    gains = period_gains(log)
+    periods = []
+    for k, total in enumerate(gains):
+        if k == len(log) or not dc_scaled:
+            periods.append([int(v) for v in dc])
+        else:
+            g = GAIN_TABLE[min(-total, 31)]
+            periods.append([int(saturate(round_shift(int(v) * g, 14), 16)) for v in dc])
+    return periods
+
+
+def sample_period(index, log):
+    """Gain period of every sample: the number of logged steps at or before it."""
+    index = np.asarray(index, dtype=np.int64)
+    period = np.zeros(index.shape, dtype=np.int64)
+    for step_index, _ in log:
+        period += in_period_after(index, step_index)
+    return period
+
+
 def condition(raw_re, raw_im, dc, corr_gain=0x4000, corr_phase=0, step_valid=False,
-              step_index=0, step_db=0, index=None, ties="up", dc_pre=None):
-    """raw_*: integer arrays of one antenna. dc and dc_pre (the estimate at the gain
-    before the step, dc when not given) in raw x 16 units. Returns (re, im, clip)."""
+              step_index=0, step_db=0, index=None, ties="up", dc_pre=None, log=None,
+              dc_scaled=True):
+    """raw_*: integer arrays of one antenna. dc is the burst's estimate at the final gain
+    in raw x 16 units. log holds the burst's gain log, (step_index, step_db) in sample
+    order, and each sample takes the DC of its own period and the gain from it to the
+    final gain. Without log a single step is given by step_valid, step_index and
+    step_db, with dc_pre the estimate of the period before it (dc when not given).
+    Returns (re, im, clip)."""
     raw_re = np.asarray(raw_re, dtype=np.int64)
     raw_im = np.asarray(raw_im, dtype=np.int64)
-    dc_pre = dc if dc_pre is None else dc_pre
-    early = np.zeros(raw_re.shape, dtype=bool)
-    if step_valid:
-        index = np.asarray(index, dtype=np.int64)
-        early = ((index - int(step_index)) % (1 << 32)) >= (1 << 31)
-    d_re = 16 * raw_re - np.where(early, int(dc_pre[0]), int(dc[0]))
-    d_im = 16 * raw_im - np.where(early, int(dc_pre[1]), int(dc[1]))
+    if log is None:
+        log = [(int(step_index), int(step_db))] if step_valid else []
+        periods = [list(dc if dc_pre is None else dc_pre), list(dc)][-len(log) - 1:]
+    else:
+        log = [(int(i), int(db)) for i, db in log]
+        periods = period_dc(dc, log, dc_scaled)
+    gains = period_gains(log)
+    period = np.zeros(raw_re.shape, dtype=np.int64)
+    if log:
+        period = sample_period(index, log)
+
+    # Period DC, then the I/Q correction
+    dc_re = np.array([int(p[0]) for p in periods], dtype=np.int64)[period]
+    dc_im = np.array([int(p[1]) for p in periods], dtype=np.int64)[period]
+    d_re = 16 * raw_re - dc_re
+    d_im = 16 * raw_im - dc_im
     re1 = d_re
     im1 = round_shift(corr_gain * d_im + corr_phase * d_re, 14, ties)
-    if step_valid:
-        g = GAIN_TABLE[int(step_db)]
-        re2 = np.where(early, round_shift(re1 * g, 14, ties), re1)
-        im2 = np.where(early, round_shift(im1 * g, 14, ties), im1)
-    else:
-        re2, im2 = re1, im1
+
+    # Gain from the sample's period to the final gain
+    g = np.array([GAIN_TABLE[total] for total in gains], dtype=np.int64)[period]
+    early = period < len(log)
+    re2 = np.where(early, round_shift(re1 * g, 14, ties), re1)
+    im2 = np.where(early, round_shift(im1 * g, 14, ties), im1)
     clip = (raw_re == -2048) | (raw_re == 2047) | (raw_im == -2048) | (raw_im == 2047)
     return saturate(re2, 16), saturate(im2, 16), clip
 
@@ -109,19 +166,40 @@ def fine_sums(y_re, y_im, d):
     return p1, r, p2
 
 
-def burst_gain_log(step_valid, step_index, t0):
-    """Gain log latched for the burst detected at t0. A step before sample
-    t0 - 1343 is dropped."""
-    kept = step_valid and ((int(step_index) - (t0 - BURST_LEAD)) % (1 << 32)) < (1 << 31)
-    return kept, int(step_index)
+def burst_gain_log(steps, t0, search_start=None, depth=GAIN_LOG_DEPTH, step_index=None):
+    """Gain log latched for the burst detected at t0 from the logged steps, each
+    (step_index, step_db) in sample order. A step before sample t0 - 1343, or logged
+    more than 2^20 samples before the search starts, is dropped, and of the rest the
+    depth steps nearest the final gain are kept. Returns (log, log_full).
+
+    The single-step form burst_gain_log(step_valid, step_index, t0) returns (kept,
+    step_index) for the last step alone."""
+    if isinstance(steps, (bool, np.bool_)):
+        step_valid, step_index, t0 = steps, t0, search_start
+        kept = step_valid and ((int(step_index) - (t0 - BURST_LEAD)) % (1 << 32)) < (1 << 31)
+        return kept, int(step_index)
+    kept = []
+    for index, db in steps:
+        if ((int(index) - (t0 - BURST_LEAD)) % (1 << 32)) >= (1 << 31):
+            continue
+        if search_start is not None and \
+                ((int(search_start) - int(index)) % (1 << 32)) > LOG_REACH and \
+                ((int(search_start) - int(index)) % (1 << 32)) < (1 << 31):
+            continue
+        kept.append((int(index), int(db)))
+    return kept[-depth:] if depth else [], len(kept) > depth
 
 
-def at_final_gain(index, step_valid, step_index):
-    """Samples taken at or after the recorded gain step, compared modulo 2^32."""
+def at_final_gain(index, step_valid=False, step_index=0, log=None):
+    """Samples of the final gain period, at or after the last logged step, compared
+    modulo 2^32. log, when given, is the burst's gain log."""
     index = np.asarray(index, dtype=np.int64)
+    if log is not None:
+        step_valid = bool(log)
+        step_index = log[-1][0] if log else 0
     if not step_valid:
         return np.ones(index.shape, dtype=bool)
-    return ((index - int(step_index)) % (1 << 32)) < (1 << 31)
+    return in_period_after(index, step_index)
 
 
 def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x4000,

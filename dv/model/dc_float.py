@@ -5,6 +5,7 @@
 
 import numpy as np
 
+import bittrue as bt
 import dc_select as ds
 
 # Detection follows T0 by the listen hold-off and the detector's pipeline
@@ -56,7 +57,7 @@ class DcReplay:
         # Gain changes at the antenna, keyed by the sample on which the AGC decided
         word = np.asarray(rec["gain"], dtype=np.int64)
         changes = np.nonzero(word[1:] != word[:-1])[0]
-        self.steps = {int(i) - self.latency: (int(i) + 1, int(word[i + 1] - word[i]))
+        self.steps = {int(i) - self.latency: (int(i) + 1, bt.clamp_db(word[i + 1] - word[i]))
                       for i in changes}
         self.step_list = sorted((index, db) for index, db in self.steps.values())
 
@@ -152,20 +153,20 @@ class DcReplay:
         return y
 
     def choose(self, t0):
-        """The burst's estimate, chosen at its detection, and the estimate removed
-        from the samples before its recorded gain step."""
-        self.commit(t0 + self.delay)
+        """The burst's estimate at its final gain, chosen at its detection, the gain log
+        latched then and the estimate removed from the samples of every gain period."""
+        search = t0 + self.delay
+        self.commit(search)
         dc, rank = self.selector.choose(t0, list(self.state.value))
         dc = np.array(dc, dtype=complex)
-        front = {"dc": dc, "dc_pre": None, "step_index": None, "rank": rank}
         recorded = [(index, db) for index, db in self.step_list
-                    if self.origin <= index - self.latency - 1 < t0 + self.delay]
-        if recorded and recorded[-1][0] >= t0 - ds.BURST_LEAD:
-            index, db = recorded[-1]
-            front["step_index"] = index
-            front["dc_pre"] = np.array(ds.before_step(list(dc), db, exact=False,
-                                                      scaled=self.scaled), dtype=complex)
-        return front
+                    if self.origin <= index - self.latency - 1 < search]
+        log, full = bt.burst_gain_log(recorded, t0, search)
+        periods = [np.array(p, dtype=complex) for p in
+                   ds.period_estimates(list(dc), log, exact=False, scaled=self.scaled)]
+        return {"dc": dc, "rank": rank, "log": log, "log_full": full, "periods": periods,
+                "step_index": log[-1][0] if log else None,
+                "dc_pre": periods[-2] if log else None}
 
     def samples(self, front):
         return burst_samples({"raw": self.raw, "gain": self.word}, front)
@@ -178,10 +179,14 @@ class DcReplay:
 
 
 def burst_samples(rec, front):
-    """Recorded samples less the burst's estimates, at gain word 64."""
+    """Recorded samples less the estimate of each sample's gain period, at gain word 64."""
     gain = 10.0 ** ((rec["gain"] - 64) / 20.0)
-    y = rec["raw"] - front["dc"][:, None]
-    if front["step_index"] is not None:
-        index = front["step_index"]
-        y[:, :index] += (front["dc"] - front["dc_pre"])[:, None]
-    return y / gain[None, :]
+    log = front.get("log")
+    if log is None:
+        log = [] if front["step_index"] is None else [(front["step_index"], 0)]
+        periods = [front["dc"]] if not log else [front["dc_pre"], front["dc"]]
+    else:
+        periods = front["periods"]
+    period = bt.sample_period(np.arange(rec["raw"].shape[1]), log)
+    estimates = np.stack(periods, axis=1)
+    return (rec["raw"] - estimates[:, period]) / gain[None, :]

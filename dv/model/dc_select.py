@@ -76,11 +76,20 @@ def scale(dc, step_db, exact=True):
 
 
 def before_step(dc, step_db, exact=True, scaled=True):
-    """dc_pre of a burst: its estimates times G(-step_db), G(31) for -32 dB, or the
+    """DC of a gain period from the burst's estimates: times G(-step_db), G(31) for
+    -32 dB, with step_db the saturated sum of the steps after the period, or the
     estimates themselves when the RFIC's DC does not scale with its gain."""
     if not scaled:
         return scale(dc, 0, exact)
     return scale(dc, min(-int(step_db), 31), exact)
+
+
+def period_estimates(dc, log, exact=True, scaled=True):
+    """DC of every gain period 0..K of a burst's gain log, the last at the final gain.
+    dc holds the eight values of the four antennas."""
+    totals = bt.period_gains(log)
+    return [before_step(dc, total, exact, scaled) if k < len(log) else list(dc)
+            for k, total in enumerate(totals)]
 
 
 # -----------------------------------------------------------------------------
@@ -128,10 +137,11 @@ class Selector:
         hold = self.pre is not None and (
             not candidates or
             (self.regime_entry[0] > earliest and self.pre["step"] >= earliest))
+        # The step sum is kept exactly and saturated where it scales the entries
         if candidates and not hold:
             self.pre = {"entries": candidates, "db": int(step_db), "step": step_index}
         elif self.pre is not None:
-            self.pre["db"] = int(min(max(self.pre["db"] + step_db, -32), 31))
+            self.pre["db"] += int(step_db)
         self.regime_time, self.regime_kind, self.regime_entry = step_index, "step", None
         self.carry = None
 
@@ -193,13 +203,15 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
     bursts: accepted bursts in order, dicts with t0 (sample of the peak), nsym and
     preroll (first sample of the job's PREROLL) and window_start. The record's
     gain word is that seen at the antenna, so a change shows LATENCY samples after
-    the word changed. Returns the estimates of every burst and their ranks."""
+    the word changed. Returns the estimates of every burst, their ranks, the gain
+    log latched at the detection and the estimate of every gain period."""
     latency = int(case["registers"]["AGC_LIMITS"]["LATENCY"])
     scaled = bool(case["registers"].get("AGC_CFG", {}).get("DC_SCALED", 0))
     raw = np.stack([rec["raw_re"], rec["raw_im"]], axis=-1)
     samples = rec["sample"]
     steps = {index - latency - 1: (index, db) for _, index, db in
              step_events(rec, 0)}
+    logged = []
     estimators = [Estimator(exact) for _ in range(nm.NUM_ANT)]
     selector = Selector(exact, scaled)
     windows = [(b["preroll"], b["window_start"]) for b in bursts]
@@ -235,7 +247,9 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
         # A step decided on this sample restarts the regime
         if n in steps:
             index, db = steps[n]
+            db = int(min(max(db, -32), 31))
             selector.step(index, db)
+            logged.append((index, db))
             dc_count = latency + DC_WINDOW
 
         # History at the sample count after this sample
@@ -249,7 +263,9 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
         if pending and now == pending[0]["t0"] + detect_delay:
             burst = pending.pop(0)
             value, rank = selector.choose(burst["t0"], dc)
-            chosen.append({"dc": value, "rank": rank})
+            log, full = bt.burst_gain_log(logged, burst["t0"], now)
+            chosen.append({"dc": value, "rank": rank, "log": log, "log_full": full,
+                           "periods": period_estimates(value, log, exact, scaled)})
             selector.handover(value)
             air_ends.append(burst["t0"] - (nm.N - 1) + nm.SYM * burst["nsym"] + nm.N)
     return chosen
