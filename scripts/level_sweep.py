@@ -11,12 +11,14 @@ import re
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "dv" / "model"))
+import registers as rg  # noqa: E402
 import rx_float as rf  # noqa: E402
 
 LEVELS = [10, 15, 20, 25, 27, 29, 31, 35, 40, 45]
-MAX_STEPS = [4, 6, 8, 10, 12, 15]
+MAX_STEPS = sorted({4, 6, 8, rg.FIELDS["AGC_CFG"]["MAX_STEP"][2]})
 OFFSETS = [0, 32]
 TEMPLATE = "dv/tests/cases/level_reset_45.json"
+SPAN_LEAD = 1343
 
 
 def case_name(step, level, offset):
@@ -26,11 +28,11 @@ def case_name(step, level, offset):
 # -----------------------------------------------------------------------------
 # Case files
 # -----------------------------------------------------------------------------
-def write_cases(folder):
+def write_cases(folder, max_steps):
     template = json.loads(pathlib.Path(TEMPLATE).read_text())
     folder.mkdir(parents=True, exist_ok=True)
     names = []
-    for step in MAX_STEPS:
+    for step in max_steps:
         for level in LEVELS:
             for offset in OFFSETS:
                 case = copy.deepcopy(template)
@@ -43,6 +45,10 @@ def write_cases(folder):
                 burst["level_db"] = level
                 burst["t0"] += offset
                 case["jobs"][0]["t0_offset"] += offset
+                # The burst's gain log is read once the map has the register
+                if "SYNC_GAIN" in rg.ADDRESS:
+                    program = case["program"]
+                    program.insert(program.index("SYNC_OR_TIMEOUT") + 1, "RD SYNC_GAIN")
                 (folder / f"{name}.json").write_text(json.dumps(case, indent=1) + "\n")
                 names.append(name)
     print(" ".join(names))
@@ -69,6 +75,7 @@ def read_run(folder):
     # span at one gain, so it counts with the cyclic prefix.
     prefix = [s for s in steps if start < s[0] <= t0 - 1022]
     training = [s for s in steps if t0 - 1022 < s[0] <= t0]
+    span = [s for s in steps if t0 - SPAN_LEAD <= s[0] <= t0 + latency + 1]
 
     # A burst that is not detected ends the simulation on its time-out, and
     # the checks do not run.
@@ -78,11 +85,26 @@ def read_run(folder):
     return {
         "prefix": len(prefix),
         "training": len(training),
+        "span": len(span),
+        "log": gain_log(folder),
         "steps": [(s[0] - start, s[1]) for s in prefix + training],
         "evm": (float(match[1]), float(match[2])) if match else None,
         "listen": listen_peak(folder, case, t0),
         "failed": [line[5:] for line in check.splitlines() if line.startswith("FAIL ")],
     }
+
+
+def gain_log(folder):
+    """SYNC_GAIN.STEPS and LOG_FULL of the burst, when the case read the register."""
+    if "SYNC_GAIN" not in rg.ADDRESS:
+        return None
+    address = f"{rg.ADDRESS['SYNC_GAIN']:03x}"
+    for line in (folder / "rec_apb.txt").read_text().splitlines():
+        words = line.split()
+        if len(words) == 4 and words[1] == "RD" and words[2].lower() == address:
+            fields = rg.unpack("SYNC_GAIN", int(words[3], 16))
+            return fields["STEPS"], fields["LOG_FULL"]
+    return None
 
 
 def listen_peak(folder, case, t0):
@@ -100,18 +122,21 @@ def run_line(name, result):
     text = f"{evm[0]:7.2f} {evm[1]:7.2f} {evm[0] - evm[1]:6.2f}" if evm else "     no EVM          "
     steps = " ".join(f"{s}:{g}" for s, g in result["steps"])
     verdict = "pass" if not result["failed"] else "FAIL " + "; ".join(result["failed"])
-    return (f"{name}  prefix {result['prefix']} training {result['training']}  "
-            f"listen {result['listen']:.2f}  {text}  [{steps}]  {verdict}")
+    log = result["log"]
+    logged = f"log {log[0]}{' full' if log[1] else ''}" if log else "log -"
+    return (f"{name}  prefix {result['prefix']} training {result['training']} "
+            f"span {result['span']} {logged}  listen {result['listen']:.2f}  {text}  "
+            f"[{steps}]  {verdict}")
 
 
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-def report(folder, output):
+def report(folder, output, max_steps):
     lines = []
     summary = {}
     missing = 0
-    for step in MAX_STEPS:
+    for step in max_steps:
         for level in LEVELS:
             for offset in OFFSETS:
                 name = case_name(step, level, offset)
@@ -125,9 +150,15 @@ def report(folder, output):
                 loss = evm[0] - evm[1] if evm else None
                 lines.append(run_line(name, result))
 
-                entry = summary.setdefault(step, {"most": 0, "several": set(), "loss": None,
-                                                  "fail": set()})
+                entry = summary.setdefault(step, {"most": 0, "span": 0, "several": set(),
+                                                  "loss": None, "fail": set(),
+                                                  "log": set()})
                 entry["most"] = max(entry["most"], result["training"])
+                entry["span"] = max(entry["span"], result["span"])
+                # The log must hold every step of the span
+                if result["log"] is not None and \
+                        (result["log"][0] != min(result["span"], 21) or result["log"][1]):
+                    entry["log"].add(level)
                 if result["training"] > 1:
                     entry["several"].add(level)
                 if loss is not None and (entry["loss"] is None or loss > entry["loss"]):
@@ -136,13 +167,15 @@ def report(folder, output):
                     entry["fail"].add(level)
 
     lines.append("")
-    lines.append(f"{'MAX_STEP':>8}  {'most':>4}  {'levels with two or more':<26}"
-                 f"{'worst loss':>10}  failing levels")
+    lines.append(f"{'MAX_STEP':>8}  {'most':>4}  {'span':>4}  {'levels with two or more':<26}"
+                 f"{'worst loss':>10}  failing levels  log differs")
     for step, entry in sorted(summary.items()):
         several = ", ".join(str(level) for level in sorted(entry["several"])) or "none"
         fails = ", ".join(str(level) for level in sorted(entry["fail"])) or "none"
+        differs = ", ".join(str(level) for level in sorted(entry["log"])) or "none"
         loss = f"{entry['loss']:.2f}" if entry["loss"] is not None else "none"
-        lines.append(f"{step:>8}  {entry['most']:>4}  {several:<26}{loss:>10}  {fails}")
+        lines.append(f"{step:>8}  {entry['most']:>4}  {entry['span']:>4}  {several:<26}"
+                     f"{loss:>10}  {fails:<14}  {differs}")
 
     text = "\n".join(lines) + "\n"
     pathlib.Path(output).write_text(text)
@@ -169,14 +202,16 @@ def main():
     parser.add_argument("action", choices=["write", "report", "cases"])
     parser.add_argument("folders", nargs="+")
     parser.add_argument("--output", default="level_sweep.txt")
+    parser.add_argument("--steps", default="", help="MAX_STEP values, default all")
     args = parser.parse_args()
     folders = [pathlib.Path(folder) for folder in args.folders]
+    max_steps = [int(s) for s in args.steps.split()] or MAX_STEPS
     if args.action == "write":
-        write_cases(folders[0])
+        write_cases(folders[0], max_steps)
         return 0
     if args.action == "cases":
         return report_cases(folders)
-    return report(folders[0], args.output)
+    return report(folders[0], args.output, max_steps)
 
 
 if __name__ == "__main__":
