@@ -422,9 +422,13 @@ and at each such burst end, keep the estimates on the 704-sample grid and at
 the end of each settling window, and a burst's estimate is chosen at its
 detection (``HOLDOFF + 5`` samples after T0) with the choice of
 ``dc_select.py`` in floating point (section 4.5). The listen detector takes
-the live estimate, the fine search and the receiver take the chosen one, and
-samples before the recorded gain step take it scaled back to the old gain
-when ``AGC_CFG.DC_SCALED`` is set. A job's PREROLL starts at
+the live estimate, and the fine search and the receiver take the chosen one
+for the final gain. The burst's gain log holds the gain changes of the
+record from T0 - 1343 up to the detection, at most the 21 nearest the final
+gain (interface specification, section 7.1). Each sample of an earlier gain
+period loses the chosen estimate scaled back by the saturated sum of the
+steps after its period when ``AGC_CFG.DC_SCALED`` is set, and the estimate
+as it is when the bit is clear (section 7.2). A job's PREROLL starts at
 ``window_start - 1344``, at the previous burst's peak or at the end of the
 previous job's window and hold-off, whichever is latest. The float model
 with the known DC of the case (``to_float``) is kept for two reported
@@ -473,8 +477,9 @@ listed below. An RTL that differs in them can differ in EVM.
 4.5 Bit-true models
 -------------------
 
-``bittrue.py`` holds the conditioning (architecture specification, section
-5.3), the fine engine's integer sums, winner, metric, powers, clip counts,
+``bittrue.py`` holds the conditioning of any number of gain steps and the
+burst's gain log (interface specification, sections 7.1 and 7.2), the fine
+engine's integer sums, winner, metric, powers, clip counts,
 masks and ``fft_exp`` (section 5.5, angle in floating point), the NCO phase
 law (section 5.8), the IFO metric ``Q(s) = 8 Lambda(s) - W Z(s)`` with the
 DC bin of ``Z`` taken from its smaller neighbour and a floating-point
@@ -492,10 +497,12 @@ from zero on exact ties and reports their number. ``fft_bittrue.py``
 computes the flow graph of the FFT (architecture specification, section
 9.9) on integers.
 
-``dc_select.py`` replays the DC estimators and the sequencer's choice of a
-burst's estimates (architecture specification, sections 9.1.1, 9.1.3 and
-9.17.3) on the recorded raw samples and gain words, bit-true or in floating
-point. The float model takes its choice in floating point (section 4.4). Every step in the record restarts the regime ``LATENCY + 1`` samples
+``dc_select.py`` replays the DC estimators and the choice of a burst's
+estimate (interface specification, section 7.6) on the recorded raw samples
+and gain words, bit-true or in floating point, and gives every gain period
+of the burst's log its own estimate. The rank 3 entries are scaled by the
+exact sum of the steps since they were kept, saturated once to -32..31. The
+float model takes its choice in floating point (section 4.4). Every step in the record restarts the regime ``LATENCY + 1`` samples
 after the gain word changed at the antenna, detection is taken 37 samples
 after T0, and each job's PREROLL starts at ``window_start - 1344``, so a job
 that starts late is not modelled. No case compares it with the design yet,
@@ -1407,6 +1414,23 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        acquired and decoded with every antenna. The sequencer's assertion
        on the gain log of every search request fails in the second case
        when the older step is not dropped
+   * - ``gain_log_kept``
+     - The tone and burst of ``limit_kept_detection`` with the AGC on
+       (``INIT_GAIN`` 30, ``MAX_STEP`` 1, ``DEADBAND`` 0, ``SETTLE`` 0,
+       ``LATENCY`` 0), so the gain climbs by 1 dB every 66 samples from the
+       start of PREROLL until the tone's listen candidate, 12 times inside
+       the burst's cyclic prefix and training symbol and 13 times from its
+       ``T0 - 1343`` on. The burst is kept while the tone is searched, and
+       its gain log must hold those 13 steps (``SYNC_GAIN``), not the steps
+       of the tone's span.
+       It must be decoded from the other three antennas without bit error
+       and within 0.5 dB of the float model. On the single-step design the
+       burst took an integer offset of 2 instead of 1, while the float
+       model decoded it at -31.09 dB. On that design the gain did not move
+       between the tone's failed search and the burst's search, also in a
+       run of this case with a noise rising over all four antennas from
+       the end of the tone's search. No case therefore fills the log beyond
+       its 21 steps (interface specification, section 7.3)
    * - ``clip_step_late``
      - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2,
        ``SETTLE`` 228 and ``LISTEN_CFG.THRESH`` 0.92. The AGC is frozen
@@ -1500,8 +1524,11 @@ cases are listed below.
        falls in the last 320 samples of the training symbol (``STEP_INDEX``
        3680 to 4000)
 
-The results of ``make case-NAME`` on the current design are given below in
-dB, as RTL / float model / float model with the exact DC.
+The results of ``make case-NAME`` on the design that compensated only the
+last gain step of a burst are given below in dB, as RTL / float model /
+float model with the exact DC. The float figures of the cases with one step
+inside the burst's span are those of the gain-log rule as well, because a
+single step gives the same estimates under both.
 
 .. list-table::
    :header-rows: 1
@@ -1550,13 +1577,102 @@ case-dc_step_in_training`` with the bit-true estimate in the float chain
 gave the same near-DC EVM to 0.01 dB. The remaining loss near DC is
 therefore not that of the estimate, and its cause was not established. The
 last two cases hold three and four steps inside the cyclic prefix and the
-training symbol, of which only the last is compensated (interface
-specification, section 7). Their cause was not established further. No case
-places a single step late in the training symbol, or a step after T0,
-because the AGC's blocks put a step either within 70 + ``SETTLE`` samples of
-the burst's start or after a chain of steps. The model's own test (``make
-test-model``) covers a single step 300 samples before T0 and two steps 900
-samples apart in one burst.
+training symbol, of which that design compensated only the last. With the
+gain log of the interface specification (section 7.2) every gain period
+takes its own estimate, and the float model of ``dc_step_late_training``
+then reaches -31.68 dB over the burst, 0.01 dB from the exact DC, where it
+reached -31.61 dB with the single-step rule. ``dc_fixed_step`` has a fixed
+DC and ``DC_SCALED`` clear, so every period takes the same estimate and its
+float figures are unchanged. No case places a single step late in the
+training symbol, or a step after T0, because the AGC's blocks put a step
+either within 70 + ``SETTLE`` samples of the burst's start or after a chain
+of steps. The model's own test (``make test-model``) covers a single step
+300 samples before T0 and two steps 900 samples apart in one burst.
+
+The ramp cases below take their steps upward, inside one training symbol.
+A tone at 200.3 spacings covers a first job, which times out, and the
+PREROLL of the burst's job, and it ends where the burst's cyclic prefix
+begins. The AGC (``TARGET`` at the training power, ``MAX_STEP`` 1,
+``DEADBAND`` 1, ``SETTLE`` 40) has pulled the gain down by the tone's level
+and climbs back in steps of 1 dB, one every 110 samples from 50 samples
+after the tone's end. Two steps fall in the cyclic prefix and the others
+inside the training symbol. The burst's window starts 300 samples into its
+cyclic prefix, so that no listen sum of the window holds the tone. The DC
+is that of the other cases, scaling with the gain with ``DC_SCALED`` set or
+fixed with the bit clear. Each case checks the burst as above, the tone's
+time-out, ``STEP_INDEX`` inside the training symbol, and ``SYNC_GAIN`` read
+after the status, which must count every step of the burst's span with
+``LOG_FULL`` clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Case
+     - Tone at gain word 64
+     - Steps inside the training symbol
+   * - ``dc_ramp2_scaled``, ``dc_ramp2_fixed``
+     - -7 and -6.5 dBFS
+     - Two, at 14 and 508 samples into it (``dc_ramp2_scaled``) and at 14
+       and 188 (``dc_ramp2_fixed``, T0 9,032, 32 samples later than the
+       others, because at T0 9,000 the fixed DC gave one or three)
+   * - ``dc_ramp4_scaled``, ``dc_ramp4_fixed``
+     - -4 dBFS
+     - Four, 14 to 344 samples into it
+   * - ``dc_ramp6_scaled``, ``dc_ramp6_fixed``
+     - -3 dBFS
+     - Six, 14 to 884 samples into it (``dc_ramp6_scaled``) and 14 to
+       948 (``dc_ramp6_fixed``)
+
+The table below gives ``make case-NAME`` on the single-step design, as RTL
+/ float model / float model with the exact DC in dB. The float model
+follows the gain-log rule. The RTL fails every case on the ``SYNC_GAIN``
+read, which that design does not map, and its EVM shows the earlier steps
+left uncompensated. The design with the gain log has not been run on these
+cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 26 22
+
+   * - Case
+     - EVM
+     - EVM within 8 bins of DC
+     - Rule loss near DC
+   * - ``dc_ramp2_scaled``
+     - -31.13 / -31.57 / -31.77
+     - -26.65 / -26.85 / -33.30
+     - 6.4
+   * - ``dc_ramp2_fixed``
+     - -31.95 / -32.75 / -32.77
+     - -31.57 / -32.12 / -33.19
+     - 1.1
+   * - ``dc_ramp4_scaled``
+     - -23.34 / -31.44 / -31.73
+     - -25.27 / -25.49 / -33.27
+     - 7.8
+   * - ``dc_ramp4_fixed``
+     - -23.24 / -31.56 / -31.73
+     - -27.20 / -27.42 / -33.40
+     - 6.0
+   * - ``dc_ramp6_scaled``
+     - -16.32 / -30.99 / -31.74
+     - -21.39 / -21.60 / -33.30
+     - 11.7
+   * - ``dc_ramp6_fixed``
+     - -15.88 / -31.68 / -31.73
+     - -30.37 / -30.49 / -33.28
+     - 2.8
+
+The rule loses more next to DC here than in the cases above. Every burst
+takes rank 3, the estimates kept before the ramp at its lowest gain while
+the tone was present. In the float model their error at the final gain is
+0.1 to 1.5 LSB with the fixed DC, and with ``DC_SCALED`` set the scaling
+raises it with the steps of the ramp, to 1.4 to 2.4 LSB after the 4 and
+6 dB of ``dc_ramp2_scaled`` and ``dc_ramp4_scaled`` and 3.7 to 4.1 LSB
+after the 8 dB of ``dc_ramp6_scaled``. That error falls on the DC bin.
+Over the whole burst the float model stays within 0.8 dB of the exact DC.
+The float model's gain log counts the same steps as ``SYNC_GAIN`` must.
 
 5.10 Signal level sweep
 -----------------------
@@ -1628,6 +1744,14 @@ listed below.
        starts at the training symbol. PREROLL then ends inside the clipped
        cyclic prefix, and the last PREROLL block power of every lane but
        the listen lane is taken there at a gain 8 dB above the final one
+   * - ``level_attack_in_training``
+     - 31 dB with T0 3,516 samples into the window, ``INIT_GAIN`` 127,
+       ``MAX_STEP`` 1, ``DEADBAND`` 0, ``SETTLE`` 160 and
+       ``LISTEN_CFG.THRESH`` 0.25. A step of 1 dB at sample 4,767 blanks
+       the blocks over the rest of the cyclic prefix, so the attack step to
+       94 falls at sample 4,997, 20 samples into the training symbol, and
+       steps to 95, 96 and 97 follow inside it. ``SYNC_GAIN`` must count
+       the five steps
 
 The table below gives the results of ``make case-<name>`` on the current
 design, with the EVM as RTL / float model in dB and the gain words the AGC
@@ -1739,19 +1863,25 @@ before the two steps are taken 8 and 4 dB above the final gain and clip.
 
 ``make level-sweep`` measures how many gain steps fall inside the training
 symbol for each ``MAX_STEP``. It runs the burst of these cases at 10, 15,
-20, 25, 27, 29, 31, 35, 40 and 45 dB with ``MAX_STEP`` 4, 6, 8, 10, 12 and
-15 (the largest value of the field), each with T0 3,500 and 3,532 samples
-into the window, so that the AGC's blocks meet the burst at two phases.
-Each of the 120 points is generated, run and checked as a level case.
-``level_sweep.py`` then counts the steps whose first sample at the new
-gain (the recorded change of the gain word plus ``LATENCY``) lies in the
-cyclic prefix and in samples T0 - 1021 .. T0, and reads the EVM against
-the float model and the largest float listen metric near T0. Its summary
-is the table of the interface specification (section 7), and the points
-are written to ``level_sweep.txt`` in the build folder.
+20, 25, 27, 29, 31, 35, 40 and 45 dB with ``MAX_STEP`` 4, 6, 8 and the
+field's reset value, each with T0 3,500 and 3,532 samples into the window,
+so that the AGC's blocks meet the burst at two phases. ``SWEEP_STEPS``
+selects the ``MAX_STEP`` values of one run (``make level-sweep
+SWEEP_STEPS=4``). Each of the 20 points per value is generated, run and
+checked as a level case. ``level_sweep.py`` then counts the steps whose
+first sample at the new gain (the recorded change of the gain word plus
+``LATENCY``) lies in the cyclic prefix, in samples T0 - 1021 .. T0 and in
+the burst's span T0 - 1343 .. T0 + ``LATENCY`` + 1, and reads the EVM
+against the float model and the largest float listen metric near T0. Once
+the model's register map holds ``SYNC_GAIN``, every point also reads it
+after the status, and the summary names the levels whose gain log does not
+count every step of the span or reports an overflow. The points are written
+to ``level_sweep.txt`` in the build folder.
 
-Every point with two or more steps inside the training symbol fails its EVM
-check, and every other point passes. These points lie at 20 to 27 dB with
+On the design that compensated only the last step of a burst, a sweep of
+``MAX_STEP`` 4, 6, 8, 10, 12 and 15 gave the results below. Every point
+with two or more steps inside the training symbol failed its EVM check,
+and every other point passed. These points lie at 20 to 27 dB with
 ``MAX_STEP`` 4 or 6. They take five or six steps, either a chain of steps
 down or an attack that overshoots followed by a chain of steps back up, and
 the fourth and later steps reach the training symbol. At ``MAX_STEP`` 8 and
@@ -1764,6 +1894,36 @@ the cyclic prefix clips longer, and the float listen metric at 45 dB peaks
 at 0.59 and 0.65 against 0.84 and 0.72 at the reset value. The sweep covers
 one seed and one channel, two phases of the blocks, the levels of the grid
 only, and ``SETTLE`` and ``LATENCY`` at their reset values.
+
+``make level-sweep SWEEP_STEPS=4`` was run with the gain-log models on the
+single-step design. It gave at most three steps inside the training
+symbol and six in the burst's span, two or more inside the training
+symbol at 20, 25 and 27 dB, and the failures below, while every other
+point passed with the RTL 0.12 to 0.39 dB better than the float model. The
+float figures equal those of the single-step models, because these bursts
+carry no DC. The burst's gain log was not read, because the model's
+register map does not yet hold ``SYNC_GAIN``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Level, T0 offset
+     - Steps inside the training symbol
+     - RTL / float model (dB)
+   * - 20 dB, 0 and 32
+     - 2 and 2
+     - -22.34 / -27.02 and -24.03 / -29.87
+   * - 25 dB, 0 and 32
+     - 2 and 3
+     - -21.94 / -32.31, and 11.28 / -20.60 with an integer offset of 2
+       instead of 0
+   * - 27 dB, 0 and 32
+     - 2 and 2
+     - -22.15 / -32.49 and -25.62 / -32.72
+
+The other ``MAX_STEP`` values and the design with the gain log were not
+run.
 
 A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
 clips at a few peaks of the training symbol and the data, on every
@@ -1789,10 +1949,35 @@ which reads 162, 153 and 156, so every antenna stays in the search mask
 and the burst is decoded from all four at -32.93 / -32.53. No lost burst
 sets ``ALL_EXCLUDED``. Where two or more gain steps fall inside the training
 symbol (20, 55 and 80 dB with ``MAX_STEP`` 4, the two cases with
-``MAX_STEP`` 6), only the last one is compensated, and
-the training samples before the earlier steps stay too strong. The integer
-offset, the fine metric or the channel estimate then fail, while the float
-model, which divides every sample by its own gain, does not.
+``MAX_STEP`` 6), the single-step design compensated only the last one, and
+the training samples before the earlier steps stayed too strong. The
+integer offset, the fine metric or the channel estimate then failed, while
+the float model, which divides every sample by its own gain, did not. The
+gain log of the interface specification (section 7.2) brings every sample
+to the final gain, as the float model does.
+
+Clipped samples before an attack step stay clipped after the scaling
+(interface specification, section 7.3). In ``level_attack_in_training`` the
+20 samples of the training symbol before the attack clip on every antenna
+and read about 30 dB too weak once scaled, so they act as a gap in the
+training symbol. The float model decodes the burst at -20.45 dB,
+against -31.65 dB for the same burst, channel and bits at the listening
+level (``level_reset_00``), which is the cost of those 20 samples. Its
+fractional and integer offsets stay right (0.368 against 0.37, 0). With the
+attack 82 samples into the training symbol (``SETTLE`` 255), the float
+model took an integer offset of 2 instead of 0, so the case keeps the
+attack early enough for the burst to be received. On the single-step design
+the burst was acquired with every antenna and decoded at -11.47 dB, and
+the case fails there on its EVM and on the ``SYNC_GAIN`` read.
+
+``agc_max_step_zero`` writes ``AGC_CFG`` with ``MAX_STEP`` 15 and 0 and
+reads each back without ``PSLVERR``, since every value of the field is
+accepted (interface specification, section 7.4). With ``MAX_STEP`` 0 the
+loop takes attack steps only. A burst at -15 dBFS plus 25 dB on the flat
+channel of the DC cases clips at gain word 64, takes the attack to 32 at
+sample 2,790 in its cyclic prefix and no further step, and must be received
+with ``GAIN_STATUS.GAIN`` 32 and EVM within 0.3 dB of the float model. It
+passes on the single-step design, at -31.93 dB against -32.02 dB.
 
 5.11 Limit cases
 ----------------
@@ -1853,6 +2038,13 @@ event closer than about 900 samples overlaps the burst's training symbol.
      - The same burst with ``SEARCH_WIN = 2``. With ``CONTRAST`` 0 it is
        acquired. At the reset value ``CONTRAST / 4`` reaches the window, so
        the job must time out with a false alarm
+   * - ``bad_job_contrast``
+     - A job pushed with ``SEARCH_WIN`` 2 and ``CONTRAST`` 8, the smallest
+       value that reaches ``4 SEARCH_WIN``, must be retired at PREROLL with
+       ``BAD_JOB`` and ``ERROR`` and produce no LLRs (interface
+       specification, section 4.3). A job pushed after it with
+       ``SEARCH_WIN`` 64 and ``CONTRAST`` 15 must be received without bit
+       error, with no false alarm and no time-out
    * - ``limit_tone_fft_sat``
      - Six bursts, each under a tone at 123.37 spacings that starts 200
        samples before its cyclic prefix and lasts through the burst, 12,
@@ -1940,6 +2132,10 @@ The last run of each case with ``make case-<case>`` gave the results below.
    * - ``limit_contrast_win2_off``, ``limit_contrast_win2_reset``
      - Acquired at 11,732 cycles with the test off. Timed out with one false
        alarm at the reset contrast
+   * - ``bad_job_contrast``
+     - Run on the design that did not refuse the combination. The first job
+       timed out (``CNT_TIMEOUT`` 1, no ``BAD_JOB``), and the second was
+       received without bit error and without a false alarm
    * - ``limit_tone_fft_sat``
      - ``FFT_SAT``, ``ERROR`` and three ``CNT_FFT_SAT`` steps (training and
        both data symbols) from the tone 8 dB below the burst on, none at 10
