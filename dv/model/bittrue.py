@@ -100,7 +100,7 @@ def condition(raw_re, raw_im, dc, corr_gain=0x4000, corr_phase=0, step_valid=Fal
     raw_im = np.asarray(raw_im, dtype=np.int64)
     if log is None:
         log = [(int(step_index), int(step_db))] if step_valid else []
-        periods = [list(dc if dc_pre is None else dc_pre), list(dc)][-len(log) - 1:]
+        periods = [list(dc if dc_pre is None else dc_pre), list(dc)] if log else [list(dc)]
     else:
         log = [(int(i), int(db)) for i, db in log]
         periods = period_dc(dc, log, dc_scaled)
@@ -166,7 +166,7 @@ def fine_sums(y_re, y_im, d):
     return p1, r, p2
 
 
-def burst_gain_log(steps, t0, search_start=None, depth=GAIN_LOG_DEPTH, step_index=None):
+def burst_gain_log(steps, t0, search_start=None, depth=GAIN_LOG_DEPTH):
     """Gain log latched for the burst detected at t0 from the logged steps, each
     (step_index, step_db) in sample order. A step before sample t0 - 1343, or logged
     more than 2^20 samples before the search starts, is dropped, and of the rest the
@@ -187,16 +187,13 @@ def burst_gain_log(steps, t0, search_start=None, depth=GAIN_LOG_DEPTH, step_inde
                 ((int(search_start) - int(index)) % (1 << 32)) < (1 << 31):
             continue
         kept.append((int(index), int(db)))
-    return kept[-depth:] if depth else [], len(kept) > depth
+    return kept[max(len(kept) - depth, 0):], len(kept) > depth
 
 
-def at_final_gain(index, step_valid=False, step_index=0, log=None):
-    """Samples of the final gain period, at or after the last logged step, compared
-    modulo 2^32. log, when given, is the burst's gain log."""
+def at_final_gain(index, step_valid, step_index):
+    """Samples of the final gain period, at or after step_index, the last step of the
+    burst's gain log, compared modulo 2^32."""
     index = np.asarray(index, dtype=np.int64)
-    if log is not None:
-        step_valid = bool(log)
-        step_index = log[-1][0] if log else 0
     if not step_valid:
         return np.ones(index.shape, dtype=bool)
     return in_period_after(index, step_index)

@@ -181,12 +181,6 @@ class DcReplay:
 def burst_samples(rec, front):
     """Recorded samples less the estimate of each sample's gain period, at gain word 64."""
     gain = 10.0 ** ((rec["gain"] - 64) / 20.0)
-    log = front.get("log")
-    if log is None:
-        log = [] if front["step_index"] is None else [(front["step_index"], 0)]
-        periods = [front["dc"]] if not log else [front["dc_pre"], front["dc"]]
-    else:
-        periods = front["periods"]
-    period = bt.sample_period(np.arange(rec["raw"].shape[1]), log)
-    estimates = np.stack(periods, axis=1)
+    period = bt.sample_period(np.arange(rec["raw"].shape[1]), front["log"])
+    estimates = np.stack(front["periods"], axis=1)
     return (rec["raw"] - estimates[:, period]) / gain[None, :]
