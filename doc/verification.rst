@@ -501,8 +501,9 @@ computes the flow graph of the FFT (architecture specification, section
 estimate (interface specification, section 7.6) on the recorded raw samples
 and gain words, bit-true or in floating point, and gives every gain period
 of the burst's log its own estimate. The rank 3 entries are scaled by the
-exact sum of the steps since they were kept, saturated once to -32..31. The
-float model takes its choice in floating point (section 4.4). Every step in the record restarts the regime ``LATENCY + 1`` samples
+sum of the steps since they were kept, saturated to -32..31 as each step is
+added (architecture specification, section 9.17.3). The float model takes
+its choice in floating point (section 4.4). Every step in the record restarts the regime ``LATENCY + 1`` samples
 after the gain word changed at the antenna, detection is taken 37 samples
 after T0, and each job's PREROLL starts at ``window_start - 1344``, so a job
 that starts late is not modelled. No case compares it with the design yet,

@@ -137,11 +137,10 @@ class Selector:
         hold = self.pre is not None and (
             not candidates or
             (self.regime_entry[0] > earliest and self.pre["step"] >= earliest))
-        # The step sum is kept exactly and saturated where it scales the entries
         if candidates and not hold:
             self.pre = {"entries": candidates, "db": int(step_db), "step": step_index}
         elif self.pre is not None:
-            self.pre["db"] += int(step_db)
+            self.pre["db"] = int(min(max(self.pre["db"] + step_db, -32), 31))
         self.regime_time, self.regime_kind, self.regime_entry = step_index, "step", None
         self.carry = None
 
