@@ -1427,11 +1427,11 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        It must be decoded from the other three antennas without bit error
        and within 0.5 dB of the float model. On the single-step design the
        burst took an integer offset of 2 instead of 1, while the float
-       model decoded it at -31.09 dB. On that design the gain did not move
-       between the tone's failed search and the burst's search, also in a
-       run of this case with a noise rising over all four antennas from
-       the end of the tone's search. No case therefore fills the log beyond
-       its 21 steps (interface specification, section 7.3)
+       model decoded it at -31.09 dB. On that design the gain did not
+       change after the tone's listen candidate, also in a run of this case
+       with a noise rising over all four antennas from the end of the
+       tone's search. No case fills the log beyond its 21 steps (interface
+       specification, section 7.3)
    * - ``clip_step_late``
      - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2,
        ``SETTLE`` 228 and ``LISTEN_CFG.THRESH`` 0.92. The AGC is frozen
