@@ -174,12 +174,24 @@ def backoff_rate(backoff):
 # Walk of the outer subcarriers
 # -----------------------------------------------------------------------------
 OUTER_PILOTS = [f for f in OUTER_FREQS if f in nm.PILOT_OF_FREQ]
+WALK_JUMPS = {(440, -440), (-INNER_EDGE, INNER_EDGE)}
 
 
 def walk_order(eps_int):
     """Outer subcarriers, pilots included, from the start subcarrier upwards."""
     start = nm.start_subcarrier(eps_int)
     return sorted(OUTER_FREQS, key=lambda f: (f - start) % nm.N)
+
+
+def walk_runs(walk):
+    """Run of every subcarrier of the walk, counted from 0 and raised at each jump."""
+    runs = {}
+    run = 0
+    for before, f in zip([None] + list(walk[:-1]), walk):
+        if (before, f) in WALK_JUMPS:
+            run += 1
+        runs[f] = run
+    return runs
 
 
 # -----------------------------------------------------------------------------
@@ -212,7 +224,9 @@ def prediction_weight(pred_weight, csi_ref, weighted):
 
 def running_phases(walk, observations, run_leak, weight):
     """c after every outer pilot of the walk, in 2^-16 turns."""
+    runs = walk_runs(walk)
     phases = {}
+    run = 0
     sum_re = 0
     sum_im = 0
     for f in walk:
@@ -221,6 +235,13 @@ def running_phases(walk, observations, run_leak, weight):
         if run_leak == 0:
             phases[f] = 0
             continue
+
+        # Restart at the first pilot after a jump
+        if runs[f] != run:
+            run = runs[f]
+            sum_re = 0
+            sum_im = 0
+
         r_re, r_im = observations[f]
         sum_re = saturate(sum_re - (sum_re >> run_leak) + r_re, OBSERVATION_BITS)
         sum_im = saturate(sum_im - (sum_im >> run_leak) + r_im, OBSERVATION_BITS)
@@ -231,7 +252,9 @@ def running_phases(walk, observations, run_leak, weight):
 
 
 def data_phases(walk, phases, m):
-    """c of every outer data subcarrier: the pilots passed plus the next one."""
+    """c of every outer data subcarrier: after the next pilot of its run, or after the
+    last pilot before the jump when its run has no further pilot."""
+    runs = walk_runs(walk)
     pilots = [f for f in walk if f in phases]
     out = {}
     passed = 0
@@ -239,10 +262,15 @@ def data_phases(walk, phases, m):
         if f in phases:
             passed += 1
             continue
-        if m == 1 and passed == 0:
+        taken = passed
+        if passed < len(pilots) and runs[pilots[passed]] == runs[f]:
+            taken += 1
+
+        # Nothing taken is the empty sum, whose angle is 0
+        if taken == 0 or (m == 1 and passed == 0):
             out[f] = 0
         else:
-            out[f] = phases[pilots[min(passed, len(pilots) - 1)]]
+            out[f] = phases[pilots[taken - 1]]
     return out
 
 
@@ -473,6 +501,7 @@ FREQ_FACTOR = 52429
 FREQ_SHIFT = 26
 PHASE_SHIFT = 16
 SLOPE_SHIFT = 8
+WEIGHTED_AFTER = 2
 
 
 class TrackLoop:
@@ -487,6 +516,7 @@ class TrackLoop:
         self.slope = 0
         self.rate = 0
         self.base = 0
+        self.measured = 0
         self.weighted = 0
         self.freq_sent = {}
         self.pred_sent = {}
@@ -518,11 +548,16 @@ class TrackLoop:
         error_slope = wrap(((alpha + sent_slope) << SLOPE_SHIFT) - self.slope_at(m), STATE_BITS)
         span = m - self.base
         self.psi = wrap(self.psi + span * self.omega + (error >> self.kp), STATE_BITS)
-        self.omega = wrap(self.omega + (error >> self.ki), STATE_BITS)
         self.slope = wrap(self.slope + span * self.rate + (error_slope >> self.kp), STATE_BITS)
-        self.rate = wrap(self.rate + (error_slope >> self.ki), STATE_BITS)
+
+        # Rates only from consecutive symbols, as a gap would scale their gain
+        if span == 1:
+            self.omega = wrap(self.omega + (error >> self.ki), STATE_BITS)
+            self.rate = wrap(self.rate + (error_slope >> self.ki), STATE_BITS)
+
         self.base = m
-        self.weighted = 1
+        self.measured += 1
+        self.weighted = int(self.measured >= WEIGHTED_AFTER)
 
     def outputs(self, m):
         """NCO update (apply_index, freq, phase) and prediction (apply_index, thp,

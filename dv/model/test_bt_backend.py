@@ -340,6 +340,112 @@ def test_walk_and_observation(r):
     r.check("running sum saturates at 24 bits", set(seen.values()) == {-8192}, set(seen.values()))
 
 
+def run_of(f, start):
+    """Run of an outer subcarrier from the three stretches of the walk from S."""
+    if start > 0:
+        return 0 if f >= start else 1 if f < 0 else 2
+    return 0 if start <= f < 0 else 1 if f > 0 else 2
+
+
+def test_runs(r):
+    good = True
+    for eps_int in range(-512, 512):
+        start = nm.start_subcarrier(eps_int)
+        runs = bb.walk_runs(bb.walk_order(eps_int))
+        good &= all(run == run_of(f, start) for f, run in runs.items())
+    r.check("three runs of the walk for every eps_int", good)
+
+    # Band wrap by hand at RUN_LEAK 1: -432 restarts from (0, 1000), then
+    # (0 - 0 - 3000, 1000 - 500) at -416; the data either side take their own run
+    walk = [433, 434, 440, -440, -433, -432, -431, -416]
+    observations = {433: (1000, 0), -432: (0, 1000), -416: (-3000, 0)}
+    seen = bb.running_phases(walk, observations, 1, 0)
+    expected = {433: 0, -432: 16384, -416: bb.vector_angle(-3000, 500)}
+    r.check("sum restarts after the band wrap", seen == expected, seen)
+    data = bb.data_phases(walk, seen, 2)
+    r.check("data at the band wrap stay in their run",
+            data == {434: 0, 440: 0, -440: 16384, -433: 16384, -431: expected[-416]}, data)
+
+    # Inner gap by hand, with a weight of 1000 added to every sum: +81 restarts from
+    # (-2000, 0), then (-2000 + 1000, 0 + 1000) at +97
+    walk = [-96, -80, -79, -72, 72, 80, 81, 82, 97]
+    observations = {-96: (0, 1000), -80: (0, 1000), 81: (-2000, 0), 97: (0, 1000)}
+    seen = bb.running_phases(walk, observations, 1, 1000)
+    expected = {-96: 8192, -80: bb.vector_angle(1000, 1500), 81: -32768, 97: 16384}
+    r.check("sum restarts after the inner gap", seen == expected, seen)
+    data = bb.data_phases(walk, seen, 2)
+    r.check("data at the inner gap stay in their run",
+            data == {-79: expected[-80], -72: expected[-80], 72: -32768, 80: -32768, 82: 16384},
+            data)
+
+    # Examples of the amendment on the whole walk, every pilot with its own phase
+    def taken(eps_int, m):
+        walk = bb.walk_order(eps_int)
+        pilots = [f for f in walk if f in nm.PILOT_OF_FREQ]
+        phases = {f: 100 * (k + 1) for k, f in enumerate(pilots)}
+        data = bb.data_phases(walk, phases, m)
+        source = {v: f for f, v in phases.items()}
+        return {f: source.get(c) for f, c in data.items()}
+
+    def uses(seen, low, high, pilot):
+        return all(seen[f] == pilot for f in range(low, high + 1))
+
+    seen = taken(0, 2)
+    r.check("S = +82: examples at both jumps",
+            uses(seen, 434, 440, 433) and uses(seen, -440, -433, -432) and
+            uses(seen, -79, -72, -80) and uses(seen, 72, 80, 81) and uses(seen, 82, 96, 97) and
+            uses(seen, 98, 112, 113) and uses(seen, -431, -417, -416))
+    seen = taken(0, 1)
+    r.check("S = +82: symbol 1 before q_1", uses(seen, 82, 96, None) and
+            uses(seen, 434, 440, 433) and uses(seen, 72, 80, 81))
+    seen = taken(432, 2)
+    r.check("S = -431: examples at both jumps",
+            uses(seen, -431, -417, -416) and uses(seen, -79, -72, -80) and
+            uses(seen, 72, 80, 81) and uses(seen, 434, 440, 433) and
+            uses(seen, -440, -433, -432))
+
+    # Every subcarrier against the next pilot of its run, else the one before
+    def rule(eps_int, m):
+        start = nm.start_subcarrier(eps_int)
+        walk = bb.walk_order(eps_int)
+        pilots = [i for i, f in enumerate(walk) if f in nm.PILOT_OF_FREQ]
+        out = {}
+        for i, f in enumerate(walk):
+            if f in nm.PILOT_OF_FREQ:
+                continue
+            own = [k for k in pilots if run_of(walk[k], start) == run_of(f, start)]
+            after = [k for k in own if k > i]
+            before = [k for k in own if k < i]
+            if m == 1 and i < pilots[0]:
+                out[f] = None
+            else:
+                out[f] = walk[after[0]] if after else walk[before[-1]] if before else None
+        return out
+
+    offsets = list(range(-512, 512, 7)) + [-425, 88, 432, 0]
+    good = all(taken(eps_int, m) == rule(eps_int, m) for eps_int in offsets for m in (1, 2))
+    r.check("every data subcarrier takes a pilot of its own run", good)
+
+    # A first run without a pilot takes the empty sum in every symbol
+    seen = taken(-425, 3)
+    r.check("S = +434: first run has no pilot", uses(seen, 434, 440, None) and
+            uses(seen, -440, -433, -432) and uses(seen, 72, 80, 81))
+    seen = taken(88, 3)
+    r.check("S = -79: first run has no pilot", uses(seen, -79, -72, None) and
+            uses(seen, 72, 80, 81) and uses(seen, -440, -433, -432))
+
+    # First pilot of each run on the whole walk sees its own observation and W
+    walk = bb.walk_order(0)
+    rng = np.random.default_rng(19)
+    observations = {f: tuple(int(v) for v in rng.integers(-20000, 20000, 2))
+                    for f in bb.OUTER_PILOTS}
+    seen = bb.running_phases(walk, observations, 2, 17257)
+    alone = {f: bb.vector_angle(*bb.normalize(17257 + observations[f][0], observations[f][1]))
+             for f in (97, -432, 81)}
+    r.check("first pilot of every run alone", all(seen[f] == v for f, v in alone.items()),
+            (seen[97], seen[-432], seen[81], alone))
+
+
 def test_running_phase(r):
     store, csi_ref, values = phase_setup()
     walk = bb.walk_order(PHASE_EPS_INT)
@@ -369,13 +475,7 @@ def test_running_phase(r):
     r.check("symbol 2 uses q_1 before q_1", all(trace[f] == trace[pilots[0]] for f in first))
     one, one_trace = run(1, common)
     r.check("symbol 1 uses c = 0 before q_1", len(first) == 15 and
-            all(one_trace[f] == 0 for f in first) and
-            all(one_trace[f] == one_trace[pilots[k + 1]]
-                for k in range(44) for f in walk[walk.index(pilots[k]) + 1:
-                                                walk.index(pilots[k + 1])]))
-    last = walk[walk.index(pilots[44]) + 1:walk.index(pilots[45])]
-    r.check("data after q_46 and before it use q_46",
-            all(trace[f] == trace[pilots[45]] for f in last))
+            all(one_trace[f] == 0 for f in first))
     pilots_ok = all(requests[f][1] == [bb.rotate(*v, 0) for v in store[f][0]]
                     for f in bb.OUTER_PILOTS)
     r.check("pilots to the equalizer turned by the prediction alone", pilots_ok)
@@ -394,7 +494,10 @@ def test_running_phase(r):
         _, trace = run(2, ramp, leak)
         total = 0
         shift = bb.reference_shift(csi_ref)
-        for f in pilots:
+        for before, f in zip([None] + pilots[:-1], pilots):
+            # Each jump of the walk changes the sign of f
+            if before is not None and (before > 0) != (f > 0):
+                total = 0
             r_float = sum(abs(channel(f, g)) ** 2 for g in GAINS) * np.exp(2j * np.pi * ramp(f))
             total = total * (1 - 2.0 ** -leak) + r_float / 2 ** shift
             exact = np.angle(total) / (2 * np.pi) * 65536
@@ -403,6 +506,20 @@ def test_running_phase(r):
 
     def ramp(f):
         return 0.02 + 4e-5 * f
+
+    # Next to the jumps the error is the distance to the pilot, and before a jump also
+    # the lag of the leaky sum (3 pilots at RUN_LEAK 2, bounded here by 4)
+    def steep(f):
+        return 0.02 + 1e-4 * f
+
+    _, trace = run(2, steep)
+    lsb = 65536 * 1e-4
+    worst = {}
+    for low, high, bound in ((-440, -433, 8 * lsb + 4), (72, 80, 9 * lsb + 4),
+                             (434, 440, 71 * lsb + 4), (-79, -72, 72 * lsb + 4)):
+        error = max(abs(wrapped(trace[f] - round(65536 * steep(f)))) for f in range(low, high + 1))
+        worst[low] = (error, round(bound))
+    r.check("phase error next to the jumps", all(e <= b for e, b in worst.values()), worst)
 
     on, _ = run(2, ramp)
     off, _ = run(2, ramp, leak=0)
@@ -502,30 +619,54 @@ def test_loop(r):
     loop.update(1, 8192, 64)
     state = (loop.psi, loop.omega, loop.slope, loop.rate, loop.base, loop.weighted)
     r.check("loop state after the first update",
-            state == (2 ** 27, 2 ** 24, 2 ** 12, 2 ** 9, 1, 1), state)
+            state == (2 ** 27, 2 ** 24, 2 ** 12, 2 ** 9, 1, 0), state)
     outputs = loop.outputs(1)
-    r.check("NCO update and prediction", outputs == ((4, -13107, 0), (3, 2560, 20, 1)), outputs)
+    r.check("NCO update and prediction", outputs == ((4, -13107, 0), (3, 2560, 20, 0)), outputs)
 
     # Lost symbol 2: state kept, F sent again, prediction for 4 from the same state.
     # A(4) = (1023 x -13107) >> 1 = -6704231, th(4) = 2^27 + 3 x 2^24 - 6704231,
     # thp(4) = 2714, sgp(4) = (2^12 + 3 x 2^9 + 2^7) >> 8 = 22
     outputs = loop.step(2, {}, True)
     r.check("lost symbol keeps the state and advances the prediction",
-            outputs == ((5, -13107, 0), (4, 2714, 22, 1)) and
+            outputs == ((5, -13107, 0), (4, 2714, 22, 0)) and
             (loop.psi, loop.omega, loop.base) == (2 ** 27, 2 ** 24, 1), outputs)
 
     # The innovation adds back the prediction sent: symbol 3 measured at the prediction
-    # of (2560, 20) with theta = 0 and alpha = 0 sees e = 2560 x 2^16 - th(3)
+    # of (2560, 20) with theta = 16 and alpha = 1 sees e = 2576 x 2^16 - th(3)
     before = loop.phase_at(3)
-    loop.update(3, 0, 0)
-    expected = 2 ** 27 + 2 * 2 ** 24 + ((2560 * 2 ** 16 - before) >> 2)
+    loop.update(3, 16, 1)
+    expected = 2 ** 27 + 2 * 2 ** 24 + ((2576 * 2 ** 16 - before) >> 2)
     r.check("innovation against the prediction sent", loop.psi == expected and loop.base == 3,
             (loop.psi, expected))
 
-    # Predictions beyond NSYM are dropped, and none is weighted before a measurement
+    # Across the gap ea = 21 x 2^8 - (2^12 + 2 x 2^9) = 256, so Sl = 5120 + 64, and the
+    # rates stay
+    state = (loop.omega, loop.slope, loop.rate, loop.weighted)
+    r.check("gap of two keeps Omega and R, second measurement weights",
+            before == 2 ** 27 + 2 ** 25 and state == (2 ** 24, 5184, 2 ** 9, 1), state)
+
+    # Symbol 1 lost: symbol 2 at theta 8192 and alpha 64 moves Psi and Sl alone,
+    # thp(4) = 2^27 / 2^16 = 2048, sgp(4) = (2^12 + 2^7) >> 8 = 16.
+    # Symbol 3 at the prediction (0, 0) sent after symbol 1 has e = -2^27 and ea = -2^12,
+    # so Psi = 3 x 2^25, Omega = -2^22, Sl = 3 x 2^10, R = -2^7
+    loop = bb.TrackLoop(2, 5, 24)
+    first = loop.step(1, {}, True)
+    loop.update(2, 8192, 64)
+    state = (loop.psi, loop.omega, loop.slope, loop.rate, loop.base, loop.weighted)
+    outputs = loop.outputs(2)
+    r.check("symbol 1 lost: no rate update and no weight",
+            first == ((4, 0, 0), (3, 0, 0, 0)) and
+            state == (2 ** 27, 0, 2 ** 12, 0, 2, 0) and outputs == ((5, 0, 0), (4, 2048, 16, 0)),
+            (state, outputs))
+    loop.update(3, 0, 0)
+    state = (loop.psi, loop.omega, loop.slope, loop.rate, loop.base, loop.weighted)
+    r.check("symbol 1 lost: consecutive update and weight",
+            state == (3 * 2 ** 25, -(2 ** 22), 3 * 2 ** 10, -(2 ** 7), 3, 1), state)
+
+    # Predictions beyond NSYM are dropped, and none is weighted before two measurements
     loop = bb.TrackLoop(2, 5, 4)
     seen = [loop.step(m, plant_pilots(0.01, 0), m <= 2) for m in range(1, 5)]
-    r.check("predictions up to NSYM, weighted after a measurement",
+    r.check("predictions up to NSYM, weighted after two measurements",
             [p for _, p in seen][2:] == [None, None] and seen[0][1][3] == 0 and
             seen[1][1][3] == 0 and [n[0] for n, _ in seen] == [4, 5, 6, 7], seen)
 
@@ -548,6 +689,31 @@ def test_loop(r):
     _, errors_gain, _ = closed_loop(80, -offset, -1e-5, kp=1, ki=3)
     r.check("loop at KP_SHIFT 1 and KI_SHIFT 3", max(errors_gain[40:]) < 1e-4,
             f"{max(errors_gain[40:]):.2e} turns")
+
+    # Loss patterns at the extreme gains. With the rates scaled by the gap these diverge.
+    loop, errors, _ = closed_loop(400, offset, 2e-5, lost=range(20, 28), kp=1, ki=2)
+    omega = loop.omega / 2 ** 32
+    r.check("run of 8 lost symbols at KP_SHIFT 1 and KI_SHIFT 2",
+            max(errors[40:]) < 1e-4 and abs(omega - offset) < 1e-3 * offset,
+            f"{max(errors[40:]):.2e} turns, Omega {omega:.6f}")
+    lost = [m for m in range(1, 401) if m % 3 != 1]
+    _, errors, _ = closed_loop(400, offset, 2e-5, lost=lost, kp=0, ki=0)
+    r.check("two of three lost at KP_SHIFT 0 and KI_SHIFT 0", max(errors[100:]) < 1e-4,
+            f"{max(errors[100:]):.2e} turns")
+    lost = [m for m in range(1, 401) if m % 3 == 0]
+    _, errors, _ = closed_loop(400, offset, 2e-5, lost=lost, kp=1, ki=2)
+    r.check("one of three lost at KP_SHIFT 1 and KI_SHIFT 2", max(errors[100:]) < 1e-4,
+            f"{max(errors[100:]):.2e} turns")
+
+    # One in 13 measured never updates the rates after symbol 1, so the error settles
+    # at no more than 13 symbols of residual over Kp
+    small = 0.001
+    lost = [m for m in range(1, 401) if m % 13 != 1]
+    loop, errors, _ = closed_loop(400, small, 0, lost=lost, kp=1, ki=2)
+    first, _, _ = closed_loop(1, small, 0, kp=1, ki=2)
+    r.check("one in 13 measured at KP_SHIFT 1 and KI_SHIFT 2",
+            max(errors) <= 13 * small * 2 and loop.omega == first.omega != 0,
+            f"{max(errors):.2e} turns, Omega {loop.omega} and {first.omega} after symbol 1")
 
 
 # -----------------------------------------------------------------------------
@@ -757,8 +923,8 @@ def test_burst_phase(r):
     errors = sum(int(np.sum((bb.symbol_llrs(record, order, mcs, TUNE["LLR_SCALE"]) <= 0)
                             .astype(int) != bits[rows])) for record, bits in zip(out, truth))
     r.check("burst with a phase and a slope decodes", errors == 0, f"{errors} errors")
-    r.check("predictions weighted from symbol 3",
-            [rec["prediction"][2] for rec in out] == [0, 0, 1, 1, 1, 1, 1, 1] and
+    r.check("predictions weighted from symbol 4",
+            [rec["prediction"][2] for rec in out] == [0, 0, 0, 1, 1, 1, 1, 1] and
             [rec["pred"] is None for rec in out] == [False] * 6 + [True] * 2)
     thp = [wrapped(rec["prediction"][0] - 1966) for rec in out[4:]]
     sgp = [rec["prediction"][1] for rec in out[4:]]
@@ -799,8 +965,8 @@ def test_records(r):
 def main():
     r = Results()
     for test in (test_least_squares, test_rotation, test_symbol, test_equalizer,
-                 test_walk_and_observation, test_running_phase, test_loop, test_applied_fraction,
-                 test_burst, test_burst_phase, test_records):
+                 test_walk_and_observation, test_runs, test_running_phase, test_loop,
+                 test_applied_fraction, test_burst, test_burst_phase, test_records):
         try:
             test(r)
         except Exception as error:  # a crash is a failure, never a skip
