@@ -585,22 +585,31 @@ it, which is zero and unweighted for data symbols 1 and 2. Every outer
 estimate is turned by the predicted phase and slope. The outer pilots, as
 sent to the equalizer, give the pilot observations, and these are summed
 with the leak in the walk order (``walk_order``, the LLR order of the outer
-subcarriers with their 46 pilots in place). The running phase after each
+subcarriers with their 46 pilots in place). The walk jumps twice, from +440
+to -440 and from -72 to +72, which splits it into three runs
+(``walk_runs``). The sum starts at zero in every run, so the first pilot
+after a jump sees its own observation alone. The running phase after each
 pilot is the angle of that sum plus the prediction's weight, from the
 loop's normalization and CORDIC. A data subcarrier takes the running phase
-after the next pilot of the walk, and in data symbol 1 the subcarriers
-before the first pilot take zero. An anchor takes the running phase right
-after its own pilot. With ``RUN_LEAK = 0`` every running phase is zero, so
-the prediction alone turns the estimates.
+after the next pilot of its own run, or, where its run has no further
+pilot, after the last pilot before the jump. In data symbol 1 the
+subcarriers before the first pilot take zero. An anchor takes the running
+phase right after its own pilot. With ``RUN_LEAK = 0`` every running phase
+is zero, so the prediction alone turns the estimates.
 
 The loop restarts at data symbol 1 of every burst. It takes each measured
 symbol's innovation against the prediction that the symbol's pilots were
 turned by, and after every data symbol it sends the NCO update for
 ``m + 3`` and the prediction for ``m + 2``, which includes the phase
-``A(n)`` that its own NCO frequencies add to window ``n``. A lost symbol
-leaves the state alone and still sends both updates, so the prediction
-advances by the symbol index. The specification leaves the points below
-open, and the model reads them as listed.
+``A(n)`` that its own NCO frequencies add to window ``n``. ``Omega`` and
+``R`` are updated only when the symbol follows the last measured one
+(``m - mb = 1``). After a lost symbol, or when symbol 1 was lost, only
+``Psi`` and ``Sl`` move. The predictions are weighted once two symbols of
+the burst have been measured, so in a burst without losses the first
+weighted prediction is the one for data symbol 4. A lost symbol leaves the
+state alone and still sends both updates, so the prediction advances by the
+symbol index. The specification leaves the points below open, and the
+model reads them as listed.
 
 .. list-table::
    :header-rows: 1
@@ -622,6 +631,11 @@ open, and the model reads them as listed.
      - The frequency sent with ``apply_index = n``, 0 for windows 1 to 3
    * - Prediction for ``m + 2 > NSYM``
      - Not sent by the loop
+   * - First run without a pilot (``S`` = +434 or -79)
+     - Its data subcarriers take zero in every symbol, the angle of the
+       empty sum
+   * - Base index after an update across a gap
+     - Set to ``m``, as after any update
 
 The arithmetic follows the rounding steps that the architecture
 specification gives in sections 9.12.3 to 9.12.6, 9.13.1 and 9.14.3. The
@@ -729,32 +743,53 @@ must be the LLR order with the 46 outer pilots for seven values of
 ``eps_int``, and a reference pilot's observation must lie in [2^14, 2^15),
 with the sign, the mask and the 24-bit saturation checked by hand. The leaky
 sum, the choice of the next pilot, the zero vector and the saturation of the
-sum are also worked by hand. A common
-phase must come out within 3 LSB after every pilot and leave the outer
-bins below -45 dB (above -10 dB with ``RUN_LEAK = 0``), and the anchors
-must bring the inner region below -45 dB (above -35 dB without). For four
-phase ramps and slopes, at leaks of 1 to 3, the running phase must stay
-within 3 LSB of the same leaky sum in floating point, and a ramp must leave the
-outer bins below -28 dB (above -18 dB without). The test also checks the
-zero phase before the first pilot of data symbol 1, the pilots turned by
+sum are also worked by hand. The runs of the walk must be the three
+stretches from ``S`` for every ``eps_int``, and the restart of the sum and
+the choice of pilot are worked by hand at both jumps. On the whole walk with
+``S`` at +82, -431, +434 and -79, the data subcarriers next to a jump must
+take the pilots of the specification's examples, and the first pilot of each
+run must see its own observation and the weight alone. For 151 values of
+``eps_int`` in data symbols 1 and 2, every data subcarrier must take the
+next pilot of its own run, or the last one before the jump. A common phase
+must come out within 3 LSB after every pilot and leave the outer bins below
+-45 dB (above -10 dB with ``RUN_LEAK = 0``), and the anchors must bring the
+inner region below -45 dB (above -35 dB without). For four phase ramps and
+slopes, at leaks of 1 to 3, the running phase must stay within 3 LSB of the
+same leaky sum in floating point, restarted where the pilots change sign,
+and a ramp must leave the outer bins below -28 dB (above -18 dB without). On
+a ramp of 10^-4 turns per subcarrier the running phase of the data
+subcarriers next to a jump must be within the distance to their pilot, plus
+four pilot spacings of lag before a jump, and 4 LSB. The test also checks
+the zero phase before the first pilot of data symbol 1, the pilots turned by
 the prediction alone, a weighted prediction of one reference pilot that
-halves the first pilot's angle, and estimates turned by the prediction
-alone at ``RUN_LEAK = 0``.
+halves the first pilot's angle, and estimates turned by the prediction alone
+at ``RUN_LEAK = 0``.
 
 The loop is checked against ``A(n)``, the state, the NCO update and the
-prediction after a first update, a lost symbol and an innovation, all
-worked by hand, and against the weighted flag and the predictions up to
-NSYM. Driven by pilots of a residual of 0.014 spacings and a slope of
-2 x 10^-5 turns per subcarrier, its frequency must come within 0.1 % of
-the residual, its slope within 2 x 10^-7 turns per subcarrier and its
-prediction within 10^-4 turns from symbol 61 on, with and without three
+prediction after a first update, a lost symbol and an innovation, all worked
+by hand, and against the weighted flag and the predictions up to NSYM. Also
+by hand, an update across a gap and a burst whose symbol 1 is lost must
+leave ``Omega`` and ``R`` alone and weight the predictions only after the
+second measurement. Driven by pilots of a residual of 0.014 spacings and a
+slope of 2 x 10^-5 turns per subcarrier, its frequency must come within
+0.1 % of the residual, its slope within 2 x 10^-7 turns per subcarrier and
+its prediction within 10^-4 turns from symbol 61 on, with and without three
 lost symbols. At ``KP_SHIFT = 1`` and ``KI_SHIFT = 3`` the prediction must
-be within 10^-4 turns from symbol 41 on. A noise-free 16QAM burst with a lost symbol and a QPSK
-burst with a phase ramp on every data symbol must decode without error.
-The comparisons of the check are run on model-made records and must fail on
-a changed estimate, ``csi``, value, weight, lane, lost flag, pilot, NCO
-frequency, prediction phase, slope and weighted flag, an extra prediction
-and a changed subcarrier order, and the former ``L`` line must be refused.
+be within 10^-4 turns from symbol 41 on. At ``KP_SHIFT = 1`` and
+``KI_SHIFT = 2`` it must also be within 10^-4 turns from symbol 41 on after
+one run of 8 lost symbols, and from symbol 101 on with one symbol in three
+lost. Two patterns diverge when the rate gain is scaled by the gap, and both
+must settle. With two symbols in three lost at ``KP_SHIFT = 0`` and
+``KI_SHIFT = 0`` the prediction must be within 10^-4 turns from symbol 101
+on. With one symbol in 13 measured at ``KP_SHIFT = 1`` and ``KI_SHIFT = 2``,
+``Omega`` must keep its value from symbol 1, and for a residual of 10^-3
+turns per symbol every prediction error must stay within 13 residuals over
+``Kp``. A noise-free 16QAM burst with a lost symbol and a QPSK burst with a
+phase ramp on every data symbol must decode without error. The comparisons
+of the check are run on model-made records and must fail on a changed
+estimate, ``csi``, value, weight, lane, lost flag, pilot, NCO frequency,
+prediction phase, slope and weighted flag, an extra prediction and a changed
+subcarrier order, and the former ``L`` line must be refused.
 
 5 Test cases
 ============
