@@ -747,23 +747,24 @@ sum are also worked by hand. The runs of the walk must be the three
 stretches from ``S`` for every ``eps_int``, and the restart of the sum and
 the choice of pilot are worked by hand at both jumps. On the whole walk with
 ``S`` at +82, -431, +434 and -79, the data subcarriers next to a jump must
-take the pilots of the specification's examples, and the first pilot of each
-run must see its own observation and the weight alone. For 151 values of
-``eps_int`` in data symbols 1 and 2, every data subcarrier must take the
-next pilot of its own run, or the last one before the jump. A common phase
-must come out within 3 LSB after every pilot and leave the outer bins below
--45 dB (above -10 dB with ``RUN_LEAK = 0``), and the anchors must bring the
-inner region below -45 dB (above -35 dB without). For four phase ramps and
-slopes, at leaks of 1 to 3, the running phase must stay within 3 LSB of the
-same leaky sum in floating point, restarted where the pilots change sign,
-and a ramp must leave the outer bins below -28 dB (above -18 dB without). On
-a ramp of 10^-4 turns per subcarrier the running phase of the data
-subcarriers next to a jump must be within the distance to their pilot, plus
-four pilot spacings of lag before a jump, and 4 LSB. The test also checks
-the zero phase before the first pilot of data symbol 1, the pilots turned by
-the prediction alone, a weighted prediction of one reference pilot that
-halves the first pilot's angle, and estimates turned by the prediction alone
-at ``RUN_LEAK = 0``.
+take a pilot of their own run (for ``S = +82``, +434 to +440 take +433, -440
+to -433 take -432, -79 to -72 take -80 and +72 to +80 take +81), and the
+first pilot of each run must see its own observation and the weight alone.
+For 151 values of ``eps_int`` in data symbols 1 and 2, every data subcarrier
+must take the next pilot of its own run, or the last one before the jump. A
+common phase must come out within 3 LSB after every pilot and leave the
+outer bins below -45 dB (above -10 dB with ``RUN_LEAK = 0``), and the
+anchors must bring the inner region below -45 dB (above -35 dB without). For
+four phase ramps and slopes, at leaks of 1 to 3, the running phase must stay
+within 3 LSB of the same leaky sum in floating point, restarted where the
+pilots change sign, and a ramp must leave the outer bins below -28 dB (above
+-18 dB without). On a ramp of 10^-4 turns per subcarrier the running phase
+of the data subcarriers next to a jump must be within the distance to their
+pilot, plus four pilot spacings of lag before a jump, and 4 LSB. The test
+also checks the zero phase before the first pilot of data symbol 1, the
+pilots turned by the prediction alone, a weighted prediction of one
+reference pilot that halves the first pilot's angle, and estimates turned by
+the prediction alone at ``RUN_LEAK = 0``.
 
 The loop is checked against ``A(n)``, the state, the NCO update and the
 prediction after a first update, a lost symbol and an innovation, all worked

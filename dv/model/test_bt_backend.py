@@ -378,7 +378,7 @@ def test_runs(r):
             data == {-79: expected[-80], -72: expected[-80], 72: -32768, 80: -32768, 82: 16384},
             data)
 
-    # Examples of the amendment on the whole walk, every pilot with its own phase
+    # Both jumps on the whole walk, every pilot with its own phase
     def taken(eps_int, m):
         walk = bb.walk_order(eps_int)
         pilots = [f for f in walk if f in nm.PILOT_OF_FREQ]
