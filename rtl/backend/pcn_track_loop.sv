@@ -82,7 +82,9 @@ module pcn_track_loop
   logic  [GainShiftWidth-1:0] kp_q;
   logic  [GainShiftWidth-1:0] ki_q;
   logic  [   SerialWidth-1:0] serial_q;
+  logic                       adjacent_q;
   logic                       restart;
+  logic                       adjacent;
 
   // The training symbol has no pilots, so the state restarts with data
   // symbol 1 of each burst and whenever the serial moves on.
@@ -90,19 +92,21 @@ module pcn_track_loop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      serial_q <= '0;
-      index_q  <= '0;
-      nsym_q   <= '0;
-      lost_q   <= 1'b0;
-      kp_q     <= '0;
-      ki_q     <= '0;
+      serial_q   <= '0;
+      index_q    <= '0;
+      nsym_q     <= '0;
+      lost_q     <= 1'b0;
+      adjacent_q <= 1'b0;
+      kp_q       <= '0;
+      ki_q       <= '0;
     end else if (meas_valid_i) begin
-      serial_q <= meas_desc_i.ctx.serial;
-      index_q  <= meas_desc_i.index;
-      nsym_q   <= meas_desc_i.ctx.nsym;
-      lost_q   <= meas_desc_i.lost;
-      kp_q     <= meas_desc_i.ctx.loop_kp_shift;
-      ki_q     <= meas_desc_i.ctx.loop_ki_shift;
+      serial_q   <= meas_desc_i.ctx.serial;
+      index_q    <= meas_desc_i.index;
+      nsym_q     <= meas_desc_i.ctx.nsym;
+      lost_q     <= meas_desc_i.lost;
+      adjacent_q <= adjacent;
+      kp_q       <= meas_desc_i.ctx.loop_kp_shift;
+      ki_q       <= meas_desc_i.ctx.loop_ki_shift;
     end
   end
 
@@ -142,6 +146,7 @@ module pcn_track_loop
   word_t                              slope_q;
   word_t                              rate_q;
   logic        [       NsymWidth-1:0] base_q;
+  logic                               measured_q;
   logic                               weighted_q;
   word_t                              freq_q;
   word_t                              freq_prev_q;
@@ -201,6 +206,11 @@ module pcn_track_loop
       SlopeSumWidth'(restart ? AngleZero : sent_slope_q[0]);
   assign cur_phase = restart ? '0 : ready_cur_q;
   assign cur_slope = restart ? '0 : ready_slope_q;
+
+  // A gap of g symbols since the base would multiply the rate gain by g,
+  // which can diverge, so a symbol after lost ones moves phase and slope only.
+  assign adjacent = DistanceWidth'(meas_desc_i.index) - DistanceWidth'(restart ? '0 : base_q) ==
+      NextLead;
 
   always_ff @(posedge clk_i) begin
     if (meas_valid_i) begin
@@ -272,6 +282,7 @@ module pcn_track_loop
       slope_q            <= '0;
       rate_q             <= '0;
       base_q             <= '0;
+      measured_q         <= 1'b0;
       weighted_q         <= 1'b0;
       freq_q             <= '0;
       freq_prev_q        <= '0;
@@ -289,6 +300,7 @@ module pcn_track_loop
       slope_q            <= '0;
       rate_q             <= '0;
       base_q             <= '0;
+      measured_q         <= 1'b0;
       weighted_q         <= 1'b0;
       freq_q             <= '0;
       freq_prev_q        <= '0;
@@ -303,13 +315,18 @@ module pcn_track_loop
     end else begin
       unique case (step_q)
         STEP_UPDATE: begin
+          // One measurement leaves the rate unknown, so the estimator weights
+          // the prediction only from the second measured symbol on.
           if (!lost_q) begin
             psi_q      <= ready_phase_q + (error_phase_q >>> kp_q);
-            omega_q    <= omega_q + (error_phase_q >>> ki_q);
             slope_q    <= ready_slope_q + (error_slope_q >>> kp_q);
-            rate_q     <= rate_q + (error_slope_q >>> ki_q);
             base_q     <= index_q;
-            weighted_q <= 1'b1;
+            measured_q <= 1'b1;
+            weighted_q <= measured_q;
+          end
+          if (!lost_q && adjacent_q) begin
+            omega_q <= omega_q + (error_phase_q >>> ki_q);
+            rate_q  <= rate_q + (error_slope_q >>> ki_q);
           end
         end
         STEP_SEND: begin
@@ -398,6 +415,17 @@ module pcn_track_loop
       step_q == STEP_IDLE |-> freq_q == loop_frequency(
       omega_q
   ));
+
+  rate_held_after_gap_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_q == STEP_UPDATE && !adjacent_q |=> $stable(
+      omega_q
+  ) && $stable(
+      rate_q
+  ));
+
+  weighted_after_measured_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) weighted_q |-> measured_q);
 
   outputs_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) nco_valid_o |-> !$isunknown(
