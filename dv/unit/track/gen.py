@@ -49,6 +49,14 @@ BURSTS = [
          ppm=10.0, ppm_drift=0.0, reset_at=5),
     dict(serial=10, nsym=5, kp=2, ki=5, first=1, lost=(3,), eps=-0.014, eps_drift=0.0,
          ppm=-20.0, ppm_drift=0.0, reset_at=None),
+    dict(serial=11, nsym=10, kp=1, ki=2, first=1, lost=(1,), eps=0.014, eps_drift=0.0,
+         ppm=20.0, ppm_drift=0.0, reset_at=None),
+    dict(serial=12, nsym=12, kp=1, ki=2, first=1, lost=(4, 5), eps=-0.014, eps_drift=0.0,
+         ppm=20.0, ppm_drift=0.0, reset_at=None),
+    dict(serial=13, nsym=11, kp=0, ki=0, first=1, lost=(3, 5, 6, 8), eps=0.02, eps_drift=0.0,
+         ppm=-18.0, ppm_drift=0.0, reset_at=None),
+    dict(serial=14, nsym=6, kp=2, ki=2, first=1, lost=(), eps=0.014, eps_drift=0.0,
+         ppm=20.0, ppm_drift=0.0, reset_at=None),
 ]
 RANDOM_BURSTS = 6
 
@@ -68,8 +76,9 @@ def saturate(value, bits):
 class Loop:
     """State and outputs of the tracking loop, one data symbol at a time."""
 
-    def __init__(self):
+    def __init__(self, reached):
         self.serial = 0
+        self.reached = reached
         self.clear(1)
 
     def clear(self, index):
@@ -78,7 +87,7 @@ class Loop:
         self.sl = 0
         self.rate = 0
         self.mb = 0
-        self.weighted = 0
+        self.measured = 0
         self.first = index
         self.freq = {}
         self.window = {index: 0}
@@ -109,19 +118,26 @@ class Loop:
             ea = wrap(((alpha + sgp_sent) << 8) - self.sg_cur(m), 32)
             d = m - self.mb
             self.psi = wrap(self.psi + d * self.omega + (e >> kp), 32)
-            self.omega = wrap(self.omega + (e >> ki), 32)
             self.sl = wrap(self.sl + d * self.rate + (ea >> kp), 32)
-            self.rate = wrap(self.rate + (ea >> ki), 32)
+            # rates move only on the symbol right after the base
+            if d == 1:
+                self.omega = wrap(self.omega + (e >> ki), 32)
+                self.rate = wrap(self.rate + (ea >> ki), 32)
+            elif (e >> ki) != 0 or (ea >> ki) != 0:
+                self.reached["held"] += 1
             self.mb = m
-            self.weighted = 1
+            self.measured += 1
             self.freq[m + 3] = wrap(-((self.omega * FREQ_GAIN) >> 26), 32)
         else:
             self.freq[m + 3] = self.f(m + 2)
+        weighted = int(self.measured >= 2)
         thp = wrap((self.th_cur(m + 2) + (1 << 15)) >> 16, 16)
         sgp = saturate((self.sg_cur(m + 2) + (1 << 7)) >> 8, 16)
         self.sent[m + 2] = (thp, sgp)
         nco = (serial, (m + 3) % 1024, self.freq[m + 3], 0)
-        pred = (serial, m + 2, thp, sgp, self.weighted) if m + 2 <= nsym else None
+        pred = (serial, m + 2, thp, sgp, weighted) if m + 2 <= nsym else None
+        if pred is not None and self.measured == 1:
+            self.reached["unweighted"] += 1
         return nco, pred
 
 
@@ -173,7 +189,8 @@ def main():
     outdir = sys.argv[1]
     os.makedirs(outdir, exist_ok=True)
     rng = np.random.default_rng(SEED)
-    loop = Loop()
+    reached = {"held": 0, "unweighted": 0}
+    loop = Loop(reached)
     events = []
     expect = []
     symbols = 0
@@ -193,7 +210,7 @@ def main():
                 for f, re, im in rows[:20]:
                     events.append(f"{head} {f} {int(bb.pilot_sign(f) < 0)} {re} {im}")
                 events.append(f"R {RESET_CYCLES}")
-                loop = Loop()
+                loop = Loop(reached)
                 break
             for f, re, im in rows:
                 events.append(f"{head} {f} {int(bb.pilot_sign(f) < 0)} {re} {im}")
@@ -218,6 +235,13 @@ def main():
     with open(os.path.join(outdir, "track_expect.txt"), "w", encoding="ascii") as handle:
         handle.write("\n".join(expect) + "\n")
     print(f"{symbols} symbols, {len(expect)} updates expected")
+
+    # The cases must reach both rules with a visible effect.
+    print(f"{reached['held']} updates after a gap with a nonzero rate step held, "
+          f"{reached['unweighted']} predictions after one measured symbol")
+    if reached["held"] == 0 or reached["unweighted"] == 0:
+        print("the bursts do not exercise the rate hold or the prediction weight")
+        sys.exit(1)
 
 
 if __name__ == "__main__":
