@@ -3343,7 +3343,7 @@ below.
      - Phase that the NCO loop frequency adds to window ``n``
    * - ``weighted``
      - 1 bit
-     - Set by the first measured symbol of the burst
+     - Set by the second measured symbol since the restart
    * - ``thp_sent``, ``sgp_sent``
      - 16 bits each
      - Predictions sent for the two symbols in flight
@@ -3381,10 +3381,22 @@ and ``Ki = 2^-KI_SHIFT`` applied as arithmetic right shifts. The sum
    e      = ((theta + thp_sent(m)) << 16) - th_cur(m)           mod 2^32, signed
    ea     = ((alpha + sgp_sent(m)) << 8)  - sg_cur(m)           mod 2^32, signed
    Psi   <- Psi + (m - mb) Omega + (e >>> KP_SHIFT)
-   Omega <- Omega + (e >>> KI_SHIFT)
    Sl    <- Sl + (m - mb) R + (ea >>> KP_SHIFT)
-   R     <- R + (ea >>> KI_SHIFT)
-   mb    <- m,   weighted <- 1
+   Omega <- Omega + (e >>> KI_SHIFT)                            only when m - mb = 1
+   R     <- R + (ea >>> KI_SHIFT)                               only when m - mb = 1
+   mb    <- m
+   weighted <- 1                                                from the second measured symbol
+
+The rates move only on a symbol measured right after its base. A symbol
+measured after lost ones (``m - mb`` of 2 or more) updates ``Psi`` and
+``Sl`` and leaves ``Omega`` and ``R`` as they were, because the gap would
+multiply the rate gain by ``m - mb`` (section 9.13.3). This includes data
+symbol 2 when symbol 1 was lost. Note that a restart at a serial change
+past symbol 1 also sets ``mb`` to 0, so its first symbol holds the rates
+(at zero) as well. ``weighted`` is set once two symbols have been measured
+since the restart. The predictions that follow a single measurement are
+sent with ``weighted`` 0, because one measurement gives the phase but not
+the rate, and the estimator must not count such a prediction as a pilot.
 
 After every data symbol ``m``, measured or lost, the loop sends the two
 updates below. A lost symbol leaves the state alone, so it sends the current
@@ -3418,8 +3430,8 @@ residual against it.
 The pilots of symbol ``m`` are turned by ``thp_sent(m)`` and by ``A(m)``
 through the NCO, and the innovation adds both back. The error therefore
 compares the true phase with ``Psi + (m - mb) Omega`` alone, whatever
-updates are in flight, and the loop is the plain alpha-beta tracker with the
-characteristic equation below.
+updates are in flight. When every symbol is measured, the loop is the plain
+alpha-beta tracker with the characteristic equation below.
 
 .. code-block:: text
 
@@ -3433,14 +3445,13 @@ A drifting offset leaves a constant lag, given in the first table below.
 predictions for ``m + 2``, the NCO frequency from window ``m + 3`` and its
 window phase, against a residual of 0.014 subcarrier spacings and a
 sampling offset of 20 ppm, with and without drift (2 x 10^-5 spacings and
-0.02 ppm per symbol). It fails when the pair given is unstable or does not
-settle. A pair settles when both residuals of the step stay inside 10^-3
-turns within 1,300 symbols and the lag under drift is constant over the
-last 200. ``make unit-chest`` runs it for the register defaults. Every pair
-has its poles inside the unit circle. The step settles for ``KP_SHIFT`` 0
-to 6 with ``KI_SHIFT`` up to 8, 9, 10, 11, 11, 12 and 13 respectively, and
-for ``KP_SHIFT`` 7 with ``KI_SHIFT`` up to 6. Some of the pairs are listed
-below.
+0.02 ppm per symbol). A pair settles when both residuals of the step stay
+inside 10^-3 turns within 1,300 symbols and the lag under drift is constant
+over the last 200. ``make unit-chest`` runs it for the register defaults.
+Every pair has its poles inside the unit circle. The step settles for
+``KP_SHIFT`` 0 to 6 with ``KI_SHIFT`` up to 8, 9, 10, 11, 11, 12 and 13
+respectively, and for ``KP_SHIFT`` 7 with ``KI_SHIFT`` up to 6. Some of the
+pairs are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3538,6 +3549,108 @@ rms phase left by the prediction per unit rms of measurement noise.
      - 0.0119
      - -0.00023
      - 0.53
+
+With lost symbols, let ``p`` be the phase error at the base and ``r`` the
+rate error. A symbol measured ``g = m - mb`` symbols after its base sees
+``e = p + g r``. It leaves ``p' = (1 - Kp) e`` and, with the rate held,
+``r' = r``. Had the rate moved by ``Ki e`` as well, a steady gap ``g``
+would give the equation ``z^2 - (2 - Kp - g Ki) z + (1 - Kp) = 0``, which
+has a pole at -2 for ``KP_SHIFT`` 0 and ``KI_SHIFT`` 0 with one symbol in
+three measured. The script forms this error map over one period of a loss
+pattern for every pair, with the rate held and with the rate gain
+multiplied by the gap, and checks that its simulation with the predictions
+in flight reproduces the innovations of the map within 10^-9 turns. The
+number of pairs (of 256) whose spectral radius per period exceeds 1 is
+given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Measured symbols
+     - Diverge, rate held
+     - Rate never updated, rate held
+     - Diverge, gain multiplied
+   * - 1 in 2
+     - 0
+     - 256
+     - 0
+   * - 2 in 3
+     - 0
+     - 0
+     - 14
+   * - 1 in 3
+     - 0
+     - 256
+     - 1
+   * - 1 in 13
+     - 0
+     - 256
+     - 34
+
+When no two symbols in a row are measured, the rate keeps the value that
+symbol 1 gave it. The loop is bounded but leaves a constant lag of
+``g r / Kp`` at the measured symbols, so the burst is not tracked unless
+the rate was learnt before the losses began. A single run of lost symbols
+is a finite disturbance. With symbols 3 to 10 lost, every pair that
+settles without losses settles again within 2,800 symbols. The common
+phase left by the prediction in these cases is listed below for the
+0.014-spacing residual (rad).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Gains
+     - Run, symbol 13
+     - Run, symbol 14
+     - Run, symbol 13, gain multiplied
+     - Run, symbol 14, gain multiplied
+     - 1 in 2, symbol 23
+     - 2 in 3, symbol 23
+   * - 0, 2
+     - 0.124
+     - 0.093
+     - -0.155
+     - -0.116
+     - 0.165
+     - 0.033
+   * - 1, 2
+     - 0.347
+     - 0.096
+     - 0.096
+     - -0.155
+     - 0.330
+     - -0.003
+   * - 2, 2
+     - 0.454
+     - 0.186
+     - 0.206
+     - -0.093
+     - 0.637
+     - 0.025
+   * - 2, 5
+     - 0.987
+     - 0.810
+     - 0.921
+     - 0.722
+     - 0.821
+     - 0.312
+
+Holding the rate does not make every pair stable under every pattern.
+With ``k`` measured symbols followed by ``g`` lost, repeated, for ``k`` up
+to 16 and ``g`` up to 32, 113 pairs diverge with the rate held (119 with
+the gain multiplied). The pairs that stay bounded for all of them are
+``KP_SHIFT`` 0 with any ``KI_SHIFT``, and ``KI_SHIFT`` of at least 4, 6
+and 7 for ``KP_SHIFT`` 1, 2 and 3, and at least 8 above. At gains (1, 2)
+four measured symbols and eight lost diverge (radius 1.008 per period),
+and at (2, 5) nine measured and 24 lost (radius 1.004).
+
+The script fails when the pair given is unstable or does not settle,
+diverges under one of the four patterns of the first table, or when the
+simulation departs from the error map, or a pair that settles without
+losses does not settle after the run. It reports the repeated runs and
+does not fail on them.
 
 9.13.4 Schedule
 ~~~~~~~~~~~~~~~
