@@ -3569,7 +3569,7 @@ given below.
 
    * - Measured symbols
      - Diverge, rate held
-     - Rate never updated, rate held
+     - Radius exactly 1, rate held
      - Diverge, gain multiplied
    * - 1 in 2
      - 0
@@ -3588,10 +3588,10 @@ given below.
      - 256
      - 34
 
-When no two symbols in a row are measured, the rate keeps the value that
-symbol 1 gave it. The loop is bounded but leaves a constant lag of
-``g r / Kp`` at the measured symbols, so the burst is not tracked unless
-the rate was learnt before the losses began. A single run of lost symbols
+A radius of exactly 1 means that no two symbols in a row are measured, so
+the rate keeps the value it had when the losses began. The loop is bounded
+but leaves a constant lag of ``g r / Kp`` at the measured symbols, so the
+burst is not tracked unless the rate was learnt before the losses began. A single run of lost symbols
 is a finite disturbance. With symbols 3 to 10 lost, every pair that
 settles without losses settles again within 2,800 symbols. The common
 phase left by the prediction in these cases is listed below for the
@@ -3647,7 +3647,7 @@ four measured symbols and eight lost diverge (radius 1.008 per period),
 and at (2, 5) nine measured and 24 lost (radius 1.004).
 
 The script fails when the pair given is unstable or does not settle,
-diverges under one of the four patterns of the first table, or when the
+diverges under one of the four periodic patterns above, or when the
 simulation departs from the error map, or a pair that settles without
 losses does not settle after the run. It reports the repeated runs and
 does not fail on them.
