@@ -838,14 +838,19 @@ The findings are listed in the order they were raised.
      - minor
      - The rate terms (Omega and R) are updated only when the symbol
        before the measured one was measured too (architecture
-       specification, section 9.13).
+       specification, section 9.13). Periodic patterns of one in two, two
+       in three, one in three and one in 13 measured symbols stay bounded
+       for every pair, but some repeated runs of several measured and
+       several lost symbols still diverge for most pairs, as section
+       9.13.3 lists. This is in the known-issues list.
      - ``unit-track``, ``dv/unit/chest/loop_stability.py`` with loss
        patterns
    * - 95
      - The description of ``RX_TUNE`` still called most gain pairs
        unstable, which the new loop no longer is.
      - minor
-     - The interface specification states that every pair is stable.
+     - The interface specification states that every pair is stable while
+       symbols are measured, and points to the limits with lost symbols.
      - ``unit-track`` (gains 0 and random), ``unit-chest`` closed loop
    * - 96
      - The use of the cyclic-prefix estimate tests the listen antenna in

@@ -957,9 +957,10 @@ Fields not listed read as zero and ignore writes.
      - ``KP_SHIFT``
      - 2
      - Proportional gain of the tracking loop, 2^-KP_SHIFT. Every pair of
-       ``KP_SHIFT`` and ``KI_SHIFT`` is stable, because the loop takes its
-       innovation against the prediction that the pilots were turned by
-       (architecture specification, section 9.13)
+       ``KP_SHIFT`` and ``KI_SHIFT`` is stable while symbols are measured,
+       because the loop takes its innovation against the prediction that
+       the pilots were turned by. Repeated runs of lost symbols can make
+       some pairs diverge (architecture specification, section 9.13.3)
    * - ``RX_TUNE``
      - 15:12
      - ``KI_SHIFT``

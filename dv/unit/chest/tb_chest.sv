@@ -705,6 +705,7 @@ module tb_chest;
   // Plant state of one burst, indexed by symbol or window
   bit plant_lost     [MaxBurst+4];
   int plant_base     [MaxBurst+4];
+  int plant_measured [MaxBurst+4];
   bit plant_has_freq [MaxBurst+4];
   int plant_freq     [MaxBurst+4];
   int window_freq    [MaxBurst+4];
@@ -865,10 +866,12 @@ module tb_chest;
 
     // measured symbols and the longest gap after the first
     plant_base[0] = 0;
+    plant_measured[0] = 0;
     gap = 0;
     longest_gap = 0;
     for (int n = 1; n < MaxBurst + 4; n++) begin
       plant_base[n] = (n <= nsym && !plant_lost[n]) ? n : plant_base[n-1];
+      plant_measured[n] = plant_measured[n-1] + ((n <= nsym && !plant_lost[n]) ? 1 : 0);
       gap = (plant_base[n] != n && plant_base[n] != 0) ? gap + 1 : 0;
       if (n <= nsym && gap > longest_gap) longest_gap = gap;
     end
@@ -1041,7 +1044,8 @@ module tb_chest;
           got_pred++;
           check(track_pred.serial == SerialWidth'(serial) && index == m + 2, $sformatf(
                 "burst %0d symbol %0d: prediction for symbol %0d", serial, m, index));
-          check(track_pred.weighted == (plant_base[m] != 0), $sformatf(
+          // weighted from the second measured symbol on
+          check(track_pred.weighted == (plant_measured[m] >= 2), $sformatf(
                 "burst %0d symbol %0d: weighted %0d", serial, m, track_pred.weighted));
           if (plant_base[m] == 0) begin
             check(track_pred.phase == '0 && track_pred.slope == '0, $sformatf(
