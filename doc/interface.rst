@@ -357,9 +357,10 @@ with both sums over the ``SEARCH_WIN`` candidates. A tone or any other
 stationary signal gives nearly the same ``M`` at every candidate, so both
 sides are nearly equal and the default of 2.0 rejects it. ``CONTRAST = 0``
 turns the test off. Because the sums include the winner, no burst can pass
-when ``CONTRAST / 4`` reaches ``SEARCH_WIN``, and a small window passes
-only bursts whose other candidates are weak. Firmware must therefore set
-``CONTRAST = 0`` for ``SEARCH_WIN`` below 8. The architecture specification (section 9.5) gives
+when ``CONTRAST / 4`` reaches ``SEARCH_WIN``, so a job whose shadow copy
+has ``CONTRAST >= 4 SEARCH_WIN`` is refused at PREROLL (section 4.3). A
+small window passes only bursts whose other candidates are weak, so
+firmware should set ``CONTRAST = 0`` for ``SEARCH_WIN`` below 8. The architecture specification (section 9.5) gives
 the precision of the comparison.
 
 The burst's antenna mask is decided at the winner. The samples ``d^ + 1 ..
@@ -486,6 +487,10 @@ clear.
      - ``SYNC_POWER23``
      - RO
      - Training power of antennas 2 and 3 (snapshot)
+   * - 0x058
+     - ``SYNC_GAIN``
+     - RO
+     - Gain steps in the burst's gain log (snapshot)
    * - 0x080
      - ``LISTEN_CFG``
      - RW
@@ -787,6 +792,22 @@ Fields not listed read as zero and ignore writes.
      - 0
      - Training energy ``R_a`` of the antenna shifted right by 20 bits,
        saturated at 0xFFFF
+   * - ``SYNC_GAIN``
+     - 4:0
+     - ``STEPS``
+     - 0
+     - Gain steps in the burst's gain log, 0..21 (section 7.1)
+   * - ``SYNC_GAIN``
+     - 8
+     - ``LOG_FULL``
+     - 0
+     - The span of the burst held more gain steps than the log, and the
+       oldest were left out (section 7.3)
+   * - ``SYNC_GAIN``
+     - 31:29
+     - ``TAG``
+     - 0
+     - Job tag of the burst
    * - ``LISTEN_CFG``
      - 15:0
      - ``THRESH``
@@ -943,8 +964,12 @@ are pushed.
 
 A push with ``WINDOW_LEN = 0`` or ``NSYM = 0`` is dropped with ``BAD_JOB``. A
 job whose shadow copy has ``ANT_MASK = 0``, ``LISTEN_ANT`` outside
-``ANT_MASK``, ``SEARCH_WIN`` odd, below 2 or above 64, or ``IFO_RANGE`` above
-512 is retired at PREROLL with ``BAD_JOB`` and produces no LLRs.
+``ANT_MASK``, ``SEARCH_WIN`` odd, below 2 or above 64, ``IFO_RANGE`` above
+512, or ``CONTRAST`` at or above ``4 SEARCH_WIN`` (with the reset ranges,
+``SEARCH_WIN = 2`` and ``CONTRAST`` 8 or more) is retired at PREROLL with
+``BAD_JOB`` and produces no LLRs. The two fields are in different
+registers, so the job is refused rather than a write, which would depend on
+the order in which firmware writes them.
 
 4.4 Errors and collisions
 -------------------------
@@ -1240,70 +1265,106 @@ the last sample of the burst's last data symbol (the end of the DC window
 that follows the burst), so that a following job's PREROLL cannot step the
 gain under a burst still being captured or into that window. The candidate
 is never later than T0, so a step decided before it reaches the antenna no
-later than sample T0 + ``LATENCY`` + 1. A step inside a burst's training
-symbol is recorded (``STEP_INDEX``, ``STEP_DB``) and the receive side scales
-earlier samples of the burst to the new gain, after removing from them the
-burst's DC estimate. With ``AGC_CFG.DC_SCALED`` set that estimate is first
-scaled back to the old gain, and with it clear it is removed as it is. A
-burst detected at ``T0`` has a gain step only when the last recorded step
-falls at or after sample ``T0 - 1343``, compared modulo 2^32
-(``(STEP_INDEX - (T0 - 1343)) mod 2^32 < 2^31``). An older step moves no sample of the burst, and it is ignored, so
-that a step logged more than 2^31 samples before the burst can never read
-as a later one.
+later than sample T0 + ``LATENCY`` + 1.
 
-Only the last step before the detection is recorded. A burst far above the
-listening level (the input level that the gain of LISTEN places at
-``TARGET``) clips on every antenna until the AGC has pulled the gain down,
-and a step can then fall inside its training symbol. The samples before the
-recorded step are scaled by ``STEP_DB`` whether they clipped or not. A
-clipped sample keeps the bent phase and the reduced magnitude of its
-clipping after the scaling, and a sample taken before an earlier step of
-the same burst stays too strong by the size of the steps between, because
-only the last step is compensated. The fine timing, the fractional offset
-and the least-squares channel estimate use these samples as they are. Only
-the saturation decision of section 3.6 leaves them out. Their effect is
-therefore a distortion of the training symbol, which lowers the fine metric
-and adds an error to the channel estimate of every antenna alike.
+7.1 Gain log
+------------
 
-Whether a burst takes more than one step inside its training symbol
-depends on ``MAX_STEP``. The table below gives, for bursts 10 to 45 dB
-above the listening level with ``SETTLE`` and ``LATENCY`` at their reset
-values, the most steps that reached the antenna inside the training
-symbol, the levels at which two or more did, and the largest EVM loss
-against the float model (``make level-sweep``, 256QAM on a multipath
-channel at 30 dB SNR, at two burst timings 32 samples apart).
+Every gain step that reaches the antennas is logged by the block with the
+index of its first sample at the new gain (``STEP_INDEX``) and its size in
+dB (``STEP_DB``, new word minus old, saturated to -32..31). When the search
+of a detection at ``T0`` begins, the block copies into the burst's gain log
+every logged step that falls at or after sample ``T0 - 1343``, compared
+modulo 2^32:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 24 24 36
+.. code-block:: text
 
-   * - ``MAX_STEP``
-     - Most steps inside the training symbol
-     - Levels with two or more
-     - Largest EVM loss against the float model
-   * - 4
-     - 3
-     - 20, 25 and 27 dB
-     - 31.9 dB, with a wrong integer offset
-   * - 6
-     - 2
-     - 25 and 27 dB
-     - 9.2 dB
-   * - 8 (reset value)
-     - 1
-     - None
-     - None
-   * - 10, 12 and 15
-     - 1
-     - None
-     - None
+   in_span(i) = (i - (T0 - 1343)) mod 2^32 < 2^31
 
-Firmware must set ``MAX_STEP`` to 8 or more, so that a burst up to 45 dB
-above the listening level takes at most one step inside its training
-symbol. At the reset settings the level cases up to 80 dB also take at
-most one (``make level-report``). Settings of ``SETTLE`` and ``LATENCY``
-other than the reset values change the spacing of the steps and are not
-covered.
+No sample before ``T0 - 1343`` is read for the burst, so an older step moves
+no sample of it and is left out. A step logged more than 2^20 samples before
+the search begins is left out as well, so that a step from more than 2^31
+samples before the burst can never read as a later one. A stronger
+detection that restarts the search applies the test again for its own
+``T0``.
+
+The gain log holds up to 21 steps (``GAIN_LOG_DEPTH``). The AGC changes the
+gain at most once in ``66 + LATENCY + SETTLE`` samples (a block of 64
+samples, the decision and the settle blanking), and it is frozen from the
+listen detector's candidate, so the steps of a burst fall between sample
+``T0 - 1343`` and sample ``T0 + LATENCY + 1``. That span holds at most
+``floor((1344 + LATENCY) / (66 + LATENCY + SETTLE)) + 1`` steps, which is
+21 at ``LATENCY = SETTLE = 0`` and 16 at the reset values, so no register
+setting fills more than the log holds for a burst whose search begins at
+its detection.
+
+7.2 Gain periods
+----------------
+
+The ``K`` steps of a burst's log, at ``i_1 < i_2 < .. < i_K`` in sample
+order with sizes ``b_1 .. b_K``, divide the burst's samples into ``K + 1``
+gain periods. Sample ``t`` lies in period ``k``, where ``k`` is the number
+of logged steps with ``(t - i_j) mod 2^32 < 2^31``. Period ``K`` is the
+final gain, at which the burst is received. Each sample is brought to the
+final gain by the sum of the steps after its period, and has the DC of its
+own period removed first:
+
+.. code-block:: text
+
+   D_k   = sat(b_(k+1) + .. + b_K, -32, 31)         D_K = 0, summed exactly, saturated once
+   dc_k  = dc                                        k = K, or DC_SCALED clear
+   dc_k  = sat16((dc x G(min(-D_k, 31)) + 2^13) >> 14)   k < K and DC_SCALED set
+   d     = 16 r - dc_k                               (17 bits)
+   im1   = (GAIN d.im + PHASE d.re + 2^13) >> 14     (20 bits)
+   g     = G(D_k)
+   re2, im2 = (d.re g + 2^13) >> 14, (im1 g + 2^13) >> 14
+   out   = sat16(re2), sat16(im2)
+
+Here ``r`` is the raw sample, ``dc`` is the burst's DC estimate at the final
+gain (section 7.6), ``GAIN`` and ``PHASE`` are the antenna's
+``IQ_CORRa`` fields, shifts are arithmetic and ``G(s)`` is the 20-bit gain
+table of the architecture specification (section 9.3), ``round(2^14 x
+10^(s/20))`` for ``s`` in -32..31. Samples of the final period pass the
+step stage unchanged (``G(0) = 2^14``). The same correction is applied to
+the samples read by the fine search and to those read into the FFT.
+With one step in the log (``K = 1``) the rule is the single-step rule of
+the first release: ``D_0`` is ``STEP_DB``, and ``dc_0`` is the estimate
+scaled back to the old gain.
+
+The fine engine's saturation decision (section 3.6) counts clips on the
+samples of the final period only, at or after ``i_K``.
+
+7.3 Overflow of the log and clipped samples
+-------------------------------------------
+
+A detection kept behind a false alarm is searched after that search has
+failed, and the AGC can run between the two. Only then can the span hold
+more steps than the log. The log then keeps the 21 steps nearest the final
+gain, the samples before the oldest of them are treated as samples of
+period 0, and the burst is received as usual. Its status reports the
+overflow in ``SYNC_GAIN.LOG_FULL``, and ``SYNC_GAIN.STEPS`` gives the number
+of steps in its log (0 to 21) in every case.
+
+A clipped sample cannot be restored. It is brought to the final gain like
+any other sample of its period, keeping the bent phase and the reduced
+magnitude of its clipping, and its clip flag is passed on unchanged. A
+burst far above the listening level clips on every antenna until the attack
+step, so the samples of its cyclic prefix and training symbol before that
+step are clipped. The fine engine uses them in its sums (P1, P2 and R) as
+they are and counts no clip among them, and the symbol reader passes them
+to the FFT of the training symbol, from which the least-squares channel
+estimate is formed. Their effect is a distortion of the training symbol
+that lowers the fine metric and adds an error to the channel estimate of
+every antenna alike. The cases of the verification specification (section
+5.10) with an attack step inside the training symbol measure its cost.
+
+7.4 Gain-step settings
+----------------------
+
+Every ``MAX_STEP`` value from 0 to 15 is accepted, and the gain log serves
+every step of a burst whatever the setting. With ``MAX_STEP = 0`` the loop
+takes attack steps only. ``SETTLE`` and ``LATENCY`` change the spacing of
+the steps but never the number that the log can hold for a burst.
 
 The burst levels that were acquired on every antenna and decoded within
 the EVM target are given in the table below, for 256QAM bursts on a
@@ -1324,11 +1385,10 @@ Levels are in dB above the listening level, and each figure comes from
        prefix clips until it. Full scale at gain word 0, not detected.
        Four attack steps are needed and the cyclic prefix clips throughout
    * - ``MAX_STEP`` = 4
-     - 0, 18, 30, 38, 45, 50, 65 and 70 dB
-     - 20 and 55 dB, acquired but decoded 4.7 and 10.4 dB worse than the
-       float model, because two steps fall inside the training symbol.
-       80 dB, three steps inside it and a wrong integer offset. Full scale
-       at gain word 0, not detected as at the reset values
+     - 0, 18, 30, 38, 45, 50, 65 and 70 dB. The levels at which two or
+       more steps fall inside the training symbol (20, 55 and 80 dB) are
+       measured again with the gain log of section 7.1
+     - Full scale at gain word 0, not detected as at the reset values
 
 The highest level acquired and decoded at the reset settings is therefore
 80 dB above the listening level, where the listen metric of the burst is
@@ -1357,11 +1417,12 @@ after the false alarm's detection, and received from 800 samples on
 (``make case-limit_search_strong``). The freeze also lasts until 256
 samples after an accepted burst, so a burst whose cyclic prefix starts
 right after a much stronger or weaker one takes its gain steps inside its
-training symbol, of which only the last is compensated. A 256QAM burst at
-the listening level right after one 30 dB above it took four steps there
-and decoded at -8.6 dB of EVM against -31.9 dB for the float model, and a
+training symbol. All of them are in the burst's gain log (section 7.1). A
 burst 38 dB above one at the listening level was not detected (``make
 case-limit_strong_neighbour``).
+
+7.5 Listen-antenna fault
+------------------------
 
 The listen antenna is declared dead only while the gain is at ``MAX_GAIN``
 and after settling, when a block's power stays below ``FAULT_CFG.FLOOR``. It
@@ -1394,6 +1455,9 @@ antenna is found after eight steps, about 758 samples into PREROLL, so a
 burst with T0 up to about 700 samples into the window can be missed (about
 1,380 at ``MAX_STEP`` = 4).
 
+7.6 DC estimates
+----------------
+
 All four DC estimators run during PREROLL, for 256 samples after every
 gain step has reached the antenna and for 256 samples after every accepted
 burst has left the air (from the sample after its last data sample,
@@ -1410,19 +1474,21 @@ following job's PREROLL may have averaged, out of every later estimate.
 The block keeps the estimates taken every 704 samples and at the end of
 each window after a restart, with the sample index of each. Estimates
 taken before the estimators first ran after reset, or before the latest
-gain step or burst end, are stale. A burst's conditioning subtracts the
-first of the estimates below that exists, with sample T0 - 1343 lying 64
-samples before the cyclic prefix, so that the burst's own training symbol
-does not bias the estimate.
+gain step or burst end, are stale. The burst's estimate ``dc`` at its
+final gain is the first of the estimates below that exists, with sample
+T0 - 1343 lying 64 samples before the cyclic prefix, so that the burst's
+own training symbol does not bias the estimate. The DC of each earlier gain
+period follows from it (section 7.2).
 
 1. The newest valid estimate taken no later than sample T0 - 1343.
 2. The estimate at the end of the settling window (272 samples after
    PREROLL first starts, after the step or after the burst end), if taken
    no later than sample T0 - 1343.
 3. The newest estimate from before the gain steps since, taken no later
-   than sample T0 - 1343. With ``AGC_CFG.DC_SCALED`` set it is scaled by
-   those steps in the same way as the samples before ``STEP_INDEX`` are
-   scaled, and with the bit clear it is taken as it is.
+   than sample T0 - 1343. With ``AGC_CFG.DC_SCALED`` set it is scaled to
+   the final gain, ``sat16((e x G(s) + 2^13) >> 14)`` with ``s`` the sum
+   of those steps saturated to -32..31, and with the bit clear it is taken
+   as it is.
 4. The estimate at the end of the settling window after the first
    PREROLL or a gain step, if taken no later than sample T0 - 1087.
 5. The estimate of the burst accepted before it, unless a gain step came
