@@ -54,5 +54,6 @@ rtl/backend/pcn_recip.sv
 rtl/backend/pcn_track.sv
 rtl/ctrl/pcn_csr.sv
 rtl/ctrl/pcn_job_queue.sv
+rtl/ctrl/pcn_dc_history.sv
 rtl/ctrl/pcn_sequencer.sv
 rtl/pcn_rx_top.sv

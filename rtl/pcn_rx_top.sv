@@ -108,6 +108,7 @@ module pcn_rx_top
   logic                  job_push;
   pcn_job_t              job;
   pcn_sync_status_t      sync_status;
+  pcn_gain_status_t      gain_status;
   logic                  sync_status_valid;
   pcn_events_t           events;
   pcn_live_status_t      live;
@@ -593,6 +594,7 @@ module pcn_rx_top
     .output_empty_i    (output_empty),
     .status_valid_o    (sync_status_valid),
     .status_o          (sync_status),
+    .gain_status_o     (gain_status),
     .events_o          (events),
     .live_o            (live),
     .clk_en_o          (clk_en),
@@ -618,6 +620,7 @@ module pcn_rx_top
     .job_o         (job),
     .status_valid_i(sync_status_valid),
     .status_i      (sync_status),
+    .gain_status_i (gain_status),
     .events_i      (events),
     .live_i        (live),
     .irq_o         (irq_o)

@@ -32,7 +32,8 @@ module pcn_condition
   localparam int PassWidth = Passes > 1 ? $clog2(Passes) : 1;
   localparam int LaneWidth = Lanes > 1 ? $clog2(Lanes) : 1;
   localparam int AntWidth = $clog2(NumAnt);
-  localparam int Latency = 4 + Passes;
+  localparam int Latency = 5 + Passes;
+  localparam int Earlier = GainLogDepth - 1;
 
   localparam int FracBits = 14;
   localparam int DiffWidth = SampleWidth + 1;
@@ -45,7 +46,6 @@ module pcn_condition
   localparam int ReSumWidth = DiffWidth + StepWidth + 2;
   localparam int ImSumWidth = Im1Width + StepWidth + 2;
 
-  localparam logic [StepWidth-1:0] UnityGain = StepWidth'(1 << FracBits);
   localparam int Half = 1 << (FracBits - 1);
 
   typedef logic signed [DiffWidth-1:0] diff_t;
@@ -57,31 +57,70 @@ module pcn_condition
   // ---------------------------------------------------------------------------
   // Input fields
   // ---------------------------------------------------------------------------
-  logic        [   InBits-1:0] in_bits;
-  logic        [TimeWidth-1:0] in_index;
-  logic                        in_lost;
-  pcn_raw_t    [    Lanes-1:0] in_raw;
-  logic        [StepWidth-1:0] table_gain;
-  logic        [StepWidth-1:0] in_step_gain;
-  logic                        step_apply;
-  logic signed [TimeWidth-1:0] step_distance;
-  pcn_iq_vec_t                 in_dc;
+  logic        [     InBits-1:0] in_bits;
+  logic        [  TimeWidth-1:0] in_index;
+  logic                          in_lost;
+  pcn_raw_t    [      Lanes-1:0] in_raw;
+  pcn_iq_vec_t                   in_dc;
+  logic signed [GainDbWidth-1:0] in_gain_db;
 
   assign in_bits  = in_i;
   assign in_index = in_bits[InBits-1-:TimeWidth];
   assign in_lost  = in_bits[0];
   assign in_raw   = in_bits[1+:Lanes*2*RawWidth];
 
-  // Samples before the recorded step were taken at the old gain and DC
-  assign step_distance = $signed(in_index - cond_i.step_index);
-  assign step_apply    = cond_i.step_valid && (step_distance < 0);
-  assign in_step_gain  = step_apply ? table_gain : UnityGain;
-  assign in_dc         = step_apply ? cond_i.dc_pre : cond_i.dc;
+  // ---------------------------------------------------------------------------
+  // Gain period of the input
+  // ---------------------------------------------------------------------------
+  // The log is ordered newest first and its valid entries come first, so the
+  // steps that a sample precedes form a prefix and the last of them names
+  // its period. Every entry is compared at once and the period is picked by
+  // an AND-OR of the one-hot result.
+  logic signed [TimeWidth-1:0] newest_distance;
+  logic                        before_newest;
+  logic        [  Earlier-1:0] before_earlier;
+  logic        [  Earlier-1:0] pick_earlier;
+  pcn_iq_vec_t                 earlier_dc;
+  logic        [GainDbWidth-1:0] earlier_gain_db;
 
-  pcn_gain_table u_gain_table (
-      .step_db_i(cond_i.step_db),
-      .gain_o   (table_gain)
-  );
+  assign newest_distance = $signed(in_index - cond_i.step_index);
+  assign before_newest   = cond_i.step_valid && (newest_distance < 0);
+
+  always_comb begin
+    for (int entry = 0; entry < Earlier; entry++) begin
+      logic signed [TimeWidth-1:0] distance;
+      distance              = $signed(in_index - cond_i.earlier[entry].index);
+      before_earlier[entry] = cond_i.earlier[entry].valid && (distance < 0);
+    end
+    for (int entry = 0; entry < Earlier; entry++) begin
+      pick_earlier[entry] = before_earlier[entry] &&
+                            ((entry == Earlier - 1) || !before_earlier[(entry+1)%Earlier]);
+    end
+  end
+
+  always_comb begin
+    earlier_dc      = '0;
+    earlier_gain_db = '0;
+    for (int entry = 0; entry < Earlier; entry++) begin
+      earlier_dc      = earlier_dc | ({$bits(pcn_iq_vec_t){pick_earlier[entry]}} &
+                                      cond_i.earlier[entry].dc);
+      earlier_gain_db = earlier_gain_db | ({GainDbWidth{pick_earlier[entry]}} &
+                                           cond_i.earlier[entry].gain_db);
+    end
+  end
+
+  always_comb begin
+    if (!before_newest) begin
+      in_dc      = cond_i.dc;
+      in_gain_db = '0;
+    end else if (pick_earlier != '0) begin
+      in_dc      = earlier_dc;
+      in_gain_db = $signed(earlier_gain_db);
+    end else begin
+      in_dc      = cond_i.dc_pre;
+      in_gain_db = cond_i.step_db;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Passes: the first straight from the input, the rest from a held copy
@@ -93,14 +132,14 @@ module pcn_condition
   pcn_raw_t     [PassLanes-1:0] feed_raw;
   pcn_iq_t      [PassLanes-1:0] feed_dc;
   pcn_iq_corr_t [PassLanes-1:0] feed_corr;
-  logic         [StepWidth-1:0] feed_step_gain;
+  logic signed  [GainDbWidth-1:0] feed_gain_db;
 
   if (Passes == 1) begin : g_direct
     assign feed_valid     = in_valid_i;
     assign feed_pass      = '0;
     assign feed_index     = in_index;
     assign feed_lost      = in_lost;
-    assign feed_step_gain = in_step_gain;
+    assign feed_gain_db   = in_gain_db;
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       assign feed_raw[lane]  = in_raw[lane];
       assign feed_dc[lane]   = in_dc[lane%NumAnt];
@@ -114,7 +153,7 @@ module pcn_condition
     pcn_raw_t     [    Lanes-1:0] held_raw_q;
     pcn_iq_vec_t                  held_dc_q;
     pcn_iq_corr_t [   NumAnt-1:0] held_corr_q;
-    logic         [StepWidth-1:0] held_step_gain_q;
+    logic signed  [GainDbWidth-1:0] held_gain_db_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -136,7 +175,7 @@ module pcn_condition
         held_raw_q       <= in_raw;
         held_dc_q        <= in_dc;
         held_corr_q      <= cond_i.iq_corr;
-        held_step_gain_q <= in_step_gain;
+        held_gain_db_q   <= in_gain_db;
       end
     end
 
@@ -144,7 +183,7 @@ module pcn_condition
     assign feed_pass      = in_valid_i ? '0 : pass_q;
     assign feed_index     = in_valid_i ? in_index : held_index_q;
     assign feed_lost      = in_valid_i ? in_lost : held_lost_q;
-    assign feed_step_gain = in_valid_i ? in_step_gain : held_step_gain_q;
+    assign feed_gain_db   = in_valid_i ? in_gain_db : held_gain_db_q;
 
     always_comb begin
       for (int lane = 0; lane < PassLanes; lane++) begin
@@ -166,6 +205,36 @@ module pcn_condition
   end
 
   // ---------------------------------------------------------------------------
+  // Stage 0: pass registered after the period choice
+  // ---------------------------------------------------------------------------
+  logic                           valid_0;
+  logic         [  PassWidth-1:0] pass_0;
+  logic         [  TimeWidth-1:0] index_0;
+  logic                           lost_0;
+  pcn_raw_t     [  PassLanes-1:0] raw_0;
+  pcn_iq_t      [  PassLanes-1:0] dc_0;
+  pcn_iq_corr_t [  PassLanes-1:0] corr_0;
+  logic signed  [GainDbWidth-1:0] gain_db_0;
+  logic         [  StepWidth-1:0] table_gain;
+
+  always_ff @(posedge clk_i) begin
+    if (feed_valid) begin
+      pass_0    <= feed_pass;
+      index_0   <= feed_index;
+      lost_0    <= feed_lost;
+      raw_0     <= feed_raw;
+      dc_0      <= feed_dc;
+      corr_0    <= feed_corr;
+      gain_db_0 <= feed_gain_db;
+    end
+  end
+
+  pcn_gain_table u_gain_table (
+      .step_db_i(gain_db_0),
+      .gain_o   (table_gain)
+  );
+
+  // ---------------------------------------------------------------------------
   // Stage 1: DC removal, coefficients
   // ---------------------------------------------------------------------------
   logic                         valid_1;
@@ -179,16 +248,16 @@ module pcn_condition
   logic         [StepWidth-1:0] step_gain_1;
 
   always_ff @(posedge clk_i) begin
-    if (feed_valid) begin
-      pass_1      <= feed_pass;
-      index_1     <= feed_index;
-      lost_1      <= feed_lost;
-      corr_1      <= feed_corr;
-      step_gain_1 <= feed_step_gain;
+    if (valid_0) begin
+      pass_1      <= pass_0;
+      index_1     <= index_0;
+      lost_1      <= lost_0;
+      corr_1      <= corr_0;
+      step_gain_1 <= table_gain;
       for (int lane = 0; lane < PassLanes; lane++) begin
-        re_1[lane]   <= diff_t'($signed({feed_raw[lane].re, 4'b0000})) - diff_t'(feed_dc[lane].re);
-        im_1[lane]   <= diff_t'($signed({feed_raw[lane].im, 4'b0000})) - diff_t'(feed_dc[lane].im);
-        clip_1[lane] <= is_clipped(feed_raw[lane].re) || is_clipped(feed_raw[lane].im);
+        re_1[lane]   <= diff_t'($signed({raw_0[lane].re, 4'b0000})) - diff_t'(dc_0[lane].re);
+        im_1[lane]   <= diff_t'($signed({raw_0[lane].im, 4'b0000})) - diff_t'(dc_0[lane].im);
+        clip_1[lane] <= is_clipped(raw_0[lane].re) || is_clipped(raw_0[lane].im);
       end
     end
   end
@@ -321,13 +390,15 @@ module pcn_condition
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_0     <= 1'b0;
       valid_1     <= 1'b0;
       valid_2     <= 1'b0;
       valid_3     <= 1'b0;
       valid_4     <= 1'b0;
       out_valid_o <= 1'b0;
     end else begin
-      valid_1     <= feed_valid;
+      valid_0     <= feed_valid;
+      valid_1     <= valid_0;
       valid_2     <= valid_1;
       valid_3     <= valid_2;
       valid_4     <= valid_3;

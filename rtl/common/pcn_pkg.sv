@@ -200,8 +200,31 @@ package pcn_pkg;
   } pcn_search_rsp_t;
 
   // ---------------------------------------------------------------------------
+  // Gain log of a burst
+  // ---------------------------------------------------------------------------
+  localparam int GainLogDepth = 21;
+  localparam int GainDbWidth  = 6;
+  localparam int LogCountWidth = $clog2(GainLogDepth + 1);
+
+  // Gain period ending at a logged step: the step's first sample at the new
+  // gain, the steps from it to the burst's final gain and the period's DC
+  typedef struct packed {
+    logic                          valid;
+    logic [TimeWidth-1:0]          index;
+    logic signed [GainDbWidth-1:0] gain_db;
+    pcn_iq_vec_t                   dc;
+  } pcn_gain_period_t;
+
+  typedef struct packed {
+    logic [LogCountWidth-1:0] steps;
+    logic                     log_full;
+  } pcn_gain_status_t;
+
+  // ---------------------------------------------------------------------------
   // Sample conditioning coefficients, latched per burst
   // ---------------------------------------------------------------------------
+  // The newest step of the log and the period before it are step_* and
+  // dc_pre, the older ones are in earlier[], newest first.
   typedef struct packed {
     pcn_iq_vec_t               dc;
     pcn_iq_vec_t               dc_pre;
@@ -209,6 +232,7 @@ package pcn_pkg;
     logic                      step_valid;
     logic [TimeWidth-1:0]      step_index;
     logic signed [5:0]         step_db;
+    pcn_gain_period_t [GainLogDepth-2:0] earlier;
   } pcn_cond_t;
 
   // ---------------------------------------------------------------------------

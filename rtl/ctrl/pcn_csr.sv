@@ -10,6 +10,7 @@ module pcn_csr
   parameter type status_t = pcn_sync_status_t,
   parameter type events_t = pcn_events_t,
   parameter type live_t   = pcn_live_status_t,
+  parameter type gain_t   = pcn_gain_status_t,
   localparam int AddrWidth = 12,
   localparam int DataWidth = 32,
   localparam int StrbWidth = DataWidth / 8
@@ -35,6 +36,7 @@ module pcn_csr
   output job_t                    job_o,
   input  logic                    status_valid_i,
   input  status_t                 status_i,
+  input  gain_t                   gain_status_i,
   input  events_t                 events_i,
   // verilator lint_off UNUSEDSIGNAL
   // The DC estimates of the live status have no register
@@ -69,6 +71,7 @@ module pcn_csr
   localparam word_t WordSyncPower01 = word_t'('h04C >> 2);
   localparam word_t WordSyncPower23 = word_t'('h050 >> 2);
   localparam word_t WordSyncApplied = word_t'('h054 >> 2);
+  localparam word_t WordSyncGain = word_t'('h058 >> 2);
   localparam word_t WordListenCfg = word_t'('h080 >> 2);
   localparam word_t WordFineCfg = word_t'('h084 >> 2);
   localparam word_t WordAgcCfg = word_t'('h088 >> 2);
@@ -286,6 +289,8 @@ module pcn_csr
   // The timing index is read from the published status, not the snapshot
   status_t snapshot_q;
   // verilator lint_on UNUSEDSIGNAL
+  gain_t   gain_status_q;
+  gain_t   gain_snapshot_q;
   logic    pending_q;
   logic    consume;
   logic    overwritten;
@@ -295,15 +300,19 @@ module pcn_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      status_q   <= '0;
-      snapshot_q <= '0;
-      pending_q  <= 1'b0;
+      status_q        <= '0;
+      snapshot_q      <= '0;
+      gain_status_q   <= '0;
+      gain_snapshot_q <= '0;
+      pending_q       <= 1'b0;
     end else begin
       if (consume) begin
-        snapshot_q <= status_q;
+        snapshot_q      <= status_q;
+        gain_snapshot_q <= gain_status_q;
       end
       if (status_valid_i) begin
-        status_q <= status_i;
+        status_q      <= status_i;
+        gain_status_q <= gain_status_i;
       end
       pending_q <= status_valid_i || (pending_q && !consume);
     end
@@ -507,6 +516,11 @@ module pcn_csr
           read_value[FracWidth-1:0] = snapshot_q.eps_applied;
           read_value[24]            = snapshot_q.cp_used;
           read_value[31:29]         = snapshot_q.tag;
+        end
+        WordSyncGain: begin
+          read_value[LogCountWidth-1:0] = gain_snapshot_q.steps;
+          read_value[8]                 = gain_snapshot_q.log_full;
+          read_value[31:29]             = snapshot_q.tag;
         end
         default:         mapped = 1'b0;
       endcase

@@ -74,6 +74,7 @@ module pcn_sequencer
   // status
   output logic                  status_valid_o,
   output pcn_sync_status_t      status_o,
+  output pcn_gain_status_t      gain_status_o,
   output pcn_events_t           events_o,
   output pcn_live_status_t      live_o,
   output pcn_clk_en_t           clk_en_o,
@@ -85,6 +86,7 @@ module pcn_sequencer
   // ===========================================================================
   localparam logic [TimeWidth-1:0] PrerollLead   = TimeWidth'(PrerollSamples);
   localparam logic [TimeWidth-1:0] TrainingSpan  = TimeWidth'(FftSize - 1);
+  localparam logic [TimeWidth-1:0] BurstLead     = TimeWidth'(SymSamples + 64 - 1);
   localparam int                   StatusDepth   = 4;
   localparam int                   StatusPtrW    = $clog2(StatusDepth);
   localparam int                   InFlightWidth = SerialWidth + 1;
@@ -119,6 +121,7 @@ module pcn_sequencer
     logic [15:0]                       metric_peak;
     logic [NumAnt-1:0]                 burst_mask;
     logic [NumAnt-1:0][PowerWidth-1:0] power;
+    pcn_gain_status_t                  gain;
   } fine_status_t;
 
   // ===========================================================================
@@ -189,14 +192,6 @@ module pcn_sequencer
   // burst assembly
   pcn_burst_t           burst_q;
   fine_status_t         fine_status_q;
-  pcn_iq_vec_t          dc_latched_q;
-  logic                 step_valid_latched_q;
-  logic [TimeWidth-1:0] step_index_latched_q;
-  logic signed [5:0]    step_db_latched_q;
-  logic                 step_check_q;
-  logic [TimeWidth-1:0] step_reach_q;
-  logic [TimeWidth-1:0] step_age;
-  logic                 step_valid_search;
   logic [NumAnt-1:0]    burst_mask;
   logic                 search_pass;
   logic [TimeWidth-1:0] freeze_until_q;
@@ -213,448 +208,50 @@ module pcn_sequencer
   logic                 handover_ready;
 
   // ---------------------------------------------------------------------------
-  // DC history
+  // DC history and gain log
   // ---------------------------------------------------------------------------
-  // The listen lane's estimator keeps running into a burst, so at detection it
-  // already holds part of the training symbol. Estimates are kept with the
-  // sample count at which they were taken, one every 704 samples. A regime
-  // starts when the estimators first run after reset, at every gain step and
-  // when an accepted burst has left the air, and the estimate at the end of
-  // its settling window is kept too. Entries from before the latest regime
-  // are stale. A burst takes the newest valid periodic estimate taken before
-  // its cyclic prefix began, else the regime estimate if that was taken
-  // before the training symbol proper, else the estimate of the burst before
-  // if no gain step came since, else the live one. A regime estimate that
-  // reaches into the cyclic prefix is not taken when the regime began at a
-  // burst end. Every estimate after a step inside a burst holds samples of
-  // the burst, so an estimate from before the step, scaled by the step when
-  // the RFIC's DC scales with its gain, ranks ahead of such a regime
-  // estimate.
-  localparam int SnapPeriod   = 704;
-  localparam int SnapWidth    = $clog2(SnapPeriod);
-  localparam int SnapDepth    = 3;
-  localparam int RegimeSettle = 256 + 16;
-  localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
-  localparam logic [TimeWidth-1:0] PreStepLead = TimeWidth'(64 - 1);
+  logic                 search_start;
+  logic [TimeWidth-1:0] limit_peak;
+  logic [TimeWidth-1:0] air_end;
+  logic                 after_burst;
+  logic                 log_ready;
+  pcn_cond_t            log_cond;
+  pcn_gain_status_t     log_status;
 
-  // scaling of the pre-step estimate
-  localparam int StepDbWidth   = 6;
-  localparam int ScaleWidth    = 20;
-  localparam int ScaleHalf     = ScaleWidth / 2;
-  localparam int ScaleFrac     = 14;
-  localparam int ScaleSumWidth = SampleWidth + ScaleWidth + 2;
-  localparam int Components    = 2 * NumAnt;
-  localparam int PreDepth      = SnapDepth + 1;
-  localparam int PreComponents = PreDepth * Components;
-  localparam int AntWidth      = $clog2(NumAnt);
-  localparam int EntryWidth    = $clog2(PreDepth);
-  localparam int ComponentWidth = $clog2(PreComponents);
-  localparam int ScaleSettle   = Components + 3;
-  localparam int PreSettle     = PreComponents + 3;
-  localparam int SettleWidth   = $clog2(PreSettle + 1);
-  localparam logic signed [StepDbWidth-1:0] StepDbMax = StepDbWidth'(31);
-  localparam logic signed [StepDbWidth-1:0] StepDbMin = StepDbWidth'(-32);
-  localparam logic signed [SampleWidth-1:0] SampleMax = SampleWidth'(32767);
-  localparam logic signed [SampleWidth-1:0] SampleMin = SampleWidth'(-32768);
+  assign search_start = (state_q == S_LISTEN) && (search_mask != '0) &&
+                        (detect_in_window || saved_valid_q);
+  assign limit_peak   = detect_in_window ? detect_i.peak_index : saved_q.peak_index;
+  assign air_end      = search_rsp_i.timing_index + TimeWidth'(FftSize) +
+                        TimeWidth'(SymSamples) * TimeWidth'(job_q.nsym);
 
-  typedef struct packed {
-    logic                 valid;
-    logic [TimeWidth-1:0] time_index;
-    pcn_iq_vec_t          dc;
-  } dc_entry_t;
-
-  logic [SnapWidth-1:0]   snap_count_q;
-  logic                   sample_seen_q;
-  logic [TimeWidth-1:0]   last_count_q;
-  dc_entry_t              snap_q [SnapDepth];
-  dc_entry_t              regime_entry_q;
-  logic                   regime_armed_q;
-  logic                   regime_after_air_q;
-  logic                   dc_started_q;
-  logic [TimeWidth-1:0]   regime_time_q;
-  logic [TimeWidth-1:0]   step_seen_q;
-  logic [TimeWidth-1:0]   regime_settled;
-  pcn_iq_vec_t            dc_for_burst;
-  logic [TimeWidth-1:0]   dc_limit;
-
-  // estimates from before a gain step and the steps since
-  dc_entry_t                     pre_entry_q  [PreDepth];
-  pcn_iq_vec_t                   pre_scaled_q [PreDepth];
-  logic signed [StepDbWidth-1:0] pre_db_q;
-  logic [SettleWidth-1:0]        pre_settle_q;
-  dc_entry_t                     pre_candidate[PreDepth];
-  logic                          pre_found;
-  logic                          pre_chosen;
-  pcn_iq_vec_t                   pre_for_burst;
-  logic                          step_new;
-  logic [TimeWidth-1:0]          pre_limit;
-  logic [TimeWidth-1:0]          pre_earliest;
-  logic [TimeWidth-1:0]          pre_step_q;
-  logic                          pre_kept;
-  logic                          pre_hold;
-  logic signed [StepDbWidth:0]   pre_db_sum;
-  logic signed [StepDbWidth-1:0] pre_db_next;
-
-  // air time of the latest accepted burst
-  logic                   air_pending_q;
-  logic [TimeWidth-1:0]   air_end_q;
-  logic                   air_over;
-  logic                   after_burst_q;
-  logic                   carry_valid_q;
-  pcn_iq_vec_t            carry_dc_q;
-
-  assign regime_settled = regime_time_q + TimeWidth'(RegimeSettle);
-  assign dc_limit       = (detect_in_window ? detect_i.peak_index : saved_q.peak_index) - BurstLead;
-  assign step_new       = step_valid_i && (step_index_i != step_seen_q);
-
-  // Entries of the settled regime that a step ends, the regime estimate last
-  // because it is the oldest. An entry later than 63 samples before the step
-  // is later than the limit of every burst whose cyclic prefix or training
-  // symbol holds the step, so it is left out.
-  assign pre_limit    = step_index_i - PreStepLead;
-  assign pre_earliest = step_index_i - BurstLead + 1'b1;
-
-  // A burst whose cyclic prefix or training symbol holds both this step and
-  // the one before needs the entries kept from before that one. They stay
-  // while the regime between the steps settled later than the earliest limit
-  // of a burst holding this step, and only while the step at which they were
-  // kept is no earlier than that limit. Entries kept before a ramp of several
-  // steps serve no burst holding this step and would otherwise displace the
-  // settled estimates of the ramp's last gain.
-  always_comb begin
-    pre_kept = 1'b0;
-    for (int entry = 0; entry < PreDepth; entry++) begin
-      pre_kept = pre_kept || pre_entry_q[entry].valid;
-    end
-  end
-
-  assign pre_hold = pre_kept && reached(pre_step_q, pre_earliest) &&
-                    (!regime_entry_q.valid || !reached(pre_earliest, regime_entry_q.time_index));
-
-  always_comb begin
-    for (int entry = 0; entry < SnapDepth; entry++) begin
-      pre_candidate[entry]       = snap_q[entry];
-      pre_candidate[entry].valid = snap_q[entry].valid && dc_started_q && !regime_armed_q &&
-                                   reached(snap_q[entry].time_index, regime_settled) &&
-                                   reached(pre_limit, snap_q[entry].time_index);
-    end
-    pre_candidate[SnapDepth]       = regime_entry_q;
-    pre_candidate[SnapDepth].valid = regime_entry_q.valid && dc_started_q && !regime_armed_q &&
-                                     reached(pre_limit, regime_entry_q.time_index);
-  end
-
-  always_comb begin
-    pre_found = 1'b0;
-    for (int entry = 0; entry < PreDepth; entry++) begin
-      pre_found = pre_found || pre_candidate[entry].valid;
-    end
-  end
-
-  // Newest kept entry taken no later than the burst's limit, as it is when
-  // the RFIC's DC does not scale with its gain
-  always_comb begin
-    pre_chosen    = 1'b0;
-    pre_for_burst = pre_scaled_q[0];
-    for (int entry = PreDepth - 1; entry >= 0; entry--) begin
-      if (pre_entry_q[entry].valid && reached(dc_limit, pre_entry_q[entry].time_index)) begin
-        pre_chosen    = 1'b1;
-        pre_for_burst = shadow_q.dc_scaled ? pre_scaled_q[entry] : pre_entry_q[entry].dc;
-      end
-    end
-  end
-
-  assign pre_db_sum  = (StepDbWidth + 1)'(pre_db_q) + (StepDbWidth + 1)'(step_db_i);
-  assign pre_db_next = (pre_db_sum > (StepDbWidth + 1)'(StepDbMax)) ? StepDbMax :
-                       (pre_db_sum < (StepDbWidth + 1)'(StepDbMin)) ? StepDbMin :
-                       StepDbWidth'(pre_db_sum);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_count_q       <= '0;
-      sample_seen_q      <= 1'b0;
-      last_count_q       <= '0;
-      regime_entry_q     <= '0;
-      regime_armed_q     <= 1'b0;
-      regime_after_air_q <= 1'b0;
-      dc_started_q       <= 1'b0;
-      regime_time_q      <= '0;
-      step_seen_q        <= '0;
-      carry_valid_q      <= 1'b0;
-      carry_dc_q         <= '0;
-      pre_db_q           <= '0;
-      pre_step_q         <= '0;
-      for (int entry = 0; entry < SnapDepth; entry++) begin
-        snap_q[entry] <= '0;
-      end
-      for (int entry = 0; entry < PreDepth; entry++) begin
-        pre_entry_q[entry] <= '0;
-      end
-    end else begin
-      last_count_q  <= sample_count_i;
-      sample_seen_q <= sample_count_i != last_count_q;
-
-      if (sample_seen_q) begin
-        if (snap_count_q == SnapWidth'(SnapPeriod - 1)) begin
-          snap_count_q <= '0;
-          snap_q[0]    <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
-          for (int entry = 1; entry < SnapDepth; entry++) begin
-            snap_q[entry] <= snap_q[entry-1];
-          end
-        end else begin
-          snap_count_q <= snap_count_q + 1'b1;
-        end
-      end
-
-      if (preroll_o && !dc_started_q) begin
-        dc_started_q       <= 1'b1;
-        regime_time_q      <= sample_count_i;
-        regime_armed_q     <= 1'b1;
-        regime_after_air_q <= 1'b0;
-        regime_entry_q     <= '0;
-        for (int entry = 0; entry < PreDepth; entry++) begin
-          pre_entry_q[entry].valid <= 1'b0;
-        end
-      end else if (step_new) begin
-        step_seen_q        <= step_index_i;
-        regime_time_q      <= step_index_i;
-        regime_armed_q     <= 1'b1;
-        regime_after_air_q <= 1'b0;
-        regime_entry_q     <= '0;
-        carry_valid_q      <= 1'b0;
-        if (pre_found && !pre_hold) begin
-          pre_entry_q <= pre_candidate;
-          pre_db_q    <= step_db_i;
-          pre_step_q  <= step_index_i;
-        end else begin
-          pre_db_q <= pre_db_next;
-        end
-      end else if (air_over) begin
-        regime_time_q      <= air_end_q;
-        regime_armed_q     <= 1'b1;
-        regime_after_air_q <= 1'b1;
-        regime_entry_q     <= '0;
-        for (int entry = 0; entry < PreDepth; entry++) begin
-          pre_entry_q[entry].valid <= 1'b0;
-        end
-      end else if (regime_armed_q && reached(sample_count_i, regime_settled)) begin
-        regime_armed_q <= 1'b0;
-        regime_entry_q <= '{valid: 1'b1, time_index: sample_count_i, dc: dc_i};
-      end
-
-      if (handover_ready) begin
-        carry_valid_q <= 1'b1;
-        carry_dc_q    <= dc_latched_q;
-      end
-    end
-  end
-
-  // Entries shift from 0 towards older, so the last match from the oldest on
-  // is the newest valid one
-  always_comb begin
-    logic found;
-    dc_for_burst = dc_i;
-    found        = 1'b0;
-    for (int entry = SnapDepth - 1; entry >= 0; entry--) begin
-      if (snap_q[entry].valid && dc_started_q && !regime_armed_q &&
-          reached(snap_q[entry].time_index, regime_settled) &&
-          reached(dc_limit, snap_q[entry].time_index)) begin
-        dc_for_burst = snap_q[entry].dc;
-        found        = 1'b1;
-      end
-    end
-    if (!found && regime_entry_q.valid && reached(dc_limit, regime_entry_q.time_index)) begin
-      dc_for_burst = regime_entry_q.dc;
-      found        = 1'b1;
-    end
-    if (!found && pre_chosen && (pre_settle_q == '0)) begin
-      dc_for_burst = pre_for_burst;
-      found        = 1'b1;
-    end
-    // After a gain step or the first PREROLL the regime estimate may reach
-    // into the cyclic prefix, because any older estimate belongs to another
-    // gain or was never taken. After a burst end it may not, because the
-    // estimate of the burst before is clean and at the same gain.
-    if (!found && regime_entry_q.valid && !regime_after_air_q &&
-        reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index)) begin
-      dc_for_burst = regime_entry_q.dc;
-      found        = 1'b1;
-    end
-    // Right behind a burst every estimate since then holds samples of the
-    // next burst, so the estimate of the burst before is the better one
-    if (!found && carry_valid_q) begin
-      dc_for_burst = carry_dc_q;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Scaled pre-step estimate
-  // ---------------------------------------------------------------------------
-  // One multiplier visits the components in turn, with G split in two 10-bit
-  // halves as in the conditioning. After every step it scales the kept
-  // pre-step entries. In SEARCH it forms the estimates for the samples of the
-  // burst before its recorded step, the latched ones times G(-step_db), or
-  // times one when the RFIC's DC does not scale with its gain. It is idle
-  // otherwise, to save power while listening.
-  logic                                  scale_pre;
-  logic                                  scale_burst;
-  logic                                  scale_issue;
-  logic signed         [StepDbWidth-1:0] scale_db;
-  logic                 [ScaleWidth-1:0] scale_gain;
-  logic             [ComponentWidth-1:0] scale_select_q;
-  logic             [ComponentWidth-1:0] scale_operand_select_q;
-  logic                                  scale_operand_valid_q;
-  logic                                  scale_operand_pre_q;
-  logic signed         [SampleWidth-1:0] scale_operand_q;
-  logic                 [ScaleWidth-1:0] scale_gain_q;
-  logic             [ComponentWidth-1:0] scale_product_select_q;
-  logic                   [AntWidth-1:0] scale_antenna;
-  logic                   [AntWidth-1:0] scale_product_antenna;
-  logic             [EntryWidth-1:0] scale_entry;
-  logic             [EntryWidth-1:0] scale_product_entry;
-  logic                                  scale_product_valid_q;
-  logic                                  scale_product_pre_q;
-  logic signed         [SampleWidth-1:0] scale_operand;
-  logic signed [SampleWidth+ScaleHalf:0] scale_low_q;
-  logic signed [SampleWidth+ScaleHalf:0] scale_high_q;
-  logic signed       [ScaleSumWidth-1:0] scale_sum;
-  logic signed       [ScaleSumWidth-1:0] scale_rounded;
-  logic signed         [SampleWidth-1:0] scale_result;
-  logic                [SettleWidth-1:0] burst_settle_q;
-  pcn_iq_vec_t                           dc_pre_q;
-
-  assign scale_pre   = pre_settle_q > SettleWidth'(PreSettle - PreComponents);
-  assign scale_burst = (state_q == S_SEARCH) && (pre_settle_q == '0) &&
-                       (burst_settle_q > SettleWidth'(ScaleSettle - Components));
-  assign scale_issue = scale_pre || scale_burst;
-
-  // A step of -32 dB is undone by G(31)
-  assign scale_db = scale_pre ? pre_db_q :
-                    !shadow_q.dc_scaled ? '0 :
-                    (step_db_latched_q == StepDbMin) ? StepDbMax : -step_db_latched_q;
-
-  pcn_gain_table u_scale_gain (
-      .step_db_i(scale_db),
-      .gain_o   (scale_gain)
+  pcn_dc_history #(
+    .cond_t  (pcn_cond_t),
+    .status_t(pcn_gain_status_t)
+  ) u_dc_history (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .sample_count_i(sample_count_i),
+    .dc_i          (dc_i),
+    .step_valid_i  (step_valid_i),
+    .step_index_i  (step_index_i),
+    .step_db_i     (step_db_i),
+    .dc_restart_o  (dc_restart_o),
+    .after_burst_o (after_burst),
+    .preroll_i     (preroll_o),
+    .dc_scaled_i   (shadow_q.dc_scaled),
+    .iq_corr_i     (shadow_q.iq_corr),
+    .limit_peak_i  (limit_peak),
+    .latch_i       (search_start),
+    .searching_i   (state_q == S_SEARCH),
+    .restart_i     (search_abort_o),
+    .search_peak_i (searching_q.peak_index),
+    .accept_i      (handover_ready),
+    .air_end_i     (air_end),
+    .freeze_until_i(freeze_until_q),
+    .cond_o        (log_cond),
+    .log_ready_o   (log_ready),
+    .status_o      (log_status)
   );
-
-  // Settle counts, issue and write of one component per cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_settle_q           <= '0;
-      burst_settle_q         <= '0;
-      scale_select_q         <= '0;
-      scale_operand_select_q <= '0;
-      scale_operand_valid_q  <= 1'b0;
-      scale_operand_pre_q    <= 1'b0;
-      scale_product_select_q <= '0;
-      scale_product_valid_q  <= 1'b0;
-      scale_product_pre_q    <= 1'b0;
-    end else begin
-      if (step_new) begin
-        pre_settle_q <= SettleWidth'(PreSettle);
-      end else if (pre_settle_q != '0) begin
-        pre_settle_q <= pre_settle_q - 1'b1;
-      end
-
-      if (state_q != S_SEARCH) begin
-        burst_settle_q <= SettleWidth'(ScaleSettle);
-      end else if ((pre_settle_q == '0) && (burst_settle_q != '0)) begin
-        burst_settle_q <= burst_settle_q - 1'b1;
-      end
-
-      if (step_new || ((state_q != S_SEARCH) && (pre_settle_q == '0))) begin
-        scale_select_q <= '0;
-      end else if (scale_issue) begin
-        scale_select_q <= scale_select_q + 1'b1;
-      end
-      scale_operand_select_q <= scale_select_q;
-      scale_operand_valid_q  <= scale_issue && !step_new;
-      scale_operand_pre_q    <= scale_pre;
-      scale_product_select_q <= scale_operand_select_q;
-      scale_product_valid_q  <= scale_operand_valid_q && !step_new;
-      scale_product_pre_q    <= scale_operand_pre_q;
-    end
-  end
-
-  // component select: entry, antenna, then re or im
-  assign scale_antenna         = scale_select_q[1+:AntWidth];
-  assign scale_entry           = scale_select_q[1+AntWidth+:EntryWidth];
-  assign scale_product_antenna = scale_product_select_q[1+:AntWidth];
-  assign scale_product_entry   = scale_product_select_q[1+AntWidth+:EntryWidth];
-
-  always_comb begin
-    pcn_iq_t source;
-    source        = scale_pre ? pre_entry_q[scale_entry].dc[scale_antenna] :
-                                dc_latched_q[scale_antenna];
-    scale_operand = scale_select_q[0] ? source.im : source.re;
-  end
-
-  // Operand and G are registered, so the multiply has its own stage
-  always_ff @(posedge clk_i) begin
-    if (scale_issue) begin
-      scale_operand_q <= scale_operand;
-      scale_gain_q    <= scale_gain;
-    end
-    if (scale_operand_valid_q) begin
-      scale_low_q  <= scale_operand_q * $signed({1'b0, scale_gain_q[ScaleHalf-1:0]});
-      scale_high_q <= scale_operand_q * $signed({1'b0, scale_gain_q[ScaleWidth-1:ScaleHalf]});
-    end
-  end
-
-  assign scale_sum     = ScaleSumWidth'(scale_low_q) + (ScaleSumWidth'(scale_high_q) <<< ScaleHalf);
-  assign scale_rounded = (scale_sum + ScaleSumWidth'(1 << (ScaleFrac - 1))) >>> ScaleFrac;
-  assign scale_result  = (scale_rounded > ScaleSumWidth'(SampleMax)) ? SampleMax :
-                         (scale_rounded < ScaleSumWidth'(SampleMin)) ? SampleMin :
-                         SampleWidth'(scale_rounded);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int entry = 0; entry < PreDepth; entry++) begin
-        pre_scaled_q[entry] <= '0;
-      end
-      dc_pre_q <= '0;
-    end else if (scale_product_valid_q) begin
-      if (scale_product_pre_q && scale_product_select_q[0]) begin
-        pre_scaled_q[scale_product_entry][scale_product_antenna].im <= scale_result;
-      end else if (scale_product_pre_q) begin
-        pre_scaled_q[scale_product_entry][scale_product_antenna].re <= scale_result;
-      end else if (scale_product_select_q[0]) begin
-        dc_pre_q[scale_product_antenna].im <= scale_result;
-      end else begin
-        dc_pre_q[scale_product_antenna].re <= scale_result;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Air time of accepted bursts
-  // ---------------------------------------------------------------------------
-  // A following job's PREROLL may run the estimators over the samples of a
-  // burst still on the air. The estimators therefore restart when the burst
-  // has left the air and run for 256 samples, as after a gain step. The
-  // window ends where the AGC freeze ends, 256 samples after the burst, so
-  // it reuses that comparison.
-  assign air_over     = air_pending_q && reached(sample_count_i, air_end_q);
-  assign dc_restart_o = air_over;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      air_pending_q <= 1'b0;
-      air_end_q     <= '0;
-      after_burst_q <= 1'b0;
-    end else begin
-      if (handover_ready) begin
-        air_pending_q <= 1'b1;
-        air_end_q     <= search_rsp_i.timing_index + TimeWidth'(FftSize) +
-                         TimeWidth'(SymSamples) * TimeWidth'(job_q.nsym);
-      end else if (air_over) begin
-        air_pending_q <= 1'b0;
-        after_burst_q <= 1'b1;
-      end else if (after_burst_q && reached(sample_count_i, freeze_until_q)) begin
-        after_burst_q <= 1'b0;
-      end
-    end
-  end
 
   assign window_end   = job_q.window_start + TimeWidth'(job_q.window_len);
   assign timeout_mark = window_end + TimeWidth'(shadow_q.holdoff);
@@ -666,7 +263,8 @@ module pcn_sequencer
                      !cfg_i.search_win[0] &&
                      (cfg_i.search_win >= 7'd2) &&
                      (cfg_i.search_win <= MaxSearchWin) &&
-                     (cfg_i.ifo_range <= MaxIfoRange);
+                     (cfg_i.ifo_range <= MaxIfoRange) &&
+                     ({5'b00000, cfg_i.fine_contrast} < {cfg_i.search_win, 2'b00});
 
   assign detect_in_window = detect_valid_i &&
                             reached(detect_i.peak_index, job_q.window_start) &&
@@ -702,12 +300,6 @@ module pcn_sequencer
       saved_q           <= '0;
       burst_q           <= '0;
       fine_status_q     <= '0;
-      dc_latched_q      <= '0;
-      step_valid_latched_q <= 1'b0;
-      step_index_latched_q <= '0;
-      step_db_latched_q <= '0;
-      step_check_q      <= 1'b0;
-      step_reach_q      <= '0;
       freeze_until_q    <= '0;
       freeze_active_q   <= 1'b0;
     end else begin
@@ -750,24 +342,12 @@ module pcn_sequencer
             searching_q          <= detect_i;
             search_mask_q        <= search_mask;
             request_pending_q    <= 1'b1;
-            dc_latched_q         <= dc_for_burst;
-            step_valid_latched_q <= step_valid_i;
-            step_index_latched_q <= step_index_i;
-            step_db_latched_q    <= step_db_i;
-            step_check_q         <= 1'b1;
-            step_reach_q         <= step_index_i + BurstLead;
             state_q              <= S_SEARCH;
           end else if (saved_valid_q && (search_mask != '0)) begin
             searching_q          <= saved_q;
             search_mask_q        <= search_mask;
             saved_valid_q        <= 1'b0;
             request_pending_q    <= 1'b1;
-            dc_latched_q         <= dc_for_burst;
-            step_valid_latched_q <= step_valid_i;
-            step_index_latched_q <= step_index_i;
-            step_db_latched_q    <= step_db_i;
-            step_check_q         <= 1'b1;
-            step_reach_q         <= step_index_i + BurstLead;
             state_q              <= S_SEARCH;
           end else if (reached(sample_count_i, timeout_mark) && !detect_pending_i) begin
             state_q <= S_IDLE;
@@ -776,16 +356,6 @@ module pcn_sequencer
 
         // ---------------------------------------------------------------------
         S_SEARCH: begin
-          // A step older than the burst's first readable sample would read as
-          // a later one once 2^31 samples have passed, so it is dropped here.
-          // The request of this cycle already carries the cleared bit.
-          if (step_check_q) begin
-            step_check_q <= 1'b0;
-            if (step_age[TimeWidth-1]) begin
-              step_valid_latched_q <= 1'b0;
-            end
-          end
-
           if (request_pending_q && search_req_ready_i) begin
             request_pending_q <= 1'b0;
             search_due_q      <= sample_count_i + SearchSpan;
@@ -813,12 +383,6 @@ module pcn_sequencer
               burst_q.ctx.run_leak      <= shadow_q.run_leak;
               burst_q.ctx.pred_weight   <= shadow_q.pred_weight;
               burst_q.timing_index      <= search_rsp_i.timing_index;
-              burst_q.cond.dc           <= dc_latched_q;
-              burst_q.cond.dc_pre       <= dc_pre_q;
-              burst_q.cond.iq_corr      <= shadow_q.iq_corr;
-              burst_q.cond.step_valid   <= step_valid_latched_q;
-              burst_q.cond.step_index   <= step_index_latched_q;
-              burst_q.cond.step_db      <= step_db_latched_q;
               fine_status_q.tag          <= job_q.tag;
               fine_status_q.serial       <= serial_q;
               fine_status_q.timing_index <= search_rsp_i.timing_index;
@@ -828,6 +392,7 @@ module pcn_sequencer
               fine_status_q.metric_peak  <= search_rsp_i.metric_peak;
               fine_status_q.burst_mask   <= burst_mask;
               fine_status_q.power        <= search_rsp_i.power;
+              fine_status_q.gain         <= log_status;
               // Hold the AGC until the last sample of the burst has arrived
               freeze_until_q  <= search_rsp_i.timing_index +
                                  TimeWidth'(SymSamples) * (TimeWidth'(job_q.nsym) + 1'b1);
@@ -840,7 +405,6 @@ module pcn_sequencer
             if (detect_aborts) begin
               searching_q       <= detect_i;
               request_pending_q <= 1'b1;
-              step_check_q      <= 1'b1;
             end else if (detect_beats_saved) begin
               saved_q       <= detect_i;
               saved_valid_q <= 1'b1;
@@ -883,10 +447,8 @@ module pcn_sequencer
   assign search_abort_o = (state_q == S_SEARCH) && !request_pending_q && !search_rsp_valid_i &&
                           detect_in_window && detect_aborts;
 
-  assign step_age          = step_reach_q - searching_q.peak_index;
-  assign step_valid_search = step_valid_latched_q && !(step_check_q && step_age[TimeWidth-1]);
-
-  assign search_req_valid_o          = (state_q == S_SEARCH) && request_pending_q;
+  // The request waits for the DC of every gain period of the burst
+  assign search_req_valid_o          = (state_q == S_SEARCH) && request_pending_q && log_ready;
   assign search_req_o.centre         = searching_q.peak_index - TrainingSpan;
   assign search_req_o.search_win     = shadow_q.search_win;
   assign search_req_o.ant_mask       = search_mask_q;
@@ -894,8 +456,8 @@ module pcn_sequencer
   assign search_req_o.dead_shift     = shadow_q.dead_shift;
   assign search_req_o.sat_clip_limit = shadow_q.sat_clip_limit;
   assign search_req_o.contrast       = shadow_q.fine_contrast;
-  assign search_req_o.step_valid     = step_valid_search;
-  assign search_req_o.step_index     = step_index_latched_q;
+  assign search_req_o.step_valid     = log_cond.step_valid;
+  assign search_req_o.step_index     = log_cond.step_index;
   assign search_req_o.gamma_re       = searching_q.gamma_re;
   assign search_req_o.gamma_im       = searching_q.gamma_im;
   assign search_req_o.cp_clip        = searching_q.cp_clip;
@@ -904,7 +466,11 @@ module pcn_sequencer
   assign search_req_o.cp_limit       = shadow_q.cp_limit;
 
   assign burst_valid_o = (state_q == S_HANDOVER);
-  assign burst_o       = burst_q;
+
+  always_comb begin
+    burst_o      = burst_q;
+    burst_o.cond = log_cond;
+  end
 
   // Sample by which the next burst can be handed over, for the reader's
   // choice between a flush block and waiting for that burst. It is
@@ -934,19 +500,14 @@ module pcn_sequencer
                         (state_q == S_SEARCH) || (state_q == S_HANDOVER);
   assign preroll_o    = (state_q == S_WAIT) && !window_over &&
                         reached(sample_count_i, preroll_mark) && shadow_ok;
-  assign dc_track_o   = (state_q == S_PREROLL) || after_burst_q;
+  assign dc_track_o   = (state_q == S_PREROLL) || after_burst;
   assign lane_en_o    = dc_track_o ? {NumAnt{1'b1}} : '0;
   assign agc_run_o    = (state_q == S_PREROLL) || (state_q == S_LISTEN);
   assign agc_freeze_o = ((state_q == S_LISTEN) && detect_pending_i) || (state_q == S_SEARCH) ||
                         (state_q == S_HANDOVER) || freeze_active_q;
   assign job_cfg_o    = acq_active ? shadow_q : cfg_i;
 
-  assign search_cond_o.dc         = dc_latched_q;
-  assign search_cond_o.dc_pre     = dc_latched_q;
-  assign search_cond_o.iq_corr    = shadow_q.iq_corr;
-  assign search_cond_o.step_valid = step_valid_search;
-  assign search_cond_o.step_index = step_index_latched_q;
-  assign search_cond_o.step_db    = step_db_latched_q;
+  assign search_cond_o = log_cond;
 
 
   // ===========================================================================
@@ -1022,9 +583,11 @@ module pcn_sequencer
     if (!rst_ni) begin
       status_valid_o <= 1'b0;
       status_o       <= '0;
+      gain_status_o  <= '0;
     end else begin
       status_valid_o <= status_pop;
       if (status_pop) begin
+        gain_status_o          <= status_head.gain;
         status_o.tag           <= status_head.tag;
         status_o.timing_index  <= status_head.timing_index;
         status_o.eps_frac      <= status_head.eps_frac;
@@ -1110,7 +673,7 @@ module pcn_sequencer
   end
 
   // The PREROLL pulse is issued from the waiting state, so it opens the gates
-  assign clk_en_o.fe_lane = (acq_active || freeze_active_q || preroll_o || after_burst_q) ?
+  assign clk_en_o.fe_lane = (acq_active || freeze_active_q || preroll_o || after_burst) ?
                             {NumAnt{1'b1}} : '0;
   assign clk_en_o.capture = acq_active || rx_active;
   assign clk_en_o.listen  = acq_active || preroll_o;
@@ -1169,24 +732,19 @@ module pcn_sequencer
 
   // No gain step may restart the estimators inside the window after a burst
   a_dc_window_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    after_burst_q |-> agc_freeze_o);
+    after_burst |-> agc_freeze_o);
 
-  // The gain log of a search and of its burst holds no step before T0 - 1343
-  logic [TimeWidth-1:0] search_step_age;
+  // The gain log of a burst holds no step before T0 - 1343
   logic [TimeWidth-1:0] burst_step_age;
 
-  assign search_step_age = search_cond_o.step_index + BurstLead - searching_q.peak_index;
-  assign burst_step_age  = burst_o.cond.step_index + BurstLead - searching_q.peak_index;
-
-  a_gain_log_search : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == S_SEARCH) && search_cond_o.step_valid |-> !search_step_age[TimeWidth-1]);
+  assign burst_step_age = burst_o.cond.step_index + BurstLead - searching_q.peak_index;
 
   a_gain_log_burst : assert property (@(posedge clk_i) disable iff (!rst_ni)
     burst_valid_o && burst_o.cond.step_valid |-> !burst_step_age[TimeWidth-1]);
 
-  // The estimates before the burst's step are formed before the search ends
-  a_dc_pre_settled : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == S_SEARCH) && search_rsp_valid_i |-> burst_settle_q == '0);
+  // The DC of every gain period is formed before the search answers
+  a_log_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == S_SEARCH) && search_rsp_valid_i |-> log_ready);
 
   // A detection 1,024 or more samples after the searched peak is kept
   logic [TimeWidth-1:0] abort_mark;
