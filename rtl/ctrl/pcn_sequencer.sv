@@ -356,7 +356,7 @@ module pcn_sequencer
 
         // ---------------------------------------------------------------------
         S_SEARCH: begin
-          if (request_pending_q && search_req_ready_i) begin
+          if (search_req_valid_o && search_req_ready_i) begin
             request_pending_q <= 1'b0;
             search_due_q      <= sample_count_i + SearchSpan;
           end
