@@ -93,6 +93,9 @@ binds its monitors to these instance names.
    * - ``u_sequencer``
      - ``pcn_sequencer``
      - Job queue, contexts, clock enables, SRAM sleep
+   * - ``u_sequencer.u_dc_history``
+     - ``pcn_dc_history``
+     - DC estimates, the burst's gain log and the DC of every gain period
    * - ``u_csr``
      - ``pcn_csr``
      - APB4 register file and interrupt
@@ -310,26 +313,27 @@ The ports of ``pcn_condition`` are listed below.
    out_valid_o  1            out  fixed latency
    out_o        out_t        out
 
-For each antenna, with ``r`` the raw sample and the estimates ``dc`` and
-``dc_pre`` in raw x 16 units::
+``cond_i`` holds the burst's gain log (section 9.17.4). Its newest step is
+``step_valid``, ``step_index`` and ``step_db``, and the period before it
+has the DC ``dc_pre``. The older steps are ``earlier[0..19]``, newest
+first, each with the first sample at its new gain (``index``), the sum of
+the steps from it to the final gain (``gain_db``) and the DC of the period
+before it (``dc``). For each antenna, with ``r`` the raw sample and every
+DC in raw x 16 units::
 
-   d   = 16 r - dc_pre    if step_valid and (index - step_index) mod 2^32 >= 2^31
-   d   = 16 r - dc        otherwise
+   before(e) = e.valid and (index - e.index) mod 2^32 >= 2^31
+   (dc_k, s) = (dc, 0)                  if not before(newest)
+             = (e.dc, e.gain_db)        e the oldest entry of earlier with before(e)
+             = (dc_pre, step_db)        otherwise
+   d   = 16 r - dc_k
    re1 = d.re
    im1 = round((GAIN x d.im + PHASE x d.re) / 2^14)
-   if step_valid and (index - step_index) mod 2^32 >= 2^31:
-       (re2, im2) = round((re1, im1) x G(step_db) / 2^14)
-   else:
-       (re2, im2) = (re1, im1)
+   (re2, im2) = round((re1, im1) x G(s) / 2^14)
    out = saturate16(re2, im2);   clip = r.re or r.im at -2048 or +2047
 
-``G(s) = round(2^14 x 10^(s / 20))`` for s = -32..31, a constant table.
-Every ``round`` here is ``floor(x + 1/2)``. ``dc_pre`` is the estimate at
-the gain before the recorded step (section 9.17.3), so the DC of the
-samples taken at the old gain is removed before they are scaled. The gain
-log in ``cond_i`` is the one the sequencer latched for the burst (section
-9.17.4), so ``step_valid`` is clear when the step came before the burst's
-first readable sample.
+``G(s) = round(2^14 x 10^(s / 20))`` for s = -32..31, a constant table, and
+``G(0) = 2^14``. Every ``round`` here is ``floor(x + 1/2)``. With
+``earlier`` empty this is the single-step correction of the first release.
 
 5.4 pcn_listen
 --------------
@@ -791,7 +795,7 @@ The ports of ``pcn_sequencer`` are listed below.
    search_rsp_valid_i 1                  in
    search_rsp_i       pcn_search_rsp_t   in
    frontend control   preroll_o, lane_en_o, dc_track_o, dc_restart_o, agc_run_o, agc_freeze_o
-   dc_i, step_*       from the front end, latched into the burst's pcn_cond_t
+   dc_i, step_*       from the front end, to the DC history (section 9.17.3)
    job_cfg_o          pcn_cfg_t          out  shadow copy of the running job
    burst_valid_o      1                  out
    burst_o            pcn_burst_t        out
@@ -806,6 +810,7 @@ The ports of ``pcn_sequencer`` are listed below.
    job_done_i         pcn_job_done_t     in
    status_valid_o     1                  out  publish SYNC_*
    status_o           pcn_sync_status_t  out
+   gain_status_o      pcn_gain_status_t  out  SYNC_GAIN, with status_o
    events_o           pcn_events_t       out  one-cycle pulses
    live_o             pcn_live_status_t  out
    clk_en_o           pcn_clk_en_t       out
@@ -825,6 +830,7 @@ The ports of ``pcn_csr`` are listed below.
    job_o             pcn_job_t           out
    status_valid_i    1                   in
    status_i          pcn_sync_status_t   in
+   gain_status_i     pcn_gain_status_t   in   taken with status_i
    events_i          pcn_events_t        in
    live_i            pcn_live_status_t   in
    irq_o             1                   out
@@ -1177,12 +1183,16 @@ reset has no falling edge at power-up. A two-state simulator therefore never
 runs the reset branch of these registers and leaves them at zero, which is
 then still the reset state.
 
-The gain log keeps the last change, a restore of section 9.1.4 included.
+The front end reports the last change, a restore of section 9.1.4
+included, and the DC history logs every one it sees (section 9.17.4).
 ``step_valid_o`` is set by the first change after reset, ``step_index_o`` is
 ``a + 1 + LATENCY`` and ``step_db_o`` is the new word minus the old one,
 saturated to -32..31. A restore can move the gain by more than 31 dB, and
 then its logged size is saturated. This cannot happen inside a burst,
-because the fault check is held with the loop.
+because the fault check is held with the loop. Two changes are at least
+``66 + LATENCY + SETTLE`` samples apart, a block of 64 samples after the
+blanking and the two samples of the decision, and this spacing sizes the
+gain log.
 
 9.1.4 Listen-antenna fault
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1395,9 +1405,9 @@ arithmetic shift.
 The parameter ``Passes`` sets how many cycles one input takes. The datapath
 is built for ``lanes / Passes`` antenna samples, where the lanes are four
 for a single response and eight for a pair. The first pass is taken from
-the input and the others from a copy of the input and of ``cond_i`` held in
-the input cycle, so the results do not depend on ``Passes``. The instances
-use the settings below.
+the input and the others from a copy of the input, of its period's DC and
+gain and of the I/Q coefficients, held in the input cycle, so the results
+do not depend on ``Passes``. The instances use the settings below.
 
 .. list-table::
    :header-rows: 1
@@ -1410,33 +1420,26 @@ use the settings below.
    * - ``u_cond_reader``
      - 1
      - 1
-     - 5
+     - 6
    * - ``u_cond_search[0..3]``
      - 8
      - 8
-     - 12
+     - 13
 
-The latency is ``4 + Passes`` from ``in_valid_i`` to ``out_valid_o``. Inputs
+The latency is ``5 + Passes`` from ``in_valid_i`` to ``out_valid_o``. Inputs
 closer than ``Passes`` cycles are not allowed, which is asserted. A search
 port delivers one pair per 8-cycle frame, so ``Passes = 8`` keeps up with it
-and needs one lane of multipliers instead of eight. The arithmetic is given
-below.
+and needs one lane of multipliers instead of eight.
 
-.. code-block:: text
-
-   d        = 16 r - dc_pre   if step_valid and (index - step_index) mod 2^32 >= 2^31
-   d        = 16 r - dc       otherwise                   (17 bits)
-   im1      = (GAIN d.im + PHASE d.re + 2^13) >> 14       (20 bits)
-   g        = G(step_db) if step_valid and (index - step_index) mod 2^32 >= 2^31
-              else 2^14
-   re2, im2 = (d.re g + 2^13) >> 14, (im1 g + 2^13) >> 14
-   out      = min(max(re2 or im2, -32768), 32767)
-
-``G`` is the 20-bit table ``pcn_gain_table``, written by
-``scripts/gen_gain_table.py``. The gain log is the copy that the sequencer
-latched for the burst, with a step before ``T0 - 1343`` already dropped
-(section 9.17.4). With g = 2^14 the step stage passes its
-input unchanged. The pipeline stages are listed below.
+The gain period of an input is found in its input cycle. The input's index
+is compared with the newest step and with the 20 older entries of the log
+at once, one 32-bit subtraction each. The log is ordered newest first with
+its valid entries first, so the steps that the sample precedes form a
+prefix, and the last of them is picked by a one-hot AND-OR over the
+entries' DC and ``gain_db``. The pick and the held copy are registered
+before the DC is subtracted, so the compare, the pick and the subtraction
+never share a cycle. No loop over the entries is needed at run time. The
+pipeline stages are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1444,8 +1447,11 @@ input unchanged. The pipeline stages are listed below.
 
    * - Stage
      - Work
+   * - 0
+     - Raw samples, the period's DC and ``gain_db`` and the coefficients of
+       the pass registered
    * - 1
-     - ``d``, clip flags, coefficients and g of the pass registered
+     - ``d``, clip flags and ``g = G(gain_db)`` registered
    * - 2
      - ``GAIN d.im`` and ``PHASE d.re``, 16 x 17 bits
    * - 3
@@ -1455,16 +1461,19 @@ input unchanged. The pipeline stages are listed below.
    * - 5
      - Partial products joined, rounded and saturated
 
-The step stage scales a sample by its index alone. A sample that clipped
-before the step is scaled like any other, so its components end near
-``2048 x 16 x G(step_db) / 2^14`` with the phase bent by clipping each
-component on its own, and its clip flag is passed on unchanged. With
-several steps inside one training symbol, only the last is in the gain log,
-so samples before an earlier step are brought down by the last step only
-and stay too strong by the steps between. The fine engine counts no clip
-before the step (section 9.5.5) but uses these samples in its sums, and the
-symbol reader passes them to the FFT of the training symbol, from which the
-least-squares estimate is formed.
+``G`` is the 20-bit table ``pcn_gain_table``, written by
+``scripts/gen_gain_table.py``. With g = 2^14 the step stage passes its
+input unchanged.
+
+A sample that clipped before a step is scaled like any other of its
+period, so its components end near ``2048 x 16 x G(s) / 2^14`` with the
+phase bent by clipping each component on its own, and its clip flag is
+passed on unchanged. The fine engine counts no clip before the newest step
+(section 9.5.5) but uses these samples in its sums, and the symbol reader
+passes them to the FFT of the training symbol, from which the
+least-squares estimate is formed. Every step inside the burst's span is in
+the log (section 9.17.4), so a sample before an earlier step is brought to
+the final gain like the others.
 
 9.4 Listen detector
 -------------------
@@ -3419,12 +3428,18 @@ reader uses it to choose between a flush block and waiting for the burst
 later, and a search that fails drops it. Both outputs are registered and
 follow the state by one cycle.
 
-9.17.3 DC estimates
-~~~~~~~~~~~~~~~~~~~
+9.17.3 DC history
+~~~~~~~~~~~~~~~~~
 
-The sequencer chooses the DC estimates that a burst's conditioning
-subtracts, following the interface specification (section 7). It keeps
-the estimates of all four antennas every 704 samples in a history of three
+``pcn_dc_history`` is instantiated in the sequencer. It chooses the DC
+estimate of a burst, following the interface specification (section 7),
+keeps the log of gain steps (section 9.17.4) and gives every gain period of
+the burst its DC. The sequencer tells it when a search starts
+(``latch_i``, the detection's ``T0`` on ``limit_peak_i``), when a stronger
+peak restarts it (``restart_i``) and when a burst is accepted
+(``accept_i``, with the end of its air time), and takes from it the
+burst's ``pcn_cond_t``, ``log_ready_o`` and the status of the log. The
+unit keeps the estimates of all four antennas every 704 samples in a history of three
 entries, each with the sample count at which it was taken. A regime starts
 when the estimators first run after reset, at every gain step and at the
 end of an accepted burst, and the estimate 272 samples after the start of
@@ -3492,17 +3507,22 @@ step is then right at the new gain as it is. A burst right behind such a
 burst takes its estimate by rank 5, so it inherits the estimate too. A
 burst detected within 35 cycles of a step skips rank 3.
 
-The burst's ``dc_pre``, which the conditioning subtracts from the samples
-before the recorded step, is its chosen estimate times ``G(-step_db)``
-(``G(31)`` for a step of -32 dB), with the same rounding and saturation. The
-multiplier forms it in the first 11 cycles of SEARCH, once any pre-step
-scaling has ended, and the search itself takes the chosen estimate for
-every sample. With ``dc_scaled`` clear the multiplier forms the chosen
-estimate times ``G(0)``, which is the estimate itself.
+The chosen estimate ``dc`` is latched when the search starts, and every
+gain period before the final gain takes its own DC. With ``dc_scaled`` set
+the period that ends at log entry ``p`` takes ``dc`` times ``G(-D_p)``
+(``G(31)`` for ``D_p = -32``), with ``D_p`` the saturated sum of the steps
+from ``p`` to the final gain, rounded and saturated as above. Eight
+multipliers, one per component, form one period per cycle from the newest
+on, with the table lookup, the products and the rounding in three stages,
+so a log of ``K`` steps is ready ``K + 2`` cycles after the search starts.
+The search request waits for it (``log_ready_o``), so the search ports read
+no sample before its period's DC is in place. With ``dc_scaled`` clear
+every period takes ``dc`` as it is, and the log is ready at once. A burst
+with no step in its span waits no cycle either way.
 
 When a search passes, the sequencer records the end of the burst's air
 time, ``timing_index + 1280 NSYM + 1024``. When the sample count reaches it,
-``dc_restart_o`` pulses for one cycle and ``dc_track_o`` stays high for the
+the DC history's ``dc_restart_o`` pulses for one cycle and ``dc_track_o`` stays high for the
 next 256 samples, so the front end restarts its estimators and runs them on
 samples after the burst, as after a gain step. The sequencer holds
 ``agc_freeze_o`` until the end of that window (``timing_index + 1280 (NSYM
@@ -3511,27 +3531,49 @@ samples after the burst, as after a gain step. The sequencer holds
 9.17.4 Gain log
 ~~~~~~~~~~~~~~~
 
-The sequencer latches the front end's gain log (``step_valid``,
-``step_index``, ``step_db``) when it starts the search of a detection at
-``T0``, and the search request, the search ports' conditioning and the
-burst's ``pcn_cond_t`` all take this copy. The step is kept only when it
-falls at or after ``T0 - 1343``, 64 samples before the cyclic prefix:
+The DC history logs every new step that the front end reports
+(``step_valid_i`` with a ``step_index_i`` other than the last one logged) in
+a shift register of ``GainLogDepth = 21`` entries, newest first. An entry
+holds the step's index, its size, ``reach = index + 1343`` (the latest
+``T0`` of a burst whose span holds it) and the sum of its size and those of
+every newer entry, which each new step adds to in the cycle it shifts in.
+The entry pushed out at the end is remembered with its reach. One entry
+per cycle is checked for age, and an entry more than 2^20 samples old is
+cleared, so that the modulo-2^32 tests below never see an entry from
+before the last wrap. An entry's index can be up to ``LATENCY + 1``
+samples ahead of the count, which the age test accepts.
+
+When the search of a detection at ``T0`` starts, every entry is latched
+with its own test, one 32-bit subtraction each:
 
 .. code-block:: text
 
-   keep = step_valid and (step_index - (T0 - 1343)) mod 2^32 < 2^31
+   keep = valid and (reach - T0) mod 2^32 < 2^31
 
-No sample before ``T0 - 1343`` is read for the burst, so dropping an older
-step changes no conditioned sample. Without it a step logged more than 2^31
-samples (about 24 s at 90 Msps) before the burst would read as a later one,
-scale the whole burst by ``G(step_db)`` and leave every clip count at 0.
-``step_index + 1343`` is registered with the latch, and the difference to
-``T0`` is tested in the first cycle of SEARCH, when the search request
-may already be taken. The request and the search ports' conditioning take
-the cleared bit in that cycle, and the register holds it from the next one.
-A stronger peak that restarts the search repeats the test for its own
-``T0``. Assertions check the gain log of the search and of the burst
-against the rule.
+so the burst's log holds the steps at or after ``T0 - 1343``, 64 samples
+before the cyclic prefix. No sample before that is read for the burst, so
+dropping an older step changes no conditioned sample. The entries are in
+time order, so the kept ones form a prefix of the register. Entry 0 goes to
+``step_valid``, ``step_index``, ``step_db`` and ``dc_pre`` of the burst's
+``pcn_cond_t``, entries 1 to 20 to ``earlier[0..19]`` with ``gain_db`` the
+saturated sum. A stronger peak that restarts the search repeats the test
+for its own ``T0`` in the first cycle of the new request, which already
+takes the result, and the register holds it from the next cycle. The
+search request (``step_valid``, ``step_index``), the search ports'
+conditioning and the burst descriptor all take this one copy, which stays
+unchanged from the response until the reader has taken the burst.
+
+The AGC changes the gain at most once in ``66 + LATENCY + SETTLE`` samples
+(section 9.1.3), and it is frozen from the listen detector's candidate, so
+a burst's span from ``T0 - 1343`` to ``T0 + LATENCY + 1`` holds at most
+``floor((1344 + LATENCY) / (66 + LATENCY + SETTLE)) + 1`` steps: 21 at
+``LATENCY = SETTLE = 0`` and 16 at the reset values. Only a detection kept
+behind a failed search can see more, when the AGC ran between the searches.
+The entry pushed out is then in the span, ``log_full`` is set, the oldest
+kept period stands for the samples before it, and the status of the burst
+carries the flag and the number of steps kept to ``SYNC_GAIN``. Assertions
+check the order of the entries, that the burst's log is a prefix and that
+no entry of a search lies before its ``T0 - 1343``.
 
 9.17.5 Detections and the search mask
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -487,7 +487,7 @@ clear.
      - ``SYNC_POWER23``
      - RO
      - Training power of antennas 2 and 3 (snapshot)
-   * - 0x058
+   * - 0x05C
      - ``SYNC_GAIN``
      - RO
      - Gain steps in the burst's gain log (snapshot)

@@ -29,6 +29,7 @@
 #define PCN_SYNC_POWER01          0x04Cu
 #define PCN_SYNC_POWER23          0x050u
 #define PCN_SYNC_APPLIED          0x054u
+#define PCN_SYNC_GAIN             0x05Cu
 #define PCN_LISTEN_CFG            0x080u
 #define PCN_FINE_CFG              0x084u
 #define PCN_AGC_CFG               0x088u
@@ -238,6 +239,13 @@
 #define PCN_SYNC_APPLIED_TAG_SHIFT            29u
 #define PCN_SYNC_APPLIED_TAG_MASK             0xE0000000u
 #define PCN_SYNC_APPLIED_RESET                0x00000000u
+#define PCN_SYNC_GAIN_STEPS_SHIFT             0u
+#define PCN_SYNC_GAIN_STEPS_MASK              0x0000001Fu
+#define PCN_SYNC_GAIN_LOG_FULL_SHIFT          8u
+#define PCN_SYNC_GAIN_LOG_FULL_MASK           0x00000100u
+#define PCN_SYNC_GAIN_TAG_SHIFT               29u
+#define PCN_SYNC_GAIN_TAG_MASK                0xE0000000u
+#define PCN_SYNC_GAIN_RESET                   0x00000000u
 
 /* -----------------------------------------------------------------------------
  * LISTEN_CFG (RW)

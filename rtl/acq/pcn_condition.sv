@@ -76,11 +76,11 @@ module pcn_condition
   // steps that a sample precedes form a prefix and the last of them names
   // its period. Every entry is compared at once and the period is picked by
   // an AND-OR of the one-hot result.
-  logic signed [TimeWidth-1:0] newest_distance;
-  logic                        before_newest;
-  logic        [  Earlier-1:0] before_earlier;
-  logic        [  Earlier-1:0] pick_earlier;
-  pcn_iq_vec_t                 earlier_dc;
+  logic signed [  TimeWidth-1:0] newest_distance;
+  logic                          before_newest;
+  logic        [    Earlier-1:0] before_earlier;
+  logic        [    Earlier-1:0] pick_earlier;
+  pcn_iq_vec_t                   earlier_dc;
   logic        [GainDbWidth-1:0] earlier_gain_db;
 
   assign newest_distance = $signed(in_index - cond_i.step_index);
@@ -102,8 +102,8 @@ module pcn_condition
     earlier_dc      = '0;
     earlier_gain_db = '0;
     for (int entry = 0; entry < Earlier; entry++) begin
-      earlier_dc      = earlier_dc | ({$bits(pcn_iq_vec_t){pick_earlier[entry]}} &
-                                      cond_i.earlier[entry].dc);
+      earlier_dc = earlier_dc |
+          ({$bits(pcn_iq_vec_t) {pick_earlier[entry]}} & cond_i.earlier[entry].dc);
       earlier_gain_db = earlier_gain_db | ({GainDbWidth{pick_earlier[entry]}} &
                                            cond_i.earlier[entry].gain_db);
     end
@@ -125,34 +125,34 @@ module pcn_condition
   // ---------------------------------------------------------------------------
   // Passes: the first straight from the input, the rest from a held copy
   // ---------------------------------------------------------------------------
-  logic                         feed_valid;
-  logic         [PassWidth-1:0] feed_pass;
-  logic         [TimeWidth-1:0] feed_index;
-  logic                         feed_lost;
-  pcn_raw_t     [PassLanes-1:0] feed_raw;
-  pcn_iq_t      [PassLanes-1:0] feed_dc;
-  pcn_iq_corr_t [PassLanes-1:0] feed_corr;
+  logic                           feed_valid;
+  logic         [  PassWidth-1:0] feed_pass;
+  logic         [  TimeWidth-1:0] feed_index;
+  logic                           feed_lost;
+  pcn_raw_t     [  PassLanes-1:0] feed_raw;
+  pcn_iq_t      [  PassLanes-1:0] feed_dc;
+  pcn_iq_corr_t [  PassLanes-1:0] feed_corr;
   logic signed  [GainDbWidth-1:0] feed_gain_db;
 
   if (Passes == 1) begin : g_direct
-    assign feed_valid     = in_valid_i;
-    assign feed_pass      = '0;
-    assign feed_index     = in_index;
-    assign feed_lost      = in_lost;
-    assign feed_gain_db   = in_gain_db;
+    assign feed_valid   = in_valid_i;
+    assign feed_pass    = '0;
+    assign feed_index   = in_index;
+    assign feed_lost    = in_lost;
+    assign feed_gain_db = in_gain_db;
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       assign feed_raw[lane]  = in_raw[lane];
       assign feed_dc[lane]   = in_dc[lane%NumAnt];
       assign feed_corr[lane] = cond_i.iq_corr[lane%NumAnt];
     end
   end else begin : g_shared
-    logic                         busy_q;
-    logic         [PassWidth-1:0] pass_q;
-    logic         [TimeWidth-1:0] held_index_q;
-    logic                         held_lost_q;
-    pcn_raw_t     [    Lanes-1:0] held_raw_q;
-    pcn_iq_vec_t                  held_dc_q;
-    pcn_iq_corr_t [   NumAnt-1:0] held_corr_q;
+    logic                           busy_q;
+    logic         [  PassWidth-1:0] pass_q;
+    logic         [  TimeWidth-1:0] held_index_q;
+    logic                           held_lost_q;
+    pcn_raw_t     [      Lanes-1:0] held_raw_q;
+    pcn_iq_vec_t                    held_dc_q;
+    pcn_iq_corr_t [     NumAnt-1:0] held_corr_q;
     logic signed  [GainDbWidth-1:0] held_gain_db_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,20 +170,20 @@ module pcn_condition
 
     always_ff @(posedge clk_i) begin
       if (in_valid_i) begin
-        held_index_q     <= in_index;
-        held_lost_q      <= in_lost;
-        held_raw_q       <= in_raw;
-        held_dc_q        <= in_dc;
-        held_corr_q      <= cond_i.iq_corr;
-        held_gain_db_q   <= in_gain_db;
+        held_index_q   <= in_index;
+        held_lost_q    <= in_lost;
+        held_raw_q     <= in_raw;
+        held_dc_q      <= in_dc;
+        held_corr_q    <= cond_i.iq_corr;
+        held_gain_db_q <= in_gain_db;
       end
     end
 
-    assign feed_valid     = in_valid_i || busy_q;
-    assign feed_pass      = in_valid_i ? '0 : pass_q;
-    assign feed_index     = in_valid_i ? in_index : held_index_q;
-    assign feed_lost      = in_valid_i ? in_lost : held_lost_q;
-    assign feed_gain_db   = in_valid_i ? in_gain_db : held_gain_db_q;
+    assign feed_valid   = in_valid_i || busy_q;
+    assign feed_pass    = in_valid_i ? '0 : pass_q;
+    assign feed_index   = in_valid_i ? in_index : held_index_q;
+    assign feed_lost    = in_valid_i ? in_lost : held_lost_q;
+    assign feed_gain_db = in_valid_i ? in_gain_db : held_gain_db_q;
 
     always_comb begin
       for (int lane = 0; lane < PassLanes; lane++) begin

@@ -71,7 +71,7 @@ module pcn_csr
   localparam word_t WordSyncPower01 = word_t'('h04C >> 2);
   localparam word_t WordSyncPower23 = word_t'('h050 >> 2);
   localparam word_t WordSyncApplied = word_t'('h054 >> 2);
-  localparam word_t WordSyncGain = word_t'('h058 >> 2);
+  localparam word_t WordSyncGain = word_t'('h05C >> 2);
   localparam word_t WordListenCfg = word_t'('h080 >> 2);
   localparam word_t WordFineCfg = word_t'('h084 >> 2);
   localparam word_t WordAgcCfg = word_t'('h088 >> 2);

@@ -5,77 +5,77 @@
 module pcn_dc_history
   import pcn_pkg::*;
 #(
-  parameter type cond_t   = pcn_cond_t,
-  parameter type status_t = pcn_gain_status_t
+    parameter type cond_t   = pcn_cond_t,
+    parameter type status_t = pcn_gain_status_t
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic [TimeWidth-1:0]         sample_count_i,
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [TimeWidth-1:0] sample_count_i,
 
-  // front end
-  input  pcn_iq_vec_t                  dc_i,
-  input  logic                         step_valid_i,
-  input  logic [TimeWidth-1:0]         step_index_i,
-  input  logic signed [GainDbWidth-1:0] step_db_i,
-  output logic                         dc_restart_o,
-  output logic                         after_burst_o,
+    // front end
+    input  pcn_iq_vec_t                   dc_i,
+    input  logic                          step_valid_i,
+    input  logic        [  TimeWidth-1:0] step_index_i,
+    input  logic signed [GainDbWidth-1:0] step_db_i,
+    output logic                          dc_restart_o,
+    output logic                          after_burst_o,
 
-  // sequencer
-  input  logic                         preroll_i,
-  input  logic                         dc_scaled_i,
-  input  pcn_iq_corr_t [NumAnt-1:0]    iq_corr_i,
-  input  logic [TimeWidth-1:0]         limit_peak_i,
-  input  logic                         latch_i,
-  input  logic                         searching_i,
-  input  logic                         restart_i,
-  input  logic [TimeWidth-1:0]         search_peak_i,
-  input  logic                         accept_i,
-  input  logic [TimeWidth-1:0]         air_end_i,
-  input  logic [TimeWidth-1:0]         freeze_until_i,
+    // sequencer
+    input logic                         preroll_i,
+    input logic                         dc_scaled_i,
+    input pcn_iq_corr_t [   NumAnt-1:0] iq_corr_i,
+    input logic         [TimeWidth-1:0] limit_peak_i,
+    input logic                         latch_i,
+    input logic                         searching_i,
+    input logic                         restart_i,
+    input logic         [TimeWidth-1:0] search_peak_i,
+    input logic                         accept_i,
+    input logic         [TimeWidth-1:0] air_end_i,
+    input logic         [TimeWidth-1:0] freeze_until_i,
 
-  // burst
-  output cond_t                        cond_o,
-  output logic                         log_ready_o,
-  output status_t                      status_o
+    // burst
+    output cond_t   cond_o,
+    output logic    log_ready_o,
+    output status_t status_o
 );
 
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam int SnapPeriod   = 704;
-  localparam int SnapWidth    = $clog2(SnapPeriod);
-  localparam int SnapDepth    = 3;
+  localparam int SnapPeriod = 704;
+  localparam int SnapWidth = $clog2(SnapPeriod);
+  localparam int SnapDepth = 3;
   localparam int RegimeSettle = 256 + 16;
-  localparam logic [TimeWidth-1:0] BurstLead   = TimeWidth'(SymSamples + 64 - 1);
+  localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
   localparam logic [TimeWidth-1:0] PreStepLead = TimeWidth'(64 - 1);
 
   // scaling of the pre-step estimate
-  localparam int ScaleWidth     = 20;
-  localparam int ScaleHalf      = ScaleWidth / 2;
-  localparam int ScaleFrac      = 14;
-  localparam int ScaleSumWidth  = SampleWidth + ScaleWidth + 2;
-  localparam int Components     = 2 * NumAnt;
-  localparam int PreDepth       = SnapDepth + 1;
-  localparam int PreComponents  = PreDepth * Components;
-  localparam int AntWidth       = $clog2(NumAnt);
-  localparam int EntryWidth     = $clog2(PreDepth);
+  localparam int ScaleWidth = 20;
+  localparam int ScaleHalf = ScaleWidth / 2;
+  localparam int ScaleFrac = 14;
+  localparam int ScaleSumWidth = SampleWidth + ScaleWidth + 2;
+  localparam int Components = 2 * NumAnt;
+  localparam int PreDepth = SnapDepth + 1;
+  localparam int PreComponents = PreDepth * Components;
+  localparam int AntWidth = $clog2(NumAnt);
+  localparam int EntryWidth = $clog2(PreDepth);
   localparam int ComponentWidth = $clog2(PreComponents);
-  localparam int PreSettle      = PreComponents + 3;
-  localparam int SettleWidth    = $clog2(PreSettle + 1);
+  localparam int PreSettle = PreComponents + 3;
+  localparam int SettleWidth = $clog2(PreSettle + 1);
   localparam logic signed [GainDbWidth-1:0] StepDbMax = GainDbWidth'(31);
   localparam logic signed [GainDbWidth-1:0] StepDbMin = GainDbWidth'(-32);
   localparam logic signed [SampleWidth-1:0] SampleMax = SampleWidth'(32767);
   localparam logic signed [SampleWidth-1:0] SampleMin = SampleWidth'(-32768);
 
   // gain log
-  localparam int Earlier      = GainLogDepth - 1;
-  localparam int LogWidth     = $clog2(GainLogDepth);
-  localparam int SumWidth     = GainDbWidth + $clog2(GainLogDepth) + 1;
-  localparam int AgeWidth     = $clog2(GainLogDepth + 1);
+  localparam int Earlier = GainLogDepth - 1;
+  localparam int LogWidth = $clog2(GainLogDepth);
+  localparam int SumWidth = GainDbWidth + $clog2(GainLogDepth) + 1;
+  localparam int AgeWidth = $clog2(GainLogDepth + 1);
   // A logged step older than 2^AgeLimit samples is dropped, so that no step
   // can come round modulo 2^32 and read as a later one. The reduced counters
   // of the proofs take a lower limit.
-  localparam int AgeLimit     = (TimeWidth > 24) ? 20 : TimeWidth - 4;
+  localparam int AgeLimit = (TimeWidth > 24) ? 20 : TimeWidth - 4;
 
   typedef struct packed {
     logic                 valid;
@@ -90,7 +90,7 @@ module pcn_dc_history
     logic [TimeWidth-1:0]          index;
     logic [TimeWidth-1:0]          reach;
     logic signed [GainDbWidth-1:0] db;
-    logic signed [SumWidth-1:0]    sum;
+    logic signed [SumWidth-1:0]    total;
   } step_entry_t;
 
   function automatic logic reached(logic [TimeWidth-1:0] now, logic [TimeWidth-1:0] mark);
@@ -118,46 +118,46 @@ module pcn_dc_history
   // the burst, so an estimate from before the step, scaled by the step when
   // the RFIC's DC scales with its gain, ranks ahead of such a regime
   // estimate.
-  logic [SnapWidth-1:0]   snap_count_q;
-  logic                   sample_seen_q;
-  logic [TimeWidth-1:0]   last_count_q;
-  dc_entry_t              snap_q [SnapDepth];
-  dc_entry_t              regime_entry_q;
-  logic                   regime_armed_q;
-  logic                   regime_after_air_q;
-  logic                   dc_started_q;
-  logic [TimeWidth-1:0]   regime_time_q;
-  logic [TimeWidth-1:0]   step_seen_q;
-  logic [TimeWidth-1:0]   regime_settled;
-  pcn_iq_vec_t            dc_for_burst;
-  logic [TimeWidth-1:0]   dc_limit;
+  logic        [  SnapWidth-1:0] snap_count_q;
+  logic                          sample_seen_q;
+  logic        [  TimeWidth-1:0] last_count_q;
+  dc_entry_t                     snap_q             [SnapDepth];
+  dc_entry_t                     regime_entry_q;
+  logic                          regime_armed_q;
+  logic                          regime_after_air_q;
+  logic                          dc_started_q;
+  logic        [  TimeWidth-1:0] regime_time_q;
+  logic        [  TimeWidth-1:0] step_seen_q;
+  logic        [  TimeWidth-1:0] regime_settled;
+  pcn_iq_vec_t                   dc_for_burst;
+  logic        [  TimeWidth-1:0] dc_limit;
 
   // estimates from before a gain step and the steps since
-  dc_entry_t                     pre_entry_q  [PreDepth];
-  pcn_iq_vec_t                   pre_scaled_q [PreDepth];
+  dc_entry_t                     pre_entry_q        [ PreDepth];
+  pcn_iq_vec_t                   pre_scaled_q       [ PreDepth];
   logic signed [GainDbWidth-1:0] pre_db_q;
-  logic [SettleWidth-1:0]        pre_settle_q;
-  dc_entry_t                     pre_candidate[PreDepth];
+  logic        [SettleWidth-1:0] pre_settle_q;
+  dc_entry_t                     pre_candidate      [ PreDepth];
   logic                          pre_found;
   logic                          pre_chosen;
   pcn_iq_vec_t                   pre_for_burst;
   logic                          step_new;
-  logic [TimeWidth-1:0]          pre_limit;
-  logic [TimeWidth-1:0]          pre_earliest;
-  logic [TimeWidth-1:0]          pre_step_q;
+  logic        [  TimeWidth-1:0] pre_limit;
+  logic        [  TimeWidth-1:0] pre_earliest;
+  logic        [  TimeWidth-1:0] pre_step_q;
   logic                          pre_kept;
   logic                          pre_hold;
-  logic signed [GainDbWidth:0]   pre_db_sum;
+  logic signed [  GainDbWidth:0] pre_db_sum;
   logic signed [GainDbWidth-1:0] pre_db_next;
 
   // air time of the latest accepted burst
-  logic                   air_pending_q;
-  logic [TimeWidth-1:0]   air_end_q;
-  logic                   air_over;
-  logic                   after_burst_q;
-  logic                   carry_valid_q;
-  pcn_iq_vec_t            carry_dc_q;
-  pcn_iq_vec_t            dc_latched_q;
+  logic                          air_pending_q;
+  logic        [  TimeWidth-1:0] air_end_q;
+  logic                          air_over;
+  logic                          after_burst_q;
+  logic                          carry_valid_q;
+  pcn_iq_vec_t                   carry_dc_q;
+  pcn_iq_vec_t                   dc_latched_q;
 
   assign regime_settled = regime_time_q + TimeWidth'(RegimeSettle);
   assign dc_limit       = limit_peak_i - BurstLead;
@@ -167,8 +167,8 @@ module pcn_dc_history
   // because it is the oldest. An entry later than 63 samples before the step
   // is later than the limit of every burst whose cyclic prefix or training
   // symbol holds the step, so it is left out.
-  assign pre_limit    = step_index_i - PreStepLead;
-  assign pre_earliest = step_index_i - BurstLead + 1'b1;
+  assign pre_limit      = step_index_i - PreStepLead;
+  assign pre_earliest   = step_index_i - BurstLead + 1'b1;
 
   // A burst whose cyclic prefix or training symbol holds both this step and
   // the one before needs the entries kept from before that one. They stay
@@ -184,17 +184,20 @@ module pcn_dc_history
     end
   end
 
-  assign pre_hold = pre_kept && reached(pre_step_q, pre_earliest) &&
-                    (!regime_entry_q.valid || !reached(pre_earliest, regime_entry_q.time_index));
+  assign pre_hold = pre_kept && reached(
+      pre_step_q, pre_earliest
+  ) && (!regime_entry_q.valid || !reached(
+      pre_earliest, regime_entry_q.time_index
+  ));
 
   always_comb begin
     for (int entry = 0; entry < SnapDepth; entry++) begin
-      pre_candidate[entry]       = snap_q[entry];
+      pre_candidate[entry] = snap_q[entry];
       pre_candidate[entry].valid = snap_q[entry].valid && dc_started_q && !regime_armed_q &&
                                    reached(snap_q[entry].time_index, regime_settled) &&
-                                   reached(pre_limit, snap_q[entry].time_index);
+          reached(pre_limit, snap_q[entry].time_index);
     end
-    pre_candidate[SnapDepth]       = regime_entry_q;
+    pre_candidate[SnapDepth] = regime_entry_q;
     pre_candidate[SnapDepth].valid = regime_entry_q.valid && dc_started_q && !regime_armed_q &&
                                      reached(pre_limit, regime_entry_q.time_index);
   end
@@ -219,7 +222,7 @@ module pcn_dc_history
     end
   end
 
-  assign pre_db_sum  = (GainDbWidth + 1)'(pre_db_q) + (GainDbWidth + 1)'(step_db_i);
+  assign pre_db_sum = (GainDbWidth + 1)'(pre_db_q) + (GainDbWidth + 1)'(step_db_i);
   assign pre_db_next = (pre_db_sum > (GainDbWidth + 1)'(StepDbMax)) ? StepDbMax :
                        (pre_db_sum < (GainDbWidth + 1)'(StepDbMin)) ? StepDbMin :
                        GainDbWidth'(pre_db_sum);
@@ -314,9 +317,11 @@ module pcn_dc_history
     dc_for_burst = dc_i;
     found        = 1'b0;
     for (int entry = SnapDepth - 1; entry >= 0; entry--) begin
-      if (snap_q[entry].valid && dc_started_q && !regime_armed_q &&
-          reached(snap_q[entry].time_index, regime_settled) &&
-          reached(dc_limit, snap_q[entry].time_index)) begin
+      if (snap_q[entry].valid && dc_started_q && !regime_armed_q && reached(
+              snap_q[entry].time_index, regime_settled
+          ) && reached(
+              dc_limit, snap_q[entry].time_index
+          )) begin
         dc_for_burst = snap_q[entry].dc;
         found        = 1'b1;
       end
@@ -333,8 +338,9 @@ module pcn_dc_history
     // into the cyclic prefix, because any older estimate belongs to another
     // gain or was never taken. After a burst end it may not, because the
     // estimate of the burst before is clean and at the same gain.
-    if (!found && regime_entry_q.valid && !regime_after_air_q &&
-        reached(dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index)) begin
+    if (!found && regime_entry_q.valid && !regime_after_air_q && reached(
+            dc_limit + TimeWidth'(CpLen), regime_entry_q.time_index
+        )) begin
       dc_for_burst = regime_entry_q.dc;
       found        = 1'b1;
     end
@@ -351,23 +357,23 @@ module pcn_dc_history
   // One multiplier visits the components of the kept entries in turn after
   // every step, with G split in two 10-bit halves as in the conditioning.
   logic                                  scale_pre;
-  logic                 [ScaleWidth-1:0] scale_gain;
-  logic             [ComponentWidth-1:0] scale_select_q;
-  logic             [ComponentWidth-1:0] scale_operand_select_q;
+  logic        [         ScaleWidth-1:0] scale_gain;
+  logic        [     ComponentWidth-1:0] scale_select_q;
+  logic        [     ComponentWidth-1:0] scale_operand_select_q;
   logic                                  scale_operand_valid_q;
-  logic signed         [SampleWidth-1:0] scale_operand_q;
-  logic                 [ScaleWidth-1:0] scale_gain_q;
-  logic             [ComponentWidth-1:0] scale_product_select_q;
-  logic                   [AntWidth-1:0] scale_antenna;
-  logic                   [AntWidth-1:0] scale_product_antenna;
-  logic                 [EntryWidth-1:0] scale_entry;
-  logic                 [EntryWidth-1:0] scale_product_entry;
+  logic signed [        SampleWidth-1:0] scale_operand_q;
+  logic        [         ScaleWidth-1:0] scale_gain_q;
+  logic        [     ComponentWidth-1:0] scale_product_select_q;
+  logic        [           AntWidth-1:0] scale_antenna;
+  logic        [           AntWidth-1:0] scale_product_antenna;
+  logic        [         EntryWidth-1:0] scale_entry;
+  logic        [         EntryWidth-1:0] scale_product_entry;
   logic                                  scale_product_valid_q;
-  logic signed         [SampleWidth-1:0] scale_operand;
+  logic signed [        SampleWidth-1:0] scale_operand;
   logic signed [SampleWidth+ScaleHalf:0] scale_low_q;
   logic signed [SampleWidth+ScaleHalf:0] scale_high_q;
-  logic signed                    [ScaleSumWidth-1:0] scale_sum;
-  logic signed         [SampleWidth-1:0] scale_result;
+  logic signed [      ScaleSumWidth-1:0] scale_sum;
+  logic signed [        SampleWidth-1:0] scale_result;
 
   assign scale_pre = pre_settle_q > SettleWidth'(PreSettle - PreComponents);
 
@@ -478,15 +484,15 @@ module pcn_dc_history
   // ===========================================================================
   // The last GainLogDepth steps, newest first, with the sample at which the
   // entry just pushed out was taken. Steps age out one entry per cycle.
-  step_entry_t                 steps_q [GainLogDepth];
+  step_entry_t                 steps_q         [GainLogDepth];
   logic                        evicted_valid_q;
-  logic [TimeWidth-1:0]        evicted_index_q;
-  logic [TimeWidth-1:0]        evicted_reach_q;
-  logic [TimeWidth-1:0]        logged_seen_q;
+  logic        [TimeWidth-1:0] evicted_index_q;
+  logic        [TimeWidth-1:0] evicted_reach_q;
+  logic        [TimeWidth-1:0] logged_seen_q;
   logic                        step_logged;
-  logic [AgeWidth-1:0]         age_pointer_q;
-  logic [TimeWidth-1:0]        age_index;
-  logic [TimeWidth-1:0]        age;
+  logic        [ AgeWidth-1:0] age_pointer_q;
+  logic        [TimeWidth-1:0] age_index;
+  logic        [TimeWidth-1:0] age;
   logic                        age_over;
 
   assign step_logged = step_valid_i && (step_index_i != logged_seen_q);
@@ -517,15 +523,17 @@ module pcn_dc_history
     end else begin
       age_pointer_q <= (age_pointer_q == AgeWidth'(GainLogDepth)) ? '0 : age_pointer_q + 1'b1;
       if (step_logged) begin
-        logged_seen_q   <= step_index_i;
-        steps_q[0]      <= '{valid: 1'b1,
-                             index: step_index_i,
-                             reach: step_index_i + BurstLead,
-                             db:    step_db_i,
-                             sum:   SumWidth'(step_db_i)};
+        logged_seen_q <= step_index_i;
+        steps_q[0] <= '{
+            valid: 1'b1,
+            index: step_index_i,
+            reach: step_index_i + BurstLead,
+            db: step_db_i,
+            total: SumWidth'(step_db_i)
+        };
         for (int entry = 1; entry < GainLogDepth; entry++) begin
-          steps_q[entry]     <= steps_q[entry-1];
-          steps_q[entry].sum <= steps_q[entry-1].sum + SumWidth'(step_db_i);
+          steps_q[entry]       <= steps_q[entry-1];
+          steps_q[entry].total <= steps_q[entry-1].total + SumWidth'(step_db_i);
         end
         evicted_valid_q <= steps_q[GainLogDepth-1].valid;
         evicted_index_q <= steps_q[GainLogDepth-1].index;
@@ -554,11 +562,11 @@ module pcn_dc_history
   logic        [GainLogDepth-1:0] log_valid;
   logic        [GainLogDepth-1:0] latch_span;
   logic        [GainLogDepth-1:0] check_span;
-  logic        [   TimeWidth-1:0] log_index_q [GainLogDepth];
-  logic        [   TimeWidth-1:0] log_reach_q [GainLogDepth];
-  logic signed [ GainDbWidth-1:0] log_db_q    [GainLogDepth];
-  logic signed [ GainDbWidth-1:0] log_gain_q  [GainLogDepth];
-  pcn_iq_vec_t                    log_dc_q    [GainLogDepth];
+  logic        [   TimeWidth-1:0] log_index_q        [GainLogDepth];
+  logic        [   TimeWidth-1:0] log_reach_q        [GainLogDepth];
+  logic signed [ GainDbWidth-1:0] log_db_q           [GainLogDepth];
+  logic signed [ GainDbWidth-1:0] log_gain_q         [GainLogDepth];
+  pcn_iq_vec_t                    log_dc_q           [GainLogDepth];
   logic                           full_q;
   logic                           full_reach_valid_q;
   logic        [   TimeWidth-1:0] full_reach_q;
@@ -578,26 +586,26 @@ module pcn_dc_history
   // scaling with its gain, its DC is the burst's estimate brought back over
   // the steps from p to the final gain. Eight multipliers form one period
   // per cycle, and the search request waits until the last one is written.
-  logic                           period_busy_q;
-  logic        [    LogWidth-1:0] period_select_q;
-  logic                           period_operand_valid_q;
-  logic        [    LogWidth-1:0] period_operand_select_q;
-  logic        [  ScaleWidth-1:0] period_gain_q;
-  logic                           period_product_valid_q;
-  logic        [    LogWidth-1:0] period_product_select_q;
-  logic signed [GainDbWidth-1:0]  period_back_db;
-  logic        [  ScaleWidth-1:0] period_gain;
-  logic                           period_last;
-  logic        [  GainLogDepth:0] period_more;
-  logic signed [SampleWidth+ScaleHalf:0] period_low_q  [Components];
-  logic signed [SampleWidth+ScaleHalf:0] period_high_q [Components];
-  pcn_iq_vec_t                    period_dc;
+  logic                                  period_busy_q;
+  logic        [           LogWidth-1:0] period_select_q;
+  logic                                  period_operand_valid_q;
+  logic        [           LogWidth-1:0] period_operand_select_q;
+  logic        [         ScaleWidth-1:0] period_gain_q;
+  logic                                  period_product_valid_q;
+  logic        [           LogWidth-1:0] period_product_select_q;
+  logic signed [        GainDbWidth-1:0] period_back_db;
+  logic        [         ScaleWidth-1:0] period_gain;
+  logic                                  period_last;
+  logic        [         GainLogDepth:0] period_more;
+  logic signed [SampleWidth+ScaleHalf:0] period_low_q            [Components];
+  logic signed [SampleWidth+ScaleHalf:0] period_high_q           [Components];
+  pcn_iq_vec_t                           period_dc;
 
   // A step of -32 dB is undone by G(31)
   assign period_back_db = (log_gain_q[period_select_q] == StepDbMin) ? StepDbMax :
                           -log_gain_q[period_select_q];
-  assign period_more    = {1'b0, log_valid_q};
-  assign period_last    = !period_more[period_select_q+1'b1];
+  assign period_more = {1'b0, log_valid_q};
+  assign period_last = !period_more[period_select_q+1'b1];
 
   pcn_gain_table u_period_gain (
       .step_db_i(period_back_db),
@@ -633,8 +641,10 @@ module pcn_dc_history
       for (int component = 0; component < Components; component++) begin
         logic signed [SampleWidth-1:0] operand;
         operand = component[0] ? dc_latched_q[component/2].im : dc_latched_q[component/2].re;
-        period_low_q[component]  <= operand * $signed({1'b0, period_gain_q[ScaleHalf-1:0]});
-        period_high_q[component] <= operand * $signed({1'b0, period_gain_q[ScaleWidth-1:ScaleHalf]});
+        period_low_q[component] <= operand * $signed({1'b0, period_gain_q[ScaleHalf-1:0]});
+        period_high_q[component] <= operand * $signed(
+            {1'b0, period_gain_q[ScaleWidth-1:ScaleHalf]}
+        );
       end
     end
   end
@@ -684,7 +694,7 @@ module pcn_dc_history
           log_index_q[entry] <= steps_q[entry].index;
           log_reach_q[entry] <= steps_q[entry].reach;
           log_db_q[entry]    <= steps_q[entry].db;
-          log_gain_q[entry]  <= saturate_db(steps_q[entry].sum);
+          log_gain_q[entry]  <= saturate_db(steps_q[entry].total);
           log_dc_q[entry]    <= dc_for_burst;
         end
       end else begin
@@ -747,22 +757,29 @@ module pcn_dc_history
 `ifndef SYNTHESIS
   // Logged steps are in time order, newest first
   for (genvar entry = 1; entry < GainLogDepth; entry++) begin : g_order
-    a_steps_ordered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_steps_ordered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       steps_q[entry].valid && steps_q[entry-1].valid |->
-      !reached(steps_q[entry].index, steps_q[entry-1].index));
+      !reached(
+        steps_q[entry].index, steps_q[entry-1].index
+    ));
 
-    a_log_prefix : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_log_prefix :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       log_valid[entry] |-> log_valid[entry-1]);
   end
 
   // The log of a search holds no step before T0 - 1343
   for (genvar entry = 0; entry < GainLogDepth; entry++) begin : g_span_check
-    a_log_in_span : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      searching_i && !restart_i && log_valid[entry] |-> reached(log_reach_q[entry], search_peak_i));
+    a_log_in_span :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      searching_i && !restart_i && log_valid[entry] |-> reached(
+        log_reach_q[entry], search_peak_i
+    ));
   end
 
-  a_period_idle_latch : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    latch_i |-> log_ready_o);
+  a_period_idle_latch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) latch_i |-> log_ready_o);
 `endif
 
 endmodule
