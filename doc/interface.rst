@@ -965,8 +965,9 @@ are pushed.
 A push with ``WINDOW_LEN = 0`` or ``NSYM = 0`` is dropped with ``BAD_JOB``. A
 job whose shadow copy has ``ANT_MASK = 0``, ``LISTEN_ANT`` outside
 ``ANT_MASK``, ``SEARCH_WIN`` odd, below 2 or above 64, ``IFO_RANGE`` above
-512, or ``CONTRAST`` at or above ``4 SEARCH_WIN`` (with the reset ranges,
-``SEARCH_WIN = 2`` and ``CONTRAST`` 8 or more) is retired at PREROLL with
+512, or ``CONTRAST`` at or above ``4 SEARCH_WIN`` (within the ranges of
+the fields, ``SEARCH_WIN = 2`` with ``CONTRAST`` 8 or more) is retired at
+PREROLL with
 ``BAD_JOB`` and produces no LLRs. The two fields are in different
 registers, so the job is refused rather than a write, which would depend on
 the order in which firmware writes them.
@@ -1282,13 +1283,14 @@ modulo 2^32:
    in_span(i) = (i - (T0 - 1343)) mod 2^32 < 2^31
 
 No sample before ``T0 - 1343`` is read for the burst, so an older step moves
-no sample of it and is left out. A step logged more than 2^20 samples before
-the search begins is left out as well, so that a step from more than 2^31
-samples before the burst can never read as a later one. A stronger
+no sample of it and is left out. A step logged 2^20 + 8 or more samples
+before the search begins is left out as well (one logged 2^20 or more
+samples before it may be), so that a step from more than 2^31 samples
+before the burst can never read as a later one. A stronger
 detection that restarts the search applies the test again for its own
 ``T0``.
 
-The gain log holds up to 21 steps (``GAIN_LOG_DEPTH``). The AGC changes the
+The gain log holds up to 21 steps. The AGC changes the
 gain at most once in ``66 + LATENCY + SETTLE`` samples (a block of 64
 samples, the decision and the settle blanking), and it is frozen from the
 listen detector's candidate, so the steps of a burst fall between sample
