@@ -1368,6 +1368,42 @@ every step of a burst whatever the setting. With ``MAX_STEP = 0`` the loop
 takes attack steps only. ``SETTLE`` and ``LATENCY`` change the spacing of
 the steps but never the number that the log can hold for a burst.
 
+The table below gives, for bursts 10 to 45 dB above the listening level
+with ``SETTLE`` and ``LATENCY`` at their reset values, the most steps that
+reached the antenna inside the training symbol, the levels at which two or
+more did, and the largest EVM loss against the float model (``make
+level-sweep``, 256QAM on a multipath channel at 30 dB SNR, at two burst
+timings 32 samples apart). A negative loss means that the design was the
+better of the two on every burst of that setting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 24 36
+
+   * - ``MAX_STEP``
+     - Most steps inside the training symbol
+     - Levels with two or more
+     - Largest EVM loss against the float model
+   * - 4
+     - 3
+     - 20, 25 and 27 dB
+     - -0.04 dB
+   * - 6
+     - 2
+     - 25 and 27 dB
+     - -0.09 dB
+   * - 8 (reset value)
+     - 1
+     - None
+     - -0.09 dB
+   * - 10, 12 and 15
+     - 1
+     - None
+     - -0.13, -0.12 and -0.12 dB
+
+Every burst of the sweep passed its checks. The sweep does not cover
+``MAX_STEP`` below 4.
+
 The burst levels that were acquired on every antenna and decoded within
 the EVM target are given in the table below, for 256QAM bursts on a
 multipath channel at 30 dB SNR (verification specification, section 5.10).
@@ -1387,9 +1423,8 @@ Levels are in dB above the listening level, and each figure comes from
        prefix clips until it. Full scale at gain word 0, not detected.
        Four attack steps are needed and the cyclic prefix clips throughout
    * - ``MAX_STEP`` = 4
-     - 0, 18, 30, 38, 45, 50, 65 and 70 dB. The levels at which two or
-       more steps fall inside the training symbol (20, 55 and 80 dB) are
-       measured again with the gain log of section 7.1
+     - 0, 18, 20, 30, 38, 45, 50, 55, 65, 70 and 80 dB. Two or more steps
+       fall inside the training symbol at 20, 55 and 80 dB
      - Full scale at gain word 0, not detected as at the reset values
 
 The highest level acquired and decoded at the reset settings is therefore
