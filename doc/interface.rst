@@ -1455,8 +1455,10 @@ after the false alarm's detection, and received from 800 samples on
 samples after an accepted burst, so a burst whose cyclic prefix starts
 right after a much stronger or weaker one takes its gain steps inside its
 training symbol. All of them are in the burst's gain log (section 7.1). A
-burst 38 dB above one at the listening level was not detected (``make
-case-limit_strong_neighbour``).
+256QAM burst at the listening level right after one 30 dB above it took
+four steps there and decoded at -31.18 dB of EVM against -31.58 dB for the
+float model, and a burst 38 dB above one at the listening level was not
+detected (``make case-limit_strong_neighbour``).
 
 7.5 Listen-antenna fault
 ------------------------
