@@ -19,14 +19,17 @@ module pcn_sequencer_check
   localparam int AnswerLimit = 4096,
   localparam int DetectLate = 64,
 `endif
+  // Cycles a search request waits for the DC of the burst's gain periods.
+  // The DC history proves this bound on its own side.
+  localparam int LogLimit = GainLogDepth + 2,
   // Cycles to retirement from a hand-over, a listen with no peak saved, a
   // search with none saved, and from the deadline of a job
   localparam int HandoverSpan = ReadyLimit + 1,
   localparam int ListenSpan = PendingLimit + 1,
   localparam int SearchTail = 1 + ((HandoverSpan > ListenSpan) ? HandoverSpan : ListenSpan),
-  localparam int SearchSpan = ReadyLimit + AnswerLimit + 2 + SearchTail,
+  localparam int SearchSpan = LogLimit + ReadyLimit + AnswerLimit + 2 + SearchTail,
   localparam int SavedSpan = ListenSpan + SearchSpan,
-  localparam int RetireLimit = ReadyLimit + AnswerLimit + 3 +
+  localparam int RetireLimit = LogLimit + ReadyLimit + AnswerLimit + 3 +
                                ((HandoverSpan > SavedSpan) ? HandoverSpan : SavedSpan),
   localparam int WaitWidth = $clog2(RetireLimit + 2)
 ) (
@@ -162,6 +165,7 @@ module pcn_sequencer_check
   logic [TimeWidth-1:0] last_count_q;
   logic [WaitWidth-1:0] pending_q;
   logic [WaitWidth-1:0] request_wait_q;
+  logic [WaitWidth-1:0] log_wait_q;
   logic [WaitWidth-1:0] answer_wait_q;
   logic [WaitWidth-1:0] ready_wait_q;
   logic                 searching_q;
@@ -175,6 +179,7 @@ module pcn_sequencer_check
       last_count_q   <= '0;
       pending_q      <= '0;
       request_wait_q <= '0;
+      log_wait_q     <= '0;
       answer_wait_q  <= '0;
       ready_wait_q   <= '0;
       searching_q    <= 1'b0;
@@ -182,6 +187,13 @@ module pcn_sequencer_check
       last_count_q   <= sample_count_i;
       pending_q      <= detect_pending_i ? pending_q + 1'b1 : '0;
       request_wait_q <= (search_req_valid_o && !search_req_ready_i) ? request_wait_q + 1'b1 : '0;
+      // The wait for the gain log is kept until SEARCH ends, so the budget
+      // never grows when the request goes out
+      if (state_q != StateSearch) begin
+        log_wait_q <= '0;
+      end else if (request_pending_q && !search_req_valid_o) begin
+        log_wait_q <= log_wait_q + 1'b1;
+      end
       ready_wait_q   <= (burst_valid_o && !burst_ready_i) ? ready_wait_q + 1'b1 : '0;
       if (search_req_valid_o && search_req_ready_i) begin
         searching_q <= 1'b1;
@@ -209,6 +221,7 @@ module pcn_sequencer_check
        reached(detect_i.peak_index + TimeWidth'(DetectLate), sample_count_i));
   assign bounds_kept  = pending_q < WaitWidth'(PendingLimit) &&
                         request_wait_q < WaitWidth'(ReadyLimit) &&
+                        log_wait_q <= WaitWidth'(LogLimit) &&
                         answer_wait_q < WaitWidth'(AnswerLimit) &&
                         ready_wait_q < WaitWidth'(ReadyLimit) &&
                         (!search_rsp_valid_i || searching_q);
@@ -278,7 +291,8 @@ module pcn_sequencer_check
       end
       StateSearch: begin
         if (request_pending_q) begin
-          budget = BudgetWidth'(ReadyLimit + AnswerLimit + 2) - BudgetWidth'(request_wait_q) + tail;
+          budget = BudgetWidth'(LogLimit + ReadyLimit + AnswerLimit + 2) -
+                   BudgetWidth'(log_wait_q) - BudgetWidth'(request_wait_q) + tail;
         end else begin
           budget = BudgetWidth'(AnswerLimit + 1) - BudgetWidth'(answer_wait_q) + tail;
         end
@@ -313,6 +327,7 @@ module pcn_sequencer_check
   assign budget_ok = !overdue || (BudgetWidth'(overdue_q) + budget <= BudgetWidth'(RetireLimit));
   assign waits_ok  = (state_q == StateSearch || (!searching_q && request_wait_q == '0 &&
                                                  answer_wait_q == '0)) &&
+                     (!request_pending_q || search_req_valid_o || request_wait_q == '0) &&
                      (state_q != StateSearch || (request_pending_q ?
                          (!searching_q && answer_wait_q == '0) :
                          (searching_q && request_wait_q == '0))) &&

@@ -68,6 +68,7 @@ module pcn_sequencer_formal
   logic [TimeWidth-1:0] next_due;
   logic                 status_valid;
   pcn_sync_status_t     status;
+  pcn_gain_status_t     gain_status;
   pcn_events_t          events;
   pcn_live_status_t     live;
   pcn_clk_en_t          clk_en;
@@ -122,6 +123,7 @@ module pcn_sequencer_formal
     .output_empty_i    (output_empty_i),
     .status_valid_o    (status_valid),
     .status_o          (status),
+    .gain_status_o     (gain_status),
     .events_o          (events),
     .live_o            (live),
     .clk_en_o          (clk_en),

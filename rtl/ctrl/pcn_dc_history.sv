@@ -752,6 +752,39 @@ module pcn_dc_history
   endfunction
 
   // ===========================================================================
+  // Wait for the gain log
+  // ===========================================================================
+  // Cycles since the latch without the log ready. It feeds only the
+  // assertions below and the proofs' bound on a search request's wait.
+  logic [LogWidth+1:0] ready_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_wait_q <= '0;
+    end else if (latch_i) begin
+      ready_wait_q <= '0;
+    end else if (!log_ready_o) begin
+      ready_wait_q <= ready_wait_q + 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      dch_ready_bound : assert (ready_wait_q <= (LogWidth + 2)'(GainLogDepth + 2));
+      dch_select_range : assert (!period_busy_q || period_select_q < LogWidth'(GainLogDepth));
+      dch_busy_wait : assert (!period_busy_q || ready_wait_q == (LogWidth + 2)'(period_select_q));
+      dch_operand_wait :
+      assert (!period_operand_valid_q ||
+                                 ready_wait_q == (LogWidth + 2)'(period_operand_select_q) + 1'b1);
+      dch_product_wait :
+      assert (!period_product_valid_q ||
+                                 ready_wait_q == (LogWidth + 2)'(period_product_select_q) + 2'd2);
+    end
+  end
+`endif
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
@@ -777,6 +810,10 @@ module pcn_dc_history
         log_reach_q[entry], search_peak_i
     ));
   end
+
+  a_log_ready_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ready_wait_q <= (LogWidth + 2)'(GainLogDepth + 2));
 
   a_period_idle_latch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) latch_i |-> log_ready_o);
