@@ -596,16 +596,27 @@ module pcn_dc_history
   logic signed [        GainDbWidth-1:0] period_back_db;
   logic        [         ScaleWidth-1:0] period_gain;
   logic                                  period_last;
+  logic signed [        GainDbWidth-1:0] period_gain_db;
   logic        [         GainLogDepth:0] period_more;
   logic signed [SampleWidth+ScaleHalf:0] period_low_q            [Components];
   logic signed [SampleWidth+ScaleHalf:0] period_high_q           [Components];
   pcn_iq_vec_t                           period_dc;
 
+  // The select never passes the last entry, but the reads decode it in full
+  always_comb begin
+    period_gain_db = '0;
+    period_last    = 1'b1;
+    for (int entry = 0; entry < GainLogDepth; entry++) begin
+      if (period_select_q == LogWidth'(entry)) begin
+        period_gain_db = log_gain_q[entry];
+        period_last    = !period_more[entry+1];
+      end
+    end
+  end
+
   // A step of -32 dB is undone by G(31)
-  assign period_back_db = (log_gain_q[period_select_q] == StepDbMin) ? StepDbMax :
-                          -log_gain_q[period_select_q];
-  assign period_more = {1'b0, log_valid_q};
-  assign period_last = !period_more[period_select_q+1'b1];
+  assign period_back_db = (period_gain_db == StepDbMin) ? StepDbMax : -period_gain_db;
+  assign period_more    = {1'b0, log_valid_q};
 
   pcn_gain_table u_period_gain (
       .step_db_i(period_back_db),
