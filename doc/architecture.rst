@@ -3573,7 +3573,18 @@ The entry pushed out is then in the span, ``log_full`` is set, the oldest
 kept period stands for the samples before it, and the status of the burst
 carries the flag and the number of steps kept to ``SYNC_GAIN``. Assertions
 check the order of the entries, that the burst's log is a prefix and that
-no entry of a search lies before its ``T0 - 1343``.
+no entry of a search lies before its ``T0 - 1343``. The wait of a search
+request for the log is at most ``GainLogDepth + 2`` cycles, which the DC
+history proves with the sequencer's job retirement (``make formal``), and
+the retirement bound of the proof includes it.
+
+The log is held in flip-flops: the step register, the burst's copy with a
+DC per entry, and the reader's copy of ``pcn_cond_t``. Synthesized alone
+for the slow corner at 2,778 ps, ``pcn_sequencer`` with the DC history has
+55,780 cells, 10,842 registers and 8,350 um^2 with a worst setup slack of
++514 ps (``make synth-unit-pcn_sequencer``), and the reader's conditioning
+has 28,800 cells, 1,895 registers and 3,528 um^2 with +1,281 ps (``make
+synth-unit-pcn_condition``). Neither has been laid out since the change.
 
 9.17.5 Detections and the search mask
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
