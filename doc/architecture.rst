@@ -1420,13 +1420,13 @@ do not depend on ``Passes``. The instances use the settings below.
    * - ``u_cond_reader``
      - 1
      - 1
-     - 6
+     - 5
    * - ``u_cond_search[0..3]``
      - 8
      - 8
-     - 13
+     - 12
 
-The latency is ``5 + Passes`` from ``in_valid_i`` to ``out_valid_o``. Inputs
+The latency is ``4 + Passes`` from ``in_valid_i`` to ``out_valid_o``. Inputs
 closer than ``Passes`` cycles are not allowed, which is asserted. A search
 port delivers one pair per 8-cycle frame, so ``Passes = 8`` keeps up with it
 and needs one lane of multipliers instead of eight.
@@ -1436,10 +1436,12 @@ is compared with the newest step and with the 20 older entries of the log
 at once, one 32-bit subtraction each. The log is ordered newest first with
 its valid entries first, so the steps that the sample precedes form a
 prefix, and the last of them is picked by a one-hot AND-OR over the
-entries' DC and ``gain_db``. The pick and the held copy are registered
-before the DC is subtracted, so the compare, the pick and the subtraction
-never share a cycle. No loop over the entries is needed at run time. The
-pipeline stages are listed below.
+entries' DC and ``gain_db``, followed by the lookup of ``G``. The compare,
+the pick and the DC subtraction of stage 1 share a cycle, which keeps the
+latency of the first release. Synthesized alone for the slow corner at
+2,778 ps, that path leaves +1,061 ps in the reader's instance (``make
+synth-unit-pcn_condition``: 22,720 cells, 1,502 registers, 2,895 um^2).
+The pipeline stages are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1447,11 +1449,9 @@ pipeline stages are listed below.
 
    * - Stage
      - Work
-   * - 0
-     - Raw samples, the period's DC and ``gain_db`` and the coefficients of
-       the pass registered
    * - 1
-     - ``d``, clip flags and ``g = G(gain_db)`` registered
+     - ``d``, clip flags, coefficients and ``g = G(gain_db)`` of the pass
+       registered
    * - 2
      - ``GAIN d.im`` and ``PHASE d.re``, 16 x 17 bits
    * - 3
@@ -3582,9 +3582,8 @@ The log is held in flip-flops: the step register, the burst's copy with a
 DC per entry, and the reader's copy of ``pcn_cond_t``. Synthesized alone
 for the slow corner at 2,778 ps, ``pcn_sequencer`` with the DC history has
 55,780 cells, 10,842 registers and 8,350 um^2 with a worst setup slack of
-+514 ps (``make synth-unit-pcn_sequencer``), and the reader's conditioning
-has 28,800 cells, 1,895 registers and 3,528 um^2 with +1,281 ps (``make
-synth-unit-pcn_condition``). Neither has been laid out since the change.
++514 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
+are in section 9.3. Neither has been laid out since the change.
 
 9.17.5 Detections and the search mask
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -32,7 +32,7 @@ module pcn_condition
   localparam int PassWidth = Passes > 1 ? $clog2(Passes) : 1;
   localparam int LaneWidth = Lanes > 1 ? $clog2(Lanes) : 1;
   localparam int AntWidth = $clog2(NumAnt);
-  localparam int Latency = 5 + Passes;
+  localparam int Latency = 4 + Passes;
   localparam int Earlier = GainLogDepth - 1;
 
   localparam int FracBits = 14;
@@ -63,6 +63,7 @@ module pcn_condition
   pcn_raw_t    [      Lanes-1:0] in_raw;
   pcn_iq_vec_t                   in_dc;
   logic signed [GainDbWidth-1:0] in_gain_db;
+  logic        [  StepWidth-1:0] in_step_gain;
 
   assign in_bits  = in_i;
   assign in_index = in_bits[InBits-1-:TimeWidth];
@@ -122,38 +123,43 @@ module pcn_condition
     end
   end
 
+  pcn_gain_table u_gain_table (
+      .step_db_i(in_gain_db),
+      .gain_o   (in_step_gain)
+  );
+
   // ---------------------------------------------------------------------------
   // Passes: the first straight from the input, the rest from a held copy
   // ---------------------------------------------------------------------------
-  logic                           feed_valid;
-  logic         [  PassWidth-1:0] feed_pass;
-  logic         [  TimeWidth-1:0] feed_index;
-  logic                           feed_lost;
-  pcn_raw_t     [  PassLanes-1:0] feed_raw;
-  pcn_iq_t      [  PassLanes-1:0] feed_dc;
-  pcn_iq_corr_t [  PassLanes-1:0] feed_corr;
-  logic signed  [GainDbWidth-1:0] feed_gain_db;
+  logic                         feed_valid;
+  logic         [PassWidth-1:0] feed_pass;
+  logic         [TimeWidth-1:0] feed_index;
+  logic                         feed_lost;
+  pcn_raw_t     [PassLanes-1:0] feed_raw;
+  pcn_iq_t      [PassLanes-1:0] feed_dc;
+  pcn_iq_corr_t [PassLanes-1:0] feed_corr;
+  logic         [StepWidth-1:0] feed_step_gain;
 
   if (Passes == 1) begin : g_direct
     assign feed_valid   = in_valid_i;
     assign feed_pass    = '0;
     assign feed_index   = in_index;
     assign feed_lost    = in_lost;
-    assign feed_gain_db = in_gain_db;
+    assign feed_step_gain = in_step_gain;
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       assign feed_raw[lane]  = in_raw[lane];
       assign feed_dc[lane]   = in_dc[lane%NumAnt];
       assign feed_corr[lane] = cond_i.iq_corr[lane%NumAnt];
     end
   end else begin : g_shared
-    logic                           busy_q;
-    logic         [  PassWidth-1:0] pass_q;
-    logic         [  TimeWidth-1:0] held_index_q;
-    logic                           held_lost_q;
-    pcn_raw_t     [      Lanes-1:0] held_raw_q;
-    pcn_iq_vec_t                    held_dc_q;
-    pcn_iq_corr_t [     NumAnt-1:0] held_corr_q;
-    logic signed  [GainDbWidth-1:0] held_gain_db_q;
+    logic                         busy_q;
+    logic         [PassWidth-1:0] pass_q;
+    logic         [TimeWidth-1:0] held_index_q;
+    logic                         held_lost_q;
+    pcn_raw_t     [    Lanes-1:0] held_raw_q;
+    pcn_iq_vec_t                  held_dc_q;
+    pcn_iq_corr_t [   NumAnt-1:0] held_corr_q;
+    logic         [StepWidth-1:0] held_step_gain_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -170,12 +176,12 @@ module pcn_condition
 
     always_ff @(posedge clk_i) begin
       if (in_valid_i) begin
-        held_index_q   <= in_index;
-        held_lost_q    <= in_lost;
-        held_raw_q     <= in_raw;
-        held_dc_q      <= in_dc;
-        held_corr_q    <= cond_i.iq_corr;
-        held_gain_db_q <= in_gain_db;
+        held_index_q     <= in_index;
+        held_lost_q      <= in_lost;
+        held_raw_q       <= in_raw;
+        held_dc_q        <= in_dc;
+        held_corr_q      <= cond_i.iq_corr;
+        held_step_gain_q <= in_step_gain;
       end
     end
 
@@ -183,7 +189,7 @@ module pcn_condition
     assign feed_pass    = in_valid_i ? '0 : pass_q;
     assign feed_index   = in_valid_i ? in_index : held_index_q;
     assign feed_lost    = in_valid_i ? in_lost : held_lost_q;
-    assign feed_gain_db = in_valid_i ? in_gain_db : held_gain_db_q;
+    assign feed_step_gain = in_valid_i ? in_step_gain : held_step_gain_q;
 
     always_comb begin
       for (int lane = 0; lane < PassLanes; lane++) begin
@@ -205,36 +211,6 @@ module pcn_condition
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 0: pass registered after the period choice
-  // ---------------------------------------------------------------------------
-  logic                           valid_0;
-  logic         [  PassWidth-1:0] pass_0;
-  logic         [  TimeWidth-1:0] index_0;
-  logic                           lost_0;
-  pcn_raw_t     [  PassLanes-1:0] raw_0;
-  pcn_iq_t      [  PassLanes-1:0] dc_0;
-  pcn_iq_corr_t [  PassLanes-1:0] corr_0;
-  logic signed  [GainDbWidth-1:0] gain_db_0;
-  logic         [  StepWidth-1:0] table_gain;
-
-  always_ff @(posedge clk_i) begin
-    if (feed_valid) begin
-      pass_0    <= feed_pass;
-      index_0   <= feed_index;
-      lost_0    <= feed_lost;
-      raw_0     <= feed_raw;
-      dc_0      <= feed_dc;
-      corr_0    <= feed_corr;
-      gain_db_0 <= feed_gain_db;
-    end
-  end
-
-  pcn_gain_table u_gain_table (
-      .step_db_i(gain_db_0),
-      .gain_o   (table_gain)
-  );
-
-  // ---------------------------------------------------------------------------
   // Stage 1: DC removal, coefficients
   // ---------------------------------------------------------------------------
   logic                         valid_1;
@@ -248,16 +224,16 @@ module pcn_condition
   logic         [StepWidth-1:0] step_gain_1;
 
   always_ff @(posedge clk_i) begin
-    if (valid_0) begin
-      pass_1      <= pass_0;
-      index_1     <= index_0;
-      lost_1      <= lost_0;
-      corr_1      <= corr_0;
-      step_gain_1 <= table_gain;
+    if (feed_valid) begin
+      pass_1      <= feed_pass;
+      index_1     <= feed_index;
+      lost_1      <= feed_lost;
+      corr_1      <= feed_corr;
+      step_gain_1 <= feed_step_gain;
       for (int lane = 0; lane < PassLanes; lane++) begin
-        re_1[lane]   <= diff_t'($signed({raw_0[lane].re, 4'b0000})) - diff_t'(dc_0[lane].re);
-        im_1[lane]   <= diff_t'($signed({raw_0[lane].im, 4'b0000})) - diff_t'(dc_0[lane].im);
-        clip_1[lane] <= is_clipped(raw_0[lane].re) || is_clipped(raw_0[lane].im);
+        re_1[lane]   <= diff_t'($signed({feed_raw[lane].re, 4'b0000})) - diff_t'(feed_dc[lane].re);
+        im_1[lane]   <= diff_t'($signed({feed_raw[lane].im, 4'b0000})) - diff_t'(feed_dc[lane].im);
+        clip_1[lane] <= is_clipped(feed_raw[lane].re) || is_clipped(feed_raw[lane].im);
       end
     end
   end
@@ -390,15 +366,13 @@ module pcn_condition
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_0     <= 1'b0;
       valid_1     <= 1'b0;
       valid_2     <= 1'b0;
       valid_3     <= 1'b0;
       valid_4     <= 1'b0;
       out_valid_o <= 1'b0;
     end else begin
-      valid_0     <= feed_valid;
-      valid_1     <= valid_0;
+      valid_1     <= feed_valid;
       valid_2     <= valid_1;
       valid_3     <= valid_2;
       valid_4     <= valid_3;
