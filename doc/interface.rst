@@ -1587,9 +1587,15 @@ removes the exact DC.
    * - ``dc_fixed_step_two``
      - 3.9
      - 0.1
+   * - ``dc_fixed_step``, three steps, ``DC_SCALED`` clear
+     - 6.0
+     - 0.2
+   * - ``dc_step_late_training``, four steps, ``DC_SCALED`` set
+     - 0.6
+     - 0.1
 
 The loss is largest with a fixed DC across gain steps
-(``dc_fixed_step_two``), because the error of an estimate taken before the
+(``dc_fixed_step_two`` and ``dc_fixed_step``), because the error of an estimate taken before the
 steps keeps its size while the signal falls with the gain. Each figure is
 printed by ``make case-<name>``. The EVM target of the requirements is an
 implementation loss, and it is measured against a floating-point receiver
