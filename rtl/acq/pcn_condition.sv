@@ -33,6 +33,7 @@ module pcn_condition
   localparam int LaneWidth = Lanes > 1 ? $clog2(Lanes) : 1;
   localparam int AntWidth = $clog2(NumAnt);
   localparam int Latency = 4 + Passes;
+  localparam int Earlier = GainLogDepth - 1;
 
   localparam int FracBits = 14;
   localparam int DiffWidth = SampleWidth + 1;
@@ -45,7 +46,6 @@ module pcn_condition
   localparam int ReSumWidth = DiffWidth + StepWidth + 2;
   localparam int ImSumWidth = Im1Width + StepWidth + 2;
 
-  localparam logic [StepWidth-1:0] UnityGain = StepWidth'(1 << FracBits);
   localparam int Half = 1 << (FracBits - 1);
 
   typedef logic signed [DiffWidth-1:0] diff_t;
@@ -57,30 +57,75 @@ module pcn_condition
   // ---------------------------------------------------------------------------
   // Input fields
   // ---------------------------------------------------------------------------
-  logic        [   InBits-1:0] in_bits;
-  logic        [TimeWidth-1:0] in_index;
-  logic                        in_lost;
-  pcn_raw_t    [    Lanes-1:0] in_raw;
-  logic        [StepWidth-1:0] table_gain;
-  logic        [StepWidth-1:0] in_step_gain;
-  logic                        step_apply;
-  logic signed [TimeWidth-1:0] step_distance;
-  pcn_iq_vec_t                 in_dc;
+  logic        [     InBits-1:0] in_bits;
+  logic        [  TimeWidth-1:0] in_index;
+  logic                          in_lost;
+  pcn_raw_t    [      Lanes-1:0] in_raw;
+  pcn_iq_vec_t                   in_dc;
+  logic signed [GainDbWidth-1:0] in_gain_db;
+  logic        [  StepWidth-1:0] in_step_gain;
 
   assign in_bits  = in_i;
   assign in_index = in_bits[InBits-1-:TimeWidth];
   assign in_lost  = in_bits[0];
   assign in_raw   = in_bits[1+:Lanes*2*RawWidth];
 
-  // Samples before the recorded step were taken at the old gain and DC
-  assign step_distance = $signed(in_index - cond_i.step_index);
-  assign step_apply    = cond_i.step_valid && (step_distance < 0);
-  assign in_step_gain  = step_apply ? table_gain : UnityGain;
-  assign in_dc         = step_apply ? cond_i.dc_pre : cond_i.dc;
+  // ---------------------------------------------------------------------------
+  // Gain period of the input
+  // ---------------------------------------------------------------------------
+  // The log is ordered newest first and its valid entries come first, so the
+  // steps that a sample precedes form a prefix and the last of them names
+  // its period. Every entry is compared at once and the period is picked by
+  // an AND-OR of the one-hot result.
+  logic signed [  TimeWidth-1:0] newest_distance;
+  logic                          before_newest;
+  logic        [    Earlier-1:0] before_earlier;
+  logic        [    Earlier-1:0] pick_earlier;
+  pcn_iq_vec_t                   earlier_dc;
+  logic        [GainDbWidth-1:0] earlier_gain_db;
+
+  assign newest_distance = $signed(in_index - cond_i.step_index);
+  assign before_newest   = cond_i.step_valid && (newest_distance < 0);
+
+  always_comb begin
+    for (int entry = 0; entry < Earlier; entry++) begin
+      logic signed [TimeWidth-1:0] distance;
+      distance              = $signed(in_index - cond_i.earlier[entry].index);
+      before_earlier[entry] = cond_i.earlier[entry].valid && (distance < 0);
+    end
+    for (int entry = 0; entry < Earlier; entry++) begin
+      pick_earlier[entry] = before_earlier[entry] &&
+                            ((entry == Earlier - 1) || !before_earlier[(entry+1)%Earlier]);
+    end
+  end
+
+  always_comb begin
+    earlier_dc      = '0;
+    earlier_gain_db = '0;
+    for (int entry = 0; entry < Earlier; entry++) begin
+      earlier_dc = earlier_dc |
+          ({$bits(pcn_iq_vec_t) {pick_earlier[entry]}} & cond_i.earlier[entry].dc);
+      earlier_gain_db = earlier_gain_db | ({GainDbWidth{pick_earlier[entry]}} &
+                                           cond_i.earlier[entry].gain_db);
+    end
+  end
+
+  always_comb begin
+    if (!before_newest) begin
+      in_dc      = cond_i.dc;
+      in_gain_db = '0;
+    end else if (pick_earlier != '0) begin
+      in_dc      = earlier_dc;
+      in_gain_db = $signed(earlier_gain_db);
+    end else begin
+      in_dc      = cond_i.dc_pre;
+      in_gain_db = cond_i.step_db;
+    end
+  end
 
   pcn_gain_table u_gain_table (
-      .step_db_i(cond_i.step_db),
-      .gain_o   (table_gain)
+      .step_db_i(in_gain_db),
+      .gain_o   (in_step_gain)
   );
 
   // ---------------------------------------------------------------------------
@@ -96,10 +141,10 @@ module pcn_condition
   logic         [StepWidth-1:0] feed_step_gain;
 
   if (Passes == 1) begin : g_direct
-    assign feed_valid     = in_valid_i;
-    assign feed_pass      = '0;
-    assign feed_index     = in_index;
-    assign feed_lost      = in_lost;
+    assign feed_valid   = in_valid_i;
+    assign feed_pass    = '0;
+    assign feed_index   = in_index;
+    assign feed_lost    = in_lost;
     assign feed_step_gain = in_step_gain;
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       assign feed_raw[lane]  = in_raw[lane];
@@ -140,10 +185,10 @@ module pcn_condition
       end
     end
 
-    assign feed_valid     = in_valid_i || busy_q;
-    assign feed_pass      = in_valid_i ? '0 : pass_q;
-    assign feed_index     = in_valid_i ? in_index : held_index_q;
-    assign feed_lost      = in_valid_i ? in_lost : held_lost_q;
+    assign feed_valid   = in_valid_i || busy_q;
+    assign feed_pass    = in_valid_i ? '0 : pass_q;
+    assign feed_index   = in_valid_i ? in_index : held_index_q;
+    assign feed_lost    = in_valid_i ? in_lost : held_lost_q;
     assign feed_step_gain = in_valid_i ? in_step_gain : held_step_gain_q;
 
     always_comb begin
