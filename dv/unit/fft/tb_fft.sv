@@ -123,7 +123,7 @@ module tb_fft;
       block_desc[b].ctx.mcs           = pcn_mcs_e'(fields[1]);
       block_desc[b].ctx.nsym          = NsymWidth'(fields[2]);
       block_desc[b].ctx.ant_mask      = NumAnt'(fields[3]);
-      block_desc[b].ctx.eps_frac      = AngleWidth'(fields[4]);
+      block_desc[b].ctx.eps_applied   = FracWidth'(fields[4]);
       block_desc[b].ctx.fft_exp       = ExpWidth'(fields[5]);
       block_desc[b].ctx.backoff       = 8'(fields[6]);
       block_desc[b].ctx.ifo_range     = 10'(fields[7]);

@@ -776,7 +776,7 @@ module tb_reader;
       burst.ctx.serial   <= SerialWidth'(serial_of[b]);
       burst.ctx.nsym     <= NsymWidth'(nsym_of[b]);
       burst.ctx.backoff  <= 8'(backoff_of[b]);
-      burst.ctx.eps_frac <= 16'(eps_of[b]);
+      burst.ctx.eps_applied <= FracWidth'(eps_of[b]);
       burst.ctx.ant_mask <= 4'hF;
       burst.ctx.mcs      <= MCS_QAM256;
       @(posedge clk);

@@ -125,7 +125,7 @@ module tb_specbuf;
       descs[b].index        = NsymWidth'(b);
       descs[b].ctx.tag      = TagWidth'($urandom_range(7));
       descs[b].ctx.fft_exp  = ExpWidth'($urandom_range(10));
-      descs[b].ctx.eps_frac = AngleWidth'($urandom);
+      descs[b].ctx.eps_applied = FracWidth'($urandom);
       for (int p = 0; p < BlockLength; p++) begin
         content[b][p] = pattern[b] == SYM_FLUSH ? '0 : pcn_iq_t'($urandom);
       end
