@@ -112,6 +112,7 @@ module tb_csr;
     add_reg('h04C, KIND_RO);
     add_reg('h050, KIND_RO);
     add_reg('h054, KIND_RO);
+    add_reg('h05C, KIND_RO);
     add_reg('h080, KIND_RW);
     add_field('h080, 15, 0, 'h8000);
     add_field('h080, 23, 16, 32);
@@ -176,6 +177,7 @@ module tb_csr;
   pcn_job_t                job;
   logic                    status_valid;
   pcn_sync_status_t        status;
+  pcn_gain_status_t        gain_status;
   pcn_events_t             events;
   pcn_live_status_t        live;
   logic                    irq;
@@ -199,6 +201,7 @@ module tb_csr;
     .job_o         (job),
     .status_valid_i(status_valid),
     .status_i      (status),
+    .gain_status_i (gain_status),
     .events_i      (events),
     .live_i        (live),
     .irq_o         (irq)
@@ -214,6 +217,8 @@ module tb_csr;
   logic             [31:0] model_count     [NumCounters];
   pcn_sync_status_t        model_published;
   pcn_sync_status_t        model_snapshot;
+  pcn_gain_status_t        model_published_gain;
+  pcn_gain_status_t        model_snapshot_gain;
   logic                    model_pending;
   logic                    model_push;
 
@@ -223,16 +228,27 @@ module tb_csr;
         model_rw[offsets[i]] = regs[offsets[i]].reset;
       end
     end
-    model_ready     = 1'b0;
-    model_irq       = '0;
-    model_err       = '0;
-    model_published = '0;
-    model_snapshot  = '0;
-    model_pending   = 1'b0;
-    model_push      = 1'b0;
+    model_ready          = 1'b0;
+    model_irq            = '0;
+    model_err            = '0;
+    model_published      = '0;
+    model_snapshot       = '0;
+    model_published_gain = '0;
+    model_snapshot_gain  = '0;
+    model_pending        = 1'b0;
+    model_push           = 1'b0;
     for (int c = 0; c < NumCounters; c++) begin
       model_count[c] = '0;
     end
+  endfunction
+
+  function automatic logic [31:0] gain_word(logic [2:0] tag, pcn_gain_status_t value);
+    logic [31:0] word;
+    word        = '0;
+    word[4:0]   = 5'(value.steps);
+    word[8]     = value.log_full;
+    word[31:29] = tag;
+    return word;
   endfunction
 
   function automatic logic [31:0] model_read(int offset);
@@ -281,6 +297,7 @@ module tb_csr;
       value = {
         model_snapshot.tag, 4'd0, model_snapshot.cp_used, 6'd0, model_snapshot.eps_applied
       };
+      'h05C: value = gain_word(model_snapshot.tag, model_snapshot_gain);
       default: begin
         if (offset >= 'h0C0 && offset < 'h0C0 + 4 * NumCounters) begin
           value = model_count[(offset-'h0C0)/4];
@@ -467,12 +484,14 @@ module tb_csr;
       end
 
       if (consume) begin
-        model_snapshot = model_published;
-        model_pending  = 1'b0;
+        model_snapshot      = model_published;
+        model_snapshot_gain = model_published_gain;
+        model_pending       = 1'b0;
       end
       if (status_valid) begin
-        model_published = status;
-        model_pending   = 1'b1;
+        model_published      = status;
+        model_published_gain = gain_status;
+        model_pending        = 1'b1;
       end
 
       model_push  = push_next;
@@ -489,11 +508,14 @@ module tb_csr;
   logic             directed_status_valid;
   pcn_sync_status_t background_status;
   pcn_sync_status_t directed_status;
+  pcn_gain_status_t background_gain;
+  pcn_gain_status_t directed_gain;
   bit               background_on;
 
   assign events       = background_events | directed_events;
   assign status_valid = background_status_valid || directed_status_valid;
   assign status       = directed_status_valid ? directed_status : background_status;
+  assign gain_status  = directed_status_valid ? directed_gain : background_gain;
 
   function automatic pcn_sync_status_t random_status();
     pcn_sync_status_t value;
@@ -510,6 +532,15 @@ module tb_csr;
     for (int a = 0; a < 4; a++) begin
       value.power[a] = 16'($urandom);
     end
+    return value;
+  endfunction
+
+  // Mostly logs of 0 to 21 steps, now and then any value of the port
+  function automatic pcn_gain_status_t random_gain();
+    pcn_gain_status_t value;
+    if ($urandom_range(0, 9) == 0) value.steps = LogCountWidth'($urandom);
+    else value.steps = LogCountWidth'($urandom_range(0, GainLogDepth));
+    value.log_full = 1'($urandom);
     return value;
   endfunction
 
@@ -537,6 +568,7 @@ module tb_csr;
       background_events       <= '0;
       background_status_valid <= 1'b0;
       background_status       <= '0;
+      background_gain         <= '0;
     end else if (background_on) begin
       pcn_events_t value;
       value = '0;
@@ -546,6 +578,7 @@ module tb_csr;
       background_events       <= value;
       background_status_valid <= $urandom_range(0, 99) < 3;
       background_status       <= random_status();
+      background_gain         <= random_gain();
     end else begin
       background_events       <= '0;
       background_status_valid <= 1'b0;
@@ -558,7 +591,8 @@ module tb_csr;
   task automatic apb(input bit write, input int offset, input logic [31:0] data,
                      input logic [3:0] strobe, output logic [31:0] rdata, output bit error,
                      input pcn_events_t access_events = '0, input bit publish = 1'b0,
-                     input pcn_sync_status_t publish_status = '0);
+                     input pcn_sync_status_t publish_status = '0,
+                     input pcn_gain_status_t publish_gain = '0);
     // Drive from the falling edge so that the idle values left by the task
     // before never meet these in one time step
     @(negedge clk);
@@ -574,6 +608,7 @@ module tb_csr;
     directed_events       <= access_events;
     directed_status_valid <= publish;
     directed_status       <= publish_status;
+    directed_gain         <= publish_gain;
     @(posedge clk);
     while (!pready) @(posedge clk);
     rdata = prdata;
@@ -605,10 +640,11 @@ module tb_csr;
     directed_events <= '0;
   endtask
 
-  task automatic publish(pcn_sync_status_t value);
+  task automatic publish(pcn_sync_status_t value, pcn_gain_status_t gain = '0);
     @(negedge clk);
     directed_status_valid <= 1'b1;
     directed_status       <= value;
+    directed_gain         <= gain;
     @(posedge clk);
     directed_status_valid <= 1'b0;
   endtask
@@ -627,12 +663,15 @@ module tb_csr;
       end
     end
     read_expect('h000, 32'h5043_4E01, "ID");
+    read_expect('h05C, 32'h0000_0000, "SYNC_GAIN at reset");
   endtask
 
   task automatic access_types();
     logic [31:0] rdata;
     bit error;
-    int offsets_unmapped[9] = '{'h034, 'h03C, 'h058, 'h07C, 'h0B0, 'h0BC, 'h0D8, 'h100, 'hFFC};
+    int offsets_unmapped[10] = '{
+        'h034, 'h03C, 'h058, 'h060, 'h07C, 'h0B0, 'h0BC, 'h0D8, 'h100, 'hFFC
+    };
     foreach (offsets[i]) begin
       int offset;
       offset = offsets[i];
@@ -671,6 +710,10 @@ module tb_csr;
         end
       endcase
     end
+
+    // SYNC_GAIN is mapped and read-only
+    apb(1'b0, 'h05C, '0, 4'h0, rdata, error);
+    check(!error, "read of SYNC_GAIN with PSLVERR");
 
     // Unmapped offsets
     foreach (offsets_unmapped[i]) begin
@@ -775,12 +818,24 @@ module tb_csr;
   task automatic sync_cases();
     pcn_sync_status_t first;
     pcn_sync_status_t second;
+    pcn_gain_status_t first_gain;
+    pcn_gain_status_t second_gain;
+    logic [31:0] first_word;
+    logic [31:0] second_word;
     logic [31:0] rdata;
     bit error;
     first  = random_status();
     second = random_status();
 
-    publish(first);
+    // Full log of 21 steps, then three steps without overflow
+    first_gain.steps     = LogCountWidth'(21);
+    first_gain.log_full  = 1'b1;
+    second_gain.steps    = LogCountWidth'(3);
+    second_gain.log_full = 1'b0;
+    first_word  = {first.tag, 20'd0, 1'b1, 3'd0, 5'd21};
+    second_word = {second.tag, 20'd0, 1'b0, 3'd0, 5'd3};
+
+    publish(first, first_gain);
     read_expect('h014,
                 {3'd0, 1'b1, 28'd0} | (32'(live.queue_count)) |
                 (32'(live.acq_state) << 8) | (32'(live.rx_state) << 12) |
@@ -790,7 +845,7 @@ module tb_csr;
     read_expect('h040, first.timing_index, "timing of the first status");
 
     // A new status between the timing read and the other reads
-    publish(second);
+    publish(second, second_gain);
     read_expect('h044, {first.tag, 1'b0, first.eps_int_valid, first.eps_int, first.eps_frac},
                 "frequency snapshot");
     read_expect('h048, {2'd0, 10'(first.start_sc), first.burst_mask, first.metric_peak},
@@ -798,31 +853,43 @@ module tb_csr;
     read_expect('h04C, {first.power[1], first.power[0]}, "power 0 and 1 snapshot");
     read_expect('h050, {first.power[3], first.power[2]}, "power 2 and 3 snapshot");
     read_expect('h054, applied_word(first), "applied fraction snapshot");
+    read_expect('h05C, first_word, "gain log snapshot");
     read_expect('h020, 32'h00, "no overwrite after a consumed status");
     read_expect('h040, second.timing_index, "timing of the second status");
     read_expect('h044, {
                 second.tag, 1'b0, second.eps_int_valid, second.eps_int, second.eps_frac},
                 "second snapshot");
     read_expect('h054, applied_word(second), "second applied fraction snapshot");
+    read_expect('h05C, second_word, "second gain log snapshot");
+
+    // Writes to SYNC_GAIN are refused and change nothing
+    apb(1'b1, 'h05C, ~second_word, 4'hF, rdata, error);
+    check(error, "write to SYNC_GAIN without PSLVERR");
+    apb(1'b1, 'h05C, 32'h0000_011F, 4'h3, rdata, error);
+    check(error, "byte write to SYNC_GAIN without PSLVERR");
+    read_expect('h05C, second_word, "SYNC_GAIN kept after writes");
 
     // Overwrite
-    publish(first);
-    publish(second);
+    publish(first, first_gain);
+    publish(second, second_gain);
     read_expect('h020, 32'h08, "status overwritten");
     apb(1'b0, 'h018, '0, 4'h0, rdata, error);
     check(rdata[4], "error interrupt on overwrite");
     read_expect('h040, second.timing_index, "newest status kept");
+    read_expect('h05C, second_word, "gain log of the newest status");
 
     // Publish in the cycle of the timing read
     write_reg('h020, '1);
-    publish(first);
-    apb(1'b0, 'h040, '0, 4'h0, rdata, error, '0, 1'b1, second);
+    publish(first, first_gain);
+    apb(1'b0, 'h040, '0, 4'h0, rdata, error, '0, 1'b1, second, second_gain);
     check(rdata == first.timing_index, "timing read in the publish cycle");
     read_expect('h044, {first.tag, 1'b0, first.eps_int_valid, first.eps_int, first.eps_frac},
                 "snapshot of the older status");
     read_expect('h054, applied_word(first), "applied fraction of the older status");
+    read_expect('h05C, first_word, "gain log of the older status");
     read_expect('h020, 32'h00, "no overwrite when the read consumes in that cycle");
     read_expect('h040, second.timing_index, "newer status waits");
+    read_expect('h05C, second_word, "gain log of the newer status");
     write_reg('h018, '1);
     write_reg('h020, '1);
   endtask
@@ -958,6 +1025,7 @@ module tb_csr;
     directed_events       = '0;
     directed_status_valid = 1'b0;
     directed_status       = '0;
+    directed_gain         = '0;
     live                  = random_live();
     psel                  = 1'b0;
     penable               = 1'b0;
