@@ -435,6 +435,129 @@ def test_bittrue():
 
 
 # -----------------------------------------------------------------------------
+# Gain log of several steps
+# -----------------------------------------------------------------------------
+def test_gain_log():
+    # Three steps: -10 dB at 100, +4 dB at 200, -6 dB at 300
+    log = [(100, -10), (200, 4), (300, -6)]
+    result("gain table at the period sums", bt.GAIN_TABLE[-12] == 4115 and
+           bt.GAIN_TABLE[-2] == 13014 and bt.GAIN_TABLE[12] == 65226 and
+           bt.GAIN_TABLE[2] == 20626 and bt.GAIN_TABLE[-32] == 412 and
+           bt.GAIN_TABLE[31] == 581326)
+    result("three-step sums", bt.period_gains(log) == [-12, -2, -6, 0],
+           f"{bt.period_gains(log)}")
+    periods = bt.sample_period([99, 100, 199, 200, 299, 300, 5000], log)
+    result("three-step periods", periods.tolist() == [0, 1, 1, 2, 2, 3, 3],
+           f"{periods.tolist()}")
+
+    # One sample of each period, no DC
+    index = [50, 150, 250, 350]
+    re, im, _ = bt.condition([1000] * 4, [-500] * 4, (0, 0), index=index, log=log)
+    result("three-step scaling of each period",
+           re.tolist() == [(16000 * 4115 + 8192) >> 14, (16000 * 13014 + 8192) >> 14,
+                        (16000 * 8211 + 8192) >> 14, 16000] and
+           im.tolist() == [(-8000 * 4115 + 8192) >> 14, (-8000 * 13014 + 8192) >> 14,
+                        (-8000 * 8211 + 8192) >> 14, -8000],
+           f"{re.tolist()} {im.tolist()}")
+
+    # DC of each period with DC_SCALED set and clear
+    dc = (320, -160)
+    scaled = bt.period_dc(dc, log, dc_scaled=True)
+    expected = [[(320 * 65226 + 8192) >> 14, (-160 * 65226 + 8192) >> 14],
+                [(320 * 20626 + 8192) >> 14, (-160 * 20626 + 8192) >> 14],
+                [(320 * 32690 + 8192) >> 14, (-160 * 32690 + 8192) >> 14],
+                [320, -160]]
+    result("period DC with DC_SCALED set", scaled == expected and
+           scaled == [[1274, -637], [403, -201], [638, -319], [320, -160]] and
+           ds.period_estimates(list(dc), log, scaled=True) == expected, f"{scaled}")
+    fixed = bt.period_dc(dc, log, dc_scaled=False)
+    result("period DC with DC_SCALED clear", fixed == [[320, -160]] * 4 and
+           ds.period_estimates(list(dc), log, scaled=False) == [[320, -160]] * 4, f"{fixed}")
+    high = bt.period_dc((20000, -20000), log, dc_scaled=True)
+    result("period DC saturates", high[0] == [32767, -32768] and high[3] == [20000, -20000],
+           f"{high}")
+
+    re, im, _ = bt.condition([1000] * 4, [-500] * 4, dc, index=index, log=log)
+    result("period DC removed before the scaling",
+           re.tolist() == [(14726 * 4115 + 8192) >> 14, (15597 * 13014 + 8192) >> 14,
+                        (15362 * 8211 + 8192) >> 14, 15680] and
+           im.tolist() == [(-7363 * 4115 + 8192) >> 14, (-7799 * 13014 + 8192) >> 14,
+                        (-7681 * 8211 + 8192) >> 14, -7840],
+           f"{re.tolist()} {im.tolist()}")
+    re, im, _ = bt.condition([1000] * 4, [-500] * 4, dc, index=index, log=log,
+                             dc_scaled=False)
+    result("final DC in every period with DC_SCALED clear",
+           re.tolist() == [(15680 * 4115 + 8192) >> 14, (15680 * 13014 + 8192) >> 14,
+                        (15680 * 8211 + 8192) >> 14, 15680] and
+           im.tolist() == [(-7840 * 4115 + 8192) >> 14, (-7840 * 13014 + 8192) >> 14,
+                        (-7840 * 8211 + 8192) >> 14, -7840],
+           f"{re.tolist()} {im.tolist()}")
+
+    # Log boundary at T0 - 1343, also across the wrap of the sample index
+    t0 = 5000
+    kept, full = bt.burst_gain_log([(3656, -5), (3657, 3), (4990, -2)], t0)
+    result("step at T0 - 1343 kept, at T0 - 1344 dropped",
+           kept == [(3657, 3), (4990, -2)] and not full, f"{kept} {full}")
+    edge = [bt.burst_gain_log([(index, 7)], t0)[0] for index in (3656, 3657)]
+    result("single step at the log boundary", edge == [[], [(3657, 7)]], f"{edge}")
+    t0 = 100
+    wrapped, _ = bt.burst_gain_log([(2 ** 32 - 1244, -4), (2 ** 32 - 1243, 6), (20, -3)], t0)
+    result("log boundary across the index wrap", wrapped == [(2 ** 32 - 1243, 6), (20, -3)],
+           f"{wrapped}")
+
+    # Steps logged more than 2^20 samples before the search begins
+    far, _ = bt.burst_gain_log([(4000, -3)], 5000, search_start=4000 + 2 ** 20 + 8)
+    near, _ = bt.burst_gain_log([(4000, -3)], 5000, search_start=4000 + 2 ** 20 - 1)
+    result("step 2^20 + 8 before the search dropped, 2^20 - 1 kept",
+           far == [] and near == [(4000, -3)], f"{far} {near}")
+
+    # 21 entries fit, a 22nd drops the oldest and sets the overflow flag
+    t0 = 5000
+    steps = [(t0 - 1300 + 60 * j, (-1) ** j * (j + 1)) for j in range(22)]
+    log21, full21 = bt.burst_gain_log(steps[1:], t0)
+    log22, full22 = bt.burst_gain_log(steps, t0)
+    outside, full_outside = bt.burst_gain_log([(t0 - 1400, 9)] + steps[1:], t0)
+    result("21 steps fill the log", log21 == steps[1:] and not full21 and
+           len(log21) == bt.GAIN_LOG_DEPTH == 21, f"{len(log21)} {full21}")
+    result("22 steps keep the 21 nearest the final gain and flag the overflow",
+           log22 == steps[1:] and full22, f"{len(log22)} {full22}")
+    result("a step outside the span does not overflow the log",
+           outside == steps[1:] and not full_outside, f"{len(outside)} {full_outside}")
+    periods = bt.sample_period([t0 - 1343, t0 - 1241, t0 - 1240], log22)
+    result("samples before the oldest kept step are of period 0",
+           periods.tolist() == [0, 0, 1], f"{periods.tolist()}")
+
+    # Step sums saturate once, after the exact sum, as steps are added
+    sizes = [-32, -32, 31, 31]
+    sums = [bt.period_gains([(10 * (j + 1), db) for j, db in enumerate(sizes[:count])])
+            for count in range(1, 5)]
+    result("step sums as each step is added",
+           sums == [[-32, 0], [-32, -32, 0], [-32, -1, 31, 0], [-2, 30, 31, 31, 0]],
+           f"{sums}")
+    saturated = [(10, -20), (20, -20), (30, 3)]
+    re, im, _ = bt.condition([100, 100, 100], [0, 0, 0], (0, 0), index=[5, 15, 25],
+                             log=saturated)
+    result("saturated sum scales the oldest period",
+           re.tolist() == [(1600 * 412 + 8192) >> 14, (1600 * 2314 + 8192) >> 14,
+                        (1600 * 23143 + 8192) >> 14] and
+           bt.GAIN_TABLE[-17] == 2314 and bt.GAIN_TABLE[3] == 23143,
+           f"{re.tolist()}")
+    dc_low = bt.period_dc((100, -100), [(10, -40), (20, 5)])
+    result("period DC gain limited to G(31)",
+           bt.period_gains([(10, -40), (20, 5)]) == [-32, 5, 0] and
+           dc_low[0] == [(100 * 581326 + 8192) >> 14, (-100 * 581326 + 8192) >> 14],
+           f"{dc_low}")
+
+    # Final gain period of the fine engine's clip count
+    final = bt.at_final_gain([299, 300, 301], True, 300)
+    wrap = bt.at_final_gain([2 ** 32 - 3, 2 ** 32 - 2, 1], True, 2 ** 32 - 2)
+    none = bt.at_final_gain([0, 2 ** 31, 2 ** 32 - 1], False, 0)
+    result("final gain period", final.tolist() == [False, True, True] and
+           wrap.tolist() == [False, True, True] and all(none),
+           f"{final.tolist()} {wrap.tolist()} {none.tolist()}")
+
+
+# -----------------------------------------------------------------------------
 # Float chain and the checks on model-made records
 # -----------------------------------------------------------------------------
 def run_case(case, workdir, fault=None):
@@ -753,6 +876,7 @@ def main():
         test_sequences()
         test_mapping()
         test_bittrue()
+        test_gain_log()
         test_dc_select()
         test_fine_metric()
         test_offsets()
