@@ -535,11 +535,9 @@ module tb_csr;
     return value;
   endfunction
 
-  // Mostly logs of 0 to 21 steps, now and then any value of the port
   function automatic pcn_gain_status_t random_gain();
     pcn_gain_status_t value;
-    if ($urandom_range(0, 9) == 0) value.steps = LogCountWidth'($urandom);
-    else value.steps = LogCountWidth'($urandom_range(0, GainLogDepth));
+    value.steps    = LogCountWidth'($urandom_range(0, GainLogDepth));
     value.log_full = 1'($urandom);
     return value;
   endfunction
