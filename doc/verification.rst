@@ -2233,7 +2233,8 @@ event closer than about 900 samples overlaps the burst's training symbol.
    * - ``limit_contrast_win2_off``, ``limit_contrast_win2_reset``
      - The same burst with ``SEARCH_WIN = 2``. With ``CONTRAST`` 0 it is
        acquired. At the reset value ``CONTRAST / 4`` reaches the window, so
-       the job must time out with a false alarm
+       the job must be retired at PREROLL with ``BAD_JOB`` and ``ERROR``,
+       with no search, no false alarm and no LLRs
    * - ``bad_job_contrast``
      - A job pushed with ``SEARCH_WIN`` 2 and ``CONTRAST`` 8, the smallest
        value that reaches ``4 SEARCH_WIN``, must be retired at PREROLL with
@@ -2326,8 +2327,8 @@ The last run of each case with ``make case-<case>`` gave the results below.
    * - ``limit_contrast_win4_off``, ``limit_contrast_win4_reset``
      - Both acquired, first LLR at 11,724 cycles, no bit error
    * - ``limit_contrast_win2_off``, ``limit_contrast_win2_reset``
-     - Acquired at 11,732 cycles with the test off. Timed out with one false
-       alarm at the reset contrast
+     - Acquired at 11,732 cycles with the test off. Retired at PREROLL with
+       ``BAD_JOB`` at the reset contrast, with no false alarm and no LLRs
    * - ``bad_job_contrast``
      - Run on the design that did not refuse the combination. The first job
        timed out (``CNT_TIMEOUT`` 1, no ``BAD_JOB``), and the second was
