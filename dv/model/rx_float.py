@@ -8,10 +8,12 @@ import sys
 import numpy as np
 
 import bittrue as bt
+import bt_backend as bb
 import dc_float as dcf
 import numerology as nm
 
 SMOOTH_TAPS = np.array([1.0, 2.0, 1.0])
+TRACK_DEFAULTS = {"CP_WEIGHT": 16, "CP_LIMIT": 80, "RUN_LEAK": 2, "PRED_WEIGHT": 8}
 OUTER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) >= 72])
 INNER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) < 72])
 DATA_INDEX = {int(f): i for i, f in enumerate(nm.DATA_FREQS)}
@@ -47,8 +49,10 @@ def burst_samples(rec, case, sync):
 # -----------------------------------------------------------------------------
 # Listen detector
 # -----------------------------------------------------------------------------
-def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0):
-    """Confirmed cyclic-prefix peaks (index, metric) for T0 in [first, stop)."""
+def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=False):
+    """Confirmed cyclic-prefix peaks (index, metric) for T0 in [first, stop), with
+    with_gamma (index, metric, gamma), gamma being the correlation of the window that
+    ends at the peak."""
     n = y.size
     prod = np.zeros(n, dtype=complex)
     energy = np.zeros(n)
@@ -71,7 +75,10 @@ def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0):
             elif peak is not None and value > peak[1]:
                 peak = [t, value]
         if peak is not None and t - peak[0] >= holdoff:
-            peaks.append((peak[0], peak[1]))
+            if with_gamma:
+                peaks.append((peak[0], peak[1], complex(gamma[peak[0]])))
+            else:
+                peaks.append((peak[0], peak[1]))
             peak = None
             armed = False
         if value <= thresh:
@@ -161,6 +168,36 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
 
 
 # -----------------------------------------------------------------------------
+# Fraction from the cyclic prefix
+# -----------------------------------------------------------------------------
+def cp_clipped(clip, listen_ant, t0):
+    """A raw listen-antenna sample y[t] or y[t - 1024] of the window ending at t0
+    at full scale."""
+    if clip is None:
+        return False
+    first = max(t0 - nm.CP + 1, 0)
+    late = clip[listen_ant, first:t0 + 1]
+    early = clip[listen_ant, max(first - nm.N, 0):max(t0 + 1 - nm.N, 0)]
+    return bool(np.any(late) or np.any(early))
+
+
+def apply_cp(sync, track, listen_ant, clipped):
+    """Adds eps_cp, the applied fraction and cp_used to an accepted sync."""
+    gamma = sync.get("gamma", 0j)
+    eps_cp = float(np.angle(gamma) / (2 * np.pi)) if gamma != 0 else 0.0
+    difference = wrap_turn(eps_cp - sync["eps_frac"])
+    weight = track["CP_WEIGHT"] / 16.0
+    use = track["CP_WEIGHT"] != 0 and bool((sync["burst_mask"] >> listen_ant) & 1) and \
+        not clipped and gamma != 0 and abs(difference) <= track["CP_LIMIT"] / 1024.0
+    sync["eps_cp"] = eps_cp
+    sync["cp_difference"] = difference
+    sync["cp_clipped"] = clipped
+    sync["cp_used"] = bool(use)
+    sync["eps_applied"] = sync["eps_frac"] + (weight * difference if use else 0.0)
+    return sync
+
+
+# -----------------------------------------------------------------------------
 # Receive chain
 # -----------------------------------------------------------------------------
 def smooth(values, taps=SMOOTH_TAPS):
@@ -175,20 +212,122 @@ def slope_phase(f, backoff):
     return np.exp(-2j * np.pi * np.asarray(f) * backoff / nm.N)
 
 
+def turns(angle):
+    return np.exp(2j * np.pi * np.asarray(angle))
+
+
+def wrap_turn(value):
+    return float((value + 0.5) % 1.0 - 0.5)
+
+
+def track_cfg(cfg):
+    values = dict(TRACK_DEFAULTS)
+    values.update(cfg.get("TRACK_CFG", {}))
+    return values
+
+
+def inner_coefficients():
+    """Design taps of the inner-region interpolator as {f: (point index, taps)}."""
+    return {f: (base, np.array(coef, dtype=float) / (1 << bb.tables.COEF_FRAC))
+            for f, (base, coef) in bb.INNER_TAPS.items()}
+
+
+INNER_COEF = inner_coefficients()
+INNER_POINTS = np.array(bb.tables.POINTS)
+INNER_ANCHORS = set(bb.tables.ANCHORS)
+
+
+def walk_plan(eps_int):
+    """Outer pilots in walk order, and the outer data subcarriers with the number of
+    outer pilots that the walk meets before each."""
+    start = nm.start_subcarrier(eps_int)
+    outer = sorted((f for f in range(-nm.USED_HALF, nm.USED_HALF + 1) if abs(f) >= 72),
+                   key=lambda f: (f - start) % nm.N)
+    pilots = []
+    data = []
+    before = []
+    for f in outer:
+        if f in nm.PILOT_OF_FREQ:
+            pilots.append(f)
+        else:
+            data.append(f)
+            before.append(len(pilots))
+    return np.array(pilots), np.array(data), np.array(before)
+
+
+class Loop:
+    """Alpha-beta estimator of phase and slope with the predictions in flight. Phases
+    in turns, slopes in turns per subcarrier, frequencies in turns per sample."""
+
+    def __init__(self, kp_shift, ki_shift):
+        self.kp = 2.0 ** -kp_shift
+        self.ki = 2.0 ** -ki_shift
+        self.psi = 0.0
+        self.omega = 0.0
+        self.slope = 0.0
+        self.slope_rate = 0.0
+        self.base = 0
+        self.weighted = False
+        self.sent = {}
+        self.freq = {}
+
+    def freq_at(self, n):
+        applied = [k for k in self.freq if k <= n]
+        return self.freq[max(applied)] if applied else 0.0
+
+    def nco_phase(self, n):
+        """Phase that the loop frequency adds to the mean of window n."""
+        total = 0.0
+        for k in range(2, n + 1):
+            previous = self.freq_at(k - 1)
+            total += nm.SYM * previous + (nm.N - 1) * (self.freq_at(k) - previous) / 2.0
+        return total
+
+    def phase_at(self, n):
+        return self.psi + (n - self.base) * self.omega + self.nco_phase(n)
+
+    def slope_at(self, n):
+        return self.slope + (n - self.base) * self.slope_rate
+
+    def update(self, m, theta, alpha):
+        phase_sent, slope_sent = self.sent.get(m, (0.0, 0.0))
+        error = wrap_turn(theta + phase_sent - self.phase_at(m))
+        slope_error = alpha + slope_sent - self.slope_at(m)
+        self.psi += (m - self.base) * self.omega + self.kp * error
+        self.omega += self.ki * error
+        self.slope += (m - self.base) * self.slope_rate + self.kp * slope_error
+        self.slope_rate += self.ki * slope_error
+        self.base = m
+        self.weighted = True
+
+    def outputs(self, m, nsym):
+        """NCO frequency for window m + 3 and the prediction for symbol m + 2."""
+        self.freq[m + 3] = -self.omega / nm.SYM
+        if m + 2 > nsym:
+            return None
+        prediction = (self.phase_at(m + 2), self.slope_at(m + 2), self.weighted)
+        self.sent[m + 2] = prediction[:2]
+        return prediction
+
+
 class Receiver:
     def __init__(self, y, sync, mask, eps_int, mcs, nsym, backoff=8, kp_shift=2, ki_shift=5,
-                 track=True):
+                 track=True, run_leak=2, pred_weight=8, lost=()):
         self.y = y
         self.start = sync["timing_index"]
-        self.eps_frac = sync["eps_frac"]
+        self.eps_frac = sync.get("eps_applied", sync["eps_frac"])
         self.mask = [a for a in range(nm.NUM_ANT) if (mask >> a) & 1]
         self.eps_int = eps_int
         self.bits = nm.BITS_PER_MCS[mcs]
         self.nsym = nsym
         self.backoff = backoff
-        self.kp = 2.0 ** -kp_shift
-        self.ki = 2.0 ** -ki_shift
+        self.kp_shift = kp_shift
+        self.ki_shift = ki_shift
         self.track = track
+        self.leak = 0.0 if run_leak == 0 else 2.0 ** -run_leak
+        self.pred_weight = pred_weight / 8.0
+        self.lost = set(lost)
+        self.history = []
 
     def window(self, m, phase0, rate):
         begin = self.start + nm.SYM * m - self.backoff
@@ -211,86 +350,117 @@ class Receiver:
                 h[a, nm.bin_of(run)] = smooth(ls[a]) * slope_phase(run, self.backoff)
         return h
 
-    def inner_estimate(self, h, spectrum, m, slope):
-        """Inner region from this symbol's pilots and the nearest trained bins."""
-        anchors_f = np.concatenate([[-72], INNER_PILOTS, [72]])
-        h_inner = np.zeros((nm.NUM_ANT, 143), dtype=complex)
-        inner_f = np.arange(-71, 72)
-        pilot_signs = np.array([nm.PILOT_SIGNS[nm.PILOT_OF_FREQ[int(f)]] for f in INNER_PILOTS])
-        observed = self.bins(spectrum, INNER_PILOTS, m) / pilot_signs[None, :]
-        for a in range(nm.NUM_ANT):
-            values = np.concatenate([[h[a, nm.bin_of(-72)]], observed[a], [h[a, 72]]])
-            values = values / slope_phase(anchors_f, self.backoff)
-            values = values * np.exp(-1j * slope * anchors_f)
-            re = np.interp(inner_f, anchors_f, values.real)
-            im = np.interp(inner_f, anchors_f, values.imag)
-            h_inner[a] = (re + 1j * im) * slope_phase(inner_f, self.backoff) \
-                * np.exp(1j * slope * inner_f)
+    def inner_estimate(self, h_train, spectrum, m, prediction, anchor_phase):
+        """Inner region from this symbol's inner pilots and the four anchors, on the
+        design's four-tap interpolator after the (BACKOFF + 8) turn."""
+        phase, slope, _ = prediction
+        turn = (self.backoff + bb.INNER_CENTRE) / nm.N
+        points = np.zeros((nm.NUM_ANT, INNER_POINTS.size), dtype=complex)
+        for i, f in enumerate(INNER_POINTS):
+            if f in INNER_ANCHORS:
+                angle = f * (slope + turn) + phase + anchor_phase.get(int(f), 0.0)
+                points[:, i] = h_train[:, nm.bin_of(f)] * turns(angle)
+            else:
+                sign = nm.PILOT_SIGNS[nm.PILOT_OF_FREQ[int(f)]]
+                points[:, i] = self.bins(spectrum, [f], m)[:, 0] * sign * turns(f * turn)
+        inner_f = np.array(sorted(INNER_COEF))
+        h_inner = np.zeros((nm.NUM_ANT, inner_f.size), dtype=complex)
+        for i, f in enumerate(inner_f):
+            base, coef = INNER_COEF[int(f)]
+            h_inner[:, i] = points[:, base:base + coef.size] @ coef * turns(-f * turn)
         return inner_f, h_inner
+
+    def combine(self, h, y):
+        z = np.sum(np.conj(h[self.mask]) * y[self.mask], axis=0)
+        csi = np.sum(np.abs(h[self.mask]) ** 2, axis=0)
+        return z, csi
+
+    def symbol(self, spectrum, m, h_train, csi_ref, prediction, plan):
+        """Equalized data values in DATA_FREQS order, their CSI, and the combined
+        outer pilots turned by the prediction alone."""
+        phase, slope, weighted = prediction
+        pilots_f, data_f, before = plan
+        result = {}
+
+        # Outer pilots against the prediction, running phase in walk order
+        h_pilot = h_train[:, nm.bin_of(pilots_f)] * turns(pilots_f * slope + phase)[None, :]
+        y_pilot = self.bins(spectrum, pilots_f, m)
+        z_pilot, _ = self.combine(h_pilot, y_pilot)
+        signs = nm.PILOT_SIGNS[[nm.PILOT_OF_FREQ[int(f)] for f in pilots_f]]
+        observed = z_pilot * signs
+        running = np.zeros(pilots_f.size)
+        if self.leak:
+            weight = self.pred_weight * csi_ref if weighted else 0.0
+            total = 0.0 + 0.0j
+            for k, value in enumerate(observed):
+                total = total - total * self.leak + value
+                vector = weight + total
+                running[k] = np.angle(vector) / (2 * np.pi) if vector != 0 else 0.0
+        anchor_phase = {int(f): running[k] for k, f in enumerate(pilots_f)}
+
+        # Outer data with the running phase of the next pilot in the walk
+        k = np.minimum(before + 1, pilots_f.size) - 1
+        c = running[k]
+        if m == 1:
+            c = np.where(before == 0, 0.0, c)
+        h_data = h_train[:, nm.bin_of(data_f)] * turns(data_f * slope + phase + c)[None, :]
+        z_data, csi_data = self.combine(h_data, self.bins(spectrum, data_f, m))
+        for f, z, csi in zip(data_f, z_data, csi_data):
+            result[int(f)] = (z, csi)
+
+        # Inner data from the interpolator
+        inner_f, h_inner = self.inner_estimate(h_train, spectrum, m, prediction, anchor_phase)
+        z_inner, csi_inner = self.combine(h_inner, self.bins(spectrum, inner_f, m))
+        for f, z, csi in zip(inner_f, z_inner, csi_inner):
+            if int(f) not in nm.PILOT_OF_FREQ:
+                result[int(f)] = (z, csi)
+
+        z = np.array([result[int(f)][0] for f in nm.DATA_FREQS])
+        csi = np.array([result[int(f)][1] for f in nm.DATA_FREQS])
+        return z, csi, dict(zip((int(f) for f in pilots_f), observed))
+
+    def measure(self, observed):
+        """Common phase (turns) and slope (turns per subcarrier) of the outer pilots."""
+        theta = float(np.angle(sum(observed.values()))) / (2 * np.pi)
+        pairs = sum(value * np.conj(observed[f - 16]) for f, value in observed.items()
+                    if f - 16 in observed)
+        alpha = float(np.angle(pairs)) / (2 * np.pi * 16)
+        return theta, alpha
 
     def run(self):
         scale = nm.qam_scale(self.bits)
         rate0 = -self.eps_frac / nm.N
-        f_loop = 0.0
         phase = 0.0
-        integral = 0.0
-        slope = 0.0
-        slope_rate = 0.0
-        slope_total = 0.0
-        nco_updates = {}
-        slope_updates = {}
         spectrum = self.window(0, 0.0, rate0)
         phase += nm.SYM * rate0
-        training = spectrum
-        h_train = self.estimate_training(training)
+        h_train = self.estimate_training(spectrum)
         trained = nm.bin_of(nm.TRAIN_FREQS)
         csi_ref = float(np.mean(np.sum(np.abs(h_train[self.mask][:, trained]) ** 2, axis=0)))
+        plan = walk_plan(self.eps_int)
+        loop = Loop(self.kp_shift, self.ki_shift)
+        predictions = {}
         values = np.zeros((self.nsym, nm.NUM_DATA), dtype=complex)
         weights = np.zeros((self.nsym, nm.NUM_DATA))
+        self.history = []
         for m in range(1, self.nsym + 1):
-            if m in nco_updates:
-                f_loop, step = nco_updates[m]
-                phase += step
-            if m in slope_updates:
-                slope = slope_updates[m]
+            f_loop = loop.freq_at(m) if self.track else 0.0
             rate = rate0 + f_loop
             spectrum = self.window(m, phase, rate)
             phase += nm.SYM * rate
-
-            h = h_train.copy()
-            used = nm.bin_of(nm.USED_FREQS)
-            freqs = nm.USED_FREQS
-            h[:, used] = h[:, used] * np.exp(1j * slope * freqs)[None, :]
-            inner_f, h_inner = self.inner_estimate(h_train, spectrum, m, slope)
-            h[:, nm.bin_of(inner_f)] = h_inner
-
-            y_used = self.bins(spectrum, nm.USED_FREQS, m)
-            h_used = h[:, nm.bin_of(nm.USED_FREQS)]
-            z = np.sum(np.conj(h_used[self.mask]) * y_used[self.mask], axis=0)
-            csi = np.sum(np.abs(h_used[self.mask]) ** 2, axis=0)
-            equalized = z / np.maximum(csi, 1e-30)
-            data_index = np.array([i for i, f in enumerate(nm.USED_FREQS)
-                                   if int(f) not in nm.PILOT_OF_FREQ])
-            values[m - 1] = equalized[data_index] / scale
-            weights[m - 1] = np.minimum(csi[data_index] / csi_ref, 255 / 16)
-
-            # Pilot error on the trained pilots, three-symbol loop delay
-            if self.track:
-                pilot_index = np.array([i for i, f in enumerate(nm.USED_FREQS)
-                                        if int(f) in OUTER_PILOTS])
-                signs = np.array([nm.PILOT_SIGNS[nm.PILOT_OF_FREQ[int(nm.USED_FREQS[i])]]
-                                  for i in pilot_index])
-                pilot_values = z[pilot_index] * signs
-                error = float(np.angle(np.sum(pilot_values))) / (2 * np.pi)
-                pairs = pilot_values[1:] * np.conj(pilot_values[:-1])
-                step_f = np.diff(nm.USED_FREQS[pilot_index])
-                same_half = step_f == 16
-                slope_error = float(np.angle(np.sum(pairs[same_half]))) / 16.0
-                integral += self.ki * error
-                nco_updates[m + 3] = (-integral / nm.SYM, -self.kp * error)
-                slope_rate += self.ki * slope_error
-                slope_total += self.kp * slope_error + slope_rate
-                slope_updates[m + 2] = slope_total
+            prediction = predictions.get(m, (0.0, 0.0, False))
+            z, csi, observed = self.symbol(spectrum, m, h_train, csi_ref, prediction, plan)
+            values[m - 1] = z / np.maximum(csi, 1e-30) / scale
+            weights[m - 1] = np.minimum(csi / csi_ref, 255 / 16)
+            theta, alpha = self.measure(observed)
+            self.history.append({"index": m, "theta": theta, "alpha": alpha,
+                                 "prediction": prediction, "freq": f_loop})
+            if not self.track:
+                continue
+            if m not in self.lost:
+                loop.update(m, theta, alpha)
+            sent = loop.outputs(m, self.nsym)
+            if sent is not None:
+                predictions[m + 2] = sent
         return values, weights
 
 
@@ -346,8 +516,8 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
         listen_y = replay.listen_samples(max(history_start, 0),
                                          window_start + window_len + holdoff + 1)
     peaks = listen(listen_y, window_start, window_start + window_len,
-                   listen_cfg["THRESH"] / 65536.0, holdoff, history_start)
-    for t0, _ in peaks:
+                   listen_cfg["THRESH"] / 65536.0, holdoff, history_start, with_gamma=True)
+    for t0, _, gamma in peaks:
         if t0 - 1023 - 64 < 0 or t0 + 64 > size:
             continue
         front = None
@@ -363,6 +533,9 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
         if sync["pass"]:
             sync["t0"] = t0
             sync["front"] = front
+            sync["gamma"] = gamma
+            listen_ant = rx_cfg["LISTEN_ANT"]
+            apply_cp(sync, track_cfg(cfg), listen_ant, cp_clipped(clip, listen_ant, t0))
             return sync
     return None
 
@@ -405,21 +578,81 @@ def acquire_rule(rec, clip, jobs, case, base=0, origin=0):
                         rec["gain"], replay)
 
 
-def receive(y, sync, cfg, mcs, nsym, ifo_range=None):
+def receive(y, sync, cfg, mcs, nsym, ifo_range=None, lost=()):
+    """Integer offset, equalized values and weights of a burst. The NCO and the
+    integer search take the applied fraction."""
     rx_cfg = cfg["RX_CFG"]
     tune = cfg["RX_TUNE"]
+    track = track_cfg(cfg)
     ifo_range = rx_cfg["IFO_RANGE"] if ifo_range is None else ifo_range
+    eps_applied = sync.get("eps_applied", sync["eps_frac"])
     probe = Receiver(y, sync, sync["burst_mask"], 0, mcs, 0, tune["BACKOFF"])
-    training = probe.window(0, 0.0, -sync["eps_frac"] / nm.N)
+    training = probe.window(0, 0.0, -eps_applied / nm.N)
     eps_int, _ = bt.ifo_search(training, sync["burst_mask"], ifo_range,
                                acq_tune(cfg)["IFO_CHARGE"])
     end = sync["timing_index"] + nm.SYM * nsym - tune["BACKOFF"] + nm.N
     if end > y.shape[1] or nsym == 0:
         return eps_int, None, None
     receiver = Receiver(y, sync, sync["burst_mask"], eps_int, mcs, nsym, tune["BACKOFF"],
-                        tune["KP_SHIFT"], tune["KI_SHIFT"])
+                        tune["KP_SHIFT"], tune["KI_SHIFT"], run_leak=track["RUN_LEAK"],
+                        pred_weight=track["PRED_WEIGHT"], lost=lost)
     values, weights = receiver.run()
     return eps_int, values, weights
+
+
+# -----------------------------------------------------------------------------
+# Genie chain
+# -----------------------------------------------------------------------------
+GENIE_HALF = 48
+GENIE_BETA = 9.0
+GENIE_MARGIN = 2 * nm.SYM
+
+
+def genie_kernel(frac):
+    """Kaiser-windowed sinc taps for the offsets -GENIE_HALF + 1 .. GENIE_HALF."""
+    taps = np.arange(-GENIE_HALF + 1, GENIE_HALF + 1)
+    x = np.asarray(frac)[..., None] - taps
+    window = np.i0(GENIE_BETA * np.sqrt(np.clip(1.0 - (x / GENIE_HALF) ** 2, 0.0, 1.0)))
+    return taps, np.sinc(x) * window / np.i0(GENIE_BETA)
+
+
+def genie_samples(y, start, length, eps, ppm, ref):
+    """Samples on the transmitter's clock from start - GENIE_MARGIN for length samples
+    more, with the carrier offset eps removed. Receiver sample n holds transmitter time
+    ref + (n - ref)(1 + ppm 1e-6), and the carrier turns 2 pi eps / 1024 per receiver
+    sample, so the offset is removed first and the clock after."""
+    n = np.arange(y.shape[1])
+    derotated = y * np.exp(-2j * np.pi * eps * n / nm.N)[None, :]
+    t = np.arange(start - GENIE_MARGIN, start + length + GENIE_MARGIN)
+    position = ref + (t - ref) / (1.0 + ppm * 1e-6)
+    whole = np.floor(position).astype(np.int64)
+    taps, kernel = genie_kernel(position - whole)
+    index = np.clip(whole[:, None] + taps[None, :], 0, y.shape[1] - 1)
+    out = np.zeros((y.shape[0], t.size), dtype=complex)
+    for a in range(y.shape[0]):
+        out[a] = np.sum(derotated[a][index] * kernel, axis=1)
+    return out
+
+
+def genie_receive(y, case, burst, mcs, nsym, mask=None, base=0):
+    """Values and weights of a burst with its true offsets, sampling offset and timing,
+    tracking and running phase off. burst is the truth record of the burst, and row 0
+    of y is sample base."""
+    placed = case.get("bursts", [])
+    ref = (int(placed[0]["start"]) if placed else 0) - base
+    ppm = float(case.get("ppm", 0.0))
+    length = nm.SYM * (nsym + 1)
+    start = int(burst["start"]) - base
+    samples = genie_samples(y, start, length, float(burst["eps"]), ppm, ref)
+    nominal = ref + (start + nm.SYM - 1 - ref) / (1.0 + ppm * 1e-6)
+    first_path = int(burst["t0"]) - base - int(round(nominal))
+    timing = GENIE_MARGIN + nm.CP + first_path
+    sync = {"timing_index": timing, "eps_frac": 0.0}
+    cfg = case["registers"]
+    mask = cfg["RX_CFG"]["ANT_MASK"] if mask is None else mask
+    receiver = Receiver(samples, sync, mask, 0, mcs, nsym, cfg["RX_TUNE"]["BACKOFF"],
+                        track=False, run_leak=0)
+    return receiver.run()
 
 
 def evm_db(values, pam):
@@ -447,7 +680,8 @@ def main(argv):
         eps_int, _, _ = receive(burst_samples(rec, case, sync), sync, case["registers"],
                                 job["mcs"], 0)
         print(f"job {job['index']}: timing {sync['timing_index'] + base} "
-              f"eps_frac {sync['eps_frac']:+.4f} eps_int {eps_int} mask {sync['burst_mask']:x}")
+              f"eps_frac {sync['eps_frac']:+.4f} eps_applied {sync['eps_applied']:+.4f} "
+              f"cp_used {int(sync['cp_used'])} eps_int {eps_int} mask {sync['burst_mask']:x}")
     return 0
 
 
