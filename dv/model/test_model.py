@@ -194,6 +194,163 @@ def test_offsets():
 
 
 # -----------------------------------------------------------------------------
+# Fraction from the cyclic prefix, genie chain, running phase and loop
+# -----------------------------------------------------------------------------
+def registers():
+    cfg = {r: gc.rg.field_values(r) for r in gc.rg.CONFIG_REGISTERS}
+    cfg["RX_CFG"]["IFO_RANGE"] = 512
+    cfg["FINE_CFG"]["THRESH"] = 0x2000
+    return cfg
+
+
+def burst_record(eps, ppm=0.0, snr_db=30, channel=None, seed=11, mcs=3, nsym=6):
+    """Samples, case and truth of one burst at T0 4000 through the ideal RFIC."""
+    case = base_case(eps=eps, ppm=ppm, snr_db=snr_db, seed=seed,
+                     channel=channel or {"type": "multipath4"})
+    case["bursts"] = [{"t0": 4000, "mcs": mcs, "nsym": nsym}]
+    re, im, truth = received(case, seed)
+    case["bursts"] = gc.place_bursts(case)
+    case["registers"] = registers()
+    bits = nm.BITS_PER_MCS[mcs]
+    pam = np.array([nm.map_bits(np.array([int(c) for c in s]).reshape(nm.NUM_DATA, bits), bits)
+                    for s in truth[0]["bits"]])
+    return re, im, case, truth[0], pam
+
+
+def test_cp_fraction():
+    sync = {"eps_frac": 0.19, "gamma": np.exp(2j * np.pi * 0.2), "burst_mask": 0xF}
+    track = dict(rf.TRACK_DEFAULTS)
+    rf.apply_cp(sync, track, 0, False)
+    result("cp fraction replaces eps_frac at full weight",
+           sync["cp_used"] and abs(sync["eps_applied"] - 0.2) < 1e-12, f"{sync['eps_applied']}")
+    sync.update(eps_frac=0.49, gamma=np.exp(2j * np.pi * -0.49))
+    rf.apply_cp(sync, dict(track, CP_WEIGHT=8), 0, False)
+    result("applied fraction passes +0.5", sync["cp_used"] and
+           abs(sync["eps_applied"] - 0.50) < 1e-12, f"{sync['eps_applied']}")
+    refused = []
+    for name, change, ant, clipped in (("weight 0", {"CP_WEIGHT": 0}, 0, False),
+                                       ("listen antenna outside the mask", {}, 2, False),
+                                       ("clipped window", {}, 0, True),
+                                       ("difference over the limit", {"CP_LIMIT": 20}, 0, False)):
+        probe = {"eps_frac": 0.49, "gamma": np.exp(2j * np.pi * -0.47), "burst_mask": 0xB}
+        rf.apply_cp(probe, dict(track, **change), ant, clipped)
+        if probe["cp_used"] or probe["eps_applied"] != 0.49:
+            refused.append(name)
+    result("cp fraction refused by weight, mask, clip and limit", not refused,
+           f"used despite {refused}")
+
+    # Multipath burst: the prefix correlation against the documents' estimate
+    errors = {"eps_frac": [], "eps_applied": []}
+    for seed in range(20, 26):
+        re, im, case, truth, _ = burst_record(7.0 + 0.07 * seed - 1.5, seed=seed, nsym=0)
+        sync = rf.acquire((re + 1j * im).astype(complex), None, 3000, 2048, case["registers"])
+        if sync is None:
+            errors["eps_applied"].append(1.0)
+            continue
+        for key in errors:
+            errors[key].append(rf.wrap_turn(sync[key] - truth["eps_frac"]))
+    rms = {key: float(np.sqrt(np.mean(np.square(v)))) for key, v in errors.items()}
+    result("cp fraction recovers the offset in multipath at 30 dB",
+           rms["eps_applied"] < 0.004 and rms["eps_applied"] < rms["eps_frac"] / 2,
+           f"rms error {rms['eps_applied']:.4f} applied, {rms['eps_frac']:.4f} eps_frac")
+
+
+def test_genie():
+    gains = [[0.9, 0.3], [-0.2, 0.7], [0.5, -0.6], [-0.8, -0.4]]
+    flat = {"type": "flat", "gains": gains}
+    figures = []
+    for eps, ppm in ((0.0, 0.0), (-211.37, -18.0), (402.45, 20.0)):
+        re, im, case, truth, pam = burst_record(eps, ppm, snr_db=30, channel=flat)
+        values, _ = rf.genie_receive((re + 1j * im).astype(complex), case, truth, 3, 6)
+        figures.append(rf.evm_db(values, pam))
+    result("genie chain removes carrier and sampling offsets exactly",
+           max(figures) - figures[0] < 0.3 and figures[0] < -31.0,
+           ", ".join(f"{f:.2f} dB" for f in figures))
+
+    re, im, case, truth, pam = burst_record(402.45, 20.0, snr_db=60, channel=flat)
+    y = (re + 1j * im).astype(complex)
+    values, _ = rf.genie_receive(y, case, truth, 3, 6)
+    sync = {"timing_index": truth["timing_index"], "eps_frac": truth["eps_frac"]}
+    plain = rf.Receiver(y, sync, 0xF, truth["eps_int"], 3, 6, track=False, run_leak=0)
+    uncorrected = rf.evm_db(plain.run()[0], pam)
+    result("genie chain reaches the quantization floor at 60 dB",
+           rf.evm_db(values, pam) < -50.0 and uncorrected > -30.0,
+           f"{rf.evm_db(values, pam):.2f} dB, {uncorrected:.2f} dB with the true offset alone")
+
+
+def turned_symbol(phase, slope, seed=4):
+    """Training and data spectra of a flat burst whose data symbol turns by phase + f slope."""
+    rng = np.random.default_rng(seed)
+    gains = np.exp(2j * np.pi * rng.uniform(size=nm.NUM_ANT))
+    training = gains[:, None] * nm.TRAIN_X[None, :]
+    bits = rng.integers(0, 2, size=(nm.NUM_DATA, 8))
+    spectrum, pam = gc.tx.data_spectrum(bits, 8)
+    f = np.fft.fftfreq(nm.N, 1.0 / nm.N)
+    data = gains[:, None] * spectrum[None, :] * np.exp(2j * np.pi * (phase + f * slope))[None, :]
+    return training, data, pam
+
+
+def symbol_evm(training, data, pam, prediction=(0.0, 0.0, False), m=2, **options):
+    receiver = rf.Receiver(np.zeros((nm.NUM_ANT, 1)), {"timing_index": 0, "eps_frac": 0.0},
+                           0xF, 0, 3, 1, backoff=0, **options)
+    h = receiver.estimate_training(training)
+    trained = nm.bin_of(nm.TRAIN_FREQS)
+    csi_ref = float(np.mean(np.sum(np.abs(h[:, trained]) ** 2, axis=0)))
+    z, csi, observed = receiver.symbol(data, m, h, csi_ref, prediction, rf.walk_plan(0))
+    return rf.evm_db(z / csi / nm.qam_scale(8), pam), receiver.measure(observed)
+
+
+def test_running_phase():
+    training, data, pam = turned_symbol(0.0, 0.0)
+    still, _ = symbol_evm(training, data, pam, run_leak=2)
+    training, data, pam = turned_symbol(0.06, 4e-5)
+    off, measured = symbol_evm(training, data, pam, run_leak=0)
+    on, _ = symbol_evm(training, data, pam, run_leak=1)
+    result("running phase removes a phase ramp and slope", still < -50 and off > -15 and
+           on < -33, f"{still:.1f} dB unturned, {off:.1f} dB with RUN_LEAK 0, {on:.1f} dB "
+           f"with RUN_LEAK 1")
+    result("pilots measure the turn against the prediction alone",
+           abs(measured[0] - 0.06) < 1e-3 and abs(measured[1] - 4e-5) < 1e-6,
+           f"theta {measured[0]:.5f}, alpha {measured[1]:.2e}")
+    predicted, measured = symbol_evm(training, data, pam, (0.06, 4e-5, True), run_leak=2)
+    result("prediction turns the estimates", predicted < -50 and abs(measured[0]) < 1e-6,
+           f"{predicted:.1f} dB, residual theta {measured[0]:.2e}")
+
+
+def test_loop():
+    """Closed loop on a residual carrier offset and a sampling slope. Window n carries the
+    residual phase n w + A(n), the loop's own NCO term."""
+    step = 0.0125
+    slope_step = 2.5e-5
+    loop = rf.Loop(1, 2)
+    errors = []
+    for m in range(1, 25):
+        actual = m * step + loop.nco_phase(m)
+        sent_phase, sent_slope = loop.sent.get(m, (0.0, 0.0))
+        loop.update(m, rf.wrap_turn(actual - sent_phase), m * slope_step - sent_slope)
+        loop.outputs(m, 24)
+        if m + 2 in loop.sent:
+            ahead = (m + 2) * step + loop.nco_phase(m + 2)
+            errors.append((rf.wrap_turn(loop.sent[m + 2][0] - ahead),
+                           loop.sent[m + 2][1] - (m + 2) * slope_step))
+    late = np.array(errors[-6:])
+    residual = step + nm.SYM * loop.freq_at(30)
+    result("loop follows a residual offset and slope",
+           np.max(np.abs(late[:, 0])) < 1e-4 and np.max(np.abs(late[:, 1])) * 440 < 1e-4 and
+           abs(residual) < 1e-4, f"late phase error {np.max(np.abs(late[:, 0])):.1e} turns, "
+           f"slope error {np.max(np.abs(late[:, 1])):.1e}, drift left {residual:.1e} turns")
+
+    state = (loop.psi, loop.omega, loop.slope, loop.slope_rate, loop.base)
+    loop.outputs(25, 40)
+    first = loop.sent[27]
+    loop.outputs(26, 40)
+    result("lost symbol advances the prediction and keeps the state",
+           state == (loop.psi, loop.omega, loop.slope, loop.slope_rate, loop.base) and
+           abs(loop.sent[28][1] - first[1] - loop.slope_rate) < 1e-15,
+           f"predictions {first} then {loop.sent[28]}")
+
+
+# -----------------------------------------------------------------------------
 # Integer-offset metric with the zero-bin charge
 # -----------------------------------------------------------------------------
 def ratio_metric(log_l, s):
@@ -756,6 +913,10 @@ def main():
         test_dc_select()
         test_fine_metric()
         test_offsets()
+        test_cp_fraction()
+        test_genie()
+        test_running_phase()
+        test_loop()
         test_ifo_charge()
         test_contrast()
         test_exclusion()
