@@ -28,10 +28,12 @@ IFODC_LONG_CASES := $(filter acq_ifodc_long_%,$(CASES))
 STAT_CASES      := $(filter-out $(LONG_STAT_CASES) $(IFODC_LONG_CASES),$(filter acq_%,$(CASES)))
 PLAIN_CASES     := $(filter-out acq_%,$(CASES))
 
-# EVM statistics against the float model. Shards 0 to 4 run in make test, all
-# twenty in test-evm-stats-long.
-EVM_STAT_CASES      := $(addprefix evm_stats_s,00 01 02 03 04)
-EVM_STAT_CASES_LONG := $(filter evm_stats_%,$(CASES))
+# EVM statistics against the genie chain. Four shards of each group run in make
+# test, every shard in test-evm-stats-long.
+EVM_STAT_SHARDS     := 00 01 02 03
+EVM_STAT_GROUPS     := evm_stats_s evm_stats24_s evm_qpsk10_s evm_qam16_s
+EVM_STAT_CASES      := $(foreach group,$(EVM_STAT_GROUPS),$(addprefix $(group),$(EVM_STAT_SHARDS)))
+EVM_STAT_CASES_LONG := $(filter $(addsuffix %,$(EVM_STAT_GROUPS)),$(CASES))
 PLAIN_CASES         := $(filter-out $(EVM_STAT_CASES_LONG),$(PLAIN_CASES))
 FIGURES             := $(BUILD)/figures
 
@@ -144,7 +146,7 @@ test-stats-long: $(addprefix case-,$(LONG_STAT_CASES))
 	then echo PASS > $(RESULTS)/acq_stats_long; else echo FAIL > $(RESULTS)/acq_stats_long; fi; \
 	cat $(BUILD)/acq_stats_long.log
 
-# EVM loss of every statistics burst against the float model on its own samples
+# Genie, float and design EVM of every statistics burst on its own samples
 .PHONY: test-evm-stats test-evm-stats-long
 
 test-evm-stats: $(addprefix case-,$(EVM_STAT_CASES)) | $(FIGURES)
@@ -156,7 +158,7 @@ test-evm-stats: $(addprefix case-,$(EVM_STAT_CASES)) | $(FIGURES)
 
 test-evm-stats-long: $(addprefix case-,$(EVM_STAT_CASES_LONG)) | $(FIGURES)
 	@if $(PYTHON) dv/model/evm_report.py stats evm_stats_long $(FIGURES)/evm_stats_long.txt \
-	     --min-bursts 100 $(addprefix $(BUILD)/cases/,$(EVM_STAT_CASES_LONG)) \
+	     --min-bursts 100 --min-other 40 $(addprefix $(BUILD)/cases/,$(EVM_STAT_CASES_LONG)) \
 	     > $(BUILD)/evm_stats_long.log 2>&1; \
 	then echo PASS > $(RESULTS)/evm_stats_long; else echo FAIL > $(RESULTS)/evm_stats_long; fi; \
 	cat $(BUILD)/evm_stats_long.log
