@@ -123,6 +123,8 @@ def burst_rows(outdir):
         # Genie chain on the known gain and DC
         genie, _ = rf.genie_receive(known, case, burst, mcs, nsym, base=base)
         row["genie_db"] = rf.evm_db(genie[rows_of], pam[rows_of])
+        clocked, _ = rf.genie_receive(known, case, burst, mcs, nsym, base=base, resample=False)
+        row["clocked_db"] = rf.evm_db(clocked[rows_of], pam[rows_of])
 
         # Float chain with its own acquisition
         sync = syncs[job["index"]]
@@ -178,6 +180,12 @@ def judge_group(name, rows, min_bursts):
     gap = float(np.median([r["float_db"] for r in floats]) -
                 np.median([r["genie_db"] for r in genie])) if floats and genie else None
     target = MEDIAN_TARGET_DB.get(mcs)
+    clocked = [r["clocked_db"] for r in rows if "clocked_db" in r]
+    if floats and clocked:
+        offset = np.median([r["float_db"] for r in floats]) - np.median(clocked)
+        lines.append(f"{name}: float median {offset:+.2f} dB "
+                     f"from the genie chain on the receiver's clock (median "
+                     f"{np.median(clocked):.2f} dB), not judged")
     if target is not None:
         passed = gap is not None and gap <= target and not missing
         ok &= passed

@@ -312,7 +312,7 @@ class Loop:
 
 class Receiver:
     def __init__(self, y, sync, mask, eps_int, mcs, nsym, backoff=8, kp_shift=2, ki_shift=5,
-                 track=True, run_leak=2, pred_weight=8, lost=()):
+                 track=True, run_leak=2, pred_weight=8, lost=(), predictions=None):
         self.y = y
         self.start = sync["timing_index"]
         self.eps_frac = sync.get("eps_applied", sync["eps_frac"])
@@ -327,6 +327,7 @@ class Receiver:
         self.leak = 0.0 if run_leak == 0 else 2.0 ** -run_leak
         self.pred_weight = pred_weight / 8.0
         self.lost = set(lost)
+        self.fixed = dict(predictions or {})
         self.history = []
 
     def window(self, m, phase0, rate):
@@ -438,7 +439,7 @@ class Receiver:
         csi_ref = float(np.mean(np.sum(np.abs(h_train[self.mask][:, trained]) ** 2, axis=0)))
         plan = walk_plan(self.eps_int)
         loop = Loop(self.kp_shift, self.ki_shift)
-        predictions = {}
+        predictions = dict(self.fixed)
         values = np.zeros((self.nsym, nm.NUM_DATA), dtype=complex)
         weights = np.zeros((self.nsym, nm.NUM_DATA))
         self.history = []
@@ -634,24 +635,32 @@ def genie_samples(y, start, length, eps, ppm, ref):
     return out
 
 
-def genie_receive(y, case, burst, mcs, nsym, mask=None, base=0):
+def genie_receive(y, case, burst, mcs, nsym, mask=None, base=0, resample=True):
     """Values and weights of a burst with its true offsets, sampling offset and timing,
     tracking and running phase off. burst is the truth record of the burst, and row 0
-    of y is sample base."""
+    of y is sample base. Without resample the samples stay on the receiver's clock and
+    each symbol's estimates take the exact slope of its timing drift instead, which
+    leaves the interference of the sampling offset within the symbol."""
     placed = case.get("bursts", [])
     ref = (int(placed[0]["start"]) if placed else 0) - base
     ppm = float(case.get("ppm", 0.0))
-    length = nm.SYM * (nsym + 1)
-    start = int(burst["start"]) - base
-    samples = genie_samples(y, start, length, float(burst["eps"]), ppm, ref)
-    nominal = ref + (start + nm.SYM - 1 - ref) / (1.0 + ppm * 1e-6)
-    first_path = int(burst["t0"]) - base - int(round(nominal))
-    timing = GENIE_MARGIN + nm.CP + first_path
-    sync = {"timing_index": timing, "eps_frac": 0.0}
     cfg = case["registers"]
     mask = cfg["RX_CFG"]["ANT_MASK"] if mask is None else mask
-    receiver = Receiver(samples, sync, mask, 0, mcs, nsym, cfg["RX_TUNE"]["BACKOFF"],
-                        track=False, run_leak=0)
+    backoff = cfg["RX_TUNE"]["BACKOFF"]
+    start = int(burst["start"]) - base
+    if not resample:
+        n = np.arange(y.shape[1])
+        derotated = y * np.exp(-2j * np.pi * float(burst["eps"]) * n / nm.N)[None, :]
+        drift = {m: (0.0, nm.SYM * m * ppm * 1e-6 / nm.N, False) for m in range(1, nsym + 1)}
+        sync = {"timing_index": int(burst["timing_index"]) - base, "eps_frac": 0.0}
+        receiver = Receiver(derotated, sync, mask, 0, mcs, nsym, backoff, track=False,
+                            run_leak=0, predictions=drift)
+        return receiver.run()
+    samples = genie_samples(y, start, nm.SYM * (nsym + 1), float(burst["eps"]), ppm, ref)
+    nominal = ref + (start + nm.SYM - 1 - ref) / (1.0 + ppm * 1e-6)
+    first_path = int(burst["t0"]) - base - int(round(nominal))
+    sync = {"timing_index": GENIE_MARGIN + nm.CP + first_path, "eps_frac": 0.0}
+    receiver = Receiver(samples, sync, mask, 0, mcs, nsym, backoff, track=False, run_leak=0)
     return receiver.run()
 
 

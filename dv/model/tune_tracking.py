@@ -7,6 +7,7 @@ import argparse
 import copy
 import itertools
 import json
+import multiprocessing
 import os
 import sys
 
@@ -20,8 +21,8 @@ CP_WEIGHTS   = [0, 4, 8, 12, 16]
 CP_LIMITS    = [20, 40, 80, 160, 255]
 RUN_LEAKS    = [0, 1, 2, 3]
 PRED_WEIGHTS = [0, 4, 8, 15]
-KP_SHIFTS    = [0, 1, 2, 3]
-KI_SHIFTS    = [1, 2, 3, 4, 5]
+KP_SHIFTS    = [0, 1, 2]
+KI_SHIFTS    = [1, 2, 3, 5]
 PROVISIONAL  = {"CP_WEIGHT": 16, "CP_LIMIT": 80, "RUN_LEAK": 2, "PRED_WEIGHT": 8,
                 "KP_SHIFT": 2, "KI_SHIFT": 5}
 
@@ -120,6 +121,13 @@ def fraction_mse(bursts, setting):
             for snr, values in errors.items()}
 
 
+BURSTS = []
+
+
+def measured(setting):
+    return setting, summary(BURSTS, setting)
+
+
 def score(result):
     """Largest median gap over the groups, then the largest 95th percentile."""
     return (max(median for median, _ in result.values()),
@@ -143,11 +151,24 @@ def main(argv):
     parser = argparse.ArgumentParser()
     parser.add_argument("outdirs", nargs="+")
     parser.add_argument("--loop-top", type=int, default=8)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", action="append", default=[],
+                        help="one setting to measure, FIELD=VALUE,... over the provisional "
+                             "values, in place of the grids")
     args = parser.parse_args(argv[1:])
 
-    bursts = []
+    bursts = BURSTS
     for outdir in args.outdirs:
         bursts += load_bursts(outdir)
+    if args.only:
+        for text in args.only:
+            setting = dict(PROVISIONAL)
+            setting.update({key: int(value) for key, value in
+                            (item.split("=") for item in text.split(","))})
+            print_result(text_of(setting), summary(bursts, setting))
+            print("  fraction MSE " + ", ".join(f"{snr} {value:.1f} dB" for snr, value in
+                                                sorted(fraction_mse(bursts, setting).items())))
+        return 0
     groups = sorted({group_of(b) for b in bursts})
     print(f"{len(bursts)} bursts in groups {', '.join(groups)}; EVM gap is float less "
           f"genie in dB, median/95th percentile")
@@ -172,15 +193,16 @@ def main(argv):
 
     # Loop and running phase over the grid, with the chosen fraction
     print_result(f"provisional ({text_of(PROVISIONAL)})", summary(bursts, PROVISIONAL))
+    settings = [dict(PROVISIONAL, RUN_LEAK=leak, PRED_WEIGHT=pred, KP_SHIFT=kp, KI_SHIFT=ki,
+                     **cp)
+                for leak, pred, kp, ki in itertools.product(RUN_LEAKS, PRED_WEIGHTS, KP_SHIFTS,
+                                                            KI_SHIFTS)
+                if leak != 0 or pred == PRED_WEIGHTS[0]]
     ranked = []
-    for leak, pred, kp, ki in itertools.product(RUN_LEAKS, PRED_WEIGHTS, KP_SHIFTS, KI_SHIFTS):
-        if leak == 0 and pred != PRED_WEIGHTS[0]:
-            continue
-        setting = dict(PROVISIONAL, RUN_LEAK=leak, PRED_WEIGHT=pred, KP_SHIFT=kp,
-                       KI_SHIFT=ki, **cp)
-        result = summary(bursts, setting)
-        ranked.append((score(result), setting, result))
-        print_result(text_of(setting), result)
+    with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
+        for setting, result in pool.imap(measured, settings):
+            ranked.append((score(result), setting, result))
+            print_result(text_of(setting), result)
     ranked.sort(key=lambda item: item[0])
     print("best settings")
     for _, setting, result in ranked[:args.loop_top]:
@@ -189,9 +211,12 @@ def main(argv):
     # The fraction settings again around the best loop
     best = ranked[0][1]
     print("fraction settings with the best loop")
-    for weight, limit in itertools.product(CP_WEIGHTS, CP_LIMITS):
-        setting = dict(best, CP_WEIGHT=weight, CP_LIMIT=limit)
-        print_result(f"  CP_WEIGHT {weight:2d} CP_LIMIT {limit:3d}", summary(bursts, setting))
+    settings = [dict(best, CP_WEIGHT=weight, CP_LIMIT=limit)
+                for weight, limit in itertools.product(CP_WEIGHTS, CP_LIMITS)]
+    with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
+        for setting, result in pool.imap(measured, settings):
+            print_result(f"  CP_WEIGHT {setting['CP_WEIGHT']:2d} CP_LIMIT "
+                         f"{setting['CP_LIMIT']:3d}", result)
     return 0
 
 
