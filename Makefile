@@ -163,6 +163,16 @@ test-evm-stats-long: $(addprefix case-,$(EVM_STAT_CASES_LONG)) | $(FIGURES)
 	then echo PASS > $(RESULTS)/evm_stats_long; else echo FAIL > $(RESULTS)/evm_stats_long; fi; \
 	cat $(BUILD)/evm_stats_long.log
 
+# Tracking settings against the genie chain on the recorded samples of shards
+# already simulated, outside CI. TUNE_ARGS takes --only settings.
+TUNE_CASES ?= $(EVM_STAT_CASES_LONG)
+TUNE_ARGS  ?=
+
+.PHONY: tune-tracking
+tune-tracking:
+	$(PYTHON) dv/model/tune_tracking.py $(TUNE_ARGS) $(addprefix $(BUILD)/cases/,$(TUNE_CASES)) \
+	  | tee $(BUILD)/tune_tracking.log
+
 .PHONY: test-stats-ifodc-long
 test-stats-ifodc-long: $(addprefix case-,$(IFODC_LONG_CASES))
 	@if $(PYTHON) dv/model/acq_stats.py $(addprefix $(BUILD)/cases/,$(IFODC_LONG_CASES)) \

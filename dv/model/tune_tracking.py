@@ -161,13 +161,18 @@ def main(argv):
     for outdir in args.outdirs:
         bursts += load_bursts(outdir)
     if args.only:
+        settings = []
         for text in args.only:
             setting = dict(PROVISIONAL)
             setting.update({key: int(value) for key, value in
                             (item.split("=") for item in text.split(","))})
-            print_result(text_of(setting), summary(bursts, setting))
-            print("  fraction MSE " + ", ".join(f"{snr} {value:.1f} dB" for snr, value in
-                                                sorted(fraction_mse(bursts, setting).items())))
+            settings.append(setting)
+        with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
+            for setting, result in pool.imap(measured, settings):
+                print_result(text_of(setting), result)
+                mse = fraction_mse(bursts, setting)
+                print("  fraction MSE " + ", ".join(f"{snr} {value:.1f} dB"
+                                                    for snr, value in sorted(mse.items())))
         return 0
     groups = sorted({group_of(b) for b in bursts})
     print(f"{len(bursts)} bursts in groups {', '.join(groups)}; EVM gap is float less "
