@@ -219,7 +219,7 @@ def judge_group(name, rows, min_bursts):
 def describe_row(row):
     parts = [f"job {row['job']} of {os.path.basename(row['outdir'].rstrip('/'))}",
              f"eps {row['eps']:.4f}", f"ppm {row['ppm']:g}"]
-    for key in ("genie_db", "float_db", "design_db"):
+    for key in ("genie_db", "clocked_db", "float_db", "design_db"):
         if key in row:
             parts.append(f"{key[:-3]} {row[key]:.2f} dB")
     if "eps_error" in row:
