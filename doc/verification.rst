@@ -56,7 +56,10 @@ lines are named in the flow-tool notes in ``tools/``.
    * - ``make test-stats``
      - The statistics shards and ``acq_stats.py`` (section 5.6)
    * - ``make test-evm-stats``
-     - Five EVM statistics shards and ``evm_report.py`` (section 5.13)
+     - Four EVM statistics shards of each group and ``evm_report.py``
+       (section 5.13)
+   * - ``make test-evm-stats-long``
+     - Every EVM statistics shard, outside ``make test`` (section 5.13)
    * - ``make stream-<seed>``
      - One random job stream (section 6.11)
    * - ``make stress-<seed>``
@@ -301,8 +304,11 @@ below.
    * - ``acq_stats.py``
      - Acquisition statistics over the statistics shards
    * - ``evm_report.py``
-     - EVM loss against the float model, worst job of a stream or merged
-       over the EVM statistics shards
+     - EVM loss against the float model, worst job of a stream, and the
+       genie, float and design EVM of the EVM statistics shards
+   * - ``tune_tracking.py``
+     - Tracking settings of the float model measured against the genie
+       chain on recorded samples, outside CI
    * - ``ifo_charge.py``
      - Integer-offset errors of the float model for every charge weight
    * - ``synthetic.py``
@@ -2072,103 +2078,270 @@ unreadable ``evm_float.json`` fails the report.
 5.13 EVM statistics
 -------------------
 
-The shards ``evm_stats_s00`` to ``evm_stats_s19`` hold five 256QAM bursts
-each (NSYM 6, 30 dB, ``multipath4``, ``IFO_RANGE`` 512), one job per burst,
-16,000 samples apart, with T0 anywhere in a 2,048-sample window at least 128
-samples from either end. Every burst draws ``eps_int`` from -512..511 and
-the fraction from -0.45..0.45, from the seed of its shard. Each shard has a
-sampling offset of its own between -4 and +4 ppm. The values below differ
-from the defaults for the reasons given.
+The EVM statistics compare three receivers on the same recorded samples
+(``rec_rf.txt``) of every burst: the design (``rec_eq.txt``), the float
+model of section 4.4 with its own acquisition, and the genie chain. The
+genie chain is the float model's estimator and equalizer with the truth
+applied exactly. The carrier offset of the burst (integer and fraction) is
+removed sample by sample at the rate at which the RFIC model applies it
+(section 6.3), the samples are then resampled onto the transmitter's clock
+with the case's ``ppm`` and ``ref`` (Kaiser-windowed sinc, 96 taps,
+beta 9), and the FFT windows start at the true timing. Tracking and the
+running phase are off. The EVM of a burst is taken against the transmitted
+symbols over the data symbols that the design delivered whole and without
+the lost flag, and the same symbols are taken from the float model and the
+genie chain.
+
+Resampling also removes the interference between subcarriers that a
+sampling offset causes inside a symbol, which no receiver without a
+resampler can remove. In ``make test-evm-stats-long`` it costs a 256QAM
+burst at 30 dB less than 0.1 dB up to 5 ppm and 0.6 to 1.5 dB at 20 ppm
+(0.85 dB on average). The report therefore also prints, without judging it, the float
+model's distance from a second genie chain that stays on the receiver's
+clock and turns each symbol's estimates by the exact slope of its timing
+drift.
+
+The shards are listed below. Each holds five bursts, one job per burst, in
+``multipath4`` with ``IFO_RANGE`` 512 and T0 anywhere in a 2,048-sample
+window at least 128 samples from either end. Every burst draws ``eps_int``
+from -512..511 and the fraction from -0.5..0.5, from the seed of its shard.
+Each shard has a sampling offset of its own, and the offsets of a group are
+spread over -20..+20 ppm.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 22 14 10 10 14 30
 
-   * - Setting
-     - Reason
-   * - ``FINE_CFG.THRESH`` 0x2000
-     - As in the acquisition statistics. At the reset value the fine metric
-       of a multipath burst can stay below the threshold, in the float model
-       as in the design, and the job then times out
-   * - Fraction within 0.45
-     - The fractional estimate in multipath errs by about 0.014 spacings rms
-       (section 5.6). A fraction close to one half can be taken as the
-       neighbouring integer offset with the opposite fraction, which is a
-       correct reception that the truth's ``eps_int`` would reject
-   * - Sampling offset up to 4 ppm
-     - At 12 ppm the fractional estimate is biased by about 0.003 spacings,
-       and the EVM of six symbols falls to about -20 dB in both chains while
-       the loop settles, so the loss would measure the loop and not the
-       datapath
+   * - Shards
+     - MCS
+     - SNR
+     - NSYM
+     - Spacing
+     - Sampling offsets (ppm)
+   * - ``evm_stats_s00`` to ``s19``
+     - 256QAM
+     - 30 dB
+     - 6
+     - 16,000
+     - 20, -20, 7, -12, 15, -4, 1, -17, 11, -8, 18, -15, 3, -1, 13, -10,
+       9, -6, 5, -19
+   * - ``evm_stats24_s00`` to ``s19``
+     - 256QAM
+     - 30 dB
+     - 24
+     - 40,000
+     - The same values with the opposite sign
+   * - ``evm_qpsk10_s00`` to ``s07``
+     - QPSK
+     - 10 dB
+     - 6 (s00 to s03), 24
+     - 16,000, 40,000
+     - 18, -14, 6, -2, -20, 11, -8, 3
+   * - ``evm_qam16_s00`` to ``s07``
+     - 16QAM
+     - 20 dB
+     - 6 (s00 to s03), 24
+     - 16,000, 40,000
+     - The same values with the opposite sign
 
-Each shard checks the status (timing within -216..8 of the truth, the
-interference-free range of ``multipath4``, ``eps_int`` exact and the
-fraction within 0.08 spacings), the framing, the demapper and
-``evm_float`` with ``bound_fails`` false. A shard thus fails only on the
-1 dB guard or a burst that it cannot judge, and the 0.3 dB bound is applied
-once, by the merge. ``evm_report.py stats`` fails when a burst is over
-0.3 dB, a burst is not judged or fewer bursts than required were judged. It
-prints the worst and the mean loss and the parameters of the worst burst.
-The targets are listed below.
+``FINE_CFG.THRESH`` is 0x2000, as in the acquisition statistics, because at
+the reset value the fine metric of a multipath burst can stay below the
+threshold and the job then times out. Each shard checks the status (timing
+within -216..8 of the truth, the interference-free range of
+``multipath4``, ``eps_int`` exact and the fraction within 0.08 spacings),
+the framing, the demapper and ``evm_float`` with ``bound_fails`` false. A
+fraction within about 0.01 of one half can be reported as the neighbouring
+integer offset with the opposite fraction. The total is then right, but the
+status check, which compares ``eps_int`` with the truth, fails the shard.
+
+``evm_report.py stats`` judges each group against the targets below. It
+prints, per group, the median and the value that the worst 5 % of bursts
+reach (the 95th percentile of the EVM in dB) of the genie chain, the float
+model and the design, and every burst that misses a target with its
+offsets. The float model takes the registers of the case, so its figures
+follow the reset values of ``TRACK_CFG`` and ``RX_TUNE``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 30 70
+
+   * - Group
+     - Targets
+   * - 256QAM, 30 dB, NSYM 6 and NSYM 24 (each)
+     - Float median EVM at most 1 dB above the genie chain's, and 95 % of
+       the bursts within 2 dB of the genie chain
+   * - QPSK at 10 dB, 16QAM at 20 dB
+     - Float median EVM at most 0.5 dB above the genie chain's
+   * - Every group
+     - The design's EVM at most 0.3 dB above the float model's on every
+       burst
+
+A burst without a float or design figure, or a group with fewer bursts than
+required, fails the report. The make targets are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
 
    * - Target
      - Shards
      - Result
    * - ``make test-evm-stats``
-     - 00 to 04
-     - ``evm_stats``, at least 20 bursts, run by ``make test``
+     - 00 to 03 of each group
+     - ``evm_stats``, 20 bursts per group, run by ``make test``
    * - ``make test-evm-stats-long``
-     - 00 to 19
-     - ``evm_stats_long``, at least 100 bursts
+     - Every shard
+     - ``evm_stats_long``, 100 bursts per 256QAM group, 40 per QPSK and
+       16QAM group
 
-The last runs on the current design gave the figures below. The loss is
-the design's EVM less the float model's. ``make test-evm-stats`` ran with
-the float model that removes the DC estimates of the rule (section 4.4),
-and gave a worst loss of +0.02 dB and a mean of -0.06 dB with the
-earlier float model, which removed the known DC of the case (none in these
-shards). ``make test-evm-stats-long`` ran with the earlier float model and
-has not been run with the rule.
+Both targets were run with the reset values of ``TRACK_CFG`` (``CP_WEIGHT``
+16, ``CP_LIMIT`` 80, ``RUN_LEAK`` 2, ``PRED_WEIGHT`` 8) and of ``RX_TUNE``
+(``KP_SHIFT`` 2, ``KI_SHIFT`` 5), on a design whose estimator and loop do
+not yet have the running phase and the prediction, so the design column
+does not measure the datapath against this float model. The EVM figures in
+dB are given below as median and worst 5 %.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 10 16 16 32
+   :widths: 26 16 8 14 14 14 8
 
    * - Target
+     - Group
      - Bursts
-     - Worst loss (dB)
-     - Mean loss (dB)
-     - Float model's EVM (dB)
+     - Genie
+     - Float
+     - Design
+     - Float less genie (median)
    * - ``make test-evm-stats``
-     - 25
-     - -0.01
-     - -0.06
-     - -30.0 to -4.5
+     - 256QAM, NSYM 6
+     - 20
+     - -33.10, -31.60
+     - -24.79, -21.95
+     - -11.69, -4.98
+     - +8.32
+   * -
+     - 256QAM, NSYM 24
+     - 20
+     - -33.16, -31.39
+     - -27.26, -24.14
+     - -14.61, -6.13
+     - +5.90
+   * -
+     - QPSK, 10 dB
+     - 20
+     - -13.32, -12.32
+     - -12.82, -11.03
+     - -9.93, -6.33
+     - +0.50
+   * -
+     - 16QAM, 20 dB
+     - 20
+     - -22.86, -22.39
+     - -21.81, -20.19
+     - -14.12, -7.98
+     - +1.05
    * - ``make test-evm-stats-long``
+     - 256QAM, NSYM 6
      - 100
-     - +0.35
-     - -0.16
-     - -33.0 to -3.2
+     - -33.09, -31.55
+     - -27.39, -23.38
+     - -15.25, -4.24
+     - +5.70
+   * -
+     - 256QAM, NSYM 24
+     - 100
+     - -33.02, -31.30
+     - -28.94, -24.57
+     - -15.81, -7.97
+     - +4.08
+   * -
+     - QPSK, 10 dB
+     - 40
+     - -13.14, -11.84
+     - -12.72, -11.03
+     - -10.08, -6.29
+     - +0.42
+   * -
+     - 16QAM, 20 dB
+     - 40
+     - -22.88, -21.46
+     - -21.77, -20.20
+     - -14.64, -7.76
+     - +1.11
 
-The worst burst of the long run is job 3 of ``evm_stats_s17`` (eps
--447.708, T0 1,361 samples into its window, -3.8 ppm), at -26.10 dB
-against -26.45 dB, the only burst over the bound. The test passes on the
-five shards of ``make test``.
+Every target of both runs is missed at these settings, and ``evm_stats``
+and ``evm_stats_long`` fail. The only pass is the QPSK median of the long
+run. The 256QAM bursts within 2 dB of the genie chain were 2 and 3 of 20 in
+``make test-evm-stats`` (NSYM 6 and 24), and 23 and 34 of 100 in ``make
+test-evm-stats-long``. The float model's loss grows with the sampling
+offset. At 1 ppm a six-symbol 256QAM burst is within 0.2 to 0.9 dB of the
+genie chain, and at 20 ppm it loses 7 to 13 dB.
 
-In multipath these figures are a weak test of the datapath, for two
-reasons. The float model's own EVM is spread widely (median -14 dB),
-because the fractional offset of a ``multipath4`` burst is estimated with
-an error of about 0.014 spacings rms and the loop does not remove the
-remainder within six symbols. The common error then hides a difference of
-rounding. Where the float model's EVM lies within 3 dB of the SNR, the
-design is 0.4 to 3.3 dB better than the float model, with identical
-status values, and ``eq_report.py`` places the difference in the inner
-region (``|f| < 72``), which the float model interpolates linearly between
-pilots (section 4.4). A multipath loss is thus biased in the design's
-favour. The job streams, whose channels are flat, are the stronger test.
+The tracking settings were measured with ``tune_tracking.py``, which runs
+outside CI on the recorded samples of simulated shards (the input samples
+do not depend on the tracking). It reports the fraction's mean-square error
+against the truth over a grid of ``CP_WEIGHT`` and ``CP_LIMIT`` and, for
+every setting of ``RUN_LEAK``, ``PRED_WEIGHT``, ``KP_SHIFT`` and
+``KI_SHIFT`` on that grid, the median and 95th percentile of the float
+model's EVM less the genie chain's per group. The figures below are over
+every shard of ``make test-evm-stats-long``, from ``tune_tracking.py`` with
+its ``--only`` settings (``make tune-tracking`` runs it on those shards and
+passes ``TUNE_ARGS``). The full grid ran
+on ten shards (``evm_stats_s00`` to ``s03``, ``evm_stats24_s00`` and
+``s01``, and shards 00 and 01 of the QPSK and 16QAM groups), and 36
+settings around its best ran on every shard.
+
+The table gives the float model's EVM less the genie chain's in dB, as
+median and 95th percentile, for the QPSK and 16QAM groups over their
+six-symbol shards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Setting (others at their reset values)
+     - 256QAM, NSYM 6
+     - 256QAM, NSYM 24
+     - QPSK, 10 dB
+     - 16QAM, 20 dB
+   * - Reset values
+     - +5.20, +10.28
+     - +3.52, +8.02
+     - +0.38, +0.85
+     - +0.98, +2.32
+   * - ``RUN_LEAK`` 1, ``PRED_WEIGHT`` 0, ``KP_SHIFT`` 1, ``KI_SHIFT`` 2
+     - +1.80, +3.92
+     - +1.16, +2.41
+     - +0.64, +0.98
+     - +0.76, +1.03
+   * - ``RUN_LEAK`` 1, ``PRED_WEIGHT`` 0, ``KP_SHIFT`` 0, ``KI_SHIFT`` 2
+     - +1.72, +3.68
+     - +1.25, +2.64
+     - +0.75, +1.06
+     - +0.77, +1.39
+   * - ``RUN_LEAK`` 2, ``PRED_WEIGHT`` 0, ``KP_SHIFT`` 1, ``KI_SHIFT`` 2
+     - +2.17, +5.86
+     - +1.38, +3.26
+     - +0.60, +1.69
+     - +0.65, +1.32
+
+The fraction from the cyclic prefix has a mean-square error of -50.6 dB
+(spacings squared) at 30 dB, -50.3 dB at 20 dB and -48.1 dB at 10 dB over
+every shard, at ``CP_WEIGHT`` 16. On the ten shards the documents'
+estimate alone (``CP_WEIGHT`` 0) gave -36.7 dB at 30 dB and -38.1 dB at
+10 dB, and every weight below 16 was worse. ``CP_LIMIT`` from 40 up gave the
+same figures, and 20 refused the prefix estimate on many bursts. At 20 ppm
+the prefix estimate is biased by about 0.004 spacings, because the
+training symbol's power lies mostly in its upper half and a sampling
+offset shifts its mean frequency.
+
+No setting of the grid meets the targets. The best settings, which set
+``PRED_WEIGHT`` 0 and a faster loop, bring the float model to within
+1.8 dB (six symbols) and 1.2 dB (24 symbols) of the genie chain at 256QAM,
+and within 0.6 to 0.8 dB at QPSK and 16QAM. In the 24-symbol burst that
+was examined (job 0 of ``evm_stats24_s00``, -20 ppm) the loss lies mostly
+in the subcarriers with ``|f|`` above 380 during the first five symbols,
+while the loop's slope settles.
 
 6 Top-level testbench
 =====================
