@@ -3247,8 +3247,11 @@ of average strength (``|r|`` near ``4 CSI_ref``) gives ``|r'|`` in
 
 ``L`` is ``RUN_LEAK`` (1 to 3) and ``PRED_WEIGHT`` the field of the same
 name, both from the burst's context. ``W`` is one pilot of average strength
-at ``PRED_WEIGHT = 8``, so the prediction weighs as much as the pilots once
-the loop has measured a symbol. The angle is that of the tracking loop
+at ``PRED_WEIGHT = 8`` and counts only once the loop has measured two
+symbols. The reset value of ``PRED_WEIGHT`` is 0, because a weighted
+prediction cost EVM in every group that the float model was measured on
+(verification specification, section 5.13), so the prediction then only
+sets the turn that the running sum corrects. The angle is that of the tracking loop
 (section 9.13.1): ``v`` is normalized to 18 bits by a truncating arithmetic
 right shift that leaves the highest set bit of ``|v_re| | |v_im|`` at bit
 17, and the vectoring CORDIC of section 9.6 with 16 iterations gives ``c_k``

@@ -976,7 +976,7 @@ Fields not listed read as zero and ignore writes.
    * - ``RX_TUNE``
      - 11:8
      - ``KP_SHIFT``
-     - 2
+     - 1
      - Proportional gain of the tracking loop, 2^-KP_SHIFT. Every pair of
        ``KP_SHIFT`` and ``KI_SHIFT`` is stable while symbols are measured,
        because the loop takes its innovation against the prediction that
@@ -985,7 +985,7 @@ Fields not listed read as zero and ignore writes.
    * - ``RX_TUNE``
      - 15:12
      - ``KI_SHIFT``
-     - 5
+     - 2
      - Integral gain of the tracking loop, 2^-KI_SHIFT
    * - ``RX_TUNE``
      - 23:16
@@ -1027,7 +1027,7 @@ Fields not listed read as zero and ignore writes.
    * - ``TRACK_CFG``
      - 23:20
      - ``PRED_WEIGHT``
-     - 8
+     - 0
      - Weight of the tracking loop's prediction in the channel estimator's
        running phase, in eighths of a reference pilot (architecture
        specification, section 9.12)

@@ -4053,7 +4053,7 @@ The two tests are listed below.
        right after reset. ``ACQ_TUNE`` fields and reset values,
        ``SYNC_METRIC.START_SC`` and ``SYNC_FREQ`` bit 28 reading 0 are
        checked, with 0x058 and 0x0BC as unmapped probes. ``TRACK_CFG``
-       (reset 0x0082_5010, field mask 0x00F3_FF1F) and ``SYNC_APPLIED``
+       (reset 0x0002_5010, field mask 0x00F3_FF1F) and ``SYNC_APPLIED``
        (read-only, part of the snapshot taken at the ``SYNC_TIMING`` read)
        are in the model. A write whose resulting ``CP_WEIGHT`` exceeds 16,
        after the byte strobes, must end with ``PSLVERR`` and leave the

@@ -317,7 +317,7 @@
 #define PCN_RX_TUNE_KI_SHIFT_MASK             0x0000F000u
 #define PCN_RX_TUNE_LLR_SCALE_SHIFT           16u
 #define PCN_RX_TUNE_LLR_SCALE_MASK            0x00FF0000u
-#define PCN_RX_TUNE_RESET                     0x00405208u
+#define PCN_RX_TUNE_RESET                     0x00402108u
 
 /* -----------------------------------------------------------------------------
  * ACQ_TUNE (RW)
@@ -336,7 +336,7 @@
 #define PCN_TRACK_CFG_RUN_LEAK_MASK           0x00030000u
 #define PCN_TRACK_CFG_PRED_WEIGHT_SHIFT       20u
 #define PCN_TRACK_CFG_PRED_WEIGHT_MASK        0x00F00000u
-#define PCN_TRACK_CFG_RESET                   0x00825010u
+#define PCN_TRACK_CFG_RESET                   0x00025010u
 
 /* -----------------------------------------------------------------------------
  * IQ_CORR0 .. IQ_CORR3 (RW)

@@ -149,13 +149,13 @@ module pcn_csr
   };
 
   localparam rw_values_t RwReset = {
-    32'h0082_5010,  // TRACK_CFG
+    32'h0002_5010,  // TRACK_CFG
     32'h0000_4000,  // IQ_CORR3
     32'h0000_4000,  // IQ_CORR2
     32'h0000_4000,  // IQ_CORR1
     32'h0000_4000,  // IQ_CORR0
     32'h0000_0408,  // ACQ_TUNE
-    32'h0040_5208,  // RX_TUNE
+    32'h0040_2108,  // RX_TUNE
     32'h0000_2030,  // FAULT_CFG
     32'h0410_7F00,  // AGC_LIMITS
     32'h2890_4001,  // AGC_CFG

@@ -137,8 +137,8 @@ module tb_csr;
     add_field('h090, 15, 8, 32);
     add_reg('h094, KIND_RW);
     add_field('h094, 7, 0, 8);
-    add_field('h094, 11, 8, 2);
-    add_field('h094, 15, 12, 5);
+    add_field('h094, 11, 8, 1);
+    add_field('h094, 15, 12, 2);
     add_field('h094, 23, 16, 64);
     add_reg('h098, KIND_RW);
     add_field('h098, 3, 0, 8);
@@ -147,7 +147,7 @@ module tb_csr;
     add_field('h09C, 4, 0, 16);
     add_field('h09C, 15, 8, 80);
     add_field('h09C, 17, 16, 2);
-    add_field('h09C, 23, 20, 8);
+    add_field('h09C, 23, 20, 0);
     for (int a = 0; a < 4; a++) begin
       add_reg('h0A0 + 4 * a, KIND_RW);
       add_field('h0A0 + 4 * a, 15, 0, 'h4000);
@@ -782,12 +782,12 @@ module tb_csr;
   task automatic track_cfg_cases();
     logic [31:0] rdata;
     bit error;
-    write_reg('h09C, 32'h0082_5010);
-    read_expect('h09C, 32'h0082_5010, "TRACK_CFG at its reset value");
+    write_reg('h09C, 32'h0002_5010);
+    read_expect('h09C, 32'h0002_5010, "TRACK_CFG at its reset value");
 
     apb(1'b1, 'h09C, 32'h00F3_FF11, 4'hF, rdata, error);
     check(error, "CP_WEIGHT 17 without PSLVERR");
-    read_expect('h09C, 32'h0082_5010, "TRACK_CFG kept after a refused write");
+    read_expect('h09C, 32'h0002_5010, "TRACK_CFG kept after a refused write");
 
     apb(1'b1, 'h09C, 32'h00F3_FF10, 4'hF, rdata, error);
     check(!error, "CP_WEIGHT 16 refused");
@@ -809,8 +809,8 @@ module tb_csr;
     check(!error, "CP_WEIGHT 0 refused");
     read_expect('h09C, 32'h0011_2200, "TRACK_CFG at CP_WEIGHT 0");
 
-    write_reg('h09C, 32'h0082_5010);
-    read_expect('h09C, 32'h0082_5010, "TRACK_CFG restored");
+    write_reg('h09C, 32'h0002_5010);
+    read_expect('h09C, 32'h0002_5010, "TRACK_CFG restored");
   endtask
 
   task automatic sync_cases();
