@@ -171,24 +171,29 @@ class Checker:
         return groups[position] if position < len(groups) else None
 
     def decided_eps_int(self, job, burst):
-        """The truth's eps_int. With "eps_split": "total" in the case, a fraction near 0.5
-        may be applied past it, so the reported eps_int one step off is taken when the
-        reported total still matches the truth."""
-        if self.case.get("eps_split") != "total" or job.get("tag") is None:
+        """The burst's eps_int as reported. The offset is the total EPS_INT + EPS_APPLIED,
+        and a fraction near one half may be applied past it, so a reported eps_int one
+        step from the truth's is taken when the reported total matches the truth."""
+        if job.get("tag") is None:
             return burst["eps_int"]
         _, syncs, _ = self.apb()
         after = self.after_cycle(job)
         found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
         nth = self.occurrence(job, nm.SYNC_OUTCOMES)
-        if len(found) <= nth or not found[nth]["eps_int_valid"]:
+        if len(found) <= nth or not found[nth]["eps_int_valid"] or \
+                "eps_applied" not in found[nth]:
             return burst["eps_int"]
         status = found[nth]
-        step = (status["eps_int"] - burst["eps_int"] + nm.N // 2) % nm.N - nm.N // 2
-        total = status["eps_int"] + status["eps_applied"] * EPS_UNIT
-        error = (total - burst["eps_int"] - burst["eps_frac"] + nm.N / 2) % nm.N - nm.N / 2
-        if abs(step) == 1 and abs(error) <= EPS_TOTAL_TOL:
+        if self.total_matches(status["eps_int"], status["eps_applied"] * EPS_UNIT, burst):
             return status["eps_int"]
         return burst["eps_int"]
+
+    def total_matches(self, eps_int, eps_applied, burst):
+        """eps_int within one step of the truth's, and the total within EPS_TOTAL_TOL."""
+        step = (eps_int - burst["eps_int"] + nm.N // 2) % nm.N - nm.N // 2
+        total = eps_int + eps_applied
+        error = (total - burst["eps_int"] - burst["eps_frac"] + nm.N / 2) % nm.N - nm.N / 2
+        return abs(step) <= 1 and abs(error) <= EPS_TOTAL_TOL
 
     def bits_per_sc(self, job):
         return nm.BITS_PER_MCS[int(job["mcs"])]
@@ -956,10 +961,12 @@ class Checker:
                 eps_int, float_values, _ = rf.receive(y, sync, self.case["registers"], mcs,
                                                       int(job["nsym"]))
                 entry["float_eps_int"] = eps_int
+                entry["float_eps_applied"] = sync["eps_applied"]
                 if float_values is None:
                     reason = "float model ran out of samples"
-                elif eps_int != burst["eps_int"]:
-                    reason = f"float model took eps_int {eps_int}"
+                elif not self.total_matches(eps_int, sync["eps_applied"], burst):
+                    reason = (f"float model took eps_int {eps_int} + eps_applied "
+                              f"{sync['eps_applied']:+.4f}")
             if reason is not None:
                 entry.update({"verdict": "not judged", "reason": reason})
                 rows_out.append(entry)

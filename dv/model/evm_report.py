@@ -120,11 +120,12 @@ def burst_rows(outdir):
         if kept:
             row["design_db"] = rf.evm_db(np.array([design[m] for m in kept]), pam[rows_of])
 
-        # Genie chain on the known gain and DC
-        genie, _ = rf.genie_receive(known, case, burst, mcs, nsym, base=base)
+        # Genie chains on the known gain and DC. The judged one stays on the receiver's
+        # clock, as the float model does, and the resampled one is printed only.
+        genie, _ = rf.genie_receive(known, case, burst, mcs, nsym, base=base, resample=False)
         row["genie_db"] = rf.evm_db(genie[rows_of], pam[rows_of])
-        clocked, _ = rf.genie_receive(known, case, burst, mcs, nsym, base=base, resample=False)
-        row["clocked_db"] = rf.evm_db(clocked[rows_of], pam[rows_of])
+        resampled, _ = rf.genie_receive(known, case, burst, mcs, nsym, base=base)
+        row["resampled_db"] = rf.evm_db(resampled[rows_of], pam[rows_of])
 
         # Float chain with its own acquisition
         sync = syncs[job["index"]]
@@ -170,7 +171,8 @@ def judge_group(name, rows, min_bursts):
     floats = [r for r in rows if "float_db" in r]
     lines.append(f"{name}: {len(rows)} bursts; EVM median and worst 5 % (dB): genie "
                  f"{percentile_line(rows, 'genie_db')}, float {percentile_line(rows, 'float_db')}, "
-                 f"design {percentile_line(rows, 'design_db')}")
+                 f"design {percentile_line(rows, 'design_db')}, resampled genie "
+                 f"{percentile_line(rows, 'resampled_db')}")
     if len(rows) < min_bursts:
         ok = False
         lines.append(f"{name}: FAIL fewer than {min_bursts} bursts")
@@ -180,12 +182,12 @@ def judge_group(name, rows, min_bursts):
     gap = float(np.median([r["float_db"] for r in floats]) -
                 np.median([r["genie_db"] for r in genie])) if floats and genie else None
     target = MEDIAN_TARGET_DB.get(mcs)
-    clocked = [r["clocked_db"] for r in rows if "clocked_db" in r]
-    if floats and clocked:
-        offset = np.median([r["float_db"] for r in floats]) - np.median(clocked)
+    resampled = [r["resampled_db"] for r in rows if "resampled_db" in r]
+    if floats and resampled:
+        offset = np.median([r["float_db"] for r in floats]) - np.median(resampled)
         lines.append(f"{name}: float median {offset:+.2f} dB "
-                     f"from the genie chain on the receiver's clock (median "
-                     f"{np.median(clocked):.2f} dB), not judged")
+                     f"from the resampled genie chain (median "
+                     f"{np.median(resampled):.2f} dB), not judged")
     if target is not None:
         passed = gap is not None and gap <= target and not missing
         ok &= passed
@@ -219,7 +221,7 @@ def judge_group(name, rows, min_bursts):
 def describe_row(row):
     parts = [f"job {row['job']} of {os.path.basename(row['outdir'].rstrip('/'))}",
              f"eps {row['eps']:.4f}", f"ppm {row['ppm']:g}"]
-    for key in ("genie_db", "clocked_db", "float_db", "design_db"):
+    for key in ("genie_db", "resampled_db", "float_db", "design_db"):
         if key in row:
             parts.append(f"{key[:-3]} {row[key]:.2f} dB")
     if "eps_error" in row:

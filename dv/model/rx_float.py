@@ -11,9 +11,13 @@ import bittrue as bt
 import bt_backend as bb
 import dc_float as dcf
 import numerology as nm
+import registers as rg
 
 SMOOTH_TAPS = np.array([1.0, 2.0, 1.0])
-TRACK_DEFAULTS = {"CP_WEIGHT": 16, "CP_LIMIT": 80, "RUN_LEAK": 2, "PRED_WEIGHT": 8}
+TRACK_DEFAULTS = {name: field[2] for name, field in rg.FIELDS["TRACK_CFG"].items()}
+TUNE_DEFAULTS = {name: field[2] for name, field in rg.FIELDS["RX_TUNE"].items()}
+WALK_JUMPS = {(440, -440), (-72, 72)}
+WEIGHTED_AFTER = 2
 OUTER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) >= 72])
 INNER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) < 72])
 DATA_INDEX = {int(f): i for i, f in enumerate(nm.DATA_FREQS)}
@@ -150,10 +154,14 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
     reference = max(healthy) if healthy else 0.0
     burst_mask = 0
+    dead_mask = 0
+    sat_mask = 0
     for a in range(nm.NUM_ANT):
         dead = energy[a] * 2 ** dead_shift < reference
         if in_mask[a] and not dead and not saturated[a]:
             burst_mask |= 1 << a
+        dead_mask |= int(in_mask[a] and dead and not saturated[a]) << a
+        sat_mask |= int(saturated[a]) << a
 
     # Fractional offset over the burst mask, over the search mask when that is empty
     angle_mask = burst_mask if burst_mask else mask
@@ -163,7 +171,8 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     return {"timing_index": d, "metric": float(metric[best]), "eps_frac": eps_frac,
             "metric_pass": bool(metric[best] >= thresh), "contrast_pass": bool(contrast_pass),
             "pass": bool(metric[best] >= thresh) and bool(contrast_pass) and burst_mask != 0,
-            "search_mask": mask, "burst_mask": burst_mask, "metric_curve": metric,
+            "search_mask": mask, "burst_mask": burst_mask, "dead_mask": dead_mask,
+            "sat_mask": sat_mask, "metric_curve": metric,
             "candidates": candidates}
 
 
@@ -255,6 +264,24 @@ def walk_plan(eps_int):
     return np.array(pilots), np.array(data), np.array(before)
 
 
+def plan_runs(plan):
+    """Run of every outer pilot and data subcarrier of a walk plan, counted from 0 and
+    raised at each of the walk's jumps."""
+    pilots_f, data_f, before = plan
+    first = data_f[0] if before[0] == 0 else pilots_f[0]
+    walk = sorted(list(pilots_f) + list(data_f), key=lambda f: (f - first) % nm.N)
+    run_of = {}
+    run = 0
+    previous = None
+    for f in walk:
+        if (previous, f) in WALK_JUMPS:
+            run += 1
+        run_of[int(f)] = run
+        previous = f
+    return (np.array([run_of[int(f)] for f in pilots_f]),
+            np.array([run_of[int(f)] for f in data_f]))
+
+
 class Loop:
     """Alpha-beta estimator of phase and slope with the predictions in flight. Phases
     in turns, slopes in turns per subcarrier, frequencies in turns per sample."""
@@ -267,6 +294,7 @@ class Loop:
         self.slope = 0.0
         self.slope_rate = 0.0
         self.base = 0
+        self.measured = 0
         self.weighted = False
         self.sent = {}
         self.freq = {}
@@ -293,12 +321,18 @@ class Loop:
         phase_sent, slope_sent = self.sent.get(m, (0.0, 0.0))
         error = wrap_turn(theta + phase_sent - self.phase_at(m))
         slope_error = alpha + slope_sent - self.slope_at(m)
-        self.psi += (m - self.base) * self.omega + self.kp * error
-        self.omega += self.ki * error
-        self.slope += (m - self.base) * self.slope_rate + self.kp * slope_error
-        self.slope_rate += self.ki * slope_error
+        span = m - self.base
+        self.psi += span * self.omega + self.kp * error
+        self.slope += span * self.slope_rate + self.kp * slope_error
+
+        # Rates only from consecutive symbols, as a gap would scale their gain
+        if span == 1:
+            self.omega += self.ki * error
+            self.slope_rate += self.ki * slope_error
+
         self.base = m
-        self.weighted = True
+        self.measured += 1
+        self.weighted = self.measured >= WEIGHTED_AFTER
 
     def outputs(self, m, nsym):
         """NCO frequency for window m + 3 and the prediction for symbol m + 2."""
@@ -311,8 +345,10 @@ class Loop:
 
 
 class Receiver:
-    def __init__(self, y, sync, mask, eps_int, mcs, nsym, backoff=8, kp_shift=2, ki_shift=5,
-                 track=True, run_leak=2, pred_weight=8, lost=(), predictions=None):
+    def __init__(self, y, sync, mask, eps_int, mcs, nsym, backoff=TUNE_DEFAULTS["BACKOFF"],
+                 kp_shift=TUNE_DEFAULTS["KP_SHIFT"], ki_shift=TUNE_DEFAULTS["KI_SHIFT"],
+                 track=True, run_leak=TRACK_DEFAULTS["RUN_LEAK"],
+                 pred_weight=TRACK_DEFAULTS["PRED_WEIGHT"], lost=(), predictions=None):
         self.y = y
         self.start = sync["timing_index"]
         self.eps_frac = sync.get("eps_applied", sync["eps_frac"])
@@ -389,19 +425,24 @@ class Receiver:
         z_pilot, _ = self.combine(h_pilot, y_pilot)
         signs = nm.PILOT_SIGNS[[nm.PILOT_OF_FREQ[int(f)] for f in pilots_f]]
         observed = z_pilot * signs
+        pilot_runs, data_runs = plan_runs(plan)
         running = np.zeros(pilots_f.size)
         if self.leak:
             weight = self.pred_weight * csi_ref if weighted else 0.0
             total = 0.0 + 0.0j
             for k, value in enumerate(observed):
+                if k > 0 and pilot_runs[k] != pilot_runs[k - 1]:
+                    total = 0.0 + 0.0j
                 total = total - total * self.leak + value
                 vector = weight + total
                 running[k] = np.angle(vector) / (2 * np.pi) if vector != 0 else 0.0
         anchor_phase = {int(f): running[k] for k, f in enumerate(pilots_f)}
 
-        # Outer data with the running phase of the next pilot in the walk
-        k = np.minimum(before + 1, pilots_f.size) - 1
-        c = running[k]
+        # Outer data with the running phase of the next pilot of their run, or of the
+        # last pilot before the jump
+        ahead = np.minimum(before, pilots_f.size - 1)
+        taken = before + ((before < pilots_f.size) & (pilot_runs[ahead] == data_runs))
+        c = np.where(taken == 0, 0.0, running[np.maximum(taken, 1) - 1])
         if m == 1:
             c = np.where(before == 0, 0.0, c)
         h_data = h_train[:, nm.bin_of(data_f)] * turns(data_f * slope + phase + c)[None, :]
@@ -518,7 +559,7 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
                                          window_start + window_len + holdoff + 1)
     peaks = listen(listen_y, window_start, window_start + window_len,
                    listen_cfg["THRESH"] / 65536.0, holdoff, history_start, with_gamma=True)
-    for t0, _, gamma in peaks:
+    for t0, listen_metric, gamma in peaks:
         if t0 - 1023 - 64 < 0 or t0 + 64 > size:
             continue
         front = None
@@ -535,6 +576,7 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
             sync["t0"] = t0
             sync["front"] = front
             sync["gamma"] = gamma
+            sync["listen_metric"] = listen_metric
             listen_ant = rx_cfg["LISTEN_ANT"]
             apply_cp(sync, track_cfg(cfg), listen_ant, cp_clipped(clip, listen_ant, t0))
             return sync

@@ -16,6 +16,7 @@ import rx_float as rf
 
 START_CYCLE = 40
 FIRST_LLR_DELAY = 14400
+GAMMA_SCALE = 1 << 15
 
 
 def rfic(stim, case, gain=64):
@@ -52,6 +53,32 @@ def stimulus(case_path):
     return gc.build_stimulus(case, bursts, jobs, rng)[0]
 
 
+def acq_records(sync, frac, t0_cycle, cfg):
+    """Detection, search request and passing result of one burst, and its SYNC_APPLIED
+    word. Gamma is scaled to the listen metric at 2^15, and the applied fraction follows
+    the bit-true rule on the recorded values."""
+    gamma = sync["gamma"]
+    scale = GAMMA_SCALE * sync["listen_metric"] / abs(gamma) if gamma != 0 else 0.0
+    gamma_re = int(round(gamma.real * scale))
+    gamma_im = int(round(gamma.imag * scale))
+    clip = int(sync["cp_clipped"])
+    listen_ant = cfg["RX_CFG"]["LISTEN_ANT"]
+    track = cfg["TRACK_CFG"]
+    applied, used = bt.applied_fraction(frac, gamma_re, gamma_im, clip, listen_ant,
+                                        sync["burst_mask"], track["CP_WEIGHT"],
+                                        track["CP_LIMIT"])
+    peak = sync["t0"]
+    metric = min(int(sync["listen_metric"] * 65536), 0xFFFF)
+    detect_cycle = t0_cycle + 4 * (cfg["LISTEN_CFG"]["HOLDOFF"] + 2)
+    lines = [
+        f"{detect_cycle} D {peak} {metric} {gamma_re} {gamma_im} {clip}",
+        f"{detect_cycle + 40} S {(peak - 1023) % 2 ** 32} {sync['search_mask']} {listen_ant} "
+        f"{track['CP_WEIGHT']} {track['CP_LIMIT']} {gamma_re} {gamma_im} {clip}",
+        f"{detect_cycle + 4000} F 1 {sync['timing_index']} {bt.wrap16(frac)} {applied} "
+        f"{used} {sync['dead_mask']} {sync['sat_mask']}"]
+    return lines, applied, used
+
+
 def make_records(outdir, fault=None, case_path=None):
     with open(os.path.join(outdir, "case.json")) as handle:
         case = json.load(handle)
@@ -67,7 +94,7 @@ def make_records(outdir, fault=None, case_path=None):
     cfg = case["registers"]
     scale = cfg["RX_TUNE"]["LLR_SCALE"]
 
-    apb, llr, eq = [], [], []
+    apb, llr, eq, acq = [], [], [], []
     cycle_llr = 0
     irq_status = 0
     last_sync = None
@@ -91,8 +118,11 @@ def make_records(outdir, fault=None, case_path=None):
         freq = (frac & 0xFFFF) | ((eps_int & 0x7FF) << 16) | (1 << 27) | (job["tag"] << 29)
         metric = min(int(sync["metric"] * 65536), 0xFFFF) | (sync["burst_mask"] << 16) \
             | ((start & 0x3FF) << 20)
+        lines, applied, used = acq_records(sync, frac, t0_cycle, cfg)
+        acq += lines
+        applied_word = (applied & 0x3FFFF) | (used << 24) | (job["tag"] << 29)
         apb.append(f"{t0_cycle + 12000} IRQ {irq_status | 1:x}")
-        sync_line = f"SYNC {sync['timing_index']:x} {freq:x} {metric:x} 0 0"
+        sync_line = f"SYNC {sync['timing_index']:x} {freq:x} {metric:x} 0 0 {applied_word:x}"
         apb.append(f"{t0_cycle + 12100} {sync_line}")
         last_sync = (t0_cycle + 12100, sync_line)
 
@@ -133,6 +163,8 @@ def make_records(outdir, fault=None, case_path=None):
             handle.write(f"{cycle} {data:016x} {keep:02x} {tuser:04x} {last}\n")
     with open(os.path.join(outdir, "rec_eq.txt"), "w") as handle:
         handle.write("\n".join(eq) + "\n")
+    with open(os.path.join(outdir, "rec_acq.txt"), "w") as handle:
+        handle.write("\n".join(acq) + "\n")
     with open(os.path.join(outdir, "rec_reset.txt"), "w") as handle:
         handle.write("0 low\n10 high\n")
 

@@ -815,6 +815,16 @@ def test_reset_records(workdir):
         edited.append(" ".join(words))
     with open(os.path.join(outdir, "rec_apb.txt"), "w") as handle:
         handle.write("\n".join(edited) + "\n")
+    acq = open(os.path.join(outdir, "rec_acq.txt")).read().splitlines()
+    edited = []
+    for line in acq:
+        words = line.split()
+        if int(words[0]) > cut:
+            field = 3 if words[1] == "F" else 2
+            words[field] = str((int(words[field]) - base) % 2 ** 32)
+        edited.append(" ".join(words))
+    with open(os.path.join(outdir, "rec_acq.txt"), "w") as handle:
+        handle.write("\n".join(edited) + "\n")
     with open(os.path.join(outdir, "rec_reset.txt"), "w") as handle:
         handle.write(f"0 low\n10 high\n{cut} low\n{cut + 10} high\n")
     checker = check.Checker(outdir)

@@ -52,7 +52,7 @@ def load_bursts(outdir):
         nsym = int(job["nsym"])
         bits = checker.bits_per_sc(job)
         pam = np.array([nm.map_bits(t, bits) for t in checker.truth_bits(truth, bits)])
-        genie, _ = rf.genie_receive(known, case, truth, mcs, nsym, base=base)
+        genie, _ = rf.genie_receive(known, case, truth, mcs, nsym, base=base, resample=False)
         sync = syncs[job["index"]]
         bursts.append({
             "name": f"{os.path.basename(outdir.rstrip('/'))} job {job['index']}",
