@@ -458,10 +458,16 @@ with the known DC of the case (``to_float``) is kept for two reported
 figures: the loss of the DC rule itself in the ``evm_dc`` check (section
 5.9) and the ``known`` row of the acquisition statistics (section 5.6).
 
-The fine search, ``eps_frac``, derotation by the NCO law, FFT windows with
-``BACKOFF``, the IFO search and the bin selection with ``j^(-eps_int m)``
-follow the specification. Choices that the specification leaves open are
-listed below. An RTL that differs in them can differ in EVM.
+The fine search, ``eps_frac``, the applied fraction from the listen
+detector's correlation at the peak, derotation by the NCO law, FFT windows
+with ``BACKOFF``, the IFO search and the bin selection with
+``j^(-eps_int m)`` follow the specification. The estimator, running phase
+and tracking loop follow architecture specification sections 9.12 and 9.13
+in floating point, with the same structure as the design and the settings
+of the case's ``TRACK_CFG`` and ``RX_TUNE``. Choices that the specification
+leaves open, and the points where floating point replaces the design's
+arithmetic, are listed below. An RTL that differs in them can differ in
+EVM.
 
 .. list-table::
    :header-rows: 1
@@ -473,15 +479,36 @@ listed below. An RTL that differs in them can differ in EVM.
      - Taps ``[1 2 1] / 4`` within each run of training bins, after the
        ``BACKOFF`` slope is removed, with the two end bins of a run
        unsmoothed, as in the channel estimator
+   * - Applied fraction
+     - The angle of the complex correlation Gamma, weighted by
+       ``CP_WEIGHT / 16`` and limited by ``CP_LIMIT`` as in the interface
+       specification (section 3.5), without the 2^-16 quantization
    * - Inner region
-     - Linear interpolation between f = -72, the nine inner pilots and
-       f = +72, after the slope and the current slope correction are removed
+     - The design's four-tap interpolator (``scripts/gen_chest_tables.py``)
+       over the anchors and the nine inner pilots, after the turn at
+       ``BACKOFF + 8`` samples, with the anchors turned by the prediction
+       and their own running phase
+   * - Running phase
+     - Leaky sum of the outer pilots, each turned by the prediction alone,
+       in walk order with leak ``2^-RUN_LEAK``. The sum restarts at the
+       first pilot after each of the walk's two jumps, and a data
+       subcarrier takes the phase after the next pilot of its own run, or
+       after the last pilot before the jump (architecture specification,
+       section 9.12.9). The prediction enters with weight
+       ``PRED_WEIGHT / 8`` times the mean over the trained bins of
+       ``sum_a |H_a|^2``
    * - Loop error
      - Phase of the sum of ``z`` over the 46 outer pilots (common phase) and
-       phase of adjacent pilot products divided by 16 (slope)
+       phase of adjacent pilot products divided by 16 (slope), both against
+       the prediction that the pilots were turned by
    * - Loop
-     - Integrator ``2^-KI_SHIFT`` and proportional ``2^-KP_SHIFT`` on both.
-       The NCO update applies from symbol ``m + 3``, the slope from ``m + 2``
+     - Alpha-beta tracker of phase and slope with ``Kp = 2^-KP_SHIFT`` and
+       ``Ki = 2^-KI_SHIFT`` (architecture specification, section 9.13.2).
+       The rates are updated only from a symbol measured right after the
+       one before, and the prediction is weighted once two symbols have
+       been measured. The prediction applies to symbol ``m + 2``, the NCO
+       frequency ``-Omega / 1280`` from window ``m + 3``, and a lost symbol
+       leaves the state alone
    * - Search mask
      - The front-end block power of an antenna is taken over the 64 raw
        samples that end at T0 plus ``HOLDOFF``, where the search starts.
@@ -878,12 +905,6 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
        model (section 4.4)
    * - ``listen_fault``
      - The default sequence waits for ``LISTEN_ANT_FAULT`` after ``ARM``
-   * - ``eps_split``
-     - ``total`` lets a fraction near 0.5 be applied past it: a reported
-       ``EPS_INT`` one step from the truth's is taken as the burst's where
-       the reported total ``EPS_INT + EPS_APPLIED`` is within 0.05
-       spacings of the truth, for the ``sync``, ``framing``, ``ber`` and
-       ``evm`` checks
    * - ``config``
      - Register fields by register, for example
        ``{"RX_CFG": {"IFO_RANGE": 512}}``. ``AGC_CFG.TARGET`` may be
@@ -1373,7 +1394,8 @@ fails every check that needs it. The checks are listed below.
    * - ``sync``
      - The first snapshot with the job's tag has its timing index within
        ``timing_tol`` (a number or ``[low, high]``) of the truth, ``eps_int``
-       exact, ``eps_frac`` within ``eps_frac_tol`` spacings (circular), and
+       as decided below, ``eps_frac`` within ``eps_frac_tol`` spacings
+       (circular), and
        the expected ``EPS_INT_VALID``, ``START_SC`` (from the true
        ``eps_int`` and from the reported one) and ``BURST_MASK``
        (``ANT_MASK`` less dead and saturated antennas), with
@@ -1473,6 +1495,15 @@ fails every check that needs it. The checks are listed below.
        float model over all symbols and over the first and last
        ``evm_span``, then every read of the registers in ``reads``. A
        figure that cannot be formed fails
+
+The burst's offset is the total ``EPS_INT + EPS_APPLIED`` (interface
+specification, section 3.5), and a fraction within about 0.01 of one half
+can be applied past it, with ``EPS_INT`` one step from the truth's and the
+opposite fraction. The ``sync``, ``framing``, ``ber`` and ``evm`` checks
+therefore take the reported ``EPS_INT`` as the burst's when it is within one
+step of the truth's and the reported total is within 0.05 spacings of the
+truth, and the truth's otherwise. The ``evm_float`` check applies the same
+rule to the float model's ``eps_int`` and applied fraction.
 
 5.7.1 Applied fraction
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2407,8 +2438,9 @@ the data symbols that the design delivered without the lost flag, and the
 loss is the design's EVM less the float model's, in dB. The float model
 acquires every job itself, so its timing, offsets and burst mask are its
 own. A job is not judged when the design delivered no whole symbol, or when
-the float model finds no burst or takes an integer offset other than the
-true one, because the two EVMs would then describe different receptions.
+the float model finds no burst or takes a total offset ``eps_int +
+eps_applied`` that misses the truth as in section 5.7, because the two EVMs
+would then describe different receptions.
 
 The SNR of a burst is the mean data power per antenna over the antennas of
 its burst mask, divided by the noise power. A case gives it as ``snr_db``.
@@ -2475,24 +2507,27 @@ The EVM statistics compare three receivers on the same recorded samples
 (``rec_rf.txt``) of every burst: the design (``rec_eq.txt``), the float
 model of section 4.4 with its own acquisition, and the genie chain. The
 genie chain is the float model's estimator and equalizer with the truth
-applied exactly. The carrier offset of the burst (integer and fraction) is
-removed sample by sample at the rate at which the RFIC model applies it
-(section 6.3), the samples are then resampled onto the transmitter's clock
-with the case's ``ppm`` and ``ref`` (Kaiser-windowed sinc, 96 taps,
-beta 9), and the FFT windows start at the true timing. Tracking and the
-running phase are off. The EVM of a burst is taken against the transmitted
-symbols over the data symbols that the design delivered whole and without
-the lost flag, and the same symbols are taken from the float model and the
-genie chain.
+applied exactly, in the float model's own structure. The carrier offset of
+the burst (integer and fraction) is removed sample by sample at the rate at
+which the RFIC model applies it (section 6.3), the FFT windows start at the
+true timing on the receiver's clock, and each data symbol's estimates are
+turned by the exact slope of its timing drift, ``1280 m ppm 10^-6 / 1024``
+turns per subcarrier in data symbol ``m``. Tracking and the running phase
+are off. The EVM of a burst is taken against the transmitted symbols over
+the data symbols that the design delivered whole and without the lost
+flag, and the same symbols are taken from the float model and the genie
+chain.
 
-Resampling also removes the interference between subcarriers that a
-sampling offset causes inside a symbol, which no receiver without a
-resampler can remove. In ``make test-evm-stats-long`` it costs a 256QAM
-burst at 30 dB less than 0.1 dB up to 5 ppm and 0.6 to 1.5 dB at 20 ppm
-(0.85 dB on average). The report therefore also prints, without judging it, the float
-model's distance from a second genie chain that stays on the receiver's
-clock and turns each symbol's estimates by the exact slope of its timing
-drift.
+This genie chain is the reference of every target, because it has what a
+receiver on its own clock can reach with perfect estimates and nothing
+more. A second genie chain resamples the samples onto the transmitter's
+clock with the case's ``ppm`` and ``ref`` (Kaiser-windowed sinc, 96 taps,
+beta 9) before the same receiver. Resampling also removes the interference
+between subcarriers that a sampling offset causes inside a symbol, which no
+receiver without a resampler can remove, so that chain is printed beside
+the others and not judged. In ``make test-evm-stats-long`` the difference
+cost a 256QAM burst at 30 dB less than 0.1 dB up to 5 ppm and 0.6 to 1.5 dB
+at 20 ppm (0.85 dB on average).
 
 The shards are listed below. Each holds five bursts, one job per burst, in
 ``multipath4`` with ``IFO_RANGE`` 512 and T0 anywhere in a 2,048-sample
@@ -2541,18 +2576,17 @@ spread over -20..+20 ppm.
 the reset value the fine metric of a multipath burst can stay below the
 threshold and the job then times out. Each shard checks the status (timing
 within -216..8 of the truth, the interference-free range of
-``multipath4``, ``eps_int`` exact and the fraction within 0.08 spacings),
-the framing, the demapper and ``evm_float`` with ``bound_fails`` false. A
-fraction within about 0.01 of one half can be reported as the neighbouring
-integer offset with the opposite fraction. The total is then right, but the
-status check, which compares ``eps_int`` with the truth, fails the shard.
+``multipath4``, ``eps_int`` by the total of section 5.7 and the fraction
+within 0.08 spacings), the framing, the demapper and ``evm_float`` with
+``bound_fails`` false.
 
 ``evm_report.py stats`` judges each group against the targets below. It
 prints, per group, the median and the value that the worst 5 % of bursts
 reach (the 95th percentile of the EVM in dB) of the genie chain, the float
 model and the design, and every burst that misses a target with its
-offsets. The float model takes the registers of the case, so its figures
-follow the reset values of ``TRACK_CFG`` and ``RX_TUNE``.
+offsets, with the resampled genie chain's figures alongside. The float
+model takes the registers of the case, so its figures follow the reset
+values of ``TRACK_CFG`` and ``RX_TUNE``.
 
 .. list-table::
    :header-rows: 1
@@ -2591,8 +2625,11 @@ Both targets were run with the reset values of ``TRACK_CFG`` (``CP_WEIGHT``
 16, ``CP_LIMIT`` 80, ``RUN_LEAK`` 2, ``PRED_WEIGHT`` 8) and of ``RX_TUNE``
 (``KP_SHIFT`` 2, ``KI_SHIFT`` 5), on a design whose estimator and loop do
 not yet have the running phase and the prediction, so the design column
-does not measure the datapath against this float model. The EVM figures in
-dB are given below as median and worst 5 %.
+does not measure the datapath against this float model. The genie column
+of that run is the resampled genie chain, which was then the reference,
+and the float model had neither the restarts of the running sum at the
+walk's jumps nor the loop rules for lost symbols and the prediction's
+weight. The EVM figures in dB are given below as median and worst 5 %.
 
 .. list-table::
    :header-rows: 1
@@ -2736,13 +2773,56 @@ was examined (job 0 of ``evm_stats24_s00``, -20 ppm) the loss lies mostly
 in the subcarriers with ``|f|`` above 380 during the first five symbols,
 while the loop's slope settles.
 
+With the restarts of the running sum, the loop rules for lost symbols and
+the prediction's weight in both the design and the float model, and the
+genie chain on the receiver's clock as the reference, three shards were run
+at the same register values. The design came within 0.3 dB of the float
+model on every burst (worst +0.06 dB), and the 256QAM targets against the
+genie chain were missed. The table gives the median EVM in dB over the five
+bursts of each shard.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 14 14 20
+
+   * - Shard
+     - Genie
+     - Resampled genie
+     - Float
+     - Design
+     - Float less genie
+   * - ``evm_stats_s01``
+     - -31.38
+     - -32.09
+     - -27.46
+     - -27.52
+     - +3.92
+   * - ``evm_stats24_s01``
+     - -31.52
+     - -32.28
+     - -27.00
+     - -26.93
+     - +4.52
+   * - ``evm_qpsk10_s00``
+     - -13.02
+     - -13.02
+     - -12.62
+     - -12.63
+     - +0.39
+
+On the recorded samples of the same shards the float model alone was also
+run at ``KP_SHIFT`` 1, ``KI_SHIFT`` 2 and ``PRED_WEIGHT`` 0. Its median EVM
+less the genie chain's was +0.98, +0.87 and +0.47 dB (``evm_stats_s01``,
+``evm_stats24_s01``, ``evm_qpsk10_s00``) with ``RUN_LEAK`` 1, and +1.17,
++0.74 and +0.30 dB with ``RUN_LEAK`` 2. The other shards and ``make
+test-evm-stats-long`` have not been run again.
+
 5.14 Frequency refinement and tracking cases
 --------------------------------------------
 
 The cases below cover the applied fraction, the running phase and the loop
 with prediction (architecture specification, section 6). Every one also
-runs the applied-fraction results of section 5.7.1 on each burst. The four
-``frac_`` cases set ``eps_split`` to ``total``.
+runs the applied-fraction results of section 5.7.1 on each burst.
 
 .. list-table::
    :header-rows: 1
@@ -2764,7 +2844,7 @@ runs the applied-fraction results of section 5.7.1 on each burst. The four
      - The same at 5.51 and -3.51. At 5.51 ``EPS_FRAC`` is +0.4965 with
        ``EPS_INT`` 5, so the cyclic-prefix estimate (about -0.488) must be
        unwrapped to carry the applied fraction past +0.5, and the check takes
-       ``EPS_INT`` 5 by the total
+       ``EPS_INT`` 5 by the total (section 5.7)
    * - ``track_listen_clip``
      - Two samples of the listen antenna at full scale in the training
        symbol's cyclic prefix, inside the listen correlation and outside

@@ -282,6 +282,18 @@ def plan_runs(plan):
             np.array([run_of[int(f)] for f in data_f]))
 
 
+def data_pilot_counts(plan, m):
+    """k of every outer data subcarrier of symbol m, whose c is the running phase after
+    q_k, or 0 for c = 0: the next pilot counts when it lies in the subcarrier's run."""
+    pilots_f, _, before = plan
+    pilot_runs, data_runs = plan_runs(plan)
+    ahead = np.minimum(before, pilots_f.size - 1)
+    taken = before + ((before < pilots_f.size) & (pilot_runs[ahead] == data_runs))
+    if m == 1:
+        taken = np.where(before == 0, 0, taken)
+    return taken
+
+
 class Loop:
     """Alpha-beta estimator of phase and slope with the predictions in flight. Phases
     in turns, slopes in turns per subcarrier, frequencies in turns per sample."""
@@ -425,7 +437,7 @@ class Receiver:
         z_pilot, _ = self.combine(h_pilot, y_pilot)
         signs = nm.PILOT_SIGNS[[nm.PILOT_OF_FREQ[int(f)] for f in pilots_f]]
         observed = z_pilot * signs
-        pilot_runs, data_runs = plan_runs(plan)
+        pilot_runs, _ = plan_runs(plan)
         running = np.zeros(pilots_f.size)
         if self.leak:
             weight = self.pred_weight * csi_ref if weighted else 0.0
@@ -440,11 +452,8 @@ class Receiver:
 
         # Outer data with the running phase of the next pilot of their run, or of the
         # last pilot before the jump
-        ahead = np.minimum(before, pilots_f.size - 1)
-        taken = before + ((before < pilots_f.size) & (pilot_runs[ahead] == data_runs))
+        taken = data_pilot_counts(plan, m)
         c = np.where(taken == 0, 0.0, running[np.maximum(taken, 1) - 1])
-        if m == 1:
-            c = np.where(before == 0, 0.0, c)
         h_data = h_train[:, nm.bin_of(data_f)] * turns(data_f * slope + phase + c)[None, :]
         z_data, csi_data = self.combine(h_data, self.bins(spectrum, data_f, m))
         for f, z, csi in zip(data_f, z_data, csi_data):

@@ -278,6 +278,57 @@ def test_genie():
            f"{rf.evm_db(values, pam):.2f} dB, {uncorrected:.2f} dB with the true offset alone")
 
 
+def test_clocked_genie():
+    gains = [[0.9, 0.3], [-0.2, 0.7], [0.5, -0.6], [-0.8, -0.4]]
+    flat = {"type": "flat", "gains": gains}
+    figures = {}
+    for eps, ppm in ((0.0, 0.0), (402.45, 20.0)):
+        re, im, case, truth, pam = burst_record(eps, ppm, snr_db=60, channel=flat)
+        y = (re + 1j * im).astype(complex)
+        for resample in (True, False):
+            values, _ = rf.genie_receive(y, case, truth, 3, 6, resample=resample)
+            figures[(ppm, resample)] = rf.evm_db(values, pam)
+    result("genie chain on the receiver's clock at 0 ppm equals the resampled one",
+           abs(figures[(0.0, False)] - figures[(0.0, True)]) < 0.01,
+           f"{figures[(0.0, False)]:.2f} dB, resampled {figures[(0.0, True)]:.2f} dB")
+    result("genie chain on the receiver's clock follows the drift and keeps its ICI",
+           figures[(20.0, False)] < -37.0 and
+           figures[(20.0, False)] > figures[(20.0, True)] + 10.0,
+           f"20 ppm at 60 dB: {figures[(20.0, False)]:.2f} dB, resampled "
+           f"{figures[(20.0, True)]:.2f} dB")
+
+
+def test_walk_runs():
+    """Running phase taken by the outer data subcarriers against the bit-true rule,
+    and the examples of the walk's jumps."""
+    import bt_backend as bb
+    wrong = []
+    for eps_int in range(-512, 512):
+        plan = rf.walk_plan(eps_int)
+        pilots_f, data_f, _ = plan
+        phases = {int(f): k + 1 for k, f in enumerate(pilots_f)}
+        walk = bb.walk_order(eps_int)
+        for m in (1, 2):
+            taken = rf.data_pilot_counts(plan, m)
+            reference = bb.data_phases(walk, phases, m)
+            if any(reference[int(f)] != k for f, k in zip(data_f, taken)):
+                wrong.append((eps_int, m))
+    result("running phase of the data subcarriers by the walk's runs", not wrong,
+           f"{len(wrong)} offsets differ, first {wrong[:3]}")
+
+    def source(start, freqs):
+        eps_int = next(e for e in range(-512, 512) if nm.start_subcarrier(e) == start)
+        plan = rf.walk_plan(eps_int)
+        taken = dict(zip(plan[1].tolist(), rf.data_pilot_counts(plan, 2).tolist()))
+        return [int(plan[0][taken[f] - 1]) if taken[f] else None for f in freqs]
+
+    positive = source(82, [434, 440, -440, -433, -79, -72, 72, 80])
+    empty = source(434, [434, 440]) + source(-79, [-79, -72])
+    result("walk jumps take the last pilot before them and restart after them",
+           positive == [433, 433, -432, -432, -80, -80, 81, 81] and empty == [None] * 4,
+           f"start +82: {positive}, starts +434 and -79: {empty}")
+
+
 def turned_symbol(phase, slope, seed=4):
     """Training and data spectra of a flat burst whose data symbol turns by phase + f slope."""
     rng = np.random.default_rng(seed)
@@ -339,6 +390,19 @@ def test_loop():
            np.max(np.abs(late[:, 0])) < 1e-4 and np.max(np.abs(late[:, 1])) * 440 < 1e-4 and
            abs(residual) < 1e-4, f"late phase error {np.max(np.abs(late[:, 0])):.1e} turns, "
            f"slope error {np.max(np.abs(late[:, 1])):.1e}, drift left {residual:.1e} turns")
+
+    probe = rf.Loop(1, 2)
+    probe.update(1, 0.01, 1e-5)
+    first = probe.weighted
+    probe.update(2, 0.02, 2e-5)
+    rates = (probe.omega, probe.slope_rate)
+    phase = probe.psi
+    probe.update(5, 0.07, 5e-5)
+    result("loop weights the prediction after two symbols and keeps its rates over a gap",
+           not first and probe.weighted and (probe.omega, probe.slope_rate) == rates and
+           probe.psi != phase and probe.base == 5,
+           f"weighted {first} then {probe.weighted}, rates {rates} then "
+           f"{(probe.omega, probe.slope_rate)}")
 
     state = (loop.psi, loop.omega, loop.slope, loop.slope_rate, loop.base)
     loop.outputs(25, 40)
@@ -1049,6 +1113,8 @@ def main():
         test_offsets()
         test_cp_fraction()
         test_genie()
+        test_clocked_genie()
+        test_walk_runs()
         test_running_phase()
         test_loop()
         test_ifo_charge()
