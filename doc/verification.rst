@@ -598,7 +598,20 @@ of the count in float and bit-true (and counted when the step lies before
 the window), the dead-antenna reference without
 the saturated antenna, the front-end power law, the float chain's EVM at 30
 dB in 256QAM, the checks themselves on model-made records, with injected
-faults that must fail, and the self-test of the bit-true back end. The DC
+faults that must fail, and the self-test of the bit-true back end. The
+model-made records carry ``SYNC_APPLIED`` and ``rec_acq.txt``, with the
+correlation of the float model's listen peak scaled to its metric at 2^15
+and the applied fraction of ``bittrue.applied_fraction`` on the recorded
+values. The rule of section 5.7 must take a reported ``EPS_INT`` one step
+off only with a total within 0.05 spacings of the truth. The float model's
+running phase must take, for every ``eps_int``,
+the pilot that the bit-true model takes for each outer data subcarrier,
+and the examples at the walk's jumps of architecture specification section
+9.12.9. Its loop must weight the prediction only after two measured
+symbols and keep its rates across a gap. The genie chain on the receiver's
+clock must equal the resampled one at 0 ppm, and at 20 ppm and 60 dB reach
+-37 dB while staying more than 10 dB above the resampled chain, whose
+interference it keeps. The DC
 tests replay a noise-free RFIC whose DC scales with its gain. A burst with
 gain steps in its cyclic prefix and training symbol must take the scaled
 pre-step estimate within 1.5 units (raw x 16) of the DC at the new gain,

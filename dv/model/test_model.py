@@ -812,6 +812,16 @@ def test_chain(workdir):
         result(f"checks catch {fault}", checker.failed > 0, f"{checker.failed} failures")
 
 
+def test_offset_total():
+    burst = {"eps_int": 432, "eps_frac": -0.49}
+    checker = check.Checker(".")
+    cases = {(432, -0.49): True, (431, 0.51): True, (431, 0.45): False,
+             (431, -0.49): False, (430, 1.51): False, (-512, 0.0): False}
+    seen = {key: checker.total_matches(*key, burst) for key in cases}
+    result("offset judged by the reported total", seen == cases,
+           f"{seen} against {cases}")
+
+
 def test_fft_check(workdir):
     """The FFT check on a block computed here, then with one wrong bin."""
     outdir = os.path.join(workdir, "fft")
@@ -1115,6 +1125,7 @@ def main():
         test_genie()
         test_clocked_genie()
         test_walk_runs()
+        test_offset_total()
         test_running_phase()
         test_loop()
         test_ifo_charge()
