@@ -25,7 +25,9 @@ to 90 come from a review of the release 1.1 change to the receive side
 (frequency from the cyclic prefix, phase on the symbol itself, loop with
 prediction) against the requirements and the specification, and rows 91
 to 97 from a second review of the same change, worked through the
-specification of the estimator and the loop as written. Each finding below
+specification of the estimator and the loop as written. Row 98 was found by
+the level and DC cases. The gain log that fixes it (interface
+specification, section 7) has not had a review of its own. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
@@ -868,3 +870,20 @@ The findings are listed in the order they were raised.
      - minor
      - The bound is 768 cycles.
      - ``unit-chest``, case ``pair_n1_holdoff96``
+   * - 98
+     - Only the last gain step of a burst was compensated. A burst at the
+       listening level right after one 30 dB stronger takes four upward
+       steps inside its training symbol and decoded at -8.6 dB of EVM, and
+       with ``MAX_STEP`` 4 a burst 20 dB above the listening level decoded
+       4.7 dB worse than the float model.
+     - serious
+     - A gain log of every step in the burst's span (up to 21 entries)
+       gives each sample the steps from its own gain period to the final
+       gain and that period's DC estimate, on the search and reader ports
+       alike. The DC history is a unit of its own. Every ``MAX_STEP``
+       value is accepted, and ``CONTRAST`` at or above four times
+       ``SEARCH_WIN`` retires the job with ``BAD_JOB``.
+     - cases ``limit_strong_neighbour``, ``level_step4_*``,
+       ``level_step6_*``, ``dc_ramp*``, ``level_attack_in_training``,
+       ``gain_log_kept``, ``bad_job_contrast``,
+       ``limit_contrast_win2_reset``

@@ -19,42 +19,27 @@ figures are from ``make test``.
 
    * - Test
      - Reason
-   * - ``test:case-dc_step_in_training``, ``test:case-dc_step_gap_training``
-     - The whole burst is within 0.1 dB of the float model, which removes
-       the DC estimates of the interface rule (interface specification,
-       section 7) as the design does, but the data subcarriers within
-       eight bins of the DC bin are 0.6 and 0.7 dB worse than it. The
-       float model given the estimate of the bit-true sequencer model
-       reaches the same near-DC EVM to 0.01 dB, so the excess does not
-       come from the estimate, and its cause is not established. The
-       rule's own loss against the exact DC, 1.0 dB there, is printed by
-       the case and stated in the interface specification.
-   * - ``test:case-dc_fixed_step_two``
-     - A DC that does not scale with the gain, two gain steps and
-       ``DC_SCALED`` clear. The whole burst is within 0.1 dB of the float
-       model, and the subcarriers near DC are 0.5 dB worse than it. Of the
-       4.4 dB against the exact DC, 3.9 dB is the rule's own loss.
-   * - ``test:case-level_step4_20``, ``test:case-level_step4_55``,
-       ``test:case-level_step4_80``, ``test:case-level_step6_25``,
-       ``test:case-level_step6_27_late``, ``test:case-dc_fixed_step``,
-       ``test:case-dc_step_late_training``
-     - Several gain steps fall inside the training symbol, and only the
-       last one is compensated (interface specification, section 7). The
-       training symbol is then distorted by the earlier steps. With
-       ``MAX_STEP = 4`` the EVM is 4.7 dB worse than the float model at
-       20 dB above the listening level and 10.4 dB worse at 55 dB, and at
-       80 dB (three steps) the integer offset is 6 instead of 0. With
-       ``MAX_STEP = 6`` it is 5.6 dB worse at 25 dB and 9.2 dB worse at
-       27 dB. The DC cases are 11 dB worse with three steps, and with four
-       the integer offset is wrong. The interface specification requires
-       ``MAX_STEP`` of 8 or more, at which no burst of the level sweep
-       takes more than one step there.
-   * - ``test:case-clip_step_late``
-     - The last of five gain steps has ``STEP_INDEX`` 22 samples before
-       T0, and antenna 2 leaves the burst mask by its clip rate as
-       required, but the BER is 1.5e-3 against 1e-3 (5 errors in 3,300
-       bits). Four steps fall inside the training symbol and only the last
-       one is compensated.
+   * - ``test:case-dc_fixed_step``
+     - Three gain steps with a DC that does not follow the gain
+       (``DC_SCALED`` clear). The bit error rate is 1.01e-3 (40 errors in
+       39,600 bits) against a bound of 1e-3. The burst is 0.2 dB better
+       than the float model (-31.78 against -31.57 dB) and equal to it
+       within eight bins of DC (-26.00 against -25.99 dB), where the DC
+       rule's own loss leaves the errors.
+   * - ``test:case-dc_ramp6_scaled``
+     - Six upward gain steps inside the training symbol. The bit error rate
+       is 1.64e-3 against 1e-3. The burst is 0.14 dB better than the float
+       model (-31.48 against -31.34 dB) and equal to it within eight bins
+       of DC (-21.40 against -21.39 dB). The errors sit next to DC, where
+       the estimates of the rule carry the DC of six gain periods.
+   * - ``test:evm_stats``
+     - The float model meets its targets against the genie chain in every
+       group, but one burst of 80 is 0.76 dB worse in the design than in
+       the float model (``evm_stats_s02`` job 2, 256QAM, 30 dB, six
+       symbols, 7 ppm: -32.63 against -33.39 dB), against a bound of
+       0.3 dB. The two acquisitions agree on the integer offset and the
+       applied fraction, and their timing differs by one sample. The cause
+       is not established.
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack step,
@@ -68,23 +53,12 @@ figures are from ``make test``.
        52 to 64 dB above the listening level 10 to 17 dB worse than the
        float model, because the 64 dB step overshoots there. It was not
        taken.
-   * - ``test:case-limit_strong_neighbour``
-     - The 256QAM burst at the end of the case decodes with a bit error
-       rate of 1.2e-3 against a bound of 1e-3, at -32.21 dB of EVM against
-       -32.19 dB for the float model, whose own symbols give 1.3e-3. The
-       burst at the listening level right after one 30 dB stronger takes
-       four gain steps inside its training symbol and decodes at -8.6 dB
-       (interface specification, section 7).
-   * - ``test:case-dc_step_after_ramp``
-     - The whole bursts are within 0.3 dB of the float model, but on the
-       burst after the ramp the data subcarriers within eight bins of DC
-       are 0.51 dB worse than it (-28.81 dB against -29.32 dB), as in the
-       other cases of the loss next to the DC bin (section 3).
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
        900 cycles that the interface specification (section 3.4) gives for
        one false alarm.
+
 
 2 Unmet targets and open work
 =============================
@@ -99,38 +73,43 @@ or not yet run on the current design.
    * - Item
      - State
    * - Power
-     - ``make power`` ran as one command on the released RTL and took 101
-       minutes. The listen dynamic power is 13.1 % of the receive power,
-       within the target of 15 %, but the run fails its own unit check:
-       front-end lanes 1 to 3 take no clock edge and no register power in
-       LISTEN, yet their combinational gates draw 0.03 mW because the
-       input samples of every antenna change at each strobe. Gating the
-       lane inputs with the lane's enable would remove it. The power
-       analysis takes about 46 minutes of one processor per mode.
+     - ``make power`` has not run on the current RTL. On the released RTL
+       the listen dynamic power was 13.1 % of the receive power, within
+       the target of 15 %, but the run failed its own unit check because
+       front-end lanes 1 to 3 drew 0.03 mW in combinational gates in
+       LISTEN. Each lane now holds its input at zero while it neither
+       measures nor estimates DC (architecture specification, section
+       9.1.6), and the back end has gained the estimator's running-phase
+       multiplier and CORDIC and the loop's prediction arithmetic, so
+       neither figure describes the current design.
+   * - Release flow on the current RTL
+     - ``make synth``, ``make pnr``, ``make equivalence`` and ``make gate``
+       have not run on the current RTL. Their figures in the README and in
+       section 10 of the architecture specification are from the released
+       RTL.
    * - Top-level clock tree
      - Every unit was laid out and met timing at both corners on the
        released RTL (``make pnr``), with its ports timed against a virtual
        clock that follows the unit's own clock tree. The top-level clock
        tree must reach neighbouring units with the same latency, which no
        top-level layout has yet shown.
-   * - Long job streams
-     - ``make test-streams-long`` on the released RTL passes 38 of 40
-       streams, with no fault of count, order, status or hang.
-       ``stream-17`` loses +0.48 dB against the float model on a 20-symbol
-       256QAM job at 32.6 dB without fault, from the design's timing
-       tracking, whose phase slope departs from the float loop's in
-       symbols 9 to 17. ``stream-29`` loses +1.22 dB on the one symbol
-       after 15 lost ones, because the design's loop keeps its state across
-       lost symbols and the float loop does not. The EVM target is
-       therefore missed on one target job.
-   * - 256QAM in multipath
-     - In the four-antenna multipath model at 30 dB SNR the float model
-       itself reaches only -33 to -3 dB of EVM (median about -14 dB over
-       100 bursts), mostly from a fractional-offset error of about 0.014
-       subcarrier spacings rms that the tracking loop does not remove
-       within six symbols. The design follows the float model there
-       (``make test-evm-stats-long``), so the implementation loss is met,
-       but 256QAM bursts in such channels are not decoded.
+   * - Long job streams and stress streams
+     - ``make test-streams-long`` and ``make test-stress-long`` have not
+       run on the current RTL. ``make test`` runs three job streams and two
+       stress streams.
+   * - EVM statistics over 100 bursts
+     - ``make test-evm-stats-long`` has not run on the current RTL. ``make
+       test`` runs 20 bursts of each group against the genie chain and
+       meets the float model's targets there (section 1 gives the one
+       burst on which the design departs from the float model).
+   * - Long job streams 17 and 29
+     - On the released RTL ``stream-17`` lost 0.48 dB against the float
+       model from the timing tracking and ``stream-29`` failed after 15
+       lost symbols, because the design's loop kept its state across them
+       and the float loop did not. With the loop of the current
+       specification, which both models follow, the two streams pass
+       (``make stream-17 stream-29``, worst target jobs +0.09 and
+       +0.07 dB). The other 38 streams have not been rerun.
 
 3 Weaknesses found by reasoning and probes
 ==========================================
@@ -152,12 +131,6 @@ has a failing test.
        near DC. Against the exact DC the rule loses 0.3 dB over the burst
        and 6.5 dB near DC there. The first jobs of ``stream-18`` and
        ``stream-28`` lose -0.03 and +0.02 dB against the float model.
-   * - Loss next to the DC bin
-     - In cases without a near-DC check the design is 0.3 to 1.2 dB worse
-       than the float model on the data subcarriers within eight bins of
-       the DC bin (``dc_static``, ``dc_carry_over``, ``evm_256qam_30db``),
-       and within 0.1 dB over the whole burst. The float model uses the
-       design's own DC rule. The cause is not established.
    * - Stale estimates
      - The interface specification (section 7) calls only estimates from
        before the latest restart stale, which leaves its rule 2
@@ -177,10 +150,6 @@ has a failing test.
        cycles and every cycle of hold-off counts twice. The bound holds at
        ``HOLDOFF = 96`` (15,359 cycles in ``pair_n1_holdoff96``) and is
        missed above it.
-   * - Contrast test with a small search window
-     - No burst passes when ``CONTRAST / 4`` reaches ``SEARCH_WIN``. The
-       design does not refuse the combination with ``BAD_JOB``. Windows of
-       2 and 4 are measured by the ``limit_contrast_*`` cases.
    * - One kept detection
      - A detection that arrives while a stronger one is kept is dropped,
        and its burst is lost (``limit_kept_drop``).
@@ -203,3 +172,46 @@ has a failing test.
      - On ``abort_i`` the fine engine drops a pending capture request
        without a transfer, an exception to the valid/ready rule that the
        capture buffer tolerates because its ports are slot-scheduled.
+   * - Dead listen antenna inside the AGC dead band
+     - A listen antenna is declared dead only while the gain is at
+       ``MAX_GAIN`` (interface specification, section 7). When the AGC
+       error of the dead lane stays within ``DEADBAND``, for example at
+       ``TARGET`` 30 and ``DEADBAND`` 15, the gain never steps, no fault is
+       raised, no failover happens and the job times out
+       (``listen_dead_in_deadband``).
+   * - Loop gains with repeated lost symbols
+     - The loop holds its rates after a gap, and periodic patterns of one
+       in two, two in three, one in three and one in 13 measured symbols
+       stay bounded, but repeated runs of several measured and several
+       lost symbols diverge for most gain pairs, the reset pair (1, 2)
+       included at four measured and eight lost (architecture
+       specification, section 9.13.3). Such a stream already loses most of
+       its symbols to capture overrun.
+   * - Running phase in flat channels
+     - The running phase adds the noise of a few pilots to every data
+       subcarrier. In the flat channel of ``dc_carry_over`` (64QAM, 30 dB,
+       two symbols) the design reached -32.03 dB at the reset settings and
+       -32.57 dB with ``RUN_LEAK`` 0, in one probe run. The float model of
+       the current estimator has the same loss. ``RUN_LEAK`` 0 removes it
+       where the channel and the sampling clock allow, and costs more than
+       10 dB at a 13 ppm sampling offset in multipath.
+   * - Sampling offset and the fractional estimates
+     - Because the training symbol carries 16 times more power on its
+       negative subcarriers, a sampling offset biases both fractional
+       estimates by about 0.0002 subcarrier spacings per ppm (``make
+       test-evm-stats``, float offset error). The running phase and the
+       loop remove the resulting common phase, but not the interference
+       it leaves.
+   * - Clip flag of the listen correlation
+     - The listen detector sees the current listen sample after DC
+       removal, so it also counts as clipped a sample within the DC
+       estimate of full scale. The cyclic-prefix estimate is then left out
+       of ``EPS_APPLIED`` for a burst whose listen antenna came close to
+       clipping without clipping.
+   * - Loop steps after a burst's last symbol
+     - The loop prepares the terms of the next update for six cycles after
+       it sends the updates of a symbol. After a burst's last symbol the
+       back-end clock can stop inside those steps, which then finish when
+       the clock starts again. The next burst restarts the loop at its
+       first data symbol, so no value of the old burst reaches it, which
+       is shown by reasoning only.

@@ -43,19 +43,28 @@ Firmware drives it through an APB4 register file and one interrupt.
   candidates, with a peak-contrast test that rejects tones and other
   stationary signals, and antenna exclusion by the clip rate at the gain
   that the burst is received with.
-- Fractional offset by CORDIC over the burst's antennas, integer offset by a
-  log-domain search over up to ±512 subcarriers with a charge for energy on
-  the training symbol's empty bins.
-- DC estimates kept per gain period and carried across a gain step inside
-  a burst, scaled by the step where the RFIC's DC follows its gain
-  (`AGC_CFG.DC_SCALED`).
+- Fractional offset by CORDIC over the burst's antennas, refined by the
+  listen detector's cyclic-prefix correlation, which the multipath channel
+  does not bias, and reported as the documents' estimate and the applied
+  value (`SYNC_APPLIED`). Integer offset by a log-domain search over up to
+  ±512 subcarriers with a charge for energy on the training symbol's empty
+  bins.
+- A gain log of every step in a burst's span (up to 21), so each sample is
+  scaled to the burst's final gain and has its own gain period's DC
+  removed, scaled by the steps between where the RFIC's DC follows its
+  gain (`AGC_CFG.DC_SCALED`). The step count is read in `SYNC_GAIN`.
 - Radix-2² single-path delay-feedback FFT, four antennas interleaved, delay
   lines in SRAM, block exponent per burst, and a spectrum buffer with one
   bank per symbol slot.
 - Least-squares channel estimate with frequency smoothing, formed in the LLR
-  order so that the first data symbol trails it, pilot-based inner band,
-  common-phase and slope tracking loop weighted by channel state and matched
-  to each burst by its serial.
+  order so that the first data symbol trails it, and a four-tap inner band
+  from each symbol's own pilots.
+- Phase on the symbol itself: a running phase over the outer pilots of each
+  symbol, read two pilot spacings ahead of the data that uses them, so a
+  residual offset and a sampling offset's phase slope are removed where
+  they occur. A loop that measures each symbol against its prediction sends
+  the frequency to the NCO and predicts phase and slope for the symbols in
+  flight.
 - QPSK to 256QAM, max-log LLRs weighted by channel state, eight per beat, in
   a cyclic subcarrier order from the first outer pilot that leaves the FFT,
   with its start subcarrier in `SYNC_METRIC` and `TUSER`.
