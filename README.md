@@ -142,38 +142,45 @@ recorded input samples.
 | Timing correct detection, ε = 5.7, 10 dB, 500 bursts | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
 | Integer-offset correct detection, ε = 5.7 | within 2 points of float (99.6 %) | 99.6 % | `make test` (`test-stats`) |
 | Fractional-offset MSE, ε = 5.7 | within 1 dB of float (-37.08 dB) | -37.08 dB | `make test` (`test-stats`) |
-| Integer-offset correct detection with the charge off, ε = 0.7 and 5.7 | within 2 points of float (98.8 %, 97.6 %) | 98.8 %, 97.6 % | `make test-stats-long` |
-| Integer-offset correct detection, flat and multipath, 10 dB, 200 bursts each | within 2 points of float (99.5 %, 100.0 %) | 99.5 %, 99.5 % | `make test` (`test-stats`) |
+| Integer-offset correct detection with the charge off, ε = 0.7 and 5.7 | within 2 points of float | 98.8 %, 97.6 % on the released RTL, not rerun | `make test-stats-long` |
+| Integer-offset correct detection, flat and multipath, 10 dB, 200 bursts each | within 2 points of float (99.0 %, 99.5 %) | 99.5 %, 99.5 % | `make test` (`test-stats`) |
 | Integer-offset correct detection, flat and multipath, 20 dB, 200 bursts each | within 2 points of float | 100.0 %, 100.0 % | `make test` (`test-stats`) |
 | Integer-offset decisions, flat and multipath, 30 dB, 500 bursts each | no wrong decision | 0 wrong of 1,000 | `make test` (`test-stats`) |
-| Integer-offset correct detection next to the DC bin, ε_int = +71, +72, -71, -72, +441, -440, multipath, 10 dB, residual DC, 200 bursts each | within 2 points of float (97.5, 99.0, 99.5, 91.5, 98.5, 100.0 %) | 97.5, 99.0, 99.5, 91.5, 98.5, 100.0 % | `make test-stats-ifodc-long` |
+| Integer-offset correct detection next to the DC bin, ε_int = +71, +72, -71, -72, +441, -440, multipath, 10 dB, residual DC, 200 bursts each | within 2 points of float | 97.5, 99.0, 99.5, 91.5, 98.5, 100.0 % on the released RTL, not rerun | `make test-stats-ifodc-long` |
 | The same offsets, 10 bursts each | every burst that float decides right is right | 6 of 6 groups pass | `make test` (`test-stats`) |
-| EVM, 256QAM, 30 dB SNR, four-antenna multipath, 25 bursts over all offsets and ±4 ppm, worst burst | at most 0.3 dB worse than float | -0.01 dB (mean -0.06 dB) | `make test` (`test-evm-stats`) |
-| The same, 100 bursts | at most 0.3 dB worse than float | +0.02 dB (mean -0.12 dB) | `make test-evm-stats-long` |
-| EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.14 dB (stream 2, job 13) | `make test` (`test-streams`) |
-| The same, 40 job streams | at most 0.3 dB worse than float | +0.48 dB (stream 17, job 2, a 20-symbol burst, from the timing tracking), missed. 38 of 40 streams pass | `make test-streams-long` |
-| EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.61 dB) | -32.56 dB | `make case-evm_256qam_30db` |
-| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings (85 dB and full scale at gain word 0 not detected). `MAX_STEP` must be 8 or more: with `MAX_STEP = 4` 0 to 70 dB except 20 and 55 dB (4.7 and 10.4 dB worse than float, two gain steps in the training symbol) | `make test` (`level_*`), `make level-sweep` |
+| EVM against the genie chain, 256QAM, 30 dB, multipath, 6 data symbols, ±20 ppm, 20 bursts | float median within 1 dB of genie, 95 % of bursts within 2 dB | float +0.93 dB, 20 of 20 within 2 dB. Median and 5th-percentile EVM: genie -32.62 and -30.99 dB, float -31.69 and -29.90 dB, design -31.70 and -29.88 dB | `make test` (`test-evm-stats`) |
+| The same, 24 data symbols, 20 bursts | as above | float +0.60 dB, 20 of 20 within 2 dB. Genie -32.31 and -30.80 dB, float -31.71 and -30.27 dB, design -31.67 and -30.26 dB | `make test` (`test-evm-stats`) |
+| The same, QPSK at 10 dB and 16QAM at 20 dB, 20 bursts each | float median within 0.5 dB of genie | +0.38 dB and +0.46 dB | `make test` (`test-evm-stats`) |
+| Design against float on every burst of the EVM statistics, 80 bursts | at most 0.3 dB worse | missed on one burst: +0.76 dB (`evm_stats_s02` job 2). Every other burst within +0.22 dB | `make test` (`test-evm-stats`) |
+| The same statistics over 100 bursts per group | as above | not run on the current RTL | `make test-evm-stats-long` |
+| EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.20 dB (stream 1, job 20) | `make test` (`test-streams`) |
+| The same, 40 job streams | at most 0.3 dB worse than float | not run on the current RTL. Streams 17 and 29, which missed on the released RTL, pass (+0.09 and +0.07 dB) | `make test-streams-long`, `make stream-17 stream-29` |
+| EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
+| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings and at `MAX_STEP` 4 and 6, with every gain step in the burst compensated. 85 dB and full scale at gain word 0 not detected. The level sweep over `MAX_STEP` has not run on the current RTL | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
-| Listen dynamic power against 256QAM receive | at most 15 % | 13.1 % (5.78 mW against 44.06 mW). The run's own unit check fails: front-end lanes 1 to 3 take no clock edge in LISTEN but draw 0.03 mW in combinational gates from the changing input samples | `make power` |
-| Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass: traces equal over 458 and 9,944 output changes, no unknown control output or transfer | `make gate` |
-| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 604,343 cells, 141,869 µm², WNS +377 ps | `make synth` |
-| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met at full size. Worst setup slack +205 ps (`pcn_chest`, slow corner), worst hold slack +4 ps (`pcn_specbuf`, fast corner) | `make pnr` |
-| Equivalence of each routed unit with its RTL | every unit proved | 18 of 18 proved, the longest `pcn_fine_sync` in 429 s | `make equivalence` |
+| Listen dynamic power against 256QAM receive | at most 15 % | not run on the current RTL (13.1 % on the released RTL, whose run failed its own unit check on idle-lane power) | `make power` |
+| Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | not run on the current RTL (both passed on the released RTL) | `make gate` |
+| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | not run on the current RTL (604,343 cells, WNS +377 ps on the released RTL) | `make synth` |
+| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | not run on the current RTL (18 of 18 units met on the released RTL) | `make pnr` |
+| Equivalence of each routed unit with its RTL | every unit proved | not run on the current RTL (18 of 18 on the released RTL) | `make equivalence` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
-| RTL line coverage | 90 % | 96.6 % | `make coverage` |
-| RTL branch coverage | 90 % | 95.4 % | `make coverage` |
-| Testbench cover points hit | all | 35 of 35 | `make coverage` |
-| Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
+| RTL line coverage | 90 % | COVLINE | `make coverage` |
+| RTL branch coverage | 90 % | COVBRANCH | `make coverage` |
+| Testbench cover points hit | all | COVPOINTS | `make coverage` |
+| Mutants killed or proved equivalent | 30 of 30, at most two waived | MUTANTS | `make mutants` |
 
 Timing counts as correct when the training FFT window is free of
 inter-symbol interference (timing error from -216 to +8 samples in the
 multipath model), for the design and for the floating-point model alike.
 The per-unit figures (cells, flip-flops, area, and slack at both corners
 after layout) are printed by `make pnr-table` and listed in section 10 of
-the architecture specification. Every implementation figure above comes
-from a run on the released RTL from a clean tree. The known-issues list
-gives every open item and limit.
+the architecture specification. The synthesis, layout, equivalence,
+netlist and power flow has not run on the current RTL, so those rows quote
+the released RTL's figures only as such. The genie chain of the EVM
+statistics is the float chain given the true carrier offset, timing and
+each symbol's sampling-offset phase slope, with tracking off (verification
+specification, section 5.13). The known-issues list gives every open item
+and limit.
 
 ## Layout
 
