@@ -37,9 +37,18 @@ figures are from ``make test``.
        group, but one burst of 80 is 0.76 dB worse in the design than in
        the float model (``evm_stats_s02`` job 2, 256QAM, 30 dB, six
        symbols, 7 ppm: -32.63 against -33.39 dB), against a bound of
-       0.3 dB. The two acquisitions agree on the integer offset and the
-       applied fraction, and their timing differs by one sample. The cause
-       is not established.
+       0.3 dB. The PREROLL of that job overlaps the burst, so the listen
+       antenna's live DC estimate takes in the burst's own samples (about
+       25 LSB). The design removes the DC estimate of the pairing cycle
+       from both samples of each correlation product (architecture
+       specification, section 9.4.2), while the float model removes from
+       each sample the estimate of its own time. The two correlations then
+       differ by 248 LSB of angle, and so do the applied fractions
+       (25,183 against 25,430). Given the design's applied fraction, the
+       float model comes within 0.03 dB of the design on this burst. A
+       float listen detector with the pairing-cycle DC, tried outside the
+       suite on all 80 bursts, leaves a worst gap of 0.13 dB. The design
+       matches the bit-true back end exactly on this burst.
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack step,
