@@ -1439,13 +1439,40 @@ samples of the final period only, at or after ``i_K``.
 7.3 Overflow of the log and clipped samples
 -------------------------------------------
 
-A detection kept behind a false alarm is searched after that search has
-failed, and the AGC can run between the two. Only then can the span hold
-more steps than the log. The log then keeps the 21 steps nearest the final
-gain, the samples before the oldest of them are treated as samples of
-period 0, and the burst is received as usual. Its status reports the
-overflow in ``SYNC_GAIN.LOG_FULL``, and ``SYNC_GAIN.STEPS`` gives the number
-of steps in its log (0 to 21) in every case.
+The AGC is frozen from the candidate of a detection until its search ends,
+and a detection kept behind that search (section 3.3) is searched two
+cycles after the search fails. No gain step can fall between the two, except
+when the search mask is empty at that moment, because every antenna of
+``ANT_MASK`` has a block power of at least 176 at the current gain (section
+3.6). The kept detection then waits in LISTEN while the AGC runs. The first
+gain step that follows leaves no antenna with a block at the current gain,
+so the kept detection is searched right after it. Each failed search ahead
+of a kept detection can therefore add at most one step to its span.
+
+Every other step in the span of a kept detection was decided before the
+candidate that froze the AGC, and so reaches the antennas no later than
+sample ``T0 - d + LATENCY + 1``. Here ``T0`` belongs to the kept detection
+and ``T0 - d`` to the first detection searched in the freeze. The span then
+holds at most the number of steps below, where ``n`` counts the failed
+searches ahead of the kept detection that ended with an empty search mask:
+
+.. code-block:: text
+
+   floor((1344 + LATENCY - d) / (66 + LATENCY + SETTLE)) + 1 + n
+
+With ``n = 0`` this never exceeds 21, so the log overflows only when a
+failed search ends with an empty search mask. It passes 21 only when ``d``
+is at most ``1344 + LATENCY - (21 - n) x (66 + LATENCY + SETTLE)``. For
+``n = 1`` that is 24 samples at ``LATENCY = SETTLE = 0``, 5 at ``LATENCY =
+1`` and 4 at ``SETTLE = 1``, and no other setting qualifies. The AGC must
+then also have stepped in every block of the span up to the candidate. No
+case of the testbench reaches an overflow.
+
+When the log does overflow it keeps the 21 steps nearest the final gain, the
+samples before the oldest of them are treated as samples of period 0, and
+the burst is received as usual. Its status reports the overflow in
+``SYNC_GAIN.LOG_FULL``, and ``SYNC_GAIN.STEPS`` gives the number of steps in
+its log (0 to 21) in every case.
 
 A clipped sample cannot be restored. It is brought to the final gain like
 any other sample of its period, keeping the bent phase and the reduced
