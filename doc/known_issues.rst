@@ -224,3 +224,12 @@ has a failing test.
        the clock starts again. The next burst restarts the loop at its
        first data symbol, so no value of the old burst reaches it, which
        is shown by reasoning only.
+   * - Overflow of the gain log
+     - A burst's gain log can overflow only for a detection kept behind a
+       failed search that ended with an empty search mask, at
+       ``AGC_LIMITS`` with ``LATENCY`` and ``SETTLE`` of 0 or 1 and with
+       the failed detection at most 24 samples before the kept burst's T0
+       (interface specification, section 7.3). No case reaches it, so the
+       overflow path and ``SYNC_GAIN.LOG_FULL`` are not exercised at the
+       top level. The model of the log limit is checked by the model's
+       self-test.
