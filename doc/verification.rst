@@ -4254,8 +4254,8 @@ report. No point is excluded.
 -----------
 
 The table below gives the figures of the run of ``make coverage`` on the
-released RTL, in ``.ci/run`` on a clean clone, with 146 runs (the unit
-tests, every top-level case and one statistics shard) eight at a time.
+current RTL, on a clean clone, with 169 runs (the unit tests, every
+top-level case and one statistics shard) eight at a time.
 
 .. list-table::
    :header-rows: 1
@@ -4266,24 +4266,24 @@ tests, every top-level case and one statistics shard) eight at a time.
      - Total
      - Coverage
    * - Line points
-     - 1,649
-     - 1,707
-     - 96.6 %
+     - 1,787
+     - 1,851
+     - 96.5 %
    * - Branch points
-     - 2,043
-     - 2,142
-     - 95.4 %
+     - 2,159
+     - 2,268
+     - 95.2 %
    * - Cover points of the test plan
      - 35
      - 35
      - 100 %
    * - Runs passed
-     - 129
-     - 146
+     - 163
+     - 169
      -
 
-The 17 runs that fail are the failing tests of the known-issues list, and
-their coverage up to their end is counted.
+The 6 runs that fail are failing tests of the known-issues list, and their
+coverage up to their end is counted.
 
 The files below 90 % in either measure are listed in the next table.
 
@@ -4295,8 +4295,8 @@ The files below 90 % in either measure are listed in the next table.
      - Lines (%)
      - Branches (%)
    * - ``pcn_condition.sv``
-     - 100.0
-     - 87.1
+     - 98.3
+     - 85.5
    * - ``pcn_fine_mult.sv``
      - 100.0
      - 50.0
@@ -4317,7 +4317,7 @@ The files below 90 % in either measure are listed in the next table.
      - 83.3
    * - ``pcn_cordic.sv``
      - 68.0
-     - 91.7
+     - 90.9
    * - ``pcn_ram_sp.sv``
      - 100.0
      - 75.0
@@ -5201,7 +5201,8 @@ table lists each check and its result.
        the 7 failing tests fail as listed
    * - ``make coverage``
      - Same clone, run one by one
-     - COVRESULT
+     - 96.5 % of lines, 95.2 % of branches, 35 of 35 cover points, 163
+       of 169 runs passing, the 6 others failing as listed
    * - ``make formal``, ``make formal-sva``
      - Same clone
      - FORMALRESULT

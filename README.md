@@ -164,9 +164,9 @@ recorded input samples.
 | Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | not run on the current RTL (18 of 18 units met on the released RTL) | `make pnr` |
 | Equivalence of each routed unit with its RTL | every unit proved | not run on the current RTL (18 of 18 on the released RTL) | `make equivalence` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
-| RTL line coverage | 90 % | COVLINE | `make coverage` |
-| RTL branch coverage | 90 % | COVBRANCH | `make coverage` |
-| Testbench cover points hit | all | COVPOINTS | `make coverage` |
+| RTL line coverage | 90 % | 96.5 % | `make coverage` |
+| RTL branch coverage | 90 % | 95.2 % | `make coverage` |
+| Testbench cover points hit | all | 35 of 35 | `make coverage` |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | MUTANTS | `make mutants` |
 
 Timing counts as correct when the training FFT window is free of
