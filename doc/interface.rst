@@ -356,15 +356,14 @@ reference exactly.
 
 ``EPS_FRAC`` comes from the training symbol alone, and in the
 four-antenna multipath model at 30 dB SNR it errs by about 0.014
-subcarrier spacings rms, in the float model as in the design. The tracking
-loop does not remove that error within six symbols, so 256QAM bursts of a
-few symbols in such channels reach a median EVM of only about -14 dB (-33
-to -3 dB over 100 bursts of ``make test-evm-stats-long``) and are not
-decoded, while flat channels reach -32.6 dB (``make
-case-evm_256qam_30db``). The implementation loss against the float model
-stays within its bound in both. These EVM figures were measured with the
-NCO applying ``EPS_FRAC``, before the refinement above, and have not been
-measured again.
+subcarrier spacings rms, because the channel breaks the symmetry it relies
+on. ``EPS_APPLIED`` takes the cyclic-prefix estimate, which the channel
+does not bias, and the estimator's running phase and the loop remove what
+is left (architecture specification, sections 9.12 and 9.13). Over 20
+bursts of 256QAM at 30 dB in that model with sampling offsets up to
+20 ppm, the median EVM is -31.7 dB at six data symbols and at 24, within
+1 dB of the genie chain (``make test``, ``test-evm-stats``). Flat channels
+reach -32.3 dB (``make case-evm_256qam_30db``).
 
 3.6 Acceptance and antenna exclusion
 ------------------------------------
