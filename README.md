@@ -1,6 +1,8 @@
 # Pecan-RX
 
-Version 1.0
+Version 1.1, before its release flow. The synthesis, layout, equivalence,
+netlist and power runs and the long targets have not run on this RTL
+(known-issues list).
 
 Pecan-RX is a four-antenna OFDM inner receiver IP in SystemVerilog for ASAP7
 at 360 MHz. It listens for scheduled bursts at low power, acquires timing and
