@@ -3374,9 +3374,11 @@ these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
 worst jobs +0.16, +0.31 and +0.12 dB.
 
 On the released RTL, with the float model of the DC rule, ``make
-test-streams-long`` passes 38 of 40 streams. ``stream-17`` and
-``stream-29`` fail as in the table below, and the other four streams of
-the table pass. The table itself comes from an earlier run.
+test-streams-long`` passed 38 of 40 streams. ``stream-17`` and
+``stream-29`` failed as in the table below. On the current RTL, with the
+loop with prediction in the design and both models, the two pass (``make
+stream-17 stream-29``, worst target jobs +0.09 and +0.07 dB), and the
+long target has not run. The table itself comes from an earlier run.
 ``make test-streams-long`` ran with the earlier float model on an earlier
 revision of the RTL than the one released (before the search mask judged
 at the current gain, the failover kept across jobs, the abort rule for
@@ -4941,9 +4943,11 @@ listed and not run. The file holds every test that the table names.
 10.3 Results
 ------------
 
-The run of ``make mutants`` on the released RTL, in ``.ci/run`` on a
-clean clone and with the line numbers of the table moved to the changed
-files, killed 29 rows and proved one equivalent, with none waived. The
+The run of ``make mutants`` on the current RTL, on a clean clone, killed
+29 rows and proved one equivalent, with none waived. Rows whose lines moved
+in the changed files carry their new line numbers, and row M22 carries the
+response line of the register file as it now reads (its refusal term
+added) with the same fault. The
 table below gives the rows by test.
 
 .. list-table::
@@ -5205,10 +5209,10 @@ table lists each check and its result.
        of 169 runs passing, the 6 others failing as listed
    * - ``make formal``, ``make formal-sva``
      - Same clone
-     - FORMALRESULT
+     - Every task proved or covered, every property passed in simulation
    * - ``make mutants``
      - Same clone
-     - MUTRESULT
+     - 29 killed, 1 proved equivalent, none waived
    * - ``make stream-17``, ``make stream-29``
      - Working tree of the same RTL
      - Both pass (worst target jobs +0.09 and +0.07 dB)
@@ -5216,9 +5220,13 @@ table lists each check and its result.
        ``make power``
      - Not run on the current RTL
      - The release flow runs once the RTL of the next release is fixed
+   * - ``make level-sweep``
+     - Working tree of the same RTL
+     - 60 of 60 points pass at ``MAX_STEP`` 4, 6 and 8, and the design is
+       nowhere worse than the float model
    * - ``make test-evm-stats-long``, ``make test-stats-long``,
        ``make test-stats-ifodc-long``, ``make test-streams-long``,
-       ``make test-stress-long``, ``make level-sweep``
+       ``make test-stress-long``
      - Not run on the current RTL
      - Their figures in the README are marked as those of the released
        RTL or as not run

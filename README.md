@@ -158,7 +158,7 @@ recorded input samples.
 | EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.20 dB (stream 1, job 20) | `make test` (`test-streams`) |
 | The same, 40 job streams | at most 0.3 dB worse than float | not run on the current RTL. Streams 17 and 29, which missed on the released RTL, pass (+0.09 and +0.07 dB) | `make test-streams-long`, `make stream-17 stream-29` |
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
-| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings and at `MAX_STEP` 4 and 6, with every gain step in the burst compensated. 85 dB and full scale at gain word 0 not detected. The level sweep over `MAX_STEP` has not run on the current RTL | `make test` (`level_*`), `make level-sweep` |
+| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings, with every gain step in the burst compensated; 85 dB and full scale at gain word 0 not detected. The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.04 dB better than float | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
 | Listen dynamic power against 256QAM receive | at most 15 % | not run on the current RTL (13.1 % on the released RTL, whose run failed its own unit check on idle-lane power) | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | not run on the current RTL (both passed on the released RTL) | `make gate` |
@@ -169,7 +169,7 @@ recorded input samples.
 | RTL line coverage | 90 % | 96.5 % | `make coverage` |
 | RTL branch coverage | 90 % | 95.2 % | `make coverage` |
 | Testbench cover points hit | all | 35 of 35 | `make coverage` |
-| Mutants killed or proved equivalent | 30 of 30, at most two waived | MUTANTS | `make mutants` |
+| Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 
 Timing counts as correct when the training FFT window is free of
 inter-symbol interference (timing error from -216 to +8 samples in the
