@@ -1517,15 +1517,11 @@ better of the two on every burst of that setting.
    * - 6
      - 2
      - 25 and 27 dB
-     - -0.09 dB
+     - -0.26 dB
    * - 8 (reset value)
      - 1
      - None
-     - -0.09 dB
-   * - 10, 12 and 15
-     - 1
-     - None
-     - -0.13, -0.12 and -0.12 dB
+     - -0.11 dB
 
 Every burst of the sweep passed its checks. The sweep does not cover
 ``MAX_STEP`` below 4.

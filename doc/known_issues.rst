@@ -233,3 +233,10 @@ has a failing test.
        overflow path and ``SYNC_GAIN.LOG_FULL`` are not exercised at the
        top level. The model of the log limit is checked by the model's
        self-test.
+   * - Small gain steps and strong bursts
+     - ``make level-sweep`` covers ``MAX_STEP`` 4, 6 and 8. In a probe
+       outside the make targets, ``MAX_STEP`` 1 failed at 40 and 45 dB
+       above the listening level (antenna exclusion and once the integer
+       offset), because with 1 dB steps the AGC is still far from the
+       burst's gain when it arrives and the antennas clip. ``MAX_STEP`` 2
+       and 3 passed there. The register file accepts every value.
