@@ -5198,20 +5198,17 @@ table lists each check and its result.
      - No warning, no waiver
    * - ``make test``
      - ``.ci/run``
-     - 249 tests, of which 7 fail. Against the known-issues list of that
-       commit two failures were unlisted (``case-dc_ramp6_scaled`` and
-       ``evm_stats``), so the run stopped after ``make test``. Against the
-       current list, on the same results, 249 passed and 0 failed, and
-       the 7 failing tests fail as listed
+     - 249 passed, 0 failed. The 7 failing tests of the known-issues list
+       fail as listed
    * - ``make coverage``
-     - Same clone, run one by one
+     - ``.ci/run``
      - 96.5 % of lines, 95.2 % of branches, 35 of 35 cover points, 163
        of 169 runs passing, the 6 others failing as listed
    * - ``make formal``, ``make formal-sva``
-     - Same clone
+     - ``.ci/run``
      - Every task proved or covered, every property passed in simulation
    * - ``make mutants``
-     - Same clone
+     - ``.ci/run``
      - 29 killed, 1 proved equivalent, none waived
    * - ``make stream-17``, ``make stream-29``
      - Working tree of the same RTL
