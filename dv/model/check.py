@@ -1444,6 +1444,68 @@ class Checker:
                     f"{alarms[0] if alarms else None}")
 
     # -------------------------------------------------------------------------
+    # Gain log of a burst
+    # -------------------------------------------------------------------------
+    def check_gain_log(self, options):
+        """SYNC_GAIN read after each job's status against the gain log that the interface
+        specification (section 7.1) forms from the gain changes at the antenna and the
+        T0 of the search that passed. The jobs listed in overflow must hold more steps
+        in their span than the log."""
+        for index in options.get("jobs", [0]):
+            self.gain_log_of(self.case["jobs"][index], index in options.get("overflow", []))
+
+    def gain_log_of(self, job, overflow):
+        name = f"gain log job {job['index']}"
+        reads, syncs, _ = self.apb()
+        status = [s for s in syncs if s["tag"] == job.get("tag")]
+        if not status:
+            self.result(name, False, "no status with the job's tag")
+            return
+        sync_cycle = status[0]["cycle"]
+
+        # T0 of the passing search, the centre of its request plus 1,023
+        requests = []
+        t0 = None
+        for record in rc.read_acq(self.outdir):
+            if record["kind"] == "S":
+                requests.append(record)
+            elif record["kind"] == "F" and record["pass"] and requests and \
+                    record["timing_index"] == status[0]["timing_index"]:
+                t0 = (requests[-1]["centre"] + nm.N - 1) % (1 << 32)
+                break
+        if t0 is None:
+            self.result(name, False, "no passing search with the status's timing index")
+            return
+
+        # Steps at the antenna before the status, each at its first sample at the new gain.
+        # The AGC is frozen from the burst's search to the end of the burst.
+        rec = self.rf()
+        gain = rec["gain"]
+        changes = np.nonzero((gain[1:] != gain[:-1]) & (rec["cycle"][1:] < sync_cycle))[0] + 1
+        steps = [(int(rec["sample"][i]), bt.clamp_db(int(gain[i]) - int(gain[i - 1])))
+                 for i in changes]
+        log, full = bt.burst_gain_log(steps, t0)
+        span = [index for index, _ in steps
+                if (index - (t0 - bt.BURST_LEAD)) % (1 << 32) < (1 << 31)]
+        detail = (f"{len(span)} steps from T0 - 1343 = {t0 - bt.BURST_LEAD} (T0 {t0}), "
+                  f"first {span[0] if span else None}, last {span[-1] if span else None}, "
+                  f"log of {bt.GAIN_LOG_DEPTH}")
+        if overflow:
+            self.result(f"{name} overflow reached", full,
+                        detail if full else f"gain log overflow not reached: {detail}")
+
+        values = [r["data"] for r in reads
+                  if r["addr"] == rg.ADDRESS["SYNC_GAIN"] and r["cycle"] > sync_cycle]
+        if not values:
+            self.result(f"{name} SYNC_GAIN", False, "no SYNC_GAIN read after the status")
+            return
+        fields = rg.unpack("SYNC_GAIN", values[0])
+        expected = {"STEPS": len(log), "LOG_FULL": int(full), "TAG": job["tag"]}
+        seen = {key: fields[key] for key in expected}
+        self.result(f"{name} SYNC_GAIN", seen == expected,
+                    f"read {values[0]:#010x} {seen}, expected {expected}")
+
+    # -------------------------------------------------------------------------
     # FFT
     # -------------------------------------------------------------------------
     def check_fft(self, options):
@@ -1574,6 +1636,7 @@ class Checker:
                  ("evm_dc", self.check_evm_dc),
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("kept", self.check_kept), ("abort", self.check_abort),
+                 ("gain_log", self.check_gain_log),
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
                  ("backend", self.check_backend), ("figures", self.check_figures),
                  ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate)]
