@@ -1470,6 +1470,14 @@ fails every check that needs it. The checks are listed below.
        comes before T0's strobe, the search is still running with
        ``CNT_FALSE_ALARM`` at 0 at least ``HOLDOFF`` + 64 samples after T0,
        and the count then rises
+   * - ``gain_log``
+     - For each job of ``jobs``, the gain log of the interface specification
+       (section 7.1), formed from the gain changes in ``rec_rf.txt`` before
+       the job's status and the T0 of the search that passed (its request's
+       centre plus 1,023). The first ``SYNC_GAIN`` read after the status
+       must give that log's step count, ``LOG_FULL`` and the job's tag. For
+       a job of ``overflow`` the span must hold more steps than the log, or
+       the check fails with ``gain log overflow not reached``
    * - ``abort``
      - The float model finds a weaker peak before the burst's. A polled
        ``ACQ_STATE`` of SEARCH comes before T0's strobe and holds for the
@@ -1675,8 +1683,40 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        model decoded it at -31.09 dB. On that design the gain did not
        change after the tone's listen candidate, also in a run of this case
        with a noise rising over all four antennas from the end of the
-       tone's search. No case fills the log beyond its 21 steps (interface
-       specification, section 7.3)
+       tone's search. ``gain_log_overflow`` fills the log beyond its 21
+       steps
+   * - ``gain_log_overflow``
+     - The overflow of the interface specification (section 7.3). With
+       ``MAX_STEP`` 1, ``DEADBAND`` 0, ``LATENCY`` 0, ``SETTLE`` 0 and
+       ``TARGET`` 178, above every block, the gain climbs by 1 dB every 66
+       samples from ``INIT_GAIN`` 40. ``ANT_MASK`` holds the listen antenna
+       alone, ``HOLDOFF`` is 0, ``LISTEN_CFG.THRESH`` 0.622 and
+       ``SEARCH_WIN`` 16. Tones of one or two samples at 20 dBFS, placed so
+       that they enter or leave the listen sums at chosen samples (before
+       the burst's cyclic prefix, inside it and right after T0), shape the
+       listen metric. Its first candidate comes 20 samples before the
+       burst's T0 (0.735), one sample after the 21st step of the burst's
+       span, and the window of that search misses the burst, so the search
+       fails. The burst's own peak at T0 (0.673) is weaker and is kept,
+       because the metric stays below the threshold between the two. The
+       listen antenna is saturated from T0 + 200 to T0 + 1,000, so the
+       search mask is empty when the first search fails, and the attack
+       step that follows is the 22nd step of the span, the bound of
+       section 7.3 at ``d`` = 20. The ``gain_log`` check counts the 22
+       steps at the antenna and expects ``LOG_FULL`` with 21 steps. The
+       burst must keep its status and exact LLR count with one false
+       alarm, and its first data symbol, which the saturation covers, is
+       not checked for bit errors. That symbol sets ``FFT_SAT``, which is
+       not judged. A second job, pushed after the status
+       with the listen and AGC settings at their reset values and all four
+       antennas, must be decoded without bit error. The case fails.
+       ``SYNC_GAIN`` reads 21 steps with ``LOG_FULL`` clear, so the attack
+       step before the kept search is missing from the burst's log. The
+       second data symbol, received after that step, leaves the equalizer
+       at about a seventh of its scale with every LLR zero. In a probe
+       outside the make targets with the climb 3 samples earlier, so that
+       its first step falls outside the span, the span held 21 steps and
+       ``SYNC_GAIN`` read 20
    * - ``clip_step_late``
      - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2,
        ``SETTLE`` 228 and ``LISTEN_CFG.THRESH`` 0.92. The AGC is frozen
