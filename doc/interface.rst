@@ -240,6 +240,30 @@ kept. A detection that arrives while a stronger one is kept is dropped, and
 its burst is lost unless a later detection of the same burst passes (case
 ``limit_kept_drop``).
 
+A search restarted on a stronger peak keeps the DC estimate that was
+chosen when the search began in LISTEN (section 7.6, with the T0 of that
+first detection), and with it the DC of every gain period. Only the test
+of the gain log (section 7.1) and ``LOG_FULL`` (section 7.3) are applied
+again, for the new T0, and the restarted request does not wait for the log
+again.
+
+In every LISTEN cycle a detection with T0 in the window is served first,
+then a kept detection whose search mask (section 3.6) is not empty, and the
+timeout applies only in a cycle with neither. A kept detection is searched
+in the first LISTEN cycle after the search it was kept behind has failed.
+When its search mask is empty then, it waits in LISTEN while the AGC runs,
+and a gain step ends the wait (section 7.3). The timeout ends the wait as
+well. The job then ends with ``JOB_TIMEOUT`` and the kept detection is
+dropped without an event of its own. Take a window ``[W, W + 2048)``, a
+false alarm with T0 at W + 1990 whose search fails at W + 2939, after the
+timeout time, and a kept detection with T0 at W + 2030. With a search mask
+that is not empty in the first LISTEN cycle after the failure, the kept
+detection is searched and its burst can be received. With an empty mask
+and no detection pending, the job times out in that cycle and the burst is
+lost. When a gain step makes the mask non-empty in the very cycle in which
+the timeout would fire, the search is started and the job does not time
+out.
+
 Clearing ``ARM`` stops jobs from being taken from the queue. The job in
 acquisition and every burst on the receive side complete normally.
 
