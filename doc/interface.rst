@@ -288,11 +288,31 @@ time, so the next burst's training read starts about 2,070 cycles late.
 Each sample of listen hold-off delays the first LLR of either burst by 4
 cycles. At the worst integer offset (``eps = 511.2``, ``IFO_RANGE = 512``)
 the second burst's first LLR comes 15,359 cycles after its T0 at
-``HOLDOFF = 96``, 15,363 at 97 and 15,487 at 128, so the bound holds for
-such a pair up to ``HOLDOFF = 96`` (``limit_pair_n1_holdoff``). A burst whose
-detection is kept behind a stronger false alarm (section 3.3) is searched
-only after that search fails, and its first LLR can then come up to about
-900 cycles late. When that false alarm was itself searched after an earlier
+``HOLDOFF = 96``, 15,363 at 97 and 15,487 at 128 (``limit_pair_n1_holdoff``).
+With ``AGC_CFG.DC_SCALED`` set, the search of a burst whose gain log holds
+``K`` steps waits ``K + 2`` cycles (3 to 23) for the DC of its gain periods
+(architecture specification, section 9.17.3). Like the hold-off, the wait
+of the one-symbol burst's search delays the first LLR of both bursts, by
+``ceil((K + 2) / 4)`` samples of 4 cycles. The bound therefore holds for
+such a pair when
+
+.. code-block:: text
+
+   HOLDOFF + ceil((K + 2) / 4)  <=  96
+
+with ``K`` the steps in the log of the one-symbol burst (its
+``SYNC_GAIN.STEPS``), and with 0 in place of ``ceil((K + 2) / 4)`` when
+``DC_SCALED`` is clear or that log is empty. ``HOLDOFF = 96`` thus holds
+only for a pair without such a wait, and 90 holds for every log. The second burst's own wait does not add, because its
+training read waits about 2,070 cycles for the FFT anyway. In probes
+outside the make targets (``pair_n1_holdoff96`` with ``DC_SCALED`` set and
+the AGC stepping in the first burst's cyclic prefix), logs of 1 and 2 steps
+gave 15,363 cycles and logs of 3 and 4 steps 15,367, and a step in the
+second burst's log as well left 15,363.
+
+The second exception is a burst whose detection is kept behind a stronger
+false alarm (section 3.3). It is searched only after that search fails,
+and its first LLR can then come up to about 900 cycles late. When that false alarm was itself searched after an earlier
 one, the delay can reach one more search, about 1,300 cycles by the
 schedule (1,019 cycles past the bound in ``limit_kept_chain``).
 

@@ -158,7 +158,10 @@ has a failing test.
        on the air, so the next burst's training read waits about 2,070
        cycles and every cycle of hold-off counts twice. The bound holds at
        ``HOLDOFF = 96`` (15,359 cycles in ``pair_n1_holdoff96``) and is
-       missed above it.
+       missed above it. With ``DC_SCALED`` set, the wait of the first
+       burst's search for its gain log lowers that limit by
+       ``ceil((K + 2) / 4)`` for a log of ``K`` steps, to 90 for a full
+       log (interface specification, section 3.4).
    * - One kept detection
      - A detection that arrives while a stronger one is kept is dropped,
        and its burst is lost (``limit_kept_drop``).
