@@ -440,11 +440,19 @@ FINE_CFG.THRESH`` and when its metric stands out from the window:
 with both sums over the ``SEARCH_WIN`` candidates. A tone or any other
 stationary signal gives nearly the same ``M`` at every candidate, so both
 sides are nearly equal and the default of 2.0 rejects it. ``CONTRAST = 0``
-turns the test off. Because the sums include the winner, no burst can pass
-when ``CONTRAST / 4`` reaches ``SEARCH_WIN``, so a job whose shadow copy
-has ``CONTRAST >= 4 SEARCH_WIN`` is refused at PREROLL (section 4.3). A
-small window passes only bursts whose other candidates are weak, so
-firmware should set ``CONTRAST = 0`` for ``SEARCH_WIN`` below 8. The architecture specification (section 9.5) gives
+turns the test off. Because the sums include the winner, the ratio that
+the test compares with ``CONTRAST / 4`` is at most ``sum_d den(d) /
+den(d^)``, which is close to ``SEARCH_WIN`` when ``den`` varies little over
+the window, as it does for a burst. A setting with ``CONTRAST / 4`` at or
+above ``SEARCH_WIN`` would therefore reject nearly every burst and pass
+only a winner whose ``den`` lies well below the window's mean (with
+``SEARCH_WIN = 2`` and ``CONTRAST = 8``, ``num`` of 1,000 and 2 and
+``den`` of 100 and 103 pass, 812,000 against 801,600). No useful setting
+lies there, so a job whose shadow copy has ``CONTRAST >= 4 SEARCH_WIN`` is
+refused at PREROLL (section 4.3) rather than run with a test that decides
+on the spread of ``den``. A small window passes only bursts whose other
+candidates are weak, so firmware should set ``CONTRAST = 0`` for
+``SEARCH_WIN`` below 8. The architecture specification (section 9.5) gives
 the precision of the comparison.
 
 The burst's antenna mask is decided at the winner. The samples ``d^ + 1 ..
