@@ -1120,6 +1120,14 @@ PREROLL with
 registers, so the job is refused rather than a write, which would depend on
 the order in which firmware writes them.
 
+A job refused at PREROLL raises ``BAD_JOB`` alone and never starts its
+PREROLL, so nothing that a PREROLL does happens for it. The gain word keeps
+its value, and the load of ``INIT_GAIN`` waits for the first PREROLL that
+does start. No DC estimator, lane, capture or listen detector is started
+or cleared for it. The listen antenna in use, the record of failed
+antennas and a fault hold (section 7.5) stay as they are until the next
+PREROLL.
+
 4.4 Errors and collisions
 -------------------------
 
