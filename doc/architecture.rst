@@ -1171,9 +1171,14 @@ and its timing are given in the table below, with ``L = LATENCY`` and
 The DC window after a step that falls inside a burst averages samples of
 the burst itself. A burst then takes an estimate from before the step,
 scaled by the step, when one exists and ``AGC_CFG.DC_SCALED`` is set
-(section 9.17.3). The sequencer holds the loop from the listen detector's
-candidate, so a step decided before the candidate reaches the antenna no
-later than sample T0 + L + 1.
+(section 9.17.3). The sequencer holds the loop while the listen
+detector's ``pending_o`` is high, from 15 cycles after the strobe of the
+candidate (section 9.4.5). A step needs the loop to run in the strobe cycle
+of a, so a is at most the candidate's index plus 3 and ``step_index_o`` at
+most T0 + L + 4. A restore of section 9.1.4 needs the loop to run only at
+the block check in the strobe cycle of n + 1, so a restore found in the
+last check before the hold is applied at a up to the candidate plus 4,
+with ``step_index_o`` at most T0 + L + 5.
 
 With no change the next block follows the last one without a gap. A step
 therefore takes 64 + L + S + 2 samples, 86 at the reset values. The gain
@@ -1592,10 +1597,14 @@ A restoring division (32 cycles) and a digit-by-digit square root (16
 cycles) start when a candidate is taken and restart with every replacement.
 ``detect_valid_o`` is high for one cycle 16 cycles after the strobe of
 sample T0 + HOLDOFF when the metric is ready, which it is for
-``HOLDOFF >= 13``, and otherwise in the cycle after it is. Until then no new
-candidate is taken. With ``HOLDOFF = 32`` the detection comes 144 cycles
-after the strobe of T0. ``pending_o`` is high from the candidate until the
-cycle of ``detect_valid_o``, that cycle included.
+``HOLDOFF >= 12``, and otherwise in the cycle after it is. Until then no new
+candidate is taken, so the next candidate is at least 13 samples after T0
+for every ``HOLDOFF``. With ``HOLDOFF = 32`` the detection comes 144 cycles
+after the strobe of T0. A pair enters the pipeline two cycles after the
+strobe of its current sample and reaches the peak search (stage 12) twelve
+cycles later. ``pending_o`` is therefore high from 15 cycles after the
+strobe of the candidate until the cycle of ``detect_valid_o``, that cycle
+included.
 
 9.4.6 Detection record
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -1423,9 +1423,14 @@ above threshold) until the detection is rejected or, for an accepted burst,
 until 256 samples after
 the last sample of the burst's last data symbol (the end of the DC window
 that follows the burst), so that a following job's PREROLL cannot step the
-gain under a burst still being captured or into that window. The candidate
-is never later than T0, so a step decided before it reaches the antenna no
-later than sample T0 + ``LATENCY`` + 1.
+gain under a burst still being captured or into that window. The freeze
+takes hold 15 cycles after the strobe of the candidate, so the loop can
+still change the gain word on the strobes of the three samples after it.
+The candidate is never later than T0, so no step of the loop has its
+first sample at the new gain (``STEP_INDEX``) later than sample ``T0 +
+LATENCY + 4``. A restore of a listen-antenna fault (section 7.5) found in
+the last block before the freeze is applied on the next strobe even though
+the loop is frozen, so its ``STEP_INDEX`` is at most ``T0 + LATENCY + 5``.
 
 7.1 Gain log
 ------------
@@ -1453,11 +1458,11 @@ The gain log holds up to 21 steps. The AGC changes the
 gain at most once in ``66 + LATENCY + SETTLE`` samples (a block of 64
 samples, the decision and the settle blanking), and it is frozen from the
 listen detector's candidate, so the steps of a burst fall between sample
-``T0 - 1343`` and sample ``T0 + LATENCY + 1``. That span holds at most
-``floor((1344 + LATENCY) / (66 + LATENCY + SETTLE)) + 1`` steps, which is
-21 at ``LATENCY = SETTLE = 0`` and 16 at the reset values, so no register
-setting fills more than the log holds for a burst whose search begins at
-its detection.
+``T0 - 1343`` and sample ``T0 + LATENCY + 5`` (section 7). That span holds
+at most ``floor((1348 + LATENCY) / (66 + LATENCY + SETTLE)) + 1`` steps,
+which is 21 at ``LATENCY = SETTLE = 0`` and 16 at the reset values, so no
+register setting fills more than the log holds for a burst whose search
+begins at its detection.
 
 7.2 Gain periods
 ----------------
@@ -1509,23 +1514,37 @@ so the kept detection is searched right after it. Each failed search ahead
 of a kept detection can therefore add at most one step to its span.
 
 Every other step in the span of a kept detection was decided before the
-candidate that froze the AGC, and so reaches the antennas no later than
-sample ``T0 - d + LATENCY + 1``. Here ``T0`` belongs to the kept detection
-and ``T0 - d`` to the first detection searched in the freeze. The span then
-holds at most the number of steps below, where ``n`` counts the failed
-searches ahead of the kept detection that ended with an empty search mask:
+candidate that froze the AGC, and so has its ``STEP_INDEX`` no later than
+sample ``T0 - d + LATENCY + 5`` (section 7). Here ``T0`` belongs to the
+kept detection and ``T0 - d`` to the first detection searched in the
+freeze. The span then holds at most the number of steps below, where ``n``
+counts the failed searches ahead of the kept detection that ended with an
+empty search mask:
 
 .. code-block:: text
 
-   floor((1344 + LATENCY - d) / (66 + LATENCY + SETTLE)) + 1 + n
+   floor((1348 + LATENCY - d) / (66 + LATENCY + SETTLE)) + 1 + n
 
 With ``n = 0`` this never exceeds 21, so the log overflows only when a
 failed search ends with an empty search mask. It passes 21 only when ``d``
-is at most ``1344 + LATENCY - (21 - n) x (66 + LATENCY + SETTLE)``. For
-``n = 1`` that is 24 samples at ``LATENCY = SETTLE = 0``, 5 at ``LATENCY =
-1`` and 4 at ``SETTLE = 1``, and no other setting qualifies. The AGC must
-then also have stepped in every block of the span up to the candidate. No
-case of the testbench reaches an overflow.
+is at most ``1348 + LATENCY - (21 - n) x (66 + LATENCY + SETTLE)``. For
+``n = 1`` that is 28 samples at ``LATENCY = SETTLE = 0``, 9 at ``LATENCY =
+1`` and 8 at ``SETTLE = 1``, and no other setting qualifies. These limits
+are one sample lower when the last step before the candidate is a step of
+the loop rather than a restore. Each further failed search with an empty
+search mask raises the limit by ``66 + LATENCY + SETTLE``.
+
+The kept detection's T0 lies at least 13 samples and at least ``HOLDOFF +
+1`` samples after the T0 of the detection it was kept behind, and at least
+``HOLDOFF + 2`` samples after it when the kept detection starts a new run
+of samples above threshold. The listen detector confirms a peak only after
+``HOLDOFF`` samples that do not exceed it, and takes no new candidate until
+the metric of a confirmed peak is ready (architecture specification,
+section 9.4.5). With ``n = 1`` an overflow therefore needs ``LATENCY =
+SETTLE = 0`` and ``HOLDOFF`` of at most 27, and the AGC must also have
+stepped in every block of the span up to the candidate. The case
+``gain_log_overflow`` of the verification specification (section 5.8)
+reaches it at ``HOLDOFF = 0``, with ``d = 20`` and 22 steps in the span.
 
 When the log does overflow it keeps the 21 steps nearest the final gain, the
 samples before the oldest of them are treated as samples of period 0, and

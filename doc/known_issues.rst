@@ -150,9 +150,11 @@ has a failing test.
        setting leaves ``|1 - 10^(s/20)|`` of the DC after a gain step of
        ``s`` dB inside a burst.
    * - Gain step between T0 and the detection
-     - The AGC is frozen from the listen candidate, so no step reaches the
-       antenna later than ``T0 + LATENCY + 1``. No case produces such a
-       step, so this is shown by reasoning only.
+     - The AGC freeze takes hold 15 cycles after the strobe of the listen
+       candidate, so no step of the loop reaches the antenna later than
+       ``T0 + LATENCY + 4``, and no restore of a listen-antenna fault later
+       than ``T0 + LATENCY + 5`` (interface specification, section 7). No
+       case produces such a step, so this is shown by reasoning only.
    * - Back-to-back bursts with a long listen hold-off
      - A one-symbol burst costs the FFT three blocks for two symbol periods
        on the air, so the next burst's training read waits about 2,070
@@ -229,13 +231,12 @@ has a failing test.
        is shown by reasoning only.
    * - Overflow of the gain log
      - A burst's gain log can overflow only for a detection kept behind a
-       failed search that ended with an empty search mask, at
-       ``AGC_LIMITS`` with ``LATENCY`` and ``SETTLE`` of 0 or 1 and with
-       the failed detection at most 24 samples before the kept burst's T0
-       (interface specification, section 7.3). No case reaches it, so the
-       overflow path and ``SYNC_GAIN.LOG_FULL`` are not exercised at the
-       top level. The model of the log limit is checked by the model's
-       self-test.
+       failed search that ended with an empty search mask. With one such
+       search this needs ``LATENCY`` and ``SETTLE`` of 0, ``HOLDOFF`` of at
+       most 27 and the failed detection at most 28 samples before the kept
+       burst's T0 (interface specification, section 7.3). The case
+       ``gain_log_overflow`` reaches it. The model of the log limit is also
+       checked by the model's self-test.
    * - Small gain steps and strong bursts
      - ``make level-sweep`` covers ``MAX_STEP`` 4, 6 and 8. In a probe
        outside the make targets, ``MAX_STEP`` 1 failed at 40 and 45 dB
