@@ -1452,7 +1452,12 @@ before the search begins is left out as well (one logged 2^20 or more
 samples before it may be), so that a step from more than 2^31 samples
 before the burst can never read as a later one. A stronger
 detection that restarts the search applies the test again for its own
-``T0``.
+``T0`` (section 3.3).
+
+Only a change of the gain word is a step. A restore of section 7.5, or the
+load of ``INIT_GAIN`` at the first PREROLL, to the word that ``rf_gain_o``
+already holds changes nothing. It is not logged and not counted in
+``SYNC_GAIN.STEPS``, and it blanks no sample and restarts no DC estimator.
 
 The gain log holds up to 21 steps. The AGC changes the
 gain at most once in ``66 + LATENCY + SETTLE`` samples (a block of 64
@@ -1550,7 +1555,10 @@ When the log does overflow it keeps the 21 steps nearest the final gain, the
 samples before the oldest of them are treated as samples of period 0, and
 the burst is received as usual. Its status reports the overflow in
 ``SYNC_GAIN.LOG_FULL``, and ``SYNC_GAIN.STEPS`` gives the number of steps in
-its log (0 to 21) in every case.
+its log (0 to 21) in every case. The step pushed out of the log is aged
+like the steps in it (section 7.1), so an old one never reads as a step of
+the span modulo 2^32, and ``LOG_FULL`` is set only when a step of the
+burst's span was pushed out.
 
 A clipped sample cannot be restored. It is brought to the final gain like
 any other sample of its period, keeping the bent phase and the reduced
