@@ -1550,11 +1550,11 @@ it. An attack step of section 9.1.3 followed by a further step down inside
 1,024 samples leaves ``s`` at its limit of -32 dB. The delayed sample of
 such a pair was taken before the attack while the input clipped, so the
 pair is distorted by the clipping in any case. The AGC steps no more than
-once in ``65 + LATENCY + SETTLE`` samples, so at most 16 entries are in
-use, which is asserted. The sum of the sizes with the table lookup, and the
-two partial products of ``d x G(s)`` (low and high 10 bits of G, joined and
-rounded in the next stage) add three pipeline stages ahead of the
-correlation.
+once in ``66 + LATENCY + SETTLE`` samples (section 9.1.3), so at most 16
+entries are in use, which is asserted. The sum of the sizes with the table
+lookup, and the two partial products of ``d x G(s)`` (low and high 10 bits
+of G, joined and rounded in the next stage) add three pipeline stages ahead
+of the correlation.
 
 9.4.4 Metric tests
 ~~~~~~~~~~~~~~~~~~
