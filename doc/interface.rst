@@ -240,6 +240,30 @@ kept. A detection that arrives while a stronger one is kept is dropped, and
 its burst is lost unless a later detection of the same burst passes (case
 ``limit_kept_drop``).
 
+A search restarted on a stronger peak keeps the DC estimate that was
+chosen when the search began in LISTEN (section 7.6, with the T0 of that
+first detection), and with it the DC of every gain period. Only the test
+of the gain log (section 7.1) and ``LOG_FULL`` (section 7.3) are applied
+again, for the new T0, and the restarted request does not wait for the log
+again.
+
+In every LISTEN cycle a detection with T0 in the window is served first,
+then a kept detection whose search mask (section 3.6) is not empty, and the
+timeout applies only in a cycle with neither. A kept detection is searched
+in the first LISTEN cycle after the search it was kept behind has failed.
+When its search mask is empty then, it waits in LISTEN while the AGC runs,
+and a gain step ends the wait (section 7.3). The timeout ends the wait as
+well. The job then ends with ``JOB_TIMEOUT`` and the kept detection is
+dropped without an event of its own. Take a window ``[W, W + 2048)``, a
+false alarm with T0 at W + 1990 whose search fails at W + 2939, after the
+timeout time, and a kept detection with T0 at W + 2030. With a search mask
+that is not empty in the first LISTEN cycle after the failure, the kept
+detection is searched and its burst can be received. With an empty mask
+and no detection pending, the job times out in that cycle and the burst is
+lost. When a gain step makes the mask non-empty in the very cycle in which
+the timeout would fire, the search is started and the job does not time
+out.
+
 Clearing ``ARM`` stops jobs from being taken from the queue. The job in
 acquisition and every burst on the receive side complete normally.
 
@@ -264,11 +288,31 @@ time, so the next burst's training read starts about 2,070 cycles late.
 Each sample of listen hold-off delays the first LLR of either burst by 4
 cycles. At the worst integer offset (``eps = 511.2``, ``IFO_RANGE = 512``)
 the second burst's first LLR comes 15,359 cycles after its T0 at
-``HOLDOFF = 96``, 15,363 at 97 and 15,487 at 128, so the bound holds for
-such a pair up to ``HOLDOFF = 96`` (``limit_pair_n1_holdoff``). A burst whose
-detection is kept behind a stronger false alarm (section 3.3) is searched
-only after that search fails, and its first LLR can then come up to about
-900 cycles late. When that false alarm was itself searched after an earlier
+``HOLDOFF = 96``, 15,363 at 97 and 15,487 at 128 (``limit_pair_n1_holdoff``).
+With ``AGC_CFG.DC_SCALED`` set, the search of a burst whose gain log holds
+``K`` steps waits ``K + 2`` cycles (3 to 23) for the DC of its gain periods
+(architecture specification, section 9.17.3). Like the hold-off, the wait
+of the one-symbol burst's search delays the first LLR of both bursts, by
+``ceil((K + 2) / 4)`` samples of 4 cycles. The bound therefore holds for
+such a pair when
+
+.. code-block:: text
+
+   HOLDOFF + ceil((K + 2) / 4)  <=  96
+
+with ``K`` the steps in the log of the one-symbol burst (its
+``SYNC_GAIN.STEPS``), and with 0 in place of ``ceil((K + 2) / 4)`` when
+``DC_SCALED`` is clear or that log is empty. ``HOLDOFF = 96`` thus holds
+only for a pair without such a wait, and 90 holds for every log. The second burst's own wait does not add, because its
+training read waits about 2,070 cycles for the FFT anyway. In probes
+outside the make targets (``pair_n1_holdoff96`` with ``DC_SCALED`` set and
+the AGC stepping in the first burst's cyclic prefix), logs of 1 and 2 steps
+gave 15,363 cycles and logs of 3 and 4 steps 15,367, and a step in the
+second burst's log as well left 15,363.
+
+The second exception is a burst whose detection is kept behind a stronger
+false alarm (section 3.3). It is searched only after that search fails,
+and its first LLR can then come up to about 900 cycles late. When that false alarm was itself searched after an earlier
 one, the delay can reach one more search, about 1,300 cycles by the
 schedule (1,019 cycles past the bound in ``limit_kept_chain``).
 
@@ -396,11 +440,19 @@ FINE_CFG.THRESH`` and when its metric stands out from the window:
 with both sums over the ``SEARCH_WIN`` candidates. A tone or any other
 stationary signal gives nearly the same ``M`` at every candidate, so both
 sides are nearly equal and the default of 2.0 rejects it. ``CONTRAST = 0``
-turns the test off. Because the sums include the winner, no burst can pass
-when ``CONTRAST / 4`` reaches ``SEARCH_WIN``, so a job whose shadow copy
-has ``CONTRAST >= 4 SEARCH_WIN`` is refused at PREROLL (section 4.3). A
-small window passes only bursts whose other candidates are weak, so
-firmware should set ``CONTRAST = 0`` for ``SEARCH_WIN`` below 8. The architecture specification (section 9.5) gives
+turns the test off. Because the sums include the winner, the ratio that
+the test compares with ``CONTRAST / 4`` is at most ``sum_d den(d) /
+den(d^)``, which is close to ``SEARCH_WIN`` when ``den`` varies little over
+the window, as it does for a burst. A setting with ``CONTRAST / 4`` at or
+above ``SEARCH_WIN`` would therefore reject nearly every burst and pass
+only a winner whose ``den`` lies well below the window's mean (with
+``SEARCH_WIN = 2`` and ``CONTRAST = 8``, ``num`` of 1,000 and 2 and
+``den`` of 100 and 103 pass, 812,000 against 801,600). No useful setting
+lies there, so a job whose shadow copy has ``CONTRAST >= 4 SEARCH_WIN`` is
+refused at PREROLL (section 4.3) rather than run with a test that decides
+on the spread of ``den``. A small window passes only bursts whose other
+candidates are weak, so firmware should set ``CONTRAST = 0`` for
+``SEARCH_WIN`` below 8. The architecture specification (section 9.5) gives
 the precision of the comparison.
 
 The burst's antenna mask is decided at the winner. The samples ``d^ + 1 ..
@@ -1068,6 +1120,14 @@ PREROLL with
 registers, so the job is refused rather than a write, which would depend on
 the order in which firmware writes them.
 
+A job refused at PREROLL raises ``BAD_JOB`` alone and never starts its
+PREROLL, so nothing that a PREROLL does happens for it. The gain word keeps
+its value, and the load of ``INIT_GAIN`` waits for the first PREROLL that
+does start. No DC estimator, lane, capture or listen detector is started
+or cleared for it. The listen antenna in use, the record of failed
+antennas and a fault hold (section 7.5) stay as they are until the next
+PREROLL.
+
 4.4 Errors and collisions
 -------------------------
 
@@ -1363,9 +1423,14 @@ above threshold) until the detection is rejected or, for an accepted burst,
 until 256 samples after
 the last sample of the burst's last data symbol (the end of the DC window
 that follows the burst), so that a following job's PREROLL cannot step the
-gain under a burst still being captured or into that window. The candidate
-is never later than T0, so a step decided before it reaches the antenna no
-later than sample T0 + ``LATENCY`` + 1.
+gain under a burst still being captured or into that window. The freeze
+takes hold 15 cycles after the strobe of the candidate, so the loop can
+still change the gain word on the strobes of the three samples after it.
+The candidate is never later than T0, so no step of the loop has its
+first sample at the new gain (``STEP_INDEX``) later than sample ``T0 +
+LATENCY + 4``. A restore of a listen-antenna fault (section 7.5) found in
+the last block before the freeze is applied on the next strobe even though
+the loop is frozen, so its ``STEP_INDEX`` is at most ``T0 + LATENCY + 5``.
 
 7.1 Gain log
 ------------
@@ -1387,17 +1452,22 @@ before the search begins is left out as well (one logged 2^20 or more
 samples before it may be), so that a step from more than 2^31 samples
 before the burst can never read as a later one. A stronger
 detection that restarts the search applies the test again for its own
-``T0``.
+``T0`` (section 3.3).
+
+Only a change of the gain word is a step. A restore of section 7.5, or the
+load of ``INIT_GAIN`` at the first PREROLL, to the word that ``rf_gain_o``
+already holds changes nothing. It is not logged and not counted in
+``SYNC_GAIN.STEPS``, and it blanks no sample and restarts no DC estimator.
 
 The gain log holds up to 21 steps. The AGC changes the
 gain at most once in ``66 + LATENCY + SETTLE`` samples (a block of 64
 samples, the decision and the settle blanking), and it is frozen from the
 listen detector's candidate, so the steps of a burst fall between sample
-``T0 - 1343`` and sample ``T0 + LATENCY + 1``. That span holds at most
-``floor((1344 + LATENCY) / (66 + LATENCY + SETTLE)) + 1`` steps, which is
-21 at ``LATENCY = SETTLE = 0`` and 16 at the reset values, so no register
-setting fills more than the log holds for a burst whose search begins at
-its detection.
+``T0 - 1343`` and sample ``T0 + LATENCY + 5`` (section 7). That span holds
+at most ``floor((1348 + LATENCY) / (66 + LATENCY + SETTLE)) + 1`` steps,
+which is 21 at ``LATENCY = SETTLE = 0`` and 16 at the reset values, so no
+register setting fills more than the log holds for a burst whose search
+begins at its detection.
 
 7.2 Gain periods
 ----------------
@@ -1449,29 +1519,46 @@ so the kept detection is searched right after it. Each failed search ahead
 of a kept detection can therefore add at most one step to its span.
 
 Every other step in the span of a kept detection was decided before the
-candidate that froze the AGC, and so reaches the antennas no later than
-sample ``T0 - d + LATENCY + 1``. Here ``T0`` belongs to the kept detection
-and ``T0 - d`` to the first detection searched in the freeze. The span then
-holds at most the number of steps below, where ``n`` counts the failed
-searches ahead of the kept detection that ended with an empty search mask:
+candidate that froze the AGC, and so has its ``STEP_INDEX`` no later than
+sample ``T0 - d + LATENCY + 5`` (section 7). Here ``T0`` belongs to the
+kept detection and ``T0 - d`` to the first detection searched in the
+freeze. The span then holds at most the number of steps below, where ``n``
+counts the failed searches ahead of the kept detection that ended with an
+empty search mask:
 
 .. code-block:: text
 
-   floor((1344 + LATENCY - d) / (66 + LATENCY + SETTLE)) + 1 + n
+   floor((1348 + LATENCY - d) / (66 + LATENCY + SETTLE)) + 1 + n
 
 With ``n = 0`` this never exceeds 21, so the log overflows only when a
 failed search ends with an empty search mask. It passes 21 only when ``d``
-is at most ``1344 + LATENCY - (21 - n) x (66 + LATENCY + SETTLE)``. For
-``n = 1`` that is 24 samples at ``LATENCY = SETTLE = 0``, 5 at ``LATENCY =
-1`` and 4 at ``SETTLE = 1``, and no other setting qualifies. The AGC must
-then also have stepped in every block of the span up to the candidate. No
-case of the testbench reaches an overflow.
+is at most ``1348 + LATENCY - (21 - n) x (66 + LATENCY + SETTLE)``. For
+``n = 1`` that is 28 samples at ``LATENCY = SETTLE = 0``, 9 at ``LATENCY =
+1`` and 8 at ``SETTLE = 1``, and no other setting qualifies. These limits
+are one sample lower when the last step before the candidate is a step of
+the loop rather than a restore. Each further failed search with an empty
+search mask raises the limit by ``66 + LATENCY + SETTLE``.
+
+The kept detection's T0 lies at least 13 samples and at least ``HOLDOFF +
+1`` samples after the T0 of the detection it was kept behind, and at least
+``HOLDOFF + 2`` samples after it when the kept detection starts a new run
+of samples above threshold. The listen detector confirms a peak only after
+``HOLDOFF`` samples that do not exceed it, and takes no new candidate until
+the metric of a confirmed peak is ready (architecture specification,
+section 9.4.5). With ``n = 1`` an overflow therefore needs ``LATENCY =
+SETTLE = 0`` and ``HOLDOFF`` of at most 27, and the AGC must also have
+stepped in every block of the span up to the candidate. The case
+``gain_log_overflow`` of the verification specification (section 5.8)
+reaches it at ``HOLDOFF = 0``, with ``d = 20`` and 22 steps in the span.
 
 When the log does overflow it keeps the 21 steps nearest the final gain, the
 samples before the oldest of them are treated as samples of period 0, and
 the burst is received as usual. Its status reports the overflow in
 ``SYNC_GAIN.LOG_FULL``, and ``SYNC_GAIN.STEPS`` gives the number of steps in
-its log (0 to 21) in every case.
+its log (0 to 21) in every case. The step pushed out of the log is aged
+like the steps in it (section 7.1), so an old one never reads as a step of
+the span modulo 2^32, and ``LOG_FULL`` is set only when a step of the
+burst's span was pushed out.
 
 A clipped sample cannot be restored. It is brought to the final gain like
 any other sample of its period, keeping the bent phase and the reduced
