@@ -117,6 +117,13 @@ synth: | $(BUILD)
 mutants:
 	$(PYTHON) scripts/run_mutants.py
 
+# A longer target fails unless its judgement and every run behind it left PASS
+# $(call judge_results,RESULT_NAMES)
+judge_results = @failed=0; for name in $(1); do \
+	  result=$$(cat $(RESULTS)/$$name 2> /dev/null || echo MISSING); \
+	  [ "$$result" = PASS ] || { echo "$$name: $$result"; failed=1; }; \
+	done; exit $$failed
+
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
@@ -145,6 +152,7 @@ test-stats-long: $(addprefix case-,$(LONG_STAT_CASES))
 	     > $(BUILD)/acq_stats_long.log 2>&1; \
 	then echo PASS > $(RESULTS)/acq_stats_long; else echo FAIL > $(RESULTS)/acq_stats_long; fi; \
 	cat $(BUILD)/acq_stats_long.log
+	$(call judge_results,acq_stats_long $(addprefix case-,$(LONG_STAT_CASES)))
 
 # Genie, float and design EVM of every statistics burst on its own samples
 .PHONY: test-evm-stats test-evm-stats-long
@@ -162,6 +170,7 @@ test-evm-stats-long: $(addprefix case-,$(EVM_STAT_CASES_LONG)) | $(FIGURES)
 	     > $(BUILD)/evm_stats_long.log 2>&1; \
 	then echo PASS > $(RESULTS)/evm_stats_long; else echo FAIL > $(RESULTS)/evm_stats_long; fi; \
 	cat $(BUILD)/evm_stats_long.log
+	$(call judge_results,evm_stats_long $(addprefix case-,$(EVM_STAT_CASES_LONG)))
 
 # Tracking settings against the genie chain on the recorded samples of shards
 # already simulated, outside CI. TUNE_ARGS takes --only settings.
@@ -180,6 +189,7 @@ test-stats-ifodc-long: $(addprefix case-,$(IFODC_LONG_CASES))
 	then echo PASS > $(RESULTS)/acq_stats_ifodc_long; \
 	else echo FAIL > $(RESULTS)/acq_stats_ifodc_long; fi; \
 	cat $(BUILD)/acq_stats_ifodc_long.log
+	$(call judge_results,acq_stats_ifodc_long $(addprefix case-,$(IFODC_LONG_CASES)))
 
 # Float-model error rates of the integer-offset search for each charge weight
 stats-ifo-charge: | $(RESULTS)

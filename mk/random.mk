@@ -10,6 +10,7 @@ STREAM_SEEDS_LONG ?= $(shell seq 1 40)
 
 test-streams: $(addprefix stream-,$(STREAM_SEEDS))
 test-streams-long: $(addprefix stream-,$(STREAM_SEEDS_LONG))
+	$(call judge_results,$(addprefix stream-,$(STREAM_SEEDS_LONG)))
 
 # The seed of the target is the testbench's seed, from which it draws the
 # schedule; the burst library is the same for every seed.
@@ -49,6 +50,7 @@ STRESS_SEEDS_LONG ?= $(shell seq 1 26)
 
 test-stress: $(addprefix stress-,$(STRESS_SEEDS))
 test-stress-long: $(addprefix stress-,$(STRESS_SEEDS_LONG))
+	$(call judge_results,$(addprefix stress-,$(STRESS_SEEDS_LONG)))
 
 stress-%: | $(RESULTS)
 	@mkdir -p $(BUILD)/stress/$*
