@@ -485,6 +485,9 @@ module pcn_dc_history
   // The last GainLogDepth steps, newest first, with the sample at which the
   // entry just pushed out was taken. Steps age out one entry per cycle.
   step_entry_t                 steps_q         [GainLogDepth];
+  step_entry_t                 steps_next      [GainLogDepth];
+  logic                        evicted_next_valid;
+  logic        [TimeWidth-1:0] evicted_next_reach;
   logic                        evicted_valid_q;
   logic        [TimeWidth-1:0] evicted_index_q;
   logic        [TimeWidth-1:0] evicted_reach_q;
@@ -496,6 +499,30 @@ module pcn_dc_history
   logic                        age_over;
 
   assign step_logged = step_valid_i && (step_index_i != logged_seen_q);
+
+  // Register contents after this cycle's step. A search that starts in the
+  // cycle in which a step is reported latches these, so that its log holds
+  // that step.
+  always_comb begin
+    steps_next         = steps_q;
+    evicted_next_valid = evicted_valid_q;
+    evicted_next_reach = evicted_reach_q;
+    if (step_logged) begin
+      steps_next[0] = '{
+          valid: 1'b1,
+          index: step_index_i,
+          reach: step_index_i + BurstLead,
+          db: step_db_i,
+          total: SumWidth'(step_db_i)
+      };
+      for (int entry = 1; entry < GainLogDepth; entry++) begin
+        steps_next[entry]       = steps_q[entry-1];
+        steps_next[entry].total = steps_q[entry-1].total + SumWidth'(step_db_i);
+      end
+      evicted_next_valid = steps_q[GainLogDepth-1].valid;
+      evicted_next_reach = steps_q[GainLogDepth-1].reach;
+    end
+  end
 
   always_comb begin
     age_index = evicted_index_q;
@@ -523,21 +550,11 @@ module pcn_dc_history
     end else begin
       age_pointer_q <= (age_pointer_q == AgeWidth'(GainLogDepth)) ? '0 : age_pointer_q + 1'b1;
       if (step_logged) begin
-        logged_seen_q <= step_index_i;
-        steps_q[0] <= '{
-            valid: 1'b1,
-            index: step_index_i,
-            reach: step_index_i + BurstLead,
-            db: step_db_i,
-            total: SumWidth'(step_db_i)
-        };
-        for (int entry = 1; entry < GainLogDepth; entry++) begin
-          steps_q[entry]       <= steps_q[entry-1];
-          steps_q[entry].total <= steps_q[entry-1].total + SumWidth'(step_db_i);
-        end
-        evicted_valid_q <= steps_q[GainLogDepth-1].valid;
+        logged_seen_q   <= step_index_i;
+        steps_q         <= steps_next;
+        evicted_valid_q <= evicted_next_valid;
         evicted_index_q <= steps_q[GainLogDepth-1].index;
-        evicted_reach_q <= steps_q[GainLogDepth-1].reach;
+        evicted_reach_q <= evicted_next_reach;
       end else if (age_over) begin
         // The entry shifts with a step, so ageing waits for a cycle without one
         for (int entry = 0; entry < GainLogDepth; entry++) begin
@@ -573,7 +590,9 @@ module pcn_dc_history
   logic                           check_q;
 
   for (genvar entry = 0; entry < GainLogDepth; entry++) begin : g_span
-    assign latch_span[entry] = steps_q[entry].valid && reached(steps_q[entry].reach, limit_peak_i);
+    assign latch_span[entry] = steps_next[entry].valid && reached(
+        steps_next[entry].reach, limit_peak_i
+    );
     assign check_span[entry] = reached(log_reach_q[entry], search_peak_i);
   end
 
@@ -697,15 +716,15 @@ module pcn_dc_history
       if (latch_i) begin
         dc_latched_q       <= dc_for_burst;
         log_valid_q        <= latch_span;
-        full_reach_valid_q <= evicted_valid_q;
-        full_reach_q       <= evicted_reach_q;
-        full_q             <= evicted_valid_q && reached(evicted_reach_q, limit_peak_i);
+        full_reach_valid_q <= evicted_next_valid;
+        full_reach_q       <= evicted_next_reach;
+        full_q             <= evicted_next_valid && reached(evicted_next_reach, limit_peak_i);
         check_q            <= 1'b1;
         for (int entry = 0; entry < GainLogDepth; entry++) begin
-          log_index_q[entry] <= steps_q[entry].index;
-          log_reach_q[entry] <= steps_q[entry].reach;
-          log_db_q[entry]    <= steps_q[entry].db;
-          log_gain_q[entry]  <= saturate_db(steps_q[entry].total);
+          log_index_q[entry] <= steps_next[entry].index;
+          log_reach_q[entry] <= steps_next[entry].reach;
+          log_db_q[entry]    <= steps_next[entry].db;
+          log_gain_q[entry]  <= saturate_db(steps_next[entry].total);
           log_dc_q[entry]    <= dc_for_burst;
         end
       end else begin
@@ -821,6 +840,13 @@ module pcn_dc_history
         log_reach_q[entry], search_peak_i
     ));
   end
+
+  // A step reported in the cycle of the latch is in the burst's log
+  a_latch_takes_new_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latch_i && step_logged && reached(step_index_i + BurstLead, limit_peak_i) |=>
+      log_valid_q[0] && (log_index_q[0] == $past(step_index_i)) &&
+      (log_db_q[0] == $past(step_db_i)));
 
   a_log_ready_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
