@@ -4172,6 +4172,15 @@ search request (``step_valid``, ``step_index``), the search ports'
 conditioning and the burst descriptor all take this one copy, which stays
 unchanged from the response until the reader has taken the burst.
 
+The latch reads the register as it will be after the current cycle, with
+the step that the front end reports in that cycle already shifted in and
+added to every sum. A detection kept behind a failed search with an empty
+search mask (section 9.17.5) needs this, because the gain step that clears
+the lanes' block powers is reported in the same cycle as the search
+starts. Its step is then entry 0 of the burst's log, and an assertion
+checks that a step reported in the cycle of the latch and inside the
+burst's span is always there (``make case-kept_search_step``).
+
 The AGC changes the gain at most once in ``66 + LATENCY + SETTLE`` samples
 (section 9.1.3), and it is frozen from the listen detector's candidate, so
 a burst's span from ``T0 - 1343`` to ``T0 + LATENCY + 1`` holds at most

@@ -1445,7 +1445,8 @@ when the search mask is empty at that moment, because every antenna of
 ``ANT_MASK`` has a block power of at least 176 at the current gain (section
 3.6). The kept detection then waits in LISTEN while the AGC runs. The first
 gain step that follows leaves no antenna with a block at the current gain,
-so the kept detection is searched right after it. Each failed search ahead
+so the kept detection is searched right after it, and that step is in its
+gain log (section 7.1). Each failed search ahead
 of a kept detection can therefore add at most one step to its span.
 
 Every other step in the span of a kept detection was decided before the
