@@ -4250,9 +4250,13 @@ of the job queue.
 ~~~~~~~~~~~~~~~~~~
 
 The sequencer writes the fine-timing fields of every burst (tag, serial,
-timing index, fractional offset, fine metric, burst mask and powers) into
-a four-entry FIFO at the hand-over, where they wait for the integer-offset
-result of the same burst. The result pops the head entry, and an
+timing index, fractional offset, fine metric, burst mask and powers) and
+the status of its gain log (``STEPS`` and ``LOG_FULL``, taken when its
+search passes) into a four-entry FIFO at the hand-over, where they wait
+for the integer-offset result of the same burst. The next burst's search
+can start before that result arrives, and the DC history then holds the
+next burst's log, so ``SYNC_GAIN`` is never read from the DC history
+itself (``make case-pair_n1_gain_status``). The result pops the head entry, and an
 assertion checks that its tag and serial match that entry's. Another
 checks that no hand-over finds the FIFO full. The status
 is published in the cycle after the pop, with the head entry's fields and
