@@ -1110,10 +1110,46 @@ below the float model's and its MSE no more than 1 dB above, with at least
 
 The same twenty shards run again with ``ACQ_TUNE.IFO_CHARGE = 0`` as
 ``acq_w0_e07_s00`` to ``acq_w0_e57_s09``, with the float model in the same
-setting. They run in ``make test-stats-long``, not in ``make test``. Its last
-run gave 100.0 % timing, 98.8 % IFO correct and -37.12 dB for eps = 0.7,
-and 100.0 %, 97.6 % and -37.08 dB for eps = 5.7, on the RTL and on the float
-model alike, against 100.0 % and 99.6 % IFO correct at the default charge.
+setting. They run in ``make test-stats-long``, not in ``make test``.
+
+The long acquisition runs of this section (``make test-stats-long`` and
+``make test-stats-ifodc-long``) used the RTL of release 1.1 without its
+final change to the gain log's latch (architecture specification, section
+9.17.4), and that change was not rerun through them. It concerns a gain
+step reported in the cycle in which a search starts, which no shard of
+these runs is known to exercise.
+
+The last run of ``make test-stats-long`` passed all twenty shards and the
+judgement, with the figures below as RTL / float model on the same recorded
+samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 18 18 26
+
+   * - Group
+     - Bursts
+     - Timing correct (%)
+     - IFO correct (%)
+     - Fractional MSE (dB)
+   * - ``acq_w0_e07`` (eps = 0.7)
+     - 500
+     - 100.0 / 100.0
+     - 98.8 / 98.8
+     - -37.12 / -37.12
+   * - ``acq_w0_e57`` (eps = 5.7)
+     - 500
+     - 100.0 / 100.0
+     - 97.4 / 97.6
+     - -37.08 / -37.08
+
+At the default charge the same bursts give 100.0 % and 99.6 % IFO correct.
+The RTL and the float model decide every burst alike but one. In burst 17
+of ``acq_w0_e57_s04`` (``eps_int`` 6, ``eps_frac`` -0.300) both sides take
+the same timing and search mask, and the design applies a fraction of
+-19972/65536 where the float model applies -0.30464. The float model's
+metric is then a near tie, 8118.12 for shift 5 and 8118.13 for shift 6, so
+the float model decides 6 and the design 5 on that fixed-point difference.
 
 The integer-offset statistics ``acq_ifo_flat10`` to ``acq_ifo_mp30`` hold
 200 bursts per group at 10 and 20 dB and 500 at 30 dB, for the flat channel
@@ -1325,71 +1361,72 @@ one shard of 10 bursts per offset as its own group. At 10 bursts the
 must in addition decide right every burst that the float model decides
 right (``stats_ifo_paired``). The last runs of ``make
 test-stats-ifodc-long`` and of ``make test-stats`` (short shards) gave the
-figures below as integer-offset correct detection, with timing correct on
-every burst of both sides. The long target ran with an earlier float
-estimate, read at T0 - 1343 itself rather than on the 704-sample grid, and
-has not been run with the current float model. The short shards give the
-same figures with both.
+integer-offset correct detection below, and the long target also the
+fractional MSE. The long target passed all 24 shards and the judgement, and there the RTL and
+the float model with its own DC estimate decided every burst alike.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 18 18 18 18
+   :widths: 10 9 11 13 13 24 20
 
    * - ``eps_int``
      - Bursts
      - RTL (%)
      - Float, estimated DC (%)
      - Float, known DC (%)
+     - Fractional MSE, RTL / float (dB)
      - Short shard, RTL / float
    * - +71
      - 200
      - 97.5
      - 97.5
      - 100.0
+     - -37.12 / -37.12
      - 10 / 10 of 10
    * - +72
      - 200
      - 99.0
      - 99.0
      - 99.0
+     - -36.82 / -36.82 (known DC -36.76)
      - 9 / 9 of 10
    * - -71
      - 200
      - 99.5
      - 99.5
      - 99.5
+     - -37.37 / -37.37
      - 10 / 10 of 10
    * - -72
      - 200
      - 91.5
-     - 92.5
+     - 91.5
      - 93.5
+     - -37.81 / -37.81
      - 9 / 9 of 10
    * - +441
      - 200
-     - 98.5
-     - 98.5
-     - 98.5
+     - 99.0
+     - 99.0
+     - 99.0
+     - -37.33 / -37.33
      - 10 / 10 of 10
    * - -440
      - 200
      - 100.0
      - 100.0
-     - 100.0
+     - 99.5
+     - -37.43 / -37.43
      - 10 / 10 of 10
 
-Every group passes. The errors at -72 go to -71 on both sides (16 RTL and
-14 float bursts of 200), the shift whose zone charge sees the training bin
-on bin 0 only through its neighbour, so the metric itself decides poorly
-there. The errors at +71 go mostly to 72, whose ``Lambda`` takes in the
-residual DC of bin 0. The float model with the known DC makes none of them.
-The RTL and the float model disagree on eight bursts of the 1,200, six at
-+71 and two at -72, five of them in favour of the float model. The float
-model with its estimate read at one of eleven samples between T0 - 1983 and
-T0 - 1343 reproduces the RTL's decision on each of the eight. The
-disagreements are therefore consistent with the read time of the DC
-estimate, which the design takes from its 704-sample grid and the current
-float model takes from the same grid.
+Every group passes. Because both sides decide alike, the errors are those
+of the metric next to the DC bin and of the residual DC, not of the fixed
+point. At -72 the known DC recovers only 2 of the 8.5 points lost, because
+the zone charge of shift -71 sees the training bin on bin 0 only through
+its neighbour, so the metric itself decides poorly there. At +71 the
+residual DC of bin 0, which ``Lambda(72)`` takes in, costs 2.5 points, and
+with the known DC every burst is decided right. At -440 the known DC loses
+one burst that both sides decide right with the estimate.
 
 5.7 Checks
 ----------
@@ -2181,35 +2218,40 @@ at 0.59 and 0.65 against 0.84 and 0.72 at the reset value. The sweep covers
 one seed and one channel, two phases of the blocks, the levels of the grid
 only, and ``SETTLE`` and ``LATENCY`` at their reset values.
 
-``make level-sweep SWEEP_STEPS=4`` was run with the gain-log models on the
-single-step design. It gave at most three steps inside the training
-symbol and six in the burst's span, two or more inside the training
-symbol at 20, 25 and 27 dB, and the failures below, while every other
-point passed with the RTL 0.12 to 0.39 dB better than the float model. The
-float figures equal those of the single-step models, because these bursts
-carry no DC. The burst's gain log was not read, because the model's
-register map does not yet hold ``SYNC_GAIN``.
+``make level-sweep`` ran on the RTL of release 1.1 without its final
+change to the gain log's latch (architecture specification, section
+9.17.4), and that change was not rerun through it. It concerns a gain step
+reported in the cycle in which a search starts, which no point of the
+sweep is known to exercise. All 60 points passed, at ``MAX_STEP`` 4, 6 and
+8 (the reset value), and the summary named no level whose gain log
+differed from the steps counted in the burst's span. The figures per
+setting are given below, with the EVM loss as RTL less float model, so that a
+negative loss means that the design was the better on every point.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 20 56
+   :widths: 14 20 18 24 24
 
-   * - Level, T0 offset
-     - Steps inside the training symbol
-     - RTL / float model (dB)
-   * - 20 dB, 0 and 32
-     - 2 and 2
-     - -22.34 / -27.02 and -24.03 / -29.87
-   * - 25 dB, 0 and 32
-     - 2 and 3
-     - -21.94 / -32.31, and 11.28 / -20.60 with an integer offset of 2
-       instead of 0
-   * - 27 dB, 0 and 32
-     - 2 and 2
-     - -22.15 / -32.49 and -25.62 / -32.72
-
-The other ``MAX_STEP`` values and the design with the gain log were not
-run.
+   * - ``MAX_STEP``
+     - Most steps inside the training symbol
+     - Most steps in the span
+     - Levels with two or more inside the training symbol
+     - Largest EVM loss against the float model
+   * - 4
+     - 3
+     - 6
+     - 20, 25 and 27 dB
+     - -0.04 dB
+   * - 6
+     - 2
+     - 5
+     - 25 and 27 dB
+     - -0.26 dB
+   * - 8
+     - 1
+     - 4
+     - None
+     - -0.11 dB
 
 A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
 clips at a few peaks of the training symbol and the data, on every
@@ -3413,64 +3455,44 @@ DC rule (section 4.4). With the earlier float model, which removed no DC in
 these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
 worst jobs +0.16, +0.31 and +0.12 dB.
 
-On the released RTL, with the float model of the DC rule, ``make
-test-streams-long`` passed 38 of 40 streams. ``stream-17`` and
-``stream-29`` failed as in the table below. On the current RTL, with the
-loop with prediction in the design and both models, the two pass (``make
-stream-17 stream-29``, worst target jobs +0.09 and +0.07 dB), and the
-long target has not run. The table itself comes from an earlier run.
-``make test-streams-long`` ran with the earlier float model on an earlier
-revision of the RTL than the one released (before the search mask judged
-at the current gain, the failover kept across jobs, the abort rule for
-late detections and the DC changes). It judged all 831 jobs of seeds 1 to
-40. Six streams failed, all on EVM, and none had a fault of count, order,
-framing, status or hang. Of 147 target jobs, 2 were over 0.3 dB. The
-failing jobs are listed below with the loss against that float model. The
-first job's loss next to the DC bin in four of them is the DC rule's own
-loss, which the float model now shares: ``make stream-18`` and ``make
-stream-28`` pass with it, their first jobs losing -0.03 and +0.02 dB where
-they lost +10.45 and +5.25 dB against the earlier float model.
+``make test-streams-long`` ran with the float model of the DC rule on the
+RTL of release 1.1 without its final change to the gain log's latch
+(architecture specification, section 9.17.4), and that change was not
+rerun through it. It concerns a gain step reported in the cycle in which a
+search starts, which no stream is known to exercise. Every one of the 40
+streams passed, with the figures below. The run took 38 minutes at ``-j2``
+on a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 34 12 38
+   :widths: 30 70
 
-   * - Stream
-     - Job
-     - Loss
-     - Where
-   * - ``stream-17``
-     - 2, 256QAM, 20 symbols, target
-     - +0.47 dB
-     - Over the whole band, growing in symbols 9 to 17, where the design's
-       timing track leaves the float loop's
-   * - ``stream-18``
-     - 0, 256QAM, 1 symbol, clipping antenna
-     - +10.45 dB
-     - Within 8 bins of the DC bin
-   * - ``stream-23``
-     - 0, 64QAM, 24 symbols
-     - +4.25 dB
-     - Mostly within 8 bins of the DC bin
-   * - ``stream-26``
-     - 0, 64QAM, 12 symbols
-     - +6.99 dB
-     - Within 8 bins of the DC bin
-   * - ``stream-28``
-     - 0, 256QAM, 20 symbols, target
-     - +5.25 dB
-     - Mostly within 8 bins of the DC bin
-   * - ``stream-29``
-     - 2, 256QAM, 20 symbols, 15 lost
-     - +1.22 dB
-     - The symbol after the lost ones, +3.8 dB
+   * - Figure
+     - Result
+   * - Jobs drawn
+     - 960
+   * - Jobs judged against the float model
+     - 831, of which 147 target jobs, 464 other jobs, 161 with an antenna
+       fault and 59 with lost symbols
+   * - Jobs failed or left unjudged
+     - None
+   * - Worst target job
+     - ``stream-31`` job 12 (256QAM, 8 symbols, 32.1 dB), +0.21 dB
+       (-35.83 against -36.04 dB)
+   * - Next worst target jobs
+     - ``stream-9`` job 14, ``stream-5`` job 16 and ``stream-1`` job 20,
+       each about +0.20 dB
+   * - Worst job of any kind
+     - ``stream-23`` job 23 (QPSK), +0.69 dB against its limit of 1 dB
+   * - ``stream-17``, ``stream-29``
+     - Worst target jobs +0.09 and +0.07 dB
+   * - Streams without a target job
+     - ``stream-19``
 
-The four first jobs are bursts whose PREROLL starts 167 to 257 samples
-before their cyclic prefix, so that the DC estimate they take (interface
-specification, section 7, rule 4) averages the first samples of the burst.
-In ``stream-29`` the design's loop keeps its state across the 15 lost
-symbols and the float loop does not, so the comparison of the last symbol
-is not like for like.
+On release 1.0 ``stream-17`` failed from the timing track and
+``stream-29`` after 15 lost symbols, across which the design's loop kept its
+state and the float loop did not. Both models now follow the loop of the
+current specification, and the two streams pass.
 
 6.12 Stress streams
 -------------------
@@ -3665,15 +3687,67 @@ listed below.
        down, on four good antennas, and must meet an ``EPS_FRAC`` error of
        0.01 and a bit error rate of 0.002
 
-On the released RTL all 26 streams of ``make test-stress-long`` pass. The
-figures below are of a run on an earlier revision, before clipped samples
-were kept out of the DC estimate. The 26 streams drew 728 jobs, of which 555 were judged to the end
-and the rest were cut off by a reset. There were 68 resets (15 of them with
-a write pending across the reset) and 63 disarms, 51 of them with a packet
-open, 384 packets judged for their bit error rate, 60 packets with lost
-symbols (27 with every symbol lost), 122 shadowed writes in PREROLL (10
-more found the job past PREROLL and were not made) and 43 bad pushes. The
-states seen at the events are listed below.
+``make test-stress-long`` ran on the RTL of release 1.1 without its final
+change to the gain log's latch (architecture specification, section
+9.17.4), and that change was not rerun through it. It concerns a gain step
+reported in the cycle in which a search starts, which no stream is known
+to exercise. Of the 26 streams 23 passed, and ``stress-12``, ``stress-16``
+and ``stress-20`` failed. The streams drew 728 jobs, of which 174 were cut
+off by a reset and 554 were judged to the end, with 68 resets and 63
+disarms. 383 packets were judged for their bit error rate, 190 of them of
+``decode`` jobs and 193 of ``lossy`` jobs. The run took 18 minutes. The
+three failures are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Stream and job
+     - Seen
+     - Cause
+   * - ``stress-12`` job 3, 64QAM, two symbols, no fault, ``decode``. The
+       first job after the reset at sample 6,976. Its PREROLL begins at
+       sample 10,202, the previous burst leaves the air at 10,511, and its
+       own burst starts at 10,772
+     - 24 errors in 9,900 bits (2.42 x 10^-3) against 2 x 10^-3. Timing,
+       ``EPS_INT`` (-114), ``BURST_MASK`` 0xF and the LLR count are exact.
+       Every error lies on FFT bins -15 to +14 about the receiver's DC
+       bin, most of them in symbol 1. EVM -24.15 dB in symbol 1 and
+       -32.00 dB in symbol 2
+     - The float model with the DC rule (rule 1) makes 19 errors
+       (1.92 x 10^-3, just within the bound) at -24.27 and -32.12 dB, and
+       with the true DC none, at -38.26 and -37.42 dB. The loss is the DC
+       rule's own, and the design is 0.12 dB behind the float model
+   * - ``stress-16`` job 20, 256QAM, one symbol, no fault, ``decode``
+     - 18 errors in 6,600 bits (2.73 x 10^-3) on bins -14 to 0. EVM
+       -27.40 dB
+     - The float model with the DC rule (rule 5, the estimate of the
+       previous burst) makes the same 18 errors at -27.42 dB, and with the
+       true DC none, at -35.81 dB. The loss is the DC rule's own
+   * - ``stress-20`` job 2, 64QAM, one symbol, ``none``. Listen antenna 0
+       reads exact zeros from sample 10,895 to 14,308, which start 64
+       samples after the previous burst ends and after this job's PREROLL
+       began at 9,815
+     - One closed packet of exactly 4,950 LLRs with nothing lost. The
+       listen detector fires at sample 12,174, 1,279 samples into the
+       zeros, with metric 65535 and a correlation of exactly (1024, 0).
+       The fine search passes at a timing 791 samples before the true one,
+       with an integer offset of 270 against 265 and ``BURST_MASK`` 0xE
+     - The zeros less the listen lane's DC estimate are a constant, which
+       correlates perfectly. The float model with the same DC rule accepts
+       the job too (listen metric 1.0, mask 0xE, timing 512 samples early)
+
+In ``stress-20`` the fault starts after PREROLL, where the schedule of this
+section places every antenna fault from 64 samples before PREROLL, so the
+draw and this specification disagree. The interface specification (section
+7.5) declares a listen antenna dead only at ``MAX_GAIN`` after settling,
+and does not say what happens when it goes dead after PREROLL while the
+gain is elsewhere, so it does not state the outcome ``none`` that the
+testbench expects for this job.
+
+An earlier revision, before clipped samples were kept out of the DC
+estimate, drew the same number of jobs and events. Its run found the
+states below at the events.
 
 .. list-table::
    :header-rows: 1
@@ -3699,41 +3773,16 @@ states seen at the events are listed below.
      - 11
 
 The receive side was in RECEIVE at 58 events, in FLUSH at 26 and idle at
-47. Four streams failed there, all on the bit error rate of bursts that
-followed an antenna's saturation, as listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 84
-
-   * - Stream
-     - Fault
-   * - ``stress-4``
-     - Antenna 3 is saturated up to 64 samples after burst 23. Bursts 24
-       and 25 follow one cyclic prefix apart on four good antennas and
-       decode with a bit error rate of 4.75 10^-2 and 0.34, with
-       ``EPS_FRAC`` biased towards zero, exact counts and no error flag
-   * - ``stress-10``
-     - Antenna 1 is saturated up to 64 samples after burst 16. Bursts 17
-       and 18, 492 and then 265 samples apart, decode with 2.1 10^-3 and
-       2.3 10^-3, every error on the subcarriers next to the DC bin
-   * - ``stress-17``
-     - The listen antenna is saturated over job 0, which times out. Burst
-       1, 4,400 samples after the saturation, decodes with 4.0 10^-3 next
-       to the DC bin
-   * - ``stress-18``
-     - As ``stress-17`` for the last clean burst, 9,000 samples after a
-       saturated listen antenna (2.9 10^-3), and a burst 300 samples after
-       one that followed antenna 2's saturation (5.5 10^-3 on the symbols
-       not lost)
-
-In every one the burst took a DC estimate that averaged the antenna's
-saturated samples. The estimators run only in PREROLL and in the windows
-after a gain step or a burst, so such an estimate could last until a later
-job, and rule 5 handed it on to the next burst. A clipped sample now stays
-out of the estimate (interface specification, section 7), and these four
-streams and ``case-dc_after_saturation`` pass. No stream had a fault of
-count, order, hang, reset value, status or interrupt.
+47. That run also had 15 resets with a write pending across the reset, 51
+disarms with a packet open, 60 packets with lost symbols (27 with every
+symbol lost), 122 shadowed writes in PREROLL (10 more found the job past
+PREROLL and were not made) and 43 bad pushes. Four of its streams
+(``stress-4``, ``stress-10``, ``stress-17`` and ``stress-18``) failed on
+the bit error rate of bursts that followed an antenna's saturation,
+because their DC estimate averaged the saturated samples and rule 5 could
+hand it on to a later burst. A clipped sample now stays out of the
+estimate (interface specification, section 7.6), and these four streams
+and ``case-dc_after_saturation`` pass.
 
 6.13 Netlist runs
 -----------------
