@@ -11,7 +11,10 @@ Pecan-RX known issues
 
 The tests below fail on the current design. Each stays in the suite, and
 ``make test`` reports it as a known issue and does not fail on it. The
-figures are from ``make test``.
+figures are from ``make test``, except for the stress streams, whose
+figures are from ``make test-stress-long``. That run used the RTL of
+release 1.1 without its final change to the gain log's latch (architecture
+specification, section 9.17.4), and that change was not rerun through it.
 
 .. list-table::
    :header-rows: 1
@@ -67,6 +70,38 @@ figures are from ``make test``.
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
        900 cycles that the interface specification (section 3.4) gives for
        one false alarm.
+   * - ``test:stress-12``
+     - A stress stream of ``make test-stress-long``, which runs outside
+       ``make test``. Job 3, a two-symbol 64QAM burst and the first job
+       after a reset, makes 24 errors in 9,900 bits (2.42e-3) against a
+       bound of 2e-3, every one on FFT bins -15 to +14 about the DC bin,
+       with timing, integer offset and mask exact. Its PREROLL begins while
+       the previous burst is still on the air, and the float model with
+       the DC rule (rule 1) makes 19 errors (1.92e-3, just within the
+       bound) and none with the true DC. The loss is the DC rule's own, and
+       the design is 0.12 dB behind the float model (-24.15 against
+       -24.27 dB in symbol 1).
+   * - ``test:stress-16``
+     - A stress stream of ``make test-stress-long``, which runs outside
+       ``make test``. Job 20, a one-symbol 256QAM burst, makes 18 errors in
+       6,600 bits (2.73e-3) against a bound of 2e-3, on bins -14 to 0. The
+       float model with the DC rule (rule 5, the estimate of the previous
+       burst) makes the same 18 errors at -27.42 dB against the design's
+       -27.40 dB, and none with the true DC (-35.81 dB). The loss is the
+       DC rule's own.
+   * - ``test:stress-20``
+     - A stress stream of ``make test-stress-long``, which runs outside
+       ``make test``. In job 2, a one-symbol 64QAM burst, listen antenna 0
+       goes dead (exact zeros) after PREROLL has begun, and the testbench
+       expects no LLR. The zeros less the lane's DC estimate are a
+       constant, which correlates perfectly, so the listen detector fires
+       with metric 65535, the fine search passes 791 samples early with
+       mask 0xE and an integer offset of 270 against 265, and a closed
+       packet of 4,950 LLRs is delivered. The float model with the same DC
+       rule accepts the job too. The interface specification (section 7.5)
+       does not state the outcome for a listen antenna that goes dead after
+       PREROLL, and the verification specification (section 6.12) starts
+       every fault 64 samples before PREROLL, which this draw does not.
 
 
 2 Unmet targets and open work
@@ -102,29 +137,18 @@ or not yet run on the current design.
        clock that follows the unit's own clock tree. The top-level clock
        tree must reach neighbouring units with the same latency, which no
        top-level layout has yet shown.
-   * - Long job streams and stress streams
-     - ``make test-streams-long`` and ``make test-stress-long`` have not
-       run on the current RTL. ``make test`` runs three job streams and two
-       stress streams.
    * - EVM statistics over 100 bursts
      - ``make test-evm-stats-long`` has not run on the current RTL. ``make
        test`` runs 20 bursts of each group against the genie chain and
        meets the float model's targets there (section 1 gives the one
        burst on which the design departs from the float model).
-   * - Long job streams 17 and 29
-     - On the released RTL ``stream-17`` lost 0.48 dB against the float
-       model from the timing tracking and ``stream-29`` failed after 15
-       lost symbols, because the design's loop kept its state across them
-       and the float loop did not. With the loop of the current
-       specification, which both models follow, the two streams pass
-       (``make stream-17 stream-29``, worst target jobs +0.09 and
-       +0.07 dB). The other 38 streams have not been rerun.
 
 3 Weaknesses found by reasoning and probes
 ==========================================
 
-The weaknesses below were found by reading the design or by probes. None
-has a failing test.
+The weaknesses below were found by reading the design, by probes or by the
+long runs. Only the listen antenna that goes dead after PREROLL has a
+failing test (``test:stress-20`` in section 1).
 
 .. list-table::
    :header-rows: 1
@@ -193,6 +217,16 @@ has a failing test.
        ``TARGET`` 30 and ``DEADBAND`` 15, the gain never steps, no fault is
        raised, no failover happens and the job times out
        (``listen_dead_in_deadband``).
+   * - A listen antenna that goes dead after PREROLL
+     - The zeros of a dead listen antenna less the lane's DC estimate are a
+       constant, which the listen detector correlates perfectly (a metric
+       of full scale). The fine search can then pass at a wrong timing on
+       the other antennas, and the design and the float model
+       both accept such a job, which ``stress-20`` shows (791 and 512
+       samples early). The interface specification (section 7.5) declares
+       the antenna dead only at ``MAX_GAIN`` after settling, and does not
+       say what happens when it goes dead after PREROLL while the gain is
+       elsewhere.
    * - Loop gains with repeated lost symbols
      - The loop holds its rates after a gap, and periodic patterns of one
        in two, two in three, one in three and one in 13 measured symbols
