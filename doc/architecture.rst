@@ -4076,7 +4076,8 @@ entries.
 Each scaled pre-step entry is its entry times ``G`` of the step sum, with
 the table and rounding of the conditioning (section 9.3), saturated to 16
 bits. One multiplier forms them one component per cycle after every step,
-so they are ready 35 cycles after the step.
+so they are ready 36 cycles after the cycle in which the front end reports
+the step (``step_valid_i`` with a new ``step_index_i``).
 
 A burst takes the first of the estimates below that exists, with
 ``T0 - 1343`` the sample 64 samples before its cyclic prefix.
@@ -4113,10 +4114,28 @@ rests on the RFIC's DC offset scaling with its gain, which
 and the testbench's RFIC model does with ``dc_scales_with_gain``. With the
 bit clear the offset is taken to be fixed, and the entry from before the
 step is then right at the new gain as it is. A burst right behind such a
-burst takes its estimate by rank 5, so it inherits the estimate too. A
-burst detected within 35 cycles of a step skips rank 3.
+burst takes its estimate by rank 5, so it inherits the estimate too.
 
-The chosen estimate ``dc`` is latched when the search starts, and every
+A search that starts in the cycle of a step, or before that step's
+pre-step entries are scaled, would take an estimate at the old gain (rank
+1 in the cycle of the step, and rank 6 after it, because the new regime
+has not settled and no pre-step entry is ready). With
+``dc_scaled`` set the burst and every one of its gain periods would then
+lack the factor ``G`` of the step. This is the normal case for a detection
+kept behind a failed search with an empty search mask, whose search starts
+in the cycle in which the step that clears the lanes' block powers is
+reported (section 9.17.5). The DC history therefore holds the latch of
+such a search until the scaled entries are ready, 36 cycles at most after
+the step, and then takes it with the search's ``T0`` from
+``search_peak_i``. Meanwhile ``log_ready_o`` is low, so the search request
+waits, and the log of the burst before is cleared. The AGC steps at most
+once in 66 samples, so no further step comes during the wait, which an
+assertion checks together with the 36-cycle bound
+(``make case-kept_search_step_scaled``). The wait adds at most nine
+samples to the age of the burst's samples in the capture buffer.
+
+The chosen estimate ``dc`` is latched when the search starts, or when its
+held latch is taken, and every
 gain period before the final gain takes its own DC. With ``dc_scaled`` set
 the period that ends at log entry ``p`` takes ``dc`` times ``G(-D_p)``
 (``G(31)`` for ``D_p = -32``), with ``D_p`` the saturated sum of the steps
@@ -4172,14 +4191,15 @@ search request (``step_valid``, ``step_index``), the search ports'
 conditioning and the burst descriptor all take this one copy, which stays
 unchanged from the response until the reader has taken the burst.
 
-The latch reads the register as it will be after the current cycle, with
-the step that the front end reports in that cycle already shifted in and
-added to every sum. A detection kept behind a failed search with an empty
-search mask (section 9.17.5) needs this, because the gain step that clears
-the lanes' block powers is reported in the same cycle as the search
-starts. Its step is then entry 0 of the burst's log, and an assertion
-checks that a step reported in the cycle of the latch and inside the
-burst's span is always there (``make case-kept_search_step``).
+A detection kept behind a failed search with an empty search mask
+(section 9.17.5) starts its search in the cycle in which the front end
+reports the gain step that clears the lanes' block powers. Its latch is
+held after that step (section 9.17.3), and the latch reads the register as
+it will be after the current cycle in any case, with a step of that cycle
+already shifted in and added to every sum. The step is therefore entry 0
+of the burst's log, and an assertion checks that the latched log holds the
+newest step reported up to the latch whenever that step is in the burst's
+span (``make case-kept_search_step``).
 
 The AGC changes the gain at most once in ``66 + LATENCY + SETTLE`` samples
 (section 9.1.3), and it is frozen from the listen detector's candidate, so
@@ -4192,7 +4212,7 @@ kept period stands for the samples before it, and the status of the burst
 carries the flag and the number of steps kept to ``SYNC_GAIN``. Assertions
 check the order of the entries, that the burst's log is a prefix and that
 no entry of a search lies before its ``T0 - 1343``. The wait of a search
-request for the log is at most ``GainLogDepth + 2`` cycles, which the DC
+request for the log is at most ``36 + GainLogDepth + 2`` cycles, which the DC
 history proves with the sequencer's job retirement (``make formal``), and
 the retirement bound of the proof includes it.
 

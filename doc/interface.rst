@@ -1446,7 +1446,9 @@ when the search mask is empty at that moment, because every antenna of
 3.6). The kept detection then waits in LISTEN while the AGC runs. The first
 gain step that follows leaves no antenna with a block at the current gain,
 so the kept detection is searched right after it, and that step is in its
-gain log (section 7.1). Each failed search ahead
+gain log (section 7.1). Its search then waits up to 36 cycles for the
+estimates from before the step, which rule 3 of section 7.6 takes. Each
+failed search ahead
 of a kept detection can therefore add at most one step to its span.
 
 Every other step in the span of a kept detection was decided before the

@@ -159,9 +159,32 @@ module pcn_dc_history
   pcn_iq_vec_t                   carry_dc_q;
   pcn_iq_vec_t                   dc_latched_q;
 
+  // latch of a search, held back after a step
+  logic                          latch_pending_q;
+  logic                          latch_ready;
+  logic                          latch_take;
+  logic        [  TimeWidth-1:0] latch_limit;
+
   assign regime_settled = regime_time_q + TimeWidth'(RegimeSettle);
-  assign dc_limit       = limit_peak_i - BurstLead;
+  assign dc_limit       = latch_limit - BurstLead;
   assign step_new       = step_valid_i && (step_index_i != step_seen_q);
+
+  // A search that starts in the cycle of a step, or while the pre-step
+  // entries are still being scaled, would see the new regime without them
+  // and take an estimate at the old gain. Its latch waits, at most 36
+  // cycles, and the search request waits with it. The waiting search's T0
+  // is then on search_peak_i.
+  assign latch_ready = !step_new && (pre_settle_q == '0);
+  assign latch_take  = (latch_i || latch_pending_q) && latch_ready;
+  assign latch_limit = latch_i ? limit_peak_i : search_peak_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latch_pending_q <= 1'b0;
+    end else if (latch_i || latch_pending_q) begin
+      latch_pending_q <= !latch_ready;
+    end
+  end
 
   // Entries of the settled regime that a step ends, the regime estimate last
   // because it is the oldest. An entry later than 63 samples before the step
@@ -591,7 +614,7 @@ module pcn_dc_history
 
   for (genvar entry = 0; entry < GainLogDepth; entry++) begin : g_span
     assign latch_span[entry] = steps_next[entry].valid && reached(
-        steps_next[entry].reach, limit_peak_i
+        steps_next[entry].reach, latch_limit
     );
     assign check_span[entry] = reached(log_reach_q[entry], search_peak_i);
   end
@@ -649,15 +672,17 @@ module pcn_dc_history
       period_operand_valid_q <= 1'b0;
       period_product_valid_q <= 1'b0;
     end else begin
-      if (latch_i) begin
+      if (latch_take) begin
         period_busy_q   <= dc_scaled_i && latch_span[0];
         period_select_q <= '0;
+      end else if (latch_i) begin
+        period_busy_q <= 1'b0;
       end else if (period_busy_q) begin
         period_busy_q   <= !period_last;
         period_select_q <= period_select_q + 1'b1;
       end
-      period_operand_valid_q <= period_busy_q && !latch_i;
-      period_product_valid_q <= period_operand_valid_q && !latch_i;
+      period_operand_valid_q <= period_busy_q && !latch_i && !latch_take;
+      period_product_valid_q <= period_operand_valid_q && !latch_i && !latch_take;
     end
   end
 
@@ -713,12 +738,12 @@ module pcn_dc_history
         log_dc_q[entry]    <= '0;
       end
     end else begin
-      if (latch_i) begin
+      if (latch_take) begin
         dc_latched_q       <= dc_for_burst;
         log_valid_q        <= latch_span;
         full_reach_valid_q <= evicted_next_valid;
         full_reach_q       <= evicted_next_reach;
-        full_q             <= evicted_next_valid && reached(evicted_next_reach, limit_peak_i);
+        full_q             <= evicted_next_valid && reached(evicted_next_reach, latch_limit);
         check_q            <= 1'b1;
         for (int entry = 0; entry < GainLogDepth; entry++) begin
           log_index_q[entry] <= steps_next[entry].index;
@@ -728,8 +753,9 @@ module pcn_dc_history
           log_dc_q[entry]    <= dc_for_burst;
         end
       end else begin
+        // A held latch leaves no log of an earlier burst in view
         check_q     <= restart_i;
-        log_valid_q <= log_valid;
+        log_valid_q <= latch_i ? '0 : log_valid;
         if (check_q) begin
           full_q <= full_reach_valid_q && reached(full_reach_q, search_peak_i);
         end
@@ -740,7 +766,8 @@ module pcn_dc_history
     end
   end
 
-  assign log_ready_o = !period_busy_q && !period_operand_valid_q && !period_product_valid_q;
+  assign log_ready_o = !latch_pending_q && !period_busy_q && !period_operand_valid_q &&
+                       !period_product_valid_q;
 
   // ---------------------------------------------------------------------------
   // Conditioning coefficients and status
@@ -784,23 +811,52 @@ module pcn_dc_history
   // ===========================================================================
   // Wait for the gain log
   // ===========================================================================
-  // Cycles since the latch without the log ready. It feeds only the
-  // assertions below and the proofs' bound on a search request's wait.
-  logic [LogWidth+1:0] ready_wait_q;
+  // Cycles since the latch without the log ready, and cycles a held latch
+  // has waited. They feed only the assertions below and the proofs' bound
+  // on a search request's wait.
+  logic [  LogWidth+1:0] ready_wait_q;
+  logic [SettleWidth:0] latch_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_wait_q <= '0;
-    end else if (latch_i) begin
+    end else if (latch_take) begin
       ready_wait_q <= '0;
-    end else if (!log_ready_o) begin
+    end else if (!log_ready_o && !latch_pending_q) begin
       ready_wait_q <= ready_wait_q + 1'b1;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latch_wait_q <= '0;
+    end else if ((latch_i || latch_pending_q) && !latch_ready) begin
+      latch_wait_q <= latch_wait_q + 1'b1;
+    end else begin
+      latch_wait_q <= '0;
+    end
+  end
+
 `ifdef FORMAL
+  // The AGC steps at most once in 66 samples, so no step comes while a
+  // latch is held
+  always @* begin
+    if (rst_ni) begin
+      assume (!latch_pending_q || !step_new);
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni) begin
+      dch_settle_range : assert (pre_settle_q <= SettleWidth'(PreSettle));
+      dch_latch_wait :
+      assert (!latch_pending_q ||
+              (latch_wait_q != '0 && latch_wait_q <= (SettleWidth + 1)'(PreSettle + 1) -
+                                                     (SettleWidth + 1)'(pre_settle_q)));
+      dch_latch_idle : assert (latch_pending_q || latch_wait_q == '0);
+      dch_held_quiet :
+      assert (!latch_pending_q ||
+              (!period_busy_q && !period_operand_valid_q && !period_product_valid_q));
       dch_ready_bound : assert (ready_wait_q <= (LogWidth + 2)'(GainLogDepth + 2));
       dch_select_range : assert (!period_busy_q || period_select_q < LogWidth'(GainLogDepth));
       dch_busy_wait : assert (!period_busy_q || ready_wait_q == (LogWidth + 2)'(period_select_q));
@@ -841,12 +897,24 @@ module pcn_dc_history
     ));
   end
 
-  // A step reported in the cycle of the latch is in the burst's log
-  a_latch_takes_new_step :
+  // The latched log holds every step reported up to the latch, so a step
+  // reported in the cycle in which a search starts is in it
+  logic [TimeWidth-1:0] newest_step;
+
+  assign newest_step = step_logged ? step_index_i : logged_seen_q;
+
+  a_latch_newest_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      latch_i && step_logged && reached(step_index_i + BurstLead, limit_peak_i) |=>
-      log_valid_q[0] && (log_index_q[0] == $past(step_index_i)) &&
-      (log_db_q[0] == $past(step_db_i)));
+      latch_take && (step_logged || steps_q[0].valid) &&
+      reached(newest_step + BurstLead, latch_limit) |=>
+      log_valid_q[0] && (log_index_q[0] == $past(newest_step)));
+
+  a_latch_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latch_wait_q <= (SettleWidth + 1)'(PreSettle + 1));
+
+  a_no_step_while_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) latch_pending_q |-> !step_new);
 
   a_log_ready_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
