@@ -4048,15 +4048,22 @@ the burst its DC. The sequencer tells it when a search starts
 peak restarts it (``restart_i``) and when a burst is accepted
 (``accept_i``, with the end of its air time), and takes from it the
 burst's ``pcn_cond_t``, ``log_ready_o`` and the status of the log. The
-unit keeps the estimates of all four antennas every 704 samples in a history of three
+unit keeps the estimates of all four antennas every 704 samples in a history of four
 entries, each with the sample count at which it was taken. A regime starts
 when the estimators first run after reset, at every gain step and at the
 end of an accepted burst, and the estimate 272 samples after the start of
 the regime is kept as the regime estimate. Entries taken before the
 current regime settled are stale.
 
-Every gain step also updates four pre-step entries. When the regime that
-the step ends has settled, its three periodic entries and its regime
+Four entries hold the newest estimate taken no later than ``T0 - 1343``
+until 769 samples after ``T0``, whatever the phase of the 704-sample
+period, so a search or a gain step up to then still finds it (interface
+specification, section 7.6). Three entries hold it only until ``T0 + 65``,
+which a detection with ``HOLDOFF`` above about 58 or any kept detection
+can pass (``make case-kept_search_late_dc``).
+
+Every gain step also updates five pre-step entries. When the regime that
+the step ends has settled, its four periodic entries and its regime
 estimate that were taken no later than ``step_index - 63`` become the
 pre-step entries and the step's ``step_db`` their step sum. Sample
 ``step_index - 63`` is the latest ``T0 - 1343`` of a burst whose cyclic
@@ -4076,7 +4083,7 @@ entries.
 Each scaled pre-step entry is its entry times ``G`` of the step sum, with
 the table and rounding of the conditioning (section 9.3), saturated to 16
 bits. One multiplier forms them one component per cycle after every step,
-so they are ready 36 cycles after the cycle in which the front end reports
+so they are ready 44 cycles after the cycle in which the front end reports
 the step (``step_valid_i`` with a new ``step_index_i``).
 
 A burst takes the first of the estimates below that exists, with
@@ -4125,13 +4132,13 @@ lack the factor ``G`` of the step. This is the normal case for a detection
 kept behind a failed search with an empty search mask, whose search starts
 in the cycle in which the step that clears the lanes' block powers is
 reported (section 9.17.5). The DC history therefore holds the latch of
-such a search until the scaled entries are ready, 36 cycles at most after
+such a search until the scaled entries are ready, 44 cycles at most after
 the step, and then takes it with the search's ``T0`` from
 ``search_peak_i``. Meanwhile ``log_ready_o`` is low, so the search request
 waits, and the log of the burst before is cleared. The AGC steps at most
 once in 66 samples, so no further step comes during the wait, which an
-assertion checks together with the 36-cycle bound
-(``make case-kept_search_step_scaled``). The wait adds at most nine
+assertion checks together with the 44-cycle bound
+(``make case-kept_search_step_scaled``). The wait adds at most 11
 samples to the age of the burst's samples in the capture buffer.
 
 The chosen estimate ``dc`` is latched when the search starts, or when its
@@ -4212,7 +4219,7 @@ kept period stands for the samples before it, and the status of the burst
 carries the flag and the number of steps kept to ``SYNC_GAIN``. Assertions
 check the order of the entries, that the burst's log is a prefix and that
 no entry of a search lies before its ``T0 - 1343``. The wait of a search
-request for the log is at most ``36 + GainLogDepth + 2`` cycles, which the DC
+request for the log is at most ``44 + GainLogDepth + 2`` cycles, which the DC
 history proves with the sequencer's job retirement (``make formal``), and
 the retirement bound of the proof includes it.
 

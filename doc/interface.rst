@@ -1446,7 +1446,7 @@ when the search mask is empty at that moment, because every antenna of
 3.6). The kept detection then waits in LISTEN while the AGC runs. The first
 gain step that follows leaves no antenna with a block at the current gain,
 so the kept detection is searched right after it, and that step is in its
-gain log (section 7.1). Its search then waits up to 36 cycles for the
+gain log (section 7.1). Its search then waits up to 44 cycles for the
 estimates from before the step, which rule 3 of section 7.6 takes. Each
 failed search ahead
 of a kept detection can therefore add at most one step to its span.
@@ -1658,6 +1658,13 @@ period follows from it (section 7.2).
 5. The estimate of the burst accepted before it, unless a gain step came
    between.
 6. The current estimate.
+
+The block keeps the four newest of the estimates taken every 704 samples,
+which hold the estimate of rule 1 until sample T0 + 769. A detection kept
+behind a failed search (section 7.3) can be searched later than that, and
+its search then takes the first of rules 2 to 6 that exists. A gain step
+later than T0 + 769 likewise leaves rule 3 only the estimates from before
+it that are still kept.
 
 Rule 3 serves a burst whose cyclic prefix or training symbol holds a gain
 step, and a burst whose cyclic prefix begins less than 336 samples after a

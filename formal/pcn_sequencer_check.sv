@@ -20,9 +20,9 @@ module pcn_sequencer_check
   localparam int DetectLate = 64,
 `endif
   // Cycles a search request waits for the DC of the burst's gain periods,
-  // after a latch held for up to 36 cycles behind a gain step. The DC
+  // after a latch held for up to 44 cycles behind a gain step. The DC
   // history proves this bound on its own side.
-  localparam int LatchLimit = 36,
+  localparam int LatchLimit = 44,
   localparam int LogLimit = LatchLimit + GainLogDepth + 2,
   // Cycles to retirement from a hand-over, a listen with no peak saved, a
   // search with none saved, and from the deadline of a job

@@ -44,7 +44,9 @@ module pcn_dc_history
   // ===========================================================================
   localparam int SnapPeriod = 704;
   localparam int SnapWidth = $clog2(SnapPeriod);
-  localparam int SnapDepth = 3;
+  // Four estimates 704 samples apart keep the newest one before T0 - 1343
+  // for a search that starts up to 769 samples after its T0
+  localparam int SnapDepth = 4;
   localparam int RegimeSettle = 256 + 16;
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
   localparam logic [TimeWidth-1:0] PreStepLead = TimeWidth'(64 - 1);
@@ -171,7 +173,7 @@ module pcn_dc_history
 
   // A search that starts in the cycle of a step, or while the pre-step
   // entries are still being scaled, would see the new regime without them
-  // and take an estimate at the old gain. Its latch waits, at most 36
+  // and take an estimate at the old gain. Its latch waits, at most 44
   // cycles, and the search request waits with it. The waiting search's T0
   // is then on search_peak_i.
   assign latch_ready = !step_new && (pre_settle_q == '0);
@@ -438,9 +440,16 @@ module pcn_dc_history
   assign scale_product_antenna = scale_product_select_q[1+:AntWidth];
   assign scale_product_entry   = scale_product_select_q[1+AntWidth+:EntryWidth];
 
+  // The entry select never passes the last entry, but the reads decode it
+  // in full, because PreDepth is not a power of two
   always_comb begin
     pcn_iq_t source;
-    source        = pre_entry_q[scale_entry].dc[scale_antenna];
+    source = pre_entry_q[0].dc[scale_antenna];
+    for (int entry = 1; entry < PreDepth; entry++) begin
+      if (scale_entry == EntryWidth'(entry)) begin
+        source = pre_entry_q[entry].dc[scale_antenna];
+      end
+    end
     scale_operand = scale_select_q[0] ? source.im : source.re;
   end
 
@@ -465,10 +474,14 @@ module pcn_dc_history
         pre_scaled_q[entry] <= '0;
       end
     end else if (scale_product_valid_q) begin
-      if (scale_product_select_q[0]) begin
-        pre_scaled_q[scale_product_entry][scale_product_antenna].im <= scale_result;
-      end else begin
-        pre_scaled_q[scale_product_entry][scale_product_antenna].re <= scale_result;
+      for (int entry = 0; entry < PreDepth; entry++) begin
+        if (scale_product_entry == EntryWidth'(entry)) begin
+          if (scale_product_select_q[0]) begin
+            pre_scaled_q[entry][scale_product_antenna].im <= scale_result;
+          end else begin
+            pre_scaled_q[entry][scale_product_antenna].re <= scale_result;
+          end
+        end
       end
     end
   end
