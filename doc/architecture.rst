@@ -4226,8 +4226,8 @@ the retirement bound of the proof includes it.
 The log is held in flip-flops: the step register, the burst's copy with a
 DC per entry, and the reader's copy of ``pcn_cond_t``. Synthesized alone
 for the slow corner at 2,778 ps, ``pcn_sequencer`` with the DC history has
-55,780 cells, 10,842 registers and 8,350 um^2 with a worst setup slack of
-+514 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
+58,670 cells, 11,296 registers and 8,768 um^2 with a worst setup slack of
++443 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
 are in section 9.3. Neither has been laid out since the change.
 
 9.17.5 Detections and the search mask
