@@ -4057,15 +4057,22 @@ the burst its DC. The sequencer tells it when a search starts
 peak restarts it (``restart_i``) and when a burst is accepted
 (``accept_i``, with the end of its air time), and takes from it the
 burst's ``pcn_cond_t``, ``log_ready_o`` and the status of the log. The
-unit keeps the estimates of all four antennas every 704 samples in a history of three
+unit keeps the estimates of all four antennas every 704 samples in a history of four
 entries, each with the sample count at which it was taken. A regime starts
 when the estimators first run after reset, at every gain step and at the
 end of an accepted burst, and the estimate 272 samples after the start of
 the regime is kept as the regime estimate. Entries taken before the
 current regime settled are stale.
 
-Every gain step also updates four pre-step entries. When the regime that
-the step ends has settled, its three periodic entries and its regime
+Four entries hold the newest estimate taken no later than ``T0 - 1343``
+until 769 samples after ``T0``, whatever the phase of the 704-sample
+period, so a search or a gain step up to then still finds it (interface
+specification, section 7.6). Three entries hold it only until ``T0 + 65``,
+which a detection with ``HOLDOFF`` above about 58 or any kept detection
+can pass (``make case-kept_search_late_dc``).
+
+Every gain step also updates five pre-step entries. When the regime that
+the step ends has settled, its four periodic entries and its regime
 estimate that were taken no later than ``step_index - 63`` become the
 pre-step entries and the step's ``step_db`` their step sum. Sample
 ``step_index - 63`` is the latest ``T0 - 1343`` of a burst whose cyclic
@@ -4085,7 +4092,8 @@ entries.
 Each scaled pre-step entry is its entry times ``G`` of the step sum, with
 the table and rounding of the conditioning (section 9.3), saturated to 16
 bits. One multiplier forms them one component per cycle after every step,
-so they are ready 35 cycles after the step.
+so they are ready 44 cycles after the cycle in which the front end reports
+the step (``step_valid_i`` with a new ``step_index_i``).
 
 A burst takes the first of the estimates below that exists, with
 ``T0 - 1343`` the sample 64 samples before its cyclic prefix.
@@ -4122,10 +4130,28 @@ rests on the RFIC's DC offset scaling with its gain, which
 and the testbench's RFIC model does with ``dc_scales_with_gain``. With the
 bit clear the offset is taken to be fixed, and the entry from before the
 step is then right at the new gain as it is. A burst right behind such a
-burst takes its estimate by rank 5, so it inherits the estimate too. A
-burst detected within 35 cycles of a step skips rank 3.
+burst takes its estimate by rank 5, so it inherits the estimate too.
 
-The chosen estimate ``dc`` is latched when the search starts, and every
+A search that starts in the cycle of a step, or before that step's
+pre-step entries are scaled, would take an estimate at the old gain (rank
+1 in the cycle of the step, and rank 6 after it, because the new regime
+has not settled and no pre-step entry is ready). With
+``dc_scaled`` set the burst and every one of its gain periods would then
+lack the factor ``G`` of the step. This is the normal case for a detection
+kept behind a failed search with an empty search mask, whose search starts
+in the cycle in which the step that clears the lanes' block powers is
+reported (section 9.17.5). The DC history therefore holds the latch of
+such a search until the scaled entries are ready, 44 cycles at most after
+the step, and then takes it with the search's ``T0`` from
+``search_peak_i``. Meanwhile ``log_ready_o`` is low, so the search request
+waits, and the log of the burst before is cleared. The AGC steps at most
+once in 66 samples, so no further step comes during the wait, which an
+assertion checks together with the 44-cycle bound
+(``make case-kept_search_step_scaled``). The wait adds at most 11
+samples to the age of the burst's samples in the capture buffer.
+
+The chosen estimate ``dc`` is latched when the search starts, or when its
+held latch is taken, and every
 gain period before the final gain takes its own DC. With ``dc_scaled`` set
 the period that ends at log entry ``p`` takes ``dc`` times ``G(-D_p)``
 (``G(31)`` for ``D_p = -32``), with ``D_p`` the saturated sum of the steps
@@ -4181,14 +4207,15 @@ search request (``step_valid``, ``step_index``), the search ports'
 conditioning and the burst descriptor all take this one copy, which stays
 unchanged from the response until the reader has taken the burst.
 
-The latch reads the register as it will be after the current cycle, with
-the step that the front end reports in that cycle already shifted in and
-added to every sum. A detection kept behind a failed search with an empty
-search mask (section 9.17.5) needs this, because the gain step that clears
-the lanes' block powers is reported in the same cycle as the search
-starts. Its step is then entry 0 of the burst's log, and an assertion
-checks that a step reported in the cycle of the latch and inside the
-burst's span is always there (``make case-kept_search_step``).
+A detection kept behind a failed search with an empty search mask
+(section 9.17.5) starts its search in the cycle in which the front end
+reports the gain step that clears the lanes' block powers. Its latch is
+held after that step (section 9.17.3), and the latch reads the register as
+it will be after the current cycle in any case, with a step of that cycle
+already shifted in and added to every sum. The step is therefore entry 0
+of the burst's log, and an assertion checks that the latched log holds the
+newest step reported up to the latch whenever that step is in the burst's
+span (``make case-kept_search_step``).
 
 The AGC changes the gain at most once in ``66 + LATENCY + SETTLE`` samples
 (section 9.1.3), and it is frozen from the listen detector's candidate, so
@@ -4201,15 +4228,15 @@ kept period stands for the samples before it, and the status of the burst
 carries the flag and the number of steps kept to ``SYNC_GAIN``. Assertions
 check the order of the entries, that the burst's log is a prefix and that
 no entry of a search lies before its ``T0 - 1343``. The wait of a search
-request for the log is at most ``GainLogDepth + 2`` cycles, which the DC
+request for the log is at most ``44 + GainLogDepth + 2`` cycles, which the DC
 history proves with the sequencer's job retirement (``make formal``), and
 the retirement bound of the proof includes it.
 
 The log is held in flip-flops: the step register, the burst's copy with a
 DC per entry, and the reader's copy of ``pcn_cond_t``. Synthesized alone
 for the slow corner at 2,778 ps, ``pcn_sequencer`` with the DC history has
-55,780 cells, 10,842 registers and 8,350 um^2 with a worst setup slack of
-+514 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
+58,670 cells, 11,296 registers and 8,768 um^2 with a worst setup slack of
++443 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
 are in section 9.3. Neither has been laid out since the change.
 
 9.17.5 Detections and the search mask
