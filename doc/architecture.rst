@@ -4219,8 +4219,8 @@ span (``make case-kept_search_step``).
 
 The AGC changes the gain at most once in ``66 + LATENCY + SETTLE`` samples
 (section 9.1.3), and it is frozen from the listen detector's candidate, so
-a burst's span from ``T0 - 1343`` to ``T0 + LATENCY + 1`` holds at most
-``floor((1344 + LATENCY) / (66 + LATENCY + SETTLE)) + 1`` steps: 21 at
+a burst's span from ``T0 - 1343`` to ``T0 + LATENCY + 5`` holds at most
+``floor((1348 + LATENCY) / (66 + LATENCY + SETTLE)) + 1`` steps: 21 at
 ``LATENCY = SETTLE = 0`` and 16 at the reset values. Only a detection kept
 behind a failed search can see more, when the AGC ran between the searches.
 The entry pushed out is then in the span, ``log_full`` is set, the oldest

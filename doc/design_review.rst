@@ -26,8 +26,10 @@ to 90 come from a review of the release 1.1 change to the receive side
 prediction) against the requirements and the specification, and rows 91
 to 97 from a second review of the same change, worked through the
 specification of the estimator and the loop as written. Row 98 was found by
-the level and DC cases. The gain log that fixes it (interface
-specification, section 7) has not had a review of its own. Each finding below
+the level and DC cases. Rows 99 to 108 come from a review of the gain log
+that fixes it (interface specification, section 7), by a reader given only
+the requirements and the two specifications, and row 109 from the long
+stress streams and row 110 from the layout of release 1.1. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
@@ -539,7 +541,8 @@ The findings are listed in the order they were raised.
      - The sequencer keeps the estimates of the gain period that a step
        ends and takes the newest one no later than T0 - 1343. The AGC is
        frozen from the listen candidate, so no step reaches the antenna
-       later than T0 + LATENCY + 1 (interface specification, section 7).
+       later than T0 + LATENCY + 5 (interface specification, section 7,
+       and row 104).
      - case ``dc_step_gap_training``, model self-test. No case yet puts a
        step between T0 and the detection
    * - 58
@@ -887,3 +890,114 @@ The findings are listed in the order they were raised.
        ``level_step6_*``, ``dc_ramp*``, ``level_attack_in_training``,
        ``gain_log_kept``, ``bad_job_contrast``,
        ``limit_contrast_win2_reset``
+   * - 99
+     - A detection kept behind a search that failed with an empty search
+       mask is searched in the cycle after the gain step that clears the
+       lanes' block powers, but the gain log shifted that step in only at
+       the end of the latch cycle. The burst's log missed the step, every
+       sample after it was conditioned 32 dB wrong (BER 0.47 in the case
+       below) and ``SYNC_GAIN.STEPS`` read one short.
+     - serious
+     - The latch reads the step register as it will be after the current
+       cycle, with a step of that cycle shifted in (architecture
+       specification, section 9.17.4). An assertion checks that the latched
+       log holds the newest step reported up to the latch.
+     - cases ``kept_search_step``, ``gain_log_overflow``
+   * - 100
+     - With ``DC_SCALED`` set, the same kept search took a DC estimate at
+       the old gain, because the pre-step entries of the new gain period
+       were not yet scaled. The search failed as a false alarm and the
+       burst was lost.
+     - serious
+     - The latch of a search that starts within 44 cycles of a step is held
+       until the scaled entries are ready, and the search request waits
+       with it (architecture specification, section 9.17.3).
+     - case ``kept_search_step_scaled``
+   * - 101
+     - ``SYNC_GAIN`` seemed to come from the live log, so the first burst of
+       a pair would show the second burst's step count.
+     - minor
+     - Not a fault. The step count and ``LOG_FULL`` travel in the burst's
+       own status entry (architecture specification, section 9.18.2), which
+       the text now says.
+     - case ``pair_n1_gain_status``
+   * - 102
+     - With ``DC_SCALED`` set, a search waits K + 2 cycles for a log of K
+       steps, which delays the second burst of a pair one for one and can
+       take the pair after a one-symbol burst at ``HOLDOFF`` 96 past 15,360
+       cycles (15,363 with one or two steps, 15,367 with three or four).
+     - minor
+     - The interface specification (section 3.4) states the limit as
+       ``HOLDOFF + ceil((K + 2) / 4) <= 96``. The target is unchanged.
+     - none, probes of ``pair_n1_holdoff96`` with steps. Known-issues list
+   * - 103
+     - The DC history kept three periodic estimates 704 samples apart, so
+       the newest estimate at or before ``T0 - 1343`` was already gone for a
+       search that starts late (a kept detection, ``HOLDOFF`` 96), and the
+       design fell back to an older one. A kept detection decoded 3.7 dB
+       worse than the float model.
+     - minor
+     - Four periodic estimates, so the rule holds for a search that starts
+       up to 769 samples after its ``T0`` (interface specification, section
+       7.6, which states the limit).
+     - case ``kept_search_late_dc``
+   * - 104
+     - The AGC freeze takes hold about 15 cycles after the candidate's
+       strobe, so a step can reach the antenna at up to ``T0 + LATENCY +
+       5``, not ``T0 + LATENCY + 1``.
+     - minor
+     - The bound, the span formula (``1348 + LATENCY``) and the overflow
+       conditions of sections 7.1 and 7.3 of the interface specification
+       follow it. The log of 21 entries still holds every burst searched at
+       its detection.
+     - case ``gain_log_overflow`` (22 steps in a kept burst's span)
+   * - 105
+     - The refusal of ``CONTRAST`` at or above four times ``SEARCH_WIN``
+       rested on no burst being able to pass, which is false (``SEARCH_WIN``
+       2, ``CONTRAST`` 8 and a spread of the denominators pass one).
+     - minor
+     - The rule stays, with its true reason: such a setting rejects nearly
+       every burst and passes only on the spread of the denominators
+       (interface specification, section 3.6).
+     - case ``bad_job_contrast``
+   * - 106
+     - The overflow of the log needs more than the specification said: a
+       kept detection is at least ``HOLDOFF + 1`` samples after the failed
+       one, so the log overflows only at ``LATENCY = SETTLE = 0`` and
+       ``HOLDOFF`` of 27 or less.
+     - minor
+     - Stated in the interface specification (section 7.3).
+     - case ``gain_log_overflow``
+   * - 107
+     - The listen detector's step list was sized with one step per 65 +
+       ``LATENCY`` + ``SETTLE`` samples, the gain loop with 66.
+     - minor
+     - 66 throughout. The 16-entry list still holds every step.
+     - none, text
+   * - 108
+     - Five rules could be read two ways at the ports: a timeout against a
+       kept search, the DC estimate and log wait of a restarted search, the
+       PREROLL of a job refused at PREROLL, a step of 0 dB, and the age of
+       the entry pushed out of the log.
+     - minor
+     - Each is written as the design follows it (interface specification,
+       sections 3.3, 4.3, 7.1 and 7.3). None was a fault.
+     - case ``bad_job_contrast`` (refused job). No case for the other four.
+       Known-issues list
+   * - 109
+     - A listen antenna that reads zeros from after PREROLL leaves a constant
+       after the DC removal, which correlates perfectly. Both models detect
+       it and decode the burst on the other antennas at a wrong timing.
+     - minor
+     - Not fixed. The listen-antenna fault is declared only at
+       ``MAX_GAIN``, after the gain has climbed (interface specification,
+       section 7.5).
+     - ``make test-stress-long`` (``stress-20``, failing). Known-issues list
+   * - 110
+     - The gain log widened the ports of the conditioning, the symbol reader
+       and the sequencer past the pins that the die of their logic holds in
+       the unit-by-unit layout (up to 9,625 pins).
+     - minor
+     - These three units get a die sized by their pins (architecture
+       specification, section 10).
+     - ``make pnr``

@@ -2194,7 +2194,7 @@ SWEEP_STEPS=4``). Each of the 20 points per value is generated, run and
 checked as a level case. ``level_sweep.py`` then counts the steps whose
 first sample at the new gain (the recorded change of the gain word plus
 ``LATENCY``) lies in the cyclic prefix, in samples T0 - 1021 .. T0 and in
-the burst's span T0 - 1343 .. T0 + ``LATENCY`` + 1, and reads the EVM
+the burst's span T0 - 1343 .. T0 + ``LATENCY`` + 5, and reads the EVM
 against the float model and the largest float listen metric near T0. Once
 the model's register map holds ``SYNC_GAIN``, every point also reads it
 after the status, and the summary names the levels whose gain log does not
