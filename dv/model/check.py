@@ -1341,10 +1341,11 @@ class Checker:
         if "preroll_from" in jobs[position]:
             history = max(history, int(jobs[position]["preroll_from"]) - base)
         replay.preroll(history, start)
-        listen_y = replay.listen_samples(max(history, 0), start + job["window_len"]
-                                         + listen_cfg["HOLDOFF"] + 1)
+        listen_y, delayed = replay.listen_samples(max(history, 0), start + job["window_len"]
+                                                  + listen_cfg["HOLDOFF"] + 1)
         peaks = rf.listen(listen_y, start, start + job["window_len"],
-                          listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"], history)
+                          listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"], history,
+                          delayed=delayed)
         found = []
         for t0, metric in peaks:
             front = replay.choose(t0)

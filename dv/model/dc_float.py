@@ -7,6 +7,7 @@ import numpy as np
 
 import bittrue as bt
 import dc_select as ds
+import numerology as nm
 
 # Detection follows T0 by the listen hold-off and the detector's pipeline
 DETECT_EXTRA = 5
@@ -63,16 +64,17 @@ class DcReplay:
 
         self.preroll_mask = np.zeros(size, dtype=bool)
         self.live = np.zeros(size, dtype=complex)
+        self.paired = np.zeros(size, dtype=complex)
         self.state = EstimatorState(self.raw.shape[0])
         self.selector = ds.Selector(exact=False, scaled=self.scaled)
 
     # -------------------------------------------------------------------------
     # Estimators
     # -------------------------------------------------------------------------
-    def advance(self, state, stop, live=None, feed=False):
+    def advance(self, state, stop, live=None, paired=None, feed=False):
         """Runs state up to position stop. live receives the listen antenna's
-        estimate before each sample's update, and feed passes the estimates and
-        regimes on to the selector."""
+        estimate before each sample's update, paired the estimate after it, and feed
+        passes the estimates and regimes on to the selector."""
         stop = min(stop, self.raw.shape[1])
         selector = self.selector
         for p in range(state.now, stop):
@@ -109,6 +111,8 @@ class DcReplay:
                 shift = np.minimum(ds.MAX_SHIFT, np.floor(np.log2(n)))
                 state.value[used] += (self.raw[used, p] - state.value[used]) * 2.0 ** -shift
                 state.count[used] = np.minimum(n, 1 << ds.MAX_SHIFT)
+            if paired is not None:
+                paired[p] = state.value[self.listen_ant]
             if state.step_count > 0:
                 state.step_count -= 1
 
@@ -129,7 +133,7 @@ class DcReplay:
         state.now = max(state.now, stop)
 
     def commit(self, stop):
-        self.advance(self.state, stop, self.live, feed=True)
+        self.advance(self.state, stop, self.live, self.paired, feed=True)
 
     # -------------------------------------------------------------------------
     # Job events
@@ -141,16 +145,25 @@ class DcReplay:
             self.preroll_mask[start:stop] = True
 
     def listen_samples(self, first, stop):
-        """Listen antenna over first .. stop - 1 with the live estimate removed, zero
-        elsewhere. Runs ahead on a copy, so later events still apply."""
+        """Current and delayed samples of the listen detector's pairs over first ..
+        stop - 1, each at the index of the current sample and zero elsewhere. The
+        current sample loses the live estimate before its own update, and the
+        delayed one, 1,024 samples earlier, the estimate of the pairing cycle, which
+        already holds the current sample's update. Runs ahead on a copy, so later
+        events still apply."""
         size = self.raw.shape[1]
         first, stop = max(first, 0), min(stop, size)
         live = self.live.copy()
-        self.advance(self.state.copy(), stop, live)
-        y = np.zeros(size, dtype=complex)
+        paired = self.paired.copy()
+        self.advance(self.state.copy(), stop, live, paired)
         a = self.listen_ant
+        y = np.zeros(size, dtype=complex)
         y[first:stop] = (self.raw[a, first:stop] - live[first:stop]) / self.gain[first:stop]
-        return y
+        delayed = np.zeros(size, dtype=complex)
+        old = slice(first, max(stop - nm.N, first))
+        late = slice(first + nm.N, max(stop, first + nm.N))
+        delayed[late] = (self.raw[a, old] - paired[late]) / self.gain[old]
+        return y, delayed
 
     def choose(self, t0):
         """The burst's estimate at its final gain, chosen at its detection, the gain log

@@ -53,15 +53,20 @@ def burst_samples(rec, case, sync):
 # -----------------------------------------------------------------------------
 # Listen detector
 # -----------------------------------------------------------------------------
-def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=False):
+def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=False,
+           delayed=None):
     """Confirmed cyclic-prefix peaks (index, metric) for T0 in [first, stop), with
     with_gamma (index, metric, gamma), gamma being the correlation of the window that
-    ends at the peak."""
+    ends at the peak. delayed holds the delayed sample of each pair at the index of
+    its current sample, y 1,024 samples earlier when not given."""
     n = y.size
+    if delayed is None:
+        delayed = np.zeros(n, dtype=complex)
+        delayed[nm.N:] = y[:-nm.N]
     prod = np.zeros(n, dtype=complex)
     energy = np.zeros(n)
-    prod[nm.N:] = y[nm.N:] * np.conj(y[:-nm.N])
-    energy[nm.N:] = (np.abs(y[nm.N:]) ** 2 + np.abs(y[:-nm.N]) ** 2) / 2
+    prod[nm.N:] = y[nm.N:] * np.conj(delayed[nm.N:])
+    energy[nm.N:] = (np.abs(y[nm.N:]) ** 2 + np.abs(delayed[nm.N:]) ** 2) / 2
     gamma = np.cumsum(prod)
     phi = np.cumsum(energy)
     gamma[nm.CP:] = gamma[nm.CP:] - gamma[:-nm.CP]
@@ -549,8 +554,9 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
     """Float acquisition of one window. Returns the accepted sync or None. energy holds
     the raw sample energies for the search mask, |y|^2 when not given. gain holds the
     gain word at which each sample was taken. With a DC replay, y is not used: the
-    listen detector takes the live DC estimate and each search the estimate its
-    burst chooses, which the sync keeps as front."""
+    listen detector takes the live DC estimate for the current sample of each pair and
+    the estimate of the pairing cycle for its delayed sample, and each search the
+    estimate its burst chooses, which the sync keeps as front."""
     if history_start is None:
         history_start = window_start - nm.PREROLL
     if energy is None:
@@ -562,12 +568,14 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
     if replay is None:
         size = y.shape[1]
         listen_y = y[rx_cfg["LISTEN_ANT"]]
+        delayed = None
     else:
         size = replay.raw.shape[1]
-        listen_y = replay.listen_samples(max(history_start, 0),
-                                         window_start + window_len + holdoff + 1)
+        listen_y, delayed = replay.listen_samples(max(history_start, 0),
+                                                  window_start + window_len + holdoff + 1)
     peaks = listen(listen_y, window_start, window_start + window_len,
-                   listen_cfg["THRESH"] / 65536.0, holdoff, history_start, with_gamma=True)
+                   listen_cfg["THRESH"] / 65536.0, holdoff, history_start, with_gamma=True,
+                   delayed=delayed)
     for t0, listen_metric, gamma in peaks:
         if t0 - 1023 - 64 < 0 or t0 + 64 > size:
             continue
