@@ -22,33 +22,16 @@ figures are from ``make test``.
    * - ``test:case-dc_fixed_step``
      - Three gain steps with a DC that does not follow the gain
        (``DC_SCALED`` clear). The bit error rate is 1.01e-3 (40 errors in
-       39,600 bits) against a bound of 1e-3. The burst is 0.2 dB better
-       than the float model (-31.78 against -31.57 dB) and equal to it
-       within eight bins of DC (-26.00 against -25.99 dB), where the DC
-       rule's own loss leaves the errors.
+       39,600 bits) against a bound of 1e-3. The burst is within 0.04 dB
+       of the float model (-31.78 against -31.82 dB), also within eight
+       bins of DC (-26.00 against -25.96 dB), where the DC rule's own loss
+       leaves the errors.
    * - ``test:case-dc_ramp6_scaled``
      - Six upward gain steps inside the training symbol. The bit error rate
-       is 1.64e-3 against 1e-3. The burst is 0.14 dB better than the float
-       model (-31.48 against -31.34 dB) and equal to it within eight bins
-       of DC (-21.40 against -21.39 dB). The errors sit next to DC, where
-       the estimates of the rule carry the DC of six gain periods.
-   * - ``test:evm_stats``
-     - The float model meets its targets against the genie chain in every
-       group, but one burst of 80 is 0.76 dB worse in the design than in
-       the float model (``evm_stats_s02`` job 2, 256QAM, 30 dB, six
-       symbols, 7 ppm: -32.63 against -33.39 dB), against a bound of
-       0.3 dB. The PREROLL of that job overlaps the burst, so the listen
-       antenna's live DC estimate takes in the burst's own samples (about
-       25 LSB). The design removes the DC estimate of the pairing cycle
-       from both samples of each correlation product (architecture
-       specification, section 9.4.2), while the float model removes from
-       each sample the estimate of its own time. The two correlations then
-       differ by 248 LSB of angle, and so do the applied fractions
-       (25,183 against 25,430). Given the design's applied fraction, the
-       float model comes within 0.03 dB of the design on this burst. A
-       float listen detector with the pairing-cycle DC, tried outside the
-       suite on all 80 bursts, leaves a worst gap of 0.13 dB. The design
-       matches the bit-true back end exactly on this burst.
+       is 1.64e-3 against 1e-3. The burst is equal to the float model to
+       0.01 dB (-31.48 against -31.49 dB), and to 0.02 dB within eight
+       bins of DC (-21.40 against -21.38 dB). The errors sit next to DC,
+       where the estimates of the rule carry the DC of six gain periods.
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack step,
@@ -108,9 +91,9 @@ or not yet run on the current design.
        stress streams.
    * - EVM statistics over 100 bursts
      - ``make test-evm-stats-long`` has not run on the current RTL. ``make
-       test`` runs 20 bursts of each group against the genie chain and
-       meets the float model's targets there (section 1 gives the one
-       burst on which the design departs from the float model).
+       test`` runs 20 bursts of each group against the genie chain, meets
+       the float model's targets there and has the design within 0.3 dB
+       of the float model on every burst.
    * - Long job streams 17 and 29
      - On the released RTL ``stream-17`` lost 0.48 dB against the float
        model from the timing tracking and ``stream-29`` failed after 15

@@ -444,14 +444,17 @@ the design. The estimators restart at the first PREROLL, at each gain change
 and at each such burst end, keep the estimates on the 704-sample grid and at
 the end of each settling window, and a burst's estimate is chosen at its
 detection (``HOLDOFF + 5`` samples after T0) with the choice of
-``dc_select.py`` in floating point (section 4.5). The listen detector takes
-the live estimate, and the fine search and the receiver take the chosen one
-for the final gain. The burst's gain log holds the gain changes of the
-record from T0 - 1343 up to the detection, at most the 21 nearest the final
-gain (interface specification, section 7.1). Each sample of an earlier gain
-period loses the chosen estimate scaled back by the saturated sum of the
-steps after its period when ``AGC_CFG.DC_SCALED`` is set, and the estimate
-as it is when the bit is clear (section 7.2). A job's PREROLL starts at
+``dc_select.py`` in floating point (section 4.5). The listen detector
+removes the live estimate from the current sample of each pair and the
+estimate of the pairing cycle from its delayed sample, as the design does
+(architecture specification, section 9.4.2). The fine search and the
+receiver take the burst's chosen estimate for the final gain. The burst's
+gain log holds the gain changes of the record from T0 - 1343 up to the
+detection, at most the 21 nearest the final gain (interface specification,
+section 7.1). Each sample of an earlier gain period loses the chosen
+estimate scaled back by the saturated sum of the steps after its period
+when ``AGC_CFG.DC_SCALED`` is set, and the estimate as it is when the bit
+is clear (section 7.2). A job's PREROLL starts at
 ``window_start - 1344``, at the previous burst's peak or at the end of the
 previous job's window and hold-off, whichever is latest. The float model
 with the known DC of the case (``to_float``) is kept for two reported
@@ -520,9 +523,12 @@ EVM.
      - An estimate kept within the 272 samples after a restart is stale,
        as in the architecture specification (section 9.17.3). The interface
        specification (section 7) calls only estimates from before the
-       restart stale, under which rule 2 would never be reached. The
-       listen detector removes from each sample the live estimate of its
-       own time
+       restart stale, under which rule 2 would never be reached. For the
+       pairing cycle, two cycles after the strobe of the pair's current
+       sample, the listen detector takes the estimate that includes that
+       sample's own update, because the estimator's registers change at
+       the strobe (architecture specification, sections 9.1.5, 9.1.6 and
+       9.4.1)
 
 4.5 Bit-true models
 -------------------
@@ -2634,11 +2640,68 @@ required, fails the report. The make targets are listed below.
      - ``evm_stats_long``, 100 bursts per 256QAM group, 40 per QPSK and
        16QAM group
 
-Both targets were run with the reset values of ``TRACK_CFG`` (``CP_WEIGHT``
-16, ``CP_LIMIT`` 80, ``RUN_LEAK`` 2, ``PRED_WEIGHT`` 8) and of ``RX_TUNE``
-(``KP_SHIFT`` 2, ``KI_SHIFT`` 5), on a design whose estimator and loop do
+``make test`` (``test-evm-stats``) on the current design, with the reset
+values of ``TRACK_CFG`` (``CP_WEIGHT`` 16, ``CP_LIMIT`` 80, ``RUN_LEAK`` 2,
+``PRED_WEIGHT`` 8) and of ``RX_TUNE`` (``KP_SHIFT`` 2, ``KI_SHIFT`` 5),
+passes every target. Every 256QAM burst lies within 2 dB of the genie
+chain, and the design is at worst 0.13 dB worse than the float model (job
+2 of ``evm_stats_s00``). The table gives the EVM in dB as median and worst
+5 %, and the design's largest loss against the float model over the
+bursts of each group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 17 17 17 10 11
+
+   * - Group
+     - Bursts
+     - Genie
+     - Float
+     - Design
+     - Float less genie (median)
+     - Design less float (worst)
+   * - 256QAM, NSYM 6
+     - 20
+     - -32.62, -30.99
+     - -31.68, -29.90
+     - -31.70, -29.88
+     - +0.94
+     - +0.13
+   * - 256QAM, NSYM 24
+     - 20
+     - -32.31, -30.80
+     - -31.71, -30.27
+     - -31.67, -30.26
+     - +0.60
+     - +0.07
+   * - QPSK, 10 dB
+     - 20
+     - -13.31, -12.32
+     - -12.93, -11.92
+     - -12.92, -11.93
+     - +0.38
+     - +0.02
+   * - 16QAM, 20 dB
+     - 20
+     - -22.82, -22.35
+     - -22.35, -21.81
+     - -22.35, -21.80
+     - +0.46
+     - +0.02
+
+On the same recorded samples, the earlier float listen detector, which
+removed from each delayed sample the DC estimate of its own time, left job
+2 of ``evm_stats_s02`` 0.76 dB worse in the design than in the float model
+(-32.63 against -33.39 dB), and the report failed. The PREROLL of that job
+overlaps its burst, so the listen antenna's estimate moves under the
+delayed samples of the correlation.
+
+``make test-evm-stats-long`` has not run on the current design.
+
+Before the current design, both targets were run with the reset values of
+``TRACK_CFG`` and ``RX_TUNE``, on a design whose estimator and loop did
 not yet have the running phase and the prediction, so the design column
-does not measure the datapath against this float model. The genie column
+did not measure the datapath against this float model. The genie column
 of that run is the resampled genie chain, which was then the reference,
 and the float model had neither the restarts of the running sum at the
 walk's jumps nor the loop rules for lost symbols and the prediction's
@@ -2712,8 +2775,8 @@ weight. The EVM figures in dB are given below as median and worst 5 %.
      - -14.64, -7.76
      - +1.11
 
-Every target of both runs is missed at these settings, and ``evm_stats``
-and ``evm_stats_long`` fail. The only pass is the QPSK median of the long
+Every target of both runs was missed at these settings, and ``evm_stats``
+and ``evm_stats_long`` failed. The only pass was the QPSK median of the long
 run. The 256QAM bursts within 2 dB of the genie chain were 2 and 3 of 20 in
 ``make test-evm-stats`` (NSYM 6 and 24), and 23 and 34 of 100 in ``make
 test-evm-stats-long``. The float model's loss grows with the sampling

@@ -150,10 +150,10 @@ recorded input samples.
 | Integer-offset decisions, flat and multipath, 30 dB, 500 bursts each | no wrong decision | 0 wrong of 1,000 | `make test` (`test-stats`) |
 | Integer-offset correct detection next to the DC bin, ε_int = +71, +72, -71, -72, +441, -440, multipath, 10 dB, residual DC, 200 bursts each | within 2 points of float | 97.5, 99.0, 99.5, 91.5, 98.5, 100.0 % on the released RTL, not rerun | `make test-stats-ifodc-long` |
 | The same offsets, 10 bursts each | every burst that float decides right is right | 6 of 6 groups pass | `make test` (`test-stats`) |
-| EVM against the genie chain, 256QAM, 30 dB, multipath, 6 data symbols, ±20 ppm, 20 bursts | float median within 1 dB of genie, 95 % of bursts within 2 dB | float +0.93 dB, 20 of 20 within 2 dB. Median and 5th-percentile EVM: genie -32.62 and -30.99 dB, float -31.69 and -29.90 dB, design -31.70 and -29.88 dB | `make test` (`test-evm-stats`) |
+| EVM against the genie chain, 256QAM, 30 dB, multipath, 6 data symbols, ±20 ppm, 20 bursts | float median within 1 dB of genie, 95 % of bursts within 2 dB | float +0.94 dB, 20 of 20 within 2 dB. Median and 5th-percentile EVM: genie -32.62 and -30.99 dB, float -31.68 and -29.90 dB, design -31.70 and -29.88 dB | `make test` (`test-evm-stats`) |
 | The same, 24 data symbols, 20 bursts | as above | float +0.60 dB, 20 of 20 within 2 dB. Genie -32.31 and -30.80 dB, float -31.71 and -30.27 dB, design -31.67 and -30.26 dB | `make test` (`test-evm-stats`) |
 | The same, QPSK at 10 dB and 16QAM at 20 dB, 20 bursts each | float median within 0.5 dB of genie | +0.38 dB and +0.46 dB | `make test` (`test-evm-stats`) |
-| Design against float on every burst of the EVM statistics, 80 bursts | at most 0.3 dB worse | missed on one burst: +0.76 dB (`evm_stats_s02` job 2, from the float model's listen DC convention, known-issues list). Every other burst within +0.22 dB | `make test` (`test-evm-stats`) |
+| Design against float on every burst of the EVM statistics, 80 bursts | at most 0.3 dB worse | +0.13 dB at worst (`evm_stats_s00` job 2) | `make test` (`test-evm-stats`) |
 | The same statistics over 100 bursts per group | as above | not run on the current RTL | `make test-evm-stats-long` |
 | EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.20 dB (stream 1, job 20) | `make test` (`test-streams`) |
 | The same, 40 job streams | at most 0.3 dB worse than float | not run on the current RTL. Streams 17 and 29, which missed on the released RTL, pass (+0.09 and +0.07 dB) | `make test-streams-long`, `make stream-17 stream-29` |
