@@ -144,11 +144,11 @@ recorded input samples.
 | Timing correct detection, ε = 5.7, 10 dB, 500 bursts | within 2 points of float (100.0 %) | 100.0 % | `make test` (`test-stats`) |
 | Integer-offset correct detection, ε = 5.7 | within 2 points of float (99.6 %) | 99.6 % | `make test` (`test-stats`) |
 | Fractional-offset MSE, ε = 5.7 | within 1 dB of float (-37.08 dB) | -37.08 dB | `make test` (`test-stats`) |
-| Integer-offset correct detection with the charge off, ε = 0.7 and 5.7 | within 2 points of float | 98.8 %, 97.6 % on the released RTL, not rerun | `make test-stats-long` |
+| Integer-offset correct detection with the charge off, ε = 0.7 and 5.7, 500 bursts each | within 2 points of float (98.8 %, 97.6 %) | 98.8 %, 97.4 % | `make test-stats-long` |
 | Integer-offset correct detection, flat and multipath, 10 dB, 200 bursts each | within 2 points of float (99.0 %, 99.5 %) | 99.5 %, 99.5 % | `make test` (`test-stats`) |
 | Integer-offset correct detection, flat and multipath, 20 dB, 200 bursts each | within 2 points of float | 100.0 %, 100.0 % | `make test` (`test-stats`) |
 | Integer-offset decisions, flat and multipath, 30 dB, 500 bursts each | no wrong decision | 0 wrong of 1,000 | `make test` (`test-stats`) |
-| Integer-offset correct detection next to the DC bin, ε_int = +71, +72, -71, -72, +441, -440, multipath, 10 dB, residual DC, 200 bursts each | within 2 points of float | 97.5, 99.0, 99.5, 91.5, 98.5, 100.0 % on the released RTL, not rerun | `make test-stats-ifodc-long` |
+| Integer-offset correct detection next to the DC bin, ε_int = +71, +72, -71, -72, +441, -440, multipath, 10 dB, residual DC, 200 bursts each | within 2 points of float | 97.5, 99.0, 99.5, 91.5, 99.0, 100.0 %, equal to float burst for burst | `make test-stats-ifodc-long` |
 | The same offsets, 10 bursts each | every burst that float decides right is right | 6 of 6 groups pass | `make test` (`test-stats`) |
 | EVM against the genie chain, 256QAM, 30 dB, multipath, 6 data symbols, ±20 ppm, 20 bursts | float median within 1 dB of genie, 95 % of bursts within 2 dB | float +0.94 dB, 20 of 20 within 2 dB. Median and 5th-percentile EVM: genie -32.62 and -30.99 dB, float -31.68 and -29.90 dB, design -31.70 and -29.88 dB | `make test` (`test-evm-stats`) |
 | The same, 24 data symbols, 20 bursts | as above | float +0.60 dB, 20 of 20 within 2 dB. Genie -32.31 and -30.80 dB, float -31.71 and -30.27 dB, design -31.67 and -30.26 dB | `make test` (`test-evm-stats`) |
@@ -156,13 +156,14 @@ recorded input samples.
 | Design against float on every burst of the EVM statistics, 80 bursts | at most 0.3 dB worse | +0.13 dB at worst (`evm_stats_s00` job 2) | `make test` (`test-evm-stats`) |
 | The same statistics over 100 bursts per group | as above | not run on the current RTL | `make test-evm-stats-long` |
 | EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.20 dB (stream 1, job 20) | `make test` (`test-streams`) |
-| The same, 40 job streams | at most 0.3 dB worse than float | not run on the current RTL. Streams 17 and 29, which missed on the released RTL, pass (+0.09 and +0.07 dB) | `make test-streams-long`, `make stream-17 stream-29` |
+| The same, 40 job streams (831 jobs judged, 147 of them target jobs) | at most 0.3 dB worse than float | +0.21 dB (stream 31, job 12), every stream passing | `make test-streams-long` |
+| Stress streams with resets, disarms, stalls and antenna faults, 26 streams (728 jobs) | every job its exact LLR count, outcome and bit error bound | 23 of 26 pass. Three jobs miss: two bit error bounds next to DC, where the float model is at or over the bound too, and one job whose listen antenna went dead after PREROLL, acquired at a wrong timing by the design and the float model alike (known-issues list). No LLR was lost or added | `make test-stress-long` |
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
 | Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings, with every gain step in the burst compensated; 85 dB and full scale at gain word 0 not detected. The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.04 dB better than float | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
 | Listen dynamic power against 256QAM receive | at most 15 % | not run on the current RTL (13.1 % on the released RTL, whose run failed its own unit check on idle-lane power) | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | not run on the current RTL (both passed on the released RTL) | `make gate` |
-| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | not run on the current RTL (604,343 cells, WNS +377 ps on the released RTL) | `make synth` |
+| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 690,483 cells, 135,861 flip-flops, 154,121 um², WNS +480 ps | `make synth` |
 | Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | not run on the current RTL (18 of 18 units met on the released RTL) | `make pnr` |
 | Equivalence of each routed unit with its RTL | every unit proved | not run on the current RTL (18 of 18 on the released RTL) | `make equivalence` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
