@@ -11,10 +11,12 @@ Pecan-RX known issues
 
 The tests below fail on the current design. Each stays in the suite, and
 ``make test`` reports it as a known issue and does not fail on it. The
-figures are from ``make test``, except for the stress streams, whose
-figures are from ``make test-stress-long``. That run used the RTL of
-release 1.1 without its final change to the gain log's latch (architecture
-specification, section 9.17.4), and that change was not rerun through it.
+figures are from ``make test``, except for the stress streams and the long
+EVM statistics, whose figures are from ``make test-stress-long`` and ``make
+test-evm-stats-long``. Those two runs used the RTL of release 1.1 without
+its final change to the gain log's latch and the DC history (architecture
+specification, sections 9.17.3 and 9.17.4), and that change was not rerun
+through them.
 
 .. list-table::
    :header-rows: 1
@@ -53,6 +55,15 @@ specification, section 9.17.4), and that change was not rerun through it.
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
        900 cycles that the interface specification (section 3.4) gives for
        one false alarm.
+   * - ``test:evm_stats_long``
+     - One burst of 400 is 0.31 dB worse in the design than in the float
+       model (``evm_stats_s10`` job 1, 256QAM, 30 dB, six symbols, 18 ppm:
+       -30.70 against -31.01 dB), against a bound of 0.3 dB. The design's
+       listen peak lies three samples from the float model's, where the two
+       metrics differ by 3 x 10^-6, so the applied fractions differ (-19,953
+       against -19,869). Given the design's fraction, the float model is
+       within 0.04 dB of the design. Every other criterion of the run
+       passes. The run is outside ``make test``.
    * - ``test:stress-12``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. Job 3, a two-symbol 64QAM burst and the first job
@@ -120,11 +131,6 @@ or not yet run on the current design.
        clock that follows the unit's own clock tree. The top-level clock
        tree must reach neighbouring units with the same latency, which no
        top-level layout has yet shown.
-   * - EVM statistics over 100 bursts
-     - ``make test-evm-stats-long`` has not run on the current RTL. ``make
-       test`` runs 20 bursts of each group against the genie chain, meets
-       the float model's targets there and has the design within 0.3 dB
-       of the float model on every burst.
 
 3 Weaknesses found by reasoning and probes
 ==========================================
@@ -171,6 +177,12 @@ failing test (``test:stress-20`` in section 1).
        burst's search for its gain log lowers that limit by
        ``ceil((K + 2) / 4)`` for a log of ``K`` steps, to 90 for a full
        log (interface specification, section 3.4).
+   * - Rules of the gain log without a case
+     - A timeout against a kept search, the DC estimate and log wait of a
+       restarted search, a step of 0 dB and the ageing of the entry pushed
+       out of the log are stated as the design follows them (interface
+       specification, sections 3.3, 7.1 and 7.3), but no case exercises
+       them.
    * - One kept detection
      - A detection that arrives while a stronger one is kept is dropped,
        and its burst is lost (``limit_kept_drop``).
