@@ -154,7 +154,7 @@ recorded input samples.
 | The same, 24 data symbols, 20 bursts | as above | float +0.60 dB, 20 of 20 within 2 dB. Genie -32.31 and -30.80 dB, float -31.71 and -30.27 dB, design -31.67 and -30.26 dB | `make test` (`test-evm-stats`) |
 | The same, QPSK at 10 dB and 16QAM at 20 dB, 20 bursts each | float median within 0.5 dB of genie | +0.38 dB and +0.46 dB | `make test` (`test-evm-stats`) |
 | Design against float on every burst of the EVM statistics, 80 bursts | at most 0.3 dB worse | +0.13 dB at worst (`evm_stats_s00` job 2) | `make test` (`test-evm-stats`) |
-| The same statistics, 100 bursts of each 256QAM group and 40 of QPSK and 16QAM | as above | float +0.70 and +0.50 dB from genie, 100 of 100 within 2 dB in both, QPSK +0.41 dB, 16QAM +0.49 dB. Design against float missed on one burst of 400: +0.31 dB (`evm_stats_s10` job 1, listen peaks three samples apart on a near tie, known-issues list). Every other burst within +0.14 dB | `make test-evm-stats-long` |
+| The same statistics, 100 bursts of each 256QAM group and 40 of QPSK and 16QAM | as above | float +0.70 and +0.50 dB from genie, 100 of 100 within 2 dB in both, QPSK +0.41 dB, 16QAM +0.49 dB. Design against float missed on one burst of 400: +0.31 dB (`evm_stats_s10` job 1, listen peaks three samples apart on a near tie, known-issues list). The worst burst of the other groups +0.14 dB | `make test-evm-stats-long` |
 | EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.20 dB (stream 1, job 20) | `make test` (`test-streams`) |
 | The same, 40 job streams (831 jobs judged, 147 of them target jobs) | at most 0.3 dB worse than float | +0.21 dB (stream 31, job 12), every stream passing | `make test-streams-long` |
 | Stress streams with resets, disarms, stalls and antenna faults, 26 streams (728 jobs) | every job its exact LLR count, outcome and bit error bound | 23 of 26 pass. Three jobs miss: two bit error bounds next to DC, where the float model is at or over the bound too, and one job whose listen antenna went dead after PREROLL, acquired at a wrong timing by the design and the float model alike (known-issues list). No LLR was lost or added | `make test-stress-long` |
