@@ -2778,7 +2778,61 @@ removed from each delayed sample the DC estimate of its own time, left job
 overlaps its burst, so the listen antenna's estimate moves under the
 delayed samples of the correlation.
 
-``make test-evm-stats-long`` has not run on the current design.
+``make test-evm-stats-long`` simulated its 56 shards on the RTL of release
+1.1 without its final change to the gain log's latch and the DC history
+(architecture specification, sections 9.17.3 and 9.17.4), and was judged
+with the float listen detector on the pairing-cycle DC. Every shard passed
+its own checks. The run fails on one burst of 400. The table gives its
+figures in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 17 17 17 10 11
+
+   * - Group
+     - Bursts
+     - Genie
+     - Float
+     - Design
+     - Float less genie (median)
+     - Design less float (worst)
+   * - 256QAM, NSYM 6
+     - 100
+     - -32.68, -31.10
+     - -31.98, -30.42
+     - -31.95, -30.38
+     - +0.70
+     - +0.31
+   * - 256QAM, NSYM 24
+     - 100
+     - -32.50, -30.88
+     - -32.00, -30.28
+     - -31.96, -30.27
+     - +0.50
+     - +0.14
+   * - QPSK, 10 dB
+     - 40
+     - -13.15, -11.84
+     - -12.74, -11.45
+     - -12.74, -11.44
+     - +0.41
+     - +0.02
+   * - 16QAM, 20 dB
+     - 40
+     - -22.84, -21.43
+     - -22.35, -21.03
+     - -22.35, -21.03
+     - +0.49
+     - +0.02
+
+Every burst of both 256QAM groups is within 2 dB of the genie chain. The
+burst that misses is job 1 of ``evm_stats_s10`` (18 ppm), at -30.70 dB in
+the design against -31.01 dB in the float model. The design's listen peak
+is three samples from the float model's, on a near tie of the metric
+(0.9934859 against 0.9934887 in the float model), so the applied fractions
+differ (-19,953 against -19,869). With the design's fraction the float
+model gives -30.74 dB. With the earlier float listen detector the same run
+had two bursts over the bound, this one and job 2 of ``evm_stats_s02``.
 
 Before the current design, both targets were run with the reset values of
 ``TRACK_CFG`` and ``RX_TUNE``, on a design whose estimator and loop did
