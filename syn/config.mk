@@ -38,7 +38,15 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Units built mostly of macros get a lower utilization, so that the macros
 # leave channels for the logic around them.
 MACRO_UNITS             = pcn_capture pcn_specbuf pcn_chest pcn_llr_out pcn_ifo
-export CORE_UTILIZATION = $(if $(filter $(UNIT),$(MACRO_UNITS)),30,40)
+
+# Units whose ports carry the burst's gain log have more pins than the edge
+# of a 40 % die holds. Their utilization is set so that the die perimeter
+# holds about 15 % more pin positions than they need.
+PIN_UTILIZATION_pcn_condition = 24
+PIN_UTILIZATION_pcn_reader    = 5
+PIN_UTILIZATION_pcn_sequencer = 12
+
+export CORE_UTILIZATION = $(or $(PIN_UTILIZATION_$(UNIT)),$(if $(filter $(UNIT),$(MACRO_UNITS)),30,40))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.60
