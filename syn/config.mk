@@ -40,15 +40,20 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 MACRO_UNITS             = pcn_capture pcn_specbuf pcn_chest pcn_llr_out pcn_ifo
 
 # Units whose ports carry the burst's gain log have more pins than the edge
-# of a 40 % die holds. Their utilization is set so that the die perimeter
-# holds about 15 % more pin positions than they need.
-PIN_UTILIZATION_pcn_condition = 24
-PIN_UTILIZATION_pcn_reader    = 5
-PIN_UTILIZATION_pcn_sequencer = 12
+# of such a die holds. Each keeps a compact core and gets a wide margin, so
+# that the die edge holds about 15 % more pin positions than the unit has
+# pins. A core that fills such a die fails hold at the ports, because its
+# long clock tree differs more between the corners than the one port clock
+# of both corners can follow. The reader's core is less full, as its 8,070
+# port nets all cross the core edge.
+PIN_UTILIZATION_pcn_reader = 30
+PIN_MARGIN_pcn_condition   = 15
+PIN_MARGIN_pcn_reader      = 67
+PIN_MARGIN_pcn_sequencer   = 62
 
 export CORE_UTILIZATION = $(or $(PIN_UTILIZATION_$(UNIT)),$(if $(filter $(UNIT),$(MACRO_UNITS)),30,40))
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN      = 2
+export CORE_MARGIN      = $(or $(PIN_MARGIN_$(UNIT)),2)
 export PLACE_DENSITY    = 0.60
 
 # -----------------------------------------------------------------------------
