@@ -59,6 +59,10 @@ export PLACE_DENSITY    = 0.60
 # -----------------------------------------------------------------------------
 # Timing repair and reports
 # -----------------------------------------------------------------------------
-export HOLD_SLACK_MARGIN  = 10
+# The sequencer's hold repair before routing keeps a wider margin, because
+# its port paths lost up to 17 ps of hold slack in detailed routing.
+HOLD_MARGIN_pcn_sequencer = 30
+
+export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(UNIT)),10)
 export SETUP_SLACK_MARGIN = 0
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/corner_report.tcl
