@@ -4341,6 +4341,22 @@ setup or hold slack at either corner, a missing report or section, a line
 that cannot be read, or a summary that disagrees with the flow's own
 figures.
 
+Every unit is placed in a square core at 40 % utilization inside a 2 um
+margin, with a placement density of 0.60, and the five units built mostly
+of macros get 30 %. The ports of ``pcn_condition``, ``pcn_reader`` and
+``pcn_sequencer`` carry the burst's gain log, which gives them 4,061, 8,070
+and 9,625 pins, more than the edge of such a die holds. These three keep a
+compact core inside a margin of 15, 67 and 62 um, so that the die edge holds
+about 15 % more pin positions than the unit has pins. The reader's core is
+at 30 %, because all its port nets cross the core edge. A core that filled
+the larger die would spread the registers, and the clock tree would grow
+with them. Its latency then differs between the corners by more than the
+port delays allow, since a single port clock serves both corners. The
+sequencer's hold repair before routing keeps a margin of 30 ps instead of
+10 ps, because its port paths lost up to 17 ps of hold slack in detailed
+routing. The top level has no such need, as the gain log runs between
+units there and has no pins.
+
 The table gives the synthesis figures and the worst setup and hold slack
 after routing, in ps, from a run of ``make pnr`` on the released RTL, from
 a clean tree, which took 65 minutes with two layouts at a time on a
