@@ -38,14 +38,31 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Units built mostly of macros get a lower utilization, so that the macros
 # leave channels for the logic around them.
 MACRO_UNITS             = pcn_capture pcn_specbuf pcn_chest pcn_llr_out pcn_ifo
-export CORE_UTILIZATION = $(if $(filter $(UNIT),$(MACRO_UNITS)),30,40)
+
+# Units whose ports carry the burst's gain log have more pins than the edge
+# of such a die holds. Each keeps a compact core and gets a wide margin, so
+# that the die edge holds about 15 % more pin positions than the unit has
+# pins. A core that fills such a die fails hold at the ports, because its
+# long clock tree differs more between the corners than the one port clock
+# of both corners can follow. The reader's core is less full, as its 8,070
+# port nets all cross the core edge.
+PIN_UTILIZATION_pcn_reader = 30
+PIN_MARGIN_pcn_condition   = 15
+PIN_MARGIN_pcn_reader      = 67
+PIN_MARGIN_pcn_sequencer   = 62
+
+export CORE_UTILIZATION = $(or $(PIN_UTILIZATION_$(UNIT)),$(if $(filter $(UNIT),$(MACRO_UNITS)),30,40))
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN      = 2
+export CORE_MARGIN      = $(or $(PIN_MARGIN_$(UNIT)),2)
 export PLACE_DENSITY    = 0.60
 
 # -----------------------------------------------------------------------------
 # Timing repair and reports
 # -----------------------------------------------------------------------------
-export HOLD_SLACK_MARGIN  = 10
+# The sequencer's hold repair before routing keeps a wider margin, because
+# its port paths lost up to 17 ps of hold slack in detailed routing.
+HOLD_MARGIN_pcn_sequencer = 30
+
+export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(UNIT)),10)
 export SETUP_SLACK_MARGIN = 0
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/corner_report.tcl
