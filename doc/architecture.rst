@@ -4358,11 +4358,23 @@ routing. The top level has no such need, as the gain log runs between
 units there and has no pins.
 
 The table gives the synthesis figures and the worst setup and hold slack
-after routing, in ps, from a run of ``make pnr`` on the released RTL, from
-a clean tree, which took 65 minutes with two layouts at a time on a
-shared eight-core machine. Every net was routed, the router reported no design-rule violation,
-and every unit met setup and hold at both corners. ``pcn_condition`` was
-laid out with its default parameters, those of the reader's instance.
+after routing, in ps, for release 1.1. Fifteen units come from one run of
+``make pnr`` from a clean tree whose RTL and layout settings of those units
+are those of the release (the release changed only the DC history, inside
+``pcn_sequencer``, and the settings of the three units above). That run
+took 58 minutes with two layouts at a time on a shared eight-core
+machine. ``pcn_condition``, ``pcn_reader`` and ``pcn_sequencer`` were laid
+out on the release's own tree with ``make pnr UNIT=<unit>``. Every net was
+routed and the router reported no design-rule violation. Every unit met
+setup and hold at both corners except ``pcn_reader``, whose port paths
+miss hold by up to 50 ps at the slow corner and 37 ps at the fast one (3,617
+endpoints). Hold repair reached its limit on buffers there, after two
+layouts with different floorplans. The cause is the single port clock of
+the unit-by-unit layout, whose latency differs between the corners by about
+115 ps against a clock tree of 270 ps, on each of the reader's 8,000 port
+paths. A port clock per corner would remove it, and the known-issues list
+carries the miss. ``pcn_condition`` was laid out with its default
+parameters, those of the reader's instance.
 
 .. list-table::
    :header-rows: 1
@@ -4375,11 +4387,11 @@ laid out with its default parameters, those of the reader's instance.
      - Slow corner setup / hold
      - Fast corner setup / hold
    * - ``pcn_frontend``
-     - 10,509
+     - 13,400
      - 1,110
-     - 1,342
-     - +1,133 / +29
-     - +1,450 / +15
+     - 1,634
+     - +1,090 / +23
+     - +1,419 / +15
    * - ``pcn_capture``
      - 4,156
      - 654
@@ -4387,29 +4399,29 @@ laid out with its default parameters, those of the reader's instance.
      - +569 / +44
      - +754 / +10
    * - ``pcn_condition``
-     - 24,982
+     - 22,720
      - 1,502
-     - 3,068
-     - +1,264 / +26
-     - +1,516 / +15
+     - 2,895
+     - +860 / +37
+     - +1,322 / +14
    * - ``pcn_listen``
-     - 38,130
-     - 3,385
-     - 5,924
-     - +1,215 / +17
-     - +1,479 / +11
+     - 37,265
+     - 3,540
+     - 5,821
+     - +1,122 / +37
+     - +1,437 / +12
    * - ``pcn_fft``
-     - 72,471
-     - 14,553
-     - 20,342
-     - +419 / +44
-     - +661 / +9
+     - 73,963
+     - 14,633
+     - 20,481
+     - +505 / +23
+     - +698 / +8
    * - ``pcn_specbuf``
-     - 3,333
-     - 690
-     - 11,468
-     - +610 / +20
-     - +768 / +4
+     - 3,225
+     - 714
+     - 11,473
+     - +551 / +32
+     - +750 / +3
    * - ``pcn_job_queue``
      - 1,897
      - 514
@@ -4417,53 +4429,53 @@ laid out with its default parameters, those of the reader's instance.
      - +770 / +14
      - +890 / +12
    * - ``pcn_fine_sync``
-     - 410,046
-     - 64,782
-     - 57,897
-     - +704 / +18
-     - +1,138 / +7
+     - 420,689
+     - 64,908
+     - 59,109
+     - +787 / +30
+     - +1,157 / +7
    * - ``pcn_reader``
-     - 6,613
-     - 1,717
-     - 964
-     - +1,295 / +25
-     - +1,572 / +14
+     - 16,911
+     - 5,065
+     - 2,504
+     - +1,150 / -50
+     - +1,469 / -37
    * - ``pcn_nco``
-     - 20,485
-     - 3,783
-     - 2,827
-     - +778 / +30
-     - +875 / +10
+     - 20,227
+     - 3,801
+     - 2,804
+     - +802 / +29
+     - +896 / +10
    * - ``pcn_ifo``
-     - 14,292
+     - 14,544
      - 2,335
-     - 3,335
-     - +1,462 / +36
-     - +1,609 / +9
+     - 3,360
+     - +1,501 / +45
+     - +1,597 / +10
    * - ``pcn_chest``
-     - 65,361
-     - 12,831
-     - 14,348
-     - +205 / +32
-     - +570 / +7
+     - 81,059
+     - 15,444
+     - 16,574
+     - +164 / +30
+     - +554 / +6
    * - ``pcn_track``
-     - 18,271
-     - 2,111
-     - 2,352
-     - +1,271 / +35
-     - +1,519 / +13
+     - 23,935
+     - 2,797
+     - 3,127
+     - +1,276 / +34
+     - +1,533 / +14
    * - ``pcn_mrc``
-     - 21,065
-     - 3,606
-     - 2,931
-     - +1,219 / +33
-     - +1,488 / +9
+     - 21,198
+     - 3,670
+     - 2,950
+     - +1,308 / +30
+     - +1,558 / +10
    * - ``pcn_demap``
-     - 3,787
+     - 3,885
      - 364
-     - 484
-     - +841 / +32
-     - +930 / +13
+     - 501
+     - +878 / +31
+     - +947 / +15
    * - ``pcn_llr_out``
      - 2,061
      - 485
@@ -4471,20 +4483,20 @@ laid out with its default parameters, those of the reader's instance.
      - +751 / +17
      - +863 / +14
    * - ``pcn_sequencer``
-     - 23,910
-     - 4,844
-     - 3,602
-     - +410 / +27
-     - +698 / +12
+     - 58,670
+     - 11,296
+     - 8,768
+     - +49 / +19
+     - +499 / +13
    * - ``pcn_csr``
-     - 3,773
-     - 858
-     - 607
-     - +558 / +24
-     - +782 / +14
+     - 4,220
+     - 927
+     - 668
+     - +535 / +24
+     - +768 / +15
 
-The whole design of the released RTL synthesizes to 604,343 cells, 122,510
-of them flip-flops, and 141,869 um^2 with a worst slack of +377 ps before
+The whole design of release 1.1 synthesizes to 690,483 cells, 135,861 of
+them flip-flops, and 154,121 um^2 with a worst slack of +480 ps before
 layout (``make synth``).
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
@@ -4498,10 +4510,3 @@ cells but lengthen the search past 3,650 cycles at response latencies above
 160 bits in 15 macros of 256 x 32, and its point store, queues and symbol
 contexts are in flops.
 
-The figures of ``pcn_chest`` in the table are from the released RTL and
-were not rerun. The running phase (section 9.12.9) adds to it one complex
-multiplier of four 16 x 16 products with its antenna sum, the 24-bit leaky
-sum, the normalization, a 20-bit vectoring CORDIC of 16 iterations like the
-tracking loop's, the phase slots, and the running-phase fields of every
-pending and beat-pipeline entry. Each 16 x 16 product has a register stage of its
-own.

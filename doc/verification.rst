@@ -5310,10 +5310,14 @@ equivalent (section 11.3).
 11.3 Results
 ------------
 
-``make equivalence`` ran from a clean tree on the released RTL, after
-``make pnr`` on the same tree, and proved every routed unit equal to its
-RTL with the single proof, in 16 minutes in all. The table gives each
-unit's proof time.
+Every routed unit of release 1.1 was proved equal to its RTL with the
+single proof. Fifteen units were proved by ``make equivalence`` after the
+``make pnr`` run of section 10 of the architecture specification, on a tree
+whose RTL of those units is the release's. ``pcn_condition``,
+``pcn_reader`` and ``pcn_sequencer`` were proved by ``make eq-<unit>`` on
+the release's own tree after their layouts. The reader's layout misses
+hold at its ports (known-issues list), but its routed netlist is proved
+all the same. The table gives each unit's proof time.
 
 .. list-table::
    :header-rows: 1
@@ -5324,63 +5328,63 @@ unit's proof time.
      - Time (s)
    * - ``pcn_fine_sync``
      - equivalent
-     - 429
+     - 376
    * - ``pcn_fft``
      - equivalent
-     - 87
+     - 63
    * - ``pcn_chest``
      - equivalent
-     - 224
+     - 168
    * - ``pcn_listen``
      - equivalent
-     - 54
+     - 47
    * - ``pcn_condition``
      - equivalent
-     - 24
+     - 13
    * - ``pcn_sequencer``
      - equivalent
-     - 23
+     - 39
    * - ``pcn_mrc``
      - equivalent
-     - 14
+     - 20
    * - ``pcn_nco``
      - equivalent
-     - 20
+     - 34
    * - ``pcn_track``
      - equivalent
-     - 42
+     - 79
    * - ``pcn_ifo``
      - equivalent
-     - 20
+     - 27
    * - ``pcn_frontend``
      - equivalent
-     - 8
+     - 174
    * - ``pcn_reader``
      - equivalent
-     - 5
+     - 6
    * - ``pcn_capture``
      - equivalent
-     - 4
+     - 2
    * - ``pcn_csr``
      - equivalent
      - 4
    * - ``pcn_demap``
      - equivalent
-     - 9
+     - 7
    * - ``pcn_specbuf``
      - equivalent
-     - 4
+     - 5
    * - ``pcn_llr_out``
      - equivalent
-     - 2
+     - 3
    * - ``pcn_job_queue``
      - equivalent
-     - 2
+     - 1
 
 The split proof was checked on an earlier demapper against faults planted
 in copies of the netlists. An XOR gate turned into XNOR in the routed
 netlist failed step 2, and an AND gate turned into OR in the synthesized
-netlist failed step 1. No unit of the released RTL needs it.
+netlist failed step 1. No unit of release 1.1 needs it.
 
 12 Checks on the current RTL
 ============================
