@@ -4358,12 +4358,13 @@ routing. The top level has no such need, as the gain log runs between
 units there and has no pins.
 
 The table gives the synthesis figures and the worst setup and hold slack
-after routing, in ps, for release 1.1. Fifteen units come from one run of
-``make pnr`` from a clean tree whose RTL and layout settings of those units
-are those of the release (the release changed only the DC history, inside
-``pcn_sequencer``, and the settings of the three units above). That run
-took 58 minutes with two layouts at a time on a shared eight-core
-machine. ``pcn_condition``, ``pcn_reader`` and ``pcn_sequencer`` were laid
+after routing, in ps, for release 1.1. Fifteen units come from ``make
+pnr`` on a clean tree whose RTL and layout settings of those units are
+those of the release (the release changed only the DC history, inside
+``pcn_sequencer``, and the settings of the three units above). The first
+run stopped at the first unit whose pins did not fit, and a second run
+with ``PNR_UNITS`` set laid out the units left, 79 minutes in all with two
+layouts at a time on a shared eight-core machine. ``pcn_condition``, ``pcn_reader`` and ``pcn_sequencer`` were laid
 out on the release's own tree with ``make pnr UNIT=<unit>``. Every net was
 routed and the router reported no design-rule violation. Every unit met
 setup and hold at both corners except ``pcn_reader``, whose port paths
