@@ -4357,6 +4357,18 @@ sequencer's hold repair before routing keeps a margin of 30 ps instead of
 routing. The top level has no such need, as the gain log runs between
 units there and has no pins.
 
+The port clock of a unit follows the unit's own tree. It has one latency
+for both corners, from the earliest arrival at the fast corner to the
+latest at the slow one, so a port path is timed at one end against the tree
+of the other corner. ``pcn_reader`` is instead timed in one mode per
+corner, each with a port clock that follows the tree at that corner
+(``PORT_CLOCK_CORNERS_<unit>`` in the layout configuration). Its tree is
+about 110 ps longer at the slow corner than at the fast one. With a single
+port clock its inputs missed hold by 50 ps at the slow corner and its
+outputs by 37 ps at the fast one (3,617 endpoints), and hold repair reached
+its limit on buffers in every floorplan tried. The other units meet both
+corners with the single port clock and keep it.
+
 The table gives the synthesis figures and the worst setup and hold slack
 after routing, in ps, for release 1.1. Fifteen units come from ``make
 pnr`` on a clean tree whose RTL and layout settings of those units are
@@ -4364,18 +4376,17 @@ those of the release (the release changed only the DC history, inside
 ``pcn_sequencer``, and the settings of the three units above). The first
 run stopped at the first unit whose pins did not fit, and a second run
 with ``PNR_UNITS`` set laid out the units left, 79 minutes in all with two
-layouts at a time on a shared eight-core machine. ``pcn_condition``, ``pcn_reader`` and ``pcn_sequencer`` were laid
-out on the release's own tree with ``make pnr UNIT=<unit>``. Every net was
-routed and the router reported no design-rule violation. Every unit met
-setup and hold at both corners except ``pcn_reader``, whose port paths
-miss hold by up to 50 ps at the slow corner and 37 ps at the fast one (3,617
-endpoints). Hold repair reached its limit on buffers there, after two
-layouts with different floorplans. The cause is the single port clock of
-the unit-by-unit layout, whose latency differs between the corners by about
-115 ps against a clock tree of 270 ps, on each of the reader's 8,000 port
-paths. A port clock per corner would remove it, and the known-issues list
-carries the miss. ``pcn_condition`` was laid out with its default
-parameters, those of the reader's instance.
+layouts at a time on a shared eight-core machine. ``pcn_condition`` and
+``pcn_sequencer`` were laid out on the release's own tree with ``make pnr
+UNIT=<unit>``. ``pcn_reader`` was laid out with its port clock per corner by
+``make pnr UNIT=pcn_reader`` on a later tree, whose synthesis of the reader
+is that of the release. Every net was routed, the router reported no
+design-rule violation, and every unit met setup and hold at both corners.
+The reader's layout holds 26,807 standard cells of 3,203 um^2 in a core of
+8,309 um^2, its total negative setup and hold slack is 0 at both corners,
+and ``make eq-pcn_reader`` proved its routed netlist equal to its RTL in
+33 s. ``pcn_condition`` was laid out with its default parameters, those of
+the reader's instance.
 
 .. list-table::
    :header-rows: 1
@@ -4439,8 +4450,8 @@ parameters, those of the reader's instance.
      - 16,911
      - 5,065
      - 2,504
-     - +1,150 / -50
-     - +1,469 / -37
+     - +1,221 / +32
+     - +1,562 / +14
    * - ``pcn_nco``
      - 20,227
      - 3,801

@@ -120,23 +120,14 @@ or not yet run on the current design.
        9.1.6), and the back end has gained the estimator's running-phase
        multiplier and CORDIC and the loop's prediction arithmetic, so
        neither figure describes the current design.
-   * - Layout of ``pcn_reader``
-     - The reader routes with no design-rule violation and meets setup, but
-       misses hold at its ports by 50 ps at the slow corner and 37 ps at the
-       fast one (3,617 endpoints, ``make pnr UNIT=pcn_reader``). Two
-       layouts with different floorplans missed, and hold repair reached
-       its limit on buffers in both. The gain log gave the reader 8,070
-       port pins, and the single port clock of the unit-by-unit layout has
-       a latency that differs between the corners by about 115 ps on each
-       of their paths (architecture specification, section 10). A port
-       clock per corner would remove the gap. Its routed netlist is proved
-       equal to its RTL.
    * - Top-level clock tree
-     - Every unit but the reader was laid out and met timing at both
-       corners (``make pnr``), with its ports timed against a virtual
-       clock that follows the unit's own clock tree. The top-level clock
-       tree must reach neighbouring units with the same latency, which no
-       top-level layout has yet shown.
+     - Every unit was laid out and met timing at both corners (``make
+       pnr``, and ``make pnr UNIT=pcn_reader`` for the reader), with its
+       ports timed against a virtual clock that follows the unit's own
+       clock tree, at each corner on its own for the reader (architecture
+       specification, section 10). The top-level clock tree must reach
+       neighbouring units with the same latency as their own trees at each
+       corner, which no top-level layout has yet shown.
 
 3 Weaknesses found by reasoning and probes
 ==========================================

@@ -5313,11 +5313,11 @@ equivalent (section 11.3).
 Every routed unit of release 1.1 was proved equal to its RTL with the
 single proof. Fifteen units were proved by ``make equivalence`` after the
 ``make pnr`` run of section 10 of the architecture specification, on a tree
-whose RTL of those units is the release's. ``pcn_condition``,
-``pcn_reader`` and ``pcn_sequencer`` were proved by ``make eq-<unit>`` on
-the release's own tree after their layouts. The reader's layout misses
-hold at its ports (known-issues list), but its routed netlist is proved
-all the same. The table gives each unit's proof time.
+whose RTL of those units is the release's. ``pcn_condition`` and
+``pcn_sequencer`` were proved by ``make eq-<unit>`` on the release's own
+tree after their layouts, and ``pcn_reader`` by ``make eq-pcn_reader``
+after its layout with a port clock per corner. The table gives each unit's
+proof time.
 
 .. list-table::
    :header-rows: 1
@@ -5361,7 +5361,7 @@ all the same. The table gives each unit's proof time.
      - 174
    * - ``pcn_reader``
      - equivalent
-     - 6
+     - 33
    * - ``pcn_capture``
      - equivalent
      - 2

@@ -57,6 +57,19 @@ export CORE_MARGIN      = $(or $(PIN_MARGIN_$(UNIT)),2)
 export PLACE_DENSITY    = 0.60
 
 # -----------------------------------------------------------------------------
+# Port clock
+# -----------------------------------------------------------------------------
+# A unit listed here is timed in one mode per corner, so that its port clock
+# takes the latency of its own tree at each corner. The reader's tree is
+# about 110 ps longer at the slow corner than at the fast one. One port clock
+# spanning both trees made its inputs miss hold at the slow corner and its
+# outputs at the fast one, by more than hold repair could pad on 8,070 port
+# paths. Every other unit keeps the single port clock it was laid out with.
+PORT_CLOCK_CORNERS_pcn_reader = 1
+
+export PORT_CLOCK_PER_CORNER = $(or $(PORT_CLOCK_CORNERS_$(UNIT)),0)
+
+# -----------------------------------------------------------------------------
 # Timing repair and reports
 # -----------------------------------------------------------------------------
 # The sequencer's hold repair before routing keeps a wider margin, because

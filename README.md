@@ -125,10 +125,10 @@ places and routes it at both corners from one configuration and one set of
 constraints (`make pnr UNIT=<name>` takes one unit), and it fails on an
 unrouted net, a router design-rule violation or negative slack at either
 corner. Every port delay is a budget against a virtual clock with the core
-clock's period, which during layout follows the unit's own clock tree. The
-top-level clock tree must therefore reach neighbouring units with the same
-latency as each unit's own tree, and skew between units comes out of the
-port slack.
+clock's period, which during layout follows the unit's own clock tree (for
+`pcn_reader`, its tree at each corner). The top-level clock tree must
+therefore reach neighbouring units with the same latency as each unit's own
+tree, and skew between units comes out of the port slack.
 
 ## Measured results
 
@@ -164,7 +164,7 @@ recorded input samples.
 | Listen dynamic power against 256QAM receive | at most 15 % | not run on the current RTL (13.1 % on the released RTL, whose run failed its own unit check on idle-lane power) | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | not run on the current RTL (both passed on the released RTL) | `make gate` |
 | Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 690,483 cells, 135,861 flip-flops, 154,121 um², WNS +480 ps | `make synth` |
-| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 17 of 18 units met. `pcn_reader` is routed with no DRC and meets setup, but misses hold at its ports by 50 ps (slow corner) and 37 ps (fast corner), known-issues list | `make pnr`, `make pnr UNIT=<unit>` |
+| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met, `pcn_reader` with a port clock per corner (worst hold slack +32 ps slow, +14 ps fast) | `make pnr`, `make pnr UNIT=<unit>` |
 | Equivalence of each routed unit with its RTL | every unit proved | 18 of 18 proved | `make equivalence`, `make eq-<unit>` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
 | RTL line coverage | 90 % | 96.5 % | `make coverage` |
