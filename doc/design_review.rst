@@ -745,7 +745,7 @@ The findings are listed in the order they were raised.
      - The running phase is a leaky sum over the outer pilots in walk
        order, so it follows the slope across the band, and the loop's
        prediction carries phase and slope over the symbols in flight
-       (architecture specification, section 6).
+       (architecture specification, sections 9.12.9 and 9.13).
      - EVM statistics against the genie chain over sampling offsets within
        ±20 ppm, six and 24 symbols (verification specification, section
        5.13)

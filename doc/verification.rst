@@ -3033,8 +3033,9 @@ test-evm-stats-long`` have not been run again.
 --------------------------------------------
 
 The cases below cover the applied fraction, the running phase and the loop
-with prediction (architecture specification, section 6). Every one also
-runs the applied-fraction results of section 5.7.1 on each burst.
+with prediction (architecture specification, sections 9.5.11, 9.12.9 and
+9.13). Every one also runs the applied-fraction results of section 5.7.1
+on each burst.
 
 .. list-table::
    :header-rows: 1
