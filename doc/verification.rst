@@ -2724,7 +2724,7 @@ required, fails the report. The make targets are listed below.
 
 ``make test`` (``test-evm-stats``) on the current design, with the reset
 values of ``TRACK_CFG`` (``CP_WEIGHT`` 16, ``CP_LIMIT`` 80, ``RUN_LEAK`` 2,
-``PRED_WEIGHT`` 8) and of ``RX_TUNE`` (``KP_SHIFT`` 2, ``KI_SHIFT`` 5),
+``PRED_WEIGHT`` 0) and of ``RX_TUNE`` (``KP_SHIFT`` 1, ``KI_SHIFT`` 2),
 passes every target. Every 256QAM burst lies within 2 dB of the genie
 chain, and the design is at worst 0.13 dB worse than the float model (job
 2 of ``evm_stats_s00``). The table gives the EVM in dB as median and worst
