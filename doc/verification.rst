@@ -794,15 +794,6 @@ are listed below.
    limit_pair_n1_holdoff    limit_stall_next_job     pair_n1_holdoff96
    pair_n1_r512             pair_n2_r512             tags_wrap_n1
 
-No case has yet run against an estimator with the running phase and a loop
-with prediction. ``make case-evm_256qam_30db`` was run with the previous
-estimator and loop, whose monitor still wrote the former ``L`` line. The
-check refused that line, and with the line read in the former layout it
-compared all 5,280 requests, 4,950 equalizer outputs, 4,950 beats and 16
-loop items. In data symbol 1 every request up to the first pilot of the
-walk agreed, and the first difference was at the subcarrier after it, as
-expected of an estimator without the running phase.
-
 ``dv/model/test_bt_backend.py`` tests the model on values derived by hand
 from the specification, and ``make test-model`` runs it. It checks ``2H``
 at three training bins, the smoothing of an impulse and an unsmoothed run
@@ -1771,10 +1762,8 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        Antenna 2 is 13 dB above the listen antenna and clips often at the
        final gain. It must leave the burst mask by its clip rate
        (``CNT_EXCLUDED`` 1), and the burst must be decoded with a BER of
-       at most 0.001. The case fails on the BER (0.0015), with
-       ``BURST_MASK`` 0xB as required, because the earlier steps of the
-       training symbol are not compensated. With the plain count against
-       ``SAT_LIMIT`` the antenna stays in the mask
+       at most 0.001. With the plain count against ``SAT_LIMIT`` the
+       antenna stays in the mask
    * - ``stall_estimate_handover``
      - Burst A (256QAM, two data symbols) and burst B right after it on
        another flat channel, with an LLR stall of 16,000 cycles from A's
