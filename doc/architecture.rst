@@ -333,7 +333,7 @@ DC in raw x 16 units::
 
 ``G(s) = round(2^14 x 10^(s / 20))`` for s = -32..31, a constant table, and
 ``G(0) = 2^14``. Every ``round`` here is ``floor(x + 1/2)``. With
-``earlier`` empty this is the single-step correction of the first release.
+``earlier`` empty this reduces to the correction of a single step.
 
 5.4 pcn_listen
 --------------
@@ -1458,7 +1458,7 @@ its valid entries first, so the steps that the sample precedes form a
 prefix, and the last of them is picked by a one-hot AND-OR over the
 entries' DC and ``gain_db``, followed by the lookup of ``G``. The compare,
 the pick and the DC subtraction of stage 1 share a cycle, which keeps the
-latency of the first release. Synthesized alone for the slow corner at
+latency at ``4 + Passes``. Synthesized alone for the slow corner at
 2,778 ps, that path leaves +1,061 ps in the reader's instance (``make
 synth-unit-pcn_condition``: 22,720 cells, 1,502 registers, 2,895 um^2).
 The pipeline stages are listed below.
@@ -4237,7 +4237,7 @@ DC per entry, and the reader's copy of ``pcn_cond_t``. Synthesized alone
 for the slow corner at 2,778 ps, ``pcn_sequencer`` with the DC history has
 58,670 cells, 11,296 registers and 8,768 um^2 with a worst setup slack of
 +443 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
-are in section 9.3. Neither has been laid out since the change.
+are in section 9.3, and the layout of both is in section 10.
 
 9.17.5 Detections and the search mask
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
