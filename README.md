@@ -113,8 +113,9 @@ missing and runs the same command.
 Longer runs stay outside continuous integration: `make test-stats-long`
 (acquisition statistics with the integer-offset charge off),
 `make test-stats-ifodc-long` (integer offsets next to the DC bin, 200 bursts
-each), `make test-evm-stats-long` (EVM of 100 bursts), `make
-test-streams-long` (40 job streams), `make test-stress-long` (26 stress
+each), `make test-evm-stats-long` (EVM of 100 bursts in each 256QAM group
+and 40 in each QPSK and 16QAM group), `make test-streams-long` (40 job
+streams), `make test-stress-long` (26 stress
 streams), `make level-sweep` (burst levels against `MAX_STEP`), `make
 synth`, `make pnr`, `make equivalence`, `make power` and `make gate`. The flow tools and the steps
 they run are described in `tools/README.rst`.
