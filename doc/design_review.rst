@@ -305,8 +305,7 @@ The findings are listed in the order they were raised.
      - serious
      - None in the design. The interface specification (section 3.4)
        states the limit and the known-issues list carries it.
-     - schedule of architecture specification section 9.7.5; pairs
-       measured at ``HOLDOFF = 32`` only
+     - cases ``pair_n1_holdoff96``, ``limit_pair_n1_holdoff`` (row 65)
    * - 28
      - ``SEARCH_WIN = 2`` with the reset ``CONTRAST`` rejects every burst,
        with no error, because the contrast sums include the winner.
@@ -319,9 +318,9 @@ The findings are listed in the order they were raised.
        bin it would see to the DC substitution, and residual DC enters
        ``Lambda`` at 71, 441, -72 and -440.
      - serious
-     - None yet. Listed as a known issue, with the statistics at these
-       offsets not run.
-     - none
+     - None in the design. The statistics at these offsets measure it
+       (row 51), and the known-issues list carries it.
+     - ``make test-stats-ifodc-long``, shards ``acq_ifodc_*``
    * - 30
      - A gap of 80 to 255 samples between bursts: the DC estimate taken
        after the first burst may reach into the second burst's cyclic
@@ -429,8 +428,8 @@ The findings are listed in the order they were raised.
      - An antenna is dropped from the search mask by a block power measured
        before the burst's last gain step.
      - minor
-     - None yet.
-     - case ``clip_cp_in_preroll`` fails and is listed
+     - Fixed by row 82.
+     - cases ``clip_cp_in_preroll``, ``sat_listen_step``
    * - 43
      - The DC window after a gain step inside a training symbol averages
        the burst (``dc_step_in_training``: 2.2 dB worse than float over the
@@ -501,8 +500,13 @@ The findings are listed in the order they were raised.
        by about 0.014 spacings rms, and 256QAM at 30 dB reaches a median
        EVM of about -14 dB in both chains.
      - serious
-     - None yet. The implementation loss is met, and the fault is listed.
-     - ``make test-evm-stats-long``
+     - Fixed by the receive-side change of rows 85 to 97. The fraction is
+       refined by the listen detector's cyclic-prefix correlation, and the
+       estimator's running phase and the loop with prediction remove the
+       residual on each symbol (architecture specification, sections
+       9.5.11, 9.12.9 and 9.13).
+     - ``make test-evm-stats``, ``make test-evm-stats-long``, cases
+       ``track_w0_residual``, ``frac_p049``, ``frac_m049``
    * - 53
      - The gain log never expired, so a burst after 2^31 samples without a
        step was scaled throughout and judged with no clip count.
