@@ -2457,9 +2457,9 @@ The last run of each case with ``make case-<case>`` gave the results below.
      - Acquired at 11,732 cycles with the test off. Retired at PREROLL with
        ``BAD_JOB`` at the reset contrast, with no false alarm and no LLRs
    * - ``bad_job_contrast``
-     - Run on the design that did not refuse the combination. The first job
-       timed out (``CNT_TIMEOUT`` 1, no ``BAD_JOB``), and the second was
-       received without bit error and without a false alarm
+     - The first job was retired with ``BAD_JOB`` and ``ERROR`` and no
+       LLRs. The second was received without bit error, with no false
+       alarm and no time-out (``CNT_JOB_DONE`` 1, ``CNT_TIMEOUT`` 0)
    * - ``limit_tone_fft_sat``
      - ``FFT_SAT``, ``ERROR`` and three ``CNT_FFT_SAT`` steps (training and
        both data symbols) from the tone 8 dB below the burst on, none at 10
