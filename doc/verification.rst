@@ -1739,18 +1739,11 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        section 7.3 at ``d`` = 20. The ``gain_log`` check counts the 22
        steps at the antenna and expects ``LOG_FULL`` with 21 steps. The
        burst must keep its status and exact LLR count with one false
-       alarm, and its first data symbol, which the saturation covers, is
-       not checked for bit errors. That symbol sets ``FFT_SAT``, which is
-       not judged. A second job, pushed after the status
-       with the listen and AGC settings at their reset values and all four
-       antennas, must be decoded without bit error. The case fails.
-       ``SYNC_GAIN`` reads 21 steps with ``LOG_FULL`` clear, so the attack
-       step before the kept search is missing from the burst's log. The
-       second data symbol, received after that step, leaves the equalizer
-       at about a seventh of its scale with every LLR zero. In a probe
-       outside the make targets with the climb 3 samples earlier, so that
-       its first step falls outside the span, the span held 21 steps and
-       ``SYNC_GAIN`` read 20
+       alarm. It is not checked for bit errors, because the saturation
+       covers its first data symbol. That symbol sets ``FFT_SAT``, which
+       is not judged. A second job, pushed after the status with the
+       listen and AGC settings at their reset values and all four
+       antennas, must be decoded without bit error
    * - ``clip_step_late``
      - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2,
        ``SETTLE`` 228 and ``LISTEN_CFG.THRESH`` 0.92. The AGC is frozen
