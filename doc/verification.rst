@@ -2476,15 +2476,14 @@ The last run of each case with ``make case-<case>`` gave the results below.
        ``CNT_FALSE_ALARM`` 6, and the 256QAM burst after them decoded at
        -32.57 dB against -32.59 dB
    * - ``limit_strong_neighbour``
-     - Fails. The burst at the listening level took four steps of about 8 dB
-       inside its training symbol (95 to 126, 70 to 328 samples in) and was
-       acquired with the right offsets, but decoded at -8.64 dB against
-       -31.94 dB for the float model (bit error rate 0.16). The burst 38 dB
-       above its predecessor took steps to 92 and 87 at 70 and 156 samples
-       into its training symbol and was not detected, nor by the float
-       model. The 256QAM burst after them failed its bit error rate
-       (2.3e-3, -29.98 dB against -32.24 dB), because the DC estimators had
-       run over the lost burst (interface specification, section 7)
+     - The burst at the listening level took four steps of about 8 dB
+       inside its training symbol (95 to 126, 70 to 328 samples in), was
+       acquired with the right offsets and decoded at -31.98 dB, equal to
+       the float model. The burst 38 dB above its predecessor took steps to
+       92 and 87 at 70 and 156 samples into its training symbol and was not
+       detected, nor by the float model. The 256QAM burst after them was
+       decoded at -31.87 dB, equal to the float model, with a bit error
+       rate of 8.3e-4
    * - ``limit_sampling_drift``
      - EVM of the design over ten symbols of the 200-symbol burst -10.0 dB
        for the first ten, while the loop settles, about -28 dB from symbol
