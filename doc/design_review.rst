@@ -310,9 +310,11 @@ The findings are listed in the order they were raised.
      - ``SEARCH_WIN = 2`` with the reset ``CONTRAST`` rejects every burst,
        with no error, because the contrast sums include the winner.
      - serious
-     - The interface specification (section 3.6) requires ``CONTRAST = 0``
-       for windows below 8. The design does not refuse the combination.
-     - ``unit-fine`` (contrast at the tie); listed as a known issue
+     - Fixed by rows 98 and 105. A job with ``CONTRAST`` at or above four
+       times ``SEARCH_WIN`` is retired at PREROLL with ``BAD_JOB``
+       (interface specification, sections 3.6 and 4.3).
+     - ``unit-fine`` (contrast at the tie), cases
+       ``limit_contrast_win2_reset``, ``bad_job_contrast``
    * - 29
      - At offsets of +-71 and +-72 the zone charge loses the only training
        bin it would see to the DC substitution, and residual DC enters
@@ -419,11 +421,10 @@ The findings are listed in the order they were raised.
        (``level_step4_20``: EPS_INT wrong before the clip rule, EVM 4.2 dB
        worse than float after it).
      - serious
-     - None yet. A log of the last steps, latched per burst, with the
-       conditioning scaling each sample by the sum of the later steps, is
-       the planned fix.
-     - cases ``level_step4_20``, ``clip_step_late``, ``dc_fixed_step`` and
-       ``dc_step_late_training`` fail and are listed
+     - Fixed by row 98, the gain log of every step in the burst's span.
+     - cases ``level_step4_20``, ``clip_step_late``,
+       ``dc_step_late_training``. ``dc_fixed_step`` fails on the DC
+       rule's own loss and is listed
    * - 42
      - An antenna is dropped from the search mask by a block power measured
        before the burst's last gain step.
@@ -632,9 +633,9 @@ The findings are listed in the order they were raised.
        steps inside the training symbol of a burst right behind a much
        stronger or weaker one.
      - serious
-     - Limit stated (section 7). Compensating several steps needs a log of
-       steps per burst, not built.
-     - case ``limit_strong_neighbour``, listed
+     - Limit stated (section 7). The steps are compensated by the gain log
+       of row 98.
+     - case ``limit_strong_neighbour``
    * - 69
      - ``INIT_GAIN`` was specified two ways.
      - minor
