@@ -305,23 +305,24 @@ The findings are listed in the order they were raised.
      - serious
      - None in the design. The interface specification (section 3.4)
        states the limit and the known-issues list carries it.
-     - schedule of architecture specification section 9.7.5; pairs
-       measured at ``HOLDOFF = 32`` only
+     - cases ``pair_n1_holdoff96``, ``limit_pair_n1_holdoff`` (row 65)
    * - 28
      - ``SEARCH_WIN = 2`` with the reset ``CONTRAST`` rejects every burst,
        with no error, because the contrast sums include the winner.
      - serious
-     - The interface specification (section 3.6) requires ``CONTRAST = 0``
-       for windows below 8. The design does not refuse the combination.
-     - ``unit-fine`` (contrast at the tie); listed as a known issue
+     - Fixed by rows 98 and 105. A job with ``CONTRAST`` at or above four
+       times ``SEARCH_WIN`` is retired at PREROLL with ``BAD_JOB``
+       (interface specification, sections 3.6 and 4.3).
+     - ``unit-fine`` (contrast at the tie), cases
+       ``limit_contrast_win2_reset``, ``bad_job_contrast``
    * - 29
      - At offsets of +-71 and +-72 the zone charge loses the only training
        bin it would see to the DC substitution, and residual DC enters
        ``Lambda`` at 71, 441, -72 and -440.
      - serious
-     - None yet. Listed as a known issue, with the statistics at these
-       offsets not run.
-     - none
+     - None in the design. The statistics at these offsets measure it
+       (row 51), and the known-issues list carries it.
+     - ``make test-stats-ifodc-long``, shards ``acq_ifodc_*``
    * - 30
      - A gap of 80 to 255 samples between bursts: the DC estimate taken
        after the first burst may reach into the second burst's cyclic
@@ -420,17 +421,16 @@ The findings are listed in the order they were raised.
        (``level_step4_20``: EPS_INT wrong before the clip rule, EVM 4.2 dB
        worse than float after it).
      - serious
-     - None yet. A log of the last steps, latched per burst, with the
-       conditioning scaling each sample by the sum of the later steps, is
-       the planned fix.
-     - cases ``level_step4_20``, ``clip_step_late``, ``dc_fixed_step`` and
-       ``dc_step_late_training`` fail and are listed
+     - Fixed by row 98, the gain log of every step in the burst's span.
+     - cases ``level_step4_20``, ``clip_step_late``,
+       ``dc_step_late_training``. ``dc_fixed_step`` fails on the DC
+       rule's own loss and is listed
    * - 42
      - An antenna is dropped from the search mask by a block power measured
        before the burst's last gain step.
      - minor
-     - None yet.
-     - case ``clip_cp_in_preroll`` fails and is listed
+     - Fixed by row 82.
+     - cases ``clip_cp_in_preroll``, ``sat_listen_step``
    * - 43
      - The DC window after a gain step inside a training symbol averages
        the burst (``dc_step_in_training``: 2.2 dB worse than float over the
@@ -501,8 +501,13 @@ The findings are listed in the order they were raised.
        by about 0.014 spacings rms, and 256QAM at 30 dB reaches a median
        EVM of about -14 dB in both chains.
      - serious
-     - None yet. The implementation loss is met, and the fault is listed.
-     - ``make test-evm-stats-long``
+     - Fixed by the receive-side change of rows 85 to 97. The fraction is
+       refined by the listen detector's cyclic-prefix correlation, and the
+       estimator's running phase and the loop with prediction remove the
+       residual on each symbol (architecture specification, sections
+       9.5.11, 9.12.9 and 9.13).
+     - ``make test-evm-stats``, ``make test-evm-stats-long``, cases
+       ``track_w0_residual``, ``frac_p049``, ``frac_m049``
    * - 53
      - The gain log never expired, so a burst after 2^31 samples without a
        step was scaled throughout and judged with no clip count.
@@ -628,9 +633,9 @@ The findings are listed in the order they were raised.
        steps inside the training symbol of a burst right behind a much
        stronger or weaker one.
      - serious
-     - Limit stated (section 7). Compensating several steps needs a log of
-       steps per burst, not built.
-     - case ``limit_strong_neighbour``, listed
+     - Limit stated (section 7). The steps are compensated by the gain log
+       of row 98.
+     - case ``limit_strong_neighbour``
    * - 69
      - ``INIT_GAIN`` was specified two ways.
      - minor
@@ -745,7 +750,7 @@ The findings are listed in the order they were raised.
      - The running phase is a leaky sum over the outer pilots in walk
        order, so it follows the slope across the band, and the loop's
        prediction carries phase and slope over the symbols in flight
-       (architecture specification, section 6).
+       (architecture specification, sections 9.12.9 and 9.13).
      - EVM statistics against the genie chain over sampling offsets within
        ±20 ppm, six and 24 symbols (verification specification, section
        5.13)

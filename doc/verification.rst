@@ -794,15 +794,6 @@ are listed below.
    limit_pair_n1_holdoff    limit_stall_next_job     pair_n1_holdoff96
    pair_n1_r512             pair_n2_r512             tags_wrap_n1
 
-No case has yet run against an estimator with the running phase and a loop
-with prediction. ``make case-evm_256qam_30db`` was run with the previous
-estimator and loop, whose monitor still wrote the former ``L`` line. The
-check refused that line, and with the line read in the former layout it
-compared all 5,280 requests, 4,950 equalizer outputs, 4,950 beats and 16
-loop items. In data symbol 1 every request up to the first pilot of the
-walk agreed, and the first difference was at the subcarrier after it, as
-expected of an estimator without the running phase.
-
 ``dv/model/test_bt_backend.py`` tests the model on values derived by hand
 from the specification, and ``make test-model`` runs it. It checks ``2H``
 at three training bins, the smoothing of an impulse and an unsmoothed run
@@ -1748,18 +1739,11 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        section 7.3 at ``d`` = 20. The ``gain_log`` check counts the 22
        steps at the antenna and expects ``LOG_FULL`` with 21 steps. The
        burst must keep its status and exact LLR count with one false
-       alarm, and its first data symbol, which the saturation covers, is
-       not checked for bit errors. That symbol sets ``FFT_SAT``, which is
-       not judged. A second job, pushed after the status
-       with the listen and AGC settings at their reset values and all four
-       antennas, must be decoded without bit error. The case fails.
-       ``SYNC_GAIN`` reads 21 steps with ``LOG_FULL`` clear, so the attack
-       step before the kept search is missing from the burst's log. The
-       second data symbol, received after that step, leaves the equalizer
-       at about a seventh of its scale with every LLR zero. In a probe
-       outside the make targets with the climb 3 samples earlier, so that
-       its first step falls outside the span, the span held 21 steps and
-       ``SYNC_GAIN`` read 20
+       alarm. It is not checked for bit errors, because the saturation
+       covers its first data symbol. That symbol sets ``FFT_SAT``, which
+       is not judged. A second job, pushed after the status with the
+       listen and AGC settings at their reset values and all four
+       antennas, must be decoded without bit error
    * - ``clip_step_late``
      - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2,
        ``SETTLE`` 228 and ``LISTEN_CFG.THRESH`` 0.92. The AGC is frozen
@@ -1771,10 +1755,8 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        Antenna 2 is 13 dB above the listen antenna and clips often at the
        final gain. It must leave the burst mask by its clip rate
        (``CNT_EXCLUDED`` 1), and the burst must be decoded with a BER of
-       at most 0.001. The case fails on the BER (0.0015), with
-       ``BURST_MASK`` 0xB as required, because the earlier steps of the
-       training symbol are not compensated. With the plain count against
-       ``SAT_LIMIT`` the antenna stays in the mask
+       at most 0.001. With the plain count against ``SAT_LIMIT`` the
+       antenna stays in the mask
    * - ``stall_estimate_handover``
      - Burst A (256QAM, two data symbols) and burst B right after it on
        another flat channel, with an LLR stall of 16,000 cycles from A's
@@ -2468,9 +2450,9 @@ The last run of each case with ``make case-<case>`` gave the results below.
      - Acquired at 11,732 cycles with the test off. Retired at PREROLL with
        ``BAD_JOB`` at the reset contrast, with no false alarm and no LLRs
    * - ``bad_job_contrast``
-     - Run on the design that did not refuse the combination. The first job
-       timed out (``CNT_TIMEOUT`` 1, no ``BAD_JOB``), and the second was
-       received without bit error and without a false alarm
+     - The first job was retired with ``BAD_JOB`` and ``ERROR`` and no
+       LLRs. The second was received without bit error, with no false
+       alarm and no time-out (``CNT_JOB_DONE`` 1, ``CNT_TIMEOUT`` 0)
    * - ``limit_tone_fft_sat``
      - ``FFT_SAT``, ``ERROR`` and three ``CNT_FFT_SAT`` steps (training and
        both data symbols) from the tone 8 dB below the burst on, none at 10
@@ -2494,15 +2476,14 @@ The last run of each case with ``make case-<case>`` gave the results below.
        ``CNT_FALSE_ALARM`` 6, and the 256QAM burst after them decoded at
        -32.57 dB against -32.59 dB
    * - ``limit_strong_neighbour``
-     - Fails. The burst at the listening level took four steps of about 8 dB
-       inside its training symbol (95 to 126, 70 to 328 samples in) and was
-       acquired with the right offsets, but decoded at -8.64 dB against
-       -31.94 dB for the float model (bit error rate 0.16). The burst 38 dB
-       above its predecessor took steps to 92 and 87 at 70 and 156 samples
-       into its training symbol and was not detected, nor by the float
-       model. The 256QAM burst after them failed its bit error rate
-       (2.3e-3, -29.98 dB against -32.24 dB), because the DC estimators had
-       run over the lost burst (interface specification, section 7)
+     - The burst at the listening level took four steps of about 8 dB
+       inside its training symbol (95 to 126, 70 to 328 samples in), was
+       acquired with the right offsets and decoded at -31.98 dB, equal to
+       the float model. The burst 38 dB above its predecessor took steps to
+       92 and 87 at 70 and 156 samples into its training symbol and was not
+       detected, nor by the float model. The 256QAM burst after them was
+       decoded at -31.87 dB, equal to the float model, with a bit error
+       rate of 8.3e-4
    * - ``limit_sampling_drift``
      - EVM of the design over ten symbols of the 200-symbol burst -10.0 dB
        for the first ten, while the loop settles, about -28 dB from symbol
@@ -2724,7 +2705,7 @@ required, fails the report. The make targets are listed below.
 
 ``make test`` (``test-evm-stats``) on the current design, with the reset
 values of ``TRACK_CFG`` (``CP_WEIGHT`` 16, ``CP_LIMIT`` 80, ``RUN_LEAK`` 2,
-``PRED_WEIGHT`` 8) and of ``RX_TUNE`` (``KP_SHIFT`` 2, ``KI_SHIFT`` 5),
+``PRED_WEIGHT`` 0) and of ``RX_TUNE`` (``KP_SHIFT`` 1, ``KI_SHIFT`` 2),
 passes every target. Every 256QAM burst lies within 2 dB of the genie
 chain, and the design is at worst 0.13 dB worse than the float model (job
 2 of ``evm_stats_s00``). The table gives the EVM in dB as median and worst
@@ -3033,8 +3014,9 @@ test-evm-stats-long`` have not been run again.
 --------------------------------------------
 
 The cases below cover the applied fraction, the running phase and the loop
-with prediction (architecture specification, section 6). Every one also
-runs the applied-fraction results of section 5.7.1 on each burst.
+with prediction (architecture specification, sections 9.5.11, 9.12.9 and
+9.13). Every one also runs the applied-fraction results of section 5.7.1
+on each burst.
 
 .. list-table::
    :header-rows: 1
