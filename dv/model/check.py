@@ -1345,16 +1345,17 @@ class Checker:
                                                   + listen_cfg["HOLDOFF"] + 1)
         peaks = rf.listen(listen_y, start, start + job["window_len"],
                           listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"], history,
-                          delayed=delayed)
+                          delayed=delayed, with_candidate=True)
         found = []
-        for t0, metric in peaks:
+        for t0, metric, candidate in peaks:
             front = replay.choose(t0)
             y = rf.dcf.burst_samples(rec, front)
             mask = rf.search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
             sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
                                   fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
                                   fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"])
-            found.append({"t0": t0 + base, "metric": float(metric), "pass": sync["pass"]})
+            found.append({"t0": t0 + base, "metric": float(metric), "pass": sync["pass"],
+                          "candidate": candidate + base})
         return found
 
     def search_trace(self, job):
@@ -1451,11 +1452,14 @@ class Checker:
         """SYNC_GAIN read after each job's status against the gain log that the interface
         specification (section 7.1) forms from the gain changes at the antenna and the
         T0 of the search that passed. The jobs listed in overflow must hold more steps
-        in their span than the log."""
-        for index in options.get("jobs", [0]):
-            self.gain_log_of(self.case["jobs"][index], index in options.get("overflow", []))
+        in their span than the log. The entries of last, one per job, give the index
+        of the log's last step, which must also lie before the AGC freeze."""
+        last = options.get("last", [])
+        for position, index in enumerate(options.get("jobs", [0])):
+            self.gain_log_of(self.case["jobs"][index], index in options.get("overflow", []),
+                             last[position] if position < len(last) else None)
 
-    def gain_log_of(self, job, overflow):
+    def gain_log_of(self, job, overflow, last=None):
         name = f"gain log job {job['index']}"
         reads, syncs, _ = self.apb()
         status = [s for s in syncs if s["tag"] == job.get("tag")]
@@ -1505,6 +1509,33 @@ class Checker:
         seen = {key: fields[key] for key in expected}
         self.result(f"{name} SYNC_GAIN", seen == expected,
                     f"read {values[0]:#010x} {seen}, expected {expected}")
+        if last is not None:
+            self.last_step_of(job, t0, log, last)
+
+    def last_step_of(self, job, t0, log, last):
+        """Last step of a burst's gain log against its expected index and the freeze
+        of the AGC (interface specification, section 7). A step of the loop reaches the
+        antenna at most LATENCY + 4 samples after the candidate that froze the AGC, and
+        a restore of a listen-antenna fault at most LATENCY + 5. The float model's
+        candidate must lie candidate samples before T0, so that the stimulus puts the
+        freeze where the case intends."""
+        name = f"gain log job {job['index']}"
+        latency = int(self.case["registers"]["AGC_LIMITS"]["LATENCY"])
+        reach = latency + (5 if last.get("restore") else 4)
+        peaks = [p for p in self.float_peaks(job) if p["t0"] == t0]
+        candidate = peaks[0]["candidate"] if peaks else None
+        self.result(f"{name} float candidate",
+                    candidate is not None and t0 - candidate == last.get("candidate", 0),
+                    f"candidate {candidate}, T0 {t0}, expected "
+                    f"{last.get('candidate', 0)} samples before T0"
+                    if peaks else f"no float listen peak at T0 {t0}")
+        index = log[-1][0] if log else None
+        bound = t0 + reach if candidate is None else min(t0, candidate) + reach
+        within = index is not None and (index - (t0 - bt.BURST_LEAD)) % (1 << 32) < \
+            (1 << 31) and (bound - index) % (1 << 32) < (1 << 31)
+        self.result(f"{name} last step", index == last["index"] and within,
+                    f"STEP_INDEX {index}, expected {last['index']}, allowed "
+                    f"{t0 - bt.BURST_LEAD} to {bound} (T0 {t0} + {reach})")
 
     # -------------------------------------------------------------------------
     # FFT

@@ -54,11 +54,13 @@ def burst_samples(rec, case, sync):
 # Listen detector
 # -----------------------------------------------------------------------------
 def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=False,
-           delayed=None):
+           delayed=None, with_candidate=False):
     """Confirmed cyclic-prefix peaks (index, metric) for T0 in [first, stop), with
     with_gamma (index, metric, gamma), gamma being the correlation of the window that
-    ends at the peak. delayed holds the delayed sample of each pair at the index of
-    its current sample, y 1,024 samples earlier when not given."""
+    ends at the peak. with_candidate appends the first candidate of the peak's run, the
+    first sample above threshold, from which the AGC is frozen. delayed holds the
+    delayed sample of each pair at the index of its current sample, y 1,024 samples
+    earlier when not given."""
     n = y.size
     if delayed is None:
         delayed = np.zeros(n, dtype=complex)
@@ -75,19 +77,23 @@ def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=F
     metric[:max(history_start, 0) + nm.N + nm.CP] = 0
     peaks = []
     peak = None
+    candidate = None
     armed = True
     for t in range(max(first, 0), min(stop + holdoff + 1, n)):
         value = metric[t]
         if value > thresh and t < stop:
             if peak is None and armed:
                 peak = [t, value]
+                candidate = t
             elif peak is not None and value > peak[1]:
                 peak = [t, value]
         if peak is not None and t - peak[0] >= holdoff:
+            found = (peak[0], peak[1])
             if with_gamma:
-                peaks.append((peak[0], peak[1], complex(gamma[peak[0]])))
-            else:
-                peaks.append((peak[0], peak[1]))
+                found += (complex(gamma[peak[0]]),)
+            if with_candidate:
+                found += (candidate,)
+            peaks.append(found)
             peak = None
             armed = False
         if value <= thresh:
