@@ -163,8 +163,14 @@ failing test (``test:stress-20`` in section 1).
      - The AGC freeze takes hold 15 cycles after the strobe of the listen
        candidate, so no step of the loop reaches the antenna later than
        ``T0 + LATENCY + 4``, and no restore of a listen-antenna fault later
-       than ``T0 + LATENCY + 5`` (interface specification, section 7). No
-       case produces such a step, so this is shown by reasoning only.
+       than ``T0 + LATENCY + 5`` (interface specification, section 7).
+       ``t0_step_last`` and ``t0_restore_last`` take a step and a restore
+       at exactly these samples into the burst's gain log, and
+       ``t0_step_frozen`` and ``t0_restore_frozen`` show that neither is
+       taken one sample later (verification specification, section 5.9).
+       The cases run with the candidate at T0 and ``LATENCY`` 4. Other
+       latencies and a candidate before T0 move both limits with them,
+       which is shown by reasoning only.
    * - Back-to-back bursts with a long listen hold-off
      - A one-symbol burst costs the FFT three blocks for two symbol periods
        on the air, so the next burst's training read waits about 2,070

@@ -432,7 +432,9 @@ a clip only when the gain 1,023 samples later is the same, so that only
 clips at the gain a burst is received with exclude an antenna. By default
 every clip of the training symbol counts, as in interface specification
 section 3.6. Its listen detector starts its history at the job's PREROLL,
-or at the previous burst's peak if that is later.
+or at the previous burst's peak if that is later. For every peak it also
+gives the first sample above threshold of the peak's run, the candidate at
+which the design freezes the AGC.
 
 ``dc_float.py`` forms the DC estimates. It runs the growing average of every
 antenna in floating point on the recorded raw samples, over each job's
@@ -1520,7 +1522,11 @@ fails every check that needs it. The checks are listed below.
        centre plus 1,023). The first ``SYNC_GAIN`` read after the status
        must give that log's step count, ``LOG_FULL`` and the job's tag. For
        a job of ``overflow`` the span must hold more steps than the log, or
-       the check fails with ``gain log overflow not reached``
+       the check fails with ``gain log overflow not reached``. With
+       ``last``, one entry per job, the log's last step must lie at
+       ``index`` and no later than ``LATENCY`` + 4 samples after the float
+       model's listen candidate (``LATENCY`` + 5 with ``restore``), and
+       that candidate must lie ``candidate`` samples (default 0) before T0
    * - ``abort``
      - The float model finds a weaker peak before the burst's. A polled
        ``ACQ_STATE`` of SEARCH comes before T0's strobe and holds for the
@@ -1913,9 +1919,10 @@ then reaches -31.68 dB over the burst, 0.01 dB from the exact DC, where it
 reached -31.61 dB with the single-step rule. ``dc_fixed_step`` has a fixed
 DC and ``DC_SCALED`` clear, so every period takes the same estimate and its
 float figures are unchanged. No case places a single step late in the
-training symbol, or a step after T0, because the AGC's blocks put a step
-either within 70 + ``SETTLE`` samples of the burst's start or after a chain
-of steps. The model's own test (``make test-model``) covers a single step
+training symbol, because the AGC's blocks put a step either within 70 +
+``SETTLE`` samples of the burst's start or after a chain of steps. Only the
+freeze cases at the end of this section take the last step of such a chain
+after T0. The model's own test (``make test-model``) covers a single step
 300 samples before T0 and two steps 900 samples apart in one burst.
 
 The ramp cases below take their steps upward, inside one training symbol.
@@ -2002,6 +2009,80 @@ raises it with the steps of the ramp, to 1.4 to 2.4 LSB after the 4 and
 after the 8 dB of ``dc_ramp6_scaled``. That error falls on the DC bin.
 Over the whole burst the float model stays within 0.8 dB of the exact DC.
 The float model's gain log counts the same steps as ``SYNC_GAIN`` must.
+
+The freeze cases below place the last gain change of a burst at the latest
+sample that the interface specification (section 7) allows. A 64QAM burst
+of two data symbols at -15 dBFS, on the flat channel of the DC cases and
+without DC, reads a block power of 139 on the listen antenna, 15 dB above
+``TARGET`` 98. ``MAX_GAIN`` is 64, so the noise before the burst cannot
+raise the gain, and ``FAULT_CFG.FLOOR`` is 0, so that no noise block at
+``MAX_GAIN`` is taken as a dead antenna. With ``MAX_STEP`` 2, ``DEADBAND``
+2, ``SETTLE`` 235 and ``LATENCY`` 4, the AGC blocks run without a gap from
+the start of PREROLL at sample 1,196 (window start 2,540), and the first
+block that holds the cyclic prefix (4,716 to 4,779) steps the gain down by
+2 dB. The blocks after it read 137, 132, 127 and 119, each more than 2
+dB above the target, so each step follows the one before by ``66 + LATENCY
++ SETTLE`` = 305 samples. A block that ends with sample ``n`` moves the gain
+word on the strobe of ``n + 2``, so the steps reach the antenna
+(``STEP_INDEX``) at 4,786, 5,091, 5,396, 5,701 and 6,006, the fifth decided
+on the block from 5,936 to 5,999.
+
+``LISTEN_CFG.THRESH`` is 65,408 (0.998), between the float listen metric at
+T0 - 1 and at T0, so the candidate that freezes the AGC is T0 itself. The
+loop then changes the gain word on the strobes of samples up to T0 + 3, so a
+step decided on the block that ends at T0 + 1 is the latest one, at T0 +
+``LATENCY`` + 4, and a restore found in the block that ends at T0 + 2 is
+the latest restore, at T0 + ``LATENCY`` + 5. Each pair of cases moves the
+burst by one sample against these blocks, so together the cases place the
+freeze between the strobes of T0 + 3 and T0 + 4. Every case checks the
+burst's status, events, framing, BER (at most 0.001), demapping and EVM
+within 0.3 dB of the float model, which takes the same gain log. It reads
+``STEP_INDEX``, ``SYNC_GAIN.STEPS`` and the final ``GAIN``, and its
+``gain_log`` check requires the last step at the antenna at the same index
+and the float model's candidate at T0. The cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Content
+   * - ``t0_step_last``
+     - T0 5,998. The fifth step is decided on the block that ends at T0 +
+       1 and must reach the antenna at 6,006 (T0 + ``LATENCY`` + 4), with
+       five steps in the log and ``GAIN`` 54. A freeze that takes hold
+       before the strobe of T0 + 3 drops this step and fails the case
+       with ``STEP_INDEX`` 5,701 and four steps
+   * - ``t0_step_frozen``
+     - T0 5,997. The fifth step would reach the antenna at T0 +
+       ``LATENCY`` + 5, so the freeze must drop it, leaving four steps,
+       ``STEP_INDEX`` 5,701 and ``GAIN`` 56. A loop that still moves the
+       gain word on the strobe of T0 + 4 applies the step at 6,006, past
+       T0 + ``LATENCY`` + 4, and fails the index, the step count and the
+       gain
+   * - ``t0_restore_last``
+     - T0 5,997, ``MIN_GAIN`` 56, ``CLIP_LIMIT`` 0, and the listen antenna
+       at full scale on samples 5,998 and 5,999 (T0 + 1 and T0 + 2). The
+       fifth block is taken at ``MIN_GAIN``, ends at T0 + 2 and is
+       saturated, so the gain word returns to 58, the gain of the last
+       block in range. The restore must reach the antenna at 6,006 (T0 +
+       ``LATENCY`` + 5) with ``LISTEN_ANT_FAULT``, five entries in the log
+       and ``GAIN`` 58. A restore that needs the loop to run on the strobe
+       at which it is applied, as a step does, is dropped, and the case
+       fails with ``STEP_INDEX`` 5,701, four steps and no fault
+   * - ``t0_restore_frozen``
+     - T0 5,996 with the full-scale samples of ``t0_restore_last``, now
+       T0 + 2 and T0 + 3. The saturated block ends at T0 + 3, so its check
+       falls after the freeze, and the case expects no restore, no
+       ``LISTEN_ANT_FAULT``, four steps and ``GAIN`` 56. A fault check
+       that still runs on the strobe of T0 + 4 restores the gain at 6,006,
+       T0 + ``LATENCY`` + 6, and fails the index, the step count and the
+       event
+
+The four cases pass on the current RTL, each in 15 to 20 s of ``make
+case-NAME`` like their neighbours. The design's ``STEP_INDEX`` and the
+first sample at the new gain in ``rec_rf.txt`` agree in every case, and
+``SYNC_GAIN`` counts the step or the restore after T0.
 
 5.10 Signal level sweep
 -----------------------
