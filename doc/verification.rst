@@ -1118,16 +1118,9 @@ The same twenty shards run again with ``ACQ_TUNE.IFO_CHARGE = 0`` as
 ``acq_w0_e07_s00`` to ``acq_w0_e57_s09``, with the float model in the same
 setting. They run in ``make test-stats-long``, not in ``make test``.
 
-The long acquisition runs of this section (``make test-stats-long`` and
-``make test-stats-ifodc-long``) used the RTL of release 1.1 without its
-final change to the gain log's latch (architecture specification, section
-9.17.4), and that change was not rerun through them. It concerns a gain
-step reported in the cycle in which a search starts, which no shard of
-these runs is known to exercise.
-
-The last run of ``make test-stats-long`` passed all twenty shards and the
-judgement, with the figures below as RTL / float model on the same recorded
-samples.
+On the final RTL of release 1.1, ``make test-stats-long`` passed all
+twenty shards and the judgement, with the figures below as RTL / float
+model on the same recorded samples.
 
 .. list-table::
    :header-rows: 1
@@ -1152,10 +1145,12 @@ samples.
 At the default charge the same bursts give 100.0 % and 99.6 % IFO correct.
 The RTL and the float model decide every burst alike but one. In burst 17
 of ``acq_w0_e57_s04`` (``eps_int`` 6, ``eps_frac`` -0.300) both sides take
-the same timing and search mask, and the design applies a fraction of
--19972/65536 where the float model applies -0.30464. The float model's
-metric is then a near tie, 8118.12 for shift 5 and 8118.13 for shift 6, so
-the float model decides 6 and the design 5 on that fixed-point difference.
+the same timing and search mask and apply the same fraction within
+3 x 10^-6 (-19972/65536 in the design, -0.304751 in the float model). The
+float model's metric is a near tie there, 8118.137 for shift 5 and
+8118.147 for shift 6. That difference is far below the 1/64 step of the
+design's logarithm, and the float model decides 6 where the design
+decides 5.
 
 The integer-offset statistics ``acq_ifo_flat10`` to ``acq_ifo_mp30`` hold
 200 bursts per group at 10 and 20 dB and 500 at 30 dB, for the flat channel
@@ -1365,11 +1360,12 @@ passes as the other groups, at 200 bursts per offset. ``make test`` runs
 one shard of 10 bursts per offset as its own group. At 10 bursts the
 2-point limit allows no net loss against the float model, and such a group
 must in addition decide right every burst that the float model decides
-right (``stats_ifo_paired``). The last runs of ``make
-test-stats-ifodc-long`` and of ``make test-stats`` (short shards) gave the
-integer-offset correct detection below, and the long target also the
-fractional MSE. The long target passed all 24 shards and the judgement, and there the RTL and
-the float model with its own DC estimate decided every burst alike.
+right (``stats_ifo_paired``). The table below gives the integer-offset
+correct detection and the fractional MSE of ``make test-stats-ifodc-long``
+on the final RTL of release 1.1, and the detection of the short shards
+from the last run of ``make test-stats``. The long target passed all 24
+shards and the judgement, and the RTL and the float model with its own DC
+estimate decided every burst alike.
 
 .. list-table::
    :header-rows: 1
