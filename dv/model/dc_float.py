@@ -181,6 +181,18 @@ class DcReplay:
                 "step_index": log[-1][0] if log else None,
                 "dc_pre": periods[-2] if log else None}
 
+    def restarted(self, first, front):
+        """A search restarted on a stronger peak keeps the estimate and the period DCs
+        of the first search, and takes the gain log latched for its own T0."""
+        log = front["log"]
+        periods = [np.array(p, dtype=complex) for p in
+                   ds.period_estimates(list(first["dc"]), log, exact=False,
+                                       scaled=self.scaled)]
+        return {"dc": first["dc"], "rank": first["rank"], "log": log,
+                "log_full": front["log_full"], "periods": periods,
+                "step_index": log[-1][0] if log else None,
+                "dc_pre": periods[-2] if log else None, "restart_of": first, "own": front}
+
     def samples(self, front):
         return burst_samples({"raw": self.raw, "gain": self.word}, front)
 

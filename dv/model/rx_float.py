@@ -22,6 +22,11 @@ OUTER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) >= 72])
 INNER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) < 72])
 DATA_INDEX = {int(f): i for i, f in enumerate(nm.DATA_FREQS)}
 
+# Search length in samples (3,650 cycles), and the T0 distance at which a stronger
+# detection no longer aborts a running search
+SEARCH_SAMPLES = 913
+ABORT_REACH    = nm.N
+
 
 # -----------------------------------------------------------------------------
 # Recorded samples
@@ -576,6 +581,7 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
     peaks = listen(listen_y, window_start, window_start + window_len,
                    listen_cfg["THRESH"] / 65536.0, holdoff, history_start, with_gamma=True,
                    delayed=delayed)
+    running = None
     for t0, listen_metric, gamma in peaks:
         if t0 - 1023 - 64 < 0 or t0 + 64 > size:
             continue
@@ -583,6 +589,12 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
         samples = y
         if replay is not None:
             front = replay.choose(t0)
+            # A stronger detection during a running search restarts it with the DC
+            # that the first search of the chain chose
+            if running is not None and listen_metric > running["metric"] and \
+                    t0 - running["t0"] < ABORT_REACH and \
+                    t0 + replay.delay < running["end"]:
+                front = replay.restarted(running["front"], front)
             samples = replay.samples(front)
         mask = search_mask(energy, rx_cfg["ANT_MASK"], t0, holdoff)
         sync = fine_search(samples, mask, t0, rx_cfg["SEARCH_WIN"],
@@ -597,6 +609,9 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
             listen_ant = rx_cfg["LISTEN_ANT"]
             apply_cp(sync, track_cfg(cfg), listen_ant, cp_clipped(clip, listen_ant, t0))
             return sync
+        if replay is not None:
+            running = {"t0": t0, "metric": listen_metric, "front": front,
+                       "end": t0 + replay.delay + SEARCH_SAMPLES}
     return None
 
 

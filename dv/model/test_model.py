@@ -1015,6 +1015,29 @@ def test_dc_select():
            np.max(np.abs(fronts[0]["dc"] / 10.0 ** (-14 / 20.0) - truth)) < 1.0,
            f"dc_pre / dc {np.round(pre[0], 3)}, residual DC {max(residual):.2f}")
 
+    # A search restarted on a later, stronger peak keeps the first peak's estimate
+    # and takes the gain log of its own T0
+    registers = dict(case["registers"], LISTEN_CFG={"HOLDOFF": 32}, RX_CFG={"LISTEN_ANT": 0})
+    replay = dcf.DcReplay(rec, {"registers": registers})
+    replay.preroll(first["preroll"], first["window_start"])
+    decoy = replay.choose(3600)
+    own = replay.choose(4100)
+    late = replay.choose(5000)
+    front = replay.restarted(decoy, own)
+    periods = [np.asarray(p) for p in front["periods"]]
+    result("restarted search keeps the first estimate and takes its own log",
+           [i for i, _ in decoy["log"]] == [2740, 3010] and
+           [i for i, _ in front["log"]] == [3010] and
+           np.array_equal(front["dc"], decoy["dc"]) and len(periods) == 2 and
+           np.allclose(periods[0], decoy["dc"] * 10.0 ** (10 / 20.0)) and
+           np.allclose(periods[1], decoy["dc"]) and front["own"] is own,
+           f"logs {decoy['log']} and {front['log']}, ranks {decoy['rank']} and {own['rank']}")
+    front = replay.restarted(decoy, late)
+    result("restarted search ignores the estimate of its own T0",
+           late["rank"] != decoy["rank"] and not np.array_equal(late["dc"], decoy["dc"]) and
+           np.array_equal(front["dc"], decoy["dc"]) and front["log"] == [] and
+           len(front["periods"]) == 1, f"ranks {decoy['rank']} and {late['rank']}")
+
     # With DC_SCALED clear the entry from before the steps is taken as it is
     chosen = ds.run(rec, fixed, [first, second])[0]
     unscaled = [16 * v * 10.0 ** (6 / 20.0) for d in dc64 for v in d]
