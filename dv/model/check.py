@@ -861,6 +861,90 @@ class Checker:
               f"float {evm[1, 1]:.2f} dB, float with the known DC {evm[2, 1]:.2f} dB, "
               f"rule loss {evm[1, 1] - evm[2, 1]:+.2f} dB")
 
+    def check_restart_dc(self, options):
+        """A search restarted on a stronger peak keeps the DC estimate chosen for the
+        first peak's T0. The float model must see the restart, and its EVM next to DC
+        with the estimate that the burst's own T0 would choose must be at least
+        min_gap_db worse, so that the evm_dc check tells the two rules apart."""
+        half_width = int(options.get("half_width", 8))
+        gap = float(options.get("min_gap_db", 3.0))
+        for index in options.get("jobs", [0]):
+            job = self.case["jobs"][index]
+            name = f"restart DC job {job['index']}"
+            sync = self.float_receptions()[job["index"]]
+            front = sync.get("front") if sync is not None else None
+            if front is None or "restart_of" not in front:
+                self.result(name, False, "the float model saw no restarted search")
+                continue
+            burst = self.burst_of(job)
+            bits = self.bits_per_sc(job)
+            truth = self.truth_bits(burst, bits)
+            y = rf.dcf.burst_samples(self.rf(), front["own"])
+            _, own, _ = rf.receive(y, sync, self.case["registers"], int(job["mcs"]),
+                                   int(job["nsym"]))
+            rule = self.float_receive(job)
+            if own is None or rule is None:
+                self.result(name, False, "float values missing")
+                continue
+            near = self.near_dc(nm.DATA_FREQS, burst["eps_int"], half_width)
+            pam = np.array([nm.map_bits(truth[m], bits) for m in range(int(job["nsym"]))])
+            evm_rule = rf.evm_db(rule[:, near], pam[:, near])
+            evm_own = rf.evm_db(own[:, near], pam[:, near])
+            first = front["restart_of"]
+            self.result(name, evm_own - evm_rule >= gap,
+                        f"float within {half_width} bins of DC {evm_rule:.2f} dB with the "
+                        f"first T0's estimate (rank {first['rank']}), {evm_own:.2f} dB with "
+                        f"the burst's own (rank {front['own']['rank']}), at least {gap} dB "
+                        f"apart")
+
+    def check_log_wait(self, options):
+        """With DC_SCALED set, a search request waits K + 2 cycles after its detection
+        for a gain log of K steps, and a request restarted on a stronger peak does not
+        wait again (interface specification, sections 3.3 and 3.4). The first request's
+        delay after its detection must exceed the restarted one's by exactly the first
+        log's wait, and the restarted log must hold a step, so that a second wait would
+        show."""
+        _, syncs, _ = self.apb()
+        records = rc.read_acq(self.outdir)
+        for index in options.get("jobs", [0]):
+            job = self.case["jobs"][index]
+            name = f"log wait job {job['index']}"
+            status = [s for s in syncs if s["tag"] == job.get("tag")]
+            if not status:
+                self.result(name, False, "no status with the job's tag")
+                continue
+            passed = [i for i, r in enumerate(records) if r["kind"] == "F" and r["pass"]
+                      and r["timing_index"] == status[0]["timing_index"]]
+            requests = [i for i in range(passed[0]) if records[i]["kind"] == "S"] \
+                if passed else []
+            if len(requests) < 2 or any(records[i]["kind"] == "F"
+                                        for i in range(requests[-2], requests[-1])):
+                self.result(name, False, "no restarted request before the passing result")
+                continue
+
+            # Each request against the detection of its own peak
+            delays = []
+            for i in requests[-2:]:
+                peak = (records[i]["centre"] + nm.N - 1) % (1 << 32)
+                found = [r for r in records[:i] if r["kind"] == "D" and r["peak_index"] == peak]
+                if not found:
+                    break
+                cycle = records[i]["cycle"]
+                delays.append((peak, cycle, cycle - found[-1]["cycle"]))
+            if len(delays) < 2:
+                self.result(name, False, "a request without its detection")
+                continue
+
+            # Gain logs of both peaks from the steps at the antenna before each request
+            logs = [bt.burst_gain_log(self.antenna_steps(cycle), peak)[0]
+                    for peak, cycle, _ in delays]
+            wait = len(logs[0]) + 2 if logs[0] else 0
+            seen = delays[0][2] - delays[1][2]
+            self.result(name, seen == wait and len(logs[1]) > 0,
+                        f"first request {delays[0][2]} cycles after its detection (log of "
+                        f"{len(logs[0])}), restarted {delays[1][2]} (log of {len(logs[1])}), "
+                        f"difference {seen}, expected {wait}")
+
     # -------------------------------------------------------------------------
     # EVM loss against the float model, job by job
     # -------------------------------------------------------------------------
@@ -1447,15 +1531,25 @@ class Checker:
     # -------------------------------------------------------------------------
     # Gain log of a burst
     # -------------------------------------------------------------------------
+    def antenna_steps(self, before):
+        """Gain changes at the antenna before a cycle, each as its first sample at the
+        new gain and its size in dB."""
+        rec = self.rf()
+        gain = rec["gain"]
+        changes = np.nonzero((gain[1:] != gain[:-1]) & (rec["cycle"][1:] < before))[0] + 1
+        return [(int(rec["sample"][i]), bt.clamp_db(int(gain[i]) - int(gain[i - 1])))
+                for i in changes]
+
     def check_gain_log(self, options):
         """SYNC_GAIN read after each job's status against the gain log that the interface
         specification (section 7.1) forms from the gain changes at the antenna and the
         T0 of the search that passed. The jobs listed in overflow must hold more steps
         in their span than the log."""
         for index in options.get("jobs", [0]):
-            self.gain_log_of(self.case["jobs"][index], index in options.get("overflow", []))
+            self.gain_log_of(self.case["jobs"][index], index in options.get("overflow", []),
+                             index in options.get("pushed_out", []))
 
-    def gain_log_of(self, job, overflow):
+    def gain_log_of(self, job, overflow, pushed_out=False):
         name = f"gain log job {job['index']}"
         reads, syncs, _ = self.apb()
         status = [s for s in syncs if s["tag"] == job.get("tag")]
@@ -1478,13 +1572,9 @@ class Checker:
             self.result(name, False, "no passing search with the status's timing index")
             return
 
-        # Steps at the antenna before the status, each at its first sample at the new gain.
-        # The AGC is frozen from the burst's search to the end of the burst.
-        rec = self.rf()
-        gain = rec["gain"]
-        changes = np.nonzero((gain[1:] != gain[:-1]) & (rec["cycle"][1:] < sync_cycle))[0] + 1
-        steps = [(int(rec["sample"][i]), bt.clamp_db(int(gain[i]) - int(gain[i - 1])))
-                 for i in changes]
+        # Steps at the antenna before the status. The AGC is frozen from the burst's
+        # search to the end of the burst.
+        steps = self.antenna_steps(sync_cycle)
         log, full = bt.burst_gain_log(steps, t0)
         span = [index for index, _ in steps
                 if (index - (t0 - bt.BURST_LEAD)) % (1 << 32) < (1 << 31)]
@@ -1494,6 +1584,13 @@ class Checker:
         if overflow:
             self.result(f"{name} overflow reached", full,
                         detail if full else f"gain log overflow not reached: {detail}")
+
+        # A full log whose oldest step lies outside the span pushed that step out
+        if pushed_out:
+            older = [index for index, _ in steps if index not in span]
+            reached = len(span) == bt.GAIN_LOG_DEPTH and bool(older)
+            self.result(f"{name} step pushed out before the span", reached,
+                        f"{detail}, newest step before the span {older[-1] if older else None}")
 
         values = [r["data"] for r in reads
                   if r["addr"] == rg.ADDRESS["SYNC_GAIN"] and r["cycle"] > sync_cycle]
@@ -1638,6 +1735,7 @@ class Checker:
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("kept", self.check_kept), ("abort", self.check_abort),
                  ("gain_log", self.check_gain_log),
+                 ("restart_dc", self.check_restart_dc), ("log_wait", self.check_log_wait),
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
                  ("backend", self.check_backend), ("figures", self.check_figures),
                  ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate)]
