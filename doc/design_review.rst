@@ -982,8 +982,10 @@ The findings are listed in the order they were raised.
      - minor
      - Each is written as the design follows it (interface specification,
        sections 3.3, 4.3, 7.1 and 7.3). None was a fault.
-     - case ``bad_job_contrast`` (refused job). No case for the other four.
-       Known-issues list
+     - cases ``bad_job_contrast`` (refused job), ``kept_search_timeout``,
+       ``restart_search_dc``, ``gain_log_zero_step`` and
+       ``gain_log_pushed_out``. The age of the pushed-out entry has no
+       case. Known-issues list
    * - 109
      - A listen antenna that reads zeros from after PREROLL leaves a constant
        after the DC removal, which correlates perfectly. Both models detect

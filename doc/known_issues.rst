@@ -184,11 +184,14 @@ failing test (``test:stress-20`` in section 1).
        ``ceil((K + 2) / 4)`` for a log of ``K`` steps, to 90 for a full
        log (interface specification, section 3.4).
    * - Rules of the gain log without a case
-     - A timeout against a kept search, the DC estimate and log wait of a
-       restarted search, a step of 0 dB and the ageing of the entry pushed
-       out of the log are stated as the design follows them (interface
-       specification, sections 3.3, 7.1 and 7.3), but no case exercises
-       them.
+     - Two parts of the rules of sections 3.3 and 7.3 of the interface
+       specification have no case. The step pushed out of the log is aged
+       like the steps in it, which shows at the ports only for a burst 2^31
+       samples after that step, beyond any simulation, so
+       ``gain_log_pushed_out`` covers only its test against the span. A
+       gain step that makes the search mask of a kept detection non-empty
+       in the very cycle in which the timeout would fire needs a step placed
+       to the cycle against the timeout, which no case does.
    * - One kept detection
      - A detection that arrives while a stronger one is kept is dropped,
        and its burst is lost (``limit_kept_drop``).

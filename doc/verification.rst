@@ -444,7 +444,15 @@ the design. The estimators restart at the first PREROLL, at each gain change
 and at each such burst end, keep the estimates on the 704-sample grid and at
 the end of each settling window, and a burst's estimate is chosen at its
 detection (``HOLDOFF + 5`` samples after T0) with the choice of
-``dc_select.py`` in floating point (section 4.5). The listen detector
+``dc_select.py`` in floating point (section 4.5). A detection that the
+design would take as a restart of a running search keeps the estimate of
+the first search of that chain, with the gain log of its own T0 (interface
+specification, section 3.3). The float model treats a detection as such
+when its listen metric is higher than that of a float search that failed,
+its T0 lies less than 1,024 samples after that search's T0, and it comes
+before that search would have ended, 913 samples (3,650 cycles) after its
+detection. It has no abort of a search that would pass, and it searches a
+kept detection at its own detection. The listen detector
 removes the live estimate from the current sample of each pair and the
 estimate of the pairing cycle from its delayed sample, as the design does
 (architecture specification, section 9.4.2). The fine search and the
@@ -634,7 +642,9 @@ their use in the conditioning are checked against the gain table. On the same re
 must take the estimates of the floating-point sequencer model for both
 bursts, and its samples must keep less than one unit of DC before and after
 the recorded step, which fails when the estimate at the old gain is not
-removed before the step.
+removed before the step. A search restarted on a later peak must keep the
+estimate and period DCs chosen for the first peak, with the gain log of its
+own T0, also where its own T0 would take another estimate.
 
 4.7 Bit-true back end
 ---------------------
@@ -1520,7 +1530,23 @@ fails every check that needs it. The checks are listed below.
        centre plus 1,023). The first ``SYNC_GAIN`` read after the status
        must give that log's step count, ``LOG_FULL`` and the job's tag. For
        a job of ``overflow`` the span must hold more steps than the log, or
-       the check fails with ``gain log overflow not reached``
+       the check fails with ``gain log overflow not reached``. For a job of
+       ``pushed_out`` the span must hold exactly 21 steps with an older
+       step before it, which the log has pushed out
+   * - ``restart_dc``
+     - For each job of ``jobs``, the float model must take the burst's
+       search as a restart (section 4.4), and its EVM within eight bins of
+       DC with the estimate that the burst's own T0 would choose must be at
+       least ``min_gap_db`` (default 3) worse than with the estimate of the
+       first T0. The ``evm_dc`` check then tells the two rules apart
+   * - ``log_wait``
+     - For each job of ``jobs``, run with ``AGC_CFG.DC_SCALED`` set, the
+       passing search must be a restart of a search that did not end. The
+       delay from each request's detection (``rec_acq.txt``) to the request
+       is taken, and the first request's must exceed the restarted one's by
+       exactly ``K + 2`` cycles, with ``K`` the steps in the first T0's
+       gain log (0 when that log is empty). The restarted T0's log must hold
+       a step, so that a second wait would show
    * - ``abort``
      - The float model finds a weaker peak before the burst's. A polled
        ``ACQ_STATE`` of SEARCH comes before T0's strobe and holds for the
@@ -2002,6 +2028,130 @@ raises it with the steps of the ramp, to 1.4 to 2.4 LSB after the 4 and
 after the 8 dB of ``dc_ramp6_scaled``. That error falls on the DC bin.
 Over the whole burst the float model stays within 0.8 dB of the exact DC.
 The float model's gain log counts the same steps as ``SYNC_GAIN`` must.
+
+The cases below exercise four rules of the gain log that the interface
+specification states for particular sequences (sections 3.3, 7.1 and 7.3).
+Each is checked for its status, events, counters, framing and bit errors
+as well, and each closes with the result that fails when the rule is
+broken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Content
+   * - ``kept_search_timeout``
+     - The tone, burst and saturated spans of ``kept_search_step`` with the
+       AGC off and a window of 1,400 samples, so that the job's timeout time
+       (``window_start + 1432``) passes while the tone's search runs. That
+       search fails with an empty search mask, because antennas 1 to 3
+       ended PREROLL saturated and the listen antenna is saturated from
+       T0 + 185 to T0 + 420, and no gain step can end the wait of the kept
+       detection. The job must end with ``JOB_TIMEOUT`` in that LISTEN
+       cycle, with ``CNT_TIMEOUT`` 1, one false alarm, no status of its own
+       and neither ``ALL_EXCLUDED`` nor ``ERROR``. The ``kept`` check shows
+       that the burst was detected during the tone's search. A second burst
+       7,100 samples later must be received without bit error. A design
+       whose timeout did not end the wait would search the kept detection
+       once the listen antenna's next block is clear, and would then either
+       publish a status with the first job's tag or count a second false
+       alarm. The other outcome of the rule, a kept detection searched after
+       the timeout time with a search mask that is not empty, is
+       ``limit_kept_detection``, whose tone search fails about 270 samples
+       after its timeout time
+   * - ``restart_search_dc``
+     - The decoy and burst of ``limit_abort_search`` (T0 3,500 and 4,300,
+       the burst's listen metric about twice the decoy's) at ``eps`` 15.3,
+       with the AGC on (``INIT_GAIN`` and ``MAX_GAIN`` 64, ``TARGET`` 68,
+       ``MAX_STEP`` 15, ``DEADBAND`` 10) and ``DC_SCALED`` set. The decoy
+       draws one step of -14 dB at sample 2,320, inside its own span and
+       701 samples before the burst's cyclic prefix. The decoy's T0 then
+       takes the estimate from before the step (rule 3), and the burst's own
+       T0 would take one after it (rule 1). A DC of -54.5 dBFS at gain word
+       64 on every antenna, from sample 2,250 to 2,750, enters only the
+       estimates after the step. The burst restarts the decoy's search and
+       must keep the decoy's estimate, with EVM over the burst and within
+       eight bins of DC at most 0.3 dB worse than the float model, which
+       follows the restart (section 4.4). ``SYNC_GAIN.STEPS`` must read 0, because the step lies
+       in the decoy's span and not in the burst's. A second job repeats the
+       pair 10,000 samples later with ``TARGET`` 80, ``MAX_STEP`` 8 and
+       ``DEADBAND`` 6, written before its push, so that a step falls in the
+       decoy's cyclic prefix and one in the burst's. The decoy's log holds
+       two steps and the burst's one (``SYNC_GAIN.STEPS`` 1), and the
+       ``log_wait`` check requires the first request to wait four cycles for
+       its log and the restarted one none. A design that chose the estimate
+       again for the burst's T0 would take the added DC and lose about 12 dB
+       next to DC against the float model (``restart_dc``), one that kept
+       the decoy's log would read one step too many in both jobs, and one
+       whose restarted request waited again would show a difference of one
+       cycle instead of four
+   * - ``gain_log_zero_step``
+     - One 16QAM burst of two data symbols with T0 at the first sample of
+       its window, and the AGC on with ``INIT_GAIN`` 64, the word that
+       ``rf_gain_o`` holds from reset, ``MAX_GAIN`` 64 and ``TARGET`` 200,
+       above any input. The load of ``INIT_GAIN`` at the first PREROLL
+       reaches the antenna about T0 - 1340, inside the burst's span, and
+       every decision of the loop asks for a step up that ``MAX_GAIN``
+       holds at 0 dB. No gain word changes, so ``SYNC_GAIN`` must read 0,
+       and ``GAIN_STATUS`` (64) and ``STEP_INDEX`` (0) must keep their reset
+       values. The burst must be decoded without bit error and within 0.3 dB
+       of the float model. A design that logged a step of 0 dB would count
+       at least the load in ``SYNC_GAIN.STEPS`` and show its index in
+       ``STEP_INDEX``
+   * - ``gain_log_pushed_out``
+     - ``gain_log_overflow`` with the first job's window, and with it
+       PREROLL and the gain climb, three samples earlier. Of the 22 steps
+       of the climb and the attack step, the oldest falls at sample 4,656,
+       one sample before the burst's T0 - 1343, and is pushed out of the log
+       when the attack step shifts in. The ``gain_log`` check confirms the
+       21 steps in the span and the older step before it, and ``SYNC_GAIN``
+       must read 21 steps with ``LOG_FULL`` clear. The second job is
+       checked as in ``gain_log_overflow``. A design that set ``LOG_FULL``
+       whenever a step left the log, or judged the pushed-out step one
+       sample off, would set the flag. The age limit of that step (2^20
+       samples) shows at the ports only after the sample count has wrapped,
+       2^31 samples after the step, which no simulation reaches
+
+Each case was also run with a deliberately wrong expectation in a copy of
+the checks (the kept burst received, the load of ``INIT_GAIN`` counted as a
+step, the log tested for the decoy's T0, a second wait of the restarted
+request, ``LOG_FULL`` for any step pushed out), and each failed. The last
+run of each case with ``make case-<case>`` gave the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Result
+   * - ``kept_search_timeout``
+     - The tone's search failed at sample 4,731, 199 samples after the
+       timeout time, and ``JOB_TIMEOUT`` was seen 6 cycles later, with
+       ``CNT_FALSE_ALARM`` 1, ``CNT_TIMEOUT`` 1, ``ERR_STATUS`` 0 and no
+       status of the first job. The second burst was decoded without bit
+       error
+   * - ``restart_search_dc``
+     - In the first job the decoy drew one step of -14 dB (64 to 50) at
+       sample 2,320, and its search was restarted by the burst's detection
+       without a false alarm. ``SYNC_GAIN`` read 0, the EVM was -31.15 dB
+       against -31.15 dB for the float model, and within eight bins of DC
+       -33.14 dB against -32.93 dB, where the float model with the burst's
+       own estimate (rule 1 in place of rule 3) reached -20.29 dB. In the
+       second job the steps were -8 dB at 12,306 and -7 dB at 13,288,
+       ``SYNC_GAIN`` read 0x2000_0001, the first request came 5 cycles after
+       its detection and the restarted one 1 cycle after its own, and the
+       EVM was -31.65 dB against -31.68 dB. Neither burst had a bit error
+   * - ``gain_log_zero_step``
+     - No gain change in ``rec_rf.txt``, ``SYNC_GAIN`` 0, ``GAIN_STATUS``
+       0x40 and ``STEP_INDEX`` 0. No bit error, EVM -33.99 dB against
+       -34.04 dB for the float model
+   * - ``gain_log_pushed_out``
+     - The steps from 4,722 to 5,976, 66 samples apart, and the attack step
+       at 6,696 were the 21 of the span, and the step at 4,656 (T0 - 1344)
+       was pushed out. ``SYNC_GAIN`` 0x15, 21 steps with ``LOG_FULL``
+       clear. The second job read 5 steps and was decoded without bit
+       error
 
 5.10 Signal level sweep
 -----------------------
