@@ -2048,9 +2048,9 @@ broken.
        search fails with an empty search mask, because antennas 1 to 3
        ended PREROLL saturated and the listen antenna is saturated from
        T0 + 185 to T0 + 420, and no gain step can end the wait of the kept
-       detection. The job must end with ``JOB_TIMEOUT`` in that LISTEN
-       cycle, with ``CNT_TIMEOUT`` 1, one false alarm, no status of its own
-       and neither ``ALL_EXCLUDED`` nor ``ERROR``. The ``kept`` check shows
+       detection. The job must then end with ``JOB_TIMEOUT``, with
+       ``CNT_TIMEOUT`` 1, one false alarm, no status of its own and neither
+       ``ALL_EXCLUDED`` nor ``ERROR``. The ``kept`` check shows
        that the burst was detected during the tone's search. A second burst
        7,100 samples later must be received without bit error. A design
        whose timeout did not end the wait would search the kept detection
