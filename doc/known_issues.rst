@@ -13,10 +13,10 @@ The tests below fail on the current design. Each stays in the suite, and
 ``make test`` reports it as a known issue and does not fail on it. The
 figures are from ``make test``, except for the stress streams and the long
 EVM statistics, whose figures are from ``make test-stress-long`` and ``make
-test-evm-stats-long``. Those two runs used the RTL of release 1.1 without
-its final change to the gain log's latch and the DC history (architecture
-specification, sections 9.17.3 and 9.17.4), and that change was not rerun
-through them.
+test-evm-stats-long``. The long EVM statistics ran on the RTL of release
+1.1. The stress streams used that RTL without its final change to the gain
+log's latch and the DC history (architecture specification, sections
+9.17.3 and 9.17.4), and that change was not rerun through them.
 
 .. list-table::
    :header-rows: 1
@@ -59,11 +59,12 @@ through them.
      - One burst of 400 is 0.31 dB worse in the design than in the float
        model (``evm_stats_s10`` job 1, 256QAM, 30 dB, six symbols, 18 ppm:
        -30.70 against -31.01 dB), against a bound of 0.3 dB. The design's
-       listen peak lies three samples from the float model's, where the two
-       metrics differ by 3 x 10^-6, so the applied fractions differ (-19,953
-       against -19,869). Given the design's fraction, the float model is
-       within 0.04 dB of the design. Every other criterion of the run
-       passes. The run is outside ``make test``.
+       listen peak lies three samples before the float model's, where the
+       float metric is 8 x 10^-6 higher. The applied fraction follows the
+       correlation at the peak, so the fractions differ (-19,953 against
+       -19,874). Given the design's fraction, the float model is within
+       0.04 dB of the design. Every other criterion of the run passes. The
+       run is outside ``make test``.
    * - ``test:stress-12``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. Job 3, a two-symbol 64QAM burst and the first job

@@ -2779,11 +2779,10 @@ overlaps its burst, so the listen antenna's estimate moves under the
 delayed samples of the correlation.
 
 ``make test-evm-stats-long`` simulated its 56 shards on the RTL of release
-1.1 without its final change to the gain log's latch and the DC history
-(architecture specification, sections 9.17.3 and 9.17.4), and was judged
-with the float listen detector on the pairing-cycle DC. Every shard passed
-its own checks. The run fails on one burst of 400. The table gives its
-figures in the same form.
+1.1 and was judged with the float listen detector on the pairing-cycle DC.
+It took 44 minutes at ``-j3`` on a machine shared with other jobs. Every
+shard passed its own checks, and the run fails on one burst of 400. The
+table gives its figures in the same form.
 
 .. list-table::
    :header-rows: 1
@@ -2826,13 +2825,18 @@ figures in the same form.
      - +0.02
 
 Every burst of both 256QAM groups is within 2 dB of the genie chain. The
-burst that misses is job 1 of ``evm_stats_s10`` (18 ppm), at -30.70 dB in
-the design against -31.01 dB in the float model. The design's listen peak
-is three samples from the float model's, on a near tie of the metric
-(0.9934859 against 0.9934887 in the float model), so the applied fractions
-differ (-19,953 against -19,869). With the design's fraction the float
-model gives -30.74 dB. With the earlier float listen detector the same run
-had two bursts over the bound, this one and job 2 of ``evm_stats_s02``.
+closest is job 4 of ``evm_stats_s05`` (-4 ppm), with the float model 1.999
+dB above the genie chain. The burst that misses is job 1 of
+``evm_stats_s10`` (18 ppm), at -30.70 dB in the design against -31.01 dB in
+the float model. The design's listen peak is at sample 20,096, the true T0,
+and the float model's three samples later, on a near tie of the metric
+(0.9934842 at the design's peak against 0.9934925 in the float model). Both
+fine searches give the same timing and ``EPS_FRAC`` (-19,024). At
+``CP_WEIGHT`` 16 the applied fraction is the phase of the listen
+correlation at the peak, so the applied fractions differ (-19,953 against
+-19,874, truth -19,597). The float model's correlation at the design's peak
+also gives -19,953, and with that fraction the float model reaches -30.74
+dB, 0.04 dB from the design.
 
 Before the current design, both targets were run with the reset values of
 ``TRACK_CFG`` and ``RX_TUNE``, on a design whose estimator and loop did
@@ -3026,8 +3030,8 @@ On the recorded samples of the same shards the float model alone was also
 run at ``KP_SHIFT`` 1, ``KI_SHIFT`` 2 and ``PRED_WEIGHT`` 0. Its median EVM
 less the genie chain's was +0.98, +0.87 and +0.47 dB (``evm_stats_s01``,
 ``evm_stats24_s01``, ``evm_qpsk10_s00``) with ``RUN_LEAK`` 1, and +1.17,
-+0.74 and +0.30 dB with ``RUN_LEAK`` 2. The other shards and ``make
-test-evm-stats-long`` have not been run again.
++0.74 and +0.30 dB with ``RUN_LEAK`` 2. The float model alone was not run
+at these settings on the other shards.
 
 5.14 Frequency refinement and tracking cases
 --------------------------------------------
