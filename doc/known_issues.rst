@@ -11,12 +11,13 @@ Pecan-RX known issues
 
 The tests below fail on the current design. Each stays in the suite, and
 ``make test`` reports it as a known issue and does not fail on it. The
-figures are from ``make test``, except for the stress streams and the long
-EVM statistics, whose figures are from ``make test-stress-long`` and ``make
-test-evm-stats-long``. Those two runs used the RTL of release 1.1 without
-its final change to the gain log's latch and the DC history (architecture
+figures are from ``make test``, except for the stress streams, whose
+figures are from ``make test-stress-long`` on the RTL of release 1.1, and
+the long EVM statistics, whose figures are from ``make
+test-evm-stats-long``. That run used the RTL of release 1.1 without its
+final change to the gain log's latch and the DC history (architecture
 specification, sections 9.17.3 and 9.17.4), and that change was not rerun
-through them.
+through it.
 
 .. list-table::
    :header-rows: 1
@@ -77,12 +78,12 @@ through them.
        -24.27 dB in symbol 1).
    * - ``test:stress-16``
      - A stress stream of ``make test-stress-long``, which runs outside
-       ``make test``. Job 20, a one-symbol 256QAM burst, makes 18 errors in
-       6,600 bits (2.73e-3) against a bound of 2e-3, on bins -14 to 0. The
-       float model with the DC rule (rule 5, the estimate of the previous
-       burst) makes the same 18 errors at -27.42 dB against the design's
-       -27.40 dB, and none with the true DC (-35.81 dB). The loss is the
-       DC rule's own.
+       ``make test``. Job 20, a one-symbol 256QAM burst without fault and
+       with no symbol lost, makes 18 errors in 6,600 bits (2.73e-3) against
+       a bound of 2e-3, on bins -14 to 0. The float model with the DC rule
+       (rule 5, the estimate of the previous burst) makes the same 18
+       errors at -27.42 dB against the design's -27.40 dB, and none with
+       the true DC (-35.81 dB). The loss is the DC rule's own.
    * - ``test:stress-20``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. In job 2, a one-symbol 64QAM burst, listen antenna 0
@@ -92,10 +93,11 @@ through them.
        with metric 65535, the fine search passes 791 samples early with
        mask 0xE and an integer offset of 270 against 265, and a closed
        packet of 4,950 LLRs is delivered. The float model with the same DC
-       rule accepts the job too. The interface specification (section 7.5)
-       does not state the outcome for a listen antenna that goes dead after
-       PREROLL, and the verification specification (section 6.12) starts
-       every fault 64 samples before PREROLL, which this draw does not.
+       rule accepts the job too, at the same timing, integer offset and
+       mask. The interface specification (section 7.5) does not state the
+       outcome for a listen antenna that goes dead after PREROLL, and the
+       verification specification (section 6.12) starts every fault 64
+       samples before PREROLL, which this draw does not.
 
 
 2 Unmet targets and open work
@@ -222,12 +224,11 @@ failing test (``test:stress-20`` in section 1).
      - The zeros of a dead listen antenna less the lane's DC estimate are a
        constant, which the listen detector correlates perfectly (a metric
        of full scale). The fine search can then pass at a wrong timing on
-       the other antennas, and the design and the float model
-       both accept such a job, which ``stress-20`` shows (791 and 512
-       samples early). The interface specification (section 7.5) declares
-       the antenna dead only at ``MAX_GAIN`` after settling, and does not
-       say what happens when it goes dead after PREROLL while the gain is
-       elsewhere.
+       the other antennas, and the design and the float model both accept
+       such a job, which ``stress-20`` shows (both 791 samples early). The
+       interface specification (section 7.5) declares the antenna dead only
+       at ``MAX_GAIN`` after settling, and does not say what happens when
+       it goes dead after PREROLL while the gain is elsewhere.
    * - Loop gains with repeated lost symbols
      - The loop holds its rates after a gap, and periodic patterns of one
        in two, two in three, one in three and one in 13 measured symbols

@@ -3804,16 +3804,15 @@ listed below.
        down, on four good antennas, and must meet an ``EPS_FRAC`` error of
        0.01 and a bit error rate of 0.002
 
-``make test-stress-long`` ran on the RTL of release 1.1 without its final
-change to the gain log's latch (architecture specification, section
-9.17.4), and that change was not rerun through it. It concerns a gain step
-reported in the cycle in which a search starts, which no stream is known
-to exercise. Of the 26 streams 23 passed, and ``stress-12``, ``stress-16``
-and ``stress-20`` failed. The streams drew 728 jobs, of which 174 were cut
-off by a reset and 554 were judged to the end, with 68 resets and 63
-disarms. 383 packets were judged for their bit error rate, 190 of them of
-``decode`` jobs and 193 of ``lossy`` jobs. The run took 18 minutes. The
-three failures are listed below.
+``make test-stress-long`` ran on the RTL of release 1.1. Of the 26 streams
+23 passed, and ``stress-12``, ``stress-16`` and ``stress-20`` failed. The
+streams drew 728 jobs, of which 174 were cut off by a reset and 554 were
+judged to the end, with 68 resets and 63 disarms. 383 packets were judged
+for their bit error rate, 190 of them of ``decode`` jobs and 193 of
+``lossy`` jobs. Every packet held its exact LLR count, and no job that
+required no LLR received one except job 2 of ``stress-20``. The run took
+20 minutes at ``-j3`` on a machine shared with other jobs. The three
+failures are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -3829,20 +3828,23 @@ three failures are listed below.
      - 24 errors in 9,900 bits (2.42 x 10^-3) against 2 x 10^-3. Timing,
        ``EPS_INT`` (-114), ``BURST_MASK`` 0xF and the LLR count are exact.
        Every error lies on FFT bins -15 to +14 about the receiver's DC
-       bin, most of them in symbol 1. EVM -24.15 dB in symbol 1 and
+       bin, 19 of them in symbol 1. EVM -24.15 dB in symbol 1 and
        -32.00 dB in symbol 2
      - The float model with the DC rule (rule 1) makes 19 errors
        (1.92 x 10^-3, just within the bound) at -24.27 and -32.12 dB, and
        with the true DC none, at -38.26 and -37.42 dB. The loss is the DC
        rule's own, and the design is 0.12 dB behind the float model
-   * - ``stress-16`` job 20, 256QAM, one symbol, no fault, ``decode``
-     - 18 errors in 6,600 bits (2.73 x 10^-3) on bins -14 to 0. EVM
+   * - ``stress-16`` job 20, 256QAM, one symbol, no fault, ``lossy``
+       because it follows the stall of job 18. No symbol was lost, so the
+       symbol must meet the bound of ``decode``
+     - 18 errors in 6,600 bits (2.73 x 10^-3) on bins -14 to 0, with
+       timing, ``EPS_INT`` (-352) and ``BURST_MASK`` 0xF exact. EVM
        -27.40 dB
      - The float model with the DC rule (rule 5, the estimate of the
        previous burst) makes the same 18 errors at -27.42 dB, and with the
        true DC none, at -35.81 dB. The loss is the DC rule's own
    * - ``stress-20`` job 2, 64QAM, one symbol, ``none``. Listen antenna 0
-       reads exact zeros from sample 10,895 to 14,308, which start 64
+       reads exact zeros from sample 10,895 to 14,307, which start 64
        samples after the previous burst ends and after this job's PREROLL
        began at 9,815
      - One closed packet of exactly 4,950 LLRs with nothing lost. The
@@ -3852,7 +3854,8 @@ three failures are listed below.
        with an integer offset of 270 against 265 and ``BURST_MASK`` 0xE
      - The zeros less the listen lane's DC estimate are a constant, which
        correlates perfectly. The float model with the same DC rule accepts
-       the job too (listen metric 1.0, mask 0xE, timing 512 samples early)
+       the job too, at the same timing, integer offset and mask (listen
+       metric 1.0)
 
 In ``stress-20`` the fault starts after PREROLL, where the schedule of this
 section places every antenna fault from 64 samples before PREROLL, so the
@@ -3862,9 +3865,7 @@ and does not say what happens when it goes dead after PREROLL while the
 gain is elsewhere, so it does not state the outcome ``none`` that the
 testbench expects for this job.
 
-An earlier revision, before clipped samples were kept out of the DC
-estimate, drew the same number of jobs and events. Its run found the
-states below at the events.
+The same run found the states below at the events.
 
 .. list-table::
    :header-rows: 1
@@ -3884,22 +3885,24 @@ states below at the events.
      - 5
    * - Disarm
      - 17
-     - 17
+     - 16
      - 16
      - 2
-     - 11
+     - 12
 
-The receive side was in RECEIVE at 58 events, in FLUSH at 26 and idle at
-47. That run also had 15 resets with a write pending across the reset, 51
-disarms with a packet open, 60 packets with lost symbols (27 with every
-symbol lost), 122 shadowed writes in PREROLL (10 more found the job past
-PREROLL and were not made) and 43 bad pushes. Four of its streams
-(``stress-4``, ``stress-10``, ``stress-17`` and ``stress-18``) failed on
-the bit error rate of bursts that followed an antenna's saturation,
-because their DC estimate averaged the saturated samples and rule 5 could
-hand it on to a later burst. A clipped sample now stays out of the
-estimate (interface specification, section 7.6), and these four streams
-and ``case-dc_after_saturation`` pass.
+The receive side was in RECEIVE at 59 events, in FLUSH at 25 and idle at
+47, and a packet was open at 27 resets and 25 disarms. The run also had
+21 resets with a write started while ``rst_ni`` was low, 61 packets with
+lost symbols (27 with every symbol lost), 122 shadowed writes in PREROLL
+(10 more found the job past PREROLL and were not made) and 47 bad pushes.
+
+An earlier revision, before clipped samples were kept out of the DC
+estimate, failed four more streams (``stress-4``, ``stress-10``,
+``stress-17`` and ``stress-18``) on the bit error rate of bursts that
+followed an antenna's saturation, because their DC estimate averaged the
+saturated samples and rule 5 could hand it on to a later burst. A clipped
+sample now stays out of the estimate (interface specification, section
+7.6), and these four streams and ``case-dc_after_saturation`` pass.
 
 6.13 Netlist runs
 -----------------
