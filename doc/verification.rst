@@ -3573,12 +3573,9 @@ these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
 worst jobs +0.16, +0.31 and +0.12 dB.
 
 ``make test-streams-long`` ran with the float model of the DC rule on the
-RTL of release 1.1 without its final change to the gain log's latch
-(architecture specification, section 9.17.4), and that change was not
-rerun through it. It concerns a gain step reported in the cycle in which a
-search starts, which no stream is known to exercise. Every one of the 40
-streams passed, with the figures below. The run took 38 minutes at ``-j2``
-on a machine shared with other jobs.
+RTL of release 1.1. Every one of the 40 streams passed, with the figures
+below. The run took 40 minutes at ``-j3`` on a machine shared with other
+jobs.
 
 .. list-table::
    :header-rows: 1
@@ -3594,13 +3591,13 @@ on a machine shared with other jobs.
    * - Jobs failed or left unjudged
      - None
    * - Worst target job
-     - ``stream-31`` job 12 (256QAM, 8 symbols, 32.1 dB), +0.21 dB
-       (-35.83 against -36.04 dB)
+     - ``stream-36`` job 13 (256QAM, one symbol, 34.2 dB), +0.20 dB
+       (-37.41 against -37.60 dB)
    * - Next worst target jobs
-     - ``stream-9`` job 14, ``stream-5`` job 16 and ``stream-1`` job 20,
-       each about +0.20 dB
+     - ``stream-21`` job 2 (+0.17 dB), ``stream-13`` job 20 and
+       ``stream-7`` job 4 (each +0.16 dB)
    * - Worst job of any kind
-     - ``stream-23`` job 23 (QPSK), +0.69 dB against its limit of 1 dB
+     - ``stream-38`` job 16 (QPSK), +0.25 dB against its limit of 1 dB
    * - ``stream-17``, ``stream-29``
      - Worst target jobs +0.09 and +0.07 dB
    * - Streams without a target job
