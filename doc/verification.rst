@@ -2224,15 +2224,12 @@ at 0.59 and 0.65 against 0.84 and 0.72 at the reset value. The sweep covers
 one seed and one channel, two phases of the blocks, the levels of the grid
 only, and ``SETTLE`` and ``LATENCY`` at their reset values.
 
-``make level-sweep`` ran on the RTL of release 1.1 without its final
-change to the gain log's latch (architecture specification, section
-9.17.4), and that change was not rerun through it. It concerns a gain step
-reported in the cycle in which a search starts, which no point of the
-sweep is known to exercise. All 60 points passed, at ``MAX_STEP`` 4, 6 and
-8 (the reset value), and the summary named no level whose gain log
-differed from the steps counted in the burst's span. The figures per
-setting are given below, with the EVM loss as RTL less float model, so that a
-negative loss means that the design was the better on every point.
+``make level-sweep`` ran on the RTL of release 1.1 and took 7 minutes at
+``-j3``. All 60 points passed, at ``MAX_STEP`` 4, 6 and 8 (the reset
+value), and the summary named no level whose gain log differed from the
+steps counted in the burst's span. The figures per setting are given
+below. The EVM loss is taken as RTL less float model, and it is positive
+where the design was worse than the float model.
 
 .. list-table::
    :header-rows: 1
@@ -2247,17 +2244,17 @@ negative loss means that the design was the better on every point.
      - 3
      - 6
      - 20, 25 and 27 dB
-     - -0.04 dB
+     - +0.08 dB
    * - 6
      - 2
      - 5
      - 25 and 27 dB
-     - -0.26 dB
+     - +0.09 dB
    * - 8
      - 1
      - 4
      - None
-     - -0.11 dB
+     - +0.06 dB
 
 A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
 clips at a few peaks of the training symbol and the data, on every
