@@ -2433,15 +2433,12 @@ at 0.59 and 0.65 against 0.84 and 0.72 at the reset value. The sweep covers
 one seed and one channel, two phases of the blocks, the levels of the grid
 only, and ``SETTLE`` and ``LATENCY`` at their reset values.
 
-``make level-sweep`` ran on the RTL of release 1.1 without its final
-change to the gain log's latch (architecture specification, section
-9.17.4), and that change was not rerun through it. It concerns a gain step
-reported in the cycle in which a search starts, which no point of the
-sweep is known to exercise. All 60 points passed, at ``MAX_STEP`` 4, 6 and
-8 (the reset value), and the summary named no level whose gain log
-differed from the steps counted in the burst's span. The figures per
-setting are given below, with the EVM loss as RTL less float model, so that a
-negative loss means that the design was the better on every point.
+``make level-sweep`` ran on the RTL of release 1.1 and took 7 minutes at
+``-j3``. All 60 points passed, at ``MAX_STEP`` 4, 6 and 8 (the reset
+value), and the summary named no level whose gain log differed from the
+steps counted in the burst's span. The figures per setting are given
+below. The EVM loss is taken as RTL less float model, and it is positive
+where the design was worse than the float model.
 
 .. list-table::
    :header-rows: 1
@@ -2456,17 +2453,17 @@ negative loss means that the design was the better on every point.
      - 3
      - 6
      - 20, 25 and 27 dB
-     - -0.04 dB
+     - +0.08 dB
    * - 6
      - 2
      - 5
      - 25 and 27 dB
-     - -0.26 dB
+     - +0.09 dB
    * - 8
      - 1
      - 4
      - None
-     - -0.11 dB
+     - +0.06 dB
 
 A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
 clips at a few peaks of the training symbol and the data, on every
@@ -3786,12 +3783,9 @@ these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
 worst jobs +0.16, +0.31 and +0.12 dB.
 
 ``make test-streams-long`` ran with the float model of the DC rule on the
-RTL of release 1.1 without its final change to the gain log's latch
-(architecture specification, section 9.17.4), and that change was not
-rerun through it. It concerns a gain step reported in the cycle in which a
-search starts, which no stream is known to exercise. Every one of the 40
-streams passed, with the figures below. The run took 38 minutes at ``-j2``
-on a machine shared with other jobs.
+RTL of release 1.1. Every one of the 40 streams passed, with the figures
+below. The run took 40 minutes at ``-j3`` on a machine shared with other
+jobs.
 
 .. list-table::
    :header-rows: 1
@@ -3807,13 +3801,13 @@ on a machine shared with other jobs.
    * - Jobs failed or left unjudged
      - None
    * - Worst target job
-     - ``stream-31`` job 12 (256QAM, 8 symbols, 32.1 dB), +0.21 dB
-       (-35.83 against -36.04 dB)
+     - ``stream-36`` job 13 (256QAM, one symbol, 34.2 dB), +0.20 dB
+       (-37.41 against -37.60 dB)
    * - Next worst target jobs
-     - ``stream-9`` job 14, ``stream-5`` job 16 and ``stream-1`` job 20,
-       each about +0.20 dB
+     - ``stream-21`` job 2 (+0.17 dB), ``stream-13`` job 20 and
+       ``stream-7`` job 4 (each +0.16 dB)
    * - Worst job of any kind
-     - ``stream-23`` job 23 (QPSK), +0.69 dB against its limit of 1 dB
+     - ``stream-38`` job 16 (QPSK), +0.25 dB against its limit of 1 dB
    * - ``stream-17``, ``stream-29``
      - Worst target jobs +0.09 and +0.07 dB
    * - Streams without a target job
@@ -4017,16 +4011,15 @@ listed below.
        down, on four good antennas, and must meet an ``EPS_FRAC`` error of
        0.01 and a bit error rate of 0.002
 
-``make test-stress-long`` ran on the RTL of release 1.1 without its final
-change to the gain log's latch (architecture specification, section
-9.17.4), and that change was not rerun through it. It concerns a gain step
-reported in the cycle in which a search starts, which no stream is known
-to exercise. Of the 26 streams 23 passed, and ``stress-12``, ``stress-16``
-and ``stress-20`` failed. The streams drew 728 jobs, of which 174 were cut
-off by a reset and 554 were judged to the end, with 68 resets and 63
-disarms. 383 packets were judged for their bit error rate, 190 of them of
-``decode`` jobs and 193 of ``lossy`` jobs. The run took 18 minutes. The
-three failures are listed below.
+``make test-stress-long`` ran on the RTL of release 1.1. Of the 26 streams
+23 passed, and ``stress-12``, ``stress-16`` and ``stress-20`` failed. The
+streams drew 728 jobs, of which 174 were cut off by a reset and 554 were
+judged to the end, with 68 resets and 63 disarms. 383 packets were judged
+for their bit error rate, 190 of them of ``decode`` jobs and 193 of
+``lossy`` jobs. Every packet held its exact LLR count, and no job that
+required no LLR received one except job 2 of ``stress-20``. The run took
+20 minutes at ``-j3`` on a machine shared with other jobs. The three
+failures are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -4042,20 +4035,23 @@ three failures are listed below.
      - 24 errors in 9,900 bits (2.42 x 10^-3) against 2 x 10^-3. Timing,
        ``EPS_INT`` (-114), ``BURST_MASK`` 0xF and the LLR count are exact.
        Every error lies on FFT bins -15 to +14 about the receiver's DC
-       bin, most of them in symbol 1. EVM -24.15 dB in symbol 1 and
+       bin, 19 of them in symbol 1. EVM -24.15 dB in symbol 1 and
        -32.00 dB in symbol 2
      - The float model with the DC rule (rule 1) makes 19 errors
        (1.92 x 10^-3, just within the bound) at -24.27 and -32.12 dB, and
        with the true DC none, at -38.26 and -37.42 dB. The loss is the DC
        rule's own, and the design is 0.12 dB behind the float model
-   * - ``stress-16`` job 20, 256QAM, one symbol, no fault, ``decode``
-     - 18 errors in 6,600 bits (2.73 x 10^-3) on bins -14 to 0. EVM
+   * - ``stress-16`` job 20, 256QAM, one symbol, no fault, ``lossy``
+       because it follows the stall of job 18. No symbol was lost, so the
+       symbol must meet the bound of ``decode``
+     - 18 errors in 6,600 bits (2.73 x 10^-3) on bins -14 to 0, with
+       timing, ``EPS_INT`` (-352) and ``BURST_MASK`` 0xF exact. EVM
        -27.40 dB
      - The float model with the DC rule (rule 5, the estimate of the
        previous burst) makes the same 18 errors at -27.42 dB, and with the
        true DC none, at -35.81 dB. The loss is the DC rule's own
    * - ``stress-20`` job 2, 64QAM, one symbol, ``none``. Listen antenna 0
-       reads exact zeros from sample 10,895 to 14,308, which start 64
+       reads exact zeros from sample 10,895 to 14,307, which start 64
        samples after the previous burst ends and after this job's PREROLL
        began at 9,815
      - One closed packet of exactly 4,950 LLRs with nothing lost. The
@@ -4065,7 +4061,8 @@ three failures are listed below.
        with an integer offset of 270 against 265 and ``BURST_MASK`` 0xE
      - The zeros less the listen lane's DC estimate are a constant, which
        correlates perfectly. The float model with the same DC rule accepts
-       the job too (listen metric 1.0, mask 0xE, timing 512 samples early)
+       the job too, at the same timing, integer offset and mask (listen
+       metric 1.0)
 
 In ``stress-20`` the fault starts after PREROLL, where the schedule of this
 section places every antenna fault from 64 samples before PREROLL, so the
@@ -4075,9 +4072,7 @@ and does not say what happens when it goes dead after PREROLL while the
 gain is elsewhere, so it does not state the outcome ``none`` that the
 testbench expects for this job.
 
-An earlier revision, before clipped samples were kept out of the DC
-estimate, drew the same number of jobs and events. Its run found the
-states below at the events.
+The same run found the states below at the events.
 
 .. list-table::
    :header-rows: 1
@@ -4097,22 +4092,24 @@ states below at the events.
      - 5
    * - Disarm
      - 17
-     - 17
+     - 16
      - 16
      - 2
-     - 11
+     - 12
 
-The receive side was in RECEIVE at 58 events, in FLUSH at 26 and idle at
-47. That run also had 15 resets with a write pending across the reset, 51
-disarms with a packet open, 60 packets with lost symbols (27 with every
-symbol lost), 122 shadowed writes in PREROLL (10 more found the job past
-PREROLL and were not made) and 43 bad pushes. Four of its streams
-(``stress-4``, ``stress-10``, ``stress-17`` and ``stress-18``) failed on
-the bit error rate of bursts that followed an antenna's saturation,
-because their DC estimate averaged the saturated samples and rule 5 could
-hand it on to a later burst. A clipped sample now stays out of the
-estimate (interface specification, section 7.6), and these four streams
-and ``case-dc_after_saturation`` pass.
+The receive side was in RECEIVE at 59 events, in FLUSH at 25 and idle at
+47, and a packet was open at 27 resets and 25 disarms. The run also had
+21 resets with a write started while ``rst_ni`` was low, 61 packets with
+lost symbols (27 with every symbol lost), 122 shadowed writes in PREROLL
+(10 more found the job past PREROLL and were not made) and 47 bad pushes.
+
+An earlier revision, before clipped samples were kept out of the DC
+estimate, failed four more streams (``stress-4``, ``stress-10``,
+``stress-17`` and ``stress-18``) on the bit error rate of bursts that
+followed an antenna's saturation, because their DC estimate averaged the
+saturated samples and rule 5 could hand it on to a later burst. A clipped
+sample now stays out of the estimate (interface specification, section
+7.6), and these four streams and ``case-dc_after_saturation`` pass.
 
 6.13 Netlist runs
 -----------------
