@@ -1589,8 +1589,7 @@ with ``SETTLE`` and ``LATENCY`` at their reset values, the most steps that
 reached the antenna inside the training symbol, the levels at which two or
 more did, and the largest EVM loss against the float model (``make
 level-sweep``, 256QAM on a multipath channel at 30 dB SNR, at two burst
-timings 32 samples apart). A negative loss means that the design was the
-better of the two on every burst of that setting.
+timings 32 samples apart, on the RTL of release 1.1).
 
 .. list-table::
    :header-rows: 1
@@ -1603,15 +1602,15 @@ better of the two on every burst of that setting.
    * - 4
      - 3
      - 20, 25 and 27 dB
-     - -0.04 dB
+     - +0.08 dB
    * - 6
      - 2
      - 25 and 27 dB
-     - -0.26 dB
+     - +0.09 dB
    * - 8 (reset value)
      - 1
      - None
-     - -0.11 dB
+     - +0.06 dB
 
 Every burst of the sweep passed its checks. The sweep does not cover
 ``MAX_STEP`` below 4.
