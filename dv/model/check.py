@@ -614,11 +614,16 @@ class Checker:
             truth = self.truth_bits(burst, bits)
             order = nm.llr_order(self.decided_eps_int(job, burst))
             rows = [rf.DATA_INDEX[int(f)] for f in order]
+            picked = job.get("ber_symbols")
             errors = 0
             counted = 0
+            seen = set()
             for m, (llrs, lost) in enumerate(self.packet_llrs(packet, job)):
                 if lost or m >= len(truth):
                     continue
+                if picked is not None and m + 1 not in picked:
+                    continue
+                seen.add(m + 1)
                 if llrs is None:
                     errors += nm.NUM_DATA * bits
                     counted += nm.NUM_DATA * bits
@@ -629,9 +634,14 @@ class Checker:
             if counted == 0:
                 self.result(name, False, "no symbol to compare")
                 continue
+            missing = sorted(set(picked) - seen) if picked is not None else []
+            if missing:
+                self.result(name, False, f"data symbols {missing} lost or not delivered")
+                continue
             ber = errors / counted
+            scope = f" of data symbols {sorted(seen)}" if picked is not None else ""
             self.result(name, ber <= options.get("max", 0.0),
-                        f"{errors} errors in {counted} bits (BER {ber:.2e}, bound "
+                        f"{errors} errors in {counted} bits{scope} (BER {ber:.2e}, bound "
                         f"{options.get('max', 0.0):.1e})")
 
     # -------------------------------------------------------------------------
