@@ -185,10 +185,24 @@ module tb_fine;
   // Response monitor
   // ---------------------------------------------------------------------------
   int responses;
+  int capture_transfers;
+  int aborts;
+  int aborts_pending;
 
   always @(posedge clk) begin
     if (rst_n && rsp_valid) begin
       responses++;
+    end
+  end
+
+  // Capture transfers, and aborts that meet a request the buffer has not taken
+  always @(posedge clk) begin
+    if (rst_n) begin
+      capture_transfers += $countones(cap_req_valid & cap_req_ready);
+      if (abort) begin
+        aborts++;
+        if (|(cap_req_valid & ~cap_req_ready)) aborts_pending++;
+      end
     end
   end
 
@@ -211,6 +225,7 @@ module tb_fine;
     int    length;
     int    written;
     int    abort_after;
+    int    transfers;
     int    step_valid;
     longint step_index;
     int    lost_at;
@@ -245,6 +260,9 @@ module tb_fine;
     passed        = 0;
     failed        = 0;
     responses     = 0;
+    capture_transfers = 0;
+    aborts            = 0;
+    aborts_pending    = 0;
     bad_requests  = 0;
     worst_budget  = 0;
     worst_eps     = 0.0;
@@ -404,7 +422,12 @@ module tb_fine;
         abort <= 1'b1;
         @(posedge clk);
         abort <= 1'b0;
+        @(negedge clk);
+        check(cap_req_valid == '0, $sformatf("%s: capture request held after abort", name));
+        transfers = capture_transfers;
         repeat (400) @(posedge clk);
+        check(capture_transfers == transfers, $sformatf(
+              "%s: %0d capture transfers after abort", name, capture_transfers - transfers));
         check(responses == 0, $sformatf("%s: response after abort", name));
         check(!busy && req_ready, $sformatf("%s: engine idle after abort", name));
         continue;
@@ -478,6 +501,8 @@ module tb_fine;
     $display("worst eps error %.3f LSB", worst_eps);
     $display("%0d cases applied the cyclic-prefix estimate", cp_cases);
     check(cp_cases > 0, "no case applied the cyclic-prefix estimate");
+    $display("%0d aborts, %0d of them with a capture request not yet taken", aborts, aborts_pending);
+    check(aborts_pending > 0, "no abort met a capture request not yet taken");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("fine timing test failed");
     $finish;
