@@ -50,6 +50,27 @@ through them.
        52 to 64 dB above the listening level 10 to 17 dB worse than the
        float model, because the 64 dB step overshoots there. It was not
        taken.
+   * - ``test:case-gain_log_overflow``
+     - Job 0, the burst whose gain log overflows, makes 3 errors in the
+       1,650 bits of its second data symbol against a bound of 0. Its first
+       data symbol is saturated on the only antenna of ``ANT_MASK``, and the
+       attack step after the failed search takes the gain from 61 to 29, so
+       the data are received 32 dB below the training symbol at about 4 LSB
+       rms. The errors lie on subcarriers -9 to +7 next to the DC bin, and
+       the symbol's EVM is -17.1 dB, where the second job reaches -34 dB.
+       The float model does not acquire the kept burst and gives no figure
+       for it. Every other check of the case passes.
+   * - ``test:case-level_step1_40``, ``test:case-level_step1_45``
+     - With ``MAX_STEP`` 1 the AGC climbs from 64 by 1 dB every 86 samples,
+       and the searches of listen candidates on the noise freeze it at 91
+       before the burst (one false alarm). A burst 40 or 45 dB above the
+       listening level then arrives above ``TARGET`` and takes its last
+       steps inside the training symbol. Antenna 1 clips on 4 of the 230
+       training samples at the final gain (22 of 228 at 45 dB) and leaves
+       the burst mask (0xD, ``CNT_EXCLUDED`` 1). At 40 dB the burst is
+       decoded from three antennas at -31.07 dB (float model -31.03 dB). At
+       45 dB the integer offset is 1 instead of 0, and the EVM is 12.76 dB
+       (float model 15.79 dB).
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
@@ -133,8 +154,10 @@ or not yet run on the current design.
 ==========================================
 
 The weaknesses below were found by reading the design, by probes or by the
-long runs. Only the listen antenna that goes dead after PREROLL has a
-failing test (``test:stress-20`` in section 1).
+long runs. Two of them have failing tests in section 1: the listen antenna
+that goes dead after PREROLL (``test:stress-20``) and small gain steps with
+strong bursts (``test:case-level_step1_40`` and
+``test:case-level_step1_45``).
 
 .. list-table::
    :header-rows: 1
@@ -151,14 +174,26 @@ failing test (``test:stress-20`` in section 1).
        and 6.5 dB near DC there. The first jobs of ``stream-18`` and
        ``stream-28`` lose -0.03 and +0.02 dB against the float model.
    * - Stale estimates
-     - The interface specification (section 7) calls only estimates from
+     - The interface specification (section 7.6) calls only estimates from
        before the latest restart stale, which leaves its rule 2
        unreachable. The design and the models treat estimates taken before
-       the 272-sample settling window ends as stale.
+       the 272-sample settling window ends as stale. In ``make test``
+       (``case-dc_settle_snapshot``) a periodic estimate taken ten samples
+       after PREROLL starts lies before the burst's ``T0 - 1343``, and the
+       burst takes the estimate at the end of the settling window instead,
+       as the float model does (-34.04 against -34.00 dB within eight bins
+       of DC). A float model that took the ten-sample estimate reached
+       -23.06 dB there.
    * - Setting of ``AGC_CFG.DC_SCALED``
      - The field must state whether the RFIC's DC follows its gain. A wrong
-       setting leaves ``|1 - 10^(s/20)|`` of the DC after a gain step of
-       ``s`` dB inside a burst.
+       setting leaves ``|1 - 10^(s/20)|`` of the DC after gain steps of
+       ``s`` dB in total inside a burst. With the bit set for a fixed DC and
+       two steps of -3 dB, about half the DC stays at the final gain, the
+       FFT saturates on seven blocks and the burst reaches -13.69 dB,
+       against -32.08 dB for the float model with the exact DC. The design
+       is within 0.3 dB of the float model that makes the same error, also
+       within eight bins of DC (``make test``,
+       ``case-dc_fixed_set_scaled``).
    * - Gain step between T0 and the detection
      - The AGC freeze takes hold 15 cycles after the strobe of the listen
        candidate, so no step of the loop reaches the antenna later than
@@ -203,11 +238,25 @@ failing test (``test:stress-20`` in section 1).
    * - Clipping antenna after a late gain step
      - A gain step after the training symbol leaves no sample at the final
        gain to judge, so an antenna that clips at that gain stays in the
-       burst mask.
+       burst mask (interface specification, section 3.6). In ``make test``
+       (``case-clip_step_after_t0``) the last step reaches the antenna at T0
+       + 8, and antenna 2, which clips on 92 of the 2,560 data samples at
+       the final gain, stays in the mask (0xF). It also clips on 712
+       samples of the cyclic prefix and training symbol at the earlier
+       gains, and the burst is lost at +3.24 dB of EVM, as in the float
+       model (+3.22 dB). ``unit-fine`` checks the clip count of 0 for a step
+       after the training symbol.
    * - Abort of a running search
      - On ``abort_i`` the fine engine drops a pending capture request
        without a transfer, an exception to the valid/ready rule that the
-       capture buffer tolerates because its ports are slot-scheduled.
+       capture buffer tolerates because its ports are slot-scheduled. In
+       ``make test`` ``unit-fine`` aborts two searches, in the first pass
+       and in P2, each with a capture request not yet taken, and checks
+       that the request is gone in the next cycle, that no transfer and no
+       response follow and that the next search is exact.
+       ``case-limit_abort_search`` aborts a search at the top level, and
+       the burst is then acquired without a false alarm and decoded without
+       bit error.
    * - Dead listen antenna inside the AGC dead band
      - A listen antenna is declared dead only while the gain is at
        ``MAX_GAIN`` (interface specification, section 7). When the AGC
@@ -236,11 +285,14 @@ failing test (``test:stress-20`` in section 1).
    * - Running phase in flat channels
      - The running phase adds the noise of a few pilots to every data
        subcarrier. In the flat channel of ``dc_carry_over`` (64QAM, 30 dB,
-       two symbols) the design reached -32.03 dB at the reset settings and
-       -32.57 dB with ``RUN_LEAK`` 0, in one probe run. The float model of
-       the current estimator has the same loss. ``RUN_LEAK`` 0 removes it
-       where the channel and the sampling clock allow, and costs more than
-       10 dB at a 13 ppm sampling offset in multipath.
+       two symbols) the second burst reaches -32.03 dB at the reset
+       settings and -32.57 dB with ``RUN_LEAK`` 0, and the four bursts gain
+       0.24 dB on average (``make test``, ``case-dc_carry_over`` and
+       ``case-track_run_leak0_flat``). The float model has the same loss.
+       ``RUN_LEAK`` 0 removes it where the channel and the sampling clock
+       allow, and costs 8.4 dB in ``multipath4`` at a 13 ppm sampling offset
+       (``case-track_mp13_reset`` and ``case-track_mp13_run_leak0``, -31.89
+       against -23.53 dB).
    * - Sampling offset and the fractional estimates
      - Because the training symbol carries 16 times more power on its
        negative subcarriers, a sampling offset biases both fractional
@@ -253,14 +305,22 @@ failing test (``test:stress-20`` in section 1).
        removal, so it also counts as clipped a sample within the DC
        estimate of full scale. The cyclic-prefix estimate is then left out
        of ``EPS_APPLIED`` for a burst whose listen antenna came close to
-       clipping without clipping.
+       clipping without clipping. In ``make test``
+       (``case-track_listen_near_clip``) one current sample of 1,981 LSB
+       with a DC of -150 LSB sets the flag, and ``CP_USED`` is 0. In that
+       flat channel the loss against the float model, which uses the
+       prefix, is 0.06 dB (-30.43 against -30.49 dB).
    * - Loop steps after a burst's last symbol
      - The loop prepares the terms of the next update for six cycles after
        it sends the updates of a symbol. After a burst's last symbol the
        back-end clock can stop inside those steps, which then finish when
        the clock starts again. The next burst restarts the loop at its
-       first data symbol, so no value of the old burst reaches it, which
-       is shown by reasoning only.
+       first data symbol, so no value of the old burst reaches it. In
+       ``make test`` the bit-true back end matches every loop update of the
+       14 bursts of ``case-latency_sweep_0`` and ``case-latency_sweep_3``
+       that follow a stopped back-end clock (56 updates). Whether the clock
+       stopped inside the six steps in those runs is not recorded, so that
+       case rests on reasoning.
    * - Overflow of the gain log
      - A burst's gain log can overflow only for a detection kept behind a
        failed search that ended with an empty search mask. With one such
@@ -270,9 +330,13 @@ failing test (``test:stress-20`` in section 1).
        ``gain_log_overflow`` reaches it. The model of the log limit is also
        checked by the model's self-test.
    * - Small gain steps and strong bursts
-     - ``make level-sweep`` covers ``MAX_STEP`` 4, 6 and 8. In a probe
-       outside the make targets, ``MAX_STEP`` 1 failed at 40 and 45 dB
-       above the listening level (antenna exclusion and once the integer
-       offset), because with 1 dB steps the AGC is still far from the
-       burst's gain when it arrives and the antennas clip. ``MAX_STEP`` 2
-       and 3 passed there. The register file accepts every value.
+     - ``make level-sweep`` covers ``MAX_STEP`` 4, 6 and 8. With
+       ``MAX_STEP`` 1 the AGC climbs slowly, and the searches of listen
+       candidates on the noise freeze it at gain 91 before the burst, so a
+       burst 40 or 45 dB above the listening level takes its last steps
+       inside the training symbol and antenna 1 clips at the final gain.
+       ``case-level_step1_40`` and ``case-level_step1_45`` of ``make test``
+       fail on that antenna's exclusion, and at 45 dB also on the integer
+       offset (section 1). ``MAX_STEP`` 2 and 3 pass at 45 dB
+       (``case-level_step2_45``, ``case-level_step3_45``). The register file
+       accepts every value.

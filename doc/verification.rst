@@ -990,7 +990,9 @@ the window). ``mcs`` and ``nsym`` default to the burst's. The key
 a job pushed after a ``RESET`` step, whose window is given in stimulus
 indices and converted to the block's sample count. ``latency_max`` sets the
 first-LLR bound of one job, and ``sync`` or ``ber`` set to false leave the
-job out of that check. ``listen_ant`` is the listen antenna expected in the
+job out of that check. ``ber_symbols`` limits the ``ber`` check of one job
+to the data symbols it lists (1 to NSYM), each of which must be delivered
+without the lost flag. ``listen_ant`` is the listen antenna expected in the
 job's search (default ``RX_CFG.LISTEN_ANT``, another one after failover),
 and ``cp_used`` overrides the ``sync`` check's option of that name. ``preroll_from`` is the sample at which a job pushed
 late begins its PREROLL, and the float model's listen history starts there.
@@ -1478,7 +1480,8 @@ fails every check that needs it. The checks are listed below.
        symbol with zero LLRs, LLRs in -31..31
    * - ``ber``
      - Hard decisions of the LLR signs against the bits (zero counts as an
-       error), lost symbols left out, bit error rate at most ``max``
+       error), lost symbols left out, bit error rate at most ``max``. A
+       job's ``ber_symbols`` restricts the count to those data symbols
    * - ``evm``
      - EVM of the equalizer values (``rec_eq.txt``, 2^-8 PAM units) against
        the transmitted symbols, at most ``max_db``, and at most
@@ -1745,10 +1748,12 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        section 7.3 at ``d`` = 20. The ``gain_log`` check counts the 22
        steps at the antenna and expects ``LOG_FULL`` with 21 steps. The
        burst must keep its status and exact LLR count with one false
-       alarm. It is not checked for bit errors, because the saturation
-       covers its first data symbol. That symbol sets ``FFT_SAT``, which
-       is not judged. A second job, pushed after the status with the
-       listen and AGC settings at their reset values and all four
+       alarm. The saturation covers its first data symbol, which sets
+       ``FFT_SAT`` (not judged) and is left out of the bit errors. Its
+       second data symbol is clean on the air and must be decoded without
+       bit error (``ber_symbols``), which the design misses by 3 errors
+       (known-issues list). A second job, pushed after the status
+       with the listen and AGC settings at their reset values and all four
        antennas, must be decoded without bit error
    * - ``clip_step_late``
      - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2,
@@ -1763,6 +1768,20 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        (``CNT_EXCLUDED`` 1), and the burst must be decoded with a BER of
        at most 0.001. With the plain count against ``SAT_LIMIT`` the
        antenna stays in the mask
+   * - ``clip_step_after_t0``
+     - The burst and AGC settings of ``t0_step_last`` (section 5.9), whose
+       fifth gain step reaches the antenna at T0 + 8, after the training
+       symbol, with antenna 2 at a channel gain of 10.5, 21 to 23 dB above
+       the others, and ``DEAD_SHIFT`` 8 so that the others are not taken as
+       dead. Antenna 2 clips on 92 of the 2,560 data samples at the final
+       gain, more than the rate that ``SAT_LIMIT`` allows, but no sample of
+       the training symbol is at that gain, so the antenna must stay in the
+       burst mask (0xF, ``CNT_EXCLUDED`` 0) with ``STEP_INDEX`` 6,006, five
+       steps in the log and ``GAIN`` 54. The EVM must be within 0.3 dB of
+       the float model, which keeps the antenna as well. Bit errors are not
+       judged, because the antenna also clips on 712 samples of the cyclic
+       prefix and training symbol at the earlier gains, and the burst is
+       lost on both sides
    * - ``stall_estimate_handover``
      - Burst A (256QAM, two data symbols) and burst B right after it on
        another flat channel, with an LLR stall of 16,000 cycles from A's
@@ -1779,6 +1798,19 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
      - Four bursts 12,000 samples apart with no DC in the stimulus, at
        offsets that put FFT bin 0 on a data subcarrier. Every burst's EVM
        must be within 0.5 dB of the float model
+   * - ``dc_settle_snapshot``
+     - PREROLL starts at sample 2,806, so the periodic estimate taken at
+       sample 2,816 has averaged ten samples. The 256QAM burst (two data
+       symbols, 30 dB, ``eps`` 15.3) has T0 4,389, so ``T0 - 1343`` (3,046)
+       lies between that estimate and the end of the settling window at
+       3,078, before the burst's cyclic prefix at 3,110. The burst must take
+       the estimate at the end of the settling window (rule 4 of the
+       interface specification, section 7.6), as the float model does, and
+       both EVM figures must be within 0.3 dB of the float model. The
+       design reached -34.04 dB next to DC against -34.00 dB for the float
+       model. A float model that takes the ten-sample estimate as valid
+       reaches -23.06 dB there (-31.51 dB over the burst, against -32.15
+       dB), so a design that did the same would fail ``evm_dc``
 
 5.9 DC after gain steps
 -----------------------
@@ -1836,6 +1868,9 @@ cases are listed below.
    * - ``dc_fixed_step``
      - As ``dc_step_in_training`` with a fixed DC. The DC does not fall with
        the gain, so the AGC takes a third step inside the training symbol
+   * - ``dc_fixed_set_scaled``
+     - As ``dc_fixed_step_two`` with ``DC_SCALED`` set, the wrong setting
+       for its fixed DC. Bit errors and ``FFT_SAT`` are not judged
    * - ``dc_step_late_training``
      - As ``dc_step_in_training`` at -9 dBFS (``seed`` 98). The fourth step
        falls in the last 320 samples of the training symbol (``STEP_INDEX``
@@ -1906,6 +1941,26 @@ training symbol, because the AGC's blocks put a step either within 70 +
 freeze cases at the end of this section take the last step of such a chain
 after T0. The model's own test (``make test-model``) covers a single step
 300 samples before T0 and two steps 900 samples apart in one burst.
+
+In ``dc_fixed_set_scaled`` the estimate taken before the two steps of -3
+dB is scaled to the final gain, although the RFIC's DC did not change, so
+the samples at the final gain keep ``1 - 10^(-6/20)`` (about half) of the
+DC, up to 141 LSB, and those between the two steps 0.29 of it. ``make
+case-dc_fixed_set_scaled`` gave the figures below as RTL / float model /
+float model with the exact DC. The design follows the float model that
+makes the same error, and the DC on FFT bin 0 saturates the FFT on seven
+blocks (``CNT_FFT_SAT``), which raises ``ERROR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Burst
+     - EVM
+     - EVM within 8 bins of DC
+   * - ``dc_fixed_set_scaled``
+     - -13.69 / -13.25 / -32.08
+     - +1.27 / +2.04 / -32.14
 
 The ramp cases below take their steps upward, inside one training symbol.
 A tone at 200.3 spacings covers a first job, which times out, and the
@@ -2127,6 +2182,10 @@ listed below.
      - 25 dB, and 27 dB with T0 3,532 samples into the window, with
        ``MAX_STEP`` 6. Five gain steps, two of them inside the training
        symbol
+   * - ``level_step1_40``, ``level_step1_45``
+     - 40 and 45 dB with ``MAX_STEP`` 1
+   * - ``level_step2_45``, ``level_step3_45``
+     - 45 dB with ``MAX_STEP`` 2 and 3
    * - ``level_reset_29_late``
      - 29 dB at the reset settings with T0 3,532 samples into the window.
        Four gain steps of the largest chain at this setting, the last
@@ -2321,6 +2380,24 @@ negative loss means that the design was the better on every point.
      - 4
      - None
      - -0.11 dB
+
+The sweep does not cover ``MAX_STEP`` below 4, and four cases probe it at
+the levels where small steps were seen to fail. With ``MAX_STEP`` 1 the AGC
+climbs from 64 by 1 dB every 86 samples. The listen detector takes
+candidates on the noise while the gain climbs, and their searches (one
+false alarm) freeze the AGC at 91 from sample 3,458, so a burst 40 dB above
+the listening level arrives 4 dB above ``TARGET`` and takes its last steps
+inside the training symbol (to 90 and 89, and at 45 dB five steps to 86).
+Antenna 1 then clips on 4 of the 230 training samples at the final gain (22
+of 228 at 45 dB), more than ``SAT_LIMIT`` allows, and leaves the burst
+mask, although at 40 dB it clips once in the 7,680 data samples. The burst
+is decoded from the other three antennas at -31.07 dB against -31.03 dB
+for the float model, and at 45 dB with an integer offset of 1 instead of 0
+(12.76 / 15.79 dB). Both cases fail and are listed in the known-issues
+list. With ``MAX_STEP`` 2 and 3 the gain has climbed to 125 and 124 when
+the cyclic prefix starts, the attack step follows inside it, and the burst
+at 45 dB passes with every antenna at -27.33 / -27.36 and -30.77 / -30.77
+dB.
 
 A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
 clips at a few peaks of the training symbol and the data, on every
@@ -3125,6 +3202,17 @@ on each burst.
        symbol's cyclic prefix, inside the listen correlation and outside
        the fine search (``SAT_LIMIT`` 1,023, so the antenna stays in the
        mask): ``CP_USED`` 0 with ``BURST_MASK`` 0xF
+   * - ``track_listen_near_clip``
+     - A DC of -150 LSB on the listen antenna at -7.66 dBFS, ``eps`` 0.61.
+       No raw sample of the 256 pairs of the listen correlation is at full
+       scale, but sample 3,901, 99 samples before T0, reads 1,981 LSB,
+       which saturates the detector's 16-bit input once the DC estimate is
+       removed (interface specification, section 3.5). The
+       detection must carry the clip flag, with ``CP_USED`` 0 and
+       ``BURST_MASK`` 0xF (``SAT_LIMIT`` 1,023), and the burst must be
+       decoded without bit error. The float model, which flags raw clips
+       only, uses the cyclic prefix, and the design is within 0.3 dB of it
+       (-30.43 against -30.49 dB)
    * - ``track_listen_excluded``
      - Listen antenna 20 dB below the others, detected on it and excluded
        from the burst mask as dead: ``CP_USED`` 0
@@ -3146,6 +3234,23 @@ on each burst.
      - Two 256QAM bursts of NSYM 24 one cyclic prefix apart, 2 ppm: no
        symbol lost, back-end rate, first LLR of both within 15,360 cycles,
        EVM within 0.3 dB of the float model, bit-true back end
+   * - ``track_run_leak0_flat``
+     - The four bursts of ``dc_carry_over`` (section 5.8) with ``RUN_LEAK``
+       0, which turns the running phase off. Every burst within 0.3 dB of
+       the float model in the same setting, bit-true back end
+   * - ``track_mp13_reset``, ``track_mp13_run_leak0``
+     - One 256QAM burst of six data symbols in ``multipath4`` at 30 dB with
+       a sampling offset of 13 ppm, at the reset ``TRACK_CFG`` and with
+       ``RUN_LEAK`` 0. EVM within 0.3 dB of the float model in the same
+       setting, bit-true back end
+
+The running phase adds the noise of the pilots it sums to every data
+subcarrier. In the flat channel the four bursts reached -32.25, -32.03,
+-32.28 and -32.38 dB at the reset value (``dc_carry_over``) and -32.56,
+-32.57, -32.15 and -32.62 dB with ``RUN_LEAK`` 0, each within 0.03 dB of
+the float model. In multipath with the sampling offset the running phase
+is needed, and the burst reached -31.89 dB at the reset value against
+-23.53 dB with ``RUN_LEAK`` 0 (float model -31.93 and -23.62 dB).
 
 The refused ``TRACK_CFG`` write (``CP_WEIGHT`` 17, ``PSLVERR``, value
 kept) is covered by ``register_map`` (section 5.4) and, with byte strobes,
@@ -4059,6 +4164,11 @@ The two tests are listed below.
        ``SEARCH_WIN`` of 2 to 64, ``written_count`` rising one sample per
        four cycles, noise only, full-scale data, equal metrics, threshold
        and clip-limit boundaries, and aborts in the first pass and in P2.
+       Each abort must leave no capture request standing in the next cycle,
+       no capture transfer and no response in the 400 cycles after, and an
+       idle engine, and the next search must be exact. Both aborts meet a
+       capture request that the buffer has not yet taken, and the test
+       fails if none does.
        The contrast test is exercised by a tone alone with ``CONTRAST`` 8
        and 0, a tone 10 dB under a burst, a tone 3 dB over a burst with
        ``CONTRAST`` at the measured ratio and one step above it, and
