@@ -1485,9 +1485,10 @@ fails every check that needs it. The checks are listed below.
    * - ``evm``
      - EVM of the equalizer values (``rec_eq.txt``, 2^-8 PAM units) against
        the transmitted symbols, at most ``max_db``, and at most
-       ``vs_float_db`` above the float model's EVM on ``rec_rf.txt``. The
-       subcarrier order of each symbol is checked too. With ``known_dc``
-       the figures of ``evm_dc``'s report are printed as well
+       ``vs_float_db`` above the float model's EVM on ``rec_rf.txt``. A case
+       that measures a stated impairment sets ``min_db``, which the EVM must
+       reach. The subcarrier order of each symbol is checked too. With
+       ``known_dc`` the figures of ``evm_dc``'s report are printed as well
    * - ``evm_dc``
      - EVM of the equalizer values of the data subcarriers whose FFT bin
        lies within ``half_width`` bins of bin 0 (``|f + eps_int| <=
@@ -1870,7 +1871,9 @@ cases are listed below.
        the gain, so the AGC takes a third step inside the training symbol
    * - ``dc_fixed_set_scaled``
      - As ``dc_fixed_step_two`` with ``DC_SCALED`` set, the wrong setting
-       for its fixed DC. Bit errors and ``FFT_SAT`` are not judged
+       for its fixed DC. The EVM over the burst must also be -20 dB or
+       worse (``min_db``), so that a design that ignored the bit fails. Bit
+       errors and ``FFT_SAT`` are not judged
    * - ``dc_step_late_training``
      - As ``dc_step_in_training`` at -9 dBFS (``seed`` 98). The fourth step
        falls in the last 320 samples of the training symbol (``STEP_INDEX``

@@ -716,6 +716,9 @@ class Checker:
             if "max_db" in options:
                 self.result(name, evm <= options["max_db"],
                             f"{evm:.2f} dB, bound {options['max_db']} dB")
+            if "min_db" in options:
+                self.result(f"{name} floor", evm >= options["min_db"],
+                            f"{evm:.2f} dB, at least {options['min_db']} dB")
             if "vs_float_db" in options:
                 values = self.float_values(job)
                 if values is None:
