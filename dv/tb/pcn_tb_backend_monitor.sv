@@ -6,6 +6,7 @@ module pcn_tb_backend_monitor
   import pcn_pkg::*;
   import pcn_tb_pkg::*;
 (
+  input logic           sys_clk_i,
   input logic           clk_i,
   input logic           fft_clk_i,
   input logic           track_clk_i,
@@ -25,6 +26,47 @@ module pcn_tb_backend_monitor
 );
 
   int fd;
+
+  // ---------------------------------------------------------------------------
+  // Track clock after the loop updates
+  // ---------------------------------------------------------------------------
+  // The loop prepares its next terms on the track clock after each update. The
+  // edges counted from an update to the next stop of that clock show whether a
+  // stop cut the preparation short.
+  localparam int unsigned StopCycles   = 16;
+  localparam int unsigned PrepareSteps = 6;
+
+  int unsigned track_edges;
+  int unsigned track_edges_seen;
+  int unsigned track_idle;
+  int unsigned edges_after_update;
+  bit          update_pending;
+
+  always @(posedge track_clk_i) begin
+    track_edges++;
+    if (nco_valid_i) begin
+      edges_after_update = 0;
+      update_pending     = 1'b1;
+    end else begin
+      edges_after_update++;
+    end
+  end
+
+  always @(posedge sys_clk_i) begin
+    if (track_edges != track_edges_seen) begin
+      track_edges_seen = track_edges;
+      track_idle       = 0;
+    end else if (track_idle < StopCycles) begin
+      track_idle++;
+      if (track_idle == StopCycles && update_pending) begin
+        $display("track clock stopped at cycle %0d, %0d edges after the last loop update",
+                 cycle, edges_after_update);
+        seen_track_stops++;
+        if (edges_after_update < PrepareSteps) seen_track_stops_short++;
+        update_pending = 1'b0;
+      end
+    end
+  end
 
   // The record rides on the FFT record switch, so ordinary runs write nothing.
   function automatic bit ready_to_write();

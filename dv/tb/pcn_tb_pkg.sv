@@ -115,6 +115,8 @@ package pcn_tb_pkg;
   int unsigned     seen_eq_symbols;
   int unsigned     seen_llr_beats;
   int unsigned     seen_jobs;
+  int unsigned     seen_track_stops;
+  int unsigned     seen_track_stops_short;
 
   // raw samples as the block took them, by sample index
   logic [TimeWidth-1:0] raw_index[RawRing];

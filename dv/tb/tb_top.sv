@@ -205,6 +205,7 @@ module tb_top;
   );
 
   pcn_tb_backend_monitor u_backend_monitor (
+    .sys_clk_i     (clk),
     .clk_i         (u_dut.u_mrc.clk_i),
     .fft_clk_i     (u_dut.u_fft.clk_i),
     .track_clk_i   (u_dut.u_track.clk_i),
@@ -358,6 +359,8 @@ module tb_top;
              seen_capture_reads, seen_nco_samples, seen_nco_skipped, seen_nco_updates);
     $display("          %0d FFT blocks, %0d equalized symbols, %0d LLR beats, %0d jobs",
              seen_fft_blocks, seen_eq_symbols, seen_llr_beats, seen_jobs);
+    $display("track clock stops after a loop update: %0d, %0d of them within six edges",
+             seen_track_stops, seen_track_stops_short);
     $display("%0d passed, %0d failed", pass_count, fail_count);
     if (fail_count != 0) $error("%0d checks failed", fail_count);
     $fclose(fd_rf);
