@@ -316,11 +316,10 @@ strong bursts (``test:case-level_step1_40`` and
        back-end clock can stop inside those steps, which then finish when
        the clock starts again. The next burst restarts the loop at its
        first data symbol, so no value of the old burst reaches it. In
-       ``make test`` the bit-true back end matches every loop update of the
-       14 bursts of ``case-latency_sweep_0`` and ``case-latency_sweep_3``
-       that follow a stopped back-end clock (56 updates). Whether the clock
-       stopped inside the six steps in those runs is not recorded, so that
-       case rests on reasoning.
+       ``make test`` (``case-latency_sweep_0``) the track clock stops two
+       edges after the last loop update of each of the eight bursts, inside
+       those steps, and the bit-true back end matches all 28 loop updates
+       of the seven bursts that follow.
    * - Overflow of the gain log
      - A burst's gain log can overflow only for a detection kept behind a
        failed search that ended with an empty search mask. With one such

@@ -3310,7 +3310,7 @@ internal signals. The components are listed below.
    * - ``pcn_tb_backend_monitor``
      - ``u_backend_monitor``
      - Estimator requests, pilots, loop updates and FFT blocks,
-       ``rec_backend.txt``
+       ``rec_backend.txt``, stops of the track clock
    * - ``pcn_tb_acq_monitor``
      - ``u_acq_monitor``
      - Detections of ``u_listen``, search requests and results of
@@ -3318,6 +3318,13 @@ internal signals. The components are listed below.
    * - ``pcn_tb_clock_monitor``
      - ``u_clock_monitor``
      - Clock edges of the front-end lanes in LISTEN
+
+``u_backend_monitor`` also counts the edges of the track clock
+(``u_track.clk_i``) from each loop update to the next stop of that clock,
+taken as 16 cycles without an edge. One line per stop and their number are
+printed in ``sim.log`` and are not judged. A stop fewer than six edges after an update has cut short
+the loop's preparation of its next terms (architecture specification,
+section 9.13.4).
 
 Shared state (case arguments, record files, the job list, check counters and
 the record of raw samples) is held in ``pcn_tb_pkg``. The file list is
