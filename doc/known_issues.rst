@@ -154,8 +154,9 @@ or not yet run on the current design.
 ==========================================
 
 The weaknesses below were found by reading the design, by probes or by the
-long runs. Two of them have failing tests in section 1: the listen antenna
-that goes dead after PREROLL (``test:stress-20``) and small gain steps with
+long runs. Three of them have failing tests in section 1: the listen
+antenna that goes dead after PREROLL (``test:stress-20``), the overflow of
+the gain log (``test:case-gain_log_overflow``) and small gain steps with
 strong bursts (``test:case-level_step1_40`` and
 ``test:case-level_step1_45``).
 
@@ -326,8 +327,9 @@ strong bursts (``test:case-level_step1_40`` and
        search this needs ``LATENCY`` and ``SETTLE`` of 0, ``HOLDOFF`` of at
        most 27 and the failed detection at most 28 samples before the kept
        burst's T0 (interface specification, section 7.3). The case
-       ``gain_log_overflow`` reaches it. The model of the log limit is also
-       checked by the model's self-test.
+       ``gain_log_overflow`` of ``make test`` reaches it, and fails on the
+       bit errors of the burst's second data symbol (section 1). The model
+       of the log limit is also checked by the model's self-test.
    * - Small gain steps and strong bursts
      - ``make level-sweep`` covers ``MAX_STEP`` 4, 6 and 8. With
        ``MAX_STEP`` 1 the AGC climbs slowly, and the searches of listen
