@@ -181,6 +181,15 @@ class DcReplay:
                 "step_index": log[-1][0] if log else None,
                 "dc_pre": periods[-2] if log else None}
 
+    def near_full_scale(self, t0):
+        """A current sample of the listen correlation ending at t0 that saturates the
+        detector's 16-bit input once the live estimate is removed. Call after choose,
+        which has run the estimators past t0."""
+        first = max(t0 - nm.CP + 1, 0)
+        d = 16.0 * (self.raw[self.listen_ant, first:t0 + 1] - self.live[first:t0 + 1])
+        low, high = -32768.0, 32767.0
+        return bool(np.any((d.real < low) | (d.real > high) | (d.imag < low) | (d.imag > high)))
+
     def samples(self, front):
         return burst_samples({"raw": self.raw, "gain": self.word}, front)
 

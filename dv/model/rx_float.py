@@ -601,7 +601,10 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
             sync["gamma"] = gamma
             sync["listen_metric"] = listen_metric
             listen_ant = rx_cfg["LISTEN_ANT"]
-            apply_cp(sync, track_cfg(cfg), listen_ant, cp_clipped(clip, listen_ant, t0))
+            clipped = cp_clipped(clip, listen_ant, t0)
+            if replay is not None:
+                clipped = clipped or replay.near_full_scale(t0)
+            apply_cp(sync, track_cfg(cfg), listen_ant, clipped)
             return sync
     return None
 
