@@ -308,9 +308,9 @@ strong bursts (``test:case-level_step1_40`` and
        of ``EPS_APPLIED`` for a burst whose listen antenna came close to
        clipping without clipping. In ``make test``
        (``case-track_listen_near_clip``) one current sample of 1,981 LSB
-       with a DC of -150 LSB sets the flag, and ``CP_USED`` is 0. In that
-       flat channel the loss against the float model, which uses the
-       prefix, is 0.06 dB (-30.43 against -30.49 dB).
+       with a DC of -150 LSB sets the flag, and ``CP_USED`` is 0. The float
+       model follows the same rule, and in that flat channel it reaches
+       -30.49 dB with the prefix and without it (design -30.43 dB).
    * - Loop steps after a burst's last symbol
      - The loop prepares the terms of the next update for six cycles after
        it sends the updates of a symbol. After a burst's last symbol the

@@ -464,7 +464,9 @@ figures: the loss of the DC rule itself in the ``evm_dc`` check (section
 5.9) and the ``known`` row of the acquisition statistics (section 5.6).
 
 The fine search, ``eps_frac``, the applied fraction from the listen
-detector's correlation at the peak, derotation by the NCO law, FFT windows
+detector's correlation at the peak (with a current sample taken as clipped
+when it leaves the detector's 16-bit range once the live DC estimate of
+``dc_float.py`` is removed), derotation by the NCO law, FFT windows
 with ``BACKOFF``, the IFO search and the bin selection with
 ``j^(-eps_int m)`` follow the specification. The estimator, running phase
 and tracking loop follow architecture specification sections 9.12 and 9.13
@@ -3213,9 +3215,10 @@ on each burst.
        removed (interface specification, section 3.5). The
        detection must carry the clip flag, with ``CP_USED`` 0 and
        ``BURST_MASK`` 0xF (``SAT_LIMIT`` 1,023), and the burst must be
-       decoded without bit error. The float model, which flags raw clips
-       only, uses the cyclic prefix, and the design is within 0.3 dB of it
-       (-30.43 against -30.49 dB)
+       decoded without bit error. The float model flags the sample in the
+       same way, and the design is within 0.3 dB of it (-30.43 against
+       -30.49 dB). The float model that flagged raw clips only and used the
+       prefix gave the same -30.49 dB in this flat channel
    * - ``track_listen_excluded``
      - Listen antenna 20 dB below the others, detected on it and excluded
        from the burst mask as dead: ``CP_USED`` 0
