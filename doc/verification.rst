@@ -3212,13 +3212,13 @@ on each burst.
        No raw sample of the 256 pairs of the listen correlation is at full
        scale, but sample 3,901, 99 samples before T0, reads 1,981 LSB,
        which saturates the detector's 16-bit input once the DC estimate is
-       removed (interface specification, section 3.5). The
-       detection must carry the clip flag, with ``CP_USED`` 0 and
-       ``BURST_MASK`` 0xF (``SAT_LIMIT`` 1,023), and the burst must be
-       decoded without bit error. The float model flags the sample in the
-       same way, and the design is within 0.3 dB of it (-30.43 against
-       -30.49 dB). The float model that flagged raw clips only and used the
-       prefix gave the same -30.49 dB in this flat channel
+       removed (interface specification, section 3.5). The detection must
+       carry the clip flag, with ``CP_USED`` 0 and ``BURST_MASK`` 0xF
+       (``SAT_LIMIT`` 1,023), and the burst must be decoded without bit
+       error. The float model flags the sample in the same way, and the
+       design is within 0.3 dB of it (-30.43 against -30.49 dB). With raw
+       clips alone the float model used the prefix and gave the same
+       -30.49 dB in this flat channel
    * - ``track_listen_excluded``
      - Listen antenna 20 dB below the others, detected on it and excluded
        from the burst mask as dead: ``CP_USED`` 0
@@ -3325,9 +3325,9 @@ internal signals. The components are listed below.
 ``u_backend_monitor`` also counts the edges of the track clock
 (``u_track.clk_i``) from each loop update to the next stop of that clock,
 taken as 16 cycles without an edge. One line per stop and their number are
-printed in ``sim.log`` and are not judged. A stop fewer than six edges after an update has cut short
-the loop's preparation of its next terms (architecture specification,
-section 9.13.4).
+printed in ``sim.log`` and are not judged. A stop fewer than six edges
+after an update has cut short the loop's preparation of its next terms
+(architecture specification, section 9.13.4).
 
 Shared state (case arguments, record files, the job list, check counters and
 the record of raw samples) is held in ``pcn_tb_pkg``. The file list is
