@@ -49,8 +49,8 @@ test-evm-stats-long``. Both ran on the RTL of release 1.1.
        taken.
    * - ``test:case-gain_log_overflow_data``
      - Job 0 of ``gain_log_overflow``, the burst whose gain log
-       overflows, makes 3 errors in the 1,650 bits of its second data symbol against a bound of 0. Its first
-       data symbol is saturated on the only antenna of ``ANT_MASK``, and the
+       overflows, makes 3 errors in the 1,650 bits of its second data
+       symbol against a bound of 0. Its first data symbol is saturated on the only antenna of ``ANT_MASK``, and the
        attack step after the failed search takes the gain from 61 to 29, so
        the data are received 32 dB below the training symbol at about 4 LSB
        rms. The errors lie on subcarriers -9 to +7 next to the DC bin, and
