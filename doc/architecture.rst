@@ -4370,23 +4370,17 @@ its limit on buffers in every floorplan tried. The other units meet both
 corners with the single port clock and keep it.
 
 The table gives the synthesis figures and the worst setup and hold slack
-after routing, in ps, for release 1.1. Fifteen units come from ``make
-pnr`` on a clean tree whose RTL and layout settings of those units are
-those of the release (the release changed only the DC history, inside
-``pcn_sequencer``, and the settings of the three units above). The first
-run stopped at the first unit whose pins did not fit, and a second run
-with ``PNR_UNITS`` set laid out the units left, 79 minutes in all with two
-layouts at a time on a shared eight-core machine. ``pcn_condition`` and
-``pcn_sequencer`` were laid out on the release's own tree with ``make pnr
-UNIT=<unit>``. ``pcn_reader`` was laid out with its port clock per corner by
-``make pnr UNIT=pcn_reader`` on a later tree, whose synthesis of the reader
-is that of the release. Every net was routed, the router reported no
-design-rule violation, and every unit met setup and hold at both corners.
-The reader's layout holds 26,807 standard cells of 3,203 um^2 in a core of
-8,309 um^2, its total negative setup and hold slack is 0 at both corners,
-and ``make eq-pcn_reader`` proved its routed netlist equal to its RTL in
-33 s. ``pcn_condition`` was laid out with its default parameters, those of
-the reader's instance.
+after routing, in ps, for release 1.1. ``make pnr`` synthesized and laid
+out all 18 units from a clean tree of the release RTL of version 1.1 with
+the settings above, in 68 minutes with two layouts at a time, each on two
+threads (``PNR_CORES=2``), on an eight-core machine shared with other jobs.
+Every net was routed, the router reported no design-rule violation, and
+every unit met setup and hold at both corners. The reader's layout holds
+26,807 standard cells of 3,203 um^2 in a core of 8,309 um^2, and its total
+negative setup and hold slack is 0 at both corners. ``make equivalence``
+then proved every routed netlist equal to its RTL (verification
+specification, section 11.3). ``pcn_condition`` was laid out with its
+default parameters, those of the reader's instance.
 
 .. list-table::
    :header-rows: 1
