@@ -5311,13 +5311,11 @@ equivalent (section 11.3).
 ------------
 
 Every routed unit of release 1.1 was proved equal to its RTL with the
-single proof. Fifteen units were proved by ``make equivalence`` after the
-``make pnr`` run of section 10 of the architecture specification, on a tree
-whose RTL of those units is the release's. ``pcn_condition`` and
-``pcn_sequencer`` were proved by ``make eq-<unit>`` on the release's own
-tree after their layouts, and ``pcn_reader`` by ``make eq-pcn_reader``
-after its layout with a port clock per corner. The table gives each unit's
-proof time.
+single proof. ``make equivalence`` proved all 18 units on the tree and
+layouts of the ``make pnr`` run of section 10 of the architecture
+specification, in 18 minutes with two proofs at a time, each on two threads
+(``PNR_CORES=2``). The machine was shared with other jobs, so the times are
+upper bounds. The table gives each unit's proof time.
 
 .. list-table::
    :header-rows: 1
@@ -5328,58 +5326,58 @@ proof time.
      - Time (s)
    * - ``pcn_fine_sync``
      - equivalent
-     - 376
+     - 934
    * - ``pcn_fft``
      - equivalent
-     - 63
+     - 103
    * - ``pcn_chest``
      - equivalent
-     - 168
+     - 307
    * - ``pcn_listen``
      - equivalent
-     - 47
+     - 90
    * - ``pcn_condition``
      - equivalent
-     - 13
+     - 44
    * - ``pcn_sequencer``
      - equivalent
-     - 39
+     - 155
    * - ``pcn_mrc``
      - equivalent
-     - 20
+     - 51
    * - ``pcn_nco``
      - equivalent
-     - 34
+     - 54
    * - ``pcn_track``
      - equivalent
-     - 79
+     - 74
    * - ``pcn_ifo``
      - equivalent
-     - 27
+     - 30
    * - ``pcn_frontend``
      - equivalent
-     - 174
+     - 135
    * - ``pcn_reader``
      - equivalent
-     - 33
+     - 20
    * - ``pcn_capture``
      - equivalent
-     - 2
+     - 7
    * - ``pcn_csr``
      - equivalent
-     - 4
+     - 7
    * - ``pcn_demap``
      - equivalent
-     - 7
+     - 12
    * - ``pcn_specbuf``
      - equivalent
-     - 5
+     - 9
    * - ``pcn_llr_out``
      - equivalent
-     - 3
+     - 7
    * - ``pcn_job_queue``
      - equivalent
-     - 1
+     - 7
 
 The split proof was checked on an earlier demapper against faults planted
 in copies of the netlists. An XOR gate turned into XNOR in the routed
