@@ -122,12 +122,11 @@ or not yet run on the current design.
        neither figure describes the current design.
    * - Top-level clock tree
      - Every unit was laid out and met timing at both corners (``make
-       pnr``, and ``make pnr UNIT=pcn_reader`` for the reader), with its
-       ports timed against a virtual clock that follows the unit's own
-       clock tree, at each corner on its own for the reader (architecture
-       specification, section 10). The top-level clock tree must reach
-       neighbouring units with the same latency as their own trees at each
-       corner, which no top-level layout has yet shown.
+       pnr``), with its ports timed against a virtual clock that follows
+       the unit's own clock tree, at each corner on its own for the reader
+       (architecture specification, section 10). The top-level clock tree
+       must reach neighbouring units with the same latency as their own
+       trees at each corner, which no top-level layout has yet shown.
 
 3 Weaknesses found by reasoning and probes
 ==========================================
