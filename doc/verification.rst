@@ -1906,11 +1906,9 @@ cases are listed below.
        falls in the last 320 samples of the training symbol (``STEP_INDEX``
        3680 to 4000)
 
-The results of ``make case-NAME`` on the design that compensated only the
-last gain step of a burst are given below in dB, as RTL / float model /
-float model with the exact DC. The float figures of the cases with one step
-inside the burst's span are those of the gain-log rule as well, because a
-single step gives the same estimates under both.
+The run of ``make test`` on the release RTL (``case-NAME``) gave the
+results below in dB, as RTL / float model / float model with the exact DC.
+The float model follows the gain-log rule.
 
 .. list-table::
    :header-rows: 1
@@ -1921,51 +1919,43 @@ single step gives the same estimates under both.
      - EVM within 8 bins of DC
      - Result
    * - ``dc_step_in_training``
-     - -32.00 / -31.95 / -31.97
-     - -30.82 / -31.44 / -32.41
-     - Fails ``evm_dc``
+     - -32.00 / -32.03 / -32.07
+     - -30.82 / -30.79 / -32.06
+     - Passes
    * - ``dc_prev_step_burst``, A
-     - -32.37 / -32.40 / -32.41
-     - -32.64 / -32.80 / -33.96
+     - -32.11 / -32.16 / -32.19
+     - -32.51 / -32.39 / -33.46
      - Passes
    * - ``dc_prev_step_burst``, B
-     - -32.39 / -32.45 / -32.46
-     - -32.91 / -33.01 / -33.63
+     - -32.13 / -32.19 / -32.19
+     - -32.87 / -32.87 / -33.42
      - Passes
    * - ``dc_step_gap_training``
-     - -32.05 / -32.00 / -32.02
-     - -30.75 / -31.42 / -32.46
-     - Fails ``evm_dc``
+     - -32.01 / -32.04 / -32.07
+     - -30.71 / -30.76 / -32.09
+     - Passes
    * - ``dc_fixed_step_two``
-     - -31.93 / -31.86 / -31.96
-     - -28.14 / -28.65 / -32.50
-     - Fails ``evm_dc``
+     - -31.94 / -31.95 / -32.08
+     - -28.14 / -28.11 / -32.14
+     - Passes
    * - ``dc_fixed_step``
-     - -20.73 / -31.64 / -31.86
-     - -26.01 / -26.41 / -32.37
-     - Fails both, BER 6.3e-2
+     - -31.78 / -31.82 / -32.08
+     - -26.00 / -25.96 / -32.03
+     - Fails ``ber``, 1.01e-3
    * - ``dc_step_late_training``
-     - 7.44 / -31.61 / -31.69
-     - 7.34 / -32.03 / -32.61
-     - Fails both, integer offset 16 instead of 15
+     - -31.86 / -31.82 / -32.11
+     - -31.67 / -31.65 / -32.35
+     - Passes
 
-Against the float model that follows the rule, the bursts of
-``dc_prev_step_burst`` pass, and the other three cases with two steps are
-0.5 to 0.7 dB worse than the float model next to DC, where they were 1.6 to
-4.4 dB worse than the float model with the exact DC. The float
-model took the same estimates as the bit-true model of the sequencer
-(``dc_select.py``), to 0.05 LSB, and a probe on the records of ``make
-case-dc_step_in_training`` with the bit-true estimate in the float chain
-gave the same near-DC EVM to 0.01 dB. The remaining loss near DC is
-therefore not that of the estimate, and its cause was not established. The
-last two cases hold three and four steps inside the cyclic prefix and the
-training symbol, of which that design compensated only the last. With the
-gain log of the interface specification (section 7.2) every gain period
-takes its own estimate, and the float model of ``dc_step_late_training``
-then reaches -31.68 dB over the burst, 0.01 dB from the exact DC, where it
-reached -31.61 dB with the single-step rule. ``dc_fixed_step`` has a fixed
-DC and ``DC_SCALED`` clear, so every period takes the same estimate and its
-float figures are unchanged. No case places a single step late in the
+Every burst is within 0.06 dB of the float model, also within eight bins
+of DC. What the bursts lose against the exact DC is the loss of the rule
+itself, 0.5 to 1.3 dB next to DC with a DC that follows the gain and 4.0
+and 6.1 dB with a fixed one. With the gain log of the interface
+specification (section 7.2) every gain period takes its own estimate, so
+the three and four steps of the last two cases are all compensated.
+``dc_fixed_step`` has a fixed DC and ``DC_SCALED`` clear, so every period
+takes the same estimate, and it fails on 40 bit errors in 39,600 bits
+against the bound of 1e-3. No case places a single step late in the
 training symbol, because the AGC's blocks put a step either within 70 +
 ``SETTLE`` samples of the burst's start or after a chain of steps. Only the
 freeze cases at the end of this section take the last step of such a chain
@@ -2027,12 +2017,10 @@ after the status, which must count every step of the burst's span with
      - Six, 14 to 884 samples into it (``dc_ramp6_scaled``) and 14 to
        948 (``dc_ramp6_fixed``)
 
-The table below gives ``make case-NAME`` on the single-step design, as RTL
-/ float model / float model with the exact DC in dB. The float model
-follows the gain-log rule. The RTL fails every case on the ``SYNC_GAIN``
-read, which that design does not map, and its EVM shows the earlier steps
-left uncompensated. The design with the gain log has not been run on these
-cases.
+The run of ``make test`` on the release RTL (``case-NAME``) gave the
+figures below, as RTL / float model / float model with the exact DC in dB.
+Every case passes but ``dc_ramp6_scaled``, whose bit error rate is 1.64e-3
+(65 errors in 39,600 bits) against the bound of 1e-3.
 
 .. list-table::
    :header-rows: 1
@@ -2043,39 +2031,38 @@ cases.
      - EVM within 8 bins of DC
      - Rule loss near DC
    * - ``dc_ramp2_scaled``
-     - -31.13 / -31.57 / -31.77
-     - -26.65 / -26.85 / -33.30
+     - -32.14 / -32.16 / -32.42
+     - -26.67 / -26.56 / -32.93
      - 6.4
    * - ``dc_ramp2_fixed``
-     - -31.95 / -32.75 / -32.77
-     - -31.57 / -32.12 / -33.19
-     - 1.1
+     - -32.18 / -32.16 / -32.18
+     - -31.59 / -31.58 / -32.89
+     - 1.3
    * - ``dc_ramp4_scaled``
-     - -23.34 / -31.44 / -31.73
-     - -25.27 / -25.49 / -33.27
-     - 7.8
+     - -32.04 / -32.06 / -32.44
+     - -25.26 / -25.40 / -32.92
+     - 7.5
    * - ``dc_ramp4_fixed``
-     - -23.24 / -31.56 / -31.73
-     - -27.20 / -27.42 / -33.40
+     - -32.15 / -32.21 / -32.43
+     - -27.23 / -27.12 / -33.08
      - 6.0
    * - ``dc_ramp6_scaled``
-     - -16.32 / -30.99 / -31.74
-     - -21.39 / -21.60 / -33.30
-     - 11.7
+     - -31.48 / -31.49 / -32.42
+     - -21.40 / -21.38 / -32.93
+     - 11.5
    * - ``dc_ramp6_fixed``
-     - -15.88 / -31.68 / -31.73
-     - -30.37 / -30.49 / -33.28
-     - 2.8
+     - -32.30 / -32.33 / -32.42
+     - -30.35 / -30.38 / -32.92
+     - 2.5
 
+The design is at most 0.14 dB worse than the float model in every case.
 The rule loses more next to DC here than in the cases above. Every burst
 takes rank 3, the estimates kept before the ramp at its lowest gain while
-the tone was present. In the float model their error at the final gain is
-0.1 to 1.5 LSB with the fixed DC, and with ``DC_SCALED`` set the scaling
-raises it with the steps of the ramp, to 1.4 to 2.4 LSB after the 4 and
-6 dB of ``dc_ramp2_scaled`` and ``dc_ramp4_scaled`` and 3.7 to 4.1 LSB
-after the 8 dB of ``dc_ramp6_scaled``. That error falls on the DC bin.
-Over the whole burst the float model stays within 0.8 dB of the exact DC.
-The float model's gain log counts the same steps as ``SYNC_GAIN`` must.
+the tone was present. With ``DC_SCALED`` set the scaling raises their
+error with the steps of the ramp, and that error falls on the DC bin. Over
+the whole burst the float model stays within 0.93 dB of the exact DC
+(``dc_ramp6_scaled``). The float model's gain log counts the same steps as
+``SYNC_GAIN`` must.
 
 The freeze cases below place the last gain change of a burst at the latest
 sample that the interface specification (section 7) allows. A 64QAM burst
