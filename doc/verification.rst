@@ -591,11 +591,12 @@ its choice in floating point (section 4.4). Every step in the record restarts th
 after the gain word changed at the antenna, detection is taken 37 samples
 after T0, and each job's PREROLL starts at ``window_start - 1344``, so a job
 that starts late is not modelled. No case compares it with the design yet,
-because the testbench records no DC estimate. Its estimates equalled the
-ones the sequencer latched, read from the simulator by hand, for every
-burst of ``dc_step_in_training``, ``dc_prev_step_burst``, ``dc_early_t0``,
-``dc_carry_over`` and four further runs with a gain step in the cyclic
-prefix and one in the training symbol.
+because the testbench records no DC estimate. A hand comparison outside
+the make targets, with the estimates read from the simulator, was made
+only on the RTL before release 1.0 and the model of that time, for the
+bursts of ``dc_step_in_training``, ``dc_prev_step_burst``, ``dc_early_t0``,
+``dc_carry_over`` and four further runs, where the two agreed. It was not
+repeated with the gain-log rule or on the release RTL.
 
 4.6 Self-test
 -------------
@@ -734,7 +735,8 @@ CORDIC of section 9.6 is modelled with arctangent constants rounded to
 nearest, a turn towards the x axis chosen by the sign of ``y`` (``y >= 0``
 turns clockwise) and the angle rounded half up to 16 bits. Section 9.6 does
 not state these three points. They are the usual choices, and the loop
-updates of the previous design agreed with them in every case run. Zero
+updates of the release RTL agree with them in every case of ``make test``
+that runs the back-end check. Zero
 outputs carry a zero ``CSI_ref`` (section 9.12.8), so their weight is 255.
 
 The check needs the FFT record, so each case that uses it sets
@@ -1670,9 +1672,11 @@ The cases below hold several bursts each, so that one simulation covers
 many offsets. Bursts of the latency sweep lie 12,000 samples apart, which
 lets every job finish before the next PREROLL. Every burst of these cases
 is checked for its status, its exact LLRs and bit errors, and for its
-first-LLR latency of at most 15,360 cycles where it carries data. In the last
-run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
-13,285 cycles whatever the offset, and the pairs' worst was 15,109 cycles.
+first-LLR latency of at most 15,360 cycles where it carries data. In the run
+of ``make test`` on the release RTL every burst of the sweep took 13,035
+cycles to its first LLR whatever the offset. The pairs' worst second burst
+took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
+96 (``case-pair_n1_holdoff96``).
 
 .. list-table::
    :header-rows: 1
@@ -1696,7 +1700,8 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
      - The pairs of ``pair_n1_r512`` with ``HOLDOFF`` at 96, the largest
        value for which the interface specification (section 3.4) states
        the bound for a burst right after a one-symbol burst. The second
-       burst of each pair measured 15,359 cycles
+       burst of each pair took 15,359 cycles in ``make test`` on the
+       release RTL
    * - ``tags_wrap_n1``
      - Ten back-to-back one-symbol bursts with 4 ppm sampling offset and a
        residual carrier offset, so the tags wrap while loop updates flow
@@ -1746,12 +1751,9 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        its gain log must hold those 13 steps (``SYNC_GAIN``), not the steps
        of the tone's span.
        It must be decoded from the other three antennas without bit error
-       and within 0.5 dB of the float model. On the single-step design the
-       burst took an integer offset of 2 instead of 1, while the float
-       model decoded it at -31.09 dB. On that design the gain did not
-       change after the tone's listen candidate, also in a run of this case
-       with a noise rising over all four antennas from the end of the
-       tone's search. ``gain_log_overflow`` fills the log beyond its 21
+       and within 0.5 dB of the float model. In ``make test`` on the
+       release RTL it was decoded at -31.95 dB against -31.43 dB for the
+       float model. ``gain_log_overflow`` fills the log beyond its 21
        steps
    * - ``gain_log_overflow``
      - The overflow of the interface specification (section 7.3). With
