@@ -4262,8 +4262,8 @@ NumPy. The unit sections of the architecture specification (section
 
 ``dv/unit/capture`` tests the four units together. ``gen.py`` writes the
 stimulus and the expected values from Python models of the rules, and
-``tb_capture`` checks the RTL against them. The checks and their results are
-given in the table below.
+``tb_capture`` checks the RTL against them. The checks and their results in
+``make unit-capture`` on the release RTL are given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -4273,7 +4273,7 @@ given in the table below.
      - Result
    * - Capture, 10,000 sample periods, random reads on all five ports,
        a write gap with sleep and one with odd edges
-     - 27,700 reads exact, 3,500 of them lost, margin assertions quiet
+     - 27,763 reads exact, 3,592 of them lost, margin assertions quiet
    * - Conditioning, single and pair, random and saturation cases, with
        separate estimates before and after the recorded step
      - 2,008 + 2,008 vectors bit-exact
@@ -4291,8 +4291,8 @@ given in the table below.
      - Peaks as the model, all within +-1 sample of T0
    * - Listen detection after T0 (``HOLDOFF = 32``)
      - 144 cycles, budget 150
-   * - Gain loop, a 20 dB step with the default settings
-     - Settled in 2 steps, 151 samples
+   * - Gain loop, two 20 dB level steps with the default settings
+     - Each settled in 3 steps, 237 samples
    * - Dead and stuck listen antennas, failover and hold
      - Faults at ``MAX_GAIN`` and ``MIN_GAIN`` only, as the model
 
@@ -4340,7 +4340,8 @@ The two tests are listed below.
        and must fail with ``lost`` set.
        Expected values are exact integer sums. Every field is checked
        exactly but ``eps_frac``, which must lie within 1 LSB of the angle
-       of the exact sum (worst seen 0.48 LSB). The capture model checks that
+       of the exact sum (worst 0.48 LSB in ``make unit-fine`` on the
+       release RTL). The capture model checks that
        no request reaches an unwritten sample, and the search time with
        ``SEARCH_WIN = 64`` is checked against the stated worst of 3,561
        cycles at the default response latency (limit 3,650)
@@ -4450,7 +4451,7 @@ The two tests are listed below.
        row with one serial, a burst that starts at data symbol 3 and a
        reset in the middle of a symbol. Every prediction must leave with
        its NCO update, and both within 100 cycles of the last pilot
-       (measured 28)
+       (28 cycles in ``make unit-track`` on the release RTL)
 
 ``gen.py`` of the estimator test builds ten bursts of training and data
 spectra through a 25-tap exponential multipath channel per antenna at
@@ -4474,7 +4475,8 @@ in a cycle that writes the requested slot) and the integer-offset result.
 It sends each prediction 150 cycles after the last output of the symbol
 that it follows, takes the outputs with random backpressure, resets the
 estimator in mid-traffic and runs the whole sequence again. The checks of
-the estimator and their limits are listed below.
+the estimator and their limits are listed below, with the figures that
+``make unit-chest`` measured on the release RTL.
 
 .. list-table::
    :header-rows: 1
@@ -4489,10 +4491,10 @@ the estimator and their limits are listed below.
    * - Error against the channel, outer bins
      - Below -27 dB (measured -29.2 dB)
    * - Error against the channel, inner region
-     - Below -26 dB and within 3 dB of the outer bins (measured -31.2 dB)
+     - Below -26 dB and within 3 dB of the outer bins (measured -30.9 dB)
    * - Running phase in the model (``gen.py``)
      - Outer data subcarriers turned, and the outer error higher without
-       it (measured -24.3 against -29.3 dB)
+       it (measured -24.5 against -29.2 dB)
    * - Interpolator tables on a flat channel at 40 dB SNR, against linear
        interpolation after the backoff slope is removed (``gen.py``)
      - Within 1.5 dB (measured -40.7 against -41.8 dB)
@@ -4500,13 +4502,13 @@ the estimator and their limits are listed below.
      - 4,096 (measured 3,845 with the running phase, 3,620 without)
    * - First subcarrier of data symbol 1 after its first bin and the
        integer-offset result
-     - 1,500 cycles (measured 965)
+     - 1,500 cycles (measured 995)
    * - ``CSI_ref`` after the integer-offset result, bursts at -72, 511
        and -512 with the read port refused as the spectrum buffer refuses it
      - 765 cycles (measured 762)
    * - First request of data symbol 1 after the integer-offset result,
        same bursts
-     - 768 cycles (measured 766 to 768)
+     - 768 cycles (measured 766 to 767)
    * - Reads only of written bins in held slots, release order
      - Exact
    * - No spectrum read of an earlier symbol after a training symbol is
@@ -4516,8 +4518,8 @@ the estimator and their limits are listed below.
    * - ``loop_stability.py``
      - Stable and settled at the register defaults
 
-In the model, linear interpolation without the slope removal leaves an
-inner error of -12.1 dB.
+In the model (``gen.py`` of ``make unit-chest``), linear interpolation
+without the slope removal leaves an inner error of -11.8 dB.
 
 The second part runs ``pcn_track`` on a reset of its own in closed loop
 with a plant. The plant holds a true carrier residual ``eps`` (subcarrier
@@ -4552,13 +4554,13 @@ first two symbols lost.
      - Lost symbols
      - Checked from
    * - 5
-     - 2, 5 (register defaults)
+     - 2, 5
      - 100
      - 0.014, 2 x 10^-5, 20, 0.02
      - 6, 9, 10, 64, 80, 81, 99
      - Symbol 50
    * - 6
-     - 1, 2
+     - 1, 2 (register defaults)
      - 40
      - -0.012, -2 x 10^-5, -15, -0.03
      - 1, 2, 7, 28, 33, 34
@@ -4579,7 +4581,7 @@ it, so ``k`` is 2 plus the longest run of lost symbols in the burst.
 
 Measurement noise reaches the prediction through the gain ``G_h``, the rms
 of the recurrence's impulse response for the symbol's own horizon ``h``
-(0.52 at the defaults and 1.17 at KP_SHIFT 1, KI_SHIFT 2 for ``h = 2``),
+(0.52 at KP_SHIFT 2, KI_SHIFT 5 and 1.17 at the defaults for ``h = 2``),
 and reaches the rate through ``G_0``. The phase noise of one pilot,
 ``sigma_p``, is 4.0 x 10^-4 turns. The common phase averages 46 outer
 pilots, so ``sigma_theta = sigma_p / sqrt(46)``, which is 5.9 x 10^-5
@@ -4601,7 +4603,8 @@ initial transient shrinks by the pole radius ``sqrt(1 - Kp)`` per symbol,
 turns some 45 and 16 symbols after the first measured symbol. The lost
 symbols early in each burst and a margin of a few symbols place the start
 of the checks at symbols 50 and 24.
-The checks of the loop are listed below.
+The checks of the loop are listed below, with the worst figures of
+``make unit-chest`` on the release RTL for the first and the second burst.
 
 .. list-table::
    :header-rows: 1
@@ -4626,14 +4629,14 @@ The checks of the loop are listed below.
        once ``A`` is removed and slope within 1 LSB
    * - Phase left, ``th(n) + A(n) - thp(n)``, every symbol from the
        checked one
-     - ``B_phase`` (worst 1.56 x 10^-3 against 1.84 x 10^-3 turns, and
-       0.40 x 10^-3 against 1.03 x 10^-3)
+     - ``B_phase`` (worst 1.58 x 10^-3 against 1.84 x 10^-3 turns, and
+       0.48 x 10^-3 against 1.03 x 10^-3)
    * - Phase left at the band edge, ``440 (sg(n) - sgp(n))``
-     - ``B_edge`` (worst 0.95 x 10^-3 against 2.32 x 10^-3 turns, and
-       1.25 x 10^-3 against 5.04 x 10^-3)
+     - ``B_edge`` (worst 1.06 x 10^-3 against 2.32 x 10^-3 turns, and
+       1.30 x 10^-3 against 4.30 x 10^-3)
    * - Carrier left after the NCO, ``eps + eps_drift n + 1024 F(n)``
-     - ``B_carrier`` (worst 2.4 x 10^-4 against 3.3 x 10^-4 spacings,
-       and 1.1 x 10^-4 against 2.7 x 10^-4)
+     - ``B_carrier`` (worst 2.6 x 10^-4 against 3.3 x 10^-4 spacings,
+       and 1.5 x 10^-4 against 2.7 x 10^-4)
 
 The predictions alone do not show a wrong loop frequency, because the
 plant and the loop apply the same ``F``. The carrier check does. A
@@ -4658,8 +4661,9 @@ The two tests are listed below.
        counts, both orders, masks of one to four antennas, lost symbols, a
        job with every symbol lost, zero-channel bins, a zero and a tiny
        ``csi_ref``, SNR from -10 to 35 dB). The testbench checks every
-       equalized value within ``0.76 + 4 x 10^-5 |value|`` LSB (measured at
-       most 0.69 LSB), every weight exactly, the attributes, first and final
+       equalized value within ``0.76 + 4 x 10^-5 |value|`` LSB (at most
+       0.69 LSB in ``make unit-demap`` on the release RTL), every weight
+       exactly, the attributes, first and final
        flags and pilots (divided by ``csi_ref``), then computes the LLRs
        from the equalizer's own output and checks every beat (lanes,
        ``TKEEP``, ``TLAST``,
