@@ -846,11 +846,13 @@ is pending, and takes ``JOB_DONE_INFO`` from ``live_i.done_tag`` and
 
 T0 is the cycle of the strobe of the training symbol's last sample. The
 table gives the steps of a burst with ``SEARCH_WIN = 64`` and two or more
-data symbols, measured in the simulation of ``make case-latency_p511``
-(``IFO_RANGE = 512``) and, where it differs, ``make case-smoke``
-(``IFO_RANGE = 16``). The search result and the first LLR are taken from
-the records of the case, the reader and FFT steps from the handshakes of
-the same simulation.
+data symbols. The fine search result, the reader's windows and the first
+LLR are taken from the records of ``make case-latency_p511`` (``IFO_RANGE
+= 512``) in the run of ``make test`` on the release RTL. The listen, FFT,
+integer-offset and least-squares steps were read from the handshakes of a
+simulation of the same case, and of ``make case-smoke`` (``IFO_RANGE =
+16``) where it differs, on the RTL before release 1.0, and were not read
+again on the release RTL.
 
 .. list-table::
    :header-rows: 1
@@ -876,7 +878,7 @@ the same simulation.
        measured with the search done at 12,234
      - 12,994
    * - First LLR, measured by ``make case-latency_m512`` and
-       ``make case-latency_p511`` (its bin is written by 12,700)
+       ``make case-latency_p511`` on the release RTL
      - 13,035
    * - Requirement
      - 15,360
@@ -886,8 +888,8 @@ After acquisition the reader works through the backlog at one symbol per
 finishes a symbol within 4,096 cycles. The first LLR of a one-symbol burst
 follows the flush block behind its data symbol in the same way. A burst
 right behind a one-symbol burst starts its reading about 2,070 cycles late
-(section 9.7.5) and measured 15,103 cycles in ``make
-case-second_burst_n1_worst``.
+(section 9.7.5) and took 15,103 cycles in ``make
+case-second_burst_n1_worst`` on the release RTL.
 
 7 Flow control and descriptors
 ==============================
@@ -1981,19 +1983,20 @@ count from the accepted request.
      - 3,559
      - 37
 
-The worst figure over every test case of ``make unit-fine`` is 3,561
-cycles, against the limit of 3,650, and at the default latency the test
-fails above 3,561. With ``SEARCH_WIN <= 32`` one pass is left out and the
-search takes about 2,540 cycles. The response latency adds to the first window load and
-to P2 only. The unit test gives 3,551 cycles at a latency of 1 and 3,612 at
-27.
+The worst figure over every test case of ``make unit-fine`` on the
+release RTL is 3,560 cycles, against the limit of 3,650, and at the
+default latency the test fails above 3,561. With ``SEARCH_WIN <= 32`` one
+pass is left out and the search takes 2,507 to 2,577 cycles. The response
+latency adds to the first window load and to P2 only. Runs of the unit
+test at a latency of 1 and 27, made outside the make targets on the RTL
+before release 1.0, gave 3,551 and 3,612 cycles.
 
 The cyclic-prefix refinement of section 9.5.11 adds no cycle. The angle of
 Gamma passes the CORDIC in cycles 2 to 25 of the search, and the
 difference and the weighted sum fill the two cycles between the CORDIC
-output and the response register that the search had before. Every case
-that ``make unit-fine`` shares with the earlier design takes the same
-number of cycles to the cycle.
+output and the response register that the search had before. In ``make
+unit-fine`` on the release RTL the searches with ``SEARCH_WIN = 64`` take
+3,554 to 3,560 cycles.
 
 9.5.9 Abort and idle
 ~~~~~~~~~~~~~~~~~~~~
@@ -2086,9 +2089,9 @@ more when vectoring, and the angle carries ``log2(Iterations) + 2`` bits
 below the 16-bit output. The pipeline registers load only behind a valid
 input.
 
-The accuracy below was measured over 2,000 vectors per configuration
-against NumPy, including full-scale corners. The unit test checks the
-bounds in the last column.
+The accuracy below was measured by ``make unit-cordic`` on the release
+RTL over 2,000 vectors per configuration against NumPy, including
+full-scale corners. The unit test checks the bounds in the last column.
 
 .. list-table::
    :header-rows: 1
@@ -2174,7 +2177,8 @@ below.
      - 8 entries, in flops
    * - Full slot rate kept
      - Response latency up to 22 cycles, measured as 1,023 request
-       intervals in 4,092 cycles. Above that the reads slow down
+       intervals in 4,092 cycles by a probe outside the make targets on
+       the RTL before release 1.0. Above that the reads slow down
 
 9.7.3 Descriptors and lost symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2273,10 +2277,12 @@ block is needed for the burst's own first LLR, and the next burst's training
 read starts about 2,070 cycles late, with its first LLR. No order of whole
 blocks avoids this. Holding the flush block for the next burst moves the
 same delay to the first burst, because its last training bins leave with
-the block behind its data symbol. The two rules were measured on the case
-below (eps = 511.2, IFO_RANGE = 512, second cyclic prefix right after the
-first burst), the wait with a variant of the reader that also holds a
-one-symbol burst.
+the block behind its data symbol. The design's rule was measured on
+``make case-second_burst_n1_worst`` (eps = 511.2, IFO_RANGE = 512, second
+cyclic prefix right after the first burst) in the run of ``make test`` on
+the release RTL. The waiting rule was measured on the same case with a
+variant of the reader that also holds a one-symbol burst, outside the make
+targets on the RTL before release 1.0, and was not rerun.
 
 .. list-table::
    :header-rows: 1
@@ -2285,27 +2291,28 @@ one-symbol burst.
    * - Rule after the one-symbol burst
      - First burst
      - Second burst
-     - Make target
+     - RTL
    * - Flush block at once (the design)
      - 13,029
      - 15,103
-     - ``case-second_burst_n1_worst``
+     - Release
    * - Wait for the second burst's training window
      - 15,076
      - 13,035
-     - ``case-second_burst_n1_worst``, variant
+     - Before release 1.0
 
 The figures are the first LLR in cycles after each burst's T0. With either
 rule the pair leaves one burst about 2,070 cycles behind a single burst, so
 the bound of 15,360 cycles holds for the pair only when a single burst's
 first LLR is at most about 13,290 cycles. That figure is set by the block
 behind the data symbol (11,950 cycles after T0), the integer-offset search
-and the estimate (section 6). The second burst of a pair measured 14,855
-cycles in ``make case-pair_n1_r16`` and 15,103 cycles in ``make
-case-pair_n1_r512``. Copies of ``second_burst_n1_worst`` run outside the
-make targets at every ``eps_int`` from -16 to 16 (``IFO_RANGE = 16``) and at
-every sixteenth ``eps_int`` and both ends of the range (``IFO_RANGE =
-512``) gave at most 14,861 and 15,109 cycles.
+and the estimate (section 6). In ``make test`` on the release RTL the
+second burst of a pair took 14,855 cycles in ``case-pair_n1_r16`` and
+15,103 cycles in ``case-pair_n1_r512``. Copies of ``second_burst_n1_worst``
+run outside the make targets on the RTL before release 1.0, at every
+``eps_int`` from -16 to 16 (``IFO_RANGE = 16``) and at every sixteenth
+``eps_int`` and both ends of the range (``IFO_RANGE = 512``), gave at most
+14,861 and 15,109 cycles. They were not rerun.
 
 9.8 NCO
 -------
@@ -2388,7 +2395,8 @@ given below.
      - 1/2, rounded once
    * - Angle quantization at the CORDIC input
      - 2^-16 turns, error at most 4.8e-5 rad
-   * - Worst error measured in the unit test (``make unit-reader``)
+   * - Worst error measured in the unit test (``make unit-reader``) on
+       the release RTL
      - 4.5e-4 rad, 4.4e-4 in magnitude against half the input
    * - Latency, input to output
      - 23 cycles (three stages, the CORDIC and the FIFO)
@@ -2540,10 +2548,11 @@ input, scaled by ``2^(1 - fft_exp)``.
 
    * - Case
      - SQNR
-   * - Pipeline before output scaling, Gaussian input at -12 dBFS
+   * - Pipeline before output scaling, Gaussian input at -12 dBFS, a
+       probe outside the make targets on the RTL before release 1.0
      - 87.5 dB
    * - Output, Gaussian input at -12 dBFS, ``fft_exp = 6`` (rms near 2^13),
-       worst of 12 antenna blocks (``make unit-fft``)
+       worst of 12 antenna blocks (``make unit-fft`` on the release RTL)
      - 83.5 dB
 
 9.9.4 Delay lines in SRAM
@@ -2756,8 +2765,9 @@ any transfer of the block was marked lost.
 The response comes ``16 + ceil((min(R, 511) + R) / 4)`` cycles after the
 last bin transfer of the training block, the same count as for the
 ratio metric alone, because the products take the stage that the separate
-running sums took before. The counts measured by ``make unit-ifo``, which
-checks every response against this formula, are listed below.
+running sums took before. The counts measured by ``make unit-ifo`` on the
+release RTL, which checks every response against this formula, are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -3072,8 +3082,9 @@ read grant. The training slot sits in a bank of its own (section 9.10.1),
 so the FFT's writes of the next symbol never take a grant from it and the
 jobs are issued on consecutive cycles. The last memory write follows the
 last job by eleven cycles, and ``CSI_ref`` is ready five cycles after that.
-The counts measured by ``make unit-chest`` with the write pattern of the
-spectrum buffer are listed below, for ``eps_int`` of -72, 511 and -512.
+The counts measured by ``make unit-chest`` on the release RTL with the
+write pattern of the spectrum buffer are listed below, for ``eps_int`` of
+-72, 511 and -512.
 
 .. list-table::
    :header-rows: 1
@@ -3084,7 +3095,7 @@ spectrum buffer are listed below, for ``eps_int`` of -72, 511 and -512.
    * - ``CSI_ref`` ready
      - 762
    * - First equalizer request of data symbol 1
-     - 766 to 768
+     - 766 to 767
 
 The test fails when either count exceeds its bound of 765 or 768 cycles.
 
@@ -3122,7 +3133,8 @@ They are stored as 1.14 values in ``pcn_chest_tables``. The ridge is kept
 small, because a larger ridge shrinks the taps and leaves a gain error on
 the inner region. The errors of the estimate against
 the channel, for a 25-tap exponential channel at 30 dB SNR, are given below
-(``make unit-chest``).
+as ``make unit-chest`` measured them on the release RTL, the last row in
+the model of its stimulus.
 
 .. list-table::
    :header-rows: 1
@@ -3130,12 +3142,12 @@ the channel, for a 25-tap exponential channel at 30 dB SNR, are given below
 
    * - Estimate
      - Error against the channel
-   * - Outer bins, training estimate
-     - -30.9 dB
+   * - Outer bins
+     - -29.2 dB
    * - Inner region, this interpolator
-     - -30.8 dB
+     - -30.9 dB
    * - Inner region, linear between pilots, no slope removal
-     - -10.5 dB
+     - -11.8 dB
 
 Anchors and pilots pass through the same beat pipeline as the outer bins
 and are written to the point store at stage 8. The sequence stops after the
@@ -3191,8 +3203,8 @@ subcarriers for the running phase after ``q_1``. That wait is shorter when
 the first run holds no pilot (``S`` = +434 or -79), because its subcarriers
 take no running phase (section 9.12.9). With ``RUN_LEAK`` at 0 it takes 893
 jobs and no wait. The budget is 4,096 cycles. The counts measured by
-``make unit-chest``, with the spectrum already written and an equalizer that
-never stalls, are listed below. Data symbol 1 is counted from ``CSI_ref``.
+``make unit-chest`` on the release RTL, with the spectrum already written
+and an equalizer that never stalls, are listed below. Data symbol 1 is counted from ``CSI_ref``.
 
 .. list-table::
    :header-rows: 1
@@ -3205,7 +3217,7 @@ never stalls, are listed below. Data symbol 1 is counted from ``CSI_ref``.
    * - Running phase on, symbols 2 and later
      - 3,816 to 3,845
    * - Running phase off, symbol 1
-     - 3,590
+     - 3,591
    * - Running phase off, symbols 2 and later
      - 3,620
 
@@ -3717,7 +3729,8 @@ slope angle (four pilot stages, normalization and the two CORDIC passes).
 The updates then take four steps of ``pcn_track_loop``: the innovation,
 the state update (shift and add), the prediction sums with the products for
 ``F``, and the output registers. ``nco_valid_o`` and ``pred_valid_o`` rise
-28 cycles after the 55th pilot (``make unit-track``). The estimator needs
+28 cycles after the 55th pilot (``make unit-track`` on the release RTL).
+The estimator needs
 the prediction for ``m + 2`` only when symbol ``m + 2`` starts, more than
 a symbol of estimator time later.
 
