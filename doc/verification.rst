@@ -2716,7 +2716,8 @@ event closer than about 900 samples overlaps the burst's training symbol.
        third job may be taken too late for its burst (``either``). A burst
        12,000 samples later follows
 
-The last run of each case with ``make case-<case>`` gave the results below.
+The run of ``make test`` on the release RTL (``case-<case>``) gave the
+results below.
 
 .. list-table::
    :header-rows: 1
@@ -2754,9 +2755,9 @@ The last run of each case with ``make case-<case>`` gave the results below.
    * - ``limit_tone_fft_sat``
      - ``FFT_SAT``, ``ERROR`` and three ``CNT_FFT_SAT`` steps (training and
        both data symbols) from the tone 8 dB below the burst on, none at 10
-       and 12 dB. Bit error rates from 2.1e-3 to 1.2e-2, EVM within 0.06 dB
-       of the float model, exact LLR counts and 12,787 cycles to the first
-       LLR for every burst
+       and 12 dB. Bit error rates from 2.4e-3 to 5.2e-3, EVM at most
+       0.23 dB worse than the float model, exact LLR counts and 12,787
+       cycles to the first LLR for every burst
    * - ``limit_pair_n1_holdoff``
      - First LLR of the first and second burst at ``HOLDOFF`` 96: 13,285 and
        15,359 cycles, at 97: 13,289 and 15,363, at 128: 13,413 and 15,487.
@@ -2769,10 +2770,10 @@ The last run of each case with ``make case-<case>`` gave the results below.
        of their own, no ``ALL_EXCLUDED``). The float model finds none of
        them either. At 800 and 900 samples the step fell 88 and 188 samples
        before the training symbol, and both bursts were acquired with every
-       antenna and decoded at -32.39 and -32.51 dB against -32.42 and
-       -32.67 dB for the float model.
+       antenna and decoded at -32.15 and -32.27 dB against -32.17 and
+       -32.27 dB for the float model.
        ``CNT_FALSE_ALARM`` 6, and the 256QAM burst after them decoded at
-       -32.57 dB against -32.59 dB
+       -32.13 dB, equal to the float model
    * - ``limit_strong_neighbour``
      - The burst at the listening level took four steps of about 8 dB
        inside its training symbol (95 to 126, 70 to 328 samples in), was
@@ -2783,21 +2784,22 @@ The last run of each case with ``make case-<case>`` gave the results below.
        decoded at -31.87 dB, equal to the float model, with a bit error
        rate of 8.3e-4
    * - ``limit_sampling_drift``
-     - EVM of the design over ten symbols of the 200-symbol burst -10.0 dB
-       for the first ten, while the loop settles, about -28 dB from symbol
-       31, falling from symbol 150 on to -20.98 dB for the last ten. The
-       100-symbol burst ended at -28.11 dB. The float model's loop does not
-       hold 40 ppm (-1.6 dB at symbols 131 to 140), so it is no reference
-       there. The fractional offset was biased by -0.009 to -0.014 spacings
-       and the two-symbol burst decoded at -13.8 dB in both chains
+     - EVM of the design over the 200-symbol burst -26.28 dB, -28.33 dB
+       over its first ten symbols and -20.83 dB over its last ten. The
+       100-symbol burst reached -28.96 dB, and -28.70 dB over its last ten.
+       Every figure is within 0.04 dB of the float model. The fractional
+       offset was biased by -0.009 to -0.014 spacings, and the two-symbol
+       burst decoded at -27.26 dB against -27.29 dB
    * - ``limit_late_job``
      - Received with PREROLL from 1,400, 1,130 and 1,110 samples before T0,
        lost at 1,120, 1,100 and 1,000, with two false alarms among the
        lost. Runs of the case with other offsets (1,140 to 1,200, and 1,000
-       to 1,100) agree. Every burst from 1,130 samples up was received, every
-       one from 1,100 down was lost, and 1,110 and 1,120 went either way.
-       The float model, whose listen history needs 1,280 samples, loses
-       every burst below 1,248. The 256QAM job after them decoded without bit error
+       to 1,100), made outside the make targets on the RTL before release
+       1.0 and not repeated, agreed. There every burst from 1,130 samples
+       up was received, every one from 1,100 down was lost, and 1,110 and
+       1,120 went either way. The float model, whose listen history needs
+       1,280 samples, loses every burst below 1,248. The 256QAM job after
+       them decoded with 6 bit errors in 13,200 bits (4.5e-4)
    * - ``limit_done_info_stall``
      - The first QPSK job was sent as 207 zero beats with ``LOST`` and
        ``EPS_INT_VALID`` clear, the second 207 cycles later without loss.
