@@ -410,12 +410,13 @@ The findings are listed in the order they were raised.
        well.
      - serious
      - The gain loop takes a 32 dB attack step on a block read at the clip
-       ceiling (architecture specification, section 9.1.3). Bursts up to 45
-       dB above are detected. A burst at full scale at gain word 0 is still
-       missed.
-     - cases ``level_reset_38``, ``level_reset_45``, ``level_step4_38``,
-       ``level_step4_45``; ``level_reset_fs`` and ``level_step4_fs`` fail
-       and are listed
+       ceiling (architecture specification, section 9.1.3). Bursts up to 80
+       dB above are detected at the reset settings (``level_reset_80`` in
+       ``make test`` on the release RTL). A burst 85 dB above or at full
+       scale at gain word 0 is still missed.
+     - cases ``level_reset_38``, ``level_reset_45``, ``level_reset_80``,
+       ``level_step4_38``, ``level_step4_45``; ``level_reset_85``,
+       ``level_reset_fs`` and ``level_step4_fs`` fail and are listed
    * - 41
      - Only the last gain step inside a training symbol is compensated
        (``level_step4_20``: EPS_INT wrong before the clip rule, EVM 4.2 dB
@@ -590,7 +591,7 @@ The findings are listed in the order they were raised.
      - The design already compares by the difference modulo 2^32. The
        specifications now say so for every comparison of indices
        (interface specification, section 3.2).
-     - none. No test crosses the wrap, listed
+     - ``unit-fine`` (search windows and a gain step across 2^32)
    * - 63
      - The window comparisons of the interface specification read as
        unsigned, so a window pushed right after reset would wait 47.7 s,
@@ -648,7 +649,7 @@ The findings are listed in the order they were raised.
      - minor
      - Covered by the freeze rule of section 7 as the design applies it. Not
        changed.
-     - none
+     - none, listed
    * - 71
      - FFT windows are not re-timed during a burst, and no limit on the
        sampling offset was stated.
@@ -680,7 +681,7 @@ The findings are listed in the order they were raised.
        period as good ones.
      - minor
      - Not changed. A stall of 47.7 s is outside any use of the block.
-     - none
+     - none, listed
    * - 76
      - The review record and the known-issues list disagreed on rows 31 to
        33.
@@ -934,7 +935,9 @@ The findings are listed in the order they were raised.
      - minor
      - The interface specification (section 3.4) states the limit as
        ``HOLDOFF + ceil((K + 2) / 4) <= 96``. The target is unchanged.
-     - none, probes of ``pair_n1_holdoff96`` with steps. Known-issues list
+     - none. Probes of ``pair_n1_holdoff96`` with steps, outside the make
+       targets on the RTL of release 1.1 without its final change to the
+       gain log's latch. Known-issues list
    * - 103
      - The DC history kept three periodic estimates 704 samples apart, so
        the newest estimate at or before ``T0 - 1343`` was already gone for a

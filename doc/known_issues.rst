@@ -36,17 +36,19 @@ test-evm-stats-long``. Both ran on the RTL of release 1.1.
        where the estimates of the rule carry the DC of six gain periods.
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
-     - A burst 85 dB above the listening level needs a third attack step,
-       and one at full scale at gain word 0 needs four. The cyclic prefix
-       clips until the last attack, and the listen detector misses the
-       burst (float listen metric 0.40 at 85 dB). Bursts up to 80 dB above
-       the listening level are detected at the reset settings. A design
+     - A burst 85 dB above the listening level needs a third attack
+       step, and one at full scale at gain word 0 needs four. The cyclic
+       prefix clips until the last attack, and the listen detector
+       misses the burst (float listen metric 0.40 at 85 dB in ``make
+       level-report`` on the release RTL). Bursts up to 80 dB above the
+       listening level are detected at the reset settings. A variant
        with longer attack steps (32 dB, then 64 dB, then straight to
        ``MIN_GAIN``) and a listen detector that pairs clipped delayed
-       samples by their quadrant detected full scale, but decoded bursts
-       52 to 64 dB above the listening level 10 to 17 dB worse than the
-       float model, because the 64 dB step overshoots there. It was not
-       taken.
+       samples by their quadrant was probed outside the make targets on
+       the RTL of release 1.0. It detected full scale, but decoded
+       bursts 52 to 64 dB above the listening level 10 to 17 dB worse
+       than the float model, because the 64 dB step overshoots there. It
+       was not taken.
    * - ``test:case-gain_log_overflow_data``
      - Job 0 of ``gain_log_overflow``, the burst whose gain log
        overflows, makes 3 errors in the 1,650 bits of its second data
@@ -168,11 +170,10 @@ strong bursts (``test:case-level_step1_40`` and
    * - DC of the first burst after PREROLL
      - A burst whose cyclic prefix starts soon after its PREROLL takes the
        PREROLL estimate, which can average up to 192 samples of its own
-       cyclic prefix. The float model follows the same rule, and
-       ``dc_early_t0`` is within 0.1 dB of it over the burst and 0.3 dB
-       near DC. Against the exact DC the rule loses 0.3 dB over the burst
-       and 6.5 dB near DC there. The first jobs of ``stream-18`` and
-       ``stream-28`` lose -0.03 and +0.02 dB against the float model.
+       cyclic prefix. The float model follows the same rule, and in
+       ``make test`` on the release RTL ``dc_early_t0`` is within 0.02 dB
+       of it over the burst and 0.04 dB near DC. Against the exact DC the
+       rule loses 0.30 dB over the burst and 6.3 dB near DC there.
    * - Stale estimates
      - The interface specification (section 7.6) calls only estimates from
        before the latest restart stale, which leaves its rule 2
@@ -260,6 +261,19 @@ strong bursts (``test:case-level_step1_40`` and
        ``case-limit_abort_search`` aborts a search at the top level, and
        the burst is then acquired without a false alarm and decoded without
        bit error.
+   * - DC estimate over a burst that is not accepted
+     - The DC estimators average any burst on the air in PREROLL or after a
+       gain step, and a burst that is not accepted brings no restart, so a
+       later burst can take an estimate that holds it
+       (``limit_strong_neighbour``).
+   * - End of the AGC freeze without a search
+     - The freeze of a detection that is never searched ends by the freeze
+       rule of the interface specification (section 7) as the design
+       applies it. No case checks it, so this is shown by reasoning only.
+   * - LLR stall of about 2^32 samples
+     - A stall of the LLR stream for about 2^32 samples (47.7 s) could
+       return samples of another capture period as good ones. This is
+       outside any use of the block, and no test covers it.
    * - Dead listen antenna inside the AGC dead band
      - A listen antenna is declared dead only while the gain is at
        ``MAX_GAIN`` (interface specification, section 7). When the AGC
