@@ -3119,91 +3119,6 @@ correlation at the peak, so the applied fractions differ (-19,953 against
 also gives -19,953, and with that fraction the float model reaches -30.74
 dB, 0.04 dB from the design.
 
-Before the current design, both targets were run with the reset values of
-``TRACK_CFG`` and ``RX_TUNE``, on a design whose estimator and loop did
-not yet have the running phase and the prediction, so the design column
-did not measure the datapath against this float model. The genie column
-of that run is the resampled genie chain, which was then the reference,
-and the float model had neither the restarts of the running sum at the
-walk's jumps nor the loop rules for lost symbols and the prediction's
-weight. The EVM figures in dB are given below as median and worst 5 %.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 16 8 14 14 14 8
-
-   * - Target
-     - Group
-     - Bursts
-     - Genie
-     - Float
-     - Design
-     - Float less genie (median)
-   * - ``make test-evm-stats``
-     - 256QAM, NSYM 6
-     - 20
-     - -33.10, -31.60
-     - -24.79, -21.95
-     - -11.69, -4.98
-     - +8.32
-   * -
-     - 256QAM, NSYM 24
-     - 20
-     - -33.16, -31.39
-     - -27.26, -24.14
-     - -14.61, -6.13
-     - +5.90
-   * -
-     - QPSK, 10 dB
-     - 20
-     - -13.32, -12.32
-     - -12.82, -11.03
-     - -9.93, -6.33
-     - +0.50
-   * -
-     - 16QAM, 20 dB
-     - 20
-     - -22.86, -22.39
-     - -21.81, -20.19
-     - -14.12, -7.98
-     - +1.05
-   * - ``make test-evm-stats-long``
-     - 256QAM, NSYM 6
-     - 100
-     - -33.09, -31.55
-     - -27.39, -23.38
-     - -15.25, -4.24
-     - +5.70
-   * -
-     - 256QAM, NSYM 24
-     - 100
-     - -33.02, -31.30
-     - -28.94, -24.57
-     - -15.81, -7.97
-     - +4.08
-   * -
-     - QPSK, 10 dB
-     - 40
-     - -13.14, -11.84
-     - -12.72, -11.03
-     - -10.08, -6.29
-     - +0.42
-   * -
-     - 16QAM, 20 dB
-     - 40
-     - -22.88, -21.46
-     - -21.77, -20.20
-     - -14.64, -7.76
-     - +1.11
-
-Every target of both runs was missed at these settings, and ``evm_stats``
-and ``evm_stats_long`` failed. The only pass was the QPSK median of the long
-run. The 256QAM bursts within 2 dB of the genie chain were 2 and 3 of 20 in
-``make test-evm-stats`` (NSYM 6 and 24), and 23 and 34 of 100 in ``make
-test-evm-stats-long``. The float model's loss grows with the sampling
-offset. At 1 ppm a six-symbol 256QAM burst is within 0.2 to 0.9 dB of the
-genie chain, and at 20 ppm it loses 7 to 13 dB.
-
 The tracking settings were measured with ``tune_tracking.py``, which runs
 outside CI on the recorded samples of simulated shards (the input samples
 do not depend on the tracking). It reports the fraction's mean-square error
@@ -3231,7 +3146,8 @@ six-symbol shards.
      - 256QAM, NSYM 24
      - QPSK, 10 dB
      - 16QAM, 20 dB
-   * - Reset values
+   * - Former reset values (``PRED_WEIGHT`` 8, ``KP_SHIFT`` 2,
+       ``KI_SHIFT`` 5)
      - +5.20, +10.28
      - +3.52, +8.02
      - +0.38, +0.85
@@ -3247,6 +3163,7 @@ six-symbol shards.
      - +0.75, +1.06
      - +0.77, +1.39
    * - ``RUN_LEAK`` 2, ``PRED_WEIGHT`` 0, ``KP_SHIFT`` 1, ``KI_SHIFT`` 2
+       (the reset values)
      - +2.17, +5.86
      - +1.38, +3.26
      - +0.60, +1.69
@@ -3269,50 +3186,6 @@ and within 0.6 to 0.8 dB at QPSK and 16QAM. In the 24-symbol burst that
 was examined (job 0 of ``evm_stats24_s00``, -20 ppm) the loss lies mostly
 in the subcarriers with ``|f|`` above 380 during the first five symbols,
 while the loop's slope settles.
-
-With the restarts of the running sum, the loop rules for lost symbols and
-the prediction's weight in both the design and the float model, and the
-genie chain on the receiver's clock as the reference, three shards were run
-at the same register values. The design came within 0.3 dB of the float
-model on every burst (worst +0.06 dB), and the 256QAM targets against the
-genie chain were missed. The table gives the median EVM in dB over the five
-bursts of each shard.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 14 14 14 14 20
-
-   * - Shard
-     - Genie
-     - Resampled genie
-     - Float
-     - Design
-     - Float less genie
-   * - ``evm_stats_s01``
-     - -31.38
-     - -32.09
-     - -27.46
-     - -27.52
-     - +3.92
-   * - ``evm_stats24_s01``
-     - -31.52
-     - -32.28
-     - -27.00
-     - -26.93
-     - +4.52
-   * - ``evm_qpsk10_s00``
-     - -13.02
-     - -13.02
-     - -12.62
-     - -12.63
-     - +0.39
-
-On the recorded samples of the same shards the float model alone was also
-run at ``KP_SHIFT`` 1, ``KI_SHIFT`` 2 and ``PRED_WEIGHT`` 0. Its median EVM
-less the genie chain's was +0.98, +0.87 and +0.47 dB (``evm_stats_s01``,
-``evm_stats24_s01``, ``evm_qpsk10_s00``) with ``RUN_LEAK`` 1, and +1.17,
-+0.74 and +0.30 dB with ``RUN_LEAK`` 2. The float model alone was not run
-at these settings on the other shards.
 
 5.14 Frequency refinement and tracking cases
 --------------------------------------------
