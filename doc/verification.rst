@@ -3003,7 +3003,7 @@ required, fails the report. The make targets are listed below.
      - ``evm_stats_long``, 100 bursts per 256QAM group, 40 per QPSK and
        16QAM group
 
-``make test`` (``test-evm-stats``) on the current design, with the reset
+``make test`` (``test-evm-stats``) on the release RTL, with the reset
 values of ``TRACK_CFG`` (``CP_WEIGHT`` 16, ``CP_LIMIT`` 80, ``RUN_LEAK`` 2,
 ``PRED_WEIGHT`` 0) and of ``RX_TUNE`` (``KP_SHIFT`` 1, ``KI_SHIFT`` 2),
 passes every target. Every 256QAM burst lies within 2 dB of the genie
@@ -3051,13 +3051,6 @@ bursts of each group.
      - -22.35, -21.80
      - +0.46
      - +0.02
-
-On the same recorded samples, the earlier float listen detector, which
-removed from each delayed sample the DC estimate of its own time, left job
-2 of ``evm_stats_s02`` 0.76 dB worse in the design than in the float model
-(-32.63 against -33.39 dB), and the report failed. The PREROLL of that job
-overlaps its burst, so the listen antenna's estimate moves under the
-delayed samples of the correlation.
 
 ``make test-evm-stats-long`` simulated its 56 shards on the RTL of release
 1.1 and was judged with the float listen detector on the pairing-cycle DC.
