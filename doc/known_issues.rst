@@ -311,11 +311,12 @@ strong bursts (``test:case-level_step1_40`` and
        against -23.53 dB).
    * - Sampling offset and the fractional estimates
      - Because the training symbol carries 16 times more power on its
-       negative subcarriers, a sampling offset biases both fractional
-       estimates by about 0.0002 subcarrier spacings per ppm (``make
-       test-evm-stats``, float offset error). The running phase and the
-       loop remove the resulting common phase, but not the interference
-       it leaves.
+       negative subcarriers, a sampling offset biases the fractional
+       estimates by about 0.0002 subcarrier spacings per ppm. In ``make
+       test-evm-stats`` on the release RTL the residual of ``EPS_APPLIED``
+       lies between -0.0036 and -0.0044 spacings on every burst of
+       ``evm_stats_s00`` (+20 ppm). The running phase and the loop remove
+       the resulting common phase, but not the interference it leaves.
    * - Clip flag of the listen correlation
      - The listen detector sees the current listen sample after DC
        removal, so it also counts as clipped a sample within the DC
