@@ -1169,13 +1169,10 @@ fraction never wraps. The groups pass as above against the float model,
 and at 30 dB every integer offset of the RTL and of the float model must be
 right.
 
-The last run of ``make test`` (``test-stats``, default ``ACQ_TUNE``) gave
-the figures below, each as RTL / float model on the same recorded samples.
-It ran with the earlier float model, which removed the known DC of the case.
-On ten of the shards (``acq_e07_s00`` to ``_s02``, ``acq_e57_s00`` to
-``_s02``, ``acq_ifo_flat30_s00`` and ``_s01``, ``acq_ifo_mp10_s00`` and
-``_s01``) the float model with the DC rule gave the same detection rates,
-and a fractional-offset MSE that moved by at most 0.04 dB.
+The run of ``make test`` (``test-stats``, default ``ACQ_TUNE``) on the
+release RTL passed every group with the figures below, each as RTL / float
+model on the same recorded samples. At 30 dB neither side decided a burst
+wrong.
 
 .. list-table::
    :header-rows: 1
@@ -1199,13 +1196,13 @@ and a fractional-offset MSE that moved by at most 0.04 dB.
    * - ``acq_ifo_flat10`` (Flat, 10 dB)
      - 200
      - 100.0 / 100.0
-     - 99.5 / 99.5
-     - -52.27 / -52.28
+     - 99.5 / 99.0
+     - -52.27 / -52.27
    * - ``acq_ifo_flat20`` (Flat, 20 dB)
      - 200
      - 100.0 / 100.0
      - 100.0 / 100.0
-     - -61.89 / -61.90
+     - -61.89 / -61.89
    * - ``acq_ifo_flat30`` (Flat, 30 dB)
      - 500
      - 100.0 / 100.0
@@ -1214,8 +1211,8 @@ and a fractional-offset MSE that moved by at most 0.04 dB.
    * - ``acq_ifo_mp10`` (Multipath, 10 dB)
      - 200
      - 100.0 / 100.0
-     - 99.5 / 100.0
-     - -36.98 / -36.96
+     - 99.5 / 99.5
+     - -36.98 / -36.98
    * - ``acq_ifo_mp20`` (Multipath, 20 dB)
      - 200
      - 100.0 / 100.0
