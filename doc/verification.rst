@@ -4656,7 +4656,7 @@ report. No point is excluded.
 -----------
 
 The table below gives the figures of the run of ``make coverage`` on the
-current RTL, on a clean clone, with 169 runs (the unit tests, every
+release RTL, on a clean clone, with 174 runs (the unit tests, every
 top-level case and one statistics shard) eight at a time.
 
 .. list-table::
@@ -4668,20 +4668,20 @@ top-level case and one statistics shard) eight at a time.
      - Total
      - Coverage
    * - Line points
-     - 1,787
-     - 1,851
-     - 96.5 %
+     - 1,797
+     - 1,861
+     - 96.6 %
    * - Branch points
-     - 2,159
-     - 2,268
-     - 95.2 %
+     - 2,178
+     - 2,282
+     - 95.4 %
    * - Cover points of the test plan
      - 35
      - 35
      - 100 %
    * - Runs passed
-     - 163
-     - 169
+     - 168
+     - 174
      -
 
 The 6 runs that fail are failing tests of the known-issues list, and their
@@ -4719,7 +4719,7 @@ The files below 90 % in either measure are listed in the next table.
      - 83.3
    * - ``pcn_cordic.sv``
      - 68.0
-     - 90.9
+     - 93.2
    * - ``pcn_ram_sp.sv``
      - 100.0
      - 75.0
