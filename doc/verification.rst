@@ -4777,9 +4777,9 @@ overwritten sample within 80 cycles. The sequencer needs the wider sample
 count, because a window may start up to 1,023 samples after its push and
 the timeout mark lies up to 510 samples after the window start.
 
-The table below gives the tasks and the results of the last run on eight
-cores, which took 9 minutes for the whole target while other jobs shared
-the machine. ``make formal-sva`` took 64 s.
+The table below gives the tasks and the results of the run on the release
+RTL on eight cores, which took about 5 minutes for the whole target while
+other jobs shared the machine. ``make formal-sva`` took about a minute.
 
 .. list-table::
    :header-rows: 1
@@ -4796,106 +4796,107 @@ the machine. ``make formal-sva`` took 64 s.
      - pdr
      - unbounded
      - proved
-     - 74
+     - 27
    * - ``job_queue full``
      - Depth 8, ``pcn_job_t``
      - k-induction
      - 3
      - proved
-     - 154
+     - 52
    * - ``job_queue cover``
      - Depth 4, 9-bit job
      - cover
      - 20
      - reached
-     - 9
+     - 7
    * - ``llr_out prove``
      - full size, 825 beats
      - k-induction
      - 4
      - proved
-     - 20
+     - 10
    * - ``llr_out order``
      - full size, 825 beats
      - bounded
      - 16
      - no failure
-     - 491
+     - 232
    * - ``llr_out cover``
      - full size, 825 beats
      - cover
      - 16
      - reached
-     - 16
+     - 11
    * - ``specbuf prove``
      - full size, memory cut
      - k-induction
      - 2
      - proved
-     - 18
+     - 13
    * - ``specbuf cover``
      - full size, memory cut
      - cover
      - 24
      - reached
-     - 25
+     - 14
    * - ``capture prove``
      - 32-sample buffer, memory cut
      - k-induction
      - 4
      - proved
-     - 28
+     - 12
    * - ``capture cover``
      - 32-sample buffer, memory cut
      - cover
      - 80
      - reached
-     - 362
+     - 186
    * - ``reader prove``
      - 16-sample window, FIFO of 8
      - k-induction
      - 8
      - proved
-     - 65
+     - 25
    * - ``reader cover``
      - 16-sample window, FIFO of 8
      - cover
      - 80
      - reached
-     - 520
+     - 293
    * - ``sequencer prove``
      - 16-sample FFT, queue of 8
      - k-induction
      - 4
      - proved
-     - 118
+     - 58
    * - ``sequencer bound``
      - 16-sample FFT, queue of 8
      - k-induction
      - 6
      - proved
-     - 88
+     - 43
    * - ``sequencer cover``
      - 16-sample FFT, queue of 8
      - cover
      - 60
      - reached
-     - 151
+     - 134
    * - ``demap prove``
      - full size
      - pdr
      - unbounded
      - proved
-     - 1
+     - 5
    * - ``demap cover``
      - full size
      - cover
      - 16
      - reached
-     - 2
+     - 5
 
-The last runs of ``make formal`` and ``make formal-sva`` on the current
-design passed every task of the table, the two demapper tasks included.
+The runs of ``make formal`` and ``make formal-sva`` on the release RTL
+passed every task of the table, the two demapper tasks included, and every
+checker in the simulator.
 The demapper's property is the bound on its pending word (section 11.2).
 
 9.2 Job queue
