@@ -5344,8 +5344,9 @@ listed and not run. The file holds every test that the table names.
 10.3 Results
 ------------
 
-The run of ``make mutants`` on the current RTL, on a clean clone, killed
-29 rows and proved one equivalent, with none waived. Rows whose lines moved
+The run of ``make mutants`` on the release RTL, on a clean clone, killed
+29 rows and proved one equivalent, with none waived, after every test
+passed its baseline. Rows whose lines moved
 in the changed files carry their new line numbers, and row M22 carries the
 response line of the register file as it now reads (its refusal term
 added) with the same fault. The
