@@ -4685,7 +4685,9 @@ top-level case and one statistics shard) eight at a time.
      -
 
 The 6 runs that fail are failing tests of the known-issues list, and their
-coverage up to their end is counted.
+coverage up to their end is counted. The 20 cases added to the suite after
+that run, and the abort searches added to ``unit-fine``, are not in these
+figures.
 
 The files below 90 % in either measure are listed in the next table.
 
