@@ -591,11 +591,12 @@ its choice in floating point (section 4.4). Every step in the record restarts th
 after the gain word changed at the antenna, detection is taken 37 samples
 after T0, and each job's PREROLL starts at ``window_start - 1344``, so a job
 that starts late is not modelled. No case compares it with the design yet,
-because the testbench records no DC estimate. Its estimates equalled the
-ones the sequencer latched, read from the simulator by hand, for every
-burst of ``dc_step_in_training``, ``dc_prev_step_burst``, ``dc_early_t0``,
-``dc_carry_over`` and four further runs with a gain step in the cyclic
-prefix and one in the training symbol.
+because the testbench records no DC estimate. A hand comparison outside
+the make targets, with the estimates read from the simulator, was made
+only on the RTL before release 1.0 and the model of that time, for the
+bursts of ``dc_step_in_training``, ``dc_prev_step_burst``, ``dc_early_t0``,
+``dc_carry_over`` and four further runs, where the two agreed. It was not
+repeated with the gain-log rule or on the release RTL.
 
 4.6 Self-test
 -------------
@@ -734,7 +735,8 @@ CORDIC of section 9.6 is modelled with arctangent constants rounded to
 nearest, a turn towards the x axis chosen by the sign of ``y`` (``y >= 0``
 turns clockwise) and the angle rounded half up to 16 bits. Section 9.6 does
 not state these three points. They are the usual choices, and the loop
-updates of the previous design agreed with them in every case run. Zero
+updates of the release RTL agree with them in every case of ``make test``
+that runs the back-end check. Zero
 outputs carry a zero ``CSI_ref`` (section 9.12.8), so their weight is 255.
 
 The check needs the FFT record, so each case that uses it sets
@@ -1167,13 +1169,10 @@ fraction never wraps. The groups pass as above against the float model,
 and at 30 dB every integer offset of the RTL and of the float model must be
 right.
 
-The last run of ``make test`` (``test-stats``, default ``ACQ_TUNE``) gave
-the figures below, each as RTL / float model on the same recorded samples.
-It ran with the earlier float model, which removed the known DC of the case.
-On ten of the shards (``acq_e07_s00`` to ``_s02``, ``acq_e57_s00`` to
-``_s02``, ``acq_ifo_flat30_s00`` and ``_s01``, ``acq_ifo_mp10_s00`` and
-``_s01``) the float model with the DC rule gave the same detection rates,
-and a fractional-offset MSE that moved by at most 0.04 dB.
+The run of ``make test`` (``test-stats``, default ``ACQ_TUNE``) on the
+release RTL passed every group with the figures below, each as RTL / float
+model on the same recorded samples. At 30 dB neither side decided a burst
+wrong.
 
 .. list-table::
    :header-rows: 1
@@ -1197,13 +1196,13 @@ and a fractional-offset MSE that moved by at most 0.04 dB.
    * - ``acq_ifo_flat10`` (Flat, 10 dB)
      - 200
      - 100.0 / 100.0
-     - 99.5 / 99.5
-     - -52.27 / -52.28
+     - 99.5 / 99.0
+     - -52.27 / -52.27
    * - ``acq_ifo_flat20`` (Flat, 20 dB)
      - 200
      - 100.0 / 100.0
      - 100.0 / 100.0
-     - -61.89 / -61.90
+     - -61.89 / -61.89
    * - ``acq_ifo_flat30`` (Flat, 30 dB)
      - 500
      - 100.0 / 100.0
@@ -1212,8 +1211,8 @@ and a fractional-offset MSE that moved by at most 0.04 dB.
    * - ``acq_ifo_mp10`` (Multipath, 10 dB)
      - 200
      - 100.0 / 100.0
-     - 99.5 / 100.0
-     - -36.98 / -36.96
+     - 99.5 / 99.5
+     - -36.98 / -36.98
    * - ``acq_ifo_mp20`` (Multipath, 20 dB)
      - 200
      - 100.0 / 100.0
@@ -1670,9 +1669,11 @@ The cases below hold several bursts each, so that one simulation covers
 many offsets. Bursts of the latency sweep lie 12,000 samples apart, which
 lets every job finish before the next PREROLL. Every burst of these cases
 is checked for its status, its exact LLRs and bit errors, and for its
-first-LLR latency of at most 15,360 cycles where it carries data. In the last
-run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
-13,285 cycles whatever the offset, and the pairs' worst was 15,109 cycles.
+first-LLR latency of at most 15,360 cycles where it carries data. In the run
+of ``make test`` on the release RTL every burst of the sweep took 13,035
+cycles to its first LLR whatever the offset. The pairs' worst second burst
+took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
+96 (``case-pair_n1_holdoff96``).
 
 .. list-table::
    :header-rows: 1
@@ -1696,7 +1697,8 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
      - The pairs of ``pair_n1_r512`` with ``HOLDOFF`` at 96, the largest
        value for which the interface specification (section 3.4) states
        the bound for a burst right after a one-symbol burst. The second
-       burst of each pair measured 15,359 cycles
+       burst of each pair took 15,359 cycles in ``make test`` on the
+       release RTL
    * - ``tags_wrap_n1``
      - Ten back-to-back one-symbol bursts with 4 ppm sampling offset and a
        residual carrier offset, so the tags wrap while loop updates flow
@@ -1746,12 +1748,9 @@ run of ``make test`` the sweep's first-LLR latencies lay between 13,041 and
        its gain log must hold those 13 steps (``SYNC_GAIN``), not the steps
        of the tone's span.
        It must be decoded from the other three antennas without bit error
-       and within 0.5 dB of the float model. On the single-step design the
-       burst took an integer offset of 2 instead of 1, while the float
-       model decoded it at -31.09 dB. On that design the gain did not
-       change after the tone's listen candidate, also in a run of this case
-       with a noise rising over all four antennas from the end of the
-       tone's search. ``gain_log_overflow`` fills the log beyond its 21
+       and within 0.5 dB of the float model. In ``make test`` on the
+       release RTL it was decoded at -31.95 dB against -31.43 dB for the
+       float model. ``gain_log_overflow`` fills the log beyond its 21
        steps
    * - ``gain_log_overflow``
      - The overflow of the interface specification (section 7.3). With
@@ -1906,11 +1905,9 @@ cases are listed below.
        falls in the last 320 samples of the training symbol (``STEP_INDEX``
        3680 to 4000)
 
-The results of ``make case-NAME`` on the design that compensated only the
-last gain step of a burst are given below in dB, as RTL / float model /
-float model with the exact DC. The float figures of the cases with one step
-inside the burst's span are those of the gain-log rule as well, because a
-single step gives the same estimates under both.
+The run of ``make test`` on the release RTL (``case-NAME``) gave the
+results below in dB, as RTL / float model / float model with the exact DC.
+The float model follows the gain-log rule.
 
 .. list-table::
    :header-rows: 1
@@ -1921,51 +1918,43 @@ single step gives the same estimates under both.
      - EVM within 8 bins of DC
      - Result
    * - ``dc_step_in_training``
-     - -32.00 / -31.95 / -31.97
-     - -30.82 / -31.44 / -32.41
-     - Fails ``evm_dc``
+     - -32.00 / -32.03 / -32.07
+     - -30.82 / -30.79 / -32.06
+     - Passes
    * - ``dc_prev_step_burst``, A
-     - -32.37 / -32.40 / -32.41
-     - -32.64 / -32.80 / -33.96
+     - -32.11 / -32.16 / -32.19
+     - -32.51 / -32.39 / -33.46
      - Passes
    * - ``dc_prev_step_burst``, B
-     - -32.39 / -32.45 / -32.46
-     - -32.91 / -33.01 / -33.63
+     - -32.13 / -32.19 / -32.19
+     - -32.87 / -32.87 / -33.42
      - Passes
    * - ``dc_step_gap_training``
-     - -32.05 / -32.00 / -32.02
-     - -30.75 / -31.42 / -32.46
-     - Fails ``evm_dc``
+     - -32.01 / -32.04 / -32.07
+     - -30.71 / -30.76 / -32.09
+     - Passes
    * - ``dc_fixed_step_two``
-     - -31.93 / -31.86 / -31.96
-     - -28.14 / -28.65 / -32.50
-     - Fails ``evm_dc``
+     - -31.94 / -31.95 / -32.08
+     - -28.14 / -28.11 / -32.14
+     - Passes
    * - ``dc_fixed_step``
-     - -20.73 / -31.64 / -31.86
-     - -26.01 / -26.41 / -32.37
-     - Fails both, BER 6.3e-2
+     - -31.78 / -31.82 / -32.08
+     - -26.00 / -25.96 / -32.03
+     - Fails ``ber``, 1.01e-3
    * - ``dc_step_late_training``
-     - 7.44 / -31.61 / -31.69
-     - 7.34 / -32.03 / -32.61
-     - Fails both, integer offset 16 instead of 15
+     - -31.86 / -31.82 / -32.11
+     - -31.67 / -31.65 / -32.35
+     - Passes
 
-Against the float model that follows the rule, the bursts of
-``dc_prev_step_burst`` pass, and the other three cases with two steps are
-0.5 to 0.7 dB worse than the float model next to DC, where they were 1.6 to
-4.4 dB worse than the float model with the exact DC. The float
-model took the same estimates as the bit-true model of the sequencer
-(``dc_select.py``), to 0.05 LSB, and a probe on the records of ``make
-case-dc_step_in_training`` with the bit-true estimate in the float chain
-gave the same near-DC EVM to 0.01 dB. The remaining loss near DC is
-therefore not that of the estimate, and its cause was not established. The
-last two cases hold three and four steps inside the cyclic prefix and the
-training symbol, of which that design compensated only the last. With the
-gain log of the interface specification (section 7.2) every gain period
-takes its own estimate, and the float model of ``dc_step_late_training``
-then reaches -31.68 dB over the burst, 0.01 dB from the exact DC, where it
-reached -31.61 dB with the single-step rule. ``dc_fixed_step`` has a fixed
-DC and ``DC_SCALED`` clear, so every period takes the same estimate and its
-float figures are unchanged. No case places a single step late in the
+Every burst is within 0.06 dB of the float model, also within eight bins
+of DC. What the bursts lose against the exact DC is the loss of the rule
+itself, 0.5 to 1.3 dB next to DC with a DC that follows the gain and 4.0
+and 6.1 dB with a fixed one. With the gain log of the interface
+specification (section 7.2) every gain period takes its own estimate, so
+the three and four steps of the last two cases are all compensated.
+``dc_fixed_step`` has a fixed DC and ``DC_SCALED`` clear, so every period
+takes the same estimate, and it fails on 40 bit errors in 39,600 bits
+against the bound of 1e-3. No case places a single step late in the
 training symbol, because the AGC's blocks put a step either within 70 +
 ``SETTLE`` samples of the burst's start or after a chain of steps. Only the
 freeze cases at the end of this section take the last step of such a chain
@@ -2027,12 +2016,10 @@ after the status, which must count every step of the burst's span with
      - Six, 14 to 884 samples into it (``dc_ramp6_scaled``) and 14 to
        948 (``dc_ramp6_fixed``)
 
-The table below gives ``make case-NAME`` on the single-step design, as RTL
-/ float model / float model with the exact DC in dB. The float model
-follows the gain-log rule. The RTL fails every case on the ``SYNC_GAIN``
-read, which that design does not map, and its EVM shows the earlier steps
-left uncompensated. The design with the gain log has not been run on these
-cases.
+The run of ``make test`` on the release RTL (``case-NAME``) gave the
+figures below, as RTL / float model / float model with the exact DC in dB.
+Every case passes but ``dc_ramp6_scaled``, whose bit error rate is 1.64e-3
+(65 errors in 39,600 bits) against the bound of 1e-3.
 
 .. list-table::
    :header-rows: 1
@@ -2043,39 +2030,38 @@ cases.
      - EVM within 8 bins of DC
      - Rule loss near DC
    * - ``dc_ramp2_scaled``
-     - -31.13 / -31.57 / -31.77
-     - -26.65 / -26.85 / -33.30
+     - -32.14 / -32.16 / -32.42
+     - -26.67 / -26.56 / -32.93
      - 6.4
    * - ``dc_ramp2_fixed``
-     - -31.95 / -32.75 / -32.77
-     - -31.57 / -32.12 / -33.19
-     - 1.1
+     - -32.18 / -32.16 / -32.18
+     - -31.59 / -31.58 / -32.89
+     - 1.3
    * - ``dc_ramp4_scaled``
-     - -23.34 / -31.44 / -31.73
-     - -25.27 / -25.49 / -33.27
-     - 7.8
+     - -32.04 / -32.06 / -32.44
+     - -25.26 / -25.40 / -32.92
+     - 7.5
    * - ``dc_ramp4_fixed``
-     - -23.24 / -31.56 / -31.73
-     - -27.20 / -27.42 / -33.40
+     - -32.15 / -32.21 / -32.43
+     - -27.23 / -27.12 / -33.08
      - 6.0
    * - ``dc_ramp6_scaled``
-     - -16.32 / -30.99 / -31.74
-     - -21.39 / -21.60 / -33.30
-     - 11.7
+     - -31.48 / -31.49 / -32.42
+     - -21.40 / -21.38 / -32.93
+     - 11.5
    * - ``dc_ramp6_fixed``
-     - -15.88 / -31.68 / -31.73
-     - -30.37 / -30.49 / -33.28
-     - 2.8
+     - -32.30 / -32.33 / -32.42
+     - -30.35 / -30.38 / -32.92
+     - 2.5
 
+The design is at most 0.14 dB worse than the float model in every case.
 The rule loses more next to DC here than in the cases above. Every burst
 takes rank 3, the estimates kept before the ramp at its lowest gain while
-the tone was present. In the float model their error at the final gain is
-0.1 to 1.5 LSB with the fixed DC, and with ``DC_SCALED`` set the scaling
-raises it with the steps of the ramp, to 1.4 to 2.4 LSB after the 4 and
-6 dB of ``dc_ramp2_scaled`` and ``dc_ramp4_scaled`` and 3.7 to 4.1 LSB
-after the 8 dB of ``dc_ramp6_scaled``. That error falls on the DC bin.
-Over the whole burst the float model stays within 0.8 dB of the exact DC.
-The float model's gain log counts the same steps as ``SYNC_GAIN`` must.
+the tone was present. With ``DC_SCALED`` set the scaling raises their
+error with the steps of the ramp, and that error falls on the DC bin. Over
+the whole burst the float model stays within 0.93 dB of the exact DC
+(``dc_ramp6_scaled``). The float model's gain log counts the same steps as
+``SYNC_GAIN`` must.
 
 The freeze cases below place the last gain change of a burst at the latest
 sample that the interface specification (section 7) allows. A 64QAM burst
@@ -2727,7 +2713,8 @@ event closer than about 900 samples overlaps the burst's training symbol.
        third job may be taken too late for its burst (``either``). A burst
        12,000 samples later follows
 
-The last run of each case with ``make case-<case>`` gave the results below.
+The run of ``make test`` on the release RTL (``case-<case>``) gave the
+results below.
 
 .. list-table::
    :header-rows: 1
@@ -2765,9 +2752,9 @@ The last run of each case with ``make case-<case>`` gave the results below.
    * - ``limit_tone_fft_sat``
      - ``FFT_SAT``, ``ERROR`` and three ``CNT_FFT_SAT`` steps (training and
        both data symbols) from the tone 8 dB below the burst on, none at 10
-       and 12 dB. Bit error rates from 2.1e-3 to 1.2e-2, EVM within 0.06 dB
-       of the float model, exact LLR counts and 12,787 cycles to the first
-       LLR for every burst
+       and 12 dB. Bit error rates from 2.4e-3 to 5.2e-3, EVM at most
+       0.23 dB worse than the float model, exact LLR counts and 12,787
+       cycles to the first LLR for every burst
    * - ``limit_pair_n1_holdoff``
      - First LLR of the first and second burst at ``HOLDOFF`` 96: 13,285 and
        15,359 cycles, at 97: 13,289 and 15,363, at 128: 13,413 and 15,487.
@@ -2780,10 +2767,10 @@ The last run of each case with ``make case-<case>`` gave the results below.
        of their own, no ``ALL_EXCLUDED``). The float model finds none of
        them either. At 800 and 900 samples the step fell 88 and 188 samples
        before the training symbol, and both bursts were acquired with every
-       antenna and decoded at -32.39 and -32.51 dB against -32.42 and
-       -32.67 dB for the float model.
+       antenna and decoded at -32.15 and -32.27 dB against -32.17 and
+       -32.27 dB for the float model.
        ``CNT_FALSE_ALARM`` 6, and the 256QAM burst after them decoded at
-       -32.57 dB against -32.59 dB
+       -32.13 dB, equal to the float model
    * - ``limit_strong_neighbour``
      - The burst at the listening level took four steps of about 8 dB
        inside its training symbol (95 to 126, 70 to 328 samples in), was
@@ -2794,21 +2781,22 @@ The last run of each case with ``make case-<case>`` gave the results below.
        decoded at -31.87 dB, equal to the float model, with a bit error
        rate of 8.3e-4
    * - ``limit_sampling_drift``
-     - EVM of the design over ten symbols of the 200-symbol burst -10.0 dB
-       for the first ten, while the loop settles, about -28 dB from symbol
-       31, falling from symbol 150 on to -20.98 dB for the last ten. The
-       100-symbol burst ended at -28.11 dB. The float model's loop does not
-       hold 40 ppm (-1.6 dB at symbols 131 to 140), so it is no reference
-       there. The fractional offset was biased by -0.009 to -0.014 spacings
-       and the two-symbol burst decoded at -13.8 dB in both chains
+     - EVM of the design over the 200-symbol burst -26.28 dB, -28.33 dB
+       over its first ten symbols and -20.83 dB over its last ten. The
+       100-symbol burst reached -28.96 dB, and -28.70 dB over its last ten.
+       Every figure is within 0.04 dB of the float model. The fractional
+       offset was biased by -0.009 to -0.014 spacings, and the two-symbol
+       burst decoded at -27.26 dB against -27.29 dB
    * - ``limit_late_job``
      - Received with PREROLL from 1,400, 1,130 and 1,110 samples before T0,
        lost at 1,120, 1,100 and 1,000, with two false alarms among the
        lost. Runs of the case with other offsets (1,140 to 1,200, and 1,000
-       to 1,100) agree. Every burst from 1,130 samples up was received, every
-       one from 1,100 down was lost, and 1,110 and 1,120 went either way.
-       The float model, whose listen history needs 1,280 samples, loses
-       every burst below 1,248. The 256QAM job after them decoded without bit error
+       to 1,100), made outside the make targets on the RTL before release
+       1.0 and not repeated, agreed. There every burst from 1,130 samples
+       up was received, every one from 1,100 down was lost, and 1,110 and
+       1,120 went either way. The float model, whose listen history needs
+       1,280 samples, loses every burst below 1,248. The 256QAM job after
+       them decoded with 6 bit errors in 13,200 bits (4.5e-4)
    * - ``limit_done_info_stall``
      - The first QPSK job was sent as 207 zero beats with ``LOST`` and
        ``EPS_INT_VALID`` clear, the second 207 cycles later without loss.
@@ -3012,7 +3000,7 @@ required, fails the report. The make targets are listed below.
      - ``evm_stats_long``, 100 bursts per 256QAM group, 40 per QPSK and
        16QAM group
 
-``make test`` (``test-evm-stats``) on the current design, with the reset
+``make test`` (``test-evm-stats``) on the release RTL, with the reset
 values of ``TRACK_CFG`` (``CP_WEIGHT`` 16, ``CP_LIMIT`` 80, ``RUN_LEAK`` 2,
 ``PRED_WEIGHT`` 0) and of ``RX_TUNE`` (``KP_SHIFT`` 1, ``KI_SHIFT`` 2),
 passes every target. Every 256QAM burst lies within 2 dB of the genie
@@ -3060,13 +3048,6 @@ bursts of each group.
      - -22.35, -21.80
      - +0.46
      - +0.02
-
-On the same recorded samples, the earlier float listen detector, which
-removed from each delayed sample the DC estimate of its own time, left job
-2 of ``evm_stats_s02`` 0.76 dB worse in the design than in the float model
-(-32.63 against -33.39 dB), and the report failed. The PREROLL of that job
-overlaps its burst, so the listen antenna's estimate moves under the
-delayed samples of the correlation.
 
 ``make test-evm-stats-long`` simulated its 56 shards on the RTL of release
 1.1 and was judged with the float listen detector on the pairing-cycle DC.
@@ -3128,91 +3109,6 @@ correlation at the peak, so the applied fractions differ (-19,953 against
 also gives -19,953, and with that fraction the float model reaches -30.74
 dB, 0.04 dB from the design.
 
-Before the current design, both targets were run with the reset values of
-``TRACK_CFG`` and ``RX_TUNE``, on a design whose estimator and loop did
-not yet have the running phase and the prediction, so the design column
-did not measure the datapath against this float model. The genie column
-of that run is the resampled genie chain, which was then the reference,
-and the float model had neither the restarts of the running sum at the
-walk's jumps nor the loop rules for lost symbols and the prediction's
-weight. The EVM figures in dB are given below as median and worst 5 %.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 16 8 14 14 14 8
-
-   * - Target
-     - Group
-     - Bursts
-     - Genie
-     - Float
-     - Design
-     - Float less genie (median)
-   * - ``make test-evm-stats``
-     - 256QAM, NSYM 6
-     - 20
-     - -33.10, -31.60
-     - -24.79, -21.95
-     - -11.69, -4.98
-     - +8.32
-   * -
-     - 256QAM, NSYM 24
-     - 20
-     - -33.16, -31.39
-     - -27.26, -24.14
-     - -14.61, -6.13
-     - +5.90
-   * -
-     - QPSK, 10 dB
-     - 20
-     - -13.32, -12.32
-     - -12.82, -11.03
-     - -9.93, -6.33
-     - +0.50
-   * -
-     - 16QAM, 20 dB
-     - 20
-     - -22.86, -22.39
-     - -21.81, -20.19
-     - -14.12, -7.98
-     - +1.05
-   * - ``make test-evm-stats-long``
-     - 256QAM, NSYM 6
-     - 100
-     - -33.09, -31.55
-     - -27.39, -23.38
-     - -15.25, -4.24
-     - +5.70
-   * -
-     - 256QAM, NSYM 24
-     - 100
-     - -33.02, -31.30
-     - -28.94, -24.57
-     - -15.81, -7.97
-     - +4.08
-   * -
-     - QPSK, 10 dB
-     - 40
-     - -13.14, -11.84
-     - -12.72, -11.03
-     - -10.08, -6.29
-     - +0.42
-   * -
-     - 16QAM, 20 dB
-     - 40
-     - -22.88, -21.46
-     - -21.77, -20.20
-     - -14.64, -7.76
-     - +1.11
-
-Every target of both runs was missed at these settings, and ``evm_stats``
-and ``evm_stats_long`` failed. The only pass was the QPSK median of the long
-run. The 256QAM bursts within 2 dB of the genie chain were 2 and 3 of 20 in
-``make test-evm-stats`` (NSYM 6 and 24), and 23 and 34 of 100 in ``make
-test-evm-stats-long``. The float model's loss grows with the sampling
-offset. At 1 ppm a six-symbol 256QAM burst is within 0.2 to 0.9 dB of the
-genie chain, and at 20 ppm it loses 7 to 13 dB.
-
 The tracking settings were measured with ``tune_tracking.py``, which runs
 outside CI on the recorded samples of simulated shards (the input samples
 do not depend on the tracking). It reports the fraction's mean-square error
@@ -3240,7 +3136,8 @@ six-symbol shards.
      - 256QAM, NSYM 24
      - QPSK, 10 dB
      - 16QAM, 20 dB
-   * - Reset values
+   * - Former reset values (``PRED_WEIGHT`` 8, ``KP_SHIFT`` 2,
+       ``KI_SHIFT`` 5)
      - +5.20, +10.28
      - +3.52, +8.02
      - +0.38, +0.85
@@ -3256,6 +3153,7 @@ six-symbol shards.
      - +0.75, +1.06
      - +0.77, +1.39
    * - ``RUN_LEAK`` 2, ``PRED_WEIGHT`` 0, ``KP_SHIFT`` 1, ``KI_SHIFT`` 2
+       (the reset values)
      - +2.17, +5.86
      - +1.38, +3.26
      - +0.60, +1.69
@@ -3278,50 +3176,6 @@ and within 0.6 to 0.8 dB at QPSK and 16QAM. In the 24-symbol burst that
 was examined (job 0 of ``evm_stats24_s00``, -20 ppm) the loss lies mostly
 in the subcarriers with ``|f|`` above 380 during the first five symbols,
 while the loop's slope settles.
-
-With the restarts of the running sum, the loop rules for lost symbols and
-the prediction's weight in both the design and the float model, and the
-genie chain on the receiver's clock as the reference, three shards were run
-at the same register values. The design came within 0.3 dB of the float
-model on every burst (worst +0.06 dB), and the 256QAM targets against the
-genie chain were missed. The table gives the median EVM in dB over the five
-bursts of each shard.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 14 14 14 14 20
-
-   * - Shard
-     - Genie
-     - Resampled genie
-     - Float
-     - Design
-     - Float less genie
-   * - ``evm_stats_s01``
-     - -31.38
-     - -32.09
-     - -27.46
-     - -27.52
-     - +3.92
-   * - ``evm_stats24_s01``
-     - -31.52
-     - -32.28
-     - -27.00
-     - -26.93
-     - +4.52
-   * - ``evm_qpsk10_s00``
-     - -13.02
-     - -13.02
-     - -12.62
-     - -12.63
-     - +0.39
-
-On the recorded samples of the same shards the float model alone was also
-run at ``KP_SHIFT`` 1, ``KI_SHIFT`` 2 and ``PRED_WEIGHT`` 0. Its median EVM
-less the genie chain's was +0.98, +0.87 and +0.47 dB (``evm_stats_s01``,
-``evm_stats24_s01``, ``evm_qpsk10_s00``) with ``RUN_LEAK`` 1, and +1.17,
-+0.74 and +0.30 dB with ``RUN_LEAK`` 2. The float model alone was not run
-at these settings on the other shards.
 
 5.14 Frequency refinement and tracking cases
 --------------------------------------------
@@ -4273,8 +4127,8 @@ NumPy. The unit sections of the architecture specification (section
 
 ``dv/unit/capture`` tests the four units together. ``gen.py`` writes the
 stimulus and the expected values from Python models of the rules, and
-``tb_capture`` checks the RTL against them. The checks and their results are
-given in the table below.
+``tb_capture`` checks the RTL against them. The checks and their results in
+``make unit-capture`` on the release RTL are given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -4284,7 +4138,7 @@ given in the table below.
      - Result
    * - Capture, 10,000 sample periods, random reads on all five ports,
        a write gap with sleep and one with odd edges
-     - 27,700 reads exact, 3,500 of them lost, margin assertions quiet
+     - 27,763 reads exact, 3,592 of them lost, margin assertions quiet
    * - Conditioning, single and pair, random and saturation cases, with
        separate estimates before and after the recorded step
      - 2,008 + 2,008 vectors bit-exact
@@ -4302,8 +4156,8 @@ given in the table below.
      - Peaks as the model, all within +-1 sample of T0
    * - Listen detection after T0 (``HOLDOFF = 32``)
      - 144 cycles, budget 150
-   * - Gain loop, a 20 dB step with the default settings
-     - Settled in 2 steps, 151 samples
+   * - Gain loop, two 20 dB level steps with the default settings
+     - Each settled in 3 steps, 237 samples
    * - Dead and stuck listen antennas, failover and hold
      - Faults at ``MAX_GAIN`` and ``MIN_GAIN`` only, as the model
 
@@ -4351,7 +4205,8 @@ The two tests are listed below.
        and must fail with ``lost`` set.
        Expected values are exact integer sums. Every field is checked
        exactly but ``eps_frac``, which must lie within 1 LSB of the angle
-       of the exact sum (worst seen 0.48 LSB). The capture model checks that
+       of the exact sum (worst 0.48 LSB in ``make unit-fine`` on the
+       release RTL). The capture model checks that
        no request reaches an unwritten sample, and the search time with
        ``SEARCH_WIN = 64`` is checked against the stated worst of 3,561
        cycles at the default response latency (limit 3,650)
@@ -4461,7 +4316,7 @@ The two tests are listed below.
        row with one serial, a burst that starts at data symbol 3 and a
        reset in the middle of a symbol. Every prediction must leave with
        its NCO update, and both within 100 cycles of the last pilot
-       (measured 28)
+       (28 cycles in ``make unit-track`` on the release RTL)
 
 ``gen.py`` of the estimator test builds ten bursts of training and data
 spectra through a 25-tap exponential multipath channel per antenna at
@@ -4485,7 +4340,8 @@ in a cycle that writes the requested slot) and the integer-offset result.
 It sends each prediction 150 cycles after the last output of the symbol
 that it follows, takes the outputs with random backpressure, resets the
 estimator in mid-traffic and runs the whole sequence again. The checks of
-the estimator and their limits are listed below.
+the estimator and their limits are listed below, with the figures that
+``make unit-chest`` measured on the release RTL.
 
 .. list-table::
    :header-rows: 1
@@ -4500,10 +4356,10 @@ the estimator and their limits are listed below.
    * - Error against the channel, outer bins
      - Below -27 dB (measured -29.2 dB)
    * - Error against the channel, inner region
-     - Below -26 dB and within 3 dB of the outer bins (measured -31.2 dB)
+     - Below -26 dB and within 3 dB of the outer bins (measured -30.9 dB)
    * - Running phase in the model (``gen.py``)
      - Outer data subcarriers turned, and the outer error higher without
-       it (measured -24.3 against -29.3 dB)
+       it (measured -24.5 against -29.2 dB)
    * - Interpolator tables on a flat channel at 40 dB SNR, against linear
        interpolation after the backoff slope is removed (``gen.py``)
      - Within 1.5 dB (measured -40.7 against -41.8 dB)
@@ -4511,13 +4367,13 @@ the estimator and their limits are listed below.
      - 4,096 (measured 3,845 with the running phase, 3,620 without)
    * - First subcarrier of data symbol 1 after its first bin and the
        integer-offset result
-     - 1,500 cycles (measured 965)
+     - 1,500 cycles (measured 995)
    * - ``CSI_ref`` after the integer-offset result, bursts at -72, 511
        and -512 with the read port refused as the spectrum buffer refuses it
      - 765 cycles (measured 762)
    * - First request of data symbol 1 after the integer-offset result,
        same bursts
-     - 768 cycles (measured 766 to 768)
+     - 768 cycles (measured 766 to 767)
    * - Reads only of written bins in held slots, release order
      - Exact
    * - No spectrum read of an earlier symbol after a training symbol is
@@ -4527,8 +4383,8 @@ the estimator and their limits are listed below.
    * - ``loop_stability.py``
      - Stable and settled at the register defaults
 
-In the model, linear interpolation without the slope removal leaves an
-inner error of -12.1 dB.
+In the model (``gen.py`` of ``make unit-chest``), linear interpolation
+without the slope removal leaves an inner error of -11.8 dB.
 
 The second part runs ``pcn_track`` on a reset of its own in closed loop
 with a plant. The plant holds a true carrier residual ``eps`` (subcarrier
@@ -4563,13 +4419,13 @@ first two symbols lost.
      - Lost symbols
      - Checked from
    * - 5
-     - 2, 5 (register defaults)
+     - 2, 5
      - 100
      - 0.014, 2 x 10^-5, 20, 0.02
      - 6, 9, 10, 64, 80, 81, 99
      - Symbol 50
    * - 6
-     - 1, 2
+     - 1, 2 (register defaults)
      - 40
      - -0.012, -2 x 10^-5, -15, -0.03
      - 1, 2, 7, 28, 33, 34
@@ -4590,7 +4446,7 @@ it, so ``k`` is 2 plus the longest run of lost symbols in the burst.
 
 Measurement noise reaches the prediction through the gain ``G_h``, the rms
 of the recurrence's impulse response for the symbol's own horizon ``h``
-(0.52 at the defaults and 1.17 at KP_SHIFT 1, KI_SHIFT 2 for ``h = 2``),
+(0.52 at KP_SHIFT 2, KI_SHIFT 5 and 1.17 at the defaults for ``h = 2``),
 and reaches the rate through ``G_0``. The phase noise of one pilot,
 ``sigma_p``, is 4.0 x 10^-4 turns. The common phase averages 46 outer
 pilots, so ``sigma_theta = sigma_p / sqrt(46)``, which is 5.9 x 10^-5
@@ -4612,7 +4468,8 @@ initial transient shrinks by the pole radius ``sqrt(1 - Kp)`` per symbol,
 turns some 45 and 16 symbols after the first measured symbol. The lost
 symbols early in each burst and a margin of a few symbols place the start
 of the checks at symbols 50 and 24.
-The checks of the loop are listed below.
+The checks of the loop are listed below, with the worst figures of
+``make unit-chest`` on the release RTL for the first and the second burst.
 
 .. list-table::
    :header-rows: 1
@@ -4637,14 +4494,14 @@ The checks of the loop are listed below.
        once ``A`` is removed and slope within 1 LSB
    * - Phase left, ``th(n) + A(n) - thp(n)``, every symbol from the
        checked one
-     - ``B_phase`` (worst 1.56 x 10^-3 against 1.84 x 10^-3 turns, and
-       0.40 x 10^-3 against 1.03 x 10^-3)
+     - ``B_phase`` (worst 1.58 x 10^-3 against 1.84 x 10^-3 turns, and
+       0.48 x 10^-3 against 1.03 x 10^-3)
    * - Phase left at the band edge, ``440 (sg(n) - sgp(n))``
-     - ``B_edge`` (worst 0.95 x 10^-3 against 2.32 x 10^-3 turns, and
-       1.25 x 10^-3 against 5.04 x 10^-3)
+     - ``B_edge`` (worst 1.06 x 10^-3 against 2.32 x 10^-3 turns, and
+       1.30 x 10^-3 against 4.30 x 10^-3)
    * - Carrier left after the NCO, ``eps + eps_drift n + 1024 F(n)``
-     - ``B_carrier`` (worst 2.4 x 10^-4 against 3.3 x 10^-4 spacings,
-       and 1.1 x 10^-4 against 2.7 x 10^-4)
+     - ``B_carrier`` (worst 2.6 x 10^-4 against 3.3 x 10^-4 spacings,
+       and 1.5 x 10^-4 against 2.7 x 10^-4)
 
 The predictions alone do not show a wrong loop frequency, because the
 plant and the loop apply the same ``F``. The carrier check does. A
@@ -4669,8 +4526,9 @@ The two tests are listed below.
        counts, both orders, masks of one to four antennas, lost symbols, a
        job with every symbol lost, zero-channel bins, a zero and a tiny
        ``csi_ref``, SNR from -10 to 35 dB). The testbench checks every
-       equalized value within ``0.76 + 4 x 10^-5 |value|`` LSB (measured at
-       most 0.69 LSB), every weight exactly, the attributes, first and final
+       equalized value within ``0.76 + 4 x 10^-5 |value|`` LSB (at most
+       0.69 LSB in ``make unit-demap`` on the release RTL), every weight
+       exactly, the attributes, first and final
        flags and pilots (divided by ``csi_ref``), then computes the LLRs
        from the equalizer's own output and checks every beat (lanes,
        ``TKEEP``, ``TLAST``,
@@ -4798,7 +4656,7 @@ report. No point is excluded.
 -----------
 
 The table below gives the figures of the run of ``make coverage`` on the
-current RTL, on a clean clone, with 169 runs (the unit tests, every
+release RTL, on a clean clone, with 174 runs (the unit tests, every
 top-level case and one statistics shard) eight at a time.
 
 .. list-table::
@@ -4810,24 +4668,26 @@ top-level case and one statistics shard) eight at a time.
      - Total
      - Coverage
    * - Line points
-     - 1,787
-     - 1,851
-     - 96.5 %
+     - 1,797
+     - 1,861
+     - 96.6 %
    * - Branch points
-     - 2,159
-     - 2,268
-     - 95.2 %
+     - 2,178
+     - 2,282
+     - 95.4 %
    * - Cover points of the test plan
      - 35
      - 35
      - 100 %
    * - Runs passed
-     - 163
-     - 169
+     - 168
+     - 174
      -
 
 The 6 runs that fail are failing tests of the known-issues list, and their
-coverage up to their end is counted.
+coverage up to their end is counted. The 20 cases added to the suite after
+that run, and the abort searches added to ``unit-fine``, are not in these
+figures.
 
 The files below 90 % in either measure are listed in the next table.
 
@@ -4861,7 +4721,7 @@ The files below 90 % in either measure are listed in the next table.
      - 83.3
    * - ``pcn_cordic.sv``
      - 68.0
-     - 90.9
+     - 93.2
    * - ``pcn_ram_sp.sv``
      - 100.0
      - 75.0
@@ -4919,9 +4779,9 @@ overwritten sample within 80 cycles. The sequencer needs the wider sample
 count, because a window may start up to 1,023 samples after its push and
 the timeout mark lies up to 510 samples after the window start.
 
-The table below gives the tasks and the results of the last run on eight
-cores, which took 9 minutes for the whole target while other jobs shared
-the machine. ``make formal-sva`` took 64 s.
+The table below gives the tasks and the results of the run on the release
+RTL on eight cores, which took about 5 minutes for the whole target while
+other jobs shared the machine. ``make formal-sva`` took about a minute.
 
 .. list-table::
    :header-rows: 1
@@ -4938,106 +4798,107 @@ the machine. ``make formal-sva`` took 64 s.
      - pdr
      - unbounded
      - proved
-     - 74
+     - 27
    * - ``job_queue full``
      - Depth 8, ``pcn_job_t``
      - k-induction
      - 3
      - proved
-     - 154
+     - 52
    * - ``job_queue cover``
      - Depth 4, 9-bit job
      - cover
      - 20
      - reached
-     - 9
+     - 7
    * - ``llr_out prove``
      - full size, 825 beats
      - k-induction
      - 4
      - proved
-     - 20
+     - 10
    * - ``llr_out order``
      - full size, 825 beats
      - bounded
      - 16
      - no failure
-     - 491
+     - 232
    * - ``llr_out cover``
      - full size, 825 beats
      - cover
      - 16
      - reached
-     - 16
+     - 11
    * - ``specbuf prove``
      - full size, memory cut
      - k-induction
      - 2
      - proved
-     - 18
+     - 13
    * - ``specbuf cover``
      - full size, memory cut
      - cover
      - 24
      - reached
-     - 25
+     - 14
    * - ``capture prove``
      - 32-sample buffer, memory cut
      - k-induction
      - 4
      - proved
-     - 28
+     - 12
    * - ``capture cover``
      - 32-sample buffer, memory cut
      - cover
      - 80
      - reached
-     - 362
+     - 186
    * - ``reader prove``
      - 16-sample window, FIFO of 8
      - k-induction
      - 8
      - proved
-     - 65
+     - 25
    * - ``reader cover``
      - 16-sample window, FIFO of 8
      - cover
      - 80
      - reached
-     - 520
+     - 293
    * - ``sequencer prove``
      - 16-sample FFT, queue of 8
      - k-induction
      - 4
      - proved
-     - 118
+     - 58
    * - ``sequencer bound``
      - 16-sample FFT, queue of 8
      - k-induction
      - 6
      - proved
-     - 88
+     - 43
    * - ``sequencer cover``
      - 16-sample FFT, queue of 8
      - cover
      - 60
      - reached
-     - 151
+     - 134
    * - ``demap prove``
      - full size
      - pdr
      - unbounded
      - proved
-     - 1
+     - 5
    * - ``demap cover``
      - full size
      - cover
      - 16
      - reached
-     - 2
+     - 5
 
-The last runs of ``make formal`` and ``make formal-sva`` on the current
-design passed every task of the table, the two demapper tasks included.
+The runs of ``make formal`` and ``make formal-sva`` on the release RTL
+passed every task of the table, the two demapper tasks included, and every
+checker in the simulator.
 The demapper's property is the bound on its pending word (section 11.2).
 
 9.2 Job queue
@@ -5485,8 +5346,9 @@ listed and not run. The file holds every test that the table names.
 10.3 Results
 ------------
 
-The run of ``make mutants`` on the current RTL, on a clean clone, killed
-29 rows and proved one equivalent, with none waived. Rows whose lines moved
+The run of ``make mutants`` on the release RTL, on a clean clone, killed
+29 rows and proved one equivalent, with none waived, after every test
+passed its baseline. Rows whose lines moved
 in the changed files carry their new line numbers, and row M22 carries the
 response line of the register file as it now reads (its refusal term
 added) with the same fault. The
