@@ -962,12 +962,15 @@ when an instance of the netlist is missing from the instance report, when
 the ratio misses its target, and when a unit outside the LISTEN set of the
 first paragraph is active.
 
-The figures below come from a run of ``make power`` on the released RTL
-from a clean tree, which took 101 minutes. Most of that is the power
-analysis of each mode, about 46 minutes of one processor, because the tool
-evaluates every instance once and the complex AND-OR cells of the library
-carry many internal-power tables each. The dynamic power (internal and
-switching) by cell group is given in the table below.
+The figures below come from a run of ``make power`` on the release RTL of
+version 1.1 from a clean tree, after ``make synth``, which took 120
+minutes on a machine shared with other jobs. The netlist simulations took
+37 minutes for LISTEN and 68 minutes for receive, and they ran side by
+side. Most of the rest is the power analysis of each mode, 47 minutes for
+LISTEN and 50 minutes for receive, because the tool evaluates every
+instance once and the complex AND-OR cells of the library carry many
+internal-power tables each. The dynamic power (internal and switching) by
+cell group is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -977,32 +980,31 @@ switching) by cell group is given in the table below.
      - LISTEN (mW)
      - 256QAM receive (mW)
    * - Registers
-     - 2.61
-     - 6.39
+     - 4.92
+     - 8.74
    * - Clock gates
      - 0.06
      - 0.19
    * - SRAM macros
      - 2.69
-     - 33.48
+     - 33.75
    * - Combinational gates
-     - 0.42
-     - 4.01
+     - 0.40
+     - 4.31
    * - Total
-     - 5.78
-     - 44.06
+     - 8.06
+     - 46.99
 
-The listen figure is 13.1 % of the receive figure, against a target of at
-most 15 %. The FFT takes 28.4 mW of the receive figure, most of it in the
-macros of its delay lines. Leakage, mostly of the SRAM macros, is about
-14 mW in either mode and is not part of the target.
+The listen figure is 17.2 % of the receive figure, which misses the target
+of at most 15 %, and ``make power`` fails on it. The 9,048 registers of the
+DC history (section 9.17.3) are the largest single load in LISTEN. The
+sequencer has no clock gate, so they take every clock edge in every mode
+and draw 3.29 mW of internal power in LISTEN and the same in receive.
+Without them the listen figure would be about 11 % of the receive figure.
 
-These figures are from the released RTL and were not rerun after the
-running phase was added to the channel estimator (section 9.12.9). It adds
-one complex multiplier (four 16 x 16 products), a 20-bit vectoring CORDIC
-of 16 iterations and their registers to the receive side. They work on the
-46 running-phase jobs of a data symbol, 184 of its about 3,845 estimator
-cycles, and are not clocked in LISTEN.
+The FFT takes 28.5 mW of the receive figure, 23.4 mW of it in the macros
+of its delay lines. Leakage, mostly of the SRAM macros, is 14.1 mW in
+LISTEN and 14.3 mW in receive and is not part of the target.
 
 In LISTEN the units below drew dynamic power in the same run, from the
 unit table of ``make power``.
@@ -1013,27 +1015,26 @@ unit table of ``make power``.
 
    * - Unit
      - LISTEN (mW)
+   * - Sequencer (DC history 3.29)
+     - 4.03
    * - Listen detector (history RAM 1.47)
-     - 1.98
-   * - Sequencer
-     - 1.74
+     - 1.99
    * - Capture buffer and sample counter (macros 1.22)
-     - 1.48
+     - 1.47
    * - Register file
-     - 0.31
+     - 0.34
    * - Listen lane, gain loop, listen-antenna check and front-end outputs
      - 0.14
-   * - Front-end lanes 1 to 3
-     - 0.03
    * - Input registers, reset synchronizer and clock gates
      - 0.09
+   * - Front-end lanes 1 to 3
+     - 0.00
 
-Lanes 1 to 3 take no clock edge and no register power in the window, but
-their combinational gates draw 0.03 mW, because the input samples of all
-four antennas change at every strobe and reach the lanes' arithmetic. The
-unit check of ``make power`` counts that as activity, so the run fails on
-it although the ratio meets its target. Gating the lane inputs with the
-lane's enable would remove it.
+Lanes 1 to 3 take no clock edge in the window, and with their inputs held
+at zero (section 9.1.6) their gates no longer follow the samples of the
+other antennas. Every other unit, the receive side included, drew less
+than 0.01 mW. Every unit active in LISTEN belongs to the LISTEN set of the
+first paragraph, so the unit check of ``make power`` passes.
 
 9 Unit design
 =============

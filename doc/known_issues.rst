@@ -111,15 +111,12 @@ or not yet run on the current design.
    * - Item
      - State
    * - Power
-     - ``make power`` has not run on the current RTL. On the released RTL
-       the listen dynamic power was 13.1 % of the receive power, within
-       the target of 15 %, but the run failed its own unit check because
-       front-end lanes 1 to 3 drew 0.03 mW in combinational gates in
-       LISTEN. Each lane now holds its input at zero while it neither
-       measures nor estimates DC (architecture specification, section
-       9.1.6), and the back end has gained the estimator's running-phase
-       multiplier and CORDIC and the loop's prediction arithmetic, so
-       neither figure describes the current design.
+     - The listen dynamic power is 17.2 % of the 256QAM receive power
+       (8.06 against 46.99 mW, ``make power``), against a target of at
+       most 15 %. The 9,048 registers of the sequencer's DC history are
+       clocked in every mode and draw 3.29 mW of it in LISTEN (architecture
+       specification, section 8). Every unit active in LISTEN belongs to
+       the LISTEN set, so the run fails on the ratio alone.
    * - Layout of ``pcn_reader``
      - The reader routes with no design-rule violation and meets setup, but
        misses hold at its ports by 50 ps at the slow corner and 37 ps at the
