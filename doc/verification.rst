@@ -3915,6 +3915,32 @@ by its connections or by a path in its own body, is left out of the
 netlist testbench, so the unit monitors, the lane clock check and the cover
 points run on the RTL only.
 
+On the release RTL of version 1.1, ``make gate`` ran from a clean tree
+after ``make synth`` and took 5 minutes 21 seconds. Both cases passed, with
+the results given in the table below. In both runs of each case the payload
+was unknown in as many idle cycles outside transfers, which the check
+allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 16 16 24
+
+   * - Case
+     - Testbench checks passed, RTL / netlist
+     - Output changes, equal
+     - Last change (cycle)
+     - Result
+   * - ``smoke``
+     - 16,646 / 258
+     - 460
+     - 32,771
+     - Pass, no unknown control output or transfer payload
+   * - ``evm_256qam_30db``
+     - 52,112 / 5,001
+     - 9,946
+     - 55,654
+     - Pass, no unknown control output or transfer payload
+
 6.14 Acquisition record
 -----------------------
 
