@@ -963,7 +963,7 @@ the ratio misses its target, and when a unit outside the LISTEN set of the
 first paragraph is active.
 
 The figures below come from a run of ``make power`` on the release RTL of
-version 1.1 from a clean tree, after ``make synth``, which took 120
+version 1.1 from a clean tree, after ``make synth``. The run took 120
 minutes on a machine shared with other jobs. The netlist simulations took
 37 minutes for LISTEN and 68 minutes for receive, and they ran side by
 side. Most of the rest is the power analysis of each mode, 47 minutes for
