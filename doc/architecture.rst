@@ -964,12 +964,11 @@ first paragraph is active.
 
 The figures below come from a run of ``make power`` on the release RTL of
 version 1.1 from a clean tree, after ``make synth``. The run took 120
-minutes on a machine shared with other jobs. The netlist simulations took
-37 minutes for LISTEN and 68 minutes for receive, and they ran side by
-side. Most of the rest is the power analysis of each mode, 47 minutes for
-LISTEN and 50 minutes for receive, because the tool evaluates every
-instance once and the complex AND-OR cells of the library carry many
-internal-power tables each. The dynamic power (internal and switching) by
+minutes on a machine shared with other jobs. The receive mode set its
+length, with 68 minutes of netlist simulation and 50 minutes of power
+analysis, against 37 and 47 minutes for LISTEN. The analysis is slow
+because the tool evaluates every instance once and the complex AND-OR
+cells of the library carry many internal-power tables each. The dynamic power (internal and switching) by
 cell group is given in the table below.
 
 .. list-table::
