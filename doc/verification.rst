@@ -1127,9 +1127,9 @@ The same twenty shards run again with ``ACQ_TUNE.IFO_CHARGE = 0`` as
 ``acq_w0_e07_s00`` to ``acq_w0_e57_s09``, with the float model in the same
 setting. They run in ``make test-stats-long``, not in ``make test``.
 
-On the final RTL of release 1.1, ``make test-stats-long`` passed all
-twenty shards and the judgement, with the figures below as RTL / float
-model on the same recorded samples.
+On the RTL of release 1.1 with the float model of the same release,
+``make test-stats-long`` passed all twenty shards and the judgement, with
+the figures below as RTL / float model on the same recorded samples.
 
 .. list-table::
    :header-rows: 1
@@ -1368,10 +1368,10 @@ one shard of 10 bursts per offset as its own group. At 10 bursts the
 must in addition decide right every burst that the float model decides
 right (``stats_ifo_paired``). The table below gives the integer-offset
 correct detection and the fractional MSE of ``make test-stats-ifodc-long``
-on the final RTL of release 1.1, and the detection of the short shards
-from the last run of ``make test-stats``. The long target passed all 24
-shards and the judgement, and the RTL and the float model with its own DC
-estimate decided every burst alike.
+on the RTL of release 1.1 with the float model of the same release, and the
+detection of the short shards from the last run of ``make test-stats``. The
+long target passed all 24 shards and the judgement, and the RTL and the
+float model with its own DC estimate decided every burst alike.
 
 .. list-table::
    :header-rows: 1
