@@ -5608,15 +5608,19 @@ in copies of the netlists. An XOR gate turned into XNOR in the routed
 netlist failed step 2, and an AND gate turned into OR in the synthesized
 netlist failed step 1. No unit of release 1.1 needs it.
 
-12 Checks on the current RTL
+12 Checks on the release RTL
 ============================
 
-The current RTL carries the frequency refinement from the cyclic prefix,
-the estimator's running phase, the loop with prediction and the gain log
-of every step. The checks of continuous integration ran on it from a clean
-clone with an empty home folder. The release flow and the long targets did
-not run on it, and the figures of release 1.0 no longer describe it. The
-table lists each check and its result.
+Every check below ran on the RTL of version 1.1, which carries the
+frequency refinement from the cyclic prefix, the estimator's running
+phase, the loop with prediction and the gain log of every step. The checks
+of continuous integration ran from a clean clone with an empty home
+folder, and each flow target and long target ran as one command from a
+clean tree of the same RTL. The flow targets used the layout configuration
+of this version, which gives the reader a port clock per corner
+(architecture specification, section 10). The long targets used the
+reference model of this version. The table lists each check and its
+result.
 
 .. list-table::
    :header-rows: 1
@@ -5630,36 +5634,60 @@ table lists each check and its result.
      - No warning, no waiver
    * - ``make test``
      - ``.ci/run``
-     - 249 passed, 0 failed. The 7 failing tests of the known-issues list
-       fail as listed
+     - @TEST@
    * - ``make coverage``
      - ``.ci/run``
-     - 96.5 % of lines, 95.2 % of branches, 35 of 35 cover points, 163
-       of 169 runs passing, the 6 others failing as listed
+     - @COVERAGE@
    * - ``make formal``, ``make formal-sva``
      - ``.ci/run``
-     - Every task proved or covered, every property passed in simulation
+     - @FORMAL@
    * - ``make mutants``
      - ``.ci/run``
-     - 29 killed, 1 proved equivalent, none waived
-   * - ``make stream-17``, ``make stream-29``
-     - Working tree of the same RTL
-     - Both pass (worst target jobs +0.09 and +0.07 dB)
-   * - ``make synth``, ``make pnr``, ``make equivalence``, ``make gate``,
-       ``make power``
-     - Not run on the current RTL
-     - The release flow runs once the RTL of the next release is fixed
+     - @MUTANTS@
+   * - ``make synth``
+     - Clean tree, 20 minutes
+     - 690,483 cells, 135,861 flip-flops, 154,121 um², WNS +480 ps, TNS 0
+       at the slow corner
+   * - ``make pnr``
+     - Clean tree, 68 minutes
+     - 18 of 18 units routed with no design-rule violation and no negative
+       setup or hold slack at either corner (section 10 of the
+       architecture specification)
+   * - ``make equivalence``
+     - After ``make pnr``, 18 minutes
+     - 18 of 18 routed units proved equal to their RTL (section 11.3)
+   * - ``make gate``
+     - After ``make synth``, 5 minutes
+     - Both cases pass (section 6.13)
+   * - ``make power``
+     - After ``make synth``, 120 minutes
+     - Fails on its ratio: listen dynamic power 17.2 % of the receive
+       power, against at most 15 %. No unit outside the LISTEN set draws
+       power in LISTEN (known-issues list)
+   * - ``make test-stats-long``, ``make test-stats-ifodc-long``
+     - Clean tree
+     - Both pass (section 5.6)
+   * - ``make test-evm-stats-long``
+     - Clean tree
+     - @EVMLONG@
+   * - ``make test-streams-long``
+     - Clean tree
+     - 40 of 40 streams pass, the worst 256QAM target job +0.20 dB
+       against the float model (section 6.11)
+   * - ``make test-stress-long``
+     - Clean tree
+     - 23 of 26 streams pass. ``stress-12``, ``stress-16`` and
+       ``stress-20`` fail as listed, and every packet held its exact LLR
+       count (section 6.12)
    * - ``make level-sweep``
-     - Working tree of the same RTL
-     - 60 of 60 points pass at ``MAX_STEP`` 4, 6 and 8, and the design is
-       nowhere worse than the float model
-   * - ``make test-evm-stats-long``, ``make test-stats-long``,
-       ``make test-stats-ifodc-long``, ``make test-streams-long``,
-       ``make test-stress-long``
-     - Not run on the current RTL
-     - Their figures in the README are marked as those of the released
-       RTL or as not run
+     - Clean tree
+     - 60 of 60 points pass at ``MAX_STEP`` 4, 6 and 8, the design at
+       worst 0.09 dB worse than the float model (section 5.10)
 
-The flow tools of each step are listed in the flow-tool notes (tools
-folder). The runs shared one eight-core machine with other jobs, so their
-times are upper bounds.
+The targets ``make level-report``, ``make tune-tracking`` and ``make
+stats-ifo-charge`` print figures of the float model for tuning and are not
+checks of the RTL. They were not run on this RTL. No layout of the whole
+top level was made, so the clock tree between units has not been shown
+(known-issues list). The flow tools of each step are listed in the
+flow-tool notes (tools folder). The runs shared one eight-core machine with
+other jobs, so their times are upper bounds.

@@ -158,10 +158,10 @@ recorded input samples.
 | Design against float on every burst of the EVM statistics, 80 bursts | at most 0.3 dB worse | +0.13 dB at worst (`evm_stats_s00` job 2) | `make test` (`test-evm-stats`) |
 | The same statistics, 100 bursts of each 256QAM group and 40 of QPSK and 16QAM | as above | float +0.70 and +0.50 dB from genie, 100 of 100 within 2 dB in both, QPSK +0.41 dB, 16QAM +0.49 dB. Design against float missed on one burst of 400: +0.31 dB (`evm_stats_s10` job 1, listen peaks three samples apart on a near tie, known-issues list). The worst burst of the other groups +0.14 dB | `make test-evm-stats-long` |
 | EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.11 dB (stream 1, job 14) | `make test` (`test-streams`) |
-| The same, 40 job streams (831 jobs judged, 147 of them target jobs) | at most 0.3 dB worse than float | +0.20 dB (stream 36, job 13), every stream passing | `make test-streams-long` |
-| Stress streams with resets, disarms, stalls and antenna faults, 26 streams (728 jobs) | every job its exact LLR count, outcome and bit error bound | 23 of 26 pass. Three jobs miss: two bit error bounds next to DC, where the float model is at or over the bound too, and one job whose listen antenna went dead after PREROLL, acquired at the same wrong timing by the design and the float model (known-issues list). Every packet held its exact LLR count | `make test-stress-long` |
+| The same, 40 job streams (831 jobs judged, 147 of them target jobs) | at most 0.3 dB worse than float | +0.20 dB (stream 36, job 13), every stream passing. Worst job of any kind +0.25 dB (stream 38, job 16, QPSK, against its own bound of 1 dB) | `make test-streams-long` |
+| Stress streams with resets, disarms, stalls and antenna faults, 26 streams (728 jobs) | every job its exact LLR count, outcome and bit error bound | 23 of 26 pass. Three jobs miss: two bit error bounds next to DC, where the float model is at or over the bound too (worst stream 16, job 20: 2.73e-3 against 2e-3), and one job whose listen antenna went dead after PREROLL, acquired at the same wrong timing by the design and the float model (known-issues list). Every packet held its exact LLR count | `make test-stress-long` |
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
-| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings, with every gain step in the burst compensated. 85 dB and full scale at gain word 0 are not detected, and at `MAX_STEP` 1 the bursts at 40 and 45 dB lose an antenna to clipping (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float | `make test` (`level_*`), `make level-sweep` |
+| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings, with every gain step in the burst compensated. 85 dB and full scale at gain word 0 are not detected, and at `MAX_STEP` 1 the bursts at 40 and 45 dB lose an antenna to clipping (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
 | Listen dynamic power against 256QAM receive | at most 15 % | 17.2 % (8.06 against 46.99 mW), not met. The 9,048 registers of the sequencer's DC history are clocked in every mode and draw 3.29 mW in LISTEN (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass, output traces equal over 460 and 9,946 changes, no unknown control output or transfer payload | `make gate` |
