@@ -2486,12 +2486,13 @@ at 0.59 and 0.65 against 0.84 and 0.72 at the reset value. The sweep covers
 one seed and one channel, two phases of the blocks, the levels of the grid
 only, and ``SETTLE`` and ``LATENCY`` at their reset values.
 
-``make level-sweep`` ran on the RTL of release 1.1 and took 7 minutes at
-``-j3``. All 60 points passed, at ``MAX_STEP`` 4, 6 and 8 (the reset
-value), and the summary named no level whose gain log differed from the
-steps counted in the burst's span. The figures per setting are given
-below. The EVM loss is taken as RTL less float model, and it is positive
-where the design was worse than the float model.
+``make level-sweep`` ran on the RTL of release 1.1 with the reference model
+of that release and took 4 minutes at ``-j3``. All 60 points passed, at
+``MAX_STEP`` 4, 6 and 8 (the reset value), and the summary named no level
+whose gain log differed from the steps counted in the burst's span. The
+figures per setting are given below. The EVM loss is taken as RTL less
+float model, and it is positive where the design was worse than the float
+model.
 
 .. list-table::
    :header-rows: 1
@@ -3757,10 +3758,10 @@ DC rule (section 4.4). With the earlier float model, which removed no DC in
 these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
 worst jobs +0.16, +0.31 and +0.12 dB.
 
-``make test-streams-long`` ran with the float model of the DC rule on the
-RTL of release 1.1. Every one of the 40 streams passed, with the figures
-below. The run took 40 minutes at ``-j3`` on a machine shared with other
-jobs.
+``make test-streams-long`` ran on the RTL of release 1.1 with the reference
+model of that release, whose float model applies the DC rule. Every one of
+the 40 streams passed, with the figures below. The run took 26 minutes at
+``-j3`` on a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -3986,15 +3987,15 @@ listed below.
        down, on four good antennas, and must meet an ``EPS_FRAC`` error of
        0.01 and a bit error rate of 0.002
 
-``make test-stress-long`` ran on the RTL of release 1.1. Of the 26 streams
-23 passed, and ``stress-12``, ``stress-16`` and ``stress-20`` failed. The
-streams drew 728 jobs, of which 174 were cut off by a reset and 554 were
-judged to the end, with 68 resets and 63 disarms. 383 packets were judged
-for their bit error rate, 190 of them of ``decode`` jobs and 193 of
-``lossy`` jobs. Every packet held its exact LLR count, and no job that
-required no LLR received one except job 2 of ``stress-20``. The run took
-20 minutes at ``-j3`` on a machine shared with other jobs. The three
-failures are listed below.
+``make test-stress-long`` ran on the RTL of release 1.1 with the reference
+model of that release. Of the 26 streams 23 passed, and ``stress-12``,
+``stress-16`` and ``stress-20`` failed. The streams drew 728 jobs, of which
+174 were cut off by a reset and 554 were judged to the end, with 68 resets
+and 63 disarms. 383 packets were judged for their bit error rate, 190 of
+them of ``decode`` jobs and 193 of ``lossy`` jobs. Every packet held its
+exact LLR count, and no job that required no LLR received one except job 2
+of ``stress-20``. The run took 16 minutes at ``-j3`` on a machine shared
+with other jobs. The three failures are listed below.
 
 .. list-table::
    :header-rows: 1
