@@ -4683,7 +4683,7 @@ report. No point is excluded.
 -----------
 
 The table below gives the figures of the run of ``make coverage`` on the
-release RTL, on a clean clone, with 174 runs (the unit tests, every
+release RTL, on a clean clone, with 194 runs (the unit tests, every
 top-level case and one statistics shard) eight at a time.
 
 .. list-table::
@@ -4707,14 +4707,12 @@ top-level case and one statistics shard) eight at a time.
      - 35
      - 100 %
    * - Runs passed
-     - 168
-     - 174
+     - 185
+     - 194
      -
 
-The 6 runs that fail are failing tests of the known-issues list, and their
-coverage up to their end is counted. The 20 cases added to the suite after
-that run, and the abort searches added to ``unit-fine``, are not in these
-figures.
+The 9 runs that fail are failing tests of the known-issues list, and their
+coverage up to their end is counted.
 
 The files below 90 % in either measure are listed in the next table.
 
@@ -5635,16 +5633,19 @@ result.
      - No warning, no waiver
    * - ``make test``
      - ``.ci/run``
-     - @TEST@
+     - 272 passed, 0 failed. The 9 failing tests of the known-issues list
+       fail as listed
    * - ``make coverage``
      - ``.ci/run``
-     - @COVERAGE@
+     - 96.6 % of lines, 95.4 % of branches, 35 of 35 cover points, 185
+       of 194 runs passing, the 9 others failing as listed
    * - ``make formal``, ``make formal-sva``
      - ``.ci/run``
-     - @FORMAL@
+     - 17 of 17 tasks proved, covered or checked to their depth (section
+       9.1), and the checkers of 9 simulator runs passed
    * - ``make mutants``
      - ``.ci/run``
-     - @MUTANTS@
+     - 29 killed, 1 proved equivalent, none waived
    * - ``make synth``
      - Clean tree, 20 minutes
      - 690,483 cells, 135,861 flip-flops, 154,121 um², WNS +480 ps, TNS 0

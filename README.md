@@ -168,10 +168,13 @@ recorded input samples.
 | Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 690,483 cells, 135,861 flip-flops, 154,121 um², WNS +480 ps, TNS 0 | `make synth` |
 | Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met. Worst setup slack +49 ps (`pcn_sequencer`, slow corner), worst hold slack +3 ps (`pcn_specbuf`, fast corner) | `make pnr` |
 | Equivalence of each routed unit with its RTL | every unit proved | 18 of 18 proved, the longest in 934 s (`pcn_fine_sync`) | `make equivalence` |
+| Lint, Verilator `-Wall` and slang | no warning unwaived, every waiver with a reason | 0 warnings, 4 waivers with their reasons in `lint/waivers.vlt` | `make lint` |
+| Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 272 passed, the 9 listed tests failing as listed | `make test` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
-| RTL line coverage | 90 % | 96.5 % | `make coverage` |
-| RTL branch coverage | 90 % | 95.2 % | `make coverage` |
+| RTL line coverage | 90 % | 96.6 % | `make coverage` |
+| RTL branch coverage | 90 % | 95.4 % | `make coverage` |
 | Testbench cover points hit | all | 35 of 35 | `make coverage` |
+| Formal proofs, covers and bounded checks | every task passes | 17 of 17 tasks, and the checkers of 9 simulator runs | `make formal`, `make formal-sva` |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
 
 Timing counts as correct when the training FFT window is free of
