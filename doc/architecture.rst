@@ -970,8 +970,8 @@ minutes on a machine shared with other jobs. The receive mode set its
 length, with 68 minutes of netlist simulation and 50 minutes of power
 analysis, against 37 and 47 minutes for LISTEN. The analysis is slow
 because the tool evaluates every instance once and the complex AND-OR
-cells of the library carry many internal-power tables each. The dynamic power (internal and switching) by
-cell group is given in the table below.
+cells of the library carry many internal-power tables each. The dynamic
+power (internal and switching) by cell group is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1001,7 +1001,8 @@ of at most 15 %, and ``make power`` fails on it. The 9,048 registers of the
 DC history (section 9.17.3) are the largest single load in LISTEN. The
 sequencer has no clock gate, so they take every clock edge in every mode
 and draw 3.29 mW of internal power in LISTEN and the same in receive.
-Without them the listen figure would be about 11 % of the receive figure.
+Taking 3.29 and 3.28 mW off the two figures by subtraction would leave
+the listen figure at about 11 % of the receive figure.
 
 The FFT takes 28.5 mW of the receive figure, 23.4 mW of it in the macros
 of its delay lines. Leakage, mostly of the SRAM macros, is 14.1 mW in

@@ -41,7 +41,7 @@ Firmware drives it through an APB4 register file and one interrupt.
   inside the listen detector.
 - Gain loop with settle blanking and a 32 dB attack step on a block read at
   the clip ceiling, so bursts up to 80 dB above the listening level are
-  detected.
+  detected (`make test`, `level_reset_80`).
 - Fine timing from the metric `M(d) = sum |P1_a|^2 / sum R_a^2` over 64
   candidates, with a peak-contrast test that rejects tones and other
   stationary signals, and antenna exclusion by the clip rate at the gain
