@@ -12,10 +12,9 @@ Pecan-RX known issues
 The tests below fail on the current design. Each stays in the suite, and
 ``make test`` reports it as a known issue and does not fail on it. The
 figures are from ``make test``, except for those of the stress streams and
-of the long EVM statistics. The stress streams' figures are from ``make
-test-stress-long`` on the RTL of release 1.1 with the reference model of
-that release, and those of the long EVM statistics are from ``make
-test-evm-stats-long`` on the RTL of release 1.1.
+of the long EVM statistics, which are from ``make test-stress-long`` and
+``make test-evm-stats-long``. Both ran on the RTL of release 1.1 with the
+reference model of that release.
 
 .. list-table::
    :header-rows: 1

@@ -3050,11 +3050,11 @@ bursts of each group.
      - +0.46
      - +0.02
 
-``make test-evm-stats-long`` simulated its 56 shards on the RTL of release
-1.1 and was judged with the float listen detector on the pairing-cycle DC.
-It took 44 minutes at ``-j3`` on a machine shared with other jobs. Every
-shard passed its own checks, and the run fails on one burst of 400. The
-table gives its figures in the same form.
+``make test-evm-stats-long`` ran its 56 shards on the RTL of release 1.1
+with the reference model of that release, in 38 minutes at ``-j3`` on a
+machine shared with other jobs. Every shard passed its own checks, and the
+run fails on one burst of 400. The table gives its figures in the same
+form.
 
 .. list-table::
    :header-rows: 1
