@@ -5671,7 +5671,9 @@ result.
      - Both pass (section 5.6)
    * - ``make test-evm-stats-long``
      - Clean tree
-     - @EVMLONG@
+     - Fails on one burst of 400, ``evm_stats_s10`` job 1 at +0.31 dB
+       against the float model (known-issues list). Every other target
+       passes (section 5.13)
    * - ``make test-streams-long``
      - Clean tree
      - 40 of 40 streams pass, the worst 256QAM target job +0.20 dB
