@@ -587,16 +587,13 @@ and gain words, bit-true or in floating point, and gives every gain period
 of the burst's log its own estimate. The rank 3 entries are scaled by the
 sum of the steps since they were kept, saturated to -32..31 as each step is
 added (architecture specification, section 9.17.3). The float model takes
-its choice in floating point (section 4.4). Every step in the record restarts the regime ``LATENCY + 1`` samples
+its choice in floating point (section 4.4). Every step in the record
+restarts the regime ``LATENCY + 1`` samples
 after the gain word changed at the antenna, detection is taken 37 samples
 after T0, and each job's PREROLL starts at ``window_start - 1344``, so a job
 that starts late is not modelled. No case compares it with the design yet,
-because the testbench records no DC estimate. A hand comparison outside
-the make targets, with the estimates read from the simulator, was made
-only on the RTL before release 1.0 and the model of that time, for the
-bursts of ``dc_step_in_training``, ``dc_prev_step_burst``, ``dc_early_t0``,
-``dc_carry_over`` and four further runs, where the two agreed. It was not
-repeated with the gain-log rule or on the release RTL.
+because the testbench records no DC estimate. The cases of section 5.9
+compare the EVM near DC instead.
 
 4.6 Self-test
 -------------
@@ -2132,7 +2129,7 @@ and the float model's candidate at T0. The cases are listed below.
        T0 + ``LATENCY`` + 6, and fails the index, the step count and the
        event
 
-The four cases pass on the current RTL, each in 15 to 20 s of ``make
+The four cases pass on the release RTL, each in 15 to 20 s of ``make
 case-NAME`` like their neighbours. The design's ``STEP_INDEX`` and the
 first sample at the new gain in ``rec_rf.txt`` agree in every case, and
 ``SYNC_GAIN`` counts the step or the restore after T0.
@@ -3788,11 +3785,6 @@ the 40 streams passed, with the figures below. The run took 26 minutes at
      - Worst target jobs +0.09 and +0.07 dB
    * - Streams without a target job
      - ``stream-19``
-
-On release 1.0 ``stream-17`` failed from the timing track and
-``stream-29`` after 15 lost symbols, across which the design's loop kept its
-state and the float loop did not. Both models now follow the loop of the
-current specification, and the two streams pass.
 
 6.12 Stress streams
 -------------------
