@@ -21,7 +21,7 @@ import rx_float as rf
 # polling period's slack
 SEARCH_STATE  = 3
 DETECT_MARGIN = 64
-SEARCH_BUDGET = 3650
+SEARCH_BUDGET = rf.SEARCH_CYCLES
 POLL_SLACK    = 128
 
 # Block kind of a flush in the FFT record

@@ -22,9 +22,10 @@ OUTER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) >= 72])
 INNER_PILOTS = np.array([f for f in nm.PILOT_FREQS if abs(f) < 72])
 DATA_INDEX = {int(f): i for i, f in enumerate(nm.DATA_FREQS)}
 
-# Search length in samples (3,650 cycles), and the T0 distance at which a stronger
-# detection no longer aborts a running search
-SEARCH_SAMPLES = 913
+# Search length, and the T0 distance at which a stronger detection no longer
+# aborts a running search
+SEARCH_CYCLES  = 3650
+SEARCH_SAMPLES = -(-SEARCH_CYCLES // 4)
 ABORT_REACH    = nm.N
 
 
