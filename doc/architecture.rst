@@ -318,10 +318,12 @@ The ports of ``pcn_condition`` are listed below.
 has the DC ``dc_pre``. The older steps are ``earlier[0..19]``, newest
 first, each with the first sample at its new gain (``index``), the sum of
 the steps from it to the final gain (``gain_db``) and the DC of the period
-before it (``dc``). For each antenna, with ``r`` the raw sample and every
-DC in raw x 16 units::
+before it (``dc``). Every sample ``t`` of an input is corrected on its own,
+where ``t`` is the input's ``index`` for a single response and ``index`` or
+``index + 1`` for the two samples of a pair. For each antenna, with ``r``
+the raw sample and every DC in raw x 16 units::
 
-   before(e) = e.valid and (index - e.index) mod 2^32 >= 2^31
+   before(e) = e.valid and (t - e.index) mod 2^32 >= 2^31
    (dc_k, s) = (dc, 0)                  if not before(newest)
              = (e.dc, e.gain_db)        e the oldest entry of earlier with before(e)
              = (dc_pre, step_db)        otherwise
@@ -1428,9 +1430,10 @@ arithmetic shift.
 The parameter ``Passes`` sets how many cycles one input takes. The datapath
 is built for ``lanes / Passes`` antenna samples, where the lanes are four
 for a single response and eight for a pair. The first pass is taken from
-the input and the others from a copy of the input, of its period's DC and
-gain and of the I/Q coefficients, held in the input cycle, so the results
-do not depend on ``Passes``. The instances use the settings below.
+the input and the others from a copy of the input, of the DC and gain of
+each sample's period and of the I/Q coefficients, held in the input cycle,
+so the results do not depend on ``Passes``. The instances use the settings
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1454,16 +1457,24 @@ closer than ``Passes`` cycles are not allowed, which is asserted. A search
 port delivers one pair per 8-cycle frame, so ``Passes = 8`` keeps up with it
 and needs one lane of multipliers instead of eight.
 
-The gain period of an input is found in its input cycle. The input's index
-is compared with the newest step and with the 20 older entries of the log
-at once, one 32-bit subtraction each. The log is ordered newest first with
-its valid entries first, so the steps that the sample precedes form a
+The gain period of every sample is found in its input cycle. The input's
+index is compared with the newest step and with the 20 older entries of the
+log at once, one 32-bit subtraction each. The log is ordered newest first
+with its valid entries first, so the steps that a sample precedes form a
 prefix, and the last of them is picked by a one-hot AND-OR over the
 entries' DC and ``gain_db``, followed by the lookup of ``G``. The compare,
 the pick and the DC subtraction of stage 1 share a cycle, which keeps the
 latency at ``4 + Passes``. Synthesized alone for the slow corner at
 2,778 ps, that path leaves +1,061 ps in the reader's instance (``make
 synth-unit-pcn_condition``: 22,720 cells, 1,502 registers, 2,895 um^2).
+
+The two samples of a pair each get their own period, DC and gain, and go
+through the same arithmetic as a reader sample. Sample ``t + 1`` shares the
+subtraction of sample ``t``, and precedes a step when that difference plus
+one is negative modulo 2^32. Its pick and lookup run beside those of sample
+``t``. In a search instance they feed only the held copy, because the first
+pass takes sample ``t``.
+
 The pipeline stages are listed below.
 
 .. list-table::
