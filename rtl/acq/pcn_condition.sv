@@ -29,6 +29,7 @@ module pcn_condition
   localparam int Samples = (InBits - TimeWidth - 1) / RawVecBits;
   localparam int Lanes = Samples * NumAnt;
   localparam int PassLanes = Lanes / Passes;
+  localparam int PassSamples = PassLanes >= NumAnt ? PassLanes / NumAnt : 1;
   localparam int PassWidth = Passes > 1 ? $clog2(Passes) : 1;
   localparam int LaneWidth = Lanes > 1 ? $clog2(Lanes) : 1;
   localparam int AntWidth = $clog2(NumAnt);
@@ -57,13 +58,13 @@ module pcn_condition
   // ---------------------------------------------------------------------------
   // Input fields
   // ---------------------------------------------------------------------------
-  logic        [     InBits-1:0] in_bits;
-  logic        [  TimeWidth-1:0] in_index;
-  logic                          in_lost;
-  pcn_raw_t    [      Lanes-1:0] in_raw;
-  pcn_iq_vec_t                   in_dc;
-  logic signed [GainDbWidth-1:0] in_gain_db;
-  logic        [  StepWidth-1:0] in_step_gain;
+  logic        [   InBits-1:0]                  in_bits;
+  logic        [TimeWidth-1:0]                  in_index;
+  logic                                         in_lost;
+  pcn_raw_t    [    Lanes-1:0]                  in_raw;
+  pcn_iq_vec_t [  Samples-1:0]                  in_dc;
+  logic        [  Samples-1:0][GainDbWidth-1:0] in_gain_db;
+  logic        [  Samples-1:0][  StepWidth-1:0] in_step_gain;
 
   assign in_bits  = in_i;
   assign in_index = in_bits[InBits-1-:TimeWidth];
@@ -71,95 +72,112 @@ module pcn_condition
   assign in_raw   = in_bits[1+:Lanes*2*RawWidth];
 
   // ---------------------------------------------------------------------------
-  // Gain period of the input
+  // Gain period of each sample
   // ---------------------------------------------------------------------------
   // The log is ordered newest first and its valid entries come first, so the
   // steps that a sample precedes form a prefix and the last of them names
   // its period. Every entry is compared at once and the period is picked by
-  // an AND-OR of the one-hot result.
-  logic signed [  TimeWidth-1:0] newest_distance;
-  logic                          before_newest;
-  logic        [    Earlier-1:0] before_earlier;
-  logic        [    Earlier-1:0] pick_earlier;
-  pcn_iq_vec_t                   earlier_dc;
-  logic        [GainDbWidth-1:0] earlier_gain_db;
+  // an AND-OR of the one-hot result. Sample index + s shares the subtraction
+  // of the input's index and adds s to the difference.
+  logic signed [TimeWidth-1:0]                  newest_distance;
+  logic signed [TimeWidth-1:0]                  earlier_distance[Earlier];
+  logic        [  Samples-1:0]                  before_newest;
+  logic        [  Samples-1:0][    Earlier-1:0] before_earlier;
+  logic        [  Samples-1:0][    Earlier-1:0] pick_earlier;
+  pcn_iq_vec_t [  Samples-1:0]                  earlier_dc;
+  logic        [  Samples-1:0][GainDbWidth-1:0] earlier_gain_db;
 
   assign newest_distance = $signed(in_index - cond_i.step_index);
-  assign before_newest   = cond_i.step_valid && (newest_distance < 0);
 
   always_comb begin
     for (int entry = 0; entry < Earlier; entry++) begin
-      logic signed [TimeWidth-1:0] distance;
-      distance              = $signed(in_index - cond_i.earlier[entry].index);
-      before_earlier[entry] = cond_i.earlier[entry].valid && (distance < 0);
-    end
-    for (int entry = 0; entry < Earlier; entry++) begin
-      pick_earlier[entry] = before_earlier[entry] &&
-                            ((entry == Earlier - 1) || !before_earlier[(entry+1)%Earlier]);
+      earlier_distance[entry] = $signed(in_index - cond_i.earlier[entry].index);
     end
   end
 
   always_comb begin
-    earlier_dc      = '0;
-    earlier_gain_db = '0;
-    for (int entry = 0; entry < Earlier; entry++) begin
-      earlier_dc = earlier_dc |
-          ({$bits(pcn_iq_vec_t) {pick_earlier[entry]}} & cond_i.earlier[entry].dc);
-      earlier_gain_db = earlier_gain_db | ({GainDbWidth{pick_earlier[entry]}} &
-                                           cond_i.earlier[entry].gain_db);
+    for (int s = 0; s < Samples; s++) begin
+      before_newest[s] = cond_i.step_valid && $signed(newest_distance + TimeWidth'(s)) < 0;
+      for (int entry = 0; entry < Earlier; entry++) begin
+        before_earlier[s][entry] = cond_i.earlier[entry].valid &&
+            $signed(earlier_distance[entry] + TimeWidth'(s)) < 0;
+      end
+      for (int entry = 0; entry < Earlier; entry++) begin
+        pick_earlier[s][entry] = before_earlier[s][entry] &&
+            ((entry == Earlier - 1) || !before_earlier[s][(entry+1)%Earlier]);
+      end
     end
   end
 
   always_comb begin
-    if (!before_newest) begin
-      in_dc      = cond_i.dc;
-      in_gain_db = '0;
-    end else if (pick_earlier != '0) begin
-      in_dc      = earlier_dc;
-      in_gain_db = $signed(earlier_gain_db);
-    end else begin
-      in_dc      = cond_i.dc_pre;
-      in_gain_db = cond_i.step_db;
+    for (int s = 0; s < Samples; s++) begin
+      earlier_dc[s]      = '0;
+      earlier_gain_db[s] = '0;
+      for (int entry = 0; entry < Earlier; entry++) begin
+        earlier_dc[s] = earlier_dc[s] |
+            ({$bits(pcn_iq_vec_t) {pick_earlier[s][entry]}} & cond_i.earlier[entry].dc);
+        earlier_gain_db[s] = earlier_gain_db[s] |
+            ({GainDbWidth{pick_earlier[s][entry]}} & cond_i.earlier[entry].gain_db);
+      end
     end
   end
 
-  pcn_gain_table u_gain_table (
-      .step_db_i(in_gain_db),
-      .gain_o   (in_step_gain)
-  );
+  always_comb begin
+    for (int s = 0; s < Samples; s++) begin
+      if (!before_newest[s]) begin
+        in_dc[s]      = cond_i.dc;
+        in_gain_db[s] = '0;
+      end else if (pick_earlier[s] != '0) begin
+        in_dc[s]      = earlier_dc[s];
+        in_gain_db[s] = earlier_gain_db[s];
+      end else begin
+        in_dc[s]      = cond_i.dc_pre;
+        in_gain_db[s] = cond_i.step_db;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Samples; s++) begin : g_gain
+    pcn_gain_table u_gain_table (
+        .step_db_i($signed(in_gain_db[s])),
+        .gain_o   (in_step_gain[s])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Passes: the first straight from the input, the rest from a held copy
   // ---------------------------------------------------------------------------
-  logic                         feed_valid;
-  logic         [PassWidth-1:0] feed_pass;
-  logic         [TimeWidth-1:0] feed_index;
-  logic                         feed_lost;
-  pcn_raw_t     [PassLanes-1:0] feed_raw;
-  pcn_iq_t      [PassLanes-1:0] feed_dc;
-  pcn_iq_corr_t [PassLanes-1:0] feed_corr;
-  logic         [StepWidth-1:0] feed_step_gain;
+  // A pass covers whole samples, or part of one, so it needs one step gain
+  // for each sample it covers.
+  logic                                          feed_valid;
+  logic         [  PassWidth-1:0]                feed_pass;
+  logic         [  TimeWidth-1:0]                feed_index;
+  logic                                          feed_lost;
+  pcn_raw_t     [  PassLanes-1:0]                feed_raw;
+  pcn_iq_t      [  PassLanes-1:0]                feed_dc;
+  pcn_iq_corr_t [  PassLanes-1:0]                feed_corr;
+  logic         [PassSamples-1:0][StepWidth-1:0] feed_step_gain;
 
   if (Passes == 1) begin : g_direct
-    assign feed_valid   = in_valid_i;
-    assign feed_pass    = '0;
-    assign feed_index   = in_index;
-    assign feed_lost    = in_lost;
+    assign feed_valid     = in_valid_i;
+    assign feed_pass      = '0;
+    assign feed_index     = in_index;
+    assign feed_lost      = in_lost;
     assign feed_step_gain = in_step_gain;
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
       assign feed_raw[lane]  = in_raw[lane];
-      assign feed_dc[lane]   = in_dc[lane%NumAnt];
+      assign feed_dc[lane]   = in_dc[lane/NumAnt][lane%NumAnt];
       assign feed_corr[lane] = cond_i.iq_corr[lane%NumAnt];
     end
   end else begin : g_shared
-    logic                         busy_q;
-    logic         [PassWidth-1:0] pass_q;
-    logic         [TimeWidth-1:0] held_index_q;
-    logic                         held_lost_q;
-    pcn_raw_t     [    Lanes-1:0] held_raw_q;
-    pcn_iq_vec_t                  held_dc_q;
-    pcn_iq_corr_t [   NumAnt-1:0] held_corr_q;
-    logic         [StepWidth-1:0] held_step_gain_q;
+    logic                                        busy_q;
+    logic         [PassWidth-1:0]                pass_q;
+    logic         [TimeWidth-1:0]                held_index_q;
+    logic                                        held_lost_q;
+    pcn_raw_t     [    Lanes-1:0]                held_raw_q;
+    pcn_iq_vec_t  [  Samples-1:0]                held_dc_q;
+    pcn_iq_corr_t [   NumAnt-1:0]                held_corr_q;
+    logic         [  Samples-1:0][StepWidth-1:0] held_step_gain_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -185,11 +203,22 @@ module pcn_condition
       end
     end
 
-    assign feed_valid   = in_valid_i || busy_q;
-    assign feed_pass    = in_valid_i ? '0 : pass_q;
-    assign feed_index   = in_valid_i ? in_index : held_index_q;
-    assign feed_lost    = in_valid_i ? in_lost : held_lost_q;
-    assign feed_step_gain = in_valid_i ? in_step_gain : held_step_gain_q;
+    assign feed_valid = in_valid_i || busy_q;
+    assign feed_pass  = in_valid_i ? '0 : pass_q;
+    assign feed_index = in_valid_i ? in_index : held_index_q;
+    assign feed_lost  = in_valid_i ? in_lost : held_lost_q;
+
+    always_comb begin
+      for (int slot = 0; slot < PassSamples; slot++) begin
+        int source;
+        source = ((int'(pass_q) * PassLanes) >> AntWidth) + slot;
+        if (in_valid_i) begin
+          feed_step_gain[slot] = in_step_gain[slot];
+        end else begin
+          feed_step_gain[slot] = held_step_gain_q[source];
+        end
+      end
+    end
 
     always_comb begin
       for (int lane = 0; lane < PassLanes; lane++) begin
@@ -199,11 +228,11 @@ module pcn_condition
         antenna = AntWidth'(source % NumAnt);
         if (in_valid_i) begin
           feed_raw[lane]  = in_raw[lane];
-          feed_dc[lane]   = in_dc[lane%NumAnt];
+          feed_dc[lane]   = in_dc[lane/NumAnt][lane%NumAnt];
           feed_corr[lane] = cond_i.iq_corr[lane%NumAnt];
         end else begin
           feed_raw[lane]  = held_raw_q[source];
-          feed_dc[lane]   = held_dc_q[antenna];
+          feed_dc[lane]   = held_dc_q[int'(source)>>AntWidth][antenna];
           feed_corr[lane] = held_corr_q[antenna];
         end
       end
@@ -213,15 +242,15 @@ module pcn_condition
   // ---------------------------------------------------------------------------
   // Stage 1: DC removal, coefficients
   // ---------------------------------------------------------------------------
-  logic                         valid_1;
-  logic         [PassWidth-1:0] pass_1;
-  logic         [TimeWidth-1:0] index_1;
-  logic                         lost_1;
-  diff_t        [PassLanes-1:0] re_1;
-  diff_t        [PassLanes-1:0] im_1;
-  logic         [PassLanes-1:0] clip_1;
-  pcn_iq_corr_t [PassLanes-1:0] corr_1;
-  logic         [StepWidth-1:0] step_gain_1;
+  logic                                          valid_1;
+  logic         [  PassWidth-1:0]                pass_1;
+  logic         [  TimeWidth-1:0]                index_1;
+  logic                                          lost_1;
+  diff_t        [  PassLanes-1:0]                re_1;
+  diff_t        [  PassLanes-1:0]                im_1;
+  logic         [  PassLanes-1:0]                clip_1;
+  pcn_iq_corr_t [  PassLanes-1:0]                corr_1;
+  logic         [PassSamples-1:0][StepWidth-1:0] step_gain_1;
 
   always_ff @(posedge clk_i) begin
     if (feed_valid) begin
@@ -241,15 +270,15 @@ module pcn_condition
   // ---------------------------------------------------------------------------
   // Stage 2: quadrature products
   // ---------------------------------------------------------------------------
-  logic                  valid_2;
-  logic  [PassWidth-1:0] pass_2;
-  logic  [TimeWidth-1:0] index_2;
-  logic                  lost_2;
-  diff_t [PassLanes-1:0] re_2;
-  prod_t [PassLanes-1:0] gain_prod_2;
-  prod_t [PassLanes-1:0] phase_prod_2;
-  logic  [PassLanes-1:0] clip_2;
-  logic  [StepWidth-1:0] step_gain_2;
+  logic                                   valid_2;
+  logic  [  PassWidth-1:0]                pass_2;
+  logic  [  TimeWidth-1:0]                index_2;
+  logic                                   lost_2;
+  diff_t [  PassLanes-1:0]                re_2;
+  prod_t [  PassLanes-1:0]                gain_prod_2;
+  prod_t [  PassLanes-1:0]                phase_prod_2;
+  logic  [  PassLanes-1:0]                clip_2;
+  logic  [PassSamples-1:0][StepWidth-1:0] step_gain_2;
 
   always_ff @(posedge clk_i) begin
     if (valid_1) begin
@@ -269,14 +298,14 @@ module pcn_condition
   // ---------------------------------------------------------------------------
   // Stage 3: quadrature sum and rounding
   // ---------------------------------------------------------------------------
-  logic                  valid_3;
-  logic  [PassWidth-1:0] pass_3;
-  logic  [TimeWidth-1:0] index_3;
-  logic                  lost_3;
-  diff_t [PassLanes-1:0] re_3;
-  im1_t  [PassLanes-1:0] im_3;
-  logic  [PassLanes-1:0] clip_3;
-  logic  [StepWidth-1:0] step_gain_3;
+  logic                                   valid_3;
+  logic  [  PassWidth-1:0]                pass_3;
+  logic  [  TimeWidth-1:0]                index_3;
+  logic                                   lost_3;
+  diff_t [  PassLanes-1:0]                re_3;
+  im1_t  [  PassLanes-1:0]                im_3;
+  logic  [  PassLanes-1:0]                clip_3;
+  logic  [PassSamples-1:0][StepWidth-1:0] step_gain_3;
 
   always_ff @(posedge clk_i) begin
     if (valid_2) begin
@@ -305,11 +334,15 @@ module pcn_condition
   im_part_t    [PassLanes-1:0] im_low_4;
   im_part_t    [PassLanes-1:0] im_high_4;
   logic        [PassLanes-1:0] clip_4;
-  logic signed [  HalfWidth:0] gain_low;
-  logic signed [  HalfWidth:0] gain_high;
+  logic signed [  HalfWidth:0] gain_low  [PassSamples];
+  logic signed [  HalfWidth:0] gain_high [PassSamples];
 
-  assign gain_low  = {1'b0, step_gain_3[HalfWidth-1:0]};
-  assign gain_high = {1'b0, step_gain_3[StepWidth-1:HalfWidth]};
+  always_comb begin
+    for (int slot = 0; slot < PassSamples; slot++) begin
+      gain_low[slot]  = {1'b0, step_gain_3[slot][HalfWidth-1:0]};
+      gain_high[slot] = {1'b0, step_gain_3[slot][StepWidth-1:HalfWidth]};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_3) begin
@@ -318,10 +351,10 @@ module pcn_condition
       lost_4  <= lost_3;
       clip_4  <= clip_3;
       for (int lane = 0; lane < PassLanes; lane++) begin
-        re_low_4[lane]  <= re_3[lane] * gain_low;
-        re_high_4[lane] <= re_3[lane] * gain_high;
-        im_low_4[lane]  <= im_3[lane] * gain_low;
-        im_high_4[lane] <= im_3[lane] * gain_high;
+        re_low_4[lane]  <= re_3[lane] * gain_low[lane/NumAnt];
+        re_high_4[lane] <= re_3[lane] * gain_high[lane/NumAnt];
+        im_low_4[lane]  <= im_3[lane] * gain_low[lane/NumAnt];
+        im_high_4[lane] <= im_3[lane] * gain_high[lane/NumAnt];
       end
     end
   end
@@ -417,6 +450,9 @@ module pcn_condition
   if (Passes < 1 || Lanes % Passes != 0) begin : g_bad_passes
     $error("pcn_condition: Passes must divide the lane count");
   end
+  if (PassLanes % NumAnt != 0 && NumAnt % PassLanes != 0) begin : g_bad_pass_lanes
+    $error("pcn_condition: a pass must cover whole samples or part of one");
+  end
 
 `ifndef SYNTHESIS
   logic [3:0] in_flight_q;
@@ -434,6 +470,13 @@ module pcn_condition
 
   no_extra_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> in_flight_q != '0);
+
+  for (genvar s = 0; s < Samples; s++) begin : g_period
+    period_pick_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> $onehot0(
+        pick_earlier[s]
+    ));
+  end
 
   if (Passes > 1) begin : g_spacing
     input_spacing_a :

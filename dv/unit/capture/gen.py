@@ -30,10 +30,10 @@ def step_gain(step_db):
 def condition(vector):
     index, step_valid, step_index, step_db = (vector["index"], vector["step_valid"],
                                               vector["step_index"], vector["step_db"])
-    before = ((index - step_index) & MASK32) >= (1 << 31)
-    scale = step_gain(step_db) if step_valid and before else 1 << 14
     out = []
-    for sample in vector["raw"]:
+    for offset, sample in enumerate(vector["raw"]):
+        before = ((index + offset - step_index) & MASK32) >= (1 << 31)
+        scale = step_gain(step_db) if step_valid and before else 1 << 14
         values = []
         for ant, (re, im) in enumerate(sample):
             dc_re, dc_im = vector["dc_pre" if step_valid and before else "dc"][ant]
