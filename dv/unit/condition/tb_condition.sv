@@ -104,7 +104,7 @@ module tb_condition;
   // ---------------------------------------------------------------------------
   // One instance per configuration
   // ---------------------------------------------------------------------------
-  for (genvar setting = 0; setting < NumSettings; setting++) begin : g_config
+  for (genvar setting = 0; setting < NumSettings; setting++) begin : g_setting
     localparam int Samples = SettingSamples[setting];
     localparam int Passes = SettingPasses[setting];
     localparam int Latency = 4 + Passes;
@@ -112,26 +112,26 @@ module tb_condition;
     typedef struct {
       logic [TimeWidth-1:0] index;
       logic                 lost;
-      int                   re   [Samples][NumAnt];
-      int                   im   [Samples][NumAnt];
-      int                   clip [Samples][NumAnt];
+      int                   re[Samples][NumAnt];
+      int                   im[Samples][NumAnt];
+      int                   clip[Samples][NumAnt];
       int                   sent;
     } expect_t;
 
-    logic                 in_valid;
-    pcn_cond_t            cond;
-    logic [TimeWidth-1:0] in_index;
-    logic                 in_lost;
-    pcn_raw_vec_t         in_raw    [Samples];
-    logic                 out_valid;
-    logic [TimeWidth-1:0] out_index;
-    logic                 out_lost;
-    pcn_iq_vec_t          out_sample[Samples];
-    logic [   NumAnt-1:0] out_clip  [Samples];
-    expect_t              pending   [$];
-    int                   sent;
-    int                   received;
-    bit                   driver_done;
+    logic                         in_valid;
+    pcn_cond_t                    cond;
+    logic         [TimeWidth-1:0] in_index;
+    logic                         in_lost;
+    pcn_raw_vec_t                 in_raw      [Samples];
+    logic                         out_valid;
+    logic         [TimeWidth-1:0] out_index;
+    logic                         out_lost;
+    pcn_iq_vec_t                  out_sample  [Samples];
+    logic         [   NumAnt-1:0] out_clip    [Samples];
+    expect_t                      pending     [      $];
+    int                           sent;
+    int                           received;
+    bit                           driver_done;
 
     // design under test and the packing of its structs
     if (Samples == 1) begin : g_dut
@@ -197,12 +197,12 @@ module tb_condition;
 
     // stimulus
     initial begin
-      int      fd;
-      int      bursts;
-      int      inputs;
-      int      gap;
-      string   path;
-      expect_t item;
+      int        fd;
+      int        bursts;
+      int        inputs;
+      int        gap;
+      string     path;
+      expect_t   item;
       pcn_cond_t burst_cond;
 
       in_valid    = 1'b0;
@@ -211,7 +211,7 @@ module tb_condition;
       cond        = noise_cond();
       sent        = 0;
       driver_done = 1'b0;
-      for (int sample = 0; sample < Samples; sample++) in_raw[sample] = '0;
+      for (int sample = 0; sample < Samples; sample ++) in_raw[sample] = '0;
 
       path = {outdir, "/condition_", SettingNames[setting], ".txt"};
       fd   = $fopen(path, "r");
@@ -243,13 +243,13 @@ module tb_condition;
 
           item.index = TimeWidth'(read_int(fd));
           item.lost  = 1'(read_int(fd));
-          for (int sample = 0; sample < Samples; sample++) begin
+          for (int sample = 0; sample < Samples; sample ++) begin
             for (int ant = 0; ant < NumAnt; ant++) begin
               in_raw[sample][ant].re <= RawWidth'(read_int(fd));
               in_raw[sample][ant].im <= RawWidth'(read_int(fd));
             end
           end
-          for (int sample = 0; sample < Samples; sample++) begin
+          for (int sample = 0; sample < Samples; sample ++) begin
             for (int ant = 0; ant < NumAnt; ant++) begin
               item.re[sample][ant]   = read_int(fd);
               item.im[sample][ant]   = read_int(fd);
@@ -293,12 +293,14 @@ module tb_condition;
                    out_lost, item.index, item.lost);
             good = 1'b0;
           end
-          for (int sample = 0; sample < Samples; sample++) begin
+          for (int sample = 0; sample < Samples; sample ++) begin
             for (int ant = 0; ant < NumAnt; ant++) begin
               if (int'(out_sample[sample][ant].re) != item.re[sample][ant] ||
                   int'(out_sample[sample][ant].im) != item.im[sample][ant] ||
                   out_clip[sample][ant] !== 1'(item.clip[sample][ant]) ||
-                  $isunknown(out_sample[sample][ant])) begin
+                  $isunknown(
+                      out_sample[sample][ant]
+                  )) begin
                 if (failed < ErrorPrintLimit) begin
                   $error("%s: sample %0h antenna %0d: (%0d, %0d) clip %0b, expected (%0d, %0d) %0d",
                          SettingNames[setting], item.index + TimeWidth'(sample), ant,
