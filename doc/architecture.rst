@@ -886,10 +886,10 @@ again on the release RTL.
 After acquisition the reader works through the backlog at one symbol per
 4,096 cycles and is paced by arrival from data symbol 4 on. The back end
 finishes a symbol within 4,096 cycles. The first LLR of a one-symbol burst
-follows the flush block behind its data symbol in the same way. A burst
-right behind a one-symbol burst starts its reading about 2,070 cycles late
-(section 9.7.5) and took 15,103 cycles in ``make
-case-second_burst_n1_worst`` on the release RTL.
+follows the block behind its data symbol in the same way. A one-symbol
+burst with the next burst right behind it waits for that burst's training
+window (section 9.7.4), so its first LLR took 15,076 cycles in ``make
+case-second_burst_n1_worst`` and the second burst's 13,035.
 
 7 Flow control and descriptors
 ==============================
@@ -917,8 +917,10 @@ three lanes are clocked in LISTEN only while their DC estimators run after
 a gain step, and they measure one block power in that time. The fine engine is clocked only in SEARCH. The four front-end
 lanes are also clocked for the 256 samples after each accepted burst in
 which the DC estimators run again (section 9.17.3). The receive side is clocked while
-it holds a burst, including a wait for the next burst behind its last
-symbol (section 9.7.4). SRAMs that no context uses are put to sleep, which
+it holds a burst or LLRs are left to send, and while the reader waits for
+the next burst behind a last symbol or sends a flush block (section
+9.7.4). Its clock stops once the reader is idle and the stream port is
+empty. SRAMs that no context uses are put to sleep, which
 deselects the macros because they have no sleep pin.
 
 Each RAM wrapper that holds macros clocks them through a gate of its own,
@@ -2234,56 +2236,66 @@ it sends.
      - Next block
    * - A burst is offered
      - Its training window
-   * - NSYM >= 2, ``next_due_valid_i`` is high and ``next_due_i`` is no
-       later than ``flush_by``
+   * - ``next_due_valid_i`` is high and ``next_due_i`` is no later than
+       ``hold_by``
      - None yet, check again
    * - Otherwise
      - Flush block
 
-``flush_by`` is ``written_count_i + 1024`` at the final transfer of window
-NSYM, so the reader never waits longer than one block. The sequencer
-drives ``next_due_*`` while a search runs and while a burst waits for the
-reader (section 9.17). A burst offered while the flush block runs is taken
-when it ends.
+``hold_by`` is ``written_count_i + 1024`` at the final transfer of window
+NSYM, so the reader never waits longer than one block. For NSYM = 1 it is
+the earlier of that sample and ``timing_index + 4580``, the burst's own
+reach at sample T0 + 3,557. The sequencer drives ``next_due_*`` while a
+search runs and while a burst waits for the reader (section 9.17.2). A
+burst offered while the flush block runs is taken when it ends.
 
 The wait costs no LLR that the latency bound counts when NSYM >= 2,
 because the first LLR belongs to data symbol 1, which data symbol 2 pushes
-out. It only delays the last symbol by up to one block. A one-symbol burst
-does not wait, because the FFT releases the last 17 transfers of a block
-only during the block after next (section 9.9.5). The last bins of the
-training symbol therefore leave with the block behind the data symbol, and
-the integer-offset search, the estimate and the data symbol all wait for
-that block. A wait would delay the burst's own first LLR by exactly the
-time it saves the next burst.
+out. It only delays the last symbol by up to one block. A one-symbol
+burst's first LLR waits for the block behind its data symbol, because the
+FFT releases the last 17 transfers of a block only during the block after
+next (section 9.9.5). The last bins of the training symbol leave with that
+block, and the integer-offset search, the estimate and the data symbol all
+wait for them. The first LLR comes at most 1,090 cycles after the first
+transfer of that block (``IFO_RANGE = 512``), and that transfer comes 38
+cycles after the search response that offers the next burst, which arrives
+by sample ``next_due_i``. The reach therefore keeps the first LLR a few
+cycles inside 15,360 cycles after T0 (4 x 3,557 + 38 + 1,090 = 15,356) when
+the next search takes its whole bound of 3,650 cycles, and about 90 cycles
+inside at the measured search length. A flush block sent at the reach
+starts within a few cycles of it.
 
 9.7.5 Back-to-back bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A burst with NSYM data symbols occupies the FFT for NSYM + 2 blocks of
-4,096 cycles (training, data and flush) against NSYM + 1 symbol periods of
-5,120 cycles on the air, and its reading starts when its search ends, about
-3,720 cycles after T0. When the next burst's cyclic prefix starts right
-after the burst, that burst's search ends 5,120 (NSYM + 1) cycles later and
-finds the reader busy for
+4,096 cycles when a flush block follows it (training, data and flush),
+against NSYM + 1 symbol periods of 5,120 cycles on the air, and its reading
+starts when its search ends, about 3,720 cycles after T0. When the next
+burst's cyclic prefix starts right after the burst, that burst's search
+ends 5,120 (NSYM + 1) cycles later and would find the reader busy with the
+flush block for
 
 .. code-block:: text
 
    4,096 (NSYM + 2) - 5,120 (NSYM + 1) = 3,072 - 1,024 NSYM cycles
 
 which is 2,048 for NSYM = 1, 1,024 for NSYM = 2 and nothing from NSYM = 3
-on. For NSYM >= 2 the wait of section 9.7.4 takes the next burst's training
-window in place of the flush block, so its reading starts on time when its
-search began before the flush would have started. For NSYM = 1 the flush
-block is needed for the burst's own first LLR, and the next burst's training
-read starts about 2,070 cycles late, with its first LLR. No order of whole
-blocks avoids this. Holding the flush block for the next burst moves the
-same delay to the first burst, because its last training bins leave with
-the block behind its data symbol. The design's rule was measured on
-``make case-second_burst_n1_worst`` (eps = 511.2, IFO_RANGE = 512, second
-cyclic prefix right after the first burst) in the run of ``make test`` on
-the release RTL. The waiting rule was measured on the same case with a
-variant of the reader that also holds a one-symbol burst, outside the make
-targets on the RTL before release 1.0, and was not rerun.
+on. The wait of section 9.7.4 takes the next burst's training window in
+place of the flush block, so its reading starts on time when its search
+began before the flush would have started. For NSYM = 1 the wait moves
+the 2,048 cycles to the first burst, whose first LLR comes with the next
+training window. The reach of section 9.7.4 allows this only while the
+first burst keeps its own bound, which at ``HOLDOFF = 32`` holds for a next
+cyclic prefix up to 47 samples after the burst. Beyond that the flush
+block is sent and the next burst starts 2,068 - 4g cycles late for a gap
+of g samples, and these delays add over one-symbol bursts in a row
+(interface specification, section 3.4). A one-symbol burst that waits
+repays the delay it was read with, up to 2,048 + 4g cycles.
+
+The figures below are the first LLR in cycles after each burst's T0, from
+``make case-second_burst_n1_worst`` (``eps = 511.2``, ``IFO_RANGE = 512``,
+``HOLDOFF = 32``, second cyclic prefix right after the first burst).
 
 .. list-table::
    :header-rows: 1
@@ -2293,27 +2305,18 @@ targets on the RTL before release 1.0, and was not rerun.
      - First burst
      - Second burst
      - RTL
-   * - Flush block at once (the design)
-     - 13,029
-     - 15,103
-     - Release
-   * - Wait for the second burst's training window
+   * - Wait for the second burst's training window (the design)
      - 15,076
      - 13,035
-     - Before release 1.0
+     - Current
+   * - Flush block at once
+     - 13,029
+     - 15,103
+     - Release 1.1
 
-The figures are the first LLR in cycles after each burst's T0. With either
-rule the pair leaves one burst about 2,070 cycles behind a single burst, so
-the bound of 15,360 cycles holds for the pair only when a single burst's
-first LLR is at most about 13,290 cycles. That figure is set by the block
-behind the data symbol (11,950 cycles after T0), the integer-offset search
-and the estimate (section 6). In ``make test`` on the release RTL the
-second burst of a pair took 14,855 cycles in ``case-pair_n1_r16`` and
-15,103 cycles in ``case-pair_n1_r512``. Copies of ``second_burst_n1_worst``
-run outside the make targets on the RTL before release 1.0, at every
-``eps_int`` from -16 to 16 (``IFO_RANGE = 16``) and at every sixteenth
-``eps_int`` and both ends of the range (``IFO_RANGE = 512``), gave at most
-14,861 and 15,109 cycles. They were not rerun.
+With either rule a pair leaves one burst about 2,050 cycles behind a single
+burst. Only the wait keeps the next burst on time, so a chain of bursts
+does not carry the delay on past a one-symbol burst that waits.
 
 9.8 NCO
 -------
@@ -4059,6 +4062,12 @@ reader uses it to choose between a flush block and waiting for the burst
 (section 9.7.4). A search that restarts on a stronger peak moves the value
 later, and a search that fails drops it. Both outputs are registered and
 follow the state by one cycle.
+
+The enable of the receive side is the OR of bursts in flight, a burst
+offered, an output that is not empty and ``reader_flushing_i``. The last
+term keeps the reader clocked through a wait or a flush block that
+outlasts the last LLR, as after a burst whose training symbol was lost
+(interface specification, section 6).
 
 9.17.3 DC history
 ~~~~~~~~~~~~~~~~~

@@ -280,41 +280,113 @@ The ``SYNC_*`` registers of a burst are published together, in one cycle,
 when its integer-offset search is complete, and ``SYNC_DONE`` is set then.
 The first LLR of a burst leaves the block no later than 15,360 cycles
 (three symbol periods) after the cycle of T0's strobe, for every integer
-offset in -512..511, provided that ``m_axis_tready_i`` is held high. The
-bound also holds for a burst whose cyclic prefix starts right after the end
-of the previous burst, whatever that burst's length, with two exceptions.
-A one-symbol burst costs the FFT three blocks for two symbol periods of air
-time, so the next burst's training read starts about 2,070 cycles late.
-Each sample of listen hold-off delays the first LLR of either burst by 4
-cycles. At the worst integer offset (``eps = 511.2``, ``IFO_RANGE = 512``)
-the second burst's first LLR comes 15,359 cycles after its T0 at
-``HOLDOFF = 96``, 15,363 at 97 and 15,487 at 128 (``limit_pair_n1_holdoff``).
-With ``AGC_CFG.DC_SCALED`` set, the search of a burst whose gain log holds
-``K`` steps waits ``K + 2`` cycles (3 to 23) for the DC of its gain periods
-(architecture specification, section 9.17.3). Like the hold-off, the wait
-of the one-symbol burst's search delays the first LLR of both bursts, by
-``ceil((K + 2) / 4)`` samples of 4 cycles. The bound therefore holds for
-such a pair when
+offset in -512..511, provided that ``m_axis_tready_i`` is held high and
+the bursts before it leave the receive side free in time, as set out
+below. A burst read alone gives its first LLR 13,035 cycles after T0 at
+``IFO_RANGE = 512`` and 12,787 at ``IFO_RANGE = 16``, with ``HOLDOFF =
+32`` and ``SEARCH_WIN = 64`` (``latency_p511``, ``second_burst_n1``). Each
+sample of hold-off adds 4 cycles, and so does each sample of the search's
+wait for the DC of its gain periods. With ``AGC_CFG.DC_SCALED`` set, the
+search of a burst whose gain log holds ``K`` steps waits ``K + 2`` cycles
+(3 to 23) for that DC (architecture specification, section 9.17.3), which
+is ``w = ceil((K + 2) / 4)`` samples. ``w`` is 0 when the bit is clear or
+the log is empty, and ``K`` is the burst's ``SYNC_GAIN.STEPS``.
+
+The receive side starts reading a burst 3,753 + 4 (HOLDOFF + w - 32)
+cycles after its T0 when it is free by then. The last data symbol of a
+burst needs one more block of 4,096 cycles behind it in the FFT before its
+LLRs can leave, and for a one-symbol burst this holds for the first LLR as
+well. That block is the next burst's training symbol or a flush block.
+After the last data symbol of a burst has been read, the receive side
+takes the first of the steps below whose condition holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Condition
+     - Next block
+   * - The next burst has been acquired
+     - Its training symbol, read from about 36 cycles later
+   * - The burst has two or more data symbols, and the next burst is being
+       searched and will be acquired, by the search bound of 3,650 cycles,
+       within 1,024 samples
+     - None, wait for the next burst
+   * - The burst has one data symbol, the next burst is being searched,
+       and that burst's T0 lies no more than ``2,639 - HOLDOFF - w``
+       samples after the T0 of this burst, with ``w`` of the next burst
+     - None, wait for the next burst
+   * - Otherwise
+     - Flush block, after which the receive side is free 4,116 cycles
+       after the end of the last data symbol
+
+A one-symbol burst that waits gets its own first LLR within the bound,
+because the wait ends by sample T0 + 3,557 of that burst, and the next
+burst is read as if it were alone. With ``HOLDOFF = 32`` and no wait for
+the DC, a one-symbol burst waits for a burst whose cyclic prefix starts up
+to 47 samples after its end.
+
+The delay ``D`` of a burst is the time by which its reading starts later
+than it would alone, and its first LLR is later by the same time. It is
+set by the burst before it, whose own delay is ``D'`` and whose DC wait is
+``w'``, with ``g`` the samples between the end of that burst and the start
+of this burst's cyclic prefix. The table below gives ``D`` in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Burst before
+     - ``D``
+   * - Two or more data symbols
+     - At most 64 when the burst before meets the bound
+   * - One data symbol, followed by this burst's training symbol
+     - ``max(0, D' - 2,012 - 4 g + 4 (w' - w))``
+   * - One data symbol, followed by a flush block
+     - ``max(0, D' + 2,068 - 4 g + 4 (w' - w))``
+
+The bound holds for a burst when
 
 .. code-block:: text
 
-   HOLDOFF + ceil((K + 2) / 4)  <=  96
+   13,035 + 4 (HOLDOFF + w - 32) + D  <=  15,360
 
-with ``K`` the steps in the log of the one-symbol burst (its
-``SYNC_GAIN.STEPS``), and with 0 in place of ``ceil((K + 2) / 4)`` when
-``DC_SCALED`` is clear or that log is empty. ``HOLDOFF = 96`` thus holds
-only for a pair without such a wait, and 90 holds for every log. The second burst's own wait does not add, because its
-training read waits about 2,070 cycles for the FFT anyway. In probes
+at ``IFO_RANGE = 512``, and with 12,787 in place of 13,035 at
+``IFO_RANGE = 16``, to within the 6 cycles by which the phase of the
+capture buffer's read slots moves the first LLR. A burst therefore meets the bound behind a burst of two
+or more data symbols, behind a one-symbol burst that waited for it, and 517
+samples or more after the end of a one-symbol burst. Behind a one-symbol
+burst that sent a flush block and was not late itself it meets the bound
+at ``IFO_RANGE = 512`` when
+
+.. code-block:: text
+
+   HOLDOFF + w'  <=  96 + g
+
+which for ``g = 0`` gives 15,359 cycles at ``HOLDOFF = 96``, 15,363 at 97
+and 15,487 at 128 (``limit_pair_n1_holdoff``, ``eps = 511.2``). In probes
 outside the make targets (``pair_n1_holdoff96`` with ``DC_SCALED`` set and
 the AGC stepping in the first burst's cyclic prefix), logs of 1 and 2 steps
 gave 15,363 cycles and logs of 3 and 4 steps 15,367, and a step in the
-second burst's log as well left 15,363.
+second burst's log as well left 15,363. The delays
+add over one-symbol bursts in a row that each send a flush block, so the
+bound is missed behind two of them when their gaps ``g1`` and ``g2``, each
+too long for a wait and below 517 samples, give ``g1 + g2 < 421 + HOLDOFF
++ w1`` at ``IFO_RANGE = 512``, with ``w1`` the DC wait of the first, and
+``g1 + g2 < 359 + HOLDOFF + w1`` at ``IFO_RANGE = 16``. With
+``HOLDOFF = 32`` two one-symbol bursts one cyclic prefix apart (``g1 =
+g2 = 256``) meet it, and at ``g1 = g2 = 100`` the third burst's first LLR
+comes 16,371 cycles after its T0. A run of one-symbol bursts right after
+each other at ``HOLDOFF`` above 79 alternates between flush blocks and
+bursts already acquired, and the delay then grows by 56 cycles per pair
+of bursts until the bound is missed.
 
-The second exception is a burst whose detection is kept behind a stronger
-false alarm (section 3.3). It is searched only after that search fails,
-and its first LLR can then come up to about 900 cycles late. When that false alarm was itself searched after an earlier
-one, the delay can reach one more search, about 1,300 cycles by the
-schedule (1,019 cycles past the bound in ``limit_kept_chain``).
+A burst whose detection is kept behind a stronger false alarm (section
+3.3) is late as well. It is searched only after that search fails,
+and its first LLR can then come up to about 900 cycles late. When that
+false alarm was itself searched after an earlier one, the delay can reach
+one more search, about 1,300 cycles by the schedule (1,019 cycles past the
+bound in ``limit_kept_chain``).
 
 The FFT windows of a burst are placed at ``timing_index + 1280 m -
 BACKOFF`` for data symbol ``m`` and are not moved during the burst. With a
@@ -741,7 +813,10 @@ Fields not listed read as zero and ignore writes.
      - 13:12
      - ``RX_STATE``
      - 0
-     - 0 IDLE, 1 RECEIVE, 2 FLUSH
+     - 0 IDLE, 1 RECEIVE, 2 FLUSH. RECEIVE while the windows of a burst
+       are read, FLUSH from the end of its last window until the next
+       burst is taken or a flush block has been read into the FFT (section
+       3.4), and IDLE otherwise, also after the last LLR has left
    * - ``QUEUE_STATUS``
      - 18:16
      - ``ACQ_TAG``
