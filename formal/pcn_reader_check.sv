@@ -19,6 +19,8 @@ module pcn_reader_check
   input pcn_burst_t           burst_i,
   input logic                 burst_ready_o,
   input logic [TimeWidth-1:0] written_count_i,
+  input logic                 next_due_valid_i,
+  input logic [TimeWidth-1:0] next_due_i,
   input logic                 cap_req_valid_o,
   input cap_req_t             cap_req_o,
   input logic                 cap_req_ready_i,
@@ -44,7 +46,9 @@ module pcn_reader_check
   input logic [1:0]                out_state_q,
   input logic [NsymWidth-1:0]      out_window_q,
   input logic [BinWidth-1:0]       out_position_q,
-  input logic [1:0]                out_antenna_q
+  input logic [1:0]                out_antenna_q,
+  input logic [TimeWidth-1:0]      own_reach_q,
+  input logic [TimeWidth-1:0]      hold_by_q
 );
 
   localparam logic [BinWidth-1:0]  LastPosition = BinWidth'(FftSize - 1);
@@ -408,6 +412,48 @@ module pcn_reader_check
 `endif
 
   // ---------------------------------------------------------------------------
+  // Hold after the last window
+  // ---------------------------------------------------------------------------
+  // The hold ends one block after the last window, and for a one-symbol burst
+  // no later than its sample T0 + 3,557. It lasts while the next burst is due
+  // by then and no burst is offered.
+  localparam logic [TimeWidth-1:0] ReachAfterTiming = TimeWidth'(FftSize - 1 + 3557);
+
+  logic [TimeWidth-1:0] reach_q;
+  logic [TimeWidth-1:0] block_by_q;
+  logic [TimeWidth-1:0] hold_limit;
+  logic                 hold_checked_q;
+  logic                 hold_stays_q;
+  logic                 hold_ok;
+  logic                 hold_state_ok;
+
+  assign hold_limit = (nsym_q == NsymWidth'(1) && $signed(reach_q - block_by_q) < 0) ?
+      reach_q : block_by_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reach_q        <= '0;
+      block_by_q     <= '0;
+      hold_checked_q <= 1'b0;
+      hold_stays_q   <= 1'b0;
+    end else begin
+      if (burst_take) begin
+        reach_q <= burst_i.timing_index + ReachAfterTiming;
+      end
+      if (data_out && window_end && model_window_q == nsym_q) begin
+        block_by_q <= written_count_i + WindowLength;
+      end
+      hold_checked_q <= out_state_q == OutHold && !burst_take;
+      hold_stays_q   <= next_due_valid_i && $signed(hold_limit - next_due_i) >= 0 &&
+                        $signed(written_count_i - hold_limit) < 0;
+    end
+  end
+
+  assign hold_ok = !hold_checked_q || out_state_q == (hold_stays_q ? OutHold : OutFlush);
+  assign hold_state_ok = !active || (own_reach_q == reach_q &&
+      (model_q != MODEL_AFTER || out_state_q != OutHold || hold_by_q == hold_limit));
+
+  // ---------------------------------------------------------------------------
   // Immediate assertions
   // ---------------------------------------------------------------------------
   logic out_fields_ok;
@@ -437,12 +483,14 @@ module pcn_reader_check
       rdr_data_lost : assert (!data_out || lost_ok);
       rdr_lost_event : assert (lost_event_o == lost_end_q);
       rdr_outstanding : assert (outstanding_q <= CountWidth'(FifoDepth));
+      rdr_hold : assert (hold_ok);
 
       // induction strengthening
       rdr_context : assert (!active || ctx_nsym == nsym_q);
       rdr_request_state : assert (request_state_ok);
       rdr_output_state : assert (output_state_ok);
       rdr_counts : assert (count_ok);
+      rdr_hold_state : assert (hold_state_ok);
 `ifdef FORMAL
       rdr_watch : assert (watch_ok);
 `endif
@@ -455,6 +503,9 @@ module pcn_reader_check
       cover (data_out && out_o.first && model_window_q == NsymWidth'(1));
       cover (flush_out && out_o.first);
       cover (burst_take && model_q == MODEL_AFTER);
+      cover (hold_checked_q && hold_stays_q && nsym_q == NsymWidth'(1));
+      cover (hold_checked_q && !hold_stays_q && nsym_q == NsymWidth'(1) && next_due_valid_i &&
+             hold_limit == reach_q);
       cover (data_out && watch_out && watch_lost_q);
     end
   end
@@ -491,6 +542,11 @@ module pcn_reader_check
 
   a_rdr_lost_event : assert property (lost_event_o == $past(data_out && window_end && out_o.desc.lost))
   else $error("overrun event does not match the lost windows");
+
+  a_rdr_hold : assert property (out_state_q == OutHold && !burst_take |=>
+      out_state_q == ($past(next_due_valid_i && $signed(hold_limit - next_due_i) >= 0 &&
+                            $signed(written_count_i - hold_limit) < 0) ? OutHold : OutFlush))
+  else $error("hold after the last window does not follow its limit");
 `endif
 
 endmodule

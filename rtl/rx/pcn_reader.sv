@@ -40,6 +40,9 @@ module pcn_reader
   localparam logic [1:0] LastAntenna = 2'(NumAnt - 1);
   localparam logic [TimeWidth-1:0] WindowStep = TimeWidth'(SymSamples);
   localparam logic [TimeWidth-1:0] WindowLength = TimeWidth'(FftSize);
+  // A one-symbol burst waits for the next burst no later than sample T0 + 3,557,
+  // so that its own first LLR still leaves within three symbol periods of T0.
+  localparam logic [TimeWidth-1:0] OneSymbolReach = TimeWidth'(FftSize - 1 + 3557);
 
   typedef enum logic [1:0] {
     REQ_IDLE,
@@ -72,10 +75,13 @@ module pcn_reader
   assign burst_ready_o = (out_state_q == OUT_IDLE) || (out_state_q == OUT_HOLD);
   assign burst_take    = burst_valid_i && burst_ready_o;
 
+  logic [TimeWidth-1:0] own_reach_q;
+
   always_ff @(posedge clk_i) begin
     if (burst_take) begin
-      ctx_q  <= burst_i.ctx;
-      cond_q <= burst_i.cond;
+      ctx_q       <= burst_i.ctx;
+      cond_q      <= burst_i.cond;
+      own_reach_q <= burst_i.timing_index + OneSymbolReach;
     end
   end
 
@@ -228,7 +234,6 @@ module pcn_reader
   logic                 window_done;
   logic                 last_window;
   logic                 flushing;
-  logic [TimeWidth-1:0] flush_by_q;
   logic [TimeWidth-1:0] due_margin;
   logic [TimeWidth-1:0] hold_margin;
   logic                 hold_worth;
@@ -264,20 +269,27 @@ module pcn_reader
   // ---------------------------------------------------------------------------
   // Flush hold
   // ---------------------------------------------------------------------------
-  // The last symbol of a burst with two or more data symbols waits for the
-  // next burst's training symbol to push it out of the FFT, but only while
-  // that burst is due within one block, because the wait delays no LLR that
-  // the latency bound counts. A one-symbol burst never waits: its integer
-  // offset and its only data symbol leave the FFT with the block behind it,
-  // so a wait would cost its own first LLR what it saves the next burst.
-  assign due_margin = flush_by_q - next_due_i;
-  assign hold_margin = written_count_i - flush_by_q;
-  assign hold_worth = next_due_valid_i && !due_margin[TimeWidth-1] && (ctx_q.nsym != NsymWidth'(1));
-  assign hold_over = !hold_margin[TimeWidth-1];
+  // The last symbol of a burst waits for the next burst's training window
+  // while that burst is due within one block. A one-symbol burst's own first
+  // LLR waits for the same block, so its hold also ends at its reach.
+  logic [TimeWidth-1:0] flush_by;
+  logic [TimeWidth-1:0] reach_margin;
+  logic [TimeWidth-1:0] hold_by_q;
+
+  assign flush_by     = written_count_i + WindowLength;
+  assign reach_margin = own_reach_q - flush_by;
+  assign due_margin   = hold_by_q - next_due_i;
+  assign hold_margin  = written_count_i - hold_by_q;
+  assign hold_worth   = next_due_valid_i && !due_margin[TimeWidth-1];
+  assign hold_over    = !hold_margin[TimeWidth-1];
 
   always_ff @(posedge clk_i) begin
     if (window_done && !flushing && last_window) begin
-      flush_by_q <= written_count_i + WindowLength;
+      if ((ctx_q.nsym == NsymWidth'(1)) && reach_margin[TimeWidth-1]) begin
+        hold_by_q <= own_reach_q;
+      end else begin
+        hold_by_q <= flush_by;
+      end
     end
   end
 
@@ -384,9 +396,17 @@ module pcn_reader
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (out_state_q == OUT_HOLD) && hold_over |=> (out_state_q != OUT_HOLD));
 
-  one_symbol_no_hold_a :
+  one_symbol_hold_reach_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (out_state_q == OUT_HOLD) && (ctx_q.nsym == NsymWidth'(1)) |=> (out_state_q != OUT_HOLD));
+    (out_state_q == OUT_HOLD) && (ctx_q.nsym == NsymWidth'(1)) |-> $signed(
+      own_reach_q - hold_by_q
+  ) >= 0);
+
+  hold_within_block_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_done && !flushing && last_window |=> $signed(
+      $past(flush_by) - hold_by_q
+  ) >= 0);
 
 `endif
 

@@ -28,6 +28,10 @@ PLAN = [
     (3, -700, 8, HOLD_LATE_BURST, -1, 0, -1),
     (1, -1935, 8, HOLD_EARLY, -1, 0, -1),
     (2, -700, 8, HOLD_NONE, -1, 0, -1),
+    (1, -1935, 8, HOLD_ARRIVES, -1, 0, -1),
+    (1, -700, 8, HOLD_LATE_BURST, -1, 0, -1),
+    (1, -700, 8, HOLD_ARRIVES, -1, 0, -1),
+    (2, -700, 8, HOLD_NONE, -1, 0, -1),
 ]
 
 

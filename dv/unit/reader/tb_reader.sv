@@ -7,7 +7,7 @@ module tb_reader;
 
   localparam int WatchdogCycles = 1_000_000;
   localparam int RspLatency = 6;
-  localparam int MaxBursts = 10;
+  localparam int MaxBursts = 14;
   localparam int MaxWindows = 16;
   localparam int WindowTransfers = FftSize * NumAnt;
   localparam int CondWords = ($bits(pcn_cond_t) + 31) / 32;
@@ -112,6 +112,8 @@ module tb_reader;
   logic      [31:0] next_block_at   [MaxBursts];
   int               hold_cycles_of  [MaxBursts];
   logic      [31:0] flush_by_of     [MaxBursts];
+  logic      [31:0] hold_limit_of   [MaxBursts];
+  logic      [31:0] due_of          [MaxBursts];
   int               stall_window_of [MaxBursts];
   int               stall_cycles_of [MaxBursts];
   logic      [31:0] upd_freq        [MaxBursts]    [MaxWindows];
@@ -433,16 +435,20 @@ module tb_reader;
   // ---------------------------------------------------------------------------
   // Flush hold model
   // ---------------------------------------------------------------------------
-  // After the last window of a burst with two or more data symbols the
-  // reader waits while the next burst is due no later than flush_by, one
-  // block after the last transfer. A one-symbol burst does not wait. An
+  // After the last window of a burst the reader waits while the next burst is
+  // due no later than flush_by, one block after the last transfer. A
+  // one-symbol burst also stops waiting at sample T0 + 3,557 of its own. An
   // offered burst replaces the flush block, anything else starts it.
+  localparam int OneSymbolReach = 3557;
+
   bit          hold_active;
   int          hold_burst;
   logic [31:0] hold_flush_by;
   int          flush_expected_at;
   int          holds_taken;
   int          holds_flushed;
+  int          reaches_used;
+  int          one_symbol_waits;
 
   function automatic bit later(logic [31:0] a, logic [31:0] b);
     return $signed(a - b) > 0;
@@ -475,8 +481,9 @@ module tb_reader;
           flush_of[hold_burst]       = 0;
           next_block_at[hold_burst]  = written_count;
           holds_taken++;
-        end else if (!(next_due_valid && !later(next_due, hold_flush_by) &&
-                       nsym_of[hold_burst] != 1) || !later(hold_flush_by, written_count)) begin
+          if (nsym_of[hold_burst] == 1) one_symbol_waits++;
+        end else if (!(next_due_valid && !later(next_due, hold_flush_by)) ||
+                     !later(hold_flush_by, written_count)) begin
           hold_active                <= 1'b0;
           flush_of[hold_burst]       = 1;
           next_block_at[hold_burst]  = written_count;
@@ -487,12 +494,20 @@ module tb_reader;
 
       if (rd_valid && rd_ready && rd_sample.final_sample && rd_sample.desc.kind != SYM_FLUSH &&
           rd_sample.desc.index == NsymWidth'(nsym_of[burst_of(rd_sample)])) begin
-        int b;
+        int          b;
+        logic [31:0] reach;
         b                = burst_of(rd_sample);
+        reach            = timing_of[b] + 32'(FftSize - 1 + OneSymbolReach);
         hold_active      <= 1'b1;
         hold_burst       <= b;
-        hold_flush_by    <= written_count + 32'(FftSize);
         flush_by_of[b]   = written_count + 32'(FftSize);
+        if (nsym_of[b] == 1 && later(flush_by_of[b], reach)) begin
+          hold_limit_of[b] = reach;
+          reaches_used++;
+        end else begin
+          hold_limit_of[b] = flush_by_of[b];
+        end
+        hold_flush_by <= hold_limit_of[b];
       end
     end
   end
@@ -661,8 +676,9 @@ module tb_reader;
     end else begin
       due = written_count + 32'(1900);
     end
-    due_valid <= 1'b1;
-    due_at    <= due;
+    due_valid      <= 1'b1;
+    due_at         <= due;
+    due_of[previous] = due;
 
     case (hold_of[previous])
       HOLD_ARRIVES: begin
@@ -706,6 +722,8 @@ module tb_reader;
     worst_magnitude = 0.0;
     holds_taken     = 0;
     holds_flushed   = 0;
+    reaches_used    = 0;
+    one_symbol_waits = 0;
     rd_cursor       = '{default: 0};
     nco_cursor      = '{default: 0};
     process::self().srandom(11);
@@ -816,38 +834,48 @@ module tb_reader;
       end
 
       // Flush or hand-over after the last symbol
-      if (hold_of[b] == HOLD_EARLY || (hold_of[b] == HOLD_ARRIVES && nsym_of[b] > 1)) begin
-        check(flush_of[b] == 0, $sformatf("burst %0d: flushed though the next burst came", b));
-      end else begin
-        check(flush_of[b] == 1, $sformatf("burst %0d: no flush block", b));
-      end
-      if (nsym_of[b] == 1) begin
-        check(hold_cycles_of[b] == 1, $sformatf(
-              "burst %0d: one-symbol burst held %0d cycles", b, hold_cycles_of[b]));
-      end
-      if (nsym_of[b] > 1) case (hold_of[b])
-        HOLD_ARRIVES: check(hold_cycles_of[b] > 100, $sformatf("burst %0d: no hold", b));
+      case (hold_of[b])
+        HOLD_EARLY: begin
+          check(flush_of[b] == 0, $sformatf("burst %0d: flushed though the next burst came", b));
+        end
+        HOLD_ARRIVES: begin
+          if (!later(due_of[b], hold_limit_of[b])) begin
+            check(flush_of[b] == 0 && hold_cycles_of[b] > 100, $sformatf(
+                  "burst %0d: no hold for a burst due in time", b));
+          end else begin
+            check(flush_of[b] == 1 && hold_cycles_of[b] == 1, $sformatf(
+                  "burst %0d: held %0d cycles for a burst due after the limit", b,
+                  hold_cycles_of[b]));
+          end
+        end
         HOLD_DUE_LATE, HOLD_NONE: begin
-          check(hold_cycles_of[b] == 1, $sformatf(
+          check(flush_of[b] == 1 && hold_cycles_of[b] == 1, $sformatf(
                 "burst %0d: held %0d cycles for nothing", b, hold_cycles_of[b]));
         end
         HOLD_FAILS: begin
-          check(hold_cycles_of[b] >= 300 && hold_cycles_of[b] < 400, $sformatf(
-                "burst %0d: held %0d cycles for a failing search", b, hold_cycles_of[b]));
+          check(flush_of[b] == 1 && hold_cycles_of[b] >= 300 && hold_cycles_of[b] < 400,
+                $sformatf("burst %0d: held %0d cycles for a failing search", b,
+                          hold_cycles_of[b]));
         end
         HOLD_LATE_BURST: begin
-          check(next_block_at[b] == flush_by_of[b], $sformatf(
-                "burst %0d: flush at %0d, one block after the last window is %0d", b,
-                next_block_at[b], flush_by_of[b]));
+          check(flush_of[b] == 1 && next_block_at[b] == hold_limit_of[b], $sformatf(
+                "burst %0d: flush at %0d, hold limit %0d", b, next_block_at[b],
+                hold_limit_of[b]));
         end
         default: ;
       endcase
       $display("burst %0d: nsym %0d, lost windows %0d, NCO waits %0d cycles, hold %0d cycles, %0s",
                b, nsym_of[b], lost_windows_of[b], waits_of[b], hold_cycles_of[b],
                flush_of[b] == 1 ? "flushed" : "next training behind");
+      $display("burst %0d: after timing_index, one block %0d, hold limit %0d, due %0d samples",
+               b, int'(flush_by_of[b] - timing_of[b]), int'(hold_limit_of[b] - timing_of[b]),
+               int'(due_of[b] - timing_of[b]));
     end
     check(holds_taken >= 3 && holds_flushed >= 4, $sformatf(
           "%0d holds ended by a burst, %0d by a flush", holds_taken, holds_flushed));
+    check(one_symbol_waits >= 2 && reaches_used >= 3, $sformatf(
+          "%0d one-symbol bursts waited, %0d holds limited by the reach", one_symbol_waits,
+          reaches_used));
     check(waits_of[1] > 0 && waits_of[4] > 0, "the NCO never waited for a late update");
     check(lost_events == lost_windows_of.sum(), $sformatf("%0d lost events", lost_events));
     check(req_burst == burst_count, $sformatf("requests of %0d bursts", req_burst));
