@@ -540,7 +540,9 @@ module pcn_sequencer
     end
   end
 
-  assign rx_active = (in_flight_q != '0) || burst_valid_o || !output_empty_i;
+  // The reader can still wait or owe a flush block after the last LLR has left
+  assign rx_active = (in_flight_q != '0) || burst_valid_o || !output_empty_i ||
+                     reader_flushing_i;
 
   // ===========================================================================
   // Status publication
@@ -765,6 +767,10 @@ module pcn_sequencer
 
   a_fine_clock_on : assert property (@(posedge clk_i) disable iff (!rst_ni)
     search_req_valid_o || search_abort_o |-> clk_en_o.fine);
+
+  // The reader's wait and flush block run to their end
+  a_receive_clock_flush : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reader_flushing_i |-> clk_en_o.receive && clk_en_o.capture && !ram_sleep_o.receive);
 `endif
 
 endmodule
