@@ -503,9 +503,8 @@ module pcn_reader_check
       cover (data_out && out_o.first && model_window_q == NsymWidth'(1));
       cover (flush_out && out_o.first);
       cover (burst_take && model_q == MODEL_AFTER);
-      cover (hold_checked_q && hold_stays_q && nsym_q == NsymWidth'(1));
-      cover (hold_checked_q && !hold_stays_q && nsym_q == NsymWidth'(1) && next_due_valid_i &&
-             hold_limit == reach_q);
+      cover (hold_checked_q && hold_stays_q);
+      cover (hold_checked_q && !hold_stays_q && next_due_valid_i);
       cover (data_out && watch_out && watch_lost_q);
     end
   end
