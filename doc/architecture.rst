@@ -919,9 +919,9 @@ lanes are also clocked for the 256 samples after each accepted burst in
 which the DC estimators run again (section 9.17.3). The receive side is clocked while
 it holds a burst or LLRs are left to send, and while the reader waits for
 the next burst behind a last symbol or sends a flush block (section
-9.7.4). Its clock stops once the reader is idle and the stream port is
-empty. SRAMs that no context uses are put to sleep, which
-deselects the macros because they have no sleep pin.
+9.7.4). Its clock stops once the reader is idle, no burst is in flight or
+offered and the stream port is empty. SRAMs that no context uses are put
+to sleep, which deselects the macros because they have no sleep pin.
 
 Each RAM wrapper that holds macros clocks them through a gate of its own,
 which is open only in the cycles that access the RAM, because a macro draws
@@ -2291,7 +2291,9 @@ cyclic prefix up to 47 samples after the burst. Beyond that the flush
 block is sent and the next burst starts 2,068 - 4g cycles late for a gap
 of g samples, and these delays add over one-symbol bursts in a row
 (interface specification, section 3.4). A one-symbol burst that waits
-repays the delay it was read with, up to 2,048 + 4g cycles.
+repays the delay it was read with, up to 2,048 + 4g cycles. One-symbol
+bursts a cyclic prefix apart cannot wait, so three of them in a row leave
+the next burst past the bound, and no order of whole blocks avoids that.
 
 The figures below are the first LLR in cycles after each burst's T0, from
 ``make case-second_burst_n1_worst`` (``eps = 511.2``, ``IFO_RANGE = 512``,

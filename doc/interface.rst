@@ -286,11 +286,11 @@ below. A burst read alone gives its first LLR 13,035 cycles after T0 at
 ``IFO_RANGE = 512`` and 12,787 at ``IFO_RANGE = 16``, with ``HOLDOFF =
 32`` and ``SEARCH_WIN = 64`` (``latency_p511``, ``second_burst_n1``). Each
 sample of hold-off adds 4 cycles, and so does each sample of the search's
-wait for the DC of its gain periods. With ``AGC_CFG.DC_SCALED`` set, the
-search of a burst whose gain log holds ``K`` steps waits ``K + 2`` cycles
-(3 to 23) for that DC (architecture specification, section 9.17.3), which
-is ``w = ceil((K + 2) / 4)`` samples. ``w`` is 0 when the bit is clear or
-the log is empty, and ``K`` is the burst's ``SYNC_GAIN.STEPS``.
+wait for its DC. With ``AGC_CFG.DC_SCALED`` set, the search of a burst
+whose gain log holds ``K`` steps (its ``SYNC_GAIN.STEPS``) waits ``W =
+K + 2`` cycles for the DC of its gain periods (architecture specification,
+section 9.17.3), and ``W`` is 0 when the bit is clear or the log is empty.
+The wait is ``w = ceil(W / 4)`` samples.
 
 The receive side starts reading a burst 3,753 + 4 (HOLDOFF + w - 32)
 cycles after its T0 when it is free by then. The last data symbol of a
@@ -307,7 +307,7 @@ takes the first of the steps below whose condition holds.
    * - Condition
      - Next block
    * - The next burst has been acquired
-     - Its training symbol, read from about 36 cycles later
+     - Its training symbol, at once
    * - The burst has two or more data symbols, and the next burst is being
        searched and will be acquired, by the search bound of 3,650 cycles,
        within 1,024 samples
@@ -324,7 +324,10 @@ A one-symbol burst that waits gets its own first LLR within the bound,
 because the wait ends by sample T0 + 3,557 of that burst, and the next
 burst is read as if it were alone. With ``HOLDOFF = 32`` and no wait for
 the DC, a one-symbol burst waits for a burst whose cyclic prefix starts up
-to 47 samples after its end.
+to 47 samples after its end. For a pair right after each other the two
+first LLRs come 14,828 and 12,787 cycles after their T0 at ``IFO_RANGE =
+16`` (``pair_n1_r16``) and 15,076 and 13,035 cycles at ``IFO_RANGE = 512``
+(``pair_n1_r512``, ``second_burst_n1_worst``).
 
 The delay ``D`` of a burst is the time by which its reading starts later
 than it would alone, and its first LLR is later by the same time. It is
@@ -341,7 +344,7 @@ of this burst's cyclic prefix. The table below gives ``D`` in cycles.
    * - Two or more data symbols
      - At most 64 when the burst before meets the bound
    * - One data symbol, followed by this burst's training symbol
-     - ``max(0, D' - 2,012 - 4 g + 4 (w' - w))``
+     - ``max(0, D' - 2,048 - 4 g + 4 (w' - w))``
    * - One data symbol, followed by a flush block
      - ``max(0, D' + 2,068 - 4 g + 4 (w' - w))``
 
@@ -352,12 +355,14 @@ The bound holds for a burst when
    13,035 + 4 (HOLDOFF + w - 32) + D  <=  15,360
 
 at ``IFO_RANGE = 512``, and with 12,787 in place of 13,035 at
-``IFO_RANGE = 16``, to within the 6 cycles by which the phase of the
-capture buffer's read slots moves the first LLR. A burst therefore meets the bound behind a burst of two
-or more data symbols, behind a one-symbol burst that waited for it, and 517
-samples or more after the end of a one-symbol burst. Behind a one-symbol
-burst that sent a flush block and was not late itself it meets the bound
-at ``IFO_RANGE = 512`` when
+``IFO_RANGE = 16``. The phase of the capture buffer's read slots moves
+each of these figures by up to about 8 cycles per burst.
+
+A burst therefore meets the bound when the burst before it meets it and
+has two or more data symbols, or has one data symbol and either waited for
+it or ended 517 samples or more before its cyclic prefix. Behind a
+one-symbol burst that sent a flush block and was not late itself it meets
+the bound at ``IFO_RANGE = 512`` when
 
 .. code-block:: text
 
@@ -368,18 +373,32 @@ and 15,487 at 128 (``limit_pair_n1_holdoff``, ``eps = 511.2``). In probes
 outside the make targets (``pair_n1_holdoff96`` with ``DC_SCALED`` set and
 the AGC stepping in the first burst's cyclic prefix), logs of 1 and 2 steps
 gave 15,363 cycles and logs of 3 and 4 steps 15,367, and a step in the
-second burst's log as well left 15,363. The delays
-add over one-symbol bursts in a row that each send a flush block, so the
-bound is missed behind two of them when their gaps ``g1`` and ``g2``, each
-too long for a wait and below 517 samples, give ``g1 + g2 < 421 + HOLDOFF
-+ w1`` at ``IFO_RANGE = 512``, with ``w1`` the DC wait of the first, and
-``g1 + g2 < 359 + HOLDOFF + w1`` at ``IFO_RANGE = 16``. With
-``HOLDOFF = 32`` two one-symbol bursts one cyclic prefix apart (``g1 =
-g2 = 256``) meet it, and at ``g1 = g2 = 100`` the third burst's first LLR
-comes 16,371 cycles after its T0. A run of one-symbol bursts right after
-each other at ``HOLDOFF`` above 79 alternates between flush blocks and
-bursts already acquired, and the delay then grows by 56 cycles per pair
-of bursts until the bound is missed.
+second burst's log as well left 15,363.
+
+The delays add over one-symbol bursts in a row that each send a flush block.
+Behind two of them, with gaps ``g1`` and ``g2`` each too long for a wait and
+below 517 samples, the bound is missed when ``g1 + g2 < 421 + HOLDOFF + w1``
+at ``IFO_RANGE = 512``, with ``w1`` the DC wait of the first, and when ``g1
++ g2 < 359 + HOLDOFF + w1`` at ``IFO_RANGE = 16``. A one-symbol burst, a
+second one a cyclic prefix later and a burst right behind the second meet
+the bound (12,781, 14,835 and 12,778 cycles in ``latency_chain_gap256``,
+``IFO_RANGE = 16``). Three one-symbol bursts a cyclic prefix apart leave the
+fourth burst about 3,130 cycles late, and its first LLR comes 15,916 cycles
+after its T0 (``latency_chain_four``). No order of whole FFT blocks meets
+the bound for such a run, because a one-symbol burst that waits for a burst
+256 samples behind it gets its own first LLR about 15,860 cycles after its
+T0 at ``IFO_RANGE = 16`` by the schedule above. A run of one-symbol bursts
+right after each other at ``HOLDOFF`` above 79 alternates between flush
+blocks and bursts already acquired, and its delay grows by about 20 cycles
+per pair of bursts until the bound is missed.
+
+In probes outside the make targets on the current RTL (``HOLDOFF = 32``,
+``IFO_RANGE = 512`` and ``eps = 511.2`` unless given), a one-symbol burst
+waited for a cyclic prefix 47 samples after its end and sent a flush block
+at 48, with first LLRs of 15,268 and 14,911 cycles for the burst that
+waited and the burst behind the flush block. Gaps of 100 and 100 samples
+gave the third burst 16,363 cycles, and the fourth of four one-symbol
+bursts right after each other took 15,360 cycles at ``HOLDOFF = 90``.
 
 A burst whose detection is kept behind a stronger false alarm (section
 3.3) is late as well. It is searched only after that search fails,

@@ -77,6 +77,16 @@ reference model of that release.
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
        900 cycles that the interface specification (section 3.4) gives for
        one false alarm.
+   * - ``test:case-latency_chain_four``
+     - In ``make case-latency_chain_four`` on the current RTL, three
+       one-symbol bursts one cyclic prefix apart (``IFO_RANGE = 16``,
+       ``HOLDOFF = 32``) leave the fourth one-symbol burst its first LLR
+       15,916 cycles after its T0, against 15,360. Each of the three sends
+       a flush block, which costs the next burst 1,044 cycles, because a
+       wait for a burst 256 samples behind would put its own first LLR at
+       about 15,860 cycles. No order of whole FFT blocks meets the bound
+       for this run (interface specification, section 3.4). Every other
+       burst of the case meets it.
    * - ``test:evm_stats_long``
      - One burst of 400 is 0.31 dB worse in the design than in the float
        model (``evm_stats_s10`` job 1, 256QAM, 30 dB, six symbols, 18 ppm:
@@ -155,7 +165,8 @@ or not yet run on the current design.
 ==========================================
 
 The weaknesses below were found by reading the design, by probes or by the
-long runs. Three of them have failing tests in section 1: the listen
+long runs. Four of them have failing tests in section 1: the chains of
+one-symbol bursts (``test:case-latency_chain_four``), the listen
 antenna that goes dead after PREROLL (``test:stress-20``), the overflow of
 the gain log (``test:case-gain_log_overflow_data``) and small gain steps with
 strong bursts (``test:case-level_step1_40`` and
@@ -209,13 +220,27 @@ strong bursts (``test:case-level_step1_40`` and
        which is shown by reasoning only.
    * - Back-to-back bursts with a long listen hold-off
      - A one-symbol burst costs the FFT three blocks for two symbol periods
-       on the air, so the next burst's training read waits about 2,070
-       cycles and every cycle of hold-off counts twice. The bound holds at
-       ``HOLDOFF = 96`` (15,359 cycles in ``pair_n1_holdoff96``) and is
-       missed above it. With ``DC_SCALED`` set, the wait of the first
-       burst's search for its gain log lowers that limit by
-       ``ceil((K + 2) / 4)`` for a log of ``K`` steps, to 90 for a full
-       log (interface specification, section 3.4).
+       on the air unless it waits for the next burst's training symbol,
+       which it does only while its own first LLR stays within the bound,
+       for a next T0 up to ``2,639 - HOLDOFF - w`` samples after its own
+       (interface specification, section 3.4). Beyond that it sends a
+       flush block and the next burst starts ``2,068 - 4g`` cycles late
+       for a gap of ``g`` samples, so a pair right after each other keeps
+       the bound up to ``HOLDOFF = 96`` (15,359 cycles in
+       ``limit_pair_n1_holdoff``) and misses it above.
+   * - Chains of one-symbol bursts
+     - The delays of one-symbol bursts that send flush blocks add up. Two
+       of them in a row with gaps ``g1`` and ``g2`` of 48 to 516 samples at
+       ``HOLDOFF = 32`` leave the next burst past the bound when ``g1 + g2
+       < 453`` at ``IFO_RANGE = 512``, and three a cyclic prefix apart
+       always do (``test:case-latency_chain_four``, section 1). In a probe
+       outside the make targets on the current RTL, gaps of 100 and 100
+       samples gave the third burst its first LLR 16,363 cycles after T0.
+       No order of whole FFT blocks avoids this, because the one-symbol
+       burst that would wait instead misses the bound itself. A run of
+       one-symbol bursts right after each other at ``HOLDOFF`` above 79
+       grows its delay by about 20 cycles per pair of bursts, and the
+       fourth of four took 15,360 cycles at ``HOLDOFF = 90`` in a probe.
    * - Rules of the gain log without a case
      - Two parts of the rules of sections 3.3 and 7.3 of the interface
        specification have no case. The step pushed out of the log is aged
