@@ -7,8 +7,9 @@
 Reads each unit's synthesis report, the summary that the layout writes at its
 finish and the flow's own timing, metric and router reports, prints one
 table, and exits 1 if a report is missing, a section or line cannot be
-parsed, a figure is absent, the reports disagree or a unit misses a layout
-target.
+parsed, a figure is absent, the reports disagree, an asynchronous clear or
+set driven by the reset has no recovery or removal check, or a unit misses
+a layout target.
 """
 
 import json
@@ -21,6 +22,8 @@ NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?(?:[eE][-+]?[0-9]+)?)"
 LAYOUT_LINES = [
     ("unit", re.compile(r"^unit (\S+)$")),
     ("corner", re.compile(rf"^corner (\S+) setup_slack {NUMBER} hold_slack {NUMBER}$")),
+    ("reset", re.compile(rf"^reset (\S+) recovery_slack ({NUMBER}|none) recovery_checked ([0-9]+) "
+                         rf"removal_slack ({NUMBER}|none) removal_checked ([0-9]+) released ([0-9]+)$")),
     ("count", re.compile(r"^(nets|unrouted_nets|route_violations|ports|"
                          r"ports_without_min_max) ([0-9]+)$")),
     ("core_area", re.compile(rf"^core_area {NUMBER}$")),
@@ -67,7 +70,7 @@ def read_synth(path):
 def read_layout(path, unit):
     if not os.path.isfile(path):
         raise ReportError(f"missing layout summary {path}")
-    figures = {"corners": {}}
+    figures = {"corners": {}, "resets": {}}
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.rstrip("\n")
@@ -83,6 +86,13 @@ def read_layout(path, unit):
                 figures["unit"] = found[1]
             elif kind == "corner":
                 figures["corners"][found[1]] = (float(found[2]), float(found[3]))
+            elif kind == "reset":
+                figures["resets"][found[1]] = {
+                    "recovery": None if found[2] == "none" else float(found[2]),
+                    "recovery_checked": int(found[4]),
+                    "removal": None if found[5] == "none" else float(found[5]),
+                    "removal_checked": int(found[7]),
+                    "released": int(found[8])}
             elif kind == "core_area":
                 figures["core_area"] = float(found[1])
             else:
@@ -92,6 +102,7 @@ def read_layout(path, unit):
               "std_cells", "macros"]
     missing = [name for name in needed if name not in figures]
     missing += [f"corner {c}" for c in CORNERS if c not in figures["corners"]]
+    missing += [f"reset {c}" for c in CORNERS if c not in figures["resets"]]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
     return figures
@@ -194,6 +205,16 @@ def faults_of(layout, flow):
             faults.append(f"{corner} setup {setup:+.1f} ps")
         if hold < 0:
             faults.append(f"{corner} hold {hold:+.1f} ps")
+    for corner in CORNERS:
+        reset = layout["resets"][corner]
+        if reset["released"] == 0:
+            faults.append(f"{corner} no asynchronous clear or set driven by the reset")
+        for check in ("recovery", "removal"):
+            if reset[f"{check}_checked"] != reset["released"]:
+                faults.append(f"{corner} {check} checked at {reset[f'{check}_checked']} of "
+                              f"{reset['released']} asynchronous pins")
+            if reset[check] is not None and reset[check] < 0:
+                faults.append(f"{corner} {check} {reset[check]:+.1f} ps")
     for name in ("unrouted_nets", "route_violations", "ports_without_min_max"):
         if layout[name]:
             faults.append(f"{name} {layout[name]}")
@@ -209,12 +230,17 @@ def faults_of(layout, flow):
     return faults
 
 
+def slack_text(slack):
+    return "none" if slack is None else f"{slack:+.0f}"
+
+
 def main():
     if len(sys.argv) < 3:
         sys.exit(__doc__)
     build, units = sys.argv[1], sys.argv[2:]
     header = ("unit", "cells", "flops", "area um2", "core um2", "WC setup", "WC hold",
-              "BC setup", "BC hold", "unrouted", "DRC", "result")
+              "WC recov", "WC remov", "BC setup", "BC hold", "BC recov", "BC remov",
+              "unrouted", "DRC", "result")
     rows = [header]
     failed = 0
     for unit in units:
@@ -231,10 +257,13 @@ def main():
         faults = faults_of(layout, flow)
         failed += bool(faults)
         corners = layout["corners"]
+        resets = layout["resets"]
         rows.append((unit, f"{synth['cells']:,}", f"{synth['registers']:,}",
                      f"{synth['area']:,.0f}", f"{layout['core_area']:,.0f}",
                      f"{corners['WC'][0]:+.0f}", f"{corners['WC'][1]:+.0f}",
+                     slack_text(resets["WC"]["recovery"]), slack_text(resets["WC"]["removal"]),
                      f"{corners['BC'][0]:+.0f}", f"{corners['BC'][1]:+.0f}",
+                     slack_text(resets["BC"]["recovery"]), slack_text(resets["BC"]["removal"]),
                      str(layout["unrouted_nets"]),
                      str(max(layout["route_violations"], flow["route_drc"])),
                      "met" if not faults else "; ".join(faults)))

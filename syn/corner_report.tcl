@@ -18,6 +18,42 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Reset release at each corner
+# -----------------------------------------------------------------------------
+# A clear or set driven by a cell without inputs (a tie cell) is never
+# released. Every other one must have a recovery and a removal check, or
+# the reset is not timed.
+set released 0
+foreach pin [all_registers -async_pins] {
+  set tied 0
+  foreach net [get_nets -quiet -of_objects $pin] {
+    foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+      set cell [get_cells -of_objects $driver]
+      if {[llength [get_pins -quiet -of_objects $cell -filter "direction == input"]] == 0} {
+        set tied 1
+      }
+    }
+  }
+  if {!$tied} {
+    incr released
+  }
+}
+
+foreach corner $::env(CORNERS) {
+  set figures [list reset $corner]
+  foreach {check delay} {recovery max removal min} {
+    set ends [find_timing_paths -path_delay $delay -scenes $corner -path_group asynchronous \
+                -sort_by_slack -endpoint_path_count 1 -group_path_count [expr {$released + 1}]]
+    set worst none
+    if {[llength $ends]} {
+      set worst [format %.1f [get_property [lindex $ends 0] slack]]
+    }
+    lappend figures ${check}_slack $worst ${check}_checked [llength $ends]
+  }
+  lappend lines [join [concat $figures [list released $released]] " "]
+}
+
+# -----------------------------------------------------------------------------
 # Wiring: signal nets with two or more pins and no wire
 # -----------------------------------------------------------------------------
 set nets 0

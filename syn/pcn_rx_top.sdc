@@ -40,8 +40,26 @@ set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # -----------------------------------------------------------------------------
-# Exceptions
+# Reset
 # -----------------------------------------------------------------------------
-# The reset pin only enters the synchronizer and the asynchronous clears, and
-# its release is retimed there, so it carries no single-cycle requirement.
-set_false_path -from [get_ports rst_ni]
+# Inside a unit, rst_ni is the output of the block's reset synchronizer. It
+# is timed as a retimed input: the synchronizer's clock-to-output and the
+# block's own reset tree to the unit take 40 % of the period, and the unit's
+# clears and data paths get the rest. Its release is then checked for
+# recovery and removal at every asynchronous clear.
+set reset_max    [expr {0.40 * $clock_period}]
+set reset_min    20
+
+if {[llength [get_cells -quiet u_reset_sync]]} {
+  # The scan bypass of the synchronizer is held off in operation, so the
+  # test pin is timed at 0 and the pin reaches the synchronizer alone.
+  set_case_analysis 0 [get_ports test_mode_i]
+
+  # With the bypass off, the pin only enters the synchronizer, whose two
+  # stages retime its release, so its path carries no single-cycle
+  # requirement. The synchronized reset is timed from the second stage.
+  set_false_path -from [get_ports rst_ni]
+} else {
+  set_input_delay -max $reset_max -clock port_clk [get_ports rst_ni]
+  set_input_delay -min $reset_min -clock port_clk [get_ports rst_ni]
+}
