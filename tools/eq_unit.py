@@ -70,7 +70,10 @@ def run_job(out, name, lines):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--top", required=True)
+    parser.add_argument("--top", required=True, help="top of the netlist")
+    parser.add_argument("--module", help="RTL module of the top, if it has a name of its own")
+    parser.add_argument("--parameter", action="append", default=[],
+                        help="parameter of the RTL module as name=value")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--synthesized", help="netlist that entered the layout, for a split proof")
     parser.add_argument("--stages", required=True)
@@ -101,8 +104,11 @@ def main():
     boxes = [os.path.splitext(os.path.basename(path))[0] for path in args.macro]
     libraries = libraries_of(boxes)
     findings = os.path.join(out, "findings.txt")
-    command = ["gatesyn", "ref", "--top", args.top, "-D", "PCN_ASAP7_CELLS",
+    module = args.module or args.top
+    command = ["gatesyn", "ref", "--top", module, "-D", "PCN_ASAP7_CELLS",
                "-o", os.path.join(inputs, "ref.v"), "--findings", findings]
+    for parameter in args.parameter:
+        command += ["-G", parameter]
     for library in libraries[:-len(boxes) or None]:
         command += ["--lib", library]
     for box in boxes:
@@ -130,7 +136,7 @@ def main():
         "input_paths:",
         "  - ['in/ref.v']",
         "  - ['in/net.v']",
-        f"verilog_design1_top: '{args.top}'",
+        f"verilog_design1_top: '{module}'",
         f"verilog_design2_top: '{args.top}'",
         f"liberty_files: {quoted(libraries)}",
         "mode: replace",

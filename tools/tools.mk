@@ -49,8 +49,8 @@ SYN_SCRIPT := $(TOOLS_DIR)/synth.tcl
 SYN_THREADS ?= $(shell nproc)
 # $(call synth_run,OUTDIR FILELIST)
 synth_run = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(SYN_THREADS)
-# $(call synth_unit,OUTDIR,FILELIST,TOP)
-synth_unit = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(2) $(SYN_THREADS) $(3)
+# $(call synth_unit,OUTDIR,FILELIST,TOP[,MODULE,PARAMETERS])
+synth_unit = $(SYN_BIN) $(SYN_SCRIPT) $(1) $(2) $(SYN_THREADS) $(3) $(or $(4),$(3)) $(5)
 PNR_EXE   := $(shell command -v $(PNR_BIN) 2>/dev/null)
 PNR_CORES ?= 4
 # The OpenROAD flow scripts, with the router in place of openroad. The flow
@@ -65,18 +65,22 @@ pnr_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_
            WORK_HOME=$(3) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) UNIT=$(1) \
            SYNTH_NETLIST_FILES=$(4) $(foreach step,$(PNR_STEPS),PRE_$(step)_TCL=$(PNR_HOOK))
 
-# Equivalence of a unit's netlist with its RTL, macros at their pins
-# $(call eq_unit,UNIT,NETLIST,STAGES,OUTDIR)
+# Equivalence of a unit's netlist with its RTL, macros at their pins. A unit
+# built from a module with other parameters names the module and its values.
+# $(call eq_unit,UNIT,NETLIST,STAGES,OUTDIR[,MODULE,PARAMETERS])
 EQ_BUDGET ?= 1800
-eq_unit = $(PYTHON) $(TOOLS_DIR)/eq_unit.py --top $(1) --netlist $(2) --stages $(3) \
+eq_module = --module $(or $(1),$(2)) $(foreach parameter,$(3),--parameter $(parameter))
+eq_unit = $(PYTHON) $(TOOLS_DIR)/eq_unit.py --top $(1) $(call eq_module,$(5),$(1),$(6)) \
+          --netlist $(2) --stages $(3) \
           --file-list $(RTL_F) $(foreach m,$(wildcard rtl/macros/*.sv),--macro $(m)) \
           --out $(4) --budget $(EQ_BUDGET) --threads $(PNR_CORES)
 
 # The same in two jobs: the RTL against the synthesized netlist, then that
 # netlist against the routed one, register by register. An x that the
 # reference findings name is taken as don't care, and the result says so.
-# $(call eq_split,UNIT,ROUTED,SYNTHESIZED,STAGES,OUTDIR)
-eq_split = $(PYTHON) $(TOOLS_DIR)/eq_unit.py --top $(1) --netlist $(2) --synthesized $(3) \
+# $(call eq_split,UNIT,ROUTED,SYNTHESIZED,STAGES,OUTDIR[,MODULE,PARAMETERS])
+eq_split = $(PYTHON) $(TOOLS_DIR)/eq_unit.py --top $(1) $(call eq_module,$(6),$(1),$(7)) \
+           --netlist $(2) --synthesized $(3) \
            --stages $(4) --golden-x findings \
            --file-list $(RTL_F) $(foreach m,$(wildcard rtl/macros/*.sv),--macro $(m)) \
            --out $(5) --budget $(EQ_BUDGET) --threads $(PNR_CORES)
