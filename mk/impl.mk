@@ -5,10 +5,18 @@
 # Units of the top level, largest first, so that the longest layout starts
 # at once under make -j2. A shorter list may be given on the command line,
 # as PNR_UNITS="pcn_csr pcn_llr_out".
-PNR_UNITS := pcn_fine_sync pcn_fft pcn_chest pcn_listen pcn_condition pcn_sequencer \
-             pcn_mrc pcn_nco pcn_track pcn_ifo pcn_frontend pcn_reader pcn_capture \
-             pcn_csr pcn_demap pcn_specbuf pcn_llr_out pcn_job_queue
+PNR_UNITS := pcn_fine_sync pcn_fft pcn_chest pcn_listen pcn_condition_search pcn_condition \
+             pcn_sequencer pcn_mrc pcn_nco pcn_track pcn_ifo pcn_frontend pcn_reader \
+             pcn_capture pcn_csr pcn_demap pcn_specbuf pcn_llr_out pcn_job_queue
 UNIT      ?=
+
+# A unit that is built from a module with other parameters than its
+# defaults. pcn_condition serves the reader at its defaults and the four
+# search ports as pcn_condition_search, in pairs over eight passes.
+UNIT_MODULE_pcn_condition_search := pcn_condition
+UNIT_PARAMS_pcn_condition_search := in_t=pcn_pkg::pcn_cap_pair_rsp_t \
+                                    out_t=pcn_pkg::pcn_cond_pair_rsp_t Passes=8
+unit_module = $(or $(UNIT_MODULE_$(1)),$(1))
 UNIT_SYN  := $(BUILD)/synth_unit
 PNR_DIR   := $(BUILD)/pnr
 PNR_SLOTS := 2
@@ -20,7 +28,8 @@ PNR_SLOTS := 2
 # -----------------------------------------------------------------------------
 synth-unit-%: | $(BUILD)
 	@mkdir -p $(UNIT_SYN)
-	$(call synth_unit,$(UNIT_SYN)/$*,$(RTL_F),$*) > $(UNIT_SYN)/$*.log 2>&1 || \
+	$(call synth_unit,$(UNIT_SYN)/$*,$(RTL_F),$*,$(call unit_module,$*),$(UNIT_PARAMS_$*)) \
+	  > $(UNIT_SYN)/$*.log 2>&1 || \
 	  { tail -40 $(UNIT_SYN)/$*.log; exit 1; }
 	@cat $(UNIT_SYN)/$*/synth_report.txt
 
@@ -70,7 +79,7 @@ eq_netlist = $(or $(EQ_NETLIST_$(1)),$(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_f
 
 eq-%:
 	cmp $(UNIT_SYN)/$*/$*.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
-	$(call eq_unit,$*,$(call eq_netlist,$*),$(UNIT_SYN)/$*/stages,$(EQ_DIR)/$*)
+	$(call eq_unit,$*,$(call eq_netlist,$*),$(UNIT_SYN)/$*/stages,$(EQ_DIR)/$*,$(call unit_module,$*),$(UNIT_PARAMS_$*))
 
 # Split proof: the RTL against the synthesized netlist, with its stages, and
 # that netlist against the routed one, for a unit whose single proof ends
@@ -79,7 +88,7 @@ EQ_SPLIT_UNITS ?=
 
 eq-split-%:
 	cmp $(UNIT_SYN)/$*/$*.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
-	$(call eq_split,$*,$(call eq_netlist,$*),$(UNIT_SYN)/$*/$*.v,$(UNIT_SYN)/$*/stages,$(EQ_DIR)/$*)
+	$(call eq_split,$*,$(call eq_netlist,$*),$(UNIT_SYN)/$*/$*.v,$(UNIT_SYN)/$*/stages,$(EQ_DIR)/$*,$(call unit_module,$*),$(UNIT_PARAMS_$*))
 
 eq_target = $(if $(filter $(1),$(EQ_SPLIT_UNITS)),eq-split-$(1),eq-$(1))
 
