@@ -65,6 +65,19 @@ pnr_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_
            WORK_HOME=$(3) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) UNIT=$(1) \
            SYNTH_NETLIST_FILES=$(4) $(foreach step,$(PNR_STEPS),PRE_$(step)_TCL=$(PNR_HOOK))
 
+# The top level's own logic, with the units kept as modules of the ports of
+# their text, for the timing of the whole block
+# $(call synth_glue,OUTDIR,FILELIST,UNIT_MODULES)
+synth_glue = $(SYN_BIN) $(TOOLS_DIR)/glue.tcl $(1) $(2) $(SYN_THREADS) $(3)
+
+# A timing script under the settings of the layout flow (libraries of each
+# corner, constraints), run by the router's timer. The flow's run target
+# passes on no exit status, so the script's summary is judged instead.
+# $(call block_timing,SCRIPT,WORK_HOME)
+block_timing = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile \
+               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(2) OPENROAD_EXE=$(PNR_EXE) \
+               NUM_CORES=$(PNR_CORES) UNIT=pcn_rx_top RUN_SCRIPT=$(1) run
+
 # Equivalence of a unit's netlist with its RTL, macros at their pins. A unit
 # built from a module with other parameters names the module and its values.
 # $(call eq_unit,UNIT,NETLIST,STAGES,OUTDIR[,MODULE,PARAMETERS])
