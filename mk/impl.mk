@@ -100,3 +100,33 @@ eq-table:
 	  cat $(EQ_DIR)/$$unit/result.txt 2> /dev/null || echo "$$unit fail no result"; \
 	done | tee $(EQ_DIR)/table.txt
 	@! grep -qv " pass " $(EQ_DIR)/table.txt
+
+# -----------------------------------------------------------------------------
+# Timing of the routed units together, both corners
+# -----------------------------------------------------------------------------
+# The top level's own logic is synthesized with the units kept, and each
+# unit is then replaced by its routed netlist and parasitics. pcn_job_queue
+# lies inside pcn_sequencer and is timed there.
+BLOCK_DIR    := $(BUILD)/sta_top
+BLOCK_UNITS  := $(filter-out pcn_job_queue,$(PNR_UNITS))
+BLOCK_GLUE   := $(BLOCK_DIR)/glue/pcn_rx_top.v
+block_module  = $(sort $(foreach unit,$(BLOCK_UNITS),$(call unit_module,$(unit))))
+unit_result   = $(CURDIR)/$(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.$(2)
+
+.PHONY: sta-top
+
+$(BLOCK_GLUE): $(RTL_F) $(shell grep -v '^ *//' $(RTL_F)) syn/pcn_rx_top.sdc | $(BUILD)
+	@mkdir -p $(BLOCK_DIR)
+	$(call synth_glue,$(BLOCK_DIR)/glue,$(RTL_F),$(block_module)) > $(BLOCK_DIR)/glue.log 2>&1 || \
+	  { tail -40 $(BLOCK_DIR)/glue.log; exit 1; }
+
+sta-top: $(BLOCK_GLUE)
+	rm -rf $(BLOCK_DIR)/flow $(BLOCK_DIR)/summary.txt $(BLOCK_DIR)/paths.txt
+	$(PYTHON) scripts/block_netlist.py $(BLOCK_GLUE) $(BLOCK_DIR)/pcn_rx_top.v $(BLOCK_DIR)/units.txt \
+	  $(foreach unit,$(BLOCK_UNITS),$(unit)=$(call unit_module,$(unit)):$(call unit_result,$(unit),v):$(call unit_result,$(unit),spef))
+	BLOCK_NETLIST=$(CURDIR)/$(BLOCK_DIR)/pcn_rx_top.v BLOCK_UNITS=$(CURDIR)/$(BLOCK_DIR)/units.txt \
+	BLOCK_SUMMARY=$(CURDIR)/$(BLOCK_DIR)/summary.txt BLOCK_PATHS=$(CURDIR)/$(BLOCK_DIR)/paths.txt \
+	  $(call block_timing,$(CURDIR)/syn/block_timing.tcl,$(CURDIR)/$(BLOCK_DIR)/flow) \
+	  > $(BLOCK_DIR)/timing.log 2>&1
+	@cat $(BLOCK_DIR)/paths.txt 2> /dev/null || true
+	$(PYTHON) scripts/block_table.py $(BLOCK_DIR)/summary.txt $(BLOCK_DIR)/units.txt

@@ -16,8 +16,10 @@ create_clock -name port_clk -period $clock_period
 
 # Hold is checked on one edge, so cycle jitter does not enter it and it gets
 # a smaller margin than setup.
-set_clock_uncertainty -setup 60 [get_clocks {core_clk port_clk}]
-set_clock_uncertainty -hold  20 [get_clocks {core_clk port_clk}]
+set setup_uncertainty 60
+set hold_uncertainty  20
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {core_clk port_clk}]
+set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks {core_clk port_clk}]
 
 # -----------------------------------------------------------------------------
 # Port budgets
