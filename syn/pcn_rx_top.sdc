@@ -26,7 +26,10 @@ set_clock_uncertainty -hold  $hold_uncertainty  [get_clocks {core_clk port_clk}]
 # -----------------------------------------------------------------------------
 # The RFIC, APB and stream ports are registered on both sides, so each gets
 # 30 % of the period outside the block at the slow corner and a small hold
-# requirement at the fast one.
+# requirement at the fast one. A unit's ports get the same budgets during
+# its layout, although some paths between units are not registered on both
+# sides. Those paths are signed off by timing the routed units together,
+# where the budgets play no part.
 set data_inputs  [all_inputs -no_clocks]
 set input_max    [expr {0.30 * $clock_period}]
 set input_min    20
