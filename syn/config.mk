@@ -46,10 +46,11 @@ MACRO_UNITS             = pcn_capture pcn_specbuf pcn_chest pcn_llr_out pcn_ifo
 # long clock tree differs more between the corners than the one port clock
 # of both corners can follow. The reader's core is less full, as its 8,070
 # port nets all cross the core edge.
-PIN_UTILIZATION_pcn_reader = 30
-PIN_MARGIN_pcn_condition   = 15
-PIN_MARGIN_pcn_reader      = 67
-PIN_MARGIN_pcn_sequencer   = 62
+PIN_UTILIZATION_pcn_reader      = 30
+PIN_MARGIN_pcn_condition        = 15
+PIN_MARGIN_pcn_condition_search = 29
+PIN_MARGIN_pcn_reader           = 67
+PIN_MARGIN_pcn_sequencer        = 62
 
 export CORE_UTILIZATION = $(or $(PIN_UTILIZATION_$(UNIT)),$(if $(filter $(UNIT),$(MACRO_UNITS)),30,40))
 export CORE_ASPECT_RATIO = 1
