@@ -241,7 +241,8 @@ foreach corner $corners {
 # Paths between units
 # -----------------------------------------------------------------------------
 # Every path that enters or leaves a unit passes one of its data pins. The
-# worst of them are listed with their start and end.
+# three worst of each path group, which is the clock of the capturing unit,
+# are listed with their start and end.
 set boundary {}
 dict for {instance fields} $instances {
   foreach pin [get_pins -of_objects [get_cells $instance]] {
@@ -257,7 +258,7 @@ foreach corner $corners {
   set figures [list between $corner]
   foreach {check delay} {setup max hold min} {
     set ends [find_timing_paths -path_delay $delay -scenes $corner -through $boundary \
-                -sort_by_slack -group_path_count 20 -endpoint_path_count 1]
+                -sort_by_slack -group_path_count 3 -endpoint_path_count 1]
     set worst none
     foreach end $ends {
       set slack [get_property $end slack]
@@ -266,8 +267,8 @@ foreach corner $corners {
       }
     }
     lappend figures ${check}_slack [slack_text $worst] ${check}_paths [llength $ends]
-    foreach end [lrange [lsort -real -command {apply {{a b} {
-        expr {[get_property $a slack] < [get_property $b slack] ? -1 : 1}}}} $ends] 0 9] {
+    foreach end [lsort -command {apply {{a b} {
+        expr {[get_property $a slack] < [get_property $b slack] ? -1 : 1}}}} $ends] {
       puts $handle [format "%s %s %8.1f  %s -> %s" $corner $check [get_property $end slack] \
                       [get_full_name [get_property $end startpoint]] \
                       [get_full_name [get_property $end endpoint]]]
