@@ -74,8 +74,11 @@ export PORT_CLOCK_PER_CORNER = $(or $(PORT_CLOCK_CORNERS_$(UNIT)),0)
 # Timing repair and reports
 # -----------------------------------------------------------------------------
 # The sequencer's hold repair before routing keeps a wider margin, because
-# its port paths lost up to 17 ps of hold slack in detailed routing.
+# its port paths lost up to 17 ps of hold slack in detailed routing. The
+# spectrum buffer's write data into one macro ended 0.5 ps short of hold at
+# the fast corner after routing with the default margin of 10 ps.
 HOLD_MARGIN_pcn_sequencer = 30
+HOLD_MARGIN_pcn_specbuf   = 20
 
 export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(UNIT)),10)
 export SETUP_SLACK_MARGIN = 0
