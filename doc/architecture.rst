@@ -4343,181 +4343,265 @@ set. Counters saturate at 0xFFFF_FFFF.
 10 Implementation
 =================
 
-Every unit is synthesized on its own at full size for the ASAP7 RVT cells
-at the slow corner with a 2,778 ps clock (``make synth-unit-<unit>``), then
-placed and routed at both corners from one configuration and one set of
-constraints. ``make pnr`` lays out every unit of the top level, at most two
-at once, and ``make pnr UNIT=<unit>`` lays out one. Both then judge each
-unit from the flow's final report, its timing and routing metrics, the
-router's design-rule report and a summary of both corners written at the
-finish. A unit fails on an unrouted net, a design-rule violation, negative
-setup or hold slack at either corner, a missing report or section, a line
-that cannot be read, or a summary that disagrees with the flow's own
-figures.
+10.1 Units and layout
+---------------------
+
+Every unit of the top level is synthesized on its own at full size for the
+ASAP7 RVT cells at the slow corner with a 2,778 ps clock (``make
+synth-unit-<unit>``), then placed and routed at both corners from one
+configuration and one set of constraints. The four search-port instances of
+``pcn_condition`` take pairs of samples over eight passes, while the
+reader's instance takes single samples at the module's defaults. They are
+therefore laid out as a unit of their own, ``pcn_condition_search``:
+synthesis gives the module the parameters of those instances and names the
+netlist's top after the unit (``UNIT_MODULE_<unit>`` and
+``UNIT_PARAMS_<unit>`` in ``mk/impl.mk``), with no wrapper in the RTL.
+``pcn_job_queue`` is laid out on its own and again inside
+``pcn_sequencer``. ``make pnr`` lays out all 19 units, at most two at once,
+and ``make pnr UNIT=<unit>`` lays out one.
+
+Both judge each unit from the flow's final report, its timing and routing
+metrics, the router's design-rule report and a summary of both corners
+written at the finish. A unit fails on an unrouted net, a design-rule
+violation, negative setup, hold, recovery or removal slack at either
+corner, a clear or set driven by the reset that carries no recovery or no
+removal check, a missing report or section, a line that cannot be read, or
+a summary that disagrees with the flow's own figures. A clear or set is
+taken as driven by the reset unless a cell without inputs (a tie cell)
+drives it.
 
 Every unit is placed in a square core at 40 % utilization inside a 2 um
 margin, with a placement density of 0.60, and the five units built mostly
-of macros get 30 %. The ports of ``pcn_condition``, ``pcn_reader`` and
-``pcn_sequencer`` carry the burst's gain log, which gives them 4,061, 8,070
-and 9,625 pins, more than the edge of such a die holds. These three keep a
-compact core inside a margin of 15, 67 and 62 um, so that the die edge holds
-about 15 % more pin positions than the unit has pins. The reader's core is
-at 30 %, because all its port nets cross the core edge. A core that filled
-the larger die would spread the registers, and the clock tree would grow
-with them. Its latency then differs between the corners by more than the
-port delays allow, since a single port clock serves both corners. The
+of macros get 30 %. The ports of ``pcn_condition``,
+``pcn_condition_search``, ``pcn_reader`` and ``pcn_sequencer`` carry the
+burst's gain log, which gives them 4,061, 4,289, 8,070 and 9,625 pins, more
+than the edge of such a die holds. These four keep a compact core inside a
+margin of 15, 29, 67 and 62 um, so that the die edge holds about 15 % more
+pin positions than the unit has pins. The reader's core is at 30 %,
+because all its port nets cross the core edge. A core that filled the
+larger die would spread the registers, and the clock tree would grow with
+them. Its latency then differs between the corners by more than the port
+delays allow, since a single port clock serves both corners. The
 sequencer's hold repair before routing keeps a margin of 30 ps instead of
 10 ps, because its port paths lost up to 17 ps of hold slack in detailed
-routing. The top level has no such need, as the gain log runs between
-units there and has no pins.
+routing.
 
-The port clock of a unit follows the unit's own tree. It has one latency
-for both corners, from the earliest arrival at the fast corner to the
-latest at the slow one, so a port path is timed at one end against the tree
-of the other corner. ``pcn_reader`` is instead timed in one mode per
-corner, each with a port clock that follows the tree at that corner
+10.2 Constraints
+----------------
+
+The constraints of the units and of the whole block are one file. The core
+clock has a period of 2,778 ps with an uncertainty of 60 ps for setup and
+20 ps for hold. Port delays refer to a virtual clock of the same period.
+During a unit's layout its source latency follows the unit's own clock
+tree, so the unit's ports are timed against neighbours whose registers see
+the clock when its own do. ``pcn_reader`` is timed in one mode per corner,
+each with a port clock that follows the tree at that corner
 (``PORT_CLOCK_CORNERS_<unit>`` in the layout configuration). Its tree is
-about 110 ps longer at the slow corner than at the fast one. With a single
-port clock its inputs missed hold by 50 ps at the slow corner and its
-outputs by 37 ps at the fast one (3,617 endpoints), and hold repair reached
-its limit on buffers in every floorplan tried. The other units meet both
-corners with the single port clock and keep it.
+about 110 ps longer at the slow corner than at the fast one, and with a
+single port clock its inputs missed hold at the slow corner and its outputs
+at the fast one. The other units meet both corners with the single port
+clock.
 
-The table gives the synthesis figures and the worst setup and hold slack
-after routing, in ps, for release 1.1. ``make pnr`` synthesized and laid
-out all 18 units from a clean tree of the release RTL of version 1.1 with
-the settings above, in 68 minutes with two layouts at a time, each on two
-threads (``PNR_CORES=2``), on an eight-core machine shared with other jobs.
-Every net was routed, the router reported no design-rule violation, and
-every unit met setup and hold at both corners. The reader's layout holds
-26,807 standard cells of 3,203 um^2 in a core of 8,309 um^2, and its total
-negative setup and hold slack is 0 at both corners. ``make equivalence``
-then proved every routed netlist equal to its RTL (verification
-specification, section 11.3). ``pcn_condition`` was laid out with its
-default parameters, those of the reader's instance.
+The table gives the port budgets, as the share of the period outside the
+unit or block (maximum) and the least delay outside it (minimum).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 13 13 20 19
+   :widths: 40 30 30
+
+   * - Ports
+     - Maximum
+     - Minimum
+   * - Data inputs
+     - 30 % (833 ps)
+     - 20 ps
+   * - Outputs
+     - 30 % (833 ps)
+     - 20 ps
+   * - ``rst_ni`` of a unit
+     - 40 % (1,111 ps)
+     - 20 ps
+
+The RFIC, APB and stream ports of the block are registered on both sides,
+so 30 % covers the register and wires beyond them. A unit's ports get the
+same budgets during its layout, but the paths between units are not all
+registered on both sides. The spectrum buffer's ``sym_o``, for example,
+runs through the start conditions of ``pcn_chest`` to ``sym_ready_o`` and
+back into the buffer's pop and count, so the budgets of the three parts
+allow some 180 % of the period. These paths are signed off by timing the
+routed units together (section 10.3), where the budgets play no part.
+
+Inside a unit, ``rst_ni`` is the output of the block's reset synchronizer.
+It is timed as a retimed input: the synchronizer's clock-to-output and the
+top level's reset wiring take 40 % of the period, and the unit's own reset
+tree and its asynchronous clears get the rest. Recovery and removal are
+checked at every clear and set that the reset drives, at both corners, and
+``pcn_csr``'s use of the reset as data (``pready_o`` and the write
+enables) is timed as data. Only the block's own pin ``rst_ni`` carries a
+false path, since it enters the synchronizer alone, whose two stages retime
+its release. To keep the exception to that path, ``test_mode_i`` is timed
+at 0, which holds off the synchronizer's scan bypass. The test pin is low in
+operation and the block has no scan chain, so no timed path is lost.
+
+The flow's repair treats a recovery check like a setup check. When the
+reset budget of ``pcn_job_queue`` was raised to 2,650 ps on its design
+after clock tree synthesis, ``repair_timing`` took its ten clears as setup
+violations and brought the worst from -46 ps to +25 ps.
+
+10.3 Timing of the whole block
+------------------------------
+
+``make sta-top`` times the routed units together at both corners. The top
+level's own logic (the reset synchronizer, the RFIC input registers, the
+five clock gates and their enables) is synthesized with every unit kept as
+a module with the ports of its text. Each unit instance is then replaced
+by its routed netlist and its extracted parasitics, the four search-port
+instances by ``pcn_condition_search``, and the whole is timed with the
+block's constraints in one mode per corner. The run reports the worst
+setup, hold, recovery and removal slack at each corner, the worst paths
+that enter or leave a unit, and every clear or set driven by a released
+reset that carries no check. It fails on negative slack of any kind, a
+missing line, or an unchecked clear outside the synchronizer, whose own two
+stages sit behind the false path of the reset pin.
+
+The top level has no layout yet, so its clock tree and wires are modelled:
+
+* The top-level clock tree balances the units' own trees. Each unit
+  instance has a clock of its own at the cells that its clock port drives,
+  with a source latency chosen so that the middle of its registers'
+  latency meets that of the unit with the longest tree at the slow corner.
+  The top level's registers, clock gates and ports are clocked at that
+  latency too. The tree is taken as a chain of buffers, so at the fast
+  corner every latency of the top level is scaled by the ratio of the two
+  corners' latencies in the longest tree. The skew within each unit's
+  tree and the difference in its ratio between the corners remain in the
+  analysis.
+* The top level's own wires have no parasitics. Their pins load each net
+  with their capacitance alone, and a net that crosses a unit's edge takes
+  the unit's extracted wiring on its side. The reset and clock wiring of
+  the top level is therefore not in the figures. The reset's share of
+  40 % bounds the first, and the second is left to the model above.
+
+10.4 Results
+------------
+
+The table gives the synthesis figures and the worst slack after routing,
+in ps, of the units laid out with the constraints above, as ``make pnr``
+with ``PNR_CORES=3`` judged them. Every net was routed, the router reported
+no design-rule violation, and every clear or set driven by the reset
+carried a recovery and a removal check at both corners. ``make
+equivalence`` proved each of these routed netlists equal to its RTL.
+``pcn_listen``, ``pcn_capture``, ``pcn_frontend``, ``pcn_condition``,
+``pcn_condition_search``, ``pcn_sequencer`` and ``pcn_reader`` have not
+yet been laid out with these constraints, so ``make sta-top`` has not yet
+run on the whole block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 10 10 16 16 16 15
 
    * - Unit
      - Cells
      - Flip-flops
-     - Area (um^2)
      - Slow corner setup / hold
+     - Slow corner recovery / removal
      - Fast corner setup / hold
-   * - ``pcn_frontend``
-     - 13,400
-     - 1,110
-     - 1,634
-     - +1,090 / +23
-     - +1,419 / +15
-   * - ``pcn_capture``
-     - 4,156
-     - 654
-     - 17,286
-     - +569 / +44
-     - +754 / +10
-   * - ``pcn_condition``
-     - 22,720
-     - 1,502
-     - 2,895
-     - +860 / +37
-     - +1,322 / +14
-   * - ``pcn_listen``
-     - 37,265
-     - 3,540
-     - 5,821
-     - +1,122 / +37
-     - +1,437 / +12
-   * - ``pcn_fft``
-     - 73,963
-     - 14,633
-     - 20,481
-     - +505 / +23
-     - +698 / +8
-   * - ``pcn_specbuf``
-     - 3,225
-     - 714
-     - 11,473
-     - +551 / +32
-     - +750 / +3
-   * - ``pcn_job_queue``
-     - 1,897
-     - 514
-     - 295
-     - +770 / +14
-     - +890 / +12
+     - Fast corner recovery / removal
    * - ``pcn_fine_sync``
      - 420,689
      - 64,908
-     - 59,109
-     - +787 / +30
-     - +1,157 / +7
-   * - ``pcn_reader``
-     - 16,911
-     - 5,065
-     - 2,504
-     - +1,221 / +32
-     - +1,562 / +14
+     - +506 / +28
+     - +839 / +194
+     - +1,024 / +8
+     - +1,024 / +196
+   * - ``pcn_fft``
+     - 73,835
+     - 14,633
+     - +469 / +52
+     - +949 / +142
+     - +690 / +10
+     - +1,140 / +115
+   * - ``pcn_chest``
+     - 80,775
+     - 15,444
+     - +327 / +24
+     - +1,136 / +125
+     - +632 / +8
+     - +1,255 / +112
+   * - ``pcn_mrc``
+     - 21,268
+     - 3,670
+     - +1,272 / +31
+     - +1,357 / +104
+     - +1,414 / +9
+     - +1,414 / +82
    * - ``pcn_nco``
-     - 20,227
+     - 20,481
      - 3,801
-     - 2,804
-     - +802 / +29
-     - +896 / +10
+     - +785 / +31
+     - +1,279 / +63
+     - +884 / +9
+     - +1,379 / +62
+   * - ``pcn_track``
+     - 23,834
+     - 2,797
+     - +1,236 / +41
+     - +1,295 / +77
+     - +1,384 / +14
+     - +1,384 / +78
    * - ``pcn_ifo``
      - 14,544
      - 2,335
-     - 3,360
-     - +1,501 / +45
-     - +1,597 / +10
-   * - ``pcn_chest``
-     - 81,059
-     - 15,444
-     - 16,574
-     - +164 / +30
-     - +554 / +6
-   * - ``pcn_track``
-     - 23,935
-     - 2,797
-     - 3,127
-     - +1,276 / +34
-     - +1,533 / +14
-   * - ``pcn_mrc``
-     - 21,198
-     - 3,670
-     - 2,950
-     - +1,308 / +30
-     - +1,558 / +10
+     - +1,367 / +41
+     - +1,367 / +60
+     - +1,413 / +9
+     - +1,413 / +60
+   * - ``pcn_csr``
+     - 4,204
+     - 927
+     - +492 / +28
+     - +1,208 / +34
+     - +600 / +12
+     - +1,345 / +50
    * - ``pcn_demap``
-     - 3,885
+     - 3,880
      - 364
-     - 501
-     - +878 / +31
-     - +947 / +15
+     - +847 / +29
+     - +1,485 / +47
+     - +932 / +15
+     - +1,503 / +46
+   * - ``pcn_specbuf``
+     - 3,259
+     - 714
+     - +516 / +31
+     - +1,277 / +132
+     - +725 / +6
+     - +1,336 / +104
    * - ``pcn_llr_out``
      - 2,061
      - 485
-     - 4,443
-     - +751 / +17
-     - +863 / +14
-   * - ``pcn_sequencer``
-     - 58,670
-     - 11,296
-     - 8,768
-     - +49 / +19
-     - +499 / +13
-   * - ``pcn_csr``
-     - 4,220
-     - 927
-     - 668
-     - +535 / +24
-     - +768 / +15
+     - +738 / +16
+     - +1,360 / +95
+     - +858 / +14
+     - +1,409 / +82
+   * - ``pcn_job_queue``
+     - 1,814
+     - 514
+     - +812 / +19
+     - +1,495 / +35
+     - +910 / +13
+     - +1,507 / +40
 
-The whole design of release 1.1 synthesizes to 690,483 cells, 135,861 of
+``pcn_specbuf`` keeps a hold margin of 20 ps in its repair before routing.
+With the default 10 ps, one write-data path into a macro ended 0.5 ps short
+of hold at the fast corner, and the second layout met it at +6 ps. The
+longest proof of equivalence among these units took 375 s
+(``pcn_chest``).
+
+The whole design of release 1.1 synthesized to 690,483 cells, 135,861 of
 them flip-flops, and 154,121 um^2 with a worst slack of +480 ps before
-layout (``make synth``).
+layout (``make synth``), with the constraints of that release. ``make
+synth`` has not been run with the constraints above.
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
 lane accumulators (10,496 bits), the two stream queues (8,192 bits) and the
@@ -4529,4 +4613,3 @@ cells but lengthen the search past 3,650 cycles at response latencies above
 16, so it was not made. The estimate memory of ``pcn_chest`` is 738 words of
 160 bits in 15 macros of 256 x 32, and its point store, queues and symbol
 contexts are in flops.
-

@@ -143,13 +143,13 @@ or not yet run on the current design.
        the LISTEN set, so the run fails on the ratio alone. A clock gate in
        front of the DC history, enabled only on the cycles that write it,
        is the remedy. It has not been built.
-   * - Top-level clock tree
-     - Every unit was laid out and met timing at both corners (``make
-       pnr``), with its ports timed against a virtual clock that follows
-       the unit's own clock tree, at each corner on its own for the reader
-       (architecture specification, section 10). The top-level clock tree
-       must reach neighbouring units with the same latency as their own
-       trees at each corner, which no top-level layout has yet shown.
+   * - Top-level layout
+     - The block has no top-level layout. ``make sta-top`` times the routed
+       units together with a top-level clock tree that balances the units'
+       own trees and with top-level wires that have no parasitics
+       (architecture specification, section 10.3). A top-level layout must
+       reach that balance at both corners, and its reset wiring must stay
+       within the 40 % of the period that the units leave it.
 
 3 Weaknesses found by reasoning and probes
 ==========================================
