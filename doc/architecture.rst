@@ -4476,25 +4476,26 @@ The top level has no layout yet, so its clock tree and wires are modelled:
   corners' latencies in the longest tree. The skew within each unit's
   tree and the difference in its ratio between the corners remain in the
   analysis.
-* The top level's own wires have no parasitics. Their pins load each net
-  with their capacitance alone, and a net that crosses a unit's edge takes
-  the unit's extracted wiring on its side. The reset and clock wiring of
-  the top level is therefore not in the figures. The reset's share of
-  40 % bounds the first, and the second is left to the model above.
+* The top level's own wires have no parasitics. A net that crosses a
+  unit's edge is timed with the wiring that the unit's extraction holds,
+  where the timer can join it to the net's driver, and its other pins load
+  it with their capacitance alone. The reset and clock wiring of the top
+  level is therefore not in the figures. The reset's share of 40 % bounds
+  the first, and the second is left to the model above.
 
 10.4 Results
 ------------
 
-The table gives the synthesis figures and the worst slack after routing,
-in ps, of the units laid out with the constraints above, as ``make pnr``
-with ``PNR_CORES=3`` judged them. Every net was routed, the router reported
-no design-rule violation, and every clear or set driven by the reset
-carried a recovery and a removal check at both corners. ``make
-equivalence`` proved each of these routed netlists equal to its RTL.
+The table gives the synthesis figures and the worst slack after routing, in
+ps, of the units laid out with the constraints above by ``make pnr`` with
+``PNR_CORES=3``, as ``make pnr-table`` judged them. Every net was routed,
+the router reported no design-rule violation, and every clear or set driven
+by the reset carried a recovery and a removal check at both corners. ``make
+eq-<unit>`` proved each of these routed netlists equal to its RTL.
 ``pcn_listen``, ``pcn_capture``, ``pcn_frontend``, ``pcn_condition``,
-``pcn_condition_search``, ``pcn_sequencer`` and ``pcn_reader`` have not
-yet been laid out with these constraints, so ``make sta-top`` has not yet
-run on the whole block.
+``pcn_condition_search``, ``pcn_sequencer`` and ``pcn_reader`` have not yet
+been laid out with these constraints, so ``make sta-top`` has not yet run on
+the whole block.
 
 .. list-table::
    :header-rows: 1
