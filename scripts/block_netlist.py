@@ -9,7 +9,7 @@ modules of the units and has each instance name the routed unit that has
 the module's ports. Writes the netlist and one line per instance: the
 instance, its unit, the unit's routed netlist and its parasitics. Exits 1
 if a kept module fits no unit or more than one, a unit's files are
-missing, or an instance is left unmatched.
+missing, or a module other than the reset synchronizer is left.
 """
 
 import os
@@ -20,6 +20,7 @@ MODULE = re.compile(r"^module\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(", re.M)
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\]\s*)?"
                   r"([^;]+);", re.M)
 INSTANCE = r"^(\s*){}(\s+)(\\\S+\s|[A-Za-z_][\w$\[\]\.]*)(\s*\()"
+TOP_MODULES = ("pcn_rx_top", "pcn_reset_sync")
 
 
 class NetlistError(Exception):
@@ -100,6 +101,11 @@ def main():
                 raise NetlistError(f"kept module {name} fits {len(fits)} of the units "
                                    f"{', '.join(candidates)}")
             mapping[name] = fits[0]
+
+        # Only the reset synchronizer stays from the top level's synthesis
+        left = [name for name in modules if name not in mapping and name not in TOP_MODULES]
+        if left:
+            raise NetlistError(f"no routed unit for {', '.join(left)}")
 
         top = modules["pcn_rx_top"][2]
         kept = [body for name, (_, _, body) in modules.items()
