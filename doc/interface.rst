@@ -289,26 +289,29 @@ Each sample of listen hold-off delays the first LLR of either burst by 4
 cycles. At the worst integer offset (``eps = 511.2``, ``IFO_RANGE = 512``)
 the second burst's first LLR comes 15,359 cycles after its T0 at
 ``HOLDOFF = 96``, 15,363 at 97 and 15,487 at 128 (``limit_pair_n1_holdoff``).
-With ``AGC_CFG.DC_SCALED`` set, the search of a burst whose gain log holds
-``K`` steps waits ``K + 2`` cycles (3 to 23) for the DC of its gain periods
-(architecture specification, section 9.17.3). Like the hold-off, the wait
-of the one-symbol burst's search delays the first LLR of both bursts, by
-``ceil((K + 2) / 4)`` samples of 4 cycles. The bound therefore holds for
-such a pair when
+With ``AGC_CFG.DC_SCALED`` set, the search of a burst waits ``W`` cycles
+for its DC estimate to be scaled (section 7.6) and for the DC of its gain
+periods (architecture specification, section 9.17.3). With ``K`` steps in
+its gain log, ``W`` is ``K + 2`` when the estimate is taken as it is and
+``K + 3`` when it is scaled. With an empty log it is 0 and 2 respectively. ``W``
+is therefore at most 24, and it is 0 with ``DC_SCALED`` clear. Like the
+hold-off, the wait of the one-symbol burst's search delays the first LLR of
+both bursts, by ``ceil(W / 4)`` samples of 4 cycles. The bound therefore
+holds for such a pair when
 
 .. code-block:: text
 
-   HOLDOFF + ceil((K + 2) / 4)  <=  96
+   HOLDOFF + ceil(W / 4)  <=  96
 
-with ``K`` the steps in the log of the one-symbol burst (its
-``SYNC_GAIN.STEPS``), and with 0 in place of ``ceil((K + 2) / 4)`` when
-``DC_SCALED`` is clear or that log is empty. ``HOLDOFF = 96`` thus holds
-only for a pair without such a wait, and 90 holds for every log. The second burst's own wait does not add, because its
-training read waits about 2,070 cycles for the FFT anyway. In probes
-outside the make targets (``pair_n1_holdoff96`` with ``DC_SCALED`` set and
-the AGC stepping in the first burst's cyclic prefix), logs of 1 and 2 steps
-gave 15,363 cycles and logs of 3 and 4 steps 15,367, and a step in the
-second burst's log as well left 15,363.
+with ``W`` the wait of the one-symbol burst's search. ``HOLDOFF = 96`` thus
+holds only for a pair without such a wait, and 90 holds for every log. The
+second burst's own wait does not add, because its training read waits about
+2,070 cycles for the FFT anyway. In probes outside the make targets on the
+RTL of release 1.1, whose wait was ``K + 2`` for a scaled estimate as well
+(``pair_n1_holdoff96`` with ``DC_SCALED`` set and the AGC stepping in the
+first burst's cyclic prefix), logs of 1 and 2 steps gave 15,363 cycles and
+logs of 3 and 4 steps 15,367, and a step in the second burst's log as well
+left 15,363.
 
 The second exception is a burst whose detection is kept behind a stronger
 false alarm (section 3.3). It is searched only after that search fails,
@@ -1516,8 +1519,8 @@ when the search mask is empty at that moment, because every antenna of
 3.6). The kept detection then waits in LISTEN while the AGC runs. The first
 gain step that follows leaves no antenna with a block at the current gain,
 so the kept detection is searched right after it, and that step is in its
-gain log (section 7.1). Its search then waits up to 44 cycles for the
-estimates from before the step, which rule 3 of section 7.6 takes. Each
+gain log (section 7.1). Its search takes an estimate from before the step,
+scaled by the step when ``DC_SCALED`` is set (section 7.6). Each
 failed search ahead
 of a kept detection can therefore add at most one step to its span.
 
@@ -1721,49 +1724,67 @@ does not count as a sample, so an antenna held at full scale keeps the
 estimate it had before. The
 restart at the end of a burst keeps the samples of that burst, which a
 following job's PREROLL may have averaged, out of every later estimate.
-The block keeps the estimates taken every 704 samples and at the end of
-each window after a restart, with the sample index of each. Estimates
-taken before the estimators first ran after reset, or before the latest
-gain step or burst end, are stale. The burst's estimate ``dc`` at its
-final gain is the first of the estimates below that exists, with sample
-T0 - 1343 lying 64 samples before the cyclic prefix, so that the burst's
-own training symbol does not bias the estimate. The DC of each earlier gain
-period follows from it (section 7.2).
 
-1. The newest valid estimate taken no later than sample T0 - 1343.
-2. The estimate at the end of the settling window (272 samples after
-   PREROLL first starts, after the step or after the burst end), if taken
-   no later than sample T0 - 1343.
-3. The newest estimate from before the gain steps since, taken no later
-   than sample T0 - 1343. With ``AGC_CFG.DC_SCALED`` set it is scaled to
-   the final gain, ``sat16((e x G(s) + 2^13) >> 14)`` with ``s`` the sum
-   of those steps saturated to -32..31, and with the bit clear it is taken
-   as it is.
-4. The estimate at the end of the settling window after the first
-   PREROLL or a gain step, if taken no later than sample T0 - 1087.
-5. The estimate of the burst accepted before it, unless a gain step came
-   between.
-6. The current estimate.
+The block takes estimates of all four antennas at these sample counts:
 
-The block keeps the four newest of the estimates taken every 704 samples,
-which hold the estimate of rule 1 until sample T0 + 769. A detection kept
-behind a failed search (section 7.3) can be searched later than that, and
-its search then takes the first of rules 2 to 6 that exists. A gain step
-later than T0 + 769 likewise leaves rule 3 only the estimates from before
-it that are still kept.
+* 272 samples after every restart, at the end of the settling window.
+* Every multiple of 704, once the settling window of the latest restart has
+  ended.
+* 64 samples after a restart, when the block keeps no estimate then.
 
-Rule 3 serves a burst whose cyclic prefix or training symbol holds a gain
-step, and a burst whose cyclic prefix begins less than 336 samples after a
-step, because every estimate at the new gain then averages samples of the
-burst or was never taken. At a step, estimates of the period it ends that
-were taken more than 63 samples before the step replace those kept from an
-earlier step. Those kept stay instead, and the step is added to their
-scaling, when the period has no such estimate, or when it settled after
-sample ``STEP_INDEX`` - 1342 and the step at which those were kept falls at
-or after that sample, because one burst can then hold both steps. Estimates
-kept before a ramp of several steps are therefore replaced at the next step
-once the ramp's last gain has settled, because no burst can hold both the
-ramp's first step and the new one.
+The block keeps the eight newest estimates, each with the sample count at
+which it was taken and the sum of the gain steps logged since then (those
+whose ``STEP_INDEX`` is later). When the search of a burst passes, every
+kept estimate taken after the burst's sample T0 - 1343 is discarded, with
+T0 that of the detection whose search began in LISTEN (section 3.3). From
+then until the burst has left the air no estimate is taken. A kept estimate
+therefore holds no sample of an accepted burst.
+
+A burst's estimate ``dc`` at its final gain is chosen when its search
+begins in LISTEN. Sample T0 - 1343 lies 64 samples before the cyclic
+prefix, so an estimate taken no later than that sample holds none of the
+burst's own samples. The burst takes the first of these that exists:
+
+1. The newest kept estimate taken no later than sample T0 - 1343.
+2. The oldest kept estimate.
+3. The current estimate.
+
+With ``AGC_CFG.DC_SCALED`` set, the estimate of rule 1 or 2 is scaled to the
+final gain, ``sat16((e x G(s) + 2^13) >> 14)``, where ``e`` is the kept
+estimate and ``s`` the sum of the steps since it was taken, saturated once
+to -32..31. With the bit clear it is taken as it is. The DC of each earlier
+gain period follows from ``dc`` (section 7.2).
+
+Rule 1 serves a burst whose cyclic prefix or training symbol holds gain
+steps with the estimate from before them, because every estimate taken
+after a step averages samples of the burst or has not been taken. The same
+holds for a burst whose cyclic prefix begins less than 336 samples after a
+step or after an earlier burst has left the air. Such a burst takes an
+estimate from before that step, or from before the earlier burst, scaled by
+the steps since. Right behind an earlier burst this is the estimate that the
+earlier burst took, when it took it by rule 1.
+
+Rule 2 serves a burst that has no kept estimate from before T0 - 1343. The
+oldest kept estimate holds the fewest of its samples. After the first
+PREROLL following reset it is the estimate taken 64 samples into the
+PREROLL, which ends before the cyclic prefix of every burst of that job
+(``window_start - 1279`` at the earliest), unless the job started late and
+its PREROLL was shortened (section 3.3). An estimate that does hold samples
+of the burst's cyclic prefix carries the mean of the training symbol's tail
+over those samples. Once ``|EPS_INT|`` is 72 or more a trained subcarrier
+falls on the receiver's DC bin, and this error lowers the band around that
+bin. Rule 3 applies only before the first estimate after reset.
+
+Eight kept estimates hold the estimate of rule 1 while fewer than eight
+estimates are taken between sample T0 - 1343 and the start of the search.
+A search that starts by sample T0 + 769 sees at most three estimates taken
+at multiples of 704 in that span, so its estimate is lost only when five
+restarts between T0 - 1615 and T0 are each followed by 272 samples without
+a restart. Each further 704 samples before the search begins adds one more
+estimate, and a detection kept behind a failed search (section 7.3) can
+start its search that late. The estimates that a burst's search finds
+after its T0 - 1343 count among the eight until they are discarded when
+the search passes.
 
 ``DC_SCALED`` states a property of the RFIC, which the integrator must set
 to match it. It is set when the DC offset at the sampler scales with the
@@ -1773,11 +1794,7 @@ change. An offset that behaves otherwise than ``DC_SCALED`` states is left
 with an error of ``|1 - 10^(s/20)|`` of its size after the steps of ``s``
 dB in total.
 
-A burst whose cyclic prefix starts less than 336 samples after an earlier
-burst has left the air therefore reuses the earlier burst's estimate, which
-holds none of its own samples.
-
-The estimate that a burst subtracts averages 272 to about 1,000 samples and
+The estimate that a burst subtracts averages up to about 1,000 samples and
 keeps part of their noise. Once the carrier offset has been removed, this
 residual DC falls on the data subcarriers next to the receiver's DC bin, in
 every receiver that follows the rule. The rule thus has a loss of its own
