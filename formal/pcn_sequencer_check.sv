@@ -19,11 +19,9 @@ module pcn_sequencer_check
   localparam int AnswerLimit = 4096,
   localparam int DetectLate = 64,
 `endif
-  // Cycles a search request waits for the DC of the burst's gain periods,
-  // after a latch held for up to 44 cycles behind a gain step. The DC
-  // history proves this bound on its own side.
-  localparam int LatchLimit = 44,
-  localparam int LogLimit = LatchLimit + GainLogDepth + 2,
+  // Cycles a search request waits for the scaled estimate and the DC of the
+  // burst's gain periods. The DC history proves this bound on its own side.
+  localparam int LogLimit = GainLogDepth + 3,
   // Cycles to retirement from a hand-over, a listen with no peak saved, a
   // search with none saved, and from the deadline of a job
   localparam int HandoverSpan = ReadyLimit + 1,

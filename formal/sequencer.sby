@@ -21,17 +21,18 @@ bound: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL --top pcn_sequencer_formal pcn_pkg.sv pcn_gain_table.sv pcn_job_queue.sv pcn_dc_history.sv pcn_sequencer.sv pcn_job_queue_check.sv pcn_job_queue_bind.sv pcn_sequencer_check.sv pcn_sequencer_bind.sv pcn_sequencer_formal.sv
-bound: read_slang -D SYNTHESIS -D FORMAL -D RETIRE_BOUND --top pcn_sequencer_formal pcn_pkg.sv pcn_gain_table.sv pcn_job_queue.sv pcn_dc_history.sv pcn_sequencer.sv pcn_job_queue_check.sv pcn_job_queue_bind.sv pcn_sequencer_check.sv pcn_sequencer_bind.sv pcn_sequencer_formal.sv
+prove: read_slang -D SYNTHESIS -D FORMAL --top pcn_sequencer_formal pcn_pkg.sv pcn_gain_table.sv pcn_job_queue.sv pcn_dc_store.sv pcn_dc_history.sv pcn_sequencer.sv pcn_job_queue_check.sv pcn_job_queue_bind.sv pcn_sequencer_check.sv pcn_sequencer_bind.sv pcn_sequencer_formal.sv
+bound: read_slang -D SYNTHESIS -D FORMAL -D RETIRE_BOUND --top pcn_sequencer_formal pcn_pkg.sv pcn_gain_table.sv pcn_job_queue.sv pcn_dc_store.sv pcn_dc_history.sv pcn_sequencer.sv pcn_job_queue_check.sv pcn_job_queue_bind.sv pcn_sequencer_check.sv pcn_sequencer_bind.sv pcn_sequencer_formal.sv
 # The cover task keeps the assumptions of the bound, so it shows them met by
 # traces that retire jobs in every way. The queue's own covers are left to
 # its proof, because one job at a time never fills it.
-cover: read_slang -D SYNTHESIS -D FORMAL -D RETIRE_BOUND --top pcn_sequencer_formal pcn_pkg.sv pcn_gain_table.sv pcn_job_queue.sv pcn_dc_history.sv pcn_sequencer.sv pcn_sequencer_check.sv pcn_sequencer_bind.sv pcn_sequencer_formal.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D RETIRE_BOUND --top pcn_sequencer_formal pcn_pkg.sv pcn_gain_table.sv pcn_job_queue.sv pcn_dc_store.sv pcn_dc_history.sv pcn_sequencer.sv pcn_sequencer_check.sv pcn_sequencer_bind.sv pcn_sequencer_formal.sv
 prep -top pcn_sequencer_formal
 
 [files]
 ../rtl/acq/pcn_gain_table.sv
 ../rtl/ctrl/pcn_job_queue.sv
+../rtl/ctrl/pcn_dc_store.sv
 ../rtl/ctrl/pcn_dc_history.sv
 ../rtl/ctrl/pcn_sequencer.sv
 pcn_job_queue_check.sv

@@ -56,6 +56,7 @@ rtl/backend/pcn_track_loop.sv
 rtl/backend/pcn_track.sv
 rtl/ctrl/pcn_csr.sv
 rtl/ctrl/pcn_job_queue.sv
+rtl/ctrl/pcn_dc_store.sv
 rtl/ctrl/pcn_dc_history.sv
 rtl/ctrl/pcn_sequencer.sv
 rtl/pcn_rx_top.sv
