@@ -293,8 +293,9 @@ With ``AGC_CFG.DC_SCALED`` set, the search of a burst waits ``W`` cycles
 for its DC estimate to be scaled (section 7.6) and for the DC of its gain
 periods (architecture specification, section 9.17.3). With ``K`` steps in
 its gain log, ``W`` is ``K + 2`` when the estimate is taken as it is and
-``K + 3`` when it is scaled. With an empty log it is 0 and 2 respectively. ``W``
-is therefore at most 24, and it is 0 with ``DC_SCALED`` clear. Like the
+``K + 3`` when it is scaled. With an empty log it is 0 and 2
+respectively. ``W`` is therefore at most 24, and it is 0 with
+``DC_SCALED`` clear. Like the
 hold-off, the wait of the one-symbol burst's search delays the first LLR of
 both bursts, by ``ceil(W / 4)`` samples of 4 cycles. The bound therefore
 holds for such a pair when
@@ -1731,6 +1732,11 @@ The block takes estimates of all four antennas at these sample counts:
 * Every multiple of 704, once the settling window of the latest restart has
   ended.
 * 64 samples after a restart, when the block keeps no estimate then.
+
+A gain step counts as a restart for these from the change of the gain word,
+``LATENCY + 1`` samples before its ``STEP_INDEX``, because the estimators
+restart on every sample until the new gain reaches the antenna. Its 64 and
+272 samples count from ``STEP_INDEX``.
 
 The block keeps the eight newest estimates, each with the sample count at
 which it was taken and the sum of the gain steps logged since then (those
