@@ -96,6 +96,9 @@ binds its monitors to these instance names.
    * - ``u_sequencer.u_dc_history``
      - ``pcn_dc_history``
      - DC estimates, the burst's gain log and the DC of every gain period
+   * - ``u_sequencer.u_dc_history.u_store``
+     - ``pcn_dc_store``
+     - Kept DC estimates and the choice of a burst's estimate
    * - ``u_csr``
      - ``pcn_csr``
      - APB4 register file and interrupt
@@ -4064,119 +4067,85 @@ follow the state by one cycle.
 ~~~~~~~~~~~~~~~~~
 
 ``pcn_dc_history`` is instantiated in the sequencer. It chooses the DC
-estimate of a burst, following the interface specification (section 7),
-keeps the log of gain steps (section 9.17.4) and gives every gain period of
-the burst its DC. The sequencer tells it when a search starts
+estimate of a burst by the rule of the interface specification (section
+7.6), keeps the log of gain steps (section 9.17.4) and gives every gain
+period of the burst its DC. The sequencer tells it when a search starts
 (``latch_i``, the detection's ``T0`` on ``limit_peak_i``), when a stronger
 peak restarts it (``restart_i``) and when a burst is accepted
 (``accept_i``, with the end of its air time), and takes from it the
-burst's ``pcn_cond_t``, ``log_ready_o`` and the status of the log. The
-unit keeps the estimates of all four antennas every 704 samples in a history of four
-entries, each with the sample count at which it was taken. A regime starts
-when the estimators first run after reset, at every gain step and at the
-end of an accepted burst, and the estimate 272 samples after the start of
-the regime is kept as the regime estimate. Entries taken before the
-current regime settled are stale.
+burst's ``pcn_cond_t``, ``log_ready_o`` and the status of the log.
 
-Four entries hold the newest estimate taken no later than ``T0 - 1343``
-until 769 samples after ``T0``, whatever the phase of the 704-sample
-period, so a search or a gain step up to then still finds it (interface
-specification, section 7.6). Three entries hold it only until ``T0 + 65``,
-which a detection with ``HOLDOFF`` above about 58 or any kept detection
-can pass (``make case-kept_search_late_dc``).
+The estimates are kept in ``pcn_dc_store`` (instance ``u_store``), a ring
+of eight slots with a head pointer on the newest. A slot holds the sample
+count at which the estimate was taken, the estimates of the four antennas
+and a 10-bit mark, the running sum of the logged steps modulo 2^10 at that
+time. The steps since a slot was taken are the current mark less the
+slot's, saturated to -32..31. Between two kept estimates the logged steps
+add up to the change of the 7-bit gain word, except for restores saturated
+in the log, so ten bits hold the sum.
 
-Every gain step also updates five pre-step entries. When the regime that
-the step ends has settled, its four periodic entries and its regime
-estimate that were taken no later than ``step_index - 63`` become the
-pre-step entries and the step's ``step_db`` their step sum. Sample
-``step_index - 63`` is the latest ``T0 - 1343`` of a burst whose cyclic
-prefix or training symbol holds the step. The entries of an earlier step
-stay instead, and the step's ``step_db`` is added to their sum (saturated to
--32..31), when no such entry exists, or when the regime estimate is later
-than ``step_index - 1342`` and the step at which the entries were kept is
-not earlier than that sample. That sample is the earliest ``T0 - 1343`` of
-a burst holding the step, so one burst can then hold both steps, and only
-entries from before the earlier step are clean for it. The step index at
-which the entries were kept is stored with them, because after a ramp of
-several steps the entries from before its first step serve no burst that
-holds the next step, and the settled estimates of the ramp's last gain must
-replace them. The end of an accepted burst and the first PREROLL clear the
-entries.
+A restart (the first PREROLL after reset, a gain step or the end of an
+accepted burst) arms two marks, 64 and 272 samples after its start. A step
+restarts in the cycle in which the front end reports it, because the front
+end restarts its estimators until the new gain reaches the antenna, and its
+marks count from its ``STEP_INDEX``. A slot is written at the 272-sample
+mark, at the 64-sample mark when the ring is empty, and every 704 samples
+of a free-running count once the 272-sample mark of the latest restart has
+passed. Nothing is written in a restart cycle, in the cycle of
+``accept_i`` or while an accepted burst is on the air.
 
-Each scaled pre-step entry is its entry times ``G`` of the step sum, with
-the table and rounding of the conditioning (section 9.3), saturated to 16
-bits. One multiplier forms them one component per cycle after every step,
-so they are ready 44 cycles after the cycle in which the front end reports
-the step (``step_valid_i`` with a new ``step_index_i``).
+The sequencer's ``accept_i`` clears every slot taken after the burst's
+``T0 - 1343``, with the ``T0`` latched when its search started, and moves
+the head back to the newest slot left. Slots are written in sample order,
+so the cleared slots are the newest ones and are written again first.
 
-A burst takes the first of the estimates below that exists, with
-``T0 - 1343`` the sample 64 samples before its cyclic prefix.
+In the cycle of ``latch_i`` every slot compares its sample count with
+``T0 - 1343``, one 32-bit subtraction each. The matches, rotated by the
+head so that bit ``n`` is the slot ``n`` places behind it, go to a priority
+encoder for the newest, and the valid bits to one for the oldest. The slot
+of rule 1, else the oldest slot, gives the estimate and the steps since,
+and the live estimate stands in when the ring is empty. The steps since are
+looked up in ``G`` in the same cycle. Assertions check the order of the
+slots, that nothing is written while a burst is on the air and that no slot
+after the limit survives ``accept_i``.
+
+The chosen estimate ``dc`` is latched when the search starts. With
+``dc_scaled`` set and steps since the chosen slot, the eight multipliers of
+the period DCs (below) scale it first, with the products in the cycle after
+the latch and the rounding and saturation into ``dc`` in the next. An
+estimate with no step since is taken as it is, because ``G(0)`` is exact.
+The scaling of ``AGC_CFG.DC_SCALED`` rests on the RFIC's
+DC offset scaling with its gain, which the testbench's RFIC model does with
+``dc_scales_with_gain``.
+
+Every gain period before the final gain takes its own DC. With
+``dc_scaled`` set the period that ends at log entry ``p`` takes ``dc`` times
+``G(-D_p)`` (``G(31)`` for ``D_p = -32``), with ``D_p`` the saturated sum of
+the steps from ``p`` to the final gain, rounded and saturated as above.
+Eight multipliers, one per component, form one period per cycle from the
+newest on, with the table lookup, the products and the rounding in three
+stages. The search request waits for them (``log_ready_o``), so the search
+ports read no sample before its period's DC is in place. With
+``dc_scaled`` clear every period takes ``dc`` as it is. The wait of a
+search request, in cycles after the latch, is given below for a log of
+``K`` steps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 92
+   :widths: 40 30 30
 
-   * - Rank
-     - Estimate
-   * - 1
-     - The newest valid periodic estimate taken no later than ``T0 - 1343``
-   * - 2
-     - The regime estimate, if taken no later than ``T0 - 1343``
-   * - 3
-     - The newest pre-step entry taken no later than ``T0 - 1343``, scaled
-       with ``dc_scaled`` set and as it is with ``dc_scaled`` clear
-   * - 4
-     - The regime estimate, if taken no later than ``T0 - 1087`` and the
-       regime began with the first PREROLL or a gain step
-       (``regime_after_air_q`` low)
-   * - 5
-     - The estimate of the burst accepted before it, if no gain step came
-       since
-   * - 6
-     - The live estimate
-
-Rank 3 serves a burst with a gain step in its cyclic prefix or training
-symbol, or less than 336 samples before its cyclic prefix, whose every
-estimate at the new gain averages samples of the burst itself or was never
-taken. A step at ``T0 - 1400`` therefore takes rank 3 as well. The scaling
-rests on the RFIC's DC offset scaling with its gain, which
-``AGC_CFG.DC_SCALED`` declares (``dc_scaled`` of the job's configuration)
-and the testbench's RFIC model does with ``dc_scales_with_gain``. With the
-bit clear the offset is taken to be fixed, and the entry from before the
-step is then right at the new gain as it is. A burst right behind such a
-burst takes its estimate by rank 5, so it inherits the estimate too.
-
-A search that starts in the cycle of a step, or before that step's
-pre-step entries are scaled, would take an estimate at the old gain (rank
-1 in the cycle of the step, and rank 6 after it, because the new regime
-has not settled and no pre-step entry is ready). With
-``dc_scaled`` set the burst and every one of its gain periods would then
-lack the factor ``G`` of the step. This is the normal case for a detection
-kept behind a failed search with an empty search mask, whose search starts
-in the cycle in which the step that clears the lanes' block powers is
-reported (section 9.17.5). The DC history therefore holds the latch of
-such a search until the scaled entries are ready, 44 cycles at most after
-the step, and then takes it with the search's ``T0`` from
-``search_peak_i``. Meanwhile ``log_ready_o`` is low, so the search request
-waits, and the log of the burst before is cleared. The AGC steps at most
-once in 66 samples, so no further step comes during the wait, which an
-assertion checks together with the 44-cycle bound
-(``make case-kept_search_step_scaled``). The wait adds at most 11
-samples to the age of the burst's samples in the capture buffer.
-
-The chosen estimate ``dc`` is latched when the search starts, or when its
-held latch is taken, and every
-gain period before the final gain takes its own DC. With ``dc_scaled`` set
-the period that ends at log entry ``p`` takes ``dc`` times ``G(-D_p)``
-(``G(31)`` for ``D_p = -32``), with ``D_p`` the saturated sum of the steps
-from ``p`` to the final gain, rounded and saturated as above. Eight
-multipliers, one per component, form one period per cycle from the newest
-on, with the table lookup, the products and the rounding in three stages,
-so a log of ``K`` steps is ready ``K + 2`` cycles after the search starts.
-The search request waits for it (``log_ready_o``), so the search ports read
-no sample before its period's DC is in place. With ``dc_scaled`` clear
-every period takes ``dc`` as it is, and the log is ready at once. A burst
-with no step in its span waits no cycle either way.
+   * - Estimate
+     - Empty log
+     - ``K`` steps
+   * - ``dc_scaled`` clear
+     - 0
+     - 0
+   * - ``dc_scaled`` set, taken as it is
+     - 0
+     - ``K + 2``
+   * - ``dc_scaled`` set, scaled
+     - 2
+     - ``K + 3``
 
 When a search passes, the sequencer records the end of the burst's air
 time, ``timing_index + 1280 NSYM + 1024``. When the sample count reaches it,
@@ -4185,6 +4154,11 @@ next 256 samples, so the front end restarts its estimators and runs them on
 samples after the burst, as after a gain step. The sequencer holds
 ``agc_freeze_o`` until the end of that window (``timing_index + 1280 (NSYM
 + 1)``), so no gain step can fall into it.
+
+Synthesized alone for the slow corner at 2,778 ps, ``pcn_dc_history`` has
+7,930 registers, 1,368 of them in the eight slots, and 45,433 cells with a
+worst setup slack of +635 ps (``make synth-unit-pcn_dc_history``). Most of
+the rest hold the gain log (section 9.17.4).
 
 9.17.4 Gain log
 ~~~~~~~~~~~~~~~
@@ -4223,11 +4197,11 @@ unchanged from the response until the reader has taken the burst.
 
 A detection kept behind a failed search with an empty search mask
 (section 9.17.5) starts its search in the cycle in which the front end
-reports the gain step that clears the lanes' block powers. Its latch is
-held after that step (section 9.17.3), and the latch reads the register as
-it will be after the current cycle in any case, with a step of that cycle
-already shifted in and added to every sum. The step is therefore entry 0
-of the burst's log, and an assertion checks that the latched log holds the
+reports the gain step that clears the lanes' block powers. The latch reads
+the register as it will be after the current cycle, with a step of that
+cycle already shifted in and added to every sum, and the ring of estimates
+counts that step among the steps since its slots (section 9.17.3). The step
+is therefore entry 0 of the burst's log, and an assertion checks that the latched log holds the
 newest step reported up to the latch whenever that step is in the burst's
 span (``make case-kept_search_step``).
 
@@ -4242,15 +4216,15 @@ kept period stands for the samples before it, and the status of the burst
 carries the flag and the number of steps kept to ``SYNC_GAIN``. Assertions
 check the order of the entries, that the burst's log is a prefix and that
 no entry of a search lies before its ``T0 - 1343``. The wait of a search
-request for the log is at most ``44 + GainLogDepth + 2`` cycles, which the DC
+request for the log is at most ``GainLogDepth + 3`` cycles, which the DC
 history proves with the sequencer's job retirement (``make formal``), and
 the retirement bound of the proof includes it.
 
 The log is held in flip-flops: the step register, the burst's copy with a
 DC per entry, and the reader's copy of ``pcn_cond_t``. Synthesized alone
 for the slow corner at 2,778 ps, ``pcn_sequencer`` with the DC history has
-58,670 cells, 11,296 registers and 8,768 um^2 with a worst setup slack of
-+443 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
+57,184 cells, 10,178 registers and 8,347 um^2 with a worst setup slack of
++578 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
 are in section 9.3, and the layout of both is in section 10.
 
 9.17.5 Detections and the search mask

@@ -915,9 +915,10 @@ The findings are listed in the order they were raised.
        were not yet scaled. The search failed as a false alarm and the
        burst was lost.
      - serious
-     - The latch of a search that starts within 44 cycles of a step is held
-       until the scaled entries are ready, and the search request waits
-       with it (architecture specification, section 9.17.3).
+     - Every kept estimate carries the sum of the steps since it was
+       taken, and a search that starts in the cycle of a step counts that
+       step, so it takes the estimate from before the step and scales it
+       at once (architecture specification, section 9.17.3).
      - case ``kept_search_step_scaled``
    * - 101
      - ``SYNC_GAIN`` seemed to come from the live log, so the first burst of

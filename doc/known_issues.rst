@@ -35,6 +35,22 @@ reference model of that release.
        0.01 dB (-31.48 against -31.49 dB), and to 0.02 dB within eight
        bins of DC (-21.40 against -21.38 dB). The errors sit next to DC,
        where the estimates of the rule carry the DC of six gain periods.
+   * - ``test:case-dc_settle_snapshot``
+     - The float model still follows the DC rule of release 1.1, under
+       which this burst takes the 272-sample estimate of the settling
+       window, taken 32 samples after its ``T0 - 1343``. The design
+       follows the interface specification (section 7.6) and takes the
+       estimate 64 samples into PREROLL, which lies before that sample.
+       It reaches -30.29 dB within eight bins of DC against -34.00 dB for
+       the float model, and -32.07 against -32.15 dB over the burst
+       (``make case-dc_settle_snapshot`` on the current RTL).
+   * - ``test:case-restart_search_dc``
+     - The check of the search request's wait expects ``K + 2`` cycles,
+       the wait of release 1.1. The restarted burst's estimate is scaled
+       by a step, and the interface specification (section 3.4) gives
+       ``K + 3`` cycles for it. The request waits 5 cycles for a log of 2
+       steps, and every other check of the case passes (``make
+       case-restart_search_dc`` on the current RTL).
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack
@@ -50,17 +66,6 @@ reference model of that release.
        bursts 52 to 64 dB above the listening level 10 to 17 dB worse
        than the float model, because the 64 dB step overshoots there. It
        was not taken.
-   * - ``test:case-gain_log_overflow_data``
-     - Job 0 of ``gain_log_overflow``, the burst whose gain log
-       overflows, makes 3 errors in the 1,650 bits of its second data
-       symbol against a bound of 0. Its first data symbol is saturated on the only antenna of ``ANT_MASK``, and the
-       attack step after the failed search takes the gain from 61 to 29, so
-       the data are received 32 dB below the training symbol at about 4 LSB
-       rms. The errors lie on subcarriers -9 to +7 next to the DC bin, and
-       the symbol's EVM is -17.1 dB, where the second job reaches -34 dB.
-       The float model does not acquire the kept burst and gives no figure
-       for it. Every other check passes, also in ``gain_log_overflow``,
-       which does not count the burst's bit errors.
    * - ``test:case-level_step1_40``, ``test:case-level_step1_45``
      - With ``MAX_STEP`` 1 the AGC climbs from 64 by 1 dB every 86 samples,
        and the searches of listen candidates on the noise freeze it at 91
@@ -94,7 +99,7 @@ reference model of that release.
        bound of 2e-3, every one on FFT bins -15 to +14 about the DC bin,
        with timing, integer offset and mask exact. Its PREROLL begins while
        the previous burst is still on the air, and the float model with
-       the DC rule (rule 1) makes 19 errors (1.92e-3, just within the
+       the DC rule of release 1.1 makes 19 errors (1.92e-3, just within the
        bound) and none with the true DC. The loss is the DC rule's own, and
        the design is 0.12 dB behind the float model (-24.15 against
        -24.27 dB in symbol 1).
@@ -103,7 +108,7 @@ reference model of that release.
        ``make test``. Job 20, a one-symbol 256QAM burst without fault and
        with no symbol lost, makes 18 errors in 6,600 bits (2.73e-3) against
        a bound of 2e-3, on bins -14 to 0. The float model with the DC rule
-       (rule 5, the estimate of the previous burst) makes the same 18
+       of release 1.1 (the estimate of the previous burst) makes the same 18
        errors at -27.42 dB against the design's -27.40 dB, and none with
        the true DC (-35.81 dB). The loss is the DC rule's own.
    * - ``test:stress-20``
@@ -155,10 +160,9 @@ or not yet run on the current design.
 ==========================================
 
 The weaknesses below were found by reading the design, by probes or by the
-long runs. Three of them have failing tests in section 1: the listen
-antenna that goes dead after PREROLL (``test:stress-20``), the overflow of
-the gain log (``test:case-gain_log_overflow_data``) and small gain steps with
-strong bursts (``test:case-level_step1_40`` and
+long runs. Two of them have failing tests in section 1: the listen
+antenna that goes dead after PREROLL (``test:stress-20``) and small gain
+steps with strong bursts (``test:case-level_step1_40`` and
 ``test:case-level_step1_45``).
 
 .. list-table::
@@ -168,23 +172,26 @@ strong bursts (``test:case-level_step1_40`` and
    * - Weakness
      - Effect
    * - DC of the first burst after PREROLL
-     - A burst whose cyclic prefix starts soon after its PREROLL takes the
-       PREROLL estimate, which can average up to 192 samples of its own
-       cyclic prefix. The float model follows the same rule, and in
-       ``make test`` on the release RTL ``dc_early_t0`` is within 0.02 dB
-       of it over the burst and 0.04 dB near DC. Against the exact DC the
-       rule loses 0.30 dB over the burst and 6.3 dB near DC there.
-   * - Stale estimates
-     - The interface specification (section 7.6) calls only estimates from
-       before the latest restart stale, which leaves its rule 2
-       unreachable. The design and the models treat estimates taken before
-       the 272-sample settling window ends as stale. In ``make test``
-       (``case-dc_settle_snapshot``) a periodic estimate taken ten samples
-       after PREROLL starts lies before the burst's ``T0 - 1343``, and the
-       burst takes the estimate at the end of the settling window instead,
-       as the float model does (-34.04 against -34.00 dB within eight bins
-       of DC). A float model that took the ten-sample estimate reached
-       -23.06 dB there.
+     - The first burst after reset whose ``T0 - 1343`` lies 64 to 271
+       samples after its PREROLL began takes the estimate of the first 64
+       samples of PREROLL (interface specification, section 7.6). It holds
+       none of the burst's samples but keeps more noise than an estimate of
+       272 samples. In ``make case-dc_settle_snapshot`` the burst reaches
+       -30.29 dB within eight bins of DC against -33.41 dB for the float
+       model with the exact DC, and -32.07 against -32.14 dB over the
+       burst. In ``make case-dc_early_t0``, where the release rule averaged
+       part of the burst's prefix, it reaches -30.99 dB within eight bins
+       of DC, where the RTL of release 1.1 reached -26.33 dB. A job that
+       starts late can leave only estimates that hold part of the burst's
+       prefix, and rule 2 then takes the oldest of them. No case covers
+       that.
+   * - Eight kept DC estimates
+     - The estimate of rule 1 is lost when eight estimates are taken
+       between a burst's ``T0 - 1343`` and the start of its search, which
+       needs five restarts 272 samples or more apart in the burst's span
+       for a search that starts by ``T0 + 769`` (interface specification,
+       section 7.6). The burst then takes the oldest kept estimate. This is
+       shown by reasoning only.
    * - Setting of ``AGC_CFG.DC_SCALED``
      - The field must state whether the RFIC's DC follows its gain. A wrong
        setting leaves ``|1 - 10^(s/20)|`` of the DC after gain steps of
@@ -212,10 +219,10 @@ strong bursts (``test:case-level_step1_40`` and
        on the air, so the next burst's training read waits about 2,070
        cycles and every cycle of hold-off counts twice. The bound holds at
        ``HOLDOFF = 96`` (15,359 cycles in ``pair_n1_holdoff96``) and is
-       missed above it. With ``DC_SCALED`` set, the wait of the first
-       burst's search for its gain log lowers that limit by
-       ``ceil((K + 2) / 4)`` for a log of ``K`` steps, to 90 for a full
-       log (interface specification, section 3.4).
+       missed above it. With ``DC_SCALED`` set, the wait ``W`` of the
+       first burst's search for its scaled estimate and its gain log lowers
+       that limit by ``ceil(W / 4)``, to 90 for a full log (interface
+       specification, section 3.4).
    * - Rules of the gain log without a case
      - Two parts of the rules of sections 3.3 and 7.3 of the interface
        specification have no case. The step pushed out of the log is aged
@@ -344,9 +351,9 @@ strong bursts (``test:case-level_step1_40`` and
        most 27 and the failed detection at most 28 samples before the kept
        burst's T0 (interface specification, section 7.3). The case
        ``gain_log_overflow`` of ``make test`` reaches it, and
-       ``gain_log_overflow_data`` fails on the bit errors of the burst's
-       second data symbol (section 1). The model
-       of the log limit is also checked by the model's self-test.
+       ``gain_log_overflow_data`` decodes the burst's second data symbol,
+       which follows the attack step, without bit error. The model of the
+       log limit is also checked by the model's self-test.
    * - Small gain steps and strong bursts
      - ``make level-sweep`` covers ``MAX_STEP`` 4, 6 and 8. With
        ``MAX_STEP`` 1 the AGC climbs slowly, and the searches of listen
