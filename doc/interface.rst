@@ -1785,8 +1785,8 @@ Eight kept estimates hold the estimate of rule 1 while fewer than eight
 estimates are taken between sample T0 - 1343 and the start of the search.
 A search that starts by sample T0 + 769 sees at most three estimates taken
 at multiples of 704 in that span, so its estimate is lost only when five
-restarts between T0 - 1615 and T0 are each followed by 272 samples without
-a restart. Each further 704 samples before the search begins adds one more
+restarts between T0 - 1615 and T0 + LATENCY + 5 are each followed by 272
+samples without a restart. Each further 704 samples before the search begins adds one more
 estimate, and a detection kept behind a failed search (section 7.3) can
 start its search that late. The estimates that a burst's search finds
 after its T0 - 1343 count among the eight until they are discarded when
