@@ -1005,7 +1005,10 @@ DC history (section 9.17.3) are the largest single load in LISTEN. The
 sequencer has no clock gate, so they take every clock edge in every mode
 and draw 3.29 mW of internal power in LISTEN and the same in receive.
 Taking 3.29 and 3.28 mW off the two figures by subtraction would leave
-the listen figure at about 11 % of the receive figure.
+the listen figure at about 11 % of the receive figure. With the ring of
+kept estimates the DC history has 7,930 registers, and the listen mode of
+``make power`` on that RTL gave 7.65 mW in all and 2.88 mW in them. The
+receive mode was not rerun.
 
 The FFT takes 28.5 mW of the receive figure, 23.4 mW of it in the macros
 of its delay lines. Leakage, mostly of the SRAM macros, is 14.1 mW in

@@ -141,13 +141,16 @@ or not yet run on the current design.
      - State
    * - Power
      - The listen dynamic power is 17.2 % of the 256QAM receive power
-       (8.06 against 46.99 mW, ``make power``), against a target of at
-       most 15 %. The 9,048 registers of the sequencer's DC history are
-       clocked in every mode and draw 3.29 mW of it in LISTEN (architecture
-       specification, section 8). Every unit active in LISTEN belongs to
-       the LISTEN set, so the run fails on the ratio alone. A clock gate in
-       front of the DC history, enabled only on the cycles that write it,
-       is the remedy. It has not been built.
+       (8.06 against 46.99 mW, ``make power`` on the RTL of release 1.1),
+       against a target of at most 15 %. The sequencer's DC history, now
+       7,930 registers, is clocked in every mode. On the current RTL the
+       listen mode of ``make power`` gave 7.65 mW, 2.88 mW of it in those
+       registers. The receive mode was stopped after the listen mode and
+       not rerun, so the ratio has not been measured again, and it stays
+       above 15 % unless the receive figure rises above 51 mW. Every unit
+       active in LISTEN belongs to the LISTEN set, so the run fails on the
+       ratio alone. A clock gate in front of the DC history, enabled only
+       on the cycles that write it, is the remedy. It has not been built.
    * - Top-level clock tree
      - Every unit was laid out and met timing at both corners (``make
        pnr``), with its ports timed against a virtual clock that follows

@@ -163,7 +163,7 @@ recorded input samples.
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
 | Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings, with every gain step in the burst compensated. 85 dB and full scale at gain word 0 are not detected, and at `MAX_STEP` 1 the bursts at 40 and 45 dB lose an antenna to clipping (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
-| Listen dynamic power against 256QAM receive | at most 15 % | 17.2 % (8.06 against 46.99 mW), not met. The 9,048 registers of the sequencer's DC history are clocked in every mode and draw 3.29 mW in LISTEN (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
+| Listen dynamic power against 256QAM receive | at most 15 % | 17.2 % (8.06 against 46.99 mW, release 1.1), not met. The 7,930 registers of the sequencer's DC history are clocked in every mode and draw 2.88 mW of 7.65 mW in LISTEN on the current RTL, whose receive mode was not rerun (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass, output traces equal over 460 and 9,946 changes, no unknown control output or transfer payload | `make gate` |
 | Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 690,483 cells, 135,861 flip-flops, 154,121 um², WNS +480 ps, TNS 0 | `make synth` |
 | Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met. Worst setup slack +49 ps (`pcn_sequencer`, slow corner), worst hold slack +3 ps (`pcn_specbuf`, fast corner) | `make pnr` |
