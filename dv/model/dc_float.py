@@ -124,12 +124,7 @@ class DcReplay:
 
             # Kept estimates, at the sample count after this sample
             if feed:
-                now = p + 1
-                if (now - self.origin) % ds.SNAP_PERIOD == 0:
-                    selector.snapshot(now, list(state.value))
-                if selector.started and selector.regime_entry is None and \
-                        now >= selector.regime_time + ds.REGIME_SETTLE:
-                    selector.settle(now, list(state.value))
+                selector.tick(p + 1, list(state.value), p + 1 - self.origin)
         state.now = max(state.now, stop)
 
     def commit(self, stop):
@@ -179,7 +174,7 @@ class DcReplay:
                    ds.period_estimates(list(dc), log, exact=False, scaled=self.scaled)]
         return {"dc": dc, "rank": rank, "log": log, "log_full": full, "periods": periods,
                 "step_index": log[-1][0] if log else None,
-                "dc_pre": periods[-2] if log else None}
+                "dc_pre": periods[-2] if log else None, "t0": t0}
 
     def restarted(self, first, front):
         """A search restarted on a stronger peak keeps the estimate and the period DCs
@@ -191,7 +186,8 @@ class DcReplay:
         return {"dc": first["dc"], "rank": first["rank"], "log": log,
                 "log_full": front["log_full"], "periods": periods,
                 "step_index": log[-1][0] if log else None,
-                "dc_pre": periods[-2] if log else None, "restart_of": first, "own": front}
+                "dc_pre": periods[-2] if log else None, "restart_of": first, "own": front,
+                "t0": first["t0"]}
 
     def near_full_scale(self, t0):
         """A current sample of the listen correlation ending at t0 that saturates the
@@ -207,7 +203,7 @@ class DcReplay:
 
     def accept(self, front, air_end):
         """A burst accepted with this estimate leaves the air at position air_end."""
-        self.selector.handover(list(front["dc"]))
+        self.selector.passed(front["t0"])
         self.state.air_ends.append(air_end)
         self.state.air_ends.sort()
 

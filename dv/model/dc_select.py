@@ -11,10 +11,10 @@ import bittrue as bt
 import numerology as nm
 
 SNAP_PERIOD = 704
-SNAP_DEPTH = 3
-REGIME_SETTLE = 272
+KEPT_DEPTH = 8
+SETTLE_WINDOW = 272
+EARLY_TAKE = 64
 BURST_LEAD = nm.SYM + 64 - 1
-PRE_STEP_LEAD = 64 - 1
 DC_WINDOW = 256
 MAX_SHIFT = 10
 ACC_BITS = 28
@@ -93,96 +93,95 @@ def period_estimates(dc, log, exact=True, scaled=True):
 
 
 # -----------------------------------------------------------------------------
-# Choice of the estimates
+# Kept estimates and the choice of a burst's estimate
 # -----------------------------------------------------------------------------
 class Selector:
-    """History, regimes and pre-step entries of the sequencer. Events must come in
-    sample order. Every dc is a list of eight values (re and im of four antennas).
-    scaled is AGC_CFG.DC_SCALED."""
+    """Kept estimates of the sequencer. Calls come in sample order, with the sample
+    count after the latest sample. Every dc is a list of eight values (re and im of
+    four antennas). scaled is AGC_CFG.DC_SCALED."""
 
     def __init__(self, exact=True, scaled=True):
         self.exact = exact
         self.scaled = scaled
-        self.snaps = []
+        self.kept = []
+        self.steps = []
         self.started = False
-        self.regime_time = 0
-        self.regime_kind = None
-        self.regime_entry = None
-        self.pre = None
-        self.carry = None
+        self.pending = []
+        self.restart_time = None
+        self.settled = False
+        self.early = False
+        self.frozen = False
+        self.chosen_time = None
 
-    def settled(self):
-        return self.started and self.regime_entry is not None
-
-    def snapshot(self, time, dc):
-        self.snaps = ([(time, list(dc))] + self.snaps)[:SNAP_DEPTH]
-
-    def settle(self, time, dc):
-        """Call at regime_time + 272 while the regime is not settled."""
-        self.regime_entry = (time, list(dc))
+    def restart(self, time, kind):
+        self.pending.append((int(time), kind))
+        self.pending.sort()
 
     def preroll(self, time):
-        if self.started:
-            return
-        self.started = True
-        self.regime_time, self.regime_kind, self.regime_entry = time, "preroll", None
-        self.pre = None
+        if not self.started:
+            self.started = True
+            self.restart(time, "preroll")
 
     def step(self, step_index, step_db):
-        candidates = []
-        if self.started and self.regime_entry is not None:
-            candidates = self.pre_candidates(step_index)
-        # Entries kept at an earlier step stay while a burst could hold both steps
-        earliest = step_index - BURST_LEAD + 1
-        hold = self.pre is not None and (
-            not candidates or
-            (self.regime_entry[0] > earliest and self.pre["step"] >= earliest))
-        if candidates and not hold:
-            self.pre = {"entries": candidates, "db": int(step_db), "step": step_index}
-        elif self.pre is not None:
-            self.pre["db"] = int(min(max(self.pre["db"] + step_db, -32), 31))
-        self.regime_time, self.regime_kind, self.regime_entry = step_index, "step", None
-        self.carry = None
+        """A logged step, called before it reaches the antenna at step_index."""
+        self.steps.append((int(step_index), int(step_db)))
+        self.restart(step_index, "step")
 
     def air_end(self, time):
-        self.regime_time, self.regime_kind, self.regime_entry = time, "air", None
-        self.pre = None
+        self.restart(time, "air")
 
-    def handover(self, dc):
-        self.carry = list(dc)
+    def passed(self, t0):
+        """The search of the detection at t0 passed: later estimates go, and none is
+        taken until the burst has left the air."""
+        self.kept = [e for e in self.kept if e[0] <= t0 - BURST_LEAD]
+        self.frozen = True
 
-    def current(self, time):
-        """Entries of the settled regime, newest first."""
-        settled = self.regime_time + REGIME_SETTLE
-        return [s for s in self.snaps if s[0] >= settled and s[0] <= time]
+    def take(self, time, dc):
+        if self.kept and self.kept[-1][0] == time:
+            return
+        self.kept = (self.kept + [(time, list(dc))])[-KEPT_DEPTH:]
 
-    def pre_candidates(self, step_index):
-        """Entries of the settled regime that the step ends, newest first, no later
-        than the latest limit of a burst whose cyclic prefix holds the step."""
-        limit = step_index - PRE_STEP_LEAD
-        entries = self.current(limit)
-        if self.regime_entry is not None and self.regime_entry[0] <= limit:
-            entries.append(self.regime_entry)
-        return [(time, list(dc)) for time, dc in entries]
+    def tick(self, now, dc, count=None):
+        """Estimates of the sample count now, with the estimators' values dc after the
+        sample before it. count is the block's sample count when it differs from now."""
+        count = now if count is None else count
+        while self.pending and self.pending[0][0] < now:
+            time, kind = self.pending.pop(0)
+            self.restart_time, self.settled, self.early = time, False, True
+            if kind == "air":
+                self.frozen = False
+        if self.restart_time is None or self.frozen:
+            return
+        age = now - self.restart_time
+        if self.early and age == EARLY_TAKE:
+            self.early = False
+            if not self.kept:
+                self.take(now, dc)
+        if not self.settled and age >= SETTLE_WINDOW:
+            self.settled = True
+            self.take(now, dc)
+        elif self.settled and count % SNAP_PERIOD == 0:
+            self.take(now, dc)
+
+    def since(self, time):
+        """Exact sum of the logged steps that reach the antenna after time."""
+        return sum(db for index, db in self.steps if index > time)
 
     def choose(self, t0, live):
-        """The estimates a burst with this T0 takes, and the rank of the rule."""
+        """The estimate a burst with this T0 takes, and the rank of the rule."""
         limit = t0 - BURST_LEAD
-        if self.regime_entry is not None:
-            for entry in self.current(limit):
-                return list(entry[1]), 1
-            if self.regime_entry[0] <= limit:
-                return list(self.regime_entry[1]), 2
-        if self.pre is not None:
-            for time, dc in self.pre["entries"]:
-                if time <= limit:
-                    return scale(dc, self.pre["db"] if self.scaled else 0, self.exact), 3
-        if self.regime_entry is not None and self.regime_kind != "air" and \
-                self.regime_entry[0] <= limit + nm.CP:
-            return list(self.regime_entry[1]), 4
-        if self.carry is not None:
-            return list(self.carry), 5
-        return list(live), 6
+        chosen = None
+        earlier = [e for e in self.kept if e[0] <= limit]
+        if earlier:
+            chosen, rank = earlier[-1], 1
+        elif self.kept:
+            chosen, rank = self.kept[0], 2
+        self.chosen_time = None if chosen is None else chosen[0]
+        if chosen is None:
+            return list(live), 3
+        if not self.scaled:
+            return list(chosen[1]), rank
+        return scale(chosen[1], self.since(chosen[0]), self.exact), rank
 
 
 # -----------------------------------------------------------------------------
@@ -203,7 +202,8 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
     preroll (first sample of the job's PREROLL) and window_start. The record's
     gain word is that seen at the antenna, so a change shows LATENCY samples after
     the word changed. Returns the estimates of every burst, their ranks, the gain
-    log latched at the detection and the estimate of every gain period."""
+    log latched at the detection and the estimate of every gain period. Every search
+    passes at once."""
     latency = int(case["registers"]["AGC_LIMITS"]["LATENCY"])
     scaled = bool(case["registers"].get("AGC_CFG", {}).get("DC_SCALED", 0))
     raw = np.stack([rec["raw_re"], rec["raw_im"]], axis=-1)
@@ -243,7 +243,7 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
         if dc_count > 0:
             dc_count -= 1
 
-        # A step decided on this sample restarts the regime
+        # A step decided on this sample restarts the estimators at the antenna
         if n in steps:
             index, db = steps[n]
             db = int(min(max(db, -32), 31))
@@ -251,20 +251,16 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
             logged.append((index, db))
             dc_count = latency + DC_WINDOW
 
-        # History at the sample count after this sample
+        # Estimates of the sample count after this sample
         now = n + 1
         dc = [v for e in estimators for v in e.dc()]
-        if now % SNAP_PERIOD == 0:
-            selector.snapshot(now, dc)
-        if selector.started and selector.regime_entry is None and \
-                now >= selector.regime_time + REGIME_SETTLE:
-            selector.settle(now, dc)
+        selector.tick(now, dc)
         if pending and now == pending[0]["t0"] + detect_delay:
             burst = pending.pop(0)
             value, rank = selector.choose(burst["t0"], dc)
             log, full = bt.burst_gain_log(logged, burst["t0"], now)
             chosen.append({"dc": value, "rank": rank, "log": log, "log_full": full,
                            "periods": period_estimates(value, log, exact, scaled)})
-            selector.handover(value)
+            selector.passed(burst["t0"])
             air_ends.append(burst["t0"] - (nm.N - 1) + nm.SYM * burst["nsym"] + nm.N)
     return chosen

@@ -989,8 +989,8 @@ def test_dc_select():
     # units, 0.8 after the scaling.
     error = max(abs(a - b) for a, b in zip(exact[0]["dc"], new_dc))
     result("step in the training symbol takes the scaled pre-step estimate",
-           exact[0]["rank"] == 3 and error <= 1.5, f"rank {exact[0]['rank']}, error {error:.2f}")
-    result("burst right behind inherits it", exact[1]["rank"] == 5 and
+           exact[0]["rank"] == 1 and error <= 1.5, f"rank {exact[0]['rank']}, error {error:.2f}")
+    result("burst right behind takes the same estimate", exact[1]["rank"] == 1 and
            exact[1]["dc"] == exact[0]["dc"], f"rank {exact[1]['rank']}")
     gap = max(abs(a - b) for a, b in zip(exact[0]["dc"], loose[0]["dc"]))
     result("float and bit-true estimates agree", gap <= 1.0, f"largest difference {gap:.2f}")
@@ -1001,7 +1001,7 @@ def test_dc_select():
     flat = [[v for c in f["dc"] for v in (16 * c.real, 16 * c.imag)] for f in fronts]
     gap = max(abs(a - b) for f, c in zip(flat, loose) for a, b in zip(f, c["dc"]))
     result("float receiver takes the estimates of the rule",
-           [f["rank"] for f in fronts] == [3, 5] and gap < 1e-6 and
+           [f["rank"] for f in fronts] == [1, 1] and gap < 1e-6 and
            fronts[0]["step_index"] == 3010 and fronts[1]["step_index"] is None,
            f"ranks {[f['rank'] for f in fronts]}, difference {gap:.1e}")
     y = dcf.burst_samples(dc_record(dc64, [(2740, 60), (3010, 50)], []), fronts[0])
@@ -1034,7 +1034,7 @@ def test_dc_select():
            f"logs {decoy['log']} and {front['log']}, ranks {decoy['rank']} and {own['rank']}")
     front = replay.restarted(decoy, late)
     result("restarted search ignores the estimate of its own T0",
-           late["rank"] != decoy["rank"] and not np.array_equal(late["dc"], decoy["dc"]) and
+           not np.array_equal(late["dc"], decoy["dc"]) and
            np.array_equal(front["dc"], decoy["dc"]) and front["log"] == [] and
            len(front["periods"]) == 1, f"ranks {decoy['rank']} and {late['rank']}")
 
@@ -1042,7 +1042,7 @@ def test_dc_select():
     chosen = ds.run(rec, fixed, [first, second])[0]
     unscaled = [16 * v * 10.0 ** (6 / 20.0) for d in dc64 for v in d]
     error = max(abs(a - b) for a, b in zip(chosen["dc"], unscaled))
-    result("no scaling while DC_SCALED is clear", chosen["rank"] == 3 and error <= 8,
+    result("no scaling while DC_SCALED is clear", chosen["rank"] == 1 and error <= 8,
            f"rank {chosen['rank']}, error {error:.2f}")
 
     # Step 300 samples before T0, entries 700, 1404 and 2108 samples before T0
@@ -1053,7 +1053,7 @@ def test_dc_select():
     target = [16 * v * 10.0 ** (-4 / 20.0) for d in dc64 for v in d]
     error = max(abs(a - b) for a, b in zip(chosen["dc"], target))
     result("step late in the training symbol takes the entry before the cyclic prefix",
-           chosen["rank"] == 3 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
+           chosen["rank"] == 1 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
 
     # Steps in the cyclic prefix and late in the training symbol, the regime
     # between them settled before the second
@@ -1062,14 +1062,15 @@ def test_dc_select():
     chosen = ds.run(rec, case, [late_burst])[0]
     error = max(abs(a - b) for a, b in zip(chosen["dc"], target))
     result("two steps far apart in one burst keep the entries from before the first",
-           chosen["rank"] == 3 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
+           chosen["rank"] == 1 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
 
-    # Without a clean estimate before the steps only the live one is left
+    # PREROLL 1,400 samples before T0: the oldest estimate, 64 samples into it
     late = dict(first, preroll=2600, window_start=3944)
     rec = dc_record(dc64, [(2740, 60), (3010, 50)], bursts[:1])
     chosen = ds.run(rec, case, [late])[0]
-    result("no pre-step estimate without a settled regime before the step",
-           chosen["rank"] == 6, f"rank {chosen['rank']}")
+    error = max(abs(a - b) for a, b in zip(chosen["dc"], new_dc))
+    result("without an estimate before T0 - 1343 the oldest is taken",
+           chosen["rank"] == 2 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
 
     # No step: a periodic estimate of the PREROLL regime
     rec = dc_record(dc64, [], bursts[:1])
@@ -1112,7 +1113,7 @@ def test_dc_select():
     flat = [v for c in front["dc"] for v in (16 * c.real, 16 * c.imag)]
     loose = max(abs(a - b) for a, b in zip(flat, target))
     result("step after a settled ramp takes the entries at the ramp's last gain",
-           chosen["rank"] == 3 and error <= 1.5 and front["rank"] == 3 and loose <= 1.5,
+           chosen["rank"] == 1 and error <= 1.5 and front["rank"] == 1 and loose <= 1.5,
            f"rank {chosen['rank']}, error {error:.2f}, float rank {front['rank']}, "
            f"error {loose:.2f}")
 
@@ -1134,6 +1135,101 @@ def test_dc_select():
            ds.before_step([32, -16], -6, scaled=False) == [32, -16], f"dc_pre {dc_pre}")
 
 
+def test_dc_store():
+    dc64 = [(40, -25), (-30, 10), (15, 35), (-20, -40)]
+    case = {"registers": {"AGC_LIMITS": {"LATENCY": 4}, "AGC_CFG": {"DC_SCALED": 1}}}
+
+    def at_gain(db):
+        return [16 * v * 10.0 ** (db / 20.0) for d in dc64 for v in d]
+
+    def error(chosen, target):
+        return max(abs(a - b) for a, b in zip(chosen["dc"], target))
+
+    # The record rounds its DC to whole units at gain 70, up to 8 in raw x 16 units
+    def bound(db):
+        return 8.0 * 10.0 ** (db / 20.0) + 0.5
+
+    def replay(rec, bursts):
+        selector = {}
+        original = ds.Selector.choose
+
+        def spy(self, t0, live):
+            value = original(self, t0, live)
+            selector.setdefault("times", []).append(self.chosen_time)
+            selector["kept"] = list(self.kept)
+            return value
+        ds.Selector.choose = spy
+        try:
+            return ds.run(rec, case, bursts), selector
+        finally:
+            ds.Selector.choose = original
+
+    # Prefix 360 samples after the earlier burst has left the air, steps in the
+    # 64 samples before the prefix and in it
+    t0 = 4000
+    first = {"t0": t0, "nsym": 2, "preroll": 1632, "window_start": 2976}
+    end = t0 - (nm.N - 1) + 2 * nm.SYM + nm.N
+    second = {"t0": end + 360 + nm.SYM - 1, "nsym": 2, "preroll": end - 380,
+              "window_start": end - 380 + nm.PREROLL}
+    t1 = second["t0"]
+    bursts = [(t0 - (nm.SYM - 1), 3 * nm.SYM), (t1 - (nm.SYM - 1), 3 * nm.SYM)]
+    steps = [(t1 - 1313, 76), (t1 - 1227, 68), (t1 - 1141, 65)]
+    chosen, seen = replay(dc_record(dc64, steps, bursts), [first, second])
+    result("estimate settled after a burst end serves steps just before the prefix",
+           chosen[1]["rank"] == 1 and seen["times"][1] == end + ds.SETTLE_WINDOW and
+           error(chosen[1], at_gain(1)) <= bound(-5),
+           f"rank {chosen[1]['rank']}, taken at {seen['times'][1]} (end {end}), "
+           f"error {error(chosen[1], at_gain(1)):.2f}")
+
+    # Ramp with an attack step, then a late step: the sum is saturated once
+    late = {"t0": 6000, "nsym": 2, "preroll": 3500, "window_start": 4844}
+    steps = [(6000 - 1252, 62), (6000 - 1166, 30), (6000 - 1080, 38), (6000 - 98, 41)]
+    burst = [(6000 - (nm.SYM - 1), 3 * nm.SYM)]
+    chosen, seen = replay(dc_record(dc64, steps, burst), [late])
+    result("steps since an estimate are summed exactly and saturated once",
+           chosen[0]["rank"] == 1 and error(chosen[0], at_gain(41 - 64)) <= bound(-29),
+           f"rank {chosen[0]['rank']}, error {error(chosen[0], at_gain(41 - 64)):.2f}")
+
+    # Prefix right after the earlier burst, one step in the training symbol
+    second = {"t0": end + nm.SYM - 1, "nsym": 2, "preroll": end - 380,
+              "window_start": end - 380 + nm.PREROLL}
+    t1 = second["t0"]
+    bursts = [(t0 - (nm.SYM - 1), 3 * nm.SYM), (t1 - (nm.SYM - 1), 3 * nm.SYM)]
+    chosen, seen = replay(dc_record(dc64, [(t1 - 301, 75)], bursts), [first, second])
+    result("burst right behind with a step in its training symbol scales the same estimate",
+           chosen[1]["rank"] == 1 and seen["times"][1] == seen["times"][0] and
+           error(chosen[1], at_gain(11)) <= bound(5) and
+           error(chosen[0], at_gain(6)) <= bound(0),
+           f"ranks {chosen[0]['rank']} and {chosen[1]['rank']}, taken at {seen['times']}, "
+           f"errors {error(chosen[0], at_gain(6)):.2f} and {error(chosen[1], at_gain(11)):.2f}")
+
+    # First PREROLL 126 samples before T0 - 1343: the estimate 64 samples into it
+    early = {"t0": 4000, "nsym": 2, "preroll": 4000 - 1469, "window_start": 4000 - 125}
+    chosen, seen = replay(dc_record(dc64, [], bursts[:1]), [early])
+    result("first PREROLL takes the estimate 64 samples in, before the prefix",
+           chosen[0]["rank"] == 1 and seen["times"][0] == early["preroll"] + ds.EARLY_TAKE and
+           error(chosen[0], at_gain(6)) <= bound(0),
+           f"rank {chosen[0]['rank']}, taken at {seen['times'][0]}, "
+           f"error {error(chosen[0], at_gain(6)):.2f}")
+
+    # Kept store: eight newest, the later ones dropped when a search passes
+    selector = ds.Selector(exact=True, scaled=True)
+    selector.preroll(100)
+    for now in range(101, 8000):
+        selector.tick(now, [now] * 8)
+    times = [time for time, _ in selector.kept]
+    result("eight newest estimates kept", len(times) == ds.KEPT_DEPTH and
+           times == [704 * k for k in range(4, 12)], f"{times}")
+    selector.passed(6000)
+    selector.tick(8448, [0] * 8)
+    times = [time for time, _ in selector.kept]
+    result("a passed search drops the estimates after its T0 - 1343 and takes none",
+           times == [704 * k for k in range(4, 7)], f"{times}")
+    empty = ds.Selector(exact=True, scaled=True)
+    value, rank = empty.choose(500, [7] * 8)
+    result("current estimate before the first one kept", rank == 3 and value == [7] * 8)
+
+
 def main():
     workdir = tempfile.mkdtemp(prefix="pcn_model_")
     try:
@@ -1142,6 +1238,7 @@ def main():
         test_bittrue()
         test_gain_log()
         test_dc_select()
+        test_dc_store()
         test_fine_metric()
         test_offsets()
         test_cp_fraction()
