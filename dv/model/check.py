@@ -910,13 +910,112 @@ class Checker:
                         f"the burst's own (rank {front['own']['rank']}), at least {gap} dB "
                         f"apart")
 
+    def training_energy(self, front, timing, offsets, late=0):
+        """R of every antenna over the fine engine's 383 samples after timing, with the
+        model's estimate of each gain period less one error per antenna (raw LSB at
+        the final gain), corrected and brought to the final gain as the conditioning
+        does (interface specification, section 7.2). late moves every period boundary
+        that many samples after its step index."""
+        rec = self.rf()
+        position = timing + 1 - int(rec["sample"][0])
+        span = slice(position, position + 383)
+        if position < 0 or position + 383 > rec["raw"].shape[1]:
+            raise rc.RecordError(f"training samples after {timing} not recorded")
+        index = rec["sample"][span]
+        period = bt.sample_period(index, [(i + late, db) for i, db in front["log"]])
+        totals = np.array(bt.period_gains(front["log"]))
+        scaled = bool(self.case["registers"]["AGC_CFG"].get("DC_SCALED", 0))
+        energy = np.zeros(nm.NUM_ANT)
+        for a in range(nm.NUM_ANT):
+            estimates = np.array([complex(p[a]) for p in front["periods"]])
+            shift = 10.0 ** (-totals / 20.0) if scaled else np.ones(totals.size)
+            d = 16.0 * (rec["raw"][a, span] - (estimates + offsets[a] * shift)[period])
+            corr = self.case["registers"][f"IQ_CORR{a}"]
+            im = (corr["GAIN"] * d.imag + rg.signed(corr["PHASE"], 16) * d.real) / 2.0 ** 14
+            y = (d.real + 1j * im) * 10.0 ** (totals[period] / 20.0)
+            y = np.clip(y.real, -32768, 32767) + 1j * np.clip(y.imag, -32768, 32767)
+            energy[a] = float(np.sum(np.abs(y) ** 2))
+        return energy
+
+    def check_dc_power(self, options):
+        """SYNC_POWERx against the training energy that the model's DC estimate leaves,
+        on the design's own timing, for the jobs listed (every job by default). The
+        bound is the largest change that a DC error of dc_tol LSB at the final gain, in
+        any direction, makes to the energy, plus one count. The DC error that fits the
+        reported power is printed.
+
+        The sample at a step index may be taken at either gain. The design's fine
+        engine scales it as a sample of the period before the step, where section 7.2
+        puts it in the period after, and one sample moves the energy by more than the
+        bound, which is meant for the DC alone."""
+        _, syncs, _ = self.apb()
+        tolerance = float(options.get("dc_tol", 2.0))
+        listed = options.get("jobs")
+        directions = np.exp(2j * np.pi * np.arange(32) / 32)
+        base = self.dut_base()
+        for job, expect in self.expected_jobs():
+            if expect not in nm.SYNC_OUTCOMES or job.get("sync") is False:
+                continue
+            if listed is not None and job["index"] not in listed:
+                continue
+            name = f"dc_power job {job['index']}"
+            after = self.after_cycle(job)
+            found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
+            nth = self.occurrence(job, nm.SYNC_OUTCOMES)
+            sync = self.float_receptions()[job["index"]]
+            if len(found) <= nth or sync is None:
+                self.result(name, False, "no status" if len(found) <= nth else
+                            "float model found no burst")
+                continue
+            status = found[nth]
+            front = sync["front"]
+            timing = status["timing_index"] + (base if job.get("after_reset") else 0)
+            zero = np.zeros(nm.NUM_ANT, dtype=complex)
+            model = self.training_energy(front, timing, zero)
+            boundary = self.training_energy(front, timing, zero, late=1)
+            for a in range(nm.NUM_ANT):
+                if not (status["burst_mask"] >> a) & 1:
+                    continue
+                reported = status["power"][a]
+                expected = min(int(model[a]) >> 20, 0xFFFF)
+                other = min(int(boundary[a]) >> 20, 0xFFFF)
+
+                # Energy against the error's size along every direction
+                curves = []
+                for u in directions:
+                    offsets = zero.copy()
+                    points = []
+                    for size in (1.0, 2.0):
+                        offsets[a] = size * u
+                        points.append(self.training_energy(front, timing, offsets)[a])
+                    b = (points[1] - 2 * points[0] + model[a]) / 2.0
+                    curves.append((points[0] - model[a] - b, b))
+                bound = max(abs(s * tolerance + b * tolerance ** 2) for s, b in curves)
+                allowed = bound / 2.0 ** 20 + 1.0
+                fits = []
+                for s, b in curves:
+                    target = reported * 2.0 ** 20 + 2.0 ** 19 - model[a]
+                    roots = np.roots([b, s, -target]) if b else [target / s]
+                    fits += [float(r.real) for r in np.atleast_1d(roots)
+                             if abs(r.imag) < 1e-9 and r.real >= 0]
+                fit = f"{min(fits):.1f}" if fits else "no real"
+                near = min(abs(reported - expected), abs(reported - other))
+                either = f" ({other} with the step samples at the old gain)" \
+                    if other != expected else ""
+                self.result(f"{name} antenna {a}", near <= allowed,
+                            f"POWER{a} {reported}, {expected} with the model's estimate "
+                            f"(rule {front['rank']}){either}, allowed {allowed:.1f} for "
+                            f"{tolerance} LSB of DC, fits a DC {fit} LSB off the model's")
+
     def check_log_wait(self, options):
-        """With DC_SCALED set, a search request waits K + 2 cycles after its detection
-        for a gain log of K steps, and a request restarted on a stronger peak does not
-        wait again (interface specification, sections 3.3 and 3.4). The first request's
-        delay after its detection must exceed the restarted one's by exactly the first
-        log's wait, and the restarted log must hold a step, so that a second wait would
-        show."""
+        """With DC_SCALED set, a search request waits W cycles after its detection, K + 3
+        for a gain log of K steps and a scaled estimate, K + 2 for one taken as it is,
+        with 2 and 0 for an empty log, and a request restarted on a stronger peak does
+        not wait again (interface specification, sections 3.3, 3.4 and 7.6). The first
+        request's delay after its detection must exceed the restarted one's by exactly
+        the first request's wait, and the restarted log must hold a step, so that a
+        second wait would show. The model's choice of the first estimate tells whether
+        it is scaled."""
         _, syncs, _ = self.apb()
         records = rc.read_acq(self.outdir)
         for index in options.get("jobs", [0]):
@@ -951,12 +1050,22 @@ class Checker:
             # Gain logs of both peaks from the steps at the antenna before each request
             logs = [bt.burst_gain_log(self.antenna_steps(cycle), peak)[0]
                     for peak, cycle, _ in delays]
-            wait = len(logs[0]) + 2 if logs[0] else 0
+            sync = self.float_receptions()[job["index"]]
+            front = sync["front"] if sync is not None else None
+            first = front.get("restart_of", front) if front is not None else None
+            if first is None:
+                self.result(name, False, "the float model found no burst")
+                continue
+            scaled = first["rank"] in (1, 2)
+            wait = len(logs[0]) + (3 if scaled else 2) if logs[0] else (2 if scaled else 0)
+            if not self.case["registers"]["AGC_CFG"].get("DC_SCALED", 0):
+                wait = 0
             seen = delays[0][2] - delays[1][2]
             self.result(name, seen == wait and len(logs[1]) > 0,
                         f"first request {delays[0][2]} cycles after its detection (log of "
-                        f"{len(logs[0])}), restarted {delays[1][2]} (log of {len(logs[1])}), "
-                        f"difference {seen}, expected {wait}")
+                        f"{len(logs[0])}, estimate rule {first['rank']}), restarted "
+                        f"{delays[1][2]} (log of {len(logs[1])}), difference {seen}, "
+                        f"expected {wait}")
 
     # -------------------------------------------------------------------------
     # EVM loss against the float model, job by job
@@ -1781,6 +1890,7 @@ class Checker:
                  ("kept", self.check_kept), ("abort", self.check_abort),
                  ("gain_log", self.check_gain_log),
                  ("restart_dc", self.check_restart_dc), ("log_wait", self.check_log_wait),
+                 ("dc_power", self.check_dc_power),
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
                  ("backend", self.check_backend), ("figures", self.check_figures),
                  ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate)]
