@@ -50,6 +50,37 @@ reference model of that release.
        bursts 52 to 64 dB above the listening level 10 to 17 dB worse
        than the float model, because the 64 dB step overshoots there. It
        was not taken.
+   * - ``test:case-dc_rule3_after_burst_end``,
+       ``test:case-dc_rule3_ramp_then_step``,
+       ``test:case-dc_rule3_training_step_after_burst``,
+       ``test:case-dc_first_preroll_own_prefix``
+     - The design still keeps and chooses DC estimates by the rule of
+       release 1.1, and each burst takes an estimate that averages its own
+       cyclic prefix or training symbol, where the store and the choice of
+       the interface specification (section 7.6) take one from before
+       ``T0 - 1343``. Within eight bins of DC the design reaches -0.18,
+       -19.43, -20.65 and +0.49 dB against -26.68, -32.08, -32.87 and
+       -40.52 dB for the float model (``evm_dc``), and ``SYNC_POWERx`` fit
+       a subtracted DC 36 to 43, 18 to 25 and 6 to 8 LSB off the model's
+       estimate in the first, second and fourth case (``dc_power``).
+   * - ``test:case-dc_step_after_ramp``
+     - Job 0 takes the kept estimate of the rule of the interface
+       specification (section 7.6) in the float model and the estimate of
+       the rule of release 1.1 in the design, -31.33 against -33.71 dB
+       within eight bins of DC (``evm_dc``).
+   * - ``test:case-restart_search_dc``
+     - The ``log_wait`` check expects the wait of a search with a scaled
+       estimate, ``K + 3`` cycles (interface specification, section 3.4),
+       and the design waits ``K + 2`` (4 cycles for a log of two steps).
+   * - ``test:case-dc_attack_fixed``
+     - With ``DC_SCALED`` clear, the estimate taken at the listening gain
+       keeps noise of about 16 LSB per component, which is subtracted at
+       full size after the attack step of 32 dB. The bit error rate is
+       5.48e-3 against 1e-3, and the design equals the float model that
+       follows the rule (-11.75 against -11.74 dB within eight bins of DC,
+       -26.90 dB over the burst). With the exact DC the float model
+       reaches -33.19 and -32.03 dB. The loss is the DC rule's own
+       (interface specification, section 7.6).
    * - ``test:case-gain_log_overflow_data``
      - Job 0 of ``gain_log_overflow``, the burst whose gain log
        overflows, makes 3 errors in the 1,650 bits of its second data
