@@ -1794,23 +1794,26 @@ removes the exact DC.
      - Data subcarriers within eight bins of the DC bin (dB)
      - Whole burst (dB)
    * - ``dc_step_in_training``
-     - 1.0
+     - 1.3
      - 0.0
    * - ``dc_step_gap_training``
-     - 1.0
+     - 1.3
      - 0.0
    * - ``dc_prev_step_burst``, first and second burst
-     - 1.2 and 0.6
+     - 1.1 and 0.6
      - 0.0
    * - ``dc_fixed_step_two``
-     - 3.9
+     - 4.0
      - 0.1
    * - ``dc_fixed_step``, three steps, ``DC_SCALED`` clear
-     - 6.0
-     - 0.2
+     - 6.1
+     - 0.3
    * - ``dc_step_late_training``, four steps, ``DC_SCALED`` set
-     - 0.6
-     - 0.1
+     - 0.7
+     - 0.3
+   * - ``dc_attack_fixed``, attack step, ``DC_SCALED`` clear
+     - 21.5
+     - 5.1
 
 The loss is largest with a fixed DC across gain steps
 (``dc_fixed_step_two`` and ``dc_fixed_step``), because the error of an estimate taken before the

@@ -2258,6 +2258,114 @@ run of each case with ``make case-<case>`` gave the results below.
        clear. The second job read 5 steps and was decoded without bit
        error
 
+The cases below place a burst where the store of DC estimates of the
+interface specification (section 7.6) must reach back to an estimate taken
+no later than its ``T0 - 1343``. Each checks the burst's status, events,
+framing, bit errors, demapping, and EVM over the burst and within eight
+bins of DC against the float model (at most 0.3 dB worse). The
+``dc_power`` check compares ``SYNC_POWERx`` with the training energy that
+the model's estimate leaves, over the 383 samples after the design's own
+``timing_index`` and conditioned as section 7.2 states. Its bound is the
+largest change of that energy for a DC error of 2 LSB at the final gain in
+any direction, plus one count, and it prints the DC error that fits the
+reported power. The sample at a step index is accepted at either gain,
+because the fine engine of release 1.1 scales it with the period before
+the step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Content
+   * - ``dc_rule3_after_burst_end``
+     - AGC at reset values with ``MAX_GAIN`` 80 and ``IFO_RANGE`` 400, no
+       DC, noise 15 dB under ``TARGET`` at gain 80. QPSK burst A (three
+       data symbols, 21 dB above the noise, ``eps`` -165.26) takes one step
+       in its prefix. Job B starts its PREROLL 380 samples before A leaves
+       the air, and burst B (25 dB above the noise, ``eps`` 92.53) starts
+       its prefix 360 samples after. B's steps of +6, -8 and -3 dB reach
+       the antenna at ``T0 - 1313``, ``T0 - 1227`` and ``T0 - 1141``
+       (``STEP_INDEX`` 10,339, ``GAIN`` 69). B must take the estimate
+       taken 272 samples after A's end, at ``T0 - 1367``
+   * - ``dc_rule3_ramp_then_step``
+     - Three 64QAM bursts of one data symbol, about 30 dB above noise at
+       ``TARGET``, one every 3,700 samples, with a DC of 400 LSB per
+       component at gain word 64 that scales with the gain and
+       ``DC_SCALED`` set. The second climbs in four steps to ``T0 - 1835``
+       and takes -8, -32 (attack) and +8 dB in its prefix and +3 dB at
+       ``T0 - 147``. It must take the estimate of ``T0 - 1563`` scaled by
+       the exact sum of the steps since, -29 dB (``dc_power`` on job 1)
+   * - ``dc_rule3_training_step_after_burst``
+     - The AGC and DC of ``dc_prev_step_burst`` with 35 dB SNR. Two pairs
+       of 256QAM bursts, the second of each starting its prefix where the
+       first has left the air, 5 dB weaker in the first pair and 5 dB
+       stronger in the second. Each second burst takes one step of 3 dB in
+       its training symbol (+3 at ``T0 - 505``, -3 at ``T0 - 953``) and
+       must take the estimate that the burst before it took, scaled by the
+       step
+   * - ``dc_first_preroll_own_prefix``
+     - The first job after reset, AGC off, noise of 2 LSB, no DC, a flat
+       16QAM burst of 250 LSB rms at ``eps`` 190.2 (``IFO_RANGE`` 400), the
+       window opening 125 samples before T0. PREROLL starts at ``T0 -
+       1469`` and its settling window ends 82 samples into the prefix. The
+       burst must take the estimate taken 64 samples into PREROLL
+   * - ``dc_attack_fixed``
+     - Reset AGC, ``DC_SCALED`` clear, no DC, noise at ``TARGET``, a
+       256QAM burst at 30 dB SNR and 35 dB above the noise that takes an
+       attack step of 32 dB in its prefix. It measures the row of the
+       loss table of the interface specification (section 7.6) for this
+       case
+
+``make case-NAME`` on the RTL of release 1.1, with the model of the store
+and choice of the interface specification (section 7.6), gave the results
+below as RTL / float model / float model with the exact DC, in dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Burst
+     - EVM
+     - EVM within 8 bins of DC
+     - Result
+   * - ``dc_rule3_after_burst_end``, B
+     - -16.68 / -27.31 / -27.36
+     - -0.18 / -26.68 / -29.20
+     - Fails ``evm``, ``evm_dc``, ``dc_power`` (a DC 36 to 43 LSB off)
+       and ``ber`` (8 errors)
+   * - ``dc_rule3_ramp_then_step``, second
+     - -30.84 / -31.16 / -32.01
+     - -19.43 / -32.08 / -33.27
+     - Fails ``evm``, ``evm_dc`` and ``dc_power`` (18 to 25 LSB off)
+   * - ``dc_rule3_training_step_after_burst``, second bursts
+     - -31.08 / -32.30 / -32.30 and -36.68 / -37.03 / -37.03
+     - -20.65 / -32.87 / -32.84 and -29.81 / -36.57 / -36.70
+     - Fails ``evm``, ``evm_dc`` and ``ber`` (2.39e-3)
+   * - ``dc_first_preroll_own_prefix``
+     - -17.47 / -43.31 / -44.01
+     - +0.49 / -40.52 / -45.62
+     - Fails ``evm``, ``evm_dc``, ``dc_power`` (6 to 8 LSB off) and ``ber``
+       (17 errors)
+   * - ``dc_attack_fixed``
+     - -26.90 / -26.90 / -32.03
+     - -11.75 / -11.74 / -33.19
+     - Fails ``ber`` (5.48e-3), the rule's own loss
+
+In ``dc_rule3_ramp_then_step`` the design's ``SYNC_POWERx`` equal to the
+count the energy of the estimate of ``T0 - 1563`` scaled by -21 dB, the
+sum of the steps saturated to -32 after the attack step and then raised
+by +8 and +3. ``dc_rule3_training_step_after_burst`` shows its fault
+through the EVM only, because the error of its estimate changes the
+training energy by less than the bound. The same runs left
+``dc_step_after_ramp`` failing ``evm_dc`` (-31.33 against -33.71 dB in
+job 0) and ``restart_search_dc`` failing ``log_wait`` (a wait of 4 cycles
+where a scaled estimate asks for 5). Every other ``dc_*`` case, ``smoke``,
+``gain_log_kept``, ``restart_search_dc`` apart from its wait,
+``limit_strong_neighbour``, ``kept_search_step``,
+``kept_search_step_scaled``, ``kept_search_late_dc`` and ``dc_carry_over``
+kept its result. ``make test-stress`` was not run with this model.
+
 5.10 Signal level sweep
 -----------------------
 
