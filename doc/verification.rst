@@ -2352,10 +2352,10 @@ below as RTL / float model / float model with the exact DC, in dB.
      - -11.75 / -11.74 / -33.19
      - Fails ``ber`` (5.48e-3), the rule's own loss
 
-In ``dc_rule3_ramp_then_step`` the design's ``SYNC_POWERx`` equal to the
-count the energy of the estimate of ``T0 - 1563`` scaled by -21 dB, the
-sum of the steps saturated to -32 after the attack step and then raised
-by +8 and +3. ``dc_rule3_training_step_after_burst`` shows its fault
+In ``dc_rule3_ramp_then_step`` the design's ``SYNC_POWERx`` match, to the
+count, the energy that the estimate of ``T0 - 1563`` leaves when scaled by
+-21 dB, the sum of the steps saturated to -32 after the attack step and
+then raised by +8 and +3. ``dc_rule3_training_step_after_burst`` shows its fault
 through the EVM only, because the error of its estimate changes the
 training energy by less than the bound. The same runs left
 ``dc_step_after_ramp`` failing ``evm_dc`` (-31.33 against -33.71 dB in
