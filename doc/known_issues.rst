@@ -66,6 +66,15 @@ reference model of that release.
        bursts 52 to 64 dB above the listening level 10 to 17 dB worse
        than the float model, because the 64 dB step overshoots there. It
        was not taken.
+   * - ``test:case-dc_attack_fixed``
+     - With ``DC_SCALED`` clear, the estimate taken at the listening gain
+       keeps noise of about 16 LSB per component, which is subtracted at
+       full size after the attack step of 32 dB. The bit error rate is
+       5.48e-3 against 1e-3, and the design equals the float model that
+       follows the rule (-11.75 against -11.74 dB within eight bins of DC,
+       -26.90 dB over the burst). With the exact DC the float model
+       reaches -33.19 and -32.03 dB. The loss is the DC rule's own
+       (interface specification, section 7.6).
    * - ``test:case-level_step1_40``, ``test:case-level_step1_45``
      - With ``MAX_STEP`` 1 the AGC climbs from 64 by 1 dB every 86 samples,
        and the searches of listen candidates on the noise freeze it at 91
