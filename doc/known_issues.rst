@@ -35,22 +35,16 @@ reference model of that release.
        0.01 dB (-31.48 against -31.49 dB), and to 0.02 dB within eight
        bins of DC (-21.40 against -21.38 dB). The errors sit next to DC,
        where the estimates of the rule carry the DC of six gain periods.
-   * - ``test:case-dc_settle_snapshot``
-     - The float model still follows the DC rule of release 1.1, under
-       which this burst takes the 272-sample estimate of the settling
-       window, taken 32 samples after its ``T0 - 1343``. The design
-       follows the interface specification (section 7.6) and takes the
-       estimate 64 samples into PREROLL, which lies before that sample.
-       It reaches -30.29 dB within eight bins of DC against -34.00 dB for
-       the float model, and -32.07 against -32.15 dB over the burst
-       (``make case-dc_settle_snapshot`` on the current RTL).
-   * - ``test:case-restart_search_dc``
-     - The check of the search request's wait expects ``K + 2`` cycles,
-       the wait of release 1.1. The restarted burst's estimate is scaled
-       by a step, and the interface specification (section 3.4) gives
-       ``K + 3`` cycles for it. The request waits 5 cycles for a log of 2
-       steps, and every other check of the case passes (``make
-       case-restart_search_dc`` on the current RTL).
+   * - ``test:case-dc_first_preroll_own_prefix``
+     - The first burst after reset takes the estimate of the first 64
+       samples of its PREROLL, as the float model does (``SYNC_POWERx`` fit
+       the model's estimate within 0.3 LSB on every antenna), and within
+       eight bins of DC it is within 0.19 dB of the float model (-40.33
+       against -40.52 dB). Over the whole burst, at about 42 dB SNR, the
+       design reaches -42.96 dB against -43.31 dB for the float model, 0.35
+       dB against the 0.3 dB that the case allows. The EVM target of the
+       requirements is set at 30 dB SNR, and this case runs far above it,
+       where the word widths of the receive side show.
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack
