@@ -186,8 +186,10 @@
 #define PCN_GAIN_STATUS_GAIN_MASK             0x0000007Fu
 #define PCN_GAIN_STATUS_STEP_DB_SHIFT         8u
 #define PCN_GAIN_STATUS_STEP_DB_MASK          0x00003F00u
-#define PCN_GAIN_STATUS_RESET                 0x00000000u
+#define PCN_GAIN_STATUS_RESET                 0x00000040u
 
+#define PCN_STEP_INDEX_STEP_INDEX_SHIFT       0u
+#define PCN_STEP_INDEX_STEP_INDEX_MASK        0xFFFFFFFFu
 #define PCN_STEP_INDEX_RESET                  0x00000000u
 
 #define PCN_JOB_DONE_INFO_TAG_SHIFT           0u
@@ -232,6 +234,7 @@
 #define PCN_SYNC_POWER23_POWER3_SHIFT         16u
 #define PCN_SYNC_POWER23_POWER3_MASK          0xFFFF0000u
 #define PCN_SYNC_POWER23_RESET                0x00000000u
+
 #define PCN_SYNC_APPLIED_EPS_APPLIED_SHIFT    0u
 #define PCN_SYNC_APPLIED_EPS_APPLIED_MASK     0x0003FFFFu
 #define PCN_SYNC_APPLIED_CP_USED_SHIFT        24u
@@ -239,6 +242,7 @@
 #define PCN_SYNC_APPLIED_TAG_SHIFT            29u
 #define PCN_SYNC_APPLIED_TAG_MASK             0xE0000000u
 #define PCN_SYNC_APPLIED_RESET                0x00000000u
+
 #define PCN_SYNC_GAIN_STEPS_SHIFT             0u
 #define PCN_SYNC_GAIN_STEPS_MASK              0x0000001Fu
 #define PCN_SYNC_GAIN_LOG_FULL_SHIFT          8u
@@ -327,6 +331,10 @@
 #define PCN_ACQ_TUNE_IFO_CHARGE_SHIFT         8u
 #define PCN_ACQ_TUNE_IFO_CHARGE_MASK          0x00000F00u
 #define PCN_ACQ_TUNE_RESET                    0x00000408u
+
+/* -----------------------------------------------------------------------------
+ * TRACK_CFG (RW)
+ * ----------------------------------------------------------------------------- */
 #define PCN_TRACK_CFG_CP_WEIGHT_SHIFT         0u
 #define PCN_TRACK_CFG_CP_WEIGHT_MASK          0x0000001Fu
 #define PCN_TRACK_CFG_CP_WEIGHT_MAX           16u
