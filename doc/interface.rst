@@ -156,16 +156,23 @@ burst raises ``JOB_TIMEOUT`` and the block listens for the next job.
 ``SAMPLE_COUNT`` counts ``rf_valid_i`` strobes since reset. The first strobe
 after reset is sample 0, and the count wraps at 2^32. A sample's index is the
 count before its own strobe. Every time in this section is a sample index.
+The strobe is registered before it is counted, so a read of
+``SAMPLE_COUNT`` includes a strobe only when its access phase lies two or
+more cycles after the strobe's cycle.
 
 Because the count wraps, two indices are compared by their difference. In
 this specification ``a >= b`` for sample indices means that ``(a - b) mod
 2^32`` is below 2^31, and the block compares every pair of indices, window
 bounds, step indices and estimate times included, in this way. A window is
-therefore judged correctly only while ``window_start`` lies within 2^31
-samples (about 23.9 s) of ``SAMPLE_COUNT`` when the job is taken. Firmware
-must push jobs no further ahead than that, and must not leave a job in the
-queue for more than 2^31 samples after its window has ended, because such a
-window reads as a future one and the job then waits in IDLE.
+therefore judged correctly only while its start and its end
+(``window_start + window_len``) both lie less than 2^31 samples (about
+23.9 s) ahead of ``SAMPLE_COUNT`` when the job is taken. A job whose end
+lies more than 2^31 samples ahead reads as a window already over and is
+retired at once with ``JOB_TIMEOUT``, even when its start lies within the
+bound. Firmware must push jobs no further ahead than that, and must not
+leave a job in the queue for more than 2^31 samples after its window has
+ended, because such a window reads as a future one and the job then waits
+in IDLE.
 
 A job names a window ``[window_start, window_start + window_len)``. The
 block detects a burst by the cyclic-prefix correlation peak of its training
@@ -1145,11 +1152,15 @@ as follows.
 
    * - Case
      - Outcome
-   * - ``RX_JOB`` written while eight jobs are queued
-     - The push is dropped and ``QUEUE_FULL`` set. A job leaving the queue in
-       the same cycle does not make room for it
-   * - ``RX_JOB`` written in the cycle a job leaves the queue, fewer than
-       eight queued
+   * - ``RX_JOB`` push reaching the queue while eight jobs are queued
+     - A push reaches the queue in the cycle after the access phase of its
+       write. It is dropped and ``QUEUE_FULL`` set when eight jobs are
+       queued in that cycle, and a job leaving the queue in that cycle does
+       not make room for it. A write whose access phase falls in the cycle
+       in which the head job is taken (the last cycle in which ``COUNT``
+       reads 8) is therefore accepted, and one a cycle earlier is dropped
+   * - ``RX_JOB`` push reaching the queue in the cycle a job leaves it,
+       fewer than eight queued in that cycle
      - Both happen. The pushed job goes behind every job still queued
    * - W1C write to a bit in the cycle an event sets it
      - The bit stays set
@@ -1229,6 +1240,9 @@ The block reacts to faults and exceptional cases as listed below.
    * - Status not consumed before the next
      - Overwritten
      - ``STATUS_OVERWRITTEN``, ``ERROR``
+
+A push with a zero field that reaches the queue while eight jobs are
+queued is dropped with ``BAD_JOB`` alone, without ``QUEUE_FULL``.
 
 A fine search reports one outcome, taken in the order of the table: a
 search with a sample overwritten in the capture buffer is a false alarm
@@ -1367,23 +1381,22 @@ go last.
 
 Data subcarriers carry Gray-mapped square QAM with unit mean energy. Each
 axis carries ``m = B/2`` bits ``b0..b(m-1)`` on the PAM levels
-``+-1, +-3, .., +-(2^m - 1)``, scaled by ``1/sqrt(2(M-1)/3)``. Bit ``b0`` is 0
-for positive levels. For ``j >= 1``, bit ``bj`` is 0 on the outer half of
-the levels that ``b0..b(j-1)`` leave. With ``y`` the equalized value in PAM
-units, the bit metrics are
+``+-1, +-3, .., +-(2^m - 1)``, scaled by ``1/sqrt(2(M-1)/3)``. With ``y``
+the equalized value in PAM units, the bit metrics are given below, and bit
+``bj`` is 0 on the levels where its metric ``mj`` is positive.
 
 .. code-block:: text
 
    m0 = y
    mj = |m(j-1)| - 2^(m-j)      for j = 1 .. m-1
 
-so that 64QAM, for example, has ``m1 = |y| - 4`` and ``m2 = ||y| - 4| - 2``.
-
-and the LLR of bit ``bj`` is ``sat6(round(mj x W x LLR_SCALE / 32))``, where
-``round`` rounds half away from zero,
-``W = min(CSI / CSI_ref, 255/16)`` quantized down to 1/16, ``CSI = sum_a
-|H_a|^2`` of the subcarrier and ``CSI_ref`` the mean CSI over the burst's
-738 trained bins. ``sat6`` limits to -31..31.
+64QAM, for example, has ``m1 = |y| - 4`` and ``m2 = ||y| - 4| - 2``, so
+with ``b0 = 0`` and ``b1 = 1`` bit ``b2`` is 0 on level 1 and 1 on level 3.
+The LLR of bit ``bj`` is ``sat6(round(mj x W x LLR_SCALE / 32))``, where
+``round`` rounds half away from zero, ``W = min(CSI / CSI_ref, 255/16)``
+quantized down to 1/16, ``CSI = sum_a |H_a|^2`` of the subcarrier and
+``CSI_ref`` the mean CSI over the burst's 738 trained bins. ``sat6`` limits
+to -31..31.
 
 6 Lost symbols and overrun
 ==========================
@@ -1393,8 +1406,10 @@ the 825-beat skid buffer, then stalls the receive chain. A symbol whose
 samples were overwritten before they were read is lost. Its LLRs are sent as
 zeros with ``LOST`` set, so the job keeps its exact LLR count. When the
 training symbol is lost, every LLR of the job is zero with ``LOST`` set and
-``EPS_INT_VALID`` is clear. Every lost symbol sets ``OVERRUN`` and counts in
-``CNT_LOST_SYMBOL``.
+``EPS_INT_VALID`` is clear. Every symbol whose own samples were overwritten,
+the training symbol included, sets ``OVERRUN`` and counts once in
+``CNT_LOST_SYMBOL``. A data symbol sent as zeros only because the training
+symbol was lost does not count.
 
 ``JOB_DONE_INFO`` describes only the last completed job. After a stall the
 skid buffer can release several short jobs within a few hundred cycles, and
