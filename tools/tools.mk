@@ -13,6 +13,9 @@ EQC_BIN ?= eqcheck
 # $(call sim_run,FILELIST,TOP,SEED,PLUSARGS)
 sim_run = $(SIM_BIN) sim -f $(1) --top $(2) --seed $(3) $(4)
 
+# Error and fatal lines of a simulation log, for the judgement of listed tests
+SIM_ERROR_LINES := ^(ERROR|FATAL):
+
 # Same run with a second top that dumps a VCD of a window of cycles, and
 # unpacked arrays in the dump
 # $(call sim_dump,FILELIST,TOP,SEED,PLUSARGS,DUMP_FILE,DUMP_TOP)
