@@ -134,7 +134,8 @@ test: | $(RESULTS)
 	rm -f $(FIGURES)/*
 	$(MAKE) --no-print-directory -k test-units test-model test-cases test-random test-streams \
 	  test-stress test-stats test-evm-stats || true
-	$(PYTHON) scripts/summarize.py $(RESULTS) doc/known_issues.rst
+	$(PYTHON) scripts/summarize.py $(RESULTS) doc/known_issues.rst \
+	  --sim-error '$(SIM_ERROR_LINES)'
 
 test-units: $(addprefix unit-,$(UNITS))
 test-random: $(addprefix random-,$(RANDOM_CASES))

@@ -41,6 +41,7 @@ coverage:
 	@$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j$(COV_JOBS) \
 	  $(addprefix $(COV_DIR)/status/,$(COV_RUNS)) || true
 	@$(PYTHON) scripts/coverage_report.py --min $(COV_MIN) --known doc/known_issues.rst \
+	  --runs $(COV_DIR)/run --sim-error '%(Error|Fatal)' \
 	  --exclusions dv/coverage_exclusions.txt --status $(COV_DIR)/status \
 	  --merged $(COV_DIR)/merged.dat --expect $(words $(COV_RUNS)) \
 	  $$(ls $(COV_DIR)/data/*.dat 2>/dev/null) > $(COV_DIR)/report.txt; \

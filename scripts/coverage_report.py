@@ -10,6 +10,8 @@ import re
 import subprocess
 import sys
 
+import summarize
+
 RTL_ROOT = "rtl/"
 RTL_SKIP = ("rtl/macros/",)
 EXCLUSION_LINE = re.compile(r"^(\S+?):(\d+)(?:-(\d+))?(?::(line|branch))?\s+(\S.*)$")
@@ -124,6 +126,8 @@ def main():
     parser.add_argument("--merged", required=True)
     parser.add_argument("--expect", type=int, required=True, help="number of runs")
     parser.add_argument("--known", help="known-issues document naming failing tests")
+    parser.add_argument("--runs", help="folder of the runs' logs")
+    parser.add_argument("--sim-error", help="regular expression of a simulation log's error lines")
     parser.add_argument("data", nargs="*")
     args = parser.parse_args()
 
@@ -134,16 +138,25 @@ def main():
     if len(runs) != args.expect:
         problems.append(f"{len(runs)} run results for {args.expect} runs")
     failed = [name for name, (state, _) in runs.items() if state != "PASS"]
-    # A failing test listed as a known issue still counts its coverage
-    known = set()
-    if args.known:
-        known = set(re.findall(r"``test:([A-Za-z0-9_.-]+)``", pathlib.Path(args.known).read_text()))
+    # A failing test listed as a known issue still counts its coverage, when it
+    # fails only on the checks that its entry names
+    listed = summarize.listed_failures(args.known) if args.known else {}
+    error_line = re.compile(args.sim_error) if args.sim_error else None
     for name in failed:
         stem, kind = name.rsplit(".", 1)
-        if f"{kind}-{stem}" in known:
-            print(f"known issue, fails as listed: {kind}-{stem}")
-        else:
+        test = f"{kind}-{stem}"
+        if test not in listed:
             problems.append(f"run {name} failed")
+            continue
+        try:
+            if kind != "case" or not args.runs or error_line is None:
+                raise summarize.Rejected("no reading of its logs for a listed run of this kind")
+            outdir = pathlib.Path(args.runs) / name
+            checks = summarize.judge_listed(
+                listed[test], lambda: summarize.case_failures(outdir, error_line))
+            print(f"known issue, fails as listed: {test} ({', '.join(checks)})")
+        except summarize.Rejected as reason:
+            problems.append(f"run {name} failed, listed as a known issue, but {reason}")
 
     if len(args.data) != args.expect:
         problems.append(f"{len(args.data)} coverage files for {args.expect} runs")
