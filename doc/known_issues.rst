@@ -9,8 +9,14 @@ Pecan-RX known issues
 1 Failing tests
 ===============
 
-The tests below fail on the current design. Each stays in the suite, and
-``make test`` reports it as a known issue and does not fail on it. The
+The tests below fail on the current design and stay in the suite. Each
+entry ends with one ``fails: <check>`` for every check that is expected to
+fail, naming a ``FAIL`` line of the test's checker by its label before the
+colon, a failed testbench check of the simulator log by ``testbench`` and
+the start of its message, or a verdict of the EVM statistics by its group
+and the start of its criterion. ``make test`` and ``make coverage`` accept
+a listed test only when its simulation ran to its end without an assertion
+and it failed on named checks alone, and fail on any other failure. The
 figures are from ``make test``, except for those of the stress streams and
 of the long EVM statistics, which are from ``make test-stress-long`` and
 ``make test-evm-stats-long``. Both ran on the RTL of release 1.1 with the
@@ -29,12 +35,16 @@ reference model of that release.
        of the float model (-31.78 against -31.82 dB), also within eight
        bins of DC (-26.00 against -25.96 dB), where the DC rule's own loss
        leaves the errors.
+
+       ``fails: ber job 0``
    * - ``test:case-dc_ramp6_scaled``
      - Six upward gain steps inside the training symbol. The bit error rate
        is 1.64e-3 against 1e-3. The burst is equal to the float model to
        0.01 dB (-31.48 against -31.49 dB), and to 0.02 dB within eight
        bins of DC (-21.40 against -21.38 dB). The errors sit next to DC,
        where the estimates of the rule carry the DC of six gain periods.
+
+       ``fails: ber job 1``
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack
@@ -49,7 +59,10 @@ reference model of that release.
        the RTL of release 1.0. It detected full scale, but decoded
        bursts 52 to 64 dB above the listening level 10 to 17 dB worse
        than the float model, because the 64 dB step overshoots there. It
-       was not taken.
+       was not taken. The testbench's wait for the job to complete times out
+       and ends the case.
+
+       ``fails: testbench DONE 0 timed out``
    * - ``test:case-gain_log_overflow_data``
      - Job 0 of ``gain_log_overflow``, the burst whose gain log
        overflows, makes 3 errors in the 1,650 bits of its second data
@@ -61,22 +74,34 @@ reference model of that release.
        The float model does not acquire the kept burst and gives no figure
        for it. Every other check passes, also in ``gain_log_overflow``,
        which does not count the burst's bit errors.
-   * - ``test:case-level_step1_40``, ``test:case-level_step1_45``
+
+       ``fails: ber job 0``
+   * - ``test:case-level_step1_40``
      - With ``MAX_STEP`` 1 the AGC climbs from 64 by 1 dB every 86 samples,
        and the searches of listen candidates on the noise freeze it at 91
-       before the burst (one false alarm). A burst 40 or 45 dB above the
+       before the burst (one false alarm). A burst 40 dB above the
        listening level then arrives above ``TARGET`` and takes its last
        steps inside the training symbol. Antenna 1 clips on 4 of the 230
-       training samples at the final gain (22 of 228 at 45 dB) and leaves
-       the burst mask (0xD, ``CNT_EXCLUDED`` 1). At 40 dB the burst is
-       decoded from three antennas at -31.07 dB (float model -31.03 dB). At
-       45 dB the integer offset is 1 instead of 0, and the EVM is 12.76 dB
-       (float model 15.79 dB).
+       training samples at the final gain and leaves the burst mask (0xD,
+       ``CNT_EXCLUDED`` 1). The burst is decoded from three antennas at
+       -31.07 dB (float model -31.03 dB).
+
+       ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``
+   * - ``test:case-level_step1_45``
+     - The same at 45 dB, where antenna 1 clips on 22 of 228 training
+       samples at the final gain and leaves the burst mask. The integer
+       offset is 1 instead of 0, and the EVM is 12.76 dB (float model
+       15.79 dB).
+
+       ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``,
+       ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
        900 cycles that the interface specification (section 3.4) gives for
        one false alarm.
+
+       ``fails: latency job 0``
    * - ``test:evm_stats_long``
      - One burst of 400 is 0.31 dB worse in the design than in the float
        model (``evm_stats_s10`` job 1, 256QAM, 30 dB, six symbols, 18 ppm:
@@ -87,6 +112,8 @@ reference model of that release.
        -19,874). Given the design's fraction, the float model is within
        0.04 dB of the design. Every other criterion of the run passes. The
        run is outside ``make test``.
+
+       ``fails: 256QAM 30 dB NSYM 6: design against float``
    * - ``test:stress-12``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. Job 3, a two-symbol 64QAM burst and the first job
