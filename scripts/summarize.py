@@ -206,7 +206,7 @@ def named(failure, checks):
 def judge(failures, checks):
     """Names of the listed checks that failed, or Rejected."""
     if not failures:
-        raise Rejected("it failed, but no check of its logs failed")
+        raise Rejected("no check of its logs failed")
     seen = []
     for failure in failures:
         check = named(failure, checks)
