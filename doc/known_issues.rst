@@ -125,6 +125,8 @@ reference model of that release.
        bound) and none with the true DC. The loss is the DC rule's own, and
        the design is 0.12 dB behind the float model (-24.15 against
        -24.27 dB in symbol 1).
+
+       ``fails: ber job 3 (burst, decode)``
    * - ``test:stress-16``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. Job 20, a one-symbol 256QAM burst without fault and
@@ -133,6 +135,8 @@ reference model of that release.
        (rule 5, the estimate of the previous burst) makes the same 18
        errors at -27.42 dB against the design's -27.40 dB, and none with
        the true DC (-35.81 dB). The loss is the DC rule's own.
+
+       ``fails: ber job 20 (burst, lossy)``
    * - ``test:stress-20``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. In job 2, a one-symbol 64QAM burst, listen antenna 0
@@ -147,6 +151,9 @@ reference model of that release.
        outcome for a listen antenna that goes dead after PREROLL, and the
        verification specification (section 6.12) starts every fault 64
        samples before PREROLL, which this draw does not.
+
+       ``fails: testbench STRESS: job 2 (burst) should end without LLRs, seen
+       decode``
 
 
 2 Unmet targets and open work
