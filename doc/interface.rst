@@ -333,6 +333,28 @@ QPSK burst of 200 symbols fell from about -28 dB to -21.0 dB of EVM over its
 last ten symbols, while one of 100 symbols ended at -28.1 dB
 (``limit_sampling_drift``).
 
+The channel estimate follows a path that arrives ``d`` samples after the
+acquired timing (``d`` negative for a path before it) only within a limited
+reach. The smoothing of the outer bins passes the path with a gain of
+``(1 + cos(2 pi (BACKOFF + d) / 1024)) / 2``, and the inner region (``|f|
+< 72``) is interpolated for ``d`` from -4 to 20 (architecture
+specification, sections 9.12.5 and 9.12.6). The EVM figures of section 3.5
+hold while every strong path lies within that range of ``d`` and has
+``BACKOFF + d`` of at most 24. The four-antenna multipath model, whose path
+power falls by a factor of e every 4 samples, and flat channels meet this
+at the reset ``BACKOFF`` of 8. On a flat channel at 30 dB SNR a 256QAM burst
+was within 0.3 dB of the float model at ``BACKOFF`` 24, and decoded at
+-31.81 dB against -32.37 dB for the float model at 32 and at -16.02 dB
+against -32.38 dB at 128 (``make case-backoff_24_flat``,
+``case-limit_backoff_32`` and ``case-limit_backoff_128``). A strong path
+outside the reach leaves an error in the estimate of the bins it misses,
+and a path more than ``BACKOFF`` samples before the acquired timing or more
+than ``256 - BACKOFF`` after it also brings a neighbouring symbol into the
+window. The timing metric of a channel with several strong paths peaks
+between them, so ``BACKOFF`` must cover the lag of that peak behind the
+first path, and the inner region follows the first path only while that
+lag is at most 4 samples.
+
 3.5 Acquisition limits
 ----------------------
 
@@ -415,6 +437,40 @@ bursts of 256QAM at 30 dB in that model with sampling offsets up to
 20 ppm, the median EVM is -31.7 dB at six data symbols and at 24, within
 1 dB of the genie chain (``make test``, ``test-evm-stats``). Flat channels
 reach -32.3 dB (``make case-evm_256qam_30db``).
+
+These figures hold at the reset ``TRACK_CFG`` (``CP_WEIGHT`` 16,
+``CP_LIMIT`` 80, ``RUN_LEAK`` 2, ``PRED_WEIGHT`` 0) and within the reach
+of the channel estimate (section 3.4). A lower ``CP_WEIGHT`` leaves part of
+the multipath bias of ``EPS_FRAC`` to the running phase and the loop, and
+``RUN_LEAK`` 0 turns the running phase off. The table below gives their
+cost for one 256QAM burst of six data symbols in the multipath model at
+30 dB SNR and a sampling offset of 13 ppm, where the design was within
+0.1 dB of the float model in every setting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - ``TRACK_CFG``
+     - EVM (dB)
+     - Make target
+   * - Reset value
+     - -31.89
+     - ``make case-track_mp13_reset``
+   * - ``CP_WEIGHT`` 0
+     - -29.73
+     - ``make case-track_mp13_w0``
+   * - ``RUN_LEAK`` 0
+     - -23.53
+     - ``make case-track_mp13_run_leak0``
+   * - ``CP_WEIGHT`` 0 and ``RUN_LEAK`` 0
+     - -17.68
+     - ``make case-track_mp13_w0_run_leak0``
+
+In flat channels ``RUN_LEAK`` 0 gained 0.24 dB on average over four bursts
+(``make case-dc_carry_over`` and ``case-track_run_leak0_flat``). The
+verification specification (section 5.13) gives the float model's EVM for
+other settings of the loop, the prediction weight and ``CP_LIMIT``.
 
 3.6 Acceptance and antenna exclusion
 ------------------------------------
@@ -1030,7 +1086,10 @@ Fields not listed read as zero and ignore writes.
      - 7:0
      - ``BACKOFF``
      - 8
-     - Samples by which every FFT window starts before the estimated start
+     - Samples by which every FFT window starts before the estimated start.
+       It must cover the lag of the acquired timing behind the first strong
+       path, and the EVM figures hold while it plus the delay of every
+       strong path behind that timing is at most 24 (section 3.4)
    * - ``RX_TUNE``
      - 11:8
      - ``KP_SHIFT``
@@ -1067,7 +1126,8 @@ Fields not listed read as zero and ignore writes.
      - 16
      - Weight of the cyclic-prefix estimate in ``EPS_APPLIED``, 2^-4 per
        LSB, 0..16. 0 applies ``EPS_FRAC`` alone. A write that would leave
-       a value above 16 is refused (section 4.4)
+       a value above 16 is refused (section 4.4). The EVM figures hold at
+       16, and section 3.5 gives the cost of 0
    * - ``TRACK_CFG``
      - 15:8
      - ``CP_LIMIT``
@@ -1081,14 +1141,16 @@ Fields not listed read as zero and ignore writes.
      - 2
      - Leak of the channel estimator's running phase sum, ``1 -
        2^-RUN_LEAK`` per outer pilot, with 0 turning the running phase off
-       (architecture specification, section 9.12)
+       (architecture specification, section 9.12). The EVM figures hold at
+       2, and section 3.5 gives the cost of 0
    * - ``TRACK_CFG``
      - 23:20
      - ``PRED_WEIGHT``
      - 0
      - Weight of the tracking loop's prediction in the channel estimator's
        running phase, in eighths of a reference pilot (architecture
-       specification, section 9.12)
+       specification, section 9.12). The EVM figures hold at 0
+       (section 3.5)
    * - ``IQ_CORRa``
      - 15:0
      - ``GAIN``
