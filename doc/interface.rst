@@ -156,16 +156,23 @@ burst raises ``JOB_TIMEOUT`` and the block listens for the next job.
 ``SAMPLE_COUNT`` counts ``rf_valid_i`` strobes since reset. The first strobe
 after reset is sample 0, and the count wraps at 2^32. A sample's index is the
 count before its own strobe. Every time in this section is a sample index.
+The strobe is registered before it is counted, so a read of
+``SAMPLE_COUNT`` includes a strobe only when its access phase lies two or
+more cycles after the strobe's cycle.
 
 Because the count wraps, two indices are compared by their difference. In
 this specification ``a >= b`` for sample indices means that ``(a - b) mod
 2^32`` is below 2^31, and the block compares every pair of indices, window
 bounds, step indices and estimate times included, in this way. A window is
-therefore judged correctly only while ``window_start`` lies within 2^31
-samples (about 23.9 s) of ``SAMPLE_COUNT`` when the job is taken. Firmware
-must push jobs no further ahead than that, and must not leave a job in the
-queue for more than 2^31 samples after its window has ended, because such a
-window reads as a future one and the job then waits in IDLE.
+therefore judged correctly only while its start and its end
+(``window_start + window_len``) both lie less than 2^31 samples (about
+23.9 s) ahead of ``SAMPLE_COUNT`` when the job is taken. A job whose end
+lies more than 2^31 samples ahead reads as a window already over and is
+retired at once with ``JOB_TIMEOUT``, even when its start lies within the
+bound. Firmware must push jobs no further ahead than that, and must not
+leave a job in the queue for more than 2^31 samples after its window has
+ended, because such a window reads as a future one and the job then waits
+in IDLE.
 
 A job names a window ``[window_start, window_start + window_len)``. The
 block detects a burst by the cyclic-prefix correlation peak of its training
@@ -421,6 +428,28 @@ QPSK burst of 200 symbols fell from about -28 dB to -21.0 dB of EVM over its
 last ten symbols, while one of 100 symbols ended at -28.1 dB
 (``limit_sampling_drift``).
 
+The channel estimate follows a path that arrives ``d`` samples after the
+acquired timing (``d`` negative for a path before it) only within a limited
+reach. The smoothing of the outer bins passes the path with a gain of
+``(1 + cos(2 pi (BACKOFF + d) / 1024)) / 2``, and the inner region (``|f|
+< 72``) is interpolated for ``d`` from -4 to 20 (architecture
+specification, sections 9.12.5 and 9.12.6). The EVM figures of section 3.5
+hold while every strong path lies within that range of ``d`` and has
+``BACKOFF + d`` of at most 24. The four-antenna multipath model, whose path
+power falls by a factor of e every 4 samples, and flat channels meet this
+at the reset ``BACKOFF`` of 8. On a flat channel at 30 dB SNR a 256QAM burst
+was within 0.3 dB of the float model at ``BACKOFF`` 24, and decoded at
+-31.81 dB against -32.37 dB for the float model at 32 and at -16.02 dB
+against -32.38 dB at 128 (``make case-backoff_24_flat``,
+``case-limit_backoff_32`` and ``case-limit_backoff_128``). A strong path
+outside the reach leaves an error in the estimate of the bins it misses,
+and a path more than ``BACKOFF`` samples before the acquired timing or more
+than ``256 - BACKOFF`` after it also brings a neighbouring symbol into the
+window. The timing metric of a channel with several strong paths peaks
+between them, so ``BACKOFF`` must cover the lag of that peak behind the
+first path, and the inner region follows the first path only while that
+lag is at most 4 samples.
+
 3.5 Acquisition limits
 ----------------------
 
@@ -503,6 +532,40 @@ bursts of 256QAM at 30 dB in that model with sampling offsets up to
 20 ppm, the median EVM is -31.7 dB at six data symbols and at 24, within
 1 dB of the genie chain (``make test``, ``test-evm-stats``). Flat channels
 reach -32.3 dB (``make case-evm_256qam_30db``).
+
+These figures hold at the reset ``TRACK_CFG`` (``CP_WEIGHT`` 16,
+``CP_LIMIT`` 80, ``RUN_LEAK`` 2, ``PRED_WEIGHT`` 0) and within the reach
+of the channel estimate (section 3.4). A lower ``CP_WEIGHT`` leaves part of
+the multipath bias of ``EPS_FRAC`` to the running phase and the loop, and
+``RUN_LEAK`` 0 turns the running phase off. The table below gives their
+cost for one 256QAM burst of six data symbols in the multipath model at
+30 dB SNR and a sampling offset of 13 ppm, where the design was within
+0.1 dB of the float model in every setting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - ``TRACK_CFG``
+     - EVM (dB)
+     - Make target
+   * - Reset value
+     - -31.89
+     - ``make case-track_mp13_reset``
+   * - ``CP_WEIGHT`` 0
+     - -29.73
+     - ``make case-track_mp13_w0``
+   * - ``RUN_LEAK`` 0
+     - -23.53
+     - ``make case-track_mp13_run_leak0``
+   * - ``CP_WEIGHT`` 0 and ``RUN_LEAK`` 0
+     - -17.68
+     - ``make case-track_mp13_w0_run_leak0``
+
+In flat channels ``RUN_LEAK`` 0 gained 0.24 dB on average over four bursts
+(``make case-dc_carry_over`` and ``case-track_run_leak0_flat``). The
+verification specification (section 5.13) gives the float model's EVM for
+other settings of the loop, the prediction weight and ``CP_LIMIT``.
 
 3.6 Acceptance and antenna exclusion
 ------------------------------------
@@ -1121,7 +1184,10 @@ Fields not listed read as zero and ignore writes.
      - 7:0
      - ``BACKOFF``
      - 8
-     - Samples by which every FFT window starts before the estimated start
+     - Samples by which every FFT window starts before the estimated start.
+       It must cover the lag of the acquired timing behind the first strong
+       path, and the EVM figures hold while it plus the delay of every
+       strong path behind that timing is at most 24 (section 3.4)
    * - ``RX_TUNE``
      - 11:8
      - ``KP_SHIFT``
@@ -1158,7 +1224,8 @@ Fields not listed read as zero and ignore writes.
      - 16
      - Weight of the cyclic-prefix estimate in ``EPS_APPLIED``, 2^-4 per
        LSB, 0..16. 0 applies ``EPS_FRAC`` alone. A write that would leave
-       a value above 16 is refused (section 4.4)
+       a value above 16 is refused (section 4.4). The EVM figures hold at
+       16, and section 3.5 gives the cost of 0
    * - ``TRACK_CFG``
      - 15:8
      - ``CP_LIMIT``
@@ -1172,14 +1239,16 @@ Fields not listed read as zero and ignore writes.
      - 2
      - Leak of the channel estimator's running phase sum, ``1 -
        2^-RUN_LEAK`` per outer pilot, with 0 turning the running phase off
-       (architecture specification, section 9.12)
+       (architecture specification, section 9.12). The EVM figures hold at
+       2, and section 3.5 gives the cost of 0
    * - ``TRACK_CFG``
      - 23:20
      - ``PRED_WEIGHT``
      - 0
      - Weight of the tracking loop's prediction in the channel estimator's
        running phase, in eighths of a reference pilot (architecture
-       specification, section 9.12)
+       specification, section 9.12). The EVM figures hold at 0
+       (section 3.5)
    * - ``IQ_CORRa``
      - 15:0
      - ``GAIN``
@@ -1243,11 +1312,15 @@ as follows.
 
    * - Case
      - Outcome
-   * - ``RX_JOB`` written while eight jobs are queued
-     - The push is dropped and ``QUEUE_FULL`` set. A job leaving the queue in
-       the same cycle does not make room for it
-   * - ``RX_JOB`` written in the cycle a job leaves the queue, fewer than
-       eight queued
+   * - ``RX_JOB`` push reaching the queue while eight jobs are queued
+     - A push reaches the queue in the cycle after the access phase of its
+       write. It is dropped and ``QUEUE_FULL`` set when eight jobs are
+       queued in that cycle, and a job leaving the queue in that cycle does
+       not make room for it. A write whose access phase falls in the cycle
+       in which the head job is taken (the last cycle in which ``COUNT``
+       reads 8) is therefore accepted, and one a cycle earlier is dropped
+   * - ``RX_JOB`` push reaching the queue in the cycle a job leaves it,
+       fewer than eight queued in that cycle
      - Both happen. The pushed job goes behind every job still queued
    * - W1C write to a bit in the cycle an event sets it
      - The bit stays set
@@ -1327,6 +1400,9 @@ The block reacts to faults and exceptional cases as listed below.
    * - Status not consumed before the next
      - Overwritten
      - ``STATUS_OVERWRITTEN``, ``ERROR``
+
+A push with a zero field that reaches the queue while eight jobs are
+queued is dropped with ``BAD_JOB`` alone, without ``QUEUE_FULL``.
 
 A fine search reports one outcome, taken in the order of the table: a
 search with a sample overwritten in the capture buffer is a false alarm
@@ -1465,23 +1541,22 @@ go last.
 
 Data subcarriers carry Gray-mapped square QAM with unit mean energy. Each
 axis carries ``m = B/2`` bits ``b0..b(m-1)`` on the PAM levels
-``+-1, +-3, .., +-(2^m - 1)``, scaled by ``1/sqrt(2(M-1)/3)``. Bit ``b0`` is 0
-for positive levels. For ``j >= 1``, bit ``bj`` is 0 on the outer half of
-the levels that ``b0..b(j-1)`` leave. With ``y`` the equalized value in PAM
-units, the bit metrics are
+``+-1, +-3, .., +-(2^m - 1)``, scaled by ``1/sqrt(2(M-1)/3)``. With ``y``
+the equalized value in PAM units, the bit metrics are given below, and bit
+``bj`` is 0 on the levels where its metric ``mj`` is positive.
 
 .. code-block:: text
 
    m0 = y
    mj = |m(j-1)| - 2^(m-j)      for j = 1 .. m-1
 
-so that 64QAM, for example, has ``m1 = |y| - 4`` and ``m2 = ||y| - 4| - 2``.
-
-and the LLR of bit ``bj`` is ``sat6(round(mj x W x LLR_SCALE / 32))``, where
-``round`` rounds half away from zero,
-``W = min(CSI / CSI_ref, 255/16)`` quantized down to 1/16, ``CSI = sum_a
-|H_a|^2`` of the subcarrier and ``CSI_ref`` the mean CSI over the burst's
-738 trained bins. ``sat6`` limits to -31..31.
+64QAM, for example, has ``m1 = |y| - 4`` and ``m2 = ||y| - 4| - 2``, so
+with ``b0 = 0`` and ``b1 = 1`` bit ``b2`` is 0 on level 1 and 1 on level 3.
+The LLR of bit ``bj`` is ``sat6(round(mj x W x LLR_SCALE / 32))``, where
+``round`` rounds half away from zero, ``W = min(CSI / CSI_ref, 255/16)``
+quantized down to 1/16, ``CSI = sum_a |H_a|^2`` of the subcarrier and
+``CSI_ref`` the mean CSI over the burst's 738 trained bins. ``sat6`` limits
+to -31..31.
 
 6 Lost symbols and overrun
 ==========================
@@ -1491,8 +1566,10 @@ the 825-beat skid buffer, then stalls the receive chain. A symbol whose
 samples were overwritten before they were read is lost. Its LLRs are sent as
 zeros with ``LOST`` set, so the job keeps its exact LLR count. When the
 training symbol is lost, every LLR of the job is zero with ``LOST`` set and
-``EPS_INT_VALID`` is clear. Every lost symbol sets ``OVERRUN`` and counts in
-``CNT_LOST_SYMBOL``.
+``EPS_INT_VALID`` is clear. Every symbol whose own samples were overwritten,
+the training symbol included, sets ``OVERRUN`` and counts once in
+``CNT_LOST_SYMBOL``. A data symbol sent as zeros only because the training
+symbol was lost does not count.
 
 ``JOB_DONE_INFO`` describes only the last completed job. After a stall the
 skid buffer can release several short jobs within a few hundred cycles, and
