@@ -435,3 +435,14 @@ steps with strong bursts (``test:case-level_step1_40`` and
        offset (section 1). ``MAX_STEP`` 2 and 3 pass at 45 dB
        (``case-level_step2_45``, ``case-level_step3_45``). The register file
        accepts every value.
+   * - Window backoff in the float model
+     - The float model removes the phase slope of ``BACKOFF`` before its
+       frequency smoothing of the outer runs, and the design smooths the
+       estimates as they are, with the gain that the interface
+       specification (section 3.4) states for a path ``BACKOFF + d``
+       samples after the window start. Up to ``BACKOFF + d`` of 24 the two
+       agree within the EVM target (``make case-backoff_24_flat``). At
+       ``BACKOFF`` 32 on a flat channel the design is 0.56 dB behind the
+       float model (-31.81 against -32.37 dB, ``make
+       case-limit_backoff_32``), which prints the figure and does not judge
+       it, because the setting lies outside the stated reach.
