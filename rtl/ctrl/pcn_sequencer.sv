@@ -101,6 +101,10 @@ module pcn_sequencer
   // A search answers within 3,650 cycles of its request
   localparam logic [TimeWidth-1:0] SearchSpan    = TimeWidth'((3650 + CyclesPerSample - 1) /
                                                               CyclesPerSample);
+  // HOLDOFF and BACKOFF both move the training read towards the overwrite of
+  // its first samples. A job whose sum is larger is refused, because a flush
+  // block ahead of its burst would then cost the training symbol.
+  localparam logic [8:0]           MaxReadLead   = 9'd128;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -264,7 +268,8 @@ module pcn_sequencer
                      (cfg_i.search_win >= 7'd2) &&
                      (cfg_i.search_win <= MaxSearchWin) &&
                      (cfg_i.ifo_range <= MaxIfoRange) &&
-                     ({5'b00000, cfg_i.fine_contrast} < {cfg_i.search_win, 2'b00});
+                     ({5'b00000, cfg_i.fine_contrast} < {cfg_i.search_win, 2'b00}) &&
+                     (({1'b0, cfg_i.holdoff} + {1'b0, cfg_i.backoff}) <= MaxReadLead);
 
   assign detect_in_window = detect_valid_i &&
                             reached(detect_i.peak_index, job_q.window_start) &&
@@ -731,6 +736,9 @@ module pcn_sequencer
 
   a_burst_serial : assert property (@(posedge clk_i) disable iff (!rst_ni)
     burst_valid_o |-> burst_o.ctx.serial == serial_q);
+
+  a_read_lead_limit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    acq_active |-> ({1'b0, shadow_q.holdoff} + {1'b0, shadow_q.backoff}) <= MaxReadLead);
 
   // No gain step may restart the estimators inside the window after a burst
   a_dc_window_frozen : assert property (@(posedge clk_i) disable iff (!rst_ni)
