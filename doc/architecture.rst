@@ -222,12 +222,22 @@ A read of an overwritten sample returns ``lost`` set. The reader starts a
 symbol window only after the window's last sample is written.
 
 Bit-reversed reading reads sample ``u`` of a window ``start + 4 x
-bitrev(u)`` cycles after the read start and the sample is overwritten
-``12,288 + 4u`` cycles after T0. The worst case (u = 31) leaves about 4,800
-cycles of margin when the training read starts 3,650 cycles after T0. A
-flush block of the burst before can delay the read by up to about 2,200
-cycles (a one-symbol burst whose reading ends well into the next burst's
-search), which still leaves about 2,600 cycles.
+bitrev(u)`` cycles after the read start. Sample ``u`` of the training
+window is overwritten ``12,292 + 4 (u - BACKOFF)`` cycles after T0, so the
+worst case (u = 31, bitrev(u) = 992) requires the training read to start by
+``8,448 - 4 BACKOFF`` cycles after T0.
+
+A burst read alone starts at ``3,753 + 4 (HOLDOFF + w - 32)`` cycles, or
+``3,831 + 4 (HOLDOFF + w - 32)`` when its search takes the whole bound of
+3,650 cycles. A flush block of the burst before is sent only while the
+burst has not been handed over and frees the reader 4,116 cycles after it
+starts, so it delays the read by less than 4,116 cycles, however late the
+burst before was (interface specification, section 3.4). With ``w`` up to
+6 and 8 cycles of slot phase the read starts by ``7,827 + 4 (HOLDOFF +
+w)`` cycles. The sequencer refuses a job whose ``HOLDOFF + BACKOFF``
+exceeds 128, which leaves at least 85 cycles, and about 460 cycles at the
+reset values. A burst searched late behind a false alarm starts its search
+up to 3,560 cycles late and is not covered by this margin.
 
 5 Units and interfaces
 ======================
@@ -2260,7 +2270,12 @@ it sends.
      - Flush block
 
 ``hold_by`` is ``written_count_i + 1024`` at the final transfer of window
-NSYM, so the reader never waits longer than one block. For NSYM = 1 it is
+NSYM, so the reader never waits longer than one block. The sequencer
+drives ``next_due_*`` for every search, so the reader waits for a false
+alarm's search as for a burst's. ``next_due_valid_i`` falls in the cycle
+that search fails, and the flush block starts then, up to one block after
+window NSYM. The burst searched next is read 4,116 cycles after that start
+at the latest. For NSYM = 1 it is
 the earlier of that sample and ``timing_index + 4580``, the burst's own
 reach at sample T0 + 3,557. The sequencer drives ``next_due_*`` while a
 search runs and while a burst waits for the reader (section 9.17.2). A
@@ -2305,9 +2320,12 @@ the 2,048 cycles to the first burst, whose first LLR comes with the next
 training window. The reach of section 9.7.4 allows this only while the
 first burst keeps its own bound, which at ``HOLDOFF = 32`` holds for a next
 cyclic prefix up to 47 samples after the burst. Beyond that the flush
-block is sent and the next burst starts 2,068 - 4g cycles late for a gap
-of g samples, and these delays add over one-symbol bursts in a row
-(interface specification, section 3.4). A one-symbol burst that waits
+block is sent and the next burst starts ``2,068 - 4g + 4 (H' + w' - H -
+w) + F`` cycles late for a gap of g samples, with the hold-off and DC wait
+of each burst's own job and ``F`` the wait for a search that then failed.
+These delays add over one-symbol bursts in a row (interface specification,
+section 3.4), but stay below 4,116 cycles, because a flush block is sent
+only while the next burst has not been handed over. A one-symbol burst that waits
 repays the delay it was read with, up to 2,048 + 4g cycles. One-symbol
 bursts a cyclic prefix apart cannot wait, so three of them in a row leave
 the next burst past the bound, and no order of whole blocks avoids that.

@@ -195,7 +195,8 @@ through these states.
        ``SAMPLE_COUNT >= window_start - 1344``
    * - PREROLL
      - The configuration registers are copied into the job's shadow copy.
-       Capture, the listen detector, all four front-end lanes and the AGC
+       A job whose shadow copy fails a check of section 4.3 is retired with
+       ``BAD_JOB`` instead. Capture, the listen detector, all four front-end lanes and the AGC
        start. The listen detector's history is cleared. PREROLL lasts until
        sample ``window_start``
    * - LISTEN
@@ -294,13 +295,14 @@ With ``K`` steps in its gain log (its ``SYNC_GAIN.STEPS``), ``W`` is ``K +
 and with an empty log 0 and 2 respectively. ``W`` is therefore at most 24,
 and it is 0 with the bit clear. The wait is ``w = ceil(W / 4)`` samples.
 
-The receive side starts reading a burst 3,753 + 4 (HOLDOFF + w - 32)
-cycles after its T0 when it is free by then. The last data symbol of a
-burst needs one more block of 4,096 cycles behind it in the FFT before its
-LLRs can leave, and for a one-symbol burst this holds for the first LLR as
-well. That block is the next burst's training symbol or a flush block.
-After the last data symbol of a burst has been read, the receive side
-takes the first of the steps below whose condition holds.
+The receive side starts reading a burst 3,753 + 4 (H + w - 32) cycles
+after its T0 when it is free by then, where ``H`` is the ``HOLDOFF`` of the
+burst's own job. The last data symbol of a burst needs one more block of
+4,096 cycles behind it in the FFT before its LLRs can leave, and for a
+one-symbol burst this holds for the first LLR as well. That block is the
+next burst's training symbol or a flush block. After the last data symbol
+of a burst has been read, the receive side takes in every cycle the first
+of the steps below whose condition holds.
 
 .. list-table::
    :header-rows: 1
@@ -310,17 +312,25 @@ takes the first of the steps below whose condition holds.
      - Next block
    * - The next burst has been acquired
      - Its training symbol, at once
-   * - The burst has two or more data symbols, and the next burst is being
-       searched and will be acquired, by the search bound of 3,650 cycles,
-       within 1,024 samples
-     - None, wait for the next burst
-   * - The burst has one data symbol, the next burst is being searched,
-       and that burst's T0 lies no more than ``2,639 - HOLDOFF - w``
-       samples after the T0 of this burst, with ``w`` of the next burst
-     - None, wait for the next burst
+   * - The burst has two or more data symbols, and a search is running
+     - None, wait
+   * - The burst has one data symbol, a search is running, and the
+       searched T0 lies no more than ``2,639 - H - w`` samples after the T0
+       of this burst, with ``H`` and ``w`` of the searched detection
+     - None, wait
    * - Otherwise
-     - Flush block, after which the receive side is free 4,116 cycles
-       after the end of the last data symbol
+     - Flush block
+
+The receive side waits for any running search, because it cannot tell a
+burst from a false alarm. When the search fails, or restarts on a stronger
+peak that the wait no longer covers, the flush block is sent in that cycle.
+The time from the end of the last data symbol to the start of the flush
+block is called ``F``. It is 0 when no search runs then, at most 4,096
+cycles after a burst of two or more data symbols, and ends by sample T0 +
+3,557 of a one-symbol burst. A search answers within its bound of 3,650
+cycles, so ``F`` is also at most 3,650 cycles from the start of the search
+that was waited for. The receive side is free 4,116 cycles after the flush
+block starts, and a burst acquired meanwhile is read then.
 
 A one-symbol burst that waits gets its own first LLR within the bound,
 because the wait ends by sample T0 + 3,557 of that burst, and the next
@@ -333,9 +343,11 @@ first LLRs come 14,828 and 12,787 cycles after their T0 at ``IFO_RANGE =
 
 The delay ``D`` of a burst is the time by which its reading starts later
 than it would alone, and its first LLR is later by the same time. It is
-set by the burst before it, whose own delay is ``D'`` and whose DC wait is
-``w'``, with ``g`` the samples between the end of that burst and the start
-of this burst's cyclic prefix. The table below gives ``D`` in cycles.
+set by the burst before it, whose own delay is ``D'``, whose hold-off is
+``H'`` and whose DC wait is ``w'``, with ``g`` the samples between the end
+of that burst and the start of this burst's cyclic prefix. Every term uses
+the ``HOLDOFF`` of its own burst's job. The table below gives ``D`` in
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -343,18 +355,27 @@ of this burst's cyclic prefix. The table below gives ``D`` in cycles.
 
    * - Burst before
      - ``D``
-   * - Two or more data symbols
+   * - Two or more data symbols, followed by this burst's training symbol
      - At most 64 when the burst before meets the bound
+   * - Two or more data symbols, followed by a flush block
+     - Below ``4,078 - S``, about 510 at ``SEARCH_WIN = 64``
    * - One data symbol, followed by this burst's training symbol
-     - ``max(0, D' - 2,048 - 4 g + 4 (w' - w))``
+     - ``max(0, D' - 2,048 - 4 g + 4 (H' + w' - H - w))``
    * - One data symbol, followed by a flush block
-     - ``max(0, D' + 2,068 - 4 g + 4 (w' - w))``
+     - ``max(0, D' + 2,068 - 4 g + 4 (H' + w' - H - w) + F)``
+
+``S`` is the time from this burst's search request to its result (3,572
+cycles at ``SEARCH_WIN = 64``). A flush block is sent only while the next
+burst has not been handed over, and behind a burst of two or more data
+symbols only when no search runs, so this burst's search starts no earlier
+than the flush block. For the same reason ``D`` stays below 4,116 cycles in
+every row, whatever ``F`` and ``D'`` are.
 
 The bound holds for a burst when
 
 .. code-block:: text
 
-   13,035 + 4 (HOLDOFF + w - 32) + D  <=  15,360
+   13,035 + 4 (H + w - 32) + D  <=  15,360
 
 at ``IFO_RANGE = 512``, and with 12,787 in place of 13,035 at
 ``IFO_RANGE = 16``. The phase of the capture buffer's read slots moves
@@ -362,16 +383,18 @@ each of these figures by up to about 8 cycles per burst.
 
 A burst therefore meets the bound when the burst before it meets it and
 has two or more data symbols, or has one data symbol and either waited for
-it or ended 517 samples or more before its cyclic prefix. Behind a
+it or ended so early that the flush row gives 0 (517 samples or more
+before its cyclic prefix at equal ``H + w`` and ``F = 0``). Behind a
 one-symbol burst that sent a flush block and was not late itself it meets
 the bound at ``IFO_RANGE = 512`` when
 
 .. code-block:: text
 
-   HOLDOFF + w'  <=  96 + g
+   H' + w' + F / 4  <=  96 + g
 
 which for ``g = 0`` gives 15,359 cycles at ``HOLDOFF = 96``, 15,363 at 97
-and 15,487 at 128 (``limit_pair_n1_holdoff``, ``eps = 511.2``). In probes
+and 15,487 at 128, a value accepted only with ``BACKOFF = 0``
+(``limit_pair_n1_holdoff``, ``eps = 511.2``). In probes
 outside the make targets on the RTL of release 1.1, whose wait was ``K +
 2`` for a scaled estimate as well (``pair_n1_holdoff96`` with ``DC_SCALED``
 set and
@@ -381,10 +404,12 @@ second burst's log as well left 15,363.
 
 The delays add over one-symbol bursts in a row that each send a flush block.
 Behind two of them, with gaps ``g1`` and ``g2`` each too long for a wait and
-below 517 samples, the bound is missed when ``g1 + g2 < 421 + HOLDOFF + w1``
-at ``IFO_RANGE = 512``, with ``w1`` the DC wait of the first, and when ``g1
-+ g2 < 359 + HOLDOFF + w1`` at ``IFO_RANGE = 16``. A one-symbol burst, a
-second one a cyclic prefix later and a burst right behind the second meet
+below 517 samples, the bound is missed when ``g1 + g2 < 421 + H1 + w1 +
+(F1 + F2) / 4`` at ``IFO_RANGE = 512``, with ``H1`` and ``w1`` the
+hold-off and DC wait of the first and ``F1`` and ``F2`` the waits before
+the two flush blocks, and with 359 in place of 421 at ``IFO_RANGE = 16``.
+A one-symbol burst, a second one a cyclic prefix later and a burst right
+behind the second meet
 the bound (12,781, 14,835 and 12,778 cycles in ``latency_chain_gap256``,
 ``IFO_RANGE = 16``). Three one-symbol bursts a cyclic prefix apart leave the
 fourth burst about 3,130 cycles late, and its first LLR comes 15,916 cycles
@@ -405,11 +430,29 @@ gave the third burst 16,363 cycles, and the fourth of four one-symbol
 bursts right after each other took 15,360 cycles at ``HOLDOFF = 90``.
 
 A burst whose detection is kept behind a stronger false alarm (section
-3.3) is late as well. It is searched only after that search fails,
-and its first LLR can then come up to about 900 cycles late. When that
-false alarm was itself searched after an earlier one, the delay can reach
-one more search, about 1,300 cycles by the schedule (1,019 cycles past the
-bound in ``limit_kept_chain``).
+3.3) is searched only after that search fails, and its reading and first
+LLR are late by the same time. At ``HOLDOFF = 32`` the false alarm is
+searched from its T0 + 36 and the kept T0 lies at least 33 samples after
+it, so the burst is read up to 3,428 cycles late, and its first LLR comes up
+to about 16,460 cycles after T0 at ``IFO_RANGE = 512`` and 16,215 at
+``IFO_RANGE = 16``. When that false alarm was itself searched after an
+earlier one, the burst still waits at most one search from its own
+detection, 890 samples or 3,560 cycles, and its first LLR comes by about
+16,600 cycles (1,019 cycles past the bound in ``limit_kept_chain``).
+
+The training symbol must be read before the capture buffer overwrites it,
+which requires its reading to start by ``8,448 - 4 BACKOFF`` cycles after
+T0 (architecture specification, section 4.2). By the search bound, with
+``D`` below 4,116 cycles, ``w`` up to 6 and 8 cycles of slot phase, the
+reading starts by ``7,827 + 4 (H + w)`` cycles. A job whose shadow copy has
+``HOLDOFF + BACKOFF`` above 128 is therefore retired at PREROLL with
+``BAD_JOB`` (section 4.3), and every accepted job keeps at least 85 cycles
+of margin. A burst searched late behind a false alarm is the exception. Its
+reading starts later by the time it waited, and when the burst before it
+has one data symbol, was itself read about 2,600 cycles or more late and
+sends its flush block while this burst is searched, its training symbol can
+be overwritten before it is read. It is then lost (section 6). This
+follows from the schedule and has no case.
 
 The FFT windows of a burst are placed at ``timing_index + 1280 m -
 BACKOFF`` for data symbol ``m`` and are not moved during the burst. With a
@@ -1034,7 +1077,9 @@ Fields not listed read as zero and ignore writes.
      - 23:16
      - ``HOLDOFF``
      - 32
-     - Samples a peak must stay the maximum before it is confirmed
+     - Samples a peak must stay the maximum before it is confirmed. A job
+       whose shadow copy has ``HOLDOFF + BACKOFF`` above 128 is retired at
+       PREROLL with ``BAD_JOB`` (section 3.4)
    * - ``FINE_CFG``
      - 15:0
      - ``THRESH``
@@ -1211,9 +1256,9 @@ are pushed.
 A push with ``WINDOW_LEN = 0`` or ``NSYM = 0`` is dropped with ``BAD_JOB``. A
 job whose shadow copy has ``ANT_MASK = 0``, ``LISTEN_ANT`` outside
 ``ANT_MASK``, ``SEARCH_WIN`` odd, below 2 or above 64, ``IFO_RANGE`` above
-512, or ``CONTRAST`` at or above ``4 SEARCH_WIN`` (within the ranges of
-the fields, ``SEARCH_WIN = 2`` with ``CONTRAST`` 8 or more) is retired at
-PREROLL with
+512, ``CONTRAST`` at or above ``4 SEARCH_WIN`` (within the ranges of
+the fields, ``SEARCH_WIN = 2`` with ``CONTRAST`` 8 or more), or ``HOLDOFF
++ BACKOFF`` above 128 is retired at PREROLL with
 ``BAD_JOB`` and produces no LLRs. The two fields are in different
 registers, so the job is refused rather than a write, which would depend on
 the order in which firmware writes them.
@@ -1290,8 +1335,12 @@ The block reacts to faults and exceptional cases as listed below.
    * - Push with eight jobs queued
      - Push dropped
      - ``QUEUE_FULL``, ``ERROR``
-   * - Job with a zero or out-of-range field
-     - Job dropped
+   * - Push with a zero field
+     - Push dropped
+     - ``BAD_JOB``, ``ERROR``
+   * - Job whose shadow copy has an out-of-range field or ``HOLDOFF +
+       BACKOFF`` above 128
+     - Job retired at PREROLL
      - ``BAD_JOB``, ``ERROR``
    * - Window ends with no accepted burst
      - Job retired, next job taken
@@ -1493,6 +1542,11 @@ zeros with ``LOST`` set, so the job keeps its exact LLR count. When the
 training symbol is lost, every LLR of the job is zero with ``LOST`` set and
 ``EPS_INT_VALID`` is clear. Every lost symbol sets ``OVERRUN`` and counts in
 ``CNT_LOST_SYMBOL``.
+
+Without backpressure no symbol is lost, with one exception. A burst
+searched late behind a false alarm, right after a one-symbol burst that was
+itself read late, can lose its training symbol to a flush block (section
+3.4).
 
 ``JOB_DONE_INFO`` describes only the last completed job. After a stall the
 skid buffer can release several short jobs within a few hundred cycles, and
@@ -1866,14 +1920,23 @@ earlier burst took, when it took it by rule 1.
 
 Rule 2 serves a burst that has no kept estimate from before T0 - 1343. The
 oldest kept estimate holds the fewest of its samples. After the first
-PREROLL following reset it is the estimate taken 64 samples into the
-PREROLL, which ends before the cyclic prefix of every burst of that job
-(``window_start - 1279`` at the earliest), unless the job started late and
-its PREROLL was shortened (section 3.3). An estimate that does hold samples
+PREROLL following reset it is the estimate taken 64 samples after the
+restart of that PREROLL. When ``INIT_GAIN`` equals the gain word already
+held (the reset value 64 after reset), the restart is the first sample of
+the PREROLL, and the estimate ends before the cyclic prefix of every burst
+of that job (``window_start - 1279`` at the earliest), unless the job
+started late and its PREROLL was shortened (section 3.3). Any other
+``INIT_GAIN`` is loaded as a gain step, and the 64 samples count from its
+``STEP_INDEX``, ``LATENCY + 1`` samples into the PREROLL. The estimate then
+holds up to ``LATENCY + 1`` samples of the cyclic prefix of a burst whose
+T0 lies in ``window_start .. window_start + LATENCY``. An estimate that does hold samples
 of the burst's cyclic prefix carries the mean of the training symbol's tail
 over those samples. Once ``|EPS_INT|`` is 72 or more a trained subcarrier
 falls on the receiver's DC bin, and this error lowers the band around that
-bin. Rule 3 applies only before the first estimate after reset.
+bin. Rule 3 applies while the store is empty. That is the case before the
+first estimate after reset, and from the pass of a search that discarded
+every kept estimate until 64 samples after its burst has left the air,
+when the next estimate is taken.
 
 Eight kept estimates hold the estimate of rule 1 while fewer than eight
 estimates are taken between sample T0 - 1343 and the start of the search.

@@ -82,9 +82,11 @@ reference model of that release.
        (float model 15.79 dB).
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
-       earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
-       900 cycles that the interface specification (section 3.4) gives for
-       one false alarm.
+       earlier one gets its first LLR 1,019 cycles past 15,360. Such a
+       burst waits up to one search, 3,560 cycles, from its own detection,
+       and its first LLR can come by about 16,600 cycles (interface
+       specification, section 3.4). The case checks the bound of the
+       requirements.
    * - ``test:case-latency_chain_four``
      - In ``make case-latency_chain_four`` on the current RTL, three
        one-symbol bursts one cyclic prefix apart (``IFO_RANGE = 16``,
@@ -235,12 +237,15 @@ steps with strong bursts (``test:case-level_step1_40`` and
      - A one-symbol burst costs the FFT three blocks for two symbol periods
        on the air unless it waits for the next burst's training symbol,
        which it does only while its own first LLR stays within the bound,
-       for a next T0 up to ``2,639 - HOLDOFF - w`` samples after its own
-       (interface specification, section 3.4). Beyond that it sends a
-       flush block and the next burst starts ``2,068 - 4g`` cycles late
-       for a gap of ``g`` samples, so a pair right after each other keeps
-       the bound up to ``HOLDOFF = 96`` (15,359 cycles in
-       ``limit_pair_n1_holdoff``) and misses it above.
+       for a next T0 up to ``2,639 - H - w`` samples after its own, with
+       the hold-off and DC wait of the next burst (interface specification,
+       section 3.4). Beyond that it sends a flush block and the next burst
+       starts ``2,068 - 4g + 4 (H' + w' - H - w) + F`` cycles late for a
+       gap of ``g`` samples, so a pair right after each other keeps the
+       bound up to ``HOLDOFF = 96`` (15,359 cycles in
+       ``limit_pair_n1_holdoff``) and misses it above. Jobs with
+       ``HOLDOFF + BACKOFF`` above 128 are refused, because a flush block
+       could then cost the training symbol.
    * - Chains of one-symbol bursts
      - The delays of one-symbol bursts that send flush blocks add up. Two
        of them in a row with gaps ``g1`` and ``g2`` of 48 to 516 samples at
@@ -265,7 +270,38 @@ steps with strong bursts (``test:case-level_step1_40`` and
        to the cycle against the timeout, which no case does.
    * - One kept detection
      - A detection that arrives while a stronger one is kept is dropped,
-       and its burst is lost (``limit_kept_drop``).
+       and its burst is lost (``limit_kept_drop``). A kept detection is
+       searched only after the stronger one fails, and its burst is read
+       up to 3,428 cycles late behind one false alarm and up to 3,560
+       cycles late in a chain, first LLR by about 16,460 and 16,600
+       cycles at ``IFO_RANGE = 512`` (interface specification, section
+       3.4, ``test:case-limit_kept_chain``).
+   * - Wait for a false alarm's search
+     - The receive side waits after a burst's last data symbol for any
+       running search, a false alarm's included, and sends its flush block
+       only when that search fails. The next burst is then read up to the
+       wait ``F`` later (interface specification, section 3.4). By the
+       schedule, at ``HOLDOFF = 40`` a noise false alarm searched across
+       the wait of a one-symbol burst leaves the burst behind it about 500
+       cycles late, where a flush block at once would have left it on
+       time. This is shown by reasoning only.
+   * - Training symbol of a burst searched late
+     - The limit on ``HOLDOFF + BACKOFF`` keeps the training read within
+       the capture buffer's margin for every burst searched at its own
+       detection. A burst kept behind a false alarm starts its search up
+       to 3,560 cycles late. When the burst before it has one data symbol,
+       was itself read about 2,600 cycles or more late and sends its flush
+       block during that search, the training read can start past the
+       margin and the training symbol is lost (interface specification,
+       sections 3.4 and 6). This is shown by reasoning only.
+   * - First DC estimate with an ``INIT_GAIN`` other than 64
+     - The load of such an ``INIT_GAIN`` at the first PREROLL after reset
+       is a gain step, and the estimate taken 64 samples after it holds up
+       to ``LATENCY + 1`` samples of the cyclic prefix of a burst whose T0
+       lies in ``window_start .. window_start + LATENCY`` (interface
+       specification, section 7.6). That estimate is used when the burst
+       has no older one, and its error lowers the band around the DC bin.
+       No case covers it.
    * - Tones near a burst's level
      - A continuous tone within about 8 dB of a burst saturates its FFT bin
        and raises ``FFT_SAT`` and ``ERROR``, although the decoded LLRs stay
