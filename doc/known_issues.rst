@@ -95,6 +95,29 @@ reference model of that release.
        about 15,860 cycles. No order of whole FFT blocks meets the bound
        for this run (interface specification, section 3.4). Every other
        burst of the case meets it.
+   * - ``test:case-alarm_in_wait_n1``, ``test:case-alarm_in_wait_n2``
+     - The first burst's reader waits for the decoy's search, and the
+       flush block starts only when that search fails. The second burst
+       is then read about 500 cycles late, and the third burst's first LLR
+       comes 15,466 cycles after its T0 in both cases, against 15,360. The
+       delay table of the interface specification (section 3.4) gives no
+       delay for the second burst and 14,967 cycles for the third.
+       Every other burst meets the bound.
+
+       fails: latency job 2
+   * - ``test:case-holdoff_chain_255``
+     - The current design accepts ``HOLDOFF`` 255. All three jobs are
+       received, the third burst's training symbol is lost while
+       ``tready`` is high (``OVERRUN``, ``CNT_LOST_SYMBOL`` 1), and its
+       LLRs are zeros with the lost flag.
+
+       fails: irq SYNC_DONE absent
+       fails: irq JOB_DONE absent
+       fails: err BAD_JOB read
+       fails: err OVERRUN absent
+       fails: read CNT_JOB_DONE
+       fails: read CNT_LOST_SYMBOL
+       fails: framing packet count
    * - ``test:evm_stats_long``
      - One burst of 400 is 0.31 dB worse in the design than in the float
        model (``evm_stats_s10`` job 1, 256QAM, 30 dB, six symbols, 18 ppm:

@@ -1835,6 +1835,35 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        model. A float model that takes the ten-sample estimate as valid
        reaches -23.06 dB there (-31.51 dB over the burst, against -32.15
        dB), so a design that did the same would fail ``evm_dc``
+   * - ``alarm_in_wait_n1``, ``alarm_in_wait_n2``
+     - ``HOLDOFF`` 40, ``IFO_RANGE`` 512, no DC wait. A first burst of NSYM
+       1 (or 2) at T0 4,000, then a decoy on the listen antenna alone with
+       its peak 2,300 samples later (1,280 more behind the two-symbol
+       burst), which the fine search rejects. The decoy is searched while
+       the first burst's reader waits for the next burst. A one-symbol
+       burst follows with T0 899 samples after the decoy, detected after
+       that search has failed, and a one-symbol burst with its prefix 42
+       samples behind it, too far for a wait. The listen antenna is 20 dB
+       down on the bursts and leaves every burst mask. Every burst must be
+       received with one false alarm, and every first LLR must come within
+       15,360 cycles, which the delay table of the interface specification
+       (section 3.4) gives for this chain
+   * - ``holdoff_chain_255``
+     - Three one-symbol bursts with gaps of 9 and 30 samples at ``HOLDOFF``
+       255 and ``IFO_RANGE`` 512. By the delay table the third burst's
+       training read starts about 8,620 cycles after its T0, past the
+       capture margin, so its symbols would be lost with ``tready`` high.
+       ``HOLDOFF`` 255 lies above the limit of ``LISTEN_CFG.HOLDOFF``, and
+       every job must be retired with ``BAD_JOB`` at PREROLL, with no LLR,
+       no ``OVERRUN`` and ``CNT_LOST_SYMBOL`` at 0
+   * - ``pair_n1_holdoff_mixed``
+     - A one-symbol burst of a job at ``HOLDOFF`` 200, then a two-symbol
+       burst of a job at ``HOLDOFF`` 0 whose prefix starts 90 samples after
+       it. The configuration is changed after the first job's PREROLL. The
+       first burst sends a flush block, and with each term of the delay
+       taken at the ``HOLDOFF`` of its own burst (``D`` = 2,068 - 360 + 800
+       = 2,508) the second burst's first LLR comes 15,415 cycles after its
+       T0. The case allows 16 cycles of slot phase on top
 
 5.9 DC after gain steps
 -----------------------
