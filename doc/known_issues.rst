@@ -127,6 +127,16 @@ reference model of that release.
 
        ``fails: latency job 3``
        ``fails: latency job 8``
+   * - ``test:case-alarm_in_wait_n1``, ``test:case-alarm_in_wait_n2``
+     - The first burst's reader waits for the decoy's search, and the
+       flush block starts only when that search fails. The second burst
+       is then read about 500 cycles late, and the third burst's first LLR
+       comes 15,466 cycles after its T0 in both cases, against 15,360. The
+       delay table of the interface specification (section 3.4) gives no
+       delay for the second burst and 14,967 cycles for the third.
+       Every other burst meets the bound.
+
+       ``fails: latency job 2``
    * - ``test:evm_stats_long``
      - One burst of 400 is 0.31 dB worse in the design than in the float
        model (``evm_stats_s10`` job 1, 256QAM, 30 dB, six symbols, 18 ppm:
