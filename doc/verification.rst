@@ -1857,13 +1857,14 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        every job must be retired with ``BAD_JOB`` at PREROLL, with no LLR,
        no ``OVERRUN`` and ``CNT_LOST_SYMBOL`` at 0
    * - ``pair_n1_holdoff_mixed``
-     - A one-symbol burst of a job at ``HOLDOFF`` 200, then a two-symbol
-       burst of a job at ``HOLDOFF`` 0 whose prefix starts 90 samples after
-       it. The configuration is changed after the first job's PREROLL. The
-       first burst sends a flush block, and with each term of the delay
-       taken at the ``HOLDOFF`` of its own burst (``D`` = 2,068 - 360 + 800
-       = 2,508) the second burst's first LLR comes 15,415 cycles after its
-       T0. The case allows 16 cycles of slot phase on top
+     - A one-symbol burst of a job at ``HOLDOFF`` 120, the largest accepted
+       with ``BACKOFF`` 8, then a two-symbol burst of a job at ``HOLDOFF`` 0
+       whose prefix starts 90 samples after it. The configuration is
+       changed after the first job's PREROLL. The first burst sends a flush
+       block, and with each term of the delay taken at the ``HOLDOFF`` of
+       its own burst (``D`` = 2,068 - 360 + 480 = 2,188) the second burst's
+       first LLR comes 15,095 cycles after its T0. The case allows 16
+       cycles of slot phase on top
 
 5.9 DC after gain steps
 -----------------------
@@ -2804,7 +2805,8 @@ event closer than about 900 samples overlaps the burst's training symbol.
        512, the second cyclic prefix right after a one-symbol burst), with
        ``HOLDOFF`` written to 96, 97 and 128 before each pair is pushed. The
        first LLR of each burst is held to 15,360 + 4 (``HOLDOFF`` - 96)
-       cycles
+       cycles. ``BACKOFF`` is 0 in the whole case, because ``HOLDOFF`` 128
+       is accepted with no other value
    * - ``limit_search_strong``
      - Six tone segments of 1,280 samples at 200.3 spacings at the listening
        level, each a false alarm that the contrast test rejects, and after
