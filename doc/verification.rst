@@ -1856,6 +1856,23 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        ``HOLDOFF`` 255 lies above the limit of ``LISTEN_CFG.HOLDOFF``, and
        every job must be retired with ``BAD_JOB`` at PREROLL, with no LLR,
        no ``OVERRUN`` and ``CNT_LOST_SYMBOL`` at 0
+   * - ``holdoff_chain_120``
+     - The bursts of ``holdoff_chain_255`` at ``HOLDOFF`` 120 and
+       ``BACKOFF`` 8, the largest sum that is accepted. Each burst sends a
+       flush block, and by the delay table the second and third bursts
+       start 2,032 and 3,980 cycles late, with first LLRs 15,419 and 17,367
+       cycles after their T0, past 15,360 as the interface specification
+       (section 3.4) states for such a chain. The third training read
+       starts about 8,085 cycles after its T0, within the capture margin,
+       so no symbol may be lost, ``CNT_LOST_SYMBOL`` must stay 0 and
+       ``OVERRUN`` clear. Each first LLR is held to the table's figure
+       plus 8 cycles of slot phase per burst of the chain
+   * - ``holdoff_limit``
+     - A job at ``HOLDOFF`` 121 with ``BACKOFF`` 8 and a job at
+       ``HOLDOFF`` 0 with ``BACKOFF`` 129 must each be retired at PREROLL
+       with ``BAD_JOB``, which is read and cleared after each, with no LLR
+       and no time-out. A third job at ``HOLDOFF`` 120 with ``BACKOFF`` 8,
+       a sum of exactly 128, must be received without bit error
    * - ``pair_n1_holdoff_mixed``
      - A one-symbol burst of a job at ``HOLDOFF`` 120, the largest accepted
        with ``BACKOFF`` 8, then a two-symbol burst of a job at ``HOLDOFF`` 0
