@@ -128,12 +128,13 @@ reference model of that release.
        ``fails: latency job 3``
        ``fails: latency job 8``
    * - ``test:case-alarm_in_wait_n1``, ``test:case-alarm_in_wait_n2``
-     - The first burst's reader waits for the decoy's search, and the
-       flush block starts only when that search fails. The second burst
-       is then read about 500 cycles late, and the third burst's first LLR
-       comes 15,466 cycles after its T0 in both cases, against 15,360. The
-       delay table of the interface specification (section 3.4) gives no
-       delay for the second burst and 14,967 cycles for the third.
+     - The first burst's reader waits for the decoy's search, because a
+       running search may bring the next burst, and the flush block starts
+       only when that search fails. The second burst is then read about
+       500 cycles late, and the third burst's first LLR comes 15,466 cycles
+       after its T0 in both cases, against the 15,360 of the requirements.
+       The delay table of the interface specification (section 3.4), with
+       the wait ``F`` for the failed search, gives about 15,471 cycles.
        Every other burst meets the bound.
 
        ``fails: latency job 2``
