@@ -285,6 +285,7 @@ The ports of ``pcn_capture`` are listed below.
    written_count_o      32                 out  samples t < this are readable
    listen_old_valid_o   1                  out  one per sample while writing
    listen_old_o         pcn_raw_t          out  y[t - 1024] of the listen antenna
+   listen_old_missing_o 1                  out  y[t - 1024] not written in this run
    listen_old_index_o   32                 out  t - 1024
    search_req_valid_i   4                  in   search ports 0..3
    search_req_i         4 x pcn_cap_req_t  in   index of the even sample of a pair
@@ -345,12 +346,14 @@ The ports of ``pcn_listen`` are listed below.
    sleep_i            1             in
    clear_i            1             in   clear history and sums (PREROLL)
    enable_i           1             in
-   cfg_i              pcn_cfg_t     in   threshold and hold-off
+   cfg_i              pcn_cfg_t     in   threshold, hold-off and I/Q correction
+   listen_ant_i       2             in   antenna listening now
    cur_valid_i        1             in   from the front end
    cur_sample_i       pcn_iq_t      in
    cur_index_i        32            in
    old_valid_i        1             in   from the capture buffer
    old_sample_i       pcn_raw_t     in   y[t - 1024], raw
+   old_missing_i      1             in   y[t - 1024] not written in this run
    old_index_i        32            in
    old_dc_i           pcn_iq_t      in   DC of the listen antenna
    step_valid_i       1             in   latest gain step of the AGC
@@ -362,10 +365,15 @@ The ports of ``pcn_listen`` are listed below.
 
 The correlator keeps ``Gamma(t) = sum over m = 0..255 of y[t-m] x
 conj(y'[t-m-1024])`` and ``Phi(t) = sum over m = 0..255 of (|y[t-m]|^2 +
-|y'[t-m-1024]|^2) / 2`` recursively with a 256-entry history. ``y'`` is the
-delayed sample brought to the gain of the current one, scaled by the gain
-steps that the AGC has made between the two, so that a step inside the
-cyclic prefix or the training symbol leaves the peak at T0. A sample is
+|y'[t-m-1024]|^2) / 2`` recursively with a 256-entry history. ``y`` is the
+listen antenna's sample with its DC estimate removed and the I/Q correction
+of its ``IQ_CORRa`` applied. ``y'`` is the delayed sample so corrected and
+brought to the gain of the current one, scaled by the gain steps that the
+AGC has made between the two, so that a step inside the cyclic prefix or
+the training symbol leaves the peak at T0. A pair whose delayed sample
+clipped adds to neither sum, and a delayed sample that capture did not
+write counts as zero. The threshold, the peak and Gamma thus all see
+corrected samples. A sample is
 above threshold when ``|Gamma|^2 x 2^32 > THRESH^2 x Phi^2``. The peak is
 the sample with the largest ``|Gamma|^2 / Phi^2`` (compared by
 cross-multiplication) in a run above threshold. It is confirmed when
@@ -1377,18 +1385,21 @@ and its response is valid exactly two cycles later. Responses of a port come
 in request order. A search request must have an even index, and every
 request must have ``index < written_count_o``. Both are asserted.
 
-``lost`` is decided in the acceptance cycle by the rule below.
+``lost`` is decided in the acceptance cycle by the rule below, where ``R``
+is the number of samples written in the current run (section 9.2.4),
+counted up to 4,096 and held there.
 
 .. code-block:: text
 
-   lost = (written_count_o - index) mod 2^32 > 4096
+   lost = (written_count_o - index) mod 2^32 > R
 
 The write of a frame comes before every read of that frame, and
 ``written_count_o`` in phases 2..7 already counts it, so the rule has no
 slack. Word ``t[11:1]`` is overwritten by the write that makes
 ``written_count_o = t + 4097`` or ``t + 4098``, which is exactly where
-``lost`` begins. Indices in a stretch where ``write_en_i`` was low were
-never written and must not be requested.
+``lost`` begins once the run holds 4,096 samples. In a shorter run ``lost``
+begins at the first sample of the run, so a read of a word left from an
+earlier run, or never written, is flagged like an overwritten one.
 
 Both margins are checked by assertions against a record, kept only in
 simulation, of the pair last written to each word. A read not flagged
@@ -1413,9 +1424,10 @@ index. With regular strobes these are the strobe cycles of samples W and
 W + 1, so the delayed sample arrives in the strobe cycle of its partner.
 
 The run of a write starts with the first pair written after
-``write_en_i`` rose. ``listen_old_o`` is zero for an index below the first
-sample of the run, that is for the first 1,024 samples written in the run.
-A cycle with ``write_en_i`` low ends the run.
+``write_en_i`` rose. For an index below the first sample of the run, that
+is for the first 1,024 samples written in the run, ``listen_old_o`` is zero
+and ``listen_old_missing_o`` is high. A cycle with ``write_en_i`` low ends
+the run.
 
 9.3 Conditioning
 ----------------
@@ -1505,8 +1517,9 @@ the final gain like the others.
 ~~~~~~~~~~~~~
 
 ``pcn_listen`` holds the last current and the last delayed sample it
-received. When their indices differ by exactly 1,024 the pair enters the
-pipeline. When they differ otherwise, the one behind in index is dropped,
+received, and forms the I/Q products of the delayed sample in the cycle
+after it arrives. When the indices differ by exactly 1,024 and those
+products are registered, the pair enters the pipeline. When they differ otherwise, the one behind in index is dropped,
 because its partner can no longer arrive. Inputs are taken only while
 ``enable_i`` is high, ``sleep_i`` low and ``clear_i`` low. In the top level
 a pair enters two cycles after the strobe of its current sample, at most
@@ -1515,17 +1528,45 @@ once every four cycles, which is asserted.
 9.4.2 Correlation
 ~~~~~~~~~~~~~~~~~
 
-With ``a = y[t]`` from the front end, ``d = 16 r_old - dc`` (17 bits), where
-r_old is ``old_sample_i`` and dc is ``old_dc_i`` in the pairing cycle, and
-``b = sat16((d x G(s) + 2^13) >> 14)`` with G the table of section 5.3 and
-``s`` of section 9.4.3, each pair gives one history entry of three 32-bit
-words.
+Both samples of a pair take the I/Q correction of section 5.3 with
+``GAIN`` and ``PHASE`` of ``cfg_i.iq_corr[listen_ant_i]``. The current
+sample ``c`` arrives from the front end as ``16 r - dc`` saturated to 16
+bits (section 9.1.5) and is corrected as it is. The delayed sample is
+formed from ``r_old``, which is ``old_sample_i``, with dc the value of
+``old_dc_i`` in the cycle after ``old_valid_i``, which in the top level is
+the estimate after the update by the current sample's strobe. The steps
+``s`` are those of section 9.4.3 and G is the table of section 5.3.
+
+.. code-block:: text
+
+   a.re = c.re
+   a.im = sat16((GAIN c.im + PHASE c.re + 2^13) >> 14)
+   d    = 16 r_old - dc                                       (17 bits)
+   im1  = (GAIN d.im + PHASE d.re + 2^13) >> 14              (20 bits)
+   b.re = sat16((d.re G(s) + 2^13) >> 14)
+   b.im = sat16((im1 G(s) + 2^13) >> 14)
+   b    = 0                                      when old_missing_i
+
+Each pair gives one history entry of three 32-bit words.
 
 .. code-block:: text
 
    p.re = sat32(a.re b.re + a.im b.im),   p.im = sat32(a.im b.re - a.re b.im)
    e    = floor((|a|^2 + |b|^2) / 2)
+   p, e = 0                    when r_old has a part at -2048 or +2047
    Gamma += p - p_expired,   Phi += e - e_expired       (40 bits each)
+
+A pair whose delayed sample clipped is left out of both sums. Such a pair
+lowers the metric of every window that holds it, and its weight follows
+the gain of its current sample, so a window that sheds it while moving
+past T0 could otherwise peak late. A pair whose delayed sample was never
+written (section 9.2.4) keeps the energy of its current sample in Phi, and
+a detection therefore needs most of its window to hold written pairs.
+
+The I/Q products of the delayed sample are registered in the cycle after
+it arrives, and im1 is rounded in the pairing cycle. The current sample's
+products are formed in stage 2 and rounded in stage 3, beside the gain
+scaling of the delayed sample, so the correction adds no stage.
 
 The history is a 256 x 96 single-port RAM (three 256x32 macros) on one
 pointer. It is read when the scaled sample ``b`` is registered, three cycles
@@ -1551,8 +1592,8 @@ the steps up to 64 samples ahead. The list is kept through ``clear_i``,
 because the pairs after a late PREROLL still reach back to the steps before
 it. An attack step of section 9.1.3 followed by a further step down inside
 1,024 samples leaves ``s`` at its limit of -32 dB. The delayed sample of
-such a pair was taken before the attack while the input clipped, so the
-pair is distorted by the clipping in any case. The AGC steps no more than
+such a pair was normally taken before the attack while the input clipped,
+and the pair is then left out of the sums (section 9.4.2). The AGC steps no more than
 once in ``66 + LATENCY + SETTLE`` samples (section 9.1.3), so at most 16
 entries are in use, which is asserted. The sum of the sizes with the table
 lookup, and the two partial products of ``d x G(s)`` (low and high 10 bits

@@ -215,11 +215,33 @@ through these states.
 
 A job that starts late (its PREROLL begins after ``window_start - 1344``)
 runs a shortened PREROLL. A detection whose T0 lies in the window is honoured
-even if its hold-off and search end after the window has closed. The listen
-detector needs the history of a whole symbol after PREROLL begins, so a
-burst is detected only when the PREROLL began at least about 1,130 samples
-before its T0. A burst whose PREROLL began 1,100 samples or less before T0
-was lost with ``JOB_TIMEOUT`` (``limit_late_job``).
+even if its hold-off and search end after the window has closed.
+
+Capture starts at PREROLL unless the receive side has kept it running, and
+the listen detector pairs every sample with the one 1,024 samples before
+it. A delayed sample that was not written since capture last started
+enters the detector as zero after its DC estimate is removed, so its pair
+adds the energy of the current sample to Phi and nothing to Gamma
+(architecture specification, section 9.4.2). No sample within 1,024
+samples of the start of capture is therefore detected, and a burst is
+detected only when capture started at least about 1,130 samples before its
+T0. A burst whose PREROLL began 1,100 samples or less before T0, with
+capture stopped until then, was lost with ``JOB_TIMEOUT``
+(``limit_late_job``). A capture read of a sample that was not written
+since capture last started is flagged lost like an overwritten one, so a
+search that reaches back before the start of capture ends as a false alarm
+(section 4.5).
+
+A PREROLL cut to a few samples leaves the DC estimate of the listen
+antenna (section 7.6) the mean of those samples, and the estimators do not
+run again in LISTEN until a gain step. The error ``e`` of that estimate is
+common to both samples of every pair, so on noise of power ``sigma^2``
+alone the listen metric settles near ``|e|^2 / (sigma^2 + |e|^2)`` once the
+detector's sums hold 256 written pairs. After a PREROLL of one sample
+``|e|^2`` is about ``sigma^2``, and noise then crosses the reset ``THRESH``
+in about a third of such jobs. Each crossing starts a search that ends as a
+false alarm, until the window times out or a gain step restarts the
+estimator.
 
 An accepted burst waits in HANDOVER while the receive side is held by LLR
 backpressure, and the next job is taken only after the hand-over. A job
@@ -340,9 +362,15 @@ as -512.
 ``eps_applied`` is ``eps_frac`` refined by the cyclic prefix of the
 training symbol. The listen detector keeps, with every detection, its
 correlation Gamma of the listen antenna at T0, the sum of ``y[t]
-conj(y[t - 1024])`` over the 256 samples ending at T0 with gain steps
-compensated. A cyclic prefix and its copy pass the same channel, so the
-angle of Gamma is free of the multipath bias of ``eps_frac``. With
+conj(y[t - 1024])`` over the 256 samples ending at T0. Here ``y`` is the
+raw sample of the listen antenna in use with its DC estimate removed and
+the antenna's ``IQ_CORRa`` correction applied as in section 7.2 (``im1``),
+and ``y[t - 1024]`` is brought to the gain of ``y[t]`` by the gain steps
+between them. A pair whose delayed sample has a raw part at -2048 or +2047
+is left out of Gamma. The architecture specification (section 9.4.2) gives
+the arithmetic. A cyclic prefix and its copy pass the same channel, so the
+angle of Gamma is free of the multipath bias of ``eps_frac``, and the
+correction keeps the image of an I/Q imbalance out of that angle. With
 ``theta_cp`` that angle in 2^-16 turns (0 for a zero Gamma), formed by the
 CORDIC of ``eps_frac`` (architecture specification, section 9.5.11), and
 every value in 2^-16 spacings, the fine engine forms:
@@ -1086,12 +1114,14 @@ Fields not listed read as zero and ignore writes.
      - 15:0
      - ``GAIN``
      - 0x4000
-     - Quadrature gain correction, 2^-14 per LSB, signed
+     - Quadrature gain correction, 2^-14 per LSB, signed, applied to every
+       capture read and to the listen detector's samples (section 7.2)
    * - ``IQ_CORRa``
      - 31:16
      - ``PHASE``
      - 0
-     - Quadrature phase correction, 2^-14 per LSB, signed
+     - Quadrature phase correction, 2^-14 per LSB, signed, applied with
+       ``GAIN``
 
 4.3 Shadow copy and validity
 ----------------------------
