@@ -1423,11 +1423,11 @@ with ``y[W - 1024]`` and in phase 7 with ``y[W - 1023]``, both of
 index. With regular strobes these are the strobe cycles of samples W and
 W + 1, so the delayed sample arrives in the strobe cycle of its partner.
 
-The run of a write starts with the first pair written after
-``write_en_i`` rose. For an index below the first sample of the run, that
-is for the first 1,024 samples written in the run, ``listen_old_o`` is zero
-and ``listen_old_missing_o`` is high. A cycle with ``write_en_i`` low ends
-the run.
+A strobe with ``write_en_i`` low ends the run of writes, and the next pair
+written starts a new one, so a run holds only samples written without a
+gap. For an index below the first sample of the run, that is for the first
+1,024 samples written in the run, ``listen_old_o`` is zero and
+``listen_old_missing_o`` is high.
 
 9.3 Conditioning
 ----------------
@@ -1517,9 +1517,9 @@ the final gain like the others.
 ~~~~~~~~~~~~~
 
 ``pcn_listen`` holds the last current and the last delayed sample it
-received, and forms the I/Q products of the delayed sample in the cycle
-after it arrives. When the indices differ by exactly 1,024 and those
-products are registered, the pair enters the pipeline. When they differ otherwise, the one behind in index is dropped,
+received, and registers the delayed sample less its DC estimate in the
+cycle after it arrives. When the indices differ by exactly 1,024 and that
+difference is registered, the pair enters the pipeline. When they differ otherwise, the one behind in index is dropped,
 because its partner can no longer arrive. Inputs are taken only while
 ``enable_i`` is high, ``sleep_i`` low and ``clear_i`` low. In the top level
 a pair enters two cycles after the strobe of its current sample, at most
@@ -1563,11 +1563,11 @@ past T0 could otherwise peak late. A pair whose delayed sample was never
 written (section 9.2.4) keeps the energy of its current sample in Phi, and
 a detection therefore needs most of its window to hold written pairs.
 
-The I/Q products of the delayed sample are registered in the cycle after
-it arrives, and im1 is rounded in the pairing cycle. The current sample's
-products are formed in stage 2 and rounded in stage 3, beside the gain
-scaling of the delayed sample, so the correction adds no stage.
-
+The I/Q products of both samples are registered in stage 1 and rounded in
+stage 2, beside the lookup of ``G(s)``. The DC difference of the delayed
+sample is registered before the pair launches, which keeps the subtraction
+out of the multiplier's cycle, so the correction adds no stage and
+``pending_o`` keeps its timing.
 The history is a 256 x 96 single-port RAM (three 256x32 macros) on one
 pointer. It is read when the scaled sample ``b`` is registered, three cycles
 after the pairing cycle, and written three cycles after the read, before

@@ -5250,11 +5250,11 @@ own.
 9.9 Not proved
 --------------
 
-The capture buffer margins are proved for reads within the current run
-of written pairs. Reads of an earlier run, which only the capture unit test
-makes, rest on the simulation checker. That the fine engine's search ports
-ask only for written samples is asserted in simulation and not proved,
-while the reader's side of the rule is proved. The proofs at reduced size
+The capture buffer margins are proved for every read up to four buffers
+behind the written count, and a read before the current run of written
+pairs must be flagged lost. That the fine engine's search ports ask only
+for samples behind the written count is asserted in simulation and not
+proved, while the reader's side of the rule is proved. The proofs at reduced size
 cover the full-size design only as far as its logic depends on the reduced
 constants through their ratios. The sequencer's retirement bound holds
 under the bounds of its assumptions, for one job at a time and while the

@@ -8,11 +8,12 @@ module pcn_capture_check
   localparam int SearchPorts = 4,
   localparam int Words = CaptureDepth / 2,
   localparam int AddrWidth = $clog2(Words),
-  localparam int RunWidth = $clog2(FftSize) + 1
+  localparam int RunWidth = $clog2(CaptureDepth) + 1
 ) (
   input logic                                clk_i,
   input logic                                rst_ni,
   input logic                                sleep_i,
+  input logic                                write_en_i,
   input logic                                rf_valid_i,
   input logic              [TimeWidth-1:0]   written_count_o,
   input logic              [SearchPorts-1:0] search_req_valid_i,
@@ -28,6 +29,7 @@ module pcn_capture_check
   input logic              [TimeWidth-1:0]   read_index,
   input logic              [1:0]             owner,
   input logic              [RunWidth-1:0]    run_samples_q,
+  input logic                                run_break_q,
   input logic              [TimeWidth-1:0]   sample_count_q,
   input logic              [2:0]             phase_q,
   input logic                                even_held_q,
@@ -67,11 +69,12 @@ module pcn_capture_check
   end
 
   // ---------------------------------------------------------------------------
-  // Contiguous run of written pairs
+  // Run of written pairs
   // ---------------------------------------------------------------------------
-  // A pair continues the run when its odd sample follows the count written so
-  // far. Within the run every sample behind the written count was written.
+  // A strobe not written ends the run, and the next pair written starts a new
+  // one. Within the run every sample behind the written count was written.
   logic                 written_any_q;
+  logic                 break_seen_q;
   logic [TimeWidth-1:0] run_length_q;
   logic                 contiguous;
 
@@ -80,13 +83,21 @@ module pcn_capture_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_any_q <= 1'b0;
+      break_seen_q  <= 1'b0;
       run_length_q  <= '0;
-    end else if (ram_write) begin
-      written_any_q <= 1'b1;
-      if (!contiguous) begin
-        run_length_q <= TimeWidth'(2);
-      end else if (run_length_q < TimeWidth'(ReachLimit)) begin
-        run_length_q <= run_length_q + TimeWidth'(2);
+    end else begin
+      if (rf_valid_i && !write_en_i) begin
+        break_seen_q <= 1'b1;
+      end else if (ram_write) begin
+        break_seen_q <= 1'b0;
+      end
+      if (ram_write) begin
+        written_any_q <= 1'b1;
+        if (break_seen_q || !written_any_q) begin
+          run_length_q <= TimeWidth'(2);
+        end else if (run_length_q < TimeWidth'(ReachLimit)) begin
+          run_length_q <= run_length_q + TimeWidth'(2);
+        end
       end
     end
   end
@@ -178,14 +189,12 @@ module pcn_capture_check
   // ---------------------------------------------------------------------------
   // Formal assumes what the front end, the sequencer and the requesters
   // guarantee, simulation checks it on them. A request lies behind the
-  // written count and its sample was written. The proof keeps requests in
-  // the current run, where the record tells a written sample from a gap,
-  // and simulation also reads samples of earlier runs.
+  // written count, within four buffers. It may reach before the run, where
+  // the sample was never written or is left from an earlier run, and the
+  // response must then be flagged lost.
   logic strobe_spaced;
   logic asleep_idle;
   logic request_behind;
-  logic request_in_run;
-  logic older_written;
   logic search_even;
   logic rf_valid_q;
   logic in_run;
@@ -205,8 +214,6 @@ module pcn_capture_check
   assign asleep_idle     = !(write_now && sleep_i);
   assign request_behind  = !port_read ||
                            ((read_distance != '0) && (read_distance <= TimeWidth'(ReachLimit)));
-  assign request_in_run  = !port_read || ((read_distance != '0) && in_run);
-  assign older_written   = !port_read || !read_recorded || in_run || found_written;
   assign search_even     = !(|search_accept) || !search_req_i[search_port].index[0];
 
   assign in_run        = read_distance <= run_length_q;
@@ -219,7 +226,7 @@ module pcn_capture_check
     if (rst_ni) begin
       assume (strobe_spaced);
       assume (asleep_idle);
-      assume (request_in_run);
+      assume (request_behind);
       assume (search_even);
     end
   end
@@ -260,11 +267,10 @@ module pcn_capture_check
     stage_index_q    <= {stage_index_q[0], read_index};
   end
 
-  // A response not flagged lost carries the pair its word was last written
-  // with. Within the run the flag is exact. Before it the flag may also mark
-  // a sample whose newer pair fell into a gap and was never written.
+  // A response is flagged lost exactly when its sample lies before the run
+  // or was overwritten, and one not flagged carries its own pair.
   function automatic logic lost_ok(logic lost);
-    return lost ? (stage_newer_q[1] || !stage_in_run_q[1]) : stage_exact_q[1];
+    return (lost == (stage_newer_q[1] || !stage_in_run_q[1])) && (lost || stage_exact_q[1]);
   endfunction
 
   logic response_lost;
@@ -304,9 +310,9 @@ module pcn_capture_check
       cap_strobe_spaced : assert (strobe_spaced);
       cap_asleep_idle : assert (asleep_idle);
       cap_request_behind : assert (request_behind);
-      cap_older_written : assert (older_written);
       cap_search_even : assert (search_even);
 `endif
+      cap_run_contiguous : assert (!ram_write || break_seen_q || !written_any_q || contiguous);
       cap_run_read_written : assert (!port_read || !read_recorded || !in_run || found_written);
       cap_listen_lag : assert (!listen_read || read_index == written_count_o - TimeWidth'(FftSize));
       cap_listen_written : assert (!listen_read || !listen_ready || !read_recorded ||
@@ -322,14 +328,16 @@ module pcn_capture_check
       cap_written_even : assert (!written_any_q || !written_count_o[0]);
       cap_run_length : assert (run_length_q <= TimeWidth'(ReachLimit) && !run_length_q[0] &&
           (written_any_q == (run_length_q != '0)));
-      cap_run_listen : assert (TimeWidth'(run_samples_q) <= run_length_q);
+      cap_run_listen : assert (TimeWidth'(run_samples_q) ==
+          ((run_length_q < TimeWidth'(CaptureDepth)) ? run_length_q : TimeWidth'(CaptureDepth)));
+      cap_run_break : assert (run_break_q == break_seen_q);
       cap_pair_odd : assert (!(written_any_q || write_pending_q) || write_index_q[0]);
       cap_written_follows : assert (!written_any_q || write_pending_q ||
           written_count_o == write_index_q + TimeWidth'(1));
       cap_write_slot : assert (!write_pending_q || (phase_q == 3'd0 && rf_valid_q &&
           sample_count_q == write_index_q + TimeWidth'(1)));
       cap_even_held : assert (!even_held_q || sample_count_q[0]);
-      cap_run_schedule : assert (run_samples_q == '0 || (write_pending_q ?
+      cap_run_schedule : assert (break_seen_q || !written_any_q || (write_pending_q ?
           (written_any_q && write_index_q == written_count_o + TimeWidth'(1)) :
           (sample_count_q == written_count_o + TimeWidth'(even_held_q))));
       cap_run_unwritten : assert (written_any_q || (!check_valid && written_count_o == '0));
@@ -359,9 +367,6 @@ module pcn_capture_check
   a_cap_request_behind : assert property (port_read |->
       read_distance != '0 && read_distance <= TimeWidth'(ReachLimit))
   else $error("read of sample %0d with %0d samples written", read_index, written_count_o);
-
-  a_cap_read_written : assert property (port_read |-> found_written)
-  else $error("read of sample %0d, which its word never held", read_index);
 
   a_cap_read_lost : assert property (port_read |-> ##2 response_lost_ok)
   else $error("read of an overwritten sample not flagged lost, or the reverse");

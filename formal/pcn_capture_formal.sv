@@ -37,6 +37,7 @@ module pcn_capture_formal
   logic              [TimeWidth-1:0]   written_count;
   logic                                listen_old_valid;
   pcn_raw_t                            listen_old;
+  logic                                listen_old_missing;
   logic              [TimeWidth-1:0]   listen_old_index;
   logic              [SearchPorts-1:0] search_req_ready;
   logic              [SearchPorts-1:0] search_rsp_valid;
@@ -56,8 +57,9 @@ module pcn_capture_formal
     .sample_count_o    (sample_count),
     .written_count_o   (written_count),
     .listen_old_valid_o(listen_old_valid),
-    .listen_old_o      (listen_old),
-    .listen_old_index_o(listen_old_index),
+    .listen_old_o        (listen_old),
+    .listen_old_missing_o(listen_old_missing),
+    .listen_old_index_o  (listen_old_index),
     .search_req_valid_i(search_req_valid_i),
     .search_req_i      (search_req_i),
     .search_req_ready_o(search_req_ready),

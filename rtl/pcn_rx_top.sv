@@ -138,6 +138,7 @@ module pcn_rx_top
   logic [TimeWidth-1:0]  written_count;
   logic                  listen_old_valid;
   pcn_raw_t              listen_old;
+  logic                  listen_old_missing;
   logic [TimeWidth-1:0]  listen_old_index;
   logic [3:0]            search_req_valid;
   pcn_cap_req_t [3:0]    search_req;
@@ -279,28 +280,29 @@ module pcn_rx_top
 
   // The sample counter lives here, so this unit is never gated
   pcn_capture u_capture (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .sleep_i           (ram_sleep.capture),
-    .write_en_i        (clk_en.capture),
-    .rf_valid_i        (rf_valid),
-    .rf_sample_i       (rf_sample_q),
-    .listen_ant_i      (listen_ant),
-    .sample_count_o    (sample_count),
-    .written_count_o   (written_count),
-    .listen_old_valid_o(listen_old_valid),
-    .listen_old_o      (listen_old),
-    .listen_old_index_o(listen_old_index),
-    .search_req_valid_i(search_req_valid),
-    .search_req_i      (search_req),
-    .search_req_ready_o(search_req_ready),
-    .search_rsp_valid_o(search_rsp_valid),
-    .search_rsp_o      (search_rsp),
-    .reader_req_valid_i(reader_req_valid),
-    .reader_req_i      (reader_req),
-    .reader_req_ready_o(reader_req_ready),
-    .reader_rsp_valid_o(reader_rsp_valid),
-    .reader_rsp_o      (reader_rsp)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .sleep_i             (ram_sleep.capture),
+    .write_en_i          (clk_en.capture),
+    .rf_valid_i          (rf_valid),
+    .rf_sample_i         (rf_sample_q),
+    .listen_ant_i        (listen_ant),
+    .sample_count_o      (sample_count),
+    .written_count_o     (written_count),
+    .listen_old_valid_o  (listen_old_valid),
+    .listen_old_o        (listen_old),
+    .listen_old_missing_o(listen_old_missing),
+    .listen_old_index_o  (listen_old_index),
+    .search_req_valid_i  (search_req_valid),
+    .search_req_i        (search_req),
+    .search_req_ready_o  (search_req_ready),
+    .search_rsp_valid_o  (search_rsp_valid),
+    .search_rsp_o        (search_rsp),
+    .reader_req_valid_i  (reader_req_valid),
+    .reader_req_i        (reader_req),
+    .reader_req_ready_o  (reader_req_ready),
+    .reader_rsp_valid_o  (reader_rsp_valid),
+    .reader_rsp_o        (reader_rsp)
   );
 
   for (genvar port = 0; port < 4; port++) begin : g_search_cond
@@ -341,11 +343,13 @@ module pcn_rx_top
     .clear_i       (preroll),
     .enable_i      (agc_run | agc_freeze),
     .cfg_i         (job_cfg),
+    .listen_ant_i  (listen_ant),
     .cur_valid_i   (listen_valid),
     .cur_sample_i  (listen_sample),
     .cur_index_i   (listen_index),
     .old_valid_i   (listen_old_valid),
     .old_sample_i  (listen_old),
+    .old_missing_i (listen_old_missing),
     .old_index_i   (listen_old_index),
     .old_dc_i      (listen_dc),
     .step_valid_i  (step_valid),

@@ -18,6 +18,7 @@ module pcn_capture
     output logic              [  TimeWidth-1:0] written_count_o,
     output logic                                listen_old_valid_o,
     output pcn_raw_t                            listen_old_o,
+    output logic                                listen_old_missing_o,
     output logic              [  TimeWidth-1:0] listen_old_index_o,
     input  logic              [SearchPorts-1:0] search_req_valid_i,
     input  pcn_cap_req_t      [SearchPorts-1:0] search_req_i,
@@ -39,7 +40,7 @@ module pcn_capture
   localparam int HalfBits = $bits(pcn_raw_vec_t);
   localparam int WordBits = 2 * HalfBits;
   localparam int ListenLag = FftSize;
-  localparam int RunWidth = $clog2(ListenLag) + 1;
+  localparam int RunWidth = $clog2(CaptureDepth) + 1;
 
   localparam logic [2:0] PhaseWrite = 3'd0;
   localparam logic [2:0] PhaseListen = 3'd1;
@@ -92,6 +93,7 @@ module pcn_capture
   logic [TimeWidth-1:0] write_index_q;
   logic [TimeWidth-1:0] written_q;
   logic [ RunWidth-1:0] run_samples_q;
+  logic                 run_break_q;
   logic                 write_now;
 
   always_ff @(posedge clk_i) begin
@@ -112,6 +114,7 @@ module pcn_capture
       write_pending_q <= 1'b0;
       written_q       <= '0;
       run_samples_q   <= '0;
+      run_break_q     <= 1'b0;
     end else begin
       if (even_strobe) begin
         even_held_q <= write_en_i;
@@ -129,10 +132,20 @@ module pcn_capture
         written_q <= write_index_q + 1'b1;
       end
 
-      if (!write_en_i) begin
-        run_samples_q <= '0;
-      end else if (write_now && !sleep_i && run_samples_q < RunWidth'(ListenLag)) begin
-        run_samples_q <= run_samples_q + RunWidth'(2);
+      // A strobe not written ends the run, and the next pair written starts a
+      // new one. The words of the old run stay readable until then.
+      if (rf_valid_i && !write_en_i) begin
+        run_break_q <= 1'b1;
+      end else if (write_now && !sleep_i) begin
+        run_break_q <= 1'b0;
+      end
+
+      if (write_now && !sleep_i) begin
+        if (run_break_q) begin
+          run_samples_q <= RunWidth'(2);
+        end else if (run_samples_q < RunWidth'(CaptureDepth)) begin
+          run_samples_q <= run_samples_q + RunWidth'(2);
+        end
       end
     end
   end
@@ -203,6 +216,8 @@ module pcn_capture
   // Read pipeline
   // ---------------------------------------------------------------------------
   // The distance counts the write of this frame, which precedes every read.
+  // A sample before the start of the run was never written or is left from
+  // an earlier run, so it is lost like an overwritten one.
   logic   [TimeWidth-1:0] read_distance;
   owner_e                 owner_q;
   logic   [          1:0] port_q;
@@ -226,7 +241,7 @@ module pcn_capture
     if (owner != OWNER_NONE) begin
       port_q     <= search_port;
       index_q    <= read_index;
-      lost_q     <= read_distance > TimeWidth'(CaptureDepth);
+      lost_q     <= read_distance > TimeWidth'(run_samples_q);
       old_zero_q <= run_samples_q < RunWidth'(ListenLag);
     end
   end
@@ -278,13 +293,17 @@ module pcn_capture
   pcn_raw_t           old_odd_q;
   logic               old_odd_pending_q;
 
+  // Words not written in this run read as zero, which keeps unknown RAM
+  // contents out of the detector's clip test
+
   assign old_word = ram_rdata;
 
   always_ff @(posedge clk_i) begin
     if (owner_q == OWNER_LISTEN) begin
-      listen_old_o       <= old_zero_q ? '0 : old_word[0][listen_ant_i];
-      old_odd_q          <= old_zero_q ? '0 : old_word[1][listen_ant_i];
-      listen_old_index_o <= index_q;
+      listen_old_o         <= old_zero_q ? '0 : old_word[0][listen_ant_i];
+      old_odd_q            <= old_zero_q ? '0 : old_word[1][listen_ant_i];
+      listen_old_missing_o <= old_zero_q;
+      listen_old_index_o   <= index_q;
     end else if (old_odd_pending_q && phase_q == PhaseOddOut) begin
       listen_old_o       <= old_odd_q;
       listen_old_index_o <= listen_old_index_o + TimeWidth'(1);

@@ -13,11 +13,13 @@ module pcn_listen
     // verilator lint_off UNUSEDSIGNAL
     input  pcn_cfg_t                    cfg_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic        [          1:0] listen_ant_i,
     input  logic                        cur_valid_i,
     input  pcn_iq_t                     cur_sample_i,
     input  logic        [TimeWidth-1:0] cur_index_i,
     input  logic                        old_valid_i,
     input  pcn_raw_t                    old_sample_i,
+    input  logic                        old_missing_i,
     input  logic        [TimeWidth-1:0] old_index_i,
     input  pcn_iq_t                     old_dc_i,
     // latest gain step from the AGC
@@ -33,10 +35,16 @@ module pcn_listen
   // Word widths
   // ---------------------------------------------------------------------------
   localparam int Window = CpLen;
+  localparam int CorrShift = 14;
   localparam int Lag = FftSize;
   localparam int PtrWidth = $clog2(Window);
   localparam int FillWidth = PtrWidth + 1;
   localparam int DiffWidth = SampleWidth + 1;
+  localparam int CoefWidth = $bits(pcn_iq_corr_t) / 2;
+  localparam int OldProdWidth = CoefWidth + DiffWidth;
+  localparam int CurProdWidth = CoefWidth + SampleWidth;
+  localparam int CorrWidth = OldProdWidth + 1 - CorrShift;
+  localparam int CurCorrWidth = CurProdWidth + 1 - CorrShift;
   localparam int MulWidth = 2 * SampleWidth;
   localparam int TermWidth = 32;
   localparam int HistWidth = 3 * TermWidth;
@@ -67,8 +75,8 @@ module pcn_listen
   localparam int SpanDbWidth = StepDbWidth + $clog2(StepSlots);
   localparam int ScaleWidth = 20;
   localparam int ScaleHalf = ScaleWidth / 2;
-  localparam int PartWidth = DiffWidth + ScaleHalf + 1;
-  localparam int ScaledWidth = DiffWidth + ScaleWidth + 1;
+  localparam int PartWidth = CorrWidth + ScaleHalf + 1;
+  localparam int ScaledWidth = CorrWidth + ScaleWidth + 1;
   localparam int GainShift = 14;
   localparam int ClipAgeWidth = PtrWidth + 1;
   localparam int RawHigh = 16 * ((1 << (RawWidth - 1)) - 1);
@@ -84,38 +92,49 @@ module pcn_listen
   logic                     accept;
   logic                     old_held_q;
   pcn_raw_t                 old_held_sample_q;
+  logic                     old_held_missing_q;
   logic     [TimeWidth-1:0] old_held_index_q;
+  logic                     old_ready_q;
   logic                     cur_held_q;
   pcn_iq_t                  cur_held_sample_q;
   logic                     cur_held_clip_q;
   logic     [TimeWidth-1:0] cur_held_index_q;
   logic     [TimeWidth-1:0] index_gap;
   logic                     both_held;
+  logic                     index_match;
   logic                     match;
+  logic                     old_arrival;
   logic                     launch;
   logic                     drop_old;
   logic                     drop_cur;
 
-  assign accept    = enable_i && !sleep_i && !clear_i;
-  assign both_held = old_held_q && cur_held_q;
-  assign index_gap = cur_held_index_q - old_held_index_q - TimeWidth'(Lag);
-  assign match     = both_held && (index_gap == '0);
-  assign launch    = match && accept;
+  assign accept      = enable_i && !sleep_i && !clear_i;
+  assign old_arrival = old_valid_i && accept;
+  assign both_held   = old_held_q && cur_held_q;
+  assign index_gap   = cur_held_index_q - old_held_index_q - TimeWidth'(Lag);
+  assign index_match = index_gap == '0;
+  assign match       = both_held && index_match;
+
+  // A pair waits for the DC difference of its delayed sample
+  assign launch      = match && old_ready_q && accept;
 
   // The partner of a sample that is behind in index never comes, so it goes
-  assign drop_old  = both_held && !match && !index_gap[TimeWidth-1];
-  assign drop_cur  = both_held && !match && index_gap[TimeWidth-1];
+  assign drop_old    = both_held && !index_match && !index_gap[TimeWidth-1];
+  assign drop_cur    = both_held && !index_match && index_gap[TimeWidth-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      old_held_q <= 1'b0;
-      cur_held_q <= 1'b0;
+      old_held_q  <= 1'b0;
+      old_ready_q <= 1'b0;
+      cur_held_q  <= 1'b0;
     end else if (clear_i) begin
-      old_held_q <= 1'b0;
-      cur_held_q <= 1'b0;
+      old_held_q  <= 1'b0;
+      old_ready_q <= 1'b0;
+      cur_held_q  <= 1'b0;
     end else begin
-      old_held_q <= (old_valid_i && accept) || (old_held_q && !launch && !drop_old);
-      cur_held_q <= (cur_valid_i && accept) || (cur_held_q && !launch && !drop_cur);
+      old_held_q  <= old_arrival || (old_held_q && !launch && !drop_old);
+      old_ready_q <= !old_arrival && old_held_q && !launch && !drop_old;
+      cur_held_q  <= (cur_valid_i && accept) || (cur_held_q && !launch && !drop_cur);
     end
   end
 
@@ -139,9 +158,10 @@ module pcn_listen
   assign old_clip   = is_clipped(old_held_sample_q.re) || is_clipped(old_held_sample_q.im);
 
   always_ff @(posedge clk_i) begin
-    if (old_valid_i && accept) begin
-      old_held_sample_q <= old_sample_i;
-      old_held_index_q  <= old_index_i;
+    if (old_arrival) begin
+      old_held_sample_q  <= old_sample_i;
+      old_held_missing_q <= old_missing_i;
+      old_held_index_q   <= old_index_i;
     end
     if (cur_valid_i && accept) begin
       cur_held_sample_q <= cur_sample_i;
@@ -220,15 +240,12 @@ module pcn_listen
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: delayed sample in raw x 16 units, steps in its span
+  // Delayed sample in raw x 16 units, registered before its pair launches
   // ---------------------------------------------------------------------------
-  logic                        valid_1;
-  pcn_iq_t                     cur_1;
-  logic signed [DiffWidth-1:0] old_re_1;
-  logic signed [DiffWidth-1:0] old_im_1;
-  logic        [TimeWidth-1:0] index_1;
-  logic        [StepSlots-1:0] hit_1;
-  logic                        clip_1;
+  // The DC estimate is taken in the cycle after the delayed sample arrives,
+  // which in the top level follows its partner's strobe and update.
+  logic signed [DiffWidth-1:0] old_diff_re_q;
+  logic signed [DiffWidth-1:0] old_diff_im_q;
   logic signed [DiffWidth-1:0] old_re;
   logic signed [DiffWidth-1:0] old_im;
 
@@ -236,29 +253,63 @@ module pcn_listen
   assign old_im = DiffWidth'($signed({old_held_sample_q.im, 4'b0000})) - DiffWidth'(old_dc_i.im);
 
   always_ff @(posedge clk_i) begin
-    if (launch) begin
-      cur_1    <= cur_held_sample_q;
-      old_re_1 <= old_re;
-      old_im_1 <= old_im;
-      index_1  <= cur_held_index_q;
-      hit_1    <= slot_hit;
-      clip_1   <= cur_held_clip_q || old_clip;
+    if (old_held_q && !old_ready_q) begin
+      old_diff_re_q <= old_re;
+      old_diff_im_q <= old_im;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: gain of the span, G of section 5.3 limited to -32..31 dB
+  // Stage 1: I/Q correction products of both samples, steps in the span
   // ---------------------------------------------------------------------------
-  logic                          valid_2;
-  pcn_iq_t                       cur_2;
-  logic signed [  DiffWidth-1:0] old_re_2;
-  logic signed [  DiffWidth-1:0] old_im_2;
-  logic        [  TimeWidth-1:0] index_2;
-  logic        [ ScaleWidth-1:0] gain_2;
-  logic                          clip_2;
-  logic signed [SpanDbWidth-1:0] span_db;
-  logic signed [StepDbWidth-1:0] span_db_limited;
-  logic        [ ScaleWidth-1:0] span_gain;
+  logic                            valid_1;
+  logic signed  [ SampleWidth-1:0] cur_re_1;
+  logic signed  [CurProdWidth-1:0] cur_gain_prod_1;
+  logic signed  [CurProdWidth-1:0] cur_phase_prod_1;
+  logic signed  [   DiffWidth-1:0] old_re_1;
+  logic signed  [OldProdWidth-1:0] old_gain_prod_1;
+  logic signed  [OldProdWidth-1:0] old_phase_prod_1;
+  logic                            missing_1;
+  logic         [   TimeWidth-1:0] index_1;
+  logic         [   StepSlots-1:0] hit_1;
+  logic                            clip_1;
+  logic                            skip_1;
+  pcn_iq_corr_t                    corr;
+
+  assign corr = cfg_i.iq_corr[listen_ant_i];
+
+  always_ff @(posedge clk_i) begin
+    if (launch) begin
+      cur_re_1         <= cur_held_sample_q.re;
+      cur_gain_prod_1  <= corr.gain * cur_held_sample_q.im;
+      cur_phase_prod_1 <= corr.phase * cur_held_sample_q.re;
+      old_re_1         <= old_diff_re_q;
+      old_gain_prod_1  <= corr.gain * old_diff_im_q;
+      old_phase_prod_1 <= corr.phase * old_diff_re_q;
+      missing_1        <= old_held_missing_q;
+      index_1          <= cur_held_index_q;
+      hit_1            <= slot_hit;
+      clip_1           <= cur_held_clip_q || old_clip;
+      skip_1           <= old_clip;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: I/Q correction rounded, gain of the span limited to -32..31 dB
+  // ---------------------------------------------------------------------------
+  logic                           valid_2;
+  pcn_iq_t                        cur_2;
+  logic signed [   CorrWidth-1:0] old_re_2;
+  logic signed [   CorrWidth-1:0] old_im_2;
+  logic        [   TimeWidth-1:0] index_2;
+  logic        [  ScaleWidth-1:0] gain_2;
+  logic                           clip_2;
+  logic                           skip_2;
+  logic signed [   CorrWidth-1:0] old_im1;
+  logic signed [CurCorrWidth-1:0] cur_im1;
+  logic signed [ SpanDbWidth-1:0] span_db;
+  logic signed [ StepDbWidth-1:0] span_db_limited;
+  logic        [  ScaleWidth-1:0] span_gain;
 
   always_comb begin
     span_db = '0;
@@ -279,14 +330,24 @@ module pcn_listen
       .gain_o   (span_gain)
   );
 
+  assign old_im1 = CorrWidth'(((OldProdWidth + 1)'(old_gain_prod_1) +
+                               (OldProdWidth + 1)'(old_phase_prod_1) +
+                               (OldProdWidth + 1)'(1 << (CorrShift - 1))) >>> CorrShift);
+  assign cur_im1 = CurCorrWidth'(((CurProdWidth + 1)'(cur_gain_prod_1) +
+                                  (CurProdWidth + 1)'(cur_phase_prod_1) +
+                                  (CurProdWidth + 1)'(1 << (CorrShift - 1))) >>> CorrShift);
+
+  // A delayed sample not written in this run is zero after its DC removal
   always_ff @(posedge clk_i) begin
     if (valid_1) begin
-      cur_2    <= cur_1;
-      old_re_2 <= old_re_1;
-      old_im_2 <= old_im_1;
+      cur_2.re <= cur_re_1;
+      cur_2.im <= saturate_sample(CorrWidth'(cur_im1));
+      old_re_2 <= missing_1 ? '0 : CorrWidth'(old_re_1);
+      old_im_2 <= missing_1 ? '0 : old_im1;
       index_2  <= index_1;
       gain_2   <= span_gain;
       clip_2   <= clip_1;
+      skip_2   <= skip_1;
     end
   end
 
@@ -301,6 +362,7 @@ module pcn_listen
   logic signed [PartWidth-1:0] im_low_3;
   logic signed [PartWidth-1:0] im_high_3;
   logic                        clip_3;
+  logic                        skip_3;
   logic signed [  ScaleHalf:0] gain_low;
   logic signed [  ScaleHalf:0] gain_high;
 
@@ -312,6 +374,7 @@ module pcn_listen
       cur_3     <= cur_2;
       index_3   <= index_2;
       clip_3    <= clip_2;
+      skip_3    <= skip_2;
       re_low_3  <= PartWidth'(old_re_2) * PartWidth'(gain_low);
       re_high_3 <= PartWidth'(old_re_2) * PartWidth'(gain_high);
       im_low_3  <= PartWidth'(old_im_2) * PartWidth'(gain_low);
@@ -328,6 +391,7 @@ module pcn_listen
   logic    [TimeWidth-1:0] index_4;
   logic                    subtract_4;
   logic                    clip_4;
+  logic                    skip_4;
   logic    [ PtrWidth-1:0] ptr_q;
   logic    [FillWidth-1:0] fill_q;
 
@@ -339,6 +403,7 @@ module pcn_listen
       index_4    <= index_3;
       subtract_4 <= fill_q == FillWidth'(Window);
       clip_4     <= clip_3;
+      skip_4     <= skip_3;
     end
   end
 
@@ -356,6 +421,7 @@ module pcn_listen
   mul_t                  old_im_5;
   logic  [TimeWidth-1:0] index_5;
   logic                  clip_5;
+  logic                  skip_5;
   term_t                 expire_re_5;
   term_t                 expire_im_5;
   logic  [TermWidth-1:0] expire_energy_5;
@@ -373,6 +439,7 @@ module pcn_listen
       old_im_5 <= old_4.im * old_4.im;
       index_5 <= index_4;
       clip_5 <= clip_4;
+      skip_5 <= skip_4;
       {expire_re_5, expire_im_5, expire_energy_5} <= subtract_4 ? hist_rdata : '0;
     end
   end
@@ -390,15 +457,22 @@ module pcn_listen
   term_t                 expire_im_6;
   logic  [TermWidth-1:0] expire_energy_6;
   logic  [  TermWidth:0] energy_sum;
+  term_t                 term_re;
+  term_t                 term_im;
 
   assign energy_sum = (TermWidth + 1)'(cur_re_5) + (TermWidth + 1)'(cur_im_5) +
                       (TermWidth + 1)'(old_re_5) + (TermWidth + 1)'(old_im_5);
+  assign term_re = saturate_term((MulWidth + 1)'(re_re_5) + (MulWidth + 1)'(im_im_5));
+  assign term_im = saturate_term((MulWidth + 1)'(im_re_5) - (MulWidth + 1)'(re_im_5));
 
+  // A pair whose delayed sample clipped enters neither sum. Kept, it would
+  // lower every window that holds it, and the window that sheds it while
+  // moving past T0 would peak late.
   always_ff @(posedge clk_i) begin
     if (valid_5) begin
-      term_re_6       <= saturate_term((MulWidth + 1)'(re_re_5) + (MulWidth + 1)'(im_im_5));
-      term_im_6       <= saturate_term((MulWidth + 1)'(im_re_5) - (MulWidth + 1)'(re_im_5));
-      energy_6        <= TermWidth'(energy_sum >> 1);
+      term_re_6       <= skip_5 ? '0 : term_re;
+      term_im_6       <= skip_5 ? '0 : term_im;
+      energy_6        <= skip_5 ? '0 : TermWidth'(energy_sum >> 1);
       index_6         <= index_5;
       clip_6          <= clip_5;
       expire_re_6     <= expire_re_5;
@@ -884,6 +958,13 @@ module pcn_listen
     if (total > ScaledWidth'(32767)) return 16'sh7FFF;
     if (total < -ScaledWidth'(32768)) return 16'sh8000;
     return total[SampleWidth-1:0];
+  endfunction
+
+  function automatic logic signed [SampleWidth-1:0] saturate_sample(
+      logic signed [CorrWidth-1:0] value);
+    if (value > CorrWidth'(32767)) return 16'sh7FFF;
+    if (value < -CorrWidth'(32768)) return 16'sh8000;
+    return value[SampleWidth-1:0];
   endfunction
 
   function automatic logic is_clipped(logic signed [RawWidth-1:0] value);

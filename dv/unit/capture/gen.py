@@ -127,6 +127,15 @@ THRESH = 0x8000
 HOLDOFF = 32
 DC_TRACK_SAMPLES = 512
 DC_MAX_SHIFT = 10
+# I/Q imbalance of the listen antenna, Q' = ALPHA Q + BETA I, and IQ_CORR set
+# to its inverse
+IQ_ALPHA = 1.3
+IQ_BETA = -0.4
+IQ_GAIN = round((1 << 14) / IQ_ALPHA)
+IQ_PHASE = round(-IQ_BETA / IQ_ALPHA * (1 << 14))
+# Symbol whose cyclic prefix starts with this many clipped samples
+CLIP_SYMBOL = 4
+CLIP_SAMPLES = 48
 # Steps reach the detector this many samples before they reach the antenna,
 # as the AGC reports them LATENCY + 1 samples ahead
 STEP_LEAD = 5
@@ -211,9 +220,15 @@ def listen_scenario(rng):
         level_db[index:] += db
     received = (signal + noise_all) * 10.0 ** (level_db / 20.0)
 
+    # The start of one cyclic prefix is driven past full scale
+    clip_start = t0[CLIP_SYMBOL] - 1279
+    clip_span = slice(clip_start, clip_start + CLIP_SAMPLES)
+    received[clip_span] = 4000.0 * np.exp(1j * np.angle(received[clip_span]))
+
     # A noise-free constant stretch correlates perfectly: |Gamma| = Phi
     constant = np.full(2000, 250.0 - 180.0j)
     listen = np.concatenate([received, constant]) + (37.0 - 23.0j)
+    listen = listen.real + 1j * (IQ_ALPHA * listen.imag + IQ_BETA * listen.real)
     length = len(listen)
 
     # The other antennas sweep their level block by block over the power scale
@@ -234,12 +249,19 @@ def listen_scenario(rng):
     return raw, expected, quiet, clears, steps
 
 
-def listen_model(raw, clears, steps, compensate=True):
+def iq_correct(re, im):
+    return (IQ_GAIN * im + IQ_PHASE * re + (1 << 13)) >> 14
+
+
+def listen_model(raw, clears, steps, compensate=True, exclude=True):
     """Bit-exact detector model on the recorded listen-antenna samples.
 
-    Returns the confirmed peaks and the DC estimate once tracking has stopped.
-    The delayed sample of pair (t, t - 1024) is scaled by G of the steps with
-    t - 1024 < index <= t, clears included.
+    Returns the confirmed peaks with their Gamma and the DC estimate once
+    tracking has stopped. Both samples of a pair take the I/Q correction. The
+    delayed sample of pair (t, t - 1024) is scaled by G of the steps with
+    t - 1024 < index <= t, clears included. A delayed sample from before the
+    start of capture is zero, and a pair whose delayed sample clipped enters
+    neither sum.
     """
     length = len(raw)
     estimator = DcEstimator()
@@ -253,7 +275,11 @@ def listen_model(raw, clears, steps, compensate=True):
     def y_cur(t):
         re, im = raw[t][LISTEN_ANT]
         dc_re, dc_im = dc_before[t]
-        return sat(16 * int(re) - dc_re, 16), sat(16 * int(im) - dc_im, 16)
+        c_re, c_im = sat(16 * int(re) - dc_re, 16), sat(16 * int(im) - dc_im, 16)
+        return c_re, sat(iq_correct(c_re, c_im), 16)
+
+    def skipped(t):
+        return exclude and t >= 1024 and any(clipped(int(x)) for x in raw[t - 1024][LISTEN_ANT])
 
     def span_db(t):
         total = sum(db for index, db in steps if t - 1024 < index <= t)
@@ -261,15 +287,15 @@ def listen_model(raw, clears, steps, compensate=True):
 
     def y_old(t):
         if t < 1024:
-            re = im = 0
-        else:
-            re, im = raw[t - 1024][LISTEN_ANT]
+            return 0, 0
+        re, im = raw[t - 1024][LISTEN_ANT]
         dc_re, dc_im = dc_before[t + 1]
         scale = step_gain(span_db(t)) if compensate else 1 << 14
         d_re = 16 * int(re) - dc_re
         d_im = 16 * int(im) - dc_im
+        im1 = iq_correct(d_re, d_im)
         return (sat((d_re * scale + (1 << 13)) >> 14, 16),
-                sat((d_im * scale + (1 << 13)) >> 14, 16))
+                sat((im1 * scale + (1 << 13)) >> 14, 16))
 
     thresh_square = THRESH * THRESH
     detections = []
@@ -290,6 +316,8 @@ def listen_model(raw, clears, steps, compensate=True):
         p_re = sat(a[0] * b[0] + a[1] * b[1], 32)
         p_im = sat(a[1] * b[0] - a[0] * b[1], 32)
         energy = (a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2) >> 1
+        if skipped(t):
+            p_re = p_im = energy = 0
         expire = history[ptr] if fill == 256 else (0, 0, 0)
         gamma_re += p_re - expire[0]
         gamma_im += p_im - expire[1]
@@ -316,7 +344,7 @@ def listen_model(raw, clears, steps, compensate=True):
         else:
             take = above and greater
         if take:
-            peak = (value_a, value_b, t)
+            peak = (value_a, value_b, t, gn_re, gn_im)
             hold = 0
             state = "candidate"
             confirm = HOLDOFF == 0
@@ -324,9 +352,9 @@ def listen_model(raw, clears, steps, compensate=True):
             hold += 1
         if confirm:
             state = "confirmed"
-            peak_a, peak_b, peak_t = peak
+            peak_a, peak_b, peak_t, peak_re, peak_im = peak
             metric = 0xFFFF if peak_a >= peak_b else math.isqrt((peak_a << 32) // peak_b)
-            detections.append((peak_t, metric))
+            detections.append((peak_t, metric, peak_re, peak_im))
         elif state == "confirmed" and not above and not take:
             state = "idle"
     return detections, dc_before[DC_TRACK_SAMPLES]
@@ -350,6 +378,7 @@ def write_listen(outdir, raw, expected, quiet, clears, steps, detections, dc):
         out.write(f"dc_track {DC_TRACK_SAMPLES}\n")
         out.write(f"thresh {THRESH}\n")
         out.write(f"holdoff {HOLDOFF}\n")
+        out.write(f"iq {IQ_GAIN} {IQ_PHASE}\n")
         out.write(f"dc {dc[0]} {dc[1]}\n")
         out.write(f"search {expected[-3][0] - 1200}\n")
         for start, end in quiet:
@@ -360,8 +389,8 @@ def write_listen(outdir, raw, expected, quiet, clears, steps, detections, dc):
             out.write(f"step {index} {db} {index - STEP_LEAD}\n")
         for t0, wanted in expected:
             out.write(f"t0 {t0} {wanted}\n")
-        for index, metric in detections:
-            out.write(f"detect {index} {metric}\n")
+        for index, metric, gamma_re, gamma_im in detections:
+            out.write(f"detect {index} {metric} {gamma_re} {gamma_im}\n")
         for block, values in enumerate(lane_powers(raw)):
             out.write(f"power {block} " + " ".join(str(v) for v in values) + "\n")
         out.write("end\n")
@@ -646,10 +675,16 @@ def main():
 
     # The steps must matter: without compensation some peak moves away from T0
     plain, _ = listen_model(raw, clears, steps, compensate=False)
-    moved = [(index, min(abs(index - t0) for t0, _ in expected)) for index, _ in plain]
+    moved = [(index, min(abs(index - t0) for t0, _ in expected)) for index, *_ in plain]
     print("listen without step compensation: peaks " + ", ".join(
         f"{index} ({offset:+d})" for index, offset in moved))
     assert any(offset > 2 for _, offset in moved) or len(plain) != len(detections)
+
+    # The clipped prefix must be left out for the sums to match
+    kept, _ = listen_model(raw, clears, steps, exclude=False)
+    print(f"listen with clipped pairs kept: {len(kept)} detections, "
+          f"{sum(k != d for k, d in zip(kept, detections))} differ")
+    assert kept != detections
 
     agc_write(outdir)
 

@@ -119,6 +119,7 @@ module tb_capture;
   logic               [TimeWidth-1:0]                 written_count;
   logic                                               old_valid;
   pcn_raw_t                                           old_sample;
+  logic                                               old_missing;
   logic               [TimeWidth-1:0]                 old_index;
   logic               [          3:0]                 search_valid;
   pcn_cap_req_t       [          3:0]                 search_req;
@@ -208,8 +209,9 @@ module tb_capture;
       .sample_count_o    (sample_count),
       .written_count_o   (written_count),
       .listen_old_valid_o(old_valid),
-      .listen_old_o      (old_sample),
-      .listen_old_index_o(old_index),
+      .listen_old_o        (old_sample),
+      .listen_old_missing_o(old_missing),
+      .listen_old_index_o  (old_index),
       .search_req_valid_i(search_valid),
       .search_req_i      (search_req),
       .search_req_ready_o(search_ready),
@@ -229,11 +231,13 @@ module tb_capture;
       .clear_i       (listen_clear),
       .enable_i      (listen_enable),
       .cfg_i         (cfg),
+      .listen_ant_i  (listen_ant),
       .cur_valid_i   (listen_valid),
       .cur_sample_i  (listen_sample),
       .cur_index_i   (listen_index),
       .old_valid_i   (old_valid),
       .old_sample_i  (old_sample),
+      .old_missing_i (old_missing),
       .old_index_i   (old_index),
       .old_dc_i      (listen_dc),
       .step_valid_i  (listen_step_valid),
@@ -432,7 +436,7 @@ module tb_capture;
   bit           cap_frame_wrote;
   bit           cap_listen_read;
   int           cap_run_start;
-  bit           cap_run_open;
+  bit           cap_run_break;
   logic   [1:0] cap_old_ant;
   bit           cap_requests_on;
   bit           cap_accepted     [5];
@@ -505,7 +509,8 @@ module tb_capture;
       cap_even_ok      = 1'b0;
       cap_pair_pending = 1'b0;
       cap_frame_wrote  = 1'b0;
-      cap_run_open     = 1'b0;
+      cap_run_start    = 0;
+      cap_run_break    = 1'b0;
       for (int port = 0; port < 5; port++) begin
         cap_due[port].delete();
         cap_index[port].delete();
@@ -545,8 +550,8 @@ module tb_capture;
         if (cap_pair_pending) begin
           written_bit[cap_pair_odd-1] = 1'b1;
           written_bit[cap_pair_odd]   = 1'b1;
-          if (!cap_run_open) cap_run_start = cap_pair_odd - 1;
-          cap_run_open = 1'b1;
+          if (cap_run_break) cap_run_start = cap_pair_odd - 1;
+          cap_run_break = 1'b0;
         end
       end
       if (cap_phase == 1) cap_listen_read = cap_frame_wrote && !sleep;
@@ -562,7 +567,8 @@ module tb_capture;
           cap_accepted[port] = 1'b1;
           cap_due[port].push_back(cycle + CaptureLatency);
           cap_index[port].push_back(index);
-          cap_lost[port].push_back((cap_written - index) > 4096);
+          // before the run or overwritten
+          cap_lost[port].push_back((cap_written - index) > 4096 || index < cap_run_start);
           if (port < 4) check(index[0] == 1'b0, "capture: search index even");
         end
       end
@@ -621,10 +627,11 @@ module tb_capture;
                   "capture: listen_old_index_o is t - 1024", $sformatf(
                   "index %0d at strobe of %0d", old_index, sample_index));
         expected = (want < cap_run_start) ? '0 : hist[want][cap_old_ant];
-        check(old_sample == expected, $sformatf(
-              "capture: listen_old_o of %0d: %h, expected %h (antenna %0d)",
+        check(old_sample == expected && old_missing == (want < cap_run_start), $sformatf(
+              "capture: listen_old_o of %0d: %h missing %0d, expected %h (antenna %0d)",
               want,
               old_sample,
+              old_missing,
               expected,
               cap_old_ant
               ));
@@ -637,7 +644,7 @@ module tb_capture;
       // strobes and pairs of this cycle
       if (cap_phase == 0) cap_pair_pending = 1'b0;
       if (cap_frame_wrote && cap_phase == 0) cap_written = cap_pair_odd + 1;
-      if (!write_en) cap_run_open = 1'b0;
+      if (rf_valid && !write_en) cap_run_break = 1'b1;
       cap_odd_before = rf_valid && sample_index[0];
       if (rf_valid) begin
         cap_strobes++;
@@ -931,12 +938,18 @@ module tb_capture;
   int listen_plan_ant;
   int listen_plan_thresh;
   int listen_plan_holdoff;
+  int listen_plan_iq_gain;
+  int listen_plan_iq_phase;
   int listen_t0           [         $];
   int listen_wanted       [         $];
   int model_index         [         $];
   int model_metric        [         $];
+  int model_gamma_re      [         $];
+  int model_gamma_im      [         $];
   int seen_index          [         $];
   int seen_metric         [         $];
+  int seen_gamma_re       [         $];
+  int seen_gamma_im       [         $];
   int seen_cycle          [         $];
   int listen_dc_re;
   int listen_dc_im;
@@ -973,6 +986,10 @@ module tb_capture;
         "listen_ant": listen_plan_ant = int'(next_value(fd));
         "thresh": listen_plan_thresh = int'(next_value(fd));
         "holdoff": listen_plan_holdoff = int'(next_value(fd));
+        "iq": begin
+          listen_plan_iq_gain  = int'(next_value(fd));
+          listen_plan_iq_phase = int'(next_value(fd));
+        end
         "dc": begin
           listen_dc_re = int'(next_value(fd));
           listen_dc_im = int'(next_value(fd));
@@ -994,6 +1011,8 @@ module tb_capture;
         "detect": begin
           model_index.push_back(int'(next_value(fd)));
           model_metric.push_back(int'(next_value(fd)));
+          model_gamma_re.push_back(int'(next_value(fd)));
+          model_gamma_im.push_back(int'(next_value(fd)));
         end
         "power": begin
           first = int'(next_value(fd));
@@ -1066,6 +1085,8 @@ module tb_capture;
     if (rst_n && mode == MODE_LISTEN && detect_valid) begin
       seen_index.push_back(int'(detect.peak_index));
       seen_metric.push_back(int'(detect.peak_metric));
+      seen_gamma_re.push_back(int'(detect.gamma_re));
+      seen_gamma_im.push_back(int'(detect.gamma_im));
       seen_cycle.push_back(cycle);
       invariant(pending, "listen: pending_o through the detection", "pending low at detect");
     end
@@ -1084,6 +1105,8 @@ module tb_capture;
     cfg.listen_ant    <= 2'(listen_plan_ant);
     cfg.listen_thresh <= 16'(listen_plan_thresh);
     cfg.holdoff       <= 8'(listen_plan_holdoff);
+    cfg.iq_corr[listen_plan_ant].gain  <= 16'(listen_plan_iq_gain);
+    cfg.iq_corr[listen_plan_ant].phase <= 16'(listen_plan_iq_phase);
     plan_step_valid   <= 1'b0;
     plan_step_index   <= '0;
     plan_step_db      <= '0;
@@ -1115,14 +1138,20 @@ module tb_capture;
       if (number < model_index.size()) begin
         check(
             seen_index[number] == model_index[number] &&
-              seen_metric[number] == model_metric[number],
+              seen_metric[number] == model_metric[number] &&
+              seen_gamma_re[number] == model_gamma_re[number] &&
+              seen_gamma_im[number] == model_gamma_im[number],
             $sformatf(
-            "listen: detection %0d at %0d metric %0d, model %0d metric %0d",
+            "listen: detection %0d at %0d metric %0d Gamma (%0d, %0d), model %0d metric %0d (%0d, %0d)",
             number,
             seen_index[number],
             seen_metric[number],
+            seen_gamma_re[number],
+            seen_gamma_im[number],
             model_index[number],
-            model_metric[number]
+            model_metric[number],
+            model_gamma_re[number],
+            model_gamma_im[number]
             ));
       end
     end
