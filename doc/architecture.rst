@@ -373,8 +373,8 @@ AGC has made between the two, so that a step inside the cyclic prefix or
 the training symbol leaves the peak at T0. A pair whose delayed sample
 clipped adds to neither sum, and a delayed sample that capture did not
 write counts as zero. The threshold, the peak and Gamma thus all see
-corrected samples. A sample is
-above threshold when ``|Gamma|^2 x 2^32 > THRESH^2 x Phi^2``. The peak is
+corrected samples. A sample is tested only when at least 32 of the pairs in
+its sums did not clip, and it is above threshold when ``|Gamma|^2 x 2^32 > THRESH^2 x Phi^2``. The peak is
 the sample with the largest ``|Gamma|^2 / Phi^2`` (compared by
 cross-multiplication) in a run above threshold. It is confirmed when
 ``HOLDOFF`` further samples have not exceeded it, and reported with its
@@ -1559,15 +1559,20 @@ Each pair gives one history entry of three 32-bit words.
 A pair whose delayed sample clipped is left out of both sums. Such a pair
 lowers the metric of every window that holds it, and its weight follows
 the gain of its current sample, so a window that sheds it while moving
-past T0 could otherwise peak late. A pair whose delayed sample was never
-written (section 9.2.4) keeps the energy of its current sample in Phi, and
-a detection therefore needs most of its window to hold written pairs.
+past T0 could otherwise peak late. A window that keeps only a few pairs,
+at the end of a long clipped stretch, can read high on noise or data, so
+at least 32 of its 256 pairs must remain for it to be tested. A burst
+whose cyclic prefix clips on more than 224 samples is therefore not
+detected. A pair whose delayed sample was never written (section 9.2.4)
+keeps the energy of its current sample in Phi, and a detection therefore
+needs most of its window to hold written pairs.
 
 The I/Q products of both samples are registered in stage 1 and rounded in
 stage 2, beside the lookup of ``G(s)``. The DC difference of the delayed
 sample is registered before the pair launches, which keeps the subtraction
 out of the multiplier's cycle, so the correction adds no stage and
 ``pending_o`` keeps its timing.
+
 The history is a 256 x 96 single-port RAM (three 256x32 macros) on one
 pointer. It is read when the scaled sample ``b`` is registered, three cycles
 after the pairing cycle, and written three cycles after the read, before
@@ -1575,7 +1580,10 @@ the next pair can reach it. A fill counter counts entries written since
 the last clear. The entry read is subtracted only while the counter is 256,
 so ``clear_i`` takes one cycle. The sums and the pipeline are cleared with
 it, and a pair of a sample strobed before the clear never enters the sums.
-Only samples whose sums cover 256 pairs are tested.
+Only samples whose sums cover 256 pairs, of which at most 224 were left out
+because their delayed sample clipped, are tested. A 256-bit register beside
+the history keeps the flag of every entry that was left out, and a counter
+of those in the sums gives the test.
 
 9.4.3 Gain steps
 ~~~~~~~~~~~~~~~~
