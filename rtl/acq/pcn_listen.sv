@@ -79,6 +79,7 @@ module pcn_listen
   localparam int ScaledWidth = CorrWidth + ScaleWidth + 1;
   localparam int GainShift = 14;
   localparam int ClipAgeWidth = PtrWidth + 1;
+  localparam int MinKept = 32;
   localparam int RawHigh = 16 * ((1 << (RawWidth - 1)) - 1);
   localparam int RawLow = -16 * (1 << (RawWidth - 1));
 
@@ -422,6 +423,7 @@ module pcn_listen
   logic  [TimeWidth-1:0] index_5;
   logic                  clip_5;
   logic                  skip_5;
+  logic                  subtract_5;
   term_t                 expire_re_5;
   term_t                 expire_im_5;
   logic  [TermWidth-1:0] expire_energy_5;
@@ -440,6 +442,7 @@ module pcn_listen
       index_5 <= index_4;
       clip_5 <= clip_4;
       skip_5 <= skip_4;
+      subtract_5 <= subtract_4;
       {expire_re_5, expire_im_5, expire_energy_5} <= subtract_4 ? hist_rdata : '0;
     end
   end
@@ -453,6 +456,8 @@ module pcn_listen
   logic  [TermWidth-1:0] energy_6;
   logic  [TimeWidth-1:0] index_6;
   logic                  clip_6;
+  logic                  skip_6;
+  logic                  subtract_6;
   term_t                 expire_re_6;
   term_t                 expire_im_6;
   logic  [TermWidth-1:0] expire_energy_6;
@@ -475,6 +480,8 @@ module pcn_listen
       energy_6        <= skip_5 ? '0 : TermWidth'(energy_sum >> 1);
       index_6         <= index_5;
       clip_6          <= clip_5;
+      skip_6          <= skip_5;
+      subtract_6      <= subtract_5;
       expire_re_6     <= expire_re_5;
       expire_im_6     <= expire_im_5;
       expire_energy_6 <= expire_energy_5;
@@ -541,10 +548,39 @@ module pcn_listen
     end
   end
 
+  // Pairs left out of the sums. A window held up by a few pairs can read
+  // high on noise or data, so a sample is tested only when at least MinKept
+  // of its pairs are in the sums.
+  logic [   Window-1:0] skip_flag_q;
+  logic [FillWidth-1:0] skip_count_q;
+  logic [FillWidth-1:0] skip_count_next;
+  logic                 skip_expire;
+  logic                 enough_kept;
+
+  assign skip_expire     = subtract_6 && skip_flag_q[ptr_q];
+  assign skip_count_next = skip_count_q + FillWidth'(skip_6) - FillWidth'(skip_expire);
+  assign enough_kept     = skip_count_next <= FillWidth'(Window - MinKept);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_count_q <= '0;
+    end else if (clear_i) begin
+      skip_count_q <= '0;
+    end else if (valid_6) begin
+      skip_count_q <= skip_count_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_6) begin
+      skip_flag_q[ptr_q] <= skip_6;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid_6) begin
       index_7 <= index_6;
-      armed_7 <= fill_next == FillWidth'(Window);
+      armed_7 <= fill_next == FillWidth'(Window) && enough_kept;
       clip_7  <= clip_age_next != ClipAgeWidth'(Window);
     end
   end
@@ -795,7 +831,7 @@ module pcn_listen
         report_q <= 1'b1;
       end else if (take) begin
         state_q <= PEAK_CANDIDATE;
-      end else if (valid_12 && state_q == PEAK_CONFIRMED && !above_12) begin
+      end else if (valid_12 && armed_12 && state_q == PEAK_CONFIRMED && !above_12) begin
         state_q <= PEAK_IDLE;
       end
 
@@ -1021,6 +1057,9 @@ module pcn_listen
   )) && gamma_im_shifted == SumWidth'($signed(
       gamma_im_shifted[GnWidth-1:0]
   )));
+
+  skip_count_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_count_q <= fill_q);
 
   no_launch_asleep_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch && sleep_i));

@@ -136,6 +136,10 @@ IQ_PHASE = round(-IQ_BETA / IQ_ALPHA * (1 << 14))
 # Symbol whose cyclic prefix starts with this many clipped samples
 CLIP_SYMBOL = 4
 CLIP_SAMPLES = 48
+# A stretch of the second noise-only span driven past full scale, and the
+# fewest pairs a tested window keeps
+QUIET_CLIP = (200, 500)
+MIN_KEPT = 32
 # Steps reach the detector this many samples before they reach the antenna,
 # as the AGC reports them LATENCY + 1 samples ahead
 STEP_LEAD = 5
@@ -224,6 +228,8 @@ def listen_scenario(rng):
     clip_start = t0[CLIP_SYMBOL] - 1279
     clip_span = slice(clip_start, clip_start + CLIP_SAMPLES)
     received[clip_span] = 4000.0 * np.exp(1j * np.angle(received[clip_span]))
+    quiet_span = slice(quiet[1][0] + QUIET_CLIP[0], quiet[1][0] + QUIET_CLIP[1])
+    received[quiet_span] = 4000.0 * np.exp(1j * np.angle(received[quiet_span]))
 
     # A noise-free constant stretch correlates perfectly: |Gamma| = Phi
     constant = np.full(2000, 250.0 - 180.0j)
@@ -253,7 +259,7 @@ def iq_correct(re, im):
     return (IQ_GAIN * im + IQ_PHASE * re + (1 << 13)) >> 14
 
 
-def listen_model(raw, clears, steps, compensate=True, exclude=True):
+def listen_model(raw, clears, steps, compensate=True, exclude=True, min_kept=MIN_KEPT):
     """Bit-exact detector model on the recorded listen-antenna samples.
 
     Returns the confirmed peaks with their Gamma and the DC estimate once
@@ -261,7 +267,7 @@ def listen_model(raw, clears, steps, compensate=True, exclude=True):
     delayed sample of pair (t, t - 1024) is scaled by G of the steps with
     t - 1024 < index <= t, clears included. A delayed sample from before the
     start of capture is zero, and a pair whose delayed sample clipped enters
-    neither sum.
+    neither sum, and a window is tested only when it keeps min_kept pairs.
     """
     length = len(raw)
     estimator = DcEstimator()
@@ -301,6 +307,8 @@ def listen_model(raw, clears, steps, compensate=True, exclude=True):
     detections = []
     clear_set = set(clears)
     history = [(0, 0, 0)] * 256
+    skip_history = [False] * 256
+    skipped_count = 0
     ptr = fill = 0
     gamma_re = gamma_im = phi = 0
     state = "idle"
@@ -310,22 +318,26 @@ def listen_model(raw, clears, steps, compensate=True, exclude=True):
         if t in clear_set:
             gamma_re = gamma_im = phi = 0
             fill = 0
+            skipped_count = 0
             state = "idle"
         a = y_cur(t)
         b = y_old(t)
         p_re = sat(a[0] * b[0] + a[1] * b[1], 32)
         p_im = sat(a[1] * b[0] - a[0] * b[1], 32)
         energy = (a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2) >> 1
-        if skipped(t):
+        skip = skipped(t)
+        if skip:
             p_re = p_im = energy = 0
         expire = history[ptr] if fill == 256 else (0, 0, 0)
+        skipped_count += int(skip) - int(fill == 256 and skip_history[ptr])
+        skip_history[ptr] = skip
         gamma_re += p_re - expire[0]
         gamma_im += p_im - expire[1]
         phi += energy - expire[2]
         history[ptr] = (p_re, p_im, energy)
         ptr = (ptr + 1) % 256
         fill = min(fill + 1, 256)
-        if fill < 256:
+        if fill < 256 or 256 - skipped_count < min_kept:
             continue
 
         shift = max(0, phi.bit_length() - 15)
@@ -685,6 +697,14 @@ def main():
     print(f"listen with clipped pairs kept: {len(kept)} detections, "
           f"{sum(k != d for k, d in zip(kept, detections))} differ")
     assert kept != detections
+
+    # Without the floor on kept pairs the end of the clipped noise stretch
+    # reads high on a few pairs
+    start, end = quiet[1]
+    unguarded, _ = listen_model(raw, clears, steps, min_kept=1)
+    spurious = [index for index, *_ in unguarded if start + 300 <= index < end]
+    print(f"listen with any kept pair tested: detections {spurious} in noise")
+    assert spurious
 
     agc_write(outdir)
 
