@@ -371,10 +371,9 @@ of its ``IQ_CORRa`` applied. ``y'`` is the delayed sample so corrected and
 brought to the gain of the current one, scaled by the gain steps that the
 AGC has made between the two, so that a step inside the cyclic prefix or
 the training symbol leaves the peak at T0. A pair whose delayed sample
-clipped adds to neither sum, and a delayed sample that capture did not
-write counts as zero. The threshold, the peak and Gamma thus all see
-corrected samples. A sample is tested only when at least 32 of the pairs in
-its sums did not clip, and it is above threshold when ``|Gamma|^2 x 2^32 > THRESH^2 x Phi^2``. The peak is
+clipped adds the product of the two magnitudes to Phi, and a delayed
+sample that capture did not write counts as zero. The threshold, the peak
+and Gamma thus all see corrected samples. A sample is above threshold when ``|Gamma|^2 x 2^32 > THRESH^2 x Phi^2``. The peak is
 the sample with the largest ``|Gamma|^2 / Phi^2`` (compared by
 cross-multiplication) in a run above threshold. It is confirmed when
 ``HOLDOFF`` further samples have not exceeded it, and reported with its
@@ -1553,25 +1552,29 @@ Each pair gives one history entry of three 32-bit words.
 
    p.re = sat32(a.re b.re + a.im b.im),   p.im = sat32(a.im b.re - a.re b.im)
    e    = floor((|a|^2 + |b|^2) / 2)
-   p, e = 0                    when r_old has a part at -2048 or +2047
+   e    = mag(a) mag(b)             when r_old has a part at -2048 or +2047
+   mag(x) = max(|x.re|, |x.im|) + floor(3 min(|x.re|, |x.im|) / 8)
    Gamma += p - p_expired,   Phi += e - e_expired       (40 bits each)
 
-A pair whose delayed sample clipped is left out of both sums. Such a pair
-lowers the metric of every window that holds it, and its weight follows
-the gain of its current sample, so a window that sheds it while moving
-past T0 could otherwise peak late. A window that keeps only a few pairs,
-at the end of a long clipped stretch, can read high on noise or data, so
-at least 32 of its 256 pairs must remain for it to be tested. A burst
-whose cyclic prefix clips on more than 224 samples is therefore not
-detected. A pair whose delayed sample was never written (section 9.2.4)
-keeps the energy of its current sample in Phi, and a detection therefore
-needs most of its window to hold written pairs.
+A clipped delayed sample keeps roughly its phase but not its magnitude,
+which can lie far from that of the current sample once it is brought to
+the current gain. With the mean of the two squares such a pair would lower
+the metric of every window that holds it, and a window that sheds it while
+moving past T0 would peak late, the more so after a gain step, because
+every pair carries the gain of its current sample. With the product of the
+magnitudes, which ``mag`` approximates to within 7 %, a clipped pair of the
+cyclic prefix weighs on the metric as a matched pair does, and a clipped
+pair on noise as a noise pair does. A pair whose delayed sample was never
+written (section 9.2.4) keeps the energy of its current sample in Phi, and
+a detection therefore needs most of its window to hold written pairs.
 
 The I/Q products of both samples are registered in stage 1 and rounded in
 stage 2, beside the lookup of ``G(s)``. The DC difference of the delayed
 sample is registered before the pair launches, which keeps the subtraction
 out of the multiplier's cycle, so the correction adds no stage and
-``pending_o`` keeps its timing.
+``pending_o`` keeps its timing. The magnitudes of a clipped pair are
+registered in stage 5 and multiplied in stage 6, in place of the sum of
+squares.
 
 The history is a 256 x 96 single-port RAM (three 256x32 macros) on one
 pointer. It is read when the scaled sample ``b`` is registered, three cycles
@@ -1580,10 +1583,7 @@ the next pair can reach it. A fill counter counts entries written since
 the last clear. The entry read is subtracted only while the counter is 256,
 so ``clear_i`` takes one cycle. The sums and the pipeline are cleared with
 it, and a pair of a sample strobed before the clear never enters the sums.
-Only samples whose sums cover 256 pairs, of which at most 224 were left out
-because their delayed sample clipped, are tested. A 256-bit register beside
-the history keeps the flag of every entry that was left out, and a counter
-of those in the sums gives the test.
+Only samples whose sums cover 256 pairs are tested.
 
 9.4.3 Gain steps
 ~~~~~~~~~~~~~~~~
@@ -1601,7 +1601,7 @@ because the pairs after a late PREROLL still reach back to the steps before
 it. An attack step of section 9.1.3 followed by a further step down inside
 1,024 samples leaves ``s`` at its limit of -32 dB. The delayed sample of
 such a pair was normally taken before the attack while the input clipped,
-and the pair is then left out of the sums (section 9.4.2). The AGC steps no more than
+and the pair then takes the energy of a clipped pair (section 9.4.2). The AGC steps no more than
 once in ``66 + LATENCY + SETTLE`` samples (section 9.1.3), so at most 16
 entries are in use, which is asserted. The sum of the sizes with the table
 lookup, and the two partial products of ``d x G(s)`` (low and high 10 bits

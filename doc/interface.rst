@@ -366,9 +366,8 @@ conj(y[t - 1024])`` over the 256 samples ending at T0. Here ``y`` is the
 raw sample of the listen antenna in use with its DC estimate removed and
 the antenna's ``IQ_CORRa`` correction applied as in section 7.2 (``im1``),
 and ``y[t - 1024]`` is brought to the gain of ``y[t]`` by the gain steps
-between them. A pair whose delayed sample has a raw part at -2048 or +2047
-is left out of Gamma. The architecture specification (section 9.4.2) gives
-the arithmetic. A cyclic prefix and its copy pass the same channel, so the
+between them. The architecture specification (section 9.4.2) gives the
+arithmetic. A cyclic prefix and its copy pass the same channel, so the
 angle of Gamma is free of the multipath bias of ``eps_frac``, and the
 correction keeps the image of an I/Q imbalance out of that angle. With
 ``theta_cp`` that angle in 2^-16 turns (0 for a zero Gamma), formed by the
