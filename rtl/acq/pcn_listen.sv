@@ -79,7 +79,7 @@ module pcn_listen
   localparam int ScaledWidth = CorrWidth + ScaleWidth + 1;
   localparam int GainShift = 14;
   localparam int ClipAgeWidth = PtrWidth + 1;
-  localparam int MinKept = 32;
+  localparam int MagWidth = SampleWidth;
   localparam int RawHigh = 16 * ((1 << (RawWidth - 1)) - 1);
   localparam int RawLow = -16 * (1 << (RawWidth - 1));
 
@@ -274,7 +274,7 @@ module pcn_listen
   logic         [   TimeWidth-1:0] index_1;
   logic         [   StepSlots-1:0] hit_1;
   logic                            clip_1;
-  logic                            skip_1;
+  logic                            old_clip_1;
   pcn_iq_corr_t                    corr;
 
   assign corr = cfg_i.iq_corr[listen_ant_i];
@@ -291,7 +291,7 @@ module pcn_listen
       index_1          <= cur_held_index_q;
       hit_1            <= slot_hit;
       clip_1           <= cur_held_clip_q || old_clip;
-      skip_1           <= old_clip;
+      old_clip_1       <= old_clip;
     end
   end
 
@@ -305,7 +305,7 @@ module pcn_listen
   logic        [   TimeWidth-1:0] index_2;
   logic        [  ScaleWidth-1:0] gain_2;
   logic                           clip_2;
-  logic                           skip_2;
+  logic                           old_clip_2;
   logic signed [   CorrWidth-1:0] old_im1;
   logic signed [CurCorrWidth-1:0] cur_im1;
   logic signed [ SpanDbWidth-1:0] span_db;
@@ -345,10 +345,10 @@ module pcn_listen
       cur_2.im <= saturate_sample(CorrWidth'(cur_im1));
       old_re_2 <= missing_1 ? '0 : CorrWidth'(old_re_1);
       old_im_2 <= missing_1 ? '0 : old_im1;
-      index_2  <= index_1;
-      gain_2   <= span_gain;
-      clip_2   <= clip_1;
-      skip_2   <= skip_1;
+      index_2 <= index_1;
+      gain_2 <= span_gain;
+      clip_2 <= clip_1;
+      old_clip_2 <= old_clip_1;
     end
   end
 
@@ -363,7 +363,7 @@ module pcn_listen
   logic signed [PartWidth-1:0] im_low_3;
   logic signed [PartWidth-1:0] im_high_3;
   logic                        clip_3;
-  logic                        skip_3;
+  logic                        old_clip_3;
   logic signed [  ScaleHalf:0] gain_low;
   logic signed [  ScaleHalf:0] gain_high;
 
@@ -372,14 +372,14 @@ module pcn_listen
 
   always_ff @(posedge clk_i) begin
     if (valid_2) begin
-      cur_3     <= cur_2;
-      index_3   <= index_2;
-      clip_3    <= clip_2;
-      skip_3    <= skip_2;
-      re_low_3  <= PartWidth'(old_re_2) * PartWidth'(gain_low);
-      re_high_3 <= PartWidth'(old_re_2) * PartWidth'(gain_high);
-      im_low_3  <= PartWidth'(old_im_2) * PartWidth'(gain_low);
-      im_high_3 <= PartWidth'(old_im_2) * PartWidth'(gain_high);
+      cur_3      <= cur_2;
+      index_3    <= index_2;
+      clip_3     <= clip_2;
+      old_clip_3 <= old_clip_2;
+      re_low_3   <= PartWidth'(old_re_2) * PartWidth'(gain_low);
+      re_high_3  <= PartWidth'(old_re_2) * PartWidth'(gain_high);
+      im_low_3   <= PartWidth'(old_im_2) * PartWidth'(gain_low);
+      im_high_3  <= PartWidth'(old_im_2) * PartWidth'(gain_high);
     end
   end
 
@@ -392,7 +392,7 @@ module pcn_listen
   logic    [TimeWidth-1:0] index_4;
   logic                    subtract_4;
   logic                    clip_4;
-  logic                    skip_4;
+  logic                    old_clip_4;
   logic    [ PtrWidth-1:0] ptr_q;
   logic    [FillWidth-1:0] fill_q;
 
@@ -404,7 +404,7 @@ module pcn_listen
       index_4    <= index_3;
       subtract_4 <= fill_q == FillWidth'(Window);
       clip_4     <= clip_3;
-      skip_4     <= skip_3;
+      old_clip_4 <= old_clip_3;
     end
   end
 
@@ -422,8 +422,9 @@ module pcn_listen
   mul_t                  old_im_5;
   logic  [TimeWidth-1:0] index_5;
   logic                  clip_5;
-  logic                  skip_5;
-  logic                  subtract_5;
+  logic                  old_clip_5;
+  logic  [ MagWidth-1:0] cur_mag_5;
+  logic  [ MagWidth-1:0] old_mag_5;
   term_t                 expire_re_5;
   term_t                 expire_im_5;
   logic  [TermWidth-1:0] expire_energy_5;
@@ -441,9 +442,16 @@ module pcn_listen
       old_im_5 <= old_4.im * old_4.im;
       index_5 <= index_4;
       clip_5 <= clip_4;
-      skip_5 <= skip_4;
-      subtract_5 <= subtract_4;
+      old_clip_5 <= old_clip_4;
       {expire_re_5, expire_im_5, expire_energy_5} <= subtract_4 ? hist_rdata : '0;
+    end
+  end
+
+  // Magnitudes of a pair whose delayed sample clipped
+  always_ff @(posedge clk_i) begin
+    if (valid_4 && old_clip_4) begin
+      cur_mag_5 <= magnitude(cur_4);
+      old_mag_5 <= magnitude(old_4);
     end
   end
 
@@ -456,32 +464,32 @@ module pcn_listen
   logic  [TermWidth-1:0] energy_6;
   logic  [TimeWidth-1:0] index_6;
   logic                  clip_6;
-  logic                  skip_6;
-  logic                  subtract_6;
   term_t                 expire_re_6;
   term_t                 expire_im_6;
   logic  [TermWidth-1:0] expire_energy_6;
   logic  [  TermWidth:0] energy_sum;
   term_t                 term_re;
   term_t                 term_im;
+  logic  [TermWidth-1:0] matched_energy;
 
   assign energy_sum = (TermWidth + 1)'(cur_re_5) + (TermWidth + 1)'(cur_im_5) +
                       (TermWidth + 1)'(old_re_5) + (TermWidth + 1)'(old_im_5);
+  assign matched_energy = TermWidth'(cur_mag_5) * TermWidth'(old_mag_5);
   assign term_re = saturate_term((MulWidth + 1)'(re_re_5) + (MulWidth + 1)'(im_im_5));
   assign term_im = saturate_term((MulWidth + 1)'(im_re_5) - (MulWidth + 1)'(re_im_5));
 
-  // A pair whose delayed sample clipped enters neither sum. Kept, it would
-  // lower every window that holds it, and the window that sheds it while
-  // moving past T0 would peak late.
+  // A clipped delayed sample keeps its phase but not its magnitude. Its pair
+  // takes the product of the two magnitudes as energy, so that it weighs on
+  // the metric as a matched pair would. With the mean of the squares it held
+  // down every window that contains it, and the window that sheds it while
+  // moving past T0 peaked late.
   always_ff @(posedge clk_i) begin
     if (valid_5) begin
-      term_re_6       <= skip_5 ? '0 : term_re;
-      term_im_6       <= skip_5 ? '0 : term_im;
-      energy_6        <= skip_5 ? '0 : TermWidth'(energy_sum >> 1);
+      term_re_6       <= term_re;
+      term_im_6       <= term_im;
+      energy_6        <= old_clip_5 ? matched_energy : TermWidth'(energy_sum >> 1);
       index_6         <= index_5;
       clip_6          <= clip_5;
-      skip_6          <= skip_5;
-      subtract_6      <= subtract_5;
       expire_re_6     <= expire_re_5;
       expire_im_6     <= expire_im_5;
       expire_energy_6 <= expire_energy_5;
@@ -548,39 +556,10 @@ module pcn_listen
     end
   end
 
-  // Pairs left out of the sums. A window held up by a few pairs can read
-  // high on noise or data, so a sample is tested only when at least MinKept
-  // of its pairs are in the sums.
-  logic [   Window-1:0] skip_flag_q;
-  logic [FillWidth-1:0] skip_count_q;
-  logic [FillWidth-1:0] skip_count_next;
-  logic                 skip_expire;
-  logic                 enough_kept;
-
-  assign skip_expire     = subtract_6 && skip_flag_q[ptr_q];
-  assign skip_count_next = skip_count_q + FillWidth'(skip_6) - FillWidth'(skip_expire);
-  assign enough_kept     = skip_count_next <= FillWidth'(Window - MinKept);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skip_count_q <= '0;
-    end else if (clear_i) begin
-      skip_count_q <= '0;
-    end else if (valid_6) begin
-      skip_count_q <= skip_count_next;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_6) begin
-      skip_flag_q[ptr_q] <= skip_6;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (valid_6) begin
       index_7 <= index_6;
-      armed_7 <= fill_next == FillWidth'(Window) && enough_kept;
+      armed_7 <= fill_next == FillWidth'(Window);
       clip_7  <= clip_age_next != ClipAgeWidth'(Window);
     end
   end
@@ -831,7 +810,7 @@ module pcn_listen
         report_q <= 1'b1;
       end else if (take) begin
         state_q <= PEAK_CANDIDATE;
-      end else if (valid_12 && armed_12 && state_q == PEAK_CONFIRMED && !above_12) begin
+      end else if (valid_12 && state_q == PEAK_CONFIRMED && !above_12) begin
         state_q <= PEAK_IDLE;
       end
 
@@ -1003,6 +982,19 @@ module pcn_listen
     return value[SampleWidth-1:0];
   endfunction
 
+  // max(|re|, |im|) + 3/8 min(|re|, |im|), within 7 % of |x|
+  function automatic logic [MagWidth-1:0] magnitude(pcn_iq_t value);
+    logic [MagWidth-1:0] re_abs;
+    logic [MagWidth-1:0] im_abs;
+    logic [MagWidth-1:0] larger;
+    logic [MagWidth-1:0] smaller;
+    re_abs  = value.re[SampleWidth-1] ? MagWidth'(-value.re) : MagWidth'(value.re);
+    im_abs  = value.im[SampleWidth-1] ? MagWidth'(-value.im) : MagWidth'(value.im);
+    larger  = (re_abs > im_abs) ? re_abs : im_abs;
+    smaller = (re_abs > im_abs) ? im_abs : re_abs;
+    return larger + MagWidth'((3 * (MagWidth + 2)'(smaller)) >> 3);
+  endfunction
+
   function automatic logic is_clipped(logic signed [RawWidth-1:0] value);
     return (value == {1'b1, {(RawWidth - 1) {1'b0}}}) || (value == {1'b0, {(RawWidth - 1) {1'b1}}});
   endfunction
@@ -1057,9 +1049,6 @@ module pcn_listen
   )) && gamma_im_shifted == SumWidth'($signed(
       gamma_im_shifted[GnWidth-1:0]
   )));
-
-  skip_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_count_q <= fill_q);
 
   no_launch_asleep_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(launch && sleep_i));

@@ -136,10 +136,8 @@ IQ_PHASE = round(-IQ_BETA / IQ_ALPHA * (1 << 14))
 # Symbol whose cyclic prefix starts with this many clipped samples
 CLIP_SYMBOL = 4
 CLIP_SAMPLES = 48
-# A stretch of the second noise-only span driven past full scale, and the
-# fewest pairs a tested window keeps
+# A stretch of the second noise-only span driven past full scale
 QUIET_CLIP = (200, 500)
-MIN_KEPT = 32
 # Steps reach the detector this many samples before they reach the antenna,
 # as the AGC reports them LATENCY + 1 samples ahead
 STEP_LEAD = 5
@@ -259,15 +257,20 @@ def iq_correct(re, im):
     return (IQ_GAIN * im + IQ_PHASE * re + (1 << 13)) >> 14
 
 
-def listen_model(raw, clears, steps, compensate=True, exclude=True, min_kept=MIN_KEPT):
+def magnitude(value):
+    larger, smaller = max(abs(value[0]), abs(value[1])), min(abs(value[0]), abs(value[1]))
+    return larger + ((3 * smaller) >> 3)
+
+
+def listen_model(raw, clears, steps, compensate=True, matched=True):
     """Bit-exact detector model on the recorded listen-antenna samples.
 
     Returns the confirmed peaks with their Gamma and the DC estimate once
     tracking has stopped. Both samples of a pair take the I/Q correction. The
     delayed sample of pair (t, t - 1024) is scaled by G of the steps with
     t - 1024 < index <= t, clears included. A delayed sample from before the
-    start of capture is zero, and a pair whose delayed sample clipped enters
-    neither sum, and a window is tested only when it keeps min_kept pairs.
+    start of capture is zero, and a pair whose delayed sample clipped takes
+    the product of the magnitudes as its energy.
     """
     length = len(raw)
     estimator = DcEstimator()
@@ -284,8 +287,8 @@ def listen_model(raw, clears, steps, compensate=True, exclude=True, min_kept=MIN
         c_re, c_im = sat(16 * int(re) - dc_re, 16), sat(16 * int(im) - dc_im, 16)
         return c_re, sat(iq_correct(c_re, c_im), 16)
 
-    def skipped(t):
-        return exclude and t >= 1024 and any(clipped(int(x)) for x in raw[t - 1024][LISTEN_ANT])
+    def old_clipped(t):
+        return matched and t >= 1024 and any(clipped(int(x)) for x in raw[t - 1024][LISTEN_ANT])
 
     def span_db(t):
         total = sum(db for index, db in steps if t - 1024 < index <= t)
@@ -307,8 +310,6 @@ def listen_model(raw, clears, steps, compensate=True, exclude=True, min_kept=MIN
     detections = []
     clear_set = set(clears)
     history = [(0, 0, 0)] * 256
-    skip_history = [False] * 256
-    skipped_count = 0
     ptr = fill = 0
     gamma_re = gamma_im = phi = 0
     state = "idle"
@@ -318,26 +319,22 @@ def listen_model(raw, clears, steps, compensate=True, exclude=True, min_kept=MIN
         if t in clear_set:
             gamma_re = gamma_im = phi = 0
             fill = 0
-            skipped_count = 0
             state = "idle"
         a = y_cur(t)
         b = y_old(t)
         p_re = sat(a[0] * b[0] + a[1] * b[1], 32)
         p_im = sat(a[1] * b[0] - a[0] * b[1], 32)
         energy = (a[0] ** 2 + a[1] ** 2 + b[0] ** 2 + b[1] ** 2) >> 1
-        skip = skipped(t)
-        if skip:
-            p_re = p_im = energy = 0
+        if old_clipped(t):
+            energy = magnitude(a) * magnitude(b)
         expire = history[ptr] if fill == 256 else (0, 0, 0)
-        skipped_count += int(skip) - int(fill == 256 and skip_history[ptr])
-        skip_history[ptr] = skip
         gamma_re += p_re - expire[0]
         gamma_im += p_im - expire[1]
         phi += energy - expire[2]
         history[ptr] = (p_re, p_im, energy)
         ptr = (ptr + 1) % 256
         fill = min(fill + 1, 256)
-        if fill < 256 or 256 - skipped_count < min_kept:
+        if fill < 256:
             continue
 
         shift = max(0, phi.bit_length() - 15)
@@ -692,19 +689,11 @@ def main():
         f"{index} ({offset:+d})" for index, offset in moved))
     assert any(offset > 2 for _, offset in moved) or len(plain) != len(detections)
 
-    # The clipped prefix must be left out for the sums to match
-    kept, _ = listen_model(raw, clears, steps, exclude=False)
-    print(f"listen with clipped pairs kept: {len(kept)} detections, "
-          f"{sum(k != d for k, d in zip(kept, detections))} differ")
-    assert kept != detections
-
-    # Without the floor on kept pairs the end of the clipped noise stretch
-    # reads high on a few pairs
-    start, end = quiet[1]
-    unguarded, _ = listen_model(raw, clears, steps, min_kept=1)
-    spurious = [index for index, *_ in unguarded if start + 300 <= index < end]
-    print(f"listen with any kept pair tested: detections {spurious} in noise")
-    assert spurious
+    # The clipped prefix must take the matched energy for the sums to match
+    plain_energy, _ = listen_model(raw, clears, steps, matched=False)
+    print(f"listen with the mean energy on clipped pairs: {len(plain_energy)} detections, "
+          f"{sum(k != d for k, d in zip(plain_energy, detections))} differ")
+    assert plain_energy != detections
 
     agc_write(outdir)
 
