@@ -238,9 +238,10 @@ run again in LISTEN until a gain step. The error ``e`` of that estimate is
 common to both samples of every pair, so on noise of power ``sigma^2``
 alone the listen metric settles near ``|e|^2 / (sigma^2 + |e|^2)`` once the
 detector's sums hold 256 written pairs. After a PREROLL of one sample
-``|e|^2`` is about ``sigma^2``, and noise then crosses the reset ``THRESH``
-in about a third of such jobs. Each crossing starts a search that ends as a
-false alarm, until the window times out or a gain step restarts the
+``|e|^2`` is about ``sigma^2``, and noise crossed the reset ``THRESH`` in
+four of eight noise-only jobs with a one-cycle PREROLL (``make
+case-limit_late_job_history``). Each crossing starts a search that ends as
+a false alarm, until the window times out or a gain step restarts the
 estimator.
 
 An accepted burst waits in HANDOVER while the receive side is held by LLR
@@ -1659,17 +1660,20 @@ Levels are in dB above the listening level, and each figure comes from
      - Levels that fail
    * - Reset values
      - 0, 2, 20, 30, 34, 36, 38, 45, 50, 55, 65 and 80 dB
-     - 85 dB, not detected. A third attack step is needed and the cyclic
-       prefix clips until it. Full scale at gain word 0, not detected.
-       Four attack steps are needed and the cyclic prefix clips throughout
+     - 85 dB and full scale at gain word 0, which need a third and a
+       fourth attack step. Both are acquired with the right timing,
+       integer offset and mask, but the float model finds no burst, so
+       their EVM is not judged
    * - ``MAX_STEP`` = 4
      - 0, 18, 20, 30, 38, 45, 50, 55, 65, 70 and 80 dB. Two or more steps
        fall inside the training symbol at 20, 55 and 80 dB
-     - Full scale at gain word 0, not detected as at the reset values
+     - Full scale at gain word 0, detected with an integer offset of 3
+       against 0, because the training symbol clips until the last attack
+       step
 
 The highest level acquired and decoded at the reset settings is therefore
-80 dB above the listening level, where the listen metric of the burst is
-just at the reset ``LISTEN_CFG.THRESH``. A burst at the top of the
+80 dB above the listening level, with a listen metric of 0.92 on its
+clipped cyclic prefix. A burst at the top of the
 deadband, 2 dB above ``TARGET``, clips at a few peaks and is decoded within
 the target (``make case-level_reset_02``).
 
@@ -1687,10 +1691,14 @@ listening level at the reset settings is acquired on every antenna
 The freeze of the AGC sets two further limits. While a false alarm is
 searched the gain cannot move, so a burst far above the listening level
 whose cyclic prefix begins during that search takes its attack step inside
-its training symbol once the search has failed, and is then not detected.
-Its job times out without a status. At the reset settings a burst 30 dB
-above the listening level was lost when its prefix began up to 700 samples
-after the false alarm's detection, and received from 800 samples on
+its training symbol once the search has failed. It is detected on its
+clipped cyclic prefix, and its training symbol is clipped up to the step.
+At the reset settings a burst 30 dB above the listening level was received
+when its prefix began 432 samples or more after the false alarm's
+detection, with the step up to 312 samples into the training symbol. With
+the prefix 82 samples after the detection the step came 662 samples into
+the training symbol, and the burst was acquired at the right timing with
+an integer offset of 3 against 1, so its LLRs were wrong
 (``make case-limit_search_strong``). The freeze also lasts until 256
 samples after an accepted burst, so a burst whose cyclic prefix starts
 right after a much stronger or weaker one takes its gain steps inside its

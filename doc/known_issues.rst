@@ -14,7 +14,9 @@ The tests below fail on the current design. Each stays in the suite, and
 figures are from ``make test``, except for those of the stress streams and
 of the long EVM statistics, which are from ``make test-stress-long`` and
 ``make test-evm-stats-long``. Both ran on the RTL of release 1.1 with the
-reference model of that release.
+reference model of that release, except for the entries of
+``limit_search_strong`` and of the levels of 85 dB and full scale, which
+were run on the current RTL with that model.
 
 .. list-table::
    :header-rows: 1
@@ -38,18 +40,16 @@ reference model of that release.
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack
-       step, and one at full scale at gain word 0 needs four. The cyclic
-       prefix clips until the last attack, and the listen detector
-       misses the burst (float listen metric 0.40 at 85 dB in ``make
-       level-report`` on the release RTL). Bursts up to 80 dB above the
-       listening level are detected at the reset settings. A variant
-       with longer attack steps (32 dB, then 64 dB, then straight to
-       ``MIN_GAIN``) and a listen detector that pairs clipped delayed
-       samples by their quadrant was probed outside the make targets on
-       the RTL of release 1.0. It detected full scale, but decoded
-       bursts 52 to 64 dB above the listening level 10 to 17 dB worse
-       than the float model, because the 64 dB step overshoots there. It
-       was not taken.
+       step, and one at full scale at gain word 0 needs four, so the
+       cyclic prefix clips until the last attack. The listen detector
+       finds these bursts on the clipped prefix, because a clipped pair
+       weighs by the product of its magnitudes (architecture
+       specification, section 9.4.2). At the reset settings both are
+       acquired with timing error 2, the right integer offset and mask
+       0xF, and the only failing check is the EVM against the float model
+       of release 1.1, which finds no burst. With ``MAX_STEP`` = 4 the
+       training symbol clips until the last attack, and the integer
+       offset is 3 against 0.
    * - ``test:case-gain_log_overflow_data``
      - Job 0 of ``gain_log_overflow``, the burst whose gain log
        overflows, makes 3 errors in the 1,650 bits of its second data
@@ -72,6 +72,16 @@ reference model of that release.
        decoded from three antennas at -31.07 dB (float model -31.03 dB). At
        45 dB the integer offset is 1 instead of 0, and the EVM is 12.76 dB
        (float model 15.79 dB).
+   * - ``test:case-limit_search_strong``
+     - Job 1, a burst 30 dB above the listening level whose prefix begins
+       82 samples after a false alarm's detection, takes its attack step
+       662 samples into the training symbol, after the search. It is
+       detected at T0 on its clipped prefix and passes the fine search,
+       but its integer offset is 3 against 1, and the bit error rate is
+       0.50. The float model finds no burst. The integer-offset search has
+       no guard against a training symbol clipped on most of its samples.
+       Jobs 2 to 4, with the step 312 to 12 samples into the training
+       symbol, are received.
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
@@ -167,6 +177,14 @@ strong bursts (``test:case-level_step1_40`` and
 
    * - Weakness
      - Effect
+   * - DC estimate after a short PREROLL
+     - A job whose PREROLL lasts a few samples leaves the listen antenna's
+       DC estimate the mean of those samples until a gain step. Its error
+       is common to both samples of every listen pair, and once the
+       detector holds 256 written pairs noise can cross ``THRESH``
+       (interface specification, section 3.3). In ``make
+       case-limit_late_job_history`` four of eight noise-only jobs with a
+       one-cycle PREROLL ended with one to three false alarms each.
    * - DC of the first burst after PREROLL
      - A burst whose cyclic prefix starts soon after its PREROLL takes the
        PREROLL estimate, which can average up to 192 samples of its own
