@@ -1553,7 +1553,7 @@ Each pair gives one history entry of three 32-bit words.
    p.re = sat32(a.re b.re + a.im b.im),   p.im = sat32(a.im b.re - a.re b.im)
    e    = floor((|a|^2 + |b|^2) / 2)
    e    = mag(a) mag(b)             when r_old has a part at -2048 or +2047
-   mag(x) = max(|x.re|, |x.im|) + floor(3 min(|x.re|, |x.im|) / 8)
+   mag(x) = max(|x.re|, |x.im|) + floor(7 min(|x.re|, |x.im|) / 16)
    Gamma += p - p_expired,   Phi += e - e_expired       (40 bits each)
 
 A clipped delayed sample keeps roughly its phase but not its magnitude,
@@ -1562,9 +1562,11 @@ the current gain. With the mean of the two squares such a pair would lower
 the metric of every window that holds it, and a window that sheds it while
 moving past T0 would peak late, the more so after a gain step, because
 every pair carries the gain of its current sample. With the product of the
-magnitudes, which ``mag`` approximates to within 7 %, a clipped pair of the
-cyclic prefix weighs on the metric as a matched pair does, and a clipped
-pair on noise as a noise pair does. A pair whose delayed sample was never
+magnitudes a clipped pair of the cyclic prefix weighs on the metric about
+as a matched pair does, and a clipped pair on noise as a noise pair does.
+``mag`` lies between ``|x|`` and 9.2 % above it. It never reads low, so
+every pair keeps ``|p| <= e + 1/2`` and ``|Gamma| <= Phi + 128`` holds
+also for a stretch stuck at full scale, where both samples are equal. A pair whose delayed sample was never
 written (section 9.2.4) keeps the energy of its current sample in Phi, and
 a detection therefore needs most of its window to hold written pairs.
 
