@@ -177,6 +177,16 @@ strong bursts (``test:case-level_step1_40`` and
 
    * - Weakness
      - Effect
+   * - Clipped prefix followed by a gain step up
+     - A clipped pair weighs on the listen metric by the product of its
+       magnitudes. When the gain steps up between a clipped delayed sample
+       and its partner, the scaled delayed sample can saturate again and
+       outweigh its partner, and such pairs hold the metric below that of
+       the matched pairs. In a probe of the capture unit test with 48
+       clipped prefix samples and a step of +8 dB between them and their
+       partners, the listen peak lay 23 samples after T0. The AGC steps
+       down after a clipped block, so the test keeps the clipped prefix
+       under two steps down, where the peak lies on T0.
    * - DC estimate after a short PREROLL
      - A job whose PREROLL lasts a few samples leaves the listen antenna's
        DC estimate the mean of those samples until a gain step. Its error

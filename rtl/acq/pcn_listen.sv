@@ -982,7 +982,10 @@ module pcn_listen
     return value[SampleWidth-1:0];
   endfunction
 
-  // max(|re|, |im|) + 3/8 min(|re|, |im|), within 7 % of |x|
+  // max(|re|, |im|) + 7/16 min(|re|, |im|), from |x| to 9.2 % above it. It
+  // never reads low, so a clipped pair keeps |p| <= e and |Gamma| <= Phi.
+  // A closer estimate that can read low lets a correlated stretch stuck at
+  // full scale exceed that bound.
   function automatic logic [MagWidth-1:0] magnitude(pcn_iq_t value);
     logic [MagWidth-1:0] re_abs;
     logic [MagWidth-1:0] im_abs;
@@ -992,7 +995,7 @@ module pcn_listen
     im_abs  = value.im[SampleWidth-1] ? MagWidth'(-value.im) : MagWidth'(value.im);
     larger  = (re_abs > im_abs) ? re_abs : im_abs;
     smaller = (re_abs > im_abs) ? im_abs : re_abs;
-    return larger + MagWidth'((3 * (MagWidth + 2)'(smaller)) >> 3);
+    return larger + MagWidth'((7 * (MagWidth + 3)'(smaller)) >> 4);
   endfunction
 
   function automatic logic is_clipped(logic signed [RawWidth-1:0] value);
@@ -1040,6 +1043,20 @@ module pcn_listen
 
   launch_spacing_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch |=> !launch [* 3]);
+
+  // Every pair has |p| <= e + 1/2
+  localparam int SquareSumWidth = 2 * SumWidth + 2;
+
+  logic signed [SquareSumWidth-1:0] gamma_square;
+  logic        [SquareSumWidth-1:0] phi_bound;
+
+  assign gamma_square = SquareSumWidth'(gamma_re_q) * SquareSumWidth'(gamma_re_q) +
+      SquareSumWidth'(gamma_im_q) * SquareSumWidth'(gamma_im_q);
+  assign phi_bound = SquareSumWidth'(phi_q) + SquareSumWidth'(Window / 2);
+
+  gamma_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_7 |-> unsigned'(gamma_square) <= phi_bound * phi_bound);
 
   // |Gamma| <= Phi + 128 keeps the shifted Gamma within 17 bits
   gamma_range_a :

@@ -133,11 +133,13 @@ IQ_ALPHA = 1.3
 IQ_BETA = -0.4
 IQ_GAIN = round((1 << 14) / IQ_ALPHA)
 IQ_PHASE = round(-IQ_BETA / IQ_ALPHA * (1 << 14))
-# Symbol whose cyclic prefix starts with this many clipped samples
-CLIP_SYMBOL = 4
+# Symbol whose cyclic prefix starts with this many clipped samples. Its
+# pairs span two steps down, as the AGC takes after clipping.
+CLIP_SYMBOL = 1
 CLIP_SAMPLES = 48
 # A stretch of the second noise-only span driven past full scale
 QUIET_CLIP = (200, 500)
+CORNER_SAMPLES = 1400
 # Steps reach the detector this many samples before they reach the antenna,
 # as the AGC reports them LATENCY + 1 samples ahead
 STEP_LEAD = 5
@@ -233,6 +235,12 @@ def listen_scenario(rng):
     constant = np.full(2000, 250.0 - 180.0j)
     listen = np.concatenate([received, constant]) + (37.0 - 23.0j)
     listen = listen.real + 1j * (IQ_ALPHA * listen.imag + IQ_BETA * listen.real)
+
+    # Stretches stuck at each corner of full scale, long enough that every
+    # pair of a window clipped on both samples
+    corners = [complex(2047, 2047), complex(-2048, 2047), complex(-2048, -2048),
+               complex(2047, -2048)]
+    listen = np.concatenate([listen] + [np.full(CORNER_SAMPLES, c) for c in corners])
     length = len(listen)
 
     # The other antennas sweep their level block by block over the power scale
@@ -259,7 +267,7 @@ def iq_correct(re, im):
 
 def magnitude(value):
     larger, smaller = max(abs(value[0]), abs(value[1])), min(abs(value[0]), abs(value[1]))
-    return larger + ((3 * smaller) >> 3)
+    return larger + ((7 * smaller) >> 4)
 
 
 def listen_model(raw, clears, steps, compensate=True, matched=True):
@@ -331,6 +339,7 @@ def listen_model(raw, clears, steps, compensate=True, matched=True):
         gamma_re += p_re - expire[0]
         gamma_im += p_im - expire[1]
         phi += energy - expire[2]
+        assert gamma_re ** 2 + gamma_im ** 2 <= (phi + 128) ** 2, f"|Gamma| above Phi at {t}"
         history[ptr] = (p_re, p_im, energy)
         ptr = (ptr + 1) % 256
         fill = min(fill + 1, 256)

@@ -9,7 +9,7 @@ module tb_capture;
   // Settings
   // ---------------------------------------------------------------------------
   localparam int WatchdogCycles = 500_000;
-  localparam int MaxSamples = 26_000;
+  localparam int MaxSamples = 32_000;
   localparam int MaxVectors = 4_096;
   localparam int VectorFields = 72;
   localparam int CondLatency = 5;
