@@ -1672,7 +1672,7 @@ Levels are in dB above the listening level, and each figure comes from
        step
 
 The highest level acquired and decoded at the reset settings is therefore
-80 dB above the listening level, with a listen metric of 0.92 on its
+80 dB above the listening level, with a listen metric of 0.88 on its
 clipped cyclic prefix. A burst at the top of the
 deadband, 2 dB above ``TARGET``, clips at a few peaks and is decoded within
 the target (``make case-level_reset_02``).
