@@ -223,11 +223,34 @@ through these states.
 
 A job that starts late (its PREROLL begins after ``window_start - 1344``)
 runs a shortened PREROLL. A detection whose T0 lies in the window is honoured
-even if its hold-off and search end after the window has closed. The listen
-detector needs the history of a whole symbol after PREROLL begins, so a
-burst is detected only when the PREROLL began at least about 1,130 samples
-before its T0. A burst whose PREROLL began 1,100 samples or less before T0
-was lost with ``JOB_TIMEOUT`` (``limit_late_job``).
+even if its hold-off and search end after the window has closed.
+
+Capture starts at PREROLL unless the receive side has kept it running, and
+the listen detector pairs every sample with the one 1,024 samples before
+it. A delayed sample that was not written since capture last started
+enters the detector as zero after its DC estimate is removed, so its pair
+adds the energy of the current sample to Phi and nothing to Gamma
+(architecture specification, section 9.4.2). No sample within 1,024
+samples of the start of capture is therefore detected, and a burst is
+detected only when capture started at least about 1,130 samples before its
+T0. A burst whose PREROLL began 1,100 samples or less before T0, with
+capture stopped until then, was lost with ``JOB_TIMEOUT``
+(``limit_late_job``). A capture read of a sample that was not written
+since capture last started is flagged lost like an overwritten one, so a
+search that reaches back before the start of capture ends as a false alarm
+(section 4.5).
+
+A PREROLL cut to a few samples leaves the DC estimate of the listen
+antenna (section 7.6) the mean of those samples, and the estimators do not
+run again in LISTEN until a gain step. The error ``e`` of that estimate is
+common to both samples of every pair, so on noise of power ``sigma^2``
+alone the listen metric settles near ``|e|^2 / (sigma^2 + |e|^2)`` once the
+detector's sums hold 256 written pairs. After a PREROLL of one sample
+``|e|^2`` is about ``sigma^2``, and noise crossed the reset ``THRESH`` in
+four of eight noise-only jobs with a one-cycle PREROLL (``make
+case-limit_late_job_history``). Each crossing starts a search that ends as
+a false alarm, until the window times out or a gain step restarts the
+estimator.
 
 An accepted burst waits in HANDOVER while the receive side is held by LLR
 backpressure, and the next job is taken only after the hand-over. A job
@@ -507,9 +530,14 @@ as -512.
 ``eps_applied`` is ``eps_frac`` refined by the cyclic prefix of the
 training symbol. The listen detector keeps, with every detection, its
 correlation Gamma of the listen antenna at T0, the sum of ``y[t]
-conj(y[t - 1024])`` over the 256 samples ending at T0 with gain steps
-compensated. A cyclic prefix and its copy pass the same channel, so the
-angle of Gamma is free of the multipath bias of ``eps_frac``. With
+conj(y[t - 1024])`` over the 256 samples ending at T0. Here ``y`` is the
+raw sample of the listen antenna in use with its DC estimate removed and
+the antenna's ``IQ_CORRa`` correction applied as in section 7.2 (``im1``),
+and ``y[t - 1024]`` is brought to the gain of ``y[t]`` by the gain steps
+between them. The architecture specification (section 9.4.2) gives the
+arithmetic. A cyclic prefix and its copy pass the same channel, so the
+angle of Gamma is free of the multipath bias of ``eps_frac``, and the
+correction keeps the image of an I/Q imbalance out of that angle. With
 ``theta_cp`` that angle in 2^-16 turns (0 for a zero Gamma), formed by the
 CORDIC of ``eps_frac`` (architecture specification, section 9.5.11), and
 every value in 2^-16 spacings, the fine engine forms:
@@ -1298,12 +1326,14 @@ Fields not listed read as zero and ignore writes.
      - 15:0
      - ``GAIN``
      - 0x4000
-     - Quadrature gain correction, 2^-14 per LSB, signed
+     - Quadrature gain correction, 2^-14 per LSB, signed, applied to every
+       capture read and to the listen detector's samples (section 7.2)
    * - ``IQ_CORRa``
      - 31:16
      - ``PHASE``
      - 0
-     - Quadrature phase correction, 2^-14 per LSB, signed
+     - Quadrature phase correction, 2^-14 per LSB, signed, applied with
+       ``GAIN``
 
 4.3 Shadow copy and validity
 ----------------------------
@@ -1859,17 +1889,20 @@ Levels are in dB above the listening level, and each figure comes from
      - Levels that fail
    * - Reset values
      - 0, 2, 20, 30, 34, 36, 38, 45, 50, 55, 65 and 80 dB
-     - 85 dB, not detected. A third attack step is needed and the cyclic
-       prefix clips until it. Full scale at gain word 0, not detected.
-       Four attack steps are needed and the cyclic prefix clips throughout
+     - 85 dB and full scale at gain word 0, which need a third and a
+       fourth attack step. Both are acquired with the right timing,
+       integer offset and mask, but the float model finds no burst, so
+       their EVM is not judged
    * - ``MAX_STEP`` = 4
      - 0, 18, 20, 30, 38, 45, 50, 55, 65, 70 and 80 dB. Two or more steps
        fall inside the training symbol at 20, 55 and 80 dB
-     - Full scale at gain word 0, not detected as at the reset values
+     - Full scale at gain word 0, detected with an integer offset of 3
+       against 0, because the training symbol clips until the last attack
+       step
 
 The highest level acquired and decoded at the reset settings is therefore
-80 dB above the listening level, where the listen metric of the burst is
-just at the reset ``LISTEN_CFG.THRESH``. A burst at the top of the
+80 dB above the listening level, with a listen metric of 0.88 on its
+clipped cyclic prefix. A burst at the top of the
 deadband, 2 dB above ``TARGET``, clips at a few peaks and is decoded within
 the target (``make case-level_reset_02``).
 
@@ -1887,10 +1920,14 @@ listening level at the reset settings is acquired on every antenna
 The freeze of the AGC sets two further limits. While a false alarm is
 searched the gain cannot move, so a burst far above the listening level
 whose cyclic prefix begins during that search takes its attack step inside
-its training symbol once the search has failed, and is then not detected.
-Its job times out without a status. At the reset settings a burst 30 dB
-above the listening level was lost when its prefix began up to 700 samples
-after the false alarm's detection, and received from 800 samples on
+its training symbol once the search has failed. It is detected on its
+clipped cyclic prefix, and its training symbol is clipped up to the step.
+At the reset settings a burst 30 dB above the listening level was received
+when its prefix began 432 samples or more after the false alarm's
+detection, with the step up to 312 samples into the training symbol. With
+the prefix 82 samples after the detection the step came 662 samples into
+the training symbol, and the burst was acquired at the right timing with
+an integer offset of 3 against 1, so its LLRs were wrong
 (``make case-limit_search_strong``). The freeze also lasts until 256
 samples after an accepted burst, so a burst whose cyclic prefix starts
 right after a much stronger or weaker one takes its gain steps inside its

@@ -20,7 +20,10 @@ and it failed on named checks alone, and fail on any other failure. The
 figures are from ``make test``, except for those of the stress streams and
 of the long EVM statistics, which are from ``make test-stress-long`` and
 ``make test-evm-stats-long``. Both ran on the RTL of release 1.1 with the
-reference model of that release.
+reference model of that release, except for the entries of
+``limit_search_strong``, of the levels of 85 dB and full scale and of
+``listen_prefix_clip``, which were run on the current RTL, the last with
+the reference model that came with its case.
 
 .. list-table::
    :header-rows: 1
@@ -60,21 +63,18 @@ reference model of that release.
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack
-       step, and one at full scale at gain word 0 needs four. The cyclic
-       prefix clips until the last attack, and the listen detector
-       misses the burst (float listen metric 0.40 at 85 dB in ``make
-       level-report`` on the release RTL). Bursts up to 80 dB above the
-       listening level are detected at the reset settings. A variant
-       with longer attack steps (32 dB, then 64 dB, then straight to
-       ``MIN_GAIN``) and a listen detector that pairs clipped delayed
-       samples by their quadrant was probed outside the make targets on
-       the RTL of release 1.0. It detected full scale, but decoded
-       bursts 52 to 64 dB above the listening level 10 to 17 dB worse
-       than the float model, because the 64 dB step overshoots there. It
-       was not taken. The testbench's wait for the job to complete times out
-       and ends the case.
+       step, and one at full scale at gain word 0 needs four, so the
+       cyclic prefix clips until the last attack. The listen detector
+       finds these bursts on the clipped prefix, because a clipped pair
+       weighs by the product of its magnitudes (architecture
+       specification, section 9.4.2). At the reset settings both are
+       acquired with timing error 2, the right integer offset and mask
+       0xF, and the only failing check is the EVM against the float model
+       of release 1.1, which finds no burst. With ``MAX_STEP`` = 4 the
+       training symbol clips until the last attack, and the integer
+       offset is 3 against 0.
 
-       ``fails: testbench DONE 0 timed out``
+       ``fails: TBD``
    * - ``test:case-dc_attack_fixed``
      - With ``DC_SCALED`` clear, the estimate taken at the listening gain
        keeps noise of about 16 LSB per component, which is subtracted at
@@ -105,6 +105,30 @@ reference model of that release.
 
        ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``,
        ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``
+   * - ``test:case-limit_search_strong``
+     - Job 1, a burst 30 dB above the listening level whose prefix begins
+       82 samples after a false alarm's detection, takes its attack step
+       662 samples into the training symbol, after the search. It is
+       detected at T0 on its clipped prefix and passes the fine search,
+       but its integer offset is 3 against 1, and the bit error rate is
+       0.50. The float model finds no burst. The integer-offset search has
+       no guard against a training symbol clipped on most of its samples.
+       Jobs 2 to 4, with the step 312 to 12 samples into the training
+       symbol, are received.
+
+       ``fails: TBD``
+   * - ``test:case-listen_prefix_clip``, ``test:case-listen_prefix_clip_w8``
+     - The first 69 (130) cyclic-prefix samples of the listen antenna are
+       replaced by full-scale values of random sign, which keep no phase of
+       the burst. A clipped pair weighs by the product of its magnitudes
+       (architecture specification, section 9.4.2), so these pairs hold
+       the listen metric down like uncorrelated pairs of full weight. The
+       peak lies 69 samples after T0 (metric 0.66), the search at timing
+       5027 fails, and the job times out. The second case is not detected.
+       A burst that clips by overdrive keeps roughly the phase of its
+       samples, and its peak lies on T0.
+
+       ``fails: TBD``
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360. Such a
@@ -240,6 +264,24 @@ steps with strong bursts (``test:case-level_step1_40`` and
 
    * - Weakness
      - Effect
+   * - Clipped prefix followed by a gain step up
+     - A clipped pair weighs on the listen metric by the product of its
+       magnitudes. When the gain steps up between a clipped delayed sample
+       and its partner, the scaled delayed sample can saturate again and
+       outweigh its partner, and such pairs hold the metric below that of
+       the matched pairs. In a probe of the capture unit test with 48
+       clipped prefix samples and a step of +8 dB between them and their
+       partners, the listen peak lay 23 samples after T0. The AGC steps
+       down after a clipped block, so the test keeps the clipped prefix
+       under two steps down, where the peak lies on T0.
+   * - DC estimate after a short PREROLL
+     - A job whose PREROLL lasts a few samples leaves the listen antenna's
+       DC estimate the mean of those samples until a gain step. Its error
+       is common to both samples of every listen pair, and once the
+       detector holds 256 written pairs noise can cross ``THRESH``
+       (interface specification, section 3.3). In ``make
+       case-limit_late_job_history`` four of eight noise-only jobs with a
+       one-cycle PREROLL ended with one to three false alarms each.
    * - DC of the first burst after PREROLL
      - The first burst after reset whose ``T0 - 1343`` lies 64 to 271
        samples after its PREROLL began takes the estimate of the first 64
