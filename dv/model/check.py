@@ -430,29 +430,33 @@ class Checker:
 
     def check_reads(self, options):
         reads, _, _ = self.apb()
-        for register, bounds in options.items():
+        for register, entries in options.items():
             address = rg.ADDRESS[register]
             values = [r["data"] for r in reads if r["addr"] == address]
-            if not values:
-                self.result(f"read {register}", False, "never read")
-                continue
-            position = bounds.get("read", -1)
-            if not -len(values) <= position < len(values):
-                self.result(f"read {register}", False, f"read {position} of {len(values)} missing")
-                continue
-            value = values[position]
-            field = bounds.get("field")
-            if field:
-                value = rg.unpack(register, value)[field]
-            ok = True
-            if "eq" in bounds:
-                ok &= value == bounds["eq"]
-            if "min" in bounds:
-                ok &= value >= bounds["min"]
-            if "max" in bounds:
-                ok &= value <= bounds["max"]
-            self.result(f"read {register}{'.' + field if field else ''}", ok,
-                        f"{value} against {bounds}")
+            for bounds in entries if isinstance(entries, list) else [entries]:
+                self.check_read(register, values, bounds)
+
+    def check_read(self, register, values, bounds):
+        if not values:
+            self.result(f"read {register}", False, "never read")
+            return
+        position = bounds.get("read", -1)
+        if not -len(values) <= position < len(values):
+            self.result(f"read {register}", False, f"read {position} of {len(values)} missing")
+            return
+        value = values[position]
+        field = bounds.get("field")
+        if field:
+            value = rg.unpack(register, value)[field]
+        ok = True
+        if "eq" in bounds:
+            ok &= value == bounds["eq"]
+        if "min" in bounds:
+            ok &= value >= bounds["min"]
+        if "max" in bounds:
+            ok &= value <= bounds["max"]
+        self.result(f"read {register}{'.' + field if field else ''}", ok,
+                    f"{value} against {bounds}")
 
     def check_snapshot(self, options):
         """SYNC_* reads after a lone SYNC_TIMING read belong to one burst."""
