@@ -1763,6 +1763,38 @@ class Checker:
         bt_backend_check.check(self, options)
 
     # -------------------------------------------------------------------------
+    # Noise-only jobs
+    # -------------------------------------------------------------------------
+    def check_quiet(self, options):
+        """Noise-only jobs: the float listen detector, with its history from each job's
+        PREROLL, finds no peak in the window, so the design must report no detection
+        and start no search."""
+        rec = self.rf()
+        if rec["sample"][0] != 0:
+            raise rc.RecordError("rec_rf.txt does not start at stimulus sample 0")
+        y = rf.to_float(rec, self.case)
+        registers = self.case["registers"]
+        listen_ant = int(registers["RX_CFG"]["LISTEN_ANT"])
+        thresh = registers["LISTEN_CFG"]["THRESH"] / 65536.0
+        holdoff = int(registers["LISTEN_CFG"]["HOLDOFF"])
+        for job in self.case["jobs"]:
+            start = int(job["window_start"])
+            history = int(job.get("preroll_from", start - nm.PREROLL))
+            peaks = rf.listen(y[listen_ant], start, start + int(job["window_len"]), thresh,
+                              holdoff, history)
+            self.result(f"quiet job {job['index']} float model", not peaks,
+                        f"{len(peaks)} float listen peaks with history from sample {history}"
+                        + (f", first at {peaks[0][0]} ({peaks[0][1]:.3f})" if peaks else ""))
+        records = self.acq()
+        detections = [r for r in records if r["kind"] == "D"]
+        searches = [r for r in records if r["kind"] == "S"]
+        first = (f", first peak {detections[0]['peak_index']} metric "
+                 f"{detections[0]['peak_metric'] / 65536:.3f} at cycle "
+                 f"{detections[0]['cycle']}") if detections else ""
+        self.result("quiet detections", not detections,
+                    f"{len(detections)} detections, {len(searches)} searches{first}")
+
+    # -------------------------------------------------------------------------
     # Run
     # -------------------------------------------------------------------------
     def run(self):
@@ -1787,7 +1819,8 @@ class Checker:
                  ("restart_dc", self.check_restart_dc), ("log_wait", self.check_log_wait),
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
                  ("backend", self.check_backend), ("figures", self.check_figures),
-                 ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate)]
+                 ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate),
+                 ("quiet", self.check_quiet)]
         table.append(("evm_float", self.check_evm_float))
         known = {key for key, _ in table}
         for key in checks:
