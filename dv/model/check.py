@@ -11,6 +11,7 @@ import traceback
 import numpy as np
 
 import bittrue as bt
+import dc_select as ds
 import numerology as nm
 import records as rc
 import registers as rg
@@ -1763,6 +1764,74 @@ class Checker:
         bt_backend_check.check(self, options)
 
     # -------------------------------------------------------------------------
+    # Fine search against the bit-true engine
+    # -------------------------------------------------------------------------
+    def check_fine_bittrue(self, options):
+        """METRIC_PEAK and SYNC_POWERx of each job against the bit-true fine engine on
+        the recorded samples conditioned as the interface specification (section 7.2)
+        gives, with the bit-true DC estimate and the gain log of the searched T0."""
+        _, syncs, _ = self.apb()
+        rec = self.rf()
+        if rec["sample"][0] != 0:
+            raise rc.RecordError("rec_rf.txt does not start at stimulus sample 0")
+        registers = self.case["registers"]
+        rx_cfg = registers["RX_CFG"]
+        fine_cfg = registers["FINE_CFG"]
+        scaled = bool(registers["AGC_CFG"].get("DC_SCALED", 0))
+        metric_tol = float(options.get("metric_tol", 0.02))
+        power_tol = float(options.get("power_tol", 0.02))
+        for index in options.get("jobs", [0]):
+            job = self.case["jobs"][index]
+            name = f"fine_bittrue job {index}"
+            found = [s for s in syncs if s["tag"] == job["tag"]]
+            if not found:
+                self.result(name, False, f"no SYNC snapshot with tag {job['tag']}")
+                continue
+            status = found[0]
+            detection, request, _ = self.searched_detection(status)
+            t0 = detection["peak_index"]
+            preroll = int(job.get("preroll_from", job["window_start"] - nm.PREROLL))
+            burst = {"t0": t0, "nsym": int(job["nsym"]), "preroll": preroll,
+                     "window_start": int(job["window_start"])}
+            chosen = ds.run(rec, self.case, [burst], exact=True)
+            if not chosen:
+                self.result(name, False, f"DC replay chose no estimate for T0 {t0}")
+                continue
+            front = chosen[0]
+            log = front["log"]
+            y_re = np.zeros(rec["raw_re"].shape, dtype=np.int64)
+            y_im = np.zeros(rec["raw_im"].shape, dtype=np.int64)
+            clip = np.zeros(rec["raw_re"].shape, dtype=bool)
+            for a in range(nm.NUM_ANT):
+                corr = registers[f"IQ_CORR{a}"]
+                dc = (front["dc"][2 * a], front["dc"][2 * a + 1])
+                y_re[a], y_im[a], clip[a] = bt.condition(
+                    rec["raw_re"][a], rec["raw_im"][a], dc, rg.signed(corr["GAIN"], 16),
+                    rg.signed(corr["PHASE"], 16), index=rec["sample"], log=log,
+                    dc_scaled=scaled)
+            model = bt.fine_search(y_re, y_im, clip, 0, t0, rx_cfg["SEARCH_WIN"],
+                                   request["ant_mask"], fine_cfg["THRESH"],
+                                   fine_cfg["DEAD_SHIFT"], fine_cfg["SAT_LIMIT"],
+                                   rf.acq_tune(registers)["CONTRAST"], bool(log),
+                                   log[-1][0] if log else 0)
+            steps = ", ".join(f"{i} ({db:+d})" for i, db in log)
+            print(f"INFO {name}: T0 {t0}, gain log {steps or 'empty'}, model timing "
+                  f"{model['timing_index']}, status timing {status['timing_index']}")
+            expected = model["metric_peak"]
+            error = (status["metric_peak"] - expected) / max(expected, 1)
+            self.result(f"{name} METRIC_PEAK", abs(error) <= metric_tol,
+                        f"{status['metric_peak']} vs {expected} ({100 * error:+.2f} %, "
+                        f"tolerance {100 * metric_tol:.1f} %)")
+            for a in range(nm.NUM_ANT):
+                if not (request["ant_mask"] >> a) & 1:
+                    continue
+                expected = model["power"][a]
+                error = (status["power"][a] - expected) / max(expected, 1)
+                self.result(f"{name} POWER{a}", abs(error) <= power_tol,
+                            f"{status['power'][a]} vs {expected} ({100 * error:+.2f} %, "
+                            f"tolerance {100 * power_tol:.1f} %)")
+
+    # -------------------------------------------------------------------------
     # Noise-only jobs
     # -------------------------------------------------------------------------
     def check_quiet(self, options):
@@ -1820,7 +1889,7 @@ class Checker:
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
                  ("backend", self.check_backend), ("figures", self.check_figures),
                  ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate),
-                 ("quiet", self.check_quiet)]
+                 ("quiet", self.check_quiet), ("fine_bittrue", self.check_fine_bittrue)]
         table.append(("evm_float", self.check_evm_float))
         known = {key for key, _ in table}
         for key in checks:
