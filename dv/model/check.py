@@ -1443,15 +1443,16 @@ class Checker:
         if "preroll_from" in jobs[position]:
             history = max(history, int(jobs[position]["preroll_from"]) - base)
         replay.preroll(history, start)
-        listen_y, delayed = replay.listen_samples(max(history, 0), start + job["window_len"]
-                                                  + listen_cfg["HOLDOFF"] + 1)
+        listen_y, delayed, delayed_clip = rf.listen_inputs(
+            None, clip, registers, history, start + job["window_len"] + listen_cfg["HOLDOFF"] + 1,
+            replay)
         peaks = rf.listen(listen_y, start, start + job["window_len"],
                           listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"], history,
-                          delayed=delayed, with_candidate=True)
+                          delayed=delayed, with_candidate=True, delayed_clip=delayed_clip)
         found = []
         for t0, metric, candidate in peaks:
             front = replay.choose(t0)
-            y = rf.dcf.burst_samples(rec, front)
+            y = rf.iq_correct(rf.dcf.burst_samples(rec, front), rf.iq_corrections(registers))
             mask = rf.search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
             sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
                                   fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],

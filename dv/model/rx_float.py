@@ -40,47 +40,88 @@ def load_rec_rf(path):
             "raw_im": table[:, 4::2].T}
 
 
+def iq_corrections(cfg):
+    """GAIN and PHASE of every antenna's IQ_CORRa as factors."""
+    factors = []
+    for a in range(nm.NUM_ANT):
+        fields = (cfg or {}).get(f"IQ_CORR{a}", {})
+        gain = rg.signed(int(fields.get("GAIN", 0x4000)), 16)
+        phase = rg.signed(int(fields.get("PHASE", 0)), 16)
+        factors.append((gain / 16384.0, phase / 16384.0))
+    return factors
+
+
+def iq_correct(y, factors):
+    """The quadrature correction of interface section 7.2 on samples whose DC is
+    removed, one row per antenna (or one antenna's samples with one factor pair)."""
+    if isinstance(factors, tuple):
+        gain, phase = factors
+        return y.real + 1j * (gain * y.imag + phase * y.real)
+    out = np.array(y, dtype=complex)
+    for a, pair in enumerate(factors[:out.shape[0]]):
+        out[a] = iq_correct(out[a], pair)
+    return out
+
+
 def to_float(rec, case):
-    """Undoes the RFIC gain and DC with their known values."""
+    """Undoes the RFIC gain and DC with their known values, and applies the I/Q
+    correction of the registers."""
     gain = 10.0 ** ((rec["gain"] - 64) / 20.0)
     dc = np.array([complex(d[0], d[1]) for d in case.get("dc", [[0, 0]] * 4)])
     dc_scale = gain if case.get("dc_scales_with_gain") else np.ones_like(gain)
-    return (rec["raw"] - dc[:, None] * dc_scale[None, :]) / gain[None, :]
+    y = (rec["raw"] - dc[:, None] * dc_scale[None, :]) / gain[None, :]
+    return iq_correct(y, iq_corrections(case.get("registers")))
 
 
 def burst_samples(rec, case, sync):
     """Samples that a burst is received from, less the DC estimate it chose, or less
-    the known DC for a sync acquired on to_float."""
+    the known DC for a sync acquired on to_float, I/Q corrected."""
     if sync.get("front") is None:
         return to_float(rec, case)
-    return dcf.burst_samples(rec, sync["front"])
+    y = dcf.burst_samples(rec, sync["front"])
+    return iq_correct(y, iq_corrections(case.get("registers")))
 
 
 # -----------------------------------------------------------------------------
 # Listen detector
 # -----------------------------------------------------------------------------
 def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=False,
-           delayed=None, with_candidate=False):
+           delayed=None, with_candidate=False, capture_start=None, delayed_clip=None):
     """Confirmed cyclic-prefix peaks (index, metric) for T0 in [first, stop), with
     with_gamma (index, metric, gamma), gamma being the correlation of the window that
     ends at the peak. with_candidate appends the first candidate of the peak's run, the
     first sample above threshold, from which the AGC is frozen. delayed holds the
     delayed sample of each pair at the index of its current sample, y 1,024 samples
-    earlier when not given."""
+    earlier when not given.
+
+    The sums start empty at history_start (PREROLL). A delayed sample from before
+    capture_start (history_start when not given) was never written and counts as
+    zero, and a pair whose delayed raw sample clipped (delayed_clip, at the index of
+    the current sample) is left out of both sums."""
     n = y.size
+    history_start = max(int(history_start), 0)
+    capture_start = history_start if capture_start is None else max(int(capture_start), 0)
     if delayed is None:
         delayed = np.zeros(n, dtype=complex)
         delayed[nm.N:] = y[:-nm.N]
-    prod = np.zeros(n, dtype=complex)
-    energy = np.zeros(n)
-    prod[nm.N:] = y[nm.N:] * np.conj(delayed[nm.N:])
-    energy[nm.N:] = (np.abs(y[nm.N:]) ** 2 + np.abs(delayed[nm.N:]) ** 2) / 2
+    delayed = np.array(delayed, dtype=complex)
+    delayed[:min(capture_start + nm.N, n)] = 0
+    prod = y * np.conj(delayed)
+    energy = (np.abs(y) ** 2 + np.abs(delayed) ** 2) / 2
+    prod[:history_start] = 0
+    energy[:history_start] = 0
+    if delayed_clip is not None:
+        prod[delayed_clip] = 0
+        energy[delayed_clip] = 0
     gamma = np.cumsum(prod)
     phi = np.cumsum(energy)
+    pairs = np.cumsum(energy > 0)
     gamma[nm.CP:] = gamma[nm.CP:] - gamma[:-nm.CP]
     phi[nm.CP:] = phi[nm.CP:] - phi[:-nm.CP]
-    metric = np.abs(gamma) / np.maximum(phi, 1e-12)
-    metric[:max(history_start, 0) + nm.N + nm.CP] = 0
+    pairs[nm.CP:] = pairs[nm.CP:] - pairs[:-nm.CP]
+
+    # Windows without a pair hold only the rounding of the running sums
+    metric = np.where(pairs > 0, np.abs(gamma) / np.maximum(phi, 1e-12), 0.0)
     peaks = []
     peak = None
     candidate = None
@@ -561,8 +602,32 @@ def final_gain_start(gain, t0, cfg):
     return int(changes[-1]) + 1 if changes.size else 0
 
 
+def listen_inputs(y, clip, cfg, history_start, stop, replay=None, capture_start=None):
+    """Current and delayed samples of the listen antenna's pairs, both I/Q corrected,
+    and the clip flag of each pair's delayed raw sample at the index of its current
+    sample. With a replay the samples carry the DC estimates of the rule, and are
+    taken from capture_start on, so that a capture kept running by the receive side
+    gives the detector its delayed samples from before PREROLL."""
+    listen_ant = cfg["RX_CFG"]["LISTEN_ANT"]
+    capture_start = history_start if capture_start is None else capture_start
+    if replay is None:
+        listen_y = y[listen_ant]
+        delayed = None
+    else:
+        factors = iq_corrections(cfg)[listen_ant]
+        listen_y, delayed = replay.listen_samples(max(min(capture_start, history_start), 0),
+                                                  stop)
+        listen_y = iq_correct(listen_y, factors)
+        delayed = iq_correct(delayed, factors)
+    delayed_clip = None
+    if clip is not None:
+        delayed_clip = np.zeros(clip.shape[1], dtype=bool)
+        delayed_clip[nm.N:] = clip[listen_ant, :-nm.N]
+    return listen_y, delayed, delayed_clip
+
+
 def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=None,
-            gain=None, replay=None):
+            gain=None, replay=None, capture_start=None):
     """Float acquisition of one window. Returns the accepted sync or None. energy holds
     the raw sample energies for the search mask, |y|^2 when not given. gain holds the
     gain word at which each sample was taken. With a DC replay, y is not used: the
@@ -577,17 +642,13 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
     listen_cfg = cfg["LISTEN_CFG"]
     fine_cfg = cfg["FINE_CFG"]
     holdoff = listen_cfg["HOLDOFF"]
-    if replay is None:
-        size = y.shape[1]
-        listen_y = y[rx_cfg["LISTEN_ANT"]]
-        delayed = None
-    else:
-        size = replay.raw.shape[1]
-        listen_y, delayed = replay.listen_samples(max(history_start, 0),
-                                                  window_start + window_len + holdoff + 1)
+    size = y.shape[1] if replay is None else replay.raw.shape[1]
+    listen_y, delayed, delayed_clip = listen_inputs(
+        y, clip, cfg, history_start, window_start + window_len + holdoff + 1, replay,
+        capture_start)
     peaks = listen(listen_y, window_start, window_start + window_len,
                    listen_cfg["THRESH"] / 65536.0, holdoff, history_start, with_gamma=True,
-                   delayed=delayed)
+                   delayed=delayed, capture_start=capture_start, delayed_clip=delayed_clip)
     running = None
     for t0, listen_metric, gamma in peaks:
         if t0 - 1023 - 64 < 0 or t0 + 64 > size:
@@ -602,7 +663,7 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
                     t0 - running["t0"] < ABORT_REACH and \
                     t0 + replay.delay < running["end"]:
                 front = replay.restarted(running["front"], front)
-            samples = replay.samples(front)
+            samples = iq_correct(replay.samples(front), iq_corrections(cfg))
         mask = search_mask(energy, rx_cfg["ANT_MASK"], t0, holdoff)
         sync = fine_search(samples, mask, t0, rx_cfg["SEARCH_WIN"],
                            fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
@@ -628,10 +689,14 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
 def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None):
     """Acquisition of every job in order. A job's detector history starts at its
     PREROLL, and never before the previous burst's peak, because the job is taken
-    only after that burst has been handed over. A replay runs the DC estimators over
-    each PREROLL and restarts them where each accepted burst leaves the air."""
+    only after that burst has been handed over. Capture starts with the history,
+    unless the previous burst was still on the air then, in which case the receive
+    side has kept it running. A replay runs the DC estimators over each PREROLL and
+    restarts them where each accepted burst leaves the air."""
     results = []
     previous_t0 = None
+    previous_end = None
+    capture = None
     taken = None
     for job in jobs:
         start = job["window_start"] - base
@@ -640,11 +705,16 @@ def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None
             history = max(history, previous_t0 + 1)
         if "preroll_from" in job:
             history = max(history, int(job["preroll_from"]) - base)
+        if capture is None or previous_end is None or previous_end < history:
+            capture = history
         if replay is not None:
             replay.preroll(history if taken is None else max(history, taken), start)
-        sync = acquire(y, clip, start, job["window_len"], cfg, history, energy, gain, replay)
+        sync = acquire(y, clip, start, job["window_len"], cfg, history, energy, gain, replay,
+                       capture)
+        previous_end = None
         if sync is not None:
             previous_t0 = sync["t0"]
+            previous_end = sync["timing_index"] + nm.SYM * int(job["nsym"]) + nm.N
             taken = None
             if replay is not None:
                 replay.accept(sync["front"], sync["timing_index"] + nm.SYM * int(job["nsym"])

@@ -255,6 +255,94 @@ def test_cp_fraction():
            f"rms error {rms['eps_applied']:.4f} applied, {rms['eps_frac']:.4f} eps_frac")
 
 
+# -----------------------------------------------------------------------------
+# Listen detector rules
+# -----------------------------------------------------------------------------
+def listen_peak(y, t0, **options):
+    """Listen peak nearest to t0 of one antenna's samples, with its correlation."""
+    peaks = rf.listen(y, t0 - 600, t0 + 600, 0.5, 32, 0, with_gamma=True, **options)
+    if not peaks:
+        return None
+    return min(peaks, key=lambda peak: abs(peak[0] - t0))
+
+
+def test_listen_iq():
+    imbalance = [[0.56, 0.5], [1.8, -0.7], [0.9, -0.95], [1.3, 0.0]]
+    case = base_case(eps=2.31, snr_db=44, level_dbfs=-20, iq_imbalance=imbalance)
+    re, im, truth = received(case, 5)
+    cfg = {}
+    for a, (alpha, beta) in enumerate(imbalance):
+        cfg[f"IQ_CORR{a}"] = {"GAIN": round(2 ** 14 / alpha) & 0xFFFF,
+                              "PHASE": round(-beta / alpha * 2 ** 14) & 0xFFFF}
+    factors = rf.iq_corrections(cfg)
+    raw = (re + 1j * im).astype(complex)
+    corrected = rf.iq_correct(raw, factors)
+    t0 = truth[0]["t0"]
+    frac = truth[0]["eps_frac"]
+    errors = {}
+    for name, samples in (("corrected", corrected[0]), ("raw", raw[0])):
+        peak = listen_peak(samples, t0)
+        errors[name] = 1.0 if peak is None else \
+            abs(rf.wrap_turn(np.angle(peak[2]) / (2 * np.pi) - frac))
+    result("listen correlation on I/Q corrected samples follows the offset",
+           errors["corrected"] < 0.002 and errors["raw"] > 0.005,
+           f"angle error {errors['corrected']:.4f} corrected, {errors['raw']:.4f} raw")
+    identity = rf.iq_corrections({})
+    result("reset IQ_CORRa leaves the samples alone",
+           np.array_equal(rf.iq_correct(raw, identity), raw) and
+           abs(factors[1][1] - 0.7 / 1.8) < 1e-4, f"{factors}")
+
+
+def test_listen_clipped_pairs():
+    case = base_case(eps=0.3, snr_db=40)
+    re, im, truth = received(case, 6)
+    y = (re[0] + 1j * im[0]).astype(complex)
+    t0 = truth[0]["t0"]
+
+    # The prefix's first 69 samples clipped at a gain 41 dB above the final one
+    clipped = np.arange(t0 - 1279, t0 - 1210)
+    y[clipped] = np.sign(y[clipped].real) * 2047 * 10 ** (-41 / 20) + \
+        1j * np.sign(y[clipped].imag) * 2047 * 10 ** (-41 / 20)
+    delayed_clip = np.zeros(y.size, dtype=bool)
+    delayed_clip[clipped + nm.N] = True
+    kept = listen_peak(y, t0)
+    left_out = listen_peak(y, t0, delayed_clip=delayed_clip)
+    result("pairs with a clipped delayed sample leave the listen peak on T0",
+           left_out is not None and abs(left_out[0] - t0) <= 1 and
+           kept is not None and kept[0] - t0 >= 2,
+           f"peak {left_out and left_out[0] - t0:+d} with the rule, "
+           f"{kept and kept[0] - t0:+d} with the clipped pairs summed")
+
+
+def test_listen_history():
+    rng = np.random.default_rng(8)
+    n = 6000
+    sigma = 4.0
+    error = 4.0 + 0.5j
+    noise = sigma * (rng.standard_normal(n) + 1j * rng.standard_normal(n)) / np.sqrt(2)
+    y = noise + error
+    capture = 1000
+    peaks = rf.listen(y, capture, n - 100, 0.2, 32, capture)
+    first = peaks[0][0] if peaks else None
+    expected = abs(error) ** 2 / (sigma ** 2 + abs(error) ** 2)
+    late = [metric for t, metric in peaks if t > capture + nm.N + nm.CP]
+    result("no listen peak within 1,024 samples of the start of capture",
+           first is not None and first >= capture + nm.N,
+           f"first peak {first and first - capture} samples after capture")
+    result("DC error common to both samples sets the noise metric",
+           bool(late) and abs(np.median(late) - expected) < 0.08,
+           f"median {np.median(late) if late else 0:.3f}, expected {expected:.3f}")
+
+    case = base_case(snr_db=30)
+    re, im, truth = received(case, 9)
+    y = (re[0] + 1j * im[0]).astype(complex)
+    t0 = truth[0]["t0"]
+    detected = {lead: bool(rf.listen(y, t0 - 50, t0 + 50, 0.5, 32, t0 - lead))
+                for lead in (1150, 1090)}
+    result("a burst is detected with capture started 1,150 samples before T0, "
+           "not 1,090", detected[1150] and not detected[1090], f"{detected}")
+
+
 def test_genie():
     gains = [[0.9, 0.3], [-0.2, 0.7], [0.5, -0.6], [-0.8, -0.4]]
     flat = {"type": "flat", "gains": gains}
@@ -1145,6 +1233,9 @@ def main():
         test_fine_metric()
         test_offsets()
         test_cp_fraction()
+        test_listen_iq()
+        test_listen_clipped_pairs()
+        test_listen_history()
         test_genie()
         test_clocked_genie()
         test_walk_runs()
