@@ -134,7 +134,7 @@ def build_stimulus(case, bursts, jobs, rng):
     channel = {"length": length, "ppm": ppm, "ref": ref,
                "seed": int(case.get("noise_seed", case.get("seed", 1))),
                "bursts": [], "tones": [], "faults": [], "spans": [], "library": [],
-               "noise": []}
+               "noise": [], "iq": []}
     build_library(case, rng, level, channel)
 
     truth_bursts = []
@@ -234,6 +234,11 @@ def build_stimulus(case, bursts, jobs, rng):
         extra = rng.standard_normal((2, nm.NUM_ANT, stop - start))
         stim[:, start:stop] += (extra[0] + 1j * extra[1]) * rms / np.sqrt(2.0)
 
+    # Quadrature imbalance of the RFIC
+    for a, (alpha, beta) in enumerate(case.get("iq_imbalance", [])):
+        stim[a] = stim[a].real + 1j * (alpha * stim[a].imag + beta * stim[a].real)
+        channel["iq"].append(f"iq {a} {float(alpha):.9f} {float(beta):.9f}")
+
     # Antenna faults
     for a in case.get("dead", []):
         stim[a] = 0
@@ -296,6 +301,7 @@ def write_channel(path, channel):
              f"ref {channel['ref']}"]
     lines += [f"fault {fault}" for fault in channel["faults"]]
     lines += channel.get("spans", [])
+    lines += channel.get("iq", [])
     lines += [f"noise {start} {stop} {rms:.6f}" for start, stop, rms in channel["noise"]]
     for tone in channel["tones"]:
         phases = " ".join(f"{p:.9f}" for p in tone["phase"])

@@ -42,6 +42,10 @@ module pcn_tb_rfic
   real         stuck_re[NumAnt];
   real         stuck_im[NumAnt];
 
+  // quadrature imbalance of each antenna, q' = alpha q + beta i
+  real         iq_alpha[NumAnt];
+  real         iq_beta[NumAnt];
+
   // bursts after multipath, antenna by antenna, end to end in one array
   int          burst_start[$];
   int          burst_span[$];
@@ -212,7 +216,11 @@ module pcn_tb_rfic
     drift_origin  = 0;
     seed_value    = 1;
     carrier_phase = 0.0;
-    for (int a = 0; a < NumAnt; a++) ant_state[a] = ANT_GOOD;
+    for (int a = 0; a < NumAnt; a++) begin
+      ant_state[a] = ANT_GOOD;
+      iq_alpha[a]  = 1.0;
+      iq_beta[a]   = 0.0;
+    end
 
     fd = $fopen({outdir, "/channel.txt"}, "r");
     if (fd == 0) begin
@@ -279,6 +287,16 @@ module pcn_tb_rfic
             tone_start.push_back(start);
             tone_stop.push_back(stop);
             for (int a = 0; a < NumAnt; a++) tone_phase.push_back(value[2+a]);
+          end
+          count = 2;
+        end
+        "iq": begin
+          count = $sscanf(line, "%s %d %f %f", key, number, value[0], value[1]);
+          if (count != 4 || number < 0 || number >= NumAnt) begin
+            tb_fail({"channel.txt: bad iq line: ", line});
+          end else begin
+            iq_alpha[number] = value[0];
+            iq_beta[number]  = value[1];
           end
           count = 2;
         end
@@ -438,6 +456,7 @@ module pcn_tb_rfic
           im[a] += second * extra_rms[k] / $sqrt(2.0);
         end
       end
+      for (int a = 0; a < NumAnt; a++) im[a] = iq_alpha[a] * im[a] + iq_beta[a] * re[a];
       for (int a = 0; a < NumAnt; a++) begin
         case (ant_state[a])
           ANT_DEAD: begin
