@@ -1833,36 +1833,40 @@ class Checker:
                             f"tolerance {100 * power_tol:.1f} %)")
 
     # -------------------------------------------------------------------------
-    # Noise-only jobs
+    # Late jobs
     # -------------------------------------------------------------------------
-    def check_quiet(self, options):
-        """Noise-only jobs: the float listen detector, with its history from each job's
-        PREROLL, finds no peak in the window, so the design must report no detection
-        and start no search."""
-        rec = self.rf()
-        if rec["sample"][0] != 0:
-            raise rc.RecordError("rec_rf.txt does not start at stimulus sample 0")
-        y = rf.to_float(rec, self.case)
-        registers = self.case["registers"]
-        listen_ant = int(registers["RX_CFG"]["LISTEN_ANT"])
-        thresh = registers["LISTEN_CFG"]["THRESH"] / 65536.0
-        holdoff = int(registers["LISTEN_CFG"]["HOLDOFF"])
-        for job in self.case["jobs"]:
-            start = int(job["window_start"])
-            history = int(job.get("preroll_from", start - nm.PREROLL))
-            peaks = rf.listen(y[listen_ant], start, start + int(job["window_len"]), thresh,
-                              holdoff, history)
-            self.result(f"quiet job {job['index']} float model", not peaks,
-                        f"{len(peaks)} float listen peaks with history from sample {history}"
-                        + (f", first at {peaks[0][0]} ({peaks[0][1]:.3f})" if peaks else ""))
+    def check_late_history(self, options):
+        """Jobs pushed late, one per reset, each PREROLL starting at its preroll_from.
+        No detection may lie within 1,024 samples of the start of capture, no search
+        may pass, and every search of the job counts in CNT_FALSE_ALARM."""
+        rises = [cycle for cycle, level in rc.read_reset(self.outdir) if level == "high"]
         records = self.acq()
-        detections = [r for r in records if r["kind"] == "D"]
-        searches = [r for r in records if r["kind"] == "S"]
-        first = (f", first peak {detections[0]['peak_index']} metric "
-                 f"{detections[0]['peak_metric'] / 65536:.3f} at cycle "
-                 f"{detections[0]['cycle']}") if detections else ""
-        self.result("quiet detections", not detections,
-                    f"{len(detections)} detections, {len(searches)} searches{first}")
+        reads, _, _ = self.apb()
+        alarms = [r for r in reads if r["addr"] == rg.ADDRESS["CNT_FALSE_ALARM"]]
+        jobs = self.case["jobs"]
+        if len(rises) != len(jobs):
+            raise rc.RecordError(f"{len(rises)} reset releases for {len(jobs)} jobs")
+        for k, job in enumerate(jobs):
+            name = f"late_history job {k}"
+            low = rises[k]
+            high = rises[k + 1] if k + 1 < len(rises) else float("inf")
+            own = [r for r in records if low <= r["cycle"] < high]
+            capture = (int(job["preroll_from"]) - int(job.get("sample_base", 0))) % 2 ** 32
+            leads = [(r["peak_index"] - capture) % 2 ** 32 for r in own if r["kind"] == "D"]
+            early = [lead for lead in leads if lead < nm.N or lead >= 2 ** 31]
+            self.result(f"{name} detections after a symbol of capture", not early,
+                        f"{len(leads)} detections, earliest "
+                        f"{min(leads) if leads else '-'} samples after capture start")
+            searches = sum(1 for r in own if r["kind"] == "S")
+            failed = sum(1 for r in own if r["kind"] == "F" and not r["pass"])
+            passed = sum(1 for r in own if r["kind"] == "F" and r["pass"])
+            counted = [r["data"] for r in alarms if low <= r["cycle"] < high]
+            if not counted:
+                self.result(f"{name} CNT_FALSE_ALARM", False, "not read")
+                continue
+            self.result(f"{name} CNT_FALSE_ALARM", passed == 0 and counted[-1] == failed,
+                        f"{counted[-1]} false alarms, {failed} failed and {passed} passed "
+                        f"of {searches} searches")
 
     # -------------------------------------------------------------------------
     # Run
@@ -1890,7 +1894,7 @@ class Checker:
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
                  ("backend", self.check_backend), ("figures", self.check_figures),
                  ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate),
-                 ("quiet", self.check_quiet), ("fine_bittrue", self.check_fine_bittrue)]
+                 ("late_history", self.check_late_history), ("fine_bittrue", self.check_fine_bittrue)]
         table.append(("evm_float", self.check_evm_float))
         known = {key for key, _ in table}
         for key in checks:

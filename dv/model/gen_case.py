@@ -489,6 +489,7 @@ class Program:
     def push(self, index, accepted=True):
         job = self.jobs[index]
         start = (job["window_start"] - self.dut_base) & 0xFFFFFFFF
+        job["sample_base"] = self.dut_base
         self.write("JOB_START", start)
         self.write("RX_JOB", rg.pack("RX_JOB", {"WINDOW_LEN": job["window_len"],
                                                  "MCS": job["mcs"], "NSYM": job["nsym"]}))
