@@ -102,6 +102,9 @@ units at gain word 64 (0 dB). The lines are listed below.
      - Antenna faults over the whole record
    * - ``span dead a from to``, ``span saturated a from to``
      - Antenna faults over samples ``from`` to ``to - 1``
+   * - ``iq a alpha beta``
+     - Quadrature imbalance of antenna ``a``, whose quadrature part becomes
+       ``alpha q + beta i`` after the noise is added
    * - ``noise start stop rms``
      - Further complex noise of ``rms`` on every antenna from sample
        ``start`` to ``stop``, which comes with a burst that sets its own SNR
@@ -431,10 +434,17 @@ A case with ``"float_clips": "final_gain"`` also has the float model count
 a clip only when the gain 1,023 samples later is the same, so that only
 clips at the gain a burst is received with exclude an antenna. By default
 every clip of the training symbol counts, as in interface specification
-section 3.6. Its listen detector starts its history at the job's PREROLL,
-or at the previous burst's peak if that is later. For every peak it also
-gives the first sample above threshold of the peak's run, the candidate at
-which the design freezes the AGC.
+section 3.6. Its listen detector starts its sums at the job's PREROLL, or
+at the previous burst's peak if that is later. A delayed sample from
+before the start of capture counts as zero, and capture starts with the
+sums unless the previous burst was still on the air then, when the receive
+side has kept it running. A pair whose delayed raw sample has a part at
+-2048 or +2047 is left out of both sums, and both samples of every pair
+take the listen antenna's ``IQ_CORRa`` correction (interface
+specification, sections 3.3 and 3.5). The samples of the fine search and
+the receiver take every antenna's correction. For every peak it also gives
+the first sample above threshold of the peak's run, the candidate at which
+the design freezes the AGC.
 
 ``dc_float.py`` forms the DC estimates. It runs the growing average of every
 antenna in floating point on the recorded raw samples, over each job's
@@ -612,7 +622,13 @@ contrast test on a tone in float and bit-true, the exclusion of an antenna
 that clips only in the training symbol, clips before a gain step left out
 of the count in float and bit-true (and counted when the step lies before
 the window), the dead-antenna reference without
-the saturated antenna, the front-end power law, the float chain's EVM at 30
+the saturated antenna, the front-end power law, the listen rules (the
+angle of Gamma on I/Q corrected samples of an imbalanced burst within 0.002
+spacings of the offset, where the raw samples miss it by more than 0.005, a
+peak kept on T0 by leaving out the pairs of a clipped prefix, no peak within
+1,024 samples of the start of capture, the noise metric of a DC error
+common to both samples, and a burst detected with capture started 1,150
+samples before T0 but not 1,090), the float chain's EVM at 30
 dB in 256QAM, the checks themselves on model-made records, with injected
 faults that must fail, and the self-test of the bit-true back end. The
 model-made records carry ``SYNC_APPLIED`` and ``rec_acq.txt``, with the
@@ -928,6 +944,9 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
        model (section 4.4)
    * - ``listen_fault``
      - The default sequence waits for ``LISTEN_ANT_FAULT`` after ``ARM``
+   * - ``iq_imbalance``
+     - ``[alpha, beta]`` per antenna, the RFIC's quadrature imbalance
+       (``iq`` lines of ``channel.txt``)
    * - ``config``
      - Register fields by register, for example
        ``{"RX_CFG": {"IFO_RANGE": 512}}``. ``AGC_CFG.TARGET`` may be
@@ -1472,7 +1491,8 @@ fails every check that needs it. The checks are listed below.
      - The same on the ``ERR_STATUS`` reads
    * - ``reads``
      - Last read of a register (or a ``field``) against ``eq``, ``min``,
-       ``max``. ``read`` picks another read by its position
+       ``max``. ``read`` picks another read by its position, and a list of
+       such bounds judges several reads of one register
    * - ``snapshot``
      - ``SYNC_FREQ`` read after a lone ``SYNC_TIMING`` read belongs to the
        same burst, and the next status is kept for the next ``SYNC``
@@ -1580,6 +1600,20 @@ fails every check that needs it. The checks are listed below.
        float model over all symbols and over the first and last
        ``evm_span``, then every read of the registers in ``reads``. A
        figure that cannot be formed fails
+   * - ``fine_bittrue``
+     - For each job of ``jobs``, ``METRIC_PEAK`` and the ``SYNC_POWERx`` of
+       the search mask within ``metric_tol`` and ``power_tol`` (relative,
+       default 0.02) of the bit-true fine engine (section 4.5). The engine
+       runs on the recorded samples conditioned as the interface
+       specification (section 7.2) gives, with the DC estimate that
+       ``dc_select.py`` chooses bit-true and the gain log of the searched
+       T0
+   * - ``late_history``
+     - Jobs pushed late, one per reset, each with ``preroll_from``. No
+       detection of ``rec_acq.txt`` may lie within 1,024 samples of the
+       start of capture (interface specification, section 3.3), no search
+       may pass, and the last ``CNT_FALSE_ALARM`` read of the job must equal
+       its failed search results
 
 The burst's offset is the total ``EPS_INT + EPS_APPLIED`` (interface
 specification, section 3.5), and a fraction within about 0.01 of one half
@@ -1699,6 +1733,15 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
    * - ``tags_wrap_n1``
      - Ten back-to-back one-symbol bursts with 4 ppm sampling offset and a
        residual carrier offset, so the tags wrap while loop updates flow
+   * - ``latency_chain_gap256``
+     - Three chains of a one-symbol burst, 256 samples of silence, a
+       second one-symbol burst and a two-symbol burst whose cyclic prefix
+       starts right after it, at ``IFO_RANGE`` 16 and ``HOLDOFF`` 32. The
+       first LLR of every burst is held to 15,360 cycles
+   * - ``latency_chain_four``
+     - Two chains of four one-symbol bursts 256 samples apart and a
+       two-symbol burst right after the fourth, judged as
+       ``latency_chain_gap256``
    * - ``tone_alone``, ``tone_then_burst``
      - A tone at -10 dBFS, 200.3 spacings, alone in a window. The job must
        time out without a status, with at least one false alarm, and a
@@ -2340,6 +2383,15 @@ listed below.
        94 falls at sample 4,997, 20 samples into the training symbol, and
        steps to 95, 96 and 97 follow inside it. ``SYNC_GAIN`` must count
        the five steps
+   * - ``search_pair_gain_odd``, ``search_pair_gain_even``
+     - A flat 256QAM burst (two data symbols) 2 dB under ``TARGET`` with
+       noise 30 dB under it, ``INIT_GAIN`` 28, ``MAX_GAIN`` 64 and
+       ``DC_SCALED`` set. The job is pushed 101 samples after the cyclic
+       prefix begins (100 for the even case), so the gain climbs from 28 by
+       8 dB four times, the last three steps and the step to 64 inside the
+       training symbol, at odd (even) ``STEP_INDEX``. ``METRIC_PEAK`` and
+       ``SYNC_POWERx`` must be within 1 % of the bit-true fine engine on the
+       samples conditioned per gain period (``fine_bittrue``)
 
 The table below gives the results of ``make case-<name>`` on the current
 design, with the EVM as RTL / float model in dB and the gain words the AGC
@@ -2710,6 +2762,25 @@ event closer than about 900 samples overlaps the burst's training symbol.
        burst's job waits in HANDOVER behind the stalled reader, so the
        third job may be taken too late for its burst (``either``). A burst
        12,000 samples later follows
+   * - ``limit_late_job_history``
+     - Eight noise-only jobs (noise 2 LSB rms per part), each after its own
+       reset with ``ARM`` set at once, pushed 2,000 to 4,300 samples after
+       the reset with a window of 3,000 samples begun 300 to 1,250 samples
+       earlier, so PREROLL lasts one cycle. Every job must time out, with no
+       status, no capture assertion and no detection within 1,024 samples
+       of the push, and every search that ends counts as a false alarm
+       (``late_history``)
+   * - ``rx_state_idle_after_stall``
+     - A 256QAM burst of six data symbols and a 16QAM burst of one whose
+       cyclic prefix starts 2,000 samples after it, with ``LLR_SCALE`` 255.
+       ``TREADY`` is low from the first status until 2,600 samples after the
+       second burst's T0, so the first loses its last two data symbols and
+       the second, held in HANDOVER, its training symbol. Both packets must
+       leave with their exact counts, and ``QUEUE_STATUS.RX_STATE`` must read
+       0 one symbol period (5,120 cycles) after the last ``JOB_DONE`` and
+       20,000 samples later. ``JOB_DONE`` is set by the last beat, which
+       leaves after the last block of the burst, so nothing is left for the
+       receive side by then
 
 The run of ``make test`` on the release RTL (``case-<case>``) gave the
 results below.
@@ -3251,6 +3322,13 @@ on each burst.
        a sampling offset of 13 ppm, at the reset ``TRACK_CFG`` and with
        ``RUN_LEAK`` 0. EVM within 0.3 dB of the float model in the same
        setting, bit-true back end
+   * - ``iq_listen_corrected``
+     - Quadrature imbalance (alpha, beta) of (0.56, 0.5), (1.8, -0.7),
+       (0.9, -0.95) and (1.3, 0) on antennas 0 to 3, with ``IQ_CORRa`` set
+       to its inverse, two flat 64QAM bursts at 44 dB and -20 dBFS. The
+       reported total must lie within 0.005 spacings of the truth with
+       ``CP_USED`` 1, and the EVM at most -38 dB and within 1 dB of the
+       float model, which corrects both samples of every listen pair
 
 The running phase adds the noise of the pilots it sums to every data
 subcarrier. In the flat channel the four bursts reached -32.25, -32.03,
