@@ -2863,8 +2863,11 @@ results below.
        to 1,100), made outside the make targets on the RTL before release
        1.0 and not repeated, agreed. There every burst from 1,130 samples
        up was received, every one from 1,100 down was lost, and 1,110 and
-       1,120 went either way. The float model, whose listen history needs
-       1,280 samples, loses every burst below 1,248. The 256QAM job after
+       1,120 went either way. The float model, which counts a delayed
+       sample from before the start of capture as zero, finds the bursts
+       from 1,110 samples up and loses those at 1,100 and 1,000 (``make
+       case-limit_late_job`` on the release RTL with the model that
+       follows that rule). The 256QAM job after
        them decoded with 6 bit errors in 13,200 bits (4.5e-4)
    * - ``limit_done_info_stall``
      - The first QPSK job was sent as 207 zero beats with ``LOST`` and

@@ -344,6 +344,13 @@ class Checker:
         self.result(f"{name} SYNC_APPLIED of the search", published == reported,
                     f"EPS_APPLIED, CP_USED, TAG {published}, search result and tag {reported}")
 
+        if "peak_tol" in options:
+            base = self.dut_base() if job.get("after_reset") else 0
+            offset = (detection["peak_index"] - (burst["t0"] - base) + 2 ** 31) % 2 ** 32 - 2 ** 31
+            self.result(f"{name} listen peak", abs(offset) <= options["peak_tol"],
+                        f"peak {detection['peak_index']}, T0 {offset:+d} "
+                        f"(tolerance {options['peak_tol']})")
+
         flag = job.get("cp_used", options.get("cp_used"))
         if flag is not None:
             self.result(f"{name} CP_USED as the case sets", status["cp_used"] == int(bool(flag)),
