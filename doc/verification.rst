@@ -3325,6 +3325,17 @@ on each burst.
        a sampling offset of 13 ppm, at the reset ``TRACK_CFG`` and with
        ``RUN_LEAK`` 0. EVM within 0.3 dB of the float model in the same
        setting, bit-true back end
+   * - ``listen_prefix_clip``, ``listen_prefix_clip_w8``
+     - The first 69 (130) samples of the cyclic prefix at full scale on
+       listen antenna 3, in the short channel of ``multipath4`` with delays
+       up to 6 samples, ``ANT_MASK`` 0x9, ``SEARCH_WIN`` 64 (8). The pairs
+       whose delayed sample clipped must be left out of the listen sums, so
+       the listen peak lies within one sample of T0, the search passes
+       without a false alarm, ``CP_USED`` is 0 and the burst is decoded
+       within 0.5 dB of the float model. Summed, the clipped pairs move the
+       peak 69 samples late or keep the metric under the threshold. The
+       clipped prefix stands for the samples taken before an attack step,
+       whose effect on the AGC the case leaves out
    * - ``iq_listen_corrected``
      - Quadrature imbalance (alpha, beta) of (0.56, 0.5), (1.8, -0.7),
        (0.9, -0.95) and (1.3, 0) on antennas 0 to 3, with ``IQ_CORRa`` set
