@@ -318,10 +318,12 @@ The ports of ``pcn_condition`` are listed below.
 has the DC ``dc_pre``. The older steps are ``earlier[0..19]``, newest
 first, each with the first sample at its new gain (``index``), the sum of
 the steps from it to the final gain (``gain_db``) and the DC of the period
-before it (``dc``). For each antenna, with ``r`` the raw sample and every
-DC in raw x 16 units::
+before it (``dc``). Every sample ``t`` of an input is corrected on its own,
+where ``t`` is the input's ``index`` for a single response and ``index`` or
+``index + 1`` for the two samples of a pair. For each antenna, with ``r``
+the raw sample and every DC in raw x 16 units::
 
-   before(e) = e.valid and (index - e.index) mod 2^32 >= 2^31
+   before(e) = e.valid and (t - e.index) mod 2^32 >= 2^31
    (dc_k, s) = (dc, 0)                  if not before(newest)
              = (e.dc, e.gain_db)        e the oldest entry of earlier with before(e)
              = (dc_pre, step_db)        otherwise
@@ -886,10 +888,10 @@ again on the release RTL.
 After acquisition the reader works through the backlog at one symbol per
 4,096 cycles and is paced by arrival from data symbol 4 on. The back end
 finishes a symbol within 4,096 cycles. The first LLR of a one-symbol burst
-follows the flush block behind its data symbol in the same way. A burst
-right behind a one-symbol burst starts its reading about 2,070 cycles late
-(section 9.7.5) and took 15,103 cycles in ``make
-case-second_burst_n1_worst`` on the release RTL.
+follows the block behind its data symbol in the same way. A one-symbol
+burst with the next burst right behind it waits for that burst's training
+window (section 9.7.4), so its first LLR took 15,076 cycles in ``make
+case-second_burst_n1_worst`` and the second burst's 13,035.
 
 7 Flow control and descriptors
 ==============================
@@ -917,9 +919,11 @@ three lanes are clocked in LISTEN only while their DC estimators run after
 a gain step, and they measure one block power in that time. The fine engine is clocked only in SEARCH. The four front-end
 lanes are also clocked for the 256 samples after each accepted burst in
 which the DC estimators run again (section 9.17.3). The receive side is clocked while
-it holds a burst, including a wait for the next burst behind its last
-symbol (section 9.7.4). SRAMs that no context uses are put to sleep, which
-deselects the macros because they have no sleep pin.
+it holds a burst or LLRs are left to send, and while the reader waits for
+the next burst behind a last symbol or sends a flush block (section
+9.7.4). Its clock stops once the reader is idle, no burst is in flight or
+offered and the stream port is empty. SRAMs that no context uses are put
+to sleep, which deselects the macros because they have no sleep pin.
 
 Each RAM wrapper that holds macros clocks them through a gate of its own,
 which is open only in the cycles that access the RAM, because a macro draws
@@ -1428,9 +1432,10 @@ arithmetic shift.
 The parameter ``Passes`` sets how many cycles one input takes. The datapath
 is built for ``lanes / Passes`` antenna samples, where the lanes are four
 for a single response and eight for a pair. The first pass is taken from
-the input and the others from a copy of the input, of its period's DC and
-gain and of the I/Q coefficients, held in the input cycle, so the results
-do not depend on ``Passes``. The instances use the settings below.
+the input and the others from a copy of the input, of the DC and gain of
+each sample's period and of the I/Q coefficients, held in the input cycle,
+so the results do not depend on ``Passes``. The instances use the settings
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1454,16 +1459,24 @@ closer than ``Passes`` cycles are not allowed, which is asserted. A search
 port delivers one pair per 8-cycle frame, so ``Passes = 8`` keeps up with it
 and needs one lane of multipliers instead of eight.
 
-The gain period of an input is found in its input cycle. The input's index
-is compared with the newest step and with the 20 older entries of the log
-at once, one 32-bit subtraction each. The log is ordered newest first with
-its valid entries first, so the steps that the sample precedes form a
+The gain period of every sample is found in its input cycle. The input's
+index is compared with the newest step and with the 20 older entries of the
+log at once, one 32-bit subtraction each. The log is ordered newest first
+with its valid entries first, so the steps that a sample precedes form a
 prefix, and the last of them is picked by a one-hot AND-OR over the
 entries' DC and ``gain_db``, followed by the lookup of ``G``. The compare,
 the pick and the DC subtraction of stage 1 share a cycle, which keeps the
 latency at ``4 + Passes``. Synthesized alone for the slow corner at
 2,778 ps, that path leaves +1,061 ps in the reader's instance (``make
 synth-unit-pcn_condition``: 22,720 cells, 1,502 registers, 2,895 um^2).
+
+The two samples of a pair each get their own period, DC and gain, and go
+through the same arithmetic as a reader sample. Sample ``t + 1`` shares the
+subtraction of sample ``t``, and precedes a step when that difference plus
+one is negative modulo 2^32. Its pick and lookup run beside those of sample
+``t``. In a search instance they feed only the held copy, because the first
+pass takes sample ``t``.
+
 The pipeline stages are listed below.
 
 .. list-table::
@@ -2234,56 +2247,68 @@ it sends.
      - Next block
    * - A burst is offered
      - Its training window
-   * - NSYM >= 2, ``next_due_valid_i`` is high and ``next_due_i`` is no
-       later than ``flush_by``
+   * - ``next_due_valid_i`` is high and ``next_due_i`` is no later than
+       ``hold_by``
      - None yet, check again
    * - Otherwise
      - Flush block
 
-``flush_by`` is ``written_count_i + 1024`` at the final transfer of window
-NSYM, so the reader never waits longer than one block. The sequencer
-drives ``next_due_*`` while a search runs and while a burst waits for the
-reader (section 9.17). A burst offered while the flush block runs is taken
-when it ends.
+``hold_by`` is ``written_count_i + 1024`` at the final transfer of window
+NSYM, so the reader never waits longer than one block. For NSYM = 1 it is
+the earlier of that sample and ``timing_index + 4580``, the burst's own
+reach at sample T0 + 3,557. The sequencer drives ``next_due_*`` while a
+search runs and while a burst waits for the reader (section 9.17.2). A
+burst offered while the flush block runs is taken when it ends.
 
 The wait costs no LLR that the latency bound counts when NSYM >= 2,
 because the first LLR belongs to data symbol 1, which data symbol 2 pushes
-out. It only delays the last symbol by up to one block. A one-symbol burst
-does not wait, because the FFT releases the last 17 transfers of a block
-only during the block after next (section 9.9.5). The last bins of the
-training symbol therefore leave with the block behind the data symbol, and
-the integer-offset search, the estimate and the data symbol all wait for
-that block. A wait would delay the burst's own first LLR by exactly the
-time it saves the next burst.
+out. It only delays the last symbol by up to one block. A one-symbol
+burst's first LLR waits for the block behind its data symbol, because the
+FFT releases the last 17 transfers of a block only during the block after
+next (section 9.9.5). The last bins of the training symbol leave with that
+block, and the integer-offset search, the estimate and the data symbol all
+wait for them. The first LLR comes at most 1,090 cycles after the first
+transfer of that block (``IFO_RANGE = 512``), and that transfer comes 38
+cycles after the search response that offers the next burst, which arrives
+by sample ``next_due_i``. The reach therefore keeps the first LLR a few
+cycles inside 15,360 cycles after T0 (4 x 3,557 + 38 + 1,090 = 15,356) when
+the next search takes its whole bound of 3,650 cycles, and about 90 cycles
+inside at the measured search length. A flush block sent at the reach
+starts within a few cycles of it.
 
 9.7.5 Back-to-back bursts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A burst with NSYM data symbols occupies the FFT for NSYM + 2 blocks of
-4,096 cycles (training, data and flush) against NSYM + 1 symbol periods of
-5,120 cycles on the air, and its reading starts when its search ends, about
-3,720 cycles after T0. When the next burst's cyclic prefix starts right
-after the burst, that burst's search ends 5,120 (NSYM + 1) cycles later and
-finds the reader busy for
+4,096 cycles when a flush block follows it (training, data and flush),
+against NSYM + 1 symbol periods of 5,120 cycles on the air, and its reading
+starts when its search ends, about 3,720 cycles after T0. When the next
+burst's cyclic prefix starts right after the burst, that burst's search
+ends 5,120 (NSYM + 1) cycles later and would find the reader busy with the
+flush block for
 
 .. code-block:: text
 
    4,096 (NSYM + 2) - 5,120 (NSYM + 1) = 3,072 - 1,024 NSYM cycles
 
 which is 2,048 for NSYM = 1, 1,024 for NSYM = 2 and nothing from NSYM = 3
-on. For NSYM >= 2 the wait of section 9.7.4 takes the next burst's training
-window in place of the flush block, so its reading starts on time when its
-search began before the flush would have started. For NSYM = 1 the flush
-block is needed for the burst's own first LLR, and the next burst's training
-read starts about 2,070 cycles late, with its first LLR. No order of whole
-blocks avoids this. Holding the flush block for the next burst moves the
-same delay to the first burst, because its last training bins leave with
-the block behind its data symbol. The design's rule was measured on
-``make case-second_burst_n1_worst`` (eps = 511.2, IFO_RANGE = 512, second
-cyclic prefix right after the first burst) in the run of ``make test`` on
-the release RTL. The waiting rule was measured on the same case with a
-variant of the reader that also holds a one-symbol burst, outside the make
-targets on the RTL before release 1.0, and was not rerun.
+on. The wait of section 9.7.4 takes the next burst's training window in
+place of the flush block, so its reading starts on time when its search
+began before the flush would have started. For NSYM = 1 the wait moves
+the 2,048 cycles to the first burst, whose first LLR comes with the next
+training window. The reach of section 9.7.4 allows this only while the
+first burst keeps its own bound, which at ``HOLDOFF = 32`` holds for a next
+cyclic prefix up to 47 samples after the burst. Beyond that the flush
+block is sent and the next burst starts 2,068 - 4g cycles late for a gap
+of g samples, and these delays add over one-symbol bursts in a row
+(interface specification, section 3.4). A one-symbol burst that waits
+repays the delay it was read with, up to 2,048 + 4g cycles. One-symbol
+bursts a cyclic prefix apart cannot wait, so three of them in a row leave
+the next burst past the bound, and no order of whole blocks avoids that.
+
+The figures below are the first LLR in cycles after each burst's T0, from
+``make case-second_burst_n1_worst`` (``eps = 511.2``, ``IFO_RANGE = 512``,
+``HOLDOFF = 32``, second cyclic prefix right after the first burst).
 
 .. list-table::
    :header-rows: 1
@@ -2293,27 +2318,18 @@ targets on the RTL before release 1.0, and was not rerun.
      - First burst
      - Second burst
      - RTL
-   * - Flush block at once (the design)
-     - 13,029
-     - 15,103
-     - Release
-   * - Wait for the second burst's training window
+   * - Wait for the second burst's training window (the design)
      - 15,076
      - 13,035
-     - Before release 1.0
+     - Current
+   * - Flush block at once
+     - 13,029
+     - 15,103
+     - Release 1.1
 
-The figures are the first LLR in cycles after each burst's T0. With either
-rule the pair leaves one burst about 2,070 cycles behind a single burst, so
-the bound of 15,360 cycles holds for the pair only when a single burst's
-first LLR is at most about 13,290 cycles. That figure is set by the block
-behind the data symbol (11,950 cycles after T0), the integer-offset search
-and the estimate (section 6). In ``make test`` on the release RTL the
-second burst of a pair took 14,855 cycles in ``case-pair_n1_r16`` and
-15,103 cycles in ``case-pair_n1_r512``. Copies of ``second_burst_n1_worst``
-run outside the make targets on the RTL before release 1.0, at every
-``eps_int`` from -16 to 16 (``IFO_RANGE = 16``) and at every sixteenth
-``eps_int`` and both ends of the range (``IFO_RANGE = 512``), gave at most
-14,861 and 15,109 cycles. They were not rerun.
+With either rule a pair leaves one burst about 2,050 cycles behind a single
+burst. Only the wait keeps the next burst on time, so a chain of bursts
+does not carry the delay on past a one-symbol burst that waits.
 
 9.8 NCO
 -------
@@ -4060,6 +4076,12 @@ reader uses it to choose between a flush block and waiting for the burst
 later, and a search that fails drops it. Both outputs are registered and
 follow the state by one cycle.
 
+The enable of the receive side is the OR of bursts in flight, a burst
+offered, an output that is not empty and ``reader_flushing_i``. The last
+term keeps the reader clocked through a wait or a flush block that
+outlasts the last LLR, as after a burst whose training symbol was lost
+(interface specification, section 6).
+
 9.17.3 DC history
 ~~~~~~~~~~~~~~~~~
 
@@ -4343,181 +4365,266 @@ set. Counters saturate at 0xFFFF_FFFF.
 10 Implementation
 =================
 
-Every unit is synthesized on its own at full size for the ASAP7 RVT cells
-at the slow corner with a 2,778 ps clock (``make synth-unit-<unit>``), then
-placed and routed at both corners from one configuration and one set of
-constraints. ``make pnr`` lays out every unit of the top level, at most two
-at once, and ``make pnr UNIT=<unit>`` lays out one. Both then judge each
-unit from the flow's final report, its timing and routing metrics, the
-router's design-rule report and a summary of both corners written at the
-finish. A unit fails on an unrouted net, a design-rule violation, negative
-setup or hold slack at either corner, a missing report or section, a line
-that cannot be read, or a summary that disagrees with the flow's own
-figures.
+10.1 Units and layout
+---------------------
+
+Every unit of the top level is synthesized on its own at full size for the
+ASAP7 RVT cells at the slow corner with a 2,778 ps clock (``make
+synth-unit-<unit>``), then placed and routed at both corners from one
+configuration and one set of constraints. The four search-port instances of
+``pcn_condition`` take pairs of samples over eight passes, while the
+reader's instance takes single samples at the module's defaults. They are
+therefore laid out as a unit of their own, ``pcn_condition_search``:
+synthesis gives the module the parameters of those instances and names the
+netlist's top after the unit (``UNIT_MODULE_<unit>`` and
+``UNIT_PARAMS_<unit>`` in ``mk/impl.mk``), with no wrapper in the RTL.
+``pcn_job_queue`` is laid out on its own and again inside
+``pcn_sequencer``. ``make pnr`` lays out all 19 units, at most two at once,
+and ``make pnr UNIT=<unit>`` lays out one.
+
+Both judge each unit from the flow's final report, its timing and routing
+metrics, the router's design-rule report and a summary of both corners
+written at the finish. A unit fails on an unrouted net, a design-rule
+violation, negative setup, hold, recovery or removal slack at either
+corner, a clear or set driven by the reset that carries no recovery or no
+removal check, a missing report or section, a line that cannot be read, or
+a summary that disagrees with the flow's own figures. A clear or set is
+taken as driven by the reset unless a cell without inputs (a tie cell)
+drives it.
 
 Every unit is placed in a square core at 40 % utilization inside a 2 um
 margin, with a placement density of 0.60, and the five units built mostly
-of macros get 30 %. The ports of ``pcn_condition``, ``pcn_reader`` and
-``pcn_sequencer`` carry the burst's gain log, which gives them 4,061, 8,070
-and 9,625 pins, more than the edge of such a die holds. These three keep a
-compact core inside a margin of 15, 67 and 62 um, so that the die edge holds
-about 15 % more pin positions than the unit has pins. The reader's core is
-at 30 %, because all its port nets cross the core edge. A core that filled
-the larger die would spread the registers, and the clock tree would grow
-with them. Its latency then differs between the corners by more than the
-port delays allow, since a single port clock serves both corners. The
+of macros get 30 %. The ports of ``pcn_condition``,
+``pcn_condition_search``, ``pcn_reader`` and ``pcn_sequencer`` carry the
+burst's gain log, which gives them 4,061, 4,289, 8,070 and 9,625 pins, more
+than the edge of such a die holds. These four keep a compact core inside a
+margin of 15, 29, 67 and 62 um, so that the die edge holds about 15 % more
+pin positions than the unit has pins. The reader's core is at 30 %,
+because all its port nets cross the core edge. A core that filled the
+larger die would spread the registers, and the clock tree would grow with
+them. Its latency then differs between the corners by more than the port
+delays allow, since a single port clock serves both corners. The
 sequencer's hold repair before routing keeps a margin of 30 ps instead of
 10 ps, because its port paths lost up to 17 ps of hold slack in detailed
-routing. The top level has no such need, as the gain log runs between
-units there and has no pins.
+routing.
 
-The port clock of a unit follows the unit's own tree. It has one latency
-for both corners, from the earliest arrival at the fast corner to the
-latest at the slow one, so a port path is timed at one end against the tree
-of the other corner. ``pcn_reader`` is instead timed in one mode per
-corner, each with a port clock that follows the tree at that corner
+10.2 Constraints
+----------------
+
+The constraints of the units and of the whole block are one file. The core
+clock has a period of 2,778 ps with an uncertainty of 60 ps for setup and
+20 ps for hold. Port delays refer to a virtual clock of the same period.
+During a unit's layout its source latency follows the unit's own clock
+tree, so the unit's ports are timed against neighbours whose registers see
+the clock when its own do. ``pcn_reader`` is timed in one mode per corner,
+each with a port clock that follows the tree at that corner
 (``PORT_CLOCK_CORNERS_<unit>`` in the layout configuration). Its tree is
-about 110 ps longer at the slow corner than at the fast one. With a single
-port clock its inputs missed hold by 50 ps at the slow corner and its
-outputs by 37 ps at the fast one (3,617 endpoints), and hold repair reached
-its limit on buffers in every floorplan tried. The other units meet both
-corners with the single port clock and keep it.
+about 110 ps longer at the slow corner than at the fast one, and with a
+single port clock its inputs missed hold at the slow corner and its outputs
+at the fast one. The other units meet both corners with the single port
+clock.
 
-The table gives the synthesis figures and the worst setup and hold slack
-after routing, in ps, for release 1.1. ``make pnr`` synthesized and laid
-out all 18 units from a clean tree of the release RTL of version 1.1 with
-the settings above, in 68 minutes with two layouts at a time, each on two
-threads (``PNR_CORES=2``), on an eight-core machine shared with other jobs.
-Every net was routed, the router reported no design-rule violation, and
-every unit met setup and hold at both corners. The reader's layout holds
-26,807 standard cells of 3,203 um^2 in a core of 8,309 um^2, and its total
-negative setup and hold slack is 0 at both corners. ``make equivalence``
-then proved every routed netlist equal to its RTL (verification
-specification, section 11.3). ``pcn_condition`` was laid out with its
-default parameters, those of the reader's instance.
+The table gives the port budgets, as the share of the period outside the
+unit or block (maximum) and the least delay outside it (minimum).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 13 13 20 19
+   :widths: 40 30 30
+
+   * - Ports
+     - Maximum
+     - Minimum
+   * - Data inputs
+     - 30 % (833 ps)
+     - 20 ps
+   * - Outputs
+     - 30 % (833 ps)
+     - 20 ps
+   * - ``rst_ni`` of a unit
+     - 40 % (1,111 ps)
+     - 20 ps
+
+The RFIC, APB and stream ports of the block are registered on both sides,
+so 30 % covers the register and wires beyond them. A unit's ports get the
+same budgets during its layout, but the paths between units are not all
+registered on both sides. The spectrum buffer's ``sym_o``, for example,
+runs through the start conditions of ``pcn_chest`` to ``sym_ready_o`` and
+back into the buffer's pop and count, so the budgets of the three parts
+allow some 180 % of the period. These paths are signed off by timing the
+routed units together (section 10.3), where the budgets play no part.
+
+Inside a unit, ``rst_ni`` is the output of the block's reset synchronizer.
+It is timed as a retimed input: the synchronizer's clock-to-output and the
+top level's reset wiring take 40 % of the period, and the unit's own reset
+tree and its asynchronous clears get the rest. Recovery and removal are
+checked at every clear and set that the reset drives, at both corners, and
+``pcn_csr``'s use of the reset as data (``pready_o`` and the write
+enables) is timed as data. Only the block's own pin ``rst_ni`` carries a
+false path, since it enters the synchronizer alone, whose two stages retime
+its release. To keep the exception to that path, ``test_mode_i`` is timed
+at 0, which holds off the synchronizer's scan bypass. The test pin is low in
+operation and the block has no scan chain, so no timed path is lost.
+
+The flow's repair treats a recovery check like a setup check. When the
+reset budget of ``pcn_job_queue`` was raised to 2,650 ps on its design
+after clock tree synthesis, ``repair_timing`` took its ten clears as setup
+violations and brought the worst from -46 ps to +25 ps.
+
+10.3 Timing of the whole block
+------------------------------
+
+``make sta-top`` times the routed units together at both corners. The top
+level's own logic (the reset synchronizer, the RFIC input registers, the
+five clock gates and their enables) is synthesized with every unit kept as
+a module with the ports of its text. Each unit instance is then replaced
+by its routed netlist and its extracted parasitics, the four search-port
+instances by ``pcn_condition_search``, and the whole is timed with the
+block's constraints in one mode per corner. The run reports the worst
+setup, hold, recovery and removal slack at each corner, the worst paths
+that enter or leave a unit, and every clear or set driven by a released
+reset that carries no check. It fails on negative slack of any kind, a
+missing line, or an unchecked clear outside the synchronizer, whose own two
+stages sit behind the false path of the reset pin.
+
+The top level has no layout yet, so its clock tree and wires are modelled:
+
+* The top-level clock tree balances the units' own trees. Each unit
+  instance has a clock of its own at the cells that its clock port drives,
+  with a source latency chosen so that the middle of its registers'
+  latency meets that of the unit with the longest tree at the slow corner.
+  The top level's registers, clock gates and ports are clocked at that
+  latency too. The tree is taken as a chain of buffers, so at the fast
+  corner every latency of the top level is scaled by the ratio of the two
+  corners' latencies in the longest tree. The skew within each unit's
+  tree and the difference in its ratio between the corners remain in the
+  analysis.
+* The top level's own wires have no parasitics. A net that crosses a
+  unit's edge is timed with the wiring that the unit's extraction holds,
+  where the timer can join it to the net's driver, and its other pins load
+  it with their capacitance alone. The reset and clock wiring of the top
+  level is therefore not in the figures. The reset's share of 40 % bounds
+  the first, and the second is left to the model above.
+
+10.4 Results
+------------
+
+The table gives the synthesis figures and the worst slack after routing, in
+ps, of the units laid out with the constraints above by ``make pnr`` with
+``PNR_CORES=3``, as ``make pnr-table`` judged them. Every net was routed,
+the router reported no design-rule violation, and every clear or set driven
+by the reset carried a recovery and a removal check at both corners. ``make
+eq-<unit>`` proved each of these routed netlists equal to its RTL.
+``pcn_listen``, ``pcn_capture``, ``pcn_frontend``, ``pcn_condition``,
+``pcn_condition_search``, ``pcn_sequencer`` and ``pcn_reader`` have not yet
+been laid out with these constraints, so ``make sta-top`` has not yet run on
+the whole block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 10 10 16 16 16 15
 
    * - Unit
      - Cells
      - Flip-flops
-     - Area (um^2)
      - Slow corner setup / hold
+     - Slow corner recovery / removal
      - Fast corner setup / hold
-   * - ``pcn_frontend``
-     - 13,400
-     - 1,110
-     - 1,634
-     - +1,090 / +23
-     - +1,419 / +15
-   * - ``pcn_capture``
-     - 4,156
-     - 654
-     - 17,286
-     - +569 / +44
-     - +754 / +10
-   * - ``pcn_condition``
-     - 22,720
-     - 1,502
-     - 2,895
-     - +860 / +37
-     - +1,322 / +14
-   * - ``pcn_listen``
-     - 37,265
-     - 3,540
-     - 5,821
-     - +1,122 / +37
-     - +1,437 / +12
-   * - ``pcn_fft``
-     - 73,963
-     - 14,633
-     - 20,481
-     - +505 / +23
-     - +698 / +8
-   * - ``pcn_specbuf``
-     - 3,225
-     - 714
-     - 11,473
-     - +551 / +32
-     - +750 / +3
-   * - ``pcn_job_queue``
-     - 1,897
-     - 514
-     - 295
-     - +770 / +14
-     - +890 / +12
+     - Fast corner recovery / removal
    * - ``pcn_fine_sync``
      - 420,689
      - 64,908
-     - 59,109
-     - +787 / +30
-     - +1,157 / +7
-   * - ``pcn_reader``
-     - 16,911
-     - 5,065
-     - 2,504
-     - +1,221 / +32
-     - +1,562 / +14
+     - +506 / +28
+     - +839 / +194
+     - +1,024 / +8
+     - +1,024 / +196
+   * - ``pcn_fft``
+     - 73,835
+     - 14,633
+     - +469 / +52
+     - +949 / +142
+     - +690 / +10
+     - +1,140 / +115
+   * - ``pcn_chest``
+     - 80,775
+     - 15,444
+     - +327 / +24
+     - +1,136 / +125
+     - +632 / +8
+     - +1,255 / +112
+   * - ``pcn_mrc``
+     - 21,268
+     - 3,670
+     - +1,272 / +31
+     - +1,357 / +104
+     - +1,414 / +9
+     - +1,414 / +82
    * - ``pcn_nco``
-     - 20,227
+     - 20,481
      - 3,801
-     - 2,804
-     - +802 / +29
-     - +896 / +10
+     - +785 / +31
+     - +1,279 / +63
+     - +884 / +9
+     - +1,379 / +62
+   * - ``pcn_track``
+     - 23,834
+     - 2,797
+     - +1,236 / +41
+     - +1,295 / +77
+     - +1,384 / +14
+     - +1,384 / +78
    * - ``pcn_ifo``
      - 14,544
      - 2,335
-     - 3,360
-     - +1,501 / +45
-     - +1,597 / +10
-   * - ``pcn_chest``
-     - 81,059
-     - 15,444
-     - 16,574
-     - +164 / +30
-     - +554 / +6
-   * - ``pcn_track``
-     - 23,935
-     - 2,797
-     - 3,127
-     - +1,276 / +34
-     - +1,533 / +14
-   * - ``pcn_mrc``
-     - 21,198
-     - 3,670
-     - 2,950
-     - +1,308 / +30
-     - +1,558 / +10
+     - +1,367 / +41
+     - +1,367 / +60
+     - +1,413 / +9
+     - +1,413 / +60
+   * - ``pcn_csr``
+     - 4,204
+     - 927
+     - +492 / +28
+     - +1,208 / +34
+     - +600 / +12
+     - +1,345 / +50
    * - ``pcn_demap``
-     - 3,885
+     - 3,880
      - 364
-     - 501
-     - +878 / +31
-     - +947 / +15
+     - +847 / +29
+     - +1,485 / +47
+     - +932 / +15
+     - +1,503 / +46
+   * - ``pcn_specbuf``
+     - 3,259
+     - 714
+     - +516 / +31
+     - +1,277 / +132
+     - +725 / +6
+     - +1,336 / +104
    * - ``pcn_llr_out``
      - 2,061
      - 485
-     - 4,443
-     - +751 / +17
-     - +863 / +14
-   * - ``pcn_sequencer``
-     - 58,670
-     - 11,296
-     - 8,768
-     - +49 / +19
-     - +499 / +13
-   * - ``pcn_csr``
-     - 4,220
-     - 927
-     - 668
-     - +535 / +24
-     - +768 / +15
+     - +738 / +16
+     - +1,360 / +95
+     - +858 / +14
+     - +1,409 / +82
+   * - ``pcn_job_queue``
+     - 1,814
+     - 514
+     - +812 / +19
+     - +1,495 / +35
+     - +910 / +13
+     - +1,507 / +40
 
-The whole design of release 1.1 synthesizes to 690,483 cells, 135,861 of
+``pcn_specbuf`` keeps a hold margin of 20 ps in its repair before routing.
+With the default 10 ps, one write-data path into a macro ended 0.5 ps short
+of hold at the fast corner, and the second layout met it at +6 ps. The
+longest proof of equivalence among these units took 375 s
+(``pcn_chest``).
+
+The whole design of release 1.1 synthesized to 690,483 cells, 135,861 of
 them flip-flops, and 154,121 um^2 with a worst slack of +480 ps before
-layout (``make synth``).
+layout (``make synth``), with the constraints of that release. ``make
+synth`` has not been run with the constraints above.
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
 lane accumulators (10,496 bits), the two stream queues (8,192 bits) and the
@@ -4529,4 +4636,3 @@ cells but lengthen the search past 3,650 cycles at response latencies above
 16, so it was not made. The estimate memory of ``pcn_chest`` is 738 words of
 160 bits in 15 macros of 256 x 32, and its point store, queues and symbol
 contexts are in flops.
-

@@ -46,10 +46,11 @@ MACRO_UNITS             = pcn_capture pcn_specbuf pcn_chest pcn_llr_out pcn_ifo
 # long clock tree differs more between the corners than the one port clock
 # of both corners can follow. The reader's core is less full, as its 8,070
 # port nets all cross the core edge.
-PIN_UTILIZATION_pcn_reader = 30
-PIN_MARGIN_pcn_condition   = 15
-PIN_MARGIN_pcn_reader      = 67
-PIN_MARGIN_pcn_sequencer   = 62
+PIN_UTILIZATION_pcn_reader      = 30
+PIN_MARGIN_pcn_condition        = 15
+PIN_MARGIN_pcn_condition_search = 29
+PIN_MARGIN_pcn_reader           = 67
+PIN_MARGIN_pcn_sequencer        = 62
 
 export CORE_UTILIZATION = $(or $(PIN_UTILIZATION_$(UNIT)),$(if $(filter $(UNIT),$(MACRO_UNITS)),30,40))
 export CORE_ASPECT_RATIO = 1
@@ -73,8 +74,11 @@ export PORT_CLOCK_PER_CORNER = $(or $(PORT_CLOCK_CORNERS_$(UNIT)),0)
 # Timing repair and reports
 # -----------------------------------------------------------------------------
 # The sequencer's hold repair before routing keeps a wider margin, because
-# its port paths lost up to 17 ps of hold slack in detailed routing.
+# its port paths lost up to 17 ps of hold slack in detailed routing. The
+# spectrum buffer's write data into one macro ended 0.5 ps short of hold at
+# the fast corner after routing with the default margin of 10 ps.
 HOLD_MARGIN_pcn_sequencer = 30
+HOLD_MARGIN_pcn_specbuf   = 20
 
 export HOLD_SLACK_MARGIN  = $(or $(HOLD_MARGIN_$(UNIT)),10)
 export SETUP_SLACK_MARGIN = 0
