@@ -130,26 +130,11 @@ reference model of that release.
        outcome for a listen antenna that goes dead after PREROLL, and the
        verification specification (section 6.12) starts every fault 64
        samples before PREROLL, which this draw does not.
-   * - ``test:case-latency_chain_gap256``, ``test:case-latency_chain_four``
-     - A two-symbol burst behind two one-symbol bursts 256 samples apart
-       gets its first LLR 15,889 cycles after its T0, and the fourth of
-       four such one-symbol bursts 15,916 cycles after its own, against
-       15,360.
-   * - ``test:case-rx_state_idle_after_stall``
-     - ``QUEUE_STATUS`` reads 0x00122020 (``RX_STATE`` 2, FLUSH) one symbol
-       period and 20,000 samples after the last ``JOB_DONE``, once a burst
-       held in HANDOVER has lost its training symbol to the stall. Both
-       packets are complete.
    * - ``test:case-limit_late_job_history``
      - Four of the eight late noise-only jobs detect 260 to 326 samples
        after the push (metric up to 0.70), before a symbol has been
        captured, and their searches read capture words never written, which
        the capture assertion reports.
-   * - ``test:case-search_pair_gain_odd``
-     - With the gain steps at odd ``STEP_INDEX``, ``METRIC_PEAK`` is 12.5 %
-       below the bit-true fine engine (57,090 against 65,232) and every
-       training energy 10 % above it, because both samples of a search
-       pair take one gain period. The even case agrees exactly.
    * - ``test:case-listen_prefix_clip``, ``test:case-listen_prefix_clip_w8``
      - Pairs whose delayed sample clipped enter the listen sums. With 69
        clipped prefix samples the peak comes 69 samples after T0 (metric
