@@ -438,7 +438,8 @@ section 3.6. Its listen detector starts its sums at the job's PREROLL, or
 at the previous burst's peak if that is later. A delayed sample from
 before the start of capture counts as zero, and capture starts with the
 sums unless the previous burst was still on the air then, when the receive
-side has kept it running. A pair whose delayed raw sample has a part at
+side has kept it running. A search that would read a sample from before
+the start of capture is a false alarm. A pair whose delayed raw sample has a part at
 -2048 or +2047 is left out of both sums, and both samples of every pair
 take the listen antenna's ``IQ_CORRa`` correction (interface
 specification, sections 3.3 and 3.5). The samples of the fine search and
@@ -628,7 +629,8 @@ spacings of the offset, where the raw samples miss it by more than 0.005, a
 peak kept on T0 by leaving out the pairs of a clipped prefix, no peak within
 1,024 samples of the start of capture, the noise metric of a DC error
 common to both samples, and a burst detected with capture started 1,150
-samples before T0 but not 1,090), the float chain's EVM at 30
+samples before T0 but not 1,090, and a search that reaches before the
+start of capture failing), the float chain's EVM at 30
 dB in 256QAM, the checks themselves on model-made records, with injected
 faults that must fail, and the self-test of the bit-true back end. The
 model-made records carry ``SYNC_APPLIED`` and ``rec_acq.txt``, with the

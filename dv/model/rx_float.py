@@ -650,8 +650,13 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
                    listen_cfg["THRESH"] / 65536.0, holdoff, history_start, with_gamma=True,
                    delayed=delayed, capture_start=capture_start, delayed_clip=delayed_clip)
     running = None
+    capture = history_start if capture_start is None else capture_start
     for t0, listen_metric, gamma in peaks:
         if t0 - 1023 - 64 < 0 or t0 + 64 > size:
+            continue
+
+        # A search that reads a sample captured before this run is lost
+        if t0 - 1023 - rx_cfg["SEARCH_WIN"] // 2 + 1 < capture:
             continue
         front = None
         samples = y

@@ -342,6 +342,17 @@ def test_listen_history():
     result("a burst is detected with capture started 1,150 samples before T0, "
            "not 1,090", detected[1150] and not detected[1090], f"{detected}")
 
+    # A detection whose search reaches before the start of capture is a false alarm
+    cfg = registers()
+    cfg["LISTEN_CFG"]["THRESH"] = 0x1800
+    y4 = (re + 1j * im).astype(complex)
+    outcome = {lead: rf.acquire(y4, None, t0 - 100, 200, cfg, t0 - lead) is not None
+               for lead in (1045, 1100)}
+    peaks = rf.listen(y4[0], t0 - 100, t0 + 100, 0x1800 / 65536.0, 32, t0 - 1045)
+    result("a search reaching before the start of capture fails",
+           bool(peaks) and outcome[1100] and not outcome[1045],
+           f"accepted {outcome}, {len(peaks)} listen peaks with capture 1,045 before T0")
+
 
 def test_genie():
     gains = [[0.9, 0.3], [-0.2, 0.7], [0.5, -0.6], [-0.8, -0.4]]
