@@ -439,9 +439,9 @@ at the previous burst's peak if that is later. A delayed sample from
 before the start of capture counts as zero, and capture starts with the
 sums unless the previous burst was still on the air then, when the receive
 side has kept it running. A search that would read a sample from before
-the start of capture is a false alarm. A pair whose delayed raw sample has a part at
--2048 or +2047 is left out of both sums, and both samples of every pair
-take the listen antenna's ``IQ_CORRa`` correction (interface
+the start of capture is a false alarm. A pair whose delayed raw sample has
+a part at -2048 or +2047 is left out of both sums, and both samples of
+every pair take the listen antenna's ``IQ_CORRa`` correction (interface
 specification, sections 3.3 and 3.5). The samples of the fine search and
 the receiver take every antenna's correction. For every peak it also gives
 the first sample above threshold of the peak's run, the candidate at which
