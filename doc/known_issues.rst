@@ -35,6 +35,16 @@ reference model of that release.
        0.01 dB (-31.48 against -31.49 dB), and to 0.02 dB within eight
        bins of DC (-21.40 against -21.38 dB). The errors sit next to DC,
        where the estimates of the rule carry the DC of six gain periods.
+   * - ``test:case-dc_first_preroll_own_prefix``
+     - The first burst after reset takes the estimate of the first 64
+       samples of its PREROLL, as the float model does (``SYNC_POWERx`` fit
+       the model's estimate within 0.3 LSB on every antenna), and within
+       eight bins of DC it is within 0.19 dB of the float model (-40.33
+       against -40.52 dB). Over the whole burst, at about 42 dB SNR, the
+       design reaches -42.96 dB against -43.31 dB for the float model, 0.35
+       dB against the 0.3 dB that the case allows. The EVM target of the
+       requirements is set at 30 dB SNR, and this case runs far above it,
+       where the word widths of the receive side show.
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack
@@ -50,17 +60,15 @@ reference model of that release.
        bursts 52 to 64 dB above the listening level 10 to 17 dB worse
        than the float model, because the 64 dB step overshoots there. It
        was not taken.
-   * - ``test:case-gain_log_overflow_data``
-     - Job 0 of ``gain_log_overflow``, the burst whose gain log
-       overflows, makes 3 errors in the 1,650 bits of its second data
-       symbol against a bound of 0. Its first data symbol is saturated on the only antenna of ``ANT_MASK``, and the
-       attack step after the failed search takes the gain from 61 to 29, so
-       the data are received 32 dB below the training symbol at about 4 LSB
-       rms. The errors lie on subcarriers -9 to +7 next to the DC bin, and
-       the symbol's EVM is -17.1 dB, where the second job reaches -34 dB.
-       The float model does not acquire the kept burst and gives no figure
-       for it. Every other check passes, also in ``gain_log_overflow``,
-       which does not count the burst's bit errors.
+   * - ``test:case-dc_attack_fixed``
+     - With ``DC_SCALED`` clear, the estimate taken at the listening gain
+       keeps noise of about 16 LSB per component, which is subtracted at
+       full size after the attack step of 32 dB. The bit error rate is
+       5.48e-3 against 1e-3, and the design equals the float model that
+       follows the rule (-11.75 against -11.74 dB within eight bins of DC,
+       -26.90 dB over the burst). With the exact DC the float model
+       reaches -33.19 and -32.03 dB. The loss is the DC rule's own
+       (interface specification, section 7.6).
    * - ``test:case-level_step1_40``, ``test:case-level_step1_45``
      - With ``MAX_STEP`` 1 the AGC climbs from 64 by 1 dB every 86 samples,
        and the searches of listen candidates on the noise freeze it at 91
@@ -104,7 +112,7 @@ reference model of that release.
        bound of 2e-3, every one on FFT bins -15 to +14 about the DC bin,
        with timing, integer offset and mask exact. Its PREROLL begins while
        the previous burst is still on the air, and the float model with
-       the DC rule (rule 1) makes 19 errors (1.92e-3, just within the
+       the DC rule of release 1.1 makes 19 errors (1.92e-3, just within the
        bound) and none with the true DC. The loss is the DC rule's own, and
        the design is 0.12 dB behind the float model (-24.15 against
        -24.27 dB in symbol 1).
@@ -113,7 +121,7 @@ reference model of that release.
        ``make test``. Job 20, a one-symbol 256QAM burst without fault and
        with no symbol lost, makes 18 errors in 6,600 bits (2.73e-3) against
        a bound of 2e-3, on bins -14 to 0. The float model with the DC rule
-       (rule 5, the estimate of the previous burst) makes the same 18
+       of release 1.1 (the estimate of the previous burst) makes the same 18
        errors at -27.42 dB against the design's -27.40 dB, and none with
        the true DC (-35.81 dB). The loss is the DC rule's own.
    * - ``test:stress-20``
@@ -161,13 +169,16 @@ or not yet run on the current design.
      - State
    * - Power
      - The listen dynamic power is 17.2 % of the 256QAM receive power
-       (8.06 against 46.99 mW, ``make power``), against a target of at
-       most 15 %. The 9,048 registers of the sequencer's DC history are
-       clocked in every mode and draw 3.29 mW of it in LISTEN (architecture
-       specification, section 8). Every unit active in LISTEN belongs to
-       the LISTEN set, so the run fails on the ratio alone. A clock gate in
-       front of the DC history, enabled only on the cycles that write it,
-       is the remedy. It has not been built.
+       (8.06 against 46.99 mW, ``make power`` on the RTL of release 1.1),
+       against a target of at most 15 %. The sequencer's DC history, now
+       7,930 registers, is clocked in every mode. On the current RTL the
+       listen mode of ``make power`` gave 7.65 mW, 2.88 mW of it in those
+       registers. The receive mode was stopped after the listen mode and
+       not rerun, so the ratio has not been measured again, and it stays
+       above 15 % unless the receive figure rises above 51 mW. Every unit
+       active in LISTEN belongs to the LISTEN set, so the run fails on the
+       ratio alone. A clock gate in front of the DC history, enabled only
+       on the cycles that write it, is the remedy. It has not been built.
    * - Top-level layout
      - The block has no top-level layout. ``make sta-top`` times the routed
        units together with a top-level clock tree that balances the units'
@@ -180,11 +191,10 @@ or not yet run on the current design.
 ==========================================
 
 The weaknesses below were found by reading the design, by probes or by the
-long runs. Four of them have failing tests in section 1: the chains of
+long runs. Three of them have failing tests in section 1: the chains of
 one-symbol bursts (``test:case-latency_chain_four``), the listen
-antenna that goes dead after PREROLL (``test:stress-20``), the overflow of
-the gain log (``test:case-gain_log_overflow_data``) and small gain steps with
-strong bursts (``test:case-level_step1_40`` and
+antenna that goes dead after PREROLL (``test:stress-20``) and small gain
+steps with strong bursts (``test:case-level_step1_40`` and
 ``test:case-level_step1_45``).
 
 .. list-table::
@@ -194,23 +204,26 @@ strong bursts (``test:case-level_step1_40`` and
    * - Weakness
      - Effect
    * - DC of the first burst after PREROLL
-     - A burst whose cyclic prefix starts soon after its PREROLL takes the
-       PREROLL estimate, which can average up to 192 samples of its own
-       cyclic prefix. The float model follows the same rule, and in
-       ``make test`` on the release RTL ``dc_early_t0`` is within 0.02 dB
-       of it over the burst and 0.04 dB near DC. Against the exact DC the
-       rule loses 0.30 dB over the burst and 6.3 dB near DC there.
-   * - Stale estimates
-     - The interface specification (section 7.6) calls only estimates from
-       before the latest restart stale, which leaves its rule 2
-       unreachable. The design and the models treat estimates taken before
-       the 272-sample settling window ends as stale. In ``make test``
-       (``case-dc_settle_snapshot``) a periodic estimate taken ten samples
-       after PREROLL starts lies before the burst's ``T0 - 1343``, and the
-       burst takes the estimate at the end of the settling window instead,
-       as the float model does (-34.04 against -34.00 dB within eight bins
-       of DC). A float model that took the ten-sample estimate reached
-       -23.06 dB there.
+     - The first burst after reset whose ``T0 - 1343`` lies 64 to 271
+       samples after its PREROLL began takes the estimate of the first 64
+       samples of PREROLL (interface specification, section 7.6). It holds
+       none of the burst's samples but keeps more noise than an estimate of
+       272 samples. In ``make case-dc_settle_snapshot`` the burst reaches
+       -30.29 dB within eight bins of DC against -33.41 dB for the float
+       model with the exact DC, and -32.07 against -32.14 dB over the
+       burst. In ``make case-dc_early_t0``, where the release rule averaged
+       part of the burst's prefix, it reaches -30.99 dB within eight bins
+       of DC, where the RTL of release 1.1 reached -26.33 dB. A job that
+       starts late can leave only estimates that hold part of the burst's
+       prefix, and rule 2 then takes the oldest of them. No case covers
+       that.
+   * - Eight kept DC estimates
+     - The estimate of rule 1 is lost when eight estimates are taken
+       between a burst's ``T0 - 1343`` and the start of its search, which
+       needs five restarts 272 samples or more apart in the burst's span
+       for a search that starts by ``T0 + 769`` (interface specification,
+       section 7.6). The burst then takes the oldest kept estimate. This is
+       shown by reasoning only.
    * - Setting of ``AGC_CFG.DC_SCALED``
      - The field must state whether the RFIC's DC follows its gain. A wrong
        setting leaves ``|1 - 10^(s/20)|`` of the DC after gain steps of
@@ -384,9 +397,9 @@ strong bursts (``test:case-level_step1_40`` and
        most 27 and the failed detection at most 28 samples before the kept
        burst's T0 (interface specification, section 7.3). The case
        ``gain_log_overflow`` of ``make test`` reaches it, and
-       ``gain_log_overflow_data`` fails on the bit errors of the burst's
-       second data symbol (section 1). The model
-       of the log limit is also checked by the model's self-test.
+       ``gain_log_overflow_data`` decodes the burst's second data symbol,
+       which follows the attack step, without bit error. The model of the
+       log limit is also checked by the model's self-test.
    * - Small gain steps and strong bursts
      - ``make level-sweep`` covers ``MAX_STEP`` 4, 6 and 8. With
        ``MAX_STEP`` 1 the AGC climbs slowly, and the searches of listen
