@@ -144,10 +144,10 @@ reference model of that release.
        captured, and their searches read capture words never written, which
        the capture assertion reports.
    * - ``test:case-listen_prefix_clip``, ``test:case-listen_prefix_clip_w8``
-     - Pairs whose delayed sample clipped enter the listen sums. With 69
-       clipped prefix samples the peak comes 69 samples after T0 (metric
-       0.66), its search misses the timing and the job times out. With 130
-       there is no detection.
+     - Pairs whose delayed sample clipped enter the listen sums with the
+       mean of their squares. With 69 clipped prefix samples the peak comes
+       69 samples after T0 (metric 0.65), its search misses the timing and
+       the job times out. With 130 there is no detection.
    * - ``test:case-iq_listen_corrected``
      - The listen correlation takes samples without the I/Q correction, so
        ``EPS_APPLIED`` lies 0.022 and 0.012 spacings off and the bursts

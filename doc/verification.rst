@@ -105,6 +105,9 @@ units at gain word 64 (0 dB). The lines are listed below.
    * - ``iq a alpha beta``
      - Quadrature imbalance of antenna ``a``, whose quadrature part becomes
        ``alpha q + beta i`` after the noise is added
+   * - ``boost a from to db``
+     - Antenna ``a`` taken ``db`` decibels above the gain word over samples
+       ``from`` to ``to - 1``, unseen by the recorded gain
    * - ``noise start stop rms``
      - Further complex noise of ``rms`` on every antenna from sample
        ``start`` to ``stop``, which comes with a burst that sets its own SNR
@@ -439,10 +442,15 @@ at the previous burst's peak if that is later. A delayed sample from
 before the start of capture counts as zero, and capture starts with the
 sums unless the previous burst was still on the air then, when the receive
 side has kept it running. A search that would read a sample from before
-the start of capture is a false alarm. A pair whose delayed raw sample has
-a part at -2048 or +2047 is left out of both sums, and both samples of
-every pair take the listen antenna's ``IQ_CORRa`` correction (interface
-specification, sections 3.3 and 3.5). The samples of the fine search and
+the start of capture is a false alarm. A sample is tested once the sums hold
+256 pairs. A pair whose delayed raw sample has a part at -2048 or +2047
+adds the product of the two magnitudes to Phi in place of the mean of
+their squares, with the magnitude ``max(|re|, |im|) + 7 min(|re|, |im|) /
+16``. Every pair is weighted by the power of its current sample's gain
+word, because the design's sums carry each pair at that gain, and both
+samples of every pair take the listen antenna's ``IQ_CORRa`` correction
+(interface specification, sections 3.3 and 3.5, architecture
+specification, section 9.4.2). The samples of the fine search and
 the receiver take every antenna's correction. For every peak it also gives
 the first sample above threshold of the peak's run, the candidate at which
 the design freezes the AGC.
@@ -626,7 +634,9 @@ the window), the dead-antenna reference without
 the saturated antenna, the front-end power law, the listen rules (the
 angle of Gamma on I/Q corrected samples of an imbalanced burst within 0.002
 spacings of the offset, where the raw samples miss it by more than 0.005, a
-peak kept on T0 by leaving out the pairs of a clipped prefix, no peak within
+peak kept on T0 after a clipped prefix and a step of 3 dB down late in the
+training symbol, where the mean of squares moves it 44 samples late, a
+metric of at most 1 on a stretch stuck at full scale, no peak within
 1,024 samples of the start of capture, the noise metric of a DC error
 common to both samples, and a burst detected with capture started 1,150
 samples before T0 but not 1,090, and a search that reaches before the
@@ -949,6 +959,9 @@ below. Keys not listed are copied to the derived ``case.json`` unchanged.
    * - ``iq_imbalance``
      - ``[alpha, beta]`` per antenna, the RFIC's quadrature imbalance
        (``iq`` lines of ``channel.txt``)
+   * - ``boosts``
+     - Stretches of one antenna taken at a higher RFIC gain, each ``{ant,
+       from, to, db}`` (``boost`` lines of ``channel.txt``)
    * - ``config``
      - Register fields by register, for example
        ``{"RX_CFG": {"IFO_RANGE": 512}}``. ``AGC_CFG.TARGET`` may be
@@ -3436,16 +3449,17 @@ on each burst.
        ``RUN_LEAK`` 0. EVM within 0.3 dB of the float model in the same
        setting, bit-true back end
    * - ``listen_prefix_clip``, ``listen_prefix_clip_w8``
-     - The first 69 (130) samples of the cyclic prefix at full scale on
-       listen antenna 3, in the short channel of ``multipath4`` with delays
-       up to 6 samples, ``ANT_MASK`` 0x9, ``SEARCH_WIN`` 64 (8). The pairs
-       whose delayed sample clipped must be left out of the listen sums, so
-       the listen peak lies within one sample of T0, the search passes
-       without a false alarm, ``CP_USED`` is 0 and the burst is decoded
-       within 0.5 dB of the float model. Summed, the clipped pairs move the
-       peak 69 samples late or keep the metric under the threshold. The
-       clipped prefix stands for the samples taken before an attack step,
-       whose effect on the AGC the case leaves out
+     - The first 69 (130) samples of the cyclic prefix on listen antenna 3
+       taken 60 dB above the gain word (``boosts``), so every one clips
+       with the signal's quadrant, in the short channel of ``multipath4``
+       with delays up to 6 samples, ``ANT_MASK`` 0x9, ``SEARCH_WIN`` 64 (8).
+       The clipped pairs weigh by the product of their magnitudes, so the
+       listen peak lies within one sample of T0, the search passes without
+       a false alarm, ``CP_USED`` is 0 and the burst is decoded within 0.5
+       dB of the float model, which detects at T0 with a metric of 0.86
+       (0.85). With the mean of squares the peak comes 69 samples late or
+       not at all. The stretch stands for the samples taken before an
+       attack step
    * - ``iq_listen_corrected``
      - Quadrature imbalance (alpha, beta) of (0.56, 0.5), (1.8, -0.7),
        (0.9, -0.95) and (1.3, 0) on antennas 0 to 3, with ``IQ_CORRa`` set

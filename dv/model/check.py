@@ -1564,7 +1564,8 @@ class Checker:
             replay)
         peaks = rf.listen(listen_y, start, start + job["window_len"],
                           listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"], history,
-                          delayed=delayed, with_candidate=True, delayed_clip=delayed_clip)
+                          delayed=delayed, with_candidate=True, delayed_clip=delayed_clip,
+                          pair_weight=rf.pair_weights(rec["gain"]))
         found = []
         for t0, metric, candidate in peaks:
             front = replay.choose(t0)

@@ -134,7 +134,7 @@ def build_stimulus(case, bursts, jobs, rng):
     channel = {"length": length, "ppm": ppm, "ref": ref,
                "seed": int(case.get("noise_seed", case.get("seed", 1))),
                "bursts": [], "tones": [], "faults": [], "spans": [], "library": [],
-               "noise": [], "iq": []}
+               "noise": [], "iq": [], "boosts": []}
     build_library(case, rng, level, channel)
 
     truth_bursts = []
@@ -247,6 +247,10 @@ def build_stimulus(case, bursts, jobs, rng):
         channel["faults"].append(f"saturated {int(a)}")
         signs = rng.integers(0, 2, size=(2, length)) * 2 - 1
         stim[a] = ch.SATURATED_LEVEL * (signs[0] + 1j * signs[1])
+    for boost in case.get("boosts", []):
+        a, start, stop = int(boost["ant"]), int(boost["from"]), int(boost["to"])
+        channel["boosts"].append(f"boost {a} {start} {stop} {float(boost['db']):.3f}")
+        stim[a, start:stop] *= 10.0 ** (float(boost["db"]) / 20.0)
     for span in case.get("spans", []):
         a, start, stop = int(span["ant"]), int(span["from"]), int(span["to"])
         channel["spans"].append(f"span {span['kind']} {a} {start} {stop}")
@@ -302,6 +306,7 @@ def write_channel(path, channel):
     lines += [f"fault {fault}" for fault in channel["faults"]]
     lines += channel.get("spans", [])
     lines += channel.get("iq", [])
+    lines += channel.get("boosts", [])
     lines += [f"noise {start} {stop} {rms:.6f}" for start, stop, rms in channel["noise"]]
     for tone in channel["tones"]:
         phases = " ".join(f"{p:.9f}" for p in tone["phase"])

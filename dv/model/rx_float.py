@@ -85,8 +85,15 @@ def burst_samples(rec, case, sync):
 # -----------------------------------------------------------------------------
 # Listen detector
 # -----------------------------------------------------------------------------
+def clip_magnitude(x):
+    """The listen detector's magnitude of a clipped pair's sample, never below |x|."""
+    re, im = np.abs(x.real), np.abs(x.imag)
+    return np.maximum(re, im) + 7.0 / 16.0 * np.minimum(re, im)
+
+
 def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=False,
-           delayed=None, with_candidate=False, capture_start=None, delayed_clip=None):
+           delayed=None, with_candidate=False, capture_start=None, delayed_clip=None,
+           pair_weight=None):
     """Confirmed cyclic-prefix peaks (index, metric) for T0 in [first, stop), with
     with_gamma (index, metric, gamma), gamma being the correlation of the window that
     ends at the peak. with_candidate appends the first candidate of the peak's run, the
@@ -94,10 +101,12 @@ def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=F
     delayed sample of each pair at the index of its current sample, y 1,024 samples
     earlier when not given.
 
-    The sums start empty at history_start (PREROLL). A delayed sample from before
-    capture_start (history_start when not given) was never written and counts as
-    zero, and a pair whose delayed raw sample clipped (delayed_clip, at the index of
-    the current sample) is left out of both sums."""
+    The sums start empty at history_start (PREROLL), and a sample is tested once they
+    hold 256 pairs. A delayed sample from before capture_start (history_start when
+    not given) was never written and counts as zero. A pair whose delayed raw sample
+    clipped (delayed_clip, at the index of the current sample) adds the product of
+    the two magnitudes to Phi in place of the mean of their squares. pair_weight
+    scales each pair to the gain of its current sample, as the design's sums are."""
     n = y.size
     history_start = max(int(history_start), 0)
     capture_start = history_start if capture_start is None else max(int(capture_start), 0)
@@ -108,11 +117,14 @@ def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=F
     delayed[:min(capture_start + nm.N, n)] = 0
     prod = y * np.conj(delayed)
     energy = (np.abs(y) ** 2 + np.abs(delayed) ** 2) / 2
+    if delayed_clip is not None:
+        energy[delayed_clip] = clip_magnitude(y[delayed_clip]) * \
+            clip_magnitude(delayed[delayed_clip])
+    if pair_weight is not None:
+        prod = prod * pair_weight
+        energy = energy * pair_weight
     prod[:history_start] = 0
     energy[:history_start] = 0
-    if delayed_clip is not None:
-        prod[delayed_clip] = 0
-        energy[delayed_clip] = 0
     gamma = np.cumsum(prod)
     phi = np.cumsum(energy)
     pairs = np.cumsum(energy > 0)
@@ -122,6 +134,7 @@ def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=F
 
     # Windows without a pair hold only the rounding of the running sums
     metric = np.where(pairs > 0, np.abs(gamma) / np.maximum(phi, 1e-12), 0.0)
+    metric[:min(history_start + nm.CP - 1, n)] = 0
     peaks = []
     peak = None
     candidate = None
@@ -626,6 +639,13 @@ def listen_inputs(y, clip, cfg, history_start, stop, replay=None, capture_start=
     return listen_y, delayed, delayed_clip
 
 
+def pair_weights(gain):
+    """Weight of each listen pair, the power of its current sample's gain word."""
+    if gain is None:
+        return None
+    return 10.0 ** ((np.asarray(gain, dtype=float) - 64) / 10.0)
+
+
 def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=None,
             gain=None, replay=None, capture_start=None):
     """Float acquisition of one window. Returns the accepted sync or None. energy holds
@@ -648,7 +668,8 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
         capture_start)
     peaks = listen(listen_y, window_start, window_start + window_len,
                    listen_cfg["THRESH"] / 65536.0, holdoff, history_start, with_gamma=True,
-                   delayed=delayed, capture_start=capture_start, delayed_clip=delayed_clip)
+                   delayed=delayed, capture_start=capture_start, delayed_clip=delayed_clip,
+                   pair_weight=pair_weights(gain))
     running = None
     capture = history_start if capture_start is None else capture_start
     for t0, listen_metric, gamma in peaks:

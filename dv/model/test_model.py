@@ -305,13 +305,29 @@ def test_listen_clipped_pairs():
         1j * np.sign(y[clipped].imag) * 2047 * 10 ** (-41 / 20)
     delayed_clip = np.zeros(y.size, dtype=bool)
     delayed_clip[clipped + nm.N] = True
-    kept = listen_peak(y, t0)
-    left_out = listen_peak(y, t0, delayed_clip=delayed_clip)
-    result("pairs with a clipped delayed sample leave the listen peak on T0",
-           left_out is not None and abs(left_out[0] - t0) <= 1 and
-           kept is not None and kept[0] - t0 >= 2,
-           f"peak {left_out and left_out[0] - t0:+d} with the rule, "
-           f"{kept and kept[0] - t0:+d} with the clipped pairs summed")
+    # The step 3 dB down late in the training symbol weighs the later pairs less
+    weight = np.ones(y.size)
+    weight[t0 - 206:] = 0.5
+    squares = listen_peak(y, t0, pair_weight=weight)
+    product = listen_peak(y, t0, delayed_clip=delayed_clip, pair_weight=weight)
+    result("clipped pairs weighed by the product of magnitudes keep the listen peak on T0",
+           product is not None and abs(product[0] - t0) <= 1 and
+           squares is not None and squares[0] - t0 >= 2,
+           f"peak {product and product[0] - t0:+d} with the rule, "
+           f"{squares and squares[0] - t0:+d} with the mean of squares")
+
+    # Full scale on both samples of every pair keeps the metric at most 1
+    stuck = np.full(4000, 2047 + 2047j)
+    flags = np.zeros(stuck.size, dtype=bool)
+    flags[nm.N:] = True
+    peaks = rf.listen(stuck, 1400, 3000, 0.5, 32, 0, delayed_clip=flags)
+    top = max((metric for _, metric in peaks), default=0.0)
+    result("a stretch stuck at full scale keeps |Gamma| within Phi", 0.9 < top <= 1.0,
+           f"metric {top:.4f}")
+    mag = rf.clip_magnitude(np.array([3 + 4j, -5 + 0j, 1 - 1j]))
+    result("clipped-pair magnitude between |x| and 9.2 % above",
+           np.all(mag >= np.abs([3 + 4j, -5, 1 - 1j]) - 1e-12) and
+           np.all(mag <= 1.0925 * np.abs([3 + 4j, -5, 1 - 1j])), f"{mag}")
 
 
 def test_listen_history():

@@ -46,6 +46,12 @@ module pcn_tb_rfic
   real         iq_alpha[NumAnt];
   real         iq_beta[NumAnt];
 
+  // stretches of one antenna taken at a higher RFIC gain than the gain word
+  int          boost_ant[$];
+  int          boost_from[$];
+  int          boost_to[$];
+  real         boost_linear[$];
+
   // bursts after multipath, antenna by antenna, end to end in one array
   int          burst_start[$];
   int          burst_span[$];
@@ -300,6 +306,18 @@ module pcn_tb_rfic
           end
           count = 2;
         end
+        "boost": begin
+          count = $sscanf(line, "%s %d %d %d %f", key, number, start, stop, value[0]);
+          if (count != 5 || number < 0 || number >= NumAnt || stop < start) begin
+            tb_fail({"channel.txt: bad boost line: ", line});
+          end else begin
+            boost_ant.push_back(number);
+            boost_from.push_back(start);
+            boost_to.push_back(stop);
+            boost_linear.push_back(10.0 ** (value[0] / 20.0));
+          end
+          count = 2;
+        end
         "noise": begin
           count = $sscanf(line, "%s %d %d %f", key, start, stop, value[0]);
           if (count != 4 || stop < start || value[0] < 0.0) begin
@@ -457,6 +475,11 @@ module pcn_tb_rfic
         end
       end
       for (int a = 0; a < NumAnt; a++) im[a] = iq_alpha[a] * im[a] + iq_beta[a] * re[a];
+      for (int k = 0; k < boost_ant.size(); k++) begin
+        if (n < boost_from[k] || n >= boost_to[k]) continue;
+        re[boost_ant[k]] *= boost_linear[k];
+        im[boost_ant[k]] *= boost_linear[k];
+      end
       for (int a = 0; a < NumAnt; a++) begin
         case (ant_state[a])
           ANT_DEAD: begin
