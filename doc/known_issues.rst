@@ -9,8 +9,14 @@ Pecan-RX known issues
 1 Failing tests
 ===============
 
-The tests below fail on the current design. Each stays in the suite, and
-``make test`` reports it as a known issue and does not fail on it. The
+The tests below fail on the current design and stay in the suite. Each
+entry ends with one ``fails: <check>`` for every check that is expected to
+fail, naming a ``FAIL`` line of the test's checker by its label before the
+colon, a failed testbench check of the simulator log by ``testbench`` and
+the start of its message, or a verdict of the EVM statistics by its group
+and the start of its criterion. ``make test`` and ``make coverage`` accept
+a listed test only when its simulation ran to its end without an assertion
+and it failed on named checks alone, and fail on any other failure. The
 figures are from ``make test``, except for those of the stress streams and
 of the long EVM statistics, which are from ``make test-stress-long`` and
 ``make test-evm-stats-long``. Both ran on the RTL of release 1.1 with the
@@ -29,12 +35,16 @@ reference model of that release.
        of the float model (-31.78 against -31.82 dB), also within eight
        bins of DC (-26.00 against -25.96 dB), where the DC rule's own loss
        leaves the errors.
+
+       ``fails: ber job 0``
    * - ``test:case-dc_ramp6_scaled``
      - Six upward gain steps inside the training symbol. The bit error rate
        is 1.64e-3 against 1e-3. The burst is equal to the float model to
        0.01 dB (-31.48 against -31.49 dB), and to 0.02 dB within eight
        bins of DC (-21.40 against -21.38 dB). The errors sit next to DC,
        where the estimates of the rule carry the DC of six gain periods.
+
+       ``fails: ber job 1``
    * - ``test:case-dc_first_preroll_own_prefix``
      - The first burst after reset takes the estimate of the first 64
        samples of its PREROLL, as the float model does (``SYNC_POWERx`` fit
@@ -45,6 +55,8 @@ reference model of that release.
        dB against the 0.3 dB that the case allows. The EVM target of the
        requirements is set at 30 dB SNR, and this case runs far above it,
        where the word widths of the receive side show.
+
+       ``fails: evm job 0 vs float``
    * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
        ``test:case-level_step4_fs``
      - A burst 85 dB above the listening level needs a third attack
@@ -59,7 +71,10 @@ reference model of that release.
        the RTL of release 1.0. It detected full scale, but decoded
        bursts 52 to 64 dB above the listening level 10 to 17 dB worse
        than the float model, because the 64 dB step overshoots there. It
-       was not taken.
+       was not taken. The testbench's wait for the job to complete times out
+       and ends the case.
+
+       ``fails: testbench DONE 0 timed out``
    * - ``test:case-dc_attack_fixed``
      - With ``DC_SCALED`` clear, the estimate taken at the listening gain
        keeps noise of about 16 LSB per component, which is subtracted at
@@ -69,22 +84,36 @@ reference model of that release.
        -26.90 dB over the burst). With the exact DC the float model
        reaches -33.19 and -32.03 dB. The loss is the DC rule's own
        (interface specification, section 7.6).
-   * - ``test:case-level_step1_40``, ``test:case-level_step1_45``
+
+       ``fails: ber job 0``
+   * - ``test:case-level_step1_40``
      - With ``MAX_STEP`` 1 the AGC climbs from 64 by 1 dB every 86 samples,
        and the searches of listen candidates on the noise freeze it at 91
-       before the burst (one false alarm). A burst 40 or 45 dB above the
+       before the burst (one false alarm). A burst 40 dB above the
        listening level then arrives above ``TARGET`` and takes its last
        steps inside the training symbol. Antenna 1 clips on 4 of the 230
-       training samples at the final gain (22 of 228 at 45 dB) and leaves
-       the burst mask (0xD, ``CNT_EXCLUDED`` 1). At 40 dB the burst is
-       decoded from three antennas at -31.07 dB (float model -31.03 dB). At
-       45 dB the integer offset is 1 instead of 0, and the EVM is 12.76 dB
-       (float model 15.79 dB).
+       training samples at the final gain and leaves the burst mask (0xD,
+       ``CNT_EXCLUDED`` 1). The burst is decoded from three antennas at
+       -31.07 dB (float model -31.03 dB).
+
+       ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``
+   * - ``test:case-level_step1_45``
+     - The same at 45 dB, where antenna 1 clips on 22 of 228 training
+       samples at the final gain and leaves the burst mask. The integer
+       offset is 1 instead of 0, and the EVM is 12.76 dB (float model
+       15.79 dB).
+
+       ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``,
+       ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
-       earlier one gets its first LLR 1,019 cycles past 15,360, beyond the
-       900 cycles that the interface specification (section 3.4) gives for
-       one false alarm.
+       earlier one gets its first LLR 1,019 cycles past 15,360. Such a
+       burst waits up to one search, 3,560 cycles, from its own detection,
+       and its first LLR can come by about 16,600 cycles (interface
+       specification, section 3.4). The case checks the bound of the
+       requirements.
+
+       ``fails: latency job 0``
    * - ``test:case-latency_chain_four``
      - In ``make case-latency_chain_four`` on the current RTL, three
        one-symbol bursts one cyclic prefix apart (``IFO_RANGE = 16``,
@@ -95,6 +124,20 @@ reference model of that release.
        about 15,860 cycles. No order of whole FFT blocks meets the bound
        for this run (interface specification, section 3.4). Every other
        burst of the case meets it.
+
+       ``fails: latency job 3``
+       ``fails: latency job 8``
+   * - ``test:case-alarm_in_wait_n1``, ``test:case-alarm_in_wait_n2``
+     - The first burst's reader waits for the decoy's search, because a
+       running search may bring the next burst, and the flush block starts
+       only when that search fails. The second burst is then read about
+       500 cycles late, and the third burst's first LLR comes 15,466 cycles
+       after its T0 in both cases, against the 15,360 of the requirements.
+       The delay table of the interface specification (section 3.4), with
+       the wait ``F`` for the failed search, gives about 15,471 cycles.
+       Every other burst meets the bound.
+
+       ``fails: latency job 2``
    * - ``test:evm_stats_long``
      - One burst of 400 is 0.31 dB worse in the design than in the float
        model (``evm_stats_s10`` job 1, 256QAM, 30 dB, six symbols, 18 ppm:
@@ -105,6 +148,8 @@ reference model of that release.
        -19,874). Given the design's fraction, the float model is within
        0.04 dB of the design. Every other criterion of the run passes. The
        run is outside ``make test``.
+
+       ``fails: 256QAM 30 dB NSYM 6: design against float``
    * - ``test:stress-12``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. Job 3, a two-symbol 64QAM burst and the first job
@@ -116,6 +161,8 @@ reference model of that release.
        bound) and none with the true DC. The loss is the DC rule's own, and
        the design is 0.12 dB behind the float model (-24.15 against
        -24.27 dB in symbol 1).
+
+       ``fails: ber job 3 (burst, decode)``
    * - ``test:stress-16``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. Job 20, a one-symbol 256QAM burst without fault and
@@ -124,6 +171,8 @@ reference model of that release.
        of release 1.1 (the estimate of the previous burst) makes the same 18
        errors at -27.42 dB against the design's -27.40 dB, and none with
        the true DC (-35.81 dB). The loss is the DC rule's own.
+
+       ``fails: ber job 20 (burst, lossy)``
    * - ``test:stress-20``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. In job 2, a one-symbol 64QAM burst, listen antenna 0
@@ -153,6 +202,9 @@ reference model of that release.
        ``EPS_APPLIED`` lies 0.022 and 0.012 spacings off and the bursts
        decode at -26.4 and -31.4 dB against -45.2 and -45.6 dB for the
        float model.
+
+       ``fails: testbench STRESS: job 2 (burst) should end without LLRs, seen
+       decode``
 
 
 2 Unmet targets and open work
@@ -250,12 +302,15 @@ steps with strong bursts (``test:case-level_step1_40`` and
      - A one-symbol burst costs the FFT three blocks for two symbol periods
        on the air unless it waits for the next burst's training symbol,
        which it does only while its own first LLR stays within the bound,
-       for a next T0 up to ``2,639 - HOLDOFF - w`` samples after its own
-       (interface specification, section 3.4). Beyond that it sends a
-       flush block and the next burst starts ``2,068 - 4g`` cycles late
-       for a gap of ``g`` samples, so a pair right after each other keeps
-       the bound up to ``HOLDOFF = 96`` (15,359 cycles in
-       ``limit_pair_n1_holdoff``) and misses it above.
+       for a next T0 up to ``2,639 - H - w`` samples after its own, with
+       the hold-off and DC wait of the next burst (interface specification,
+       section 3.4). Beyond that it sends a flush block and the next burst
+       starts ``2,068 - 4g + 4 (H' + w' - H - w) + F`` cycles late for a
+       gap of ``g`` samples, so a pair right after each other keeps the
+       bound up to ``HOLDOFF = 96`` (15,359 cycles in
+       ``limit_pair_n1_holdoff``) and misses it above. Jobs with
+       ``HOLDOFF + BACKOFF`` above 128 are refused, because a flush block
+       could then cost the training symbol.
    * - Chains of one-symbol bursts
      - The delays of one-symbol bursts that send flush blocks add up. Two
        of them in a row with gaps ``g1`` and ``g2`` of 48 to 516 samples at
@@ -280,7 +335,38 @@ steps with strong bursts (``test:case-level_step1_40`` and
        to the cycle against the timeout, which no case does.
    * - One kept detection
      - A detection that arrives while a stronger one is kept is dropped,
-       and its burst is lost (``limit_kept_drop``).
+       and its burst is lost (``limit_kept_drop``). A kept detection is
+       searched only after the stronger one fails, and its burst is read
+       up to 3,428 cycles late behind one false alarm and up to 3,560
+       cycles late in a chain, first LLR by about 16,460 and 16,600
+       cycles at ``IFO_RANGE = 512`` (interface specification, section
+       3.4, ``test:case-limit_kept_chain``).
+   * - Wait for a false alarm's search
+     - The receive side waits after a burst's last data symbol for any
+       running search, a false alarm's included, and sends its flush block
+       only when that search fails. The next burst is then read up to the
+       wait ``F`` later (interface specification, section 3.4). By the
+       schedule, at ``HOLDOFF = 40`` a noise false alarm searched across
+       the wait of a one-symbol burst leaves the burst behind it about 500
+       cycles late, where a flush block at once would have left it on
+       time. This is shown by reasoning only.
+   * - Training symbol of a burst searched late
+     - The limit on ``HOLDOFF + BACKOFF`` keeps the training read within
+       the capture buffer's margin for every burst searched at its own
+       detection. A burst kept behind a false alarm starts its search up
+       to 3,560 cycles late. When the burst before it has one data symbol,
+       was itself read about 2,600 cycles or more late and sends its flush
+       block during that search, the training read can start past the
+       margin and the training symbol is lost (interface specification,
+       sections 3.4 and 6). This is shown by reasoning only.
+   * - First DC estimate with an ``INIT_GAIN`` other than 64
+     - The load of such an ``INIT_GAIN`` at the first PREROLL after reset
+       is a gain step, and the estimate taken 64 samples after it holds up
+       to ``LATENCY + 1`` samples of the cyclic prefix of a burst whose T0
+       lies in ``window_start .. window_start + LATENCY`` (interface
+       specification, section 7.6). That estimate is used when the burst
+       has no older one, and its error lowers the band around the DC bin.
+       No case covers it.
    * - Tones near a burst's level
      - A continuous tone within about 8 dB of a burst saturates its FFT bin
        and raises ``FFT_SAT`` and ``ERROR``, although the decoded LLRs stay
@@ -411,3 +497,14 @@ steps with strong bursts (``test:case-level_step1_40`` and
        offset (section 1). ``MAX_STEP`` 2 and 3 pass at 45 dB
        (``case-level_step2_45``, ``case-level_step3_45``). The register file
        accepts every value.
+   * - Window backoff in the float model
+     - The float model removes the phase slope of ``BACKOFF`` before its
+       frequency smoothing of the outer runs, and the design smooths the
+       estimates as they are, with the gain that the interface
+       specification (section 3.4) states for a path ``BACKOFF + d``
+       samples after the window start. Up to ``BACKOFF + d`` of 24 the two
+       agree within the EVM target (``make case-backoff_24_flat``). At
+       ``BACKOFF`` 32 on a flat channel the design is 0.56 dB behind the
+       float model (-31.81 against -32.37 dB, ``make
+       case-limit_backoff_32``), which prints the figure and does not judge
+       it, because the setting lies outside the stated reach.

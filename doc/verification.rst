@@ -1893,6 +1893,53 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        model. A float model that takes the ten-sample estimate as valid
        reaches -23.06 dB there (-31.51 dB over the burst, against -32.15
        dB), so a design that did the same would fail ``evm_dc``
+   * - ``alarm_in_wait_n1``, ``alarm_in_wait_n2``
+     - ``HOLDOFF`` 40, ``IFO_RANGE`` 512, no DC wait. A first burst of NSYM
+       1 (or 2) at T0 4,000, then a decoy on the listen antenna alone with
+       its peak 2,300 samples later (1,280 more behind the two-symbol
+       burst), which the fine search rejects. The decoy is searched while
+       the first burst's reader waits for the next burst. A one-symbol
+       burst follows with T0 899 samples after the decoy, detected after
+       that search has failed, and a one-symbol burst with its prefix 42
+       samples behind it, too far for a wait. The listen antenna is 20 dB
+       down on the bursts and leaves every burst mask. Every burst must be
+       received with one false alarm, and every first LLR must come within
+       15,360 cycles, which the delay table of the interface specification
+       (section 3.4) gives for this chain
+   * - ``holdoff_chain_255``
+     - Three one-symbol bursts with gaps of 9 and 30 samples at ``HOLDOFF``
+       255 and ``IFO_RANGE`` 512. By the delay table the third burst's
+       training read starts about 8,620 cycles after its T0, past the
+       capture margin, so its symbols would be lost with ``tready`` high.
+       ``HOLDOFF`` 255 lies above the limit of ``LISTEN_CFG.HOLDOFF``, and
+       every job must be retired with ``BAD_JOB`` at PREROLL, with no LLR,
+       no ``OVERRUN`` and ``CNT_LOST_SYMBOL`` at 0
+   * - ``holdoff_chain_120``
+     - The bursts of ``holdoff_chain_255`` at ``HOLDOFF`` 120 and
+       ``BACKOFF`` 8, the largest sum that is accepted. Each burst sends a
+       flush block, and by the delay table the second and third bursts
+       start 2,032 and 3,980 cycles late, with first LLRs 15,419 and 17,367
+       cycles after their T0, past 15,360 as the interface specification
+       (section 3.4) states for such a chain. The third training read
+       starts about 8,085 cycles after its T0, within the capture margin,
+       so no symbol may be lost, ``CNT_LOST_SYMBOL`` must stay 0 and
+       ``OVERRUN`` clear. Each first LLR is held to the table's figure
+       plus 8 cycles of slot phase per burst of the chain
+   * - ``holdoff_limit``
+     - A job at ``HOLDOFF`` 121 with ``BACKOFF`` 8 and a job at
+       ``HOLDOFF`` 0 with ``BACKOFF`` 129 must each be retired at PREROLL
+       with ``BAD_JOB``, which is read and cleared after each, with no LLR
+       and no time-out. A third job at ``HOLDOFF`` 120 with ``BACKOFF`` 8,
+       a sum of exactly 128, must be received without bit error
+   * - ``pair_n1_holdoff_mixed``
+     - A one-symbol burst of a job at ``HOLDOFF`` 120, the largest accepted
+       with ``BACKOFF`` 8, then a two-symbol burst of a job at ``HOLDOFF`` 0
+       whose prefix starts 90 samples after it. The configuration is
+       changed after the first job's PREROLL. The first burst sends a flush
+       block, and with each term of the delay taken at the ``HOLDOFF`` of
+       its own burst (``D`` = 2,068 - 360 + 480 = 2,188) the second burst's
+       first LLR comes 15,095 cycles after its T0. The case allows 16
+       cycles of slot phase on top
 
 5.9 DC after gain steps
 -----------------------
@@ -2842,7 +2889,8 @@ event closer than about 900 samples overlaps the burst's training symbol.
        512, the second cyclic prefix right after a one-symbol burst), with
        ``HOLDOFF`` written to 96, 97 and 128 before each pair is pushed. The
        first LLR of each burst is held to 15,360 + 4 (``HOLDOFF`` - 96)
-       cycles
+       cycles. ``BACKOFF`` is 0 in the whole case, because ``HOLDOFF`` 128
+       is accepted with no other value
    * - ``limit_search_strong``
      - Six tone segments of 1,280 samples at 200.3 spacings at the listening
        level, each a false alarm that the contrast test rejects, and after
