@@ -134,7 +134,7 @@ def build_stimulus(case, bursts, jobs, rng):
     channel = {"length": length, "ppm": ppm, "ref": ref,
                "seed": int(case.get("noise_seed", case.get("seed", 1))),
                "bursts": [], "tones": [], "faults": [], "spans": [], "library": [],
-               "noise": []}
+               "noise": [], "iq": [], "boosts": []}
     build_library(case, rng, level, channel)
 
     truth_bursts = []
@@ -234,6 +234,11 @@ def build_stimulus(case, bursts, jobs, rng):
         extra = rng.standard_normal((2, nm.NUM_ANT, stop - start))
         stim[:, start:stop] += (extra[0] + 1j * extra[1]) * rms / np.sqrt(2.0)
 
+    # Quadrature imbalance of the RFIC
+    for a, (alpha, beta) in enumerate(case.get("iq_imbalance", [])):
+        stim[a] = stim[a].real + 1j * (alpha * stim[a].imag + beta * stim[a].real)
+        channel["iq"].append(f"iq {a} {float(alpha):.9f} {float(beta):.9f}")
+
     # Antenna faults
     for a in case.get("dead", []):
         stim[a] = 0
@@ -242,6 +247,10 @@ def build_stimulus(case, bursts, jobs, rng):
         channel["faults"].append(f"saturated {int(a)}")
         signs = rng.integers(0, 2, size=(2, length)) * 2 - 1
         stim[a] = ch.SATURATED_LEVEL * (signs[0] + 1j * signs[1])
+    for boost in case.get("boosts", []):
+        a, start, stop = int(boost["ant"]), int(boost["from"]), int(boost["to"])
+        channel["boosts"].append(f"boost {a} {start} {stop} {float(boost['db']):.3f}")
+        stim[a, start:stop] *= 10.0 ** (float(boost["db"]) / 20.0)
     for span in case.get("spans", []):
         a, start, stop = int(span["ant"]), int(span["from"]), int(span["to"])
         channel["spans"].append(f"span {span['kind']} {a} {start} {stop}")
@@ -296,6 +305,8 @@ def write_channel(path, channel):
              f"ref {channel['ref']}"]
     lines += [f"fault {fault}" for fault in channel["faults"]]
     lines += channel.get("spans", [])
+    lines += channel.get("iq", [])
+    lines += channel.get("boosts", [])
     lines += [f"noise {start} {stop} {rms:.6f}" for start, stop, rms in channel["noise"]]
     for tone in channel["tones"]:
         phases = " ".join(f"{p:.9f}" for p in tone["phase"])
@@ -483,6 +494,7 @@ class Program:
     def push(self, index, accepted=True):
         job = self.jobs[index]
         start = (job["window_start"] - self.dut_base) & 0xFFFFFFFF
+        job["sample_base"] = self.dut_base
         self.write("JOB_START", start)
         self.write("RX_JOB", rg.pack("RX_JOB", {"WINDOW_LEN": job["window_len"],
                                                  "MCS": job["mcs"], "NSYM": job["nsym"]}))
