@@ -214,40 +214,6 @@ the reference model that came with its case.
 
        ``fails: testbench STRESS: job 2 (burst) should end without LLRs, seen
        decode``
-   * - ``test:case-limit_late_job_history``
-     - Four of the eight late noise-only jobs detect 260 to 326 samples
-       after the push (metric up to 0.70), before a symbol has been
-       captured, and their searches read capture words never written, which
-       the capture assertion reports. The simulation ends on the assertion, so
-       ``make test`` does not accept the failure until the detector waits for
-       a symbol of capture.
-
-       ``fails: testbench concurrent assertion failed``
-   * - ``test:case-listen_prefix_clip``, ``test:case-listen_prefix_clip_w8``
-     - Pairs whose delayed sample clipped enter the listen sums with the
-       mean of their squares. With 69 clipped prefix samples the peak comes
-       69 samples after T0 (metric 0.65), its search misses the timing and
-       the job times out. With 130 there is no detection.
-
-       ``fails: sync job 0 timing_index``, ``fails: sync job 0
-       EPS_INT_VALID``, ``fails: sync job 0 eps_int``, ``fails: sync job 0
-       eps_frac``, ``fails: sync job 0 START_SC``, ``fails: sync job 0
-       BURST_MASK``, ``fails: sync job 0 METRIC_PEAK``, ``fails: sync job 0
-       applied fraction``, ``fails: irq SYNC_DONE seen``, ``fails: irq
-       JOB_DONE seen``, ``fails: irq JOB_TIMEOUT absent``, ``fails: read
-       CNT_FALSE_ALARM``, ``fails: read CNT_JOB_DONE``, ``fails: framing
-       packet count``, ``fails: ber job 0``, ``fails: eq order job 0``,
-       ``fails: evm job 0``, ``fails: demap job 0``
-   * - ``test:case-iq_listen_corrected``
-     - The listen correlation takes samples without the I/Q correction, so
-       ``EPS_APPLIED`` lies 0.022 and 0.012 spacings off and the bursts
-       decode at -26.4 and -31.4 dB against -45.2 and -45.6 dB for the
-       float model.
-
-       ``fails: sync job 0 total offset``, ``fails: sync job 1 total offset``,
-       ``fails: ber job 0``, ``fails: ber job 1``, ``fails: evm job 0``,
-       ``fails: evm job 0 vs float``, ``fails: evm job 1``, ``fails: evm job 1
-       vs float``
 
 
 2 Unmet targets and open work
