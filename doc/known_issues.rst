@@ -21,9 +21,8 @@ figures are from ``make test``, except for those of the stress streams and
 of the long EVM statistics, which are from ``make test-stress-long`` and
 ``make test-evm-stats-long``. Both ran on the RTL of release 1.1 with the
 reference model of that release, except for the entries of
-``limit_search_strong``, of the levels of 85 dB and full scale and of
-``listen_prefix_clip``, which were run on the current RTL, the last with
-the reference model that came with its case.
+``limit_search_strong`` and of the levels of 85 dB and full scale, which
+were run on the current RTL with that model.
 
 .. list-table::
    :header-rows: 1
@@ -115,18 +114,6 @@ the reference model that came with its case.
        no guard against a training symbol clipped on most of its samples.
        Jobs 2 to 4, with the step 312 to 12 samples into the training
        symbol, are received.
-
-       ``fails: TBD``
-   * - ``test:case-listen_prefix_clip``, ``test:case-listen_prefix_clip_w8``
-     - The first 69 (130) cyclic-prefix samples of the listen antenna are
-       replaced by full-scale values of random sign, which keep no phase of
-       the burst. A clipped pair weighs by the product of its magnitudes
-       (architecture specification, section 9.4.2), so these pairs hold
-       the listen metric down like uncorrelated pairs of full weight. The
-       peak lies 69 samples after T0 (metric 0.66), the search at timing
-       5027 fails, and the job times out. The second case is not detected.
-       A burst that clips by overdrive keeps roughly the phase of its
-       samples, and its peak lies on T0.
 
        ``fails: TBD``
    * - ``test:case-limit_kept_chain``

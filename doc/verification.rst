@@ -3507,7 +3507,10 @@ on each burst.
        dB of the float model, which detects at T0 with a metric of 0.86
        (0.85). With the mean of squares the peak comes 69 samples late or
        not at all. The stretch stands for the samples taken before an
-       attack step
+       attack step. Bit errors are not judged, because the two antennas of
+       this channel draw leave subcarriers whose weight ``W`` rounds to 0,
+       and their zero LLRs count as errors (6.9 % in the design and in the
+       float model's EVM of -24.0 dB)
    * - ``iq_listen_corrected``
      - Quadrature imbalance (alpha, beta) of (0.56, 0.5), (1.8, -0.7),
        (0.9, -0.95) and (1.3, 0) on antennas 0 to 3, with ``IQ_CORRa`` set
