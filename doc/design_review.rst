@@ -29,7 +29,11 @@ specification of the estimator and the loop as written. Row 98 was found by
 the level and DC cases. Rows 99 to 108 come from a review of the gain log
 that fixes it (interface specification, section 7), by a reader given only
 the requirements and the two specifications, and row 109 from the long
-stress streams and row 110 from the layout of release 1.1. Each finding below
+stress streams and row 110 from the layout of release 1.1. Rows 111 to 118
+come from top-level tests written from the specification alone and from a
+reading of the constraints and the sign-off scripts, and rows 119 to 126
+from a review of the changes they brought, by a reader given only the
+requirements and the two specifications. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
@@ -1012,3 +1016,147 @@ The findings are listed in the order they were raised.
      - These three units get a die sized by their pins (architecture
        specification, section 10).
      - ``make pnr``
+   * - 111
+     - A burst 36 dB above the noise whose first 69 prefix samples clip on
+       the listen antenna, with a gain step 206 samples before T0, peaked
+       48 samples late. Its search window missed the timing and the burst
+       was lost.
+     - serious
+     - A pair whose delayed sample clipped stays in Gamma and adds the
+       product of magnitudes that never read low to Phi (architecture
+       specification, section 9.4.2). Prefixes clipped by overdrive now
+       peak on T0. Prefixes replaced by full-scale samples of random sign
+       still peak late, and a burst whose training symbol clips on 662
+       samples is now acquired with a wrong integer offset (known-issues
+       list).
+     - ``listen_prefix_clip`` and ``listen_prefix_clip_w8`` (failing),
+       ``level_attack_in_training``, ``limit_search_strong`` (failing).
+       Known-issues list
+   * - 112
+     - A burst's DC estimate could average its own cyclic prefix or
+       training symbol: after a burst end followed by steps in the prefix,
+       after a ramp and a late step, with a step in the training symbol
+       right behind a burst, and for the first burst after PREROLL.
+     - serious
+     - One store of the eight newest estimates with their step sums, the
+       estimates after an accepted burst's ``T0 - 1343`` discarded, and one
+       choice rule (interface specification, section 7.6).
+     - ``dc_rule3_after_burst_end``, ``dc_rule3_ramp_then_step``,
+       ``dc_rule3_training_step_after_burst``,
+       ``dc_first_preroll_own_prefix`` (failing on whole-burst EVM far
+       above the target SNR, known-issues list), ``dc_attack_fixed``
+   * - 113
+     - The listen correlation took its samples without the firmware's I/Q
+       correction, so ``EPS_APPLIED`` carried the image's angle and the
+       bursts decoded 15 dB worse than with the correction.
+     - serious
+     - Both samples of every listen pair are I/Q corrected after DC
+       removal (interface specification, section 3.5).
+     - ``iq_listen_corrected``
+   * - 114
+     - A late job with a one-sample PREROLL detected noise within 300
+       samples, because every missing delayed sample less the DC estimate
+       was a constant, and its search read capture words never written.
+     - serious
+     - A delayed sample not written since the capture started is zero
+       after DC removal, and a capture read from before the run is lost
+       (interface specification, section 3.3).
+     - ``limit_late_job_history``, ``make formal`` (capture task)
+   * - 115
+     - The search ports found the gain period once per sample pair, so at
+       an odd ``STEP_INDEX`` the first sample at the new gain was
+       corrected as one of the old period (``METRIC_PEAK`` 11 % low).
+     - minor
+     - Each sample of a pair takes its own period (architecture
+       specification, section 9.3).
+     - ``search_pair_gain_odd``, ``search_pair_gain_even``,
+       ``unit-condition``
+   * - 116
+     - ``RX_STATE`` stayed FLUSH after the last packet had left, because
+       the receive clock stopped while the reader held or flushed.
+     - minor
+     - The receive clock runs through the reader's wait and flush block
+       (architecture specification, section 8).
+     - ``rx_state_idle_after_stall``
+   * - 117
+     - Behind two one-symbol bursts one prefix apart the third burst's
+       first LLR came 15,896 cycles after T0.
+     - serious
+     - A one-symbol burst waits for the next burst's training symbol
+       while its own first LLR stays within the bound. Chains that still
+       miss are stated (interface specification, section 3.4).
+     - ``latency_chain_gap256``, ``latency_chain_four`` (failing,
+       known-issues list)
+   * - 118
+     - The sign-off was weaker than claimed: unit resets were a false
+       path with no recovery or removal check, paths between units were
+       bounded by no budget, the search configuration of the conditioning
+       was never laid out, and a listed failing test was accepted
+       whatever check failed in it.
+     - serious
+     - Unit resets timed as a retimed input with recovery and removal at
+       both corners, the routed units timed together, the search
+       configuration laid out and proved as a unit of its own, and each
+       listed test held to its named checks (architecture specification,
+       section 10, and the known-issues list).
+     - ``make pnr``, ``make sta-top``, ``make equivalence``, ``make test``
+   * - 119
+     - The reader waited for any running search, so a false alarm's
+       failed search delayed the flush block and the next bursts. A third
+       burst came 15,466 cycles after T0 where the table said 14,967.
+     - serious
+     - The wait ``F`` is in the delay table, and the chains that miss the
+       bound are stated (interface specification, section 3.4). A search
+       that will fail cannot be told from one that will pass.
+     - ``alarm_in_wait_n1`` and ``alarm_in_wait_n2`` (failing,
+       known-issues list)
+   * - 120
+     - Three one-symbol bursts at ``HOLDOFF`` 255 lost the third burst's
+       training symbol with ``tready`` high.
+     - serious
+     - A job with ``HOLDOFF + BACKOFF`` above 128 is refused with
+       ``BAD_JOB`` at PREROLL (interface specification, sections 3.4 and
+       4.3). A burst kept behind a false alarm can still be read past the
+       capture margin in a chain, by the schedule.
+     - ``holdoff_chain_255``, ``holdoff_chain_120``, ``holdoff_limit``.
+       Known-issues list
+   * - 121
+     - The listen energy of a clipped pair under-read the product of
+       magnitudes by up to 5.5 %, which broke the bound of Gamma by Phi for
+       a listen antenna stuck at full scale.
+     - serious
+     - A magnitude that never reads low, and an assertion of the bound
+       (architecture specification, section 9.4.2).
+     - ``unit-capture``, assertion ``gamma_bound_a`` in every case
+   * - 122
+     - An ``INIT_GAIN`` other than 64 moved the first PREROLL's 64-sample
+       DC estimate into the prefix of a burst at ``T0 = window_start``.
+     - minor
+     - Stated as the design does it (interface specification, section
+       7.6). Known-issues list.
+     - none, text
+   * - 123
+     - The delay table used one ``HOLDOFF`` for two jobs.
+     - minor
+     - Every term takes its own burst's ``HOLDOFF``.
+     - ``pair_n1_holdoff_mixed``
+   * - 124
+     - The block timing clocked the top-level clock gates at the units'
+       leaf latency, which made the setup of their enables optimistic.
+     - minor
+     - Each gate is clocked at the latency of the unit it drives less that
+       unit's tree and the gate (architecture specification, section 10).
+     - ``make sta-top``
+   * - 125
+     - "Rule 3 only before the first estimate after reset" was false after
+       a discard that emptied the DC store.
+     - minor
+     - Rule 3 applies while the store is empty (interface specification,
+       section 7.6).
+     - none, text
+   * - 126
+     - The delay of a detection kept behind a false alarm was understated
+       (900 cycles, where it reaches 3,428).
+     - minor
+     - The figures are restated (interface specification, section 3.4).
+     - ``limit_kept_chain`` (failing, known-issues list)
