@@ -48,7 +48,8 @@ lines are named in the flow-tool notes in ``tools/``.
    * - ``make test``
      - Every unit test, the model self-test, every case, three job
        streams, two stress streams and the acquisition and EVM statistics.
-       Failures listed in the known-issues list do not fail it
+       A test of the known-issues list does not fail it when it fails on
+       the checks that its entry names and no other
    * - ``make unit-<unit>``
      - One unit test (section 7)
    * - ``make case-<case>``
@@ -4444,6 +4445,15 @@ stimulus and the expected values from Python models of the rules, and
    * - Dead and stuck listen antennas, failover and hold
      - Faults at ``MAX_GAIN`` and ``MIN_GAIN`` only, as the model
 
+``dv/unit/condition`` tests the conditioning on its own in the reader's
+and the search ports' configurations. ``gen.py`` applies the formulas of
+the interface specification (section 7.2) to random samples and gain logs,
+with steps at odd and even indices in both samples of a pair, ``DC_SCALED``
+set and clear, a full log, a log across the wrap of the sample count and
+saturating coefficients, and ``tb_condition`` drives the unit with random
+values on its inputs between samples. In ``make unit-condition`` on the
+current RTL all 4,146 vectors are bit-exact.
+
 7.2 Fine timing engine and CORDIC
 ---------------------------------
 
@@ -4867,8 +4877,8 @@ time-out, any ``%Error`` line, a missing pass line (unit tests) or a failed
 ``check.py`` (top-level cases). Runs go on after a failed assertion so that
 their coverage is kept, but the failure is reported and fails the target.
 A failing run that the known-issues list names is reported as a known
-issue and does not fail the target. Its coverage up to the failure is
-counted.
+issue and does not fail the target when it failed on the checks that its
+entry names and no other. Its coverage up to the failure is counted.
 
 The settings below can be given on the make command line.
 
