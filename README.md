@@ -37,8 +37,8 @@ Firmware drives it through an APB4 register file and one interrupt.
 - Job queue of eight scheduled windows, with PREROLL, listen, search and
   receive contexts that overlap across bursts.
 - Listening on one antenna with the rest of the receiver clock-gated (each
-  front-end lane behind its own clock gate), and gain steps compensated
-  inside the listen detector.
+  front-end lane behind its own clock gate), with the firmware's I/Q
+  correction and gain steps applied inside the listen detector.
 - Gain loop with settle blanking and a 32 dB attack step on a block read at
   the clip ceiling, so bursts up to 80 dB above the listening level are
   detected (`make test`, `level_reset_80`).
@@ -55,7 +55,9 @@ Firmware drives it through an APB4 register file and one interrupt.
 - A gain log of every step in a burst's span (up to 21), so each sample is
   scaled to the burst's final gain and has its own gain period's DC
   removed, scaled by the steps between where the RFIC's DC follows its
-  gain (`AGC_CFG.DC_SCALED`). The step count is read in `SYNC_GAIN`.
+  gain (`AGC_CFG.DC_SCALED`). The step count is read in `SYNC_GAIN`. Each
+  burst takes a DC estimate from a store of the eight newest, taken
+  before its own cyclic prefix where one exists.
 - Radix-2² single-path delay-feedback FFT, four antennas interleaved, delay
   lines in SRAM, block exponent per burst, and a spectrum buffer with one
   bank per symbol slot.
@@ -125,12 +127,17 @@ The design is past 40,000 cells, so it is laid out unit by unit at full
 size. `make pnr` synthesizes each unit of the top level on its own and
 places and routes it at both corners from one configuration and one set of
 constraints (`make pnr UNIT=<name>` takes one unit), and it fails on an
-unrouted net, a router design-rule violation or negative slack at either
-corner. Every port delay is a budget against a virtual clock with the core
-clock's period, which during layout follows the unit's own clock tree (for
-`pcn_reader`, its tree at each corner). The top-level clock tree must
-therefore reach neighbouring units with the same latency as each unit's own
-tree, and skew between units comes out of the port slack.
+unrouted net, a router design-rule violation, negative setup, hold,
+recovery or removal slack at either corner, or a reset clear without its
+check. The search-port configuration of the conditioning is laid out as a
+unit of its own (`pcn_condition_search`). Inside a unit the reset is
+timed as the retimed output of the block's synchronizer. `make sta-top`
+then joins the routed units under the top level's own logic and times the
+whole block at both corners, so the paths between units are signed off
+end to end rather than by port budgets. It models the top-level clock
+tree as balancing the units' own trees and leaves out the top level's own
+wires, because the block has no top-level layout yet (architecture
+specification, section 10).
 
 ## Measured results
 
