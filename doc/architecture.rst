@@ -4375,7 +4375,7 @@ of macros get 30 %. The ports of ``pcn_condition``,
 ``pcn_condition_search``, ``pcn_reader`` and ``pcn_sequencer`` carry the
 burst's gain log, which gives them 4,061, 4,289, 8,070 and 9,625 pins, more
 than the edge of such a die holds. These four keep a compact core inside a
-margin of 15, 29, 67 and 62 um, so that the die edge holds about 15 % more
+margin of 15, 24, 67 and 62 um, so that the die edge holds about 15 % more
 pin positions than the unit has pins. The reader's core is at 30 %,
 because all its port nets cross the core edge. A core that filled the
 larger die would spread the registers, and the clock tree would grow with

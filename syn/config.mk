@@ -48,7 +48,7 @@ MACRO_UNITS             = pcn_capture pcn_specbuf pcn_chest pcn_llr_out pcn_ifo
 # port nets all cross the core edge.
 PIN_UTILIZATION_pcn_reader      = 30
 PIN_MARGIN_pcn_condition        = 15
-PIN_MARGIN_pcn_condition_search = 29
+PIN_MARGIN_pcn_condition_search = 24
 PIN_MARGIN_pcn_reader           = 67
 PIN_MARGIN_pcn_sequencer        = 62
 
