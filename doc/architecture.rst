@@ -4458,10 +4458,12 @@ by its routed netlist and its extracted parasitics, the four search-port
 instances by ``pcn_condition_search``, and the whole is timed with the
 block's constraints in one mode per corner. The run reports the worst
 setup, hold, recovery and removal slack at each corner, the worst paths
-that enter or leave a unit, and every clear or set driven by a released
-reset that carries no check. It fails on negative slack of any kind, a
-missing line, or an unchecked clear outside the synchronizer, whose own two
-stages sit behind the false path of the reset pin.
+that enter or leave a unit, the worst setup and hold path into the enable
+of each of the five clock gates, and every clear or set driven by a
+released reset that carries no check. It fails on negative slack of any
+kind, a missing line, a gate that clocks a unit without both enable checks,
+or an unchecked clear outside the synchronizer, whose own two stages sit
+behind the false path of the reset pin.
 
 The top level has no layout yet, so its clock tree and wires are modelled:
 
@@ -4469,12 +4471,23 @@ The top level has no layout yet, so its clock tree and wires are modelled:
   instance has a clock of its own at the cells that its clock port drives,
   with a source latency chosen so that the middle of its registers'
   latency meets that of the unit with the longest tree at the slow corner.
-  The top level's registers, clock gates and ports are clocked at that
-  latency too. The tree is taken as a chain of buffers, so at the fast
-  corner every latency of the top level is scaled by the ratio of the two
-  corners' latencies in the longest tree. The skew within each unit's
-  tree and the difference in its ratio between the corners remain in the
-  analysis.
+  The top level's registers and ports are clocked at that latency too. The
+  tree is taken as a chain of buffers, so at the fast corner every latency
+  of the top level is scaled by the ratio of the two corners' latencies in
+  the longest tree. The skew within each unit's tree and the difference in
+  its ratio between the corners remain in the analysis.
+* A clock gate of the top level lies in the tree ahead of the units it
+  drives, so its clock pin sees the edge before their clock ports do. Each
+  gate has a clock of its own at its clock pin. Its source latency is that
+  of a unit it drives less the gate's delay and the wires to that unit's
+  clock cells at that corner, taken for the unit that needs the edge
+  first. The branches behind the gate delay the other units. The enable of a gate is
+  launched by registers at about the latency of the tree's leaves, so
+  clocking the gate at that latency would have been optimistic for setup
+  and pessimistic for hold by the tree of its unit and the gate's delay.
+  The gate drives its units' clock cells directly in the netlist, and its
+  delay is timed at that load. A root delay common to every clock keeps
+  each branch at or after the block's clock pin, and it changes no slack.
 * The top level's own wires have no parasitics. A net that crosses a
   unit's edge is timed with the wiring that the unit's extraction holds,
   where the timer can join it to the net's driver, and its other pins load

@@ -55,11 +55,12 @@ dict for {instance fields} $instances {
 }
 
 # -----------------------------------------------------------------------------
-# Clock of each unit
+# Clock of each unit and of each clock gate
 # -----------------------------------------------------------------------------
 # Every unit instance gets a clock of its own at the cells that its clock
-# port drives, and the core clock stops there. The core clock keeps the top
-# level's registers, clock gates and ports.
+# port drives, and the core clock stops there. A clock gate of the top level
+# gets a clock of its own at its clock pin, which ends at the units it
+# drives. The core clock keeps the top level's registers and ports.
 proc clock_roots {instance} {
   set roots {}
   foreach pin [get_pins -quiet -of_objects [get_nets -quiet $instance/clk_i]] {
@@ -71,6 +72,43 @@ proc clock_roots {instance} {
     error "no cell on the clock of $instance"
   }
   return $roots
+}
+
+# Cell that drives a unit's clock port, or none for the block's clock pin.
+# Only a gate whose own clock pin is on the block's clock net is modelled.
+set block_clock_net [get_full_name [get_nets clk_i]]
+proc clock_driver {instance} {
+  set net [get_nets -of_objects [get_pins $instance/clk_i]]
+  if {[get_full_name $net] eq $::block_clock_net} {
+    return none
+  }
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {![get_property $pin is_hierarchical] && [get_property $pin direction] eq "output"} {
+      set cell [get_cells -of_objects $pin]
+      foreach input [get_pins -of_objects $cell -filter "direction == input"] {
+        if {[get_full_name [get_nets -of_objects $input]] eq $::block_clock_net} {
+          return [list [get_full_name $cell] [get_full_name $input] [get_full_name $pin]]
+        }
+      }
+    }
+  }
+  error "clock of $instance comes neither from clk_i nor from a gate on it"
+}
+
+set gates [dict create]
+set gates_of [dict create]
+dict for {instance fields} $instances {
+  set driver [clock_driver $instance]
+  if {$driver ne "none"} {
+    lassign $driver cell clock_pin out_pin
+    if {![dict exists $gates $cell]} {
+      dict set gates $cell [dict create clock_pin $clock_pin out_pin $out_pin units {}]
+    }
+    dict with gates $cell {
+      lappend units $instance
+    }
+    dict set gates_of $instance $cell
+  }
 }
 
 # Earliest and latest arrival of a clock's rising edge at its registers
@@ -91,6 +129,52 @@ proc latency_of {clock corner} {
 }
 
 set period [get_property [get_clocks core_clk] period]
+set gate_clocks [dict create]
+foreach corner $corners {
+  set_mode $corner
+  set number 0
+  dict for {cell fields} $gates {
+    set name gate_clk_[incr number]
+    set pin [get_pins [dict get $fields clock_pin]]
+    set_sense -stop_propagation -clocks [get_clocks core_clk] $pin
+    create_clock -name $name -period $period $pin
+    dict set gate_clocks $cell $name
+  }
+  set_propagated_clock [get_clocks {core_clk gate_clk_*}]
+}
+
+# Latest rising arrival of a clock at a pin in one scene
+proc arrival_of {clock pin corner} {
+  set_mode $corner
+  with_output_to_variable text {
+    report_arrival -scene $corner -digits 3 $pin
+  }
+  foreach line [split $text "\n"] {
+    if {[regexp {^\((\S+) \^\) r (-?[0-9.]+):(-?[0-9.]+) } $line -> name early late]
+        && $name eq $clock} {
+      return $late
+    }
+  }
+  error "no rising arrival of $clock at $pin at $corner"
+}
+
+# Delay from each gate's clock pin to the clock cells of each of its units,
+# taken before the units' own clocks end the gate's there
+set gate_delays [dict create]
+foreach corner $corners {
+  dict for {cell fields} $gates {
+    set name [dict get $gate_clocks $cell]
+    set start [arrival_of $name [dict get $fields clock_pin] $corner]
+    foreach instance [dict get $fields units] {
+      set delay 0.0
+      foreach root [clock_roots $instance] {
+        set delay [expr {max($delay, [arrival_of $name [get_full_name $root] $corner] - $start)}]
+      }
+      dict set gate_delays $corner $instance $delay
+    }
+  }
+}
+
 set unit_clocks [dict create]
 foreach corner $corners {
   set_mode $corner
@@ -98,11 +182,11 @@ foreach corner $corners {
   dict for {instance fields} $instances {
     set name unit_clk_[incr number]
     set roots [clock_roots $instance]
-    set_sense -stop_propagation -clocks [get_clocks core_clk] $roots
+    set_sense -stop_propagation -clocks [get_clocks {core_clk gate_clk_*}] $roots
     create_clock -name $name -period $period $roots
     dict set unit_clocks $instance $name
   }
-  set_propagated_clock [get_clocks {core_clk unit_clk_*}]
+  set_propagated_clock [get_clocks {core_clk unit_clk_* gate_clk_*}]
 }
 
 # -----------------------------------------------------------------------------
@@ -116,6 +200,14 @@ foreach corner $corners {
 # The tree is a chain of buffers, so at the fast corner every delay of the
 # top level is scaled by the ratio of the two corners' latencies in the
 # longest tree.
+#
+# A clock gate sits in the tree ahead of its units, so its clock pin sees
+# the edge earlier than their clock cells by its delay and the wires to
+# them, as the netlist loads it at each corner. Where it drives several
+# units, it serves the one that needs the edge first, and the branches
+# behind it delay the others. The tree's root delay keeps every branch at
+# or after the block's clock pin. It moves every clock alike, so it
+# changes no slack.
 set slow [lindex $corners 0]
 set middle [dict create]
 foreach corner $corners {
@@ -127,6 +219,7 @@ foreach corner $corners {
   }
 }
 
+set gate_figures [dict create]
 set longest {}
 set target 0.0
 dict for {instance values} $middle {
@@ -138,15 +231,45 @@ dict for {instance values} $middle {
 
 foreach corner $corners {
   set scale [expr {[dict get $middle $longest $corner] / $target}]
+  set insertion [dict create]
+  dict for {instance name} $unit_clocks {
+    dict set insertion $instance [expr {$scale * ($target - [dict get $middle $instance $slow])}]
+  }
+
+  set gate_latency [dict create]
+  set root 0.0
+  dict for {cell fields} $gates {
+    set latency {}
+    foreach instance [dict get $fields units] {
+      set delay [dict get $gate_delays $corner $instance]
+      set candidate [expr {[dict get $insertion $instance] - $delay}]
+      if {$latency eq "" || $candidate < $latency} {
+        set latency $candidate
+        set gate_delay $delay
+      }
+    }
+    dict set gate_latency $cell [list $latency $gate_delay]
+    set root [expr {max($root, -$latency)}]
+  }
+
   set_mode $corner
-  set top_latency [expr {$scale * $target}]
+  set top_latency [expr {$root + $scale * $target}]
   set_clock_latency -source $top_latency [get_clocks {core_clk port_clk}]
   dict for {instance name} $unit_clocks {
-    set insertion [expr {$scale * ($target - [dict get $middle $instance $slow])}]
-    set_clock_latency -source $insertion [get_clocks $name]
-    lappend lines [format "insertion %s %s %.1f" $corner $instance $insertion]
+    set latency [expr {$root + [dict get $insertion $instance]}]
+    set_clock_latency -source $latency [get_clocks $name]
+    set driver [expr {[dict exists $gates_of $instance] ? [dict get $gates_of $instance] : "clk_i"}]
+    lappend lines [format "insertion %s %s %.1f from %s" $corner $instance $latency $driver]
   }
-  lappend lines [format "top_latency %s %.1f scale %.3f longest %s" $corner $top_latency $scale $longest]
+  dict for {cell name} $gate_clocks {
+    lassign [dict get $gate_latency $cell] latency delay
+    set latency [expr {$root + $latency}]
+    set_clock_latency -source $latency [get_clocks $name]
+    dict set gate_latency $cell [list $latency $delay]
+  }
+  dict set gate_figures $corner $gate_latency
+  lappend lines [format "top_latency %s %.1f scale %.3f longest %s root %.1f" \
+                   $corner $top_latency $scale $longest $root]
   set_clock_uncertainty -setup $::setup_uncertainty [all_clocks]
   set_clock_uncertainty -hold $::hold_uncertainty [all_clocks]
 }
@@ -186,6 +309,47 @@ foreach corner $corners {
   lappend lines [format "corner %s setup_slack %s hold_slack %s" $corner \
                    [slack_text [worst_of $corner max $data_groups]] \
                    [slack_text [worst_of $corner min $data_groups]]]
+}
+
+# -----------------------------------------------------------------------------
+# Enables of the clock gates
+# -----------------------------------------------------------------------------
+# The worst setup and hold path into each gate, at every input but its
+# clock, is listed with the gate's clock latency and delay.
+set enable_paths {}
+foreach corner $corners {
+  set_mode $corner
+  dict for {cell fields} $gates {
+    set inputs {}
+    foreach pin [get_pins -of_objects [get_cells $cell] -filter "direction == input"] {
+      if {[get_full_name $pin] ne [dict get $fields clock_pin]} {
+        lappend inputs $pin
+      }
+    }
+    lassign [dict get $gate_figures $corner $cell] latency delay
+    set figures [format "gate %s %s latency %.1f delay %.1f units %d" \
+                   $corner $cell $latency $delay [llength [dict get $fields units]]]
+    foreach {check delay_kind} {setup max hold min} {
+      set ends [find_timing_paths -path_delay $delay_kind -scenes $corner -to $inputs \
+                  -sort_by_slack -group_path_count 1 -endpoint_path_count 1]
+      set worst none
+      set start none
+      foreach end $ends {
+        set slack [get_property $end slack]
+        if {$worst eq "none" || $slack < $worst} {
+          set worst $slack
+          set start [get_full_name [get_property $end startpoint]]
+          set finish [get_full_name [get_property $end endpoint]]
+        }
+      }
+      append figures [format " %s_slack %s" $check [slack_text $worst]]
+      if {$worst ne "none"} {
+        lappend enable_paths [format "%s enable %s %8.1f  %s -> %s" \
+                                $corner $check $worst $start $finish]
+      }
+    }
+    lappend lines $figures
+  }
 }
 
 # -----------------------------------------------------------------------------
@@ -253,6 +417,7 @@ dict for {instance fields} $instances {
 }
 
 set handle [open $paths_path w]
+puts $handle [join $enable_paths "\n"]
 foreach corner $corners {
   set_mode $corner
   set figures [list between $corner]
