@@ -95,8 +95,10 @@ def read_summary(path):
 def read_instances(path):
     if not os.path.isfile(path):
         raise SummaryError(f"missing unit list {path}")
+    # An escaped Verilog name (\g_search_cond[0].u_cond_search) is named by
+    # the timer without its backslash.
     with open(path, encoding="utf-8") as handle:
-        instances = [line.split()[0] for line in handle if line.strip()]
+        instances = [line.split()[0].removeprefix("\\") for line in handle if line.strip()]
     if not instances:
         raise SummaryError(f"{path}: no unit instance")
     return instances
