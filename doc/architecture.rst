@@ -4504,10 +4504,9 @@ ps, of the units laid out with the constraints above by ``make pnr`` with
 the router reported no design-rule violation, and every clear or set driven
 by the reset carried a recovery and a removal check at both corners. ``make
 eq-<unit>`` proved each of these routed netlists equal to its RTL.
-``pcn_listen``, ``pcn_capture``, ``pcn_frontend``, ``pcn_condition``,
-``pcn_condition_search``, ``pcn_sequencer`` and ``pcn_reader`` have not yet
-been laid out with these constraints, so ``make sta-top`` has not yet run on
-the whole block.
+``pcn_listen``, ``pcn_capture`` and ``pcn_sequencer`` have not yet been laid
+out with these constraints, so ``make sta-top`` has not yet run on the
+whole block.
 
 .. list-table::
    :header-rows: 1
@@ -4569,6 +4568,34 @@ the whole block.
      - +1,367 / +60
      - +1,413 / +9
      - +1,413 / +60
+   * - ``pcn_condition``
+     - 22,414
+     - 1,502
+     - +829 / +30
+     - +1,458 / +57
+     - +1,309 / +13
+     - +1,475 / +54
+   * - ``pcn_reader``
+     - 17,321
+     - 5,097
+     - +1,247 / +37
+     - +1,383 / +159
+     - +1,501 / +15
+     - +1,501 / +71
+   * - ``pcn_condition_search``
+     - 17,242
+     - 1,443
+     - +763 / +3
+     - +1,479 / +26
+     - +1,271 / +12
+     - +1,488 / +39
+   * - ``pcn_frontend``
+     - 13,400
+     - 1,110
+     - +1,089 / +21
+     - +1,158 / +64
+     - +1,318 / +14
+     - +1,318 / +61
    * - ``pcn_csr``
      - 4,204
      - 927
