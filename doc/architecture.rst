@@ -222,12 +222,22 @@ A read of an overwritten sample returns ``lost`` set. The reader starts a
 symbol window only after the window's last sample is written.
 
 Bit-reversed reading reads sample ``u`` of a window ``start + 4 x
-bitrev(u)`` cycles after the read start and the sample is overwritten
-``12,288 + 4u`` cycles after T0. The worst case (u = 31) leaves about 4,800
-cycles of margin when the training read starts 3,650 cycles after T0. A
-flush block of the burst before can delay the read by up to about 2,200
-cycles (a one-symbol burst whose reading ends well into the next burst's
-search), which still leaves about 2,600 cycles.
+bitrev(u)`` cycles after the read start. Sample ``u`` of the training
+window is overwritten ``12,292 + 4 (u - BACKOFF)`` cycles after T0, so the
+worst case (u = 31, bitrev(u) = 992) requires the training read to start by
+``8,448 - 4 BACKOFF`` cycles after T0.
+
+A burst read alone starts at ``3,753 + 4 (HOLDOFF + w - 32)`` cycles, or
+``3,831 + 4 (HOLDOFF + w - 32)`` when its search takes the whole bound of
+3,650 cycles. A flush block of the burst before is sent only while the
+burst has not been handed over and frees the reader 4,116 cycles after it
+starts, so it delays the read by less than 4,116 cycles, however late the
+burst before was (interface specification, section 3.4). With ``w`` up to
+6 and 8 cycles of slot phase the read starts by ``7,827 + 4 (HOLDOFF +
+w)`` cycles. The sequencer refuses a job whose ``HOLDOFF + BACKOFF``
+exceeds 128, which leaves at least 85 cycles, and about 460 cycles at the
+reset values. A burst searched late behind a false alarm starts its search
+up to 3,560 cycles late and is not covered by this margin.
 
 5 Units and interfaces
 ======================
@@ -288,6 +298,7 @@ The ports of ``pcn_capture`` are listed below.
    written_count_o      32                 out  samples t < this are readable
    listen_old_valid_o   1                  out  one per sample while writing
    listen_old_o         pcn_raw_t          out  y[t - 1024] of the listen antenna
+   listen_old_missing_o 1                  out  y[t - 1024] not written in this run
    listen_old_index_o   32                 out  t - 1024
    search_req_valid_i   4                  in   search ports 0..3
    search_req_i         4 x pcn_cap_req_t  in   index of the even sample of a pair
@@ -350,12 +361,14 @@ The ports of ``pcn_listen`` are listed below.
    sleep_i            1             in
    clear_i            1             in   clear history and sums (PREROLL)
    enable_i           1             in
-   cfg_i              pcn_cfg_t     in   threshold and hold-off
+   cfg_i              pcn_cfg_t     in   threshold, hold-off and I/Q correction
+   listen_ant_i       2             in   antenna listening now
    cur_valid_i        1             in   from the front end
    cur_sample_i       pcn_iq_t      in
    cur_index_i        32            in
    old_valid_i        1             in   from the capture buffer
    old_sample_i       pcn_raw_t     in   y[t - 1024], raw
+   old_missing_i      1             in   y[t - 1024] not written in this run
    old_index_i        32            in
    old_dc_i           pcn_iq_t      in   DC of the listen antenna
    step_valid_i       1             in   latest gain step of the AGC
@@ -367,11 +380,15 @@ The ports of ``pcn_listen`` are listed below.
 
 The correlator keeps ``Gamma(t) = sum over m = 0..255 of y[t-m] x
 conj(y'[t-m-1024])`` and ``Phi(t) = sum over m = 0..255 of (|y[t-m]|^2 +
-|y'[t-m-1024]|^2) / 2`` recursively with a 256-entry history. ``y'`` is the
-delayed sample brought to the gain of the current one, scaled by the gain
-steps that the AGC has made between the two, so that a step inside the
-cyclic prefix or the training symbol leaves the peak at T0. A sample is
-above threshold when ``|Gamma|^2 x 2^32 > THRESH^2 x Phi^2``. The peak is
+|y'[t-m-1024]|^2) / 2`` recursively with a 256-entry history. ``y`` is the
+listen antenna's sample with its DC estimate removed and the I/Q correction
+of its ``IQ_CORRa`` applied. ``y'`` is the delayed sample so corrected and
+brought to the gain of the current one, scaled by the gain steps that the
+AGC has made between the two, so that a step inside the cyclic prefix or
+the training symbol leaves the peak at T0. A pair whose delayed sample
+clipped adds the product of the two magnitudes to Phi, and a delayed
+sample that capture did not write counts as zero. The threshold, the peak
+and Gamma thus all see corrected samples. A sample is above threshold when ``|Gamma|^2 x 2^32 > THRESH^2 x Phi^2``. The peak is
 the sample with the largest ``|Gamma|^2 / Phi^2`` (compared by
 cross-multiplication) in a run above threshold. It is confirmed when
 ``HOLDOFF`` further samples have not exceeded it, and reported with its
@@ -1387,18 +1404,21 @@ and its response is valid exactly two cycles later. Responses of a port come
 in request order. A search request must have an even index, and every
 request must have ``index < written_count_o``. Both are asserted.
 
-``lost`` is decided in the acceptance cycle by the rule below.
+``lost`` is decided in the acceptance cycle by the rule below, where ``R``
+is the number of samples written in the current run (section 9.2.4),
+counted up to 4,096 and held there.
 
 .. code-block:: text
 
-   lost = (written_count_o - index) mod 2^32 > 4096
+   lost = (written_count_o - index) mod 2^32 > R
 
 The write of a frame comes before every read of that frame, and
 ``written_count_o`` in phases 2..7 already counts it, so the rule has no
 slack. Word ``t[11:1]`` is overwritten by the write that makes
 ``written_count_o = t + 4097`` or ``t + 4098``, which is exactly where
-``lost`` begins. Indices in a stretch where ``write_en_i`` was low were
-never written and must not be requested.
+``lost`` begins once the run holds 4,096 samples. In a shorter run ``lost``
+begins at the first sample of the run, so a read of a word left from an
+earlier run, or never written, is flagged like an overwritten one.
 
 Both margins are checked by assertions against a record, kept only in
 simulation, of the pair last written to each word. A read not flagged
@@ -1422,10 +1442,11 @@ with ``y[W - 1024]`` and in phase 7 with ``y[W - 1023]``, both of
 index. With regular strobes these are the strobe cycles of samples W and
 W + 1, so the delayed sample arrives in the strobe cycle of its partner.
 
-The run of a write starts with the first pair written after
-``write_en_i`` rose. ``listen_old_o`` is zero for an index below the first
-sample of the run, that is for the first 1,024 samples written in the run.
-A cycle with ``write_en_i`` low ends the run.
+A strobe with ``write_en_i`` low ends the run of writes, and the next pair
+written starts a new one, so a run holds only samples written without a
+gap. For an index below the first sample of the run, that is for the first
+1,024 samples written in the run, ``listen_old_o`` is zero and
+``listen_old_missing_o`` is high.
 
 9.3 Conditioning
 ----------------
@@ -1524,8 +1545,9 @@ the final gain like the others.
 ~~~~~~~~~~~~~
 
 ``pcn_listen`` holds the last current and the last delayed sample it
-received. When their indices differ by exactly 1,024 the pair enters the
-pipeline. When they differ otherwise, the one behind in index is dropped,
+received, and registers the delayed sample less its DC estimate in the
+cycle after it arrives. When the indices differ by exactly 1,024 and that
+difference is registered, the pair enters the pipeline. When they differ otherwise, the one behind in index is dropped,
 because its partner can no longer arrive. Inputs are taken only while
 ``enable_i`` is high, ``sleep_i`` low and ``clear_i`` low. In the top level
 a pair enters two cycles after the strobe of its current sample, at most
@@ -1534,17 +1556,56 @@ once every four cycles, which is asserted.
 9.4.2 Correlation
 ~~~~~~~~~~~~~~~~~
 
-With ``a = y[t]`` from the front end, ``d = 16 r_old - dc`` (17 bits), where
-r_old is ``old_sample_i`` and dc is ``old_dc_i`` in the pairing cycle, and
-``b = sat16((d x G(s) + 2^13) >> 14)`` with G the table of section 5.3 and
-``s`` of section 9.4.3, each pair gives one history entry of three 32-bit
-words.
+Both samples of a pair take the I/Q correction of section 5.3 with
+``GAIN`` and ``PHASE`` of ``cfg_i.iq_corr[listen_ant_i]``. The current
+sample ``c`` arrives from the front end as ``16 r - dc`` saturated to 16
+bits (section 9.1.5) and is corrected as it is. The delayed sample is
+formed from ``r_old``, which is ``old_sample_i``, with dc the value of
+``old_dc_i`` in the cycle after ``old_valid_i``, which in the top level is
+the estimate after the update by the current sample's strobe. The steps
+``s`` are those of section 9.4.3 and G is the table of section 5.3.
+
+.. code-block:: text
+
+   a.re = c.re
+   a.im = sat16((GAIN c.im + PHASE c.re + 2^13) >> 14)
+   d    = 16 r_old - dc                                       (17 bits)
+   im1  = (GAIN d.im + PHASE d.re + 2^13) >> 14              (20 bits)
+   b.re = sat16((d.re G(s) + 2^13) >> 14)
+   b.im = sat16((im1 G(s) + 2^13) >> 14)
+   b    = 0                                      when old_missing_i
+
+Each pair gives one history entry of three 32-bit words.
 
 .. code-block:: text
 
    p.re = sat32(a.re b.re + a.im b.im),   p.im = sat32(a.im b.re - a.re b.im)
    e    = floor((|a|^2 + |b|^2) / 2)
+   e    = mag(a) mag(b)             when r_old has a part at -2048 or +2047
+   mag(x) = max(|x.re|, |x.im|) + floor(7 min(|x.re|, |x.im|) / 16)
    Gamma += p - p_expired,   Phi += e - e_expired       (40 bits each)
+
+A clipped delayed sample keeps roughly its phase but not its magnitude,
+which can lie far from that of the current sample once it is brought to
+the current gain. With the mean of the two squares such a pair would lower
+the metric of every window that holds it, and a window that sheds it while
+moving past T0 would peak late, the more so after a gain step, because
+every pair carries the gain of its current sample. With the product of the
+magnitudes a clipped pair of the cyclic prefix weighs on the metric about
+as a matched pair does, and a clipped pair on noise as a noise pair does.
+``mag`` lies between ``|x|`` and 9.2 % above it. It never reads low, so
+every pair keeps ``|p| <= e + 1/2`` and ``|Gamma| <= Phi + 128`` holds
+also for a stretch stuck at full scale, where both samples are equal. A pair whose delayed sample was never
+written (section 9.2.4) keeps the energy of its current sample in Phi, and
+a detection therefore needs most of its window to hold written pairs.
+
+The I/Q products of both samples are registered in stage 1 and rounded in
+stage 2, beside the lookup of ``G(s)``. The DC difference of the delayed
+sample is registered before the pair launches, which keeps the subtraction
+out of the multiplier's cycle, so the correction adds no stage and
+``pending_o`` keeps its timing. The magnitudes of a clipped pair are
+registered in stage 5 and multiplied in stage 6, in place of the sum of
+squares.
 
 The history is a 256 x 96 single-port RAM (three 256x32 macros) on one
 pointer. It is read when the scaled sample ``b`` is registered, three cycles
@@ -1570,8 +1631,8 @@ the steps up to 64 samples ahead. The list is kept through ``clear_i``,
 because the pairs after a late PREROLL still reach back to the steps before
 it. An attack step of section 9.1.3 followed by a further step down inside
 1,024 samples leaves ``s`` at its limit of -32 dB. The delayed sample of
-such a pair was taken before the attack while the input clipped, so the
-pair is distorted by the clipping in any case. The AGC steps no more than
+such a pair was normally taken before the attack while the input clipped,
+and the pair then takes the energy of a clipped pair (section 9.4.2). The AGC steps no more than
 once in ``66 + LATENCY + SETTLE`` samples (section 9.1.3), so at most 16
 entries are in use, which is asserted. The sum of the sizes with the table
 lookup, and the two partial products of ``d x G(s)`` (low and high 10 bits
@@ -2260,7 +2321,12 @@ it sends.
      - Flush block
 
 ``hold_by`` is ``written_count_i + 1024`` at the final transfer of window
-NSYM, so the reader never waits longer than one block. For NSYM = 1 it is
+NSYM, so the reader never waits longer than one block. The sequencer
+drives ``next_due_*`` for every search, so the reader waits for a false
+alarm's search as for a burst's. ``next_due_valid_i`` falls in the cycle
+that search fails, and the flush block starts then, up to one block after
+window NSYM. The burst searched next is read 4,116 cycles after that start
+at the latest. For NSYM = 1 it is
 the earlier of that sample and ``timing_index + 4580``, the burst's own
 reach at sample T0 + 3,557. The sequencer drives ``next_due_*`` while a
 search runs and while a burst waits for the reader (section 9.17.2). A
@@ -2305,9 +2371,12 @@ the 2,048 cycles to the first burst, whose first LLR comes with the next
 training window. The reach of section 9.7.4 allows this only while the
 first burst keeps its own bound, which at ``HOLDOFF = 32`` holds for a next
 cyclic prefix up to 47 samples after the burst. Beyond that the flush
-block is sent and the next burst starts 2,068 - 4g cycles late for a gap
-of g samples, and these delays add over one-symbol bursts in a row
-(interface specification, section 3.4). A one-symbol burst that waits
+block is sent and the next burst starts ``2,068 - 4g + 4 (H' + w' - H -
+w) + F`` cycles late for a gap of g samples, with the hold-off and DC wait
+of each burst's own job and ``F`` the wait for a search that then failed.
+These delays add over one-symbol bursts in a row (interface specification,
+section 3.4), but stay below 4,116 cycles, because a flush block is sent
+only while the next burst has not been handed over. A one-symbol burst that waits
 repays the delay it was read with, up to 2,048 + 4g cycles. One-symbol
 bursts a cyclic prefix apart cannot wait, so three of them in a row leave
 the next burst past the bound, and no order of whole blocks avoids that.

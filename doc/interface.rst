@@ -156,16 +156,23 @@ burst raises ``JOB_TIMEOUT`` and the block listens for the next job.
 ``SAMPLE_COUNT`` counts ``rf_valid_i`` strobes since reset. The first strobe
 after reset is sample 0, and the count wraps at 2^32. A sample's index is the
 count before its own strobe. Every time in this section is a sample index.
+The strobe is registered before it is counted, so a read of
+``SAMPLE_COUNT`` includes a strobe only when its access phase lies two or
+more cycles after the strobe's cycle.
 
 Because the count wraps, two indices are compared by their difference. In
 this specification ``a >= b`` for sample indices means that ``(a - b) mod
 2^32`` is below 2^31, and the block compares every pair of indices, window
 bounds, step indices and estimate times included, in this way. A window is
-therefore judged correctly only while ``window_start`` lies within 2^31
-samples (about 23.9 s) of ``SAMPLE_COUNT`` when the job is taken. Firmware
-must push jobs no further ahead than that, and must not leave a job in the
-queue for more than 2^31 samples after its window has ended, because such a
-window reads as a future one and the job then waits in IDLE.
+therefore judged correctly only while its start and its end
+(``window_start + window_len``) both lie less than 2^31 samples (about
+23.9 s) ahead of ``SAMPLE_COUNT`` when the job is taken. A job whose end
+lies more than 2^31 samples ahead reads as a window already over and is
+retired at once with ``JOB_TIMEOUT``, even when its start lies within the
+bound. Firmware must push jobs no further ahead than that, and must not
+leave a job in the queue for more than 2^31 samples after its window has
+ended, because such a window reads as a future one and the job then waits
+in IDLE.
 
 A job names a window ``[window_start, window_start + window_len)``. The
 block detects a burst by the cyclic-prefix correlation peak of its training
@@ -195,7 +202,8 @@ through these states.
        ``SAMPLE_COUNT >= window_start - 1344``
    * - PREROLL
      - The configuration registers are copied into the job's shadow copy.
-       Capture, the listen detector, all four front-end lanes and the AGC
+       A job whose shadow copy fails a check of section 4.3 is retired with
+       ``BAD_JOB`` instead. Capture, the listen detector, all four front-end lanes and the AGC
        start. The listen detector's history is cleared. PREROLL lasts until
        sample ``window_start``
    * - LISTEN
@@ -215,11 +223,34 @@ through these states.
 
 A job that starts late (its PREROLL begins after ``window_start - 1344``)
 runs a shortened PREROLL. A detection whose T0 lies in the window is honoured
-even if its hold-off and search end after the window has closed. The listen
-detector needs the history of a whole symbol after PREROLL begins, so a
-burst is detected only when the PREROLL began at least about 1,130 samples
-before its T0. A burst whose PREROLL began 1,100 samples or less before T0
-was lost with ``JOB_TIMEOUT`` (``limit_late_job``).
+even if its hold-off and search end after the window has closed.
+
+Capture starts at PREROLL unless the receive side has kept it running, and
+the listen detector pairs every sample with the one 1,024 samples before
+it. A delayed sample that was not written since capture last started
+enters the detector as zero after its DC estimate is removed, so its pair
+adds the energy of the current sample to Phi and nothing to Gamma
+(architecture specification, section 9.4.2). No sample within 1,024
+samples of the start of capture is therefore detected, and a burst is
+detected only when capture started at least about 1,130 samples before its
+T0. A burst whose PREROLL began 1,100 samples or less before T0, with
+capture stopped until then, was lost with ``JOB_TIMEOUT``
+(``limit_late_job``). A capture read of a sample that was not written
+since capture last started is flagged lost like an overwritten one, so a
+search that reaches back before the start of capture ends as a false alarm
+(section 4.5).
+
+A PREROLL cut to a few samples leaves the DC estimate of the listen
+antenna (section 7.6) the mean of those samples, and the estimators do not
+run again in LISTEN until a gain step. The error ``e`` of that estimate is
+common to both samples of every pair, so on noise of power ``sigma^2``
+alone the listen metric settles near ``|e|^2 / (sigma^2 + |e|^2)`` once the
+detector's sums hold 256 written pairs. After a PREROLL of one sample
+``|e|^2`` is about ``sigma^2``, and noise crossed the reset ``THRESH`` in
+four of eight noise-only jobs with a one-cycle PREROLL (``make
+case-limit_late_job_history``). Each crossing starts a search that ends as
+a false alarm, until the window times out or a gain step restarts the
+estimator.
 
 An accepted burst waits in HANDOVER while the receive side is held by LLR
 backpressure, and the next job is taken only after the hand-over. A job
@@ -294,13 +325,14 @@ With ``K`` steps in its gain log (its ``SYNC_GAIN.STEPS``), ``W`` is ``K +
 and with an empty log 0 and 2 respectively. ``W`` is therefore at most 24,
 and it is 0 with the bit clear. The wait is ``w = ceil(W / 4)`` samples.
 
-The receive side starts reading a burst 3,753 + 4 (HOLDOFF + w - 32)
-cycles after its T0 when it is free by then. The last data symbol of a
-burst needs one more block of 4,096 cycles behind it in the FFT before its
-LLRs can leave, and for a one-symbol burst this holds for the first LLR as
-well. That block is the next burst's training symbol or a flush block.
-After the last data symbol of a burst has been read, the receive side
-takes the first of the steps below whose condition holds.
+The receive side starts reading a burst 3,753 + 4 (H + w - 32) cycles
+after its T0 when it is free by then, where ``H`` is the ``HOLDOFF`` of the
+burst's own job. The last data symbol of a burst needs one more block of
+4,096 cycles behind it in the FFT before its LLRs can leave, and for a
+one-symbol burst this holds for the first LLR as well. That block is the
+next burst's training symbol or a flush block. After the last data symbol
+of a burst has been read, the receive side takes in every cycle the first
+of the steps below whose condition holds.
 
 .. list-table::
    :header-rows: 1
@@ -310,17 +342,25 @@ takes the first of the steps below whose condition holds.
      - Next block
    * - The next burst has been acquired
      - Its training symbol, at once
-   * - The burst has two or more data symbols, and the next burst is being
-       searched and will be acquired, by the search bound of 3,650 cycles,
-       within 1,024 samples
-     - None, wait for the next burst
-   * - The burst has one data symbol, the next burst is being searched,
-       and that burst's T0 lies no more than ``2,639 - HOLDOFF - w``
-       samples after the T0 of this burst, with ``w`` of the next burst
-     - None, wait for the next burst
+   * - The burst has two or more data symbols, and a search is running
+     - None, wait
+   * - The burst has one data symbol, a search is running, and the
+       searched T0 lies no more than ``2,639 - H - w`` samples after the T0
+       of this burst, with ``H`` and ``w`` of the searched detection
+     - None, wait
    * - Otherwise
-     - Flush block, after which the receive side is free 4,116 cycles
-       after the end of the last data symbol
+     - Flush block
+
+The receive side waits for any running search, because it cannot tell a
+burst from a false alarm. When the search fails, or restarts on a stronger
+peak that the wait no longer covers, the flush block is sent in that cycle.
+The time from the end of the last data symbol to the start of the flush
+block is called ``F``. It is 0 when no search runs then, at most 4,096
+cycles after a burst of two or more data symbols, and ends by sample T0 +
+3,557 of a one-symbol burst. A search answers within its bound of 3,650
+cycles, so ``F`` is also at most 3,650 cycles from the start of the search
+that was waited for. The receive side is free 4,116 cycles after the flush
+block starts, and a burst acquired meanwhile is read then.
 
 A one-symbol burst that waits gets its own first LLR within the bound,
 because the wait ends by sample T0 + 3,557 of that burst, and the next
@@ -333,9 +373,11 @@ first LLRs come 14,828 and 12,787 cycles after their T0 at ``IFO_RANGE =
 
 The delay ``D`` of a burst is the time by which its reading starts later
 than it would alone, and its first LLR is later by the same time. It is
-set by the burst before it, whose own delay is ``D'`` and whose DC wait is
-``w'``, with ``g`` the samples between the end of that burst and the start
-of this burst's cyclic prefix. The table below gives ``D`` in cycles.
+set by the burst before it, whose own delay is ``D'``, whose hold-off is
+``H'`` and whose DC wait is ``w'``, with ``g`` the samples between the end
+of that burst and the start of this burst's cyclic prefix. Every term uses
+the ``HOLDOFF`` of its own burst's job. The table below gives ``D`` in
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -343,18 +385,27 @@ of this burst's cyclic prefix. The table below gives ``D`` in cycles.
 
    * - Burst before
      - ``D``
-   * - Two or more data symbols
+   * - Two or more data symbols, followed by this burst's training symbol
      - At most 64 when the burst before meets the bound
+   * - Two or more data symbols, followed by a flush block
+     - Below ``4,078 - S``, about 510 at ``SEARCH_WIN = 64``
    * - One data symbol, followed by this burst's training symbol
-     - ``max(0, D' - 2,048 - 4 g + 4 (w' - w))``
+     - ``max(0, D' - 2,048 - 4 g + 4 (H' + w' - H - w))``
    * - One data symbol, followed by a flush block
-     - ``max(0, D' + 2,068 - 4 g + 4 (w' - w))``
+     - ``max(0, D' + 2,068 - 4 g + 4 (H' + w' - H - w) + F)``
+
+``S`` is the time from this burst's search request to its result (3,572
+cycles at ``SEARCH_WIN = 64``). A flush block is sent only while the next
+burst has not been handed over, and behind a burst of two or more data
+symbols only when no search runs, so this burst's search starts no earlier
+than the flush block. For the same reason ``D`` stays below 4,116 cycles in
+every row, whatever ``F`` and ``D'`` are.
 
 The bound holds for a burst when
 
 .. code-block:: text
 
-   13,035 + 4 (HOLDOFF + w - 32) + D  <=  15,360
+   13,035 + 4 (H + w - 32) + D  <=  15,360
 
 at ``IFO_RANGE = 512``, and with 12,787 in place of 13,035 at
 ``IFO_RANGE = 16``. The phase of the capture buffer's read slots moves
@@ -362,16 +413,18 @@ each of these figures by up to about 8 cycles per burst.
 
 A burst therefore meets the bound when the burst before it meets it and
 has two or more data symbols, or has one data symbol and either waited for
-it or ended 517 samples or more before its cyclic prefix. Behind a
+it or ended so early that the flush row gives 0 (517 samples or more
+before its cyclic prefix at equal ``H + w`` and ``F = 0``). Behind a
 one-symbol burst that sent a flush block and was not late itself it meets
 the bound at ``IFO_RANGE = 512`` when
 
 .. code-block:: text
 
-   HOLDOFF + w'  <=  96 + g
+   H' + w' + F / 4  <=  96 + g
 
 which for ``g = 0`` gives 15,359 cycles at ``HOLDOFF = 96``, 15,363 at 97
-and 15,487 at 128 (``limit_pair_n1_holdoff``, ``eps = 511.2``). In probes
+and 15,487 at 128, a value accepted only with ``BACKOFF = 0``
+(``limit_pair_n1_holdoff``, ``eps = 511.2``). In probes
 outside the make targets on the RTL of release 1.1, whose wait was ``K +
 2`` for a scaled estimate as well (``pair_n1_holdoff96`` with ``DC_SCALED``
 set and
@@ -381,10 +434,12 @@ second burst's log as well left 15,363.
 
 The delays add over one-symbol bursts in a row that each send a flush block.
 Behind two of them, with gaps ``g1`` and ``g2`` each too long for a wait and
-below 517 samples, the bound is missed when ``g1 + g2 < 421 + HOLDOFF + w1``
-at ``IFO_RANGE = 512``, with ``w1`` the DC wait of the first, and when ``g1
-+ g2 < 359 + HOLDOFF + w1`` at ``IFO_RANGE = 16``. A one-symbol burst, a
-second one a cyclic prefix later and a burst right behind the second meet
+below 517 samples, the bound is missed when ``g1 + g2 < 421 + H1 + w1 +
+(F1 + F2) / 4`` at ``IFO_RANGE = 512``, with ``H1`` and ``w1`` the
+hold-off and DC wait of the first and ``F1`` and ``F2`` the waits before
+the two flush blocks, and with 359 in place of 421 at ``IFO_RANGE = 16``.
+A one-symbol burst, a second one a cyclic prefix later and a burst right
+behind the second meet
 the bound (12,781, 14,835 and 12,778 cycles in ``latency_chain_gap256``,
 ``IFO_RANGE = 16``). Three one-symbol bursts a cyclic prefix apart leave the
 fourth burst about 3,130 cycles late, and its first LLR comes 15,916 cycles
@@ -405,11 +460,29 @@ gave the third burst 16,363 cycles, and the fourth of four one-symbol
 bursts right after each other took 15,360 cycles at ``HOLDOFF = 90``.
 
 A burst whose detection is kept behind a stronger false alarm (section
-3.3) is late as well. It is searched only after that search fails,
-and its first LLR can then come up to about 900 cycles late. When that
-false alarm was itself searched after an earlier one, the delay can reach
-one more search, about 1,300 cycles by the schedule (1,019 cycles past the
-bound in ``limit_kept_chain``).
+3.3) is searched only after that search fails, and its reading and first
+LLR are late by the same time. At ``HOLDOFF = 32`` the false alarm is
+searched from its T0 + 36 and the kept T0 lies at least 33 samples after
+it, so the burst is read up to 3,428 cycles late, and its first LLR comes up
+to about 16,460 cycles after T0 at ``IFO_RANGE = 512`` and 16,215 at
+``IFO_RANGE = 16``. When that false alarm was itself searched after an
+earlier one, the burst still waits at most one search from its own
+detection, 890 samples or 3,560 cycles, and its first LLR comes by about
+16,600 cycles (1,019 cycles past the bound in ``limit_kept_chain``).
+
+The training symbol must be read before the capture buffer overwrites it,
+which requires its reading to start by ``8,448 - 4 BACKOFF`` cycles after
+T0 (architecture specification, section 4.2). By the search bound, with
+``D`` below 4,116 cycles, ``w`` up to 6 and 8 cycles of slot phase, the
+reading starts by ``7,827 + 4 (H + w)`` cycles. A job whose shadow copy has
+``HOLDOFF + BACKOFF`` above 128 is therefore retired at PREROLL with
+``BAD_JOB`` (section 4.3), and every accepted job keeps at least 85 cycles
+of margin. A burst searched late behind a false alarm is the exception. Its
+reading starts later by the time it waited, and when the burst before it
+has one data symbol, was itself read about 2,600 cycles or more late and
+sends its flush block while this burst is searched, its training symbol can
+be overwritten before it is read. It is then lost (section 6). This
+follows from the schedule and has no case.
 
 The FFT windows of a burst are placed at ``timing_index + 1280 m -
 BACKOFF`` for data symbol ``m`` and are not moved during the burst. With a
@@ -420,6 +493,28 @@ delta)`` symbols are therefore decoded worse towards their end. At +40 ppm a
 QPSK burst of 200 symbols fell from about -28 dB to -21.0 dB of EVM over its
 last ten symbols, while one of 100 symbols ended at -28.1 dB
 (``limit_sampling_drift``).
+
+The channel estimate follows a path that arrives ``d`` samples after the
+acquired timing (``d`` negative for a path before it) only within a limited
+reach. The smoothing of the outer bins passes the path with a gain of
+``(1 + cos(2 pi (BACKOFF + d) / 1024)) / 2``, and the inner region (``|f|
+< 72``) is interpolated for ``d`` from -4 to 20 (architecture
+specification, sections 9.12.5 and 9.12.6). The EVM figures of section 3.5
+hold while every strong path lies within that range of ``d`` and has
+``BACKOFF + d`` of at most 24. The four-antenna multipath model, whose path
+power falls by a factor of e every 4 samples, and flat channels meet this
+at the reset ``BACKOFF`` of 8. On a flat channel at 30 dB SNR a 256QAM burst
+was within 0.3 dB of the float model at ``BACKOFF`` 24, and decoded at
+-31.81 dB against -32.37 dB for the float model at 32 and at -16.02 dB
+against -32.38 dB at 128 (``make case-backoff_24_flat``,
+``case-limit_backoff_32`` and ``case-limit_backoff_128``). A strong path
+outside the reach leaves an error in the estimate of the bins it misses,
+and a path more than ``BACKOFF`` samples before the acquired timing or more
+than ``256 - BACKOFF`` after it also brings a neighbouring symbol into the
+window. The timing metric of a channel with several strong paths peaks
+between them, so ``BACKOFF`` must cover the lag of that peak behind the
+first path, and the inner region follows the first path only while that
+lag is at most 4 samples.
 
 3.5 Acquisition limits
 ----------------------
@@ -435,9 +530,14 @@ as -512.
 ``eps_applied`` is ``eps_frac`` refined by the cyclic prefix of the
 training symbol. The listen detector keeps, with every detection, its
 correlation Gamma of the listen antenna at T0, the sum of ``y[t]
-conj(y[t - 1024])`` over the 256 samples ending at T0 with gain steps
-compensated. A cyclic prefix and its copy pass the same channel, so the
-angle of Gamma is free of the multipath bias of ``eps_frac``. With
+conj(y[t - 1024])`` over the 256 samples ending at T0. Here ``y`` is the
+raw sample of the listen antenna in use with its DC estimate removed and
+the antenna's ``IQ_CORRa`` correction applied as in section 7.2 (``im1``),
+and ``y[t - 1024]`` is brought to the gain of ``y[t]`` by the gain steps
+between them. The architecture specification (section 9.4.2) gives the
+arithmetic. A cyclic prefix and its copy pass the same channel, so the
+angle of Gamma is free of the multipath bias of ``eps_frac``, and the
+correction keeps the image of an I/Q imbalance out of that angle. With
 ``theta_cp`` that angle in 2^-16 turns (0 for a zero Gamma), formed by the
 CORDIC of ``eps_frac`` (architecture specification, section 9.5.11), and
 every value in 2^-16 spacings, the fine engine forms:
@@ -503,6 +603,40 @@ bursts of 256QAM at 30 dB in that model with sampling offsets up to
 20 ppm, the median EVM is -31.7 dB at six data symbols and at 24, within
 1 dB of the genie chain (``make test``, ``test-evm-stats``). Flat channels
 reach -32.3 dB (``make case-evm_256qam_30db``).
+
+These figures hold at the reset ``TRACK_CFG`` (``CP_WEIGHT`` 16,
+``CP_LIMIT`` 80, ``RUN_LEAK`` 2, ``PRED_WEIGHT`` 0) and within the reach
+of the channel estimate (section 3.4). A lower ``CP_WEIGHT`` leaves part of
+the multipath bias of ``EPS_FRAC`` to the running phase and the loop, and
+``RUN_LEAK`` 0 turns the running phase off. The table below gives their
+cost for one 256QAM burst of six data symbols in the multipath model at
+30 dB SNR and a sampling offset of 13 ppm, where the design was within
+0.1 dB of the float model in every setting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - ``TRACK_CFG``
+     - EVM (dB)
+     - Make target
+   * - Reset value
+     - -31.89
+     - ``make case-track_mp13_reset``
+   * - ``CP_WEIGHT`` 0
+     - -29.73
+     - ``make case-track_mp13_w0``
+   * - ``RUN_LEAK`` 0
+     - -23.53
+     - ``make case-track_mp13_run_leak0``
+   * - ``CP_WEIGHT`` 0 and ``RUN_LEAK`` 0
+     - -17.68
+     - ``make case-track_mp13_w0_run_leak0``
+
+In flat channels ``RUN_LEAK`` 0 gained 0.24 dB on average over four bursts
+(``make case-dc_carry_over`` and ``case-track_run_leak0_flat``). The
+verification specification (section 5.13) gives the float model's EVM for
+other settings of the loop, the prediction weight and ``CP_LIMIT``.
 
 3.6 Acceptance and antenna exclusion
 ------------------------------------
@@ -1034,7 +1168,9 @@ Fields not listed read as zero and ignore writes.
      - 23:16
      - ``HOLDOFF``
      - 32
-     - Samples a peak must stay the maximum before it is confirmed
+     - Samples a peak must stay the maximum before it is confirmed. A job
+       whose shadow copy has ``HOLDOFF + BACKOFF`` above 128 is retired at
+       PREROLL with ``BAD_JOB`` (section 3.4)
    * - ``FINE_CFG``
      - 15:0
      - ``THRESH``
@@ -1121,7 +1257,10 @@ Fields not listed read as zero and ignore writes.
      - 7:0
      - ``BACKOFF``
      - 8
-     - Samples by which every FFT window starts before the estimated start
+     - Samples by which every FFT window starts before the estimated start.
+       It must cover the lag of the acquired timing behind the first strong
+       path, and the EVM figures hold while it plus the delay of every
+       strong path behind that timing is at most 24 (section 3.4)
    * - ``RX_TUNE``
      - 11:8
      - ``KP_SHIFT``
@@ -1158,7 +1297,8 @@ Fields not listed read as zero and ignore writes.
      - 16
      - Weight of the cyclic-prefix estimate in ``EPS_APPLIED``, 2^-4 per
        LSB, 0..16. 0 applies ``EPS_FRAC`` alone. A write that would leave
-       a value above 16 is refused (section 4.4)
+       a value above 16 is refused (section 4.4). The EVM figures hold at
+       16, and section 3.5 gives the cost of 0
    * - ``TRACK_CFG``
      - 15:8
      - ``CP_LIMIT``
@@ -1172,24 +1312,28 @@ Fields not listed read as zero and ignore writes.
      - 2
      - Leak of the channel estimator's running phase sum, ``1 -
        2^-RUN_LEAK`` per outer pilot, with 0 turning the running phase off
-       (architecture specification, section 9.12)
+       (architecture specification, section 9.12). The EVM figures hold at
+       2, and section 3.5 gives the cost of 0
    * - ``TRACK_CFG``
      - 23:20
      - ``PRED_WEIGHT``
      - 0
      - Weight of the tracking loop's prediction in the channel estimator's
        running phase, in eighths of a reference pilot (architecture
-       specification, section 9.12)
+       specification, section 9.12). The EVM figures hold at 0
+       (section 3.5)
    * - ``IQ_CORRa``
      - 15:0
      - ``GAIN``
      - 0x4000
-     - Quadrature gain correction, 2^-14 per LSB, signed
+     - Quadrature gain correction, 2^-14 per LSB, signed, applied to every
+       capture read and to the listen detector's samples (section 7.2)
    * - ``IQ_CORRa``
      - 31:16
      - ``PHASE``
      - 0
-     - Quadrature phase correction, 2^-14 per LSB, signed
+     - Quadrature phase correction, 2^-14 per LSB, signed, applied with
+       ``GAIN``
 
 4.3 Shadow copy and validity
 ----------------------------
@@ -1211,9 +1355,9 @@ are pushed.
 A push with ``WINDOW_LEN = 0`` or ``NSYM = 0`` is dropped with ``BAD_JOB``. A
 job whose shadow copy has ``ANT_MASK = 0``, ``LISTEN_ANT`` outside
 ``ANT_MASK``, ``SEARCH_WIN`` odd, below 2 or above 64, ``IFO_RANGE`` above
-512, or ``CONTRAST`` at or above ``4 SEARCH_WIN`` (within the ranges of
-the fields, ``SEARCH_WIN = 2`` with ``CONTRAST`` 8 or more) is retired at
-PREROLL with
+512, ``CONTRAST`` at or above ``4 SEARCH_WIN`` (within the ranges of
+the fields, ``SEARCH_WIN = 2`` with ``CONTRAST`` 8 or more), or ``HOLDOFF
++ BACKOFF`` above 128 is retired at PREROLL with
 ``BAD_JOB`` and produces no LLRs. The two fields are in different
 registers, so the job is refused rather than a write, which would depend on
 the order in which firmware writes them.
@@ -1243,11 +1387,15 @@ as follows.
 
    * - Case
      - Outcome
-   * - ``RX_JOB`` written while eight jobs are queued
-     - The push is dropped and ``QUEUE_FULL`` set. A job leaving the queue in
-       the same cycle does not make room for it
-   * - ``RX_JOB`` written in the cycle a job leaves the queue, fewer than
-       eight queued
+   * - ``RX_JOB`` push reaching the queue while eight jobs are queued
+     - A push reaches the queue in the cycle after the access phase of its
+       write. It is dropped and ``QUEUE_FULL`` set when eight jobs are
+       queued in that cycle, and a job leaving the queue in that cycle does
+       not make room for it. A write whose access phase falls in the cycle
+       in which the head job is taken (the last cycle in which ``COUNT``
+       reads 8) is therefore accepted, and one a cycle earlier is dropped
+   * - ``RX_JOB`` push reaching the queue in the cycle a job leaves it,
+       fewer than eight queued in that cycle
      - Both happen. The pushed job goes behind every job still queued
    * - W1C write to a bit in the cycle an event sets it
      - The bit stays set
@@ -1290,8 +1438,12 @@ The block reacts to faults and exceptional cases as listed below.
    * - Push with eight jobs queued
      - Push dropped
      - ``QUEUE_FULL``, ``ERROR``
-   * - Job with a zero or out-of-range field
-     - Job dropped
+   * - Push with a zero field
+     - Push dropped
+     - ``BAD_JOB``, ``ERROR``
+   * - Job whose shadow copy has an out-of-range field or ``HOLDOFF +
+       BACKOFF`` above 128
+     - Job retired at PREROLL
      - ``BAD_JOB``, ``ERROR``
    * - Window ends with no accepted burst
      - Job retired, next job taken
@@ -1327,6 +1479,9 @@ The block reacts to faults and exceptional cases as listed below.
    * - Status not consumed before the next
      - Overwritten
      - ``STATUS_OVERWRITTEN``, ``ERROR``
+
+A push with a zero field that reaches the queue while eight jobs are
+queued is dropped with ``BAD_JOB`` alone, without ``QUEUE_FULL``.
 
 A fine search reports one outcome, taken in the order of the table: a
 search with a sample overwritten in the capture buffer is a false alarm
@@ -1465,23 +1620,22 @@ go last.
 
 Data subcarriers carry Gray-mapped square QAM with unit mean energy. Each
 axis carries ``m = B/2`` bits ``b0..b(m-1)`` on the PAM levels
-``+-1, +-3, .., +-(2^m - 1)``, scaled by ``1/sqrt(2(M-1)/3)``. Bit ``b0`` is 0
-for positive levels. For ``j >= 1``, bit ``bj`` is 0 on the outer half of
-the levels that ``b0..b(j-1)`` leave. With ``y`` the equalized value in PAM
-units, the bit metrics are
+``+-1, +-3, .., +-(2^m - 1)``, scaled by ``1/sqrt(2(M-1)/3)``. With ``y``
+the equalized value in PAM units, the bit metrics are given below, and bit
+``bj`` is 0 on the levels where its metric ``mj`` is positive.
 
 .. code-block:: text
 
    m0 = y
    mj = |m(j-1)| - 2^(m-j)      for j = 1 .. m-1
 
-so that 64QAM, for example, has ``m1 = |y| - 4`` and ``m2 = ||y| - 4| - 2``.
-
-and the LLR of bit ``bj`` is ``sat6(round(mj x W x LLR_SCALE / 32))``, where
-``round`` rounds half away from zero,
-``W = min(CSI / CSI_ref, 255/16)`` quantized down to 1/16, ``CSI = sum_a
-|H_a|^2`` of the subcarrier and ``CSI_ref`` the mean CSI over the burst's
-738 trained bins. ``sat6`` limits to -31..31.
+64QAM, for example, has ``m1 = |y| - 4`` and ``m2 = ||y| - 4| - 2``, so
+with ``b0 = 0`` and ``b1 = 1`` bit ``b2`` is 0 on level 1 and 1 on level 3.
+The LLR of bit ``bj`` is ``sat6(round(mj x W x LLR_SCALE / 32))``, where
+``round`` rounds half away from zero, ``W = min(CSI / CSI_ref, 255/16)``
+quantized down to 1/16, ``CSI = sum_a |H_a|^2`` of the subcarrier and
+``CSI_ref`` the mean CSI over the burst's 738 trained bins. ``sat6`` limits
+to -31..31.
 
 6 Lost symbols and overrun
 ==========================
@@ -1491,8 +1645,15 @@ the 825-beat skid buffer, then stalls the receive chain. A symbol whose
 samples were overwritten before they were read is lost. Its LLRs are sent as
 zeros with ``LOST`` set, so the job keeps its exact LLR count. When the
 training symbol is lost, every LLR of the job is zero with ``LOST`` set and
-``EPS_INT_VALID`` is clear. Every lost symbol sets ``OVERRUN`` and counts in
-``CNT_LOST_SYMBOL``.
+``EPS_INT_VALID`` is clear. Every symbol whose own samples were overwritten,
+the training symbol included, sets ``OVERRUN`` and counts once in
+``CNT_LOST_SYMBOL``. A data symbol sent as zeros only because the training
+symbol was lost does not count.
+
+Without backpressure no symbol is lost, with one exception. A burst
+searched late behind a false alarm, right after a one-symbol burst that was
+itself read late, can lose its training symbol to a flush block (section
+3.4).
 
 ``JOB_DONE_INFO`` describes only the last completed job. After a stall the
 skid buffer can release several short jobs within a few hundred cycles, and
@@ -1728,17 +1889,20 @@ Levels are in dB above the listening level, and each figure comes from
      - Levels that fail
    * - Reset values
      - 0, 2, 20, 30, 34, 36, 38, 45, 50, 55, 65 and 80 dB
-     - 85 dB, not detected. A third attack step is needed and the cyclic
-       prefix clips until it. Full scale at gain word 0, not detected.
-       Four attack steps are needed and the cyclic prefix clips throughout
+     - 85 dB and full scale at gain word 0, which need a third and a
+       fourth attack step. Both are acquired with the right timing,
+       integer offset and mask, but the float model finds no burst, so
+       their EVM is not judged
    * - ``MAX_STEP`` = 4
      - 0, 18, 20, 30, 38, 45, 50, 55, 65, 70 and 80 dB. Two or more steps
        fall inside the training symbol at 20, 55 and 80 dB
-     - Full scale at gain word 0, not detected as at the reset values
+     - Full scale at gain word 0, detected with an integer offset of 3
+       against 0, because the training symbol clips until the last attack
+       step
 
 The highest level acquired and decoded at the reset settings is therefore
-80 dB above the listening level, where the listen metric of the burst is
-just at the reset ``LISTEN_CFG.THRESH``. A burst at the top of the
+80 dB above the listening level, with a listen metric of 0.88 on its
+clipped cyclic prefix. A burst at the top of the
 deadband, 2 dB above ``TARGET``, clips at a few peaks and is decoded within
 the target (``make case-level_reset_02``).
 
@@ -1756,10 +1920,14 @@ listening level at the reset settings is acquired on every antenna
 The freeze of the AGC sets two further limits. While a false alarm is
 searched the gain cannot move, so a burst far above the listening level
 whose cyclic prefix begins during that search takes its attack step inside
-its training symbol once the search has failed, and is then not detected.
-Its job times out without a status. At the reset settings a burst 30 dB
-above the listening level was lost when its prefix began up to 700 samples
-after the false alarm's detection, and received from 800 samples on
+its training symbol once the search has failed. It is detected on its
+clipped cyclic prefix, and its training symbol is clipped up to the step.
+At the reset settings a burst 30 dB above the listening level was received
+when its prefix began 432 samples or more after the false alarm's
+detection, with the step up to 312 samples into the training symbol. With
+the prefix 82 samples after the detection the step came 662 samples into
+the training symbol, and the burst was acquired at the right timing with
+an integer offset of 3 against 1, so its LLRs were wrong
 (``make case-limit_search_strong``). The freeze also lasts until 256
 samples after an accepted burst, so a burst whose cyclic prefix starts
 right after a much stronger or weaker one takes its gain steps inside its
@@ -1866,14 +2034,23 @@ earlier burst took, when it took it by rule 1.
 
 Rule 2 serves a burst that has no kept estimate from before T0 - 1343. The
 oldest kept estimate holds the fewest of its samples. After the first
-PREROLL following reset it is the estimate taken 64 samples into the
-PREROLL, which ends before the cyclic prefix of every burst of that job
-(``window_start - 1279`` at the earliest), unless the job started late and
-its PREROLL was shortened (section 3.3). An estimate that does hold samples
+PREROLL following reset it is the estimate taken 64 samples after the
+restart of that PREROLL. When ``INIT_GAIN`` equals the gain word already
+held (the reset value 64 after reset), the restart is the first sample of
+the PREROLL, and the estimate ends before the cyclic prefix of every burst
+of that job (``window_start - 1279`` at the earliest), unless the job
+started late and its PREROLL was shortened (section 3.3). Any other
+``INIT_GAIN`` is loaded as a gain step, and the 64 samples count from its
+``STEP_INDEX``, ``LATENCY + 1`` samples into the PREROLL. The estimate then
+holds up to ``LATENCY + 1`` samples of the cyclic prefix of a burst whose
+T0 lies in ``window_start .. window_start + LATENCY``. An estimate that does hold samples
 of the burst's cyclic prefix carries the mean of the training symbol's tail
 over those samples. Once ``|EPS_INT|`` is 72 or more a trained subcarrier
 falls on the receiver's DC bin, and this error lowers the band around that
-bin. Rule 3 applies only before the first estimate after reset.
+bin. Rule 3 applies while the store is empty. That is the case before the
+first estimate after reset, and from the pass of a search that discarded
+every kept estimate until 64 samples after its burst has left the air,
+when the next estimate is taken.
 
 Eight kept estimates hold the estimate of rule 1 while fewer than eight
 estimates are taken between sample T0 - 1343 and the start of the search.

@@ -11,6 +11,7 @@ import traceback
 import numpy as np
 
 import bittrue as bt
+import dc_select as ds
 import numerology as nm
 import records as rc
 import registers as rg
@@ -343,6 +344,13 @@ class Checker:
         self.result(f"{name} SYNC_APPLIED of the search", published == reported,
                     f"EPS_APPLIED, CP_USED, TAG {published}, search result and tag {reported}")
 
+        if "peak_tol" in options:
+            base = self.dut_base() if job.get("after_reset") else 0
+            offset = (detection["peak_index"] - (burst["t0"] - base) + 2 ** 31) % 2 ** 32 - 2 ** 31
+            self.result(f"{name} listen peak", abs(offset) <= options["peak_tol"],
+                        f"peak {detection['peak_index']}, T0 {offset:+d} "
+                        f"(tolerance {options['peak_tol']})")
+
         flag = job.get("cp_used", options.get("cp_used"))
         if flag is not None:
             self.result(f"{name} CP_USED as the case sets", status["cp_used"] == int(bool(flag)),
@@ -430,29 +438,33 @@ class Checker:
 
     def check_reads(self, options):
         reads, _, _ = self.apb()
-        for register, bounds in options.items():
+        for register, entries in options.items():
             address = rg.ADDRESS[register]
             values = [r["data"] for r in reads if r["addr"] == address]
-            if not values:
-                self.result(f"read {register}", False, "never read")
-                continue
-            position = bounds.get("read", -1)
-            if not -len(values) <= position < len(values):
-                self.result(f"read {register}", False, f"read {position} of {len(values)} missing")
-                continue
-            value = values[position]
-            field = bounds.get("field")
-            if field:
-                value = rg.unpack(register, value)[field]
-            ok = True
-            if "eq" in bounds:
-                ok &= value == bounds["eq"]
-            if "min" in bounds:
-                ok &= value >= bounds["min"]
-            if "max" in bounds:
-                ok &= value <= bounds["max"]
-            self.result(f"read {register}{'.' + field if field else ''}", ok,
-                        f"{value} against {bounds}")
+            for bounds in entries if isinstance(entries, list) else [entries]:
+                self.check_read(register, values, bounds)
+
+    def check_read(self, register, values, bounds):
+        if not values:
+            self.result(f"read {register}", False, "never read")
+            return
+        position = bounds.get("read", -1)
+        if not -len(values) <= position < len(values):
+            self.result(f"read {register}", False, f"read {position} of {len(values)} missing")
+            return
+        value = values[position]
+        field = bounds.get("field")
+        if field:
+            value = rg.unpack(register, value)[field]
+        ok = True
+        if "eq" in bounds:
+            ok &= value == bounds["eq"]
+        if "min" in bounds:
+            ok &= value >= bounds["min"]
+        if "max" in bounds:
+            ok &= value <= bounds["max"]
+        self.result(f"read {register}{'.' + field if field else ''}", ok,
+                    f"{value} against {bounds}")
 
     def check_snapshot(self, options):
         """SYNC_* reads after a lone SYNC_TIMING read belong to one burst."""
@@ -1547,15 +1559,17 @@ class Checker:
         if "preroll_from" in jobs[position]:
             history = max(history, int(jobs[position]["preroll_from"]) - base)
         replay.preroll(history, start)
-        listen_y, delayed = replay.listen_samples(max(history, 0), start + job["window_len"]
-                                                  + listen_cfg["HOLDOFF"] + 1)
+        listen_y, delayed, delayed_clip = rf.listen_inputs(
+            None, clip, registers, history, start + job["window_len"] + listen_cfg["HOLDOFF"] + 1,
+            replay)
         peaks = rf.listen(listen_y, start, start + job["window_len"],
                           listen_cfg["THRESH"] / 65536.0, listen_cfg["HOLDOFF"], history,
-                          delayed=delayed, with_candidate=True)
+                          delayed=delayed, with_candidate=True, delayed_clip=delayed_clip,
+                          pair_weight=rf.pair_weights(rec["gain"]))
         found = []
         for t0, metric, candidate in peaks:
             front = replay.choose(t0)
-            y = rf.dcf.burst_samples(rec, front)
+            y = rf.iq_correct(rf.dcf.burst_samples(rec, front), rf.iq_corrections(registers))
             mask = rf.search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
             sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
                                   fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
@@ -1868,6 +1882,110 @@ class Checker:
         bt_backend_check.check(self, options)
 
     # -------------------------------------------------------------------------
+    # Fine search against the bit-true engine
+    # -------------------------------------------------------------------------
+    def check_fine_bittrue(self, options):
+        """METRIC_PEAK and SYNC_POWERx of each job against the bit-true fine engine on
+        the recorded samples conditioned as the interface specification (section 7.2)
+        gives, with the bit-true DC estimate and the gain log of the searched T0."""
+        _, syncs, _ = self.apb()
+        rec = self.rf()
+        if rec["sample"][0] != 0:
+            raise rc.RecordError("rec_rf.txt does not start at stimulus sample 0")
+        registers = self.case["registers"]
+        rx_cfg = registers["RX_CFG"]
+        fine_cfg = registers["FINE_CFG"]
+        scaled = bool(registers["AGC_CFG"].get("DC_SCALED", 0))
+        metric_tol = float(options.get("metric_tol", 0.02))
+        power_tol = float(options.get("power_tol", 0.02))
+        for index in options.get("jobs", [0]):
+            job = self.case["jobs"][index]
+            name = f"fine_bittrue job {index}"
+            found = [s for s in syncs if s["tag"] == job["tag"]]
+            if not found:
+                self.result(name, False, f"no SYNC snapshot with tag {job['tag']}")
+                continue
+            status = found[0]
+            detection, request, _ = self.searched_detection(status)
+            t0 = detection["peak_index"]
+            preroll = int(job.get("preroll_from", job["window_start"] - nm.PREROLL))
+            burst = {"t0": t0, "nsym": int(job["nsym"]), "preroll": preroll,
+                     "window_start": int(job["window_start"])}
+            chosen = ds.run(rec, self.case, [burst], exact=True)
+            if not chosen:
+                self.result(name, False, f"DC replay chose no estimate for T0 {t0}")
+                continue
+            front = chosen[0]
+            log = front["log"]
+            y_re = np.zeros(rec["raw_re"].shape, dtype=np.int64)
+            y_im = np.zeros(rec["raw_im"].shape, dtype=np.int64)
+            clip = np.zeros(rec["raw_re"].shape, dtype=bool)
+            for a in range(nm.NUM_ANT):
+                corr = registers[f"IQ_CORR{a}"]
+                dc = (front["dc"][2 * a], front["dc"][2 * a + 1])
+                y_re[a], y_im[a], clip[a] = bt.condition(
+                    rec["raw_re"][a], rec["raw_im"][a], dc, rg.signed(corr["GAIN"], 16),
+                    rg.signed(corr["PHASE"], 16), index=rec["sample"], log=log,
+                    dc_scaled=scaled)
+            model = bt.fine_search(y_re, y_im, clip, 0, t0, rx_cfg["SEARCH_WIN"],
+                                   request["ant_mask"], fine_cfg["THRESH"],
+                                   fine_cfg["DEAD_SHIFT"], fine_cfg["SAT_LIMIT"],
+                                   rf.acq_tune(registers)["CONTRAST"], bool(log),
+                                   log[-1][0] if log else 0)
+            steps = ", ".join(f"{i} ({db:+d})" for i, db in log)
+            print(f"INFO {name}: T0 {t0}, gain log {steps or 'empty'}, model timing "
+                  f"{model['timing_index']}, status timing {status['timing_index']}")
+            expected = model["metric_peak"]
+            error = (status["metric_peak"] - expected) / max(expected, 1)
+            self.result(f"{name} METRIC_PEAK", abs(error) <= metric_tol,
+                        f"{status['metric_peak']} vs {expected} ({100 * error:+.2f} %, "
+                        f"tolerance {100 * metric_tol:.1f} %)")
+            for a in range(nm.NUM_ANT):
+                if not (request["ant_mask"] >> a) & 1:
+                    continue
+                expected = model["power"][a]
+                error = (status["power"][a] - expected) / max(expected, 1)
+                self.result(f"{name} POWER{a}", abs(error) <= power_tol,
+                            f"{status['power'][a]} vs {expected} ({100 * error:+.2f} %, "
+                            f"tolerance {100 * power_tol:.1f} %)")
+
+    # -------------------------------------------------------------------------
+    # Late jobs
+    # -------------------------------------------------------------------------
+    def check_late_history(self, options):
+        """Jobs pushed late, one per reset, each PREROLL starting at its preroll_from.
+        No detection may lie within 1,024 samples of the start of capture, no search
+        may pass, and every search of the job counts in CNT_FALSE_ALARM."""
+        rises = [cycle for cycle, level in rc.read_reset(self.outdir) if level == "high"]
+        records = self.acq()
+        reads, _, _ = self.apb()
+        alarms = [r for r in reads if r["addr"] == rg.ADDRESS["CNT_FALSE_ALARM"]]
+        jobs = self.case["jobs"]
+        if len(rises) != len(jobs):
+            raise rc.RecordError(f"{len(rises)} reset releases for {len(jobs)} jobs")
+        for k, job in enumerate(jobs):
+            name = f"late_history job {k}"
+            low = rises[k]
+            high = rises[k + 1] if k + 1 < len(rises) else float("inf")
+            own = [r for r in records if low <= r["cycle"] < high]
+            capture = (int(job["preroll_from"]) - int(job.get("sample_base", 0))) % 2 ** 32
+            leads = [(r["peak_index"] - capture) % 2 ** 32 for r in own if r["kind"] == "D"]
+            early = [lead for lead in leads if lead < nm.N or lead >= 2 ** 31]
+            self.result(f"{name} detections after a symbol of capture", not early,
+                        f"{len(leads)} detections, earliest "
+                        f"{min(leads) if leads else '-'} samples after capture start")
+            searches = sum(1 for r in own if r["kind"] == "S")
+            failed = sum(1 for r in own if r["kind"] == "F" and not r["pass"])
+            passed = sum(1 for r in own if r["kind"] == "F" and r["pass"])
+            counted = [r["data"] for r in alarms if low <= r["cycle"] < high]
+            if not counted:
+                self.result(f"{name} CNT_FALSE_ALARM", False, "not read")
+                continue
+            self.result(f"{name} CNT_FALSE_ALARM", passed == 0 and counted[-1] == failed,
+                        f"{counted[-1]} false alarms, {failed} failed and {passed} passed "
+                        f"of {searches} searches")
+
+    # -------------------------------------------------------------------------
     # Run
     # -------------------------------------------------------------------------
     def run(self):
@@ -1893,7 +2011,8 @@ class Checker:
                  ("dc_power", self.check_dc_power),
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
                  ("backend", self.check_backend), ("figures", self.check_figures),
-                 ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate)]
+                 ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate),
+                 ("late_history", self.check_late_history), ("fine_bittrue", self.check_fine_bittrue)]
         table.append(("evm_float", self.check_evm_float))
         known = {key for key, _ in table}
         for key in checks:

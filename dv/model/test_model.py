@@ -255,6 +255,121 @@ def test_cp_fraction():
            f"rms error {rms['eps_applied']:.4f} applied, {rms['eps_frac']:.4f} eps_frac")
 
 
+# -----------------------------------------------------------------------------
+# Listen detector rules
+# -----------------------------------------------------------------------------
+def listen_peak(y, t0, **options):
+    """Listen peak nearest to t0 of one antenna's samples, with its correlation."""
+    peaks = rf.listen(y, t0 - 600, t0 + 600, 0.5, 32, 0, with_gamma=True, **options)
+    if not peaks:
+        return None
+    return min(peaks, key=lambda peak: abs(peak[0] - t0))
+
+
+def test_listen_iq():
+    imbalance = [[0.56, 0.5], [1.8, -0.7], [0.9, -0.95], [1.3, 0.0]]
+    case = base_case(eps=2.31, snr_db=44, level_dbfs=-20, iq_imbalance=imbalance)
+    re, im, truth = received(case, 5)
+    cfg = {}
+    for a, (alpha, beta) in enumerate(imbalance):
+        cfg[f"IQ_CORR{a}"] = {"GAIN": round(2 ** 14 / alpha) & 0xFFFF,
+                              "PHASE": round(-beta / alpha * 2 ** 14) & 0xFFFF}
+    factors = rf.iq_corrections(cfg)
+    raw = (re + 1j * im).astype(complex)
+    corrected = rf.iq_correct(raw, factors)
+    t0 = truth[0]["t0"]
+    frac = truth[0]["eps_frac"]
+    errors = {}
+    for name, samples in (("corrected", corrected[0]), ("raw", raw[0])):
+        peak = listen_peak(samples, t0)
+        errors[name] = 1.0 if peak is None else \
+            abs(rf.wrap_turn(np.angle(peak[2]) / (2 * np.pi) - frac))
+    result("listen correlation on I/Q corrected samples follows the offset",
+           errors["corrected"] < 0.002 and errors["raw"] > 0.005,
+           f"angle error {errors['corrected']:.4f} corrected, {errors['raw']:.4f} raw")
+    identity = rf.iq_corrections({})
+    result("reset IQ_CORRa leaves the samples alone",
+           np.array_equal(rf.iq_correct(raw, identity), raw) and
+           abs(factors[1][1] - 0.7 / 1.8) < 1e-4, f"{factors}")
+
+
+def test_listen_clipped_pairs():
+    case = base_case(eps=0.3, snr_db=40)
+    re, im, truth = received(case, 6)
+    y = (re[0] + 1j * im[0]).astype(complex)
+    t0 = truth[0]["t0"]
+
+    # The prefix's first 69 samples clipped at a gain 41 dB above the final one
+    clipped = np.arange(t0 - 1279, t0 - 1210)
+    y[clipped] = np.sign(y[clipped].real) * 2047 * 10 ** (-41 / 20) + \
+        1j * np.sign(y[clipped].imag) * 2047 * 10 ** (-41 / 20)
+    delayed_clip = np.zeros(y.size, dtype=bool)
+    delayed_clip[clipped + nm.N] = True
+    # The step 3 dB down late in the training symbol weighs the later pairs less
+    weight = np.ones(y.size)
+    weight[t0 - 206:] = 0.5
+    squares = listen_peak(y, t0, pair_weight=weight)
+    product = listen_peak(y, t0, delayed_clip=delayed_clip, pair_weight=weight)
+    result("clipped pairs weighed by the product of magnitudes keep the listen peak on T0",
+           product is not None and abs(product[0] - t0) <= 1 and
+           squares is not None and squares[0] - t0 >= 2,
+           f"peak {product and product[0] - t0:+d} with the rule, "
+           f"{squares and squares[0] - t0:+d} with the mean of squares")
+
+    # Full scale on both samples of every pair keeps the metric at most 1
+    stuck = np.full(4000, 2047 + 2047j)
+    flags = np.zeros(stuck.size, dtype=bool)
+    flags[nm.N:] = True
+    peaks = rf.listen(stuck, 1400, 3000, 0.5, 32, 0, delayed_clip=flags)
+    top = max((metric for _, metric in peaks), default=0.0)
+    result("a stretch stuck at full scale keeps |Gamma| within Phi", 0.9 < top <= 1.0,
+           f"metric {top:.4f}")
+    mag = rf.clip_magnitude(np.array([3 + 4j, -5 + 0j, 1 - 1j]))
+    result("clipped-pair magnitude between |x| and 9.2 % above",
+           np.all(mag >= np.abs([3 + 4j, -5, 1 - 1j]) - 1e-12) and
+           np.all(mag <= 1.0925 * np.abs([3 + 4j, -5, 1 - 1j])), f"{mag}")
+
+
+def test_listen_history():
+    rng = np.random.default_rng(8)
+    n = 6000
+    sigma = 4.0
+    error = 4.0 + 0.5j
+    noise = sigma * (rng.standard_normal(n) + 1j * rng.standard_normal(n)) / np.sqrt(2)
+    y = noise + error
+    capture = 1000
+    peaks = rf.listen(y, capture, n - 100, 0.2, 32, capture)
+    first = peaks[0][0] if peaks else None
+    expected = abs(error) ** 2 / (sigma ** 2 + abs(error) ** 2)
+    late = [metric for t, metric in peaks if t > capture + nm.N + nm.CP]
+    result("no listen peak within 1,024 samples of the start of capture",
+           first is not None and first >= capture + nm.N,
+           f"first peak {first and first - capture} samples after capture")
+    result("DC error common to both samples sets the noise metric",
+           bool(late) and abs(np.median(late) - expected) < 0.08,
+           f"median {np.median(late) if late else 0:.3f}, expected {expected:.3f}")
+
+    case = base_case(snr_db=30)
+    re, im, truth = received(case, 9)
+    y = (re[0] + 1j * im[0]).astype(complex)
+    t0 = truth[0]["t0"]
+    detected = {lead: bool(rf.listen(y, t0 - 50, t0 + 50, 0.5, 32, t0 - lead))
+                for lead in (1150, 1090)}
+    result("a burst is detected with capture started 1,150 samples before T0, "
+           "not 1,090", detected[1150] and not detected[1090], f"{detected}")
+
+    # A detection whose search reaches before the start of capture is a false alarm
+    cfg = registers()
+    cfg["LISTEN_CFG"]["THRESH"] = 0x1800
+    y4 = (re + 1j * im).astype(complex)
+    outcome = {lead: rf.acquire(y4, None, t0 - 100, 200, cfg, t0 - lead) is not None
+               for lead in (1045, 1100)}
+    peaks = rf.listen(y4[0], t0 - 100, t0 + 100, 0x1800 / 65536.0, 32, t0 - 1045)
+    result("a search reaching before the start of capture fails",
+           bool(peaks) and outcome[1100] and not outcome[1045],
+           f"accepted {outcome}, {len(peaks)} listen peaks with capture 1,045 before T0")
+
+
 def test_genie():
     gains = [[0.9, 0.3], [-0.2, 0.7], [0.5, -0.6], [-0.8, -0.4]]
     flat = {"type": "flat", "gains": gains}
@@ -1242,6 +1357,9 @@ def main():
         test_fine_metric()
         test_offsets()
         test_cp_fraction()
+        test_listen_iq()
+        test_listen_clipped_pairs()
+        test_listen_history()
         test_genie()
         test_clocked_genie()
         test_walk_runs()

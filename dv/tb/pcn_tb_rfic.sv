@@ -42,6 +42,16 @@ module pcn_tb_rfic
   real         stuck_re[NumAnt];
   real         stuck_im[NumAnt];
 
+  // quadrature imbalance of each antenna, q' = alpha q + beta i
+  real         iq_alpha[NumAnt];
+  real         iq_beta[NumAnt];
+
+  // stretches of one antenna taken at a higher RFIC gain than the gain word
+  int          boost_ant[$];
+  int          boost_from[$];
+  int          boost_to[$];
+  real         boost_linear[$];
+
   // bursts after multipath, antenna by antenna, end to end in one array
   int          burst_start[$];
   int          burst_span[$];
@@ -212,7 +222,11 @@ module pcn_tb_rfic
     drift_origin  = 0;
     seed_value    = 1;
     carrier_phase = 0.0;
-    for (int a = 0; a < NumAnt; a++) ant_state[a] = ANT_GOOD;
+    for (int a = 0; a < NumAnt; a++) begin
+      ant_state[a] = ANT_GOOD;
+      iq_alpha[a]  = 1.0;
+      iq_beta[a]   = 0.0;
+    end
 
     fd = $fopen({outdir, "/channel.txt"}, "r");
     if (fd == 0) begin
@@ -279,6 +293,28 @@ module pcn_tb_rfic
             tone_start.push_back(start);
             tone_stop.push_back(stop);
             for (int a = 0; a < NumAnt; a++) tone_phase.push_back(value[2+a]);
+          end
+          count = 2;
+        end
+        "iq": begin
+          count = $sscanf(line, "%s %d %f %f", key, number, value[0], value[1]);
+          if (count != 4 || number < 0 || number >= NumAnt) begin
+            tb_fail({"channel.txt: bad iq line: ", line});
+          end else begin
+            iq_alpha[number] = value[0];
+            iq_beta[number]  = value[1];
+          end
+          count = 2;
+        end
+        "boost": begin
+          count = $sscanf(line, "%s %d %d %d %f", key, number, start, stop, value[0]);
+          if (count != 5 || number < 0 || number >= NumAnt || stop < start) begin
+            tb_fail({"channel.txt: bad boost line: ", line});
+          end else begin
+            boost_ant.push_back(number);
+            boost_from.push_back(start);
+            boost_to.push_back(stop);
+            boost_linear.push_back(10.0 ** (value[0] / 20.0));
           end
           count = 2;
         end
@@ -437,6 +473,12 @@ module pcn_tb_rfic
           re[a] += first * extra_rms[k] / $sqrt(2.0);
           im[a] += second * extra_rms[k] / $sqrt(2.0);
         end
+      end
+      for (int a = 0; a < NumAnt; a++) im[a] = iq_alpha[a] * im[a] + iq_beta[a] * re[a];
+      for (int k = 0; k < boost_ant.size(); k++) begin
+        if (n < boost_from[k] || n >= boost_to[k]) continue;
+        re[boost_ant[k]] *= boost_linear[k];
+        im[boost_ant[k]] *= boost_linear[k];
       end
       for (int a = 0; a < NumAnt; a++) begin
         case (ant_state[a])
