@@ -4572,10 +4572,8 @@ ps, of the units laid out with the constraints above by ``make pnr`` with
 ``PNR_CORES=3``, as ``make pnr-table`` judged them. Every net was routed,
 the router reported no design-rule violation, and every clear or set driven
 by the reset carried a recovery and a removal check at both corners. ``make
-eq-<unit>`` proved each of these routed netlists equal to its RTL.
-``pcn_listen``, ``pcn_capture`` and ``pcn_sequencer`` have not yet been laid
-out with these constraints, so ``make sta-top`` has not yet run on the
-whole block.
+eq-<unit>`` proved each of these routed netlists equal to its RTL. All 19
+units met at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -4609,6 +4607,20 @@ whole block.
      - +1,136 / +125
      - +632 / +8
      - +1,255 / +112
+   * - ``pcn_sequencer``
+     - 53,011
+     - 10,178
+     - +141 / +16
+     - +550 / +55
+     - +551 / +6
+     - +984 / +68
+   * - ``pcn_listen``
+     - 37,366
+     - 3,720
+     - +991 / +30
+     - +1,270 / +59
+     - +1,360 / +9
+     - +1,360 / +76
    * - ``pcn_mrc``
      - 21,268
      - 3,670
@@ -4665,6 +4677,13 @@ whole block.
      - +1,158 / +64
      - +1,318 / +14
      - +1,318 / +61
+   * - ``pcn_capture``
+     - 4,156
+     - 658
+     - +575 / +22
+     - +1,086 / +115
+     - +758 / +11
+     - +1,244 / +100
    * - ``pcn_csr``
      - 4,204
      - 927
@@ -4704,13 +4723,101 @@ whole block.
 ``pcn_specbuf`` keeps a hold margin of 20 ps in its repair before routing.
 With the default 10 ps, one write-data path into a macro ended 0.5 ps short
 of hold at the fast corner, and the second layout met it at +6 ps. The
-longest proof of equivalence among these units took 375 s
-(``pcn_chest``).
+longest proof of equivalence took 375 s (``pcn_chest``).
 
-The whole design of release 1.1 synthesized to 690,483 cells, 135,861 of
-them flip-flops, and 154,121 um^2 with a worst slack of +480 ps before
-layout (``make synth``), with the constraints of that release. ``make
-synth`` has not been run with the constraints above.
+``make sta-top`` timed the 21 unit instances together, with the top-level
+clock tree and wires modelled as in section 10.3. The table gives the worst
+slack in ps at each corner. Every clear or set that the reset releases
+carried a recovery and a removal check (13,569 at each corner), except the
+two stages of the synchronizer behind the false path of the reset pin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Corner
+     - Setup
+     - Hold
+     - Recovery
+     - Removal
+     - Top-level latency
+   * - Slow (WC)
+     - +331
+     - +14
+     - +1,262
+     - +231
+     - 1,076
+   * - Fast (BC)
+     - +814
+     - +4
+     - +2,064
+     - +86
+     - 486
+
+The worst setup path at the slow corner runs between units, from the
+sequencer's job register (``u_sequencer/job_q``) into the search sequencers
+of ``pcn_fine_sync``. At the fast corner the worst setup path is the APB
+read from ``paddr_i`` to ``prdata_o``. The worst hold at both corners is
+the RFIC input into the top level's own input registers (``rf_i_i`` to
+``rf_sample_q``), which have no hold repair before the top level is laid
+out. Among paths that enter or leave a unit, the worst hold is +98 ps at
+the slow corner and +38 ps at the fast one, both from the APB write data
+into ``pcn_csr``.
+
+The next table gives each clock gate of the top level with the units it
+drives, its source latency and delay as modelled, and the worst slack of
+its enable, in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 14 14 14 14
+
+   * - Gate
+     - Units
+     - Slow corner latency / delay
+     - Slow corner setup
+     - Slow corner hold
+     - Fast corner setup
+     - Fast corner hold
+   * - ``u_gate_frontend``
+     - 1
+     - 791 / 99
+     - +1,142
+     - +608
+     - +1,958
+     - +302
+   * - ``u_gate_listen``
+     - 1
+     - 775 / 73
+     - +1,222
+     - +658
+     - +1,995
+     - +304
+   * - ``u_gate_fine``
+     - 5
+     - 0 / 443
+     - +799
+     - +1,417
+     - +1,827
+     - +647
+   * - ``u_gate_receive``
+     - 6
+     - 310 / 377
+     - +1,150
+     - +1,125
+     - +2,005
+     - +509
+   * - ``u_gate_backend``
+     - 5
+     - 467 / 261
+     - +1,312
+     - +968
+     - +2,077
+     - +440
+
+With the constraints above, the whole design synthesizes to 698,787 cells,
+135,551 of them flip-flops, and 154,084 um^2 with a worst slack of +418 ps
+and no negative slack before layout (``make synth``).
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
 lane accumulators (10,496 bits), the two stream queues (8,192 bits) and the
