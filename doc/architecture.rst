@@ -4444,7 +4444,7 @@ of macros get 30 %. The ports of ``pcn_condition``,
 ``pcn_condition_search``, ``pcn_reader`` and ``pcn_sequencer`` carry the
 burst's gain log, which gives them 4,061, 4,289, 8,070 and 9,625 pins, more
 than the edge of such a die holds. These four keep a compact core inside a
-margin of 15, 29, 67 and 62 um, so that the die edge holds about 15 % more
+margin of 15, 24, 67 and 62 um, so that the die edge holds about 15 % more
 pin positions than the unit has pins. The reader's core is at 30 %,
 because all its port nets cross the core edge. A core that filled the
 larger die would spread the registers, and the clock tree would grow with
@@ -4527,10 +4527,12 @@ by its routed netlist and its extracted parasitics, the four search-port
 instances by ``pcn_condition_search``, and the whole is timed with the
 block's constraints in one mode per corner. The run reports the worst
 setup, hold, recovery and removal slack at each corner, the worst paths
-that enter or leave a unit, and every clear or set driven by a released
-reset that carries no check. It fails on negative slack of any kind, a
-missing line, or an unchecked clear outside the synchronizer, whose own two
-stages sit behind the false path of the reset pin.
+that enter or leave a unit, the worst setup and hold path into the enable
+of each of the five clock gates, and every clear or set driven by a
+released reset that carries no check. It fails on negative slack of any
+kind, a missing line, a gate that clocks a unit without both enable checks,
+or an unchecked clear outside the synchronizer, whose own two stages sit
+behind the false path of the reset pin.
 
 The top level has no layout yet, so its clock tree and wires are modelled:
 
@@ -4538,12 +4540,23 @@ The top level has no layout yet, so its clock tree and wires are modelled:
   instance has a clock of its own at the cells that its clock port drives,
   with a source latency chosen so that the middle of its registers'
   latency meets that of the unit with the longest tree at the slow corner.
-  The top level's registers, clock gates and ports are clocked at that
-  latency too. The tree is taken as a chain of buffers, so at the fast
-  corner every latency of the top level is scaled by the ratio of the two
-  corners' latencies in the longest tree. The skew within each unit's
-  tree and the difference in its ratio between the corners remain in the
-  analysis.
+  The top level's registers and ports are clocked at that latency too. The
+  tree is taken as a chain of buffers, so at the fast corner every latency
+  of the top level is scaled by the ratio of the two corners' latencies in
+  the longest tree. The skew within each unit's tree and the difference in
+  its ratio between the corners remain in the analysis.
+* A clock gate of the top level lies in the tree ahead of the units it
+  drives, so its clock pin sees the edge before their clock ports do. Each
+  gate has a clock of its own at its clock pin. Its source latency is that
+  of a unit it drives less the gate's delay and the wires to that unit's
+  clock cells at that corner, taken for the unit that needs the edge
+  first. The branches behind the gate delay the other units. The enable of a gate is
+  launched by registers at about the latency of the tree's leaves, so
+  clocking the gate at that latency would have been optimistic for setup
+  and pessimistic for hold by the tree of its unit and the gate's delay.
+  The gate drives its units' clock cells directly in the netlist, and its
+  delay is timed at that load. A root delay common to every clock keeps
+  each branch at or after the block's clock pin, and it changes no slack.
 * The top level's own wires have no parasitics. A net that crosses a
   unit's edge is timed with the wiring that the unit's extraction holds,
   where the timer can join it to the net's driver, and its other pins load
@@ -4559,11 +4572,8 @@ ps, of the units laid out with the constraints above by ``make pnr`` with
 ``PNR_CORES=3``, as ``make pnr-table`` judged them. Every net was routed,
 the router reported no design-rule violation, and every clear or set driven
 by the reset carried a recovery and a removal check at both corners. ``make
-eq-<unit>`` proved each of these routed netlists equal to its RTL.
-``pcn_listen``, ``pcn_capture``, ``pcn_frontend``, ``pcn_condition``,
-``pcn_condition_search``, ``pcn_sequencer`` and ``pcn_reader`` have not yet
-been laid out with these constraints, so ``make sta-top`` has not yet run on
-the whole block.
+eq-<unit>`` proved each of these routed netlists equal to its RTL. All 19
+units met at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -4597,6 +4607,20 @@ the whole block.
      - +1,136 / +125
      - +632 / +8
      - +1,255 / +112
+   * - ``pcn_sequencer``
+     - 53,011
+     - 10,178
+     - +141 / +16
+     - +550 / +55
+     - +551 / +6
+     - +984 / +68
+   * - ``pcn_listen``
+     - 37,366
+     - 3,720
+     - +991 / +30
+     - +1,270 / +59
+     - +1,360 / +9
+     - +1,360 / +76
    * - ``pcn_mrc``
      - 21,268
      - 3,670
@@ -4625,6 +4649,41 @@ the whole block.
      - +1,367 / +60
      - +1,413 / +9
      - +1,413 / +60
+   * - ``pcn_condition``
+     - 22,414
+     - 1,502
+     - +829 / +30
+     - +1,458 / +57
+     - +1,309 / +13
+     - +1,475 / +54
+   * - ``pcn_reader``
+     - 17,321
+     - 5,097
+     - +1,247 / +37
+     - +1,383 / +159
+     - +1,501 / +15
+     - +1,501 / +71
+   * - ``pcn_condition_search``
+     - 17,242
+     - 1,443
+     - +763 / +3
+     - +1,479 / +26
+     - +1,271 / +12
+     - +1,488 / +39
+   * - ``pcn_frontend``
+     - 13,400
+     - 1,110
+     - +1,089 / +21
+     - +1,158 / +64
+     - +1,318 / +14
+     - +1,318 / +61
+   * - ``pcn_capture``
+     - 4,156
+     - 658
+     - +575 / +22
+     - +1,086 / +115
+     - +758 / +11
+     - +1,244 / +100
    * - ``pcn_csr``
      - 4,204
      - 927
@@ -4664,13 +4723,101 @@ the whole block.
 ``pcn_specbuf`` keeps a hold margin of 20 ps in its repair before routing.
 With the default 10 ps, one write-data path into a macro ended 0.5 ps short
 of hold at the fast corner, and the second layout met it at +6 ps. The
-longest proof of equivalence among these units took 375 s
-(``pcn_chest``).
+longest proof of equivalence took 375 s (``pcn_chest``).
 
-The whole design of release 1.1 synthesized to 690,483 cells, 135,861 of
-them flip-flops, and 154,121 um^2 with a worst slack of +480 ps before
-layout (``make synth``), with the constraints of that release. ``make
-synth`` has not been run with the constraints above.
+``make sta-top`` timed the 21 unit instances together, with the top-level
+clock tree and wires modelled as in section 10.3. The table gives the worst
+slack in ps at each corner. Every clear or set that the reset releases
+carried a recovery and a removal check (13,569 at each corner), except the
+two stages of the synchronizer behind the false path of the reset pin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Corner
+     - Setup
+     - Hold
+     - Recovery
+     - Removal
+     - Top-level latency
+   * - Slow (WC)
+     - +331
+     - +14
+     - +1,262
+     - +231
+     - 1,076
+   * - Fast (BC)
+     - +814
+     - +4
+     - +2,064
+     - +86
+     - 486
+
+The worst setup path at the slow corner runs between units, from the
+sequencer's job register (``u_sequencer/job_q``) into the search sequencers
+of ``pcn_fine_sync``. At the fast corner the worst setup path is the APB
+read from ``paddr_i`` to ``prdata_o``. The worst hold at both corners is
+the RFIC input into the top level's own input registers (``rf_i_i`` to
+``rf_sample_q``), which have no hold repair before the top level is laid
+out. Among paths that enter or leave a unit, the worst hold is +98 ps at
+the slow corner and +38 ps at the fast one, both from the APB write data
+into ``pcn_csr``.
+
+The next table gives each clock gate of the top level with the units it
+drives, its source latency and delay as modelled, and the worst slack of
+its enable, in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 14 14 14 14
+
+   * - Gate
+     - Units
+     - Slow corner latency / delay
+     - Slow corner setup
+     - Slow corner hold
+     - Fast corner setup
+     - Fast corner hold
+   * - ``u_gate_frontend``
+     - 1
+     - 791 / 99
+     - +1,142
+     - +608
+     - +1,958
+     - +302
+   * - ``u_gate_listen``
+     - 1
+     - 775 / 73
+     - +1,222
+     - +658
+     - +1,995
+     - +304
+   * - ``u_gate_fine``
+     - 5
+     - 0 / 443
+     - +799
+     - +1,417
+     - +1,827
+     - +647
+   * - ``u_gate_receive``
+     - 6
+     - 310 / 377
+     - +1,150
+     - +1,125
+     - +2,005
+     - +509
+   * - ``u_gate_backend``
+     - 5
+     - 467 / 261
+     - +1,312
+     - +968
+     - +2,077
+     - +440
+
+With the constraints above, the whole design synthesizes to 698,787 cells,
+135,551 of them flip-flops, and 154,084 um^2 with a worst slack of +418 ps
+and no negative slack before layout (``make synth``).
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
 lane accumulators (10,496 bits), the two stream queues (8,192 bits) and the
