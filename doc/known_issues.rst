@@ -21,8 +21,8 @@ figures are from ``make test``, except for those of the stress streams and
 of the long EVM statistics, which are from ``make test-stress-long`` and
 ``make test-evm-stats-long``. Both ran on the RTL of release 1.1 with the
 reference model of that release, except for the entries of
-``limit_search_strong`` and of the levels of 85 dB and full scale, which
-were run on the current RTL with that model.
+``limit_search_strong`` and ``level_step4_fs``, which were run on the
+current RTL with the current model.
 
 .. list-table::
    :header-rows: 1
@@ -59,21 +59,13 @@ were run on the current RTL with that model.
        where the word widths of the receive side show.
 
        ``fails: evm job 0 vs float``
-   * - ``test:case-level_reset_85``, ``test:case-level_reset_fs``,
-       ``test:case-level_step4_fs``
-     - A burst 85 dB above the listening level needs a third attack
-       step, and one at full scale at gain word 0 needs four, so the
-       cyclic prefix clips until the last attack. The listen detector
-       finds these bursts on the clipped prefix, because a clipped pair
-       weighs by the product of its magnitudes (architecture
-       specification, section 9.4.2). At the reset settings both are
-       acquired with timing error 2, the right integer offset and mask
-       0xF, and the only failing check is the EVM against the float model
-       of release 1.1, which finds no burst. With ``MAX_STEP`` = 4 the
+   * - ``test:case-level_step4_fs``
+     - A burst at full scale at gain word 0 with ``MAX_STEP`` = 4. The
        training symbol clips until the last attack, and the integer
-       offset is 3 against 0.
+       offset is 3 against 0, as in the float model (EVM 12.07 dB against
+       15.12 dB). Timing error 2 and mask 0xF.
 
-       ``fails: TBD``
+       ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``
    * - ``test:case-dc_attack_fixed``
      - With ``DC_SCALED`` clear, the estimate taken at the listening gain
        keeps noise of about 16 LSB per component, which is subtracted at
@@ -110,12 +102,14 @@ were run on the current RTL with that model.
        662 samples into the training symbol, after the search. It is
        detected at T0 on its clipped prefix and passes the fine search,
        but its integer offset is 3 against 1, and the bit error rate is
-       0.50. The float model finds no burst. The integer-offset search has
-       no guard against a training symbol clipped on most of its samples.
-       Jobs 2 to 4, with the step 312 to 12 samples into the training
-       symbol, are received.
+       0.50. The float model acquires it at the same timing with the same
+       integer offset of 3 (EVM 15.59 dB, as the design). The
+       integer-offset search has no guard against a training symbol
+       clipped on most of its samples. Jobs 2 to 4, with the step 312 to
+       12 samples into the training symbol, are received.
 
-       ``fails: TBD``
+       ``fails: sync job 1 eps_int``, ``fails: sync job 1 total offset``,
+       ``fails: ber job 1``
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360. Such a

@@ -435,7 +435,10 @@ and knows no more of the DC than the design does. It compensates every
 gain step of a training symbol with the gain word recorded for each sample.
 A case with ``"float_clips": "final_gain"`` also has the float model count
 a clip only when the gain 1,023 samples later is the same, so that only
-clips at the gain a burst is received with exclude an antenna. By default
+clips at the gain a burst is received with exclude an antenna. The rule
+applies to the fine search alone: the listen detector's clipped pairs and
+its ``cp_clip`` flag take every raw clip, as in the architecture
+specification (sections 9.4.2 and 9.4.6). By default
 every clip of the training symbol counts, as in interface specification
 section 3.6. Its listen detector starts its sums at the job's PREROLL, or
 at the previous burst's peak if that is later. A delayed sample from

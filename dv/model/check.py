@@ -750,7 +750,8 @@ class Checker:
     def float_clips(self, rec):
         """Clip flags for the float model. With float_clips = final_gain a clip counts
         only when the gain 1,023 samples later is the same, so clips taken before a
-        gain step inside a training symbol do not exclude an antenna."""
+        gain step inside a training symbol do not exclude an antenna. The rule is the
+        fine search's alone: the listen detector takes every raw clip."""
         clip = rf.antenna_clips(rec)
         rule = self.case.get("float_clips", "all")
         if rule == "all":
@@ -781,7 +782,8 @@ class Checker:
             if known_dc:
                 y = rf.to_float(rec, self.case)
                 return rf.acquire_jobs(y, clip, jobs, self.case["registers"], base,
-                                       rf.raw_energy(rec), rec["gain"])
+                                       rf.raw_energy(rec), rec["gain"],
+                                       listen_clip=rf.antenna_clips(rec))
             return rf.acquire_rule(rec, clip, jobs, self.case, base, dut)
         return self.load(("float_receptions", known_dc), loader)
 

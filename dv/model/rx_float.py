@@ -647,13 +647,16 @@ def pair_weights(gain):
 
 
 def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=None,
-            gain=None, replay=None, capture_start=None):
+            gain=None, replay=None, capture_start=None, listen_clip=None):
     """Float acquisition of one window. Returns the accepted sync or None. energy holds
     the raw sample energies for the search mask, |y|^2 when not given. gain holds the
-    gain word at which each sample was taken. With a DC replay, y is not used: the
-    listen detector takes the live DC estimate for the current sample of each pair and
-    the estimate of the pairing cycle for its delayed sample, and each search the
-    estimate its burst chooses, which the sync keeps as front."""
+    gain word at which each sample was taken. clip holds the clips that the fine
+    search counts, listen_clip (clip when not given) the raw clips of the listen
+    detector's pairs and of the cp_clip flag, each whatever the gain after it
+    (architecture specification, sections 9.4.2 and 9.4.6). With a DC replay, y is
+    not used: the listen detector takes the live DC estimate for the current sample
+    of each pair and the estimate of the pairing cycle for its delayed sample, and
+    each search the estimate its burst chooses, which the sync keeps as front."""
     if history_start is None:
         history_start = window_start - nm.PREROLL
     if energy is None:
@@ -663,8 +666,9 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
     fine_cfg = cfg["FINE_CFG"]
     holdoff = listen_cfg["HOLDOFF"]
     size = y.shape[1] if replay is None else replay.raw.shape[1]
+    listen_clip = clip if listen_clip is None else listen_clip
     listen_y, delayed, delayed_clip = listen_inputs(
-        y, clip, cfg, history_start, window_start + window_len + holdoff + 1, replay,
+        y, listen_clip, cfg, history_start, window_start + window_len + holdoff + 1, replay,
         capture_start)
     peaks = listen(listen_y, window_start, window_start + window_len,
                    listen_cfg["THRESH"] / 65536.0, holdoff, history_start, with_gamma=True,
@@ -701,7 +705,7 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
             sync["gamma"] = gamma
             sync["listen_metric"] = listen_metric
             listen_ant = rx_cfg["LISTEN_ANT"]
-            clipped = cp_clipped(clip, listen_ant, t0)
+            clipped = cp_clipped(listen_clip, listen_ant, t0)
             if replay is not None:
                 clipped = clipped or replay.near_full_scale(t0)
             apply_cp(sync, track_cfg(cfg), listen_ant, clipped)
@@ -712,7 +716,8 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
     return None
 
 
-def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None):
+def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None,
+                 listen_clip=None):
     """Acquisition of every job in order. A job's detector history starts at its
     PREROLL, and never before the previous burst's peak, because the job is taken
     only after that burst has been handed over. Capture starts with the history,
@@ -736,7 +741,7 @@ def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None
         if replay is not None:
             replay.preroll(history if taken is None else max(history, taken), start)
         sync = acquire(y, clip, start, job["window_len"], cfg, history, energy, gain, replay,
-                       capture)
+                       capture, listen_clip)
         previous_end = None
         if sync is not None:
             previous_t0 = sync["t0"]
@@ -753,10 +758,11 @@ def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None
 
 def acquire_rule(rec, clip, jobs, case, base=0, origin=0):
     """acquire_jobs on the recorded samples with the DC estimates of the interface
-    specification (section 7) in place of the known DC."""
+    specification (section 7) in place of the known DC. clip is the fine search's;
+    the listen detector takes every raw clip of the record."""
     replay = dcf.DcReplay(rec, case, base, origin)
     return acquire_jobs(None, clip, jobs, case["registers"], base, raw_energy(rec),
-                        rec["gain"], replay)
+                        rec["gain"], replay, antenna_clips(rec))
 
 
 def receive(y, sync, cfg, mcs, nsym, ifo_range=None, lost=()):

@@ -330,6 +330,36 @@ def test_listen_clipped_pairs():
            np.all(mag <= 1.0925 * np.abs([3 + 4j, -5, 1 - 1j])), f"{mag}")
 
 
+def test_listen_raw_clips():
+    """The listen detector and the cp_clip flag take every raw clip of the record,
+    whatever clip rule the fine search is given."""
+    case = base_case(eps=0.3, snr_db=40)
+    re, im, truth = received(case, 6)
+    t0 = truth[0]["t0"]
+
+    # The prefix's first 100 samples 20 dB hot on the listen antenna, clipped
+    hot = slice(t0 - 1279, t0 - 1179)
+    re[0, hot] = np.clip(np.round(re[0, hot] * 10), -2048, 2047)
+    im[0, hot] = np.clip(np.round(im[0, hot] * 10), -2048, 2047)
+    n = re.shape[1]
+    rec = {"cycle": 4 * np.arange(n), "sample": np.arange(n),
+           "gain": np.full(n, 64, dtype=np.int64),
+           "raw": (re + 1j * im).astype(complex), "raw_re": re.astype(np.int64),
+           "raw_im": im.astype(np.int64)}
+    case["registers"] = registers()
+    jobs = [{"index": 0, "window_start": t0 - 1000, "window_len": 2048, "nsym": 0}]
+    raw = rf.antenna_clips(rec)
+    seen = {}
+    for name, fine_clip in (("raw", raw), ("none", np.zeros_like(raw))):
+        sync = rf.acquire_rule(rec, fine_clip, jobs, case)[0]
+        seen[name] = None if sync is None else \
+            (sync["t0"] - t0, round(sync["listen_metric"], 6), sync["gamma"], sync["cp_clipped"])
+    result("listen peak and cp_clip from the raw clips under any fine-search clip rule",
+           bool(raw[0, hot].any()) and seen["raw"] is not None and
+           seen["raw"] == seen["none"] and abs(seen["raw"][0]) <= 1 and seen["raw"][3],
+           f"{seen}")
+
+
 def test_listen_history():
     rng = np.random.default_rng(8)
     n = 6000
@@ -1359,6 +1389,7 @@ def main():
         test_cp_fraction()
         test_listen_iq()
         test_listen_clipped_pairs()
+        test_listen_raw_clips()
         test_listen_history()
         test_genie()
         test_clocked_genie()
