@@ -1888,11 +1888,9 @@ Levels are in dB above the listening level, and each figure comes from
      - Levels acquired and decoded
      - Levels that fail
    * - Reset values
-     - 0, 2, 20, 30, 34, 36, 38, 45, 50, 55, 65 and 80 dB
-     - 85 dB and full scale at gain word 0, which need a third and a
-       fourth attack step. Both are acquired with the right timing,
-       integer offset and mask, but the float model finds no burst, so
-       their EVM is not judged
+     - 0, 2, 20, 30, 34, 36, 38, 45, 50, 55, 65, 80 and 85 dB, and full
+       scale at gain word 0, which need a third and a fourth attack step
+     - None of the levels of the cases
    * - ``MAX_STEP`` = 4
      - 0, 18, 20, 30, 38, 45, 50, 55, 65, 70 and 80 dB. Two or more steps
        fall inside the training symbol at 20, 55 and 80 dB
@@ -1900,9 +1898,9 @@ Levels are in dB above the listening level, and each figure comes from
        against 0, because the training symbol clips until the last attack
        step
 
-The highest level acquired and decoded at the reset settings is therefore
-80 dB above the listening level, with a listen metric of 0.88 on its
-clipped cyclic prefix. A burst at the top of the
+At the reset settings every level of the cases up to full scale at gain
+word 0 is acquired and decoded, on a cyclic prefix that clips until the
+last attack step. A burst at the top of the
 deadband, 2 dB above ``TARGET``, clips at a few peaks and is decoded within
 the target (``make case-level_reset_02``).
 
