@@ -1582,7 +1582,8 @@ Each pair gives one history entry of three 32-bit words.
    p.re = sat32(a.re b.re + a.im b.im),   p.im = sat32(a.im b.re - a.re b.im)
    e    = floor((|a|^2 + |b|^2) / 2)
    e    = mag(a) mag(b)             when r_old has a part at -2048 or +2047
-   mag(x) = max(|x.re|, |x.im|) + floor(7 min(|x.re|, |x.im|) / 16)
+   mag(x) = max(L + ceil(S / 4), ceil((27 L + 19 S) / 32))
+   L = max(|x.re|, |x.im|),   S = min(|x.re|, |x.im|)
    Gamma += p - p_expired,   Phi += e - e_expired       (40 bits each)
 
 A clipped delayed sample keeps roughly its phase but not its magnitude,
@@ -1593,7 +1594,9 @@ moving past T0 would peak late, the more so after a gain step, because
 every pair carries the gain of its current sample. With the product of the
 magnitudes a clipped pair of the cyclic prefix weighs on the metric about
 as a matched pair does, and a clipped pair on noise as a noise pair does.
-``mag`` lies between ``|x|`` and 9.2 % above it. It never reads low, so
+``mag`` follows the chords of ``|x|`` through ``S / L`` = 0, 1/2 and 1
+from above, and lies between ``|x|`` and 3.2 % above it for ``L`` of 1024
+or more. It never reads low, so
 every pair keeps ``|p| <= e + 1/2`` and ``|Gamma| <= Phi + 128`` holds
 also for a stretch stuck at full scale, where both samples are equal. A pair whose delayed sample was never
 written (section 9.2.4) keeps the energy of its current sample in Phi, and

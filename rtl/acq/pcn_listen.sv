@@ -982,20 +982,26 @@ module pcn_listen
     return value[SampleWidth-1:0];
   endfunction
 
-  // max(|re|, |im|) + 7/16 min(|re|, |im|), from |x| to 9.2 % above it. It
-  // never reads low, so a clipped pair keeps |p| <= e and |Gamma| <= Phi.
-  // A closer estimate that can read low lets a correlated stretch stuck at
-  // full scale exceed that bound.
+  // Upper chords of |x|, at most 3.2 % high from L = 1024
+  // A magnitude that reads low lets a clipped pair exceed |p| <= e + 1/2, and
+  // a correlated stretch stuck at full scale then breaks |Gamma| <= Phi + 128.
+  // Both fractions are therefore rounded up.
   function automatic logic [MagWidth-1:0] magnitude(pcn_iq_t value);
     logic [MagWidth-1:0] re_abs;
     logic [MagWidth-1:0] im_abs;
     logic [MagWidth-1:0] larger;
     logic [MagWidth-1:0] smaller;
-    re_abs  = value.re[SampleWidth-1] ? MagWidth'(-value.re) : MagWidth'(value.re);
-    im_abs  = value.im[SampleWidth-1] ? MagWidth'(-value.im) : MagWidth'(value.im);
-    larger  = (re_abs > im_abs) ? re_abs : im_abs;
-    smaller = (re_abs > im_abs) ? im_abs : re_abs;
-    return larger + MagWidth'((7 * (MagWidth + 3)'(smaller)) >> 4);
+    logic [MagWidth-1:0] near_axis;
+    logic [MagWidth+5:0] near_diag;
+    re_abs    = value.re[SampleWidth-1] ? MagWidth'(-value.re) : MagWidth'(value.re);
+    im_abs    = value.im[SampleWidth-1] ? MagWidth'(-value.im) : MagWidth'(value.im);
+    larger    = (re_abs > im_abs) ? re_abs : im_abs;
+    smaller   = (re_abs > im_abs) ? im_abs : re_abs;
+    // L + S/4 and 27/32 L + 19/32 S
+    near_axis = larger + MagWidth'(((MagWidth + 1)'(smaller) + (MagWidth + 1)'(3)) >> 2);
+    near_diag = ((MagWidth + 6)'(27) * (MagWidth + 6)'(larger) +
+                 (MagWidth + 6)'(19) * (MagWidth + 6)'(smaller) + (MagWidth + 6)'(31)) >> 5;
+    return (near_diag > (MagWidth + 6)'(near_axis)) ? MagWidth'(near_diag) : near_axis;
   endfunction
 
   function automatic logic is_clipped(logic signed [RawWidth-1:0] value);
