@@ -449,8 +449,9 @@ side has kept it running. A search that would read a sample from before
 the start of capture is a false alarm. A sample is tested once the sums hold
 256 pairs. A pair whose delayed raw sample has a part at -2048 or +2047
 adds the product of the two magnitudes to Phi in place of the mean of
-their squares, with the magnitude ``max(|re|, |im|) + 7 min(|re|, |im|) /
-16``. Every pair is weighted by the power of its current sample's gain
+their squares, with the magnitude ``max(L + ceil(S / 4), ceil((27 L + 19 S)
+/ 32))`` of the larger ``L`` and the smaller ``S`` of ``|re|`` and
+``|im|``. Every pair is weighted by the power of its current sample's gain
 word, because the design's sums carry each pair at that gain, and both
 samples of every pair take the listen antenna's ``IQ_CORRa`` correction
 (interface specification, sections 3.3 and 3.5, architecture

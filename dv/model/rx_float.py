@@ -88,7 +88,8 @@ def burst_samples(rec, case, sync):
 def clip_magnitude(x):
     """The listen detector's magnitude of a clipped pair's sample, never below |x|."""
     re, im = np.abs(x.real), np.abs(x.imag)
-    return np.maximum(re, im) + 7.0 / 16.0 * np.minimum(re, im)
+    larger, smaller = np.maximum(re, im), np.minimum(re, im)
+    return np.maximum(larger + np.ceil(smaller / 4.0), np.ceil((27.0 * larger + 19.0 * smaller) / 32.0))
 
 
 def listen(y, first, stop, thresh=0.5, holdoff=32, history_start=0, with_gamma=False,

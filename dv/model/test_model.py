@@ -324,10 +324,15 @@ def test_listen_clipped_pairs():
     top = max((metric for _, metric in peaks), default=0.0)
     result("a stretch stuck at full scale keeps |Gamma| within Phi", 0.9 < top <= 1.0,
            f"metric {top:.4f}")
-    mag = rf.clip_magnitude(np.array([3 + 4j, -5 + 0j, 1 - 1j]))
-    result("clipped-pair magnitude between |x| and 9.2 % above",
-           np.all(mag >= np.abs([3 + 4j, -5, 1 - 1j]) - 1e-12) and
-           np.all(mag <= 1.0925 * np.abs([3 + 4j, -5, 1 - 1j])), f"{mag}")
+    # Never below |x|, and within 3.3 % once the larger part reaches 1,024
+    grid = np.random.default_rng(5).integers(-32768, 32768, size=(200000, 2))
+    values = grid[:, 0] + 1j * grid[:, 1]
+    mag = rf.clip_magnitude(values)
+    exact = np.abs(values)
+    large = np.maximum(np.abs(grid[:, 0]), np.abs(grid[:, 1])) >= 1024
+    result("clipped-pair magnitude never below |x|, within 3.3 % above at large inputs",
+           np.all(mag >= exact - 1e-9) and np.all(mag[large] <= 1.033 * exact[large]),
+           f"largest ratio {np.max(mag[large] / exact[large]):.4f}")
 
 
 def test_listen_raw_clips():

@@ -267,7 +267,7 @@ def iq_correct(re, im):
 
 def magnitude(value):
     larger, smaller = max(abs(value[0]), abs(value[1])), min(abs(value[0]), abs(value[1]))
-    return larger + ((7 * smaller) >> 4)
+    return max(larger + ((smaller + 3) >> 2), (27 * larger + 19 * smaller + 31) >> 5)
 
 
 def listen_model(raw, clears, steps, compensate=True, matched=True):
