@@ -5806,12 +5806,12 @@ equivalent (section 11.3).
 11.3 Results
 ------------
 
-Every routed unit of release 1.1 was proved equal to its RTL with the
-single proof. ``make equivalence`` proved all 18 units on the tree and
-layouts of the ``make pnr`` run of section 10 of the architecture
-specification, in 18 minutes with two proofs at a time, each on two threads
-(``PNR_CORES=2``). The machine was shared with other jobs, so the times are
-upper bounds. The table gives each unit's proof time.
+Every routed unit of the current RTL was proved equal to its RTL with the
+single proof, by ``make eq-<unit>`` on the layouts of ``make pnr``
+(architecture specification, section 10.4). ``pcn_condition_search`` is
+proved against ``pcn_condition`` with the parameters of the search ports.
+The machine was shared with other jobs, so the times are upper bounds. The
+table gives each unit's proof time.
 
 .. list-table::
    :header-rows: 1
@@ -5822,55 +5822,58 @@ upper bounds. The table gives each unit's proof time.
      - Time (s)
    * - ``pcn_fine_sync``
      - equivalent
-     - 934
-   * - ``pcn_fft``
-     - equivalent
-     - 103
+     - 177
    * - ``pcn_chest``
      - equivalent
-     - 307
-   * - ``pcn_listen``
+     - 375
+   * - ``pcn_fft``
      - equivalent
-     - 90
-   * - ``pcn_condition``
-     - equivalent
-     - 44
+     - 136
    * - ``pcn_sequencer``
      - equivalent
-     - 155
-   * - ``pcn_mrc``
+     - 28
+   * - ``pcn_listen``
      - equivalent
-     - 51
-   * - ``pcn_nco``
-     - equivalent
-     - 54
+     - 16
    * - ``pcn_track``
      - equivalent
-     - 74
-   * - ``pcn_ifo``
+     - 145
+   * - ``pcn_condition``
      - equivalent
-     - 30
-   * - ``pcn_frontend``
+     - 13
+   * - ``pcn_mrc``
      - equivalent
-     - 135
+     - 57
+   * - ``pcn_nco``
+     - equivalent
+     - 45
    * - ``pcn_reader``
      - equivalent
-     - 20
-   * - ``pcn_capture``
-     - equivalent
-     - 7
-   * - ``pcn_csr``
-     - equivalent
-     - 7
-   * - ``pcn_demap``
+     - 6
+   * - ``pcn_condition_search``
      - equivalent
      - 12
+   * - ``pcn_ifo``
+     - equivalent
+     - 44
+   * - ``pcn_frontend``
+     - equivalent
+     - 116
+   * - ``pcn_csr``
+     - equivalent
+     - 13
+   * - ``pcn_capture``
+     - equivalent
+     - 1
+   * - ``pcn_demap``
+     - equivalent
+     - 16
    * - ``pcn_specbuf``
      - equivalent
-     - 9
+     - 1
    * - ``pcn_llr_out``
      - equivalent
-     - 7
+     - 5
    * - ``pcn_job_queue``
      - equivalent
      - 7
@@ -5878,7 +5881,7 @@ upper bounds. The table gives each unit's proof time.
 The split proof was checked on an earlier demapper against faults planted
 in copies of the netlists. An XOR gate turned into XNOR in the routed
 netlist failed step 2, and an AND gate turned into OR in the synthesized
-netlist failed step 1. No unit of release 1.1 needs it.
+netlist failed step 1. No unit of the current RTL needs it.
 
 12 Checks on the release RTL
 ============================
