@@ -4618,12 +4618,12 @@ units met at both corners.
      - +551 / +6
      - +984 / +68
    * - ``pcn_listen``
-     - 37,366
+     - 39,012
      - 3,720
-     - +991 / +30
-     - +1,270 / +59
-     - +1,360 / +9
-     - +1,360 / +76
+     - +1,010 / +24
+     - +1,262 / +64
+     - +1,353 / +11
+     - +1,353 / +73
    * - ``pcn_mrc``
      - 21,268
      - 3,670
