@@ -1,9 +1,15 @@
 # Pecan-RX
 
 Version 1.1. Every figure of the measured results below comes from a run
-of the make target named in its row on the RTL of this version. The
-known-issues list gives the failing tests, the open items and the stated
-limits.
+of the make target named in its row on the RTL of this version, except
+the rows of `make power`, `make test-stats-long`, `make
+test-stats-ifodc-long`, `make test-evm-stats-long`, `make
+test-streams-long`, `make test-stress-long` and `make level-sweep`. Those
+were measured on the first RTL of this version, before the corrections of
+the listen detector, the DC store, the conditioning of the search ports,
+the receive side's wait after a one-symbol burst and the refusal of a
+`HOLDOFF + BACKOFF` above 128, and were not run again. The known-issues
+list gives the failing tests, the open items and the stated limits.
 
 Pecan-RX is a four-antenna OFDM inner receiver IP in SystemVerilog for ASAP7
 at 360 MHz. It listens for scheduled bursts at low power, acquires timing and
@@ -101,7 +107,9 @@ starting at a random value, three job streams that the testbench draws
 itself and whose every job is judged against the float model's EVM, two
 stress streams with resets, disarms, stalls and antenna faults whose every
 job is held to its exact LLR count and specified outcome, and the
-acquisition, integer-offset and EVM statistics. `make elab`
+acquisition, integer-offset and EVM statistics. A test of the
+known-issues list passes only when it fails on the checks that its entry
+names and on no other. `make elab`
 checks the whole design in synthesis for latches, loops and bad drivers and
 fails on any warning not waived. `make coverage` reruns the unit tests and
 cases in Verilator and measures line and branch coverage of the RTL, `make
@@ -120,7 +128,8 @@ each), `make test-evm-stats-long` (EVM of 100 bursts in each 256QAM group
 and 40 in each QPSK and 16QAM group), `make test-streams-long` (40 job
 streams), `make test-stress-long` (26 stress
 streams), `make level-sweep` (burst levels against `MAX_STEP`), `make
-synth`, `make pnr`, `make equivalence`, `make power` and `make gate`. The flow tools and the steps
+synth`, `make pnr`, `make equivalence`, `make sta-top`, `make power` and
+`make gate`. The flow tools and the steps
 they run are described in `tools/README.rst`.
 
 The design is past 40,000 cells, so it is laid out unit by unit at full
@@ -168,13 +177,14 @@ recorded input samples.
 | The same, 40 job streams (831 jobs judged, 147 of them target jobs) | at most 0.3 dB worse than float | +0.20 dB (stream 36, job 13), every stream passing. Worst job of any kind +0.25 dB (stream 38, job 16, QPSK, against its own bound of 1 dB) | `make test-streams-long` |
 | Stress streams with resets, disarms, stalls and antenna faults, 26 streams (728 jobs) | every job its exact LLR count, outcome and bit error bound | 23 of 26 pass. Three jobs miss: two bit error bounds next to DC, where the float model is at or over the bound too (worst stream 16, job 20: 2.73e-3 against 2e-3), and one job whose listen antenna went dead after PREROLL, acquired at the same wrong timing by the design and the float model (known-issues list). Every packet held its exact LLR count | `make test-stress-long` |
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
-| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 80 dB at the reset settings, with every gain step in the burst compensated. 85 dB and full scale at gain word 0 are not detected, and at `MAX_STEP` 1 the bursts at 40 and 45 dB lose an antenna to clipping (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
-| First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | 15,359 cycles (back-to-back pair after a one-symbol burst at `HOLDOFF = 96`; single bursts 13,035). Not met above `HOLDOFF = 96` for such a pair, and for a detection kept behind a stronger false alarm: 15,567 cycles behind one and 16,379 behind a chain of two | `make test` (`latency_*`, `pair_*`, `second_burst_*`, `limit_kept_*`) |
-| Listen dynamic power against 256QAM receive | at most 15 % | 17.2 % (8.06 against 46.99 mW, release 1.1), not met. The 7,930 registers of the sequencer's DC history are clocked in every mode and draw 2.88 mW of 7.65 mW in LISTEN on the current RTL, whose receive mode was not rerun (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
+| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 85 dB and full scale at gain word 0 at the reset settings, with every gain step in the burst compensated. At `MAX_STEP` 4 full scale takes an integer offset of 3 against 0, and at `MAX_STEP` 1 the bursts at 40 and 45 dB lose an antenna to clipping (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
+| First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | Single bursts 13,035 cycles, a one-symbol burst that waits for the next one 15,076 (`pair_n1_r512`), and a pair after a one-symbol burst that sends a flush block 15,359 at `HOLDOFF = 96`. Not met, as the interface specification (section 3.4) states: chains of one-symbol bursts (15,916 in `latency_chain_four`, 17,359 at `HOLDOFF = 120` in `holdoff_chain_120`), a false alarm searched during a one-symbol burst's wait (15,466 in `alarm_in_wait_n1`), and a detection kept behind a stronger false alarm (16,379 behind a chain of two in `limit_kept_chain`) | `make test` (`latency_*`, `pair_*`, `holdoff_*`, `alarm_*`, `limit_kept_*`) |
+| Listen dynamic power against 256QAM receive | at most 15 % | 17.2 % (8.06 against 46.99 mW, release 1.1), not met. The 7,930 registers of the sequencer's DC history are clocked in every mode and drew 2.88 mW of 7.65 mW in LISTEN on the RTL with the DC store, before the listen detector took the I/Q correction, and the receive mode was not rerun (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass, output traces equal over 460 and 9,946 changes, no unknown control output or transfer payload | `make gate` |
 | Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 690,483 cells, 135,861 flip-flops, 154,121 um², WNS +480 ps, TNS 0 | `make synth` |
-| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 18 of 18 units met. Worst setup slack +49 ps (`pcn_sequencer`, slow corner), worst hold slack +3 ps (`pcn_specbuf`, fast corner) | `make pnr` |
-| Equivalence of each routed unit with its RTL | every unit proved | 18 of 18 proved, the longest in 934 s (`pcn_fine_sync`) | `make equivalence` |
+| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 19 of 19 units met, the search-port configuration of the conditioning included, with recovery and removal checked at every reset clear. Worst setup slack +141 ps and recovery +550 ps (`pcn_sequencer`, slow corner), worst hold +3 ps and removal +26 ps (`pcn_condition_search`, slow corner) | `make pnr` |
+| Routed units timed together, both corners, 360 MHz | no negative setup, hold, recovery or removal slack | met, 21 unit instances. Setup +331 ps and hold +13.9 ps at the slow corner, +814 and +4.1 ps at the fast corner, recovery +1,263 and removal +85 ps at worst. The top-level clock tree is modelled as balancing the units' trees and the top level's wires carry no parasitics (architecture specification, section 10.3) | `make sta-top` |
+| Equivalence of each routed unit with its RTL | every unit proved | 19 of 19 proved, the longest in 375 s (`pcn_chest`) | `make equivalence` |
 | Lint, Verilator `-Wall` and slang | no warning unwaived, every waiver with a reason | 0 warnings, 4 waivers with their reasons in `lint/waivers.vlt` | `make lint` |
 | Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 272 passed, the 9 listed tests failing as listed | `make test` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
