@@ -226,8 +226,13 @@ or not yet run on the current design.
        units together with a top-level clock tree that balances the units'
        own trees and with top-level wires that have no parasitics
        (architecture specification, section 10.3). A top-level layout must
-       reach that balance at both corners, and its reset wiring must stay
-       within the 40 % of the period that the units leave it.
+       reach that balance at both corners, with each of the five clock
+       gates placed ahead of its units by their own tree latency as the
+       timing assumes, and its reset wiring must stay within the 40 % of
+       the period that the units leave it. The worst hold slack of the
+       block timing, +4.1 ps at the fast corner, lies on an RFIC input
+       into the top level's own registers, which get no hold repair until
+       the top level is laid out.
 
 3 Weaknesses found by reasoning and probes
 ==========================================
