@@ -17,12 +17,11 @@ the start of its message, or a verdict of the EVM statistics by its group
 and the start of its criterion. ``make test`` and ``make coverage`` accept
 a listed test only when its simulation ran to its end without an assertion
 and it failed on named checks alone, and fail on any other failure. The
-figures are from ``make test``, except for those of the stress streams and
-of the long EVM statistics, which are from ``make test-stress-long`` and
-``make test-evm-stats-long``. Both ran on the RTL of release 1.1 with the
-reference model of that release, except for the entries of
-``limit_search_strong`` and ``level_step4_fs``, which were run on the
-current RTL with the current model.
+figures are from ``make test`` on the current RTL with the current
+reference model, except for those of the stress streams and of the long
+EVM statistics. Those come from ``make test-stress-long`` and ``make
+test-evm-stats-long`` on the first RTL of release 1.1 with the reference
+model of that time, and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -85,14 +84,14 @@ current RTL with the current model.
        steps inside the training symbol. Antenna 1 clips on 4 of the 230
        training samples at the final gain and leaves the burst mask (0xD,
        ``CNT_EXCLUDED`` 1). The burst is decoded from three antennas at
-       -31.07 dB (float model -31.03 dB).
+       -31.07 dB (float model -31.09 dB).
 
        ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``
    * - ``test:case-level_step1_45``
      - The same at 45 dB, where antenna 1 clips on 22 of 228 training
        samples at the final gain and leaves the burst mask. The integer
        offset is 1 instead of 0, and the EVM is 12.76 dB (float model
-       15.79 dB).
+       15.47 dB).
 
        ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``,
        ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``
