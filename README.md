@@ -181,12 +181,12 @@ recorded input samples.
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | Single bursts 13,035 cycles, a one-symbol burst that waits for the next one 15,076 (`pair_n1_r512`), and a pair after a one-symbol burst that sends a flush block 15,359 at `HOLDOFF = 96`. Not met, as the interface specification (section 3.4) states: chains of one-symbol bursts (15,916 in `latency_chain_four`, 17,359 at `HOLDOFF = 120` in `holdoff_chain_120`), a false alarm searched during a one-symbol burst's wait (15,466 in `alarm_in_wait_n1`), and a detection kept behind a stronger false alarm (16,379 behind a chain of two in `limit_kept_chain`) | `make test` (`latency_*`, `pair_*`, `holdoff_*`, `alarm_*`, `limit_kept_*`) |
 | Listen dynamic power against 256QAM receive | at most 15 % | 17.2 % (8.06 against 46.99 mW, release 1.1), not met. The 7,930 registers of the sequencer's DC history are clocked in every mode and drew 2.88 mW of 7.65 mW in LISTEN on the RTL with the DC store, before the listen detector took the I/Q correction, and the receive mode was not rerun (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass, output traces equal over 460 and 9,946 changes, no unknown control output or transfer payload | `make gate` |
-| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 690,483 cells, 135,861 flip-flops, 154,121 um², WNS +480 ps, TNS 0 | `make synth` |
+| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 700,766 cells, 135,551 flip-flops, 154,407 um², WNS +449 ps, TNS 0 | `make synth` |
 | Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 19 of 19 units met, the search-port configuration of the conditioning included, with recovery and removal checked at every reset clear. Worst setup slack +141 ps and recovery +550 ps (`pcn_sequencer`, slow corner), worst hold +3 ps and removal +26 ps (`pcn_condition_search`, slow corner) | `make pnr` |
 | Routed units timed together, both corners, 360 MHz | no negative setup, hold, recovery or removal slack | met, 21 unit instances. Setup +331 ps and hold +13.9 ps at the slow corner, +814 and +4.1 ps at the fast corner, recovery +1,263 and removal +85 ps at worst. The top-level clock tree is modelled as balancing the units' trees and the top level's wires carry no parasitics (architecture specification, section 10.3) | `make sta-top` |
 | Equivalence of each routed unit with its RTL | every unit proved | 19 of 19 proved, the longest in 375 s (`pcn_chest`) | `make equivalence` |
 | Lint, Verilator `-Wall` and slang | no warning unwaived, every waiver with a reason | 0 warnings, 4 waivers with their reasons in `lint/waivers.vlt` | `make lint` |
-| Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 272 passed, the 9 listed tests failing as listed | `make test` |
+| Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 295 passed, the 12 listed tests failing on their listed checks alone | `make test` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
 | RTL line coverage | 90 % | 96.6 % | `make coverage` |
 | RTL branch coverage | 90 % | 95.4 % | `make coverage` |
