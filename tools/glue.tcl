@@ -14,31 +14,7 @@ set units     [lrange $argv 3 end]
 set top       pcn_rx_top
 file mkdir $outdir
 
-# -----------------------------------------------------------------------------
-# Libraries
-# -----------------------------------------------------------------------------
-set libdir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-set libs   {}
-foreach group {AO INVBUF OA SEQ SIMPLE} {
-  lappend libs {*}[glob $libdir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
-}
-foreach macro {fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64} {
-  lappend libs $libdir/$macro.lib
-}
-read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} $libs
-
-# -----------------------------------------------------------------------------
-# Design
-# -----------------------------------------------------------------------------
-set files {}
-set handle [open $file_list]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim [regsub {//.*$} $line ""]]
-  if {$line ne "" && ![string match "-*" $line]} {
-    lappend files $line
-  }
-}
-close $handle
+source [file join [file dirname [info script]] synth_inputs.tcl]
 
 # Units cannot be boxes, as their instances pass types as parameters
 # (SV-037). They are kept instead, and a module with several sets of

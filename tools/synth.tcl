@@ -15,32 +15,7 @@ set module     [expr {[llength $argv] > 4 ? [lindex $argv 4] : $top}]
 set parameters [lrange $argv 5 end]
 file mkdir $outdir
 
-# -----------------------------------------------------------------------------
-# Libraries
-# -----------------------------------------------------------------------------
-set platform $::env(FLOW_HOME)/platforms/asap7
-set libdir   $platform/lib/NLDM
-set libs     {}
-foreach group {AO INVBUF OA SEQ SIMPLE} {
-  lappend libs {*}[glob $libdir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]
-}
-foreach macro {fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64} {
-  lappend libs $libdir/$macro.lib
-}
-read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} $libs
-
-# -----------------------------------------------------------------------------
-# Design
-# -----------------------------------------------------------------------------
-set files {}
-set handle [open $file_list]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim [regsub {//.*$} $line ""]]
-  if {$line ne "" && ![string match "-*" $line]} {
-    lappend files $line
-  }
-}
-close $handle
+source [file join [file dirname [info script]] synth_inputs.tcl]
 
 # Registers keep their polarity and take the RTL path with a slash, so the
 # netlist can be proved against the source and annotated from its VCDs.
