@@ -5883,19 +5883,18 @@ in copies of the netlists. An XOR gate turned into XNOR in the routed
 netlist failed step 2, and an AND gate turned into OR in the synthesized
 netlist failed step 1. No unit of the current RTL needs it.
 
-12 Checks on the release RTL
+12 Checks on the current RTL
 ============================
 
-Every check below ran on the RTL of version 1.1, which carries the
-frequency refinement from the cyclic prefix, the estimator's running
-phase, the loop with prediction and the gain log of every step. The checks
-of continuous integration ran from a clean clone with an empty home
-folder, and each flow target and long target ran as one command from a
-clean tree of the same RTL. The flow targets used the layout configuration
-of this version, which gives the reader a port clock per corner
-(architecture specification, section 10). The long targets used the
-reference model of this version. The table lists each check and its
-result.
+The checks below ran on the current RTL of version 1.1, which adds to its
+first RTL the I/Q-corrected listen pairs with the clipped-pair energy of
+the listen detector, the capture reads before the run counted as lost, the
+DC store, the conditioning of each sample of a search pair in its own gain
+period, the receive side's wait after a one-symbol burst and its clock
+through the wait and the flush block, and the refusal of a ``HOLDOFF +
+BACKOFF`` above 128. The checks of continuous integration ran from a clean
+clone with an empty home folder, and each flow target ran from a tree of
+the same RTL. The table lists each check and its result.
 
 .. list-table::
    :header-rows: 1
@@ -5906,15 +5905,15 @@ result.
      - Result
    * - ``make lint``, ``make elab``
      - ``.ci/run``, clean clone, empty home folder
-     - No warning, no waiver
+     - No warning, no waiver in ``make elab``
    * - ``make test``
      - ``.ci/run``
-     - 272 passed, 0 failed. The 9 failing tests of the known-issues list
-       fail as listed
+     - 295 passed, 0 failed. The 12 failing tests of the known-issues list
+       fail on their listed checks alone
    * - ``make coverage``
      - ``.ci/run``
-     - 96.6 % of lines, 95.4 % of branches, 35 of 35 cover points, 185
-       of 194 runs passing, the 9 others failing as listed
+     - 96.6 % of lines, 95.3 % of branches, 35 of 35 cover points, 208
+       of 220 runs passing, the 12 others failing as listed
    * - ``make formal``, ``make formal-sva``
      - ``.ci/run``
      - 17 of 17 tasks proved, covered or checked to their depth (section
@@ -5922,47 +5921,33 @@ result.
    * - ``make mutants``
      - ``.ci/run``
      - 29 killed, 1 proved equivalent, none waived
-   * - ``make synth``
-     - Clean tree, 20 minutes
-     - 690,483 cells, 135,861 flip-flops, 154,121 um², WNS +480 ps, TNS 0
-       at the slow corner
    * - ``make pnr``
-     - Clean tree, 68 minutes
-     - 18 of 18 units routed with no design-rule violation and no negative
-       setup or hold slack at either corner (section 10 of the
-       architecture specification)
+     - Units laid out from the current RTL
+     - 19 of 19 units routed with no design-rule violation and no negative
+       setup, hold, recovery or removal slack at either corner (section 10
+       of the architecture specification)
    * - ``make equivalence``
-     - After ``make pnr``, 18 minutes
-     - 18 of 18 routed units proved equal to their RTL (section 11.3)
+     - After ``make pnr``
+     - 19 of 19 routed units proved equal to their RTL (section 11.3)
+   * - ``make sta-top``
+     - After ``make pnr``
+     - The 21 routed unit instances timed together met at both corners
+       (section 10.3 of the architecture specification)
+   * - ``make synth``
+     - Clean tree
+     - 700,766 cells, 135,551 flip-flops, 154,407 um², WNS +449 ps, TNS 0
+       at the slow corner
    * - ``make gate``
-     - After ``make synth``, 5 minutes
+     - After ``make synth``
      - Both cases pass (section 6.13)
-   * - ``make power``
-     - After ``make synth``, 120 minutes
-     - Fails on its ratio: listen dynamic power 17.2 % of the receive
-       power, against at most 15 %. No unit outside the LISTEN set draws
-       power in LISTEN (known-issues list)
-   * - ``make test-stats-long``, ``make test-stats-ifodc-long``
-     - Clean tree
-     - Both pass (section 5.6)
-   * - ``make test-evm-stats-long``
-     - Clean tree
-     - Fails on one burst of 400, ``evm_stats_s10`` job 1 at +0.31 dB
-       against the float model (known-issues list). Every other target
-       passes (section 5.13)
-   * - ``make test-streams-long``
-     - Clean tree
-     - 40 of 40 streams pass, the worst 256QAM target job +0.20 dB
-       against the float model (section 6.11)
-   * - ``make test-stress-long``
-     - Clean tree
-     - 23 of 26 streams pass. ``stress-12``, ``stress-16`` and
-       ``stress-20`` fail as listed, and every packet held its exact LLR
-       count (section 6.12)
-   * - ``make level-sweep``
-     - Clean tree
-     - 60 of 60 points pass at ``MAX_STEP`` 4, 6 and 8, the design at
-       worst 0.09 dB worse than the float model (section 5.10)
+
+The following checks ran on the first RTL of version 1.1 and were not run
+again on the current RTL: ``make power`` (fails on its ratio, listen 17.2 %
+of receive), ``make test-stats-long`` and ``make test-stats-ifodc-long``
+(both pass), ``make test-evm-stats-long`` (one burst of 400 at +0.31 dB
+against the float model, known-issues list), ``make test-streams-long``
+(40 of 40), ``make test-stress-long`` (23 of 26, the three others listed)
+and ``make level-sweep`` (60 of 60).
 
 The targets ``make level-report``, ``make tune-tracking`` and ``make
 stats-ifo-charge`` print figures of the float model for tuning and are not

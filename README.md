@@ -189,7 +189,7 @@ recorded input samples.
 | Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 295 passed, the 12 listed tests failing on their listed checks alone | `make test` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
 | RTL line coverage | 90 % | 96.6 % | `make coverage` |
-| RTL branch coverage | 90 % | 95.4 % | `make coverage` |
+| RTL branch coverage | 90 % | 95.3 % | `make coverage` |
 | Testbench cover points hit | all | 35 of 35 | `make coverage` |
 | Formal proofs, covers and bounded checks | every task passes | 17 of 17 tasks, and the checkers of 9 simulator runs | `make formal`, `make formal-sva` |
 | Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
