@@ -1999,27 +1999,41 @@ restart on every sample until the new gain reaches the antenna. Its 64 and
 272 samples count from ``STEP_INDEX``.
 
 The block keeps the eight newest estimates, each with the sample count at
-which it was taken and the sum of the gain steps logged since then (those
-whose ``STEP_INDEX`` is later). When the search of a burst passes, every
-kept estimate taken after the burst's sample T0 - 1343 is discarded, with
-T0 that of the detection whose search began in LISTEN (section 3.3). From
-then until the burst has left the air no estimate is taken. A kept estimate
-therefore holds no sample of an accepted burst.
+which it was taken, the sum of the gain steps logged since then (those
+whose ``STEP_INDEX`` is later) and its length. When the search of a burst
+passes, every kept estimate taken after the burst's sample T0 - 1343 is
+discarded, with T0 that of the detection whose search began in LISTEN
+(section 3.3). From then until the burst has left the air no estimate is
+taken. A kept estimate therefore holds no sample of an accepted burst.
+
+The length of an estimate taken at sample count ``t`` is the number of
+samples from the latest restart up to sample ``t - 1`` in which the
+estimators ran, saturated at 1,024. A restart counts from the first sample
+of the PREROLL, from the ``STEP_INDEX`` of a gain step, or from the first
+sample after a burst's last data sample. The estimators run in the samples
+of PREROLL and of the windows of 256 samples above. A sample with a
+component at full scale counts although it does not enter the estimate.
+The length of the current estimate is counted in the same way up to the
+sample count at which the burst's search begins.
 
 A burst's estimate ``dc`` at its final gain is chosen when its search
 begins in LISTEN. Sample T0 - 1343 lies 64 samples before the cyclic
 prefix, so an estimate taken no later than that sample holds none of the
-burst's own samples. The burst takes the first of these that exists:
+burst's own samples. The burst takes the estimate of the first rule that
+applies:
 
 1. The newest kept estimate taken no later than sample T0 - 1343.
-2. The oldest kept estimate.
-3. The current estimate.
+2. The longest of the kept estimates and the current estimate. Of
+   estimates of equal length the newest is taken, and the current
+   estimate counts as newer than every kept one. With no estimate kept
+   this is the current estimate.
 
-With ``AGC_CFG.DC_SCALED`` set, the estimate of rule 1 or 2 is scaled to the
-final gain, ``sat16((e x G(s) + 2^13) >> 14)``, where ``e`` is the kept
-estimate and ``s`` the sum of the steps since it was taken, saturated once
-to -32..31. With the bit clear it is taken as it is. The DC of each earlier
-gain period follows from ``dc`` (section 7.2).
+With ``AGC_CFG.DC_SCALED`` set, a kept estimate is scaled to the final
+gain, ``sat16((e x G(s) + 2^13) >> 14)``, where ``e`` is the kept estimate
+and ``s`` the sum of the steps since it was taken, saturated once to
+-32..31. With the bit clear, and for the current estimate, the estimate is
+taken as it is. The DC of each earlier gain period follows from ``dc``
+(section 7.2).
 
 Rule 1 serves a burst whose cyclic prefix or training symbol holds gain
 steps with the estimate from before them, because every estimate taken
@@ -2030,25 +2044,28 @@ estimate from before that step, or from before the earlier burst, scaled by
 the steps since. Right behind an earlier burst this is the estimate that the
 earlier burst took, when it took it by rule 1.
 
-Rule 2 serves a burst that has no kept estimate from before T0 - 1343. The
-oldest kept estimate holds the fewest of its samples. After the first
-PREROLL following reset it is the estimate taken 64 samples after the
-restart of that PREROLL. When ``INIT_GAIN`` equals the gain word already
-held (the reset value 64 after reset), the restart is the first sample of
-the PREROLL, and the estimate ends before the cyclic prefix of every burst
-of that job (``window_start - 1279`` at the earliest), unless the job
-started late and its PREROLL was shortened (section 3.3). Any other
-``INIT_GAIN`` is loaded as a gain step, and the 64 samples count from its
-``STEP_INDEX``, ``LATENCY + 1`` samples into the PREROLL. The estimate then
-holds up to ``LATENCY + 1`` samples of the cyclic prefix of a burst whose
-T0 lies in ``window_start .. window_start + LATENCY``. An estimate that does hold samples
-of the burst's cyclic prefix carries the mean of the training symbol's tail
-over those samples. Once ``|EPS_INT|`` is 72 or more a trained subcarrier
-falls on the receiver's DC bin, and this error lowers the band around that
-bin. Rule 3 applies while the store is empty. That is the case before the
-first estimate after reset, and from the pass of a search that discarded
-every kept estimate until 64 samples after its burst has left the air,
-when the next estimate is taken.
+Rule 2 serves a burst that has no kept estimate from before T0 - 1343, for
+example the first burst of a job that started late and ran a shortened
+PREROLL (section 3.3). Every estimate it can take may then hold samples of
+the burst's cyclic prefix and training symbol, and carries the mean of
+those samples over its length. The training symbol has no subcarrier
+within 71 spacings of its DC. While ``|EPS_INT|`` is below 72 the mean of
+the burst's samples in an estimate therefore comes from the edges of the
+burst inside the average and falls about as the inverse of its length.
+The longest estimate carries the least of it and also keeps the least
+noise. The current estimate counts from the latest restart, so after a
+gain step that reaches the antenna after T0 - 1343 an estimate from before
+the step is taken when it is the longer one, scaled by the steps since
+when ``DC_SCALED`` is set. Outside the windows above the
+estimators do not run in LISTEN, and an estimate taken there at a multiple
+of 704 has the value and the length of the current estimate until the next
+restart. Once ``|EPS_INT|`` is 72 or more a trained subcarrier lies at the
+sampler's DC, its mean does not fall with the length of the average, and
+the error lowers the band around the receiver's DC bin.
+
+No estimate is kept before the first estimate after reset, nor from the
+pass of a search that discarded every kept estimate until 64 samples after
+its burst has left the air, when the next estimate is taken.
 
 Eight kept estimates hold the estimate of rule 1 while fewer than eight
 estimates are taken between sample T0 - 1343 and the start of the search.
