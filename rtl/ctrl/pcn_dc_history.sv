@@ -22,6 +22,7 @@ module pcn_dc_history
 
     // sequencer
     input logic                         preroll_i,
+    input logic                         dc_track_i,
     input logic                         dc_scaled_i,
     input pcn_iq_corr_t [   NumAnt-1:0] iq_corr_i,
     input logic         [TimeWidth-1:0] limit_peak_i,
@@ -198,6 +199,7 @@ module pcn_dc_history
       .dc_restart_o  (dc_restart_o),
       .after_burst_o (after_burst_o),
       .preroll_i     (preroll_i),
+      .track_i       (dc_track_i),
       .latch_i       (latch_i),
       .limit_peak_i  (limit_peak_i),
       .accept_i      (accept_i),

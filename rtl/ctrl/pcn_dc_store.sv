@@ -21,6 +21,7 @@ module pcn_dc_store
 
     // sequencer
     input logic                 preroll_i,
+    input logic                 track_i,
     input logic                 latch_i,
     input logic [TimeWidth-1:0] limit_peak_i,
     input logic                 accept_i,
@@ -47,12 +48,16 @@ module pcn_dc_store
   localparam int MarkWidth = GainDbWidth + 4;
   localparam logic signed [MarkWidth-1:0] MarkMax = MarkWidth'(31);
   localparam logic signed [MarkWidth-1:0] MarkMin = MarkWidth'(-32);
+  localparam int LengthMax = 1024;
+  localparam int LengthWidth = $clog2(LengthMax + 1);
+  localparam logic [TimeWidth-1:0] StepRun = TimeWidth'(256);
 
   typedef struct packed {
-    logic                 valid;
-    logic [TimeWidth-1:0] time_index;
-    logic [MarkWidth-1:0] mark;
-    pcn_iq_vec_t          dc;
+    logic                   valid;
+    logic [TimeWidth-1:0]   time_index;
+    logic [MarkWidth-1:0]   mark;
+    logic [LengthWidth-1:0] length;
+    pcn_iq_vec_t            dc;
   } slot_t;
 
   function automatic logic reached(logic [TimeWidth-1:0] now, logic [TimeWidth-1:0] mark);
@@ -180,6 +185,58 @@ module pcn_dc_store
   end
 
   // ===========================================================================
+  // Length of the current estimate
+  // ===========================================================================
+  // Samples since the latest restart in which the estimators ran, clipped ones
+  // included. The strobe is seen one cycle late, as a change of the sample
+  // count, so the run and restart of each cycle are held for one cycle. The
+  // count after them matches the estimate of the cycle that sees the change.
+  logic                   step_open_q;
+  logic [  TimeWidth-1:0] step_start_q;
+  logic                   step_settling;
+  logic                   step_window;
+  logic                   run_q;
+  logic                   length_restart_q;
+  logic                   strobe_seen;
+  logic [LengthWidth-1:0] length_q;
+  logic [LengthWidth-1:0] length_now;
+
+  // The estimators restart until the step reaches the antenna at STEP_INDEX
+  // and then run for 256 samples
+  assign step_settling = step_open_q && !reached(sample_count_i, step_start_q);
+  assign step_window   = step_open_q && !reached(sample_count_i, step_start_q + StepRun);
+  assign strobe_seen   = sample_count_i != last_count_q;
+
+  always_comb begin
+    length_now = length_q;
+    if (length_restart_q) begin
+      length_now = '0;
+    end else if (strobe_seen && run_q && (length_q != LengthWidth'(LengthMax))) begin
+      length_now = length_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_open_q      <= 1'b0;
+      step_start_q     <= '0;
+      run_q            <= 1'b0;
+      length_restart_q <= 1'b0;
+      length_q         <= '0;
+    end else begin
+      if (step_new_i) begin
+        step_open_q  <= 1'b1;
+        step_start_q <= step_index_i;
+      end else if (!step_window) begin
+        step_open_q <= 1'b0;
+      end
+      run_q            <= track_i || step_window;
+      length_restart_q <= restart || step_settling;
+      length_q         <= length_now;
+    end
+  end
+
+  // ===========================================================================
   // Store
   // ===========================================================================
   // A ring of Depth slots with head_q on the newest. Slots are written in
@@ -194,6 +251,7 @@ module pcn_dc_store
   logic  [    Depth-1:0] valid_by_age;
   logic  [    Depth-1:0] clean_by_age;
   logic  [TimeWidth-1:0] pick_limit;
+  logic  [LengthWidth-1:0] length_by_age[Depth];
 
   assign pick_limit = limit_peak_i - BurstLead;
 
@@ -211,19 +269,13 @@ module pcn_dc_store
       early_by_age[age] = slot_early[SlotWidth'(head_q-SlotWidth'(age))];
       valid_by_age[age] = slot_valid[SlotWidth'(head_q-SlotWidth'(age))];
       clean_by_age[age] = slot_clean[SlotWidth'(head_q-SlotWidth'(age))];
+      length_by_age[age] = slot_q[SlotWidth'(head_q-SlotWidth'(age))].length;
     end
   end
 
-  // Newest slot of a mask, or the oldest
+  // Newest slot of a mask
   function automatic logic [SlotWidth-1:0] newest_age(logic [Depth-1:0] mask);
     for (int age = 0; age < Depth; age++) begin
-      if (mask[age]) return SlotWidth'(age);
-    end
-    return '0;
-  endfunction
-
-  function automatic logic [SlotWidth-1:0] oldest_age(logic [Depth-1:0] mask);
-    for (int age = Depth - 1; age >= 0; age--) begin
       if (mask[age]) return SlotWidth'(age);
     end
     return '0;
@@ -260,6 +312,7 @@ module pcn_dc_store
             valid: 1'b1,
             time_index: sample_count_i,
             mark: mark_q,
+            length: length_now,
             dc: dc_i
         };
       end
@@ -269,18 +322,67 @@ module pcn_dc_store
   // ===========================================================================
   // Pick
   // ===========================================================================
-  // The newest slot taken no later than T0 - 1343, else the oldest slot, else
-  // the current estimate. The steps since come from the running sum of the
-  // steps, with a step of this cycle included.
-  logic                 pick_early;
-  logic [SlotWidth-1:0] pick_slot;
-  logic [MarkWidth-1:0] pick_since;
+  // The newest slot taken no later than T0 - 1343, else the longest of the
+  // slots and the current estimate, the newest of equal length. The steps
+  // since come from the running sum of the steps, with a step of this cycle
+  // included.
+  logic                   pick_early;
+  logic                   pick_current;
+  logic [  SlotWidth-1:0] long_age;
+  logic [LengthWidth-1:0] long_length;
+  logic [  SlotWidth-1:0] pick_slot;
+  logic [LengthWidth-1:0] pick_length;
+  logic [  MarkWidth-1:0] pick_since;
 
-  assign pick_early = |early_by_age;
-  assign pick_slot = head_q - (pick_early ? newest_age(early_by_age) : oldest_age(valid_by_age));
-  assign pick_kept_o = any_kept;
-  assign pick_dc_o = any_kept ? slot_q[pick_slot].dc : dc_i;
-  assign pick_since = mark_next - slot_q[pick_slot].mark;
+  // Longest slot by a tree over the ages, to keep the path short. Node n of
+  // level l holds the longest slot of ages n x 2^l to (n + 1) x 2^l - 1, so
+  // node 2n of the level below is the newer of its two inputs.
+  logic                   tree_valid [SlotWidth+1][Depth];
+  logic [  SlotWidth-1:0] tree_age   [SlotWidth+1][Depth];
+  logic [LengthWidth-1:0] tree_length[SlotWidth+1][Depth];
+
+  always_comb begin
+    for (int level = 0; level <= SlotWidth; level++) begin
+      for (int node = 0; node < Depth; node++) begin
+        tree_valid[level][node]  = 1'b0;
+        tree_age[level][node]    = '0;
+        tree_length[level][node] = '0;
+      end
+    end
+
+    for (int age = 0; age < Depth; age++) begin
+      tree_valid[0][age]  = valid_by_age[age];
+      tree_age[0][age]    = SlotWidth'(age);
+      tree_length[0][age] = length_by_age[age];
+    end
+
+    for (int level = 1; level <= SlotWidth; level++) begin
+      for (int node = 0; node < (Depth >> level); node++) begin
+        if (tree_valid[level-1][2*node] &&
+            (!tree_valid[level-1][2*node+1] ||
+             tree_length[level-1][2*node] >= tree_length[level-1][2*node+1])) begin
+          tree_valid[level][node]  = 1'b1;
+          tree_age[level][node]    = tree_age[level-1][2*node];
+          tree_length[level][node] = tree_length[level-1][2*node];
+        end else begin
+          tree_valid[level][node]  = tree_valid[level-1][2*node+1];
+          tree_age[level][node]    = tree_age[level-1][2*node+1];
+          tree_length[level][node] = tree_length[level-1][2*node+1];
+        end
+      end
+    end
+  end
+
+  assign long_age    = tree_age[SlotWidth][0];
+  assign long_length = tree_length[SlotWidth][0];
+
+  assign pick_early   = |early_by_age;
+  assign pick_current = !pick_early && (!any_kept || length_now >= long_length);
+  assign pick_slot    = head_q - (pick_early ? newest_age(early_by_age) : long_age);
+  assign pick_length  = pick_current ? length_now : slot_q[pick_slot].length;
+  assign pick_kept_o  = !pick_current;
+  assign pick_dc_o    = pick_current ? dc_i : slot_q[pick_slot].dc;
+  assign pick_since   = mark_next - slot_q[pick_slot].mark;
   assign pick_db_o = ($signed(
       pick_since
   ) > MarkMax) ? GainDbWidth'(MarkMax) : ($signed(
@@ -292,6 +394,23 @@ module pcn_dc_store
     if (rst_ni) begin
       dcs_head_kept : assert (!any_kept || slot_valid[head_q]);
       dcs_no_take_on_air : assert (!air_pending_q || !take);
+      dcs_length_max : assert (length_q <= LengthWidth'(LengthMax));
+    end
+  end
+
+  // Rule 2 against every slot
+  for (genvar age = 0; age < Depth; age++) begin : g_pick_formal
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        dcs_slot_length_max :
+        assert (!valid_by_age[age] || length_by_age[age] <= LengthWidth'(LengthMax));
+        dcs_pick_longest :
+        assert (pick_early || !valid_by_age[age] || length_by_age[age] <= pick_length);
+        dcs_pick_newest :
+        assert (pick_early || !valid_by_age[age] || pick_current ||
+                SlotWidth'(head_q - pick_slot) <= SlotWidth'(age) ||
+                length_by_age[age] < pick_length);
+      end
     end
   end
 `endif
@@ -324,11 +443,39 @@ module pcn_dc_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       accept_i |=> (slot_valid & ~slot_clean) == '0);
 
-  // The pick of rule 1 is no later than the limit
+  // The pick of rule 1 is the newest kept slot no later than the limit
   a_pick_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) latch_i && pick_early |-> reached(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) latch_i && pick_early |->
+      pick_kept_o && reached(
       pick_limit, slot_q[pick_slot].time_index
   ));
+
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_pick
+    a_pick_newest_early :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latch_i && pick_early && slot_early[slot] |->
+      SlotWidth'(head_q - SlotWidth'(slot)) >= SlotWidth'(head_q - pick_slot));
+
+    // Rule 2: no kept slot is longer than the pick, and none of equal length
+    // is newer. The current estimate is newer than every slot.
+    a_pick_longest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latch_i && !pick_early && slot_valid[slot] |-> slot_q[slot].length <= pick_length);
+
+    a_pick_newest_tie :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latch_i && !pick_early && !pick_current && slot_valid[slot] &&
+      SlotWidth'(head_q - SlotWidth'(slot)) < SlotWidth'(head_q - pick_slot) |->
+      slot_q[slot].length < pick_length);
+  end
+
+  // With no slot kept the current estimate is taken
+  a_pick_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latch_i && !any_kept |-> pick_current && pick_dc_o == dc_i);
+
+  a_length_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) length_q <= LengthWidth'(LengthMax));
 `endif
 
 endmodule

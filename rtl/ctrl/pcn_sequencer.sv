@@ -242,6 +242,7 @@ module pcn_sequencer
     .dc_restart_o  (dc_restart_o),
     .after_burst_o (after_burst),
     .preroll_i     (preroll_o),
+    .dc_track_i    (dc_track_o),
     .dc_scaled_i   (shadow_q.dc_scaled),
     .iq_corr_i     (shadow_q.iq_corr),
     .limit_peak_i  (limit_peak),
