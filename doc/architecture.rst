@@ -4174,10 +4174,10 @@ burst's ``pcn_cond_t``, ``log_ready_o`` and the status of the log.
 
 The estimates are kept in ``pcn_dc_store`` (instance ``u_store``), a ring
 of eight slots with a head pointer on the newest. A slot holds the sample
-count at which the estimate was taken, the estimates of the four antennas
-and a 10-bit mark, the running sum of the logged steps modulo 2^10 at that
-time. The steps since a slot was taken are the current mark less the
-slot's, saturated to -32..31. Between two kept estimates the logged steps
+count at which the estimate was taken, the estimates of the four antennas,
+the 11-bit length of the estimate and a 10-bit mark, the running sum of the
+logged steps modulo 2^10 at that time. The steps since a slot was taken
+are the current mark less the slot's, saturated to -32..31. Between two kept estimates the logged steps
 add up to the change of the 7-bit gain word, except for restores saturated
 in the log, so ten bits hold the sum.
 
@@ -4191,6 +4191,21 @@ of a free-running count once the 272-sample mark of the latest restart has
 passed. Nothing is written in a restart cycle, in the cycle of
 ``accept_i`` or while an accepted burst is on the air.
 
+The store counts the length of the live estimate itself, so the front end
+needs no port for it. It registers in every cycle whether the estimators
+run, which is ``dc_track_o`` of the sequencer or the window of 256 samples
+from the latest step's ``STEP_INDEX``, and whether they restart, which is a
+restart of the store or a sample count still short of that ``STEP_INDEX``.
+A strobe shows in the next cycle as a change of the sample count, and the
+count is then advanced with the registered flags, so the count of a cycle
+(``length_now``) belongs to the live estimate ``dc_i`` of the same cycle.
+It saturates at 1,024 and counts samples that the lanes skip as clipped.
+The window after a step is a span of sample counts, as the interface
+specification states it. The AGC counts its own window in strobes of the
+front end's clock, which is stopped in IDLE and WAIT outside the freeze, so
+the two differ when a job ends within ``LATENCY + 256`` samples after a
+step.
+
 The sequencer's ``accept_i`` clears every slot taken after the burst's
 ``T0 - 1343``, with the ``T0`` latched when its search started, and moves
 the head back to the newest slot left. Slots are written in sample order,
@@ -4199,15 +4214,19 @@ so the cleared slots are the newest ones and are written again first.
 In the cycle of ``latch_i`` every slot compares its sample count with
 ``T0 - 1343``, one 32-bit subtraction each. The matches, rotated by the
 head so that bit ``n`` is the slot ``n`` places behind it, go to a priority
-encoder for the newest, and the valid bits to one for the oldest. The slot
-of rule 1, else the oldest slot, gives the estimate and the steps since,
-and the live estimate stands in when the ring is empty. The steps since are
-looked up in ``G`` in the same cycle. Assertions check the order of the
-slots, that nothing is written while a burst is on the air and that no slot
-after the limit survives ``accept_i``.
+encoder for the newest. The lengths, rotated in the same way, go to a tree
+of seven comparators that keeps the longer of each pair and the newer one
+of equal length, and one more comparator sets the longest slot against
+``length_now``. The slot of rule 1 gives the estimate and the steps since.
+Without one, the longest slot does, unless the live estimate is at least
+as long or the ring is empty, and the live estimate is then taken as it
+is. The steps since are looked up in ``G`` in the same cycle. Assertions
+check the order of the slots, that nothing is written while a burst is on
+the air, that no slot after the limit survives ``accept_i``, and that no
+slot is longer than the pick of rule 2 or as long and newer.
 
 The chosen estimate ``dc`` is latched when the search starts. With
-``dc_scaled`` set and steps since the chosen slot, the eight multipliers of
+``dc_scaled`` set and steps since a chosen slot, the eight multipliers of
 the period DCs (below) scale it first, with the products in the cycle after
 the latch and the rounding and saturation into ``dc`` in the next. An
 estimate with no step since is taken as it is, because ``G(0)`` is exact.
@@ -4253,8 +4272,8 @@ samples after the burst, as after a gain step. The sequencer holds
 + 1)``), so no gain step can fall into it.
 
 Synthesized alone for the slow corner at 2,778 ps, ``pcn_dc_history`` has
-7,930 registers, 1,368 of them in the eight slots, and 45,433 cells with a
-worst setup slack of +635 ps (``make synth-unit-pcn_dc_history``). Most of
+8,032 registers, 1,456 of them in the eight slots, and 42,814 cells with a
+worst setup slack of +576 ps (``make synth-unit-pcn_dc_history``). Most of
 the rest hold the gain log (section 9.17.4).
 
 9.17.4 Gain log

@@ -2281,9 +2281,9 @@ broken.
        with the AGC on (``INIT_GAIN`` and ``MAX_GAIN`` 64, ``TARGET`` 68,
        ``MAX_STEP`` 15, ``DEADBAND`` 10) and ``DC_SCALED`` set. The decoy
        draws one step of -14 dB at sample 2,320, inside its own span and
-       701 samples before the burst's cyclic prefix. The decoy's T0 then
-       takes the estimate from before the step (rule 3), and the burst's own
-       T0 would take one after it (rule 1). A DC of -54.5 dBFS at gain word
+       701 samples before the burst's cyclic prefix. By rule 1 the decoy's
+       T0 then takes the estimate from before the step, and the burst's own
+       T0 would take one after it. A DC of -54.5 dBFS at gain word
        64 on every antenna, from sample 2,250 to 2,750, enters only the
        estimates after the step. The burst restarts the decoy's search and
        must keep the decoy's estimate, with EVM over the burst and within
@@ -2352,7 +2352,7 @@ run of each case with ``make case-<case>`` gave the results below.
        without a false alarm. ``SYNC_GAIN`` read 0, the EVM was -31.15 dB
        against -31.15 dB for the float model, and within eight bins of DC
        -33.14 dB against -32.93 dB, where the float model with the burst's
-       own estimate (rule 1 in place of rule 3) reached -20.29 dB. In the
+       own estimate in place of the decoy's reached -20.29 dB. In the
        second job the steps were -8 dB at 12,306 and -7 dB at 13,288,
        ``SYNC_GAIN`` read 0x2000_0001, the first request came 5 cycles after
        its detection and the restarted one 1 cycle after its own, and the
