@@ -62,6 +62,7 @@ module pcn_frontend
   logic              dc_settling;
   logic              dc_restart;
   logic              dc_started_q;
+  logic              step_restart_q;
 
   assign listen_onehot = NumAnt'(1) << listen_ant_o;
   assign agc_active = agc_run_i && !agc_freeze_i && !hold;
@@ -83,8 +84,11 @@ module pcn_frontend
                    (listen_onehot & {NumAnt{(agc_active && !agc_active_q) || listen_restart_q}});
 
   // The estimators start over at the first PREROLL after reset, while a new
-  // gain is on its way to the antenna and when a burst has left the air
-  assign dc_restart = (preroll_i && !dc_started_q) || dc_settling || dc_restart_i;
+  // gain is on its way to the antenna and when a burst has left the air. With
+  // LATENCY 0 the AGC has no settling sample, so the cycle after every step
+  // restarts them as well.
+  assign dc_restart = (preroll_i && !dc_started_q) || dc_settling || step_restart_q ||
+                      dc_restart_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,11 +104,13 @@ module pcn_frontend
       agc_active_q      <= 1'b0;
       listen_restart_q  <= 1'b0;
       step_block_fits_q <= 1'b0;
+      step_restart_q    <= 1'b0;
     end else begin
       lane_active_q     <= lane_active;
       agc_active_q      <= agc_active;
       listen_restart_q  <= preroll_i || fault_now;
       step_block_fits_q <= cfg_i.agc_settle <= 8'(StepBlockMaxSettle);
+      step_restart_q    <= apply;
     end
   end
 
