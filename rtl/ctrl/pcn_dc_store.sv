@@ -207,9 +207,11 @@ module pcn_dc_store
   assign step_window   = step_open_q && !reached(sample_count_i, step_start_q + StepRun);
   assign strobe_seen   = sample_count_i != last_count_q;
 
+  // A restart of this cycle already counts, so that a search that begins in
+  // the cycle in which a step is reported sees the length of that step
   always_comb begin
     length_now = length_q;
-    if (length_restart_q) begin
+    if (length_restart_q || restart) begin
       length_now = '0;
     end else if (strobe_seen && run_q && (length_q != LengthWidth'(LengthMax))) begin
       length_now = length_q + 1'b1;
