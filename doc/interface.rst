@@ -2010,9 +2010,10 @@ The length of an estimate taken at sample count ``t`` is the number of
 samples from the latest restart up to sample ``t - 1`` in which the
 estimators ran, saturated at 1,024. A restart counts from the first sample
 of the PREROLL, from the ``STEP_INDEX`` of a gain step, or from the first
-sample after a burst's last data sample. The estimators run in the samples
-of PREROLL and of the windows of 256 samples above. A sample with a
-component at full scale counts although it does not enter the estimate.
+sample after a burst's last data sample. The length is 0 from the change
+of a step's gain word up to its ``STEP_INDEX``. The estimators run in the
+samples of PREROLL and of the windows of 256 samples above. A sample with
+a component at full scale counts although it does not enter the estimate.
 The length of the current estimate is counted in the same way up to the
 sample count at which the burst's search begins.
 
@@ -2056,12 +2057,27 @@ The longest estimate carries the least of it and also keeps the least
 noise. The current estimate counts from the latest restart, so after a
 gain step that reaches the antenna after T0 - 1343 an estimate from before
 the step is taken when it is the longer one, scaled by the steps since
-when ``DC_SCALED`` is set. Outside the windows above the
-estimators do not run in LISTEN, and an estimate taken there at a multiple
-of 704 has the value and the length of the current estimate until the next
-restart. Once ``|EPS_INT|`` is 72 or more a trained subcarrier lies at the
-sampler's DC, its mean does not fall with the length of the average, and
-the error lowers the band around the receiver's DC bin.
+when ``DC_SCALED`` is set. While a new gain word is on its way to the
+antenna the current estimate has length 0 and is taken only when no
+estimate is kept. Outside the windows above the estimators do not run in
+LISTEN, and an estimate taken there at a multiple of 704 has the value and
+the length of the current estimate until the next restart.
+
+Rule 2 has these limits:
+
+* With ``|EPS_INT|`` of 72 or more a trained subcarrier lies on the
+  sampler's DC. Its mean stays in an estimate of any length, and the band
+  around the receiver's DC bin is lowered by it.
+* With ``|EPS_INT|`` from about 60 to 71 the nearest trained subcarrier
+  lies ``d`` = 1 to 12 spacings from the sampler's DC, and its mean over
+  ``n`` samples falls only to about ``1024 / (pi d n)`` of its amplitude.
+* With ``DC_SCALED`` clear an estimate from before a step is taken as it
+  is. The mean of the burst that it carries was taken at the gain before
+  the step, and after a step down of ``s`` dB it is ``s`` dB larger against
+  the burst at the final gain.
+* The length is one count for all four antennas. An antenna that clipped
+  on every sample since the restart keeps the value it had before the
+  restart, which rule 2 can still take as the longest estimate.
 
 No estimate is kept before the first estimate after reset, nor from the
 pass of a search that discarded every kept estimate until 64 samples after
