@@ -4272,8 +4272,8 @@ samples after the burst, as after a gain step. The sequencer holds
 + 1)``), so no gain step can fall into it.
 
 Synthesized alone for the slow corner at 2,778 ps, ``pcn_dc_history`` has
-8,032 registers, 1,456 of them in the eight slots, and 42,814 cells with a
-worst setup slack of +576 ps (``make synth-unit-pcn_dc_history``). Most of
+8,032 registers, 1,456 of them in the eight slots, and 40,227 cells with a
+worst setup slack of +538 ps (``make synth-unit-pcn_dc_history``). Most of
 the rest hold the gain log (section 9.17.4).
 
 9.17.4 Gain log
