@@ -1070,14 +1070,15 @@ class Checker:
             if first is None:
                 self.result(name, False, "the float model found no burst")
                 continue
-            scaled = first["rank"] in (1, 2)
+            scaled = first["kept"]
             wait = len(logs[0]) + (3 if scaled else 2) if logs[0] else (2 if scaled else 0)
             if not self.case["registers"]["AGC_CFG"].get("DC_SCALED", 0):
                 wait = 0
             seen = delays[0][2] - delays[1][2]
             self.result(name, seen == wait and len(logs[1]) > 0,
                         f"first request {delays[0][2]} cycles after its detection (log of "
-                        f"{len(logs[0])}, estimate rule {first['rank']}), restarted "
+                        f"{len(logs[0])}, estimate rule {first['rank']}, "
+                        f"{'kept' if scaled else 'current'}), restarted "
                         f"{delays[1][2]} (log of {len(logs[1])}), difference {seen}, "
                         f"expected {wait}")
 

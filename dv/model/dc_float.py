@@ -21,6 +21,7 @@ class EstimatorState:
         self.value = np.zeros(antennas, dtype=complex)
         self.count = np.zeros(antennas, dtype=np.int64)
         self.started = False
+        self.length = 0
         self.step_count = 0
         self.track_until = -1
         self.air_ends = []
@@ -90,11 +91,13 @@ class DcReplay:
             if in_preroll and not state.started:
                 state.started = True
                 state.count[:] = 0
+                state.length = 0
                 if feed:
                     selector.preroll(p)
             if state.air_ends and p >= state.air_ends[0]:
                 end = state.air_ends.pop(0)
                 state.count[:] = 0
+                state.length = 0
                 state.track_until = p + ds.DC_WINDOW
                 if feed:
                     selector.air_end(end)
@@ -105,12 +108,14 @@ class DcReplay:
             # Sample update, held after a step until the first sample at the new gain
             if state.step_count > ds.DC_WINDOW:
                 state.count[:] = 0
+                state.length = 0
             elif in_preroll or p < state.track_until or state.step_count > 0:
                 used = ~self.clipped[:, p]
                 n = state.count[used] + 1
                 shift = np.minimum(ds.MAX_SHIFT, np.floor(np.log2(n)))
                 state.value[used] += (self.raw[used, p] - state.value[used]) * 2.0 ** -shift
                 state.count[used] = np.minimum(n, 1 << ds.MAX_SHIFT)
+                state.length = min(state.length + 1, ds.MAX_LENGTH)
             if paired is not None:
                 paired[p] = state.value[self.listen_ant]
             if state.step_count > 0:
@@ -119,12 +124,13 @@ class DcReplay:
             if p in self.steps:
                 index, db = self.steps[p]
                 state.step_count = self.latency + ds.DC_WINDOW
+                state.length = 0
                 if feed:
                     selector.step(index, db)
 
             # Kept estimates, at the sample count after this sample
             if feed:
-                selector.tick(p + 1, list(state.value), p + 1 - self.origin)
+                selector.tick(p + 1, list(state.value), p + 1 - self.origin, state.length)
         state.now = max(state.now, stop)
 
     def commit(self, stop):
@@ -165,15 +171,16 @@ class DcReplay:
         latched then and the estimate removed from the samples of every gain period."""
         search = t0 + self.delay
         self.commit(search)
-        dc, rank = self.selector.choose(t0, list(self.state.value))
+        dc, rank = self.selector.choose(t0, list(self.state.value), self.state.length)
+        kept = self.selector.chosen_kept
         dc = np.array(dc, dtype=complex)
         recorded = [(index, db) for index, db in self.step_list
                     if self.origin <= index - self.latency - 1 < search]
         log, full = bt.burst_gain_log(recorded, t0, search)
         periods = [np.array(p, dtype=complex) for p in
                    ds.period_estimates(list(dc), log, exact=False, scaled=self.scaled)]
-        return {"dc": dc, "rank": rank, "log": log, "log_full": full, "periods": periods,
-                "step_index": log[-1][0] if log else None,
+        return {"dc": dc, "rank": rank, "kept": kept, "log": log, "log_full": full,
+                "periods": periods, "step_index": log[-1][0] if log else None,
                 "dc_pre": periods[-2] if log else None, "t0": t0}
 
     def restarted(self, first, front):
@@ -183,7 +190,7 @@ class DcReplay:
         periods = [np.array(p, dtype=complex) for p in
                    ds.period_estimates(list(first["dc"]), log, exact=False,
                                        scaled=self.scaled)]
-        return {"dc": first["dc"], "rank": first["rank"], "log": log,
+        return {"dc": first["dc"], "rank": first["rank"], "kept": first["kept"], "log": log,
                 "log_full": front["log_full"], "periods": periods,
                 "step_index": log[-1][0] if log else None,
                 "dc_pre": periods[-2] if log else None, "restart_of": first, "own": front,

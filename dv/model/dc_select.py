@@ -10,15 +10,16 @@ import numpy as np
 import bittrue as bt
 import numerology as nm
 
-SNAP_PERIOD = 704
-KEPT_DEPTH = 8
+SNAP_PERIOD   = 704
+KEPT_DEPTH    = 8
 SETTLE_WINDOW = 272
-EARLY_TAKE = 64
-BURST_LEAD = nm.SYM + 64 - 1
-DC_WINDOW = 256
-MAX_SHIFT = 10
-ACC_BITS = 28
-FULL_SCALE = (-2048, 2047)
+EARLY_TAKE    = 64
+BURST_LEAD    = nm.SYM + 64 - 1
+DC_WINDOW     = 256
+MAX_SHIFT     = 10
+MAX_LENGTH    = 1 << MAX_SHIFT
+ACC_BITS      = 28
+FULL_SCALE    = (-2048, 2047)
 
 
 # -----------------------------------------------------------------------------
@@ -98,7 +99,8 @@ def period_estimates(dc, log, exact=True, scaled=True):
 class Selector:
     """Kept estimates of the sequencer. Calls come in sample order, with the sample
     count after the latest sample. Every dc is a list of eight values (re and im of
-    four antennas). scaled is AGC_CFG.DC_SCALED."""
+    four antennas), and every length the samples in which the estimators ran since
+    their latest restart, up to MAX_LENGTH. scaled is AGC_CFG.DC_SCALED."""
 
     def __init__(self, exact=True, scaled=True):
         self.exact = exact
@@ -112,6 +114,7 @@ class Selector:
         self.early = False
         self.frozen = False
         self.chosen_time = None
+        self.chosen_kept = False
 
     def restart(self, time, kind):
         self.pending.append((int(time), kind))
@@ -136,14 +139,15 @@ class Selector:
         self.kept = [e for e in self.kept if e[0] <= t0 - BURST_LEAD]
         self.frozen = True
 
-    def take(self, time, dc):
+    def take(self, time, dc, length):
         if self.kept and self.kept[-1][0] == time:
             return
-        self.kept = (self.kept + [(time, list(dc))])[-KEPT_DEPTH:]
+        self.kept = (self.kept + [(time, list(dc), int(length))])[-KEPT_DEPTH:]
 
-    def tick(self, now, dc, count=None):
-        """Estimates of the sample count now, with the estimators' values dc after the
-        sample before it. count is the block's sample count when it differs from now."""
+    def tick(self, now, dc, count=None, length=0):
+        """Estimates of the sample count now, with the estimators' values dc and their
+        length after the sample before it. count is the block's sample count when it
+        differs from now."""
         count = now if count is None else count
         while self.pending and self.pending[0][0] < now:
             time, kind = self.pending.pop(0)
@@ -156,29 +160,34 @@ class Selector:
         if self.early and age == EARLY_TAKE:
             self.early = False
             if not self.kept:
-                self.take(now, dc)
+                self.take(now, dc, length)
         if not self.settled and age >= SETTLE_WINDOW:
             self.settled = True
-            self.take(now, dc)
+            self.take(now, dc, length)
         elif self.settled and count % SNAP_PERIOD == 0:
-            self.take(now, dc)
+            self.take(now, dc, length)
 
     def since(self, time):
         """Exact sum of the logged steps that reach the antenna after time."""
         return sum(db for index, db in self.steps if index > time)
 
-    def choose(self, t0, live):
-        """The estimate a burst with this T0 takes, and the rank of the rule."""
-        limit = t0 - BURST_LEAD
-        chosen = None
-        earlier = [e for e in self.kept if e[0] <= limit]
+    def choose(self, t0, live, live_length):
+        """The estimate a burst with this T0 takes and the number of its rule. Rule 2
+        takes the longest, the newest of equal length, and the current estimate is
+        newer than every kept one."""
+        earlier = [e for e in self.kept if e[0] <= t0 - BURST_LEAD]
         if earlier:
             chosen, rank = earlier[-1], 1
-        elif self.kept:
-            chosen, rank = self.kept[0], 2
+        else:
+            chosen, rank = None, 2
+            longest = min(int(live_length), MAX_LENGTH)
+            for entry in reversed(self.kept):
+                if entry[2] > longest:
+                    chosen, longest = entry, entry[2]
         self.chosen_time = None if chosen is None else chosen[0]
+        self.chosen_kept = chosen is not None
         if chosen is None:
-            return list(live), 3
+            return list(live), rank
         if not self.scaled:
             return list(chosen[1]), rank
         return scale(chosen[1], self.since(chosen[0]), self.exact), rank
@@ -201,9 +210,9 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
     bursts: accepted bursts in order, dicts with t0 (sample of the peak), nsym and
     preroll (first sample of the job's PREROLL) and window_start. The record's
     gain word is that seen at the antenna, so a change shows LATENCY samples after
-    the word changed. Returns the estimates of every burst, their ranks, the gain
-    log latched at the detection and the estimate of every gain period. Every search
-    passes at once."""
+    the word changed. Returns the estimates of every burst, their rules, whether a
+    kept estimate was taken, the gain log latched at the detection and the estimate
+    of every gain period. Every search passes at once."""
     latency = int(case["registers"]["AGC_LIMITS"]["LATENCY"])
     scaled = bool(case["registers"].get("AGC_CFG", {}).get("DC_SCALED", 0))
     raw = np.stack([rec["raw_re"], rec["raw_im"]], axis=-1)
@@ -217,6 +226,7 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
     chosen = []
     pending = list(bursts)
     dc_count = 0
+    length = 0
     track_until = None
     air_ends = []
     for position, n in enumerate(samples):
@@ -228,38 +238,45 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
             selector.preroll(n)
             for e in estimators:
                 e.restart()
+            length = 0
         if air_ends and n >= air_ends[0]:
             selector.air_end(air_ends.pop(0))
             for e in estimators:
                 e.restart()
+            length = 0
             track_until = n + DC_WINDOW
         tracking = in_preroll or (track_until is not None and n < track_until)
         if dc_count > DC_WINDOW:
             for e in estimators:
                 e.restart()
+            length = 0
         elif tracking or dc_count > 0:
             for a, e in enumerate(estimators):
                 e.update((int(raw[a, position, 0]), int(raw[a, position, 1])))
+            length = min(length + 1, MAX_LENGTH)
         if dc_count > 0:
             dc_count -= 1
 
-        # A step decided on this sample restarts the estimators at the antenna
+        # A step decided on this sample restarts the estimators at the antenna, and
+        # the length at once, also at LATENCY 0 where the estimators run on
         if n in steps:
             index, db = steps[n]
             db = int(min(max(db, -32), 31))
             selector.step(index, db)
             logged.append((index, db))
             dc_count = latency + DC_WINDOW
+            length = 0
 
         # Estimates of the sample count after this sample
         now = n + 1
         dc = [v for e in estimators for v in e.dc()]
-        selector.tick(now, dc)
+        selector.tick(now, dc, length=length)
         if pending and now == pending[0]["t0"] + detect_delay:
             burst = pending.pop(0)
-            value, rank = selector.choose(burst["t0"], dc)
+            value, rank = selector.choose(burst["t0"], dc, length)
             log, full = bt.burst_gain_log(logged, burst["t0"], now)
-            chosen.append({"dc": value, "rank": rank, "log": log, "log_full": full,
+            chosen.append({"dc": value, "rank": rank, "kept": selector.chosen_kept,
+                           "log": log, "log_full": full,
                            "periods": period_estimates(value, log, exact, scaled)})
             selector.passed(burst["t0"])
             air_ends.append(burst["t0"] - (nm.N - 1) + nm.SYM * burst["nsym"] + nm.N)

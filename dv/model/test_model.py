@@ -1214,13 +1214,15 @@ def test_dc_select():
     result("two steps far apart in one burst keep the entries from before the first",
            chosen["rank"] == 1 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
 
-    # PREROLL 1,400 samples before T0: the oldest estimate, 64 samples into it
+    # PREROLL 1,400 samples before T0, steps at 2740 and 3010: kept estimates of 64,
+    # 272 and 510 samples, and the current one of 934 (3010 .. 3943) is taken as it is
     late = dict(first, preroll=2600, window_start=3944)
-    rec = dc_record(dc64, [(2740, 60), (3010, 50)], bursts[:1])
+    rec = dc_record(dc64, [(2740, 60), (3010, 50)], [])
     chosen = ds.run(rec, case, [late])[0]
     error = max(abs(a - b) for a, b in zip(chosen["dc"], new_dc))
-    result("without an estimate before T0 - 1343 the oldest is taken",
-           chosen["rank"] == 2 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
+    result("without an estimate before T0 - 1343 the longest is taken",
+           chosen["rank"] == 2 and not chosen["kept"] and error <= 1.5,
+           f"rank {chosen['rank']}, kept {chosen['kept']}, error {error:.2f}")
 
     # No step: a periodic estimate of the PREROLL regime
     rec = dc_record(dc64, [], bursts[:1])
@@ -1303,8 +1305,8 @@ def test_dc_store():
         selector = {}
         original = ds.Selector.choose
 
-        def spy(self, t0, live):
-            value = original(self, t0, live)
+        def spy(self, t0, live, live_length):
+            value = original(self, t0, live, live_length)
             selector.setdefault("times", []).append(self.chosen_time)
             selector["kept"] = list(self.kept)
             return value
@@ -1367,17 +1369,148 @@ def test_dc_store():
     selector.preroll(100)
     for now in range(101, 8000):
         selector.tick(now, [now] * 8)
-    times = [time for time, _ in selector.kept]
+    times = [time for time, _, _ in selector.kept]
     result("eight newest estimates kept", len(times) == ds.KEPT_DEPTH and
            times == [704 * k for k in range(4, 12)], f"{times}")
     selector.passed(6000)
     selector.tick(8448, [0] * 8)
-    times = [time for time, _ in selector.kept]
+    times = [time for time, _, _ in selector.kept]
     result("a passed search drops the estimates after its T0 - 1343 and takes none",
            times == [704 * k for k in range(4, 7)], f"{times}")
     empty = ds.Selector(exact=True, scaled=True)
-    value, rank = empty.choose(500, [7] * 8)
-    result("current estimate before the first one kept", rank == 3 and value == [7] * 8)
+    value, rank = empty.choose(500, [7] * 8, 40)
+    result("current estimate before the first one kept",
+           rank == 2 and value == [7] * 8 and not empty.chosen_kept)
+
+
+def test_dc_pick():
+    # Rule 2 on a store set by hand, DC_SCALED clear so that values pass unchanged
+    def pick(kept, live_length, t0=5000):
+        selector = ds.Selector(exact=True, scaled=False)
+        selector.kept = [(time, [time] * 8, length) for time, length in kept]
+        value, rank = selector.choose(t0, [-1] * 8, live_length)
+        return value[0], rank, selector.chosen_kept
+
+    cases = [("longest kept", [(3700, 64), (3900, 272), (4200, 1000)], 500, 4200, 2),
+             ("newest of two kept ties", [(3700, 1024), (4200, 1024)], 700, 4200, 2),
+             ("newest of two shorter ties", [(3700, 300), (3800, 300), (4200, 64)], 299,
+              3800, 2),
+             ("current against a kept tie", [(3700, 1024), (4200, 900)], 1024, -1, 2),
+             ("current counted up to 1,024", [(3700, 1024)], 1500, -1, 2),
+             ("current longest", [(3700, 64), (3900, 272)], 273, -1, 2),
+             ("empty store", [], 10, -1, 2),
+             ("rule 1 over a longer one", [(3600, 64), (4200, 1024)], 1024, 3600, 1),
+             ("rule 1 at T0 - 1343", [(3657, 10), (3658, 500)], 20, 3657, 1)]
+    for name, kept, live_length, expected, rank in cases:
+        value, seen_rank, from_store = pick(kept, live_length)
+        result(f"DC pick, {name}",
+               value == expected and seen_rank == rank and from_store == (expected != -1),
+               f"took {value} by rule {seen_rank}, expected {expected} by rule {rank}")
+    value, rank, _ = pick([(3657, 10), (3658, 500)], 20, t0=4999)
+    result("DC pick, one sample after T0 - 1343 is rule 2", value == 3658 and rank == 2,
+           f"took {value} by rule {rank}")
+
+    # Whole records, the DC scaling with the gain and no burst in the air, so that
+    # every estimate is 16 times the record's constant raw value
+    dc64 = [(40, -25), (-30, 10), (15, 35), (-20, -40)]
+    case = {"registers": {"AGC_LIMITS": {"LATENCY": 4}, "AGC_CFG": {"DC_SCALED": 1}}}
+    fixed = {"registers": {"AGC_LIMITS": {"LATENCY": 4}, "AGC_CFG": {"DC_SCALED": 0}}}
+
+    def raw_at(rec, position):
+        return [16 * int(rec[key][a, position]) for a in range(nm.NUM_ANT)
+                for key in ("raw_re", "raw_im")]
+
+    def replay(rec, bursts, setting=case):
+        seen = {}
+        original = ds.Selector.choose
+
+        def spy(self, t0, live, live_length):
+            seen["kept"] = [(time, length) for time, _, length in self.kept]
+            seen["live"] = live_length
+            value = original(self, t0, live, live_length)
+            seen["time"] = self.chosen_time
+            return value
+        ds.Selector.choose = spy
+        try:
+            chosen = ds.run(rec, setting, bursts)[0]
+        finally:
+            ds.Selector.choose = original
+        front = float_replay(rec, setting, bursts)[0]
+        flat = [v for c in front["dc"] for v in (16 * c.real, 16 * c.imag)]
+        gap = max(abs(a - b) for a, b in zip(flat, chosen["dc"]))
+        agree = front["rank"] == chosen["rank"] and front["kept"] == chosen["kept"] and gap < 1.0
+        return chosen, seen, agree
+
+    # Late job, PREROLL 2700 .. 3799 and T0 4000 (the prefix begins at 2721)
+    late = {"t0": 4000, "nsym": 1, "preroll": 2700, "window_start": 3800}
+    rec = dc_record(dc64, [], [])
+    chosen, seen, agree = replay(rec, [late])
+    result("late job takes the current estimate, the longest",
+           seen["kept"] == [(2764, 64), (2972, 272), (3520, 820)] and seen["live"] == 1024 and
+           chosen["rank"] == 2 and not chosen["kept"] and seen["time"] is None and
+           chosen["dc"] == raw_at(rec, 3000) and agree,
+           f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}, float "
+           f"agrees {agree}")
+
+    # Full-scale samples count in the length without entering the estimate
+    clipped = dc_record(dc64, [], [])
+    clipped["raw_re"][:, 2700:2900] = 2047
+    clipped["raw"] = clipped["raw_re"] + 1j * clipped["raw_im"]
+    chosen, seen, agree = replay(clipped, [late])
+    result("full-scale samples count in the length",
+           seen["kept"] == [(2764, 64), (2972, 272), (3520, 820)] and seen["live"] == 1024 and
+           not chosen["kept"] and chosen["dc"] == raw_at(rec, 3000) and agree,
+           f"kept {seen['kept']}, current {seen['live']}")
+
+    # Lengths count to 1,024: PREROLL from 1000, estimates at 1064, 1272, 1408 and the
+    # multiples of 704 after it
+    long_run = {"t0": 4000, "nsym": 1, "preroll": 1000, "window_start": 3000}
+    chosen, seen, agree = replay(rec, [long_run])
+    result("estimate lengths saturate at 1,024",
+           seen["kept"] == [(1064, 64), (1272, 272), (1408, 408), (2112, 1024), (2816, 1024),
+                            (3520, 1024)]
+           and seen["live"] == 1024 and chosen["rank"] == 1 and seen["time"] == 2112 and agree,
+           f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}")
+
+    # A step at 3700, after T0 - 1343: the current estimate counts from it, so the one
+    # at 3520 is longer and is scaled by the step
+    rec = dc_record(dc64, [(3700, 64)], [])
+    chosen, seen, agree = replay(rec, [late])
+    expected = ds.scale(raw_at(rec, 3000), -6)
+    result("step after T0 - 1343 takes the longer estimate from before it, scaled",
+           seen["kept"] == [(2764, 64), (2972, 272), (3520, 820), (3972, 256)] and
+           seen["live"] == 256 and seen["time"] == 3520 and chosen["kept"] and
+           chosen["dc"] == expected and agree,
+           f"kept {seen['kept']}, current {seen['live']}, took {seen['time']}, "
+           f"{chosen['dc'][:2]} against {expected[:2]}")
+    chosen, seen, agree = replay(rec, [late], fixed)
+    result("the same with DC_SCALED clear takes it as it is",
+           seen["time"] == 3520 and chosen["dc"] == raw_at(rec, 3000) and agree,
+           f"took {seen['time']}, {chosen['dc'][:2]} against {raw_at(rec, 3000)[:2]}")
+
+    zero = {"registers": {"AGC_LIMITS": {"LATENCY": 0}, "AGC_CFG": {"DC_SCALED": 1}}}
+    chosen, seen, agree = replay(rec, [late], zero)
+    result("at LATENCY 0 the length still restarts at the step",
+           seen["live"] == 256 and seen["time"] == 3520 and chosen["dc"] == expected and agree,
+           f"current {seen['live']}, took {seen['time']}")
+
+    # A step at 3500 leaves 300 samples at the new gain, more than any kept estimate
+    rec = dc_record(dc64, [(3500, 64)], [])
+    chosen, seen, agree = replay(rec, [late])
+    result("step after T0 - 1343 with a longer current estimate takes it unscaled",
+           seen["kept"] == [(2764, 64), (2972, 272), (3772, 272)] and seen["live"] == 300 and
+           not chosen["kept"] and chosen["dc"] == raw_at(rec, 3600) and agree,
+           f"kept {seen['kept']}, current {seen['live']}, {chosen['dc'][:2]} against "
+           f"{raw_at(rec, 3600)[:2]}")
+
+    # PREROLL 20 samples before T0: nothing kept when the search begins
+    short = {"t0": 4000, "nsym": 1, "preroll": 3980, "window_start": 3990}
+    rec = dc_record(dc64, [], [])
+    chosen, seen, agree = replay(rec, [short])
+    result("empty store takes the current estimate",
+           seen["kept"] == [] and seen["live"] == 10 and chosen["rank"] == 2 and
+           not chosen["kept"] and chosen["dc"] == raw_at(rec, 3985) and agree,
+           f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}")
 
 
 def main():
@@ -1389,6 +1522,7 @@ def main():
         test_gain_log()
         test_dc_select()
         test_dc_store()
+        test_dc_pick()
         test_fine_metric()
         test_offsets()
         test_cp_fraction()
