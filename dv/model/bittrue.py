@@ -202,7 +202,8 @@ def at_final_gain(index, step_valid, step_index):
 def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x4000,
                 dead_shift=4, sat_limit=16, contrast=8, step_valid=False, step_index=0):
     """y_re, y_im, clip: [ant, n] arrays starting at sample index base. mask is the
-    search mask. Clips before the recorded gain step do not count."""
+    search mask. Clips from the recorded gain step on count against the rate of
+    SAT_LIMIT, and a single clip before it saturates the antenna."""
     centre = t0 - 1023
     best = None
     sum_num = 0
@@ -226,6 +227,7 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
     power = [0] * nm.NUM_ANT
     energy = [0] * nm.NUM_ANT
     clips = [0] * nm.NUM_ANT
+    early_clips = [0] * nm.NUM_ANT
     span = np.arange(d + 1, d + 1024)
     final = at_final_gain(span, step_valid, step_index)
     rate_span = max(int(np.sum(final)), SAT_SPAN_MIN)
@@ -237,12 +239,15 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
         sums[a] = (p1, p2)
         energy[a] = r
         power[a] = min(r >> 20, 0xFFFF)
-        counted = clip[a, local + 1:local + 1024] & final
-        clips[a] = min(int(np.sum(counted)), 1023)
+        flags = clip[a, local + 1:local + 1024]
+        clips[a] = min(int(np.sum(flags & final)), 1023)
+        early_clips[a] = int(np.sum(flags & ~final))
     metric = 0 if den == 0 else min((num << 16) // den, 0xFFFF)
     saturated = 0
     for a in range(nm.NUM_ANT):
-        if (mask >> a) & 1 and clips[a] * 1023 > sat_limit * rate_span:
+        late = clips[a] * 1023 > sat_limit * rate_span
+        early = early_clips[a] > 0
+        if (mask >> a) & 1 and (late or early):
             saturated |= 1 << a
     reference = max([energy[a] for a in range(nm.NUM_ANT)
                      if (mask >> a) & 1 and not (saturated >> a) & 1] + [0])
@@ -276,6 +281,7 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
         "power": power,
         "energy": energy,
         "clip_count": clips,
+        "early_clip_count": early_clips,
         "rate_span": rate_span,
         "dead_mask": dead,
         "sat_mask": saturated,

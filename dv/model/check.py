@@ -1576,7 +1576,8 @@ class Checker:
             mask = rf.search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
             sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
                                   fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
-                                  fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"])
+                                  fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"],
+                                  rf.final_gain_start(rec["gain"], t0, registers))
             found.append({"t0": t0 + base, "metric": float(metric), "pass": sync["pass"],
                           "candidate": candidate + base})
         return found

@@ -201,11 +201,12 @@ def search_mask(energy, ant_mask, t0, holdoff):
 
 
 def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit=16,
-                clip=None, contrast=8, final_from=None):
+                clip=None, contrast=8, final_from=None, early_clip=None):
     """mask is the search mask. The winner passes on M, on its contrast against the
-    window and on a non-empty burst mask. Clips before sample final_from, the first
-    sample at the burst's final gain, do not count, and the saturation limit is a
-    rate over the span samples at the final gain (at least 128 of them)."""
+    window and on a non-empty burst mask. final_from is the first sample at the
+    burst's final gain. The saturation limit is a rate over the span samples from it
+    on (at least 128 of them), and one clip of early_clip (clip when not given)
+    before it saturates the antenna."""
     candidates, metric, p1, p2, r = fine_metric(y, mask, t0, search_win)
     best = int(np.argmax(metric))
     d = int(candidates[best])
@@ -214,15 +215,19 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     contrast_pass = contrast == 0 or \
         4 * num[best] * np.sum(den) >= contrast * den[best] * np.sum(num)
 
-    # Saturated by clip count at the final gain over the training symbol, dead
-    # against the healthy ones
+    # Saturated by clip count over the training symbol, at the final gain and
+    # before it, dead against the healthy ones
     energy = r[:, best]
     in_mask = [(mask >> a) & 1 == 1 for a in range(nm.NUM_ANT)]
     first = d + 1 if final_from is None else min(max(d + 1, final_from), d + 1024)
     rate_span = max(d + 1024 - first, bt.SAT_SPAN_MIN)
-    saturated = [in_mask[a] and clip is not None and
-                 int(np.sum(clip[a, first:d + 1024])) * 1023 > sat_limit * rate_span
-                 for a in range(nm.NUM_ANT)]
+    early_clip = clip if early_clip is None else early_clip
+    saturated = []
+    for a in range(nm.NUM_ANT):
+        late = clip is not None and \
+            int(np.sum(clip[a, first:d + 1024])) * 1023 > sat_limit * rate_span
+        early = early_clip is not None and bool(np.any(early_clip[a, d + 1:first]))
+        saturated.append(in_mask[a] and (late or early))
     healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
     reference = max(healthy) if healthy else 0.0
     burst_mask = 0
@@ -699,7 +704,7 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
         sync = fine_search(samples, mask, t0, rx_cfg["SEARCH_WIN"],
                            fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
                            fine_cfg["SAT_LIMIT"], clip, acq_tune(cfg)["CONTRAST"],
-                           final_gain_start(gain, t0, cfg))
+                           final_gain_start(gain, t0, cfg), listen_clip)
         if sync["pass"]:
             sync["t0"] = t0
             sync["front"] = front

@@ -705,11 +705,14 @@ def test_exclusion():
     y = np.where(hot, (re + 1j * im) / lift, re + 1j * im)
     whole = rf.fine_search(y, 0xF, t0, clip=clip)
     final = rf.fine_search(y, 0xF, t0, clip=clip, final_from=step)
-    result("float counts no clip before the gain step",
-           early > 4 * 16 and late == 0 and whole["burst_mask"] == 0 and
-           final["burst_mask"] == 0xF and final["pass"],
+    spared = rf.fine_search(y, 0xF, t0, clip=clip, final_from=step, early_clip=clip & False)
+    result("float counts clips before the gain step against the early limit only",
+           early > 0 and late == 0 and whole["burst_mask"] == 0 and
+           final["sat_mask"] == 0xF and not final["pass"] and spared["burst_mask"] == 0xF and
+           spared["pass"],
            f"{early} clips before the step, {late} after, burst mask {whole['burst_mask']:x} "
-           f"over the whole span, {final['burst_mask']:x} from the step")
+           f"over the whole span, {final['burst_mask']:x} from the step, "
+           f"{spared['burst_mask']:x} without the early clips")
     base = t0 - 2200
     index = np.arange(base, re.shape[1])
     cond = [bt.condition(re[a, base:], im[a, base:], (0, 0), step_valid=True,
@@ -726,10 +729,16 @@ def test_exclusion():
     expected = [int(np.sum(cond_clip[a, winner + 1 - base:winner + 1024 - base]
                            & (index[winner + 1 - base:winner + 1024 - base] >= step)))
                 for a in range(nm.NUM_ANT)]
+    early = [int(np.sum(cond_clip[a, winner + 1 - base:step - base]))
+             for a in range(nm.NUM_ANT)]
     result("bit-true clip count starts at the gain step",
-           outcomes["inside"]["clip_count"] == expected and outcomes["inside"]["sat_mask"] == 0
-           and outcomes["inside"]["pass"] and outcomes["before"]["sat_mask"] == 0xF and
-           outcomes["none"]["sat_mask"] == 0xF and outcomes["after"]["clip_count"] == [0] * 4,
+           outcomes["inside"]["clip_count"] == expected and
+           outcomes["inside"]["early_clip_count"] == early and
+           min(early) > 0 and outcomes["inside"]["sat_mask"] == 0xF and
+           outcomes["before"]["sat_mask"] == 0xF and outcomes["before"]["early_clip_count"] ==
+           [0] * 4 and outcomes["none"]["sat_mask"] == 0xF and
+           outcomes["after"]["clip_count"] == [0] * 4 and
+           outcomes["after"]["sat_mask"] == 0xF,
            f"counts {outcomes['inside']['clip_count']} against {expected}, sat masks "
            f"{[outcomes[k]['sat_mask'] for k in ('inside', 'before', 'after', 'none')]}")
 
@@ -768,7 +777,9 @@ def test_exclusion():
     result("saturation is a clip rate at the final gain",
            outcomes["late"]["sat_mask"] == 0x2 and outcomes["late"]["rate_span"] == 128 and
            outcomes["small"]["sat_mask"] == 0x2 and outcomes["none"]["sat_mask"] == 0x2 and
-           outcomes["after"]["sat_mask"] == 0 and outcomes["after"]["clip_count"] == [0] * 4
+           outcomes["after"]["clip_count"] == [0] * 4 and
+           outcomes["after"]["sat_mask"] == 0x2 and
+           outcomes["after"]["early_clip_count"][1] == 205
            and 0 < late_span < 128,
            f"sat masks {[outcomes[k]['sat_mask'] for k in outcomes]}, spans "
            f"{[outcomes[k]['rate_span'] for k in outcomes]}, counts "
@@ -785,6 +796,88 @@ def test_exclusion():
            bt.block_power(64 * 2 ** 22) == 176 and bt.block_power(2 ** 30 - 1) == 191 and
            bt.block_power(140 * 2 ** 28 // 128) == 177,
            f"{[bt.block_power(v) for v in (64, 64 * 2 ** 22, 2 ** 30 - 1)]}")
+
+
+def test_early_clips():
+    re, im, truth = received(base_case(), seed=7)
+    t0 = truth[0]["t0"]
+    base = t0 - 2200
+    cond = [bt.condition(re[a, base:], im[a, base:], (0, 0)) for a in range(nm.NUM_ANT)]
+    cond_re = np.array([c[0] for c in cond])
+    cond_im = np.array([c[1] for c in cond])
+    y = (re + 1j * im).astype(complex)
+    d = bt.fine_search(cond_re, cond_im, np.zeros(cond_re.shape, dtype=bool), base,
+                       t0)["timing_index"]
+
+    def flags(ants, samples):
+        clip = np.zeros(re.shape, dtype=bool)
+        for a in ants:
+            clip[a, list(samples)] = True
+        return clip
+
+    def both(clip, step_index, step_valid=True, sat_limit=16):
+        exact = bt.fine_search(cond_re, cond_im, clip[:, base:], base, t0,
+                               sat_limit=sat_limit, step_valid=step_valid,
+                               step_index=step_index)
+        loose = rf.fine_search(y, 0xF, t0, sat_limit=sat_limit, clip=clip,
+                               final_from=step_index if step_valid else None)
+        return exact, loose
+
+    # Name, clipped samples of antenna 1, step index or None, early count, saturated.
+    # SAT_LIMIT 1023 keeps the rate test out of the way.
+    cases = [("no early clip", [], d + 501, 0, False),
+             ("one early clip", [d + 500], d + 501, 1, True),
+             ("one early clip, odd step", [d + 501], d + 502, 1, True),
+             ("clip at the step's first sample", [d + 501], d + 501, 0, False),
+             ("clip at the odd step's first sample", [d + 502], d + 502, 0, False),
+             ("clip at the winner itself", [d], d + 501, 0, False),
+             ("first span sample", [d + 1], d + 501, 1, True),
+             ("prefix clipped throughout", range(d - 200, d + 1), d + 501, 0, False),
+             ("step after the span", [d + 1023], d + 1030, 1, True),
+             ("step at the first span sample", [d + 1], d + 1, 0, False),
+             ("step before the span", range(d + 1, d + 6), d - 50, 0, False),
+             ("no step", range(d + 1, d + 6), None, 0, False)]
+    for name, samples, step_index, count, sat in cases:
+        clip = flags([1], samples)
+        exact, loose = both(clip, step_index or 0, step_index is not None, sat_limit=1023)
+        mask = 0xD if sat else 0xF
+        result(f"early clips, {name}",
+               exact["timing_index"] == d and exact["early_clip_count"][1] == count and
+               exact["sat_mask"] == (0x2 if sat else 0) and exact["burst_mask"] == mask and
+               exact["pass"] and loose["burst_mask"] == mask and loose["pass"],
+               f"early count {exact['early_clip_count'][1]} against {count}, burst mask "
+               f"{exact['burst_mask']:x}, float {loose['burst_mask']:x}, expected {mask:x}")
+
+    # The rate test still counts the samples at the final gain alone
+    late = flags([2], range(d + 900, d + 1024))
+    exact, loose = both(late, d + 900)
+    result("early clips leave the rate test to the final gain",
+           exact["clip_count"][2] == 124 and exact["early_clip_count"][2] == 0 and
+           exact["sat_mask"] == 0x4 and loose["sat_mask"] == 0x4,
+           f"count {exact['clip_count'][2]}, early {exact['early_clip_count'][2]}, sat "
+           f"{exact['sat_mask']:x}, float {loose['sat_mask']:x}")
+
+    # An early clip on every antenna: no burst mask, a false alarm
+    exact, loose = both(flags(range(nm.NUM_ANT), [d + 500]), d + 501)
+    result("an early clip on every antenna fails the search",
+           exact["sat_mask"] == 0xF and exact["burst_mask"] == 0 and not exact["pass"] and
+           exact["metric_pass"] and exact["contrast_pass"] and loose["burst_mask"] == 0 and
+           not loose["pass"],
+           f"sat {exact['sat_mask']:x}, burst mask {exact['burst_mask']:x}, float "
+           f"{loose['burst_mask']:x}")
+
+    # Whole float acquisition, the gain step read from the gain words: the job finds
+    # no burst, and a clip at the step's first sample leaves it whole
+    step = d + 501
+    gain = np.full(re.shape[1], 64)
+    gain[step:] = 58
+    cfg = registers()
+    hot = rf.acquire(y, flags(range(nm.NUM_ANT), [step - 1]), 3000, 2048, cfg, gain=gain)
+    cool = rf.acquire(y, flags(range(nm.NUM_ANT), [step]), 3000, 2048, cfg, gain=gain)
+    result("float acquisition drops a burst clipped early on every antenna",
+           hot is None and cool is not None and cool["burst_mask"] == 0xF,
+           f"clipped before the step {hot is not None}, at the step "
+           f"{None if cool is None else hex(cool['burst_mask'])}")
 
 
 # -----------------------------------------------------------------------------
@@ -1539,6 +1632,7 @@ def main():
         test_ifo_charge()
         test_contrast()
         test_exclusion()
+        test_early_clips()
         test_chain(workdir)
         test_fft_check(workdir)
         test_reset_records(workdir)
