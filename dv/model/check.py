@@ -851,6 +851,42 @@ class Checker:
 
             self.report_known_dc(job, half_width)
 
+    def check_dc_band(self, options):
+        """The design's EVM on the data subcarriers within half_width bins of DC
+        against its EVM on the other data subcarriers of the same symbols. No model
+        takes part, and the bound max_gap_db is fixed."""
+        eq = self.eq()
+        half_width = int(options.get("half_width", 8))
+        gap_max = float(options.get("max_gap_db", 10.0))
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "lost_some"):
+                continue
+            name = f"dc_band job {job['index']}"
+            burst = self.burst_of(job)
+            bits = self.bits_per_sc(job)
+            truth = self.truth_bits(burst, bits)
+            sums = np.zeros((2, 2))
+            for m, rows in sorted(self.eq_symbols(job).items()):
+                if np.any(eq["lost"][rows]) or rows.size != nm.NUM_DATA:
+                    continue
+                freqs = eq["freq"][rows]
+                near = self.near_dc(freqs, burst["eps_int"], half_width)
+                order_rows = [rf.DATA_INDEX[int(f)] for f in freqs]
+                pam = nm.map_bits(truth[m - 1], bits)[order_rows]
+                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+                for region, pick in enumerate((near, ~near)):
+                    sums[region, 0] += float(np.sum(np.abs(values[pick] - pam[pick]) ** 2))
+                    sums[region, 1] += float(np.sum(np.abs(pam[pick]) ** 2))
+            if np.any(sums[:, 1] == 0):
+                self.result(name, False, "no equalized subcarrier recorded on one side")
+                continue
+            evm = 10 * np.log10(np.maximum(sums[:, 0], 1e-30) / sums[:, 1])
+            gap = evm[0] - evm[1]
+            self.result(name, gap <= gap_max,
+                        f"RTL {evm[0]:.2f} dB within {half_width} bins of DC, {evm[1]:.2f} dB "
+                        f"on the other data subcarriers, {gap:+.2f} dB apart, at most "
+                        f"{gap_max} dB allowed")
+
     def report_known_dc(self, job, half_width=8):
         """Prints, without judging it, the EVM of the float model with the known DC of
         the case beside the RTL and the float model of the DC rule, near DC and over the
@@ -2007,7 +2043,7 @@ class Checker:
                  ("acq", self.check_acq), ("outcomes", self.check_outcomes),
                  ("framing", self.check_framing),
                  ("ber", self.check_ber), ("evm", self.check_evm),
-                 ("evm_dc", self.check_evm_dc),
+                 ("evm_dc", self.check_evm_dc), ("dc_band", self.check_dc_band),
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("kept", self.check_kept), ("abort", self.check_abort),
                  ("gain_log", self.check_gain_log),
