@@ -515,6 +515,33 @@ class Checker:
             self.result(f"outcomes {register}", bool(values) and values[-1] == count,
                         f"{values[-1] if values else 'never read'}, {count} by the stream")
 
+    def check_model_outcome(self, options):
+        """Jobs that may lose their burst at a limit (every "either" job unless jobs
+        lists them) must end as the float model with the rule's DC estimates ends
+        them: received when its acquisition accepts a burst in the job's window and
+        timed out otherwise."""
+        listed = options.get("jobs")
+        syncs = self.float_receptions()
+        for job in self.case["jobs"]:
+            if listed is None and nm.expected_outcome(job) != "either":
+                continue
+            if listed is not None and job["index"] not in listed:
+                continue
+            name = f"model_outcome job {job['index']}"
+            tags = [j.get("tag") for j in self.case["jobs"]]
+            if job.get("tag") is None or tags.count(job["tag"]) > 1:
+                self.result(name, False, "the job's tag is not unique")
+                continue
+            opened = any(beat["job_first"] and beat["tag"] == job["tag"]
+                         for beat in self.beats())
+            seen = "burst" if opened else "timeout"
+            sync = syncs[job["index"]]
+            model = "timeout" if sync is None else "burst"
+            detail = "no burst" if sync is None else \
+                f"burst mask {sync['burst_mask']:x}, timing {sync['timing_index']}"
+            self.result(name, seen == model,
+                        f"stream {seen}, float model {model} ({detail})")
+
     # -------------------------------------------------------------------------
     # LLR stream framing
     # -------------------------------------------------------------------------
@@ -2041,6 +2068,7 @@ class Checker:
         table = [("sync", self.check_sync), ("irq", self.check_irq), ("err", self.check_err),
                  ("reads", self.check_reads), ("snapshot", self.check_snapshot),
                  ("acq", self.check_acq), ("outcomes", self.check_outcomes),
+                 ("model_outcome", self.check_model_outcome),
                  ("framing", self.check_framing),
                  ("ber", self.check_ber), ("evm", self.check_evm),
                  ("evm_dc", self.check_evm_dc), ("dc_band", self.check_dc_band),
