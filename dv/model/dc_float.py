@@ -124,6 +124,7 @@ class DcReplay:
             if p in self.steps:
                 index, db = self.steps[p]
                 state.step_count = self.latency + ds.DC_WINDOW
+                state.count[:] = 0
                 state.length = 0
                 if feed:
                     selector.step(index, db)

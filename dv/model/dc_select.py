@@ -126,9 +126,11 @@ class Selector:
             self.restart(time, "preroll")
 
     def step(self, step_index, step_db):
-        """A logged step, called before it reaches the antenna at step_index."""
+        """A logged step, called on the sample of its gain-word change. No estimate is
+        taken from the next sample count on until its restart at step_index."""
         self.steps.append((int(step_index), int(step_db)))
         self.restart(step_index, "step")
+        self.restart_time = None
 
     def air_end(self, time):
         self.restart(time, "air")
@@ -257,13 +259,15 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
         if dc_count > 0:
             dc_count -= 1
 
-        # A step decided on this sample restarts the estimators at the antenna, and
-        # the length at once, also at LATENCY 0 where the estimators run on
+        # A step decided on this sample restarts the estimators and their length
+        # until it reaches the antenna, at LATENCY 0 right before STEP_INDEX
         if n in steps:
             index, db = steps[n]
             db = int(min(max(db, -32), 31))
             selector.step(index, db)
             logged.append((index, db))
+            for e in estimators:
+                e.restart()
             dc_count = latency + DC_WINDOW
             length = 0
 

@@ -1470,6 +1470,17 @@ def test_dc_store():
     times = [time for time, _, _ in selector.kept]
     result("a passed search drops the estimates after its T0 - 1343 and takes none",
            times == [704 * k for k in range(4, 7)], f"{times}")
+    # Step with STEP_INDEX 2818 at LATENCY 4, the gain word changing at count 2814:
+    # the multiple of 704 at 2816 is not taken
+    selector = ds.Selector(exact=True, scaled=False)
+    selector.preroll(100)
+    for now in range(101, 3200):
+        if now == 2814:
+            selector.step(2818, -6)
+        selector.tick(now, [now] * 8, length=0)
+    times = [time for time, _, _ in selector.kept]
+    result("no estimate while a step is on its way to the antenna",
+           times == [164, 372, 704, 1408, 2112, 2818 + ds.SETTLE_WINDOW], f"{times}")
     empty = ds.Selector(exact=True, scaled=True)
     value, rank = empty.choose(500, [7] * 8, 40)
     result("current estimate before the first one kept",
@@ -1583,7 +1594,7 @@ def test_dc_pick():
 
     zero = {"registers": {"AGC_LIMITS": {"LATENCY": 0}, "AGC_CFG": {"DC_SCALED": 1}}}
     chosen, seen, agree = replay(rec, [late], zero)
-    result("at LATENCY 0 the length still restarts at the step",
+    result("at LATENCY 0 the length restarts at the step",
            seen["live"] == 256 and seen["time"] == 3520 and chosen["dc"] == expected and agree,
            f"current {seen['live']}, took {seen['time']}")
 
@@ -1594,6 +1605,14 @@ def test_dc_pick():
            seen["kept"] == [(2764, 64), (2972, 272), (3772, 272)] and seen["live"] == 300 and
            not chosen["kept"] and chosen["dc"] == raw_at(rec, 3600) and agree,
            f"kept {seen['kept']}, current {seen['live']}, {chosen['dc'][:2]} against "
+           f"{raw_at(rec, 3600)[:2]}")
+
+    # The estimators restart at the step at LATENCY 0 too, so the current estimate
+    # holds the new gain's DC alone
+    chosen, seen, agree = replay(rec, [late], zero)
+    result("at LATENCY 0 the estimators restart at the step",
+           seen["live"] == 300 and not chosen["kept"] and chosen["dc"] == raw_at(rec, 3600)
+           and agree, f"current {seen['live']}, {chosen['dc'][:2]} against "
            f"{raw_at(rec, 3600)[:2]}")
 
     # PREROLL 20 samples before T0: nothing kept when the search begins
