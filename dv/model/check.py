@@ -515,6 +515,33 @@ class Checker:
             self.result(f"outcomes {register}", bool(values) and values[-1] == count,
                         f"{values[-1] if values else 'never read'}, {count} by the stream")
 
+    def check_model_outcome(self, options):
+        """Jobs that may lose their burst at a limit (every "either" job unless jobs
+        lists them) must end as the float model with the rule's DC estimates ends
+        them: received when its acquisition accepts a burst in the job's window and
+        timed out otherwise."""
+        listed = options.get("jobs")
+        syncs = self.float_receptions()
+        for job in self.case["jobs"]:
+            if listed is None and nm.expected_outcome(job) != "either":
+                continue
+            if listed is not None and job["index"] not in listed:
+                continue
+            name = f"model_outcome job {job['index']}"
+            tags = [j.get("tag") for j in self.case["jobs"]]
+            if job.get("tag") is None or tags.count(job["tag"]) > 1:
+                self.result(name, False, "the job's tag is not unique")
+                continue
+            opened = any(beat["job_first"] and beat["tag"] == job["tag"]
+                         for beat in self.beats())
+            seen = "burst" if opened else "timeout"
+            sync = syncs[job["index"]]
+            model = "timeout" if sync is None else "burst"
+            detail = "no burst" if sync is None else \
+                f"burst mask {sync['burst_mask']:x}, timing {sync['timing_index']}"
+            self.result(name, seen == model,
+                        f"stream {seen}, float model {model} ({detail})")
+
     # -------------------------------------------------------------------------
     # LLR stream framing
     # -------------------------------------------------------------------------
@@ -851,6 +878,42 @@ class Checker:
 
             self.report_known_dc(job, half_width)
 
+    def check_dc_band(self, options):
+        """The design's EVM on the data subcarriers within half_width bins of DC
+        against its EVM on the other data subcarriers of the same symbols. No model
+        takes part, and the bound max_gap_db is fixed."""
+        eq = self.eq()
+        half_width = int(options.get("half_width", 8))
+        gap_max = float(options.get("max_gap_db", 10.0))
+        for job, expect in self.expected_jobs():
+            if expect not in ("burst", "lost_some"):
+                continue
+            name = f"dc_band job {job['index']}"
+            burst = self.burst_of(job)
+            bits = self.bits_per_sc(job)
+            truth = self.truth_bits(burst, bits)
+            sums = np.zeros((2, 2))
+            for m, rows in sorted(self.eq_symbols(job).items()):
+                if np.any(eq["lost"][rows]) or rows.size != nm.NUM_DATA:
+                    continue
+                freqs = eq["freq"][rows]
+                near = self.near_dc(freqs, burst["eps_int"], half_width)
+                order_rows = [rf.DATA_INDEX[int(f)] for f in freqs]
+                pam = nm.map_bits(truth[m - 1], bits)[order_rows]
+                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+                for region, pick in enumerate((near, ~near)):
+                    sums[region, 0] += float(np.sum(np.abs(values[pick] - pam[pick]) ** 2))
+                    sums[region, 1] += float(np.sum(np.abs(pam[pick]) ** 2))
+            if np.any(sums[:, 1] == 0):
+                self.result(name, False, "no equalized subcarrier recorded on one side")
+                continue
+            evm = 10 * np.log10(np.maximum(sums[:, 0], 1e-30) / sums[:, 1])
+            gap = evm[0] - evm[1]
+            self.result(name, gap <= gap_max,
+                        f"RTL {evm[0]:.2f} dB within {half_width} bins of DC, {evm[1]:.2f} dB "
+                        f"on the other data subcarriers, {gap:+.2f} dB apart, at most "
+                        f"{gap_max} dB allowed")
+
     def report_known_dc(self, job, half_width=8):
         """Prints, without judging it, the EVM of the float model with the known DC of
         the case beside the RTL and the float model of the DC rule, near DC and over the
@@ -1070,14 +1133,15 @@ class Checker:
             if first is None:
                 self.result(name, False, "the float model found no burst")
                 continue
-            scaled = first["rank"] in (1, 2)
+            scaled = first["kept"]
             wait = len(logs[0]) + (3 if scaled else 2) if logs[0] else (2 if scaled else 0)
             if not self.case["registers"]["AGC_CFG"].get("DC_SCALED", 0):
                 wait = 0
             seen = delays[0][2] - delays[1][2]
             self.result(name, seen == wait and len(logs[1]) > 0,
                         f"first request {delays[0][2]} cycles after its detection (log of "
-                        f"{len(logs[0])}, estimate rule {first['rank']}), restarted "
+                        f"{len(logs[0])}, estimate rule {first['rank']}, "
+                        f"{'kept' if scaled else 'current'}), restarted "
                         f"{delays[1][2]} (log of {len(logs[1])}), difference {seen}, "
                         f"expected {wait}")
 
@@ -1575,7 +1639,8 @@ class Checker:
             mask = rf.search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
             sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
                                   fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
-                                  fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"])
+                                  fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"],
+                                  rf.final_gain_start(rec["gain"], t0, registers))
             found.append({"t0": t0 + base, "metric": float(metric), "pass": sync["pass"],
                           "candidate": candidate + base})
         return found
@@ -2003,9 +2068,10 @@ class Checker:
         table = [("sync", self.check_sync), ("irq", self.check_irq), ("err", self.check_err),
                  ("reads", self.check_reads), ("snapshot", self.check_snapshot),
                  ("acq", self.check_acq), ("outcomes", self.check_outcomes),
+                 ("model_outcome", self.check_model_outcome),
                  ("framing", self.check_framing),
                  ("ber", self.check_ber), ("evm", self.check_evm),
-                 ("evm_dc", self.check_evm_dc),
+                 ("evm_dc", self.check_evm_dc), ("dc_band", self.check_dc_band),
                  ("demap", self.check_demap), ("latency", self.check_latency),
                  ("kept", self.check_kept), ("abort", self.check_abort),
                  ("gain_log", self.check_gain_log),
