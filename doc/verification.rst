@@ -2426,6 +2426,40 @@ the step.
        attack step of 32 dB in its prefix. It measures the row of the
        loss table of the interface specification (section 7.6) for this
        case
+   * - ``dc_late_prefix_p1444``
+     - The first job after reset pushed at sample 3,000 with its window at
+       4,101, AGC off, noise of 2 LSB, no DC, a flat 256QAM burst of 250
+       LSB rms at ``eps`` 14.44 with T0 4,301. PREROLL starts at ``T0 -
+       1300``, 21 samples before the prefix, so every kept estimate holds
+       part of the prefix
+   * - ``dc_late_prefix_m1467``
+     - As ``dc_late_prefix_p1444`` at ``eps`` -14.67
+   * - ``dc_late_prefix_m015``
+     - As ``dc_late_prefix_p1444`` at ``eps`` -0.15
+   * - ``dc_late_prefix_p712``
+     - As ``dc_late_prefix_p1444`` at ``eps`` 7.12
+   * - ``dc_late_prefix_m780``
+     - As ``dc_late_prefix_p1444`` at ``eps`` -7.8
+   * - ``dc_late_preroll_in_prefix``
+     - As ``dc_late_prefix_p1444`` with T0 4,251 and ``eps`` -11.02, so
+       PREROLL starts 29 samples into the prefix
+   * - ``dc_late_training_step``
+     - As ``dc_late_prefix_p1444`` at ``eps`` 9.37 with the AGC on,
+       ``INIT_GAIN`` 67, ``MAX_STEP`` 3, ``SETTLE`` 255 and ``TARGET``
+       0.8 dB under the burst at gain word 64. One step of -3 dB reaches
+       the antenna at ``T0 - 973``
+   * - ``dc_late_rfic_dc_scaled``
+     - As ``dc_late_training_step`` at ``eps`` -12.61 with a DC of 40 to
+       70 LSB per antenna that scales with the gain, ``DC_SCALED`` set
+   * - ``dc_late_rfic_dc_fixed``
+     - As ``dc_late_rfic_dc_scaled`` with the DC fixed across the step,
+       ``DC_SCALED`` clear
+
+The ``dc_late_*`` cases leave no estimate taken by ``T0 - 1343``, so the
+burst takes the estimate of rule 2. They also run the ``dc_band`` check,
+which allows the design's EVM within eight bins of DC to be at most 10 dB
+above its EVM over the other data subcarriers of the same symbols, and
+their bit error bound is zero.
 
 ``make case-NAME`` on the RTL of release 1.1, with the model of the store
 and choice of the interface specification (section 7.6), gave the results
