@@ -1993,6 +1993,8 @@ The block takes estimates of all four antennas at these sample counts:
   ended.
 * 64 samples after a restart, when the block keeps no estimate then.
 
+Two of these that fall on one sample count give one estimate.
+
 A gain step counts as a restart for these from the change of the gain word,
 ``LATENCY + 1`` samples before its ``STEP_INDEX``, because the estimators
 restart on every sample until the new gain reaches the antenna. Its 64 and

@@ -156,6 +156,7 @@ module pcn_dc_store
   logic                 snap_due;
   logic                 any_kept;
   logic                 take;
+  logic                 taken_now;
   logic [MarkWidth-1:0] mark_q;
   logic [MarkWidth-1:0] mark_next;
 
@@ -164,7 +165,9 @@ module pcn_dc_store
 
   // Nothing is taken in a restart cycle, nor from the acceptance of a burst
   // until it has left the air, because such an estimate can hold its samples
-  assign take = !restart && !accept_i && !air_pending_q &&
+  // The settling mark can fall one cycle ahead of a snap of the same sample,
+  // and only one estimate is kept per sample count
+  assign take = !restart && !accept_i && !air_pending_q && !taken_now &&
                 (settle_due || (early_due && !any_kept) ||
                  (snap_due && started_q && !settle_armed_q));
 
@@ -264,6 +267,7 @@ module pcn_dc_store
   end
 
   assign any_kept = |slot_valid;
+  assign taken_now = slot_q[head_q].valid && (slot_q[head_q].time_index == sample_count_i);
 
   // Bit n of these vectors is the slot n places behind the head
   always_comb begin
@@ -430,6 +434,12 @@ module pcn_dc_store
         slot_q[SlotWidth'(head_q-SlotWidth'(age-1))].time_index,
         slot_q[SlotWidth'(head_q-SlotWidth'(age))].time_index
     ));
+
+    a_slots_distinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_by_age[age] && valid_by_age[age-1] |->
+      slot_q[SlotWidth'(head_q-SlotWidth'(age-1))].time_index !=
+      slot_q[SlotWidth'(head_q-SlotWidth'(age))].time_index);
   end
 
   // The head is on a kept slot whenever one is kept
