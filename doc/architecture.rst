@@ -4189,7 +4189,9 @@ marks count from its ``STEP_INDEX``. A slot is written at the 272-sample
 mark, at the 64-sample mark when the ring is empty, and every 704 samples
 of a free-running count once the 272-sample mark of the latest restart has
 passed. Nothing is written in a restart cycle, in the cycle of
-``accept_i`` or while an accepted burst is on the air.
+``accept_i``, while an accepted burst is on the air, or when the newest
+slot already holds the current sample count, which the settling mark and a
+snap can both reach one cycle apart.
 
 The store counts the length of the live estimate itself, so the front end
 needs no port for it. It registers in every cycle whether the estimators
@@ -4212,18 +4214,21 @@ the head back to the newest slot left. Slots are written in sample order,
 so the cleared slots are the newest ones and are written again first.
 
 In the cycle of ``latch_i`` every slot compares its sample count with
-``T0 - 1343``, one 32-bit subtraction each. The matches, rotated by the
-head so that bit ``n`` is the slot ``n`` places behind it, go to a priority
-encoder for the newest. The lengths, rotated in the same way, go to a tree
-of seven comparators that keeps the longer of each pair and the newer one
-of equal length, and one more comparator sets the longest slot against
-``length_now``. The slot of rule 1 gives the estimate and the steps since.
-Without one, the longest slot does, unless the live estimate is at least
+``T0 - 1343`` and with ``T0 - 1279``, two 32-bit subtractions each. The
+matches of each limit, rotated by the head so that bit ``n`` is the slot
+``n`` places behind it, go to a priority encoder for the newest. The
+lengths, rotated in the same way, go to a tree of seven comparators that
+keeps the longer of each pair and the newer one of equal length, and one
+more comparator sets the longest slot against ``length_now``. The slot of
+rule 1 gives the estimate and the steps since, else the slot of rule 2.
+Without either, the longest slot does, unless the live estimate is at least
 as long or the ring is empty, and the live estimate is then taken as it
 is. The steps since are looked up in ``G`` in the same cycle. Assertions
-check the order of the slots, that nothing is written while a burst is on
-the air, that no slot after the limit survives ``accept_i``, and that no
-slot is longer than the pick of rule 2 or as long and newer.
+check the order of the slots and that no two hold one sample count, that
+nothing is written while a burst is on the air, that no slot after the
+limit survives ``accept_i``, that the picks of rules 1 and 2 are the newest
+slots within their limits, and that no slot is longer than the pick of
+rule 3 or as long and newer.
 
 The chosen estimate ``dc`` is latched when the search starts. With
 ``dc_scaled`` set and steps since a chosen slot, the eight multipliers of

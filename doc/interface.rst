@@ -2026,7 +2026,8 @@ burst's own samples. The burst takes the estimate of the first rule that
 applies:
 
 1. The newest kept estimate taken no later than sample T0 - 1343.
-2. The longest of the kept estimates and the current estimate. Of
+2. The newest kept estimate taken no later than sample T0 - 1279.
+3. The longest of the kept estimates and the current estimate. Of
    estimates of equal length the newest is taken, and the current
    estimate counts as newer than every kept one. With no estimate kept
    this is the current estimate.
@@ -2047,9 +2048,18 @@ estimate from before that step, or from before the earlier burst, scaled by
 the steps since. Right behind an earlier burst this is the estimate that the
 earlier burst took, when it took it by rule 1.
 
-Rule 2 serves a burst that has no kept estimate from before T0 - 1343, for
-example the first burst of a job that started late and ran a shortened
-PREROLL (section 3.3). Every estimate it can take may then hold samples of
+Rule 2 serves a burst whose PREROLL began between samples T0 - 1406 and
+T0 - 1343, for example the first burst of a job that started late (section
+3.3). The estimate taken 64 samples after the restart then ends before the
+cyclic prefix when the detector placed T0 exactly, and holds samples of the
+prefix only when the listen peak lies after the burst's T0. Rule 3 would
+take a longer estimate that holds most of the training symbol, which keeps
+a trained subcarrier near the sampler's DC in full when ``|EPS_INT|``
+approaches 72 and can then move the integer offset.
+
+Rule 3 serves a burst that has no kept estimate from before T0 - 1279, for
+example the first burst of a job whose shortened PREROLL began after
+T0 - 1343. Every estimate it can take may then hold samples of
 the burst's cyclic prefix and training symbol, and carries the mean of
 those samples over its length. The training symbol has no subcarrier
 within 71 spacings of its DC. While ``|EPS_INT|`` is below 72 the mean of
@@ -2065,7 +2075,7 @@ estimate is kept. Outside the windows above the estimators do not run in
 LISTEN, and an estimate taken there at a multiple of 704 has the value and
 the length of the current estimate until the next restart.
 
-Rule 2 has these limits:
+Rule 3 has these limits:
 
 * With ``|EPS_INT|`` of 72 or more a trained subcarrier lies on the
   sampler's DC. Its mean stays in an estimate of any length, and the band
@@ -2079,7 +2089,7 @@ Rule 2 has these limits:
   the burst at the final gain.
 * The length is one count for all four antennas. An antenna that clipped
   on every sample since the restart keeps the value it had before the
-  restart, which rule 2 can still take as the longest estimate.
+  restart, which rule 3 can still take as the longest estimate.
 
 No estimate is kept before the first estimate after reset, nor from the
 pass of a search that discarded every kept estimate until 64 samples after

@@ -2455,8 +2455,8 @@ the step.
      - As ``dc_late_rfic_dc_scaled`` with the DC fixed across the step,
        ``DC_SCALED`` clear
 
-The ``dc_late_*`` cases leave no estimate taken by ``T0 - 1343``, so the
-burst takes the estimate of rule 2. They also run the ``dc_band`` check,
+The ``dc_late_*`` cases leave no estimate taken by ``T0 - 1279``, so the
+burst takes the estimate of rule 3. They also run the ``dc_band`` check,
 which allows the design's EVM within eight bins of DC to be at most 10 dB
 above its EVM over the other data subcarriers of the same symbols, and
 their bit error bound is zero.

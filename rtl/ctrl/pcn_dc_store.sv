@@ -43,6 +43,7 @@ module pcn_dc_store
   localparam logic [TimeWidth-1:0] SettleLead = TimeWidth'(256 + 16);
   localparam logic [TimeWidth-1:0] EarlyLead = TimeWidth'(64);
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
+  localparam logic [TimeWidth-1:0] PrefixLead = TimeWidth'(SymSamples - 1);
   // The steps since an estimate sum to the gain change but for saturated
   // restores, so ten bits hold any sum between two kept estimates
   localparam int MarkWidth = GainDbWidth + 4;
@@ -251,18 +252,23 @@ module pcn_dc_store
   logic  [TimeWidth-1:0] burst_limit_q;
   logic  [    Depth-1:0] slot_valid;
   logic  [    Depth-1:0] slot_early;
+  logic  [    Depth-1:0] slot_before;
   logic  [    Depth-1:0] slot_clean;
   logic  [    Depth-1:0] early_by_age;
+  logic  [    Depth-1:0] before_by_age;
   logic  [    Depth-1:0] valid_by_age;
   logic  [    Depth-1:0] clean_by_age;
   logic  [TimeWidth-1:0] pick_limit;
+  logic  [TimeWidth-1:0] prefix_limit;
   logic  [LengthWidth-1:0] length_by_age[Depth];
 
-  assign pick_limit = limit_peak_i - BurstLead;
+  assign pick_limit   = limit_peak_i - BurstLead;
+  assign prefix_limit = limit_peak_i - PrefixLead;
 
   for (genvar slot = 0; slot < Depth; slot++) begin : g_test
     assign slot_valid[slot] = slot_q[slot].valid;
     assign slot_early[slot] = slot_q[slot].valid && reached(pick_limit, slot_q[slot].time_index);
+    assign slot_before[slot] = slot_q[slot].valid && reached(prefix_limit, slot_q[slot].time_index);
     assign slot_clean[slot] = slot_q[slot].valid && reached(burst_limit_q, slot_q[slot].time_index);
   end
 
@@ -273,6 +279,7 @@ module pcn_dc_store
   always_comb begin
     for (int age = 0; age < Depth; age++) begin
       early_by_age[age] = slot_early[SlotWidth'(head_q-SlotWidth'(age))];
+      before_by_age[age] = slot_before[SlotWidth'(head_q-SlotWidth'(age))];
       valid_by_age[age] = slot_valid[SlotWidth'(head_q-SlotWidth'(age))];
       clean_by_age[age] = slot_clean[SlotWidth'(head_q-SlotWidth'(age))];
       length_by_age[age] = slot_q[SlotWidth'(head_q-SlotWidth'(age))].length;
@@ -328,11 +335,12 @@ module pcn_dc_store
   // ===========================================================================
   // Pick
   // ===========================================================================
-  // The newest slot taken no later than T0 - 1343, else the longest of the
-  // slots and the current estimate, the newest of equal length. The steps
-  // since come from the running sum of the steps, with a step of this cycle
-  // included.
+  // The newest slot taken no later than T0 - 1343, else the newest taken no
+  // later than T0 - 1279, else the longest of the slots and the current
+  // estimate, the newest of equal length. The steps since come from the
+  // running sum of the steps, with a step of this cycle included.
   logic                   pick_early;
+  logic                   pick_before;
   logic                   pick_current;
   logic [  SlotWidth-1:0] long_age;
   logic [LengthWidth-1:0] long_length;
@@ -383,8 +391,10 @@ module pcn_dc_store
   assign long_length = tree_length[SlotWidth][0];
 
   assign pick_early   = |early_by_age;
-  assign pick_current = !pick_early && (!any_kept || length_now >= long_length);
-  assign pick_slot    = head_q - (pick_early ? newest_age(early_by_age) : long_age);
+  assign pick_before  = |before_by_age;
+  assign pick_current = !pick_before && (!any_kept || length_now >= long_length);
+  assign pick_slot    = head_q - (pick_early  ? newest_age(early_by_age) :
+                                  pick_before ? newest_age(before_by_age) : long_age);
   assign pick_length  = pick_current ? length_now : slot_q[pick_slot].length;
   assign pick_kept_o  = !pick_current;
   assign pick_dc_o    = pick_current ? dc_i : slot_q[pick_slot].dc;
@@ -404,16 +414,16 @@ module pcn_dc_store
     end
   end
 
-  // Rule 2 against every slot
+  // Rule 3 against every slot
   for (genvar age = 0; age < Depth; age++) begin : g_pick_formal
     always @(posedge clk_i) begin
       if (rst_ni) begin
         dcs_slot_length_max :
         assert (!valid_by_age[age] || length_by_age[age] <= LengthWidth'(LengthMax));
         dcs_pick_longest :
-        assert (pick_early || !valid_by_age[age] || length_by_age[age] <= pick_length);
+        assert (pick_before || !valid_by_age[age] || length_by_age[age] <= pick_length);
         dcs_pick_newest :
-        assert (pick_early || !valid_by_age[age] || pick_current ||
+        assert (pick_before || !valid_by_age[age] || pick_current ||
                 SlotWidth'(head_q - pick_slot) <= SlotWidth'(age) ||
                 length_by_age[age] < pick_length);
       end
@@ -468,15 +478,22 @@ module pcn_dc_store
       latch_i && pick_early && slot_early[slot] |->
       SlotWidth'(head_q - SlotWidth'(slot)) >= SlotWidth'(head_q - pick_slot));
 
-    // Rule 2: no kept slot is longer than the pick, and none of equal length
+    // Rule 2: the newest kept slot that ends before the cyclic prefix
+    a_pick_newest_before :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      latch_i && !pick_early && slot_before[slot] |->
+      SlotWidth'(head_q - SlotWidth'(slot)) >= SlotWidth'(head_q - pick_slot) &&
+      reached(prefix_limit, slot_q[pick_slot].time_index));
+
+    // Rule 3: no kept slot is longer than the pick, and none of equal length
     // is newer. The current estimate is newer than every slot.
     a_pick_longest :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      latch_i && !pick_early && slot_valid[slot] |-> slot_q[slot].length <= pick_length);
+      latch_i && !pick_before && slot_valid[slot] |-> slot_q[slot].length <= pick_length);
 
     a_pick_newest_tie :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      latch_i && !pick_early && !pick_current && slot_valid[slot] &&
+      latch_i && !pick_before && !pick_current && slot_valid[slot] &&
       SlotWidth'(head_q - SlotWidth'(slot)) < SlotWidth'(head_q - pick_slot) |->
       slot_q[slot].length < pick_length);
   end
