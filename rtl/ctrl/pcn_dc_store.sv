@@ -391,7 +391,9 @@ module pcn_dc_store
   assign long_length = tree_length[SlotWidth][0];
 
   assign pick_early   = |early_by_age;
-  assign pick_before  = |before_by_age;
+  // A slot of rule 1 is a slot of rule 2 except for counts about 2^31 apart,
+  // where the two modulo tests disagree, so rule 1 is included explicitly
+  assign pick_before  = pick_early || (|before_by_age);
   assign pick_current = !pick_before && (!any_kept || length_now >= long_length);
   assign pick_slot    = head_q - (pick_early  ? newest_age(early_by_age) :
                                   pick_before ? newest_age(before_by_age) : long_age);
