@@ -658,7 +658,7 @@ This is the case when the search begins less than ``LATENCY + SETTLE +
 LISTEN when ``SETTLE`` is above 176, because such a block would outlast
 the 256 samples in which the DC estimators run. An antenna stuck at full
 scale reads at least 176 at any gain and is left out of the search, except
-in these two cases, where only the saturation test below removes it from
+in these two cases, where only the saturation tests below remove it from
 the burst. The winner ``d^`` passes when ``M(d^) >=
 FINE_CFG.THRESH`` and when its metric stands out from the window:
 
@@ -684,12 +684,17 @@ candidates are weak, so firmware should set ``CONTRAST = 0`` for
 ``SEARCH_WIN`` below 8. The architecture specification (section 9.5) gives
 the precision of the comparison.
 
-The burst's antenna mask is decided at the winner. The samples ``d^ + 1 ..
-d^ + 1023`` of the training symbol that were taken at the gain the burst is
-received with are those at or after the first sample at the new gain of the
-burst's gain step (section 7), and all 1,023 when the burst has no gain
-step. With ``n`` the number of these samples and ``clips`` the number of
-them that clipped, an antenna of the search mask is saturated when
+The burst's antenna mask is decided at the winner, from the clips among
+the samples ``d^ + 1 .. d^ + 1023`` of the training symbol. A sample is
+clipped when its real or its imaginary raw part is at -2048 or +2047, and
+it counts once when both are. The samples of the span taken at the gain the
+burst is received with are those at or after the first sample at the new
+gain of the burst's last gain step (section 7), and all 1,023 when the
+burst has no gain step. The others were taken in earlier gain periods
+(section 7.2). An antenna of the search mask is saturated when either of
+two tests holds. The first is a rate test on the samples at the final gain.
+With ``n`` the number of these samples and ``clips`` the number of them
+that clipped, it holds when
 
 .. code-block:: text
 
@@ -697,26 +702,33 @@ them that clipped, an antenna of the search mask is saturated when
 
 ``SAT_LIMIT`` is therefore a limit on clips per 1,023 samples at the final
 gain, and with no step in the span the test is ``clips > SAT_LIMIT``. An
-antenna that clips only while the burst is present is caught. A step before
-``d^ + 1`` leaves the whole span counted, and several steps inside the
-training symbol leave the part after the last one. A step late in the
-training symbol leaves few samples, and an antenna that clips often among
-them is still excluded, while the floor of 128 keeps two or fewer clips
-(at ``SAT_LIMIT = 16``) from excluding it. A step after ``d^ + 1023``
-leaves no sample, so the clip count is 0 and no antenna of that burst is
-saturated. A burst that clips on every antenna only while the AGC pulls the
-gain down is thereby kept.
+antenna that clips only while the burst is present is caught. A step late
+in the training symbol leaves few samples, and an antenna that clips often
+among them is still excluded, while the floor of 128 keeps two or fewer
+clips (at ``SAT_LIMIT = 16``) from excluding it. A step after ``d^ + 1023``
+leaves no sample, and the rate test then never holds.
+
+The second test holds when any sample of the span taken before the first
+sample at the final gain clipped. It has no register field, no floor and no
+rate, and one such clip is enough. Clipped samples in the training symbol
+bend the spectrum from which the integer offset is found, and a few of them
+can move it by several subcarriers (architecture specification, section
+9.5.5). A burst far above the listening level clips on every antenna until
+its attack step. When that step falls after ``d^ + 1``, every antenna is
+saturated, the burst mask is empty and the detection is a false alarm
+(section 3.3). When the burst's last step falls at or before ``d^ + 1``, or
+the burst has no step, the second test never holds. Clips before ``d^ + 1``,
+in the cyclic prefix, count in neither test, so an antenna whose prefix
+clipped is in the burst mask.
+
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
 of the search-mask antennas that are not saturated. The burst mask is the
 search mask less the dead and saturated antennas. A burst whose mask is
 smaller than ``ANT_MASK`` counts in ``CNT_EXCLUDED``, and the fractional
 offset, the integer-offset search, the channel estimate and the combiner use
-the burst mask only. An antenna saturated at the final gain is thus left out
-of the fractional offset even when it is still in the search mask, because
+the burst mask only. A saturated antenna is thus left out of the
+fractional offset even when it is still in the search mask, because
 clipping each component separately bends the phase of its correlations.
-Note that an antenna whose clips all came before the burst's gain step is
-in the burst mask, and its correlations, clipped samples included, enter
-the fractional offset.
 
 4 Registers
 ===========
@@ -1761,8 +1773,9 @@ With one step in the log (``K = 1``) the rule is the single-step rule of
 the first release: ``D_0`` is ``STEP_DB``, and ``dc_0`` is the estimate
 scaled back to the old gain.
 
-The fine engine's saturation decision (section 3.6) counts clips on the
-samples of the final period only, at or after ``i_K``.
+The fine engine's saturation tests (section 3.6) count the clips of the
+final period, at or after ``i_K``, and those of the earlier periods
+separately.
 
 7.3 Overflow of the log and clipped samples
 -------------------------------------------
@@ -1826,14 +1839,12 @@ A clipped sample cannot be restored. It is brought to the final gain like
 any other sample of its period, keeping the bent phase and the reduced
 magnitude of its clipping, and its clip flag is passed on unchanged. A
 burst far above the listening level clips on every antenna until the attack
-step, so the samples of its cyclic prefix and training symbol before that
-step are clipped. The fine engine uses them in its sums (P1, P2 and R) as
-they are and counts no clip among them, and the symbol reader passes them
-to the FFT of the training symbol, from which the least-squares channel
-estimate is formed. Their effect is a distortion of the training symbol
-that lowers the fine metric and adds an error to the channel estimate of
-every antenna alike. The cases of the verification specification (section
-5.10) with an attack step inside the training symbol measure its cost.
+step. When the step falls at or before sample ``d^ + 1`` of the fine
+search (section 3.6), the clipped samples before it enter the listen
+detector and the fine sums (P1, P2 and R) as they are, and the burst is
+received. When the step falls later, the fine engine finds every antenna
+saturated and the detection is a false alarm, because the integer offset
+found from such a training symbol can be wrong.
 
 7.4 Gain-step settings
 ----------------------
@@ -1894,9 +1905,8 @@ Levels are in dB above the listening level, and each figure comes from
    * - ``MAX_STEP`` = 4
      - 0, 18, 20, 30, 38, 45, 50, 55, 65, 70 and 80 dB. Two or more steps
        fall inside the training symbol at 20, 55 and 80 dB
-     - Full scale at gain word 0, detected with an integer offset of 3
-       against 0, because the training symbol clips until the last attack
-       step
+     - Full scale at gain word 0, rejected as a false alarm, because the
+       training symbol clips until the last attack step
 
 At the reset settings every level of the cases up to full scale at gain
 word 0 is acquired and decoded, on a cyclic prefix that clips until the
@@ -1919,17 +1929,17 @@ The freeze of the AGC sets two further limits. While a false alarm is
 searched the gain cannot move, so a burst far above the listening level
 whose cyclic prefix begins during that search takes its attack step inside
 its training symbol once the search has failed. It is detected on its
-clipped cyclic prefix, and its training symbol is clipped up to the step.
-At the reset settings a burst 30 dB above the listening level was received
-when its prefix began 432 samples or more after the false alarm's
-detection, with the step up to 312 samples into the training symbol. With
-the prefix 82 samples after the detection the step came 662 samples into
-the training symbol, and the burst was acquired at the right timing with
-an integer offset of 3 against 1, so its LLRs were wrong
-(``make case-limit_search_strong``). The freeze also lasts until 256
-samples after an accepted burst, so a burst whose cyclic prefix starts
-right after a much stronger or weaker one takes its gain steps inside its
-training symbol. All of them are in the burst's gain log (section 7.1). A
+clipped cyclic prefix, and its training symbol is clipped up to the step,
+so the detection is a false alarm (section 3.6) and the job ends with
+``JOB_TIMEOUT`` unless a later detection passes. At the reset settings a
+burst 30 dB above the listening level was received when its prefix began
+832 samples or more after the false alarm's detection, with the step 88
+samples or more before the training symbol, and lost when its prefix began
+732 samples or less after it, with the step 12 samples or more into the
+training symbol (``make case-limit_search_strong``). The freeze also lasts
+until 256 samples after an accepted burst, so a burst whose cyclic prefix
+starts right after a much stronger or weaker one takes its gain steps
+inside its training symbol. All of them are in the burst's gain log (section 7.1). A
 256QAM burst at the listening level right after one 30 dB above it took
 four steps there and decoded at -31.18 dB of EVM against -31.58 dB for the
 float model, and a burst 38 dB above one at the listening level was not
