@@ -27,7 +27,8 @@ module pcn_fine_clip #(
     input  logic [IndexWidth-1:0]                query_index_i,
     output logic                                 count_valid_o,
     output logic [    NumAnt-1:0][ClipWidth-1:0] count_o,
-    output logic [2*ClipWidth-1:0]               limit_o
+    output logic [2*ClipWidth-1:0]               limit_o,
+    output logic [    NumAnt-1:0]                early_o
 );
 
   import pcn_pkg::*;
@@ -35,12 +36,15 @@ module pcn_fine_clip #(
   localparam int Span = FftSize - 1;
   localparam int MapWidth = SearchCandidates;
   localparam int RateSpanMin = 128;
+  localparam int EarlyLimit = 0;
 
   // ---------------------------------------------------------------------------
   // Sample offsets
   // ---------------------------------------------------------------------------
   // The span of candidate k is the span of candidate 0 less the first k
-  // samples (head map) plus the k samples after it (tail map).
+  // samples (head map) plus the k samples after it (tail map). The maps hold
+  // the clips of every gain, and the samples before the final gain form the
+  // low end of each map, so one boundary per map splits them.
   logic [TimeWidth-1:0] first_q;
   logic [          6:0] win_q;
   logic                 step_valid_q;
@@ -58,20 +62,42 @@ module pcn_fine_clip #(
   end
 
   // Samples of candidate 0's span at the final gain, less the candidate
-  // index. Settled long before the query, which follows the last response.
+  // index, and the number of map bits taken before the final gain. Settled
+  // long before the query, which follows the last response.
+  logic [TimeWidth-1:0] step_lead_q;
+  logic [TimeWidth-1:0] tail_lead;
+  logic [ IndexWidth:0] head_early_q;
+  logic [ IndexWidth:0] tail_early_q;
+
+  assign tail_lead = step_lead_q - TimeWidth'(Span);
+
   always_ff @(posedge clk_i) begin
     reach_q     <= first_q + TimeWidth'(Span);
     step_base_q <= reach_q - step_index_q;
+    step_lead_q <= step_index_q - first_q;
+    if (!step_valid_q || step_lead_q[TimeWidth-1]) begin
+      head_early_q <= '0;
+    end else if (step_lead_q >= TimeWidth'(MapWidth)) begin
+      head_early_q <= (IndexWidth + 1)'(MapWidth);
+    end else begin
+      head_early_q <= (IndexWidth + 1)'(step_lead_q);
+    end
+    if (!step_valid_q || tail_lead[TimeWidth-1]) begin
+      tail_early_q <= '0;
+    end else if (tail_lead >= TimeWidth'(MapWidth)) begin
+      tail_early_q <= (IndexWidth + 1)'(MapWidth);
+    end else begin
+      tail_early_q <= (IndexWidth + 1)'(tail_lead);
+    end
   end
 
   logic                                stage_valid_q;
   logic [          1:0][TimeWidth-1:0] offset_q;
   logic [          1:0][   NumAnt-1:0] clip_q;
+  logic [          1:0]                final_q;
   logic [TimeWidth-1:0]                step_offset;
   logic [          1:0]                final_gain;
 
-  // Clips before the gain step were taken while the AGC was still pulling
-  // the gain down, so they are dropped here and never reach the counts.
   assign step_offset   = rsp_index_i - step_index_q;
   assign final_gain[0] = !step_valid_q || !step_offset[TimeWidth-1];
   assign final_gain[1] = !step_valid_q || !step_offset[TimeWidth-1] || (step_offset == '1);
@@ -88,8 +114,8 @@ module pcn_fine_clip #(
     if (rsp_valid_i) begin
       offset_q[0] <= rsp_index_i - first_q;
       offset_q[1] <= rsp_index_i - first_q + TimeWidth'(1);
-      clip_q[0]   <= final_gain[0] ? rsp_clip_i[0] : '0;
-      clip_q[1]   <= final_gain[1] ? rsp_clip_i[1] : '0;
+      clip_q      <= rsp_clip_i;
+      final_q     <= final_gain;
     end
   end
 
@@ -109,22 +135,29 @@ module pcn_fine_clip #(
   // Counts and maps
   // ---------------------------------------------------------------------------
   logic [NumAnt-1:0][ClipWidth-1:0] base_q;
+  logic [NumAnt-1:0][ClipWidth-1:0] base_early_q;
   logic [NumAnt-1:0][ MapWidth-1:0] head_q;
   logic [NumAnt-1:0][ MapWidth-1:0] tail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_q <= '0;
-      head_q <= '0;
-      tail_q <= '0;
+      base_q       <= '0;
+      base_early_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
     end else if (start_i) begin
-      base_q <= '0;
-      head_q <= '0;
-      tail_q <= '0;
+      base_q       <= '0;
+      base_early_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
     end else if (stage_valid_q) begin
       for (int ant = 0; ant < NumAnt; ant++) begin
-        base_q[ant] <= base_q[ant] + ClipWidth'(clip_q[0][ant] && in_base[0])
-            + ClipWidth'(clip_q[1][ant] && in_base[1]);
+        base_q[ant] <= base_q[ant]
+            + ClipWidth'(clip_q[0][ant] && in_base[0] && final_q[0])
+            + ClipWidth'(clip_q[1][ant] && in_base[1] && final_q[1]);
+        base_early_q[ant] <= base_early_q[ant]
+            + ClipWidth'(clip_q[0][ant] && in_base[0] && !final_q[0])
+            + ClipWidth'(clip_q[1][ant] && in_base[1] && !final_q[1]);
         for (int half = 0; half < 2; half++) begin
           if (clip_q[half][ant] && in_head[half]) begin
             head_q[ant][offset_q[half][5:0]] <= 1'b1;
@@ -140,13 +173,20 @@ module pcn_fine_clip #(
   // ---------------------------------------------------------------------------
   // Query
   // ---------------------------------------------------------------------------
+  // The popcounts run twice. The query cycle counts the map bits below the
+  // candidate index, and the next cycle those below the smaller of the index
+  // and the map's early boundary, which are the clips before the final gain.
   localparam int PopWidth = $clog2(MapWidth + 1);
 
   logic                             query_q;
+  logic                             early_pass_q;
   logic [NumAnt-1:0][ PopWidth-1:0] head_pop_q;
   logic [NumAnt-1:0][ PopWidth-1:0] tail_pop_q;
+  logic [NumAnt-1:0][ PopWidth-1:0] head_early_pop_q;
+  logic [NumAnt-1:0][ PopWidth-1:0] tail_early_pop_q;
   logic                             result_valid_q;
   logic [NumAnt-1:0][ClipWidth-1:0] result_q;
+  logic [NumAnt-1:0]                early_q;
   logic [   TimeWidth-1:0]          final_age;
   logic [   ClipWidth-1:0]          rate_span_q;
   logic [ 2*ClipWidth-1:0]          limit_q;
@@ -160,28 +200,54 @@ module pcn_fine_clip #(
     return total;
   endfunction
 
-  logic [MapWidth-1:0] query_mask;
+  function automatic logic [MapWidth-1:0] below(logic [IndexWidth:0] count);
+    return (MapWidth'(1) << count) - MapWidth'(1);
+  endfunction
 
-  assign query_mask = (MapWidth'(1) << query_index_i) - MapWidth'(1);
+  logic [ IndexWidth:0] query_count;
+  logic [ IndexWidth:0] head_limit_q;
+  logic [ IndexWidth:0] tail_limit_q;
+  logic [MapWidth-1:0]  head_mask;
+  logic [MapWidth-1:0]  tail_mask;
+
+  assign query_count = {1'b0, query_index_i};
+  assign head_mask   = below(query_q ? head_limit_q : query_count);
+  assign tail_mask   = below(query_q ? tail_limit_q : query_count);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       query_q        <= 1'b0;
+      early_pass_q   <= 1'b0;
       result_valid_q <= 1'b0;
     end else begin
       query_q        <= query_i && !abort_i;
-      result_valid_q <= query_q && !abort_i;
+      early_pass_q   <= query_q && !abort_i;
+      result_valid_q <= early_pass_q && !abort_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    logic [ClipWidth-1:0] early_count;
+    if (query_i) begin
+      head_limit_q <= (head_early_q < query_count) ? head_early_q : query_count;
+      tail_limit_q <= (tail_early_q < query_count) ? tail_early_q : query_count;
+    end
     for (int ant = 0; ant < NumAnt; ant++) begin
       if (query_i) begin
-        head_pop_q[ant] <= popcount(head_q[ant] & query_mask);
-        tail_pop_q[ant] <= popcount(tail_q[ant] & query_mask);
+        head_pop_q[ant] <= popcount(head_q[ant] & head_mask);
+        tail_pop_q[ant] <= popcount(tail_q[ant] & tail_mask);
       end
       if (query_q) begin
-        result_q[ant] <= base_q[ant] - ClipWidth'(head_pop_q[ant]) + ClipWidth'(tail_pop_q[ant]);
+        head_early_pop_q[ant] <= popcount(head_q[ant] & head_mask);
+        tail_early_pop_q[ant] <= popcount(tail_q[ant] & tail_mask);
+      end
+      if (early_pass_q) begin
+        result_q[ant] <= base_q[ant] - ClipWidth'(head_pop_q[ant])
+            + ClipWidth'(head_early_pop_q[ant]) + ClipWidth'(tail_pop_q[ant])
+            - ClipWidth'(tail_early_pop_q[ant]);
+        early_count = base_early_q[ant] - ClipWidth'(head_early_pop_q[ant])
+            + ClipWidth'(tail_early_pop_q[ant]);
+        early_q[ant] <= early_count > ClipWidth'(EarlyLimit);
       end
     end
   end
@@ -207,6 +273,7 @@ module pcn_fine_clip #(
   assign count_valid_o = result_valid_q;
   assign count_o       = result_q;
   assign limit_o       = limit_q;
+  assign early_o       = early_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -217,6 +284,10 @@ module pcn_fine_clip #(
   query_after_counts_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     query_i |-> !stage_valid_q && !rsp_valid_i);
+
+  one_query_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    query_i |-> !query_q && !early_pass_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

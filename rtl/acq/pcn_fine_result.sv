@@ -24,6 +24,7 @@ module pcn_fine_result #(
     input  logic                                  clip_valid_i,
     input  logic [   NumAnt-1:0][  ClipWidth-1:0] clip_count_i,
     input  logic [2*ClipWidth-1:0]                clip_limit_i,
+    input  logic [   NumAnt-1:0]                  clip_early_i,
     output logic                                  done_o,
     output logic [         15:0]                  metric_peak_o,
     output logic [   NumAnt-1:0][ PowerWidth-1:0] power_o,
@@ -159,7 +160,8 @@ module pcn_fine_result #(
     end
   end
 
-  // Saturated above SAT_LIMIT clips per 1,023 samples at the final gain
+  // Saturated above SAT_LIMIT clips per 1,023 samples at the final gain, or
+  // by a clip before it
   for (genvar ant = 0; ant < NumAnt; ant++) begin : g_rate
     assign clip_rate[ant] = (RateWidth'(clip_count_i[ant]) << SpanShift)
         - RateWidth'(clip_count_i[ant]);
@@ -168,7 +170,7 @@ module pcn_fine_result #(
   always_ff @(posedge clk_i) begin
     if (clip_valid_i) begin
       for (int ant = 0; ant < NumAnt; ant++) begin
-        sat_q[ant] <= ant_mask_i[ant] && (clip_rate[ant] > clip_limit_i);
+        sat_q[ant] <= ant_mask_i[ant] && ((clip_rate[ant] > clip_limit_i) || clip_early_i[ant]);
       end
     end
   end

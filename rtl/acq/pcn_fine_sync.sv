@@ -478,6 +478,7 @@ module pcn_fine_sync #(
   logic                                         clip_count_valid;
   logic        [     NumAnt-1:0][ClipWidth-1:0] clip_count;
   logic        [2*ClipWidth-1:0]                clip_limit;
+  logic        [     NumAnt-1:0]                clip_early;
   logic                                         eps_ready_q;
   logic                                         clip_ready_q;
   logic                                         clip_asked_q;
@@ -677,7 +678,8 @@ module pcn_fine_sync #(
       .query_index_i(win_index),
       .count_valid_o(clip_count_valid),
       .count_o      (clip_count),
-      .limit_o      (clip_limit)
+      .limit_o      (clip_limit),
+      .early_o      (clip_early)
   );
 
   // ---------------------------------------------------------------------------
@@ -760,6 +762,7 @@ module pcn_fine_sync #(
       .clip_valid_i (clip_count_valid),
       .clip_count_i (clip_count),
       .clip_limit_i (clip_limit),
+      .clip_early_i (clip_early),
       .done_o       (result_done),
       .metric_peak_o(metric_peak),
       .power_o      (power),
