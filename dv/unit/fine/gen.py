@@ -22,6 +22,7 @@ WRAP = 1 << 32
 RAW_MAX = 2047
 RAW_MIN = -2048
 MARGIN = 24
+EARLY_LIMIT = 0
 TONE_FREQ = 0.0917
 # Reduced widths of the contrast comparison (architecture specification, 9.5.7)
 CONTRAST_DEN_BITS = 84
@@ -243,13 +244,15 @@ def expected(case, re, im, clip, base):
 
     # saturation at the winner, then the dead test against the antennas
     # that are not saturated, then fft_exp over the burst mask
-    # (clips count only at samples taken at the final gain, from the recorded step)
+    # (saturated above SAT_LIMIT clips per 1,023 span samples at the final
+    # gain, counting at least 128 such samples, or by any clip of the span
+    # before the final gain, section 9.5.5)
     power = [0] * NUM_ANT
     clips = [0] * NUM_ANT
+    early = [0] * NUM_ANT
     whole_clips = [0] * NUM_ANT
+    rate_sat = 0
     sat = 0
-    # (saturated above SAT_LIMIT clips per 1,023 span samples at the final
-    # gain, counting at least 128 such samples, section 9.5.5)
     span = np.arange(d + 1, d + 1024)
     final = np.array([at_final_gain(case, (base + i) % WRAP) for i in span])
     rate_span = max(128, int(np.sum(final)))
@@ -257,8 +260,11 @@ def expected(case, re, im, clip, base):
         if mask >> ant & 1:
             power[ant] = min(r[ant] >> 20, 0xFFFF)
             clips[ant] = min(1023, int(np.sum(clip[ant, span] & final)))
+            early[ant] = int(np.sum(clip[ant, span] & ~final))
             whole_clips[ant] = int(np.sum(clip[ant, span]))
             if clips[ant] * 1023 > case["sat_limit"] * rate_span:
+                rate_sat |= 1 << ant
+            if clips[ant] * 1023 > case["sat_limit"] * rate_span or early[ant] > EARLY_LIMIT:
                 sat |= 1 << ant
     reference = max([r[a] for a in range(NUM_ANT) if (mask & ~sat) >> a & 1], default=0)
     dead = 0
@@ -305,7 +311,8 @@ def expected(case, re, im, clip, base):
                 power=power, clips=clips, dead=dead, sat=sat, fft_exp=fft_exp, eps=eps,
                 best=best, contrast_ratio=contrast_ratio, old_dead=old_dead,
                 metric_passed=int(metric_passed), contrast_passed=contrast_passed,
-                whole_clips=whole_clips, lost=lost, eps_exact=eps_exact,
+                whole_clips=whole_clips, early=early, rate_sat=rate_sat, lost=lost,
+                eps_exact=eps_exact,
                 eps_applied=eps_applied, cp_used=cp_used, cp_diff=cp_diff,
                 burst_mask=burst_mask)
 
@@ -393,6 +400,14 @@ def build_cases(rng):
              start=240022, offset=0, hot=[(1030, 12.0)], step_db=-12),
         dict(name="step_wrap_2e32", gains=flat, eps=-0.45, snr=30, win=64, start=WRAP - 120,
              offset=0, hot=[(180, 18.0)], step_db=-18),
+        dict(name="early_one_antenna", gains=[1, 0.9j, -1.1, 3.0], eps=0.4, snr=30, win=64,
+             start=250023, offset=0, hot=[(300, 8.0)], step_db=-8),
+        dict(name="step_at_span_second", gains=flat, eps=0.3, snr=30, win=64, start=260024,
+             offset=0, hot=[(2, 30.0)], step_db=-30),
+        dict(name="step_at_span_first", gains=flat, eps=0.3, snr=30, win=64, start=260024,
+             offset=0, hot=[(1, 30.0)], step_db=-30, data_of="step_at_span_second"),
+        dict(name="step_in_head", gains=flat, eps=0.3, snr=30, win=64, start=270025,
+             offset=0, hot=[(-10, 30.0)], step_db=-30),
         dict(name="lost_response", gains=flat, eps=0.7, snr=30, win=64, start=220020,
              offset=0, lost_pair=1),
         dict(name="abort_early", gains=rayleigh(rng), eps=0.7, snr=30, win=64, start=120010,
@@ -546,30 +561,47 @@ def check_meaning(results, cases):
     assert clipped["sat"] == 0b1000 and clipped["dead"] == 0 and clipped["old_dead"] != 0
     assert clipped["passed"] and clipped["timing"] == starts["clip_in_training"]
     assert by_name["all_equal_tie_sat"]["fft_exp"] == -1
-    # clips before the step would exclude every antenna, the rule keeps them all
+    # clips of the span before the final gain exclude every antenna, where the
+    # rate at the final gain alone would keep them all
+    for name in ("step_inside_training", "steps_two_inside", "step_odd_first",
+                 "step_wrap_2e32", "step_after_training", "step_after_clip"):
+        stepped = by_name[name]
+        assert min(stepped["early"]) > 0 and stepped["rate_sat"] == 0, (name, stepped["early"])
+        assert stepped["sat"] == 0xF, name
     for name in ("step_inside_training", "steps_two_inside", "step_odd_first",
                  "step_wrap_2e32"):
-        stepped = by_name[name]
-        assert min(stepped["whole_clips"]) > 16 and stepped["sat"] == 0, (name, stepped["whole_clips"])
-        assert stepped["passed"] and stepped["timing"] == starts[name], name
+        assert by_name[name]["passed"] and by_name[name]["timing"] == starts[name], name
     # the same samples with the step one earlier, on the second sample of a pair
     assert sum(by_name["step_odd_first"]["clips"]) > sum(by_name["step_inside_training"]["clips"])
     # only the last step is compensated, and a long segment before an earlier
     # step, too strong and clipped, pulls the metric below the threshold
     strong = by_name["steps_two_strong"]
-    assert strong["sat"] == 0 and not strong["metric_passed"]
-    assert by_name["step_before_window"]["sat"] == 0b1000
+    assert strong["rate_sat"] == 0 and strong["sat"] == 0xF and not strong["metric_passed"]
+    before = by_name["step_before_window"]
+    assert before["sat"] == 0b1000 and before["early"] == [0] * NUM_ANT
     after = by_name["step_after_training"]
-    assert after["clips"] == [0] * NUM_ANT and max(after["whole_clips"]) > 16 and after["sat"] == 0
-    assert by_name["step_final_clip"]["sat"] == 0b1000
-    assert min(by_name["step_final_clip"]["whole_clips"]) > 16
+    assert after["clips"] == [0] * NUM_ANT and max(after["whole_clips"]) > 16
+    final_clip = by_name["step_final_clip"]
+    assert final_clip["rate_sat"] == 0b1000 and final_clip["sat"] == 0xF
     # a step late in the training symbol leaves a few samples at the final
     # gain, whose clip rate still excludes the antenna
     late = by_name["step_late_clip"]
-    assert late["sat"] == 0b1000 and 0 < late["clips"][3] <= 16, late["clips"]
-    # a step after the span leaves no sample to judge, so nothing is saturated
-    after = by_name["step_after_clip"]
-    assert after["clips"] == [0] * NUM_ANT and after["whole_clips"][3] > 16 and after["sat"] == 0
+    assert late["rate_sat"] == 0b1000 and late["sat"] == 0b1000 and 0 < late["clips"][3] <= 16
+    # one antenna that clips before the step only leaves the mask, the burst stays
+    one = by_name["early_one_antenna"]
+    assert one["early"][:3] == [0, 0, 0] and one["early"][3] > 0 and one["rate_sat"] == 0
+    assert one["sat"] == 0b1000 and one["passed"] and one["timing"] == starts["early_one_antenna"]
+    # span edge: one clipped sample at d^ + 1 before the step is enough, and
+    # clips up to d^ count in neither test
+    second = by_name["step_at_span_second"]
+    assert second["timing"] == starts["step_at_span_second"]
+    assert second["early"] == [1] * NUM_ANT and second["rate_sat"] == 0 and second["sat"] == 0xF
+    first_edge = by_name["step_at_span_first"]
+    assert first_edge["timing"] == starts["step_at_span_first"]
+    assert first_edge["early"] == [0] * NUM_ANT and first_edge["sat"] == 0
+    head = by_name["step_in_head"]
+    assert head["timing"] == starts["step_in_head"]
+    assert head["early"] == [0] * NUM_ANT and head["sat"] == 0
     lost = by_name["lost_response"]
     assert lost["lost"] and not lost["passed"] and lost["metric_passed"] and lost["contrast_passed"]
 
@@ -646,7 +678,8 @@ def main():
                   f"dead {result['dead']:x} sat {result['sat']:x} exp {result['fft_exp']:2d} "
                   f"contrast {case['contrast']:2d} ratio {result['contrast_ratio']:.3g} "
                   f"d {result['cp_diff']:6d} used {result['cp_used']} "
-                  f"applied {result['eps_applied']:6d}")
+                  f"applied {result['eps_applied']:6d} clips {result['clips']} "
+                  f"early {result['early']}")
     check_meaning(results, cases)
 
 
