@@ -464,15 +464,16 @@ saturated when
 
 so ``SAT_LIMIT`` is a number of clips per 1,023 samples at the final gain,
 and the test is ``clip_count > SAT_LIMIT`` when the whole span is at that
-gain. An antenna that clips only while the burst is present is caught,
-while clips before the burst's gain step do not count. The AGC can clip
-every antenna during the first part of a strong burst's training symbol,
-and counting those clips would exclude every antenna of exactly the
-strongest bursts. The floor of 128 keeps a few clips just after a late step
-from excluding an antenna on their own. A step after ``d^ + 1023`` leaves
-no sample at the final gain in the span, so no clip is counted and no
-antenna is saturated by the clip test. An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
-of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
+gain. An antenna that clips only while the burst is present is caught. The
+floor of 128 keeps a few clips just after a late step from excluding an
+antenna on their own. An antenna is also saturated when any sample of ``d^
++ 1 .. d^ + 1023`` taken before the final gain clipped (``early_count >
+0``). A strong burst whose attack step falls inside the span therefore
+loses every antenna and is a false alarm, because the integer offset of
+such a training symbol can be wrong (section 9.5.5). A step after ``d^ +
+1023`` leaves no sample at the final gain, and the whole span then counts
+as early. An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the
+largest ``R`` of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
 index of the most significant one of the largest ``R_a`` of the burst mask
 (the search mask less the dead and saturated antennas). It is 0 for ``b <=
 22`` and ``min(10, (b - 21) >> 1)`` otherwise, and 0 when the burst mask is
@@ -1531,10 +1532,11 @@ input unchanged.
 A sample that clipped before a step is scaled like any other of its
 period, so its components end near ``2048 x 16 x G(s) / 2^14`` with the
 phase bent by clipping each component on its own, and its clip flag is
-passed on unchanged. The fine engine counts no clip before the newest step
-(section 9.5.5) but uses these samples in its sums, and the symbol reader
-passes them to the FFT of the training symbol, from which the
-least-squares estimate is formed. Every step inside the burst's span is in
+passed on unchanged. The fine engine uses these samples in its sums, and
+an antenna with such a clip among ``d^ + 1 .. d^ + 1023`` is saturated
+(section 9.5.5). Clipped samples before ``d^ + 1`` count in no test, and
+the symbol reader passes those of its window to the FFT of the training
+symbol, from which the least-squares estimate is formed. Every step inside the burst's span is in
 the log (section 9.17.4), so a sample before an earlier step is brought to
 the final gain like the others.
 
@@ -1874,8 +1876,10 @@ The response fields are formed as listed below.
      - Clipped samples at the final gain among ``d + 1 .. d + 1023``, 0
        outside the mask
    * - ``sat_mask``
-     - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)``, antennas of the mask
-       only, with ``n`` the span samples at the final gain (section 5.5)
+     - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)`` or ``early_count >
+       0``, antennas of the mask only, with ``n`` the span samples at the
+       final gain and ``early_count`` the clipped span samples before it
+       (section 5.5)
    * - ``lost``
      - Any response of the search flagged lost by the capture buffer
    * - ``dead_mask``
@@ -1886,48 +1890,68 @@ The response fields are formed as listed below.
      - From the top bit b of ``R_ref``, 0 for ``b <= 22`` or ``R_ref = 0``,
        else ``min(10, (b - 21) >> 1)``
 
-Clip counts come from a base count over the span of the first candidate and
-two 64-bit maps per antenna, which hold the clipped samples of the first
-``SEARCH_WIN - 1`` samples of that span (head) and of the
-``SEARCH_WIN - 1`` samples after it (tail). The count of candidate k is
-the base count less the heads below k plus the tails below k, so it covers
-``d0 + k + 1 .. d0 + k + 1023``. The count is read at the winner's index,
-which makes the span ``d^ + 1 .. d^ + 1023``, the training symbol of the
-winner less its first sample. Clips before the burst or in its cyclic
-prefix do not count. A clip flag enters the base count and the maps only
-when its sample is at the final gain. The test is formed from ``t -
-step_index`` in the register stage after the response, where sample ``t +
-1`` of a pair is at the final gain also when ``t - step_index`` is -1.
-Masking the flags before the maps gives the count over exactly the samples
-of the span at the final gain for every candidate. ``n`` is formed in the
-same module as ``d0 + 1024 - step_index`` plus the winner's index k,
-limited to 128..1023 (1,023 with ``step_valid`` clear, 128 when negative).
-The difference ``d0 + 1024 - step_index`` is registered after the request.
-The index is added and the sum limited in the query cycle, and ``SAT_LIMIT
-x n`` is formed in its own multiply stage next to the count. The result
-module compares it with ``clip_count x 1023``, a shift and a subtraction,
-in its saturation stage, so the rate adds no cycle to the search. The unit test checks the
-counts against a reference that sums the clip flags over exactly these
-samples.
+Clip counts come from two base counts over the span of the first
+candidate and two 64-bit maps per antenna. The maps hold the clipped
+samples of the first ``SEARCH_WIN - 1`` samples of that span (head) and of
+the ``SEARCH_WIN - 1`` samples after it (tail), at every gain. One base
+count takes the clips at the final gain and the other those before it. The
+count of candidate k is the base count less the heads below k plus the
+tails below k, so it covers ``d0 + k + 1 .. d0 + k + 1023``. The count is
+read at the winner's index, which makes the span ``d^ + 1 .. d^ + 1023``,
+the training symbol of the winner less its first sample. Clips before the
+burst or in its cyclic prefix do not count. Whether a sample is at the
+final gain is decided from ``t - step_index`` in the register stage after
+the response, where sample ``t + 1`` of a pair is at the final gain also
+when ``t - step_index`` is -1, and only the base counts use it.
+
+Because the samples before the final gain lie below ``step_index``, they
+fill the low end of each map. The boundaries ``step_index - d0 - 1`` for
+the head and that less 1,023 for the tail, limited to 0..64, are
+registered after the request. The popcounts run twice on the same logic.
+The query cycle counts the map bits below k, and the next cycle those below
+the smaller of k and the map's boundary, which are the early bits. The
+count at the final gain is the final base less the head's bits at the
+final gain plus the tail's, and ``early_count`` is the early base less the
+head's early bits plus the tail's. Both are formed in the third cycle, and
+the early test leaves one flag per antenna. This cycle falls while the P2
+sums run, so the search is not longer.
+
+``n`` is formed in the same module as ``d0 + 1024 - step_index`` plus the
+winner's index k, limited to 128..1023 (1,023 with ``step_valid`` clear,
+128 when negative). The difference ``d0 + 1024 - step_index`` is
+registered after the request. The index is added and the sum limited in
+the query cycle, and ``SAT_LIMIT x n`` is formed in its own multiply stage
+next to the count. The result module compares it with ``clip_count x
+1023``, a shift and a subtraction, in its saturation stage, and ORs in the
+early flag. The unit test checks both counts against a reference that sums
+the clip flags over exactly these samples.
+
+The early test has no register field. Its limit of no clip comes from a
+float-model run of 4,280 bursts 20 to 40 dB above ``TARGET`` at 30 dB SNR,
+on flat channels and on the four-antenna multipath model, with carrier
+offsets drawn in -15..15 spacings and a 32 dB attack step placed from 300
+samples before to 1,000 samples into the training symbol, followed by the
+loop's later steps, with 4 to 20 draws per point. On flat channels no
+integer offset was wrong below 32 early clips per antenna, and 54 % were
+wrong from 64 on. In multipath 4 of 817 bursts with no early clip were
+wrong, against 18 of 280 (6 %) with 1 to 7 early clips, 12 % with 8 to 15
+and 66 % from 64 on. The first wrong count was 1 early clip, so every
+early clip of the span saturates its antenna. The script of that run is
+not part of the project.
 
 The masks are formed in three register stages once the clip counts are
 known. ``R_ref`` is also the largest ``R`` of the burst mask, because the
 antenna that sets it is never dead, so ``fft_exp`` follows the burst mask
 without a second maximum.
 
-The clipped samples before the step are left out of the clip count only.
-P1, R and P2, and with them the winner, the metric, the contrast test, the
-dead test and the fractional offset, are formed from every sample of their
-spans as the conditioning delivers it. The conditioning has scaled those
-samples by ``G(step_db)`` (section 9.3). An antenna that clipped only before
-the step is now in the burst mask, so its P1 and P2 enter the fractional
-offset with that distortion. Because the AGC gain is common to all
-antennas, the energy that the early samples add to or take from R is
-similar on every antenna of a flat channel, and the dead test compares R
-values that are distorted alike. An antenna whose channel is much weaker
-clips less, so its R can fall by more than ``DEAD_SHIFT`` allows against a
-strong antenna whose early samples are too strong, and it is then taken as
-dead.
+P1, R and P2, and with them the winner, the metric and the contrast test,
+are formed from every sample of their spans as the conditioning delivers
+it, the clipped samples before the step included, scaled by ``G(step_db)``
+(section 9.3). An antenna with such a clip in the span is saturated, so it
+sets no reference of the dead test and stays out of the fractional offset.
+An antenna whose channel is much weaker than the others can stay below the
+clip level before the step, and the burst is then received on that antenna
+alone.
 
 9.5.6 Word widths
 ~~~~~~~~~~~~~~~~~
