@@ -36,7 +36,7 @@ module pcn_fine_clip #(
   localparam int Span = FftSize - 1;
   localparam int MapWidth = SearchCandidates;
   localparam int RateSpanMin = 128;
-  localparam int EarlyLimit = 0;
+  localparam int EarlyLimit = 96;
 
   // ---------------------------------------------------------------------------
   // Sample offsets
