@@ -22,7 +22,7 @@ WRAP = 1 << 32
 RAW_MAX = 2047
 RAW_MIN = -2048
 MARGIN = 24
-EARLY_LIMIT = 0
+EARLY_LIMIT = 96
 TONE_FREQ = 0.0917
 # Reduced widths of the contrast comparison (architecture specification, 9.5.7)
 CONTRAST_DEN_BITS = 84
@@ -402,10 +402,12 @@ def build_cases(rng):
              offset=0, hot=[(180, 18.0)], step_db=-18),
         dict(name="early_one_antenna", gains=[1, 0.9j, -1.1, 3.0], eps=0.4, snr=30, win=64,
              start=250023, offset=0, hot=[(300, 8.0)], step_db=-8),
-        dict(name="step_at_span_second", gains=flat, eps=0.3, snr=30, win=64, start=260024,
-             offset=0, hot=[(2, 30.0)], step_db=-30),
+        dict(name="early_above_limit", gains=flat, eps=0.3, snr=30, win=64, start=260024,
+             offset=0, hot=[(EARLY_LIMIT + 2, 60.0)], step_db=-30),
+        dict(name="early_at_limit", gains=flat, eps=0.3, snr=30, win=64, start=260024,
+             offset=0, hot=[(EARLY_LIMIT + 1, 60.0)], step_db=-30, data_of="early_above_limit"),
         dict(name="step_at_span_first", gains=flat, eps=0.3, snr=30, win=64, start=260024,
-             offset=0, hot=[(1, 30.0)], step_db=-30, data_of="step_at_span_second"),
+             offset=0, hot=[(1, 60.0)], step_db=-30, data_of="early_above_limit"),
         dict(name="step_in_head", gains=flat, eps=0.3, snr=30, win=64, start=270025,
              offset=0, hot=[(-10, 30.0)], step_db=-30),
         dict(name="lost_response", gains=flat, eps=0.7, snr=30, win=64, start=220020,
@@ -561,13 +563,12 @@ def check_meaning(results, cases):
     assert clipped["sat"] == 0b1000 and clipped["dead"] == 0 and clipped["old_dead"] != 0
     assert clipped["passed"] and clipped["timing"] == starts["clip_in_training"]
     assert by_name["all_equal_tie_sat"]["fft_exp"] == -1
-    # clips of the span before the final gain exclude every antenna, where the
-    # rate at the final gain alone would keep them all
+    # up to EARLY_LIMIT clips of the span before the final gain keep the antenna
     for name in ("step_inside_training", "steps_two_inside", "step_odd_first",
-                 "step_wrap_2e32", "step_after_training", "step_after_clip"):
+                 "step_wrap_2e32", "step_after_training"):
         stepped = by_name[name]
-        assert min(stepped["early"]) > 0 and stepped["rate_sat"] == 0, (name, stepped["early"])
-        assert stepped["sat"] == 0xF, name
+        assert 0 < min(stepped["early"]) and max(stepped["early"]) <= EARLY_LIMIT, name
+        assert stepped["sat"] == 0, name
     for name in ("step_inside_training", "steps_two_inside", "step_odd_first",
                  "step_wrap_2e32"):
         assert by_name[name]["passed"] and by_name[name]["timing"] == starts[name], name
@@ -576,26 +577,37 @@ def check_meaning(results, cases):
     # only the last step is compensated, and a long segment before an earlier
     # step, too strong and clipped, pulls the metric below the threshold
     strong = by_name["steps_two_strong"]
-    assert strong["rate_sat"] == 0 and strong["sat"] == 0xF and not strong["metric_passed"]
+    assert strong["sat"] == 0 and not strong["metric_passed"]
     before = by_name["step_before_window"]
     assert before["sat"] == 0b1000 and before["early"] == [0] * NUM_ANT
     after = by_name["step_after_training"]
     assert after["clips"] == [0] * NUM_ANT and max(after["whole_clips"]) > 16
     final_clip = by_name["step_final_clip"]
-    assert final_clip["rate_sat"] == 0b1000 and final_clip["sat"] == 0xF
+    assert final_clip["rate_sat"] == 0b1000 and final_clip["sat"] == 0b1000
     # a step late in the training symbol leaves a few samples at the final
     # gain, whose clip rate still excludes the antenna
     late = by_name["step_late_clip"]
     assert late["rate_sat"] == 0b1000 and late["sat"] == 0b1000 and 0 < late["clips"][3] <= 16
-    # one antenna that clips before the step only leaves the mask, the burst stays
+    # a step after the span leaves no sample at the final gain, and an antenna
+    # with more than EARLY_LIMIT clips before it leaves the mask on those alone
+    after = by_name["step_after_clip"]
+    assert after["clips"] == [0] * NUM_ANT and after["rate_sat"] == 0
+    assert after["early"][3] > EARLY_LIMIT >= max(after["early"][:3]) and after["sat"] == 0b1000
+    # one antenna above the limit before the step only leaves the mask, the burst stays
     one = by_name["early_one_antenna"]
-    assert one["early"][:3] == [0, 0, 0] and one["early"][3] > 0 and one["rate_sat"] == 0
-    assert one["sat"] == 0b1000 and one["passed"] and one["timing"] == starts["early_one_antenna"]
-    # span edge: one clipped sample at d^ + 1 before the step is enough, and
-    # clips up to d^ count in neither test
-    second = by_name["step_at_span_second"]
-    assert second["timing"] == starts["step_at_span_second"]
-    assert second["early"] == [1] * NUM_ANT and second["rate_sat"] == 0 and second["sat"] == 0xF
+    assert one["early"][:3] == [0, 0, 0] and one["early"][3] > EARLY_LIMIT
+    assert one["rate_sat"] == 0 and one["sat"] == 0b1000
+    assert one["passed"] and one["timing"] == starts["early_one_antenna"]
+    # limit edge: every span sample before the step clipped, EARLY_LIMIT + 1 of
+    # them saturate every antenna and EARLY_LIMIT do not, and clips up to d^
+    # count in neither test
+    above = by_name["early_above_limit"]
+    assert above["timing"] == starts["early_above_limit"]
+    assert above["early"] == [EARLY_LIMIT + 1] * NUM_ANT and above["rate_sat"] == 0
+    assert above["sat"] == 0xF
+    at_limit = by_name["early_at_limit"]
+    assert at_limit["timing"] == starts["early_at_limit"]
+    assert at_limit["early"] == [EARLY_LIMIT] * NUM_ANT and at_limit["sat"] == 0
     first_edge = by_name["step_at_span_first"]
     assert first_edge["timing"] == starts["step_at_span_first"]
     assert first_edge["early"] == [0] * NUM_ANT and first_edge["sat"] == 0
