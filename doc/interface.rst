@@ -708,18 +708,24 @@ among them is still excluded, while the floor of 128 keeps two or fewer
 clips (at ``SAT_LIMIT = 16``) from excluding it. A step after ``d^ + 1023``
 leaves no sample, and the rate test then never holds.
 
-The second test holds when any sample of the span taken before the first
-sample at the final gain clipped. It has no register field, no floor and no
-rate, and one such clip is enough. Clipped samples in the training symbol
-bend the spectrum from which the integer offset is found, and a few of them
-can move it by several subcarriers (architecture specification, section
-9.5.5). A burst far above the listening level clips on every antenna until
-its attack step. When that step falls after ``d^ + 1``, every antenna is
-saturated, the burst mask is empty and the detection is a false alarm
-(section 3.3). When the burst's last step falls at or before ``d^ + 1``, or
-the burst has no step, the second test never holds. Clips before ``d^ + 1``,
-in the cyclic prefix, count in neither test, so an antenna whose prefix
-clipped is in the burst mask.
+The second test holds when more than 96 samples of the span taken before
+the first sample at the final gain clipped. These are the span's samples
+of earlier gain periods. There are none when the burst has no step or its
+last step falls at or before ``d^ + 1``, and all 1,023 are early when the
+step falls after ``d^ + 1023``. The limit is fixed, with no register field
+and no floor. Clipped samples in the training symbol bend the spectrum
+from which the integer offset is found (architecture specification,
+section 9.5.5). A burst far above the listening level clips on nearly every
+sample until its attack step, so every antenna is saturated when that step
+falls more than about 96 samples after ``d^ + 1``. The burst mask is then
+empty, which raises ``ALL_EXCLUDED`` and ``ERROR`` (section 4.5), and the
+detection is a false alarm (section 3.3). Clips before ``d^ + 1`` count in
+neither test. They include the clips of the cyclic prefix and of the
+``BACKOFF`` samples before ``d^`` that the FFT window of the training
+symbol takes in (section 3.4), so an antenna whose prefix clipped stays in
+the burst mask. Note that a training symbol with 96 or fewer early clips on
+an antenna can still give a wrong integer offset. The architecture
+specification (section 9.5.5) gives the rate measured below the limit.
 
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
 of the search-mask antennas that are not saturated. The burst mask is the
@@ -1839,12 +1845,13 @@ A clipped sample cannot be restored. It is brought to the final gain like
 any other sample of its period, keeping the bent phase and the reduced
 magnitude of its clipping, and its clip flag is passed on unchanged. A
 burst far above the listening level clips on every antenna until the attack
-step. When the step falls at or before sample ``d^ + 1`` of the fine
-search (section 3.6), the clipped samples before it enter the listen
-detector and the fine sums (P1, P2 and R) as they are, and the burst is
-received. When the step falls later, the fine engine finds every antenna
-saturated and the detection is a false alarm, because the integer offset
-found from such a training symbol can be wrong.
+step. The clipped samples before the step enter the listen detector and
+the fine sums (P1, P2 and R) as they are. An antenna with more than 96
+clipped samples in the span ``d^ + 1 .. d^ + 1023`` before the final gain
+is saturated (section 3.6), because the integer offset found from such a
+training symbol can be wrong. A burst whose attack step falls that far
+inside its training symbol therefore loses every antenna. It raises
+``ALL_EXCLUDED`` and ``ERROR``, and the detection is a false alarm.
 
 7.4 Gain-step settings
 ----------------------
@@ -1905,8 +1912,9 @@ Levels are in dB above the listening level, and each figure comes from
    * - ``MAX_STEP`` = 4
      - 0, 18, 20, 30, 38, 45, 50, 55, 65, 70 and 80 dB. Two or more steps
        fall inside the training symbol at 20, 55 and 80 dB
-     - Full scale at gain word 0, rejected as a false alarm, because the
-       training symbol clips until the last attack step
+     - Full scale at gain word 0, detected with an integer offset of 3
+       against 0, because the training symbol clips until the last attack
+       step
 
 At the reset settings every level of the cases up to full scale at gain
 word 0 is acquired and decoded, on a cyclic prefix that clips until the
@@ -1929,13 +1937,14 @@ The freeze of the AGC sets two further limits. While a false alarm is
 searched the gain cannot move, so a burst far above the listening level
 whose cyclic prefix begins during that search takes its attack step inside
 its training symbol once the search has failed. It is detected on its
-clipped cyclic prefix, and its training symbol is clipped up to the step,
-so the detection is a false alarm (section 3.6) and the job ends with
+clipped cyclic prefix, and its training symbol is clipped up to the step.
+When the step comes more than about 96 samples into the training symbol,
+the detection is a false alarm (section 3.6) and the job ends with
 ``JOB_TIMEOUT`` unless a later detection passes. At the reset settings a
 burst 30 dB above the listening level was received when its prefix began
-832 samples or more after the false alarm's detection, with the step 88
-samples or more before the training symbol, and lost when its prefix began
-732 samples or less after it, with the step 12 samples or more into the
+732 samples or more after the false alarm's detection, with the step up to
+12 samples into the training symbol, and lost when its prefix began 632
+samples or less after it, with the step 112 samples or more into the
 training symbol (``make case-limit_search_strong``). The freeze also lasts
 until 256 samples after an accepted burst, so a burst whose cyclic prefix
 starts right after a much stronger or weaker one takes its gain steps
