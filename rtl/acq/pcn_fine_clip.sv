@@ -210,9 +210,17 @@ module pcn_fine_clip #(
   logic [MapWidth-1:0]  head_mask;
   logic [MapWidth-1:0]  tail_mask;
 
+  logic [NumAnt-1:0][PopWidth-1:0] head_pop;
+  logic [NumAnt-1:0][PopWidth-1:0] tail_pop;
+
   assign query_count = {1'b0, query_index_i};
   assign head_mask   = below(query_q ? head_limit_q : query_count);
   assign tail_mask   = below(query_q ? tail_limit_q : query_count);
+
+  for (genvar ant = 0; ant < NumAnt; ant++) begin : g_pop
+    assign head_pop[ant] = popcount(head_q[ant] & head_mask);
+    assign tail_pop[ant] = popcount(tail_q[ant] & tail_mask);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,12 +242,12 @@ module pcn_fine_clip #(
     end
     for (int ant = 0; ant < NumAnt; ant++) begin
       if (query_i) begin
-        head_pop_q[ant] <= popcount(head_q[ant] & head_mask);
-        tail_pop_q[ant] <= popcount(tail_q[ant] & tail_mask);
+        head_pop_q[ant] <= head_pop[ant];
+        tail_pop_q[ant] <= tail_pop[ant];
       end
       if (query_q) begin
-        head_early_pop_q[ant] <= popcount(head_q[ant] & head_mask);
-        tail_early_pop_q[ant] <= popcount(tail_q[ant] & tail_mask);
+        head_early_pop_q[ant] <= head_pop[ant];
+        tail_early_pop_q[ant] <= tail_pop[ant];
       end
       if (early_pass_q) begin
         result_q[ant] <= base_q[ant] - ClipWidth'(head_pop_q[ant])
