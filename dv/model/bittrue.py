@@ -133,6 +133,7 @@ POWER_STEPS = [140, 153, 166, 182, 198, 216, 235]
 SEARCH_POWER_LIMIT = 176
 BURST_LEAD = 1343
 SAT_SPAN_MIN = 128
+EARLY_CLIP_LIMIT = 96
 
 
 def block_power(energy):
@@ -203,7 +204,7 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
                 dead_shift=4, sat_limit=16, contrast=8, step_valid=False, step_index=0):
     """y_re, y_im, clip: [ant, n] arrays starting at sample index base. mask is the
     search mask. Clips from the recorded gain step on count against the rate of
-    SAT_LIMIT, and a single clip before it saturates the antenna."""
+    SAT_LIMIT, and those before it against EARLY_CLIP_LIMIT."""
     centre = t0 - 1023
     best = None
     sum_num = 0
@@ -246,7 +247,7 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
     saturated = 0
     for a in range(nm.NUM_ANT):
         late = clips[a] * 1023 > sat_limit * rate_span
-        early = early_clips[a] > 0
+        early = early_clips[a] > EARLY_CLIP_LIMIT
         if (mask >> a) & 1 and (late or early):
             saturated |= 1 << a
     reference = max([energy[a] for a in range(nm.NUM_ANT)

@@ -205,8 +205,8 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     """mask is the search mask. The winner passes on M, on its contrast against the
     window and on a non-empty burst mask. final_from is the first sample at the
     burst's final gain. The saturation limit is a rate over the span samples from it
-    on (at least 128 of them), and one clip of early_clip (clip when not given)
-    before it saturates the antenna."""
+    on (at least 128 of them), and the clips of early_clip (clip when not given)
+    before it count against bt.EARLY_CLIP_LIMIT."""
     candidates, metric, p1, p2, r = fine_metric(y, mask, t0, search_win)
     best = int(np.argmax(metric))
     d = int(candidates[best])
@@ -226,7 +226,8 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     for a in range(nm.NUM_ANT):
         late = clip is not None and \
             int(np.sum(clip[a, first:d + 1024])) * 1023 > sat_limit * rate_span
-        early = early_clip is not None and bool(np.any(early_clip[a, d + 1:first]))
+        early = early_clip is not None and \
+            int(np.sum(early_clip[a, d + 1:first])) > bt.EARLY_CLIP_LIMIT
         saturated.append(in_mask[a] and (late or early))
     healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
     reference = max(healthy) if healthy else 0.0

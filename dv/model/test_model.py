@@ -700,19 +700,16 @@ def test_exclusion():
     re = np.where(hot, np.clip(np.round(re * lift), -2048, 2047), re).astype(np.int64)
     im = np.where(hot, np.clip(np.round(im * lift), -2048, 2047), im).astype(np.int64)
     clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
-    early = int(np.sum(clip[:, t0 - 1022:step]))
+    early = [int(np.sum(clip[a, t0 - 1022:step])) for a in range(nm.NUM_ANT)]
     late = int(np.sum(clip[:, step:t0 + 1]))
     y = np.where(hot, (re + 1j * im) / lift, re + 1j * im)
     whole = rf.fine_search(y, 0xF, t0, clip=clip)
     final = rf.fine_search(y, 0xF, t0, clip=clip, final_from=step)
-    spared = rf.fine_search(y, 0xF, t0, clip=clip, final_from=step, early_clip=clip & False)
-    result("float counts clips before the gain step against the early limit only",
-           early > 0 and late == 0 and whole["burst_mask"] == 0 and
-           final["sat_mask"] == 0xF and not final["pass"] and spared["burst_mask"] == 0xF and
-           spared["pass"],
+    result("float counts no clip before the gain step in the rate test",
+           max(early) > 16 and max(early) <= bt.EARLY_CLIP_LIMIT and late == 0 and
+           whole["burst_mask"] == 0 and final["burst_mask"] == 0xF and final["pass"],
            f"{early} clips before the step, {late} after, burst mask {whole['burst_mask']:x} "
-           f"over the whole span, {final['burst_mask']:x} from the step, "
-           f"{spared['burst_mask']:x} without the early clips")
+           f"over the whole span, {final['burst_mask']:x} from the step")
     base = t0 - 2200
     index = np.arange(base, re.shape[1])
     cond = [bt.condition(re[a, base:], im[a, base:], (0, 0), step_valid=True,
@@ -734,11 +731,11 @@ def test_exclusion():
     result("bit-true clip count starts at the gain step",
            outcomes["inside"]["clip_count"] == expected and
            outcomes["inside"]["early_clip_count"] == early and
-           min(early) > 0 and outcomes["inside"]["sat_mask"] == 0xF and
-           outcomes["before"]["sat_mask"] == 0xF and outcomes["before"]["early_clip_count"] ==
-           [0] * 4 and outcomes["none"]["sat_mask"] == 0xF and
-           outcomes["after"]["clip_count"] == [0] * 4 and
-           outcomes["after"]["sat_mask"] == 0xF,
+           max(early) <= bt.EARLY_CLIP_LIMIT and outcomes["inside"]["sat_mask"] == 0 and
+           outcomes["inside"]["pass"] and outcomes["before"]["sat_mask"] == 0xF and
+           outcomes["before"]["early_clip_count"] == [0] * 4 and
+           outcomes["none"]["sat_mask"] == 0xF and outcomes["after"]["clip_count"] == [0] * 4
+           and outcomes["after"]["sat_mask"] == 0,
            f"counts {outcomes['inside']['clip_count']} against {expected}, sat masks "
            f"{[outcomes[k]['sat_mask'] for k in ('inside', 'before', 'after', 'none')]}")
 
@@ -799,6 +796,7 @@ def test_exclusion():
 
 
 def test_early_clips():
+    limit = bt.EARLY_CLIP_LIMIT
     re, im, truth = received(base_case(), seed=7)
     t0 = truth[0]["t0"]
     base = t0 - 2200
@@ -808,6 +806,7 @@ def test_early_clips():
     y = (re + 1j * im).astype(complex)
     d = bt.fine_search(cond_re, cond_im, np.zeros(cond_re.shape, dtype=bool), base,
                        t0)["timing_index"]
+    step = d + 501
 
     def flags(ants, samples):
         clip = np.zeros(re.shape, dtype=bool)
@@ -825,18 +824,23 @@ def test_early_clips():
 
     # Name, clipped samples of antenna 1, step index or None, early count, saturated.
     # SAT_LIMIT 1023 keeps the rate test out of the way.
-    cases = [("no early clip", [], d + 501, 0, False),
-             ("one early clip", [d + 500], d + 501, 1, True),
-             ("one early clip, odd step", [d + 501], d + 502, 1, True),
-             ("clip at the step's first sample", [d + 501], d + 501, 0, False),
-             ("clip at the odd step's first sample", [d + 502], d + 502, 0, False),
-             ("clip at the winner itself", [d], d + 501, 0, False),
-             ("first span sample", [d + 1], d + 501, 1, True),
-             ("prefix clipped throughout", range(d - 200, d + 1), d + 501, 0, False),
-             ("step after the span", [d + 1023], d + 1030, 1, True),
-             ("step at the first span sample", [d + 1], d + 1, 0, False),
-             ("step before the span", range(d + 1, d + 6), d - 50, 0, False),
-             ("no step", range(d + 1, d + 6), None, 0, False)]
+    before = range(step - limit - 1, step)
+    cases = [("at the limit", range(step - limit, step), step, limit, False),
+             ("one over the limit", before, step, limit + 1, True),
+             ("one over, odd step", range(step - limit, step + 1), step + 1, limit + 1, True),
+             ("last one at the step's first sample", range(step - limit, step + 1), step,
+              limit, False),
+             ("last one at the odd step's first sample", range(step - limit + 1, step + 2),
+              step + 1, limit, False),
+             ("first one at the winner itself", range(d, d + limit + 1), step, limit, False),
+             ("from the first span sample", range(d + 1, d + limit + 2), step, limit + 1,
+              True),
+             ("prefix clipped throughout", range(d - 255, d + 1), step, 0, False),
+             ("step after the span", range(d + 1023 - limit, d + 1024), d + 1030, limit + 1,
+              True),
+             ("step at the first span sample", range(d + 1, d + limit + 2), d + 1, 0, False),
+             ("step before the span", range(d + 1, d + limit + 2), d - 50, 0, False),
+             ("no step", range(d + 1, d + limit + 2), None, 0, False)]
     for name, samples, step_index, count, sat in cases:
         clip = flags([1], samples)
         exact, loose = both(clip, step_index or 0, step_index is not None, sat_limit=1023)
@@ -845,8 +849,9 @@ def test_early_clips():
                exact["timing_index"] == d and exact["early_clip_count"][1] == count and
                exact["sat_mask"] == (0x2 if sat else 0) and exact["burst_mask"] == mask and
                exact["pass"] and loose["burst_mask"] == mask and loose["pass"],
-               f"early count {exact['early_clip_count'][1]} against {count}, burst mask "
-               f"{exact['burst_mask']:x}, float {loose['burst_mask']:x}, expected {mask:x}")
+               f"early count {exact['early_clip_count'][1]} against {count}, limit {limit}, "
+               f"burst mask {exact['burst_mask']:x}, float {loose['burst_mask']:x}, "
+               f"expected {mask:x}")
 
     # The rate test still counts the samples at the final gain alone
     late = flags([2], range(d + 900, d + 1024))
@@ -857,9 +862,9 @@ def test_early_clips():
            f"count {exact['clip_count'][2]}, early {exact['early_clip_count'][2]}, sat "
            f"{exact['sat_mask']:x}, float {loose['sat_mask']:x}")
 
-    # An early clip on every antenna: no burst mask, a false alarm
-    exact, loose = both(flags(range(nm.NUM_ANT), [d + 500]), d + 501)
-    result("an early clip on every antenna fails the search",
+    # Every antenna over the limit: no burst mask, a false alarm
+    exact, loose = both(flags(range(nm.NUM_ANT), before), step)
+    result("early clips over the limit on every antenna fail the search",
            exact["sat_mask"] == 0xF and exact["burst_mask"] == 0 and not exact["pass"] and
            exact["metric_pass"] and exact["contrast_pass"] and loose["burst_mask"] == 0 and
            not loose["pass"],
@@ -867,16 +872,16 @@ def test_early_clips():
            f"{loose['burst_mask']:x}")
 
     # Whole float acquisition, the gain step read from the gain words: the job finds
-    # no burst, and a clip at the step's first sample leaves it whole
-    step = d + 501
+    # no burst, and with the last clip moved to the step's first sample it is whole
     gain = np.full(re.shape[1], 64)
     gain[step:] = 58
     cfg = registers()
-    hot = rf.acquire(y, flags(range(nm.NUM_ANT), [step - 1]), 3000, 2048, cfg, gain=gain)
-    cool = rf.acquire(y, flags(range(nm.NUM_ANT), [step]), 3000, 2048, cfg, gain=gain)
+    hot = rf.acquire(y, flags(range(nm.NUM_ANT), before), 3000, 2048, cfg, gain=gain)
+    cool = rf.acquire(y, flags(range(nm.NUM_ANT), range(step - limit, step + 1)), 3000, 2048,
+                      cfg, gain=gain)
     result("float acquisition drops a burst clipped early on every antenna",
            hot is None and cool is not None and cool["burst_mask"] == 0xF,
-           f"clipped before the step {hot is not None}, at the step "
+           f"over the limit {hot is not None}, at the limit "
            f"{None if cool is None else hex(cool['burst_mask'])}")
 
 
