@@ -1541,6 +1541,11 @@ fails every check that needs it. The checks are listed below.
        An ``INFO`` line, which is not judged, gives the EVM near DC and
        over the burst of the design, of the float model and of the float
        model with the known DC of the case, and the loss of the DC rule
+   * - ``dc_band``
+     - EVM of the equalizer values of the data subcarriers within
+       ``half_width`` bins of bin 0 (as for ``evm_dc``), at most
+       ``max_gap_db`` (default 10) above the EVM of the other data
+       subcarriers of the same symbols. No model takes part
    * - ``demap``
      - LLRs of ``rec_llr.txt`` equal to the bit-true demapper on the values
        and weights of ``rec_eq.txt``
@@ -1612,6 +1617,11 @@ fails every check that needs it. The checks are listed below.
      - The last ``CNT_JOB_DONE`` and ``CNT_TIMEOUT`` reads equal the number of
        jobs that the stream shows received and timed out. The outcome of
        every ``either`` job is printed
+   * - ``model_outcome``
+     - Every ``either`` job, or every job of ``jobs``, is received (a packet
+       opens with its tag) exactly when the float model with the DC
+       estimates of the rule accepts a burst in its window, and times out
+       otherwise. The job's tag must be unique in the case
    * - ``figures``
      - Prints the figures of a limit case as ``FIGURE`` lines, which are not
        judged: per job the gain steps over the cyclic prefix and training
