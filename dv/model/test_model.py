@@ -700,14 +700,14 @@ def test_exclusion():
     re = np.where(hot, np.clip(np.round(re * lift), -2048, 2047), re).astype(np.int64)
     im = np.where(hot, np.clip(np.round(im * lift), -2048, 2047), im).astype(np.int64)
     clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
-    early = int(np.sum(clip[:, t0 - 1022:step]))
+    early = [int(np.sum(clip[a, t0 - 1022:step])) for a in range(nm.NUM_ANT)]
     late = int(np.sum(clip[:, step:t0 + 1]))
     y = np.where(hot, (re + 1j * im) / lift, re + 1j * im)
     whole = rf.fine_search(y, 0xF, t0, clip=clip)
     final = rf.fine_search(y, 0xF, t0, clip=clip, final_from=step)
-    result("float counts no clip before the gain step",
-           early > 4 * 16 and late == 0 and whole["burst_mask"] == 0 and
-           final["burst_mask"] == 0xF and final["pass"],
+    result("float counts no clip before the gain step in the rate test",
+           max(early) > 16 and max(early) <= bt.EARLY_CLIP_LIMIT and late == 0 and
+           whole["burst_mask"] == 0 and final["burst_mask"] == 0xF and final["pass"],
            f"{early} clips before the step, {late} after, burst mask {whole['burst_mask']:x} "
            f"over the whole span, {final['burst_mask']:x} from the step")
     base = t0 - 2200
@@ -726,10 +726,16 @@ def test_exclusion():
     expected = [int(np.sum(cond_clip[a, winner + 1 - base:winner + 1024 - base]
                            & (index[winner + 1 - base:winner + 1024 - base] >= step)))
                 for a in range(nm.NUM_ANT)]
+    early = [int(np.sum(cond_clip[a, winner + 1 - base:step - base]))
+             for a in range(nm.NUM_ANT)]
     result("bit-true clip count starts at the gain step",
-           outcomes["inside"]["clip_count"] == expected and outcomes["inside"]["sat_mask"] == 0
-           and outcomes["inside"]["pass"] and outcomes["before"]["sat_mask"] == 0xF and
-           outcomes["none"]["sat_mask"] == 0xF and outcomes["after"]["clip_count"] == [0] * 4,
+           outcomes["inside"]["clip_count"] == expected and
+           outcomes["inside"]["early_clip_count"] == early and
+           max(early) <= bt.EARLY_CLIP_LIMIT and outcomes["inside"]["sat_mask"] == 0 and
+           outcomes["inside"]["pass"] and outcomes["before"]["sat_mask"] == 0xF and
+           outcomes["before"]["early_clip_count"] == [0] * 4 and
+           outcomes["none"]["sat_mask"] == 0xF and outcomes["after"]["clip_count"] == [0] * 4
+           and outcomes["after"]["sat_mask"] == 0,
            f"counts {outcomes['inside']['clip_count']} against {expected}, sat masks "
            f"{[outcomes[k]['sat_mask'] for k in ('inside', 'before', 'after', 'none')]}")
 
@@ -768,7 +774,9 @@ def test_exclusion():
     result("saturation is a clip rate at the final gain",
            outcomes["late"]["sat_mask"] == 0x2 and outcomes["late"]["rate_span"] == 128 and
            outcomes["small"]["sat_mask"] == 0x2 and outcomes["none"]["sat_mask"] == 0x2 and
-           outcomes["after"]["sat_mask"] == 0 and outcomes["after"]["clip_count"] == [0] * 4
+           outcomes["after"]["clip_count"] == [0] * 4 and
+           outcomes["after"]["sat_mask"] == 0x2 and
+           outcomes["after"]["early_clip_count"][1] == 205
            and 0 < late_span < 128,
            f"sat masks {[outcomes[k]['sat_mask'] for k in outcomes]}, spans "
            f"{[outcomes[k]['rate_span'] for k in outcomes]}, counts "
@@ -785,6 +793,96 @@ def test_exclusion():
            bt.block_power(64 * 2 ** 22) == 176 and bt.block_power(2 ** 30 - 1) == 191 and
            bt.block_power(140 * 2 ** 28 // 128) == 177,
            f"{[bt.block_power(v) for v in (64, 64 * 2 ** 22, 2 ** 30 - 1)]}")
+
+
+def test_early_clips():
+    limit = bt.EARLY_CLIP_LIMIT
+    re, im, truth = received(base_case(), seed=7)
+    t0 = truth[0]["t0"]
+    base = t0 - 2200
+    cond = [bt.condition(re[a, base:], im[a, base:], (0, 0)) for a in range(nm.NUM_ANT)]
+    cond_re = np.array([c[0] for c in cond])
+    cond_im = np.array([c[1] for c in cond])
+    y = (re + 1j * im).astype(complex)
+    d = bt.fine_search(cond_re, cond_im, np.zeros(cond_re.shape, dtype=bool), base,
+                       t0)["timing_index"]
+    step = d + 501
+
+    def flags(ants, samples):
+        clip = np.zeros(re.shape, dtype=bool)
+        for a in ants:
+            clip[a, list(samples)] = True
+        return clip
+
+    def both(clip, step_index, step_valid=True, sat_limit=16):
+        exact = bt.fine_search(cond_re, cond_im, clip[:, base:], base, t0,
+                               sat_limit=sat_limit, step_valid=step_valid,
+                               step_index=step_index)
+        loose = rf.fine_search(y, 0xF, t0, sat_limit=sat_limit, clip=clip,
+                               final_from=step_index if step_valid else None)
+        return exact, loose
+
+    # Name, clipped samples of antenna 1, step index or None, early count, saturated.
+    # SAT_LIMIT 1023 keeps the rate test out of the way.
+    before = range(step - limit - 1, step)
+    cases = [("at the limit", range(step - limit, step), step, limit, False),
+             ("one over the limit", before, step, limit + 1, True),
+             ("one over, odd step", range(step - limit, step + 1), step + 1, limit + 1, True),
+             ("last one at the step's first sample", range(step - limit, step + 1), step,
+              limit, False),
+             ("last one at the odd step's first sample", range(step - limit + 1, step + 2),
+              step + 1, limit, False),
+             ("first one at the winner itself", range(d, d + limit + 1), step, limit, False),
+             ("from the first span sample", range(d + 1, d + limit + 2), step, limit + 1,
+              True),
+             ("prefix clipped throughout", range(d - 255, d + 1), step, 0, False),
+             ("step after the span", range(d + 1023 - limit, d + 1024), d + 1030, limit + 1,
+              True),
+             ("step at the first span sample", range(d + 1, d + limit + 2), d + 1, 0, False),
+             ("step before the span", range(d + 1, d + limit + 2), d - 50, 0, False),
+             ("no step", range(d + 1, d + limit + 2), None, 0, False)]
+    for name, samples, step_index, count, sat in cases:
+        clip = flags([1], samples)
+        exact, loose = both(clip, step_index or 0, step_index is not None, sat_limit=1023)
+        mask = 0xD if sat else 0xF
+        result(f"early clips, {name}",
+               exact["timing_index"] == d and exact["early_clip_count"][1] == count and
+               exact["sat_mask"] == (0x2 if sat else 0) and exact["burst_mask"] == mask and
+               exact["pass"] and loose["burst_mask"] == mask and loose["pass"],
+               f"early count {exact['early_clip_count'][1]} against {count}, limit {limit}, "
+               f"burst mask {exact['burst_mask']:x}, float {loose['burst_mask']:x}, "
+               f"expected {mask:x}")
+
+    # The rate test still counts the samples at the final gain alone
+    late = flags([2], range(d + 900, d + 1024))
+    exact, loose = both(late, d + 900)
+    result("early clips leave the rate test to the final gain",
+           exact["clip_count"][2] == 124 and exact["early_clip_count"][2] == 0 and
+           exact["sat_mask"] == 0x4 and loose["sat_mask"] == 0x4,
+           f"count {exact['clip_count'][2]}, early {exact['early_clip_count'][2]}, sat "
+           f"{exact['sat_mask']:x}, float {loose['sat_mask']:x}")
+
+    # Every antenna over the limit: no burst mask, a false alarm
+    exact, loose = both(flags(range(nm.NUM_ANT), before), step)
+    result("early clips over the limit on every antenna fail the search",
+           exact["sat_mask"] == 0xF and exact["burst_mask"] == 0 and not exact["pass"] and
+           exact["metric_pass"] and exact["contrast_pass"] and loose["burst_mask"] == 0 and
+           not loose["pass"],
+           f"sat {exact['sat_mask']:x}, burst mask {exact['burst_mask']:x}, float "
+           f"{loose['burst_mask']:x}")
+
+    # Whole float acquisition, the gain step read from the gain words: the job finds
+    # no burst, and with the last clip moved to the step's first sample it is whole
+    gain = np.full(re.shape[1], 64)
+    gain[step:] = 58
+    cfg = registers()
+    hot = rf.acquire(y, flags(range(nm.NUM_ANT), before), 3000, 2048, cfg, gain=gain)
+    cool = rf.acquire(y, flags(range(nm.NUM_ANT), range(step - limit, step + 1)), 3000, 2048,
+                      cfg, gain=gain)
+    result("float acquisition drops a burst clipped early on every antenna",
+           hot is None and cool is not None and cool["burst_mask"] == 0xF,
+           f"over the limit {hot is not None}, at the limit "
+           f"{None if cool is None else hex(cool['burst_mask'])}")
 
 
 # -----------------------------------------------------------------------------
@@ -1214,13 +1312,15 @@ def test_dc_select():
     result("two steps far apart in one burst keep the entries from before the first",
            chosen["rank"] == 1 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
 
-    # PREROLL 1,400 samples before T0: the oldest estimate, 64 samples into it
+    # PREROLL 1,400 samples before T0, steps at 2740 and 3010: kept estimates of 64,
+    # 272 and 510 samples, and the current one of 934 (3010 .. 3943) is taken as it is
     late = dict(first, preroll=2600, window_start=3944)
-    rec = dc_record(dc64, [(2740, 60), (3010, 50)], bursts[:1])
+    rec = dc_record(dc64, [(2740, 60), (3010, 50)], [])
     chosen = ds.run(rec, case, [late])[0]
     error = max(abs(a - b) for a, b in zip(chosen["dc"], new_dc))
-    result("without an estimate before T0 - 1343 the oldest is taken",
-           chosen["rank"] == 2 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
+    result("without an estimate before T0 - 1343 the longest is taken",
+           chosen["rank"] == 2 and not chosen["kept"] and error <= 1.5,
+           f"rank {chosen['rank']}, kept {chosen['kept']}, error {error:.2f}")
 
     # No step: a periodic estimate of the PREROLL regime
     rec = dc_record(dc64, [], bursts[:1])
@@ -1303,8 +1403,8 @@ def test_dc_store():
         selector = {}
         original = ds.Selector.choose
 
-        def spy(self, t0, live):
-            value = original(self, t0, live)
+        def spy(self, t0, live, live_length):
+            value = original(self, t0, live, live_length)
             selector.setdefault("times", []).append(self.chosen_time)
             selector["kept"] = list(self.kept)
             return value
@@ -1367,17 +1467,167 @@ def test_dc_store():
     selector.preroll(100)
     for now in range(101, 8000):
         selector.tick(now, [now] * 8)
-    times = [time for time, _ in selector.kept]
+    times = [time for time, _, _ in selector.kept]
     result("eight newest estimates kept", len(times) == ds.KEPT_DEPTH and
            times == [704 * k for k in range(4, 12)], f"{times}")
     selector.passed(6000)
     selector.tick(8448, [0] * 8)
-    times = [time for time, _ in selector.kept]
+    times = [time for time, _, _ in selector.kept]
     result("a passed search drops the estimates after its T0 - 1343 and takes none",
            times == [704 * k for k in range(4, 7)], f"{times}")
+    # Step with STEP_INDEX 2818 at LATENCY 4, the gain word changing at count 2814:
+    # the multiple of 704 at 2816 is not taken
+    selector = ds.Selector(exact=True, scaled=False)
+    selector.preroll(100)
+    for now in range(101, 3200):
+        if now == 2814:
+            selector.step(2818, -6)
+        selector.tick(now, [now] * 8, length=0)
+    times = [time for time, _, _ in selector.kept]
+    result("no estimate while a step is on its way to the antenna",
+           times == [164, 372, 704, 1408, 2112, 2818 + ds.SETTLE_WINDOW], f"{times}")
     empty = ds.Selector(exact=True, scaled=True)
-    value, rank = empty.choose(500, [7] * 8)
-    result("current estimate before the first one kept", rank == 3 and value == [7] * 8)
+    value, rank = empty.choose(500, [7] * 8, 40)
+    result("current estimate before the first one kept",
+           rank == 2 and value == [7] * 8 and not empty.chosen_kept)
+
+
+def test_dc_pick():
+    # Rule 2 on a store set by hand, DC_SCALED clear so that values pass unchanged
+    def pick(kept, live_length, t0=5000):
+        selector = ds.Selector(exact=True, scaled=False)
+        selector.kept = [(time, [time] * 8, length) for time, length in kept]
+        value, rank = selector.choose(t0, [-1] * 8, live_length)
+        return value[0], rank, selector.chosen_kept
+
+    cases = [("longest kept", [(3700, 64), (3900, 272), (4200, 1000)], 500, 4200, 2),
+             ("newest of two kept ties", [(3700, 1024), (4200, 1024)], 700, 4200, 2),
+             ("newest of two shorter ties", [(3700, 300), (3800, 300), (4200, 64)], 299,
+              3800, 2),
+             ("current against a kept tie", [(3700, 1024), (4200, 900)], 1024, -1, 2),
+             ("current counted up to 1,024", [(3700, 1024)], 1500, -1, 2),
+             ("current longest", [(3700, 64), (3900, 272)], 273, -1, 2),
+             ("empty store", [], 10, -1, 2),
+             ("rule 1 over a longer one", [(3600, 64), (4200, 1024)], 1024, 3600, 1),
+             ("rule 1 at T0 - 1343", [(3657, 10), (3658, 500)], 20, 3657, 1)]
+    for name, kept, live_length, expected, rank in cases:
+        value, seen_rank, from_store = pick(kept, live_length)
+        result(f"DC pick, {name}",
+               value == expected and seen_rank == rank and from_store == (expected != -1),
+               f"took {value} by rule {seen_rank}, expected {expected} by rule {rank}")
+    value, rank, _ = pick([(3657, 10), (3658, 500)], 20, t0=4999)
+    result("DC pick, one sample after T0 - 1343 is rule 2", value == 3658 and rank == 2,
+           f"took {value} by rule {rank}")
+
+    # Whole records, the DC scaling with the gain and no burst in the air, so that
+    # every estimate is 16 times the record's constant raw value
+    dc64 = [(40, -25), (-30, 10), (15, 35), (-20, -40)]
+    case = {"registers": {"AGC_LIMITS": {"LATENCY": 4}, "AGC_CFG": {"DC_SCALED": 1}}}
+    fixed = {"registers": {"AGC_LIMITS": {"LATENCY": 4}, "AGC_CFG": {"DC_SCALED": 0}}}
+
+    def raw_at(rec, position):
+        return [16 * int(rec[key][a, position]) for a in range(nm.NUM_ANT)
+                for key in ("raw_re", "raw_im")]
+
+    def replay(rec, bursts, setting=case):
+        seen = {}
+        original = ds.Selector.choose
+
+        def spy(self, t0, live, live_length):
+            seen["kept"] = [(time, length) for time, _, length in self.kept]
+            seen["live"] = live_length
+            value = original(self, t0, live, live_length)
+            seen["time"] = self.chosen_time
+            return value
+        ds.Selector.choose = spy
+        try:
+            chosen = ds.run(rec, setting, bursts)[0]
+        finally:
+            ds.Selector.choose = original
+        front = float_replay(rec, setting, bursts)[0]
+        flat = [v for c in front["dc"] for v in (16 * c.real, 16 * c.imag)]
+        gap = max(abs(a - b) for a, b in zip(flat, chosen["dc"]))
+        agree = front["rank"] == chosen["rank"] and front["kept"] == chosen["kept"] and gap < 1.0
+        return chosen, seen, agree
+
+    # Late job, PREROLL 2700 .. 3799 and T0 4000 (the prefix begins at 2721)
+    late = {"t0": 4000, "nsym": 1, "preroll": 2700, "window_start": 3800}
+    rec = dc_record(dc64, [], [])
+    chosen, seen, agree = replay(rec, [late])
+    result("late job takes the current estimate, the longest",
+           seen["kept"] == [(2764, 64), (2972, 272), (3520, 820)] and seen["live"] == 1024 and
+           chosen["rank"] == 2 and not chosen["kept"] and seen["time"] is None and
+           chosen["dc"] == raw_at(rec, 3000) and agree,
+           f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}, float "
+           f"agrees {agree}")
+
+    # Full-scale samples count in the length without entering the estimate
+    clipped = dc_record(dc64, [], [])
+    clipped["raw_re"][:, 2700:2900] = 2047
+    clipped["raw"] = clipped["raw_re"] + 1j * clipped["raw_im"]
+    chosen, seen, agree = replay(clipped, [late])
+    result("full-scale samples count in the length",
+           seen["kept"] == [(2764, 64), (2972, 272), (3520, 820)] and seen["live"] == 1024 and
+           not chosen["kept"] and chosen["dc"] == raw_at(rec, 3000) and agree,
+           f"kept {seen['kept']}, current {seen['live']}")
+
+    # Lengths count to 1,024: PREROLL from 1000, estimates at 1064, 1272, 1408 and the
+    # multiples of 704 after it
+    long_run = {"t0": 4000, "nsym": 1, "preroll": 1000, "window_start": 3000}
+    chosen, seen, agree = replay(rec, [long_run])
+    result("estimate lengths saturate at 1,024",
+           seen["kept"] == [(1064, 64), (1272, 272), (1408, 408), (2112, 1024), (2816, 1024),
+                            (3520, 1024)]
+           and seen["live"] == 1024 and chosen["rank"] == 1 and seen["time"] == 2112 and agree,
+           f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}")
+
+    # A step at 3700, after T0 - 1343: the current estimate counts from it, so the one
+    # at 3520 is longer and is scaled by the step
+    rec = dc_record(dc64, [(3700, 64)], [])
+    chosen, seen, agree = replay(rec, [late])
+    expected = ds.scale(raw_at(rec, 3000), -6)
+    result("step after T0 - 1343 takes the longer estimate from before it, scaled",
+           seen["kept"] == [(2764, 64), (2972, 272), (3520, 820), (3972, 256)] and
+           seen["live"] == 256 and seen["time"] == 3520 and chosen["kept"] and
+           chosen["dc"] == expected and agree,
+           f"kept {seen['kept']}, current {seen['live']}, took {seen['time']}, "
+           f"{chosen['dc'][:2]} against {expected[:2]}")
+    chosen, seen, agree = replay(rec, [late], fixed)
+    result("the same with DC_SCALED clear takes it as it is",
+           seen["time"] == 3520 and chosen["dc"] == raw_at(rec, 3000) and agree,
+           f"took {seen['time']}, {chosen['dc'][:2]} against {raw_at(rec, 3000)[:2]}")
+
+    zero = {"registers": {"AGC_LIMITS": {"LATENCY": 0}, "AGC_CFG": {"DC_SCALED": 1}}}
+    chosen, seen, agree = replay(rec, [late], zero)
+    result("at LATENCY 0 the length restarts at the step",
+           seen["live"] == 256 and seen["time"] == 3520 and chosen["dc"] == expected and agree,
+           f"current {seen['live']}, took {seen['time']}")
+
+    # A step at 3500 leaves 300 samples at the new gain, more than any kept estimate
+    rec = dc_record(dc64, [(3500, 64)], [])
+    chosen, seen, agree = replay(rec, [late])
+    result("step after T0 - 1343 with a longer current estimate takes it unscaled",
+           seen["kept"] == [(2764, 64), (2972, 272), (3772, 272)] and seen["live"] == 300 and
+           not chosen["kept"] and chosen["dc"] == raw_at(rec, 3600) and agree,
+           f"kept {seen['kept']}, current {seen['live']}, {chosen['dc'][:2]} against "
+           f"{raw_at(rec, 3600)[:2]}")
+
+    # The estimators restart at the step at LATENCY 0 too, so the current estimate
+    # holds the new gain's DC alone
+    chosen, seen, agree = replay(rec, [late], zero)
+    result("at LATENCY 0 the estimators restart at the step",
+           seen["live"] == 300 and not chosen["kept"] and chosen["dc"] == raw_at(rec, 3600)
+           and agree, f"current {seen['live']}, {chosen['dc'][:2]} against "
+           f"{raw_at(rec, 3600)[:2]}")
+
+    # PREROLL 20 samples before T0: nothing kept when the search begins
+    short = {"t0": 4000, "nsym": 1, "preroll": 3980, "window_start": 3990}
+    rec = dc_record(dc64, [], [])
+    chosen, seen, agree = replay(rec, [short])
+    result("empty store takes the current estimate",
+           seen["kept"] == [] and seen["live"] == 10 and chosen["rank"] == 2 and
+           not chosen["kept"] and chosen["dc"] == raw_at(rec, 3985) and agree,
+           f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}")
 
 
 def main():
@@ -1389,6 +1639,7 @@ def main():
         test_gain_log()
         test_dc_select()
         test_dc_store()
+        test_dc_pick()
         test_fine_metric()
         test_offsets()
         test_cp_fraction()
@@ -1405,6 +1656,7 @@ def main():
         test_ifo_charge()
         test_contrast()
         test_exclusion()
+        test_early_clips()
         test_chain(workdir)
         test_fft_check(workdir)
         test_reset_records(workdir)
