@@ -2903,6 +2903,19 @@ event closer than about 900 samples overlaps the burst's training symbol.
        starts 50, 400, 600, 700, 800 or 900 samples after the tone's
        detection. Reset AGC settings, flat channel. ``CNT_FALSE_ALARM`` must
        reach 6, and a 256QAM burst at the listening level follows
+   * - ``clip_training_after_alarm``
+     - Six 256QAM bursts 28 dB above ``TARGET`` at ``MAX_GAIN`` 64, each with
+       its cyclic prefix 8 to 158 samples after the search of a tone false
+       alarm began, so that 557 to 715 samples of every antenna's training
+       symbol clip before the attack step. Each job must end as the float
+       model ends it (``model_outcome``), received with the right integer
+       offset or timed out with no packet
+   * - ``clip_training_early_attack``
+     - Bursts of the same set-up with the attack step 5 to 150 samples before
+       the training symbol must be received on every antenna with the right
+       integer offset. In a fifth burst only the listen antenna, 12 dB
+       stronger, clips before the final gain inside the training symbol, and
+       it must leave the burst mask
    * - ``limit_strong_neighbour``
      - A QPSK burst 30 dB above the listening level with a 256QAM burst of
        four data symbols at the listening level right after it (cyclic
