@@ -2911,11 +2911,17 @@ event closer than about 900 samples overlaps the burst's training symbol.
        model ends it (``model_outcome``), received with the right integer
        offset or timed out with no packet
    * - ``clip_training_early_attack``
-     - Bursts of the same set-up with the attack step 5 to 150 samples before
-       the training symbol must be received on every antenna with the right
-       integer offset. In a fifth burst only the listen antenna, 12 dB
-       stronger, clips before the final gain inside the training symbol, and
-       it must leave the burst mask
+     - Bursts of the same set-up with the attack step from 150 samples before
+       the training symbol to 40 samples into it, so that at most 39 samples
+       of an antenna clip before the final gain, must be received on every
+       antenna with the right integer offset and an EVM within 0.3 dB of the
+       float model. In one burst only the listen antenna, 12 dB stronger,
+       clips there
+   * - ``clip_training_near_limit``
+     - Bursts of the same set-up whose training symbols clip on 69 to 139
+       samples of every antenna before the final gain, on both sides of the
+       limit of the interface specification (section 3.6). Each job must end
+       as the float model ends it
    * - ``limit_strong_neighbour``
      - A QPSK burst 30 dB above the listening level with a 256QAM burst of
        four data symbols at the listening level right after it (cyclic
