@@ -2922,6 +2922,13 @@ event closer than about 900 samples overlaps the burst's training symbol.
        samples of every antenna before the final gain, on both sides of the
        limit of the interface specification (section 3.6). Each job must end
        as the float model ends it
+   * - ``clip_training_multipath``
+     - Eight bursts of the same set-up on the multipath channel with the
+       attack step one sample into the training symbol. In the fourth the
+       listen antenna is in a fade, the AGC steps four more times inside the
+       training symbol and the other antennas clip at the final gain. Each
+       job must end as the float model ends it, with the right integer
+       offset when received
    * - ``limit_strong_neighbour``
      - A QPSK burst 30 dB above the listening level with a 256QAM burst of
        four data symbols at the listening level right after it (cyclic
