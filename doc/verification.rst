@@ -1860,15 +1860,12 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        fifth gain step reaches the antenna at T0 + 8, after the training
        symbol, with antenna 2 at a channel gain of 10.5, 21 to 23 dB above
        the others, and ``DEAD_SHIFT`` 8 so that the others are not taken as
-       dead. Antenna 2 clips on 92 of the 2,560 data samples at the final
-       gain, more than the rate that ``SAT_LIMIT`` allows, but no sample of
-       the training symbol is at that gain, so the antenna must stay in the
-       burst mask (0xF, ``CNT_EXCLUDED`` 0) with ``STEP_INDEX`` 6,006, five
-       steps in the log and ``GAIN`` 54. The EVM must be within 0.3 dB of
-       the float model, which keeps the antenna as well. Bit errors are not
-       judged, because the antenna also clips on 712 samples of the cyclic
-       prefix and training symbol at the earlier gains, and the burst is
-       lost on both sides
+       dead. No sample of the training symbol is at the final gain, and
+       antenna 2 clips on 524 of the span's samples before it, so the
+       antenna must leave the burst mask (0xB, ``CNT_EXCLUDED`` 1) with
+       ``STEP_INDEX`` 6,006, five steps in the log and ``GAIN`` 54. The EVM
+       must be within 0.3 dB of the float model, which leaves the antenna
+       out as well
    * - ``stall_estimate_handover``
      - Burst A (256QAM, two data symbols) and burst B right after it on
        another flat channel, with an LLR stall of 16,000 cycles from A's
