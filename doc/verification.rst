@@ -1870,15 +1870,12 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        fifth gain step reaches the antenna at T0 + 8, after the training
        symbol, with antenna 2 at a channel gain of 10.5, 21 to 23 dB above
        the others, and ``DEAD_SHIFT`` 8 so that the others are not taken as
-       dead. Antenna 2 clips on 92 of the 2,560 data samples at the final
-       gain, more than the rate that ``SAT_LIMIT`` allows, but no sample of
-       the training symbol is at that gain, so the antenna must stay in the
-       burst mask (0xF, ``CNT_EXCLUDED`` 0) with ``STEP_INDEX`` 6,006, five
-       steps in the log and ``GAIN`` 54. The EVM must be within 0.3 dB of
-       the float model, which keeps the antenna as well. Bit errors are not
-       judged, because the antenna also clips on 712 samples of the cyclic
-       prefix and training symbol at the earlier gains, and the burst is
-       lost on both sides
+       dead. No sample of the training symbol is at the final gain, and
+       antenna 2 clips on 524 of the span's samples before it, so the
+       antenna must leave the burst mask (0xB, ``CNT_EXCLUDED`` 1) with
+       ``STEP_INDEX`` 6,006, five steps in the log and ``GAIN`` 54. The EVM
+       must be within 0.3 dB of the float model, which leaves the antenna
+       out as well
    * - ``stall_estimate_handover``
      - Burst A (256QAM, two data symbols) and burst B right after it on
        another flat channel, with an LLR stall of 16,000 cycles from A's
@@ -2913,6 +2910,32 @@ event closer than about 900 samples overlaps the burst's training symbol.
        starts 50, 400, 600, 700, 800 or 900 samples after the tone's
        detection. Reset AGC settings, flat channel. ``CNT_FALSE_ALARM`` must
        reach 6, and a 256QAM burst at the listening level follows
+   * - ``clip_training_after_alarm``
+     - Six 256QAM bursts 28 dB above ``TARGET`` at ``MAX_GAIN`` 64, each with
+       its cyclic prefix 8 to 158 samples after the search of a tone false
+       alarm began, so that 557 to 715 samples of every antenna's training
+       symbol clip before the attack step. Each job must end as the float
+       model ends it (``model_outcome``), received with the right integer
+       offset or timed out with no packet
+   * - ``clip_training_early_attack``
+     - Bursts of the same set-up with the attack step from 150 samples before
+       the training symbol to 40 samples into it, so that at most 39 samples
+       of an antenna clip before the final gain, must be received on every
+       antenna with the right integer offset and an EVM within 0.3 dB of the
+       float model. In one burst only the listen antenna, 12 dB stronger,
+       clips there
+   * - ``clip_training_near_limit``
+     - Bursts of the same set-up whose training symbols clip on 69 to 139
+       samples of every antenna before the final gain, on both sides of the
+       limit of the interface specification (section 3.6). Each job must end
+       as the float model ends it
+   * - ``clip_training_multipath``
+     - Eight bursts of the same set-up on the multipath channel with the
+       attack step one sample into the training symbol. In the fourth the
+       listen antenna is in a fade, the AGC steps four more times inside the
+       training symbol and the other antennas clip at the final gain. Each
+       job must end as the float model ends it, with the right integer
+       offset when received
    * - ``limit_strong_neighbour``
      - A QPSK burst 30 dB above the listening level with a 256QAM burst of
        four data symbols at the listening level right after it (cyclic
