@@ -1929,7 +1929,9 @@ the clip flags over exactly these samples.
 The early limit of 96 has no register field. It lies above the largest
 early count of an antenna among the bursts that the level and clip cases
 of the verification specification decode right, 91 in
-``case-level_step4_80``. A float-model run chose it. The run placed 2,400
+``case-level_step4_80``, and below the 557 to 715 of the bursts that
+``case-clip_training_after_alarm`` sends behind a false alarm. A
+float-model run measured what the limit leaves. The run placed 2,400
 bursts 20 to 40 dB above ``TARGET`` at 30 dB SNR, on flat channels and on
 the four-antenna multipath model, with carrier offsets drawn in -15..15
 spacings and a 32 dB attack step from 300 samples before to 1,000 samples
@@ -1966,10 +1968,20 @@ of the burst's antennas, with every antenna kept.
 Neither a lower count nor a share of the early samples separates the wrong
 offsets from the right ones. With the limit of 96 and the antennas above it
 left out, 436 of the bursts whose attack step fell inside the span were
-lost on flat channels and 412 in multipath. Of those received, 15 of 564 on flat channels (2.7 %)
-and 104 of 588 in multipath (17.7 %) still had a wrong integer offset,
-against 0 of 200 and 1 of 198 with the step at or before the first sample
-of the training symbol. The script of the run is not part of the project.
+lost on flat channels and 412 in multipath. Of those received, 15 of 564 on
+flat channels (2.7 %) and 105 of 588 in multipath (17.9 %) still had a
+total offset more than 0.05 spacings from the truth, 118 of them by whole
+spacings. The clipping causes these errors, not the gain step. With the
+12-bit saturation removed and the same steps, the same bursts gave 0 and 6
+such errors, and with the clipped samples before the final gain set to
+zero they gave 38 and 129. A clipped sample keeps little of its energy, and
+a training symbol so weakened in its early part misleads the
+integer-offset metric (interface specification, section 3.5). The charge
+on empty subcarriers is not the cause, because the search with
+``IFO_CHARGE`` 0 gave 73 and 256. Clipped samples among the ``BACKOFF``
+samples before ``d^``, which the FFT of the training symbol takes in,
+count in neither test and can move the offset in the same way. The script
+of the run is not part of the project.
 
 The masks are formed in three register stages once the clip counts are
 known. ``R_ref`` is also the largest ``R`` of the burst mask, because the

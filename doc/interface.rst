@@ -713,9 +713,9 @@ the first sample at the final gain clipped. These are the span's samples
 of earlier gain periods. There are none when the burst has no step or its
 last step falls at or before ``d^ + 1``, and all 1,023 are early when the
 step falls after ``d^ + 1023``. The limit is fixed, with no register field
-and no floor. Clipped samples in the training symbol bend the spectrum
-from which the integer offset is found (architecture specification,
-section 9.5.5). A burst far above the listening level clips on nearly every
+and no floor. Clipped samples in the training symbol keep little of their
+energy, and a training symbol so weakened can mislead the integer-offset
+search (architecture specification, section 9.5.5). A burst far above the listening level clips on nearly every
 sample until its attack step, so every antenna is saturated when that step
 falls more than about 96 samples after ``d^ + 1``. The burst mask is then
 empty, which raises ``ALL_EXCLUDED`` and ``ERROR`` (section 4.5), and the
