@@ -200,8 +200,8 @@ multipath model), for the design and for the floating-point model alike.
 The per-unit figures (cells, flip-flops, area, and slack at both corners
 after layout) are printed by `make pnr-table` and listed in section 10 of
 the architecture specification. Each flow target ran as one command from
-a clean tree, and the long targets ran outside continuous integration on
-the same RTL (verification specification, section 12). The genie chain of
+a clean tree, and the long targets ran outside continuous integration
+(verification specification, section 12). The genie chain of
 the EVM statistics is the float chain given the true carrier offset, timing and
 each symbol's sampling-offset phase slope, with tracking off (verification
 specification, section 5.13). The known-issues list gives every open item
