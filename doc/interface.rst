@@ -233,8 +233,17 @@ adds the energy of the current sample to Phi and nothing to Gamma
 (architecture specification, section 9.4.2). No sample within 1,024
 samples of the start of capture is therefore detected, and a burst is
 detected only when capture started at least about 1,130 samples before its
-T0. A burst whose PREROLL began 1,100 samples or less before T0, with
-capture stopped until then, was lost with ``JOB_TIMEOUT``
+T0. With capture started ``L`` samples before T0 and ``L`` below 1,279,
+the 256-sample window of T0 still holds ``1279 - L`` such pairs. They
+lower the metric at T0, and each sample after T0 sheds one of them, so the
+listen peak can lie up to ``1279 - L`` samples after T0. The search's
+candidates reach T0 - 1023 only while the peak lies at most
+``SEARCH_WIN / 2`` samples after T0, and a later peak ends the search as a
+false alarm, after which the job can time out. Only a start of capture at
+least ``1279 - SEARCH_WIN / 2`` samples (1,247 at ``SEARCH_WIN = 64``)
+before T0 therefore keeps a late job's burst among the candidates. A burst
+whose PREROLL began 1,100 samples or less before T0, with capture stopped
+until then, was lost with ``JOB_TIMEOUT``
 (``limit_late_job``). A capture read of a sample that was not written
 since capture last started is flagged lost like an overwritten one, so a
 search that reaches back before the start of capture ends as a false alarm
