@@ -1160,3 +1160,109 @@ The findings are listed in the order they were raised.
      - minor
      - The figures are restated (interface specification, section 3.4).
      - ``limit_kept_chain`` (failing, known-issues list)
+   * - 127
+     - A late job whose PREROLL began 1,344 to 1,406 samples before T0
+       at ``EPS_INT`` -100 took the longest estimate, about 1,000 burst
+       samples, where the oldest (64 samples, ending before the prefix)
+       held none. Near DC -15.59 dB against -41.70 dB on the rest, where
+       the earlier rule reached -37.05 dB.
+     - serious
+     - Stated as a limit of rule 2 (interface specification, section
+       7.6). Known-issues list.
+     - ``probe_late_dc_eps100`` (failing)
+   * - 128
+     - A search that begins between a gain word change and its
+       ``STEP_INDEX`` (``HOLDOFF`` below about ``LATENCY - 1``) could take
+       the current estimate, which restarts on every sample then, with
+       the length of the run before the change.
+     - serious
+     - The length is 0 from the word change up to ``STEP_INDEX``
+       (interface specification, section 7.6).
+     - none, text
+   * - 129
+     - At ``LATENCY = 0`` a gain step did not restart the DC estimators.
+       After a -8 dB step the estimate held 78 % of the average at the
+       old gain, a DC 90 to 93 LSB off with a scaled DC of 200 LSB.
+     - serious
+     - The estimators restart after every step at any ``LATENCY``, as the
+       interface specification (section 7.6) states.
+     - ``dc_step_latency0``
+   * - 130
+     - With ``DC_SCALED`` clear, rule 2 can take an estimate from before a
+       step down, whose burst mean was taken at the higher gain.
+     - minor
+     - Stated as a limit of rule 2 (interface specification, section
+       7.6).
+     - none, text
+   * - 131
+     - A late job at ``EPS_INT`` 70, PREROLL from T0 - 1382, took the
+       longest estimate with a trained subcarrier 2.4 spacings from the
+       sampler's DC and was received with ``EPS_INT`` 74 (bit error rate
+       0.50). The earlier rule received it.
+     - serious
+     - The limit for ``|EPS_INT|`` of about 60 to 71 is stated as a
+       lowered band only (interface specification, section 7.6).
+       Known-issues list.
+     - ``probe_late_dc_ifo70`` (failing)
+   * - 132
+     - The length of an estimate counts clipped samples and is one count
+       for all four antennas.
+     - minor
+     - Stated as a limit of rule 2 (interface specification, section
+       7.6).
+     - none, text
+   * - 133
+     - A late job whose PREROLL lies inside the burst (T0 - 1170 to T0 -
+       597) leaves only estimates of 573 burst samples. Near DC -26.19 dB
+       against -42.24 dB on the rest at ``EPS_INT`` -2, and 11 to 16 dB
+       apart where gain steps follow T0 - 1343.
+     - serious
+     - None in the design. Known-issues list.
+     - ``probe_late_dc_short`` (failing)
+   * - 134
+     - A saturation test on any clip of the span before the final gain
+       rejected bursts that were received with the right integer offset
+       (``level_step4_20``, ``level_step4_80``, ``level_attack_in_training``
+       and others, 1 to 91 such clips per antenna).
+     - serious
+     - The early test saturates an antenna only above 96 clips, above
+       every case that passed (interface specification, section 3.6).
+     - ``level_step4_80``, ``unit-fine``
+   * - 135
+     - The ``BACKOFF`` samples before ``d^`` enter the training FFT but
+       neither clip test. A multipath burst with its step at ``d^ + 1``,
+       no early clip and 9 clipped samples there was received with
+       ``EPS_INT`` -1 against -3.
+     - serious
+     - Stated (interface specification, section 3.6). Known-issues list.
+     - ``probe_clip_edge_mp`` job 5 (failing)
+   * - 136
+     - With the last step after ``d^ + 1023`` every span sample counts as
+       early, although the whole span lies in one gain period.
+     - minor
+     - Stated (interface specification, section 3.6).
+     - none, text
+   * - 137
+     - A burst rejected by the early test on every antenna raises
+       ``ALL_EXCLUDED`` and ``ERROR``, which the text on strong bursts did
+       not say.
+     - minor
+     - Stated (interface specification, sections 3.6 and 7.3).
+     - none, text
+   * - 138
+     - Multipath bursts with the attack step in the first 100 samples of
+       the training symbol, 18 to 96 early clips per antenna, were
+       received with a wrong integer offset in 10 of 115 packets.
+     - serious
+     - Stated as a limit of the early test (interface specification,
+       section 3.6). Known-issues list.
+     - ``probe_clip_edge_mp`` job 4 (failing)
+   * - 139
+     - The first burst after reset, while the reset AGC climbs from gain
+       64 to 127 on raw samples that read zero, was detected 966 samples
+       early and passed the fine search with ``METRIC_PEAK`` 0xFFFF at
+       timing error -944. It left with ``EPS_INT`` 6 against 1 (bit error
+       rate 0.50), in 7 of 30 seeds. The bit-true fine engine agrees.
+     - serious
+     - None in the design. Known-issues list.
+     - ``probe_first_burst_gain_climb`` (failing)
