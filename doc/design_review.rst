@@ -1266,3 +1266,13 @@ The findings are listed in the order they were raised.
      - serious
      - None in the design. Known-issues list.
      - ``probe_first_burst_gain_climb`` (failing)
+   * - 140
+     - A multipath burst with 96, 96, 97 and 96 clips before the final
+       gain lost antenna 2 to the early test and was received on the
+       other three with ``EPS_INT`` -3 against -4. At a limit of 0, two
+       bursts that were right on all four antennas went wrong on the one
+       or two left.
+     - serious
+     - Stated as a limit of the early test (interface specification,
+       section 3.6). Known-issues list.
+     - ``probe_clip_partial_mask`` (failing)
