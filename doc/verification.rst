@@ -1584,9 +1584,11 @@ fails every check that needs it. The checks are listed below.
        passing search must be a restart of a search that did not end. The
        delay from each request's detection (``rec_acq.txt``) to the request
        is taken, and the first request's must exceed the restarted one's by
-       exactly ``K + 2`` cycles, with ``K`` the steps in the first T0's
-       gain log (0 when that log is empty). The restarted T0's log must hold
-       a step, so that a second wait would show
+       exactly the wait ``W`` of the interface specification, section 3.4.
+       With ``K`` steps in the first T0's gain log, ``W`` is ``K + 3`` when
+       the float model's first estimate is scaled and ``K + 2`` when it is
+       taken as it is, and 2 and 0 with an empty log. The restarted T0's log
+       must hold a step, so that a second wait would show
    * - ``abort``
      - The float model finds a weaker peak before the burst's. A polled
        ``ACQ_STATE`` of SEARCH comes before T0's strobe and holds for the
