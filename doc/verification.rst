@@ -5624,12 +5624,17 @@ top-level testbench only.
 10.1 Table
 ----------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They are deliberate
+``dv/mutants/mutants.tsv`` holds 32 one-line RTL faults. They are deliberate
 test bugs, each applied to a copy of the tree and never to the product. A
 row gives the identifier, file, line, kind, the test that must catch the
 fault, the old text and the new text. Thirty rows are drawn as described
 below, fifteen in control logic and fifteen in data paths. A line counts as control logic when it names a
 state, valid, ready, count, pointer, flag or similar control signal.
+Two more rows were placed by hand. M35 is on rule 2 of the DC store's pick
+(interface specification, section 7.6), whose file has no unit test and
+is left out of the draw, and M36 is on the early clip limit of the fine
+engine. Each carries the fault that the operator list
+below gives its line, and its kind follows the control-word test above.
 
 ``scripts/draw_mutants.py`` lists the candidate lines of every unit's RTL,
 which are assignments outside the assertion blocks that hold one of the
@@ -5713,9 +5718,8 @@ listed and not run. The file holds every test that the table names.
 10.3 Results
 ------------
 
-The run of ``make mutants`` on the release RTL, on a clean clone, killed
-29 rows and proved one equivalent, with none waived, after every test
-passed its baseline. Rows whose lines moved
+The run of ``make mutants`` on the current RTL killed 31 rows and proved
+one equivalent, with none waived, after every test passed its baseline. Rows whose lines moved
 in the changed files carry their new line numbers, and row M22 carries the
 response line of the register file as it now reads (its refusal term
 added) with the same fault. The
@@ -5775,10 +5779,10 @@ table below gives the rows by test.
      - 0
      - 0
    * - ``unit-fine``
-     - 3
-     - 3
+     - 4
+     - 4
      - 0
-     - 3
+     - 4
      - 0
      - 0
    * - ``unit-ifo``
@@ -5809,11 +5813,18 @@ table below gives the rows by test.
      - 5
      - 0
      - 0
+   * - ``case-probe_late_dc_eps100``
+     - 1
+     - 0
+     - 1
+     - 1
+     - 0
+     - 0
    * - Total
-     - 30
-     - 15
-     - 15
-     - 29
+     - 32
+     - 16
+     - 16
+     - 31
      - 1
      - 0
 
