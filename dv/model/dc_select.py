@@ -15,6 +15,7 @@ KEPT_DEPTH    = 8
 SETTLE_WINDOW = 272
 EARLY_TAKE    = 64
 BURST_LEAD    = nm.SYM + 64 - 1
+PREFIX_LEAD   = nm.SYM - 1
 DC_WINDOW     = 256
 MAX_SHIFT     = 10
 MAX_LENGTH    = 1 << MAX_SHIFT
@@ -174,14 +175,17 @@ class Selector:
         return sum(db for index, db in self.steps if index > time)
 
     def choose(self, t0, live, live_length):
-        """The estimate a burst with this T0 takes and the number of its rule. Rule 2
+        """The estimate a burst with this T0 takes and the number of its rule. Rule 3
         takes the longest, the newest of equal length, and the current estimate is
         newer than every kept one."""
         earlier = [e for e in self.kept if e[0] <= t0 - BURST_LEAD]
+        before_prefix = [e for e in self.kept if e[0] <= t0 - PREFIX_LEAD]
         if earlier:
             chosen, rank = earlier[-1], 1
+        elif before_prefix:
+            chosen, rank = before_prefix[-1], 2
         else:
-            chosen, rank = None, 2
+            chosen, rank = None, 3
             longest = min(int(live_length), MAX_LENGTH)
             for entry in reversed(self.kept):
                 if entry[2] > longest:

@@ -1312,14 +1312,14 @@ def test_dc_select():
     result("two steps far apart in one burst keep the entries from before the first",
            chosen["rank"] == 1 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
 
-    # PREROLL 1,400 samples before T0, steps at 2740 and 3010: kept estimates of 64,
-    # 272 and 510 samples, and the current one of 934 (3010 .. 3943) is taken as it is
+    # PREROLL 1,400 samples before T0, steps at 2740 and 3010: the estimate 64
+    # samples in, at 2664, ends before the prefix and is scaled by both steps
     late = dict(first, preroll=2600, window_start=3944)
     rec = dc_record(dc64, [(2740, 60), (3010, 50)], [])
     chosen = ds.run(rec, case, [late])[0]
     error = max(abs(a - b) for a, b in zip(chosen["dc"], new_dc))
-    result("without an estimate before T0 - 1343 the longest is taken",
-           chosen["rank"] == 2 and not chosen["kept"] and error <= 1.5,
+    result("without an estimate before T0 - 1343 the one before the prefix is taken",
+           chosen["rank"] == 2 and chosen["kept"] and error <= 1.5,
            f"rank {chosen['rank']}, kept {chosen['kept']}, error {error:.2f}")
 
     # No step: a periodic estimate of the PREROLL regime
@@ -1486,10 +1486,17 @@ def test_dc_store():
     times = [time for time, _, _ in selector.kept]
     result("no estimate while a step is on its way to the antenna",
            times == [164, 372, 704, 1408, 2112, 2818 + ds.SETTLE_WINDOW], f"{times}")
+    # Two estimates on one sample count: the first is kept
+    selector = ds.Selector(exact=True, scaled=False)
+    selector.take(1408, [1] * 8, 272)
+    selector.take(1408, [2] * 8, 273)
+    result("one estimate per sample count, the first",
+           selector.kept == [(1408, [1] * 8, 272)], f"{selector.kept}")
+
     empty = ds.Selector(exact=True, scaled=True)
     value, rank = empty.choose(500, [7] * 8, 40)
     result("current estimate before the first one kept",
-           rank == 2 and value == [7] * 8 and not empty.chosen_kept)
+           rank == 3 and value == [7] * 8 and not empty.chosen_kept)
 
 
 def test_dc_pick():
@@ -1500,16 +1507,21 @@ def test_dc_pick():
         value, rank = selector.choose(t0, [-1] * 8, live_length)
         return value[0], rank, selector.chosen_kept
 
-    cases = [("longest kept", [(3700, 64), (3900, 272), (4200, 1000)], 500, 4200, 2),
-             ("newest of two kept ties", [(3700, 1024), (4200, 1024)], 700, 4200, 2),
-             ("newest of two shorter ties", [(3700, 300), (3800, 300), (4200, 64)], 299,
-              3800, 2),
-             ("current against a kept tie", [(3700, 1024), (4200, 900)], 1024, -1, 2),
-             ("current counted up to 1,024", [(3700, 1024)], 1500, -1, 2),
-             ("current longest", [(3700, 64), (3900, 272)], 273, -1, 2),
-             ("empty store", [], 10, -1, 2),
+    # T0 5000: rule 1 up to 3657, rule 2 up to 3721
+    cases = [("longest kept", [(3800, 64), (3900, 272), (4200, 1000)], 500, 4200, 3),
+             ("newest of two kept ties", [(3800, 1024), (4200, 1024)], 700, 4200, 3),
+             ("newest of two shorter ties", [(3800, 300), (3900, 300), (4200, 64)], 299,
+              3900, 3),
+             ("current against a kept tie", [(3800, 1024), (4200, 900)], 1024, -1, 3),
+             ("current counted up to 1,024", [(3800, 1024)], 1500, -1, 3),
+             ("current longest", [(3800, 64), (3900, 272)], 273, -1, 3),
+             ("empty store", [], 10, -1, 3),
              ("rule 1 over a longer one", [(3600, 64), (4200, 1024)], 1024, 3600, 1),
-             ("rule 1 at T0 - 1343", [(3657, 10), (3658, 500)], 20, 3657, 1)]
+             ("rule 1 at T0 - 1343", [(3657, 10), (3700, 500)], 20, 3657, 1),
+             ("rule 2 over a longer current one", [(3700, 64), (4200, 1024)], 1024, 3700, 2),
+             ("rule 2 at T0 - 1279", [(3721, 64)], 1024, 3721, 2),
+             ("rule 2 takes the newest", [(3680, 300), (3721, 10)], 1024, 3721, 2),
+             ("one sample after T0 - 1279 is rule 3", [(3722, 64)], 1024, -1, 3)]
     for name, kept, live_length, expected, rank in cases:
         value, seen_rank, from_store = pick(kept, live_length)
         result(f"DC pick, {name}",
@@ -1556,10 +1568,21 @@ def test_dc_pick():
     chosen, seen, agree = replay(rec, [late])
     result("late job takes the current estimate, the longest",
            seen["kept"] == [(2764, 64), (2972, 272), (3520, 820)] and seen["live"] == 1024 and
-           chosen["rank"] == 2 and not chosen["kept"] and seen["time"] is None and
+           chosen["rank"] == 3 and not chosen["kept"] and seen["time"] is None and
            chosen["dc"] == raw_at(rec, 3000) and agree,
            f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}, float "
            f"agrees {agree}")
+
+    # PREROLL from T0 - 1364: the estimate 64 samples in, at T0 - 1300, ends before
+    # the prefix and is taken over the longer current one
+    early = dict(late, preroll=2636)
+    chosen, seen, agree = replay(rec, [early])
+    result("rule 2 takes the estimate before the prefix over a longer current one",
+           seen["kept"] == [(2700, 64), (2908, 272), (3520, 884)] and seen["live"] == 1024
+           and chosen["rank"] == 2 and seen["time"] == 2700 and chosen["kept"] and
+           chosen["dc"] == raw_at(rec, 3000) and agree,
+           f"kept {seen['kept']}, current {seen['live']}, took {seen['time']} by rule "
+           f"{chosen['rank']}")
 
     # Full-scale samples count in the length without entering the estimate
     clipped = dc_record(dc64, [], [])
@@ -1625,7 +1648,7 @@ def test_dc_pick():
     rec = dc_record(dc64, [], [])
     chosen, seen, agree = replay(rec, [short])
     result("empty store takes the current estimate",
-           seen["kept"] == [] and seen["live"] == 10 and chosen["rank"] == 2 and
+           seen["kept"] == [] and seen["live"] == 10 and chosen["rank"] == 3 and
            not chosen["kept"] and chosen["dc"] == raw_at(rec, 3985) and agree,
            f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}")
 
