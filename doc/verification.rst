@@ -2463,9 +2463,13 @@ the step.
    * - ``dc_late_rfic_dc_fixed``
      - As ``dc_late_rfic_dc_scaled`` with the DC fixed across the step,
        ``DC_SCALED`` clear
+   * - ``dc_late_rule2``
+     - Late first job, PREROLL from ``T0 - 1361``, 30 dB SNR, burst takes rule 2
+   * - ``dc_late_rule2_pick``
+     - As ``dc_late_rule2`` without ``evm_dc``
 
-The ``dc_late_*`` cases leave no estimate taken by ``T0 - 1279``, so the
-burst takes the estimate of rule 3. They also run the ``dc_band`` check,
+The other ``dc_late_*`` cases leave no estimate taken by ``T0 - 1279``, so
+the burst takes the estimate of rule 3. They also run the ``dc_band`` check,
 which allows the design's EVM within eight bins of DC to be at most 10 dB
 above its EVM over the other data subcarriers of the same symbols, and
 their bit error bound is zero.
