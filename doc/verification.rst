@@ -1800,48 +1800,57 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        when the older step is not dropped
    * - ``gain_log_kept``
      - The tone and burst of ``limit_kept_detection`` with the AGC on
-       (``INIT_GAIN`` 30, ``MAX_STEP`` 1, ``DEADBAND`` 0, ``SETTLE`` 0,
-       ``LATENCY`` 0), so the gain climbs by 1 dB every 66 samples from the
-       start of PREROLL until the tone's listen candidate, 12 times inside
-       the burst's cyclic prefix and training symbol and 13 times from its
-       ``T0 - 1343`` on. The burst is kept while the tone is searched, and
-       its gain log must hold those 13 steps (``SYNC_GAIN``), not the steps
-       of the tone's span.
+       (``INIT_GAIN`` 30, ``TARGET`` 60, ``MAX_STEP`` 1, ``DEADBAND`` 0,
+       ``SETTLE`` 0, ``LATENCY`` 0), so the gain climbs by 1 dB every 66
+       samples from the start of PREROLL until the tone holds the listen
+       antenna at ``TARGET``, about 300 samples before the tone's correlation
+       window. A gain that climbed through that window would restart the
+       listen antenna's DC estimate at every step and hold the tone's metric
+       near 0.3, below the threshold of 0.375. The tone's search fails, and
+       the burst detected during it is kept. Its ``SYNC_GAIN`` must match the
+       log that the ``gain_log`` check forms from the steps at the antenna
+       for the burst's own T0, which holds fewer steps than the tone's span.
        It must be decoded from the other three antennas without bit error
-       and within 0.5 dB of the float model. In ``make test`` on the
-       release RTL it was decoded at -31.95 dB against -31.43 dB for the
-       float model. ``gain_log_overflow`` fills the log beyond its 21
-       steps
+       and within 0.5 dB of the float model. In ``make case-gain_log_kept``
+       the last steps fell at 3,435 and 3,565, the log held 9 steps against
+       13 in the tone's span, and the burst was decoded at -31.96 dB against
+       -31.89 dB for the float model. ``gain_log_overflow`` fills the log
+       beyond its 21 steps
    * - ``gain_log_overflow``
      - The overflow of the interface specification (section 7.3). With
        ``MAX_STEP`` 1, ``DEADBAND`` 0, ``LATENCY`` 0, ``SETTLE`` 0 and
        ``TARGET`` 178, above every block, the gain climbs by 1 dB every 66
-       samples from ``INIT_GAIN`` 40. ``ANT_MASK`` holds the listen antenna
-       alone, ``HOLDOFF`` is 0, ``LISTEN_CFG.THRESH`` 0.622 and
-       ``SEARCH_WIN`` 16. Tones of one or two samples at 20 dBFS, placed so
-       that they enter or leave the listen sums at chosen samples (before
-       the burst's cyclic prefix, inside it and right after T0), shape the
-       listen metric. Its first candidate comes 20 samples before the
-       burst's T0 (0.735), one sample after the 21st step of the burst's
-       span, and the window of that search misses the burst, so the search
-       fails. The burst's own peak at T0 (0.673) is weaker and is kept,
-       because the metric stays below the threshold between the two. The
-       listen antenna is saturated from T0 + 200 to T0 + 1,000, so the
-       search mask is empty when the first search fails, and the attack
-       step that follows is the 22nd step of the span, the bound of
-       section 7.3 at ``d`` = 20. The ``gain_log`` check counts the 22
-       steps at the antenna and expects ``LOG_FULL`` with 21 steps. The
-       burst must keep its status and exact LLR count with one false
-       alarm. The saturation covers its first data symbol, which sets
-       ``FFT_SAT`` (not judged), and the burst's bit errors are not
-       judged. A second job, pushed after the status with the listen and
-       AGC settings at their reset values and all four antennas, must be
-       decoded without bit error
+       samples from ``INIT_GAIN`` 40, and every step restarts the listen
+       antenna's DC estimate. ``ANT_MASK`` holds the listen antenna alone,
+       ``HOLDOFF`` is 0, ``LISTEN_CFG.THRESH`` 0.447 and ``SEARCH_WIN`` 16.
+       Tones of one or two samples at 40 dBFS clip, so they stay out of the
+       DC estimate, and enter the listen sums as current samples at 5,724,
+       5,744, 5,982 and 6,001 (T0 is 6,000). Each lowers the metric of the
+       256 windows that hold it. The first candidate comes 19 samples before
+       T0, two samples after the 21st step of the burst's span, and the
+       window of its search misses the burst, so the search fails. The
+       burst's own peak at T0 is weaker and is kept, because the metric stays
+       below the threshold between the two. The listen antenna is saturated
+       from T0 + 200 to T0 + 1,000, so the search mask is empty when the
+       first search fails, and the attack step that follows is the 22nd step
+       of the span, the bound of section 7.3 at ``d`` = 19. The ``gain_log``
+       check counts the 22 steps at the antenna and expects ``LOG_FULL`` with
+       21 steps. The burst must keep its status and exact LLR count with one
+       false alarm. The clipped samples inside its training symbol distort
+       the channel estimate of its only antenna, and the saturation covers
+       its first data symbol, which sets ``FFT_SAT`` (not judged), so its bit
+       errors are not judged. A second job, pushed after the status with the
+       listen and AGC settings at their reset values and all four antennas,
+       must be decoded without bit error. In ``make case-gain_log_overflow``
+       the design reported the first peak at 0.475 and the burst's at 0.460
    * - ``gain_log_overflow_data``
      - The stimulus and checks of ``gain_log_overflow``, with the bit
        errors of the burst's second data symbol, which is clean on the air,
-       counted against a bound of 0 (``ber_symbols``). The design misses it
-       by 3 errors (known-issues list)
+       counted against a bound of 0 (``ber_symbols``). The clipped samples
+       that place the two peaks lie inside the burst's training symbol and
+       spoil the channel estimate of its only antenna, so the bound no
+       longer judges the overflow alone. The design had 149 errors in 1,650
+       bits in ``make case-gain_log_overflow_data`` (known-issues list)
    * - ``clip_step_late``
      - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2,
        ``SETTLE`` 228 and ``LISTEN_CFG.THRESH`` 0.92. The AGC is frozen
@@ -2316,13 +2325,16 @@ broken.
        ``STEP_INDEX``
    * - ``gain_log_pushed_out``
      - ``gain_log_overflow`` with the first job's window, and with it
-       PREROLL and the gain climb, three samples earlier. Of the 22 steps
-       of the climb and the attack step, the oldest falls at sample 4,656,
-       one sample before the burst's T0 - 1343, and is pushed out of the log
-       when the attack step shifts in. The ``gain_log`` check confirms the
-       21 steps in the span and the older step before it, and ``SYNC_GAIN``
-       must read 21 steps with ``LOG_FULL`` clear. The second job is
-       checked as in ``gain_log_overflow``. A design that set ``LOG_FULL``
+       PREROLL and the gain climb, three samples earlier. The steps then
+       restart the DC estimate at other samples of the burst, so the tones
+       keep their places but take their own frequencies, and
+       ``LISTEN_CFG.THRESH`` is 0.527. Of the 22 steps of the climb and the
+       attack step, the oldest falls at sample 4,656, one sample before the
+       burst's T0 - 1343, and is pushed out of the log when the attack step
+       shifts in. The ``gain_log`` check confirms the 21 steps in the span
+       and the older step before it, and ``SYNC_GAIN`` must read 21 steps
+       with ``LOG_FULL`` clear. The second job is checked as in
+       ``gain_log_overflow``. A design that set ``LOG_FULL``
        whenever a step left the log, or judged the pushed-out step one
        sample off, would set the flag. The age limit of that step (2^20
        samples) shows at the ports only after the sample count has wrapped,
@@ -2362,11 +2374,12 @@ run of each case with ``make case-<case>`` gave the results below.
        0x40 and ``STEP_INDEX`` 0. No bit error, EVM -33.99 dB against
        -34.04 dB for the float model
    * - ``gain_log_pushed_out``
-     - The steps from 4,722 to 5,976, 66 samples apart, and the attack step
-       at 6,696 were the 21 of the span, and the step at 4,656 (T0 - 1344)
-       was pushed out. ``SYNC_GAIN`` 0x15, 21 steps with ``LOG_FULL``
-       clear. The second job read 5 steps and was decoded without bit
-       error
+     - The first peak came at 5,981 (0.581) and the burst's at 6,000
+       (0.546). The steps from 4,722 to 5,976, 66 samples apart, and the
+       attack step at 6,697 were the 21 of the span, and the step at 4,656
+       (T0 - 1344) was pushed out. ``SYNC_GAIN`` 0x15, 21 steps with
+       ``LOG_FULL`` clear. The second job read 5 steps and was decoded
+       without bit error
 
 The cases below place a burst where the store of DC estimates of the
 interface specification (section 7.6) must reach back to an estimate taken
