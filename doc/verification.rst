@@ -1821,36 +1821,43 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        ``MAX_STEP`` 1, ``DEADBAND`` 0, ``LATENCY`` 0, ``SETTLE`` 0 and
        ``TARGET`` 178, above every block, the gain climbs by 1 dB every 66
        samples from ``INIT_GAIN`` 40, and every step restarts the listen
-       antenna's DC estimate. ``ANT_MASK`` holds the listen antenna alone,
+       antenna's DC estimate. ``ANT_MASK`` holds all four antennas,
        ``HOLDOFF`` is 0, ``LISTEN_CFG.THRESH`` 0.447 and ``SEARCH_WIN`` 16.
-       Tones of one or two samples at 40 dBFS clip, so they stay out of the
-       DC estimate, and enter the listen sums as current samples at 5,724,
-       5,744, 5,982 and 6,001 (T0 is 6,000). Each lowers the metric of the
-       256 windows that hold it. The first candidate comes 19 samples before
-       T0, two samples after the 21st step of the burst's span, and the
-       window of its search misses the burst, so the search fails. The
-       burst's own peak at T0 is weaker and is kept, because the metric stays
-       below the threshold between the two. The listen antenna is saturated
-       from T0 + 200 to T0 + 1,000, so the search mask is empty when the
-       first search fails, and the attack step that follows is the 22nd step
-       of the span, the bound of section 7.3 at ``d`` = 19. The ``gain_log``
-       check counts the 22 steps at the antenna and expects ``LOG_FULL`` with
-       21 steps. The burst must keep its status and exact LLR count with one
-       false alarm. The clipped samples inside its training symbol distort
-       the channel estimate of its only antenna, and the saturation covers
-       its first data symbol, which sets ``FFT_SAT`` (not judged), so its bit
-       errors are not judged. A second job, pushed after the status with the
-       listen and AGC settings at their reset values and all four antennas,
-       must be decoded without bit error. In ``make case-gain_log_overflow``
-       the design reported the first peak at 0.475 and the burst's at 0.460
+       Marker tones of one or two samples at 40 dBFS clip, so they stay out
+       of the DC estimate, and enter the listen sums as current samples at
+       5,724, 5,744, 5,982 and 6,001 (T0 is 6,000). Each lowers the metric of
+       the 256 windows that hold it. The markers are zeroed on the other
+       three antennas. The first candidate comes 19 samples before T0, two
+       samples after the 21st step of the burst's span, and the window of its
+       search misses the burst, so the search fails. The burst's own peak at
+       T0 is weaker and is kept, because the metric stays below the threshold
+       between the two. The listen antenna is saturated from T0 + 200 to
+       T0 + 1,000 and the other antennas from T0 + 1, which fills 42 samples
+       of the block that each of them measures after the 21st step. Every
+       antenna's last block then reads at least 176, the search mask is
+       empty when the first search fails, and the attack step that follows
+       is the 22nd step of the span, the bound of section 7.3 at ``d`` = 19.
+       The ``gain_log`` check counts the 22 steps at the antenna and expects
+       ``LOG_FULL`` with 21 steps. The burst must keep its status and exact
+       LLR count with one false alarm and all four antennas in its mask. The
+       markers distort the listen antenna's training symbol, and the
+       saturation covers the first data symbol, which sets ``FFT_SAT`` (not
+       judged), so the burst's bit errors are not judged. Its integer offset
+       depends on the phases of the markers, so a change of the markers must
+       be checked against it again. A second job, pushed after the status
+       with the listen and AGC settings at their reset values and all four
+       antennas, must be decoded without bit error. The design reported the
+       first peak at 0.475 and the burst's at 0.460
+       (``make case-gain_log_overflow``)
    * - ``gain_log_overflow_data``
      - The stimulus and checks of ``gain_log_overflow``, with the bit
        errors of the burst's second data symbol, which is clean on the air,
-       counted against a bound of 0 (``ber_symbols``). The clipped samples
-       that place the two peaks lie inside the burst's training symbol and
-       spoil the channel estimate of its only antenna, so the bound no
-       longer judges the overflow alone. The design had 149 errors in 1,650
-       bits in ``make case-gain_log_overflow_data`` (known-issues list)
+       counted against a bound of 0 (``ber_symbols``). The markers that
+       place the two peaks lie inside the burst's training symbol and spoil
+       the listen antenna's channel estimate, which the combiner still uses,
+       so the bound no longer judges the overflow alone. The design had 1
+       error in 1,650 bits in ``make case-gain_log_overflow_data``, and 149
+       with the listen antenna alone in ``ANT_MASK`` (known-issues list)
    * - ``clip_step_late``
      - A burst 14 dB above the noise-level target with ``MAX_STEP`` 2,
        ``SETTLE`` 228 and ``LISTEN_CFG.THRESH`` 0.92. The AGC is frozen
