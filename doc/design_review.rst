@@ -1167,9 +1167,12 @@ The findings are listed in the order they were raised.
        held none. Near DC -15.59 dB against -41.70 dB on the rest, where
        the earlier rule reached -37.05 dB.
      - serious
-     - Stated as a limit of rule 2 (interface specification, section
-       7.6). Known-issues list.
-     - ``probe_late_dc_eps100`` (failing)
+     - A rule ahead of the longest takes the newest kept estimate taken
+       no later than T0 - 1279 (interface specification, section 7.6).
+       Near DC -37.05 dB against -42.12 dB on the rest.
+     - ``probe_late_dc_eps100`` (failing ``evm_dc`` by 0.9 dB against
+       the float model at 40 dB SNR, as the earlier RTL did,
+       known-issues list)
    * - 128
      - A search that begins between a gain word change and its
        ``STEP_INDEX`` (``HOLDOFF`` below about ``LATENCY - 1``) could take
@@ -1188,10 +1191,10 @@ The findings are listed in the order they were raised.
        interface specification (section 7.6) states.
      - ``dc_step_latency0``
    * - 130
-     - With ``DC_SCALED`` clear, rule 2 can take an estimate from before a
-       step down, whose burst mean was taken at the higher gain.
+     - With ``DC_SCALED`` clear, the longest estimate can be one from
+       before a step down, whose burst mean was taken at the higher gain.
      - minor
-     - Stated as a limit of rule 2 (interface specification, section
+     - Stated as a limit of rule 3 (interface specification, section
        7.6).
      - none, text
    * - 131
@@ -1200,15 +1203,17 @@ The findings are listed in the order they were raised.
        sampler's DC and was received with ``EPS_INT`` 74 (bit error rate
        0.50). The earlier rule received it.
      - serious
-     - The limit for ``|EPS_INT|`` of about 60 to 71 is stated as a
-       lowered band only (interface specification, section 7.6).
-       Known-issues list.
-     - ``probe_late_dc_ifo70`` (failing)
+     - The estimate taken no later than T0 - 1279 is taken ahead of the
+       longest (interface specification, section 7.6), and the burst is
+       received with ``EPS_INT`` 70.
+     - ``probe_late_dc_ifo70`` (failing ``evm_dc`` by 1.2 dB against
+       the float model at 40 dB SNR, as the earlier RTL did,
+       known-issues list)
    * - 132
      - The length of an estimate counts clipped samples and is one count
        for all four antennas.
      - minor
-     - Stated as a limit of rule 2 (interface specification, section
+     - Stated as a limit of rule 3 (interface specification, section
        7.6).
      - none, text
    * - 133
@@ -1276,3 +1281,16 @@ The findings are listed in the order they were raised.
      - Stated as a limit of the early test (interface specification,
        section 3.6). Known-issues list.
      - ``probe_clip_partial_mask`` (failing)
+   * - 141
+     - A late job whose PREROLL began at T0 - 1200, too late for any
+       estimate to end before the prefix, at an offset of 67.2 spacings
+       took the longest estimate, which holds most of the training
+       symbol, and was received with ``EPS_INT`` 73 against 67 (bit error
+       rate 0.50). Offsets of 67 to 70 went wrong in 4 of 15 such runs,
+       and 10 of the other 11 were 11 to 21 dB worse next to DC than on
+       the rest. The earlier RTL gave ``EPS_INT`` 80.
+     - serious
+     - None in the design. Rule 3 is stated to keep a trained subcarrier
+       near the sampler's DC (interface specification, section 7.6).
+       Known-issues list.
+     - ``probe_late_dc_rule3_ifo`` (failing)
