@@ -60,9 +60,14 @@ model of that time, and were not run again.
        ``fails: evm job 0 vs float``
    * - ``test:case-level_step4_fs``
      - A burst at full scale at gain word 0 with ``MAX_STEP`` = 4. The
-       training symbol clips until the last attack, and the integer
-       offset is 3 against 0, as in the float model (EVM 12.07 dB against
-       15.12 dB). Timing error 2 and mask 0xF.
+       training symbol clips until the last attack step, on 54 to 56
+       samples per antenna before the final gain. That is below the early
+       limit of 96 (interface specification, section 3.6), so the burst is
+       acquired, and the integer offset is 3 against 0, as in the float
+       model (EVM 12.07 dB against 15.12 dB). Timing error 2 and mask 0xF.
+       No fixed limit rejects this burst and keeps ``level_reset_fs`` (70
+       to 72 early clips, decoded right) and ``level_step4_80`` (up to 91).
+       The packet carries wrong data.
 
        ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``
    * - ``test:case-dc_attack_fixed``
@@ -88,27 +93,15 @@ model of that time, and were not run again.
 
        ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``
    * - ``test:case-level_step1_45``
-     - The same at 45 dB, where antenna 1 clips on 22 of 228 training
-       samples at the final gain and leaves the burst mask. The integer
-       offset is 1 instead of 0, and the EVM is 12.76 dB (float model
-       15.47 dB).
+     - The same at 45 dB. Antennas 1 to 3 clip on 316, 140 and 150
+       samples of the training symbol before the final gain, more than the
+       early limit of 96, and leave the burst mask (0x1). Antenna 1 also
+       clips on 22 of 228 samples at the final gain. Acquired on antenna 0
+       alone, the integer offset is 4 instead of 0, as in the float model,
+       and the packet carries wrong data.
 
        ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``,
        ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``
-   * - ``test:case-limit_search_strong``
-     - Job 1, a burst 30 dB above the listening level whose prefix begins
-       82 samples after a false alarm's detection, takes its attack step
-       662 samples into the training symbol, after the search. It is
-       detected at T0 on its clipped prefix and passes the fine search,
-       but its integer offset is 3 against 1, and the bit error rate is
-       0.50. The float model acquires it at the same timing with the same
-       integer offset of 3 (EVM 15.59 dB, as the design). The
-       integer-offset search has no guard against a training symbol
-       clipped on most of its samples. Jobs 2 to 4, with the step 312 to
-       12 samples into the training symbol, are received.
-
-       ``fails: sync job 1 eps_int``, ``fails: sync job 1 total offset``,
-       ``fails: ber job 1``
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360. Such a
@@ -142,6 +135,118 @@ model of that time, and were not run again.
        Every other burst meets the bound.
 
        ``fails: latency job 2``
+   * - ``test:case-dc_late_prefix_p712``
+     - A late job whose PREROLL runs the 1,100 samples before its window,
+       1,079 of them the burst's cyclic prefix and training symbol, takes
+       the current estimate by rule 3 (interface specification, section
+       7.6), as the float model does. There is no bit error, and the burst
+       is within 0.04 dB of the float model. Within eight bins of DC the
+       design reaches -32.84 dB (float model -32.81 dB, -46.99 dB with the
+       known DC), 12.36 dB above the other data subcarriers, where the case
+       allows 10 dB. The growing average weights its samples unevenly, so
+       the estimate keeps part of the training symbol, which lands next to
+       DC at an offset of 7.12 spacings. The loss is the rule's own.
+
+       ``fails: dc_band job 0``
+   * - ``test:case-dc_late_prefix_m1467``, ``test:case-dc_late_training_step``
+     - Late jobs that take the model's estimate by rule 3 (``SYNC_POWERx``
+       equal to the count) and decode without bit error. At about 45 dB
+       SNR the design is 0.32 dB behind the float model over the burst
+       (-44.41 against -44.73 dB) in the first, and 0.55 dB within eight
+       bins of DC (-44.21 against -44.76 dB, 16 values) in the second,
+       against 0.3 dB allowed. The EVM target of the requirements is set at
+       30 dB SNR, and these cases run far above it, where the word widths
+       of the receive side show.
+
+       ``fails: evm job 0 vs float`` (``dc_late_prefix_m1467``)
+       ``fails: evm_dc job 0`` (``dc_late_training_step``)
+   * - ``test:case-probe_late_dc_ifo70``, ``test:case-probe_late_dc_eps100``
+     - Late jobs at offsets of 69.55 and -99.77 spacings whose 64-sample
+       estimate ends before the cyclic prefix and is taken by rule 2. Both
+       are received with the right integer offset and within 0.12 dB of
+       the float model over the burst. Within eight bins of DC, at 40 dB
+       SNR with a fixed DC of up to 200 LSB, the design is 1.16 and 0.88
+       dB behind the float model (-42.46 against -43.62 dB and -37.05
+       against -37.93 dB, 48 values), against 0.3 dB allowed, with the
+       same estimate. The RTL of the previous landing gives the same
+       figures.
+
+       ``fails: evm_dc job 0``
+   * - ``test:case-probe_late_dc_short``
+     - A late job whose PREROLL lies inside the burst, from T0 - 1170 to
+       T0 - 597, leaves only estimates of 573 burst samples, and rule 3
+       takes the longest. Within eight bins of DC the design reaches -26.19
+       dB against -42.24 dB on the other data subcarriers (16.05 dB apart,
+       10 dB allowed). No estimate of that job holds the whole training
+       symbol.
+
+       ``fails: dc_band job 0``
+   * - ``test:case-probe_late_dc_rule3_ifo``
+     - A late job whose PREROLL began between T0 - 1330 and T0 - 1200, so
+       that no estimate ends before the cyclic prefix, at an offset of
+       67.2 spacings. Rule 3 takes the longest estimate, which holds the
+       trained subcarriers next to the sampler's DC, and the integer offset
+       is 73 against 67 (bit error rate 0.50, the RTL of the previous
+       landing gave 80). In a sweep of 15 such runs at offsets of 67.2 to
+       69.55 spacings four were received with a wrong integer offset. The
+       packet carries wrong data.
+
+       ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``,
+       ``fails: ber job 0``
+   * - ``test:case-probe_clip_edge_mp``
+     - Strong multipath bursts whose attack step falls in the first 100
+       samples of the training symbol. Job 4 has 79 to 86 clipped samples
+       per antenna before the final gain, below the early limit of 96, and
+       is received with an integer offset of 16 against 10. Job 5 has no
+       such clip in the span but 9 clipped samples among the ``BACKOFF``
+       samples before it, which neither saturation test counts, and is
+       received with -1 against -3. The float model does the same. Both
+       packets carry wrong data (section 3, integer offset after clipped
+       training samples).
+
+       ``fails: sync job 4 eps_int``, ``fails: sync job 4 total offset``,
+       ``fails: sync job 5 eps_int``, ``fails: sync job 5 total offset``
+   * - ``test:case-probe_clip_partial_mask``
+     - A multipath burst with 96, 96, 97 and 96 clipped samples before the
+       final gain loses antenna 2 to the early test and is received on the
+       other three with an integer offset of -3 against -4, as in the float
+       model. The packet carries wrong data.
+
+       ``fails: sync job 1 eps_int``, ``fails: sync job 1 total offset``
+   * - ``test:case-clip_training_multipath``
+     - A 256QAM burst 28 dB above ``TARGET`` on the multipath channel, with
+       the attack step one sample into the training symbol. The listen
+       antenna is in a fade, so the AGC steps four more times inside the
+       training symbol, and antennas 1 to 3 clip 10 to 27 times at the
+       final gain and leave the burst mask by the rate test. The burst is
+       received on the listen antenna alone (``BURST_MASK`` 0x1) with an
+       integer offset of 12 against -6, as in the float model. The packet
+       carries wrong data.
+
+       ``fails: sync job 3 eps_int``, ``fails: sync job 3 eps_frac``,
+       ``fails: sync job 3 total offset``
+   * - ``test:case-probe_first_burst_gain_climb``
+     - The first job after reset with the reset AGC, where the raw samples
+       read zero at gain 64, so the loop climbs to 127 in PREROLL. The
+       listen detector fires 966 samples before the burst's T0 and the fine
+       search passes at a timing error of -944 with ``METRIC_PEAK`` 0xFFFF,
+       as the bit-true fine engine does. The packet leaves with an integer
+       offset of 6 against 1 and a bit error rate of 0.50, where the float
+       model receives the burst. The same happened in 7 of 30 seeds of a
+       probe of strong bursts. The packet carries wrong data.
+
+       ``fails: sync job 0 timing_index``, ``fails: sync job 0 eps_int``,
+       ``fails: sync job 0 eps_frac``, ``fails: sync job 0 total offset``,
+       ``fails: ber job 0``, ``fails: evm job 0 vs float``
+   * - ``test:case-gain_log_overflow_data``
+     - Every gain step restarts the DC estimators, so while the gain climbs
+       the listen metric can be shaped to the overflow of the gain log only
+       by clipped samples inside the kept burst's own training symbol. The
+       listen antenna's channel estimate carries those samples and the
+       combiner still uses it, and the burst's second data symbol has 1
+       error in 1,650 bits against a bound of 0.
+
+       ``fails: ber job 0``
    * - ``test:evm_stats_long``
      - One burst of 400 is 0.31 dB worse in the design than in the float
        model (``evm_stats_s10`` job 1, 256QAM, 30 dB, six symbols, 18 ppm:
@@ -220,6 +325,18 @@ or not yet run on the current design.
        active in LISTEN belongs to the LISTEN set, so the run fails on the
        ratio alone. A clock gate in front of the DC history, enabled only
        on the cycles that write it, is the remedy. It has not been built.
+   * - No known data corruption
+     - The requirements allow a release no known data corruption. Bursts
+       whose training symbol clipped before the final gain, late jobs at
+       integer offsets of about 60 or more with no estimate from before
+       their cyclic prefix, a burst acquired on one faded antenna, and the
+       first burst after reset on samples that read zero can leave as
+       packets with a wrong integer offset (section 1:
+       ``level_step4_fs``, ``level_step1_45``, ``probe_clip_edge_mp``,
+       ``probe_clip_partial_mask``, ``clip_training_multipath``,
+       ``probe_late_dc_rule3_ifo`` and ``probe_first_burst_gain_climb``,
+       and section 3). A burst whose training symbol clipped on more than
+       96 samples of an antenna before the final gain no longer does.
    * - Top-level layout
      - The block has no top-level layout. ``make sta-top`` times the routed
        units together with a top-level clock tree that balances the units'
@@ -237,11 +354,8 @@ or not yet run on the current design.
 ==========================================
 
 The weaknesses below were found by reading the design, by probes or by the
-long runs. Three of them have failing tests in section 1: the chains of
-one-symbol bursts (``test:case-latency_chain_four``), the listen
-antenna that goes dead after PREROLL (``test:stress-20``) and small gain
-steps with strong bursts (``test:case-level_step1_40`` and
-``test:case-level_step1_45``).
+long runs. Several of them have failing tests in section 1, named in their
+entries.
 
 .. list-table::
    :header-rows: 1
@@ -279,15 +393,17 @@ steps with strong bursts (``test:case-level_step1_40`` and
        part of the burst's prefix, it reaches -30.99 dB within eight bins
        of DC, where the RTL of release 1.1 reached -26.33 dB. A job that
        starts late can leave only estimates that hold part of the burst's
-       prefix, and rule 2 then takes the oldest of them. No case covers
-       that.
+       prefix. Rule 3 then takes the longest of the kept estimates and the
+       current estimate, whose error falls with its length while
+       ``|EPS_INT|`` stays below about 60 (section 1, the ``dc_late_*``
+       and ``probe_late_dc_*`` cases, and the late jobs below).
    * - Eight kept DC estimates
      - The estimate of rule 1 is lost when eight estimates are taken
        between a burst's ``T0 - 1343`` and the start of its search, which
        needs five restarts 272 samples or more apart in the burst's span
        for a search that starts by ``T0 + 769`` (interface specification,
-       section 7.6). The burst then takes the oldest kept estimate. This is
-       shown by reasoning only.
+       section 7.6). The burst then takes the estimate of rule 2 or 3. This
+       is shown by reasoning only.
    * - Setting of ``AGC_CFG.DC_SCALED``
      - The field must state whether the RFIC's DC follows its gain. A wrong
        setting leaves ``|1 - 10^(s/20)|`` of the DC after gain steps of
@@ -391,16 +507,16 @@ steps with strong bursts (``test:case-level_step1_40`` and
        At +71 the residual DC costs 2.5 points against a known DC
        (``make test-stats-ifodc-long``).
    * - Clipping antenna after a late gain step
-     - A gain step after the training symbol leaves no sample at the final
-       gain to judge, so an antenna that clips at that gain stays in the
-       burst mask (interface specification, section 3.6). In ``make test``
-       (``case-clip_step_after_t0``) the last step reaches the antenna at T0
-       + 8, and antenna 2, which clips on 92 of the 2,560 data samples at
-       the final gain, stays in the mask (0xF). It also clips on 712
-       samples of the cyclic prefix and training symbol at the earlier
-       gains, and the burst is lost at +3.24 dB of EVM, as in the float
-       model (+3.22 dB). ``unit-fine`` checks the clip count of 0 for a step
-       after the training symbol.
+     - A gain step after the training symbol leaves every sample of the
+       span before the final gain. An antenna that clipped there on more
+       than 96 samples leaves the burst mask by the early test (interface
+       specification, section 3.6), and one that clips only at the final
+       gain stays in it, because the rate test has no sample to judge. In
+       ``make test`` (``case-clip_step_after_t0``) the last step reaches
+       the antenna at T0 + 8, antenna 2 clips on 524 samples of the span
+       and leaves the mask (0xB), and the burst is decoded at -31.20 dB,
+       equal to the float model. With the step after the span, up to 96
+       clipped samples keep an antenna where the rate test would allow 16.
    * - Abort of a running search
      - On ``abort_i`` the fine engine drops a pending capture request
        without a transfer, an exception to the valid/ready rule that the
@@ -493,11 +609,17 @@ steps with strong bursts (``test:case-level_step1_40`` and
        failed search that ended with an empty search mask. With one such
        search this needs ``LATENCY`` and ``SETTLE`` of 0, ``HOLDOFF`` of at
        most 27 and the failed detection at most 28 samples before the kept
-       burst's T0 (interface specification, section 7.3). The case
-       ``gain_log_overflow`` of ``make test`` reaches it, and
-       ``gain_log_overflow_data`` decodes the burst's second data symbol,
-       which follows the attack step, without bit error. The model of the
-       log limit is also checked by the model's self-test.
+       burst's T0 (interface specification, section 7.3). Every gain step
+       restarts the DC estimators, so while the gain climbs the listen
+       metric can be shaped only by clipped samples inside the kept burst's
+       own training symbol. ``gain_log_overflow`` and
+       ``gain_log_pushed_out`` of ``make test`` reach the overflow this way
+       with the listen peaks 0.03 to 0.05 above ``THRESH`` (0.447 and
+       0.527) and other samples of the window within 0.02 of it, and
+       ``gain_log_overflow_data`` fails its bound (section 1). In trials
+       of the stimulus with other clipped samples the integer offset of
+       the burst was wrong in two of six sets on four antennas. The model
+       of the log limit is also checked by the model's self-test.
    * - Small gain steps and strong bursts
      - ``make level-sweep`` covers ``MAX_STEP`` 4, 6 and 8. With
        ``MAX_STEP`` 1 the AGC climbs slowly, and the searches of listen
@@ -506,7 +628,8 @@ steps with strong bursts (``test:case-level_step1_40`` and
        inside the training symbol and antenna 1 clips at the final gain.
        ``case-level_step1_40`` and ``case-level_step1_45`` of ``make test``
        fail on that antenna's exclusion, and at 45 dB also on the integer
-       offset (section 1). ``MAX_STEP`` 2 and 3 pass at 45 dB
+       offset, where three antennas leave the mask by the early clip test
+       (section 1). ``MAX_STEP`` 2 and 3 pass at 45 dB
        (``case-level_step2_45``, ``case-level_step3_45``). The register file
        accepts every value.
    * - Window backoff in the float model
@@ -520,3 +643,61 @@ steps with strong bursts (``test:case-level_step1_40`` and
        float model (-31.81 against -32.37 dB, ``make
        case-limit_backoff_32``), which prints the figure and does not judge
        it, because the setting lies outside the stated reach.
+   * - Integer offset after clipped training samples
+     - An antenna with up to 96 clipped samples of the training symbol
+       before the final gain stays in the burst mask (interface
+       specification, section 3.6). A clipped sample brought to the final
+       gain keeps about -20 dB of its energy, so the early part of the
+       training symbol lacks energy, which spreads the strong training band
+       into the empty bins and can move the integer offset. In a float-model
+       scan of 2,400 bursts 20 to 40 dB above ``TARGET`` (architecture
+       specification, section 9.5.5), 15 of 564 received bursts on flat
+       channels (2.7 %) and 105 of 588 in multipath (17.9 %) whose attack
+       step fell inside the training symbol had a wrong integer offset,
+       against 0 of 200 and 1 of 198 with the step before it. Without the
+       12-bit saturation the same steps gave 0 and 6. The clipped samples
+       among the ``BACKOFF`` samples before the span count in neither test,
+       and an antenna excluded by the early test can leave a wrong offset
+       on the others. A probe of 120 multipath and flat bursts with the
+       attack in the first 100 samples of the training symbol left 10 of
+       115 packets with a wrong integer offset, and one of 180 bursts at
+       other places (``probe_clip_edge_mp``, ``probe_clip_partial_mask``,
+       section 1). Such packets carry wrong data. A search that is robust
+       to the missing energy needs another integer-offset metric.
+   * - Late jobs at large integer offsets
+     - A late job with no estimate taken by T0 - 1279 takes the longest
+       estimate by rule 3, which holds the burst's training symbol. With
+       ``|EPS_INT|`` of about 60 or more the trained subcarriers next to the
+       sampler's DC stay in it. In a probe of 15 late jobs at offsets of
+       67.2 to 69.55 spacings four were received with a wrong integer
+       offset (``probe_late_dc_rule3_ifo``, section 1), and of the other
+       eleven ten were 11 to 21 dB worse within eight bins of DC than over
+       the burst. Such packets carry wrong data.
+   * - DC band of late jobs
+     - In a probe of 30 late jobs on the current RTL, PREROLL beginning
+       1,100 to 1,500 samples before T0, offsets within 15 and about 100
+       spacings, flat and multipath, 14 packets were more than 10 dB worse
+       within eight bins of DC than over the burst, and 13 more than 0.3 dB
+       behind the float model, mostly by 0.3 to 0.6 dB at 40 dB SNR. The
+       largest gaps, up to 8.2 dB within eight bins of DC with a fixed DC of
+       up to 200 LSB, are the same on the RTL of the previous landing, while
+       the estimate equals the model's. The probe's sweep scripts are not
+       part of the project.
+   * - DC window of the AGC while the front end is stopped
+     - The DC estimators run for 256 samples after a gain step. The AGC
+       counts that window in strobes of the front end's clock, which is
+       stopped in IDLE and WAIT outside the AGC freeze, while the DC store
+       and the interface specification (section 7.6) count it in samples.
+       The two differ when a job ends within ``LATENCY + 256`` samples after
+       a step, and the estimators then run the rest of the window in the
+       next job. The reference model has no such gating. No case shows it.
+   * - Listen detector of the reference model
+     - The float listen detector does not saturate the current sample and
+       the delayed sample brought to the current gain to 16 bits, as the
+       architecture specification (section 9.4.2) does. After a climb of
+       ``s`` dB a delayed sample above about ``2048 / G(s)`` LSB reads larger
+       in the model than in the design. In a trial of the overflow stimulus
+       the model's metric read 0.256 where the design's read 0.438, and with
+       the saturation added they agreed within 0.003 at every detection.
+       Checks that use the float listen peaks or the float acquisition near
+       such samples are affected.
