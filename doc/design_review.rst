@@ -33,7 +33,11 @@ stress streams and row 110 from the layout of release 1.1. Rows 111 to 118
 come from top-level tests written from the specification alone and from a
 reading of the constraints and the sign-off scripts, and rows 119 to 126
 from a review of the changes they brought, by a reader given only the
-requirements and the two specifications. Each finding below
+requirements and the two specifications. Rows 127 to 141 come from a review
+of the later change to the DC pick and to the fine engine's clip test
+against the requirements and the specification, and from probes of late
+jobs and strong bursts that followed. The changes made for them have had no
+review of their own. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a

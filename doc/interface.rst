@@ -1839,7 +1839,7 @@ section 9.4.5). With ``n = 1`` an overflow therefore needs ``LATENCY =
 SETTLE = 0`` and ``HOLDOFF`` of at most 27, and the AGC must also have
 stepped in every block of the span up to the candidate. The case
 ``gain_log_overflow`` of the verification specification (section 5.8)
-reaches it at ``HOLDOFF = 0``, with ``d = 20`` and 22 steps in the span.
+reaches it at ``HOLDOFF = 0``, with ``d = 19`` and 22 steps in the span.
 
 When the log does overflow it keeps the 21 steps nearest the final gain, the
 samples before the oldest of them are treated as samples of period 0, and
@@ -1875,7 +1875,7 @@ with ``SETTLE`` and ``LATENCY`` at their reset values, the most steps that
 reached the antenna inside the training symbol, the levels at which two or
 more did, and the largest EVM loss against the float model (``make
 level-sweep``, 256QAM on a multipath channel at 30 dB SNR, at two burst
-timings 32 samples apart, on the RTL of release 1.1).
+timings 32 samples apart).
 
 .. list-table::
    :header-rows: 1
@@ -1888,7 +1888,7 @@ timings 32 samples apart, on the RTL of release 1.1).
    * - 4
      - 3
      - 20, 25 and 27 dB
-     - +0.08 dB
+     - +0.07 dB
    * - 6
      - 2
      - 25 and 27 dB
@@ -1896,7 +1896,7 @@ timings 32 samples apart, on the RTL of release 1.1).
    * - 8 (reset value)
      - 1
      - None
-     - +0.06 dB
+     - +0.07 dB
 
 Every burst of the sweep passed its checks. The sweep does not cover
 ``MAX_STEP`` below 4.
@@ -1923,7 +1923,8 @@ Levels are in dB above the listening level, and each figure comes from
        fall inside the training symbol at 20, 55 and 80 dB
      - Full scale at gain word 0, detected with an integer offset of 3
        against 0, because the training symbol clips until the last attack
-       step
+       step, on 54 to 56 samples per antenna before the final gain, fewer
+       than the early test of section 3.6 rejects
 
 At the reset settings every level of the cases up to full scale at gain
 word 0 is acquired and decoded, on a cyclic prefix that clips until the
