@@ -33,7 +33,11 @@ stress streams and row 110 from the layout of release 1.1. Rows 111 to 118
 come from top-level tests written from the specification alone and from a
 reading of the constraints and the sign-off scripts, and rows 119 to 126
 from a review of the changes they brought, by a reader given only the
-requirements and the two specifications. Each finding below
+requirements and the two specifications. Rows 127 to 141 come from a review
+of the later change to the DC pick and to the fine engine's clip test
+against the requirements and the specification, and from probes of late
+jobs and strong bursts that followed. The changes made for them have had no
+review of their own. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
@@ -1167,9 +1171,12 @@ The findings are listed in the order they were raised.
        held none. Near DC -15.59 dB against -41.70 dB on the rest, where
        the earlier rule reached -37.05 dB.
      - serious
-     - Stated as a limit of rule 2 (interface specification, section
-       7.6). Known-issues list.
-     - ``probe_late_dc_eps100`` (failing)
+     - A rule ahead of the longest takes the newest kept estimate taken
+       no later than T0 - 1279 (interface specification, section 7.6).
+       Near DC -37.05 dB against -42.12 dB on the rest.
+     - ``probe_late_dc_eps100`` (failing ``evm_dc`` by 0.9 dB against
+       the float model at 40 dB SNR, as the earlier RTL did,
+       known-issues list)
    * - 128
      - A search that begins between a gain word change and its
        ``STEP_INDEX`` (``HOLDOFF`` below about ``LATENCY - 1``) could take
@@ -1188,10 +1195,10 @@ The findings are listed in the order they were raised.
        interface specification (section 7.6) states.
      - ``dc_step_latency0``
    * - 130
-     - With ``DC_SCALED`` clear, rule 2 can take an estimate from before a
-       step down, whose burst mean was taken at the higher gain.
+     - With ``DC_SCALED`` clear, the longest estimate can be one from
+       before a step down, whose burst mean was taken at the higher gain.
      - minor
-     - Stated as a limit of rule 2 (interface specification, section
+     - Stated as a limit of rule 3 (interface specification, section
        7.6).
      - none, text
    * - 131
@@ -1200,15 +1207,17 @@ The findings are listed in the order they were raised.
        sampler's DC and was received with ``EPS_INT`` 74 (bit error rate
        0.50). The earlier rule received it.
      - serious
-     - The limit for ``|EPS_INT|`` of about 60 to 71 is stated as a
-       lowered band only (interface specification, section 7.6).
-       Known-issues list.
-     - ``probe_late_dc_ifo70`` (failing)
+     - The estimate taken no later than T0 - 1279 is taken ahead of the
+       longest (interface specification, section 7.6), and the burst is
+       received with ``EPS_INT`` 70.
+     - ``probe_late_dc_ifo70`` (failing ``evm_dc`` by 1.2 dB against
+       the float model at 40 dB SNR, as the earlier RTL did,
+       known-issues list)
    * - 132
      - The length of an estimate counts clipped samples and is one count
        for all four antennas.
      - minor
-     - Stated as a limit of rule 2 (interface specification, section
+     - Stated as a limit of rule 3 (interface specification, section
        7.6).
      - none, text
    * - 133
@@ -1276,3 +1285,16 @@ The findings are listed in the order they were raised.
      - Stated as a limit of the early test (interface specification,
        section 3.6). Known-issues list.
      - ``probe_clip_partial_mask`` (failing)
+   * - 141
+     - A late job whose PREROLL began at T0 - 1200, too late for any
+       estimate to end before the prefix, at an offset of 67.2 spacings
+       took the longest estimate, which holds most of the training
+       symbol, and was received with ``EPS_INT`` 73 against 67 (bit error
+       rate 0.50). Offsets of 67 to 70 went wrong in 4 of 15 such runs,
+       and 10 of the other 11 were 11 to 21 dB worse next to DC than on
+       the rest. The earlier RTL gave ``EPS_INT`` 80.
+     - serious
+     - None in the design. Rule 3 is stated to keep a trained subcarrier
+       near the sampler's DC (interface specification, section 7.6).
+       Known-issues list.
+     - ``probe_late_dc_rule3_ifo`` (failing)
