@@ -5837,7 +5837,7 @@ table below gives the rows by test.
      - 5
      - 0
      - 0
-   * - ``case-probe_late_dc_eps100``
+   * - ``case-dc_late_rule2_pick``
      - 1
      - 0
      - 1
