@@ -172,6 +172,19 @@ model of that time, and were not run again.
        figures.
 
        ``fails: evm_dc job 0``
+   * - ``test:case-dc_late_rule2``
+     - The stimulus of ``probe_late_dc_eps100`` at 30 dB SNR. The burst
+       takes the model's estimate by rule 2 (``SYNC_POWERx`` equal to the
+       model's) and is within 0.06 dB of the float model over the burst,
+       but 0.48 dB behind it within eight bins of DC (-27.83 against
+       -28.31 dB, 48 values), against 0.3 dB allowed. Four other seeds of
+       the same stimulus, run outside the suite, gave +0.27, +0.27, -0.20
+       and +0.40 dB, so the receive side is a few tenths of a dB behind the
+       float model next to DC with the same estimate, more at higher SNR
+       (``probe_late_dc_ifo70``). ``dc_late_rule2_pick`` runs the same
+       stimulus without this comparison and passes.
+
+       ``fails: evm_dc job 0``
    * - ``test:case-probe_late_dc_short``
      - A late job whose PREROLL lies inside the burst, from T0 - 1170 to
        T0 - 597, leaves only estimates of 573 burst samples, and rule 3
