@@ -989,14 +989,13 @@ when an instance of the netlist is missing from the instance report, when
 the ratio misses its target, and when a unit outside the LISTEN set of the
 first paragraph is active.
 
-The figures below come from a run of ``make power`` on the release RTL of
-version 1.1 from a clean tree, after ``make synth``. The run took 120
-minutes on a machine shared with other jobs. The receive mode set its
-length, with 68 minutes of netlist simulation and 50 minutes of power
-analysis, against 37 and 47 minutes for LISTEN. The analysis is slow
-because the tool evaluates every instance once and the complex AND-OR
-cells of the library carry many internal-power tables each. The dynamic
-power (internal and switching) by cell group is given in the table below.
+The figures below come from a run of ``make power`` on the current RTL
+from a clean tree, after ``make synth``. The run took 54 minutes on a
+machine shared with layout runs, with 15 minutes of netlist simulation for
+LISTEN and 34 minutes for receive. The power analysis is slow because the
+tool evaluates every instance once and the complex AND-OR cells of the
+library carry many internal-power tables each. The dynamic power (internal
+and switching) by cell group is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1006,8 +1005,8 @@ power (internal and switching) by cell group is given in the table below.
      - LISTEN (mW)
      - 256QAM receive (mW)
    * - Registers
-     - 4.92
-     - 8.74
+     - 4.55
+     - 8.36
    * - Clock gates
      - 0.06
      - 0.19
@@ -1015,26 +1014,24 @@ power (internal and switching) by cell group is given in the table below.
      - 2.69
      - 33.75
    * - Combinational gates
-     - 0.40
-     - 4.31
+     - 0.44
+     - 4.21
    * - Total
-     - 8.06
-     - 46.99
+     - 7.73
+     - 46.50
 
-The listen figure is 17.2 % of the receive figure, which misses the target
-of at most 15 %, and ``make power`` fails on it. The 9,048 registers of the
-DC history (section 9.17.3) are the largest single load in LISTEN. The
-sequencer has no clock gate, so they take every clock edge in every mode
-and draw 3.29 mW of internal power in LISTEN and the same in receive.
-Taking 3.29 and 3.28 mW off the two figures by subtraction would leave
-the listen figure at about 11 % of the receive figure. With the ring of
-kept estimates the DC history has 7,930 registers, and the listen mode of
-``make power`` on that RTL gave 7.65 mW in all and 2.88 mW in them. The
-receive mode was not rerun.
+The listen figure is 16.6 % of the receive figure, which misses the target
+of at most 15 %, and ``make power`` fails on it. The sequencer draws 3.66
+mW in LISTEN and 3.67 mW in receive, almost all of it in its registers,
+most of which are the 8,032 registers of the DC history (section 9.17.3,
+``make synth-unit-pcn_dc_history``). The sequencer has no clock gate, so
+they take every clock edge in every mode. Taking the sequencer's figure off
+both modes would leave the listen figure at about 9.5 % of the receive
+figure.
 
-The FFT takes 28.5 mW of the receive figure, 23.4 mW of it in the macros
-of its delay lines. Leakage, mostly of the SRAM macros, is 14.1 mW in
-LISTEN and 14.3 mW in receive and is not part of the target.
+The FFT takes 28.4 mW of the receive figure. Leakage, mostly of the SRAM
+macros, is 14.1 mW in LISTEN and 14.3 mW in receive and is not part of the
+target.
 
 In LISTEN the units below drew dynamic power in the same run, from the
 unit table of ``make power``.
@@ -1045,10 +1042,10 @@ unit table of ``make power``.
 
    * - Unit
      - LISTEN (mW)
-   * - Sequencer (DC history 3.29)
-     - 4.03
+   * - Sequencer
+     - 3.66
    * - Listen detector (history RAM 1.47)
-     - 1.99
+     - 2.03
    * - Capture buffer and sample counter (macros 1.22)
      - 1.47
    * - Register file
@@ -4663,8 +4660,14 @@ The top level has no layout yet, so its clock tree and wires are modelled:
 ------------
 
 The table gives the synthesis figures and the worst slack after routing, in
-ps, of the units laid out with the constraints above by ``make pnr`` with
-``PNR_CORES=3``, as ``make pnr-table`` judged them. Every net was routed,
+ps, of the units laid out with the constraints above by ``make pnr``, as
+``make pnr-table`` judged them. The 16 units whose RTL is the same as in
+the current design were laid out by one earlier command, ``make pnr
+PNR_UNITS="pcn_fft pcn_chest pcn_listen pcn_condition_search pcn_condition
+pcn_mrc pcn_nco pcn_track pcn_ifo pcn_reader pcn_capture pcn_csr pcn_demap
+pcn_specbuf pcn_llr_out pcn_job_queue"``, on that identical RTL.
+``pcn_fine_sync``, ``pcn_sequencer`` and ``pcn_frontend`` were laid out
+from the current RTL. Every net was routed,
 the router reported no design-rule violation, and every clear or set driven
 by the reset carried a recovery and a removal check at both corners. ``make
 eq-<unit>`` proved each of these routed netlists equal to its RTL. All 19
@@ -4682,12 +4685,12 @@ units met at both corners.
      - Fast corner setup / hold
      - Fast corner recovery / removal
    * - ``pcn_fine_sync``
-     - 420,689
-     - 64,908
-     - +506 / +28
-     - +839 / +194
-     - +1,024 / +8
-     - +1,024 / +196
+     - 412,199
+     - 65,061
+     - +739 / +37
+     - +787 / +195
+     - +1,003 / +9
+     - +1,003 / +179
    * - ``pcn_fft``
      - 73,835
      - 14,633
@@ -4703,12 +4706,12 @@ units met at both corners.
      - +632 / +8
      - +1,255 / +112
    * - ``pcn_sequencer``
-     - 53,011
-     - 10,178
-     - +141 / +16
-     - +550 / +55
-     - +551 / +6
-     - +984 / +68
+     - 57,276
+     - 10,280
+     - +192 / +20
+     - +663 / +94
+     - +567 / +2
+     - +1,038 / +94
    * - ``pcn_listen``
      - 39,012
      - 3,720
@@ -4766,12 +4769,12 @@ units met at both corners.
      - +1,271 / +12
      - +1,488 / +39
    * - ``pcn_frontend``
-     - 13,400
-     - 1,110
-     - +1,089 / +21
-     - +1,158 / +64
-     - +1,318 / +14
-     - +1,318 / +61
+     - 10,779
+     - 1,111
+     - +1,152 / +27
+     - +1,313 / +53
+     - +1,385 / +14
+     - +1,385 / +55
    * - ``pcn_capture``
      - 4,156
      - 658
@@ -4818,12 +4821,12 @@ units met at both corners.
 ``pcn_specbuf`` keeps a hold margin of 20 ps in its repair before routing.
 With the default 10 ps, one write-data path into a macro ended 0.5 ps short
 of hold at the fast corner, and the second layout met it at +6 ps. The
-longest proof of equivalence took 375 s (``pcn_chest``).
+longest proof of equivalence took 231 s (``pcn_fine_sync``).
 
 ``make sta-top`` timed the 21 unit instances together, with the top-level
 clock tree and wires modelled as in section 10.3. The table gives the worst
 slack in ps at each corner. Every clear or set that the reset releases
-carried a recovery and a removal check (13,569 at each corner), except the
+carried a recovery and a removal check (13,713 at each corner), except the
 two stages of the synchronizer behind the false path of the reset pin.
 
 .. list-table::
@@ -4837,27 +4840,28 @@ two stages of the synchronizer behind the false path of the reset pin.
      - Removal
      - Top-level latency
    * - Slow (WC)
-     - +331
+     - +417
      - +14
-     - +1,262
+     - +1,376
      - +231
-     - 1,076
+     - 988
    * - Fast (BC)
      - +814
      - +4
-     - +2,064
+     - +2,123
      - +86
-     - 486
+     - 447
 
 The worst setup path at the slow corner runs between units, from the
-sequencer's job register (``u_sequencer/job_q``) into the search sequencers
-of ``pcn_fine_sync``. At the fast corner the worst setup path is the APB
-read from ``paddr_i`` to ``prdata_o``. The worst hold at both corners is
-the RFIC input into the top level's own input registers (``rf_i_i`` to
-``rf_sample_q``), which have no hold repair before the top level is laid
-out. Among paths that enter or leave a unit, the worst hold is +98 ps at
-the slow corner and +38 ps at the fast one, both from the APB write data
-into ``pcn_csr``.
+sequencer's search register (``u_sequencer/searching_q``) into the held
+step gain of the four search-port conditioning units
+(``g_search_cond[0..3].u_cond_search``). At the fast corner the worst
+setup path is the APB read from ``paddr_i`` to ``prdata_o``. The worst
+hold at both corners is the RFIC input into the top level's own input
+registers (``rf_i_i`` to ``rf_sample_q``), which have no hold repair
+before the top level is laid out. Among paths that enter or leave a
+unit, the worst hold is +98 ps at the slow corner and +38 ps at the fast
+one, both from the APB write data into ``pcn_csr``.
 
 The next table gives each clock gate of the top level with the units it
 drives, its source latency and delay as modelled, and the worst slack of
@@ -4876,42 +4880,42 @@ its enable, in ps.
      - Fast corner hold
    * - ``u_gate_frontend``
      - 1
-     - 791 / 99
-     - +1,142
-     - +608
-     - +1,958
-     - +302
+     - 740 / 54
+     - +1,253
+     - +574
+     - +2,008
+     - +283
    * - ``u_gate_listen``
      - 1
-     - 775 / 73
-     - +1,222
-     - +658
-     - +1,995
-     - +304
+     - 686 / 70
+     - +1,284
+     - +659
+     - +2,025
+     - +305
    * - ``u_gate_fine``
      - 5
-     - 0 / 443
-     - +799
-     - +1,417
-     - +1,827
-     - +647
+     - 0 / 430
+     - +962
+     - +1,333
+     - +1,906
+     - +607
    * - ``u_gate_receive``
      - 6
-     - 310 / 377
-     - +1,150
-     - +1,125
-     - +2,005
-     - +509
+     - 222 / 377
+     - +1,072
+     - +1,124
+     - +1,979
+     - +510
    * - ``u_gate_backend``
      - 5
-     - 467 / 261
-     - +1,312
-     - +968
-     - +2,077
+     - 379 / 261
+     - +1,229
+     - +966
+     - +2,048
      - +440
 
-With the constraints above, the whole design synthesizes to 698,787 cells,
-135,551 of them flip-flops, and 154,084 um^2 with a worst slack of +418 ps
+With the constraints above, the whole design synthesizes to 693,853 cells,
+135,807 of them flip-flops, and 154,241 um^2 with a worst slack of +263 ps
 and no negative slack before layout (``make synth``).
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the
@@ -4924,3 +4928,4 @@ cells but lengthen the search past 3,650 cycles at response latencies above
 16, so it was not made. The estimate memory of ``pcn_chest`` is 738 words of
 160 bits in 15 macros of 256 x 32, and its point store, queues and symbol
 contexts are in flops.
+

@@ -327,17 +327,15 @@ or not yet run on the current design.
    * - Item
      - State
    * - Power
-     - The listen dynamic power is 17.2 % of the 256QAM receive power
-       (8.06 against 46.99 mW, ``make power`` on the RTL of release 1.1),
-       against a target of at most 15 %. The sequencer's DC history, now
-       7,930 registers, is clocked in every mode. On the current RTL the
-       listen mode of ``make power`` gave 7.65 mW, 2.88 mW of it in those
-       registers. The receive mode was stopped after the listen mode and
-       not rerun, so the ratio has not been measured again, and it stays
-       above 15 % unless the receive figure rises above 51 mW. Every unit
-       active in LISTEN belongs to the LISTEN set, so the run fails on the
-       ratio alone. A clock gate in front of the DC history, enabled only
-       on the cycles that write it, is the remedy. It has not been built.
+     - The listen dynamic power is 16.6 % of the 256QAM receive power
+       (7.73 against 46.50 mW, ``make power`` on the current RTL), against
+       a target of at most 15 %. The first RTL of release 1.1 gave 17.2 %.
+       The sequencer draws 3.66 mW of it in LISTEN, almost all in the
+       registers of its DC history (8,032), which are clocked in every
+       mode. Every unit active in LISTEN belongs to the LISTEN set, so the
+       run fails on the ratio alone. A clock gate in front of the DC
+       history, enabled only on the cycles that write it, is the remedy.
+       It has not been built.
    * - No known data corruption
      - The requirements allow a release no known data corruption. Bursts
        whose training symbol clipped before the final gain, late jobs at

@@ -51,7 +51,8 @@ Firmware drives it through an APB4 register file and one interrupt.
 - Fine timing from the metric `M(d) = sum |P1_a|^2 / sum R_a^2` over 64
   candidates, with a peak-contrast test that rejects tones and other
   stationary signals, and antenna exclusion by the clip rate at the gain
-  that the burst is received with.
+  that the burst is received with and by the clips of the training symbol
+  before that gain.
 - Fractional offset by CORDIC over the burst's antennas, refined by the
   listen detector's cyclic-prefix correlation, which the multipath channel
   does not bias, and reported as the documents' estimate and the applied
@@ -63,7 +64,8 @@ Firmware drives it through an APB4 register file and one interrupt.
   removed, scaled by the steps between where the RFIC's DC follows its
   gain (`AGC_CFG.DC_SCALED`). The step count is read in `SYNC_GAIN`. Each
   burst takes a DC estimate from a store of the eight newest, taken
-  before its own cyclic prefix where one exists.
+  before its own cyclic prefix where one exists, and otherwise the one
+  that averages the most samples.
 - Radix-2² single-path delay-feedback FFT, four antennas interleaved, delay
   lines in SRAM, block exponent per burst, and a spectrum buffer with one
   bank per symbol slot.
@@ -117,7 +119,7 @@ formal` proves the job queue, the LLR stream, the spectrum-buffer slots,
 the capture margins, the symbol reader's order and the retirement of every
 job with SymbiYosys, and `make formal-sva` runs the same properties as
 concurrent assertions in simulation. `make mutants` applies each of the
-thirty deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the
+thirty-two deliberate test bugs of `dv/mutants/mutants.tsv` to a copy of the
 tree and runs the test that must catch it. `.ci/run` installs what is
 missing and runs the same command.
 
@@ -177,14 +179,14 @@ recorded input samples.
 | The same, 40 job streams (831 jobs judged, 147 of them target jobs) | at most 0.3 dB worse than float | +0.20 dB (stream 36, job 13), every stream passing. Worst job of any kind +0.25 dB (stream 38, job 16, QPSK, against its own bound of 1 dB) | `make test-streams-long` |
 | Stress streams with resets, disarms, stalls and antenna faults, 26 streams (728 jobs) | every job its exact LLR count, outcome and bit error bound | 23 of 26 pass. Three jobs miss: two bit error bounds next to DC, where the float model is at or over the bound too (worst stream 16, job 20: 2.73e-3 against 2e-3), and one job whose listen antenna went dead after PREROLL, acquired at the same wrong timing by the design and the float model (known-issues list). Every packet held its exact LLR count | `make test-stress-long` |
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
-| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 85 dB and full scale at gain word 0 at the reset settings, with every gain step in the burst compensated. At `MAX_STEP` 4 full scale takes an integer offset of 3 against 0, and at `MAX_STEP` 1 the bursts at 40 and 45 dB lose an antenna to clipping (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
+| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 85 dB and full scale at gain word 0 at the reset settings, with every gain step in the burst compensated. At `MAX_STEP` 4 full scale takes an integer offset of 3 against 0, at `MAX_STEP` 1 the burst at 40 dB loses an antenna to clipping and the burst at 45 dB three, with an integer offset of 4 against 0 (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | Single bursts 13,035 cycles, a one-symbol burst that waits for the next one 15,076 (`pair_n1_r512`), and a pair after a one-symbol burst that sends a flush block 15,359 at `HOLDOFF = 96`. Not met, as the interface specification (section 3.4) states: chains of one-symbol bursts (15,916 in `latency_chain_four`, 17,359 at `HOLDOFF = 120` in `holdoff_chain_120`), a false alarm searched during a one-symbol burst's wait (15,466 in `alarm_in_wait_n1`), and a detection kept behind a stronger false alarm (16,379 behind a chain of two in `limit_kept_chain`) | `make test` (`latency_*`, `pair_*`, `holdoff_*`, `alarm_*`, `limit_kept_*`) |
-| Listen dynamic power against 256QAM receive | at most 15 % | 17.2 % (8.06 against 46.99 mW, release 1.1), not met. The 7,930 registers of the sequencer's DC history are clocked in every mode and drew 2.88 mW of 7.65 mW in LISTEN on the RTL with the DC store, before the listen detector took the I/Q correction, and the receive mode was not rerun (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
+| Listen dynamic power against 256QAM receive | at most 15 % | 16.6 % (7.73 against 46.50 mW), not met. The sequencer, whose DC history has 8,032 registers clocked in every mode, draws 3.66 mW of it (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass, output traces equal over 460 and 9,946 changes, no unknown control output or transfer payload | `make gate` |
-| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 700,766 cells, 135,551 flip-flops, 154,407 um², WNS +449 ps, TNS 0 | `make synth` |
-| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 19 of 19 units met, the search-port configuration of the conditioning included, with recovery and removal checked at every reset clear. Worst setup slack +141 ps and recovery +550 ps (`pcn_sequencer`, slow corner), worst hold +3 ps and removal +26 ps (`pcn_condition_search`, slow corner) | `make pnr` |
-| Routed units timed together, both corners, 360 MHz | no negative setup, hold, recovery or removal slack | met, 21 unit instances. Setup +331 ps and hold +13.9 ps at the slow corner, +814 and +4.1 ps at the fast corner, recovery +1,263 and removal +85 ps at worst. The top-level clock tree is modelled as balancing the units' trees and the top level's wires carry no parasitics (architecture specification, section 10.3) | `make sta-top` |
-| Equivalence of each routed unit with its RTL | every unit proved | 19 of 19 proved, the longest in 375 s (`pcn_chest`) | `make equivalence` |
+| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 693,853 cells, 135,807 flip-flops, 154,241 um², WNS +263 ps, TNS 0 | `make synth` |
+| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 19 of 19 units met, the search-port configuration of the conditioning included, with recovery and removal checked at every reset clear. Worst setup slack +192 ps and recovery +663 ps (`pcn_sequencer`, slow corner), worst hold +2 ps (`pcn_sequencer`, fast corner) and removal +26 ps (`pcn_condition_search`, slow corner) | `make pnr` |
+| Routed units timed together, both corners, 360 MHz | no negative setup, hold, recovery or removal slack | met, 21 unit instances. Setup +417 ps and hold +13.9 ps at the slow corner, +814 and +4.1 ps at the fast corner, recovery +1,376 and removal +86 ps at worst. The top-level clock tree is modelled as balancing the units' trees and the top level's wires carry no parasitics (architecture specification, section 10.3) | `make sta-top` |
+| Equivalence of each routed unit with its RTL | every unit proved | 19 of 19 proved, the longest in 231 s (`pcn_fine_sync`) | `make eq-<unit>` for each unit of `make equivalence` |
 | Lint, Verilator `-Wall` and slang | no warning unwaived, every waiver with a reason | 0 warnings, 4 waivers with their reasons in `lint/waivers.vlt` | `make lint` |
 | Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 295 passed, the 12 listed tests failing on their listed checks alone | `make test` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
@@ -192,16 +194,19 @@ recorded input samples.
 | RTL branch coverage | 90 % | 95.3 % | `make coverage` |
 | Testbench cover points hit | all | 35 of 35 | `make coverage` |
 | Formal proofs, covers and bounded checks | every task passes | 17 of 17 tasks, and the checkers of 9 simulator runs | `make formal`, `make formal-sva` |
-| Mutants killed or proved equivalent | 30 of 30, at most two waived | 29 killed, 1 proved equivalent, none waived | `make mutants` |
+| Mutants killed or proved equivalent | 32 of 32, at most two waived | 31 killed, 1 proved equivalent, none waived | `make mutants` |
 
 Timing counts as correct when the training FFT window is free of
 inter-symbol interference (timing error from -216 to +8 samples in the
 multipath model), for the design and for the floating-point model alike.
 The per-unit figures (cells, flip-flops, area, and slack at both corners
 after layout) are printed by `make pnr-table` and listed in section 10 of
-the architecture specification. Each flow target ran as one command from
-a clean tree, and the long targets ran outside continuous integration
-(verification specification, section 12). The genie chain of
+the architecture specification. `make pnr` laid out the 16 units whose RTL
+this version's last changes left alone in one command, and the three
+changed units (`pcn_fine_sync`, `pcn_sequencer`, `pcn_frontend`) from the
+final RTL, each from an empty folder. Every other flow target ran as one
+command from a clean tree, and the long targets ran outside continuous
+integration (verification specification, section 12). The genie chain of
 the EVM statistics is the float chain given the true carrier offset, timing and
 each symbol's sampling-offset phase slope, with tracking off (verification
 specification, section 5.13). The known-issues list gives every open item
