@@ -18,10 +18,11 @@ and the start of its criterion. ``make test`` and ``make coverage`` accept
 a listed test only when its simulation ran to its end without an assertion
 and it failed on named checks alone, and fail on any other failure. The
 figures are from ``make test`` on the current RTL with the current
-reference model, except for those of the stress streams and of the long
-EVM statistics. Those come from ``make test-stress-long`` and ``make
-test-evm-stats-long`` on the first RTL of release 1.1 with the reference
-model of that time, and were not run again.
+reference model. Those of the stress streams and of the long EVM
+statistics come from ``make test-stress-long`` and ``make
+test-evm-stats-long`` on the current RTL, which gave the same figures as
+the first RTL of release 1.1. The float-model analyses in those entries
+were made on that first RTL.
 
 .. list-table::
    :header-rows: 1

@@ -5915,7 +5915,8 @@ single proof, by ``make eq-<unit>`` on the layouts of ``make pnr``
 (architecture specification, section 10.4). ``pcn_condition_search`` is
 proved against ``pcn_condition`` with the parameters of the search ports.
 The machine was shared with other jobs, so the times are upper bounds. The
-table gives each unit's proof time.
+table gives each unit's proof time, from the proofs that followed the
+layouts of the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -5926,61 +5927,61 @@ table gives each unit's proof time.
      - Time (s)
    * - ``pcn_fine_sync``
      - equivalent
-     - 177
+     - 231
    * - ``pcn_chest``
      - equivalent
-     - 375
+     - 69
    * - ``pcn_fft``
      - equivalent
-     - 136
+     - 23
    * - ``pcn_sequencer``
      - equivalent
-     - 28
+     - 125
    * - ``pcn_listen``
      - equivalent
-     - 16
+     - 20
    * - ``pcn_track``
      - equivalent
-     - 145
+     - 32
    * - ``pcn_condition``
      - equivalent
-     - 13
+     - 9
    * - ``pcn_mrc``
      - equivalent
-     - 57
+     - 7
    * - ``pcn_nco``
      - equivalent
-     - 45
+     - 10
    * - ``pcn_reader``
      - equivalent
-     - 6
+     - 4
    * - ``pcn_condition_search``
      - equivalent
-     - 12
+     - 10
    * - ``pcn_ifo``
      - equivalent
-     - 44
+     - 9
    * - ``pcn_frontend``
      - equivalent
-     - 116
+     - 75
    * - ``pcn_csr``
      - equivalent
-     - 13
+     - 2
    * - ``pcn_capture``
      - equivalent
-     - 1
+     - 2
    * - ``pcn_demap``
      - equivalent
-     - 16
+     - 6
    * - ``pcn_specbuf``
      - equivalent
-     - 1
+     - 2
    * - ``pcn_llr_out``
      - equivalent
-     - 5
+     - 2
    * - ``pcn_job_queue``
      - equivalent
-     - 7
+     - 1
 
 The split proof was checked on an earlier demapper against faults planted
 in copies of the netlists. An XOR gate turned into XNOR in the routed
@@ -5990,15 +5991,10 @@ netlist failed step 1. No unit of the current RTL needs it.
 12 Checks on the current RTL
 ============================
 
-The checks below ran on the current RTL of version 1.1, which adds to its
-first RTL the I/Q-corrected listen pairs with the clipped-pair energy of
-the listen detector, the capture reads before the run counted as lost, the
-DC store, the conditioning of each sample of a search pair in its own gain
-period, the receive side's wait after a one-symbol burst and its clock
-through the wait and the flush block, and the refusal of a ``HOLDOFF +
-BACKOFF`` above 128. The checks of continuous integration ran from a clean
-clone with an empty home folder, and each flow target ran from a tree of
-the same RTL. The table lists each check and its result.
+The checks below ran on the current RTL of version 1.1. The checks of
+continuous integration ran from a clean clone with an empty home folder,
+and each flow target ran from a tree of the same RTL. The table lists each
+check and its result.
 
 .. list-table::
    :header-rows: 1
@@ -6012,25 +6008,26 @@ the same RTL. The table lists each check and its result.
      - No warning, no waiver in ``make elab``
    * - ``make test``
      - ``.ci/run``
-     - 295 passed, 0 failed. The 12 failing tests of the known-issues list
+     - 306 passed, 0 failed. The 24 failing tests of the known-issues list
        fail on their listed checks alone
    * - ``make coverage``
      - ``.ci/run``
-     - 96.6 % of lines, 95.3 % of branches, 35 of 35 cover points, 208
-       of 220 runs passing, the 12 others failing as listed
+     - 96.6 % of lines, 95.4 % of branches, 35 of 35 cover points, 219
+       of 243 runs passing, the 24 others failing as listed
    * - ``make formal``, ``make formal-sva``
      - ``.ci/run``
      - 17 of 17 tasks proved, covered or checked to their depth (section
        9.1), and the checkers of 9 simulator runs passed
    * - ``make mutants``
      - ``.ci/run``
-     - 29 killed, 1 proved equivalent, none waived
+     - 31 killed, 1 proved equivalent, none waived
    * - ``make pnr``
-     - Units laid out from the current RTL
+     - The 16 units whose RTL the last changes left alone in one command,
+       the three changed units from the current RTL
      - 19 of 19 units routed with no design-rule violation and no negative
        setup, hold, recovery or removal slack at either corner (section 10
        of the architecture specification)
-   * - ``make equivalence``
+   * - ``make eq-<unit>``, every unit of ``make equivalence``
      - After ``make pnr``
      - 19 of 19 routed units proved equal to their RTL (section 11.3)
    * - ``make sta-top``
@@ -6039,23 +6036,34 @@ the same RTL. The table lists each check and its result.
        (section 10.3 of the architecture specification)
    * - ``make synth``
      - Clean tree
-     - 700,766 cells, 135,551 flip-flops, 154,407 um², WNS +449 ps, TNS 0
+     - 693,853 cells, 135,807 flip-flops, 154,241 um², WNS +263 ps, TNS 0
        at the slow corner
    * - ``make gate``
      - After ``make synth``
      - Both cases pass (section 6.13)
-
-The following checks ran on the first RTL of version 1.1 and were not run
-again on the current RTL: ``make power`` (fails on its ratio, listen 17.2 %
-of receive), ``make test-stats-long`` and ``make test-stats-ifodc-long``
-(both pass), ``make test-evm-stats-long`` (one burst of 400 at +0.31 dB
-against the float model, known-issues list), ``make test-streams-long``
-(40 of 40), ``make test-stress-long`` (23 of 26, the three others listed)
-and ``make level-sweep`` (60 of 60).
+   * - ``make power``
+     - After ``make synth``
+     - Fails on its ratio, listen 16.6 % of receive (known-issues list)
+   * - ``make test-stats-long``, ``make test-stats-ifodc-long``
+     - Clean tree
+     - Both pass
+   * - ``make test-evm-stats-long``
+     - Clean tree
+     - One burst of 400 at +0.31 dB against the float model, known-issues
+       list
+   * - ``make test-streams-long``
+     - Clean tree
+     - 40 of 40 streams pass
+   * - ``make test-stress-long``
+     - Clean tree
+     - 23 of 26, the three others listed
+   * - ``make level-sweep``
+     - Clean tree
+     - 60 of 60 points pass
 
 The targets ``make level-report``, ``make tune-tracking`` and ``make
 stats-ifo-charge`` print figures of the float model for tuning and are not
-checks of the RTL. They were not run on this RTL. No layout of the whole
+checks of the RTL. Only ``make level-report`` was run on this RTL. No layout of the whole
 top level was made, so the clock tree between units has not been shown
 (known-issues list). The flow tools of each step are listed in the
 flow-tool notes (tools folder). The runs shared one eight-core machine with
