@@ -830,11 +830,26 @@ class Checker:
         bins = np.mod(np.asarray(freqs) + eps_int, nm.N)
         return np.minimum(bins, nm.N - bins) <= half_width
 
+    def whole_symbols(self, job, truth, bits, half_width):
+        """The job's recorded symbols that hold every data subcarrier, each as its
+        number, the mask of subcarriers within half_width bins of DC, the equalized
+        values and the ideal points, in the order of the record."""
+        eq = self.eq()
+        burst = self.burst_of(job)
+        for m, rows in sorted(self.eq_symbols(job).items()):
+            if np.any(eq["lost"][rows]) or rows.size != nm.NUM_DATA:
+                continue
+            freqs = eq["freq"][rows]
+            near = self.near_dc(freqs, burst["eps_int"], half_width)
+            order_rows = [rf.DATA_INDEX[int(f)] for f in freqs]
+            pam = nm.map_bits(truth[m - 1], bits)[order_rows]
+            values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+            yield m, near, values, pam
+
     def check_evm_dc(self, options):
         """EVM of the data subcarriers whose FFT bin lies within half_width bins of
         bin 0, against the float model on the same symbols. The float model with the
         known DC is reported beside it and not judged."""
-        eq = self.eq()
         half_width = int(options.get("half_width", 8))
         allowed = float(options["vs_float_db"])
         for job, expect in self.expected_jobs():
@@ -848,16 +863,9 @@ class Checker:
             reference = 0.0
             counted = 0
             symbols = []
-            for m, rows in sorted(self.eq_symbols(job).items()):
-                if np.any(eq["lost"][rows]) or rows.size != nm.NUM_DATA:
-                    continue
-                freqs = eq["freq"][rows]
-                pick = self.near_dc(freqs, burst["eps_int"], half_width)
-                order_rows = [rf.DATA_INDEX[int(f)] for f in freqs[pick]]
-                pam = nm.map_bits(truth[m - 1], bits)[order_rows]
-                values = (eq["re"][rows][pick] + 1j * eq["im"][rows][pick]) / 256.0
-                error += float(np.sum(np.abs(values - pam) ** 2))
-                reference += float(np.sum(np.abs(pam) ** 2))
+            for m, pick, values, pam in self.whole_symbols(job, truth, bits, half_width):
+                error += float(np.sum(np.abs(values[pick] - pam[pick]) ** 2))
+                reference += float(np.sum(np.abs(pam[pick]) ** 2))
                 counted += int(np.sum(pick))
                 symbols.append(m)
             if reference == 0:
@@ -882,25 +890,16 @@ class Checker:
         """The design's EVM on the data subcarriers within half_width bins of DC
         against its EVM on the other data subcarriers of the same symbols. No model
         takes part, and the bound max_gap_db is fixed."""
-        eq = self.eq()
         half_width = int(options.get("half_width", 8))
         gap_max = float(options.get("max_gap_db", 10.0))
         for job, expect in self.expected_jobs():
             if expect not in ("burst", "lost_some"):
                 continue
             name = f"dc_band job {job['index']}"
-            burst = self.burst_of(job)
             bits = self.bits_per_sc(job)
-            truth = self.truth_bits(burst, bits)
+            truth = self.truth_bits(self.burst_of(job), bits)
             sums = np.zeros((2, 2))
-            for m, rows in sorted(self.eq_symbols(job).items()):
-                if np.any(eq["lost"][rows]) or rows.size != nm.NUM_DATA:
-                    continue
-                freqs = eq["freq"][rows]
-                near = self.near_dc(freqs, burst["eps_int"], half_width)
-                order_rows = [rf.DATA_INDEX[int(f)] for f in freqs]
-                pam = nm.map_bits(truth[m - 1], bits)[order_rows]
-                values = (eq["re"][rows] + 1j * eq["im"][rows]) / 256.0
+            for _, near, values, pam in self.whole_symbols(job, truth, bits, half_width):
                 for region, pick in enumerate((near, ~near)):
                     sums[region, 0] += float(np.sum(np.abs(values[pick] - pam[pick]) ** 2))
                     sums[region, 1] += float(np.sum(np.abs(pam[pick]) ** 2))
