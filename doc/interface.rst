@@ -700,8 +700,8 @@ it counts once when both are. The samples of the span taken at the gain the
 burst is received with are those at or after the first sample at the new
 gain of the burst's last gain step (section 7), and all 1,023 when the
 burst has no gain step. The others were taken in earlier gain periods
-(section 7.2). An antenna of the search mask is saturated when either of
-two tests holds. The first is a rate test on the samples at the final gain.
+(section 7.2). An antenna of the search mask is saturated when any of
+three tests holds. The first is a rate test on the samples at the final gain.
 With ``n`` the number of these samples and ``clips`` the number of them
 that clipped, it holds when
 
@@ -722,19 +722,46 @@ the first sample at the final gain clipped. These are the span's samples
 of earlier gain periods. There are none when the burst has no step or its
 last step falls at or before ``d^ + 1``, and all 1,023 are early when the
 step falls after ``d^ + 1023``. The limit is fixed, with no register field
-and no floor. Clipped samples in the training symbol keep little of their
-energy, and a training symbol so weakened can mislead the integer-offset
-search (architecture specification, section 9.5.5). A burst far above the listening level clips on nearly every
-sample until its attack step, so every antenna is saturated when that step
-falls more than about 96 samples after ``d^ + 1``. The burst mask is then
-empty, which raises ``ALL_EXCLUDED`` and ``ERROR`` (section 4.5), and the
-detection is a false alarm (section 3.3). Clips before ``d^ + 1`` count in
-neither test. They include the clips of the cyclic prefix and of the
-``BACKOFF`` samples before ``d^`` that the FFT window of the training
-symbol takes in (section 3.4), so an antenna whose prefix clipped stays in
-the burst mask. Note that a training symbol with 96 or fewer early clips on
-an antenna can still give a wrong integer offset. The architecture
-specification (section 9.5.5) gives the rate measured below the limit.
+and no floor.
+
+The third test holds when more than 8 samples of the span taken before the
+overdrive boundary clipped. The boundary is the index ``i_j`` of the newest
+step of the burst's gain log (section 7.2) whose preceding period lay more
+than ``H`` dB above the final gain, that is the newest ``j`` with
+``D_(j-1) < -H``, where
+
+.. code-block:: text
+
+   H  =  floor((3 x (176 - TARGET) + 4) / 8)          dB
+
+and ``TARGET`` is the field of ``AGC_CFG`` in the shadow copy of the job.
+``H`` is the distance from ``TARGET`` to a block power of 176 in whole dB,
+12 dB at the reset value of 144. A sample ``t`` of the span lies before the
+boundary when ``(t - i_j) mod 2^32 >= 2^31``. Every clip before the
+boundary counts, those of milder periods before it included. A burst whose
+log has no such step has no boundary, and the test never holds. Because
+``D`` lies in -32..31, no step qualifies when ``TARGET`` is 92 or lower,
+and for a ``TARGET`` above 176 ``H`` is negative, so that periods up to
+``-H`` dB below the final gain also qualify. The limit of 8 is fixed, with
+no register field.
+
+Clipped samples in the training symbol keep little of their energy, and a
+training symbol so weakened can mislead the integer-offset search
+(architecture specification, section 9.5.5). Samples taken at more than
+``H`` dB above the final gain clip on most of their peaks, and a few of
+them already bend the symbol's 4:1 amplitude structure, while clips of a
+period nearer the final gain do little harm until they are many. A burst
+far above the listening level clips on nearly every sample until its
+attack step, so every antenna is saturated when that step falls more than
+about 8 samples after ``d^ + 1``. The burst mask is then empty, which
+raises ``ALL_EXCLUDED`` and ``ERROR`` (section 4.5), and the detection is a
+false alarm (section 3.3). Clips before ``d^ + 1`` count in none of the
+tests. They include the clips of the cyclic prefix and of the ``BACKOFF``
+samples before ``d^`` that the FFT window of the training symbol takes in
+(section 3.4), so an antenna whose prefix clipped stays in the burst mask.
+Note that a training symbol that passes all three tests can still give a
+wrong integer offset. The architecture specification (section 9.5.5) gives
+the rate measured when none of the tests holds.
 
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
 of the search-mask antennas that are not saturated. The burst mask is the
@@ -1789,8 +1816,8 @@ the first release: ``D_0`` is ``STEP_DB``, and ``dc_0`` is the estimate
 scaled back to the old gain.
 
 The fine engine's saturation tests (section 3.6) count the clips of the
-final period, at or after ``i_K``, and those of the earlier periods
-separately.
+final period, at or after ``i_K``, those of the earlier periods, and those
+before the overdrive boundary, separately.
 
 7.3 Overflow of the log and clipped samples
 -------------------------------------------

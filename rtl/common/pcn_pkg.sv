@@ -176,6 +176,8 @@ package pcn_pkg;
     logic [3:0]           contrast;
     logic                 step_valid;
     logic [TimeWidth-1:0] step_index;
+    logic                 overdrive_valid;
+    logic [TimeWidth-1:0] overdrive_index;
     logic signed [GammaWidth-1:0] gamma_re;
     logic signed [GammaWidth-1:0] gamma_im;
     logic                 cp_clip;

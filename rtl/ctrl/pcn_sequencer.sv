@@ -464,6 +464,8 @@ module pcn_sequencer
   assign search_req_o.contrast       = shadow_q.fine_contrast;
   assign search_req_o.step_valid     = log_cond.step_valid;
   assign search_req_o.step_index     = log_cond.step_index;
+  assign search_req_o.overdrive_valid = 1'b0;
+  assign search_req_o.overdrive_index = '0;
   assign search_req_o.gamma_re       = searching_q.gamma_re;
   assign search_req_o.gamma_im       = searching_q.gamma_im;
   assign search_req_o.cp_clip        = searching_q.cp_clip;
