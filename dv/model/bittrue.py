@@ -134,6 +134,8 @@ SEARCH_POWER_LIMIT = 176
 BURST_LEAD = 1343
 SAT_SPAN_MIN = 128
 EARLY_CLIP_LIMIT = 96
+OVERDRIVE_CLIP_LIMIT = 8
+TARGET_RESET = 144
 
 
 def block_power(energy):
@@ -191,6 +193,24 @@ def burst_gain_log(steps, t0, search_start=None, depth=GAIN_LOG_DEPTH):
     return kept[max(len(kept) - depth, 0):], len(kept) > depth
 
 
+def overdrive_margin(target):
+    """H in whole dB, the distance from AGC_CFG.TARGET to a block power of 176. It is
+    negative for a TARGET above 176."""
+    return (3 * (SEARCH_POWER_LIMIT - int(target)) + 4) // 8
+
+
+def overdrive_boundary(log, target=TARGET_RESET):
+    """(valid, index) of the overdrive boundary of a burst's gain log: the newest step
+    j whose preceding period has D_(j-1) < -H."""
+    log = [(int(i), int(db)) for i, db in log]
+    gains = period_gains(log)
+    margin = overdrive_margin(target)
+    for j in range(len(log), 0, -1):
+        if gains[j - 1] < -margin:
+            return True, log[j - 1][0]
+    return False, 0
+
+
 def at_final_gain(index, step_valid, step_index):
     """Samples of the final gain period, at or after step_index, the last step of the
     burst's gain log, compared modulo 2^32."""
@@ -201,10 +221,12 @@ def at_final_gain(index, step_valid, step_index):
 
 
 def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x4000,
-                dead_shift=4, sat_limit=16, contrast=8, step_valid=False, step_index=0):
+                dead_shift=4, sat_limit=16, contrast=8, step_valid=False, step_index=0,
+                overdrive_valid=False, overdrive_index=0):
     """y_re, y_im, clip: [ant, n] arrays starting at sample index base. mask is the
     search mask. Clips from the recorded gain step on count against the rate of
-    SAT_LIMIT, and those before it against EARLY_CLIP_LIMIT."""
+    SAT_LIMIT, those before it against EARLY_CLIP_LIMIT, and those before the
+    overdrive boundary against OVERDRIVE_CLIP_LIMIT."""
     centre = t0 - 1023
     best = None
     sum_num = 0
@@ -229,8 +251,12 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
     energy = [0] * nm.NUM_ANT
     clips = [0] * nm.NUM_ANT
     early_clips = [0] * nm.NUM_ANT
+    overdrive_clips = [0] * nm.NUM_ANT
     span = np.arange(d + 1, d + 1024)
     final = at_final_gain(span, step_valid, step_index)
+    overdriven = np.zeros(span.shape, dtype=bool)
+    if overdrive_valid:
+        overdriven = ~in_period_after(span, overdrive_index)
     rate_span = max(int(np.sum(final)), SAT_SPAN_MIN)
     sums = {}
     for a in range(nm.NUM_ANT):
@@ -243,12 +269,14 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
         flags = clip[a, local + 1:local + 1024]
         clips[a] = min(int(np.sum(flags & final)), 1023)
         early_clips[a] = int(np.sum(flags & ~final))
+        overdrive_clips[a] = int(np.sum(flags & overdriven))
     metric = 0 if den == 0 else min((num << 16) // den, 0xFFFF)
     saturated = 0
     for a in range(nm.NUM_ANT):
         late = clips[a] * 1023 > sat_limit * rate_span
         early = early_clips[a] > EARLY_CLIP_LIMIT
-        if (mask >> a) & 1 and (late or early):
+        overdrive = overdrive_clips[a] > OVERDRIVE_CLIP_LIMIT
+        if (mask >> a) & 1 and (late or early or overdrive):
             saturated |= 1 << a
     reference = max([energy[a] for a in range(nm.NUM_ANT)
                      if (mask >> a) & 1 and not (saturated >> a) & 1] + [0])
@@ -283,6 +311,7 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
         "energy": energy,
         "clip_count": clips,
         "early_clip_count": early_clips,
+        "overdrive_clip_count": overdrive_clips,
         "rate_span": rate_span,
         "dead_mask": dead,
         "sat_mask": saturated,
