@@ -201,12 +201,13 @@ def search_mask(energy, ant_mask, t0, holdoff):
 
 
 def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit=16,
-                clip=None, contrast=8, final_from=None, early_clip=None):
+                clip=None, contrast=8, final_from=None, early_clip=None, overdrive_from=None):
     """mask is the search mask. The winner passes on M, on its contrast against the
     window and on a non-empty burst mask. final_from is the first sample at the
     burst's final gain. The saturation limit is a rate over the span samples from it
     on (at least 128 of them), and the clips of early_clip (clip when not given)
-    before it count against bt.EARLY_CLIP_LIMIT."""
+    before it count against bt.EARLY_CLIP_LIMIT. Those before overdrive_from, the
+    overdrive boundary, count against bt.OVERDRIVE_CLIP_LIMIT."""
     candidates, metric, p1, p2, r = fine_metric(y, mask, t0, search_win)
     best = int(np.argmax(metric))
     d = int(candidates[best])
@@ -222,13 +223,18 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     first = d + 1 if final_from is None else min(max(d + 1, final_from), d + 1024)
     rate_span = max(d + 1024 - first, bt.SAT_SPAN_MIN)
     early_clip = clip if early_clip is None else early_clip
+    boundary = d + 1 if overdrive_from is None else min(max(d + 1, overdrive_from), d + 1024)
     saturated = []
+    overdrive_clips = []
     for a in range(nm.NUM_ANT):
         late = clip is not None and \
             int(np.sum(clip[a, first:d + 1024])) * 1023 > sat_limit * rate_span
         early = early_clip is not None and \
             int(np.sum(early_clip[a, d + 1:first])) > bt.EARLY_CLIP_LIMIT
-        saturated.append(in_mask[a] and (late or early))
+        overdrive_clips.append(0 if early_clip is None else
+                               int(np.sum(early_clip[a, d + 1:boundary])))
+        overdrive = overdrive_clips[a] > bt.OVERDRIVE_CLIP_LIMIT
+        saturated.append(in_mask[a] and (late or early or overdrive))
     healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
     reference = max(healthy) if healthy else 0.0
     burst_mask = 0
@@ -250,7 +256,8 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
             "metric_pass": bool(metric[best] >= thresh), "contrast_pass": bool(contrast_pass),
             "pass": bool(metric[best] >= thresh) and bool(contrast_pass) and burst_mask != 0,
             "search_mask": mask, "burst_mask": burst_mask, "dead_mask": dead_mask,
-            "sat_mask": sat_mask, "metric_curve": metric,
+            "sat_mask": sat_mask, "overdrive_clip_count": overdrive_clips,
+            "metric_curve": metric,
             "candidates": candidates}
 
 
@@ -622,6 +629,26 @@ def final_gain_start(gain, t0, cfg):
     return int(changes[-1]) + 1 if changes.size else 0
 
 
+def overdrive_start(gain, t0, cfg):
+    """Overdrive boundary of the burst whose peak is at t0, from the gain word of
+    every sample: the first sample at the new gain of the newest step of the burst's
+    span whose earlier gain lay more than H dB above the frozen one, or None. Each
+    step is the change of the word, saturated to -32..31 before the sum."""
+    final_from = final_gain_start(gain, t0, cfg)
+    if not final_from:
+        return None
+    target = cfg.get("AGC_CFG", {}).get("TARGET", bt.TARGET_RESET)
+    margin = (3 * (bt.SEARCH_POWER_LIMIT - int(target)) + 4) // 8
+    changes = [i for i in range(max(t0 - bt.BURST_LEAD, 1), final_from + 1)
+               if gain[i] != gain[i - 1]][-bt.GAIN_LOG_DEPTH:]
+    total = 0
+    for i in reversed(changes):
+        total += min(max(int(gain[i]) - int(gain[i - 1]), -32), 31)
+        if min(max(total, -32), 31) < -margin:
+            return i
+    return None
+
+
 def listen_inputs(y, clip, cfg, history_start, stop, replay=None, capture_start=None):
     """Current and delayed samples of the listen antenna's pairs, both I/Q corrected,
     and the clip flag of each pair's delayed raw sample at the index of its current
@@ -705,7 +732,8 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
         sync = fine_search(samples, mask, t0, rx_cfg["SEARCH_WIN"],
                            fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
                            fine_cfg["SAT_LIMIT"], clip, acq_tune(cfg)["CONTRAST"],
-                           final_gain_start(gain, t0, cfg), listen_clip)
+                           final_gain_start(gain, t0, cfg), listen_clip,
+                           overdrive_start(gain, t0, cfg))
         if sync["pass"]:
             sync["t0"] = t0
             sync["front"] = front
