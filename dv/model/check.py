@@ -1639,7 +1639,8 @@ class Checker:
             sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
                                   fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
                                   fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"],
-                                  rf.final_gain_start(rec["gain"], t0, registers))
+                                  rf.final_gain_start(rec["gain"], t0, registers),
+                                  overdrive_from=rf.overdrive_start(rec["gain"], t0, registers))
             found.append({"t0": t0 + base, "metric": float(metric), "pass": sync["pass"],
                           "candidate": candidate + base})
         return found
@@ -1993,14 +1994,19 @@ class Checker:
                     rec["raw_re"][a], rec["raw_im"][a], dc, rg.signed(corr["GAIN"], 16),
                     rg.signed(corr["PHASE"], 16), index=rec["sample"], log=log,
                     dc_scaled=scaled)
+            boundary = bt.overdrive_boundary(log, registers["AGC_CFG"]["TARGET"])
             model = bt.fine_search(y_re, y_im, clip, 0, t0, rx_cfg["SEARCH_WIN"],
                                    request["ant_mask"], fine_cfg["THRESH"],
                                    fine_cfg["DEAD_SHIFT"], fine_cfg["SAT_LIMIT"],
                                    rf.acq_tune(registers)["CONTRAST"], bool(log),
-                                   log[-1][0] if log else 0)
+                                   log[-1][0] if log else 0, *boundary)
             steps = ", ".join(f"{i} ({db:+d})" for i, db in log)
             print(f"INFO {name}: T0 {t0}, gain log {steps or 'empty'}, model timing "
-                  f"{model['timing_index']}, status timing {status['timing_index']}")
+                  f"{model['timing_index']}, status timing {status['timing_index']}, "
+                  f"clips {model['clip_count']}, early {model['early_clip_count']}, "
+                  f"overdrive {model['overdrive_clip_count']} before "
+                  f"{boundary[1] if boundary[0] else 'no boundary'}, "
+                  f"sat mask {model['sat_mask']:x}")
             expected = model["metric_peak"]
             error = (status["metric_peak"] - expected) / max(expected, 1)
             self.result(f"{name} METRIC_PEAK", abs(error) <= metric_tol,
