@@ -885,6 +885,188 @@ def test_early_clips():
            f"{None if cool is None else hex(cool['burst_mask'])}")
 
 
+def test_overdrive_rule():
+    # H from TARGET, (3 (176 - TARGET) + 4) / 8 rounded down
+    margins = {target: bt.overdrive_margin(target) for target in (0, 92, 93, 144, 147, 176,
+                                                                   177, 178, 200, 255)}
+    result("overdrive margin H", margins == {0: 66, 92: 32, 93: 31, 144: 12, 147: 11,
+                                             176: 0, 177: 0, 178: -1, 200: -9, 255: -30},
+           f"{margins}")
+
+    # Boundary of a log: (log, TARGET, expected)
+    attack = [(1000, -32), (1100, 4)]
+    mild = [(1000, -6), (1100, -4)]
+    cases = [("attack then a small step up", attack, 144, (True, 1000)),
+             ("mild steps", mild, 144, (False, 0)),
+             ("mild steps at TARGET 176", mild, 176, (True, 1100)),
+             ("mild steps at TARGET 200", mild, 200, (True, 1100)),
+             ("D exactly -H", [(1000, -12), (1100, 0)], 144, (False, 0)),
+             ("D one below -H", [(1000, -13)], 144, (True, 1000)),
+             ("step up 8 at TARGET 200", [(1000, 8)], 200, (True, 1000)),
+             ("step up 9 at TARGET 200", [(1000, 9)], 200, (False, 0)),
+             ("step up 5 at TARGET 176", [(1000, 5)], 176, (False, 0)),
+             ("full attack at TARGET 92", [(1000, -32)], 92, (False, 0)),
+             ("two attacks at TARGET 92", [(1000, -32), (1100, -32)], 92, (False, 0)),
+             ("full attack at TARGET 60", [(1000, -32)], 60, (False, 0)),
+             ("full attack at TARGET 93", [(1000, -32)], 93, (True, 1000)),
+             ("newest of two", [(1000, -32), (1100, -32), (1200, 20)], 147, (True, 1100)),
+             ("older one when the newer is at -H", [(1000, -32), (1100, -32), (1200, 20)],
+              144, (True, 1000)),
+             ("mild period before the overdriven one", [(1000, 30), (1100, -32)], 144,
+              (True, 1100)),
+             ("sums saturated once", [(1000, -32), (1100, -32), (1200, 31), (1300, 31)], 144,
+              (False, 0)),
+             ("across the wrap", [(2 ** 32 - 10, -32), (5, 3)], 144, (True, 2 ** 32 - 10)),
+             ("empty log", [], 255, (False, 0))]
+    for name, log, target, expected in cases:
+        seen = bt.overdrive_boundary(log, target)
+        result(f"overdrive boundary, {name}", seen == expected, f"{seen} against {expected}")
+
+    # Float boundary from the gain words: attack -32 then +3 before T0
+    cfg = registers()
+    t0 = 6000
+    gain = np.full(9000, 64)
+    gain[5000:] = 32
+    gain[5300:] = 35
+    late = gain.copy()
+    late[t0 + 200:] = 20
+    old = np.full(9000, 64)
+    old[t0 - 1400:] = 40
+    old[t0 - 500:] = 38
+    swing = np.full(9000, 100)
+    swing[5000:] = 60
+    swing[5300:] = 70
+    ramp = np.full(9000, 100)
+    for index, word in ((4800, 68), (5000, 36), (5200, 67), (5400, 98)):
+        ramp[index:] = word
+
+    def target(value):
+        return dict(cfg, AGC_CFG=dict(cfg["AGC_CFG"], TARGET=value))
+
+    cases = [("attack at the reset TARGET", gain, cfg, 5000),
+             ("attack at TARGET 92", gain, target(92), None),
+             ("step after the freeze left out", late, cfg, 5000),
+             ("step before T0 - 1343 left out", old, cfg, None),
+             ("small step at TARGET 176", old, target(176), t0 - 500),
+             ("no step", np.full(9000, 64), cfg, None),
+             ("steps saturated one by one, TARGET 110", swing, target(110), None),
+             ("steps saturated one by one, TARGET 120", swing, target(120), 5000),
+             ("sums saturated once", ramp, cfg, None)]
+    for name, words, settings, expected in cases:
+        seen = rf.overdrive_start(words, t0, settings)
+        result(f"float overdrive boundary, {name}", seen == expected,
+               f"{seen} against {expected}")
+
+
+def test_overdrive_clips():
+    limit = bt.OVERDRIVE_CLIP_LIMIT
+    re, im, truth = received(base_case(), seed=7)
+    t0 = truth[0]["t0"]
+    base = t0 - 2200
+    cond = [bt.condition(re[a, base:], im[a, base:], (0, 0)) for a in range(nm.NUM_ANT)]
+    cond_re = np.array([c[0] for c in cond])
+    cond_im = np.array([c[1] for c in cond])
+    y = (re + 1j * im).astype(complex)
+    d = bt.fine_search(cond_re, cond_im, np.zeros(cond_re.shape, dtype=bool), base,
+                       t0)["timing_index"]
+    boundary = d + 301
+    step = d + 501
+
+    def flags(ants, samples):
+        clip = np.zeros(re.shape, dtype=bool)
+        for a in ants:
+            clip[a, list(samples)] = True
+        return clip
+
+    # Name, clipped samples of antenna 1, boundary or None, overdrive count, early
+    # count, saturated. The final gain starts at step unless the boundary lies after
+    # the span, and SAT_LIMIT 1023 keeps the rate test out of the way.
+    cases = [("8 before the boundary", range(boundary - 8, boundary), boundary, 8, 8, False),
+             ("9 before the boundary", range(boundary - 9, boundary), boundary, 9, 9, True),
+             ("9 with the last at the boundary", range(boundary - 8, boundary + 1), boundary,
+              8, 9, False),
+             ("9 from the first span sample", range(d + 1, d + 10), boundary, 9, 9, True),
+             ("9 at and before the winner", range(d - 8, d + 1), boundary, 0, 0, False),
+             ("90 between the boundary and the final gain", range(boundary, boundary + 90),
+              boundary, 0, 90, False),
+             ("9 with no boundary", range(boundary - 9, boundary), None, 0, 9, False),
+             ("9 late in the span, boundary after it", range(d + 1015, d + 1024), d + 1100,
+              9, 9, True),
+             ("9 before a boundary at the final step", range(step - 9, step), step, 9, 9,
+              True)]
+    for name, samples, edge, count, early, sat in cases:
+        clip = flags([1], samples)
+        final = d + 1100 if edge == d + 1100 else step
+        exact = bt.fine_search(cond_re, cond_im, clip[:, base:], base, t0, sat_limit=1023,
+                               step_valid=True, step_index=final,
+                               overdrive_valid=edge is not None,
+                               overdrive_index=0 if edge is None else edge)
+        loose = rf.fine_search(y, 0xF, t0, sat_limit=1023, clip=clip, final_from=final,
+                               overdrive_from=edge)
+        mask = 0xD if sat else 0xF
+        result(f"overdrive clips, {name}",
+               exact["timing_index"] == d and exact["overdrive_clip_count"][1] == count and
+               exact["early_clip_count"][1] == early and
+               exact["sat_mask"] == (0x2 if sat else 0) and exact["burst_mask"] == mask and
+               exact["pass"] and loose["timing_index"] == d and
+               loose["overdrive_clip_count"][1] == count and loose["burst_mask"] == mask and
+               loose["pass"],
+               f"overdrive count {exact['overdrive_clip_count'][1]}, float "
+               f"{loose['overdrive_clip_count'][1]}, against {count}, early "
+               f"{exact['early_clip_count'][1]}, burst mask {exact['burst_mask']:x}, float "
+               f"{loose['burst_mask']:x}, expected {mask:x}")
+
+    # Samples of a mild period before the overdriven one count
+    clip = flags([2], range(d + 50, d + 59))
+    exact = bt.fine_search(cond_re, cond_im, clip[:, base:], base, t0, sat_limit=1023,
+                           step_valid=True, step_index=step, overdrive_valid=True,
+                           overdrive_index=boundary)
+    result("overdrive clips of a milder earlier period count",
+           exact["overdrive_clip_count"] == [0, 0, 9, 0] and exact["sat_mask"] == 0x4,
+           f"counts {exact['overdrive_clip_count']}, sat {exact['sat_mask']:x}")
+
+    # Span across 2^32, boundary 101 samples after the wrap
+    shift = 2 ** 32 - (d + 200)
+    wrapped = boundary + shift - 2 ** 32
+    for name, samples, edge, count in (("straddling 2^32", range(d + 195, d + 204), wrapped, 9),
+                                       ("at the wrapped boundary", range(boundary - 8,
+                                                                         boundary + 1),
+                                        wrapped, 8),
+                                       ("boundary given unwrapped", range(d + 195, d + 204),
+                                        boundary + shift, 9)):
+        clip = flags([3], samples)
+        exact = bt.fine_search(cond_re, cond_im, clip[:, base:], base + shift, t0 + shift,
+                               sat_limit=1023, step_valid=True,
+                               step_index=(step + shift) % 2 ** 32, overdrive_valid=True,
+                               overdrive_index=edge)
+        sat = 0x8 if count > limit else 0
+        result(f"overdrive clips modulo 2^32, {name}",
+               exact["timing_index"] == d + shift and
+               exact["overdrive_clip_count"] == [0, 0, 0, count] and exact["sat_mask"] == sat,
+               f"boundary {edge}, counts {exact['overdrive_clip_count']}, sat "
+               f"{exact['sat_mask']:x}")
+
+    # Whole float acquisition: an attack of -24 dB 200 samples before the final gain
+    gain = np.full(re.shape[1], 64)
+    gain[boundary:] = 40
+    gain[step:] = 43
+    cfg = registers()
+    every = range(nm.NUM_ANT)
+    hot = rf.acquire(y, flags(every, range(boundary - 9, boundary)), 3000, 2048, cfg,
+                     gain=gain)
+    cool = rf.acquire(y, flags(every, range(boundary - 8, boundary)), 3000, 2048, cfg,
+                      gain=gain)
+    calm = rf.acquire(y, flags(every, range(boundary - 9, boundary)), 3000, 2048,
+                      dict(cfg, AGC_CFG=dict(cfg["AGC_CFG"], TARGET=92)), gain=gain)
+    result("float acquisition drops a burst overdriven on every antenna",
+           hot is None and cool is not None and cool["burst_mask"] == 0xF and
+           cool["overdrive_clip_count"] == [8] * 4 and calm is not None and
+           calm["burst_mask"] == 0xF,
+           f"9 clips {hot is not None}, 8 clips "
+           f"{None if cool is None else hex(cool['burst_mask'])}, 9 clips at TARGET 92 "
+           f"{None if calm is None else hex(calm['burst_mask'])}")
+
+
 # -----------------------------------------------------------------------------
 # Bit-true models
 # -----------------------------------------------------------------------------
@@ -1680,6 +1862,8 @@ def main():
         test_contrast()
         test_exclusion()
         test_early_clips()
+        test_overdrive_rule()
+        test_overdrive_clips()
         test_chain(workdir)
         test_fft_check(workdir)
         test_reset_records(workdir)
