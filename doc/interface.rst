@@ -740,10 +740,10 @@ and ``TARGET`` is the field of ``AGC_CFG`` in the shadow copy of the job.
 boundary when ``(t - i_j) mod 2^32 >= 2^31``. Every clip before the
 boundary counts, those of milder periods before it included. A burst whose
 log has no such step has no boundary, and the test never holds. Because
-``D`` lies in -32..31, no step qualifies when ``TARGET`` is 92 or lower,
-and for a ``TARGET`` above 176 ``H`` is negative, so that periods up to
-``-H`` dB below the final gain also qualify. The limit of 8 is fixed, with
-no register field.
+``D`` lies in -32..31, no step qualifies when ``TARGET`` is 92 or lower.
+For a ``TARGET`` of 178 or more ``H`` is negative, so that periods less
+than ``-H`` dB below the final gain also qualify. The limit of 8 is
+fixed, with no register field.
 
 Clipped samples in the training symbol keep little of their energy, and a
 training symbol so weakened can mislead the integer-offset search
@@ -1240,8 +1240,9 @@ Fields not listed read as zero and ignore writes.
      - 29:20
      - ``SAT_LIMIT``
      - 16
-     - Antenna is saturated when its clip count over the training symbol
-       exceeds this (section 3.6)
+     - Limit of the rate test of antenna saturation, in clipped samples
+       per 1,023 samples of the training symbol taken at the final gain.
+       The other two saturation tests have fixed limits (section 3.6)
    * - ``AGC_CFG``
      - 0
      - ``EN``
@@ -1263,7 +1264,9 @@ Fields not listed read as zero and ignore writes.
      - 23:16
      - ``TARGET``
      - 144
-     - Target of log2 mean power of raw samples, 2^-3 per LSB
+     - Target of log2 mean power of raw samples, 2^-3 per LSB. It also
+       sets ``H``, which places the overdrive boundary of the saturation
+       tests (section 3.6)
    * - ``AGC_CFG``
      - 27:24
      - ``MAX_STEP``
@@ -1882,12 +1885,15 @@ any other sample of its period, keeping the bent phase and the reduced
 magnitude of its clipping, and its clip flag is passed on unchanged. A
 burst far above the listening level clips on every antenna until the attack
 step. The clipped samples before the step enter the listen detector and
-the fine sums (P1, P2 and R) as they are. An antenna with more than 96
-clipped samples in the span ``d^ + 1 .. d^ + 1023`` before the final gain
-is saturated (section 3.6), because the integer offset found from such a
-training symbol can be wrong. A burst whose attack step falls that far
-inside its training symbol therefore loses every antenna. It raises
-``ALL_EXCLUDED`` and ``ERROR``, and the detection is a false alarm.
+the fine sums (P1, P2 and R) as they are. An antenna is saturated when more
+than 8 samples of the span ``d^ + 1 .. d^ + 1023`` clipped before the
+overdrive boundary, or more than 96 before the final gain (section 3.6),
+because the integer offset found from such a training symbol can be wrong.
+The samples before the attack step of such a burst were taken more than
+``H`` dB above the final gain, so the boundary lies at or after that step.
+A burst whose attack step falls more than about 8 samples inside its
+training symbol therefore loses every antenna. It raises ``ALL_EXCLUDED``
+and ``ERROR``, and the detection is a false alarm.
 
 7.4 Gain-step settings
 ----------------------
@@ -1942,22 +1948,23 @@ Levels are in dB above the listening level, and each figure comes from
      - Levels acquired and decoded
      - Levels that fail
    * - Reset values
-     - 0, 2, 20, 30, 34, 36, 38, 45, 50, 55, 65, 80 and 85 dB, and full
-       scale at gain word 0, which need a third and a fourth attack step
-     - None of the levels of the cases
+     - 0, 2, 20, 30, 34, 36, 38, 45, 50, 55, 65, 80 and 85 dB, the last
+       with a third attack step
+     - Full scale at gain word 0, expected to be lost
    * - ``MAX_STEP`` = 4
      - 0, 18, 20, 30, 38, 45, 50, 55, 65, 70 and 80 dB. Two or more steps
        fall inside the training symbol at 20, 55 and 80 dB
-     - Full scale at gain word 0, detected with an integer offset of 3
-       against 0, because the training symbol clips until the last attack
-       step, on 54 to 56 samples per antenna before the final gain, fewer
-       than the early test of section 3.6 rejects
+     - Full scale at gain word 0, expected to be lost
 
-At the reset settings every level of the cases up to full scale at gain
-word 0 is acquired and decoded, on a cyclic prefix that clips until the
-last attack step. A burst at the top of the
-deadband, 2 dB above ``TARGET``, clips at a few peaks and is decoded within
-the target (``make case-level_reset_02``).
+A burst at full scale at gain word 0 takes its fourth attack step, to gain
+word 0, inside the training symbol, and every antenna clips up to that
+step, on 70 to 72 samples of the span at the reset settings and on 54 to
+56 at ``MAX_STEP`` = 4 (``make case-level_reset_fs`` and
+``case-level_step4_fs``). That step is the overdrive boundary, so every
+antenna is expected to fail the third test of section 3.6. The detection
+is then a false alarm with ``ALL_EXCLUDED``, and the burst is lost. A
+burst at the top of the deadband, 2 dB above ``TARGET``, clips at a few
+peaks and is decoded within the target (``make case-level_reset_02``).
 
 The figures hold for one seed and one channel, with the cyclic prefix in
 LISTEN. Where the steps fall depends on the timing of the AGC blocks
@@ -1975,21 +1982,22 @@ searched the gain cannot move, so a burst far above the listening level
 whose cyclic prefix begins during that search takes its attack step inside
 its training symbol once the search has failed. It is detected on its
 clipped cyclic prefix, and its training symbol is clipped up to the step.
-When the step comes more than about 96 samples into the training symbol,
+When the step comes more than about 8 samples into the training symbol,
 the detection is a false alarm (section 3.6) and the job ends with
 ``JOB_TIMEOUT`` unless a later detection passes. At the reset settings a
-burst 30 dB above the listening level was received when its prefix began
-732 samples or more after the false alarm's detection, with the step up to
-12 samples into the training symbol, and lost when its prefix began 632
-samples or less after it, with the step 112 samples or more into the
-training symbol (``make case-limit_search_strong``). The freeze also lasts
-until 256 samples after an accepted burst, so a burst whose cyclic prefix
-starts right after a much stronger or weaker one takes its gain steps
-inside its training symbol. All of them are in the burst's gain log (section 7.1). A
-256QAM burst at the listening level right after one 30 dB above it took
-four steps there and decoded at -31.18 dB of EVM against -31.58 dB for the
-float model, and a burst 38 dB above one at the listening level was not
-detected (``make case-limit_strong_neighbour``).
+burst 30 dB above the listening level was received when its step fell
+before its training symbol, and lost when its prefix began 632 samples or
+less after the false alarm's detection, with the step 112 samples or more
+into the training symbol (``make case-limit_search_strong``). The burst
+whose prefix begins 732 samples after the detection takes its step 12
+samples into the training symbol, and is expected to be lost as well. The
+freeze also lasts until 256 samples after an accepted burst, so a burst
+whose cyclic prefix starts right after a much stronger or weaker one takes
+its gain steps inside its training symbol. All of them are in the burst's
+gain log (section 7.1). A 256QAM burst at the listening level right after
+one 30 dB above it took four steps there and decoded at -31.18 dB of EVM
+against -31.58 dB for the float model, and a burst 38 dB above one at the
+listening level was not detected (``make case-limit_strong_neighbour``).
 
 7.5 Listen-antenna fault
 ------------------------
