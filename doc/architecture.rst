@@ -468,12 +468,24 @@ gain. An antenna that clips only while the burst is present is caught. The
 floor of 128 keeps a few clips just after a late step from excluding an
 antenna on their own. An antenna is also saturated when more than 96
 samples of ``d^ + 1 .. d^ + 1023`` taken before the final gain clipped
-(``early_count > 96``). A strong burst whose attack step falls more than
-about 96 samples into the span therefore loses every antenna and is a
-false alarm, because the integer offset of such a training symbol is often
-wrong (section 9.5.5). A step after ``d^ + 1023`` leaves no sample at the
-final gain, and the whole span then counts as early. An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the
-largest ``R`` of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
+(``early_count > 96``). A step after ``d^ + 1023`` leaves no sample at the
+final gain, and the whole span then counts as early. An antenna is
+saturated as well when more than 8 samples of the span taken before the
+overdrive boundary clipped. The boundary is the newest step of the burst's
+gain log whose preceding period lay more than ``H`` dB above the final
+gain, with ``H`` set by ``TARGET`` (interface specification, section 3.6).
+The sequencer derives it from the latched log and the shadow ``TARGET``
+and passes it in the request (``overdrive_valid``, ``overdrive_index``). A
+sample ``t`` lies before it when ``overdrive_valid`` is set and ``(t -
+overdrive_index) mod 2^32 >= 2^31``. A burst far above the listening level
+clips on nearly every sample before its attack step. Those samples were
+taken more than ``H`` dB above the final gain, so the boundary lies at or
+after that step, and a burst whose attack step falls more than about 8
+samples into the span loses every antenna and is a false alarm. The
+integer offset of such a training symbol is often wrong (section 9.5.5).
+
+An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
+of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
 index of the most significant one of the largest ``R_a`` of the burst mask
 (the search mask less the dead and saturated antennas). It is 0 for ``b <=
 22`` and ``min(10, (b - 21) >> 1)`` otherwise, and 0 when the burst mask is
@@ -1530,12 +1542,13 @@ A sample that clipped before a step is scaled like any other of its
 period, so its components end near ``2048 x 16 x G(s) / 2^14`` with the
 phase bent by clipping each component on its own, and its clip flag is
 passed on unchanged. The fine engine uses these samples in its sums, and
-an antenna with more than 96 such clips among ``d^ + 1 .. d^ + 1023`` is
-saturated (section 9.5.5). Clipped samples before ``d^ + 1`` count in no test, and
-the symbol reader passes those of its window to the FFT of the training
-symbol, from which the least-squares estimate is formed. Every step inside the burst's span is in
-the log (section 9.17.4), so a sample before an earlier step is brought to
-the final gain like the others.
+an antenna with more than 8 such clips among ``d^ + 1 .. d^ + 1023``
+before the overdrive boundary, or more than 96 before the final gain, is
+saturated (section 5.5). Clipped samples before ``d^ + 1`` count in no
+test, and the symbol reader passes those of its window to the FFT of the
+training symbol, from which the least-squares estimate is formed. Every
+step inside the burst's span is in the log (section 9.17.4), so a sample
+before an earlier step is brought to the final gain like the others.
 
 9.4 Listen detector
 -------------------
@@ -1873,10 +1886,11 @@ The response fields are formed as listed below.
      - Clipped samples at the final gain among ``d + 1 .. d + 1023``, 0
        outside the mask
    * - ``sat_mask``
-     - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)`` or ``early_count >
-       96``, antennas of the mask only, with ``n`` the span samples at the
-       final gain and ``early_count`` the clipped span samples before it
-       (section 5.5)
+     - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)``, ``early_count >
+       96``, or more than 8 clipped span samples before the overdrive
+       boundary, antennas of the mask only, with ``n`` the span samples at
+       the final gain and ``early_count`` the clipped span samples before
+       it (section 5.5)
    * - ``lost``
      - Any response of the search flagged lost by the capture buffer
    * - ``dead_mask``
@@ -1923,18 +1937,22 @@ next to the count. The result module compares it with ``clip_count x
 early flag. The unit test checks both counts against a reference that sums
 the clip flags over exactly these samples.
 
-The early limit of 96 has no register field. It lies above the largest
-early count of an antenna among the bursts that the level and clip cases
-of the verification specification decode right, 91 in
+The limits of 96 and 8 have no register field. The early limit lies above
+the largest early count of an antenna among the bursts that the level and
+clip cases of the verification specification decode right, 91 in
 ``case-level_step4_80``, and below the 557 to 715 of the bursts that
-``case-clip_training_after_alarm`` sends behind a false alarm. A
-float-model run measured what the limit leaves. The run placed 2,400
-bursts 20 to 40 dB above ``TARGET`` at 30 dB SNR, on flat channels and on
-the four-antenna multipath model, with carrier offsets drawn in -15..15
-spacings and a 32 dB attack step from 300 samples before to 1,000 samples
-into the training symbol, followed by the loop's later steps. The table
-below gives the share of wrong integer offsets by the largest early count
-of the burst's antennas, with every antenna kept.
+``case-clip_training_after_alarm`` sends behind a false alarm. The limit of
+8 counts the clips before the overdrive boundary, because a few clipped
+samples taken more than ``H`` dB above the final gain already bend the
+training symbol (interface specification, section 3.6).
+
+A float-model run, ``make clip-scan``, measures what the three tests leave.
+It places 2,400 bursts 20 to 40 dB above ``TARGET`` at 30 dB SNR, on flat
+channels and on the four-antenna multipath model, with carrier offsets
+drawn in -15..15 spacings and a 32 dB attack step from 300 samples before
+to 1,000 samples into the training symbol, followed by the loop's later
+steps. The table below gives the share of wrong integer offsets by the
+largest early count of the burst's antennas, with every antenna kept.
 
 .. list-table::
    :header-rows: 1
@@ -1962,12 +1980,12 @@ of the burst's antennas, with every antenna kept.
      - 175 of 248
      - 188 of 247
 
-Neither a lower count nor a share of the early samples separates the wrong
-offsets from the right ones. With the limit of 96 and the antennas above it
-left out, 436 of the bursts whose attack step fell inside the span were
-lost on flat channels and 412 in multipath. Of those received, 15 of 564 on
-flat channels (2.7 %) and 105 of 588 in multipath (17.9 %) still had a
-total offset more than 0.05 spacings from the truth, 118 of them by whole
+The early count alone does not separate the wrong offsets from the right
+ones. With the three tests applied and the saturated antennas left out,
+436 of the bursts whose attack step fell inside the span were lost on flat
+channels and 412 in multipath. Of those received, 15 of 564 on flat
+channels (2.7 %) and 105 of 588 in multipath (17.9 %) still had a total
+offset more than 0.05 spacings from the truth, 118 of them by whole
 spacings. The clipping causes these errors, not the gain step. With the
 12-bit saturation removed and the same steps, the same bursts gave 0 and 6
 such errors, and with the clipped samples before the final gain set to
@@ -1977,8 +1995,7 @@ integer-offset metric (interface specification, section 3.5). The charge
 on empty subcarriers is not the cause, because the search with
 ``IFO_CHARGE`` 0 gave 73 and 256. Clipped samples among the ``BACKOFF``
 samples before ``d^``, which the FFT of the training symbol takes in,
-count in neither test and can move the offset in the same way. The script
-of the run is not part of the project.
+count in none of the tests and can move the offset in the same way.
 
 The masks are formed in three register stages once the clip counts are
 known. ``R_ref`` is also the largest ``R`` of the burst mask, because the
@@ -1988,8 +2005,9 @@ without a second maximum.
 P1, R and P2, and with them the winner, the metric and the contrast test,
 are formed from every sample of their spans as the conditioning delivers
 it, the clipped samples before the step included, scaled by ``G(step_db)``
-(section 9.3). An antenna with such a clip in the span is saturated, so it
-sets no reference of the dead test and stays out of the fractional offset.
+(section 9.3). An antenna that clipped there beyond the limits of section
+5.5 is saturated, so it sets no reference of the dead test and stays out
+of the fractional offset.
 An antenna whose channel is much weaker than the others can stay below the
 clip level before the step, and the burst is then received on that antenna
 alone.
