@@ -54,6 +54,7 @@ help:
 	@echo "coverage  line and branch coverage of the RTL"
 	@echo "level-sweep  gain steps in the burst over level and MAX_STEP"
 	@echo "level-report  gain steps, listen peak and EVM of the level cases"
+	@echo "clip-scan  float-model offsets after attack steps, by saturation test"
 	@echo "formal  proofs of the queue, stream and slot properties"
 	@echo "unit-NAME, case-NAME  one test"
 
@@ -196,6 +197,16 @@ test-stats-ifodc-long: $(addprefix case-,$(IFODC_LONG_CASES))
 stats-ifo-charge: | $(RESULTS)
 	$(PYTHON) dv/model/ifo_charge.py --ifo-range 16 | tee $(BUILD)/ifo_charge_16.log
 	$(PYTHON) dv/model/ifo_charge.py --ifo-range 512 | tee $(BUILD)/ifo_charge_512.log
+
+# Float-model offsets after attack steps inside the training symbol, with and
+# without the third saturation test. CLIP_SCAN_ARGS takes --bursts.
+CLIP_SCAN_ARGS ?=
+
+.PHONY: clip-scan
+clip-scan: | $(BUILD)
+	$(PYTHON) dv/model/clip_scan.py --output $(BUILD)/clip_scan $(CLIP_SCAN_ARGS) \
+	  > $(BUILD)/clip_scan.log 2>&1 || { cat $(BUILD)/clip_scan.log; exit 1; }
+	@cat $(BUILD)/clip_scan.log
 
 test-model: | $(RESULTS)
 	@if [ -f dv/model/test_model.py ]; then \

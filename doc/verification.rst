@@ -335,6 +335,9 @@ below.
        chain on recorded samples, outside CI
    * - ``ifo_charge.py``
      - Integer-offset errors of the float model for every charge weight
+   * - ``clip_scan.py``
+     - Integer-offset errors of the float model after attack steps inside
+       the training symbol, with and without the third saturation test
    * - ``synthetic.py``
      - Model-made records, used only by the self-test
    * - ``test_model.py``
@@ -2872,6 +2875,36 @@ model took an integer offset of 2 instead of 0, so the case keeps the
 attack early enough for the burst to be received. On the single-step design
 the burst was acquired with every antenna and decoded at -11.47 dB, and
 the case fails there on its EVM and on the ``SYNC_GAIN`` read.
+
+``make clip-scan`` (``dv/model/clip_scan.py``) measures on the float model
+alone how many wrong offsets the saturation tests of the interface
+specification (section 3.6) leave after such attack steps. Its 2,400
+bursts lie 20 to 40 dB above ``TARGET`` at 30 dB SNR, alternately on a flat
+channel with a complex Gaussian gain per antenna and on ``multipath4``,
+with ``eps`` uniform in -15..15 spacings. The gain is held before the
+burst, as by the search of a false alarm, and a 32 dB attack step is placed
+from 300 samples before to 1,000 samples after the first sample of the
+training symbol's FFT window. The loop's later steps follow from 64-sample
+blocks of the listen antenna at the reset ``AGC_CFG`` and ``AGC_LIMITS``,
+up to the freeze at the float listen detector's candidate. The samples are
+clipped at 12 bits and brought to the final gain, and the search mask, the
+fine search, the applied fraction and the integer-offset search run twice,
+once with all three saturation tests and once with the first two. A
+received burst is wrong when ``EPS_INT + EPS_APPLIED`` misses ``eps`` by
+more than 0.05 spacings. The target prints the rejected, received and
+wrong bursts by channel, and the wrong offsets by the largest early and
+overdrive clip counts of the burst's antennas and by the height of the
+highest gain period above the final gain among the span's samples. Each
+burst leaves one result line in ``clip_scan/bursts.txt`` in the build
+folder.
+
+The target fails when a burst crashes the model or leaves no whole result
+line, and never on the measured rates. It runs 240 further bursts with the
+attack 40 to 300 samples before the training symbol, so that the span
+holds no sample before the overdrive boundary while the cyclic prefix
+mostly clips, and fails when the third test rejects an antenna of any of
+them. ``CLIP_SCAN_ARGS="--bursts 24000"`` runs a larger scan, and the seed
+is fixed.
 
 ``agc_max_step_zero`` writes ``AGC_CFG`` with ``MAX_STEP`` 15 and 0 and
 reads each back without ``PSLVERR``, since every value of the field is

@@ -1,0 +1,513 @@
+#!/usr/bin/env python3
+# =============================================================================
+# clip_scan.py : offsets left by the saturation tests after attack steps
+# =============================================================================
+
+import argparse
+import multiprocessing
+import os
+import sys
+import time
+import traceback
+
+import numpy as np
+
+import bittrue as bt
+import channel as ch
+import numerology as nm
+import registers as rg
+import rx_float as rf
+import transmitter as tx
+
+CHANNELS      = ("flat", "multipath")
+LEVEL_DB      = (20.0, 40.0)
+SNR_DB        = 30.0
+EPS_LIMIT     = 15.0
+ATTACK_DB     = -32
+ATTACK_SPAN   = (-300, 1000)
+CHECK_SPAN    = (-300, -40)
+ATTACK_POWER  = 180
+DB_PER_UNIT   = 3.01
+LEAD          = nm.PREROLL + 256
+TAIL          = 512
+WRONG_LIMIT   = 0.05
+OVERDRIVE_CLIP_LIMIT = 8
+
+EARLY_BANDS     = ((0, 0), (1, 31), (32, 63), (64, 95), (96, 127), (128, 255), (256, None))
+OVERDRIVE_BANDS = ((0, 0), (1, 8), (9, 31), (32, 95), (96, 255), (256, None))
+HEIGHT_BANDS    = ((None, 0), (1, 12), (13, 24), (25, 32))
+
+FIELDS = ("index", "check", "channel", "level_db", "eps", "attack", "missed", "steps", "t0",
+          "timing", "prefix", "early", "overdrive", "height", "mask_rule", "pass_rule",
+          "total_rule", "mask_basic", "pass_basic", "total_basic")
+SPAN_FIELDS = ("steps", "t0", "timing", "prefix", "early", "overdrive", "height")
+
+
+def reset_config():
+    return {name: {field: value[2] for field, value in rg.FIELDS[name].items()}
+            for name in ("RX_CFG", "LISTEN_CFG", "FINE_CFG", "AGC_CFG", "AGC_LIMITS",
+                         "RX_TUNE", "ACQ_TUNE", "TRACK_CFG")}
+
+
+CONFIG = reset_config()
+
+
+# -----------------------------------------------------------------------------
+# Burst and front end
+# -----------------------------------------------------------------------------
+def channel_taps(rng, kind):
+    """Delays and gains[ant, tap] with unit mean power per antenna."""
+    if kind == "flat":
+        gains = (rng.standard_normal((nm.NUM_ANT, 1))
+                 + 1j * rng.standard_normal((nm.NUM_ANT, 1))) / np.sqrt(2.0)
+        return np.array([0]), gains
+    return ch.channel_taps(rng, {"type": "multipath4"})
+
+
+def antenna_input(rng, kind, level_db, eps):
+    """Burst of one training and one data symbol at the antennas, in raw LSB at the
+    gain before the attack. The burst starts at sample LEAD."""
+    samples, _, _ = tx.make_burst(rng, 0, 1)
+    delays, gains = channel_taps(rng, kind)
+    rms = np.sqrt(2.0 ** (CONFIG["AGC_CFG"]["TARGET"] / 8.0)) * 10.0 ** (level_db / 20.0)
+    length = LEAD + samples.size + int(delays.max()) + TAIL
+    x = np.zeros((nm.NUM_ANT, length), dtype=complex)
+    for a in range(nm.NUM_ANT):
+        for d, g in zip(delays, gains[a]):
+            x[a, LEAD + d:LEAD + d + samples.size] += g * rms * samples
+    x *= np.exp(2j * np.pi * eps * (np.arange(length) - LEAD) / nm.N)[None, :]
+    noise_rms = rms / 10.0 ** (SNR_DB / 20.0)
+    x += noise_rms * (rng.standard_normal(x.shape) + 1j * rng.standard_normal(x.shape)) \
+        / np.sqrt(2.0)
+    return x
+
+
+def quantize(x):
+    """12-bit raw samples. Returns (raw, clip)."""
+    re = np.clip(np.round(x.real), -2048, 2047)
+    im = np.clip(np.round(x.imag), -2048, 2047)
+    clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
+    return re + 1j * im, clip
+
+
+def gain_track(steps, length):
+    """Gain in dB of every sample, relative to the gain before the attack."""
+    gain = np.zeros(length)
+    for index, db in steps:
+        gain[index:] += db
+    return gain
+
+
+# -----------------------------------------------------------------------------
+# Gain loop after the attack
+# -----------------------------------------------------------------------------
+def loop_steps(x, attack_index, last_block_end):
+    """The attack step and the loop's later steps. Blocks of 64 listen-antenna samples
+    start SETTLE samples after each step's first sample at the new gain, and the word
+    changes two samples after a block and reaches the antenna LATENCY + 1 samples
+    later. Returns the steps (index, dB) and the blocks (start, power)."""
+    agc = CONFIG["AGC_CFG"]
+    limits = CONFIG["AGC_LIMITS"]
+    listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
+    steps = [(attack_index, ATTACK_DB)]
+    blocks = []
+    gain = ATTACK_DB
+    start = attack_index + limits["SETTLE"]
+    while start + 63 <= last_block_end:
+        raw, _ = quantize(x[listen_ant, start:start + 64] * 10.0 ** (gain / 20.0))
+        power = bt.block_power(int(np.sum(raw.real ** 2 + raw.imag ** 2)))
+        blocks.append((start, power))
+        error = int(np.floor(DB_PER_UNIT * (agc["TARGET"] - power) / 8.0 + 0.5))
+        if abs(error) <= agc["DEADBAND"]:
+            start += 64
+            continue
+        if power >= ATTACK_POWER and -error > agc["MAX_STEP"]:
+            step = ATTACK_DB
+        else:
+            step = min(max(error, -agc["MAX_STEP"]), agc["MAX_STEP"])
+        index = start + 63 + 3 + limits["LATENCY"]
+        steps.append((index, step))
+        gain += step
+        start = index + limits["SETTLE"]
+    return steps, blocks
+
+
+def received(x, steps):
+    """Raw samples and clips under the gain steps, and the samples brought to the
+    final gain (no DC, no quadrature error)."""
+    gain = gain_track(steps, x.shape[1])
+    raw, clip = quantize(x * 10.0 ** (gain / 20.0)[None, :])
+    at_final = raw * 10.0 ** ((gain[-1] - gain) / 20.0)[None, :]
+    return raw, clip, gain, at_final
+
+
+def detection(raw, clip, gain):
+    """First listen peak of the burst as (t0, metric, gamma, candidate), or None."""
+    listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
+    listen_cfg = CONFIG["LISTEN_CFG"]
+    delayed_clip = np.zeros(clip.shape[1], dtype=bool)
+    delayed_clip[nm.N:] = clip[listen_ant, :-nm.N]
+    y = raw[listen_ant] * 10.0 ** (-gain / 20.0)
+    peaks = rf.listen(y, LEAD, LEAD + nm.SYM + nm.CP, listen_cfg["THRESH"] / 65536.0,
+                      listen_cfg["HOLDOFF"], LEAD - nm.PREROLL, with_gamma=True,
+                      delayed_clip=delayed_clip, with_candidate=True,
+                      pair_weight=10.0 ** (gain / 10.0))
+    return peaks[0] if peaks else None
+
+
+def search_mask(raw, steps, blocks, t0):
+    """ANT_MASK less the antennas whose block at the current gain reads at least 176.
+    Each antenna other than the listen antenna measures the block after the last step,
+    the listen antenna keeps the loop's newest one, and an antenna without a block
+    ending before the search stays in the mask."""
+    settle = CONFIG["AGC_LIMITS"]["SETTLE"]
+    listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
+    begin = t0 + CONFIG["LISTEN_CFG"]["HOLDOFF"]
+    first = steps[-1][0] + settle
+    mask = CONFIG["RX_CFG"]["ANT_MASK"]
+    for a in range(nm.NUM_ANT):
+        start = first
+        if a == listen_ant:
+            current = [s for s, _ in blocks if s >= first and s + 63 < begin]
+            start = current[-1] if current else first
+        if start + 63 >= begin:
+            continue
+        block = raw[a, start:start + 64]
+        power = bt.block_power(int(np.sum(block.real ** 2 + block.imag ** 2)))
+        if power >= bt.SEARCH_POWER_LIMIT:
+            mask &= ~(1 << a)
+    return mask
+
+
+# -----------------------------------------------------------------------------
+# Clip counts of the span
+# -----------------------------------------------------------------------------
+def overdrive_height():
+    return (3 * (bt.SEARCH_POWER_LIMIT - CONFIG["AGC_CFG"]["TARGET"]) + 4) // 8
+
+
+def overdrive_boundary(log, height):
+    """Index of the newest logged step whose preceding period lay more than height dB
+    above the final gain, or None."""
+    periods = bt.period_gains(log)
+    for j in range(len(log), 0, -1):
+        if periods[j - 1] < -height:
+            return log[j - 1][0]
+    return None
+
+
+def span_counts(clip, log, d):
+    """Largest early and overdrive clip counts over the antennas, and the height in dB
+    of the highest gain period above the final gain among the span samples."""
+    span = np.arange(d + 1, d + 1024)
+    flags = clip[:, d + 1:d + 1024]
+    final = bt.at_final_gain(span, bool(log), log[-1][0] if log else 0)
+    early = int(np.max(np.sum(flags & ~final[None, :], axis=1)))
+    boundary = overdrive_boundary(log, overdrive_height())
+    overdrive = 0
+    if boundary is not None:
+        before = ~bt.in_period_after(span, boundary)
+        overdrive = int(np.max(np.sum(flags & before[None, :], axis=1)))
+    periods = bt.period_gains(log)
+    earlier = [k for k in np.unique(bt.sample_period(span, log)) if k < len(log)]
+    height = max([-periods[k] for k in earlier] + [0])
+    return early, overdrive, height
+
+
+# -----------------------------------------------------------------------------
+# Acquisition
+# -----------------------------------------------------------------------------
+def with_overdrive_test(y, mask, t0, sync, counts):
+    """Burst mask and pass of the fine search once the antennas with more than
+    OVERDRIVE_CLIP_LIMIT clips before the overdrive boundary are saturated as well."""
+    fine = CONFIG["FINE_CFG"]
+    candidates, _, p1, p2, r = rf.fine_metric(y, mask, t0, CONFIG["RX_CFG"]["SEARCH_WIN"])
+    best = int(np.nonzero(candidates == sync["timing_index"])[0][0])
+    in_mask = [(mask >> a) & 1 == 1 for a in range(nm.NUM_ANT)]
+    saturated = [in_mask[a] and ((sync["sat_mask"] >> a) & 1 == 1
+                                 or counts[a] > OVERDRIVE_CLIP_LIMIT)
+                 for a in range(nm.NUM_ANT)]
+    energy = r[:, best]
+    healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
+    reference = max(healthy) if healthy else 0.0
+    burst_mask = 0
+    for a in range(nm.NUM_ANT):
+        if in_mask[a] and not saturated[a] and not energy[a] * 2 ** fine["DEAD_SHIFT"] < reference:
+            burst_mask |= 1 << a
+    angle_mask = burst_mask if burst_mask else mask
+    chosen = [a for a in range(nm.NUM_ANT) if (angle_mask >> a) & 1]
+    combined = np.sum(np.conj(p1[chosen, best]) * p2[chosen, best])
+    result = dict(sync)
+    result["eps_frac"] = float(np.angle(combined) / (2 * np.pi))
+    result["burst_mask"] = burst_mask
+    result["sat_mask"] = sum(int(s) << a for a, s in enumerate(saturated))
+    result["pass"] = sync["metric_pass"] and sync["contrast_pass"] and burst_mask != 0
+    return result
+
+
+def overdrive_counts(clip, log, d):
+    span = np.arange(d + 1, d + 1024)
+    boundary = overdrive_boundary(log, overdrive_height())
+    if boundary is None:
+        return [0] * nm.NUM_ANT
+    before = ~bt.in_period_after(span, boundary)
+    return [int(np.sum(clip[a, d + 1:d + 1024] & before)) for a in range(nm.NUM_ANT)]
+
+
+def acquire(y, clip, mask, log, peak, rule):
+    """Fine search, applied fraction and integer offset of one detection, with the
+    third saturation test (rule) or with the first two alone. Returns the sync and the
+    total offset, None for a rejected burst."""
+    fine = CONFIG["FINE_CFG"]
+    t0, _, gamma, _ = peak
+    sync = rf.fine_search(y, mask, t0, CONFIG["RX_CFG"]["SEARCH_WIN"], fine["THRESH"] / 65536.0,
+                          fine["DEAD_SHIFT"], fine["SAT_LIMIT"], clip,
+                          CONFIG["ACQ_TUNE"]["CONTRAST"], log[-1][0] if log else None, clip)
+    if rule:
+        counts = overdrive_counts(clip, log, sync["timing_index"])
+        sync = with_overdrive_test(y, mask, t0, sync, counts)
+    if not sync["pass"]:
+        return sync, None
+    sync["gamma"] = gamma
+    listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
+    rf.apply_cp(sync, rf.track_cfg(CONFIG), listen_ant, rf.cp_clipped(clip, listen_ant, t0))
+    eps_int, _, _ = rf.receive(y, sync, CONFIG, 0, 0)
+    return sync, eps_int + sync["eps_applied"]
+
+
+# -----------------------------------------------------------------------------
+# One burst
+# -----------------------------------------------------------------------------
+def scan_burst(job):
+    """Result of one burst as a dict, or the traceback of a crash."""
+    seed, index, check = job
+    try:
+        return scan_one(seed, index, check)
+    except Exception:
+        return {"index": index, "check": check, "crash": traceback.format_exc()}
+
+
+def scan_one(seed, index, check):
+    rng = np.random.default_rng([seed, int(check), index])
+    kind = CHANNELS[index % len(CHANNELS)]
+    level_db = float(rng.uniform(*LEVEL_DB))
+    eps = float(rng.uniform(-EPS_LIMIT, EPS_LIMIT))
+    low, high = CHECK_SPAN if check else ATTACK_SPAN
+    attack = int(rng.integers(low, high + 1))
+    x = antenna_input(rng, kind, level_db, eps)
+    body = LEAD + nm.CP
+    t0_true = body + nm.N - 1
+
+    # Loop steps up to the freeze at the candidate. A step whose word changes on the
+    # strobe of the candidate or of the three samples after it still reaches the
+    # antenna, so the first pass runs the loop unfrozen to find the candidate and the
+    # second cuts it there.
+    latency = CONFIG["AGC_LIMITS"]["LATENCY"]
+    steps, blocks = loop_steps(x, body + attack, t0_true + latency + 64)
+    raw, clip, gain, y = received(x, steps)
+    peak = detection(raw, clip, gain)
+    if peak is None:
+        result = {"index": index, "check": check, "channel": kind, "level_db": level_db,
+                  "eps": eps, "attack": attack, "missed": True, "mask_rule": 0,
+                  "pass_rule": False, "total_rule": None, "mask_basic": 0,
+                  "pass_basic": False, "total_basic": None}
+        result.update({name: None for name in SPAN_FIELDS})
+        return result
+    candidate = peak[3]
+    steps, blocks = loop_steps(x, body + attack, candidate + 1)
+    raw, clip, gain, y = received(x, steps)
+    peak = detection(raw, clip, gain)
+    if peak is None or peak[3] != candidate:
+        raise RuntimeError(f"candidate moved from {candidate} once the loop froze there")
+    t0 = peak[0]
+
+    log, _ = bt.burst_gain_log(steps, t0)
+    mask = search_mask(raw, steps, blocks, t0)
+    sync_rule, total_rule = acquire(y, clip, mask, log, peak, True)
+    sync_basic, total_basic = acquire(y, clip, mask, log, peak, False)
+    d = sync_rule["timing_index"]
+    early, overdrive, height = span_counts(clip, log, d)
+    prefix = int(np.max(np.sum(clip[:, d - nm.CP + 1:d + 1], axis=1)))
+    return {"index": index, "check": check, "channel": kind, "level_db": level_db,
+            "eps": eps, "attack": attack, "steps": len(log), "t0": t0 - t0_true,
+            "timing": d - body, "prefix": prefix, "early": early, "overdrive": overdrive, "height": height,
+            "mask_rule": sync_rule["burst_mask"], "pass_rule": sync_rule["pass"],
+            "total_rule": total_rule, "mask_basic": sync_basic["burst_mask"],
+            "pass_basic": sync_basic["pass"], "total_basic": total_basic, "missed": False}
+
+
+def offset_error(total, eps):
+    return abs((total - eps + nm.N / 2) % nm.N - nm.N / 2)
+
+
+def result_line(result):
+    """One tab-separated line of a result. Raises when a field is missing or not a
+    number, so that a burst without a whole result fails the run. A burst that was not
+    detected has no span fields."""
+    values = []
+    for name in FIELDS:
+        value = result[name]
+        if name in SPAN_FIELDS and result["missed"] and value is None:
+            values.append("-")
+        elif name.startswith("total"):
+            values.append("-" if value is None else f"{float(value):+.4f}")
+            if value is not None and not np.isfinite(value):
+                raise ValueError(f"burst {result['index']}: {name} is {value}")
+        elif name in ("level_db", "eps"):
+            values.append(f"{float(value):.3f}")
+        elif name in ("mask_rule", "mask_basic"):
+            values.append(f"{int(value):x}")
+        elif name == "channel":
+            values.append(str(value))
+        else:
+            values.append(str(int(value)))
+    return "\t".join(values)
+
+
+# -----------------------------------------------------------------------------
+# Tables
+# -----------------------------------------------------------------------------
+def wrong(result, variant):
+    total = result[f"total_{variant}"]
+    return total is not None and offset_error(total, result["eps"]) > WRONG_LIMIT
+
+
+def channel_table(results):
+    lines = ["Bursts by channel, with the three saturation tests (rule) and with tests "
+             "1 and 2 only (tests 1-2)",
+             f"{'channel':10} {'tests':9} {'bursts':>6} {'missed':>6} {'rejected':>8} "
+             f"{'empty':>6} {'received':>8} {'wrong':>6} {'wrong %':>7}"]
+    for kind in CHANNELS + ("all",):
+        rows = [r for r in results if kind in ("all", r["channel"])]
+        missed = sum(r["missed"] for r in rows)
+        for variant, label in (("rule", "rule"), ("basic", "tests 1-2")):
+            taken = [r for r in rows if r[f"pass_{variant}"]]
+            rejected = len(rows) - missed - len(taken)
+            empty = sum(not r["missed"] and r[f"mask_{variant}"] == 0 for r in rows)
+            bad = sum(wrong(r, variant) for r in taken)
+            share = 100.0 * bad / len(taken) if taken else 0.0
+            lines.append(f"{kind:10} {label:9} {len(rows):6d} {missed:6d} {rejected:8d} "
+                         f"{empty:6d} {len(taken):8d} {bad:6d} {share:6.1f}%")
+    return lines
+
+
+def band_label(band):
+    low, high = band
+    if low is None:
+        return "none above"
+    if high is None:
+        return f"{low} and more"
+    return f"{low}" if low == high else f"{low} to {high}"
+
+
+def in_band(value, band):
+    low, high = band
+    low = -np.inf if low is None else low
+    high = np.inf if high is None else high
+    return low <= value <= high
+
+
+def band_table(results, key, bands, title):
+    lines = [f"Wrong offsets of received bursts by {title}, wrong of received",
+             f"{title:28} {'flat rule':>12} {'flat 1-2':>12} {'mp rule':>12} {'mp 1-2':>12}"]
+    for band in bands:
+        cells = []
+        for kind in CHANNELS:
+            rows = [r for r in results if r["channel"] == kind and not r["missed"]
+                    and in_band(r[key], band)]
+            for variant in ("rule", "basic"):
+                taken = [r for r in rows if r[f"pass_{variant}"]]
+                bad = sum(wrong(r, variant) for r in taken)
+                cells.append(f"{bad} of {len(taken)}")
+        lines.append(f"{band_label(band):28} " + " ".join(f"{c:>12}" for c in cells))
+    return lines
+
+
+def self_check(results):
+    """Bursts whose attack step precedes the span leave the overdrive boundary before
+    it, so the third test must reject no antenna of them."""
+    failures = []
+    for r in results:
+        if r["missed"]:
+            failures.append(f"burst {r['index']}: not detected")
+            continue
+        if r["overdrive"] != 0:
+            failures.append(f"burst {r['index']}: {r['overdrive']} clips before the "
+                            f"overdrive boundary with the attack at {r['attack']}")
+        if r["mask_rule"] != r["mask_basic"] or r["pass_rule"] != r["pass_basic"]:
+            failures.append(f"burst {r['index']}: mask {r['mask_rule']:x} with the rule "
+                            f"against {r['mask_basic']:x} with tests 1 and 2")
+    return failures
+
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+def run(seed, count, check, jobs):
+    work = [(seed, index, check) for index in range(count)]
+    with multiprocessing.get_context("fork").Pool(jobs) as pool:
+        return pool.map(scan_burst, work, chunksize=8)
+
+
+def main(argv):
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--bursts", type=int, default=2400)
+    parser.add_argument("--check-bursts", type=int, default=240)
+    parser.add_argument("--seed", type=int, default=29)
+    parser.add_argument("--jobs", type=int, default=6)
+    parser.add_argument("--output", default=None, help="folder for the result lines")
+    args = parser.parse_args(argv[1:])
+
+    started = time.time()
+    results = run(args.seed, args.bursts, False, args.jobs)
+    checks = run(args.seed, args.check_bursts, True, args.jobs)
+    crashes = [r for r in results + checks if "crash" in r]
+    failures = [f"burst {r['index']} ({'check' if r['check'] else 'scan'}) crashed:\n"
+                f"{r['crash']}" for r in crashes]
+    kept = [r for r in results if "crash" not in r]
+    checked = [r for r in checks if "crash" not in r]
+
+    lines = []
+    for r in kept + checked:
+        try:
+            lines.append(result_line(r))
+        except (KeyError, TypeError, ValueError) as error:
+            failures.append(f"burst {r.get('index')}: no result line ({error!r})")
+    if args.output:
+        os.makedirs(args.output, exist_ok=True)
+        with open(os.path.join(args.output, "bursts.txt"), "w") as handle:
+            handle.write("\t".join(FIELDS) + "\n")
+            handle.write("\n".join(lines) + "\n")
+
+    report = [f"Clip scan of the float model: {args.bursts} bursts, seed {args.seed}, "
+              f"{LEVEL_DB[0]:.0f} to {LEVEL_DB[1]:.0f} dB above TARGET at {SNR_DB:.0f} dB SNR, "
+              f"eps in -{EPS_LIMIT:.0f}..{EPS_LIMIT:.0f}, attack of {-ATTACK_DB} dB "
+              f"{-ATTACK_SPAN[0]} samples before to {ATTACK_SPAN[1]} into the training symbol, "
+              f"H {overdrive_height()} dB, wrong when the total offset misses by more than "
+              f"{WRONG_LIMIT} spacings", ""]
+    report += channel_table(kept) + [""]
+    report += band_table(kept, "overdrive", OVERDRIVE_BANDS, "largest overdrive count") + [""]
+    report += band_table(kept, "height", HEIGHT_BANDS, "highest period above final, dB") + [""]
+    report += band_table(kept, "early", EARLY_BANDS, "largest early count") + [""]
+    check_failures = self_check(checked)
+    prefixed = sum(not r["missed"] and r["prefix"] > 0 for r in checked)
+    report.append(f"Self-check: {len(checked)} bursts with the attack "
+                  f"{-CHECK_SPAN[0]} to {-CHECK_SPAN[1]} samples before the training symbol, "
+                  f"{prefixed} of them with clips in the cyclic prefix, "
+                  f"{len(check_failures)} failures")
+    failures += check_failures
+    report.append(f"Time {time.time() - started:.1f} s with {args.jobs} processes")
+    text = "\n".join(report)
+    print(text)
+    if args.output:
+        with open(os.path.join(args.output, "clip_scan.txt"), "w") as handle:
+            handle.write(text + "\n")
+    if failures:
+        print("\n".join(["FAIL"] + failures))
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
