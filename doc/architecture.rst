@@ -1946,56 +1946,78 @@ clip cases of the verification specification decode right, 91 in
 samples taken more than ``H`` dB above the final gain already bend the
 training symbol (interface specification, section 3.6).
 
-A float-model run, ``make clip-scan``, measures what the three tests leave.
-It places 2,400 bursts 20 to 40 dB above ``TARGET`` at 30 dB SNR, on flat
-channels and on the four-antenna multipath model, with carrier offsets
-drawn in -15..15 spacings and a 32 dB attack step from 300 samples before
-to 1,000 samples into the training symbol, followed by the loop's later
-steps. The table below gives the share of wrong integer offsets by the
-largest early count of the burst's antennas, with every antenna kept.
+``make clip-scan`` measures in the float model what the tests leave. It
+places 2,400 bursts 20 to 40 dB above ``TARGET`` at 30 dB SNR, half on
+flat channels and half on the four-antenna multipath model, with carrier
+offsets drawn in -15..15 spacings and a 32 dB attack step from 300 samples
+before to 1,000 samples into the training symbol, followed by the loop's
+later steps up to the listen detector's candidate. Each detected burst is
+searched with the three tests and with the first two alone, at the reset
+settings (``H`` = 12 dB). An offset counts as wrong when the total misses
+the truth by more than 0.05 spacings. The outcome is given in the table
+below. Two bursts on flat channels were not detected, and all but a few of
+the rejected bursts lost every antenna (894 and 791 on flat channels, 902
+and 818 in multipath).
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 18 18 22 18 24
 
-   * - Largest early count
-     - Flat channels
-     - Multipath
-   * - 0
-     - 0 of 154
-     - 2 of 185
-   * - 1 to 31
-     - 0 of 257
-     - 16 of 241
-   * - 32 to 63
-     - 0 of 175
-     - 26 of 167
-   * - 64 to 127
-     - 21 of 240
-     - 71 of 228
-   * - 128 to 255
-     - 18 of 126
-     - 44 of 132
-   * - 256 and more
-     - 175 of 248
-     - 188 of 247
+   * - Channel
+     - Tests
+     - Rejected
+     - Received
+     - Wrong offsets of those received
+   * - Flat
+     - All three
+     - 897 of 1,198
+     - 301
+     - 5 (1.7 %)
+   * - Flat
+     - First two
+     - 795 of 1,198
+     - 403
+     - 10 (2.5 %)
+   * - Multipath
+     - All three
+     - 904 of 1,200
+     - 296
+     - 3 (1.0 %)
+   * - Multipath
+     - First two
+     - 821 of 1,200
+     - 379
+     - 25 (6.6 %)
 
-The early count alone does not separate the wrong offsets from the right
-ones. With the three tests applied and the saturated antennas left out,
-436 of the bursts whose attack step fell inside the span were lost on flat
-channels and 412 in multipath. Of those received, 15 of 564 on flat
-channels (2.7 %) and 105 of 588 in multipath (17.9 %) still had a total
-offset more than 0.05 spacings from the truth, 118 of them by whole
-spacings. The clipping causes these errors, not the gain step. With the
-12-bit saturation removed and the same steps, the same bursts gave 0 and 6
-such errors, and with the clipped samples before the final gain set to
-zero they gave 38 and 129. A clipped sample keeps little of its energy, and
-a training symbol so weakened in its early part misleads the
-integer-offset metric (interface specification, section 3.5). The charge
-on empty subcarriers is not the cause, because the search with
-``IFO_CHARGE`` 0 gave 73 and 256. Clipped samples among the ``BACKOFF``
-samples before ``d^``, which the FFT of the training symbol takes in,
-count in none of the tests and can move the offset in the same way.
+With the first two tests alone, the received bursts whose largest count of
+clips before the overdrive boundary lay between 9 and 95 had 4 wrong
+offsets in 77 on flat channels and 21 in 78 in multipath, and those with 1
+to 8 such clips 1 in 6 and 0 in 7. No received burst whose span reached
+back only to periods up to 12 dB above the final gain had a wrong offset (0
+of 53 and 0 of 77), against 5 of 84 and 20 of 83 where the span reached a
+period 25 to 32 dB above it. Of the bursts whose attack step fell more than
+20 samples into the training symbol, the three tests received 23 of 911 on
+flat channels, each on one antenna, and none of 898 in multipath. Of the 8
+wrong offsets that they leave, five belong to bursts whose attack step fell
+before the training symbol, two to bursts received on one antenna long
+after the attack step and one to a burst with 8 clips before the boundary.
+The run also checks 240 bursts with the attack step 40 to 300 samples
+before the training symbol, 207 of them with clips in the cyclic prefix,
+and the third test changed no mask of them. The third test is applied by
+the run's script to the result of the float fine search. The design was not
+run on these bursts.
+
+``make clip-scan`` does not separate the clipping from the gain step. A
+float-model run outside the make targets, with bursts and steps placed in
+the same way and the first two tests, left 15 and 105 wrong offsets on flat
+channels and in multipath, 0 and 6 with the 12-bit saturation removed, and
+73 and 256 with ``IFO_CHARGE`` 0. The clipping therefore causes these
+errors, not the gain step or the charge on empty subcarriers. A clipped
+sample keeps little of its energy, and a training symbol so weakened in its
+early part misleads the integer-offset metric (interface specification,
+section 3.5). Clipped samples among the ``BACKOFF`` samples before ``d^``,
+which the FFT of the training symbol takes in, count in none of the tests
+and can move the offset in the same way.
 
 The masks are formed in three register stages once the clip counts are
 known. ``R_ref`` is also the largest ``R`` of the burst mask, because the
@@ -2007,10 +2029,9 @@ are formed from every sample of their spans as the conditioning delivers
 it, the clipped samples before the step included, scaled by ``G(step_db)``
 (section 9.3). An antenna that clipped there beyond the limits of section
 5.5 is saturated, so it sets no reference of the dead test and stays out
-of the fractional offset.
-An antenna whose channel is much weaker than the others can stay below the
-clip level before the step, and the burst is then received on that antenna
-alone.
+of the fractional offset. An antenna whose channel is much weaker than the
+others can stay below the clip level before the step, and the burst is
+then received on that antenna alone.
 
 9.5.6 Word widths
 ~~~~~~~~~~~~~~~~~
