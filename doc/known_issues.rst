@@ -339,16 +339,19 @@ or not yet run on the current design.
        It has not been built.
    * - No known data corruption
      - The requirements allow a release no known data corruption. Bursts
-       whose training symbol clipped before the final gain, late jobs at
-       integer offsets of about 60 or more with no estimate from before
-       their cyclic prefix, a burst acquired on one faded antenna, and the
-       first burst after reset on samples that read zero can leave as
-       packets with a wrong integer offset (section 1:
-       ``level_step4_fs``, ``level_step1_45``, ``probe_clip_edge_mp``,
-       ``probe_clip_partial_mask``, ``clip_training_multipath``,
-       ``probe_late_dc_rule3_ifo`` and ``probe_first_burst_gain_climb``,
-       and section 3). A burst whose training symbol clipped on more than
-       96 samples of an antenna before the final gain no longer does.
+       whose training symbol clipped within the limits of the saturation
+       tests, late jobs at integer offsets of about 60 or more with no
+       estimate from before their cyclic prefix, a burst acquired on one
+       faded antenna, and the first burst after reset on samples that read
+       zero can leave as packets with a wrong integer offset (the failing
+       tests of section 1 and the weaknesses of section 3). An antenna
+       whose training symbol clipped on more than 8 samples before the
+       overdrive boundary, or on more than 96 before the final gain, leaves
+       the burst mask (interface specification, section 3.6), and a burst
+       that loses every antenna is a false alarm and sends no packet. The
+       architecture specification (section 9.5.5) gives the rate of wrong
+       integer offsets that the float model leaves within these limits
+       (``make clip-scan``).
    * - Top-level layout
      - The block has no top-level layout. ``make sta-top`` times the routed
        units together with a top-level clock tree that balances the units'
@@ -521,14 +524,17 @@ entries.
    * - Clipping antenna after a late gain step
      - A gain step after the training symbol leaves every sample of the
        span before the final gain. An antenna that clipped there on more
-       than 96 samples leaves the burst mask by the early test (interface
-       specification, section 3.6), and one that clips only at the final
-       gain stays in it, because the rate test has no sample to judge. In
-       ``make test`` (``case-clip_step_after_t0``) the last step reaches
-       the antenna at T0 + 8, antenna 2 clips on 524 samples of the span
-       and leaves the mask (0xB), and the burst is decoded at -31.20 dB,
-       equal to the float model. With the step after the span, up to 96
-       clipped samples keep an antenna where the rate test would allow 16.
+       than 96 samples leaves the burst mask by the early test, and one
+       with more than 8 clips before an overdrive boundary by the third
+       test (interface specification, section 3.6). One that clips only at
+       the final gain stays in it, because the rate test has no sample to
+       judge. In ``make test`` (``case-clip_step_after_t0``) the last step
+       reaches the antenna at T0 + 8, antenna 2 clips on 524 samples of the
+       span and leaves the mask (0xB), and the burst is decoded at -31.20
+       dB, equal to the float model. Its steps of 2 dB at ``TARGET`` 98,
+       where ``H`` is 29 dB, leave no overdrive boundary. With the step
+       after the span and no such boundary, up to 96 clipped samples keep
+       an antenna where the rate test would allow 16.
    * - Abort of a running search
      - On ``abort_i`` the fine engine drops a pending capture request
        without a transfer, an exception to the valid/ready rule that the
@@ -656,26 +662,26 @@ entries.
        case-limit_backoff_32``), which prints the figure and does not judge
        it, because the setting lies outside the stated reach.
    * - Integer offset after clipped training samples
-     - An antenna with up to 96 clipped samples of the training symbol
-       before the final gain stays in the burst mask (interface
-       specification, section 3.6). A clipped sample brought to the final
-       gain keeps about -20 dB of its energy, so the early part of the
-       training symbol lacks energy, which spreads the strong training band
-       into the empty bins and can move the integer offset. In a float-model
-       scan of 2,400 bursts 20 to 40 dB above ``TARGET`` (architecture
-       specification, section 9.5.5), 15 of 564 received bursts on flat
-       channels (2.7 %) and 105 of 588 in multipath (17.9 %) whose attack
-       step fell inside the training symbol had a wrong integer offset,
-       against 0 of 200 and 1 of 198 with the step before it. Without the
-       12-bit saturation the same steps gave 0 and 6. The clipped samples
-       among the ``BACKOFF`` samples before the span count in neither test,
-       and an antenna excluded by the early test can leave a wrong offset
-       on the others. A probe of 120 multipath and flat bursts with the
-       attack in the first 100 samples of the training symbol left 10 of
-       115 packets with a wrong integer offset, and one of 180 bursts at
-       other places (``probe_clip_edge_mp``, ``probe_clip_partial_mask``,
-       section 1). Such packets carry wrong data. A search that is robust
-       to the missing energy needs another integer-offset metric.
+     - An antenna stays in the burst mask with up to 8 clipped samples of
+       the training symbol before the overdrive boundary and up to 96
+       before the final gain (interface specification, section 3.6). A
+       clipped sample brought to the final gain keeps about -20 dB of its
+       energy, so the early part of the training symbol lacks energy, which
+       spreads the strong training band into the empty bins and can move
+       the integer offset. The architecture specification (section 9.5.5)
+       gives the rate of wrong integer offsets that the float model leaves
+       within these limits (``make clip-scan``). There, a burst whose
+       attack step fell more than 20 samples into its training symbol lost
+       every antenna, unless a single antenna kept 8 or fewer clips before
+       the overdrive boundary and the burst was received on it (23 of
+       1,809 bursts, all on flat channels). The design was not run on
+       those bursts. The clipped samples among the ``BACKOFF`` samples
+       before the span count in none of the tests, so an attack step just
+       before ``d^ + 1`` can still leave a wrong offset
+       (``probe_clip_edge_mp`` job 5, section 1), and an antenna excluded
+       by a saturation test can leave a wrong offset on the others. Such
+       packets carry wrong data. A search that is robust to the missing
+       energy needs another integer-offset metric.
    * - Late jobs at large integer offsets
      - A late job with no estimate taken by T0 - 1279 takes the longest
        estimate by rule 3, which holds the burst's training symbol. With
@@ -713,3 +719,24 @@ entries.
        the saturation added they agreed within 0.003 at every detection.
        Checks that use the float listen peaks or the float acquisition near
        such samples are affected.
+   * - Gain-step latency in the checker's copy of a case
+     - The case generator programs ``AGC_LIMITS.LATENCY`` with the case's
+       ``rf_latency`` when the case sets no ``LATENCY`` of its own, but the
+       copy of the configuration that it writes for the checker
+       (``case.json`` in the case's build folder) holds the field's reset
+       value of 4. The five cases with ``rf_latency`` 0
+       (``dc_step_latency0``, ``gain_log_kept``, ``gain_log_overflow``,
+       ``gain_log_overflow_data`` and ``gain_log_pushed_out``) therefore
+       run the design and the testbench's RFIC model at a latency of 0,
+       while the checker works at 4. The checker takes the latency from
+       that copy for the float model's DC estimators, which restart
+       ``LATENCY + 1`` samples before a step's ``STEP_INDEX``, for the
+       bit-true DC replay of the fine-engine check, for the window in which
+       the float acquisition looks for the frozen gain, and for the bound
+       on the last step of a gain log, which none of the five cases checks.
+       This was found by reading ``Program.config`` and ``generate`` in
+       ``dv/model/gen_case.py``, ``field_values`` in
+       ``dv/model/registers.py`` and the readers of the field in
+       ``dv/model/check.py``, ``dc_float.py``, ``dc_select.py`` and
+       ``rx_float.py``. How far it moves the verdicts of the five cases was
+       not measured.
