@@ -41,12 +41,16 @@ Firmware drives it through an APB4 register file and one interrupt.
   correction and gain steps applied inside the listen detector.
 - Gain loop with settle blanking and a 32 dB attack step on a block read at
   the clip ceiling, so bursts up to 80 dB above the listening level are
-  detected (`make test`, `level_reset_80`).
+  detected (`make test`, `level_reset_80`). A burst whose attack step falls
+  more than about 8 samples into its training symbol loses every antenna
+  and is dropped as a false alarm (interface specification, section 3.6).
 - Fine timing from the metric `M(d) = sum |P1_a|^2 / sum R_a^2` over 64
   candidates, with a peak-contrast test that rejects tones and other
-  stationary signals, and antenna exclusion by the clip rate at the gain
-  that the burst is received with and by the clips of the training symbol
-  before that gain.
+  stationary signals, and antenna exclusion by three clip tests on the
+  training symbol: the clip rate at the gain that the burst is received
+  with, more than 96 clips before that gain, and more than 8 clips before
+  the newest gain step whose preceding gain lay more than `H` dB above it
+  (`H` set by `AGC_CFG.TARGET`, 12 dB at reset).
 - Fractional offset by CORDIC over the burst's antennas, refined by the
   listen detector's cyclic-prefix correlation, which the multipath channel
   does not bias, and reported as the documents' estimate and the applied
