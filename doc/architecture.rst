@@ -468,12 +468,24 @@ gain. An antenna that clips only while the burst is present is caught. The
 floor of 128 keeps a few clips just after a late step from excluding an
 antenna on their own. An antenna is also saturated when more than 96
 samples of ``d^ + 1 .. d^ + 1023`` taken before the final gain clipped
-(``early_count > 96``). A strong burst whose attack step falls more than
-about 96 samples into the span therefore loses every antenna and is a
-false alarm, because the integer offset of such a training symbol is often
-wrong (section 9.5.5). A step after ``d^ + 1023`` leaves no sample at the
-final gain, and the whole span then counts as early. An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the
-largest ``R`` of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
+(``early_count > 96``). A step after ``d^ + 1023`` leaves no sample at the
+final gain, and the whole span then counts as early. An antenna is
+saturated as well when more than 8 samples of the span taken before the
+overdrive boundary clipped. The boundary is the newest step of the burst's
+gain log whose preceding period lay more than ``H`` dB above the final
+gain, with ``H`` set by ``TARGET`` (interface specification, section 3.6).
+The sequencer derives it from the latched log and the shadow ``TARGET``
+and passes it in the request (``overdrive_valid``, ``overdrive_index``). A
+sample ``t`` lies before it when ``overdrive_valid`` is set and ``(t -
+overdrive_index) mod 2^32 >= 2^31``. A burst far above the listening level
+clips on nearly every sample before its attack step. Those samples were
+taken more than ``H`` dB above the final gain, so the boundary lies at or
+after that step, and a burst whose attack step falls more than about 8
+samples into the span loses every antenna and is a false alarm. The
+integer offset of such a training symbol is often wrong (section 9.5.5).
+
+An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
+of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
 index of the most significant one of the largest ``R_a`` of the burst mask
 (the search mask less the dead and saturated antennas). It is 0 for ``b <=
 22`` and ``min(10, (b - 21) >> 1)`` otherwise, and 0 when the burst mask is
@@ -1530,12 +1542,13 @@ A sample that clipped before a step is scaled like any other of its
 period, so its components end near ``2048 x 16 x G(s) / 2^14`` with the
 phase bent by clipping each component on its own, and its clip flag is
 passed on unchanged. The fine engine uses these samples in its sums, and
-an antenna with more than 96 such clips among ``d^ + 1 .. d^ + 1023`` is
-saturated (section 9.5.5). Clipped samples before ``d^ + 1`` count in no test, and
-the symbol reader passes those of its window to the FFT of the training
-symbol, from which the least-squares estimate is formed. Every step inside the burst's span is in
-the log (section 9.17.4), so a sample before an earlier step is brought to
-the final gain like the others.
+an antenna with more than 8 such clips among ``d^ + 1 .. d^ + 1023``
+before the overdrive boundary, or more than 96 before the final gain, is
+saturated (section 5.5). Clipped samples before ``d^ + 1`` count in no
+test, and the symbol reader passes those of its window to the FFT of the
+training symbol, from which the least-squares estimate is formed. Every
+step inside the burst's span is in the log (section 9.17.4), so a sample
+before an earlier step is brought to the final gain like the others.
 
 9.4 Listen detector
 -------------------
@@ -1873,10 +1886,11 @@ The response fields are formed as listed below.
      - Clipped samples at the final gain among ``d + 1 .. d + 1023``, 0
        outside the mask
    * - ``sat_mask``
-     - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)`` or ``early_count >
-       96``, antennas of the mask only, with ``n`` the span samples at the
-       final gain and ``early_count`` the clipped span samples before it
-       (section 5.5)
+     - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)``, ``early_count >
+       96``, or more than 8 clipped span samples before the overdrive
+       boundary, antennas of the mask only, with ``n`` the span samples at
+       the final gain and ``early_count`` the clipped span samples before
+       it (section 5.5)
    * - ``lost``
      - Any response of the search flagged lost by the capture buffer
    * - ``dead_mask``
@@ -1923,62 +1937,87 @@ next to the count. The result module compares it with ``clip_count x
 early flag. The unit test checks both counts against a reference that sums
 the clip flags over exactly these samples.
 
-The early limit of 96 has no register field. It lies above the largest
-early count of an antenna among the bursts that the level and clip cases
-of the verification specification decode right, 91 in
+The limits of 96 and 8 have no register field. The early limit lies above
+the largest early count of an antenna among the bursts that the level and
+clip cases of the verification specification decode right, 91 in
 ``case-level_step4_80``, and below the 557 to 715 of the bursts that
-``case-clip_training_after_alarm`` sends behind a false alarm. A
-float-model run measured what the limit leaves. The run placed 2,400
-bursts 20 to 40 dB above ``TARGET`` at 30 dB SNR, on flat channels and on
-the four-antenna multipath model, with carrier offsets drawn in -15..15
-spacings and a 32 dB attack step from 300 samples before to 1,000 samples
-into the training symbol, followed by the loop's later steps. The table
-below gives the share of wrong integer offsets by the largest early count
-of the burst's antennas, with every antenna kept.
+``case-clip_training_after_alarm`` sends behind a false alarm. The limit of
+8 counts the clips before the overdrive boundary, because a few clipped
+samples taken more than ``H`` dB above the final gain already bend the
+training symbol (interface specification, section 3.6).
+
+``make clip-scan`` measures in the float model what the tests leave. It
+places 2,400 bursts 20 to 40 dB above ``TARGET`` at 30 dB SNR, half on
+flat channels and half on the four-antenna multipath model, with carrier
+offsets drawn in -15..15 spacings and a 32 dB attack step from 300 samples
+before to 1,000 samples into the training symbol, followed by the loop's
+later steps up to the listen detector's candidate. Each detected burst is
+searched with the three tests and with the first two alone, at the reset
+settings (``H`` = 12 dB). An offset counts as wrong when the total misses
+the truth by more than 0.05 spacings. The outcome is given in the table
+below. Two bursts on flat channels were not detected, and all but a few of
+the rejected bursts lost every antenna (894 and 791 on flat channels, 902
+and 818 in multipath).
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 36
+   :widths: 18 18 22 18 24
 
-   * - Largest early count
-     - Flat channels
-     - Multipath
-   * - 0
-     - 0 of 154
-     - 2 of 185
-   * - 1 to 31
-     - 0 of 257
-     - 16 of 241
-   * - 32 to 63
-     - 0 of 175
-     - 26 of 167
-   * - 64 to 127
-     - 21 of 240
-     - 71 of 228
-   * - 128 to 255
-     - 18 of 126
-     - 44 of 132
-   * - 256 and more
-     - 175 of 248
-     - 188 of 247
+   * - Channel
+     - Tests
+     - Rejected
+     - Received
+     - Wrong offsets of those received
+   * - Flat
+     - All three
+     - 897 of 1,198
+     - 301
+     - 5 (1.7 %)
+   * - Flat
+     - First two
+     - 795 of 1,198
+     - 403
+     - 10 (2.5 %)
+   * - Multipath
+     - All three
+     - 904 of 1,200
+     - 296
+     - 3 (1.0 %)
+   * - Multipath
+     - First two
+     - 821 of 1,200
+     - 379
+     - 25 (6.6 %)
 
-Neither a lower count nor a share of the early samples separates the wrong
-offsets from the right ones. With the limit of 96 and the antennas above it
-left out, 436 of the bursts whose attack step fell inside the span were
-lost on flat channels and 412 in multipath. Of those received, 15 of 564 on
-flat channels (2.7 %) and 105 of 588 in multipath (17.9 %) still had a
-total offset more than 0.05 spacings from the truth, 118 of them by whole
-spacings. The clipping causes these errors, not the gain step. With the
-12-bit saturation removed and the same steps, the same bursts gave 0 and 6
-such errors, and with the clipped samples before the final gain set to
-zero they gave 38 and 129. A clipped sample keeps little of its energy, and
-a training symbol so weakened in its early part misleads the
-integer-offset metric (interface specification, section 3.5). The charge
-on empty subcarriers is not the cause, because the search with
-``IFO_CHARGE`` 0 gave 73 and 256. Clipped samples among the ``BACKOFF``
-samples before ``d^``, which the FFT of the training symbol takes in,
-count in neither test and can move the offset in the same way. The script
-of the run is not part of the project.
+With the first two tests alone, the received bursts whose largest count of
+clips before the overdrive boundary lay between 9 and 95 had 4 wrong
+offsets in 77 on flat channels and 21 in 78 in multipath, and those with 1
+to 8 such clips 1 in 6 and 0 in 7. No received burst whose span reached
+back only to periods up to 12 dB above the final gain had a wrong offset (0
+of 53 and 0 of 77), against 5 of 84 and 20 of 83 where the span reached a
+period 25 to 32 dB above it. Of the bursts whose attack step fell more than
+20 samples into the training symbol, the three tests received 23 of 911 on
+flat channels, each on one antenna, and none of 898 in multipath. Of the 8
+wrong offsets that they leave, five belong to bursts whose attack step fell
+before the training symbol, two to bursts received on one antenna long
+after the attack step and one to a burst with 8 clips before the boundary.
+The run also checks 240 bursts with the attack step 40 to 300 samples
+before the training symbol, 207 of them with clips in the cyclic prefix,
+and the third test changed no mask of them. The third test is applied by
+the run's script to the result of the float fine search. The design was not
+run on these bursts.
+
+``make clip-scan`` does not separate the clipping from the gain step. A
+float-model run outside the make targets, with bursts and steps placed in
+the same way and the first two tests, left 15 and 105 wrong offsets on flat
+channels and in multipath, 0 and 6 with the 12-bit saturation removed, and
+73 and 256 with ``IFO_CHARGE`` 0. The clipping therefore causes these
+errors, not the gain step or the charge on empty subcarriers. A clipped
+sample keeps little of its energy, and a training symbol so weakened in its
+early part misleads the integer-offset metric (interface specification,
+section 3.5). Clipped samples among the ``BACKOFF`` samples before ``d^``,
+which the FFT of the training symbol takes in, count in none of the tests
+and can move the offset in the same way.
 
 The masks are formed in three register stages once the clip counts are
 known. ``R_ref`` is also the largest ``R`` of the burst mask, because the
@@ -1988,11 +2027,11 @@ without a second maximum.
 P1, R and P2, and with them the winner, the metric and the contrast test,
 are formed from every sample of their spans as the conditioning delivers
 it, the clipped samples before the step included, scaled by ``G(step_db)``
-(section 9.3). An antenna with such a clip in the span is saturated, so it
-sets no reference of the dead test and stays out of the fractional offset.
-An antenna whose channel is much weaker than the others can stay below the
-clip level before the step, and the burst is then received on that antenna
-alone.
+(section 9.3). An antenna that clipped there beyond the limits of section
+5.5 is saturated, so it sets no reference of the dead test and stays out
+of the fractional offset. An antenna whose channel is much weaker than the
+others can stay below the clip level before the step, and the burst is
+then received on that antenna alone.
 
 9.5.6 Word widths
 ~~~~~~~~~~~~~~~~~
