@@ -17,6 +17,8 @@ module pcn_fine_clip #(
     // gain log of the burst
     input  logic                                 step_valid_i,
     input  logic [ TimeWidth-1:0]                step_index_i,
+    input  logic                                 overdrive_valid_i,
+    input  logic [ TimeWidth-1:0]                overdrive_index_i,
     // responses in any order
     input  logic                                 rsp_valid_i,
     input  logic [ TimeWidth-1:0]                rsp_index_i,
@@ -37,70 +39,89 @@ module pcn_fine_clip #(
   localparam int MapWidth = SearchCandidates;
   localparam int RateSpanMin = 128;
   localparam int EarlyLimit = 96;
+  localparam int OverdriveLimit = 8;
 
   // ---------------------------------------------------------------------------
   // Sample offsets
   // ---------------------------------------------------------------------------
   // The span of candidate k is the span of candidate 0 less the first k
   // samples (head map) plus the k samples after it (tail map). The maps hold
-  // the clips of every gain, and the samples before the final gain form the
-  // low end of each map, so one boundary per map splits them.
+  // the clips of every gain. The samples before the final gain, and those
+  // before the overdrive boundary, form the low end of each map, so one
+  // boundary per map and test splits them.
   logic [TimeWidth-1:0] first_q;
   logic [          6:0] win_q;
   logic                 step_valid_q;
   logic [TimeWidth-1:0] step_index_q;
+  logic                 overdrive_valid_q;
+  logic [TimeWidth-1:0] overdrive_index_q;
   logic [TimeWidth-1:0] reach_q;
   logic [TimeWidth-1:0] step_base_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      first_q      <= first_i;
-      win_q        <= search_win_i;
-      step_valid_q <= step_valid_i;
-      step_index_q <= step_index_i;
+      first_q           <= first_i;
+      win_q             <= search_win_i;
+      step_valid_q      <= step_valid_i;
+      step_index_q      <= step_index_i;
+      overdrive_valid_q <= overdrive_valid_i;
+      overdrive_index_q <= overdrive_index_i;
     end
   end
 
+  // Map bits before a boundary at lead samples after the first span sample
+  function automatic logic [IndexWidth:0] map_boundary(logic valid, logic [TimeWidth-1:0] lead);
+    logic [IndexWidth:0] bits;
+    if (!valid || lead[TimeWidth-1]) begin
+      bits = '0;
+    end else if (lead >= TimeWidth'(MapWidth)) begin
+      bits = (IndexWidth + 1)'(MapWidth);
+    end else begin
+      bits = (IndexWidth + 1)'(lead);
+    end
+    return bits;
+  endfunction
+
   // Samples of candidate 0's span at the final gain, less the candidate
-  // index, and the number of map bits taken before the final gain. Settled
+  // index, and the number of map bits taken before each boundary. Settled
   // long before the query, which follows the last response.
   logic [TimeWidth-1:0] step_lead_q;
-  logic [TimeWidth-1:0] tail_lead;
+  logic [TimeWidth-1:0] overdrive_lead_q;
   logic [ IndexWidth:0] head_early_q;
   logic [ IndexWidth:0] tail_early_q;
-
-  assign tail_lead = step_lead_q - TimeWidth'(Span);
+  logic [ IndexWidth:0] head_overdrive_q;
+  logic [ IndexWidth:0] tail_overdrive_q;
 
   always_ff @(posedge clk_i) begin
-    reach_q     <= first_q + TimeWidth'(Span);
-    step_base_q <= reach_q - step_index_q;
-    step_lead_q <= step_index_q - first_q;
-    if (!step_valid_q || step_lead_q[TimeWidth-1]) begin
-      head_early_q <= '0;
-    end else if (step_lead_q >= TimeWidth'(MapWidth)) begin
-      head_early_q <= (IndexWidth + 1)'(MapWidth);
-    end else begin
-      head_early_q <= (IndexWidth + 1)'(step_lead_q);
-    end
-    if (!step_valid_q || tail_lead[TimeWidth-1]) begin
-      tail_early_q <= '0;
-    end else if (tail_lead >= TimeWidth'(MapWidth)) begin
-      tail_early_q <= (IndexWidth + 1)'(MapWidth);
-    end else begin
-      tail_early_q <= (IndexWidth + 1)'(tail_lead);
-    end
+    reach_q          <= first_q + TimeWidth'(Span);
+    step_base_q      <= reach_q - step_index_q;
+    step_lead_q      <= step_index_q - first_q;
+    overdrive_lead_q <= overdrive_index_q - first_q;
+    head_early_q     <= map_boundary(step_valid_q, step_lead_q);
+    tail_early_q     <= map_boundary(step_valid_q, step_lead_q - TimeWidth'(Span));
+    head_overdrive_q <= map_boundary(overdrive_valid_q, overdrive_lead_q);
+    tail_overdrive_q <= map_boundary(overdrive_valid_q, overdrive_lead_q - TimeWidth'(Span));
   end
 
   logic                                stage_valid_q;
   logic [          1:0][TimeWidth-1:0] offset_q;
   logic [          1:0][   NumAnt-1:0] clip_q;
   logic [          1:0]                final_q;
+  logic [          1:0]                overdriven_q;
   logic [TimeWidth-1:0]                step_offset;
+  logic [TimeWidth-1:0]                overdrive_offset;
   logic [          1:0]                final_gain;
+  logic [          1:0]                overdriven;
 
   assign step_offset   = rsp_index_i - step_index_q;
   assign final_gain[0] = !step_valid_q || !step_offset[TimeWidth-1];
   assign final_gain[1] = !step_valid_q || !step_offset[TimeWidth-1] || (step_offset == '1);
+
+  // Samples before the overdrive boundary
+  assign overdrive_offset = rsp_index_i - overdrive_index_q;
+  assign overdriven[0]    = overdrive_valid_q && overdrive_offset[TimeWidth-1];
+  assign overdriven[1]    = overdrive_valid_q && overdrive_offset[TimeWidth-1]
+                         && (overdrive_offset != '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,10 +133,11 @@ module pcn_fine_clip #(
 
   always_ff @(posedge clk_i) begin
     if (rsp_valid_i) begin
-      offset_q[0] <= rsp_index_i - first_q;
-      offset_q[1] <= rsp_index_i - first_q + TimeWidth'(1);
-      clip_q      <= rsp_clip_i;
-      final_q     <= final_gain;
+      offset_q[0]  <= rsp_index_i - first_q;
+      offset_q[1]  <= rsp_index_i - first_q + TimeWidth'(1);
+      clip_q       <= rsp_clip_i;
+      final_q      <= final_gain;
+      overdriven_q <= overdriven;
     end
   end
 
@@ -136,20 +158,23 @@ module pcn_fine_clip #(
   // ---------------------------------------------------------------------------
   logic [NumAnt-1:0][ClipWidth-1:0] base_q;
   logic [NumAnt-1:0][ClipWidth-1:0] base_early_q;
+  logic [NumAnt-1:0][ClipWidth-1:0] base_overdrive_q;
   logic [NumAnt-1:0][ MapWidth-1:0] head_q;
   logic [NumAnt-1:0][ MapWidth-1:0] tail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_q       <= '0;
-      base_early_q <= '0;
-      head_q       <= '0;
-      tail_q       <= '0;
+      base_q           <= '0;
+      base_early_q     <= '0;
+      base_overdrive_q <= '0;
+      head_q           <= '0;
+      tail_q           <= '0;
     end else if (start_i) begin
-      base_q       <= '0;
-      base_early_q <= '0;
-      head_q       <= '0;
-      tail_q       <= '0;
+      base_q           <= '0;
+      base_early_q     <= '0;
+      base_overdrive_q <= '0;
+      head_q           <= '0;
+      tail_q           <= '0;
     end else if (stage_valid_q) begin
       for (int ant = 0; ant < NumAnt; ant++) begin
         base_q[ant] <= base_q[ant]
@@ -158,6 +183,9 @@ module pcn_fine_clip #(
         base_early_q[ant] <= base_early_q[ant]
             + ClipWidth'(clip_q[0][ant] && in_base[0] && !final_q[0])
             + ClipWidth'(clip_q[1][ant] && in_base[1] && !final_q[1]);
+        base_overdrive_q[ant] <= base_overdrive_q[ant]
+            + ClipWidth'(clip_q[0][ant] && in_base[0] && overdriven_q[0])
+            + ClipWidth'(clip_q[1][ant] && in_base[1] && overdriven_q[1]);
         for (int half = 0; half < 2; half++) begin
           if (clip_q[half][ant] && in_head[half]) begin
             head_q[ant][offset_q[half][5:0]] <= 1'b1;
@@ -176,6 +204,8 @@ module pcn_fine_clip #(
   // The popcounts run twice. The query cycle counts the map bits below the
   // candidate index, and the next cycle those below the smaller of the index
   // and the map's early boundary, which are the clips before the final gain.
+  // A second set counts the bits before the overdrive boundary in that same
+  // cycle, so the count comes no later.
   localparam int PopWidth = $clog2(MapWidth + 1);
 
   logic                             query_q;
@@ -184,9 +214,12 @@ module pcn_fine_clip #(
   logic [NumAnt-1:0][ PopWidth-1:0] tail_pop_q;
   logic [NumAnt-1:0][ PopWidth-1:0] head_early_pop_q;
   logic [NumAnt-1:0][ PopWidth-1:0] tail_early_pop_q;
+  logic [NumAnt-1:0][ PopWidth-1:0] head_overdrive_pop_q;
+  logic [NumAnt-1:0][ PopWidth-1:0] tail_overdrive_pop_q;
   logic                             result_valid_q;
   logic [NumAnt-1:0][ClipWidth-1:0] result_q;
   logic [NumAnt-1:0]                early_q;
+  logic [NumAnt-1:0]                overdrive_q;
   logic [   TimeWidth-1:0]          final_age;
   logic [   ClipWidth-1:0]          rate_span_q;
   logic [ 2*ClipWidth-1:0]          limit_q;
@@ -207,19 +240,29 @@ module pcn_fine_clip #(
   logic [ IndexWidth:0] query_count;
   logic [ IndexWidth:0] head_limit_q;
   logic [ IndexWidth:0] tail_limit_q;
+  logic [ IndexWidth:0] head_overdrive_limit_q;
+  logic [ IndexWidth:0] tail_overdrive_limit_q;
   logic [MapWidth-1:0]  head_mask;
   logic [MapWidth-1:0]  tail_mask;
+  logic [MapWidth-1:0]  head_overdrive_mask;
+  logic [MapWidth-1:0]  tail_overdrive_mask;
 
   logic [NumAnt-1:0][PopWidth-1:0] head_pop;
   logic [NumAnt-1:0][PopWidth-1:0] tail_pop;
+  logic [NumAnt-1:0][PopWidth-1:0] head_overdrive_pop;
+  logic [NumAnt-1:0][PopWidth-1:0] tail_overdrive_pop;
 
-  assign query_count = {1'b0, query_index_i};
-  assign head_mask   = below(query_q ? head_limit_q : query_count);
-  assign tail_mask   = below(query_q ? tail_limit_q : query_count);
+  assign query_count         = {1'b0, query_index_i};
+  assign head_mask           = below(query_q ? head_limit_q : query_count);
+  assign tail_mask           = below(query_q ? tail_limit_q : query_count);
+  assign head_overdrive_mask = below(head_overdrive_limit_q);
+  assign tail_overdrive_mask = below(tail_overdrive_limit_q);
 
   for (genvar ant = 0; ant < NumAnt; ant++) begin : g_pop
-    assign head_pop[ant] = popcount(head_q[ant] & head_mask);
-    assign tail_pop[ant] = popcount(tail_q[ant] & tail_mask);
+    assign head_pop[ant]           = popcount(head_q[ant] & head_mask);
+    assign tail_pop[ant]           = popcount(tail_q[ant] & tail_mask);
+    assign head_overdrive_pop[ant] = popcount(head_q[ant] & head_overdrive_mask);
+    assign tail_overdrive_pop[ant] = popcount(tail_q[ant] & tail_overdrive_mask);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,9 +279,12 @@ module pcn_fine_clip #(
 
   always_ff @(posedge clk_i) begin
     logic [ClipWidth-1:0] early_count;
+    logic [ClipWidth-1:0] overdrive_count;
     if (query_i) begin
-      head_limit_q <= (head_early_q < query_count) ? head_early_q : query_count;
-      tail_limit_q <= (tail_early_q < query_count) ? tail_early_q : query_count;
+      head_limit_q           <= (head_early_q < query_count) ? head_early_q : query_count;
+      tail_limit_q           <= (tail_early_q < query_count) ? tail_early_q : query_count;
+      head_overdrive_limit_q <= (head_overdrive_q < query_count) ? head_overdrive_q : query_count;
+      tail_overdrive_limit_q <= (tail_overdrive_q < query_count) ? tail_overdrive_q : query_count;
     end
     for (int ant = 0; ant < NumAnt; ant++) begin
       if (query_i) begin
@@ -246,8 +292,10 @@ module pcn_fine_clip #(
         tail_pop_q[ant] <= tail_pop[ant];
       end
       if (query_q) begin
-        head_early_pop_q[ant] <= head_pop[ant];
-        tail_early_pop_q[ant] <= tail_pop[ant];
+        head_early_pop_q[ant]     <= head_pop[ant];
+        tail_early_pop_q[ant]     <= tail_pop[ant];
+        head_overdrive_pop_q[ant] <= head_overdrive_pop[ant];
+        tail_overdrive_pop_q[ant] <= tail_overdrive_pop[ant];
       end
       if (early_pass_q) begin
         result_q[ant] <= base_q[ant] - ClipWidth'(head_pop_q[ant])
@@ -256,6 +304,9 @@ module pcn_fine_clip #(
         early_count = base_early_q[ant] - ClipWidth'(head_early_pop_q[ant])
             + ClipWidth'(tail_early_pop_q[ant]);
         early_q[ant] <= early_count > ClipWidth'(EarlyLimit);
+        overdrive_count = base_overdrive_q[ant] - ClipWidth'(head_overdrive_pop_q[ant])
+            + ClipWidth'(tail_overdrive_pop_q[ant]);
+        overdrive_q[ant] <= overdrive_count > ClipWidth'(OverdriveLimit);
       end
     end
   end
@@ -281,7 +332,7 @@ module pcn_fine_clip #(
   assign count_valid_o = result_valid_q;
   assign count_o       = result_q;
   assign limit_o       = limit_q;
-  assign early_o       = early_q;
+  assign early_o       = early_q | overdrive_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -296,6 +347,13 @@ module pcn_fine_clip #(
   one_query_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     query_i |-> !query_q && !early_pass_q);
+
+  // The head bits before the overdrive boundary were counted in its base.
+  for (genvar ant = 0; ant < NumAnt; ant++) begin : g_overdrive_check
+    overdrive_head_in_base_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      early_pass_q |-> ClipWidth'(head_overdrive_pop_q[ant]) <= base_overdrive_q[ant]);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 

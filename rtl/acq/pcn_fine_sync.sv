@@ -662,24 +662,26 @@ module pcn_fine_sync #(
   // Clip counts
   // ---------------------------------------------------------------------------
   pcn_fine_clip u_clip (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (req_fire),
-      .first_i      (req_first_cand + TimeWidth'(ClipFirst)),
-      .search_win_i (req_i.search_win),
-      .sat_limit_i  (sat_limit_q),
-      .step_valid_i (req_i.step_valid),
-      .step_index_i (req_i.step_index),
-      .rsp_valid_i  (clip_rsp_valid),
-      .rsp_index_i  (clip_rsp_index),
-      .rsp_clip_i   (clip_rsp_flags),
-      .abort_i      (abort_i),
-      .query_i      (clip_query),
-      .query_index_i(win_index),
-      .count_valid_o(clip_count_valid),
-      .count_o      (clip_count),
-      .limit_o      (clip_limit),
-      .early_o      (clip_early)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (req_fire),
+      .first_i          (req_first_cand + TimeWidth'(ClipFirst)),
+      .search_win_i     (req_i.search_win),
+      .sat_limit_i      (sat_limit_q),
+      .step_valid_i     (req_i.step_valid),
+      .step_index_i     (req_i.step_index),
+      .overdrive_valid_i(req_i.overdrive_valid),
+      .overdrive_index_i(req_i.overdrive_index),
+      .rsp_valid_i      (clip_rsp_valid),
+      .rsp_index_i      (clip_rsp_index),
+      .rsp_clip_i       (clip_rsp_flags),
+      .abort_i          (abort_i),
+      .query_i          (clip_query),
+      .query_index_i    (win_index),
+      .count_valid_o    (clip_count_valid),
+      .count_o          (clip_count),
+      .limit_o          (clip_limit),
+      .early_o          (clip_early)
   );
 
   // ---------------------------------------------------------------------------
