@@ -23,6 +23,7 @@ RAW_MAX = 2047
 RAW_MIN = -2048
 MARGIN = 24
 EARLY_LIMIT = 96
+OVERDRIVE_LIMIT = 8
 TONE_FREQ = 0.0917
 # Reduced widths of the contrast comparison (architecture specification, 9.5.7)
 CONTRAST_DEN_BITS = 84
@@ -191,6 +192,13 @@ def at_final_gain(case, index):
     return (index - case["step_index"]) % WRAP < WRAP // 2
 
 
+def before_overdrive(case, index):
+    """Interface specification 3.6: before the overdrive boundary, modulo 2^32."""
+    if not case.get("overdrive_valid"):
+        return False
+    return (index - case["overdrive_index"]) % WRAP >= WRAP // 2
+
+
 def gain_compensate(case, values, base):
     """Conditioning of samples before the recorded step (architecture specification,
     section 9.3): times round(2^14 10^(step_db / 20)), rounded half up, saturated."""
@@ -243,29 +251,37 @@ def expected(case, re, im, clip, base):
     contrast_passed, contrast_ratio = contrast_test(case, num, den, sum_num, sum_den)
 
     # saturation at the winner, then the dead test against the antennas
-    # that are not saturated, then fft_exp over the burst mask
-    # (saturated above SAT_LIMIT clips per 1,023 span samples at the final
-    # gain, counting at least 128 such samples, or by any clip of the span
-    # before the final gain, section 9.5.5)
+    # that are not saturated, then fft_exp over the burst mask. An antenna is
+    # saturated above SAT_LIMIT clips per 1,023 span samples at the final
+    # gain (counting at least 128 such samples), above EARLY_LIMIT clips of
+    # the span before the final gain, or above OVERDRIVE_LIMIT clips of the
+    # span before the overdrive boundary (interface specification, 3.6).
     power = [0] * NUM_ANT
     clips = [0] * NUM_ANT
     early = [0] * NUM_ANT
+    overdrive = [0] * NUM_ANT
     whole_clips = [0] * NUM_ANT
     rate_sat = 0
-    sat = 0
+    early_sat = 0
+    overdrive_sat = 0
     span = np.arange(d + 1, d + 1024)
     final = np.array([at_final_gain(case, (base + i) % WRAP) for i in span])
+    overdriven = np.array([before_overdrive(case, (base + i) % WRAP) for i in span], dtype=bool)
     rate_span = max(128, int(np.sum(final)))
     for ant in range(NUM_ANT):
         if mask >> ant & 1:
             power[ant] = min(r[ant] >> 20, 0xFFFF)
             clips[ant] = min(1023, int(np.sum(clip[ant, span] & final)))
             early[ant] = int(np.sum(clip[ant, span] & ~final))
+            overdrive[ant] = int(np.sum(clip[ant, span] & overdriven))
             whole_clips[ant] = int(np.sum(clip[ant, span]))
             if clips[ant] * 1023 > case["sat_limit"] * rate_span:
                 rate_sat |= 1 << ant
-            if clips[ant] * 1023 > case["sat_limit"] * rate_span or early[ant] > EARLY_LIMIT:
-                sat |= 1 << ant
+            if early[ant] > EARLY_LIMIT:
+                early_sat |= 1 << ant
+            if overdrive[ant] > OVERDRIVE_LIMIT:
+                overdrive_sat |= 1 << ant
+    sat = rate_sat | early_sat | overdrive_sat
     reference = max([r[a] for a in range(NUM_ANT) if (mask & ~sat) >> a & 1], default=0)
     dead = 0
     for ant in range(NUM_ANT):
@@ -312,6 +328,7 @@ def expected(case, re, im, clip, base):
                 best=best, contrast_ratio=contrast_ratio, old_dead=old_dead,
                 metric_passed=int(metric_passed), contrast_passed=contrast_passed,
                 whole_clips=whole_clips, early=early, rate_sat=rate_sat, lost=lost,
+                overdrive=overdrive, early_sat=early_sat, overdrive_sat=overdrive_sat,
                 eps_exact=eps_exact,
                 eps_applied=eps_applied, cp_used=cp_used, cp_diff=cp_diff,
                 burst_mask=burst_mask)
@@ -464,7 +481,79 @@ def build_cases(rng):
              listen_ant=3),
         dict(masked, name="cp_listen_unmasked", data_of="mask_0101", cp_diff=500, listen_ant=3),
     ]
-    return cases
+    return cases + overdrive_cases()
+
+
+def overdrive_cases():
+    """Third saturation test. overdrive places the boundary that many samples
+    after the true start, and clip_at forces full-scale samples (offset from
+    the true start, antenna mask)."""
+    flat = [1, 1j, -1, -1j]
+    limit = OVERDRIVE_LIMIT
+    common = dict(gains=flat, eps=0.3, snr=30, win=64, offset=0)
+    mid = 500
+
+    def forced(first, last, ants):
+        return [(offset, ants) for offset in range(first, last + 1)]
+
+    return [
+        # all clipped before a boundary in the head map range, even and odd starts
+        dict(common, name="overdrive_at_limit", start=280026, hot=[(limit + 1, 60.0), (200, 6.0)],
+             step_db=-6, overdrive=limit + 1),
+        dict(common, name="overdrive_above_limit", start=280026,
+             hot=[(limit + 2, 60.0), (200, 6.0)], step_db=-6, overdrive=limit + 2,
+             data_of="overdrive_at_limit"),
+        dict(common, name="overdrive_wrap_at_limit", start=WRAP - 5,
+             hot=[(limit + 1, 60.0), (200, 6.0)], step_db=-6, overdrive=limit + 1),
+        dict(common, name="overdrive_wrap_above_limit", start=WRAP - 5,
+             hot=[(limit + 2, 60.0), (200, 6.0)], step_db=-6, overdrive=limit + 2,
+             data_of="overdrive_wrap_at_limit"),
+        dict(common, name="overdrive_at_span_first", start=280026, hot=[(1, 60.0), (200, 6.0)],
+             step_db=-6, overdrive=1, data_of="overdrive_at_limit"),
+        # boundary before the span, inside the head map and beyond it, the
+        # latter across 2^32 with clips in the span after it
+        dict(common, name="overdrive_in_head_before_span", start=290027,
+             hot=[(-10, 60.0), (150, 6.0)], step_db=-6, overdrive=-10,
+             clip_at=forced(-9, 0, 0b0001)),
+        dict(common, name="overdrive_wrap_before_span", start=WRAP + 10,
+             hot=[(-40, 60.0), (150, 6.0)], step_db=-6, overdrive=-40,
+             clip_at=forced(20, 31, 0b0001)),
+        # boundary disabled, then enabled, on the same 49 clips
+        dict(common, name="overdrive_valid_clear", start=300028, hot=[(50, 60.0), (200, 6.0)],
+             step_db=-6, overdrive=50, overdrive_valid=0),
+        dict(common, name="overdrive_valid_set", start=300028, hot=[(50, 60.0), (200, 6.0)],
+             step_db=-6, overdrive=50, data_of="overdrive_valid_clear"),
+        # clips between the boundary and the final step count in the early test only
+        dict(common, name="overdrive_then_mild", start=310029, hot=[(5, 60.0), (300, 12.0)],
+             step_db=-12, overdrive=5, clip_at=forced(100, 119, 0b1111)),
+        # a mild period ahead of the overdriven one, its clips counted
+        dict(common, name="overdrive_mild_first", start=320030,
+             hot=[(200, -57.0), (206, 57.0), (400, 3.0)], step_db=-3, overdrive=206,
+             clip_at=[(50, 0b1111), (51, 0b1111), (120, 0b1111)]),
+        dict(common, name="overdrive_mild_first_at_limit", start=320030,
+             hot=[(200, -57.0), (206, 57.0), (400, 3.0)], step_db=-3, overdrive=206,
+             clip_at=[(50, 0b1111), (120, 0b1111)], data_of="overdrive_mild_first"),
+        # boundary in the middle of the span, at either sample of a pair
+        dict(common, name="overdrive_mid_pair_first_at_limit", start=330032, hot=[(700, 3.0)],
+             step_db=-3, overdrive=mid, clip_at=forced(mid - 8, mid, 0b1000)),
+        dict(common, name="overdrive_mid_pair_second", start=330032, hot=[(700, 3.0)],
+             step_db=-3, overdrive=mid + 1, clip_at=forced(mid - 8, mid, 0b1000),
+             data_of="overdrive_mid_pair_first_at_limit"),
+        dict(common, name="overdrive_mid_pair_second_at_limit", start=330032, hot=[(700, 3.0)],
+             step_db=-3, overdrive=mid + 1, clip_at=forced(mid - 7, mid + 1, 0b1000),
+             data_of="overdrive_mid_pair_first_at_limit"),
+        dict(common, name="overdrive_mid_pair_next", start=330032, hot=[(700, 3.0)],
+             step_db=-3, overdrive=mid + 2, clip_at=forced(mid - 7, mid + 1, 0b1000),
+             data_of="overdrive_mid_pair_first_at_limit"),
+        # boundary in the tail map range, then after the span
+        dict(common, name="overdrive_in_tail", start=340034, hot=[(1040, 3.0)], step_db=-3,
+             overdrive=1010, clip_at=forced(1001, 1020, 0b0100)),
+        dict(common, name="overdrive_in_tail_at_limit", start=340034, hot=[(1040, 3.0)],
+             step_db=-3, overdrive=1009, clip_at=forced(1001, 1020, 0b0100),
+             data_of="overdrive_in_tail"),
+        dict(common, name="overdrive_after_span", start=200018, hot=[(1030, 12.0)], step_db=-12,
+             overdrive=1030, data_of="step_after_training"),
+    ]
 
 
 def write_case(outdir, index, case, rng, handle):
@@ -472,6 +561,9 @@ def write_case(outdir, index, case, rng, handle):
     if "hot" in case:
         case["step_valid"] = 1
         case["step_index"] = (case["start"] + case["hot"][-1][0] + case.get("step_shift", 0)) % WRAP
+    if "overdrive" in case:
+        case.setdefault("overdrive_valid", 1)
+        case["overdrive_index"] = (case["start"] + case["overdrive"]) % WRAP
     case.setdefault("mask", 0xF)
     case.setdefault("thresh", 0x4000)
     case.setdefault("dead_shift", 4)
@@ -504,6 +596,12 @@ def write_case(outdir, index, case, rng, handle):
         for offset, lift_db in case.get("hot", []):
             signal[:, :start_local + offset] *= 10 ** (lift_db / 20.0)
         re, im, clip = quantize(signal)
+        # forced full-scale samples
+        for offset, ants in case.get("clip_at", []):
+            for ant in range(NUM_ANT):
+                if ants >> ant & 1:
+                    re[ant, start_local + offset] = RAW_MAX * 16
+                    clip[ant, start_local + offset] = True
         if case.get("step_valid"):
             re = gain_compensate(case, re, base)
             im = gain_compensate(case, im, base)
@@ -532,7 +630,8 @@ def write_case(outdir, index, case, rng, handle):
     fields = [
         index, case["centre"], win, case["mask"], case["thresh"], case["dead_shift"],
         case["sat_limit"], case["contrast"], base, length, written, case.get("abort", 0),
-        int(case.get("step_valid", 0)), case.get("step_index", 0), lost_local,
+        int(case.get("step_valid", 0)), case.get("step_index", 0),
+        int(case.get("overdrive_valid", 0)), case.get("overdrive_index", 0), lost_local,
         result["timing"], result["passed"], result["lost"], result["metric"], *result["power"],
         *result["clips"], result["dead"], result["sat"], result["fft_exp"],
         *case["gamma"], case["cp_clip"], case["listen_ant"], case["cp_weight"], case["cp_limit"],
@@ -617,6 +716,50 @@ def check_meaning(results, cases):
     lost = by_name["lost_response"]
     assert lost["lost"] and not lost["passed"] and lost["metric_passed"] and lost["contrast_passed"]
 
+    # third test: the clips before the overdrive boundary as built, and no
+    # antenna saturated by the other two tests
+    limit = OVERDRIVE_LIMIT
+    overdrive = {
+        "overdrive_at_limit": ([limit] * NUM_ANT, 0),
+        "overdrive_above_limit": ([limit + 1] * NUM_ANT, 0xF),
+        "overdrive_wrap_at_limit": ([limit] * NUM_ANT, 0),
+        "overdrive_wrap_above_limit": ([limit + 1] * NUM_ANT, 0xF),
+        "overdrive_at_span_first": ([0] * NUM_ANT, 0),
+        "overdrive_in_head_before_span": ([0] * NUM_ANT, 0),
+        "overdrive_wrap_before_span": ([0] * NUM_ANT, 0),
+        "overdrive_valid_clear": ([0] * NUM_ANT, 0),
+        "overdrive_valid_set": ([49] * NUM_ANT, 0xF),
+        "overdrive_then_mild": ([4] * NUM_ANT, 0),
+        "overdrive_mild_first": ([limit + 1] * NUM_ANT, 0xF),
+        "overdrive_mild_first_at_limit": ([limit] * NUM_ANT, 0),
+        "overdrive_mid_pair_first_at_limit": ([0, 0, 0, limit], 0),
+        "overdrive_mid_pair_second": ([0, 0, 0, limit + 1], 0b1000),
+        "overdrive_mid_pair_second_at_limit": ([0, 0, 0, limit], 0),
+        "overdrive_mid_pair_next": ([0, 0, 0, limit + 1], 0b1000),
+        "overdrive_in_tail": ([0, 0, limit + 1, 0], 0b0100),
+        "overdrive_in_tail_at_limit": ([0, 0, limit, 0], 0),
+    }
+    named = [case["name"] for case in cases if case["name"].startswith("overdrive_")]
+    assert sorted(named) == sorted(list(overdrive) + ["overdrive_after_span"])
+    for name in named:
+        result = by_name[name]
+        assert result["timing"] == starts[name], name
+        assert result["rate_sat"] == 0 and result["early_sat"] == 0, name
+        assert result["sat"] == result["overdrive_sat"], name
+        if name in overdrive:
+            assert (result["overdrive"], result["sat"]) == overdrive[name], name
+    # the boundary disabled, on the same clips that saturate when it is set
+    assert by_name["overdrive_valid_clear"]["early"] == [49] * NUM_ANT
+    # the 20 forced clips after the boundary count in the early test only
+    assert min(by_name["overdrive_then_mild"]["early"]) > limit
+    # the span clips only on the six overdriven samples and the three forced
+    # ones of the milder period, which take the count above the limit
+    assert by_name["overdrive_mild_first"]["whole_clips"] == [limit + 1] * NUM_ANT
+    # a boundary after the span puts every clip of the span before it
+    after = by_name["overdrive_after_span"]
+    assert after["overdrive"] == after["whole_clips"] == by_name["step_after_training"]["early"]
+    assert min(after["overdrive"]) > limit and after["sat"] == 0xF
+
     # cyclic-prefix refinement: each case lands on the side of its condition
     for case in cases:
         if "cp_diff" in case:
@@ -691,7 +834,7 @@ def main():
                   f"contrast {case['contrast']:2d} ratio {result['contrast_ratio']:.3g} "
                   f"d {result['cp_diff']:6d} used {result['cp_used']} "
                   f"applied {result['eps_applied']:6d} clips {result['clips']} "
-                  f"early {result['early']}")
+                  f"early {result['early']} overdrive {result['overdrive']}")
     check_meaning(results, cases)
 
 

@@ -228,6 +228,8 @@ module tb_fine;
     int    transfers;
     int    step_valid;
     longint step_index;
+    int    overdrive_valid;
+    longint overdrive_index;
     int    lost_at;
     int    exp_timing;
     int    exp_pass;
@@ -299,7 +301,7 @@ module tb_fine;
     for (int case_index = 0; case_index < case_count; case_index++) begin
       if ($fscanf(
               cases_fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               index,
               centre,
               win,
@@ -314,12 +316,14 @@ module tb_fine;
               abort_after,
               step_valid,
               step_index,
+              overdrive_valid,
+              overdrive_index,
               lost_at,
               exp_timing,
               exp_pass,
               exp_lost,
               exp_metric
-          ) != 19) begin
+          ) != 21) begin
         check(1'b0, "short case line");
         break;
       end
@@ -395,22 +399,24 @@ module tb_fine;
       repeat (2) @(posedge clk);
 
       // request
-      req_valid          <= 1'b1;
-      req.centre         <= TimeWidth'(centre);
-      req.search_win     <= 7'(win);
-      req.ant_mask       <= 4'(mask);
-      req.fine_thresh    <= 16'(thresh);
-      req.dead_shift     <= 4'(dead_shift);
-      req.sat_clip_limit <= ClipWidth'(sat_limit);
-      req.contrast       <= 4'(contrast);
-      req.step_valid     <= step_valid[0];
-      req.step_index     <= TimeWidth'(step_index);
-      req.gamma_re       <= GammaWidth'(gamma_re);
-      req.gamma_im       <= GammaWidth'(gamma_im);
-      req.cp_clip        <= cp_clip[0];
-      req.listen_ant     <= 2'(listen_ant);
-      req.cp_weight      <= 5'(cp_weight);
-      req.cp_limit       <= 8'(cp_limit);
+      req_valid           <= 1'b1;
+      req.centre          <= TimeWidth'(centre);
+      req.search_win      <= 7'(win);
+      req.ant_mask        <= 4'(mask);
+      req.fine_thresh     <= 16'(thresh);
+      req.dead_shift      <= 4'(dead_shift);
+      req.sat_clip_limit  <= ClipWidth'(sat_limit);
+      req.contrast        <= 4'(contrast);
+      req.step_valid      <= step_valid[0];
+      req.step_index      <= TimeWidth'(step_index);
+      req.overdrive_valid <= overdrive_valid[0];
+      req.overdrive_index <= TimeWidth'(overdrive_index);
+      req.gamma_re        <= GammaWidth'(gamma_re);
+      req.gamma_im        <= GammaWidth'(gamma_im);
+      req.cp_clip         <= cp_clip[0];
+      req.listen_ant      <= 2'(listen_ant);
+      req.cp_weight       <= 5'(cp_weight);
+      req.cp_limit        <= 8'(cp_limit);
       @(posedge clk);
       while (!req_ready) @(posedge clk);
       start_cycle = cycle;
