@@ -472,7 +472,15 @@ samples of ``d^ + 1 .. d^ + 1023`` taken before the final gain clipped
 about 96 samples into the span therefore loses every antenna and is a
 false alarm, because the integer offset of such a training symbol is often
 wrong (section 9.5.5). A step after ``d^ + 1023`` leaves no sample at the
-final gain, and the whole span then counts as early. An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the
+final gain, and the whole span then counts as early. An antenna is also
+saturated when more than 8 samples of the span taken before the overdrive
+boundary clipped (``overdrive_count > 8``). The request carries the boundary
+(``overdrive_valid``, ``overdrive_index``), which the sequencer derives from
+the burst's gain log. A sample ``t`` lies before it when ``overdrive_valid``
+is set and ``(t - overdrive_index) mod 2^32 >= 2^31``, so the test never
+holds with ``overdrive_valid`` clear. The interface specification (section
+3.6) gives the boundary and the reasons for the limit.
+An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the
 largest ``R`` of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
 index of the most significant one of the largest ``R_a`` of the burst mask
 (the search mask less the dead and saturated antennas). It is 0 for ``b <=
@@ -1887,31 +1895,40 @@ The response fields are formed as listed below.
      - From the top bit b of ``R_ref``, 0 for ``b <= 22`` or ``R_ref = 0``,
        else ``min(10, (b - 21) >> 1)``
 
-Clip counts come from two base counts over the span of the first
+Clip counts come from three base counts over the span of the first
 candidate and two 64-bit maps per antenna. The maps hold the clipped
 samples of the first ``SEARCH_WIN - 1`` samples of that span (head) and of
 the ``SEARCH_WIN - 1`` samples after it (tail), at every gain. One base
-count takes the clips at the final gain and the other those before it. The
-count of candidate k is the base count less the heads below k plus the
-tails below k, so it covers ``d0 + k + 1 .. d0 + k + 1023``. The count is
+count takes the clips at the final gain, one those before it and one those
+before the overdrive boundary. The count of candidate k is the base count
+less the heads below k plus the tails below k, so it covers ``d0 + k + 1 .. d0 + k + 1023``. The count is
 read at the winner's index, which makes the span ``d^ + 1 .. d^ + 1023``,
 the training symbol of the winner less its first sample. Clips before the
 burst or in its cyclic prefix do not count. Whether a sample is at the
 final gain is decided from ``t - step_index`` in the register stage after
 the response, where sample ``t + 1`` of a pair is at the final gain also
-when ``t - step_index`` is -1, and only the base counts use it.
+when ``t - step_index`` is -1, and only the base counts use it. A sample
+is placed before the overdrive boundary in the same stage by the same rule,
+with ``overdrive_index`` in place of ``step_index``.
 
 Because the samples before the final gain lie below ``step_index``, they
 fill the low end of each map. The boundaries ``step_index - d0 - 1`` for
-the head and that less 1,023 for the tail, limited to 0..64, are
-registered after the request. The popcounts run twice on the same logic.
-The query cycle counts the map bits below k, and the next cycle those below
-the smaller of k and the map's boundary, which are the early bits. The
-count at the final gain is the final base less the head's bits at the
-final gain plus the tail's, and ``early_count`` is the early base less the
-head's early bits plus the tail's. Both are formed in the third cycle, and
-the early test leaves one flag per antenna. This cycle falls while the P2
-sums run, so the search is not longer.
+the head and that less 1,023 for the tail, limited to 0..64 and 0 when
+negative or not valid, are registered after the request. The overdrive
+boundary splits the maps in the same way at ``overdrive_index - d0 - 1``
+and that less 1,023, and one function forms all four limits. The popcounts
+run twice on the same logic. The query cycle counts the map bits below k,
+and the next cycle those below the smaller of k and the map's boundary,
+which are the early bits. A second set of popcounts counts, in that next
+cycle, the bits below the smaller of k and the map's overdrive boundary.
+The count at the final gain is the final base less the head's bits at the
+final gain plus the tail's, ``early_count`` is the early base less the
+head's early bits plus the tail's, and ``overdrive_count`` is formed from
+its own base and popcounts in the same way. All three are formed in the
+third cycle. The early test (``early_count > 96``) and the overdrive test
+(``overdrive_count > 8``) leave one flag each per antenna, and their OR is
+the early flag that the result module receives. This cycle falls while the
+P2 sums run, so the search is not longer.
 
 ``n`` is formed in the same module as ``d0 + 1024 - step_index`` plus the
 winner's index k, limited to 128..1023 (1,023 with ``step_valid`` clear,
@@ -1920,8 +1937,9 @@ registered after the request. The index is added and the sum limited in
 the query cycle, and ``SAT_LIMIT x n`` is formed in its own multiply stage
 next to the count. The result module compares it with ``clip_count x
 1023``, a shift and a subtraction, in its saturation stage, and ORs in the
-early flag. The unit test checks both counts against a reference that sums
-the clip flags over exactly these samples.
+early flag. The unit test checks the counts, through ``clip_count`` and
+``sat_mask``, against a reference that sums the clip flags over exactly
+these samples.
 
 The early limit of 96 has no register field. It lies above the largest
 early count of an antenna among the bursts that the level and clip cases
