@@ -471,8 +471,8 @@ samples of ``d^ + 1 .. d^ + 1023`` taken before the final gain clipped
 (``early_count > 96``). A step after ``d^ + 1023`` leaves no sample at the
 final gain, and the whole span then counts as early. An antenna is
 saturated as well when more than 8 samples of the span taken before the
-overdrive boundary clipped (``overdrive_count > 8``). The boundary is the newest step of the burst's
-gain log whose preceding period lay more than ``H`` dB above the final
+overdrive boundary clipped (``overdrive_count > 8``). The boundary is the
+newest step of the burst's gain log whose preceding period lay more than ``H`` dB above the final
 gain, with ``H`` set by ``TARGET`` (interface specification, section 3.6).
 The sequencer derives it from the latched log and the shadow ``TARGET``
 and passes it in the request (``overdrive_valid``, ``overdrive_index``). A
