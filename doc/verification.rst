@@ -2899,12 +2899,15 @@ burst leaves one result line in ``clip_scan/bursts.txt`` in the build
 folder.
 
 The target fails when a burst crashes the model or leaves no whole result
-line, and never on the measured rates. It runs 240 further bursts with the
-attack 40 to 300 samples before the training symbol, so that the span
-holds no sample before the overdrive boundary while the cyclic prefix
-mostly clips, and fails when the third test rejects an antenna of any of
-them. ``CLIP_SCAN_ARGS="--bursts 24000"`` runs a larger scan, and the seed
-is fixed.
+line, and never on the measured rates. It also fails when the overdrive
+boundary that the float chain finds from the gain words differs from the
+one of the burst's gain log, or when the third test saturates an antenna
+with 8 or fewer clips before it or clears one that the first two saturate.
+It runs 240 further bursts with the attack 40 to 300 samples before the
+training symbol, so that the span holds no sample before the overdrive
+boundary while the cyclic prefix mostly clips, and fails when the third
+test rejects an antenna of any of them. ``CLIP_SCAN_ARGS="--bursts
+24000"`` runs a larger scan, and the seed is fixed.
 
 ``agc_max_step_zero`` writes ``AGC_CFG`` with ``MAX_STEP`` 15 and 0 and
 reads each back without ``PSLVERR``, since every value of the field is

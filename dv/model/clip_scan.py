@@ -27,11 +27,11 @@ ATTACK_DB     = -32
 ATTACK_SPAN   = (-300, 1000)
 CHECK_SPAN    = (-300, -40)
 ATTACK_POWER  = 180
+GAIN_BEFORE   = 100
 DB_PER_UNIT   = 3.01
 LEAD          = nm.PREROLL + 256
 TAIL          = 512
 WRONG_LIMIT   = 0.05
-OVERDRIVE_CLIP_LIMIT = 8
 
 EARLY_BANDS     = ((0, 0), (1, 31), (32, 63), (64, 95), (96, 127), (128, 255), (256, None))
 OVERDRIVE_BANDS = ((0, 0), (1, 8), (9, 31), (32, 95), (96, 255), (256, None))
@@ -90,12 +90,12 @@ def quantize(x):
     return re + 1j * im, clip
 
 
-def gain_track(steps, length):
-    """Gain in dB of every sample, relative to the gain before the attack."""
-    gain = np.zeros(length)
+def gain_words(steps, length):
+    """Gain word of every sample, GAIN_BEFORE until the attack."""
+    words = np.full(length, GAIN_BEFORE, dtype=np.int64)
     for index, db in steps:
-        gain[index:] += db
-    return gain
+        words[index:] += db
+    return words
 
 
 # -----------------------------------------------------------------------------
@@ -111,9 +111,10 @@ def loop_steps(x, attack_index, last_block_end):
     listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
     steps = [(attack_index, ATTACK_DB)]
     blocks = []
-    gain = ATTACK_DB
+    word = GAIN_BEFORE + ATTACK_DB
     start = attack_index + limits["SETTLE"]
     while start + 63 <= last_block_end:
+        gain = word - GAIN_BEFORE
         raw, _ = quantize(x[listen_ant, start:start + 64] * 10.0 ** (gain / 20.0))
         power = bt.block_power(int(np.sum(raw.real ** 2 + raw.imag ** 2)))
         blocks.append((start, power))
@@ -125,33 +126,38 @@ def loop_steps(x, attack_index, last_block_end):
             step = ATTACK_DB
         else:
             step = min(max(error, -agc["MAX_STEP"]), agc["MAX_STEP"])
+        step = min(max(word + step, limits["MIN_GAIN"]), limits["MAX_GAIN"]) - word
+        if step == 0:
+            start += 64
+            continue
         index = start + 63 + 3 + limits["LATENCY"]
         steps.append((index, step))
-        gain += step
+        word += step
         start = index + limits["SETTLE"]
     return steps, blocks
 
 
 def received(x, steps):
-    """Raw samples and clips under the gain steps, and the samples brought to the
-    final gain (no DC, no quadrature error)."""
-    gain = gain_track(steps, x.shape[1])
+    """Raw samples and clips under the gain steps, the gain words, and the samples
+    brought to the final gain (no DC, no quadrature error)."""
+    words = gain_words(steps, x.shape[1])
+    gain = (words - GAIN_BEFORE).astype(float)
     raw, clip = quantize(x * 10.0 ** (gain / 20.0)[None, :])
     at_final = raw * 10.0 ** ((gain[-1] - gain) / 20.0)[None, :]
-    return raw, clip, gain, at_final
+    return raw, clip, words, at_final
 
 
-def detection(raw, clip, gain):
+def detection(raw, clip, words):
     """First listen peak of the burst as (t0, metric, gamma, candidate), or None."""
     listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
     listen_cfg = CONFIG["LISTEN_CFG"]
     delayed_clip = np.zeros(clip.shape[1], dtype=bool)
     delayed_clip[nm.N:] = clip[listen_ant, :-nm.N]
-    y = raw[listen_ant] * 10.0 ** (-gain / 20.0)
+    y = raw[listen_ant] * 10.0 ** ((GAIN_BEFORE - words) / 20.0)
     peaks = rf.listen(y, LEAD, LEAD + nm.SYM + nm.CP, listen_cfg["THRESH"] / 65536.0,
                       listen_cfg["HOLDOFF"], LEAD - nm.PREROLL, with_gamma=True,
                       delayed_clip=delayed_clip, with_candidate=True,
-                      pair_weight=10.0 ** (gain / 10.0))
+                      pair_weight=rf.pair_weights(words))
     return peaks[0] if peaks else None
 
 
@@ -182,90 +188,33 @@ def search_mask(raw, steps, blocks, t0):
 # -----------------------------------------------------------------------------
 # Clip counts of the span
 # -----------------------------------------------------------------------------
-def overdrive_height():
-    return (3 * (bt.SEARCH_POWER_LIMIT - CONFIG["AGC_CFG"]["TARGET"]) + 4) // 8
-
-
-def overdrive_boundary(log, height):
-    """Index of the newest logged step whose preceding period lay more than height dB
-    above the final gain, or None."""
-    periods = bt.period_gains(log)
-    for j in range(len(log), 0, -1):
-        if periods[j - 1] < -height:
-            return log[j - 1][0]
-    return None
-
-
 def span_counts(clip, log, d):
-    """Largest early and overdrive clip counts over the antennas, and the height in dB
-    of the highest gain period above the final gain among the span samples."""
+    """Largest early clip count over the antennas, and the height in dB of the highest
+    gain period above the final gain among the span samples."""
     span = np.arange(d + 1, d + 1024)
     flags = clip[:, d + 1:d + 1024]
     final = bt.at_final_gain(span, bool(log), log[-1][0] if log else 0)
     early = int(np.max(np.sum(flags & ~final[None, :], axis=1)))
-    boundary = overdrive_boundary(log, overdrive_height())
-    overdrive = 0
-    if boundary is not None:
-        before = ~bt.in_period_after(span, boundary)
-        overdrive = int(np.max(np.sum(flags & before[None, :], axis=1)))
     periods = bt.period_gains(log)
     earlier = [k for k in np.unique(bt.sample_period(span, log)) if k < len(log)]
     height = max([-periods[k] for k in earlier] + [0])
-    return early, overdrive, height
+    return early, height
 
 
 # -----------------------------------------------------------------------------
 # Acquisition
 # -----------------------------------------------------------------------------
-def with_overdrive_test(y, mask, t0, sync, counts):
-    """Burst mask and pass of the fine search once the antennas with more than
-    OVERDRIVE_CLIP_LIMIT clips before the overdrive boundary are saturated as well."""
-    fine = CONFIG["FINE_CFG"]
-    candidates, _, p1, p2, r = rf.fine_metric(y, mask, t0, CONFIG["RX_CFG"]["SEARCH_WIN"])
-    best = int(np.nonzero(candidates == sync["timing_index"])[0][0])
-    in_mask = [(mask >> a) & 1 == 1 for a in range(nm.NUM_ANT)]
-    saturated = [in_mask[a] and ((sync["sat_mask"] >> a) & 1 == 1
-                                 or counts[a] > OVERDRIVE_CLIP_LIMIT)
-                 for a in range(nm.NUM_ANT)]
-    energy = r[:, best]
-    healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
-    reference = max(healthy) if healthy else 0.0
-    burst_mask = 0
-    for a in range(nm.NUM_ANT):
-        if in_mask[a] and not saturated[a] and not energy[a] * 2 ** fine["DEAD_SHIFT"] < reference:
-            burst_mask |= 1 << a
-    angle_mask = burst_mask if burst_mask else mask
-    chosen = [a for a in range(nm.NUM_ANT) if (angle_mask >> a) & 1]
-    combined = np.sum(np.conj(p1[chosen, best]) * p2[chosen, best])
-    result = dict(sync)
-    result["eps_frac"] = float(np.angle(combined) / (2 * np.pi))
-    result["burst_mask"] = burst_mask
-    result["sat_mask"] = sum(int(s) << a for a, s in enumerate(saturated))
-    result["pass"] = sync["metric_pass"] and sync["contrast_pass"] and burst_mask != 0
-    return result
-
-
-def overdrive_counts(clip, log, d):
-    span = np.arange(d + 1, d + 1024)
-    boundary = overdrive_boundary(log, overdrive_height())
-    if boundary is None:
-        return [0] * nm.NUM_ANT
-    before = ~bt.in_period_after(span, boundary)
-    return [int(np.sum(clip[a, d + 1:d + 1024] & before)) for a in range(nm.NUM_ANT)]
-
-
-def acquire(y, clip, mask, log, peak, rule):
+def acquire(y, clip, words, mask, peak, rule):
     """Fine search, applied fraction and integer offset of one detection, with the
     third saturation test (rule) or with the first two alone. Returns the sync and the
     total offset, None for a rejected burst."""
     fine = CONFIG["FINE_CFG"]
     t0, _, gamma, _ = peak
-    sync = rf.fine_search(y, mask, t0, CONFIG["RX_CFG"]["SEARCH_WIN"], fine["THRESH"] / 65536.0,
-                          fine["DEAD_SHIFT"], fine["SAT_LIMIT"], clip,
-                          CONFIG["ACQ_TUNE"]["CONTRAST"], log[-1][0] if log else None, clip)
-    if rule:
-        counts = overdrive_counts(clip, log, sync["timing_index"])
-        sync = with_overdrive_test(y, mask, t0, sync, counts)
+    boundary = rf.overdrive_start(words, t0, CONFIG) if rule else None
+    final_from = rf.final_gain_start(words, t0, CONFIG)
+    sync = rf.fine_search(y, mask, t0, CONFIG["RX_CFG"]["SEARCH_WIN"],
+                          fine["THRESH"] / 65536.0, fine["DEAD_SHIFT"], fine["SAT_LIMIT"],
+                          clip, CONFIG["ACQ_TUNE"]["CONTRAST"], final_from, clip, boundary)
     if not sync["pass"]:
         return sync, None
     sync["gamma"] = gamma
@@ -302,10 +251,9 @@ def scan_one(seed, index, check):
     # strobe of the candidate or of the three samples after it still reaches the
     # antenna, so the first pass runs the loop unfrozen to find the candidate and the
     # second cuts it there.
-    latency = CONFIG["AGC_LIMITS"]["LATENCY"]
-    steps, blocks = loop_steps(x, body + attack, t0_true + latency + 64)
-    raw, clip, gain, y = received(x, steps)
-    peak = detection(raw, clip, gain)
+    steps, blocks = loop_steps(x, body + attack, t0_true + nm.CP)
+    raw, clip, words, y = received(x, steps)
+    peak = detection(raw, clip, words)
     if peak is None:
         result = {"index": index, "check": check, "channel": kind, "level_db": level_db,
                   "eps": eps, "attack": attack, "missed": True, "mask_rule": 0,
@@ -315,25 +263,38 @@ def scan_one(seed, index, check):
         return result
     candidate = peak[3]
     steps, blocks = loop_steps(x, body + attack, candidate + 1)
-    raw, clip, gain, y = received(x, steps)
-    peak = detection(raw, clip, gain)
+    raw, clip, words, y = received(x, steps)
+    peak = detection(raw, clip, words)
     if peak is None or peak[3] != candidate:
         raise RuntimeError(f"candidate moved from {candidate} once the loop froze there")
     t0 = peak[0]
 
+    # The boundary that the float chain finds from the gain words must be the one of
+    # the burst's gain log
     log, _ = bt.burst_gain_log(steps, t0)
+    valid, logged = bt.overdrive_boundary(log, CONFIG["AGC_CFG"]["TARGET"])
+    logged = logged if valid else None
+    boundary = rf.overdrive_start(words, t0, CONFIG)
+    if boundary != logged:
+        raise RuntimeError(f"overdrive boundary {boundary} from the gain words against "
+                           f"{logged} from the gain log {log}")
+
     mask = search_mask(raw, steps, blocks, t0)
-    sync_rule, total_rule = acquire(y, clip, mask, log, peak, True)
-    sync_basic, total_basic = acquire(y, clip, mask, log, peak, False)
+    sync_rule, total_rule = acquire(y, clip, words, mask, peak, True)
+    sync_basic, total_basic = acquire(y, clip, words, mask, peak, False)
     d = sync_rule["timing_index"]
-    early, overdrive, height = span_counts(clip, log, d)
+    early, height = span_counts(clip, log, d)
+    overdrive = max(sync_rule["overdrive_clip_count"])
     prefix = int(np.max(np.sum(clip[:, d - nm.CP + 1:d + 1], axis=1)))
     return {"index": index, "check": check, "channel": kind, "level_db": level_db,
             "eps": eps, "attack": attack, "steps": len(log), "t0": t0 - t0_true,
-            "timing": d - body, "prefix": prefix, "early": early, "overdrive": overdrive, "height": height,
-            "mask_rule": sync_rule["burst_mask"], "pass_rule": sync_rule["pass"],
+            "timing": d - body, "prefix": prefix, "early": early, "overdrive": overdrive,
+            "height": height, "missed": False,
+            "mask_rule": sync_rule["burst_mask"], "sat_rule": sync_rule["sat_mask"],
+            "counts": sync_rule["overdrive_clip_count"], "pass_rule": sync_rule["pass"],
             "total_rule": total_rule, "mask_basic": sync_basic["burst_mask"],
-            "pass_basic": sync_basic["pass"], "total_basic": total_basic, "missed": False}
+            "sat_basic": sync_basic["sat_mask"], "pass_basic": sync_basic["pass"],
+            "total_basic": total_basic}
 
 
 def offset_error(total, eps):
@@ -423,6 +384,24 @@ def band_table(results, key, bands, title):
     return lines
 
 
+def rule_check(results):
+    """The third test only adds antennas, each with more than the limit of clips
+    before the overdrive boundary."""
+    failures = []
+    for r in results:
+        if r["missed"]:
+            continue
+        added = r["sat_rule"] & ~r["sat_basic"]
+        dropped = r["sat_basic"] & ~r["sat_rule"]
+        light = [a for a in range(nm.NUM_ANT)
+                 if (added >> a) & 1 and r["counts"][a] <= bt.OVERDRIVE_CLIP_LIMIT]
+        if dropped or light:
+            failures.append(f"burst {r['index']}: saturated {r['sat_rule']:x} with the rule "
+                            f"against {r['sat_basic']:x}, clips before the boundary "
+                            f"{r['counts']}")
+    return failures
+
+
 def self_check(results):
     """Bursts whose attack step precedes the span leave the overdrive boundary before
     it, so the third test must reject no antenna of them."""
@@ -479,11 +458,12 @@ def main(argv):
             handle.write("\t".join(FIELDS) + "\n")
             handle.write("\n".join(lines) + "\n")
 
+    margin = bt.overdrive_margin(CONFIG["AGC_CFG"]["TARGET"])
     report = [f"Clip scan of the float model: {args.bursts} bursts, seed {args.seed}, "
               f"{LEVEL_DB[0]:.0f} to {LEVEL_DB[1]:.0f} dB above TARGET at {SNR_DB:.0f} dB SNR, "
               f"eps in -{EPS_LIMIT:.0f}..{EPS_LIMIT:.0f}, attack of {-ATTACK_DB} dB "
               f"{-ATTACK_SPAN[0]} samples before to {ATTACK_SPAN[1]} into the training symbol, "
-              f"H {overdrive_height()} dB, wrong when the total offset misses by more than "
+              f"H {margin} dB, wrong when the total offset misses by more than "
               f"{WRONG_LIMIT} spacings", ""]
     report += channel_table(kept) + [""]
     report += band_table(kept, "overdrive", OVERDRIVE_BANDS, "largest overdrive count") + [""]
@@ -495,7 +475,7 @@ def main(argv):
                   f"{-CHECK_SPAN[0]} to {-CHECK_SPAN[1]} samples before the training symbol, "
                   f"{prefixed} of them with clips in the cyclic prefix, "
                   f"{len(check_failures)} failures")
-    failures += check_failures
+    failures += check_failures + rule_check(kept + checked)
     report.append(f"Time {time.time() - started:.1f} s with {args.jobs} processes")
     text = "\n".join(report)
     print(text)
