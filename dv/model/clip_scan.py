@@ -39,7 +39,7 @@ HEIGHT_BANDS    = ((None, 0), (1, 12), (13, 24), (25, 32))
 
 FIELDS = ("index", "check", "channel", "level_db", "eps", "attack", "missed", "steps", "t0",
           "timing", "prefix", "early", "overdrive", "height", "mask_rule", "pass_rule",
-          "total_rule", "mask_basic", "pass_basic", "total_basic")
+          "total_rule", "wrong_rule", "mask_basic", "pass_basic", "total_basic", "wrong_basic")
 SPAN_FIELDS = ("steps", "t0", "timing", "prefix", "early", "overdrive", "height")
 
 
@@ -307,9 +307,13 @@ def result_line(result):
     detected has no span fields."""
     values = []
     for name in FIELDS:
-        value = result[name]
+        value = result.get(name) if name.startswith("wrong") else result[name]
         if name in SPAN_FIELDS and result["missed"] and value is None:
             values.append("-")
+        elif name.startswith("wrong"):
+            variant = name.split("_")[1]
+            values.append("-" if result[f"total_{variant}"] is None
+                          else str(int(wrong(result, variant))))
         elif name.startswith("total"):
             values.append("-" if value is None else f"{float(value):+.4f}")
             if value is not None and not np.isfinite(value):
