@@ -2013,9 +2013,8 @@ before the training symbol, two to bursts received on one antenna long
 after the attack step and one to a burst with 8 clips before the boundary.
 The run also checks 240 bursts with the attack step 40 to 300 samples
 before the training symbol, 207 of them with clips in the cyclic prefix,
-and the third test changed no mask of them. The third test is applied by
-the run's script to the result of the float fine search. The design was not
-run on these bursts.
+and the third test changed no mask of them. The tests are those of the
+float model's fine search. The design was not run on these bursts.
 
 ``make clip-scan`` does not separate the clipping from the gain step. A
 float-model run outside the make targets, with bursts and steps placed in
