@@ -36,11 +36,21 @@ WRONG_LIMIT   = 0.05
 EARLY_BANDS     = ((0, 0), (1, 31), (32, 63), (64, 95), (96, 127), (128, 255), (256, None))
 OVERDRIVE_BANDS = ((0, 0), (1, 8), (9, 31), (32, 95), (96, 255), (256, None))
 HEIGHT_BANDS    = ((None, 0), (1, 12), (13, 24), (25, 32))
+ATTACK_BANDS    = ((None, -1), (0, 8), (9, 20), (21, None))
 
-FIELDS = ("index", "check", "channel", "level_db", "eps", "attack", "missed", "steps", "t0",
-          "timing", "prefix", "early", "overdrive", "height", "mask_rule", "pass_rule",
-          "total_rule", "wrong_rule", "mask_basic", "pass_basic", "total_basic", "wrong_basic")
-SPAN_FIELDS = ("steps", "t0", "timing", "prefix", "early", "overdrive", "height")
+VARIANTS = ("rule", "basic", "unlimited_rule", "unlimited_basic", "uncharged_rule",
+            "uncharged_basic")
+VARIANT_LABELS = {"rule":              ("12-bit", "1-3"),
+                  "basic":             ("12-bit", "1-2"),
+                  "unlimited_rule":  ("unlimited", "1-3"),
+                  "unlimited_basic": ("unlimited", "1-2"),
+                  "uncharged_rule":    ("charge 0", "1-3"),
+                  "uncharged_basic":   ("charge 0", "1-2")}
+SPAN_FIELDS = ("steps", "t0", "timing", "prefix", "early", "overdrive", "height", "antennas",
+               "weakest", "window")
+FIELDS = ("index", "check", "channel", "level_db", "eps", "attack", "missed") + SPAN_FIELDS \
+    + tuple(f"{name}_{variant}" for variant in VARIANTS
+            for name in ("mask", "pass", "total", "wrong"))
 
 
 def reset_config():
@@ -50,6 +60,8 @@ def reset_config():
 
 
 CONFIG = reset_config()
+UNCHARGED = reset_config()
+UNCHARGED["ACQ_TUNE"]["IFO_CHARGE"] = 0
 
 
 # -----------------------------------------------------------------------------
@@ -66,7 +78,8 @@ def channel_taps(rng, kind):
 
 def antenna_input(rng, kind, level_db, eps):
     """Burst of one training and one data symbol at the antennas, in raw LSB at the
-    gain before the attack. The burst starts at sample LEAD."""
+    gain before the attack, and the channel power of each antenna. The burst starts
+    at sample LEAD."""
     samples, _, _ = tx.make_burst(rng, 0, 1)
     delays, gains = channel_taps(rng, kind)
     rms = np.sqrt(2.0 ** (CONFIG["AGC_CFG"]["TARGET"] / 8.0)) * 10.0 ** (level_db / 20.0)
@@ -79,14 +92,18 @@ def antenna_input(rng, kind, level_db, eps):
     noise_rms = rms / 10.0 ** (SNR_DB / 20.0)
     x += noise_rms * (rng.standard_normal(x.shape) + 1j * rng.standard_normal(x.shape)) \
         / np.sqrt(2.0)
-    return x
+    return x, np.sum(np.abs(gains) ** 2, axis=1)
 
 
-def quantize(x):
-    """12-bit raw samples. Returns (raw, clip)."""
-    re = np.clip(np.round(x.real), -2048, 2047)
-    im = np.clip(np.round(x.imag), -2048, 2047)
-    clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
+def quantize(x, saturate=True):
+    """12-bit raw samples. Returns (raw, clip), where clip marks the samples that
+    reach full scale whether or not they are limited there."""
+    re = np.round(x.real)
+    im = np.round(x.imag)
+    clip = (re <= -2048) | (re >= 2047) | (im <= -2048) | (im >= 2047)
+    if saturate:
+        re = np.clip(re, -2048, 2047)
+        im = np.clip(im, -2048, 2047)
     return re + 1j * im, clip
 
 
@@ -137,12 +154,12 @@ def loop_steps(x, attack_index, last_block_end):
     return steps, blocks
 
 
-def received(x, steps):
+def received(x, steps, saturate=True):
     """Raw samples and clips under the gain steps, the gain words, and the samples
     brought to the final gain (no DC, no quadrature error)."""
     words = gain_words(steps, x.shape[1])
     gain = (words - GAIN_BEFORE).astype(float)
-    raw, clip = quantize(x * 10.0 ** (gain / 20.0)[None, :])
+    raw, clip = quantize(x * 10.0 ** (gain / 20.0)[None, :], saturate)
     at_final = raw * 10.0 ** ((gain[-1] - gain) / 20.0)[None, :]
     return raw, clip, words, at_final
 
@@ -205,9 +222,9 @@ def span_counts(clip, log, d):
 # Acquisition
 # -----------------------------------------------------------------------------
 def acquire(y, clip, words, mask, peak, rule):
-    """Fine search, applied fraction and integer offset of one detection, with the
-    third saturation test (rule) or with the first two alone. Returns the sync and the
-    total offset, None for a rejected burst."""
+    """Fine search and applied fraction of one detection, with the third saturation
+    test (rule) or with the first two alone. Returns the sync and the total offset at
+    the reset IFO_CHARGE, None for a rejected burst."""
     fine = CONFIG["FINE_CFG"]
     t0, _, gamma, _ = peak
     boundary = rf.overdrive_start(words, t0, CONFIG) if rule else None
@@ -220,8 +237,12 @@ def acquire(y, clip, words, mask, peak, rule):
     sync["gamma"] = gamma
     listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
     rf.apply_cp(sync, rf.track_cfg(CONFIG), listen_ant, rf.cp_clipped(clip, listen_ant, t0))
-    eps_int, _, _ = rf.receive(y, sync, CONFIG, 0, 0)
-    return sync, eps_int + sync["eps_applied"]
+    return sync, total_offset(y, sync, CONFIG)
+
+
+def total_offset(y, sync, config):
+    eps_int, _, _ = rf.receive(y, sync, config, 0, 0)
+    return eps_int + sync["eps_applied"]
 
 
 # -----------------------------------------------------------------------------
@@ -243,7 +264,7 @@ def scan_one(seed, index, check):
     eps = float(rng.uniform(-EPS_LIMIT, EPS_LIMIT))
     low, high = CHECK_SPAN if check else ATTACK_SPAN
     attack = int(rng.integers(low, high + 1))
-    x = antenna_input(rng, kind, level_db, eps)
+    x, power = antenna_input(rng, kind, level_db, eps)
     body = LEAD + nm.CP
     t0_true = body + nm.N - 1
 
@@ -256,9 +277,10 @@ def scan_one(seed, index, check):
     peak = detection(raw, clip, words)
     if peak is None:
         result = {"index": index, "check": check, "channel": kind, "level_db": level_db,
-                  "eps": eps, "attack": attack, "missed": True, "mask_rule": 0,
-                  "pass_rule": False, "total_rule": None, "mask_basic": 0,
-                  "pass_basic": False, "total_basic": None}
+                  "eps": eps, "attack": attack, "missed": True}
+        for variant in VARIANTS:
+            result.update({f"mask_{variant}": 0, f"pass_{variant}": False,
+                           f"total_{variant}": None})
         result.update({name: None for name in SPAN_FIELDS})
         return result
     candidate = peak[3]
@@ -280,21 +302,46 @@ def scan_one(seed, index, check):
                            f"{logged} from the gain log {log}")
 
     mask = search_mask(raw, steps, blocks, t0)
-    sync_rule, total_rule = acquire(y, clip, words, mask, peak, True)
-    sync_basic, total_basic = acquire(y, clip, words, mask, peak, False)
-    d = sync_rule["timing_index"]
+    result = {"index": index, "check": check, "channel": kind, "level_db": level_db,
+              "eps": eps, "attack": attack, "steps": len(log), "t0": t0 - t0_true,
+              "missed": False}
+    syncs = {}
+    for rule, tests in ((True, "rule"), (False, "basic")):
+        sync, total = acquire(y, clip, words, mask, peak, rule)
+        syncs[tests] = sync
+        result.update({f"mask_{tests}": sync["burst_mask"], f"sat_{tests}": sync["sat_mask"],
+                       f"pass_{tests}": sync["pass"], f"total_{tests}": total,
+                       f"mask_uncharged_{tests}": sync["burst_mask"],
+                       f"pass_uncharged_{tests}": sync["pass"],
+                       f"total_uncharged_{tests}": total_offset(y, sync, UNCHARGED)
+                       if sync["pass"] else None})
+
+    # The same detection, gain steps and clip flags on samples that are not limited
+    # to 12 bits, so that the saturation tests decide as on the 12-bit samples. The
+    # detector's gamma enters the fraction only when no sample of its window clipped.
+    _, _, _, free = received(x, steps, saturate=False)
+    for rule, tests in ((True, "rule"), (False, "basic")):
+        sync, total = acquire(free, clip, words, mask, peak, rule)
+        result.update({f"mask_unlimited_{tests}": sync["burst_mask"],
+                       f"pass_unlimited_{tests}": sync["pass"],
+                       f"total_unlimited_{tests}": total})
+
+    # Span counts and the circumstances of the offset with the three tests
+    sync = syncs["rule"]
+    d = sync["timing_index"]
     early, height = span_counts(clip, log, d)
-    overdrive = max(sync_rule["overdrive_clip_count"])
-    prefix = int(np.max(np.sum(clip[:, d - nm.CP + 1:d + 1], axis=1)))
-    return {"index": index, "check": check, "channel": kind, "level_db": level_db,
-            "eps": eps, "attack": attack, "steps": len(log), "t0": t0 - t0_true,
-            "timing": d - body, "prefix": prefix, "early": early, "overdrive": overdrive,
-            "height": height, "missed": False,
-            "mask_rule": sync_rule["burst_mask"], "sat_rule": sync_rule["sat_mask"],
-            "counts": sync_rule["overdrive_clip_count"], "pass_rule": sync_rule["pass"],
-            "total_rule": total_rule, "mask_basic": sync_basic["burst_mask"],
-            "sat_basic": sync_basic["sat_mask"], "pass_basic": sync_basic["pass"],
-            "total_basic": total_basic}
+    backoff = CONFIG["RX_TUNE"]["BACKOFF"]
+    taken = [a for a in range(nm.NUM_ANT) if (sync["burst_mask"] >> a) & 1]
+    result.update({
+        "timing": d - body, "early": early, "height": height,
+        "prefix": int(np.max(np.sum(clip[:, d - nm.CP + 1:d + 1], axis=1))),
+        "overdrive": max(sync["overdrive_clip_count"]),
+        "counts": sync["overdrive_clip_count"],
+        "antennas": len(taken),
+        "weakest": float(10.0 * np.log10(min(power[taken]))) if taken else None,
+        "window": int(max(np.sum(clip[a, d - backoff:d + 1]) for a in taken))
+        if taken else None})
+    return result
 
 
 def offset_error(total, eps):
@@ -304,23 +351,26 @@ def offset_error(total, eps):
 def result_line(result):
     """One tab-separated line of a result. Raises when a field is missing or not a
     number, so that a burst without a whole result fails the run. A burst that was not
-    detected has no span fields."""
+    detected has no span fields, and one with an empty burst mask no weakest antenna
+    and no count before the span."""
     values = []
     for name in FIELDS:
         value = result.get(name) if name.startswith("wrong") else result[name]
         if name in SPAN_FIELDS and result["missed"] and value is None:
             values.append("-")
+        elif name in ("weakest", "window") and result["antennas"] == 0 and value is None:
+            values.append("-")
         elif name.startswith("wrong"):
-            variant = name.split("_")[1]
+            variant = name.split("_", 1)[1]
             values.append("-" if result[f"total_{variant}"] is None
                           else str(int(wrong(result, variant))))
         elif name.startswith("total"):
             values.append("-" if value is None else f"{float(value):+.4f}")
             if value is not None and not np.isfinite(value):
                 raise ValueError(f"burst {result['index']}: {name} is {value}")
-        elif name in ("level_db", "eps"):
+        elif name in ("level_db", "eps", "weakest"):
             values.append(f"{float(value):.3f}")
-        elif name in ("mask_rule", "mask_basic"):
+        elif name.startswith("mask"):
             values.append(f"{int(value):x}")
         elif name == "channel":
             values.append(str(value))
@@ -338,28 +388,29 @@ def wrong(result, variant):
 
 
 def channel_table(results):
-    lines = ["Bursts by channel, with the three saturation tests (rule) and with tests "
-             "1 and 2 only (tests 1-2)",
-             f"{'channel':10} {'tests':9} {'bursts':>6} {'missed':>6} {'rejected':>8} "
-             f"{'empty':>6} {'received':>8} {'wrong':>6} {'wrong %':>7}"]
+    lines = ["Bursts by channel and variant, with the three saturation tests (1-3) and "
+             "with the first two (1-2)",
+             f"{'channel':10} {'variant':12} {'tests':5} {'bursts':>6} {'missed':>6} "
+             f"{'rejected':>8} {'empty':>6} {'received':>8} {'wrong':>6} {'wrong %':>7}"]
     for kind in CHANNELS + ("all",):
         rows = [r for r in results if kind in ("all", r["channel"])]
         missed = sum(r["missed"] for r in rows)
-        for variant, label in (("rule", "rule"), ("basic", "tests 1-2")):
+        for variant in VARIANTS:
             taken = [r for r in rows if r[f"pass_{variant}"]]
             rejected = len(rows) - missed - len(taken)
             empty = sum(not r["missed"] and r[f"mask_{variant}"] == 0 for r in rows)
             bad = sum(wrong(r, variant) for r in taken)
             share = 100.0 * bad / len(taken) if taken else 0.0
-            lines.append(f"{kind:10} {label:9} {len(rows):6d} {missed:6d} {rejected:8d} "
-                         f"{empty:6d} {len(taken):8d} {bad:6d} {share:6.1f}%")
+            samples, tests = VARIANT_LABELS[variant]
+            lines.append(f"{kind:10} {samples:12} {tests:5} {len(rows):6d} {missed:6d} "
+                         f"{rejected:8d} {empty:6d} {len(taken):8d} {bad:6d} {share:6.1f}%")
     return lines
 
 
 def band_label(band):
     low, high = band
     if low is None:
-        return "none above"
+        return "none above" if high == 0 else f"below {high + 1}"
     if high is None:
         return f"{low} and more"
     return f"{low}" if low == high else f"{low} to {high}"
@@ -374,7 +425,7 @@ def in_band(value, band):
 
 def band_table(results, key, bands, title):
     lines = [f"Wrong offsets of received bursts by {title}, wrong of received",
-             f"{title:28} {'flat rule':>12} {'flat 1-2':>12} {'mp rule':>12} {'mp 1-2':>12}"]
+             f"{title:28} {'flat 1-3':>12} {'flat 1-2':>12} {'mp 1-3':>12} {'mp 1-2':>12}"]
     for band in bands:
         cells = []
         for kind in CHANNELS:
@@ -385,6 +436,90 @@ def band_table(results, key, bands, title):
                 bad = sum(wrong(r, variant) for r in taken)
                 cells.append(f"{bad} of {len(taken)}")
         lines.append(f"{band_label(band):28} " + " ".join(f"{c:>12}" for c in cells))
+    return lines
+
+
+def attack_table(results):
+    lines = ["Received bursts by attack position, received of detected",
+             f"{'attack, samples into symbol':28} {'flat 1-3':>12} {'flat 1-2':>12} "
+             f"{'mp 1-3':>12} {'mp 1-2':>12}"]
+    for band in ATTACK_BANDS:
+        cells = []
+        for kind in CHANNELS:
+            rows = [r for r in results if r["channel"] == kind and not r["missed"]
+                    and in_band(r["attack"], band)]
+            for variant in ("rule", "basic"):
+                taken = sum(r[f"pass_{variant}"] for r in rows)
+                cells.append(f"{taken} of {len(rows)}")
+        lines.append(f"{band_label(band):28} " + " ".join(f"{c:>12}" for c in cells))
+    return lines
+
+
+def antenna_table(results):
+    lines = ["Wrong offsets with the three tests by antennas in the burst mask, wrong of "
+             "received, and wrong on samples not limited to 12 bits",
+             f"{'antennas':28} {'flat':>12} {'unlim wrong':>12} {'mp':>12} "
+             f"{'unlim wrong':>12}"]
+    for count in range(1, nm.NUM_ANT + 1):
+        cells = []
+        for kind in CHANNELS:
+            taken = [r for r in results if r["channel"] == kind and r["pass_rule"]
+                     and r["antennas"] == count]
+            cells.append(f"{sum(wrong(r, 'rule') for r in taken)} of {len(taken)}")
+            cells.append(str(sum(wrong(r, "unlimited_rule") for r in taken)))
+        lines.append(f"{count:<28d} " + " ".join(f"{c:>12}" for c in cells))
+    return lines
+
+
+def miss_kind(result):
+    """Kind of a wrong offset with the three tests. A miss under half a spacing has the
+    integer right. An integer miss that the same burst avoids on unlimited samples is
+    put down to clipping, the others go by the antennas they were received on."""
+    if offset_error(result["total_rule"], result["eps"]) < 0.5:
+        return "fraction, integer right"
+    if not wrong(result, "unlimited_rule"):
+        return "integer, clipping"
+    if result["antennas"] == 1:
+        return "integer, one antenna"
+    if result["antennas"] == 2:
+        return "integer, two antennas"
+    return "integer, three or more"
+
+
+MISS_KINDS = ("fraction, integer right", "integer, clipping", "integer, one antenna",
+              "integer, two antennas", "integer, three or more")
+
+
+def miss_table(results):
+    bad = [r for r in results if r["pass_rule"] and wrong(r, "rule")]
+    lines = ["Wrong offsets with the three tests by kind, and of them right on samples "
+             "not limited to 12 bits",
+             f"{'kind':28} {'flat':>12} {'unlim right':>12} {'mp':>12} {'unlim right':>12}"]
+    for kind in MISS_KINDS:
+        cells = []
+        for channel in CHANNELS:
+            rows = [r for r in bad if r["channel"] == channel and miss_kind(r) == kind]
+            cells.append(str(len(rows)))
+            cells.append(str(sum(not wrong(r, "unlimited_rule") for r in rows)))
+        lines.append(f"{kind:28} " + " ".join(f"{c:>12}" for c in cells))
+    lines += ["", "Wrong offsets with the three tests, burst by burst (attack in samples "
+              "into the training symbol, antennas received and saturated, weakest antenna "
+              "in dB against the mean channel power, largest clip counts of the burst-mask "
+              "antennas in d^ - BACKOFF .. d^ and before the overdrive boundary, miss in "
+              "spacings, offset on unlimited samples and with IFO_CHARGE 0)",
+              f"{'burst':>6} {'channel':10} {'attack':>6} {'ant':>3} {'sat':>3} "
+              f"{'weakest':>7} {'window':>6} {'before':>6} {'miss':>6} {'unlim':>6} "
+              f"{'charge0':>7}  kind"]
+    for r in sorted(bad, key=lambda r: r["index"]):
+        taken = [a for a in range(nm.NUM_ANT) if (r["mask_rule"] >> a) & 1]
+        before = max(r["counts"][a] for a in taken)
+        saturated = bin(r["sat_rule"]).count("1")
+        lines.append(f"{r['index']:6d} {r['channel']:10} {r['attack']:6d} {r['antennas']:3d} "
+                     f"{saturated:3d} {r['weakest']:7.1f} {r['window']:6d} {before:6d} "
+                     f"{offset_error(r['total_rule'], r['eps']):6.3f} "
+                     f"{'wrong' if wrong(r, 'unlimited_rule') else 'right':>6} "
+                     f"{'wrong' if wrong(r, 'uncharged_rule') else 'right':>7}  "
+                     f"{miss_kind(r)}")
     return lines
 
 
@@ -473,6 +608,9 @@ def main(argv):
     report += band_table(kept, "overdrive", OVERDRIVE_BANDS, "largest overdrive count") + [""]
     report += band_table(kept, "height", HEIGHT_BANDS, "highest period above final, dB") + [""]
     report += band_table(kept, "early", EARLY_BANDS, "largest early count") + [""]
+    report += attack_table(kept) + [""]
+    report += antenna_table(kept) + [""]
+    report += miss_table(kept) + [""]
     check_failures = self_check(checked)
     prefixed = sum(not r["missed"] and r["prefix"] > 0 for r in checked)
     report.append(f"Self-check: {len(checked)} bursts with the attack "
