@@ -1964,69 +1964,217 @@ before to 1,000 samples into the training symbol, followed by the loop's
 later steps up to the listen detector's candidate. Each detected burst is
 searched with the three tests and with the first two alone, at the reset
 settings (``H`` = 12 dB). An offset counts as wrong when the total misses
-the truth by more than 0.05 spacings. The outcome is given in the table
-below. Two bursts on flat channels were not detected, and all but a few of
-the rejected bursts lost every antenna (894 and 791 on flat channels, 902
-and 818 in multipath).
+the truth by more than 0.05 spacings. Two comparison variants take the
+same bursts, gain steps, detection and clip flags. In the first the
+samples are not limited to 12 bits, so the tests see the same clips while
+the fine search, the fraction and the integer offset see samples that
+keep their energy. In the second ``IFO_CHARGE`` is 0. Two bursts on flat
+channels were not detected, and all but a few of the rejected bursts lost
+every antenna (894 and 791 on flat channels, 902 and 818 in multipath,
+with the three tests and with the first two). The outcome is given in the
+table below, out of 1,198 detected bursts on flat channels and 1,200 in
+multipath.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 18 22 18 24
+   :widths: 14 16 14 16 14 26
 
    * - Channel
+     - Samples
      - Tests
      - Rejected
      - Received
      - Wrong offsets of those received
    * - Flat
+     - 12-bit
      - All three
-     - 897 of 1,198
+     - 897
      - 301
      - 5 (1.7 %)
    * - Flat
+     - 12-bit
      - First two
-     - 795 of 1,198
+     - 795
      - 403
      - 10 (2.5 %)
-   * - Multipath
+   * - Flat
+     - Unlimited
      - All three
-     - 904 of 1,200
+     - 896
+     - 302
+     - 5 (1.7 %)
+   * - Flat
+     - Unlimited
+     - First two
+     - 794
+     - 404
+     - 6 (1.5 %)
+   * - Flat
+     - ``IFO_CHARGE`` 0
+     - All three
+     - 897
+     - 301
+     - 11 (3.7 %)
+   * - Flat
+     - ``IFO_CHARGE`` 0
+     - First two
+     - 795
+     - 403
+     - 25 (6.2 %)
+   * - Multipath
+     - 12-bit
+     - All three
+     - 904
      - 296
      - 3 (1.0 %)
    * - Multipath
+     - 12-bit
      - First two
-     - 821 of 1,200
+     - 821
      - 379
      - 25 (6.6 %)
+   * - Multipath
+     - Unlimited
+     - All three
+     - 904
+     - 296
+     - 3 (1.0 %)
+   * - Multipath
+     - Unlimited
+     - First two
+     - 821
+     - 379
+     - 6 (1.6 %)
+   * - Multipath
+     - ``IFO_CHARGE`` 0
+     - All three
+     - 904
+     - 296
+     - 14 (4.7 %)
+   * - Multipath
+     - ``IFO_CHARGE`` 0
+     - First two
+     - 821
+     - 379
+     - 57 (15.0 %)
 
-With the first two tests alone, the received bursts whose largest count of
-clips before the overdrive boundary lay between 9 and 95 had 4 wrong
-offsets in 77 on flat channels and 21 in 78 in multipath, and those with 1
-to 8 such clips 1 in 6 and 0 in 7. No received burst whose span reached
-back only to periods up to 12 dB above the final gain had a wrong offset (0
-of 53 and 0 of 77), against 5 of 84 and 20 of 83 where the span reached a
-period 25 to 32 dB above it. Of the bursts whose attack step fell more than
-20 samples into the training symbol, the three tests received 23 of 911 on
-flat channels, each on one antenna, and none of 898 in multipath. Of the 8
-wrong offsets that they leave, five belong to bursts whose attack step fell
-before the training symbol, two to bursts received on one antenna long
-after the attack step and one to a burst with 8 clips before the boundary.
+With the first two tests the wrong offsets fall from 10 and 25 to 6 and 6
+once the samples are not limited, while ``IFO_CHARGE`` 0 raises them to 25
+and 57. Most of the errors that the third test removes are therefore
+caused by the clipping, not by the gain step, which the unlimited samples
+still carry, nor by the charge on empty subcarriers. A clipped sample
+keeps little of its energy, and a training symbol so weakened in its early
+part misleads the integer-offset metric (interface specification, section
+3.5). The unlimited samples pass one further flat burst, whose 12-bit
+samples failed the fine search.
+
+The wrong offsets by the largest count of clips before the overdrive
+boundary among a burst's antennas are given below, as wrong of received.
+The count is taken over all four antennas, so a burst received in a row
+above 8 with the three tests was received on its other antennas.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Clips before the boundary
+     - Flat, all three
+     - Flat, first two
+     - Multipath, all three
+     - Multipath, first two
+   * - 0
+     - 3 of 282
+     - 3 of 282
+     - 3 of 289
+     - 3 of 289
+   * - 1 to 8
+     - 1 of 6
+     - 1 of 6
+     - 0 of 7
+     - 0 of 7
+   * - 9 to 31
+     - 0 of 3
+     - 0 of 21
+     - 0 of 0
+     - 3 of 14
+   * - 32 to 95
+     - 0 of 0
+     - 4 of 56
+     - 0 of 0
+     - 18 of 64
+   * - 96 to 255
+     - 0 of 1
+     - 0 of 15
+     - 0 of 0
+     - 1 of 5
+   * - 256 and more
+     - 1 of 9
+     - 2 of 23
+     - 0 of 0
+     - 0 of 0
+
+The wrong offsets by the height of the highest gain period above the final
+gain among the span's samples are given below, as wrong of received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Height above the final gain
+     - Flat, all three
+     - Flat, first two
+     - Multipath, all three
+     - Multipath, first two
+   * - None
+     - 3 of 229
+     - 3 of 229
+     - 3 of 212
+     - 3 of 212
+   * - 1 to 12 dB
+     - 0 of 53
+     - 0 of 53
+     - 0 of 77
+     - 0 of 77
+   * - 13 to 24 dB
+     - 1 of 10
+     - 2 of 37
+     - 0 of 0
+     - 2 of 7
+   * - 25 to 32 dB
+     - 1 of 9
+     - 5 of 84
+     - 0 of 7
+     - 20 of 83
+
+Of the bursts whose attack step fell more than 20 samples into the
+training symbol, the three tests received 23 of 911 on flat channels and
+none of 898 in multipath, the first two 117 and 79.
+
+The three tests leave 8 wrong offsets, which ``make clip-scan`` lists
+burst by burst. Two are fractional misses of 0.056 spacings with the
+integer right, in multipath bursts received on three antennas whose attack
+step fell 47 and 202 samples before the training symbol. Five are integer
+misses of bursts received on one or two antennas, the others being
+saturated, dead or outside the search mask. Four of them are on flat
+channels, where the weakest received antenna lay 14 to 24 dB below the
+mean channel power, and one is in multipath on a single antenna 1.3 dB
+below it. These seven are wrong on the unlimited samples as well, so the
+clipping does not cause them. The eighth is an integer miss on a flat
+channel with the attack step 9 samples into the training symbol, received
+on two antennas. Its largest counts over these antennas are 8 clipped
+samples before the overdrive boundary, one short of the third test, and 9
+of the 9 samples from ``d^ - BACKOFF`` to ``d^``. The FFT of the training
+symbol takes the latter in, but they count in none of the tests. The burst
+is right on the unlimited samples, so the clipping causes it. With
+``IFO_CHARGE`` 0 seven of the eight stay wrong and the single-antenna
+burst whose antenna lay 21 dB below the mean is right. No burst received
+on four antennas, nor one received on three on a flat channel, had a wrong
+offset (0 of 126 and 0 of 97 on flat channels, 0 of 288 in multipath).
+
 The run also checks 240 bursts with the attack step 40 to 300 samples
 before the training symbol, 207 of them with clips in the cyclic prefix,
 and the third test changed no mask of them. The tests are those of the
 float model's fine search. The design was not run on these bursts.
-
-``make clip-scan`` does not separate the clipping from the gain step. A
-float-model run outside the make targets, with bursts and steps placed in
-the same way and the first two tests, left 15 and 105 wrong offsets on flat
-channels and in multipath, 0 and 6 with the 12-bit saturation removed, and
-73 and 256 with ``IFO_CHARGE`` 0. The clipping therefore causes these
-errors, not the gain step or the charge on empty subcarriers. A clipped
-sample keeps little of its energy, and a training symbol so weakened in its
-early part misleads the integer-offset metric (interface specification,
-section 3.5). Clipped samples among the ``BACKOFF`` samples before ``d^``,
-which the FFT of the training symbol takes in, count in none of the tests
-and can move the offset in the same way.
 
 The masks are formed in three register stages once the clip counts are
 known. ``R_ref`` is also the largest ``R`` of the burst mask, because the

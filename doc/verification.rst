@@ -2879,23 +2879,33 @@ the case fails there on its EVM and on the ``SYNC_GAIN`` read.
 ``make clip-scan`` (``dv/model/clip_scan.py``) measures on the float model
 alone how many wrong offsets the saturation tests of the interface
 specification (section 3.6) leave after such attack steps. Its 2,400
-bursts lie 20 to 40 dB above ``TARGET`` at 30 dB SNR, alternately on a flat
-channel with a complex Gaussian gain per antenna and on ``multipath4``,
-with ``eps`` uniform in -15..15 spacings. The gain is held before the
-burst, as by the search of a false alarm, and a 32 dB attack step is placed
-from 300 samples before to 1,000 samples after the first sample of the
-training symbol's FFT window. The loop's later steps follow from 64-sample
-blocks of the listen antenna at the reset ``AGC_CFG`` and ``AGC_LIMITS``,
-up to the freeze at the float listen detector's candidate. The samples are
-clipped at 12 bits and brought to the final gain, and the search mask, the
-fine search, the applied fraction and the integer-offset search run twice,
-once with all three saturation tests and once with the first two. A
-received burst is wrong when ``EPS_INT + EPS_APPLIED`` misses ``eps`` by
-more than 0.05 spacings. The target prints the rejected, received and
-wrong bursts by channel, and the wrong offsets by the largest early and
-overdrive clip counts of the burst's antennas and by the height of the
-highest gain period above the final gain among the span's samples. Each
-burst leaves one result line in ``clip_scan/bursts.txt`` in the build
+bursts lie 20 to 40 dB above ``TARGET`` at 30 dB SNR, alternately on a
+flat channel with a complex Gaussian gain per antenna and on
+``multipath4``, with ``eps`` uniform in -15..15 spacings. The gain is held
+before the burst, as by the search of a false alarm, and a 32 dB attack
+step is placed from 300 samples before to 1,000 samples after the first
+sample of the training symbol's FFT window. The loop's later steps follow
+from 64-sample blocks of the listen antenna at the reset ``AGC_CFG`` and
+``AGC_LIMITS``, up to the freeze at the float listen detector's candidate.
+The samples are clipped at 12 bits and brought to the final gain, and the
+search mask, the fine search, the applied fraction and the integer-offset
+search run twice, once with all three saturation tests and once with the
+first two. Both runs are repeated on samples that are not limited to 12
+bits, with the detection and the clip flags of the 12-bit samples so that
+the tests see the same clips, and the integer-offset search is repeated on
+the 12-bit searches with ``IFO_CHARGE`` 0. A received burst is wrong when
+``EPS_INT + EPS_APPLIED`` misses ``eps`` by more than 0.05 spacings. The
+target prints the rejected, received and wrong bursts by channel for the
+six runs, and for the 12-bit samples the wrong offsets by the largest
+early and overdrive clip counts of the burst's antennas, by the height of
+the highest gain period above the final gain among the span's samples and
+the received bursts by attack position. The wrong offsets left by the
+three tests are counted by the antennas of the burst mask and by kind: a
+fractional miss with the integer right, an integer miss that the unlimited
+samples avoid (put down to clipping), or another integer miss, by the
+number of antennas received. They are also listed burst by burst with
+their clips in ``d^ - BACKOFF .. d^`` and before the overdrive boundary.
+Each burst leaves one result line in ``clip_scan/bursts.txt`` in the build
 folder.
 
 The target fails when a burst crashes the model or leaves no whole result
