@@ -33,11 +33,14 @@ module pcn_dc_history
     input logic                         accept_i,
     input logic         [TimeWidth-1:0] air_end_i,
     input logic         [TimeWidth-1:0] freeze_until_i,
+    input logic         [          7:0] agc_target_i,
 
     // burst
-    output cond_t   cond_o,
-    output logic    log_ready_o,
-    output status_t status_o
+    output cond_t                  cond_o,
+    output logic                   log_ready_o,
+    output status_t                status_o,
+    output logic                   overdrive_valid_o,
+    output logic   [TimeWidth-1:0] overdrive_index_o
 );
 
   // ===========================================================================
@@ -59,6 +62,7 @@ module pcn_dc_history
   localparam int LogWidth = $clog2(GainLogDepth);
   localparam int SumWidth = GainDbWidth + $clog2(GainLogDepth) + 1;
   localparam int AgeWidth = $clog2(GainLogDepth + 1);
+  localparam int HeadroomWidth = 8;
   // A logged step older than 2^AgeLimit samples is dropped, so that no step
   // can come round modulo 2^32 and read as a later one. The reduced counters
   // of the proofs take a lower limit.
@@ -422,6 +426,64 @@ module pcn_dc_history
                        !period_operand_valid_q && !period_product_valid_q;
 
   // ---------------------------------------------------------------------------
+  // Overdrive boundary
+  // ---------------------------------------------------------------------------
+  // The newest step whose preceding period lay more than H dB above the final
+  // gain, D < -H with D the saturated sum from that step on. The select takes
+  // the newest such step of the whole register and leaves the span test out
+  // of its path. The burst's log is a prefix of the register, so it holds the
+  // boundary exactly when it holds that step, and a restart drops the
+  // boundary together with its entry.
+  logic signed [HeadroomWidth+2:0] headroom_scaled;
+  logic signed [HeadroomWidth-1:0] headroom_q;
+  logic        [ GainLogDepth-1:0] overdrive_deep;
+  logic        [ GainLogDepth-1:0] overdrive_select;
+  logic        [ GainLogDepth-1:0] overdrive_select_q;
+
+  // H = floor((3 (176 - TARGET) + 4) / 8), from -30 to 66
+  assign headroom_scaled = (HeadroomWidth + 3)'(532) -
+                           $signed({2'b00, agc_target_i, 1'b0}) -
+                           $signed({3'b000, agc_target_i});
+
+  for (genvar entry = 0; entry < GainLogDepth; entry++) begin : g_deep
+    logic signed [HeadroomWidth:0] margin;
+
+    assign margin = (HeadroomWidth + 1)'(saturate_db(steps_next[entry].total)) +
+                    (HeadroomWidth + 1)'(headroom_q);
+    assign overdrive_deep[entry] = steps_next[entry].valid && margin[HeadroomWidth];
+  end
+
+  always_comb begin
+    logic newer;
+    newer = 1'b0;
+    for (int entry = 0; entry < GainLogDepth; entry++) begin
+      overdrive_select[entry] = overdrive_deep[entry] && !newer;
+      newer                   = newer || overdrive_deep[entry];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      headroom_q         <= '0;
+      overdrive_select_q <= '0;
+    end else begin
+      headroom_q <= HeadroomWidth'(headroom_scaled >>> 3);
+      if (latch_i) begin
+        overdrive_select_q <= overdrive_select;
+      end
+    end
+  end
+
+  always_comb begin
+    overdrive_valid_o = |(overdrive_select_q & log_valid);
+    overdrive_index_o = '0;
+    for (int entry = 0; entry < GainLogDepth; entry++) begin
+      overdrive_index_o = overdrive_index_o |
+                          (log_index_q[entry] & {TimeWidth{overdrive_select_q[entry]}});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Conditioning coefficients and status
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -477,6 +539,27 @@ module pcn_dc_history
     end
   end
 
+  // ===========================================================================
+  // Boundary from the burst's log
+  // ===========================================================================
+  // The newest entry of the burst's log with log_gain_q + H < 0, for the
+  // assertions below and the proofs
+  logic [GainLogDepth-1:0] log_deep;
+  logic                    expect_overdrive_valid;
+  logic [   TimeWidth-1:0] expect_overdrive_index;
+
+  always_comb begin
+    expect_overdrive_valid = 1'b0;
+    expect_overdrive_index = '0;
+    for (int entry = GainLogDepth - 1; entry >= 0; entry--) begin
+      log_deep[entry] = int'(log_gain_q[entry]) + int'(headroom_q) < 0;
+      if (log_valid[entry] && log_deep[entry]) begin
+        expect_overdrive_valid = 1'b1;
+        expect_overdrive_index = log_index_q[entry];
+      end
+    end
+  end
+
 `ifdef FORMAL
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -496,6 +579,17 @@ module pcn_dc_history
       assert (!period_product_valid_q ||
               ready_wait_q == (LogWidth + 2)'(period_product_select_q) + 2'd2 +
                               (LogWidth + 2)'(scaled_q));
+      // The proofs keep no order of the entries, so they check the boundary
+      // only where it does not rest on the log being a prefix. The select
+      // holds one deep entry and no newer entry of the log is deep.
+      dch_overdrive_single : assert ((overdrive_select_q & (overdrive_select_q - 1'b1)) == '0);
+      dch_overdrive_deep : assert (!searching_i || (overdrive_select_q & ~log_deep) == '0);
+      dch_overdrive_newer :
+      assert (!searching_i ||
+              (log_valid_q & log_deep & (overdrive_select_q - 1'b1) & ~overdrive_select_q) == '0);
+      dch_overdrive_newest :
+      assert (!searching_i || !overdrive_valid_o ||
+              (expect_overdrive_valid && overdrive_index_o == expect_overdrive_index));
     end
   end
 `endif
@@ -555,6 +649,23 @@ module pcn_dc_history
   a_scaled_periods :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       period_busy_q && period_select_q == '0 |-> ready_wait_q == (LogWidth + 2)'(scaled_q));
+
+  // The boundary is the newest step of the burst's log more than H dB above
+  // the final gain
+  logic [GainLogDepth-1:0] overdrive_match;
+
+  for (genvar entry = 0; entry < GainLogDepth; entry++) begin : g_overdrive_match
+    assign overdrive_match[entry] = log_valid[entry] && (log_index_q[entry] == overdrive_index_o);
+  end
+
+  a_overdrive_in_log :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      overdrive_valid_o |-> overdrive_match != '0);
+
+  a_overdrive_newest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      searching_i |-> overdrive_valid_o == expect_overdrive_valid &&
+                      (!expect_overdrive_valid || overdrive_index_o == expect_overdrive_index));
 
   a_period_idle_latch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) latch_i |-> log_ready_o);

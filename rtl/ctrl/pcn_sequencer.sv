@@ -221,6 +221,8 @@ module pcn_sequencer
   logic                 log_ready;
   pcn_cond_t            log_cond;
   pcn_gain_status_t     log_status;
+  logic                 overdrive_valid;
+  logic [TimeWidth-1:0] overdrive_index;
 
   assign search_start = (state_q == S_LISTEN) && (search_mask != '0) &&
                         (detect_in_window || saved_valid_q);
@@ -232,30 +234,33 @@ module pcn_sequencer
     .cond_t  (pcn_cond_t),
     .status_t(pcn_gain_status_t)
   ) u_dc_history (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .sample_count_i(sample_count_i),
-    .dc_i          (dc_i),
-    .step_valid_i  (step_valid_i),
-    .step_index_i  (step_index_i),
-    .step_db_i     (step_db_i),
-    .dc_restart_o  (dc_restart_o),
-    .after_burst_o (after_burst),
-    .preroll_i     (preroll_o),
-    .dc_track_i    (dc_track_o),
-    .dc_scaled_i   (shadow_q.dc_scaled),
-    .iq_corr_i     (shadow_q.iq_corr),
-    .limit_peak_i  (limit_peak),
-    .latch_i       (search_start),
-    .searching_i   (state_q == S_SEARCH),
-    .restart_i     (search_abort_o),
-    .search_peak_i (searching_q.peak_index),
-    .accept_i      (handover_ready),
-    .air_end_i     (air_end),
-    .freeze_until_i(freeze_until_q),
-    .cond_o        (log_cond),
-    .log_ready_o   (log_ready),
-    .status_o      (log_status)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .sample_count_i   (sample_count_i),
+    .dc_i             (dc_i),
+    .step_valid_i     (step_valid_i),
+    .step_index_i     (step_index_i),
+    .step_db_i        (step_db_i),
+    .dc_restart_o     (dc_restart_o),
+    .after_burst_o    (after_burst),
+    .preroll_i        (preroll_o),
+    .dc_track_i       (dc_track_o),
+    .dc_scaled_i      (shadow_q.dc_scaled),
+    .iq_corr_i        (shadow_q.iq_corr),
+    .limit_peak_i     (limit_peak),
+    .latch_i          (search_start),
+    .searching_i      (state_q == S_SEARCH),
+    .restart_i        (search_abort_o),
+    .search_peak_i    (searching_q.peak_index),
+    .accept_i         (handover_ready),
+    .air_end_i        (air_end),
+    .freeze_until_i   (freeze_until_q),
+    .agc_target_i     (shadow_q.agc_target),
+    .cond_o           (log_cond),
+    .log_ready_o      (log_ready),
+    .status_o         (log_status),
+    .overdrive_valid_o(overdrive_valid),
+    .overdrive_index_o(overdrive_index)
   );
 
   assign window_end   = job_q.window_start + TimeWidth'(job_q.window_len);
@@ -464,8 +469,8 @@ module pcn_sequencer
   assign search_req_o.contrast       = shadow_q.fine_contrast;
   assign search_req_o.step_valid     = log_cond.step_valid;
   assign search_req_o.step_index     = log_cond.step_index;
-  assign search_req_o.overdrive_valid = 1'b0;
-  assign search_req_o.overdrive_index = '0;
+  assign search_req_o.overdrive_valid = overdrive_valid;
+  assign search_req_o.overdrive_index = overdrive_index;
   assign search_req_o.gamma_re       = searching_q.gamma_re;
   assign search_req_o.gamma_im       = searching_q.gamma_im;
   assign search_req_o.cp_clip        = searching_q.cp_clip;
