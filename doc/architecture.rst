@@ -4379,7 +4379,18 @@ for its own ``T0`` in the first cycle of the new request, which already
 takes the result, and the register holds it from the next cycle. The
 search request (``step_valid``, ``step_index``), the search ports'
 conditioning and the burst descriptor all take this one copy, which stays
-unchanged from the response until the reader has taken the burst.
+unchanged from the response until the reader has taken the burst. The latch
+also finds the overdrive boundary of the interface specification (section
+3.6). Each valid entry adds the headroom ``H`` to its saturated sum, and a
+priority select marks the newest entry with a negative result. ``H`` is
+registered from ``TARGET`` of the job's shadow copy, so the latch adds one
+9-bit addition per entry and no multiplication. The select does not wait
+for the span test. The kept entries form a prefix, so the burst's log holds
+a qualifying step exactly when it holds the marked one. The request's
+``overdrive_valid`` is set while the marked entry is in the burst's log,
+with its index in ``overdrive_index``, and a restart that drops the entry
+drops the boundary with it. Assertions compare the boundary with the newest
+qualifying entry of the burst's log, recomputed from the latched sums.
 
 A detection kept behind a failed search with an empty search mask
 (section 9.17.5) starts its search in the cycle in which the front end
