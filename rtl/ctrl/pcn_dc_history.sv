@@ -579,6 +579,10 @@ module pcn_dc_history
       assert (!period_product_valid_q ||
               ready_wait_q == (LogWidth + 2)'(period_product_select_q) + 2'd2 +
                               (LogWidth + 2)'(scaled_q));
+      dch_headroom :
+      assert (!searching_i ||
+              (int'(headroom_q) * 8 <= 3 * (176 - int'(agc_target_i)) + 4 &&
+               3 * (176 - int'(agc_target_i)) + 4 < int'(headroom_q) * 8 + 8));
       // The proofs keep no order of the entries, so they check the boundary
       // only where it does not rest on the log being a prefix. The select
       // holds one deep entry and no newer entry of the log is deep.
@@ -649,6 +653,12 @@ module pcn_dc_history
   a_scaled_periods :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       period_busy_q && period_select_q == '0 |-> ready_wait_q == (LogWidth + 2)'(scaled_q));
+
+  // H is the floor of (3 (176 - TARGET) + 4) / 8
+  a_headroom :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      searching_i |-> int'(headroom_q) * 8 <= 3 * (176 - int'(agc_target_i)) + 4 &&
+                      3 * (176 - int'(agc_target_i)) + 4 < int'(headroom_q) * 8 + 8);
 
   // The boundary is the newest step of the burst's log more than H dB above
   // the final gain
