@@ -27,20 +27,30 @@ ATTACK_DB     = -32
 ATTACK_SPAN   = (-300, 1000)
 CHECK_SPAN    = (-300, -40)
 ATTACK_POWER  = 180
+GAIN_BEFORE   = 100
 DB_PER_UNIT   = 3.01
 LEAD          = nm.PREROLL + 256
 TAIL          = 512
 WRONG_LIMIT   = 0.05
-OVERDRIVE_CLIP_LIMIT = 8
 
 EARLY_BANDS     = ((0, 0), (1, 31), (32, 63), (64, 95), (96, 127), (128, 255), (256, None))
 OVERDRIVE_BANDS = ((0, 0), (1, 8), (9, 31), (32, 95), (96, 255), (256, None))
 HEIGHT_BANDS    = ((None, 0), (1, 12), (13, 24), (25, 32))
+ATTACK_BANDS    = ((None, -1), (0, 8), (9, 20), (21, None))
 
-FIELDS = ("index", "check", "channel", "level_db", "eps", "attack", "missed", "steps", "t0",
-          "timing", "prefix", "early", "overdrive", "height", "mask_rule", "pass_rule",
-          "total_rule", "mask_basic", "pass_basic", "total_basic")
-SPAN_FIELDS = ("steps", "t0", "timing", "prefix", "early", "overdrive", "height")
+VARIANTS = ("rule", "basic", "unlimited_rule", "unlimited_basic", "uncharged_rule",
+            "uncharged_basic")
+VARIANT_LABELS = {"rule":              ("12-bit", "1-3"),
+                  "basic":             ("12-bit", "1-2"),
+                  "unlimited_rule":  ("unlimited", "1-3"),
+                  "unlimited_basic": ("unlimited", "1-2"),
+                  "uncharged_rule":    ("charge 0", "1-3"),
+                  "uncharged_basic":   ("charge 0", "1-2")}
+SPAN_FIELDS = ("steps", "t0", "timing", "prefix", "early", "overdrive", "height", "antennas",
+               "weakest", "window")
+FIELDS = ("index", "check", "channel", "level_db", "eps", "attack", "missed") + SPAN_FIELDS \
+    + tuple(f"{name}_{variant}" for variant in VARIANTS
+            for name in ("mask", "pass", "total", "wrong"))
 
 
 def reset_config():
@@ -50,6 +60,8 @@ def reset_config():
 
 
 CONFIG = reset_config()
+UNCHARGED = reset_config()
+UNCHARGED["ACQ_TUNE"]["IFO_CHARGE"] = 0
 
 
 # -----------------------------------------------------------------------------
@@ -66,7 +78,8 @@ def channel_taps(rng, kind):
 
 def antenna_input(rng, kind, level_db, eps):
     """Burst of one training and one data symbol at the antennas, in raw LSB at the
-    gain before the attack. The burst starts at sample LEAD."""
+    gain before the attack, and the channel power of each antenna. The burst starts
+    at sample LEAD."""
     samples, _, _ = tx.make_burst(rng, 0, 1)
     delays, gains = channel_taps(rng, kind)
     rms = np.sqrt(2.0 ** (CONFIG["AGC_CFG"]["TARGET"] / 8.0)) * 10.0 ** (level_db / 20.0)
@@ -79,23 +92,27 @@ def antenna_input(rng, kind, level_db, eps):
     noise_rms = rms / 10.0 ** (SNR_DB / 20.0)
     x += noise_rms * (rng.standard_normal(x.shape) + 1j * rng.standard_normal(x.shape)) \
         / np.sqrt(2.0)
-    return x
+    return x, np.sum(np.abs(gains) ** 2, axis=1)
 
 
-def quantize(x):
-    """12-bit raw samples. Returns (raw, clip)."""
-    re = np.clip(np.round(x.real), -2048, 2047)
-    im = np.clip(np.round(x.imag), -2048, 2047)
-    clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
+def quantize(x, saturate=True):
+    """12-bit raw samples. Returns (raw, clip), where clip marks the samples that
+    reach full scale whether or not they are limited there."""
+    re = np.round(x.real)
+    im = np.round(x.imag)
+    clip = (re <= -2048) | (re >= 2047) | (im <= -2048) | (im >= 2047)
+    if saturate:
+        re = np.clip(re, -2048, 2047)
+        im = np.clip(im, -2048, 2047)
     return re + 1j * im, clip
 
 
-def gain_track(steps, length):
-    """Gain in dB of every sample, relative to the gain before the attack."""
-    gain = np.zeros(length)
+def gain_words(steps, length):
+    """Gain word of every sample, GAIN_BEFORE until the attack."""
+    words = np.full(length, GAIN_BEFORE, dtype=np.int64)
     for index, db in steps:
-        gain[index:] += db
-    return gain
+        words[index:] += db
+    return words
 
 
 # -----------------------------------------------------------------------------
@@ -111,9 +128,10 @@ def loop_steps(x, attack_index, last_block_end):
     listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
     steps = [(attack_index, ATTACK_DB)]
     blocks = []
-    gain = ATTACK_DB
+    word = GAIN_BEFORE + ATTACK_DB
     start = attack_index + limits["SETTLE"]
     while start + 63 <= last_block_end:
+        gain = word - GAIN_BEFORE
         raw, _ = quantize(x[listen_ant, start:start + 64] * 10.0 ** (gain / 20.0))
         power = bt.block_power(int(np.sum(raw.real ** 2 + raw.imag ** 2)))
         blocks.append((start, power))
@@ -125,33 +143,38 @@ def loop_steps(x, attack_index, last_block_end):
             step = ATTACK_DB
         else:
             step = min(max(error, -agc["MAX_STEP"]), agc["MAX_STEP"])
+        step = min(max(word + step, limits["MIN_GAIN"]), limits["MAX_GAIN"]) - word
+        if step == 0:
+            start += 64
+            continue
         index = start + 63 + 3 + limits["LATENCY"]
         steps.append((index, step))
-        gain += step
+        word += step
         start = index + limits["SETTLE"]
     return steps, blocks
 
 
-def received(x, steps):
-    """Raw samples and clips under the gain steps, and the samples brought to the
-    final gain (no DC, no quadrature error)."""
-    gain = gain_track(steps, x.shape[1])
-    raw, clip = quantize(x * 10.0 ** (gain / 20.0)[None, :])
+def received(x, steps, saturate=True):
+    """Raw samples and clips under the gain steps, the gain words, and the samples
+    brought to the final gain (no DC, no quadrature error)."""
+    words = gain_words(steps, x.shape[1])
+    gain = (words - GAIN_BEFORE).astype(float)
+    raw, clip = quantize(x * 10.0 ** (gain / 20.0)[None, :], saturate)
     at_final = raw * 10.0 ** ((gain[-1] - gain) / 20.0)[None, :]
-    return raw, clip, gain, at_final
+    return raw, clip, words, at_final
 
 
-def detection(raw, clip, gain):
+def detection(raw, clip, words):
     """First listen peak of the burst as (t0, metric, gamma, candidate), or None."""
     listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
     listen_cfg = CONFIG["LISTEN_CFG"]
     delayed_clip = np.zeros(clip.shape[1], dtype=bool)
     delayed_clip[nm.N:] = clip[listen_ant, :-nm.N]
-    y = raw[listen_ant] * 10.0 ** (-gain / 20.0)
+    y = raw[listen_ant] * 10.0 ** ((GAIN_BEFORE - words) / 20.0)
     peaks = rf.listen(y, LEAD, LEAD + nm.SYM + nm.CP, listen_cfg["THRESH"] / 65536.0,
                       listen_cfg["HOLDOFF"], LEAD - nm.PREROLL, with_gamma=True,
                       delayed_clip=delayed_clip, with_candidate=True,
-                      pair_weight=10.0 ** (gain / 10.0))
+                      pair_weight=rf.pair_weights(words))
     return peaks[0] if peaks else None
 
 
@@ -182,97 +205,44 @@ def search_mask(raw, steps, blocks, t0):
 # -----------------------------------------------------------------------------
 # Clip counts of the span
 # -----------------------------------------------------------------------------
-def overdrive_height():
-    return (3 * (bt.SEARCH_POWER_LIMIT - CONFIG["AGC_CFG"]["TARGET"]) + 4) // 8
-
-
-def overdrive_boundary(log, height):
-    """Index of the newest logged step whose preceding period lay more than height dB
-    above the final gain, or None."""
-    periods = bt.period_gains(log)
-    for j in range(len(log), 0, -1):
-        if periods[j - 1] < -height:
-            return log[j - 1][0]
-    return None
-
-
 def span_counts(clip, log, d):
-    """Largest early and overdrive clip counts over the antennas, and the height in dB
-    of the highest gain period above the final gain among the span samples."""
+    """Largest early clip count over the antennas, and the height in dB of the highest
+    gain period above the final gain among the span samples."""
     span = np.arange(d + 1, d + 1024)
     flags = clip[:, d + 1:d + 1024]
     final = bt.at_final_gain(span, bool(log), log[-1][0] if log else 0)
     early = int(np.max(np.sum(flags & ~final[None, :], axis=1)))
-    boundary = overdrive_boundary(log, overdrive_height())
-    overdrive = 0
-    if boundary is not None:
-        before = ~bt.in_period_after(span, boundary)
-        overdrive = int(np.max(np.sum(flags & before[None, :], axis=1)))
     periods = bt.period_gains(log)
     earlier = [k for k in np.unique(bt.sample_period(span, log)) if k < len(log)]
     height = max([-periods[k] for k in earlier] + [0])
-    return early, overdrive, height
+    return early, height
 
 
 # -----------------------------------------------------------------------------
 # Acquisition
 # -----------------------------------------------------------------------------
-def with_overdrive_test(y, mask, t0, sync, counts):
-    """Burst mask and pass of the fine search once the antennas with more than
-    OVERDRIVE_CLIP_LIMIT clips before the overdrive boundary are saturated as well."""
-    fine = CONFIG["FINE_CFG"]
-    candidates, _, p1, p2, r = rf.fine_metric(y, mask, t0, CONFIG["RX_CFG"]["SEARCH_WIN"])
-    best = int(np.nonzero(candidates == sync["timing_index"])[0][0])
-    in_mask = [(mask >> a) & 1 == 1 for a in range(nm.NUM_ANT)]
-    saturated = [in_mask[a] and ((sync["sat_mask"] >> a) & 1 == 1
-                                 or counts[a] > OVERDRIVE_CLIP_LIMIT)
-                 for a in range(nm.NUM_ANT)]
-    energy = r[:, best]
-    healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
-    reference = max(healthy) if healthy else 0.0
-    burst_mask = 0
-    for a in range(nm.NUM_ANT):
-        if in_mask[a] and not saturated[a] and not energy[a] * 2 ** fine["DEAD_SHIFT"] < reference:
-            burst_mask |= 1 << a
-    angle_mask = burst_mask if burst_mask else mask
-    chosen = [a for a in range(nm.NUM_ANT) if (angle_mask >> a) & 1]
-    combined = np.sum(np.conj(p1[chosen, best]) * p2[chosen, best])
-    result = dict(sync)
-    result["eps_frac"] = float(np.angle(combined) / (2 * np.pi))
-    result["burst_mask"] = burst_mask
-    result["sat_mask"] = sum(int(s) << a for a, s in enumerate(saturated))
-    result["pass"] = sync["metric_pass"] and sync["contrast_pass"] and burst_mask != 0
-    return result
-
-
-def overdrive_counts(clip, log, d):
-    span = np.arange(d + 1, d + 1024)
-    boundary = overdrive_boundary(log, overdrive_height())
-    if boundary is None:
-        return [0] * nm.NUM_ANT
-    before = ~bt.in_period_after(span, boundary)
-    return [int(np.sum(clip[a, d + 1:d + 1024] & before)) for a in range(nm.NUM_ANT)]
-
-
-def acquire(y, clip, mask, log, peak, rule):
-    """Fine search, applied fraction and integer offset of one detection, with the
-    third saturation test (rule) or with the first two alone. Returns the sync and the
-    total offset, None for a rejected burst."""
+def acquire(y, clip, words, mask, peak, rule):
+    """Fine search and applied fraction of one detection, with the third saturation
+    test (rule) or with the first two alone. Returns the sync and the total offset at
+    the reset IFO_CHARGE, None for a rejected burst."""
     fine = CONFIG["FINE_CFG"]
     t0, _, gamma, _ = peak
-    sync = rf.fine_search(y, mask, t0, CONFIG["RX_CFG"]["SEARCH_WIN"], fine["THRESH"] / 65536.0,
-                          fine["DEAD_SHIFT"], fine["SAT_LIMIT"], clip,
-                          CONFIG["ACQ_TUNE"]["CONTRAST"], log[-1][0] if log else None, clip)
-    if rule:
-        counts = overdrive_counts(clip, log, sync["timing_index"])
-        sync = with_overdrive_test(y, mask, t0, sync, counts)
+    boundary = rf.overdrive_start(words, t0, CONFIG) if rule else None
+    final_from = rf.final_gain_start(words, t0, CONFIG)
+    sync = rf.fine_search(y, mask, t0, CONFIG["RX_CFG"]["SEARCH_WIN"],
+                          fine["THRESH"] / 65536.0, fine["DEAD_SHIFT"], fine["SAT_LIMIT"],
+                          clip, CONFIG["ACQ_TUNE"]["CONTRAST"], final_from, clip, boundary)
     if not sync["pass"]:
         return sync, None
     sync["gamma"] = gamma
     listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
     rf.apply_cp(sync, rf.track_cfg(CONFIG), listen_ant, rf.cp_clipped(clip, listen_ant, t0))
-    eps_int, _, _ = rf.receive(y, sync, CONFIG, 0, 0)
-    return sync, eps_int + sync["eps_applied"]
+    return sync, total_offset(y, sync, CONFIG)
+
+
+def total_offset(y, sync, config):
+    eps_int, _, _ = rf.receive(y, sync, config, 0, 0)
+    return eps_int + sync["eps_applied"]
 
 
 # -----------------------------------------------------------------------------
@@ -294,7 +264,7 @@ def scan_one(seed, index, check):
     eps = float(rng.uniform(-EPS_LIMIT, EPS_LIMIT))
     low, high = CHECK_SPAN if check else ATTACK_SPAN
     attack = int(rng.integers(low, high + 1))
-    x = antenna_input(rng, kind, level_db, eps)
+    x, power = antenna_input(rng, kind, level_db, eps)
     body = LEAD + nm.CP
     t0_true = body + nm.N - 1
 
@@ -302,38 +272,76 @@ def scan_one(seed, index, check):
     # strobe of the candidate or of the three samples after it still reaches the
     # antenna, so the first pass runs the loop unfrozen to find the candidate and the
     # second cuts it there.
-    latency = CONFIG["AGC_LIMITS"]["LATENCY"]
-    steps, blocks = loop_steps(x, body + attack, t0_true + latency + 64)
-    raw, clip, gain, y = received(x, steps)
-    peak = detection(raw, clip, gain)
+    steps, blocks = loop_steps(x, body + attack, t0_true + nm.CP)
+    raw, clip, words, y = received(x, steps)
+    peak = detection(raw, clip, words)
     if peak is None:
         result = {"index": index, "check": check, "channel": kind, "level_db": level_db,
-                  "eps": eps, "attack": attack, "missed": True, "mask_rule": 0,
-                  "pass_rule": False, "total_rule": None, "mask_basic": 0,
-                  "pass_basic": False, "total_basic": None}
+                  "eps": eps, "attack": attack, "missed": True}
+        for variant in VARIANTS:
+            result.update({f"mask_{variant}": 0, f"pass_{variant}": False,
+                           f"total_{variant}": None})
         result.update({name: None for name in SPAN_FIELDS})
         return result
     candidate = peak[3]
     steps, blocks = loop_steps(x, body + attack, candidate + 1)
-    raw, clip, gain, y = received(x, steps)
-    peak = detection(raw, clip, gain)
+    raw, clip, words, y = received(x, steps)
+    peak = detection(raw, clip, words)
     if peak is None or peak[3] != candidate:
         raise RuntimeError(f"candidate moved from {candidate} once the loop froze there")
     t0 = peak[0]
 
+    # The boundary that the float chain finds from the gain words must be the one of
+    # the burst's gain log
     log, _ = bt.burst_gain_log(steps, t0)
+    valid, logged = bt.overdrive_boundary(log, CONFIG["AGC_CFG"]["TARGET"])
+    logged = logged if valid else None
+    boundary = rf.overdrive_start(words, t0, CONFIG)
+    if boundary != logged:
+        raise RuntimeError(f"overdrive boundary {boundary} from the gain words against "
+                           f"{logged} from the gain log {log}")
+
     mask = search_mask(raw, steps, blocks, t0)
-    sync_rule, total_rule = acquire(y, clip, mask, log, peak, True)
-    sync_basic, total_basic = acquire(y, clip, mask, log, peak, False)
-    d = sync_rule["timing_index"]
-    early, overdrive, height = span_counts(clip, log, d)
-    prefix = int(np.max(np.sum(clip[:, d - nm.CP + 1:d + 1], axis=1)))
-    return {"index": index, "check": check, "channel": kind, "level_db": level_db,
-            "eps": eps, "attack": attack, "steps": len(log), "t0": t0 - t0_true,
-            "timing": d - body, "prefix": prefix, "early": early, "overdrive": overdrive, "height": height,
-            "mask_rule": sync_rule["burst_mask"], "pass_rule": sync_rule["pass"],
-            "total_rule": total_rule, "mask_basic": sync_basic["burst_mask"],
-            "pass_basic": sync_basic["pass"], "total_basic": total_basic, "missed": False}
+    result = {"index": index, "check": check, "channel": kind, "level_db": level_db,
+              "eps": eps, "attack": attack, "steps": len(log), "t0": t0 - t0_true,
+              "missed": False}
+    syncs = {}
+    for rule, tests in ((True, "rule"), (False, "basic")):
+        sync, total = acquire(y, clip, words, mask, peak, rule)
+        syncs[tests] = sync
+        result.update({f"mask_{tests}": sync["burst_mask"], f"sat_{tests}": sync["sat_mask"],
+                       f"pass_{tests}": sync["pass"], f"total_{tests}": total,
+                       f"mask_uncharged_{tests}": sync["burst_mask"],
+                       f"pass_uncharged_{tests}": sync["pass"],
+                       f"total_uncharged_{tests}": total_offset(y, sync, UNCHARGED)
+                       if sync["pass"] else None})
+
+    # The same detection, gain steps and clip flags on samples that are not limited
+    # to 12 bits, so that the saturation tests decide as on the 12-bit samples. The
+    # detector's gamma enters the fraction only when no sample of its window clipped.
+    _, _, _, free = received(x, steps, saturate=False)
+    for rule, tests in ((True, "rule"), (False, "basic")):
+        sync, total = acquire(free, clip, words, mask, peak, rule)
+        result.update({f"mask_unlimited_{tests}": sync["burst_mask"],
+                       f"pass_unlimited_{tests}": sync["pass"],
+                       f"total_unlimited_{tests}": total})
+
+    # Span counts and the circumstances of the offset with the three tests
+    sync = syncs["rule"]
+    d = sync["timing_index"]
+    early, height = span_counts(clip, log, d)
+    backoff = CONFIG["RX_TUNE"]["BACKOFF"]
+    taken = [a for a in range(nm.NUM_ANT) if (sync["burst_mask"] >> a) & 1]
+    result.update({
+        "timing": d - body, "early": early, "height": height,
+        "prefix": int(np.max(np.sum(clip[:, d - nm.CP + 1:d + 1], axis=1))),
+        "overdrive": max(sync["overdrive_clip_count"]),
+        "counts": sync["overdrive_clip_count"],
+        "antennas": len(taken),
+        "weakest": float(10.0 * np.log10(min(power[taken]))) if taken else None,
+        "window": int(max(np.sum(clip[a, d - backoff:d + 1]) for a in taken))
+        if taken else None})
+    return result
 
 
 def offset_error(total, eps):
@@ -343,19 +351,26 @@ def offset_error(total, eps):
 def result_line(result):
     """One tab-separated line of a result. Raises when a field is missing or not a
     number, so that a burst without a whole result fails the run. A burst that was not
-    detected has no span fields."""
+    detected has no span fields, and one with an empty burst mask no weakest antenna
+    and no count before the span."""
     values = []
     for name in FIELDS:
-        value = result[name]
+        value = result.get(name) if name.startswith("wrong") else result[name]
         if name in SPAN_FIELDS and result["missed"] and value is None:
             values.append("-")
+        elif name in ("weakest", "window") and result["antennas"] == 0 and value is None:
+            values.append("-")
+        elif name.startswith("wrong"):
+            variant = name.split("_", 1)[1]
+            values.append("-" if result[f"total_{variant}"] is None
+                          else str(int(wrong(result, variant))))
         elif name.startswith("total"):
             values.append("-" if value is None else f"{float(value):+.4f}")
             if value is not None and not np.isfinite(value):
                 raise ValueError(f"burst {result['index']}: {name} is {value}")
-        elif name in ("level_db", "eps"):
+        elif name in ("level_db", "eps", "weakest"):
             values.append(f"{float(value):.3f}")
-        elif name in ("mask_rule", "mask_basic"):
+        elif name.startswith("mask"):
             values.append(f"{int(value):x}")
         elif name == "channel":
             values.append(str(value))
@@ -373,28 +388,29 @@ def wrong(result, variant):
 
 
 def channel_table(results):
-    lines = ["Bursts by channel, with the three saturation tests (rule) and with tests "
-             "1 and 2 only (tests 1-2)",
-             f"{'channel':10} {'tests':9} {'bursts':>6} {'missed':>6} {'rejected':>8} "
-             f"{'empty':>6} {'received':>8} {'wrong':>6} {'wrong %':>7}"]
+    lines = ["Bursts by channel and variant, with the three saturation tests (1-3) and "
+             "with the first two (1-2)",
+             f"{'channel':10} {'variant':12} {'tests':5} {'bursts':>6} {'missed':>6} "
+             f"{'rejected':>8} {'empty':>6} {'received':>8} {'wrong':>6} {'wrong %':>7}"]
     for kind in CHANNELS + ("all",):
         rows = [r for r in results if kind in ("all", r["channel"])]
         missed = sum(r["missed"] for r in rows)
-        for variant, label in (("rule", "rule"), ("basic", "tests 1-2")):
+        for variant in VARIANTS:
             taken = [r for r in rows if r[f"pass_{variant}"]]
             rejected = len(rows) - missed - len(taken)
             empty = sum(not r["missed"] and r[f"mask_{variant}"] == 0 for r in rows)
             bad = sum(wrong(r, variant) for r in taken)
             share = 100.0 * bad / len(taken) if taken else 0.0
-            lines.append(f"{kind:10} {label:9} {len(rows):6d} {missed:6d} {rejected:8d} "
-                         f"{empty:6d} {len(taken):8d} {bad:6d} {share:6.1f}%")
+            samples, tests = VARIANT_LABELS[variant]
+            lines.append(f"{kind:10} {samples:12} {tests:5} {len(rows):6d} {missed:6d} "
+                         f"{rejected:8d} {empty:6d} {len(taken):8d} {bad:6d} {share:6.1f}%")
     return lines
 
 
 def band_label(band):
     low, high = band
     if low is None:
-        return "none above"
+        return "none above" if high == 0 else f"below {high + 1}"
     if high is None:
         return f"{low} and more"
     return f"{low}" if low == high else f"{low} to {high}"
@@ -409,7 +425,7 @@ def in_band(value, band):
 
 def band_table(results, key, bands, title):
     lines = [f"Wrong offsets of received bursts by {title}, wrong of received",
-             f"{title:28} {'flat rule':>12} {'flat 1-2':>12} {'mp rule':>12} {'mp 1-2':>12}"]
+             f"{title:28} {'flat 1-3':>12} {'flat 1-2':>12} {'mp 1-3':>12} {'mp 1-2':>12}"]
     for band in bands:
         cells = []
         for kind in CHANNELS:
@@ -421,6 +437,108 @@ def band_table(results, key, bands, title):
                 cells.append(f"{bad} of {len(taken)}")
         lines.append(f"{band_label(band):28} " + " ".join(f"{c:>12}" for c in cells))
     return lines
+
+
+def attack_table(results):
+    lines = ["Received bursts by attack position, received of detected",
+             f"{'attack, samples into symbol':28} {'flat 1-3':>12} {'flat 1-2':>12} "
+             f"{'mp 1-3':>12} {'mp 1-2':>12}"]
+    for band in ATTACK_BANDS:
+        cells = []
+        for kind in CHANNELS:
+            rows = [r for r in results if r["channel"] == kind and not r["missed"]
+                    and in_band(r["attack"], band)]
+            for variant in ("rule", "basic"):
+                taken = sum(r[f"pass_{variant}"] for r in rows)
+                cells.append(f"{taken} of {len(rows)}")
+        lines.append(f"{band_label(band):28} " + " ".join(f"{c:>12}" for c in cells))
+    return lines
+
+
+def antenna_table(results):
+    lines = ["Wrong offsets with the three tests by antennas in the burst mask, wrong of "
+             "received, and wrong on samples not limited to 12 bits",
+             f"{'antennas':28} {'flat':>12} {'unlim wrong':>12} {'mp':>12} "
+             f"{'unlim wrong':>12}"]
+    for count in range(1, nm.NUM_ANT + 1):
+        cells = []
+        for kind in CHANNELS:
+            taken = [r for r in results if r["channel"] == kind and r["pass_rule"]
+                     and r["antennas"] == count]
+            cells.append(f"{sum(wrong(r, 'rule') for r in taken)} of {len(taken)}")
+            cells.append(str(sum(wrong(r, "unlimited_rule") for r in taken)))
+        lines.append(f"{count:<28d} " + " ".join(f"{c:>12}" for c in cells))
+    return lines
+
+
+def miss_kind(result):
+    """Kind of a wrong offset with the three tests. A miss under half a spacing has the
+    integer right. An integer miss that the same burst avoids on unlimited samples is
+    put down to clipping, the others go by the antennas they were received on."""
+    if offset_error(result["total_rule"], result["eps"]) < 0.5:
+        return "fraction, integer right"
+    if not wrong(result, "unlimited_rule"):
+        return "integer, clipping"
+    if result["antennas"] == 1:
+        return "integer, one antenna"
+    if result["antennas"] == 2:
+        return "integer, two antennas"
+    return "integer, three or more"
+
+
+MISS_KINDS = ("fraction, integer right", "integer, clipping", "integer, one antenna",
+              "integer, two antennas", "integer, three or more")
+
+
+def miss_table(results):
+    bad = [r for r in results if r["pass_rule"] and wrong(r, "rule")]
+    lines = ["Wrong offsets with the three tests by kind, and of them right on samples "
+             "not limited to 12 bits",
+             f"{'kind':28} {'flat':>12} {'unlim right':>12} {'mp':>12} {'unlim right':>12}"]
+    for kind in MISS_KINDS:
+        cells = []
+        for channel in CHANNELS:
+            rows = [r for r in bad if r["channel"] == channel and miss_kind(r) == kind]
+            cells.append(str(len(rows)))
+            cells.append(str(sum(not wrong(r, "unlimited_rule") for r in rows)))
+        lines.append(f"{kind:28} " + " ".join(f"{c:>12}" for c in cells))
+    lines += ["", "Wrong offsets with the three tests, burst by burst (attack in samples "
+              "into the training symbol, antennas received and saturated, weakest antenna "
+              "in dB against the mean channel power, largest clip counts of the burst-mask "
+              "antennas in d^ - BACKOFF .. d^ and before the overdrive boundary, miss in "
+              "spacings, offset on unlimited samples and with IFO_CHARGE 0)",
+              f"{'burst':>6} {'channel':10} {'attack':>6} {'ant':>3} {'sat':>3} "
+              f"{'weakest':>7} {'window':>6} {'before':>6} {'miss':>6} {'unlim':>6} "
+              f"{'charge0':>7}  kind"]
+    for r in sorted(bad, key=lambda r: r["index"]):
+        taken = [a for a in range(nm.NUM_ANT) if (r["mask_rule"] >> a) & 1]
+        before = max(r["counts"][a] for a in taken)
+        saturated = bin(r["sat_rule"]).count("1")
+        lines.append(f"{r['index']:6d} {r['channel']:10} {r['attack']:6d} {r['antennas']:3d} "
+                     f"{saturated:3d} {r['weakest']:7.1f} {r['window']:6d} {before:6d} "
+                     f"{offset_error(r['total_rule'], r['eps']):6.3f} "
+                     f"{'wrong' if wrong(r, 'unlimited_rule') else 'right':>6} "
+                     f"{'wrong' if wrong(r, 'uncharged_rule') else 'right':>7}  "
+                     f"{miss_kind(r)}")
+    return lines
+
+
+def rule_check(results):
+    """The third test only adds antennas, each with more than the limit of clips
+    before the overdrive boundary."""
+    failures = []
+    for r in results:
+        if r["missed"]:
+            continue
+        added = r["sat_rule"] & ~r["sat_basic"]
+        dropped = r["sat_basic"] & ~r["sat_rule"]
+        light = [a for a in range(nm.NUM_ANT)
+                 if (added >> a) & 1 and r["counts"][a] <= bt.OVERDRIVE_CLIP_LIMIT]
+        if dropped or light:
+            failures.append(f"burst {r['index']}: saturated {r['sat_rule']:x} with the rule "
+                            f"against {r['sat_basic']:x}, clips before the boundary "
+                            f"{r['counts']}")
+    return failures
 
 
 def self_check(results):
@@ -479,23 +597,27 @@ def main(argv):
             handle.write("\t".join(FIELDS) + "\n")
             handle.write("\n".join(lines) + "\n")
 
+    margin = bt.overdrive_margin(CONFIG["AGC_CFG"]["TARGET"])
     report = [f"Clip scan of the float model: {args.bursts} bursts, seed {args.seed}, "
               f"{LEVEL_DB[0]:.0f} to {LEVEL_DB[1]:.0f} dB above TARGET at {SNR_DB:.0f} dB SNR, "
               f"eps in -{EPS_LIMIT:.0f}..{EPS_LIMIT:.0f}, attack of {-ATTACK_DB} dB "
               f"{-ATTACK_SPAN[0]} samples before to {ATTACK_SPAN[1]} into the training symbol, "
-              f"H {overdrive_height()} dB, wrong when the total offset misses by more than "
+              f"H {margin} dB, wrong when the total offset misses by more than "
               f"{WRONG_LIMIT} spacings", ""]
     report += channel_table(kept) + [""]
     report += band_table(kept, "overdrive", OVERDRIVE_BANDS, "largest overdrive count") + [""]
     report += band_table(kept, "height", HEIGHT_BANDS, "highest period above final, dB") + [""]
     report += band_table(kept, "early", EARLY_BANDS, "largest early count") + [""]
+    report += attack_table(kept) + [""]
+    report += antenna_table(kept) + [""]
+    report += miss_table(kept) + [""]
     check_failures = self_check(checked)
     prefixed = sum(not r["missed"] and r["prefix"] > 0 for r in checked)
     report.append(f"Self-check: {len(checked)} bursts with the attack "
                   f"{-CHECK_SPAN[0]} to {-CHECK_SPAN[1]} samples before the training symbol, "
                   f"{prefixed} of them with clips in the cyclic prefix, "
                   f"{len(check_failures)} failures")
-    failures += check_failures
+    failures += check_failures + rule_check(kept + checked)
     report.append(f"Time {time.time() - started:.1f} s with {args.jobs} processes")
     text = "\n".join(report)
     print(text)
