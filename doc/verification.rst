@@ -2597,10 +2597,17 @@ listed below.
        ``TARGET``
    * - ``level_reset_fs``
      - 127.6 dB, where the strongest antenna's largest magnitude is just
-       2,047 LSB at gain word 0 (burst ``peak_at_gain``)
+       2,047 LSB at gain word 0 (burst ``peak_at_gain``). The last of four
+       attack steps reaches the antennas 75 samples into the training
+       symbol, so the third saturation test of the interface specification
+       (section 3.6) takes every antenna. In place of the checks above the
+       job must end with ``ALL_EXCLUDED``, ``ERROR`` and ``JOB_TIMEOUT``,
+       with no status and no LLR, as in the float model
    * - ``level_step4_00`` .. ``level_step4_fs``
      - The same six levels and 18 dB (one gain step inside the training
-       symbol) with ``AGC_CFG.MAX_STEP`` 4
+       symbol) with ``AGC_CFG.MAX_STEP`` 4. At full scale the last attack
+       step reaches the antennas 59 samples into the training symbol, and
+       the burst must be rejected as in ``level_reset_fs``
    * - ``level_step4_50`` .. ``level_step4_80``
      - 50, 55, 65, 70 and 80 dB with ``MAX_STEP`` 4
    * - ``level_step6_25``, ``level_step6_27_late``
@@ -2622,12 +2629,14 @@ listed below.
        the listen lane is taken there at a gain 8 dB above the final one
    * - ``level_attack_in_training``
      - 31 dB with T0 3,516 samples into the window, ``INIT_GAIN`` 127,
-       ``MAX_STEP`` 1, ``DEADBAND`` 0, ``SETTLE`` 160 and
-       ``LISTEN_CFG.THRESH`` 0.25. A step of 1 dB at sample 4,767 blanks
+       ``MAX_STEP`` 1, ``DEADBAND`` 0, ``SETTLE`` 153 and
+       ``LISTEN_CFG.THRESH`` 0.25. A step of 1 dB at sample 4,760 blanks
        the blocks over the rest of the cyclic prefix, so the attack step to
-       94 falls at sample 4,997, 20 samples into the training symbol, and
-       steps to 95, 96 and 97 follow inside it. ``SYNC_GAIN`` must count
-       the five steps
+       94 reaches the antennas at sample 4,983, 6 samples into the training
+       symbol, and steps to 95, 96 and 97 follow inside it. The span clips
+       on at most 3 samples per antenna before the attack step, within the
+       limit of the third saturation test. ``SYNC_GAIN`` must count the
+       five steps
    * - ``search_pair_gain_odd``, ``search_pair_gain_even``
      - A flat 256QAM burst (two data symbols) 2 dB under ``TARGET`` with
        noise 30 dB under it, ``INIT_GAIN`` 28, ``MAX_GAIN`` 64 and
@@ -2709,10 +2718,12 @@ leaves no EVM. Every failing case is listed in the known-issues list.
        then 39 and 44
      - Not run
    * - Full scale at gain 0
-     - Fails. Not detected, ``JOB_TIMEOUT``. Attacks to 95, 63, 31 and 0,
-       the last at sample 5,048
-     - Fails. Not detected, ``JOB_TIMEOUT``. Attacks to 95, 63, 31 and 0,
-       the last at sample 5,032
+     - Pass, rejected as the case expects. Attacks to 95, 63, 31 and 0, the
+       last at sample 5,048, with 70 to 72 clipped samples per antenna
+       before it. False alarm with ``ALL_EXCLUDED``, then ``JOB_TIMEOUT``
+     - Pass, rejected as the case expects. Attacks to 95, 63, 31 and 0, the
+       last at sample 5,032, with 54 to 56 clipped samples per antenna
+       before it. False alarm with ``ALL_EXCLUDED``, then ``JOB_TIMEOUT``
 
 The attack step of the gain loop (architecture specification, section
 9.1.3) takes the gain of every burst from 30 dB on down by 32 dB in the
@@ -2864,17 +2875,14 @@ to the final gain, as the float model does.
 
 Clipped samples before an attack step stay clipped after the scaling
 (interface specification, section 7.3). In ``level_attack_in_training`` the
-20 samples of the training symbol before the attack clip on every antenna
-and read about 30 dB too weak once scaled, so they act as a gap in the
-training symbol. The float model decodes the burst at -20.45 dB,
-against -31.65 dB for the same burst, channel and bits at the listening
-level (``level_reset_00``), which is the cost of those 20 samples. Its
-fractional and integer offsets stay right (0.368 against 0.37, 0). With the
-attack 82 samples into the training symbol (``SETTLE`` 255), the float
-model took an integer offset of 2 instead of 0, so the case keeps the
-attack early enough for the burst to be received. On the single-step design
-the burst was acquired with every antenna and decoded at -11.47 dB, and
-the case fails there on its EVM and on the ``SYNC_GAIN`` read.
+samples of the training symbol before the attack clip on every antenna and
+read about 30 dB too weak once scaled, so they act as a gap in the training
+symbol. ``make case-level_attack_in_training`` decodes the burst at -24.58
+dB against -24.60 dB for the float model, and -31.65 dB for the same burst,
+channel and bits at the listening level (``level_reset_00``). The case
+keeps the attack within the first 8 samples of the span, because a burst
+with more clipped samples before its attack step is rejected by the third
+saturation test (interface specification, section 3.6).
 
 ``make clip-scan`` (``dv/model/clip_scan.py``) measures on the float model
 alone how many wrong offsets the saturation tests of the interface
@@ -3014,8 +3022,13 @@ event closer than about 900 samples overlaps the burst's training symbol.
        level, each a false alarm that the contrast test rejects, and after
        each a QPSK burst 30 dB above the listening level whose cyclic prefix
        starts 50, 400, 600, 700, 800 or 900 samples after the tone's
-       detection. Reset AGC settings, flat channel. ``CNT_FALSE_ALARM`` must
-       reach 6, and a 256QAM burst at the listening level follows
+       detection. Reset AGC settings, flat channel. The attack step of the
+       first four bursts falls inside the training symbol, after more than
+       8 clipped samples of every antenna, and their jobs must end with
+       ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``. The last two must be received.
+       Every job must end as the float model ends it (``model_outcome``),
+       ``CNT_FALSE_ALARM`` must reach 10, and a 256QAM burst at the
+       listening level follows
    * - ``clip_training_after_alarm``
      - Six 256QAM bursts 28 dB above ``TARGET`` at ``MAX_GAIN`` 64, each with
        its cyclic prefix 8 to 158 samples after the search of a tone false
@@ -3025,16 +3038,25 @@ event closer than about 900 samples overlaps the burst's training symbol.
        offset or timed out with no packet
    * - ``clip_training_early_attack``
      - Bursts of the same set-up with the attack step from 150 samples before
-       the training symbol to 40 samples into it, so that at most 39 samples
-       of an antenna clip before the final gain, must be received on every
-       antenna with the right integer offset and an EVM within 0.3 dB of the
-       float model. In one burst only the listen antenna, 12 dB stronger,
-       clips there
+       the training symbol to 38 samples into it. The five with the step
+       before the training symbol have no clipped sample before the
+       overdrive boundary and must be received on every antenna with the
+       right integer offset and an EVM within 0.3 dB of the float model. In
+       one of them only the listen antenna, 12 dB stronger, clips on 14
+       samples before the final gain, in gain periods less than 12 dB above
+       it, which the third saturation test does not count. The three with
+       the step 12, 24 and 38 samples into the training symbol clip on 11 to
+       37 samples of every antenna before it, and their jobs must end with
+       ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``, as the float model ends them
    * - ``clip_training_near_limit``
-     - Bursts of the same set-up whose training symbols clip on 69 to 139
-       samples of every antenna before the final gain, on both sides of the
-       limit of the interface specification (section 3.6). Each job must end
-       as the float model ends it
+     - Bursts of the same set-up whose attack step reaches the antennas 5,
+       8, 9, 10, 11 and 14 samples into the training symbol, so that 4, 7,
+       8, 9, 10 and 13 samples of every antenna clip before the overdrive
+       boundary, on both sides of the limit of 8 of the third saturation
+       test (interface specification, section 3.6). The first three must be
+       received with an EVM within 0.3 dB of the float model and the last
+       three rejected with ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``. Each job
+       must end as the float model ends it
    * - ``clip_training_multipath``
      - Eight bursts of the same set-up on the multipath channel with the
        attack step one sample into the training symbol. In the fourth the
@@ -3047,8 +3069,12 @@ event closer than about 900 samples overlaps the burst's training symbol.
        four data symbols at the listening level right after it (cyclic
        prefix after its last sample), then a burst at the listening level
        with a 256QAM burst 38 dB above it right after it. Reset AGC
-       settings. The second burst of each pair is not held to its status or
-       bit error rate. A 256QAM burst at the listening level follows
+       settings. The weak second burst is not held to its status or bit
+       error rate. The strong one takes its attack step 70 samples into its
+       training symbol, after 69 clipped samples of every antenna, and its
+       job must end with ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``. Both must end
+       as the float model ends them, and a 256QAM burst at the listening
+       level follows
    * - ``limit_sampling_drift``
      - QPSK bursts of 200 and 100 data symbols and one of two symbols at
        +40 ppm sampling offset. The receiver's sample clock is fast, so a
@@ -3145,24 +3171,27 @@ results below.
        Both grow by 4 cycles per sample of hold-off, so the bound of 15,360
        holds up to 96 at the worst offset too. No bit error
    * - ``limit_search_strong``
-     - The attack step of -32 dB (127 to 95) came 662, 312, 112 and 12
-       samples into the training symbol of the bursts at 50, 400, 600 and
-       700 samples, which were not detected (``JOB_TIMEOUT``, no false alarm
-       of their own, no ``ALL_EXCLUDED``). The float model finds none of
-       them either. At 800 and 900 samples the step fell 88 and 188 samples
-       before the training symbol, and both bursts were acquired with every
-       antenna and decoded at -32.15 and -32.27 dB against -32.17 and
-       -32.27 dB for the float model.
-       ``CNT_FALSE_ALARM`` 6, and the 256QAM burst after them decoded at
-       -32.13 dB, equal to the float model
+     - In ``make case-limit_search_strong`` on the current RTL the attack
+       step of -32 dB (127 to 95) came 662, 312, 112 and 12 samples into the
+       training symbol of the bursts at 50, 400, 600 and 700 samples, after
+       651 to 11 clipped samples per antenna. Each was a false alarm with
+       every antenna saturated and ``ALL_EXCLUDED``, and its job timed out,
+       as in the float model. At 800 and 900 samples the step fell 88 and
+       188 samples before the training symbol, and both bursts were
+       acquired with every antenna and decoded at -32.15 and -32.27 dB
+       against -32.17 and -32.27 dB for the float model.
+       ``CNT_FALSE_ALARM`` 10, ``CNT_TIMEOUT`` 4, and the 256QAM burst after
+       them decoded at -32.13 dB, equal to the float model
    * - ``limit_strong_neighbour``
-     - The burst at the listening level took four steps of about 8 dB
-       inside its training symbol (95 to 126, 70 to 328 samples in), was
-       acquired with the right offsets and decoded at -31.98 dB, equal to
-       the float model. The burst 38 dB above its predecessor took steps to
-       92 and 87 at 70 and 156 samples into its training symbol and was not
-       detected, nor by the float model. The 256QAM burst after them was
-       decoded at -31.87 dB, equal to the float model, with a bit error
+     - In ``make case-limit_strong_neighbour`` on the current RTL the burst
+       at the listening level took four steps of about 8 dB inside its
+       training symbol (95 to 126, 70 to 328 samples in), was acquired with
+       the right offsets and decoded at -32.14 dB, equal to the float model.
+       The burst 38 dB above its predecessor took steps to 92 and 87 at 70
+       and 156 samples into its training symbol, after 69 clipped samples of
+       every antenna before the first, and was a false alarm with
+       ``ALL_EXCLUDED``, as in the float model. The 256QAM burst after them
+       was decoded at -31.87 dB, equal to the float model, with a bit error
        rate of 8.3e-4
    * - ``limit_sampling_drift``
      - EVM of the design over the 200-symbol burst -26.28 dB, -28.33 dB
