@@ -59,18 +59,6 @@ were made on that first RTL.
        where the word widths of the receive side show.
 
        ``fails: evm job 0 vs float``
-   * - ``test:case-level_step4_fs``
-     - A burst at full scale at gain word 0 with ``MAX_STEP`` = 4. The
-       training symbol clips until the last attack step, on 54 to 56
-       samples per antenna before the final gain. That is below the early
-       limit of 96 (interface specification, section 3.6), so the burst is
-       acquired, and the integer offset is 3 against 0, as in the float
-       model (EVM 12.07 dB against 15.12 dB). Timing error 2 and mask 0xF.
-       No fixed limit rejects this burst and keeps ``level_reset_fs`` (70
-       to 72 early clips, decoded right) and ``level_step4_80`` (up to 91).
-       The packet carries wrong data.
-
-       ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``
    * - ``test:case-dc_attack_fixed``
      - With ``DC_SCALED`` clear, the estimate taken at the listening gain
        keeps noise of about 16 LSB per component, which is subtracted at
@@ -208,25 +196,19 @@ were made on that first RTL.
        ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``,
        ``fails: ber job 0``
    * - ``test:case-probe_clip_edge_mp``
-     - Strong multipath bursts whose attack step falls in the first 100
-       samples of the training symbol. Job 4 has 79 to 86 clipped samples
-       per antenna before the final gain, below the early limit of 96, and
-       is received with an integer offset of 16 against 10. Job 5 has no
-       such clip in the span but 9 clipped samples among the ``BACKOFF``
-       samples before it, which neither saturation test counts, and is
-       received with -1 against -3. The float model does the same. Both
-       packets carry wrong data (section 3, integer offset after clipped
-       training samples).
+     - Strong multipath bursts whose gain steps down in the first 100
+       samples of the training symbol. Four are rejected by the
+       saturation tests as the case expects. The attack step of job 5
+       reaches the antennas at the first sample of the span, so no sample
+       of the span clips before it. The samples ``d^ - BACKOFF .. d^`` that
+       the FFT window of the training symbol takes in before the span clip
+       (9, 9, 8 and 9 per antenna), and none of the saturation tests counts
+       them (interface specification, section 3.6). The burst is received
+       on every antenna with an integer offset of -1 against -3, as in the
+       float model. The packet carries wrong data (section 3, integer
+       offset after clipped training samples).
 
-       ``fails: sync job 4 eps_int``, ``fails: sync job 4 total offset``,
        ``fails: sync job 5 eps_int``, ``fails: sync job 5 total offset``
-   * - ``test:case-probe_clip_partial_mask``
-     - A multipath burst with 96, 96, 97 and 96 clipped samples before the
-       final gain loses antenna 2 to the early test and is received on the
-       other three with an integer offset of -3 against -4, as in the float
-       model. The packet carries wrong data.
-
-       ``fails: sync job 1 eps_int``, ``fails: sync job 1 total offset``
    * - ``test:case-clip_training_multipath``
      - A 256QAM burst 28 dB above ``TARGET`` on the multipath channel, with
        the attack step one sample into the training symbol. The listen
