@@ -65,8 +65,12 @@ export PLACE_DENSITY    = 0.60
 # about 110 ps longer at the slow corner than at the fast one. One port clock
 # spanning both trees made its inputs miss hold at the slow corner and its
 # outputs at the fast one, by more than hold repair could pad on 8,070 port
-# paths. Every other unit keeps the single port clock it was laid out with.
-PORT_CLOCK_CORNERS_pcn_reader = 1
+# paths. The sequencer's ports pass the live status straight through from
+# its inputs, and one port clock over both trees asked more hold buffers of
+# those paths than hold repair may insert in a unit of its size. Every other
+# unit keeps the single port clock it was laid out with.
+PORT_CLOCK_CORNERS_pcn_reader    = 1
+PORT_CLOCK_CORNERS_pcn_sequencer = 1
 
 export PORT_CLOCK_PER_CORNER = $(or $(PORT_CLOCK_CORNERS_$(UNIT)),0)
 
