@@ -638,7 +638,7 @@ def overdrive_start(gain, t0, cfg):
     if not final_from:
         return None
     target = cfg.get("AGC_CFG", {}).get("TARGET", bt.TARGET_RESET)
-    margin = (3 * (bt.SEARCH_POWER_LIMIT - int(target)) + 4) // 8
+    margin = bt.overdrive_margin(target)
     changes = [i for i in range(max(t0 - bt.BURST_LEAD, 1), final_from + 1)
                if gain[i] != gain[i - 1]][-bt.GAIN_LOG_DEPTH:]
     total = 0
