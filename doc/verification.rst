@@ -3194,6 +3194,133 @@ results below.
        while the second lost its training symbol. The burst after them was
        decoded without bit error
 
+5.11.1 Clips before the overdrive boundary
+------------------------------------------
+
+The cases below hold the third saturation test of the interface
+specification (section 3.6), which saturates an antenna with more than 8
+clipped samples of the span before the overdrive boundary. Every strong
+burst follows a tone false alarm as in ``clip_training_after_alarm``, so the
+AGC is frozen when the burst's cyclic prefix begins and its first step
+after the search falls inside the training symbol. That step reached the
+antennas 964 samples after the start of the tone's last search in every
+simulation of these stimuli, and each burst is placed from the search start
+recorded in a simulation of its case. Except in ``clip_overdrive_alarm``, a
+16QAM burst below ``TARGET`` is received ahead of each strong burst. Its
+end restarts the DC estimators, and the gain is at ``MAX_GAIN`` when the
+next PREROLL begins, so every tone search starts from the same state
+whatever became of the strong burst before it. The outcome and burst mask
+of each strong job follow from the clip flags and the gain log of the
+records by the rule of section 3.6, and the ``model_outcome`` check holds
+the float model to the same outcome. The clip counts below are those of
+the span ``d^ + 1 .. d^ + 1023``.
+
+The stimuli are listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Content
+   * - ``clip_overdrive_alarm``
+     - The stimulus of the defect that the test mends: noise of 16 LSB
+       rms, reset AGC settings with ``MAX_GAIN`` 64, ``LLR_SCALE`` 255, a
+       tone of 204 LSB rms at 0.0713 cycles per sample in each window, and
+       flat 256QAM bursts of 12,900 LSB rms (28 dB above ``TARGET``) behind
+       it. The attack step of -32 dB reaches the antennas at T0 - 435 in the
+       first burst, as in the report of the defect, and 14, 19, 27, 49 and
+       89 samples into the training symbol in the others, whose antennas
+       clip on 13 to 88 samples before it. Every strong burst must be a
+       false alarm with ``ALL_EXCLUDED``, and its job must time out with no
+       packet
+   * - ``clip_overdrive_count``
+     - Four strong flat bursts. The attack falls 9 and 10 samples into the
+       first two training symbols, which clip on exactly 8 and 9 samples of
+       every antenna before it. The first must be received on every
+       antenna, the second must be a false alarm. In the last two the
+       listen antenna clips on all 29 samples before a step 30 samples in,
+       and the others are 18 to 22 dB weaker, one of them clipping on
+       exactly 8 of those samples and another on exactly 9. They must be
+       received on antennas 1 and 3 (0xA) and on antennas 1 and 2 (0x6)
+   * - ``clip_overdrive_mp``
+     - Four strong 256QAM bursts on the multipath channel at 30 dB SNR,
+       with the attack 16, 30, 58 and 88 samples into the training symbol.
+       In the first every antenna clips on 15 samples, and the burst must
+       be a false alarm. In the others one or two antennas are faded by 20
+       to 24 dB for the burst and clip on at most one sample, while the
+       others clip on 26 to 87. Each must be received on its faded antennas
+       alone (0xC, 0x2 and 0x8)
+   * - ``clip_overdrive_target``
+     - The multipath set-up with ``TARGET`` 152, where ``H`` is 9 dB,
+       ``MAX_STEP`` 15 and bursts 16 to 18 dB weaker. The loop takes a
+       normal step of 8 to 10 dB 58 to 86 samples into the training symbol,
+       and a second one of 3 or 4 dB when the clipped block under-read. The
+       first gain period lies 11, 8, 14 and 9 dB above the final gain and
+       clips on 10 to 72 samples of an antenna. The bursts at 11 and 14 dB
+       must be false alarms, and those at 8 and 9 dB must be received on
+       every antenna. At ``TARGET`` 144 (``H`` of 12 dB) a period 11 dB
+       above the final gain would not count
+
+A received strong burst is held to its integer offset and to an EVM within
+0.3 dB of the float model, not to a bit error rate. In
+``clip_overdrive_mp`` the 16QAM burst ahead of the second strong burst
+lies in a multipath fade and is held to the EVM check alone, because it
+decodes with 24 bit errors in 6,600 at -31.20 dB, equal to the float model,
+on both designs below.
+
+The cases were run (``make case-<case>``) on the design with the first two
+saturation tests only and on the current design, with the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Case
+     - Two tests
+     - Three tests
+   * - ``clip_overdrive_alarm``
+     - Fails. The burst with the attack at T0 - 435 clipped on 573 samples
+       of every antenna before the final gain and was a false alarm by the
+       second test. The other five were received with every antenna and the
+       right integer offset, at bit error rates of 2.9e-2 to 1.0e-1 (EVM
+       -22.2 to -12.8 dB)
+     - Passes. Every strong burst was a false alarm with ``ALL_EXCLUDED``
+       and timed out. ``CNT_FALSE_ALARM`` 21, ``CNT_TIMEOUT`` 6
+   * - ``clip_overdrive_count``
+     - Fails. The 9-clip burst was received with every antenna at a bit
+       error rate of 2.4e-2. In the last two the listen antenna was kept,
+       the others were dead against it, and both bursts were received on
+       antenna 0 alone at -18.1 and -18.2 dB
+     - Passes. The 8-clip burst was received with every antenna at -23.28
+       dB (bit error rate 2.4e-2), the 9-clip burst was a false alarm, and
+       the last two were received on 0xA and 0x6 at -30.57 and -31.81 dB
+   * - ``clip_overdrive_mp``
+     - Fails. All four were received, the first with every antenna (bit
+       error rate 3.2e-2), the others with masks 0x3, 0x5 and 0x5, because
+       the faded antennas were dead against the clipping ones
+     - Passes. The first was a false alarm, and the others were received on
+       0xC, 0x2 and 0x8 at -24.66, -15.99 and -17.73 dB, within 0.06 dB of
+       the float model
+   * - ``clip_overdrive_target``
+     - Fails. All four were received with every antenna, those at 11 and
+       14 dB at bit error rates of 2.1e-2 and 4.2e-2
+     - Passes. The bursts at 11 and 14 dB were false alarms. Those at 8
+       and 9 dB were received at -27.81 and -24.87 dB (bit error rates
+       3.9e-3 and 1.3e-2), within 0.06 dB of the float model
+
+The report of the defect places the burst 118 samples after the tone's
+search begins and describes a wrong integer offset. Placed so, the burst
+takes its attack step at T0 - 435, clips on 573 samples of every antenna
+before it, and is a false alarm by the second test on both designs. The
+wrong data were seen instead with 9 to 88 clipped samples before the
+attack step, where the design with two tests took the right integer offset
+but decoded at bit error rates of 2e-2 to 1e-1. Bursts kept by the rule
+also decode poorly at 256QAM. With 8 clips on every antenna
+(``clip_overdrive_count``) and with 17 to 37 clips per antenna in a period
+9 dB above the final gain at ``H`` of 9 dB (``clip_overdrive_target``), the
+bit error rates were 2.4e-2 and 1.3e-2.
+
 5.12 EVM against the float model
 --------------------------------
 
