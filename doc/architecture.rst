@@ -481,7 +481,8 @@ overdrive_index) mod 2^32 >= 2^31``. A burst far above the listening level
 clips on nearly every sample before its attack step. Those samples were
 taken more than ``H`` dB above the final gain, so the boundary lies at or
 after that step, and a burst whose attack step falls more than about 8
-samples into the span loses every antenna and is a false alarm. The
+samples into the span loses every antenna that clipped, and is a false
+alarm when that is every antenna. The
 integer offset of such a training symbol is often wrong (section 9.5.5).
 
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``

@@ -752,10 +752,13 @@ training symbol so weakened can mislead the integer-offset search
 them already bend the symbol's 4:1 amplitude structure, while clips of a
 period nearer the final gain do little harm until they are many. A burst
 far above the listening level clips on nearly every sample until its
-attack step, so every antenna is saturated when that step falls more than
-about 8 samples after ``d^ + 1``. The burst mask is then empty, which
-raises ``ALL_EXCLUDED`` and ``ERROR`` (section 4.5), and the detection is a
-false alarm (section 3.3). Clips before ``d^ + 1`` count in none of the
+attack step, so every antenna that clipped is saturated when that step
+falls more than about 8 samples after ``d^ + 1``. When every antenna of the
+search mask clipped, the burst mask is then empty, which raises
+``ALL_EXCLUDED`` and ``ERROR`` (section 4.5), and the detection is a false
+alarm (section 3.3). An antenna whose channel lies far below the others
+can stay below the clip level, and the burst is then received on that
+antenna alone. Clips before ``d^ + 1`` count in none of the
 tests. They include the clips of the cyclic prefix and of the ``BACKOFF``
 samples before ``d^`` that the FFT window of the training symbol takes in
 (section 3.4), so an antenna whose prefix clipped stays in the burst mask.
@@ -1892,8 +1895,9 @@ because the integer offset found from such a training symbol can be wrong.
 The samples before the attack step of such a burst were taken more than
 ``H`` dB above the final gain, so the boundary lies at or after that step.
 A burst whose attack step falls more than about 8 samples inside its
-training symbol therefore loses every antenna. It raises ``ALL_EXCLUDED``
-and ``ERROR``, and the detection is a false alarm.
+training symbol therefore loses every antenna that clipped. When that is
+every antenna, it raises ``ALL_EXCLUDED`` and ``ERROR``, and the detection
+is a false alarm.
 
 7.4 Gain-step settings
 ----------------------
