@@ -43,7 +43,8 @@ Firmware drives it through an APB4 register file and one interrupt.
   the clip ceiling, so bursts up to 80 dB above the listening level are
   detected (`make test`, `level_reset_80`). A burst whose attack step falls
   more than about 8 samples into its training symbol loses every antenna
-  that clipped, and is dropped as a false alarm when no antenna is left (interface specification, section 3.6).
+  that clipped, and is dropped as a false alarm when no antenna is left
+  (interface specification, section 3.6).
 - Fine timing from the metric `M(d) = sum |P1_a|^2 / sum R_a^2` over 64
   candidates, with a peak-contrast test that rejects tones and other
   stationary signals, and antenna exclusion by three clip tests on the
