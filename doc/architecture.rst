@@ -1003,9 +1003,9 @@ the ratio misses its target, and when a unit outside the LISTEN set of the
 first paragraph is active.
 
 The figures below come from a run of ``make power`` on the current RTL
-from a clean tree, after ``make synth``. The run took 54 minutes on a
-machine shared with layout runs, with 15 minutes of netlist simulation for
-LISTEN and 34 minutes for receive. The power analysis is slow because the
+after ``make synth``. It took about 50 minutes on a machine shared with
+layout runs and simulations, most of it in the netlist simulation of the
+receive window. The power analysis is slow because the
 tool evaluates every instance once and the complex AND-OR cells of the
 library carry many internal-power tables each. The dynamic power (internal
 and switching) by cell group is given in the table below.
@@ -1018,8 +1018,8 @@ and switching) by cell group is given in the table below.
      - LISTEN (mW)
      - 256QAM receive (mW)
    * - Registers
-     - 4.55
-     - 8.36
+     - 4.56
+     - 8.37
    * - Clock gates
      - 0.06
      - 0.19
@@ -1027,16 +1027,16 @@ and switching) by cell group is given in the table below.
      - 2.69
      - 33.75
    * - Combinational gates
-     - 0.44
+     - 0.43
      - 4.21
    * - Total
      - 7.73
-     - 46.50
+     - 46.51
 
 The listen figure is 16.6 % of the receive figure, which misses the target
-of at most 15 %, and ``make power`` fails on it. The sequencer draws 3.66
-mW in LISTEN and 3.67 mW in receive, almost all of it in its registers,
-most of which are the 8,032 registers of the DC history (section 9.17.3,
+of at most 15 %, and ``make power`` fails on it. The sequencer draws 3.67
+mW in LISTEN and 3.68 mW in receive, almost all of it in its registers,
+most of which are the 8,061 registers of the DC history (section 9.17.3,
 ``make synth-unit-pcn_dc_history``). The sequencer has no clock gate, so
 they take every clock edge in every mode. Taking the sequencer's figure off
 both modes would leave the listen figure at about 9.5 % of the receive
@@ -1056,9 +1056,9 @@ unit table of ``make power``.
    * - Unit
      - LISTEN (mW)
    * - Sequencer
-     - 3.66
+     - 3.67
    * - Listen detector (history RAM 1.47)
-     - 2.03
+     - 2.02
    * - Capture buffer and sample counter (macros 1.22)
      - 1.47
    * - Register file
@@ -4539,8 +4539,8 @@ samples after the burst, as after a gain step. The sequencer holds
 + 1)``), so no gain step can fall into it.
 
 Synthesized alone for the slow corner at 2,778 ps, ``pcn_dc_history`` has
-8,032 registers, 1,456 of them in the eight slots, and 40,227 cells with a
-worst setup slack of +538 ps (``make synth-unit-pcn_dc_history``). Most of
+8,061 registers, 1,456 of them in the eight slots, and 45,970 cells with a
+worst setup slack of +536 ps (``make synth-unit-pcn_dc_history``). Most of
 the rest hold the gain log (section 9.17.4).
 
 9.17.4 Gain log
@@ -4617,8 +4617,8 @@ the retirement bound of the proof includes it.
 The log is held in flip-flops: the step register, the burst's copy with a
 DC per entry, and the reader's copy of ``pcn_cond_t``. Synthesized alone
 for the slow corner at 2,778 ps, ``pcn_sequencer`` with the DC history has
-57,184 cells, 10,178 registers and 8,347 um^2 with a worst setup slack of
-+578 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
+59,511 cells, 10,309 registers and 8,644 um^2 with a worst setup slack of
++513 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
 are in section 9.3, and the layout of both is in section 10.
 
 9.17.5 Detections and the search mask
@@ -4767,8 +4767,11 @@ each with a port clock that follows the tree at that corner
 (``PORT_CLOCK_CORNERS_<unit>`` in the layout configuration). Its tree is
 about 110 ps longer at the slow corner than at the fast one, and with a
 single port clock its inputs missed hold at the slow corner and its outputs
-at the fast one. The other units meet both corners with the single port
-clock.
+at the fast one. ``pcn_sequencer`` is timed in the same way, because its
+live status passes from its inputs to its outputs without a register, and
+with a single port clock those paths asked more hold buffers than hold
+repair may insert in the unit (it ended 50 ps short at the fast corner).
+The other units meet both corners with the single port clock.
 
 The table gives the port budgets, as the share of the period outside the
 unit or block (maximum) and the least delay outside it (minimum).
@@ -4869,13 +4872,15 @@ The top level has no layout yet, so its clock tree and wires are modelled:
 
 The table gives the synthesis figures and the worst slack after routing, in
 ps, of the units laid out with the constraints above by ``make pnr``, as
-``make pnr-table`` judged them. The 16 units whose RTL is the same as in
-the current design were laid out by one earlier command, ``make pnr
+``make pnr-table`` judged them. The 17 units other than ``pcn_fine_sync``
+and ``pcn_sequencer`` were laid out by one command, ``make pnr
 PNR_UNITS="pcn_fft pcn_chest pcn_listen pcn_condition_search pcn_condition
-pcn_mrc pcn_nco pcn_track pcn_ifo pcn_reader pcn_capture pcn_csr pcn_demap
-pcn_specbuf pcn_llr_out pcn_job_queue"``, on that identical RTL.
-``pcn_fine_sync``, ``pcn_sequencer`` and ``pcn_frontend`` were laid out
-from the current RTL. Every net was routed,
+pcn_mrc pcn_nco pcn_track pcn_ifo pcn_frontend pcn_reader pcn_capture
+pcn_csr pcn_demap pcn_specbuf pcn_llr_out pcn_job_queue"``, on RTL whose
+files of these units are the same as in the current design. The package
+differed only in two fields of the search request, which none of them
+uses. ``pcn_fine_sync`` and ``pcn_sequencer`` were laid out from the
+current RTL by ``make pnr UNIT=<unit>``. Every net was routed,
 the router reported no design-rule violation, and every clear or set driven
 by the reset carried a recovery and a removal check at both corners. ``make
 eq-<unit>`` proved each of these routed netlists equal to its RTL. All 19
@@ -4893,12 +4898,12 @@ units met at both corners.
      - Fast corner setup / hold
      - Fast corner recovery / removal
    * - ``pcn_fine_sync``
-     - 412,199
-     - 65,061
-     - +739 / +37
-     - +787 / +195
-     - +1,003 / +9
-     - +1,003 / +179
+     - 420,075
+     - 65,246
+     - +704 / +34
+     - +942 / +117
+     - +1,076 / +7
+     - +1,076 / +135
    * - ``pcn_fft``
      - 73,835
      - 14,633
@@ -4914,12 +4919,12 @@ units met at both corners.
      - +632 / +8
      - +1,255 / +112
    * - ``pcn_sequencer``
-     - 57,276
-     - 10,280
-     - +192 / +20
-     - +663 / +94
-     - +567 / +2
-     - +1,038 / +94
+     - 59,511
+     - 10,309
+     - +395 / +46
+     - +718 / +160
+     - +740 / +20
+     - +1,177 / +77
    * - ``pcn_listen``
      - 39,012
      - 3,720
@@ -5029,12 +5034,12 @@ units met at both corners.
 ``pcn_specbuf`` keeps a hold margin of 20 ps in its repair before routing.
 With the default 10 ps, one write-data path into a macro ended 0.5 ps short
 of hold at the fast corner, and the second layout met it at +6 ps. The
-longest proof of equivalence took 231 s (``pcn_fine_sync``).
+longest proof of equivalence took 173 s (``pcn_frontend``).
 
 ``make sta-top`` timed the 21 unit instances together, with the top-level
 clock tree and wires modelled as in section 10.3. The table gives the worst
 slack in ps at each corner. Every clear or set that the reset releases
-carried a recovery and a removal check (13,713 at each corner), except the
+carried a recovery and a removal check (13,782 at each corner), except the
 two stages of the synchronizer behind the false path of the reset pin.
 
 .. list-table::
@@ -5048,23 +5053,24 @@ two stages of the synchronizer behind the false path of the reset pin.
      - Removal
      - Top-level latency
    * - Slow (WC)
-     - +417
+     - +544
      - +14
-     - +1,376
-     - +231
-     - 988
+     - +1,431
+     - +227
+     - 967
    * - Fast (BC)
      - +814
      - +4
-     - +2,123
-     - +86
-     - 447
+     - +2,139
+     - +84
+     - 440
 
-The worst setup path at the slow corner runs between units, from the
+The worst setup path at the slow corner lies inside a unit. Among the
+paths that enter or leave a unit, the worst setup slack is +565 ps at the
+slow corner and +814 ps at the fast one, both on the APB read from
+``paddr_i`` to ``prdata_o``, followed at the slow corner by the
 sequencer's search register (``u_sequencer/searching_q``) into the held
-step gain of the four search-port conditioning units
-(``g_search_cond[0..3].u_cond_search``). At the fast corner the worst
-setup path is the APB read from ``paddr_i`` to ``prdata_o``. The worst
+step gain of the four search-port conditioning units (+586 ps). The worst
 hold at both corners is the RFIC input into the top level's own input
 registers (``rf_i_i`` to ``rf_sample_q``), which have no hold repair
 before the top level is laid out. Among paths that enter or leave a
@@ -5088,42 +5094,42 @@ its enable, in ps.
      - Fast corner hold
    * - ``u_gate_frontend``
      - 1
-     - 740 / 54
-     - +1,253
-     - +574
-     - +2,008
-     - +283
+     - 719 / 54
+     - +1,279
+     - +488
+     - +2,012
+     - +236
    * - ``u_gate_listen``
      - 1
-     - 686 / 70
-     - +1,284
-     - +659
-     - +2,025
-     - +305
+     - 665 / 70
+     - +1,295
+     - +625
+     - +2,021
+     - +304
    * - ``u_gate_fine``
      - 5
-     - 0 / 430
-     - +962
-     - +1,333
-     - +1,906
-     - +607
+     - 0 / 445
+     - +996
+     - +1,146
+     - +1,913
+     - +529
    * - ``u_gate_receive``
      - 6
-     - 222 / 377
-     - +1,072
-     - +1,124
-     - +1,979
-     - +510
+     - 201 / 377
+     - +1,232
+     - +1,092
+     - +2,049
+     - +507
    * - ``u_gate_backend``
      - 5
-     - 379 / 261
-     - +1,229
-     - +966
-     - +2,048
-     - +440
+     - 358 / 261
+     - +1,393
+     - +929
+     - +2,121
+     - +435
 
-With the constraints above, the whole design synthesizes to 693,853 cells,
-135,807 of them flip-flops, and 154,241 um^2 with a worst slack of +263 ps
+With the constraints above, the whole design synthesizes to 697,703 cells,
+136,020 of them flip-flops, and 154,911 um^2 with a worst slack of +194 ps
 and no negative slack before layout (``make synth``).
 
 The registers of ``pcn_fine_sync`` are mostly the windows (8,192 bits), the

@@ -6224,8 +6224,9 @@ check and its result.
      - ``.ci/run``
      - 31 killed, 1 proved equivalent, none waived
    * - ``make pnr``
-     - The 16 units whose RTL the last changes left alone in one command,
-       the three changed units from the current RTL
+     - The 17 units whose files the last changes left alone in one
+       command, ``pcn_fine_sync`` and ``pcn_sequencer`` from the current
+       RTL
      - 19 of 19 units routed with no design-rule violation and no negative
        setup, hold, recovery or removal slack at either corner (section 10
        of the architecture specification)
@@ -6238,7 +6239,7 @@ check and its result.
        (section 10.3 of the architecture specification)
    * - ``make synth``
      - Clean tree
-     - 693,853 cells, 135,807 flip-flops, 154,241 um², WNS +263 ps, TNS 0
+     - 697,703 cells, 136,020 flip-flops, 154,911 um², WNS +194 ps, TNS 0
        at the slow corner
    * - ``make gate``
      - After ``make synth``

@@ -180,12 +180,12 @@ recorded input samples.
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
 | Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 85 dB and full scale at gain word 0 at the reset settings, with every gain step in the burst compensated. At `MAX_STEP` 4 full scale takes an integer offset of 3 against 0, at `MAX_STEP` 1 the burst at 40 dB loses an antenna to clipping and the burst at 45 dB three, with an integer offset of 4 against 0 (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | Single bursts 13,035 cycles, a one-symbol burst that waits for the next one 15,076 (`pair_n1_r512`), and a pair after a one-symbol burst that sends a flush block 15,359 at `HOLDOFF = 96`. Not met, as the interface specification (section 3.4) states: chains of one-symbol bursts (15,916 in `latency_chain_four`, 17,359 at `HOLDOFF = 120` in `holdoff_chain_120`), a false alarm searched during a one-symbol burst's wait (15,466 in `alarm_in_wait_n1`), and a detection kept behind a stronger false alarm (16,379 behind a chain of two in `limit_kept_chain`) | `make test` (`latency_*`, `pair_*`, `holdoff_*`, `alarm_*`, `limit_kept_*`) |
-| Listen dynamic power against 256QAM receive | at most 15 % | 16.6 % (7.73 against 46.50 mW), not met. The sequencer, whose DC history has 8,032 registers clocked in every mode, draws 3.66 mW of it (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
+| Listen dynamic power against 256QAM receive | at most 15 % | 16.6 % (7.73 against 46.51 mW), not met. The sequencer, whose DC history has 8,061 registers clocked in every mode, draws 3.67 mW of it (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass, output traces equal over 460 and 9,946 changes, no unknown control output or transfer payload | `make gate` |
-| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 693,853 cells, 135,807 flip-flops, 154,241 um², WNS +263 ps, TNS 0 | `make synth` |
-| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 19 of 19 units met, the search-port configuration of the conditioning included, with recovery and removal checked at every reset clear. Worst setup slack +192 ps and recovery +663 ps (`pcn_sequencer`, slow corner), worst hold +2 ps (`pcn_sequencer`, fast corner) and removal +26 ps (`pcn_condition_search`, slow corner) | `make pnr` |
-| Routed units timed together, both corners, 360 MHz | no negative setup, hold, recovery or removal slack | met, 21 unit instances. Setup +417 ps and hold +13.9 ps at the slow corner, +814 and +4.1 ps at the fast corner, recovery +1,376 and removal +86 ps at worst. The top-level clock tree is modelled as balancing the units' trees and the top level's wires carry no parasitics (architecture specification, section 10.3) | `make sta-top` |
-| Equivalence of each routed unit with its RTL | every unit proved | 19 of 19 proved, the longest in 231 s (`pcn_fine_sync`) | `make eq-<unit>` for each unit of `make equivalence` |
+| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 697,703 cells, 136,020 flip-flops, 154,911 um², WNS +194 ps, TNS 0 | `make synth` |
+| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 19 of 19 units met, the search-port configuration of the conditioning included, with recovery and removal checked at every reset clear. Worst setup slack +327 ps (`pcn_chest`, slow corner), worst hold +3 ps and removal +26 ps (`pcn_condition_search`, slow corner), worst recovery +718 ps (`pcn_sequencer`, slow corner) | `make pnr` |
+| Routed units timed together, both corners, 360 MHz | no negative setup, hold, recovery or removal slack | met, 21 unit instances. Setup +544 ps and hold +13.9 ps at the slow corner, +814 and +4.1 ps at the fast corner, recovery +1,431 and removal +84 ps at worst. The top-level clock tree is modelled as balancing the units' trees and the top level's wires carry no parasitics (architecture specification, section 10.3) | `make sta-top` |
+| Equivalence of each routed unit with its RTL | every unit proved | 19 of 19 proved, the longest in 173 s (`pcn_frontend`) | `make eq-<unit>` for each unit of `make equivalence` |
 | Lint, Verilator `-Wall` and slang | no warning unwaived, every waiver with a reason | 0 warnings, 4 waivers with their reasons in `lint/waivers.vlt` | `make lint` |
 | Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 306 passed, the 24 listed tests failing on their listed checks alone | `make test` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
@@ -200,12 +200,11 @@ inter-symbol interference (timing error from -216 to +8 samples in the
 multipath model), for the design and for the floating-point model alike.
 The per-unit figures (cells, flip-flops, area, and slack at both corners
 after layout) are printed by `make pnr-table` and listed in section 10 of
-the architecture specification. `make pnr` laid out the 16 units whose RTL
-this version's last changes left alone in one command, and the three
-changed units (`pcn_fine_sync`, `pcn_sequencer`, `pcn_frontend`) from the
-final RTL, each from an empty folder. Every other flow target ran as one
-command from a clean tree, and the long targets ran outside continuous
-integration (verification specification, section 12). The genie chain of
+the architecture specification. `make pnr` laid out the 17 units whose
+files this version's last changes left alone in one command, and the two
+changed units (`pcn_fine_sync`, `pcn_sequencer`) from the final RTL, each
+from an empty folder. Every other flow target ran as one command on the
+final RTL, and the long targets ran outside continuous integration (verification specification, section 12). The genie chain of
 the EVM statistics is the float chain given the true carrier offset, timing and
 each symbol's sampling-offset phase slope, with tracking off (verification
 specification, section 5.13). The known-issues list gives every open item
