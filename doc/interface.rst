@@ -1954,19 +1954,19 @@ Levels are in dB above the listening level, and each figure comes from
    * - Reset values
      - 0, 2, 20, 30, 34, 36, 38, 45, 50, 55, 65, 80 and 85 dB, the last
        with a third attack step
-     - Full scale at gain word 0, expected to be lost
+     - Full scale at gain word 0, lost as a false alarm
    * - ``MAX_STEP`` = 4
      - 0, 18, 20, 30, 38, 45, 50, 55, 65, 70 and 80 dB. Two or more steps
        fall inside the training symbol at 20, 55 and 80 dB
-     - Full scale at gain word 0, expected to be lost
+     - Full scale at gain word 0, lost as a false alarm
 
 A burst at full scale at gain word 0 takes its fourth attack step, to gain
-word 0, inside the training symbol, and every antenna clips up to that
-step, on 70 to 72 samples of the span at the reset settings and on 54 to
-56 at ``MAX_STEP`` = 4 (``make case-level_reset_fs`` and
+word 0, inside the training symbol, 75 samples in at the reset settings and
+59 at ``MAX_STEP`` = 4, and every antenna clips up to that step, on 70 to
+72 and on 54 to 56 samples of the span (``make case-level_reset_fs`` and
 ``case-level_step4_fs``). That step is the overdrive boundary, so every
-antenna is expected to fail the third test of section 3.6. The detection
-is then a false alarm with ``ALL_EXCLUDED``, and the burst is lost. A
+antenna fails the third test of section 3.6, the detection is a false
+alarm with ``ALL_EXCLUDED``, and the job ends with ``JOB_TIMEOUT``. A
 burst at the top of the deadband, 2 dB above ``TARGET``, clips at a few
 peaks and is decoded within the target (``make case-level_reset_02``).
 
@@ -1989,12 +1989,11 @@ clipped cyclic prefix, and its training symbol is clipped up to the step.
 When the step comes more than about 8 samples into the training symbol,
 the detection is a false alarm (section 3.6) and the job ends with
 ``JOB_TIMEOUT`` unless a later detection passes. At the reset settings a
-burst 30 dB above the listening level was received when its step fell
-before its training symbol, and lost when its prefix began 632 samples or
-less after the false alarm's detection, with the step 112 samples or more
-into the training symbol (``make case-limit_search_strong``). The burst
-whose prefix begins 732 samples after the detection takes its step 12
-samples into the training symbol, and is expected to be lost as well. The
+burst 30 dB above the listening level was lost when its prefix began 732
+samples or less after the false alarm's detection, with the step 12
+samples or more into the training symbol, and received when the step fell
+88 samples or more before the training symbol (``make
+case-limit_search_strong``). The
 freeze also lasts until 256 samples after an accepted burst, so a burst
 whose cyclic prefix starts right after a much stronger or weaker one takes
 its gain steps inside its training symbol. All of them are in the burst's
