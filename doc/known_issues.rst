@@ -20,9 +20,9 @@ and it failed on named checks alone, and fail on any other failure. The
 figures are from ``make test`` on the current RTL with the current
 reference model. Those of the stress streams and of the long EVM
 statistics come from ``make test-stress-long`` and ``make
-test-evm-stats-long`` on the current RTL, which gave the same figures as
-the first RTL of release 1.1. The float-model analyses in those entries
-were made on that first RTL.
+test-evm-stats-long`` on the current RTL. The float-model analyses in
+those entries were made on the first RTL of release 1.1, which gave the
+same figures in both targets.
 
 .. list-table::
    :header-rows: 1

@@ -1166,8 +1166,8 @@ The same twenty shards run again with ``ACQ_TUNE.IFO_CHARGE = 0`` as
 ``acq_w0_e07_s00`` to ``acq_w0_e57_s09``, with the float model in the same
 setting. They run in ``make test-stats-long``, not in ``make test``.
 
-On the RTL of release 1.1 with the float model of the same release,
-``make test-stats-long`` passed all twenty shards and the judgement, with
+On the current RTL with the current float model, ``make
+test-stats-long`` passed all twenty shards and the judgement, with
 the figures below as RTL / float model on the same recorded samples.
 
 .. list-table::
@@ -1407,8 +1407,8 @@ one shard of 10 bursts per offset as its own group. At 10 bursts the
 must in addition decide right every burst that the float model decides
 right (``stats_ifo_paired``). The table below gives the integer-offset
 correct detection and the fractional MSE of ``make test-stats-ifodc-long``
-on the RTL of release 1.1 with the float model of the same release, and the
-detection of the short shards from the last run of ``make test-stats``. The
+on the current RTL with the current float model, and the detection of the
+short shards from the last run of ``make test-stats``. The
 long target passed all 24 shards and the judgement, and the RTL and the
 float model with its own DC estimate decided every burst alike.
 
@@ -2551,7 +2551,9 @@ kept its result. ``make test-stress`` was not run with this model.
 
 A burst at any level from the listening level up to full scale at the
 lowest gain must be acquired with every antenna that does not clip at the
-gain the burst is received with, and decoded. The listening level is the
+gain the burst is received with, and decoded, unless the saturation tests
+of the interface specification (section 3.6) take every antenna. Such a
+burst must be rejected as a false alarm, as in the float model. The listening level is the
 input level that the AGC, settled on a noise-only PREROLL, places at its
 ``TARGET``. With the reset settings and the weak noise of these cases the
 AGC climbs from 64 to ``MAX_GAIN`` (127) during PREROLL and holds it, so
@@ -2791,8 +2793,9 @@ at 0.59 and 0.65 against 0.84 and 0.72 at the reset value. The sweep covers
 one seed and one channel, two phases of the blocks, the levels of the grid
 only, and ``SETTLE`` and ``LATENCY`` at their reset values.
 
-``make level-sweep`` ran on the RTL of release 1.1 with the reference model
-of that release and took 4 minutes at ``-j3``. All 60 points passed, at
+``make level-sweep`` ran on the current RTL with the current reference
+model in 2 minutes at ``-j3``. All 60 points passed with ``BURST_MASK``
+0xF and ``CNT_EXCLUDED`` 0, at
 ``MAX_STEP`` 4, 6 and 8 (the reset value), and the summary named no level
 whose gain log differed from the steps counted in the burst's span. The
 figures per setting are given below. The EVM loss is taken as RTL less
@@ -2812,7 +2815,7 @@ model.
      - 3
      - 6
      - 20, 25 and 27 dB
-     - +0.08 dB
+     - +0.07 dB
    * - 6
      - 2
      - 5
@@ -2822,7 +2825,7 @@ model.
      - 1
      - 4
      - None
-     - +0.06 dB
+     - +0.07 dB
 
 The sweep does not cover ``MAX_STEP`` below 4, and four cases probe it at
 the levels where small steps were seen to fail. With ``MAX_STEP`` 1 the AGC
@@ -3592,9 +3595,9 @@ bursts of each group.
      - +0.46
      - +0.02
 
-``make test-evm-stats-long`` ran its 56 shards on the RTL of release 1.1
-with the reference model of that release, in 38 minutes at ``-j3`` on a
-machine shared with other jobs. Every shard passed its own checks, and the
+``make test-evm-stats-long`` ran its 56 shards on the current RTL with the
+current reference model, in 8 minutes at ``-j3`` on a machine shared with
+other jobs. Every shard passed its own checks, and the
 run fails on one burst of 400. The table gives its figures in the same
 form.
 
@@ -4306,25 +4309,25 @@ float model, or any job more than 1 dB.
      - Worst job of any kind
    * - ``stream-1``
      - PASS
-     - job 0, +0.06 dB
-     - job 4, +0.16 dB (16QAM)
+     - job 14, +0.11 dB
+     - job 17, +0.13 dB (64QAM)
    * - ``stream-2``
      - PASS
-     - job 13, +0.14 dB
-     - job 6, +0.22 dB (QPSK)
+     - job 12, +0.08 dB
+     - job 12, +0.08 dB
    * - ``stream-3``
      - PASS
-     - job 8, +0.11 dB
-     - job 16, +0.12 dB (16QAM)
+     - job 8, +0.08 dB
+     - job 11, +0.09 dB (16QAM)
 
 The three streams ran in ``make test-streams`` with the float model of the
 DC rule (section 4.4). With the earlier float model, which removed no DC in
 these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
 worst jobs +0.16, +0.31 and +0.12 dB.
 
-``make test-streams-long`` ran on the RTL of release 1.1 with the reference
-model of that release, whose float model applies the DC rule. Every one of
-the 40 streams passed, with the figures below. The run took 26 minutes at
+``make test-streams-long`` ran on the current RTL with the current
+reference model, whose float model applies the DC rule. Every one of the
+40 streams passed, with the figures below. The run took 11 minutes at
 ``-j3`` on a machine shared with other jobs.
 
 .. list-table::
@@ -4546,14 +4549,14 @@ listed below.
        down, on four good antennas, and must meet an ``EPS_FRAC`` error of
        0.01 and a bit error rate of 0.002
 
-``make test-stress-long`` ran on the RTL of release 1.1 with the reference
-model of that release. Of the 26 streams 23 passed, and ``stress-12``,
+``make test-stress-long`` ran on the current RTL with the current reference
+model. Of the 26 streams 23 passed, and ``stress-12``,
 ``stress-16`` and ``stress-20`` failed. The streams drew 728 jobs, of which
 174 were cut off by a reset and 554 were judged to the end, with 68 resets
 and 63 disarms. 383 packets were judged for their bit error rate, 190 of
 them of ``decode`` jobs and 193 of ``lossy`` jobs. Every packet held its
 exact LLR count, and no job that required no LLR received one except job 2
-of ``stress-20``. The run took 16 minutes at ``-j3`` on a machine shared
+of ``stress-20``. The run took 4 minutes at ``-j3`` on a machine shared
 with other jobs. The three failures are listed below.
 
 .. list-table::

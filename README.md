@@ -178,7 +178,7 @@ recorded input samples.
 | The same, 40 job streams (831 jobs judged, 147 of them target jobs) | at most 0.3 dB worse than float | +0.20 dB (stream 36, job 13), every stream passing. Worst job of any kind +0.25 dB (stream 38, job 16, QPSK, against its own bound of 1 dB) | `make test-streams-long` |
 | Stress streams with resets, disarms, stalls and antenna faults, 26 streams (728 jobs) | every job its exact LLR count, outcome and bit error bound | 23 of 26 pass. Three jobs miss: two bit error bounds next to DC, where the float model is at or over the bound too (worst stream 16, job 20: 2.73e-3 against 2e-3), and one job whose listen antenna went dead after PREROLL, acquired at the same wrong timing by the design and the float model (known-issues list). Every packet held its exact LLR count | `make test-stress-long` |
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
-| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 85 dB and full scale at gain word 0 at the reset settings, with every gain step in the burst compensated. At `MAX_STEP` 4 full scale takes an integer offset of 3 against 0, at `MAX_STEP` 1 the burst at 40 dB loses an antenna to clipping and the burst at 45 dB three, with an integer offset of 4 against 0 (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
+| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 85 dB at the reset settings, with every gain step in the burst compensated. Not met at full scale at gain word 0: at the reset settings and at `MAX_STEP` 4 the last attack step falls 75 and 59 samples into the training symbol, after 54 to 72 clipped samples per antenna, and the burst is rejected as a false alarm by the third saturation test (interface specification, section 7.4). At `MAX_STEP` 1 the burst at 40 dB loses an antenna to clipping and the burst at 45 dB three, with an integer offset of 4 against 0 (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | Single bursts 13,035 cycles, a one-symbol burst that waits for the next one 15,076 (`pair_n1_r512`), and a pair after a one-symbol burst that sends a flush block 15,359 at `HOLDOFF = 96`. Not met, as the interface specification (section 3.4) states: chains of one-symbol bursts (15,916 in `latency_chain_four`, 17,359 at `HOLDOFF = 120` in `holdoff_chain_120`), a false alarm searched during a one-symbol burst's wait (15,466 in `alarm_in_wait_n1`), and a detection kept behind a stronger false alarm (16,379 behind a chain of two in `limit_kept_chain`) | `make test` (`latency_*`, `pair_*`, `holdoff_*`, `alarm_*`, `limit_kept_*`) |
 | Listen dynamic power against 256QAM receive | at most 15 % | 16.6 % (7.73 against 46.51 mW), not met. The sequencer, whose DC history has 8,061 registers clocked in every mode, draws 3.67 mW of it (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass, output traces equal over 460 and 9,946 changes, no unknown control output or transfer payload | `make gate` |
