@@ -199,7 +199,8 @@ stats-ifo-charge: | $(RESULTS)
 	$(PYTHON) dv/model/ifo_charge.py --ifo-range 512 | tee $(BUILD)/ifo_charge_512.log
 
 # Float-model offsets after attack steps inside the training symbol, with and
-# without the third saturation test. CLIP_SCAN_ARGS takes --bursts.
+# without the third saturation test, on 12-bit and unlimited samples and with
+# the integer-offset charge off. CLIP_SCAN_ARGS takes --bursts and --jobs.
 CLIP_SCAN_ARGS ?=
 
 .PHONY: clip-scan

@@ -720,5 +720,16 @@ entries.
        ``dv/model/gen_case.py``, ``field_values`` in
        ``dv/model/registers.py`` and the readers of the field in
        ``dv/model/check.py``, ``dc_float.py``, ``dc_select.py`` and
-       ``rx_float.py``. How far it moves the verdicts of the five cases was
-       not measured.
+       ``rx_float.py``. With the checker's copy set to a latency of 0 by
+       hand, the records of the five cases gave the same verdicts, and the
+       only figure that moved was the float EVM of ``gain_log_kept``
+       (-31.89 to -32.00 dB).
+   * - ``TARGET`` of the float model
+     - The float model takes ``AGC_CFG.TARGET``, and with it ``H`` of the
+       third saturation test, from the case's configuration, not from a
+       program that writes the register later. ``gain_log_overflow``,
+       ``gain_log_overflow_data`` and ``gain_log_pushed_out`` configure 178
+       and write 144, and ``restart_search_dc`` configures 68 and writes 80.
+       The bit-true fine-engine check takes it from the same copy. The four
+       cases pass, and whether any of their checks could tell the two
+       values apart was not examined.

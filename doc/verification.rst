@@ -337,7 +337,9 @@ below.
      - Integer-offset errors of the float model for every charge weight
    * - ``clip_scan.py``
      - Integer-offset errors of the float model after attack steps inside
-       the training symbol, with and without the third saturation test
+       the training symbol, with all three saturation tests and with the
+       first two, on 12-bit and on unlimited samples and with
+       ``IFO_CHARGE`` 0
    * - ``synthetic.py``
      - Model-made records, used only by the self-test
    * - ``test_model.py``
