@@ -320,20 +320,33 @@ or not yet run on the current design.
        history, enabled only on the cycles that write it, is the remedy.
        It has not been built.
    * - No known data corruption
-     - The requirements allow a release no known data corruption. Bursts
-       whose training symbol clipped within the limits of the saturation
-       tests, late jobs at integer offsets of about 60 or more with no
-       estimate from before their cyclic prefix, a burst acquired on one
-       faded antenna, and the first burst after reset on samples that read
-       zero can leave as packets with a wrong integer offset (the failing
-       tests of section 1 and the weaknesses of section 3). An antenna
-       whose training symbol clipped on more than 8 samples before the
-       overdrive boundary, or on more than 96 before the final gain, leaves
-       the burst mask (interface specification, section 3.6), and a burst
-       that loses every antenna is a false alarm and sends no packet. The
-       architecture specification (section 9.5.5) gives the rate of wrong
-       integer offsets that the float model leaves within these limits
-       (``make clip-scan``).
+     - The requirements allow a release no known data corruption. These
+       packets can still leave with a wrong integer offset: bursts whose
+       training symbol clipped within the limits of the saturation tests
+       or on the ``BACKOFF`` samples before ``d^``, which no test counts
+       (``probe_clip_edge_mp`` job 5), bursts received on one or two weak
+       or faded antennas after the others were saturated
+       (``clip_training_multipath``, ``level_step1_45``), late jobs at
+       integer offsets of about 60 or more with no estimate from before
+       their cyclic prefix (``probe_late_dc_rule3_ifo``), a burst whose
+       listen antenna went dead after PREROLL (``stress-20``), and the
+       first burst after reset on samples that read zero
+       (``probe_first_burst_gain_climb``). Section 1 gives each failing
+       test. An antenna whose training symbol clipped on more than 8
+       samples before the overdrive boundary, or on more than 96 before
+       the final gain, leaves the burst mask (interface specification,
+       section 3.6), and a burst that loses every antenna is a false alarm
+       and sends no packet. Of 597 strong bursts that the float model
+       receives under all three tests in ``make clip-scan``, 8 have a wrong
+       offset, and only one of them is caused by clipping (architecture
+       specification, section 9.5.5).
+   * - Full scale at gain word 0
+     - A burst at 12-bit full scale at gain word 0 takes its last attack
+       step 59 to 75 samples into its training symbol and is rejected by
+       the third saturation test, so the README's strong-burst target (up
+       to full scale at the final gain) is not met at that level (``make
+       case-level_reset_fs``, ``case-level_step4_fs``). Up to 85 dB above
+       the listening level the bursts are decoded.
    * - Top-level layout
      - The block has no top-level layout. ``make sta-top`` times the routed
        units together with a top-level clock tree that balances the units'
