@@ -36,8 +36,11 @@ from a review of the changes they brought, by a reader given only the
 requirements and the two specifications. Rows 127 to 141 come from a review
 of the later change to the DC pick and to the fine engine's clip test
 against the requirements and the specification, and from probes of late
-jobs and strong bursts that followed. The changes made for them have had no
-review of their own. Each finding below
+jobs and strong bursts that followed. Rows 142 to 148 come from a review
+of the third saturation test (interface specification, section 3.6), made
+for rows 138 and 140, by a reader given only the requirements and the two
+specifications. The changes made for rows 142 to 148 have had no review of
+their own. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
@@ -423,8 +426,9 @@ The findings are listed in the order they were raised.
        ``make test`` on the release RTL). A burst 85 dB above or at full
        scale at gain word 0 is still missed.
      - cases ``level_reset_38``, ``level_reset_45``, ``level_reset_80``,
-       ``level_step4_38``, ``level_step4_45``; ``level_reset_85``,
-       ``level_reset_fs`` and ``level_step4_fs`` fail and are listed
+       ``level_reset_85``, ``level_step4_38``, ``level_step4_45``.
+       ``level_reset_fs`` and ``level_step4_fs`` check that full scale at
+       gain word 0 is rejected (rows 142 and 147)
    * - 41
      - Only the last gain step inside a training symbol is compensated
        (``level_step4_20``: EPS_INT wrong before the clip rule, EVM 4.2 dB
@@ -1263,9 +1267,10 @@ The findings are listed in the order they were raised.
        the training symbol, 18 to 96 early clips per antenna, were
        received with a wrong integer offset in 10 of 115 packets.
      - serious
-     - Stated as a limit of the early test (interface specification,
-       section 3.6). Known-issues list.
-     - ``probe_clip_edge_mp`` job 4 (failing)
+     - The third saturation test (interface specification, section 3.6)
+       saturates an antenna with more than 8 clips before the overdrive
+       boundary. Job 4 and three more bursts of the case are rejected.
+     - ``probe_clip_edge_mp`` (job 5 failing, row 145)
    * - 139
      - The first burst after reset, while the reset AGC climbs from gain
        64 to 127 on raw samples that read zero, was detected 966 samples
@@ -1282,9 +1287,10 @@ The findings are listed in the order they were raised.
        bursts that were right on all four antennas went wrong on the one
        or two left.
      - serious
-     - Stated as a limit of the early test (interface specification,
-       section 3.6). Known-issues list.
-     - ``probe_clip_partial_mask`` (failing)
+     - The third saturation test (interface specification, section 3.6)
+       takes every antenna of these bursts, which are rejected as false
+       alarms.
+     - ``probe_clip_partial_mask``
    * - 141
      - A late job whose PREROLL began at T0 - 1200, too late for any
        estimate to end before the prefix, at an offset of 67.2 spacings
@@ -1298,3 +1304,79 @@ The findings are listed in the order they were raised.
        near the sampler's DC (interface specification, section 7.6).
        Known-issues list.
      - ``probe_late_dc_rule3_ifo`` (failing)
+   * - 142
+     - With ``MAX_STEP`` 4 and no attack step, a burst 27 dB above the
+       listening level steps down by 4 dB at a time. When a step whose
+       earlier period lay 15 dB above the final gain falls 40 samples into
+       the training symbol, about 20 samples clip before it on every
+       antenna, and the burst is lost where the first two tests kept it.
+     - serious
+     - Kept. A period more than ``H`` dB above the final gain lies above
+       the search mask's saturation level, and in ``make clip-scan`` the
+       first two tests left wrong offsets in 4 of the 44 bursts received
+       whose highest period lay 13 to 24 dB above the final gain. ``make
+       level-sweep`` passed all 60 points with every antenna kept, so no
+       point of the sweep reaches the case.
+     - ``make level-sweep``, ``make clip-scan``, ``level_step4_*``
+   * - 143
+     - The figures of the float run quoted in architecture section 9.5.5
+       gave only some bins of the tables, and a reader could derive from
+       them that fewer bursts were received under three tests than the
+       first two tests allow.
+     - serious
+     - The section gives the full tables of ``make clip-scan``, whose rows
+       add up to the received totals.
+     - ``make clip-scan``
+   * - 144
+     - The architecture specification gave no design for the third count:
+       the base counts, the map boundary of ``overdrive_index``, the pair
+       rule at the boundary, the cycle of the count and the derivation of
+       the boundary in the sequencer on a restart.
+     - serious
+     - Sections 9.5.5 and 9.17.4 of the architecture specification give
+       them.
+     - ``unit-fine`` (19 sets of the third test), assertions
+       ``a_overdrive_in_log`` and ``a_overdrive_newest``, ``make formal``
+       (``dch_overdrive_*``)
+   * - 145
+     - With ``BACKOFF`` 8 and the attack step at ``d^ + 1``, the FFT window
+       of the training symbol takes in about 9 samples clipped 32 dB above
+       the final gain that no test counts. A burst with one antenna 25 dB
+       weaker than the others is received on that antenna alone after the
+       others are saturated, against the sentences that every antenna is
+       lost.
+     - serious
+     - Not mended. The fine engine does not read the samples before
+       ``d^ + 1``. ``probe_clip_edge_mp`` job 5 leaves with a wrong
+       integer offset in this way and is listed. In ``make clip-scan`` the
+       wrong offsets of bursts received on one or two antennas stay wrong
+       with unlimited samples, so clipping does not cause them. The
+       sentences now say that the antennas that clipped are lost.
+     - ``probe_clip_edge_mp`` (failing), known-issues list
+   * - 146
+     - ``D`` is saturated at -32, so at a ``TARGET`` of 92 or lower, where
+       ``H`` is 32 or more, no step qualifies and the third test never
+       holds.
+     - minor
+     - Stated in interface section 3.6. At such a ``TARGET`` the burst at
+       the final gain lies 32 dB or more below the search mask's
+       saturation level.
+     - ``make test-model`` (``TARGET`` 92 and 93)
+   * - 147
+     - Full scale at gain word 0 was stated as expected to be lost
+       without a run, and the change turns cases that passed into losses.
+     - minor
+     - Measured. ``level_reset_fs`` and ``level_step4_fs`` take their last
+       attack step 75 and 59 samples into the training symbol and are
+       rejected, and the 732-sample burst of ``limit_search_strong`` is
+       rejected with its step 12 samples in. The cases check these
+       outcomes, and the known-issues list gives the strong-burst target
+       as not met at full scale.
+     - ``level_reset_fs``, ``level_step4_fs``, ``limit_search_strong``
+   * - 148
+     - Architecture section 9.5.5 quoted figures of a float run outside
+       the make targets.
+     - minor
+     - ``make clip-scan`` measures the same comparisons (unlimited
+       samples, ``IFO_CHARGE`` 0), and the section quotes only its figures.
+     - ``make clip-scan``

@@ -187,7 +187,7 @@ recorded input samples.
 | Routed units timed together, both corners, 360 MHz | no negative setup, hold, recovery or removal slack | met, 21 unit instances. Setup +544 ps and hold +13.9 ps at the slow corner, +814 and +4.1 ps at the fast corner, recovery +1,431 and removal +84 ps at worst. The top-level clock tree is modelled as balancing the units' trees and the top level's wires carry no parasitics (architecture specification, section 10.3) | `make sta-top` |
 | Equivalence of each routed unit with its RTL | every unit proved | 19 of 19 proved, the longest in 173 s (`pcn_frontend`) | `make eq-<unit>` for each unit of `make equivalence` |
 | Lint, Verilator `-Wall` and slang | no warning unwaived, every waiver with a reason | 0 warnings, 4 waivers with their reasons in `lint/waivers.vlt` | `make lint` |
-| Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 306 passed, the 24 listed tests failing on their listed checks alone | `make test` |
+| Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 312 passed, the 22 listed tests failing on their listed checks alone | `make test` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
 | RTL line coverage | 90 % | 96.6 % | `make coverage` |
 | RTL branch coverage | 90 % | 95.4 % | `make coverage` |
