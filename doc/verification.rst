@@ -588,7 +588,11 @@ search mask when the burst mask is empty). The float model applies the same
 rules in floating point, with the search mask taken from the block power of
 the raw samples. Its clip count starts at the first sample of the last run
 of constant recorded gain that reaches 16 samples past T0 plus
-``HOLDOFF`` plus ``LATENCY``, which is the gain frozen for the burst.
+``HOLDOFF`` plus ``LATENCY``, which is the gain frozen for the burst. Its
+overdrive boundary is the newest change of the recorded gain word, among
+the last 21 from ``T0 - 1343`` on, whose earlier period lay more than ``H``
+dB above that gain, each change saturated to -32..31 dB before the sum. The
+bit-true fine engine takes the boundary from the burst's gain log.
 ``round`` is half up by default. The demapper check also accepts half away
 from zero on exact ties and reports their number. ``fft_bittrue.py``
 computes the flow graph of the FFT (architecture specification, section
@@ -640,7 +644,12 @@ that wins the ratio metric and loses with the charge, the tie rule), the
 contrast test on a tone in float and bit-true, the exclusion of an antenna
 that clips only in the training symbol, clips before a gain step left out
 of the count in float and bit-true (and counted when the step lies before
-the window), the dead-antenna reference without
+the window), ``H`` for ``TARGET`` from 0 to 255, the overdrive boundary of
+hand-built logs (``D`` at and one below ``-H``, the newest qualifying step,
+sums saturated once, indices across 2^32), 8 and 9 clips before the
+boundary in float and bit-true, clips of a milder period not counted and
+those of a milder period before the boundary counted, the dead-antenna
+reference without
 the saturated antenna, the front-end power law, the listen rules (the
 angle of Gamma on I/Q corrected samples of an imbalanced burst within 0.002
 spacings of the offset, where the raw samples miss it by more than 0.005, a
