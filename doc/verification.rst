@@ -6224,12 +6224,12 @@ check and its result.
      - No warning, no waiver in ``make elab``
    * - ``make test``
      - ``.ci/run``
-     - 306 passed, 0 failed. The 24 failing tests of the known-issues list
+     - 312 passed, 0 failed. The 22 failing tests of the known-issues list
        fail on their listed checks alone
    * - ``make coverage``
      - ``.ci/run``
-     - 96.6 % of lines, 95.4 % of branches, 35 of 35 cover points, 219
-       of 243 runs passing, the 24 others failing as listed
+     - 96.6 % of lines, 95.4 % of branches, 35 of 35 cover points, 225
+       of 247 runs passing, the 22 others failing as listed
    * - ``make formal``, ``make formal-sva``
      - ``.ci/run``
      - 17 of 17 tasks proved, covered or checked to their depth (section
