@@ -795,8 +795,9 @@ def test_exclusion():
            f"{[bt.block_power(v) for v in (64, 64 * 2 ** 22, 2 ** 30 - 1)]}")
 
 
-def test_early_clips():
-    limit = bt.EARLY_CLIP_LIMIT
+def clip_test_burst():
+    """A clean burst, its conditioned samples from T0 - 2200 and the fine
+    engine's timing on them, for the clip-count tests."""
     re, im, truth = received(base_case(), seed=7)
     t0 = truth[0]["t0"]
     base = t0 - 2200
@@ -806,13 +807,23 @@ def test_early_clips():
     y = (re + 1j * im).astype(complex)
     d = bt.fine_search(cond_re, cond_im, np.zeros(cond_re.shape, dtype=bool), base,
                        t0)["timing_index"]
+    return re, im, t0, base, cond_re, cond_im, y, d
+
+
+def clip_flags(shape, ants, samples):
+    clip = np.zeros(shape, dtype=bool)
+    for a in ants:
+        clip[a, list(samples)] = True
+    return clip
+
+
+def test_early_clips():
+    limit = bt.EARLY_CLIP_LIMIT
+    re, im, t0, base, cond_re, cond_im, y, d = clip_test_burst()
     step = d + 501
 
     def flags(ants, samples):
-        clip = np.zeros(re.shape, dtype=bool)
-        for a in ants:
-            clip[a, list(samples)] = True
-        return clip
+        return clip_flags(re.shape, ants, samples)
 
     def both(clip, step_index, step_valid=True, sat_limit=16):
         exact = bt.fine_search(cond_re, cond_im, clip[:, base:], base, t0,
@@ -960,23 +971,12 @@ def test_overdrive_rule():
 
 def test_overdrive_clips():
     limit = bt.OVERDRIVE_CLIP_LIMIT
-    re, im, truth = received(base_case(), seed=7)
-    t0 = truth[0]["t0"]
-    base = t0 - 2200
-    cond = [bt.condition(re[a, base:], im[a, base:], (0, 0)) for a in range(nm.NUM_ANT)]
-    cond_re = np.array([c[0] for c in cond])
-    cond_im = np.array([c[1] for c in cond])
-    y = (re + 1j * im).astype(complex)
-    d = bt.fine_search(cond_re, cond_im, np.zeros(cond_re.shape, dtype=bool), base,
-                       t0)["timing_index"]
+    re, im, t0, base, cond_re, cond_im, y, d = clip_test_burst()
     boundary = d + 301
     step = d + 501
 
     def flags(ants, samples):
-        clip = np.zeros(re.shape, dtype=bool)
-        for a in ants:
-            clip[a, list(samples)] = True
-        return clip
+        return clip_flags(re.shape, ants, samples)
 
     # Name, clipped samples of antenna 1, boundary or None, overdrive count, early
     # count, saturated. The final gain starts at step unless the boundary lies after
