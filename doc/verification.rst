@@ -3267,12 +3267,14 @@ The stimuli are listed in the table below.
    * - Case
      - Content
    * - ``clip_overdrive_alarm``
-     - The stimulus of the defect that the test mends: noise of 16 LSB
+     - A strong burst whose prefix begins during a false alarm's search:
+       noise of 16 LSB
        rms, reset AGC settings with ``MAX_GAIN`` 64, ``LLR_SCALE`` 255, a
        tone of 204 LSB rms at 0.0713 cycles per sample in each window, and
        flat 256QAM bursts of 12,900 LSB rms (28 dB above ``TARGET``) behind
        it. The attack step of -32 dB reaches the antennas at T0 - 435 in the
-       first burst, as in the report of the defect, and 14, 19, 27, 49 and
+       first burst, with its prefix 118 samples after the tone's search
+       began, and 14, 19, 27, 49 and
        89 samples into the training symbol in the others, whose antennas
        clip on 13 to 88 samples before it. Every strong burst must be a
        false alarm with ``ALL_EXCLUDED``, and its job must time out with no
@@ -3352,13 +3354,12 @@ saturation tests only and on the current design, with the results below.
        and 9 dB were received at -27.81 and -24.87 dB (bit error rates
        3.9e-3 and 1.3e-2), within 0.06 dB of the float model
 
-The report of the defect places the burst 118 samples after the tone's
-search begins and describes a wrong integer offset. Placed so, the burst
+A burst whose prefix begins 118 samples after the tone's search began
 takes its attack step at T0 - 435, clips on 573 samples of every antenna
-before it, and is a false alarm by the second test on both designs. The
-wrong data were seen instead with 9 to 88 clipped samples before the
-attack step, where the design with two tests took the right integer offset
-but decoded at bit error rates of 2e-2 to 1e-1. Bursts kept by the rule
+before it, and is a false alarm by the second test alone. With 9 to 88
+clipped samples before the attack step, the first two tests alone keep the
+burst, and it was received with the right integer offset at bit error
+rates of 2e-2 to 1e-1. Bursts kept by the rule
 also decode poorly at 256QAM. With 8 clips on every antenna
 (``clip_overdrive_count``) and with 17 to 37 clips per antenna in a period
 9 dB above the final gain at ``H`` of 9 dB (``clip_overdrive_target``), the
