@@ -3268,16 +3268,15 @@ The stimuli are listed in the table below.
      - Content
    * - ``clip_overdrive_alarm``
      - A strong burst whose prefix begins during a false alarm's search:
-       noise of 16 LSB
-       rms, reset AGC settings with ``MAX_GAIN`` 64, ``LLR_SCALE`` 255, a
-       tone of 204 LSB rms at 0.0713 cycles per sample in each window, and
-       flat 256QAM bursts of 12,900 LSB rms (28 dB above ``TARGET``) behind
-       it. The attack step of -32 dB reaches the antennas at T0 - 435 in the
-       first burst, with its prefix 118 samples after the tone's search
-       began, and 14, 19, 27, 49 and
-       89 samples into the training symbol in the others, whose antennas
-       clip on 13 to 88 samples before it. Every strong burst must be a
-       false alarm with ``ALL_EXCLUDED``, and its job must time out with no
+       noise of 16 LSB rms, reset AGC settings with ``MAX_GAIN`` 64,
+       ``LLR_SCALE`` 255, a tone of 204 LSB rms at 0.0713 cycles per
+       sample in each window, and flat 256QAM bursts of 12,900 LSB rms (28
+       dB above ``TARGET``) behind it. The attack step of -32 dB reaches
+       the antennas at T0 - 435 in the first burst, with its prefix 118
+       samples after the tone's search began, and 14, 19, 27, 49 and 89
+       samples into the training symbol in the others, whose antennas clip
+       on 13 to 88 samples before it. Every strong burst must be a false
+       alarm with ``ALL_EXCLUDED``, and its job must time out with no
        packet
    * - ``clip_overdrive_count``
      - Four strong flat bursts. The attack falls 9 and 10 samples into the
