@@ -676,7 +676,13 @@ entries.
        (``probe_clip_edge_mp`` job 5, section 1), and an antenna excluded
        by a saturation test can leave a wrong offset on the others. Such
        packets carry wrong data. A search that is robust to the missing
-       energy needs another integer-offset metric.
+       energy needs another integer-offset metric. The clipped samples also
+       enter the channel estimate, so a 256QAM burst kept with 8 clips on
+       every antenna was decoded at a bit error rate of 2.4e-2, and one
+       with 17 to 37 clips per antenna in a period 9 dB above the final
+       gain at ``H`` of 9 dB at 1.3e-2, each within 0.06 dB of the float
+       model (``make case-clip_overdrive_count``,
+       ``case-clip_overdrive_target``).
    * - Late jobs at large integer offsets
      - A late job with no estimate taken by T0 - 1279 takes the longest
        estimate by rule 3, which holds the burst's training symbol. With
