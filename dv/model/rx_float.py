@@ -638,15 +638,11 @@ def overdrive_start(gain, t0, cfg):
     if not final_from:
         return None
     target = cfg.get("AGC_CFG", {}).get("TARGET", bt.TARGET_RESET)
-    margin = bt.overdrive_margin(target)
     changes = [i for i in range(max(t0 - bt.BURST_LEAD, 1), final_from + 1)
                if gain[i] != gain[i - 1]][-bt.GAIN_LOG_DEPTH:]
-    total = 0
-    for i in reversed(changes):
-        total += min(max(int(gain[i]) - int(gain[i - 1]), -32), 31)
-        if min(max(total, -32), 31) < -margin:
-            return i
-    return None
+    log = [(i, bt.clamp_db(int(gain[i]) - int(gain[i - 1]))) for i in changes]
+    valid, index = bt.overdrive_boundary(log, target)
+    return index if valid else None
 
 
 def listen_inputs(y, clip, cfg, history_start, stop, replay=None, capture_start=None):
