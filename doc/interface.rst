@@ -241,7 +241,10 @@ candidates reach T0 - 1023 only while the peak lies at most
 ``SEARCH_WIN / 2`` samples after T0, and a later peak ends the search as a
 false alarm, after which the job can time out. Only a start of capture at
 least ``1279 - SEARCH_WIN / 2`` samples (1,247 at ``SEARCH_WIN = 64``)
-before T0 therefore keeps a late job's burst among the candidates. A burst
+before T0 therefore keeps a late job's burst among the candidates. The
+burst also needs a DC estimate that ends before its cyclic prefix, which a
+PREROLL beginning by T0 - 1287 with no gain step after it gives (section
+7.6.1). A burst
 whose PREROLL began 1,100 samples or less before T0, with capture stopped
 until then, was lost with ``JOB_TIMEOUT``
 (``limit_late_job``). A capture read of a sample that was not written
@@ -1515,6 +1518,10 @@ The block reacts to faults and exceptional cases as listed below.
        already overwritten in the capture buffer
      - False alarm, back to LISTEN in the same window
      - ``CNT_FALSE_ALARM``
+   * - Search of a burst with no DC estimate that ends before its cyclic
+       prefix (section 7.6.1)
+     - False alarm, back to LISTEN in the same window
+     - ``CNT_FALSE_ALARM``
    * - Every antenna dead or saturated, in a search that met the fine
        threshold and the contrast test with no sample overwritten
      - Treated as a false alarm
@@ -1545,8 +1552,9 @@ queued is dropped with ``BAD_JOB`` alone, without ``QUEUE_FULL``.
 
 A fine search reports one outcome, taken in the order of the table: a
 search with a sample overwritten in the capture buffer is a false alarm
-without ``ALL_EXCLUDED``, whatever its metric and masks, then a metric or
-contrast below its limit, and only then an empty burst mask. A detection
+without ``ALL_EXCLUDED``, whatever its metric and masks, then a search with
+no DC estimate, then a metric or contrast below its limit, and only then an
+empty burst mask. A detection
 kept behind a running search and taken up after that search failed waits
 while no antenna is left in the search mask. It is searched once an
 antenna returns, and dropped when its window times out.
@@ -2040,138 +2048,133 @@ burst with T0 up to about 700 samples into the window can be missed (about
 ----------------
 
 All four DC estimators run during PREROLL, for 256 samples after every
-gain step has reached the antenna and for 256 samples after every accepted
-burst has left the air (from the sample after its last data sample,
-``timing_index + 1280 NSYM + 1024``). Each is a growing average: after a
-restart (the first PREROLL after reset, every gain step and the end of
-every accepted burst) sample ``n`` enters with weight ``2^-floor(log2
+gain step has reached the antenna and for 256 samples after the air time of
+every detected burst has ended (section 7.6.2). Each is a growing average:
+after a restart (the first PREROLL after reset, every gain step and the end
+of every such air time) sample ``n`` enters with weight ``2^-floor(log2
 n)``, down to 2^-10, so the estimate is close to the mean of the samples
 seen since the restart and then becomes a 1,024-sample leaky average. A
 sample with a component at -2048 or +2047 does not enter the estimate and
 does not count as a sample, so an antenna held at full scale keeps the
-estimate it had before. The
-restart at the end of a burst keeps the samples of that burst, which a
-following job's PREROLL may have averaged, out of every later estimate.
+estimate it had before. The restart at the end of an air time keeps the
+samples of that burst, which a following job's PREROLL may have averaged,
+out of every later estimate.
+
+7.6.1 Kept estimates
+~~~~~~~~~~~~~~~~~~~~
 
 The block takes estimates of all four antennas at these sample counts:
 
 * 272 samples after every restart, at the end of the settling window.
 * Every multiple of 704, once the settling window of the latest restart has
   ended.
-* 64 samples after a restart, when the block keeps no estimate then.
+* 8, 16, 32 and 64 samples after a restart at which the block kept no
+  estimate.
 
 Two of these that fall on one sample count give one estimate.
 
 A gain step counts as a restart for these from the change of the gain word,
 ``LATENCY + 1`` samples before its ``STEP_INDEX``, because the estimators
-restart on every sample until the new gain reaches the antenna. Its 64 and
-272 samples count from ``STEP_INDEX``.
+restart on every sample until the new gain reaches the antenna. Its marks
+count from ``STEP_INDEX``. The marks of the first PREROLL count from its
+first sample, and those of the end of an air time from the first sample
+after it.
 
 The block keeps the eight newest estimates, each with the sample count at
-which it was taken, the sum of the gain steps logged since then (those
-whose ``STEP_INDEX`` is later) and its length. When the search of a burst
-passes, every kept estimate taken after the burst's sample T0 - 1343 is
-discarded, with T0 that of the detection whose search began in LISTEN
-(section 3.3). From then until the burst has left the air no estimate is
-taken. A kept estimate therefore holds no sample of an accepted burst.
-
-The length of an estimate taken at sample count ``t`` is the number of
-samples from the latest restart up to sample ``t - 1`` in which the
-estimators ran, saturated at 1,024. A restart counts from the first sample
-of the PREROLL, from the ``STEP_INDEX`` of a gain step, or from the first
-sample after a burst's last data sample. The length is 0 from the change
-of a step's gain word up to its ``STEP_INDEX``. The estimators run in the
-samples of PREROLL and of the windows of 256 samples above. A sample with
-a component at full scale counts although it does not enter the estimate.
-The length of the current estimate is counted in the same way up to the
-sample count at which the burst's search begins.
+which it was taken and the sum of the gain steps logged since then (those
+whose ``STEP_INDEX`` is later). No estimate is kept from reset until the
+first PREROLL's first mark.
 
 A burst's estimate ``dc`` at its final gain is chosen when its search
-begins in LISTEN. Sample T0 - 1343 lies 64 samples before the cyclic
-prefix, so an estimate taken no later than that sample holds none of the
-burst's own samples. The burst takes the estimate of the first rule that
-applies:
+begins in LISTEN, with T0 that of the detection (section 3.3). Sample
+T0 - 1343 lies 64 samples before the cyclic prefix, and sample T0 - 1279 is
+the first sample of the prefix. The burst takes the estimate of the first
+rule that applies:
 
 1. The newest kept estimate taken no later than sample T0 - 1343.
 2. The newest kept estimate taken no later than sample T0 - 1279.
-3. The longest of the kept estimates and the current estimate. Of
-   estimates of equal length the newest is taken, and the current
-   estimate counts as newer than every kept one. With no estimate kept
-   this is the current estimate.
 
-With ``AGC_CFG.DC_SCALED`` set, a kept estimate is scaled to the final
+A burst for which neither rule finds an estimate has none that is free of
+its own samples. Its search runs, but it fails as a false alarm when it
+ends (section 4.5), whatever its metric and masks, and the job goes on
+listening. A search restarted on a stronger peak keeps the estimate chosen
+when the search began, and with it this outcome.
+
+With ``AGC_CFG.DC_SCALED`` set, the chosen estimate is scaled to the final
 gain, ``sat16((e x G(s) + 2^13) >> 14)``, where ``e`` is the kept estimate
 and ``s`` the sum of the steps since it was taken, saturated once to
--32..31. With the bit clear, and for the current estimate, the estimate is
-taken as it is. The DC of each earlier gain period follows from ``dc``
-(section 7.2).
+-32..31. With the bit clear the estimate is taken as it is. The DC of each
+earlier gain period follows from ``dc`` (section 7.2).
 
 Rule 1 serves a burst whose cyclic prefix or training symbol holds gain
 steps with the estimate from before them, because every estimate taken
 after a step averages samples of the burst or has not been taken. The same
 holds for a burst whose cyclic prefix begins less than 336 samples after a
-step or after an earlier burst has left the air. Such a burst takes an
+step or after an earlier air time has ended. Such a burst takes an
 estimate from before that step, or from before the earlier burst, scaled by
 the steps since. Right behind an earlier burst this is the estimate that the
-earlier burst took, when it took it by rule 1.
+earlier burst took.
 
-Rule 2 serves a burst whose PREROLL began between samples T0 - 1406 and
-T0 - 1343, for example the first burst of a job that started late (section
-3.3). The estimate taken 64 samples after the restart then ends before the
-cyclic prefix when the detector placed T0 exactly, and holds samples of the
-prefix only when the listen peak lies after the burst's T0. Rule 3 would
-take a longer estimate that holds most of the training symbol, which keeps
-a trained subcarrier near the sampler's DC in full when ``|EPS_INT|``
-approaches 72 and can then move the integer offset.
+Rule 2 serves a burst that has no kept estimate from before T0 - 1343 but
+one from before its cyclic prefix, for example the first burst of a job
+that started late (section 3.3), or of a job pushed in time whose PREROLL
+loads a new gain (``AGC_CFG.INIT_GAIN``) and so begins with a gain step. The 8, 16, 32 or
+64-sample estimate that ends before the cyclic prefix is then taken, which
+holds only samples of the prefix when the listen peak lies after the
+burst's T0. A job pushed in time always has such an estimate, because its
+PREROLL begins 1,344 samples before its window. The shortest estimate has
+8 samples, and its noise falls on the data subcarriers next to the
+receiver's DC bin (see the end of this section).
 
-Rule 3 serves a burst that has no kept estimate from before T0 - 1279, for
-example the first burst of a job whose shortened PREROLL began after
-T0 - 1343. Every estimate it can take may then hold samples of
-the burst's cyclic prefix and training symbol, and carries the mean of
-those samples over its length. The training symbol has no subcarrier
-within 71 spacings of its DC. While ``|EPS_INT|`` is below 72 the mean of
-the burst's samples in an estimate therefore comes from the edges of the
-burst inside the average and falls about as the inverse of its length.
-The longest estimate carries the least of it and also keeps the least
-noise. The current estimate counts from the latest restart, so after a
-gain step that reaches the antenna after T0 - 1343 an estimate from before
-the step is taken when it is the longer one, scaled by the steps since
-when ``DC_SCALED`` is set. While a new gain word is on its way to the
-antenna the current estimate has length 0 and is taken only when no
-estimate is kept. Outside the windows above the estimators do not run in
-LISTEN, and an estimate taken there at a multiple of 704 has the value and
-the length of the current estimate until the next restart.
+An estimate that holds samples of the burst's cyclic prefix or training
+symbol would carry the mean of those samples, and at ``|EPS_INT|`` of about
+60 or more a trained subcarrier lies within 12 spacings of the sampler's DC
+or on it. Such a mean removes most of the subcarrier's training energy,
+which can move the integer offset, and lands on the data subcarriers next
+to the sampler's DC. No estimate of that kind is therefore taken. A late job
+receives its burst only when its latest restart before the burst falls at
+least 8 samples before the cyclic prefix, that is with PREROLL beginning by
+T0 - 1287 and no gain step after it (``make case-probe_late_dc_rule3_ifo``).
 
-Rule 3 has these limits:
+7.6.2 Discards and air times
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* With ``|EPS_INT|`` of 72 or more a trained subcarrier lies on the
-  sampler's DC. Its mean stays in an estimate of any length, and the band
-  around the receiver's DC bin is lowered by it.
-* With ``|EPS_INT|`` from about 60 to 71 the nearest trained subcarrier
-  lies ``d`` = 1 to 12 spacings from the sampler's DC, and its mean over
-  ``n`` samples falls only to about ``1024 / (pi d n)`` of its amplitude.
-* With ``DC_SCALED`` clear an estimate from before a step is taken as it
-  is. The mean of the burst that it carries was taken at the gain before
-  the step, and after a step down of ``s`` dB it is ``s`` dB larger against
-  the burst at the final gain.
-* The length is one count for all four antennas. An antenna that clipped
-  on every sample since the restart keeps the value it had before the
-  restart, which rule 3 can still take as the longest estimate.
+When the search of a burst passes, every kept estimate taken after the
+later of sample T0 - 1343 and the estimate that the burst took is
+discarded. The burst's own estimate is kept. From then until the burst has
+left the air (from the sample after its last data sample, ``timing_index +
+1280 NSYM + 1024``) no estimate is taken.
 
-No estimate is kept before the first estimate after reset, nor from the
-pass of a search that discarded every kept estimate until 64 samples after
-its burst has left the air, when the next estimate is taken.
+A detection that ends without a burst being accepted is handled in the same
+way, because the burst that it detected may be on the air. This covers a
+search that fails for any of the reasons of section 4.5 and a detection
+treated as a false alarm at once because its search mask is empty. Every
+kept estimate taken after the later of sample T0 - 1343 and the estimate
+that its search took (T0 - 1343 alone when it took none) is discarded, and
+no estimate is taken until sample ``T0r + 1 + 1280 NSYM``, where ``T0r`` is
+the T0 of the detection last searched, or of the detection treated as a
+false alarm, and ``NSYM`` that of the job. When two such air times overlap,
+the later end holds. At its end the estimators restart and run for 256
+samples, as after an accepted burst, but the AGC is not frozen for them. A
+detection whose search is aborted by a stronger peak, and a kept detection
+that is replaced or dropped, discard nothing.
+
+A kept estimate therefore holds no sample of a burst within the air time
+that its detection implies, whether the burst was accepted or not, and the
+estimate that a burst takes ends before the burst's cyclic prefix.
 
 Eight kept estimates hold the estimate of rule 1 while fewer than eight
 estimates are taken between sample T0 - 1343 and the start of the search.
 A search that starts by sample T0 + 769 sees at most three estimates taken
 at multiples of 704 in that span, so its estimate is lost only when five
 restarts between T0 - 1615 and T0 + LATENCY + 5 are each followed by 272
-samples without a restart. Each further 704 samples before the search begins adds one more
-estimate, and a detection kept behind a failed search (section 7.3) can
-start its search that late. The estimates that a burst's search finds
-after its T0 - 1343 count among the eight until they are discarded when
-the search passes.
+samples without a restart. The four short marks after a restart with no
+estimate kept, its settling mark and three multiples of 704 make eight, so
+the estimate of rule 2 stays kept until such a search starts. Each further
+704 samples before the search begins adds one more estimate, and a
+detection kept behind a failed search (section 7.3) can start its search
+that late. A burst whose estimate is lost in this way has none, and its
+search fails as above.
 
 ``DC_SCALED`` states a property of the RFIC, which the integrator must set
 to match it. It is set when the DC offset at the sampler scales with the
@@ -2181,7 +2184,7 @@ change. An offset that behaves otherwise than ``DC_SCALED`` states is left
 with an error of ``|1 - 10^(s/20)|`` of its size after the steps of ``s``
 dB in total.
 
-The estimate that a burst subtracts averages up to about 1,000 samples and
+The estimate that a burst subtracts averages 8 to about 1,000 samples and
 keeps part of their noise. Once the carrier offset has been removed, this
 residual DC falls on the data subcarriers next to the receiver's DC bin, in
 every receiver that follows the rule. The rule thus has a loss of its own
