@@ -697,7 +697,9 @@ candidates are weak, so firmware should set ``CONTRAST = 0`` for
 the precision of the comparison.
 
 The burst's antenna mask is decided at the winner, from the clips among
-the samples ``d^ + 1 .. d^ + 1023`` of the training symbol. A sample is
+the samples ``d^ - BACKOFF .. d^ + 1023`` of the training symbol's FFT
+window and span (``d^ + 1 .. d^ + 1023``), and from the correlations at the
+winner. A sample is
 clipped when its real or its imaginary raw part is at -2048 or +2047, and
 it counts once when both are. The samples of the span taken at the gain the
 burst is received with are those at or after the first sample at the new
@@ -720,16 +722,20 @@ among them is still excluded, while the floor of 128 keeps two or fewer
 clips (at ``SAT_LIMIT = 16``) from excluding it. A step after ``d^ + 1023``
 leaves no sample, and the rate test then never holds.
 
-The second test holds when more than 96 samples of the span taken before
-the first sample at the final gain clipped. These are the span's samples
-of earlier gain periods. There are none when the burst has no step or its
-last step falls at or before ``d^ + 1``, and all 1,023 are early when the
-step falls after ``d^ + 1023``. The limit is fixed, with no register field
-and no floor.
+The second test holds when more than 96 samples among ``d^ - BACKOFF ..
+d^ + 1023`` that were taken before the first sample at the final gain
+clipped, with ``BACKOFF`` the field of ``RX_TUNE`` in the shadow copy of the
+job. The samples ``d^ - BACKOFF .. d^`` are those that the FFT window of the
+training symbol takes in ahead of the span (section 3.4), and each of them
+is placed before or at the final gain by the same rule as a sample of the
+span. There are no early samples when the burst has no step or its last
+step falls at or before ``d^ - BACKOFF``, and all of them are early when
+the step falls after ``d^ + 1023``. The limit is fixed, with no register
+field and no floor.
 
-The third test holds when more than 8 samples of the span taken before the
-overdrive boundary clipped. The boundary is the index ``i_j`` of the newest
-step of the burst's gain log (section 7.2) whose preceding period lay more
+The third test holds when more than 8 samples among ``d^ - BACKOFF .. d^ +
+1023`` that lie before the overdrive boundary clipped. The boundary is the
+index ``i_j`` of the newest step of the burst's gain log (section 7.2) whose preceding period lay more
 than ``H`` dB above the final gain, that is the newest ``j`` with
 ``D_(j-1) < -H``, where
 
@@ -739,7 +745,7 @@ than ``H`` dB above the final gain, that is the newest ``j`` with
 
 and ``TARGET`` is the field of ``AGC_CFG`` in the shadow copy of the job.
 ``H`` is the distance from ``TARGET`` to a block power of 176 in whole dB,
-12 dB at the reset value of 144. A sample ``t`` of the span lies before the
+12 dB at the reset value of 144. A sample ``t`` lies before the
 boundary when ``(t - i_j) mod 2^32 >= 2^31``. Every clip before the
 boundary counts, those of milder periods before it included. A burst whose
 log has no such step has no boundary, and the test never holds. Because
@@ -759,24 +765,46 @@ attack step, so every antenna that clipped is saturated when that step
 falls more than about 8 samples after ``d^ + 1``. When every antenna of the
 search mask clipped, the burst mask is then empty, which raises
 ``ALL_EXCLUDED`` and ``ERROR`` (section 4.5), and the detection is a false
-alarm (section 3.3). An antenna whose channel lies far below the others
-can stay below the clip level, and the burst is then received on that
-antenna alone. Clips before ``d^ + 1`` count in none of the
-tests. They include the clips of the cyclic prefix and of the ``BACKOFF``
-samples before ``d^`` that the FFT window of the training symbol takes in
-(section 3.4), so an antenna whose prefix clipped stays in the burst mask.
-Note that a training symbol that passes all three tests can still give a
-wrong integer offset. The architecture specification (section 9.5.5) gives
-the rate measured when none of the tests holds.
+alarm (section 3.3). Clips before ``d^ - BACKOFF`` count in none of the
+tests, so an antenna whose cyclic prefix clipped before its FFT window
+stays in the burst mask.
 
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
-of the search-mask antennas that are not saturated. The burst mask is the
-search mask less the dead and saturated antennas. A burst whose mask is
-smaller than ``ANT_MASK`` counts in ``CNT_EXCLUDED``, and the fractional
-offset, the integer-offset search, the channel estimate and the combiner use
-the burst mask only. A saturated antenna is thus left out of the
-fractional offset even when it is still in the search mask, because
-clipping each component separately bends the phase of its correlations.
+of the search-mask antennas, saturated ones included. The burst mask is the
+search mask less the dead and saturated antennas. Two further tests apply
+when at least one antenna of the search mask is saturated, and the first of
+them also when an antenna of ``ANT_MASK`` is not in the search mask. Each
+empties the burst mask, so the burst raises ``ALL_EXCLUDED`` (section 4.5):
+
+* The burst mask holds exactly one antenna.
+* The metric of the winner over the burst mask alone falls below 3/4, that
+  is
+
+  .. code-block:: text
+
+     4 x sum_b |P1_a(d^)|^2  <  3 x sum_b R_a(d^)^2
+
+  with both sums over the antennas of the burst mask. Equality passes.
+
+The limit of 3/4 is fixed, with no register field. Clipped samples keep
+little of their energy, and a training symbol so weakened can mislead the
+integer-offset search. The saturated antennas, whose clipped samples still
+hold most of the energy, also set ``d^``, and at that timing the
+correlations of the other antennas need not hold their own channel's peak,
+which leaves their fractional and integer offsets wrong. An antenna far
+below a saturated one is therefore dead, and a burst left on one antenna,
+or on antennas whose own metric at ``d^`` is weak, is rejected rather than
+received with another bin's data. No test acts on a search in which no
+antenna of the search mask is saturated and every antenna of ``ANT_MASK``
+is in it. The architecture specification (section 9.5.5) gives the rates
+measured with these tests.
+
+A burst whose mask is smaller than ``ANT_MASK`` counts in
+``CNT_EXCLUDED``, and the fractional offset, the integer-offset search, the
+channel estimate and the combiner use the burst mask only. A saturated
+antenna is thus left out of the fractional offset even when it is still in
+the search mask, because clipping each component separately bends the
+phase of its correlations.
 
 4 Registers
 ===========
