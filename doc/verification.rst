@@ -1560,6 +1560,13 @@ fails every check that needs it. The checks are listed below.
        ``half_width`` bins of bin 0 (as for ``evm_dc``), at most
        ``max_gap_db`` (default 10) above the EVM of the other data
        subcarriers of the same symbols. No model takes part
+   * - ``dc_true``
+     - For each job of ``jobs``, ``SYNC_POWERx`` against the training
+       energy that the case's own DC leaves, formed as for ``dc_power``
+       (section 5.9) with the float model's gain log only. The bound is the
+       change of that energy for a DC error of ``dc_tol`` LSB (default 4)
+       at the final gain plus one count, so it holds whatever estimate the
+       model takes
    * - ``demap``
      - LLRs of ``rec_llr.txt`` equal to the bit-true demapper on the values
        and weights of ``rec_eq.txt``

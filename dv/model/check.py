@@ -1083,6 +1083,79 @@ class Checker:
                             f"(rule {front['rank']}){either}, allowed {allowed:.1f} for "
                             f"{tolerance} LSB of DC, fits a DC {fit} LSB off the model's")
 
+    def case_dc_periods(self, front, timing):
+        """The case's own DC in raw LSB for every gain period of front's log, at the
+        gain word of the period's first sample among the 383 after timing."""
+        rec = self.rf()
+        position = timing + 1 - int(rec["sample"][0])
+        period = bt.sample_period(rec["sample"][position:position + 383], front["log"])
+        dc = np.array([complex(re, im) for re, im in self.case["dc"]])
+        periods = []
+        for k in range(len(front["log"]) + 1):
+            held = np.nonzero(period == k)[0]
+            word = int(rec["gain"][position + held[0]]) if held.size else 64
+            scaled = self.case.get("dc_scales_with_gain", False)
+            periods.append(dc * (10.0 ** ((word - 64) / 20.0) if scaled else 1.0))
+        return periods
+
+    def check_dc_true(self, options):
+        """SYNC_POWERx against the training energy that the case's own DC leaves, for
+        the jobs listed. The model gives only the gain log, so the bound of dc_tol LSB
+        at the final gain holds against the true DC whatever estimate the model picks.
+        Bound and fit are formed as in dc_power."""
+        _, syncs, _ = self.apb()
+        tolerance = float(options.get("dc_tol", 4.0))
+        directions = np.exp(2j * np.pi * np.arange(32) / 32)
+        base = self.dut_base()
+        for index in options.get("jobs", []):
+            job = self.case["jobs"][index]
+            name = f"dc_true job {index}"
+            after = self.after_cycle(job)
+            found = [s for s in syncs if s["tag"] == job["tag"] and s["cycle"] > after]
+            nth = self.occurrence(job, nm.SYNC_OUTCOMES)
+            sync = self.float_receptions()[index]
+            if len(found) <= nth or sync is None:
+                self.result(name, False, "no status" if len(found) <= nth else
+                            "float model found no burst, so no gain log")
+                continue
+            status = found[nth]
+            timing = status["timing_index"] + (base if job.get("after_reset") else 0)
+            front = dict(sync["front"])
+            front["periods"] = self.case_dc_periods(front, timing)
+            zero = np.zeros(nm.NUM_ANT, dtype=complex)
+            truth = self.training_energy(front, timing, zero)
+            boundary = self.training_energy(front, timing, zero, late=1)
+            for a in range(nm.NUM_ANT):
+                if not (status["burst_mask"] >> a) & 1:
+                    continue
+                reported = status["power"][a]
+                expected = min(int(truth[a]) >> 20, 0xFFFF)
+                other = min(int(boundary[a]) >> 20, 0xFFFF)
+
+                # Energy as a quadratic in the error's size along each direction
+                bound = 0.0
+                fits = []
+                target = reported * 2.0 ** 20 + 2.0 ** 19 - truth[a]
+                for u in directions:
+                    offsets = zero.copy()
+                    points = []
+                    for size in (1.0, 2.0):
+                        offsets[a] = size * u
+                        points.append(self.training_energy(front, timing, offsets)[a])
+                    b = (points[1] - 2 * points[0] + truth[a]) / 2.0
+                    s = points[0] - truth[a] - b
+                    bound = max(bound, abs(s * tolerance + b * tolerance ** 2))
+                    roots = np.roots([b, s, -target]) if b else [target / s]
+                    fits += [float(r.real) for r in np.atleast_1d(roots)
+                             if abs(r.imag) < 1e-9 and r.real >= 0]
+                allowed = bound / 2.0 ** 20 + 1.0
+                near = min(abs(reported - expected), abs(reported - other))
+                fit = f"{min(fits):.1f}" if fits else "no real"
+                self.result(f"{name} antenna {a}", near <= allowed,
+                            f"POWER{a} {reported}, {expected} with the case's DC removed, "
+                            f"allowed {allowed:.1f} for {tolerance} LSB of DC, fits a DC "
+                            f"{fit} LSB off the case's")
+
     def check_log_wait(self, options):
         """With DC_SCALED set, a search request waits W cycles after its detection, K + 3
         for a gain log of K steps and a scaled estimate, K + 2 for one taken as it is,
@@ -2081,7 +2154,7 @@ class Checker:
                  ("kept", self.check_kept), ("abort", self.check_abort),
                  ("gain_log", self.check_gain_log),
                  ("restart_dc", self.check_restart_dc), ("log_wait", self.check_log_wait),
-                 ("dc_power", self.check_dc_power),
+                 ("dc_power", self.check_dc_power), ("dc_true", self.check_dc_true),
                  ("fft", self.check_fft), ("fft_sat", self.check_fft_sat),
                  ("backend", self.check_backend), ("figures", self.check_figures),
                  ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate),
