@@ -2508,6 +2508,35 @@ the step.
      - Late first job, PREROLL from ``T0 - 1361``, 30 dB SNR, burst takes rule 2
    * - ``dc_late_rule2_pick``
      - As ``dc_late_rule2`` without ``evm_dc``
+   * - ``dc_after_excluded_burst``
+     - AGC at reset with ``MAX_GAIN`` 64, noise 30 dB under ``TARGET`` at
+       gain 64, no DC, ``LLR_SCALE`` 255. Flat 256QAM bursts of two data
+       symbols: A 2 dB under ``TARGET``, S 30 dB stronger with its prefix
+       from the sample after A's last data sample, and B at A's level with
+       its prefix 30 samples after S's. The AGC is frozen until 256 samples
+       after A, so S's attack step comes 66 samples into its training
+       symbol, and S must be a false alarm with ``ALL_EXCLUDED`` and
+       ``ERROR`` and time out. B's ``T0 - 1343`` is a multiple of 704, so
+       the estimate taken there holds the last 101 samples of S. B is
+       checked with ``dc_true`` (4 LSB), ``dc_band`` and ``ber``
+   * - ``dc_after_excluded_step1``
+     - As ``dc_after_excluded_burst`` with ``MAX_STEP`` 1 and two bursts
+       at 30 dB SNR. S, 46 dB above ``TARGET``, takes -1 and -32 dB in its
+       prefix and steps of 1 dB through its training symbol until ``T0 -
+       120``. Every antenna clips on 127 to 153 samples of the span before
+       the final gain and on none more than 12 dB above it, so the second
+       saturation test rejects S. B, 2 dB weaker, starts its prefix 30
+       samples after S's last data sample, and the estimates kept after S's
+       last step hold part of S's first data symbol
+   * - ``dc_after_noise_alarm``
+     - AGC off, a fixed DC of 40 to 80 LSB, ``LISTEN_CFG.THRESH`` 10000 and
+       one noise false alarm with its listen peak at 11,869 in a window
+       from 3,000 to 16,500. A 256QAM burst 2 dB under ``TARGET`` starts
+       its prefix 30 samples after that detection's ``T0 + 1 + 1280
+       NSYM``, and is checked with ``dc_true`` against the case's DC,
+       ``dc_band``, ``evm`` and ``ber``. The discard after a detection
+       that is not accepted leaves it the estimates from before the false
+       alarm
 
 The other ``dc_late_*`` cases leave no estimate taken by ``T0 - 1279``, so
 the burst takes the estimate of rule 3. They also run the ``dc_band`` check,
