@@ -1660,6 +1660,11 @@ fails every check that needs it. The checks are listed below.
        start of capture (interface specification, section 3.3), no search
        may pass, and the last ``CNT_FALSE_ALARM`` read of the job must equal
        its failed search results
+   * - ``search_fails``
+     - For each job of ``jobs``, a search request of ``rec_acq.txt`` whose
+       peak (its centre plus 1,023) lies within ``peak_tol`` samples
+       (default ``[-8, 24]``) of the burst's T0 ends with a failed result,
+       and no search of the case passes
 
 The burst's offset is the total ``EPS_INT + EPS_APPLIED`` (interface
 specification, section 3.5), and a fraction within about 0.01 of one half

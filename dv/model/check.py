@@ -2057,6 +2057,28 @@ class Checker:
                         f"{counted[-1]} false alarms, {failed} failed and {passed} passed "
                         f"of {searches} searches")
 
+    def check_search_fails(self, options):
+        """For each job of jobs, the burst's own detection is searched and fails: a search
+        request whose peak (centre plus 1,023) lies within peak_tol samples of the burst's
+        T0 ends with a failed result, and no search of the case passes."""
+        low, high = options.get("peak_tol", [-8, 24])
+        records = self.acq()
+        passed = sum(1 for r in records if r["kind"] == "F" and r["pass"])
+        for index in options.get("jobs", [0]):
+            job = self.case["jobs"][index]
+            t0 = self.burst_of(job)["t0"] - (self.dut_base() if job.get("after_reset") else 0)
+            outcomes = []
+            for k, request in enumerate(records):
+                lead = (request.get("centre", 0) + CENTRE_LAG - t0 + 2 ** 31) % 2 ** 32 - 2 ** 31
+                if request["kind"] != "S" or not low <= lead <= high:
+                    continue
+                results = [r for r in records[k + 1:] if r["kind"] == "F"]
+                outcomes.append((lead, results[0]["pass"] if results else None))
+            failed = [lead for lead, result in outcomes if result == 0]
+            self.result(f"search_fails job {index}", bool(failed) and passed == 0,
+                        f"searches of peaks at T0 + lead (lead, pass): {outcomes}, "
+                        f"{passed} passing results in the case")
+
     # -------------------------------------------------------------------------
     # Run
     # -------------------------------------------------------------------------
@@ -2087,6 +2109,7 @@ class Checker:
                  ("nco_loop", self.check_nco_loop), ("backend_rate", self.check_backend_rate),
                  ("late_history", self.check_late_history), ("fine_bittrue", self.check_fine_bittrue)]
         table.append(("evm_float", self.check_evm_float))
+        table.append(("search_fails", self.check_search_fails))
         known = {key for key, _ in table}
         for key in checks:
             if key not in known:
