@@ -2506,6 +2506,35 @@ the step.
      - Late first job, PREROLL from ``T0 - 1361``, 30 dB SNR, burst takes rule 2
    * - ``dc_late_rule2_pick``
      - As ``dc_late_rule2`` without ``evm_dc``
+   * - ``dc_init_gain_p7432``
+     - The first job after reset pushed in time, its window at 1,853 with
+       T0 1,853, AGC off with ``INIT_GAIN`` 60, a fixed DC of 100 LSB at a
+       random phase per antenna, noise of 2 LSB and a flat 256QAM burst of
+       250 LSB rms at ``eps`` 74.32 (``IFO_RANGE`` 128). The load of
+       ``INIT_GAIN`` at PREROLL is a step with ``STEP_INDEX`` 514, so the
+       64-sample estimate ends 4 samples into the prefix. The burst must
+       take the 32-sample estimate and be received with its own integer
+       offset, no bit error and the ``dc_band`` check
+   * - ``dc_init_gain_p7039``
+     - As ``dc_init_gain_p7432`` at ``eps`` 70.39 with T0 1,855
+   * - ``dc_init_gain_m7184``
+     - As ``dc_init_gain_p7432`` at ``eps`` -71.84 with T0 1,856
+   * - ``dc_late_from1300_p7172``
+     - As ``dc_late_prefix_p1444`` at ``eps`` 71.72 with ``IFO_RANGE``
+       128. The estimates taken 8 and 16 samples into PREROLL end before
+       the prefix, and the burst must take the later one and be received
+       with its own integer offset, no bit error and the ``dc_band`` check
+   * - ``dc_late_from1300_p6381``
+     - As ``dc_late_from1300_p7172`` at ``eps`` 63.81
+   * - ``dc_late_from1284_p7203``
+     - As ``dc_late_from1300_p7172`` at ``eps`` 72.03 with T0 4,285, so
+       PREROLL starts at ``T0 - 1284`` and no estimate ends before the
+       prefix. The burst's search must end as a false alarm
+       (``search_fails``, ``CNT_FALSE_ALARM``, no ``ALL_EXCLUDED`` or
+       ``ERROR``) and the job must time out with no status and no packet
+   * - ``dc_late_from1264_m7319``
+     - As ``dc_late_from1284_p7203`` at ``eps`` -73.19 with T0 4,265, so
+       PREROLL starts 15 samples into the prefix
 
 The other ``dc_late_*`` cases leave no estimate taken by ``T0 - 1279``, so
 the burst takes the estimate of rule 3. They also run the ``dc_band`` check,
