@@ -184,6 +184,8 @@ package pcn_pkg;
     logic [1:0]           listen_ant;
     logic [4:0]           cp_weight;
     logic [7:0]           cp_limit;
+    logic [7:0]           backoff;
+    logic [NumAnt-1:0]    job_ant_mask;
   } pcn_search_req_t;
 
   typedef struct packed {
@@ -199,6 +201,7 @@ package pcn_pkg;
     logic [NumAnt-1:0]                 sat_mask;
     logic [ExpWidth-1:0]               fft_exp;
     logic                              lost;
+    logic                              mask_cleared;
   } pcn_search_rsp_t;
 
   // ---------------------------------------------------------------------------

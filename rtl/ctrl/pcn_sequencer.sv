@@ -293,7 +293,8 @@ module pcn_sequencer
   end
 
   assign search_mask = shadow_q.ant_mask & ~saturated_lanes;
-  assign burst_mask  = search_mask_q & ~search_rsp_i.dead_mask & ~search_rsp_i.sat_mask;
+  assign burst_mask  = search_mask_q & ~search_rsp_i.dead_mask & ~search_rsp_i.sat_mask &
+                       ~{NumAnt{search_rsp_i.mask_cleared}};
   assign search_pass = search_rsp_i.pass && (burst_mask != '0);
 
   assign queue_pop = (state_q == S_IDLE) && arm_i && queue_valid;
@@ -477,6 +478,8 @@ module pcn_sequencer
   assign search_req_o.listen_ant     = listen_ant_i;
   assign search_req_o.cp_weight      = shadow_q.cp_weight;
   assign search_req_o.cp_limit       = shadow_q.cp_limit;
+  assign search_req_o.backoff        = shadow_q.backoff;
+  assign search_req_o.job_ant_mask   = shadow_q.ant_mask;
 
   assign burst_valid_o = (state_q == S_HANDOVER);
 
