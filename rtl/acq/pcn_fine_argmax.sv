@@ -34,6 +34,12 @@ module pcn_fine_argmax #(
     output logic        [    NumAnt-1:0][EnergyWidth-1:0] win_r_o,
     output logic        [  NumWidth-1:0]                  win_num_o,
     output logic        [  DenWidth-1:0]                  win_den_o,
+    // squares of the winner per antenna, after one more trip through the
+    // squares
+    input  logic                                          replay_i,
+    output logic                                          parts_valid_o,
+    output logic        [    NumAnt-1:0][   NumWidth-1:0] win_num_part_o,
+    output logic        [    NumAnt-1:0][   DenWidth-1:0] win_den_part_o,
     // numerator and denominator of every candidate
     output logic                                          metric_valid_o,
     output logic        [  NumWidth-1:0]                  metric_num_o,
@@ -81,7 +87,11 @@ module pcn_fine_argmax #(
   logic signed [    NumAnt-1:0][ DeltaWidth-1:0] r_delta_q;
   logic        [IndexWidth-1:0]                  index_q;
   payload_t                                      payload_q;
+  best_t                                         best_q         [Slots];
 
+  // The winner goes through the squares once more after the fold, so that
+  // its per-antenna squares are there for the masks without a register per
+  // best. The inputs then hold, and so do the squares.
   always_ff @(posedge clk_i) begin
     if (cand_valid_i) begin
       p1_re_q   <= p1_re_i;
@@ -89,6 +99,11 @@ module pcn_fine_argmax #(
       r_base_q  <= r_base_i;
       r_delta_q <= r_delta_i;
       index_q   <= cand_index_i;
+    end else if (replay_i) begin
+      p1_re_q   <= best_q[0].payload.p1_re;
+      p1_im_q   <= best_q[0].payload.p1_im;
+      r_base_q  <= best_q[0].payload.r;
+      r_delta_q <= '0;
     end
   end
 
@@ -174,6 +189,29 @@ module pcn_fine_argmax #(
   end
 
   assign metric_valid_o = metric_valid_q[MetricStages];
+
+  // Replay of the winner
+  logic [MetricStages-1:0] replay_q;
+  logic                    parts_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_q      <= '0;
+      parts_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      replay_q      <= '0;
+      parts_valid_q <= 1'b0;
+    end else begin
+      replay_q <= {replay_q[MetricStages-2:0], replay_i};
+      if (replay_q[MetricStages-1]) begin
+        parts_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  assign parts_valid_o  = parts_valid_q;
+  assign win_num_part_o = num_part_q;
+  assign win_den_part_o = den_part_q;
   assign metric_num_o   = num_q;
   assign metric_den_o   = den_zero_q ? '0 : den_q;
 
@@ -195,9 +233,8 @@ module pcn_fine_argmax #(
   // A candidate reads its best into registers, multiplies for three cycles
   // and writes the best back in the fifth cycle. Five bests taken in turn
   // keep every read behind the previous write of the same best.
-  best_t                 best_q       [Slots];
-  logic  [    Slots-1:0] best_valid_q;
-  logic  [SlotWidth-1:0] turn_q;
+  logic [    Slots-1:0] best_valid_q;
+  logic [SlotWidth-1:0] turn_q;
 
   typedef enum logic [1:0] {
     MergeIdle,
@@ -453,6 +490,27 @@ module pcn_fine_argmax #(
 
   slot_zero_filled_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) done_o |-> best_valid_q[0]);
+
+  replay_after_fold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    replay_i |-> done_o && !cand_valid_i && !(|metric_valid_q) && !parts_valid_q);
+
+  // Once valid, the winner's squares hold until the next search
+  no_candidate_after_replay_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    (|replay_q || parts_valid_q) |-> !cand_valid_i);
+
+  parts_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) parts_valid_q |=> $stable(
+      num_part_q
+  ) && $stable(
+      den_part_q
+  ));
+
+  parts_of_winner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) $rose(
+      parts_valid_q
+  ) |-> num_part_q[0] + num_part_q[1] + num_part_q[2] + num_part_q[3] == best_q[0].num);
   // verilator lint_on SYNCASYNCNET
 `endif
 

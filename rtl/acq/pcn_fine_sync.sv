@@ -81,6 +81,7 @@ module pcn_fine_sync #(
   logic        [  TimeWidth-1:0] first_cand_q;
   logic        [            6:0] search_win_q;
   logic        [     NumAnt-1:0] ant_mask_q;
+  logic        [     NumAnt-1:0] job_ant_mask_q;
   logic        [           15:0] fine_thresh_q;
   logic        [            3:0] dead_shift_q;
   logic        [  ClipWidth-1:0] sat_limit_q;
@@ -103,20 +104,21 @@ module pcn_fine_sync #(
 
   always_ff @(posedge clk_i) begin
     if (req_fire) begin
-      first_cand_q  <= req_i.centre - TimeWidth'(req_i.search_win >> 1);
-      search_win_q  <= req_i.search_win;
-      ant_mask_q    <= req_i.ant_mask;
-      fine_thresh_q <= req_i.fine_thresh;
-      dead_shift_q  <= req_i.dead_shift;
-      sat_limit_q   <= req_i.sat_clip_limit;
-      contrast_q    <= req_i.contrast;
-      two_passes_q  <= req_i.search_win > 7'(NumLanes);
-      gamma_re_q    <= req_i.gamma_re;
-      gamma_im_q    <= req_i.gamma_im;
-      cp_clip_q     <= req_i.cp_clip;
-      listen_ant_q  <= req_i.listen_ant;
-      cp_weight_q   <= req_i.cp_weight;
-      cp_limit_q    <= req_i.cp_limit;
+      first_cand_q   <= req_i.centre - TimeWidth'(req_i.search_win >> 1);
+      search_win_q   <= req_i.search_win;
+      ant_mask_q     <= req_i.ant_mask;
+      job_ant_mask_q <= req_i.job_ant_mask;
+      fine_thresh_q  <= req_i.fine_thresh;
+      dead_shift_q   <= req_i.dead_shift;
+      sat_limit_q    <= req_i.sat_clip_limit;
+      contrast_q     <= req_i.contrast;
+      two_passes_q   <= req_i.search_win > 7'(NumLanes);
+      gamma_re_q     <= req_i.gamma_re;
+      gamma_im_q     <= req_i.gamma_im;
+      cp_clip_q      <= req_i.cp_clip;
+      listen_ant_q   <= req_i.listen_ant;
+      cp_weight_q    <= req_i.cp_weight;
+      cp_limit_q     <= req_i.cp_limit;
     end
   end
 
@@ -427,6 +429,10 @@ module pcn_fine_sync #(
   logic                                          metric_valid;
   logic        [  NumWidth-1:0]                  metric_num;
   logic        [  DenWidth-1:0]                  metric_den;
+  logic                                          result_start;
+  logic                                          parts_valid;
+  logic        [    NumAnt-1:0][   NumWidth-1:0] win_num_part;
+  logic        [    NumAnt-1:0][   DenWidth-1:0] win_den_part;
   logic                                          contrast_issue;
   logic        [CrossWidth-1:0]                  contrast_num;
   logic        [CrossWidth-1:0]                  contrast_den;
@@ -454,6 +460,10 @@ module pcn_fine_sync #(
       .win_r_o         (win_r),
       .win_num_o       (win_num),
       .win_den_o       (win_den),
+      .replay_i        (result_start),
+      .parts_valid_o   (parts_valid),
+      .win_num_part_o  (win_num_part),
+      .win_den_part_o  (win_den_part),
       .metric_valid_o  (metric_valid),
       .metric_num_o    (metric_num),
       .metric_den_o    (metric_den),
@@ -472,7 +482,6 @@ module pcn_fine_sync #(
   logic        [  TimeWidth-1:0]                winner_q;
   logic                                         angle_done;
   logic signed [ AngleWidth-1:0]                angle_eps;
-  logic                                         result_start;
   logic                                         result_done;
   logic                                         clip_query;
   logic                                         clip_count_valid;
@@ -692,6 +701,7 @@ module pcn_fine_sync #(
   logic        [    NumAnt-1:0][PowerWidth-1:0] power;
   logic        [    NumAnt-1:0]                 dead_mask;
   logic        [    NumAnt-1:0]                 sat_mask;
+  logic                                         mask_cleared;
   logic        [  ExpWidth-1:0]                 fft_exp;
   logic        [    NumAnt-1:0]                 burst_mask;
   logic                                         angle_start;
@@ -753,25 +763,30 @@ module pcn_fine_sync #(
   );
 
   pcn_fine_result u_result (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .abort_i      (abort_i),
-      .start_i      (result_start),
-      .ant_mask_i   (ant_mask_q),
-      .dead_shift_i (dead_shift_q),
-      .num_i        (win_num),
-      .den_i        (win_den),
-      .r_i          (win_r),
-      .clip_valid_i (clip_count_valid),
-      .clip_count_i (clip_count),
-      .clip_limit_i (clip_limit),
-      .clip_early_i (clip_early),
-      .done_o       (result_done),
-      .metric_peak_o(metric_peak),
-      .power_o      (power),
-      .dead_mask_o  (dead_mask),
-      .sat_mask_o   (sat_mask),
-      .fft_exp_o    (fft_exp)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .abort_i       (abort_i),
+      .start_i       (result_start),
+      .ant_mask_i    (ant_mask_q),
+      .job_ant_mask_i(job_ant_mask_q),
+      .dead_shift_i  (dead_shift_q),
+      .num_i         (win_num),
+      .den_i         (win_den),
+      .r_i           (win_r),
+      .clip_valid_i  (clip_count_valid),
+      .clip_count_i  (clip_count),
+      .clip_limit_i  (clip_limit),
+      .clip_early_i  (clip_early),
+      .parts_valid_i (parts_valid),
+      .num_part_i    (win_num_part),
+      .den_part_i    (win_den_part),
+      .done_o        (result_done),
+      .metric_peak_o (metric_peak),
+      .power_o       (power),
+      .dead_mask_o   (dead_mask),
+      .sat_mask_o    (sat_mask),
+      .mask_cleared_o(mask_cleared),
+      .fft_exp_o     (fft_exp)
   );
 
   // ---------------------------------------------------------------------------
@@ -848,6 +863,7 @@ module pcn_fine_sync #(
       rsp_o.power        <= power;
       rsp_o.dead_mask    <= dead_mask;
       rsp_o.sat_mask     <= sat_mask;
+      rsp_o.mask_cleared <= mask_cleared;
       rsp_o.fft_exp      <= fft_exp;
       for (int ant = 0; ant < NumAnt; ant++) begin
         rsp_o.clip_count[ant] <= ant_mask_q[ant] ? clip_count_q[ant] : '0;
@@ -905,6 +921,17 @@ module pcn_fine_sync #(
         && (!rsp_o.cp_used
         || (rsp_o.eps_applied - FracWidth'(rsp_o.eps_frac) <= FracWidth'(LargestCorrection)
         && rsp_o.eps_applied - FracWidth'(rsp_o.eps_frac) >= -FracWidth'(LargestCorrection))));
+
+  // The burst mask empties only with a saturated antenna or a job antenna
+  // left out of the search
+  cleared_with_loss_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && rsp_o.mask_cleared |-> (rsp_o.sat_mask != '0)
+        || ((job_ant_mask_q & ~ant_mask_q) != '0));
+
+  cleared_leaves_masks_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_valid_o && rsp_o.mask_cleared |-> (ant_mask_q & ~rsp_o.dead_mask & ~rsp_o.sat_mask) != '0);
 
   lost_fails_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o && rsp_o.lost |-> !rsp_o.pass);
