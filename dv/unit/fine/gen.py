@@ -36,6 +36,8 @@ CORDIC_ITERATIONS = 20
 CORDIC_GUARD = 13
 CORDIC_ANGLE_GUARD = 7
 TURN = 1 << 16
+# Reset value of RX_TUNE.BACKOFF (interface specification, section 4.2)
+BACKOFF_DEFAULT = 8
 # Reset values of TRACK_CFG (interface specification, section 4.2)
 CP_WEIGHT_DEFAULT = 16
 CP_LIMIT_DEFAULT = 80
@@ -250,12 +252,13 @@ def expected(case, re, im, clip, base):
     metric_passed = (num << 16) >= case["thresh"] * max(1, den)
     contrast_passed, contrast_ratio = contrast_test(case, num, den, sum_num, sum_den)
 
-    # saturation at the winner, then the dead test against the antennas
-    # that are not saturated, then fft_exp over the burst mask. An antenna is
-    # saturated above SAT_LIMIT clips per 1,023 span samples at the final
-    # gain (counting at least 128 such samples), above EARLY_LIMIT clips of
-    # the span before the final gain, or above OVERDRIVE_LIMIT clips of the
-    # span before the overdrive boundary (interface specification, 3.6).
+    # saturation at the winner, then the dead test against every antenna of
+    # the search mask, then fft_exp over the burst mask. An antenna is
+    # saturated above SAT_LIMIT clips per 1,023 span samples at the final gain
+    # (counting at least 128 such samples), above EARLY_LIMIT clips of
+    # d^ - BACKOFF .. d^ + 1023 before the final gain, or above
+    # OVERDRIVE_LIMIT clips of that range before the overdrive boundary
+    # (the antenna-mask rule of interface specification 3.6).
     power = [0] * NUM_ANT
     clips = [0] * NUM_ANT
     early = [0] * NUM_ANT
@@ -265,15 +268,18 @@ def expected(case, re, im, clip, base):
     early_sat = 0
     overdrive_sat = 0
     span = np.arange(d + 1, d + 1024)
+    wide = np.arange(d - case["backoff"], d + 1024)
+    assert wide[0] >= 0
     final = np.array([at_final_gain(case, (base + i) % WRAP) for i in span])
-    overdriven = np.array([before_overdrive(case, (base + i) % WRAP) for i in span], dtype=bool)
+    wide_early = np.array([not at_final_gain(case, (base + i) % WRAP) for i in wide], dtype=bool)
+    wide_over = np.array([before_overdrive(case, (base + i) % WRAP) for i in wide], dtype=bool)
     rate_span = max(128, int(np.sum(final)))
     for ant in range(NUM_ANT):
         if mask >> ant & 1:
             power[ant] = min(r[ant] >> 20, 0xFFFF)
             clips[ant] = min(1023, int(np.sum(clip[ant, span] & final)))
-            early[ant] = int(np.sum(clip[ant, span] & ~final))
-            overdrive[ant] = int(np.sum(clip[ant, span] & overdriven))
+            early[ant] = int(np.sum(clip[ant, wide] & wide_early))
+            overdrive[ant] = int(np.sum(clip[ant, wide] & wide_over))
             whole_clips[ant] = int(np.sum(clip[ant, span]))
             if clips[ant] * 1023 > case["sat_limit"] * rate_span:
                 rate_sat |= 1 << ant
@@ -282,7 +288,7 @@ def expected(case, re, im, clip, base):
             if overdrive[ant] > OVERDRIVE_LIMIT:
                 overdrive_sat |= 1 << ant
     sat = rate_sat | early_sat | overdrive_sat
-    reference = max([r[a] for a in range(NUM_ANT) if (mask & ~sat) >> a & 1], default=0)
+    reference = max([r[a] for a in range(NUM_ANT) if mask >> a & 1], default=0)
     dead = 0
     for ant in range(NUM_ANT):
         if mask >> ant & 1 and (r[ant] << case["dead_shift"]) < reference:
@@ -293,6 +299,17 @@ def expected(case, re, im, clip, base):
     else:
         top = max(r[a] for a in range(NUM_ANT) if burst_mask >> a & 1).bit_length() - 1
         fft_exp = 0 if top <= 22 else min(10, (top - 21) >> 1)
+
+    # one antenna left after a loss, then the metric over the burst mask alone
+    # when an antenna is saturated
+    lost_antenna = sat != 0 or (case["job_mask"] & ~mask) != 0
+    kept = [a for a in range(NUM_ANT) if burst_mask >> a & 1]
+    single_cleared = lost_antenna and len(kept) == 1
+    kept_num = sum(p1[a][0] ** 2 + p1[a][1] ** 2 for a in kept)
+    kept_den = sum(r[a] ** 2 for a in kept)
+    kept_margin = 4 * kept_num - 3 * kept_den
+    metric_cleared = bool(kept) and sat != 0 and kept_margin < 0
+    mask_cleared = int(single_cleared or metric_cleared)
 
     # fractional offset over the burst mask, over the search mask when that is empty
     angle_mask = burst_mask if burst_mask else mask
@@ -314,8 +331,9 @@ def expected(case, re, im, clip, base):
     assert error < 1.0, f"{case['name']}: CORDIC model {eps_exact} against {eps:.2f}"
     eps_applied, cp_used, cp_diff = applied_fraction(case, eps_exact, burst_mask)
 
-    # dead mask of the rule without the saturation step, to show a case matters
-    old_reference = max([r[a] for a in range(NUM_ANT) if mask >> a & 1], default=0)
+    # dead mask with the reference over the antennas that are not saturated,
+    # to show where the reference over every antenna matters
+    old_reference = max([r[a] for a in range(NUM_ANT) if (mask & ~sat) >> a & 1], default=0)
     old_dead = sum(1 << a for a in range(NUM_ANT)
                    if mask >> a & 1 and (r[a] << case["dead_shift"]) < old_reference)
 
@@ -331,7 +349,9 @@ def expected(case, re, im, clip, base):
                 overdrive=overdrive, early_sat=early_sat, overdrive_sat=overdrive_sat,
                 eps_exact=eps_exact,
                 eps_applied=eps_applied, cp_used=cp_used, cp_diff=cp_diff,
-                burst_mask=burst_mask)
+                burst_mask=burst_mask, mask_cleared=mask_cleared,
+                single_cleared=int(single_cleared), metric_cleared=int(metric_cleared),
+                kept_margin=kept_margin)
 
 
 # -----------------------------------------------------------------------------
@@ -357,7 +377,7 @@ def build_cases(rng):
         dict(name="win2", gains=rayleigh(rng), eps=-0.31, snr=30, win=2, start=50003,
              offset=0),
         dict(name="dead_and_clipped", gains=[1, 6.0, 0, 0.8j], eps=0.2, snr=30, win=64,
-             start=60004, offset=-2, sat_limit=16),
+             start=60004, offset=-2, sat_limit=16, dead_shift=6),
         dict(name="mask_0101", gains=rayleigh(rng), eps=-2.45, snr=20, win=64, start=70005,
              offset=4, mask=0b0101),
         dict(name="mask_1000_win34", gains=rayleigh(rng), eps=1.2, snr=25, win=34,
@@ -420,11 +440,13 @@ def build_cases(rng):
         dict(name="early_one_antenna", gains=[1, 0.9j, -1.1, 3.0], eps=0.4, snr=30, win=64,
              start=250023, offset=0, hot=[(300, 8.0)], step_db=-8),
         dict(name="early_above_limit", gains=flat, eps=0.3, snr=30, win=64, start=260024,
-             offset=0, hot=[(EARLY_LIMIT + 2, 60.0)], step_db=-30),
+             offset=0, hot=[(EARLY_LIMIT + 1 - BACKOFF_DEFAULT, 60.0)], step_db=-30),
         dict(name="early_at_limit", gains=flat, eps=0.3, snr=30, win=64, start=260024,
-             offset=0, hot=[(EARLY_LIMIT + 1, 60.0)], step_db=-30, data_of="early_above_limit"),
-        dict(name="step_at_span_first", gains=flat, eps=0.3, snr=30, win=64, start=260024,
-             offset=0, hot=[(1, 60.0)], step_db=-30, data_of="early_above_limit"),
+             offset=0, hot=[(EARLY_LIMIT - BACKOFF_DEFAULT, 60.0)], step_db=-30,
+             data_of="early_above_limit"),
+        dict(name="step_at_range_first", gains=flat, eps=0.3, snr=30, win=64, start=260024,
+             offset=0, hot=[(-BACKOFF_DEFAULT, 60.0)], step_db=-30,
+             data_of="early_above_limit"),
         dict(name="step_in_head", gains=flat, eps=0.3, snr=30, win=64, start=270025,
              offset=0, hot=[(-10, 30.0)], step_db=-30),
         dict(name="lost_response", gains=flat, eps=0.7, snr=30, win=64, start=220020,
@@ -481,7 +503,7 @@ def build_cases(rng):
              listen_ant=3),
         dict(masked, name="cp_listen_unmasked", data_of="mask_0101", cp_diff=500, listen_ant=3),
     ]
-    return cases + overdrive_cases()
+    return cases + overdrive_cases() + mask_rule_cases()
 
 
 def overdrive_cases():
@@ -492,24 +514,28 @@ def overdrive_cases():
     limit = OVERDRIVE_LIMIT
     common = dict(gains=flat, eps=0.3, snr=30, win=64, offset=0)
     mid = 500
+    # the range d^ - BACKOFF .. d^ + 1023 holds BACKOFF + 1 samples ahead of the span
+    edge = limit - BACKOFF_DEFAULT
 
     def forced(first, last, ants):
         return [(offset, ants) for offset in range(first, last + 1)]
 
     return [
-        # all clipped before a boundary in the head map range, even and odd starts
-        dict(common, name="overdrive_at_limit", start=280026, hot=[(limit + 1, 60.0), (200, 6.0)],
-             step_db=-6, overdrive=limit + 1),
+        # all clipped from d^ - BACKOFF to a boundary in the head map range,
+        # even and odd starts
+        dict(common, name="overdrive_at_limit", start=280026, hot=[(edge, 60.0), (200, 6.0)],
+             step_db=-6, overdrive=edge),
         dict(common, name="overdrive_above_limit", start=280026,
-             hot=[(limit + 2, 60.0), (200, 6.0)], step_db=-6, overdrive=limit + 2,
+             hot=[(edge + 1, 60.0), (200, 6.0)], step_db=-6, overdrive=edge + 1,
              data_of="overdrive_at_limit"),
         dict(common, name="overdrive_wrap_at_limit", start=WRAP - 5,
-             hot=[(limit + 1, 60.0), (200, 6.0)], step_db=-6, overdrive=limit + 1),
+             hot=[(edge, 60.0), (200, 6.0)], step_db=-6, overdrive=edge),
         dict(common, name="overdrive_wrap_above_limit", start=WRAP - 5,
-             hot=[(limit + 2, 60.0), (200, 6.0)], step_db=-6, overdrive=limit + 2,
+             hot=[(edge + 1, 60.0), (200, 6.0)], step_db=-6, overdrive=edge + 1,
              data_of="overdrive_wrap_at_limit"),
-        dict(common, name="overdrive_at_span_first", start=280026, hot=[(1, 60.0), (200, 6.0)],
-             step_db=-6, overdrive=1, data_of="overdrive_at_limit"),
+        dict(common, name="overdrive_at_range_first", start=280026,
+             hot=[(-BACKOFF_DEFAULT, 60.0), (200, 6.0)], step_db=-6, overdrive=-BACKOFF_DEFAULT,
+             data_of="overdrive_at_limit"),
         # boundary before the span, inside the head map and beyond it, the
         # latter across 2^32 with clips in the span after it
         dict(common, name="overdrive_in_head_before_span", start=290027,
@@ -524,8 +550,8 @@ def overdrive_cases():
         dict(common, name="overdrive_valid_set", start=300028, hot=[(50, 60.0), (200, 6.0)],
              step_db=-6, overdrive=50, data_of="overdrive_valid_clear"),
         # clips between the boundary and the final step count in the early test only
-        dict(common, name="overdrive_then_mild", start=310029, hot=[(5, 60.0), (300, 12.0)],
-             step_db=-12, overdrive=5, clip_at=forced(100, 119, 0b1111)),
+        dict(common, name="overdrive_then_mild", start=310029, hot=[(-4, 60.0), (300, 12.0)],
+             step_db=-12, overdrive=-4, clip_at=forced(100, 119, 0b1111)),
         # a mild period ahead of the overdriven one, its clips counted
         dict(common, name="overdrive_mild_first", start=320030,
              hot=[(200, -57.0), (206, 57.0), (400, 3.0)], step_db=-3, overdrive=206,
@@ -556,11 +582,148 @@ def overdrive_cases():
     ]
 
 
+def sparse_samples(case, length, start_local):
+    """Samples that are zero but for the listed ones. sparse maps an antenna to
+    (offset from the true start, value) pairs, and clips lists (offset,
+    antenna mask) clip flags, which leave the values alone."""
+    re = np.zeros((NUM_ANT, length), dtype=np.int64)
+    im = np.zeros((NUM_ANT, length), dtype=np.int64)
+    clip = np.zeros((NUM_ANT, length), dtype=bool)
+    for ant, samples in case["sparse"].items():
+        for offset, value in samples:
+            re[ant, start_local + offset] = int(value.real)
+            im[ant, start_local + offset] = int(value.imag)
+    for offset, ants in case.get("clips", []):
+        for ant in range(NUM_ANT):
+            if ants >> ant & 1:
+                clip[ant, start_local + offset] = True
+    return re, im, clip
+
+
+# -----------------------------------------------------------------------------
+# Sparse cases of the antenna-mask rule
+# -----------------------------------------------------------------------------
+# Each antenna holds a at d^ + 100 and b at d^ + 668, which pair in P1 at the
+# winner only, c at d^ + 151, which adds to R, and e, f at d^ + 800, 992 for
+# P2. No other pair of these offsets sums to 768 + 2k for a candidate k of
+# the window, so P1 is a x b at d^ and zero elsewhere, and R = |a|^2 + |c|^2.
+SPARSE_OFFSETS = (100, 668, 151, 800, 992)
+
+
+def sparse_antenna(a, b, c=0, ant=0):
+    e = complex(300, 120 + 40 * ant)
+    f = complex(210 - 30 * ant, -90)
+    return list(zip(SPARSE_OFFSETS, (complex(a), complex(b), complex(c), e, f)))
+
+
+def sparse_case(name, antennas, **fields):
+    """antennas maps an antenna to (a, b, c). With a = b and c = 0 its metric
+    is 1."""
+    case = dict(name=name, eps=0.0, snr=99, win=64, offset=0, thresh=0x1000,
+                sparse={ant: sparse_antenna(*values, ant=ant)
+                        for ant, values in antennas.items()})
+    case.update(fields)
+    return case
+
+
+def clip_run(first, count, ants=0b1000):
+    return [(offset, ants) for offset in range(first, first + count)]
+
+
+# 17 clips at the final gain of the span: the rate test alone saturates
+RATE_CLIPS = clip_run(300, 17)
+EVEN = {ant: (400 + 20 * ant, 400 + 20 * ant) for ant in range(NUM_ANT)}
+# 4 x sum A B - 3 x sum R^2 over antennas 0 to 2 is 0 and -1 (a, b, c)
+METRIC_EQUAL = {0: (47, complex(6, 15), 5), 1: (27, complex(19, 36), 1),
+                2: (36, complex(37, 39), 8), 3: (50, 50)}
+METRIC_SHORT = {0: (20, complex(2, 0), 7), 1: (41, complex(31, 9), 10),
+                2: (30, complex(34, 24), 11), 3: (50, 50)}
+
+
+def mask_rule_cases():
+    """R-a: clips of d^ - BACKOFF .. d^ at both limits of the early and the
+    overdrive test, at BACKOFF 0, 8 and 128, with the winner first, in the
+    middle and last of the window. R-c: the dead reference over saturated
+    antennas. R-d*: one antenna left after a saturated one or one outside the
+    search mask. R-f: the metric of the burst mask at equality and one short."""
+    cases = []
+    start = 400041
+    for backoff, offset in ((0, 32), (8, 0), (128, -31)):
+        # early: clips from d^ - BACKOFF to the step, the one at the step at the final gain
+        for count in (EARLY_LIMIT, EARLY_LIMIT + 1):
+            first = -backoff
+            cases.append(sparse_case(
+                f"ra_early_b{backoff}_{count}", EVEN, start=start, offset=offset,
+                backoff=backoff, step_valid=1, step_offset=first + count,
+                clips=clip_run(first - 5, 5) + clip_run(first, count + 1)))
+        # overdrive: the same, before the overdrive boundary, the step later
+        for count in (OVERDRIVE_LIMIT, OVERDRIVE_LIMIT + 1):
+            first = -backoff
+            cases.append(sparse_case(
+                f"ra_overdrive_b{backoff}_{count}", EVEN, start=start + 7, offset=offset,
+                backoff=backoff, step_valid=1, step_offset=200, overdrive=first + count,
+                clips=clip_run(first - 5, 5) + clip_run(first, count + 1)))
+        start += 20000
+    # step after the span, clips in the tail map and past d^ + 1023
+    for count in (EARLY_LIMIT, EARLY_LIMIT + 1):
+        cases.append(sparse_case(
+            f"ra_tail_b8_{count}", EVEN, start=500043, backoff=8, step_valid=1,
+            step_offset=1100, clips=clip_run(-8, count - 24) + clip_run(1000, 31)))
+    # one pass, where the clip reads set the search length
+    for backoff in (8, 128):
+        cases.append(sparse_case(
+            f"ra_win32_b{backoff}_early_{EARLY_LIMIT + 1}", EVEN, start=510043, win=32,
+            backoff=backoff, step_valid=1, step_offset=EARLY_LIMIT + 1 - backoff,
+            clips=clip_run(-backoff, EARLY_LIMIT + 2)))
+    # the wide range across 2^32, BACKOFF 128
+    for count in (EARLY_LIMIT, EARLY_LIMIT + 1):
+        cases.append(sparse_case(
+            f"ra_wrap_b128_{count}", EVEN, start=WRAP + 50, offset=5, backoff=128,
+            step_valid=1, step_offset=-128 + count, clips=clip_run(-128, count + 1)))
+
+    # R-c: R_3 at 16 x R_0 keeps antenna 0, one more makes it dead
+    dead_edge = {0: (10, 10), 1: (30, 30), 2: (30, 30)}
+    cases += [
+        sparse_case("rc_reference_equal", {**dead_edge, 3: (40, 40)}, start=520045,
+                    clips=RATE_CLIPS),
+        sparse_case("rc_reference_above", {**dead_edge, 3: (40, 40, 1)}, start=520045,
+                    clips=RATE_CLIPS),
+        sparse_case("rc_reference_no_sat", {**dead_edge, 3: (40, 40, 1)}, start=520045),
+    ]
+
+    # R-d*: one antenna left
+    cases += [
+        sparse_case("rd_saturated_one_left", EVEN, start=530047, mask=0b1001,
+                    clips=RATE_CLIPS),
+        sparse_case("rd_saturated_two_left", EVEN, start=530047, mask=0b1011,
+                    clips=RATE_CLIPS),
+        sparse_case("rd_outside_one_left", EVEN, start=530047, mask=0b0001, job_mask=0b0011),
+        sparse_case("rd_outside_two_left", EVEN, start=530047, mask=0b0011, job_mask=0b1111),
+        sparse_case("rd_alone_in_job", EVEN, start=530047, mask=0b0100),
+        sparse_case("rd_dead_one_left", {0: (400, 400), 1: (40, 40), 2: (40, 40), 3: (40, 40)},
+                    start=530047),
+        sparse_case("rd_dead_one_left_outside", {0: (400, 400), 1: (40, 40), 2: (40, 40)},
+                    start=530047, mask=0b0111, job_mask=0b1111),
+    ]
+
+    # R-f: metric of the burst mask with antenna 3 saturated
+    cases += [
+        sparse_case("rf_metric_equal", METRIC_EQUAL, start=540049, clips=RATE_CLIPS),
+        sparse_case("rf_metric_short", METRIC_SHORT, start=540049, clips=RATE_CLIPS),
+        sparse_case("rf_metric_short_no_sat", METRIC_SHORT, start=540049),
+        sparse_case("rf_metric_short_offset", METRIC_SHORT, start=540049, offset=-20,
+                    clips=RATE_CLIPS, backoff=128),
+    ]
+    return cases
+
+
 def write_case(outdir, index, case, rng, handle):
     win = case["win"]
     if "hot" in case:
         case["step_valid"] = 1
         case["step_index"] = (case["start"] + case["hot"][-1][0] + case.get("step_shift", 0)) % WRAP
+    if "step_offset" in case:
+        case["step_index"] = (case["start"] + case["step_offset"]) % WRAP
     if "overdrive" in case:
         case.setdefault("overdrive_valid", 1)
         case["overdrive_index"] = (case["start"] + case["overdrive"]) % WRAP
@@ -573,19 +736,24 @@ def write_case(outdir, index, case, rng, handle):
     case.setdefault("cp_weight", CP_WEIGHT_DEFAULT)
     case.setdefault("cp_limit", CP_LIMIT_DEFAULT)
     case.setdefault("cp_clip", 0)
+    case.setdefault("backoff", BACKOFF_DEFAULT)
+    case.setdefault("job_mask", case["mask"])
     # Gamma of a clean cyclic prefix, turned by the true offset
     case.setdefault("gamma", gamma_at(int(round(case["eps"] * TURN))))
     true_start = case["start"] % WRAP
     case["centre"] = (true_start + case["offset"]) % WRAP
     first = (case["centre"] - win // 2) % WRAP
-    base = (first - MARGIN) % WRAP & ~1
-    length = (win + 1024 + 2 * MARGIN + 1) & ~1
+    lead = max(MARGIN, case["backoff"] + 8)
+    base = (first - lead) % WRAP & ~1
+    length = (win + 1024 + lead + MARGIN + 1) & ~1
     start_local = (true_start - base) % WRAP
 
     if case.get("full_scale"):
         re = rng.choice([-32768, 32767, -16, 16], (NUM_ANT, length)).astype(np.int64)
         im = rng.choice([-32768, 32767, -32752, 512], (NUM_ANT, length)).astype(np.int64)
         clip = rng.random((NUM_ANT, length)) < 0.3
+    elif "sparse" in case:
+        re, im, clip = sparse_samples(case, length, start_local)
     elif case.get("constant"):
         re = np.full((NUM_ANT, length), -32768, dtype=np.int64)
         im = np.full((NUM_ANT, length), -32768, dtype=np.int64)
@@ -635,7 +803,8 @@ def write_case(outdir, index, case, rng, handle):
         result["timing"], result["passed"], result["lost"], result["metric"], *result["power"],
         *result["clips"], result["dead"], result["sat"], result["fft_exp"],
         *case["gamma"], case["cp_clip"], case["listen_ant"], case["cp_weight"], case["cp_limit"],
-        result["eps_applied"], result["cp_used"],
+        result["eps_applied"], result["cp_used"], case["backoff"], case["job_mask"],
+        result["mask_cleared"],
     ]
     handle.write(" ".join(str(int(v)) for v in fields) + f" {result['eps']:.4f} "
                  + case["name"] + "\n")
@@ -658,9 +827,11 @@ def check_meaning(results, cases):
     assert not by_name["all_equal_contrast_5"]["passed"]
     assert by_name["contrast_at_ratio"]["passed"]
     assert not by_name["contrast_above_ratio"]["passed"]
+    # the saturated antenna sets the dead reference and leaves no antenna
     clipped = by_name["clip_in_training"]
-    assert clipped["sat"] == 0b1000 and clipped["dead"] == 0 and clipped["old_dead"] != 0
+    assert clipped["sat"] == 0b1000 and clipped["dead"] == 0b0111 and clipped["old_dead"] == 0
     assert clipped["passed"] and clipped["timing"] == starts["clip_in_training"]
+    assert clipped["burst_mask"] == 0 and not clipped["mask_cleared"]
     assert by_name["all_equal_tie_sat"]["fft_exp"] == -1
     # up to EARLY_LIMIT clips of the span before the final gain keep the antenna
     for name in ("step_inside_training", "steps_two_inside", "step_odd_first",
@@ -697,9 +868,9 @@ def check_meaning(results, cases):
     assert one["early"][:3] == [0, 0, 0] and one["early"][3] > EARLY_LIMIT
     assert one["rate_sat"] == 0 and one["sat"] == 0b1000
     assert one["passed"] and one["timing"] == starts["early_one_antenna"]
-    # limit edge: every span sample before the step clipped, EARLY_LIMIT + 1 of
-    # them saturate every antenna and EARLY_LIMIT do not, and clips up to d^
-    # count in neither test
+    # limit edge: every sample of d^ - BACKOFF .. d^ + 1023 before the step
+    # clipped, EARLY_LIMIT + 1 of them saturate every antenna and EARLY_LIMIT
+    # do not, and clips before d^ - BACKOFF count in neither test
     above = by_name["early_above_limit"]
     assert above["timing"] == starts["early_above_limit"]
     assert above["early"] == [EARLY_LIMIT + 1] * NUM_ANT and above["rate_sat"] == 0
@@ -707,8 +878,8 @@ def check_meaning(results, cases):
     at_limit = by_name["early_at_limit"]
     assert at_limit["timing"] == starts["early_at_limit"]
     assert at_limit["early"] == [EARLY_LIMIT] * NUM_ANT and at_limit["sat"] == 0
-    first_edge = by_name["step_at_span_first"]
-    assert first_edge["timing"] == starts["step_at_span_first"]
+    first_edge = by_name["step_at_range_first"]
+    assert first_edge["timing"] == starts["step_at_range_first"]
     assert first_edge["early"] == [0] * NUM_ANT and first_edge["sat"] == 0
     head = by_name["step_in_head"]
     assert head["timing"] == starts["step_in_head"]
@@ -724,11 +895,11 @@ def check_meaning(results, cases):
         "overdrive_above_limit": ([limit + 1] * NUM_ANT, 0xF),
         "overdrive_wrap_at_limit": ([limit] * NUM_ANT, 0),
         "overdrive_wrap_above_limit": ([limit + 1] * NUM_ANT, 0xF),
-        "overdrive_at_span_first": ([0] * NUM_ANT, 0),
+        "overdrive_at_range_first": ([0] * NUM_ANT, 0),
         "overdrive_in_head_before_span": ([0] * NUM_ANT, 0),
         "overdrive_wrap_before_span": ([0] * NUM_ANT, 0),
         "overdrive_valid_clear": ([0] * NUM_ANT, 0),
-        "overdrive_valid_set": ([49] * NUM_ANT, 0xF),
+        "overdrive_valid_set": ([49 + BACKOFF_DEFAULT + 1] * NUM_ANT, 0xF),
         "overdrive_then_mild": ([4] * NUM_ANT, 0),
         "overdrive_mild_first": ([limit + 1] * NUM_ANT, 0xF),
         "overdrive_mild_first_at_limit": ([limit] * NUM_ANT, 0),
@@ -749,7 +920,7 @@ def check_meaning(results, cases):
         if name in overdrive:
             assert (result["overdrive"], result["sat"]) == overdrive[name], name
     # the boundary disabled, on the same clips that saturate when it is set
-    assert by_name["overdrive_valid_clear"]["early"] == [49] * NUM_ANT
+    assert by_name["overdrive_valid_clear"]["early"] == [49 + BACKOFF_DEFAULT + 1] * NUM_ANT
     # the 20 forced clips after the boundary count in the early test only
     assert min(by_name["overdrive_then_mild"]["early"]) > limit
     # the span clips only on the six overdriven samples and the three forced
@@ -781,6 +952,50 @@ def check_meaning(results, cases):
     # half a step rounds up: (-8 x 1 + 8) >> 4 = 0
     rounding = by_name["cp_weight1_round"]
     assert rounding["eps_applied"] == rounding["eps_exact"]
+
+    check_mask_rule(by_name, starts)
+
+
+def check_mask_rule(by_name, starts):
+    """Each case of the antenna-mask rule lands on the side it was built for."""
+    for name, result in by_name.items():
+        if name.startswith(("ra_", "rc_", "rd_", "rf_")):
+            assert result["timing"] == starts[name] and result["passed"], name
+    # R-a: antenna 3 only, at and above each limit
+    for name, result in by_name.items():
+        if not name.startswith("ra_"):
+            continue
+        count = int(name.rsplit("_", 1)[1])
+        kind = "overdrive" if "_overdrive_" in name else "early"
+        limit = OVERDRIVE_LIMIT if kind == "overdrive" else EARLY_LIMIT
+        assert result[kind] == [0, 0, 0, count], name
+        assert result["rate_sat"] == 0 and result["sat"] == (0b1000 if count > limit else 0), name
+        assert result["dead"] == 0 and not result["mask_cleared"], name
+    # R-c: the saturated antenna's R sets the reference, and equality keeps an antenna
+    expect = {"rc_reference_equal": (0, 0b1000), "rc_reference_above": (0b0001, 0b1000),
+              "rc_reference_no_sat": (0b0001, 0)}
+    for name, (dead, sat) in expect.items():
+        assert (by_name[name]["dead"], by_name[name]["sat"]) == (dead, sat), name
+        assert not by_name[name]["mask_cleared"], name
+    assert by_name["rc_reference_above"]["old_dead"] == 0
+    # R-d*: one antenna left after a loss empties the mask
+    expect = {"rd_saturated_one_left": (0b0001, 1), "rd_saturated_two_left": (0b0011, 0),
+              "rd_outside_one_left": (0b0001, 1), "rd_outside_two_left": (0b0011, 0),
+              "rd_alone_in_job": (0b0100, 0), "rd_dead_one_left": (0b0001, 0),
+              "rd_dead_one_left_outside": (0b0001, 1)}
+    for name, (burst, cleared) in expect.items():
+        result = by_name[name]
+        assert (result["burst_mask"], result["mask_cleared"]) == (burst, cleared), name
+        assert result["single_cleared"] == cleared and not result["metric_cleared"], name
+    # R-f: equality passes, one short empties the mask, and only with a saturated antenna
+    expect = {"rf_metric_equal": (0, 0), "rf_metric_short": (-1, 1),
+              "rf_metric_short_no_sat": (None, 0), "rf_metric_short_offset": (-1, 1)}
+    for name, (margin, cleared) in expect.items():
+        result = by_name[name]
+        if margin is not None:
+            assert result["kept_margin"] == margin and result["burst_mask"] == 0b0111, name
+        assert result["mask_cleared"] == result["metric_cleared"] == cleared, name
+        assert not result["single_cleared"], name
 
 
 def main():
@@ -834,7 +1049,8 @@ def main():
                   f"contrast {case['contrast']:2d} ratio {result['contrast_ratio']:.3g} "
                   f"d {result['cp_diff']:6d} used {result['cp_used']} "
                   f"applied {result['eps_applied']:6d} clips {result['clips']} "
-                  f"early {result['early']} overdrive {result['overdrive']}")
+                  f"early {result['early']} overdrive {result['overdrive']} "
+                  f"cleared {result['mask_cleared']}")
     check_meaning(results, cases)
 
 

@@ -248,6 +248,9 @@ module tb_fine;
     int    cp_limit;
     int    exp_applied;
     int    exp_cp_used;
+    int    backoff;
+    int    job_mask;
+    int    exp_cleared;
     int    cp_cases;
     real   exp_eps;
     string name;
@@ -329,7 +332,7 @@ module tb_fine;
       end
       if ($fscanf(
               cases_fd,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %s",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %f %s",
               exp_power[0],
               exp_power[1],
               exp_power[2],
@@ -349,9 +352,12 @@ module tb_fine;
               cp_limit,
               exp_applied,
               exp_cp_used,
+              backoff,
+              job_mask,
+              exp_cleared,
               exp_eps,
               name
-          ) != 21) begin
+          ) != 24) begin
         check(1'b0, "short case line");
         break;
       end
@@ -417,6 +423,8 @@ module tb_fine;
       req.listen_ant      <= 2'(listen_ant);
       req.cp_weight       <= 5'(cp_weight);
       req.cp_limit        <= 8'(cp_limit);
+      req.backoff         <= 8'(backoff);
+      req.job_ant_mask    <= 4'(job_mask);
       @(posedge clk);
       while (!req_ready) @(posedge clk);
       start_cycle = cycle;
@@ -470,6 +478,8 @@ module tb_fine;
             "%s: dead %b, expected %b", name, rsp.dead_mask, 4'(exp_dead)));
       check(rsp.sat_mask == 4'(exp_sat), $sformatf(
             "%s: saturated %b, expected %b", name, rsp.sat_mask, 4'(exp_sat)));
+      check(rsp.mask_cleared === exp_cleared[0], $sformatf(
+            "%s: mask cleared %b, expected %0d", name, rsp.mask_cleared, exp_cleared));
       // fft_exp is free when no antenna is left in the burst mask
       if (exp_fft_exp >= 0) begin
         check(rsp.fft_exp == 4'(exp_fft_exp), $sformatf(
