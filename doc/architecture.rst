@@ -467,11 +467,13 @@ and the test is ``clip_count > SAT_LIMIT`` when the whole span is at that
 gain. An antenna that clips only while the burst is present is caught. The
 floor of 128 keeps a few clips just after a late step from excluding an
 antenna on their own. An antenna is also saturated when more than 96
-samples of ``d^ + 1 .. d^ + 1023`` taken before the final gain clipped
-(``early_count > 96``). A step after ``d^ + 1023`` leaves no sample at the
-final gain, and the whole span then counts as early. An antenna is
-saturated as well when more than 8 samples of the span taken before the
-overdrive boundary clipped (``overdrive_count > 8``). The boundary is the
+samples of ``d^ - BACKOFF .. d^ + 1023`` taken before the final gain
+clipped (``early_count > 96``), with ``BACKOFF`` of the request. These are
+the samples that the FFT window of the training symbol takes in. A step
+after ``d^ + 1023`` leaves no sample at the final gain, and the whole range
+then counts as early. An antenna is saturated as well when more than 8
+samples of that range taken before the overdrive boundary clipped
+(``overdrive_count > 8``). The boundary is the
 newest step of the burst's gain log whose preceding period lay more than ``H`` dB above the final
 gain, with ``H`` set by ``TARGET`` (interface specification, section 3.6).
 The sequencer derives it from the latched log and the shadow ``TARGET``
@@ -481,16 +483,22 @@ overdrive_index) mod 2^32 >= 2^31``. A burst far above the listening level
 clips on nearly every sample before its attack step. Those samples were
 taken more than ``H`` dB above the final gain, so the boundary lies at or
 after that step, and a burst whose attack step falls more than about 8
-samples into the span loses every antenna that clipped, and is a false
-alarm when that is every antenna. The
+samples before ``d^ - BACKOFF`` loses every antenna that clipped, and is a
+false alarm when that is every antenna. The
 integer offset of such a training symbol is often wrong (section 9.5.5).
 
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
-of the antennas that are not saturated. ``fft_exp`` follows from ``b``, the
-index of the most significant one of the largest ``R_a`` of the burst mask
-(the search mask less the dead and saturated antennas). It is 0 for ``b <=
-22`` and ``min(10, (b - 21) >> 1)`` otherwise, and 0 when the burst mask is
-empty.
+of the search mask, saturated antennas included. ``fft_exp`` follows from
+``b``, the index of the most significant one of the largest ``R_a`` of the
+burst mask (the search mask less the dead and saturated antennas). It is 0
+for ``b <= 22`` and ``min(10, (b - 21) >> 1)`` otherwise, and 0 when no
+antenna of the search mask is left unsaturated. ``mask_cleared`` is set
+when the burst mask is not empty but must be emptied, which the sequencer
+then does. That is the case when the burst mask holds exactly one antenna
+while an antenna of the search mask is saturated or an antenna of the
+job's ``ANT_MASK`` (``job_ant_mask`` of the request) is not in the search
+mask, and when an antenna of the search mask is saturated and ``4 x
+sum_b |P1_a(d^)|^2 < 3 x sum_b R_a(d^)^2`` over the burst mask.
 
 ``lost`` is set when any capture response of the search came back flagged
 lost, and ``pass`` is then clear whatever the metric. The sequencer handles
@@ -1778,16 +1786,18 @@ all in ``rtl/acq``.
    * - ``pcn_fine_lanes``
      - Forward and backward windows, 32 MAC lanes, sliding energy
    * - ``pcn_fine_argmax``
-     - Squares, numerator and denominator, arg max by cross-multiplication
+     - Squares, numerator and denominator, arg max by cross-multiplication,
+       squares of the winner
    * - ``pcn_fine_contrast``
      - Window sums of numerator and denominator, contrast test
    * - ``pcn_fine_clip``
-     - Clip counts of every candidate span
+     - Clip counts of every candidate span and wide range
    * - ``pcn_fine_angle``
      - Sum of conj(P1_a) P2_a, normalization, CORDIC angle of the sum and
        of the listen detector's Gamma
    * - ``pcn_fine_result``
-     - Metric peak division, power, saturated and dead masks, ``fft_exp``
+     - Metric peak division, power, saturated and dead masks, ``fft_exp``,
+       one-antenna and burst-mask metric tests
    * - ``pcn_fine_mult``
      - Wide multiplier split into registered partial products
 
@@ -1800,8 +1810,10 @@ three kinds of sequence. The forward sequence of a pass holds samples
 ``base + 798 .. base + 385`` in falling order, where ``base`` is the first
 candidate of the pass. After the winner d is known the same two sequences
 carry ``d + 769 .. d + 895`` and ``d + 1023 .. d + 897`` for P2. The clip
-sequence holds ``d0 + 1 .. d0 + SEARCH_WIN + 1022`` once, where d0 is the
-first candidate.
+sequence holds ``d0 - BACKOFF .. d0 + SEARCH_WIN + 1022`` once, where d0 is
+the first candidate and ``BACKOFF`` comes with the request. It starts on
+the pair that holds ``d0 - BACKOFF``, and the clip counts sort its samples
+by index, so the other sample of that pair counts nowhere.
 
 Port 0 reads the forward sequence and port 1 the backward one. Ports 2 and
 3 help them while their queue has at least three free entries, which covers
@@ -1850,7 +1862,12 @@ gives the same winner as a scan in candidate order. A candidate with
 ``den = 0`` (every masked sample zero) is taken as 0 / 1 in the comparison
 and in the metric peak, and as 0 / 0 in the sums of the contrast test.
 After the fold the two cross multipliers are idle, and the contrast test
-(section 9.5.7) passes its operands through them once.
+(section 9.5.7) passes its operands through them once. In the cycle the
+fold ends, the winner's P1 and R are loaded back into the input registers
+and pass the squarers once more. The input registers then hold, so the
+per-antenna ``|P1_a|^2`` and ``R_a^2`` of the winner stay at the squarers'
+outputs until the next search, and the result module reads them there
+(section 9.5.5). No best keeps them.
 
 9.5.5 Results
 ~~~~~~~~~~~~~
@@ -1888,54 +1905,71 @@ The response fields are formed as listed below.
        outside the mask
    * - ``sat_mask``
      - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)``, ``early_count >
-       96``, or more than 8 clipped span samples before the overdrive
-       boundary, antennas of the mask only, with ``n`` the span samples at
-       the final gain and ``early_count`` the clipped span samples before
-       it (section 5.5)
+       96`` or ``overdrive_count > 8``, antennas of the mask only, with
+       ``n`` the span samples at the final gain, ``early_count`` the
+       clipped samples of ``d - BACKOFF .. d + 1023`` before the final gain
+       and ``overdrive_count`` those before the overdrive boundary (section
+       5.5)
    * - ``lost``
      - Any response of the search flagged lost by the capture buffer
    * - ``dead_mask``
      - ``R_a x 2^DEAD_SHIFT < R_ref``, antennas of the mask only, where
-       ``R_ref`` is the largest ``R`` of the mask antennas that are not
-       saturated (0 if there are none)
+       ``R_ref`` is the largest ``R`` of the mask antennas, saturated ones
+       included
    * - ``fft_exp``
-     - From the top bit b of ``R_ref``, 0 for ``b <= 22`` or ``R_ref = 0``,
+     - From the top bit b of ``R_top``, the largest ``R`` of the mask
+       antennas that are not saturated, 0 for ``b <= 22`` or ``R_top = 0``,
        else ``min(10, (b - 21) >> 1)``
+   * - ``mask_cleared``
+     - The burst mask (the mask less the dead and saturated antennas) is
+       not empty and the one-antenna test or the burst-mask metric test
+       below holds. The sequencer then takes an empty burst mask
 
-Clip counts come from three base counts over the span of the first
-candidate and two 64-bit maps per antenna. The maps hold the clipped
-samples of the first ``SEARCH_WIN - 1`` samples of that span (head) and of
-the ``SEARCH_WIN - 1`` samples after it (tail), at every gain. One base
-count takes the clips at the final gain, one those before it and one those
-before the overdrive boundary. The count of candidate k is the base count
-less the heads below k plus the tails below k, so it covers ``d0 + k + 1 .. d0 + k + 1023``. The count is
-read at the winner's index, which makes the span ``d^ + 1 .. d^ + 1023``,
-the training symbol of the winner less its first sample. Clips before the
-burst or in its cyclic prefix do not count. Whether a sample is at the
-final gain is decided from ``t - step_index`` in the register stage after
-the response, where sample ``t + 1`` of a pair is at the final gain also
-when ``t - step_index`` is -1, and only the base counts use it. A sample
-is placed before the overdrive boundary in the same stage by the same rule,
-with ``overdrive_index`` in place of ``step_index``.
+Clip counts come from three base counts over the ranges of the first
+candidate and three 64-bit maps per antenna. The final base counts the
+clips at the final gain among ``d0 + 1 .. d0 + 1023``, the span of the
+first candidate. The early base counts the clips before the final gain and
+the overdrive base those before the overdrive boundary, both among ``d0 -
+BACKOFF .. d0 + 1023``, the wide range of the first candidate. The head
+map holds the clipped samples of the first ``SEARCH_WIN - 1`` samples of
+the span, the wide head map those of the wide range, and the tail map
+those of the ``SEARCH_WIN - 1`` samples after both, at every gain. The
+count of candidate k is its base count less the bits of its head map below
+k plus the tail bits below k, so the final count covers
+``d0 + k + 1 .. d0 + k + 1023`` and the other two cover
+``d0 + k - BACKOFF .. d0 + k + 1023``.
+The counts are read at the winner's index, which makes the span ``d^ + 1
+.. d^ + 1023``, the training symbol of the winner less its first sample,
+and the wide range ``d^ - BACKOFF .. d^ + 1023``, the samples that the FFT
+window of the training symbol takes in. Whether a sample is at the final
+gain is decided from ``t - step_index`` in the register stage after the
+response, where sample ``t + 1`` of a pair is at the final gain also when
+``t - step_index`` is -1, and only the base counts use it. A sample is
+placed before the overdrive boundary in the same stage by the same rule,
+with ``overdrive_index`` in place of ``step_index``. The early and
+overdrive bases are 11 bits wide, because the wide range holds up to 1,152
+samples.
 
 Because the samples before the final gain lie below ``step_index``, they
-fill the low end of each map. The boundaries ``step_index - d0 - 1`` for
-the head and that less 1,023 for the tail, limited to 0..64 and 0 when
-negative or not valid, are registered after the request. The overdrive
-boundary splits the maps in the same way at ``overdrive_index - d0 - 1``
-and that less 1,023, and one function forms all four limits. The popcounts
-run twice on the same logic. The query cycle counts the map bits below k,
-and the next cycle those below the smaller of k and the map's boundary,
-which are the early bits. A second set of popcounts counts, in that next
-cycle, the bits below the smaller of k and the map's overdrive boundary.
-The count at the final gain is the final base less the head's bits at the
-final gain plus the tail's, ``early_count`` is the early base less the
-head's early bits plus the tail's, and ``overdrive_count`` is formed from
-its own base and popcounts in the same way. All three are formed in the
-third cycle. The early test (``early_count > 96``) and the overdrive test
-(``overdrive_count > 8``) leave one flag each per antenna, and their OR is
-the early flag that the result module receives. This cycle falls while the
-P2 sums run, so the search is not longer.
+fill the low end of each map. The early boundary is registered after the
+request as ``step_index - d0 - 1`` for the head map, that less 1,023 for
+the tail map and ``step_index - d0 + BACKOFF`` for the wide head map, each
+limited to 0..64 and 0 when negative or not valid. The overdrive boundary
+splits the wide head and the tail map in the same way, from
+``overdrive_index``, and one function forms all five limits. The
+popcounts of the head and tail maps run twice on the same logic. The query
+cycle counts their bits below k, and the next cycle those below the
+smaller of k and the map's early boundary. In that same cycle three more
+sets of popcounts count the wide head bits below the smaller of k and its
+early boundary, and the wide head and tail bits below the smaller of k and
+their overdrive boundaries. The count at the final gain is the final base
+less the head's bits at the final gain plus the tail's, ``early_count`` is
+the early base less the wide head's early bits plus the tail's, and
+``overdrive_count`` is formed from its own base and popcounts in the same
+way. All three are formed in the third cycle. The early test
+(``early_count > 96``) and the overdrive test (``overdrive_count > 8``)
+leave one flag each per antenna, and their OR is the early flag that the
+result module receives.
 
 ``n`` is formed in the same module as ``d0 + 1024 - step_index`` plus the
 winner's index k, limited to 128..1023 (1,023 with ``step_valid`` clear,
@@ -1948,7 +1982,8 @@ early flag. The unit test checks the counts, through ``clip_count`` and
 ``sat_mask``, against a reference that sums the clip flags over exactly
 these samples.
 
-The limits of 96 and 8 have no register field. The early limit lies above
+The limits of 96 and 8 have no register field, and they apply to the wide
+range. The early limit lies above
 the largest early count of an antenna among the bursts that the level and
 clip cases of the verification specification decode right, 91 in
 ``case-level_step4_80``, and below the 557 to 715 of the bursts that
@@ -2178,18 +2213,42 @@ and the third test changed no mask of them. The tests are those of the
 float model's fine search. The design was not run on these bursts.
 
 The masks are formed in three register stages once the clip counts are
-known. ``R_ref`` is also the largest ``R`` of the burst mask, because the
-antenna that sets it is never dead, so ``fft_exp`` follows the burst mask
-without a second maximum.
+known: the saturated mask, then ``R_ref`` and ``R_top``, then the dead
+mask, the powers and ``fft_exp``. ``R_top`` is the largest ``R`` of the
+burst mask whenever that mask is not empty, because an antenna that is
+not saturated and holds the largest ``R`` of those is dead only when every
+one of them is.
+
+Two tests then decide ``mask_cleared``, both only after an antenna of the
+job is lost to the burst. A loss is a saturated antenna, or an antenna of
+the job's ``ANT_MASK`` (``job_ant_mask`` of the request) that is not in
+the search mask. The one-antenna test holds when the burst mask holds
+exactly one antenna and a loss occurred. The metric test holds when an
+antenna of the search mask is saturated and
+
+.. code-block:: text
+
+   4 x sum_b |P1_a(d^)|^2  <  3 x sum_b R_a(d^)^2
+
+with both sums over the burst mask, so equality passes. The saturated
+antennas then set ``d^``, and the correlations of the others at that
+timing need not hold their own channel's peak. The test takes the
+per-antenna squares that the arg max holds after its replay (section
+9.5.4). The first stage, once the dead mask and those squares are there,
+adds the squares over the burst mask and forms the one-antenna test, the
+second forms ``4 x sum`` by a shift and ``3 x sum`` by a shift and an add,
+and the third compares. ``eps_frac`` and ``cp_used`` are formed over the
+burst mask before these tests, and the response keeps the saturated and
+dead masks as formed. The sequencer ANDs the inverted flag into its burst
+mask, so a cleared mask raises ``ALL_EXCLUDED`` and ``ERROR`` and counts
+in ``CNT_FALSE_ALARM`` exactly as an empty one does.
 
 P1, R and P2, and with them the winner, the metric and the contrast test,
 are formed from every sample of their spans as the conditioning delivers
 it, the clipped samples before the step included, scaled by ``G(step_db)``
 (section 9.3). An antenna that clipped there beyond the limits of section
-5.5 is saturated, so it sets no reference of the dead test and stays out
-of the fractional offset. An antenna whose channel is much weaker than the
-others can stay below the clip level before the step, and the burst is
-then received on that antenna alone.
+5.5 is saturated, so it stays out of the burst mask and the fractional
+offset, while its ``R`` still sets the reference of the dead test.
 
 9.5.6 Word widths
 ~~~~~~~~~~~~~~~~~
@@ -2226,6 +2285,12 @@ and cannot overflow.
    * - ``den``
      - 82 unsigned
      - 4 x 2^79.2 < 2^81.2
+   * - Burst-mask sums, ``4 x sum`` and ``3 x sum``
+     - 85 unsigned
+     - 4 x 2^82.2 < 2^84.2
+   * - Early and overdrive base counts
+     - 11 unsigned
+     - 1,152 samples of the wide range
    * - Cross products
      - 168 unsigned
      - 84 x 84 bits
@@ -2322,18 +2387,23 @@ count from the accepted request.
      - 3,253
      - 70
    * - P2 reads and sums (128 pairs on four ports), and meanwhile the
-       antenna masks (done at 3,259) and the contrast test (done at 3,266)
+       antenna masks (done at 3,263) and the contrast test (done at 3,266)
      - 3,522
      - 269
    * - Products, normalization, CORDIC, response
      - 3,559
      - 37
 
-The worst figure over every test case of ``make unit-fine`` on the
-release RTL is 3,560 cycles, against the limit of 3,650, and at the
-default latency the test fails above 3,561. With ``SEARCH_WIN <= 32`` one
-pass is left out and the search takes 2,507 to 2,577 cycles. The response
-latency adds to the first window load and to P2 only. Runs of the unit
+The worst figure over every test case of ``make unit-fine`` is 3,561
+cycles, against the limit of 3,650, and at the default latency the test
+fails above 3,561. ``BACKOFF`` does not lengthen such a search, because the
+clip sequence is read before the passes end at any ``BACKOFF`` up to 128
+(3,554 to 3,560 cycles at 0, 8 and 128). With ``SEARCH_WIN <= 32`` one pass
+is left out, and the clip sequence, read by ports 2 and 3 at one pair per
+port slot, then ends after P2. Such a search takes 2,530 to 2,597 cycles
+at ``BACKOFF = 8`` and 2,828 cycles in the case at ``BACKOFF = 128``, so
+every ``BACKOFF`` sample adds about two cycles. The response latency adds
+to the first window load and to P2 only. Runs of the unit
 test at a latency of 1 and 27, made outside the make targets on the RTL
 before release 1.0, gave 3,551 and 3,612 cycles.
 
@@ -2341,8 +2411,8 @@ The cyclic-prefix refinement of section 9.5.11 adds no cycle. The angle of
 Gamma passes the CORDIC in cycles 2 to 25 of the search, and the
 difference and the weighted sum fill the two cycles between the CORDIC
 output and the response register that the search had before. In ``make
-unit-fine`` on the release RTL the searches with ``SEARCH_WIN = 64`` take
-3,554 to 3,560 cycles.
+unit-fine`` the searches with ``SEARCH_WIN = 64`` take 3,554 to 3,561
+cycles.
 
 9.5.9 Abort and idle
 ~~~~~~~~~~~~~~~~~~~~
