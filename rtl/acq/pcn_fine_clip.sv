@@ -39,7 +39,7 @@ module pcn_fine_clip #(
   localparam int Span = FftSize - 1;
   localparam int MapWidth = SearchCandidates;
   localparam int RateSpanMin = 128;
-  localparam int EarlyLimit = 96;
+  localparam int EarlyLimit = 48;
   localparam int OverdriveLimit = 8;
   localparam int RangeWidth = 11;
   localparam int CountWidth = 11;

@@ -22,7 +22,7 @@ WRAP = 1 << 32
 RAW_MAX = 2047
 RAW_MIN = -2048
 MARGIN = 24
-EARLY_LIMIT = 96
+EARLY_LIMIT = 48
 OVERDRIVE_LIMIT = 8
 TONE_FREQ = 0.0917
 # Reduced widths of the contrast comparison (architecture specification, 9.5.7)
@@ -417,26 +417,26 @@ def build_cases(rng):
         dict(name="clip_in_training", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
              start=170015, offset=2),
         dict(name="step_inside_training", gains=flat, eps=0.3, snr=30, win=64, start=180016,
-             offset=1, hot=[(200, 18.0)], step_db=-18),
+             offset=1, hot=[(100, 18.0)], step_db=-18),
         dict(name="steps_two_inside", gains=flat, eps=-0.6, snr=30, win=64, start=190017,
              offset=-3, hot=[(90, 10.0), (231, 8.0)], step_db=-8),
         dict(name="steps_two_strong", gains=flat, eps=-0.6, snr=30, win=64, start=190017,
              offset=-3, hot=[(120, 12.0), (301, 8.0)], step_db=-8),
         dict(name="step_odd_first", gains=flat, eps=0.3, snr=30, win=64, start=180016,
-             offset=1, hot=[(200, 18.0)], step_db=-18, step_shift=-3,
+             offset=1, hot=[(100, 18.0)], step_db=-18, step_shift=-3,
              data_of="step_inside_training"),
         dict(name="step_before_window", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
              start=170015, offset=2, hot=[(-300, 6.0)], step_db=-6),
         dict(name="step_after_training", gains=flat, eps=0.3, snr=30, win=64, start=200018,
              offset=0, hot=[(1030, 12.0)], step_db=-12),
         dict(name="step_final_clip", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
-             start=210019, offset=-1, hot=[(150, 18.0)], step_db=-18),
+             start=210019, offset=-1, hot=[(75, 18.0)], step_db=-18),
         dict(name="step_late_clip", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
              start=230021, offset=1, hot=[(994, 6.0)], step_db=-6),
         dict(name="step_after_clip", gains=[1, 0.9j, -1.1, 8.0], eps=0.4, snr=30, win=64,
              start=240022, offset=0, hot=[(1030, 12.0)], step_db=-12),
         dict(name="step_wrap_2e32", gains=flat, eps=-0.45, snr=30, win=64, start=WRAP - 120,
-             offset=0, hot=[(180, 18.0)], step_db=-18),
+             offset=0, hot=[(90, 18.0)], step_db=-18),
         dict(name="early_one_antenna", gains=[1, 0.9j, -1.1, 3.0], eps=0.4, snr=30, win=64,
              start=250023, offset=0, hot=[(300, 8.0)], step_db=-8),
         dict(name="early_above_limit", gains=flat, eps=0.3, snr=30, win=64, start=260024,
@@ -544,11 +544,11 @@ def overdrive_cases():
         dict(common, name="overdrive_wrap_before_span", start=WRAP + 10,
              hot=[(-40, 60.0), (150, 6.0)], step_db=-6, overdrive=-40,
              clip_at=forced(20, 31, 0b0001)),
-        # boundary disabled, then enabled, on the same 49 clips
-        dict(common, name="overdrive_valid_clear", start=300028, hot=[(50, 60.0), (200, 6.0)],
-             step_db=-6, overdrive=50, overdrive_valid=0),
-        dict(common, name="overdrive_valid_set", start=300028, hot=[(50, 60.0), (200, 6.0)],
-             step_db=-6, overdrive=50, data_of="overdrive_valid_clear"),
+        # boundary disabled, then enabled, on the same 29 clips
+        dict(common, name="overdrive_valid_clear", start=300028, hot=[(30, 60.0), (200, 6.0)],
+             step_db=-6, overdrive=30, overdrive_valid=0),
+        dict(common, name="overdrive_valid_set", start=300028, hot=[(30, 60.0), (200, 6.0)],
+             step_db=-6, overdrive=30, data_of="overdrive_valid_clear"),
         # clips between the boundary and the final step count in the early test only
         dict(common, name="overdrive_then_mild", start=310029, hot=[(-4, 60.0), (300, 12.0)],
              step_db=-12, overdrive=-4, clip_at=forced(100, 119, 0b1111)),
@@ -845,9 +845,10 @@ def check_meaning(results, cases):
     # the same samples with the step one earlier, on the second sample of a pair
     assert sum(by_name["step_odd_first"]["clips"]) > sum(by_name["step_inside_training"]["clips"])
     # only the last step is compensated, and a long segment before an earlier
-    # step, too strong and clipped, pulls the metric below the threshold
+    # step, too strong and clipped, pulls the metric below the threshold. Its
+    # clips before the final gain also pass the early limit.
     strong = by_name["steps_two_strong"]
-    assert strong["sat"] == 0 and not strong["metric_passed"]
+    assert strong["sat"] == 0xF and not strong["metric_passed"]
     before = by_name["step_before_window"]
     assert before["sat"] == 0b1000 and before["early"] == [0] * NUM_ANT
     after = by_name["step_after_training"]
@@ -899,7 +900,7 @@ def check_meaning(results, cases):
         "overdrive_in_head_before_span": ([0] * NUM_ANT, 0),
         "overdrive_wrap_before_span": ([0] * NUM_ANT, 0),
         "overdrive_valid_clear": ([0] * NUM_ANT, 0),
-        "overdrive_valid_set": ([49 + BACKOFF_DEFAULT + 1] * NUM_ANT, 0xF),
+        "overdrive_valid_set": ([29 + BACKOFF_DEFAULT + 1] * NUM_ANT, 0xF),
         "overdrive_then_mild": ([4] * NUM_ANT, 0),
         "overdrive_mild_first": ([limit + 1] * NUM_ANT, 0xF),
         "overdrive_mild_first_at_limit": ([limit] * NUM_ANT, 0),
@@ -920,7 +921,7 @@ def check_meaning(results, cases):
         if name in overdrive:
             assert (result["overdrive"], result["sat"]) == overdrive[name], name
     # the boundary disabled, on the same clips that saturate when it is set
-    assert by_name["overdrive_valid_clear"]["early"] == [49 + BACKOFF_DEFAULT + 1] * NUM_ANT
+    assert by_name["overdrive_valid_clear"]["early"] == [29 + BACKOFF_DEFAULT + 1] * NUM_ANT
     # the 20 forced clips after the boundary count in the early test only
     assert min(by_name["overdrive_then_mild"]["early"]) > limit
     # the span clips only on the six overdriven samples and the three forced
