@@ -466,9 +466,9 @@ so ``SAT_LIMIT`` is a number of clips per 1,023 samples at the final gain,
 and the test is ``clip_count > SAT_LIMIT`` when the whole span is at that
 gain. An antenna that clips only while the burst is present is caught. The
 floor of 128 keeps a few clips just after a late step from excluding an
-antenna on their own. An antenna is also saturated when more than 96
+antenna on their own. An antenna is also saturated when more than 48
 samples of ``d^ - BACKOFF .. d^ + 1023`` taken before the final gain
-clipped (``early_count > 96``), with ``BACKOFF`` of the request. These are
+clipped (``early_count > 48``), with ``BACKOFF`` of the request. These are
 the samples that the FFT window of the training symbol takes in. A step
 after ``d^ + 1023`` leaves no sample at the final gain, and the whole range
 then counts as early. An antenna is saturated as well when more than 8
@@ -1551,9 +1551,9 @@ A sample that clipped before a step is scaled like any other of its
 period, so its components end near ``2048 x 16 x G(s) / 2^14`` with the
 phase bent by clipping each component on its own, and its clip flag is
 passed on unchanged. The fine engine uses these samples in its sums, and
-an antenna with more than 8 such clips among ``d^ + 1 .. d^ + 1023``
-before the overdrive boundary, or more than 96 before the final gain, is
-saturated (section 5.5). Clipped samples before ``d^ + 1`` count in no
+an antenna with more than 8 such clips among ``d^ - BACKOFF .. d^ + 1023``
+before the overdrive boundary, or more than 48 before the final gain, is
+saturated (section 5.5). Clipped samples before ``d^ - BACKOFF`` count in no
 test, and the symbol reader passes those of its window to the FFT of the
 training symbol, from which the least-squares estimate is formed. Every
 step inside the burst's span is in the log (section 9.17.4), so a sample
@@ -1905,7 +1905,7 @@ The response fields are formed as listed below.
        outside the mask
    * - ``sat_mask``
      - ``clip_count x 1023 > SAT_LIMIT x max(n, 128)``, ``early_count >
-       96`` or ``overdrive_count > 8``, antennas of the mask only, with
+       48`` or ``overdrive_count > 8``, antennas of the mask only, with
        ``n`` the span samples at the final gain, ``early_count`` the
        clipped samples of ``d - BACKOFF .. d + 1023`` before the final gain
        and ``overdrive_count`` those before the overdrive boundary (section
@@ -1967,7 +1967,7 @@ less the head's bits at the final gain plus the tail's, ``early_count`` is
 the early base less the wide head's early bits plus the tail's, and
 ``overdrive_count`` is formed from its own base and popcounts in the same
 way. All three are formed in the third cycle. The early test
-(``early_count > 96``) and the overdrive test (``overdrive_count > 8``)
+(``early_count > 48``) and the overdrive test (``overdrive_count > 8``)
 leave one flag each per antenna, and their OR is the early flag that the
 result module receives.
 
@@ -1982,13 +1982,11 @@ early flag. The unit test checks the counts, through ``clip_count`` and
 ``sat_mask``, against a reference that sums the clip flags over exactly
 these samples.
 
-The limits of 96 and 8 have no register field, and they apply to the wide
-range. The early limit lies above
-the largest early count of an antenna among the bursts that the level and
-clip cases of the verification specification decode right, 91 in
-``case-level_step4_80``, and below the 557 to 715 of the bursts that
-``case-clip_training_after_alarm`` sends behind a false alarm. The limit of
-8 counts the clips before the overdrive boundary, because a few clipped
+The limits of 48 and 8 have no register field, and they apply to the wide
+range. The early limit of 48 is the highest of those tried in the float
+model (``make clip-scan``) that left no burst received with another integer
+offset among strong multipath bursts whose antennas all stayed below the
+other limits. The limit of 8 counts the clips before the overdrive boundary, because a few clipped
 samples taken more than ``H`` dB above the final gain already bend the
 training symbol (interface specification, section 3.6).
 

@@ -722,7 +722,7 @@ among them is still excluded, while the floor of 128 keeps two or fewer
 clips (at ``SAT_LIMIT = 16``) from excluding it. A step after ``d^ + 1023``
 leaves no sample, and the rate test then never holds.
 
-The second test holds when more than 96 samples among ``d^ - BACKOFF ..
+The second test holds when more than 48 samples among ``d^ - BACKOFF ..
 d^ + 1023`` that were taken before the first sample at the final gain
 clipped, with ``BACKOFF`` the field of ``RX_TUNE`` in the shadow copy of the
 job. The samples ``d^ - BACKOFF .. d^`` are those that the FFT window of the
@@ -1925,8 +1925,8 @@ magnitude of its clipping, and its clip flag is passed on unchanged. A
 burst far above the listening level clips on every antenna until the attack
 step. The clipped samples before the step enter the listen detector and
 the fine sums (P1, P2 and R) as they are. An antenna is saturated when more
-than 8 samples of the span ``d^ + 1 .. d^ + 1023`` clipped before the
-overdrive boundary, or more than 96 before the final gain (section 3.6),
+than 8 samples of ``d^ - BACKOFF .. d^ + 1023`` clipped before the
+overdrive boundary, or more than 48 before the final gain (section 3.6),
 because the integer offset found from such a training symbol can be wrong.
 The samples before the attack step of such a burst were taken more than
 ``H`` dB above the final gain, so the boundary lies at or after that step.
