@@ -3,6 +3,7 @@
 # =============================================================================
 
 import math
+from fractions import Fraction
 
 import numpy as np
 
@@ -136,6 +137,25 @@ SAT_SPAN_MIN = 128
 EARLY_CLIP_LIMIT = 96
 OVERDRIVE_CLIP_LIMIT = 8
 TARGET_RESET = 144
+BACKOFF_RESET = 8
+
+# Metric of the winner over the burst mask, at least KEPT_METRIC_NUM / KEPT_METRIC_DEN
+# whenever an antenna is saturated
+KEPT_METRIC_NUM = 3
+KEPT_METRIC_DEN = 4
+
+# Saturation and dead tests. window "period" counts the clips of d^ - BACKOFF .. d^ in
+# the early and overdrive tests by their gain period, "early" counts each as early.
+# dead_all takes the dead reference over every search-mask antenna. single
+# "saturated" rejects a burst left with one antenna while another is saturated,
+# "excluded" also while one of ANT_MASK is out of the search mask. ifo_dead hands
+# the integer-offset search the search mask less the dead antennas. kept_limit is
+# the least metric over the burst mask when an antenna is saturated.
+PREVIOUS_RULE = {"window": None, "early_limit": EARLY_CLIP_LIMIT, "dead_all": False,
+                 "single": None, "ifo_dead": False, "kept_limit": None}
+SATURATION_RULE = {"window": "period", "early_limit": EARLY_CLIP_LIMIT, "dead_all": True,
+                   "single": "excluded", "ifo_dead": False,
+                   "kept_limit": Fraction(KEPT_METRIC_NUM, KEPT_METRIC_DEN)}
 
 
 def block_power(energy):
@@ -222,11 +242,16 @@ def at_final_gain(index, step_valid, step_index):
 
 def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x4000,
                 dead_shift=4, sat_limit=16, contrast=8, step_valid=False, step_index=0,
-                overdrive_valid=False, overdrive_index=0):
+                overdrive_valid=False, overdrive_index=0, backoff=BACKOFF_RESET, ant_mask=None,
+                rule=None):
     """y_re, y_im, clip: [ant, n] arrays starting at sample index base. mask is the
-    search mask. Clips from the recorded gain step on count against the rate of
-    SAT_LIMIT, those before it against EARLY_CLIP_LIMIT, and those before the
-    overdrive boundary against OVERDRIVE_CLIP_LIMIT."""
+    search mask, ant_mask ANT_MASK (the search mask when not given). Clips of the span
+    from the recorded gain step on count against the rate of SAT_LIMIT. Those of the
+    counted range before the step count against the early limit, and those before the
+    overdrive boundary against OVERDRIVE_CLIP_LIMIT. rule is SATURATION_RULE when not
+    given."""
+    rule = dict(SATURATION_RULE if rule is None else rule)
+    ant_mask = mask if ant_mask is None else ant_mask
     centre = t0 - 1023
     best = None
     sum_num = 0
@@ -254,43 +279,70 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
     overdrive_clips = [0] * nm.NUM_ANT
     span = np.arange(d + 1, d + 1024)
     final = at_final_gain(span, step_valid, step_index)
-    overdriven = np.zeros(span.shape, dtype=bool)
+    ahead = 0 if rule["window"] is None else backoff + 1
+    counted = np.arange(d + 1 - ahead, d + 1024)
+    counted_final = at_final_gain(counted, step_valid, step_index)
+    if rule["window"] == "early":
+        counted_final[:ahead] = False
+    overdriven = np.zeros(counted.shape, dtype=bool)
     if overdrive_valid:
-        overdriven = ~in_period_after(span, overdrive_index)
+        overdriven = ~in_period_after(counted, overdrive_index)
     rate_span = max(int(np.sum(final)), SAT_SPAN_MIN)
     sums = {}
     for a in range(nm.NUM_ANT):
         if not (mask >> a) & 1:
             continue
         p1, r, p2 = fine_sums(y_re[a], y_im[a], local)
-        sums[a] = (p1, p2)
+        sums[a] = (p1, p2, r)
         energy[a] = r
         power[a] = min(r >> 20, 0xFFFF)
         flags = clip[a, local + 1:local + 1024]
         clips[a] = min(int(np.sum(flags & final)), 1023)
-        early_clips[a] = int(np.sum(flags & ~final))
-        overdrive_clips[a] = int(np.sum(flags & overdriven))
+        wide = clip[a, local + 1 - ahead:local + 1024]
+        early_clips[a] = int(np.sum(wide & ~counted_final))
+        overdrive_clips[a] = int(np.sum(wide & overdriven))
     metric = 0 if den == 0 else min((num << 16) // den, 0xFFFF)
     saturated = 0
     for a in range(nm.NUM_ANT):
         late = clips[a] * 1023 > sat_limit * rate_span
-        early = early_clips[a] > EARLY_CLIP_LIMIT
+        early = early_clips[a] > rule["early_limit"]
         overdrive = overdrive_clips[a] > OVERDRIVE_CLIP_LIMIT
         if (mask >> a) & 1 and (late or early or overdrive):
             saturated |= 1 << a
     reference = max([energy[a] for a in range(nm.NUM_ANT)
-                     if (mask >> a) & 1 and not (saturated >> a) & 1] + [0])
+                     if (mask >> a) & 1 and (rule["dead_all"] or not (saturated >> a) & 1)]
+                    + [0])
     dead = 0
     for a in range(nm.NUM_ANT):
         if (mask >> a) & 1 and (energy[a] << dead_shift) < reference:
             dead |= 1 << a
     burst_mask = mask & ~dead & ~saturated
+    largest = max([energy[a] for a in range(nm.NUM_ANT) if (burst_mask >> a) & 1] + [0])
+    ifo_mask = mask & ~dead if rule["ifo_dead"] else burst_mask
+
+    # One antenna left after the others clipped, or a burst mask whose own metric at
+    # the winner is low while saturated antennas set the timing
+    lost = saturated
+    if rule["single"] == "excluded":
+        lost |= ant_mask & ~mask
+    single_reject = rule["single"] is not None and lost != 0 and \
+        bin(burst_mask).count("1") == 1
+    kept_num = sum(sums[a][0][0] ** 2 + sums[a][0][1] ** 2 for a in sums
+                   if (burst_mask >> a) & 1)
+    kept_den = sum(sums[a][2] ** 2 for a in sums if (burst_mask >> a) & 1)
+    kept_reject = False
+    if rule["kept_limit"] is not None and saturated != 0 and burst_mask != 0:
+        limit = Fraction(rule["kept_limit"])
+        kept_reject = kept_num * limit.denominator < kept_den * limit.numerator
+    if single_reject or kept_reject:
+        burst_mask = 0
+        ifo_mask = 0
 
     # fractional offset over the burst mask, over the search mask when that is empty
     angle_mask = burst_mask if burst_mask else mask
     combined_re = 0
     combined_im = 0
-    for a, (p1, p2) in sums.items():
+    for a, (p1, p2, _) in sums.items():
         if (angle_mask >> a) & 1:
             combined_re += p1[0] * p2[0] + p1[1] * p2[1]
             combined_im += p1[0] * p2[1] - p1[1] * p2[0]
@@ -298,7 +350,7 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
     eps_frac = int(round(angle * 65536))
     eps_frac = ((eps_frac + 32768) % 65536) - 32768
     contrast_pass = contrast == 0 or 4 * num * sum_den >= contrast * den * sum_num
-    top = reference.bit_length() - 1 if reference > 0 else 0
+    top = largest.bit_length() - 1 if largest > 0 else 0
     fft_exp = 0 if top <= 22 else min(10, (top - 21) >> 1)
     return {
         "timing_index": d,
@@ -316,6 +368,11 @@ def fine_search(y_re, y_im, clip, base, t0, search_win=64, mask=0xF, thresh=0x40
         "dead_mask": dead,
         "sat_mask": saturated,
         "burst_mask": burst_mask,
+        "ifo_mask": ifo_mask,
+        "single_reject": single_reject,
+        "kept_reject": kept_reject,
+        "kept_num": kept_num,
+        "kept_den": kept_den,
         "fft_exp": fft_exp,
     }
 

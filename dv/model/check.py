@@ -1640,7 +1640,9 @@ class Checker:
                                   fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
                                   fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"],
                                   rf.final_gain_start(rec["gain"], t0, registers),
-                                  overdrive_from=rf.overdrive_start(rec["gain"], t0, registers))
+                                  overdrive_from=rf.overdrive_start(rec["gain"], t0, registers),
+                                  backoff=registers["RX_TUNE"]["BACKOFF"],
+                                  ant_mask=rx_cfg["ANT_MASK"])
             found.append({"t0": t0 + base, "metric": float(metric), "pass": sync["pass"],
                           "candidate": candidate + base})
         return found
@@ -1999,7 +2001,9 @@ class Checker:
                                    request["ant_mask"], fine_cfg["THRESH"],
                                    fine_cfg["DEAD_SHIFT"], fine_cfg["SAT_LIMIT"],
                                    rf.acq_tune(registers)["CONTRAST"], bool(log),
-                                   log[-1][0] if log else 0, *boundary)
+                                   log[-1][0] if log else 0, *boundary,
+                                   backoff=registers["RX_TUNE"]["BACKOFF"],
+                                   ant_mask=rx_cfg["ANT_MASK"])
             steps = ", ".join(f"{i} ({db:+d})" for i, db in log)
             print(f"INFO {name}: T0 {t0}, gain log {steps or 'empty'}, model timing "
                   f"{model['timing_index']}, status timing {status['timing_index']}, "

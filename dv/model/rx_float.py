@@ -201,14 +201,21 @@ def search_mask(energy, ant_mask, t0, holdoff):
 
 
 def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit=16,
-                clip=None, contrast=8, final_from=None, early_clip=None, overdrive_from=None):
-    """mask is the search mask. The winner passes on M, on its contrast against the
-    window and on a non-empty burst mask. final_from is the first sample at the
-    burst's final gain. The saturation limit is a rate over the span samples from it
-    on (at least 128 of them), and the clips of early_clip (clip when not given)
-    before it count against bt.EARLY_CLIP_LIMIT. Those before overdrive_from, the
-    overdrive boundary, count against bt.OVERDRIVE_CLIP_LIMIT."""
-    candidates, metric, p1, p2, r = fine_metric(y, mask, t0, search_win)
+                clip=None, contrast=8, final_from=None, early_clip=None, overdrive_from=None,
+                rule=None, backoff=bt.BACKOFF_RESET, ant_mask=None, metric=None):
+    """mask is the search mask, ant_mask ANT_MASK (the search mask when not given).
+    The winner passes on M, on its contrast against the window and on a non-empty
+    burst mask. final_from is the first sample at the burst's final gain. The
+    saturation limit is a rate over the span samples from it on (at least 128 of
+    them), and the clips of early_clip (clip when not given) before it count against
+    the rule's early limit. Those before overdrive_from, the overdrive boundary, count
+    against bt.OVERDRIVE_CLIP_LIMIT. rule holds the saturation and dead tests of
+    bt.SATURATION_RULE when not given, and metric reuses the result of fine_metric."""
+    rule = dict(bt.SATURATION_RULE if rule is None else rule)
+    ant_mask = mask if ant_mask is None else ant_mask
+    if metric is None:
+        metric = fine_metric(y, mask, t0, search_win)
+    candidates, metric, p1, p2, r = metric
     best = int(np.argmax(metric))
     d = int(candidates[best])
     num = np.sum(np.abs(p1) ** 2, axis=0)
@@ -223,29 +230,62 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
     first = d + 1 if final_from is None else min(max(d + 1, final_from), d + 1024)
     rate_span = max(d + 1024 - first, bt.SAT_SPAN_MIN)
     early_clip = clip if early_clip is None else early_clip
-    boundary = d + 1 if overdrive_from is None else min(max(d + 1, overdrive_from), d + 1024)
+    start = d + 1 if rule["window"] is None else d - backoff
+    early_end = start if final_from is None else min(max(start, final_from), d + 1024)
+    boundary = start if overdrive_from is None else \
+        min(max(start, overdrive_from), d + 1024)
     saturated = []
+    early_clips = []
     overdrive_clips = []
     for a in range(nm.NUM_ANT):
         late = clip is not None and \
             int(np.sum(clip[a, first:d + 1024])) * 1023 > sat_limit * rate_span
-        early = early_clip is not None and \
-            int(np.sum(early_clip[a, d + 1:first])) > bt.EARLY_CLIP_LIMIT
-        overdrive_clips.append(0 if early_clip is None else
-                               int(np.sum(early_clip[a, d + 1:boundary])))
+        if early_clip is None:
+            early_clips.append(0)
+            overdrive_clips.append(0)
+        else:
+            early_clips.append(int(np.sum(early_clip[a, start:early_end])))
+            overdrive_clips.append(int(np.sum(early_clip[a, start:boundary])))
+            if rule["window"] == "early":
+                early_clips[a] += int(np.sum(early_clip[a, max(early_end, start):d + 1]))
+        early = early_clips[a] > rule["early_limit"]
         overdrive = overdrive_clips[a] > bt.OVERDRIVE_CLIP_LIMIT
         saturated.append(in_mask[a] and (late or early or overdrive))
-    healthy = [energy[a] for a in range(nm.NUM_ANT) if in_mask[a] and not saturated[a]]
+    healthy = [energy[a] for a in range(nm.NUM_ANT)
+               if in_mask[a] and (rule["dead_all"] or not saturated[a])]
     reference = max(healthy) if healthy else 0.0
     burst_mask = 0
     dead_mask = 0
     sat_mask = 0
+    ifo_mask = 0
     for a in range(nm.NUM_ANT):
         dead = energy[a] * 2 ** dead_shift < reference
         if in_mask[a] and not dead and not saturated[a]:
             burst_mask |= 1 << a
+        if in_mask[a] and not dead:
+            ifo_mask |= 1 << a
         dead_mask |= int(in_mask[a] and dead and not saturated[a]) << a
         sat_mask |= int(saturated[a]) << a
+
+    # One antenna left after the others clipped
+    lost = sat_mask
+    if rule["single"] == "excluded":
+        lost |= ant_mask & ~mask
+    single_reject = rule["single"] is not None and lost != 0 and \
+        bin(burst_mask).count("1") == 1
+    if single_reject:
+        burst_mask = 0
+
+    # Metric of the winner over the burst mask alone
+    kept = [a for a in range(nm.NUM_ANT) if (burst_mask >> a) & 1]
+    kept_den = float(np.sum(r[kept, best] ** 2))
+    kept_metric = float(np.sum(np.abs(p1[kept, best]) ** 2)) / kept_den if kept_den else 0.0
+    kept_reject = rule["kept_limit"] is not None and sat_mask != 0 and burst_mask != 0 and \
+        kept_metric < float(rule["kept_limit"])
+    if kept_reject:
+        burst_mask = 0
+    if not rule["ifo_dead"] or burst_mask == 0:
+        ifo_mask = burst_mask
 
     # Fractional offset over the burst mask, over the search mask when that is empty
     angle_mask = burst_mask if burst_mask else mask
@@ -256,7 +296,9 @@ def fine_search(y, mask, t0, search_win=64, thresh=0.25, dead_shift=4, sat_limit
             "metric_pass": bool(metric[best] >= thresh), "contrast_pass": bool(contrast_pass),
             "pass": bool(metric[best] >= thresh) and bool(contrast_pass) and burst_mask != 0,
             "search_mask": mask, "burst_mask": burst_mask, "dead_mask": dead_mask,
-            "sat_mask": sat_mask, "overdrive_clip_count": overdrive_clips,
+            "sat_mask": sat_mask, "ifo_mask": ifo_mask, "single_reject": single_reject,
+            "kept_metric": kept_metric, "kept_reject": kept_reject,
+            "early_clip_count": early_clips, "overdrive_clip_count": overdrive_clips,
             "metric_curve": metric,
             "candidates": candidates}
 
@@ -729,7 +771,9 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
                            fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
                            fine_cfg["SAT_LIMIT"], clip, acq_tune(cfg)["CONTRAST"],
                            final_gain_start(gain, t0, cfg), listen_clip,
-                           overdrive_start(gain, t0, cfg))
+                           overdrive_start(gain, t0, cfg),
+                           backoff=cfg.get("RX_TUNE", {}).get("BACKOFF", bt.BACKOFF_RESET),
+                           ant_mask=rx_cfg["ANT_MASK"])
         if sync["pass"]:
             sync["t0"] = t0
             sync["front"] = front
@@ -806,7 +850,7 @@ def receive(y, sync, cfg, mcs, nsym, ifo_range=None, lost=()):
     eps_applied = sync.get("eps_applied", sync["eps_frac"])
     probe = Receiver(y, sync, sync["burst_mask"], 0, mcs, 0, tune["BACKOFF"])
     training = probe.window(0, 0.0, -eps_applied / nm.N)
-    eps_int, _ = bt.ifo_search(training, sync["burst_mask"], ifo_range,
+    eps_int, _ = bt.ifo_search(training, sync.get("ifo_mask", sync["burst_mask"]), ifo_range,
                                acq_tune(cfg)["IFO_CHARGE"])
     end = sync["timing_index"] + nm.SYM * nsym - tune["BACKOFF"] + nm.N
     if end > y.shape[1] or nsym == 0:

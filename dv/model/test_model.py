@@ -10,6 +10,7 @@ import shutil
 import sys
 import tempfile
 from contextlib import redirect_stdout
+from fractions import Fraction
 
 import numpy as np
 
@@ -660,7 +661,7 @@ def test_contrast():
 
 
 def test_exclusion():
-    strong = [[4.0, 0], [0.7, 0.3], [-0.2, 0.7], [0.5, -0.6]]
+    strong = [[2.5, 0], [0.7, 0.3], [-0.2, 0.7], [0.5, -0.6]]
     re, im, truth = received(base_case(channel={"type": "flat", "gains": strong}), seed=6)
     t0 = truth[0]["t0"]
     clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
@@ -675,6 +676,22 @@ def test_exclusion():
            f"{in_burst} clips in the training symbol, {before} before, search mask {mask:x}, "
            f"burst mask {sync['burst_mask']:x}")
 
+    # An antenna that clips more than 12 dB above the others makes them dead, and the
+    # burst is lost. The three tests alone kept it on the weak antennas.
+    strong[0] = [4.0, 0]
+    re, im, truth = received(base_case(channel={"type": "flat", "gains": strong}), seed=6)
+    clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
+    y = (re + 1j * im).astype(complex)
+    mask = rf.search_mask(np.abs(y) ** 2, 0xF, t0, 32)
+    sync = rf.fine_search(y, mask, t0, clip=clip)
+    previous = rf.fine_search(y, mask, t0, clip=clip, rule=bt.PREVIOUS_RULE)
+    result("float dead reference takes the saturated antenna",
+           mask == 0xF and sync["sat_mask"] == 0x1 and sync["dead_mask"] == 0xE and
+           sync["burst_mask"] == 0 and not sync["pass"] and previous["burst_mask"] == 0xE and
+           previous["pass"],
+           f"sat {sync['sat_mask']:x}, dead {sync['dead_mask']:x}, burst mask "
+           f"{sync['burst_mask']:x}, with the three tests alone {previous['burst_mask']:x}")
+
     # Stronger still, so that the old dead rule would drop the healthy antennas
     strong[0] = [6.0, 0]
     re, im, truth = received(base_case(channel={"type": "flat", "gains": strong}), seed=6)
@@ -683,12 +700,17 @@ def test_exclusion():
     result("full-scale antenna leaves the search mask", mask == 0xE, f"search mask {mask:x}")
     base = t0 - 2200
     cond = [bt.condition(re[a, base:], im[a, base:], (0, 0)) for a in range(nm.NUM_ANT)]
-    exact = bt.fine_search(np.array([c[0] for c in cond]), np.array([c[1] for c in cond]),
-                           np.array([c[2] for c in cond]), base, t0)
+    cond = [np.array([c[k] for c in cond]) for k in range(3)]
+    exact = bt.fine_search(*cond, base, t0)
+    previous = bt.fine_search(*cond, base, t0, rule=bt.PREVIOUS_RULE)
     ratio = exact["energy"][0] / max(exact["energy"][1:])
-    result("bit-true dead reference leaves the saturated antenna out",
-           exact["sat_mask"] == 0x1 and exact["dead_mask"] == 0 and exact["burst_mask"] == 0xE
-           and ratio > 16, f"sat {exact['sat_mask']:x}, dead {exact['dead_mask']:x}, energy "
+    result("bit-true dead reference takes the saturated antenna",
+           exact["sat_mask"] == 0x1 and exact["dead_mask"] == 0xE and exact["burst_mask"] == 0
+           and not exact["pass"] and previous["sat_mask"] == 0x1 and
+           previous["dead_mask"] == 0 and previous["burst_mask"] == 0xE and ratio > 16,
+           f"sat {exact['sat_mask']:x}, dead {exact['dead_mask']:x}, burst mask "
+           f"{exact['burst_mask']:x}, with the three tests alone dead "
+           f"{previous['dead_mask']:x} and burst mask {previous['burst_mask']:x}, energy "
            f"ratio {ratio:.1f}")
 
     # Every antenna clips until a gain step 200 samples into the training symbol
@@ -726,7 +748,7 @@ def test_exclusion():
     expected = [int(np.sum(cond_clip[a, winner + 1 - base:winner + 1024 - base]
                            & (index[winner + 1 - base:winner + 1024 - base] >= step)))
                 for a in range(nm.NUM_ANT)]
-    early = [int(np.sum(cond_clip[a, winner + 1 - base:step - base]))
+    early = [int(np.sum(cond_clip[a, winner - bt.BACKOFF_RESET - base:step - base]))
              for a in range(nm.NUM_ANT)]
     result("bit-true clip count starts at the gain step",
            outcomes["inside"]["clip_count"] == expected and
@@ -771,12 +793,13 @@ def test_exclusion():
                                         step_index=0 if step is None else step)
     winner = outcomes["none"]["timing_index"]
     late_span = winner + 1024 - (t0 - 29)
+    counted = int(np.sum(clip[1, winner - bt.BACKOFF_RESET:winner + 1024]))
     result("saturation is a clip rate at the final gain",
            outcomes["late"]["sat_mask"] == 0x2 and outcomes["late"]["rate_span"] == 128 and
            outcomes["small"]["sat_mask"] == 0x2 and outcomes["none"]["sat_mask"] == 0x2 and
            outcomes["after"]["clip_count"] == [0] * 4 and
            outcomes["after"]["sat_mask"] == 0x2 and
-           outcomes["after"]["early_clip_count"][1] == 205
+           outcomes["after"]["early_clip_count"][1] == counted and counted > 205
            and 0 < late_span < 128,
            f"sat masks {[outcomes[k]['sat_mask'] for k in outcomes]}, spans "
            f"{[outcomes[k]['rate_span'] for k in outcomes]}, counts "
@@ -843,10 +866,16 @@ def test_early_clips():
               limit, False),
              ("last one at the odd step's first sample", range(step - limit + 1, step + 2),
               step + 1, limit, False),
-             ("first one at the winner itself", range(d, d + limit + 1), step, limit, False),
+             ("first one at the winner itself", range(d, d + limit + 1), step, limit + 1,
+              True),
+             ("first one at d^ - BACKOFF", range(d - 8, d + limit - 8), step, limit, False),
+             ("one over from d^ - BACKOFF", range(d - 8, d + limit - 7), step, limit + 1,
+              True),
+             ("first one before d^ - BACKOFF", range(d - 9, d + limit - 8), step, limit,
+              False),
              ("from the first span sample", range(d + 1, d + limit + 2), step, limit + 1,
               True),
-             ("prefix clipped throughout", range(d - 255, d + 1), step, 0, False),
+             ("prefix clipped throughout", range(d - 255, d + 1), step, 9, False),
              ("step after the span", range(d + 1023 - limit, d + 1024), d + 1030, limit + 1,
               True),
              ("step at the first span sample", range(d + 1, d + limit + 2), d + 1, 0, False),
@@ -986,7 +1015,9 @@ def test_overdrive_clips():
              ("9 with the last at the boundary", range(boundary - 8, boundary + 1), boundary,
               8, 9, False),
              ("9 from the first span sample", range(d + 1, d + 10), boundary, 9, 9, True),
-             ("9 at and before the winner", range(d - 8, d + 1), boundary, 0, 0, False),
+             ("9 at and before the winner", range(d - 8, d + 1), boundary, 9, 9, True),
+             ("8 at and before the winner", range(d - 7, d + 1), boundary, 8, 8, False),
+             ("9 from one before d^ - BACKOFF", range(d - 9, d), boundary, 8, 8, False),
              ("90 between the boundary and the final gain", range(boundary, boundary + 90),
               boundary, 0, 90, False),
              ("9 with no boundary", range(boundary - 9, boundary), None, 0, 9, False),
@@ -1015,6 +1046,21 @@ def test_overdrive_clips():
                f"{loose['overdrive_clip_count'][1]}, against {count}, early "
                f"{exact['early_clip_count'][1]}, burst mask {exact['burst_mask']:x}, float "
                f"{loose['burst_mask']:x}, expected {mask:x}")
+
+    # The samples before the span follow RX_TUNE.BACKOFF
+    clip = flags([1], range(d - 12, d - 3))
+    counts = {}
+    for backoff in (8, 12):
+        exact = bt.fine_search(cond_re, cond_im, clip[:, base:], base, t0, sat_limit=1023,
+                               step_valid=True, step_index=step, overdrive_valid=True,
+                               overdrive_index=boundary, backoff=backoff)
+        loose = rf.fine_search(y, 0xF, t0, sat_limit=1023, clip=clip, final_from=step,
+                               overdrive_from=boundary, backoff=backoff)
+        counts[backoff] = (exact["overdrive_clip_count"][1], exact["sat_mask"],
+                           loose["overdrive_clip_count"][1], loose["sat_mask"])
+    result("overdrive clips from d^ - BACKOFF",
+           counts == {8: (5, 0, 5, 0), 12: (9, 0x2, 9, 0x2)},
+           f"count, sat mask and float count and sat mask by BACKOFF {counts}")
 
     # Samples of a mild period before the overdriven one count
     clip = flags([2], range(d + 50, d + 59))
@@ -1065,6 +1111,141 @@ def test_overdrive_clips():
            f"9 clips {hot is not None}, 8 clips "
            f"{None if cool is None else hex(cool['burst_mask'])}, 9 clips at TARGET 92 "
            f"{None if calm is None else hex(calm['burst_mask'])}")
+
+
+def test_saturation_rule():
+    re, im, t0, base, cond_re, cond_im, y, d = clip_test_burst()
+    rate = range(d + 1, d + 1024, 10)
+
+    def flags(ants, samples):
+        return clip_flags(re.shape, ants, samples)
+
+    def both(clip, mask=0xF, ant_mask=0xF, rule=None, exact_y=None, loose_y=None):
+        exact_re, exact_im = (cond_re, cond_im) if exact_y is None else exact_y
+        exact = bt.fine_search(exact_re, exact_im, clip[:, base:], base, t0, mask=mask,
+                               ant_mask=ant_mask, rule=rule)
+        loose = rf.fine_search(y if loose_y is None else loose_y, mask, t0, clip=clip,
+                               ant_mask=ant_mask, rule=rule)
+        return exact, loose
+
+    # One antenna left: name, clipped antennas, search mask, ANT_MASK, burst mask and
+    # pass with the rule, burst mask with the three tests alone
+    none = np.zeros(re.shape, dtype=bool)
+    cases = [("after three saturated", flags([0, 1, 2], rate), 0xF, 0xF, 0, 0x8),
+             ("two after two saturated", flags([0, 1], rate), 0xF, 0xF, 0xC, 0xC),
+             ("after three left the search mask", none, 0x8, 0xF, 0, 0x8),
+             ("with one antenna in ANT_MASK", none, 0x8, 0x8, 0x8, 0x8)]
+    for name, clip, mask, ant_mask, expected, before in cases:
+        exact, loose = both(clip, mask, ant_mask)
+        previous, _ = both(clip, mask, ant_mask, bt.PREVIOUS_RULE)
+        result(f"single antenna, {name}",
+               exact["burst_mask"] == expected and exact["pass"] == (expected != 0) and
+               exact["single_reject"] == (expected == 0) and
+               loose["burst_mask"] == expected and loose["pass"] == (expected != 0) and
+               previous["burst_mask"] == before and previous["pass"],
+               f"burst mask {exact['burst_mask']:x}, float {loose['burst_mask']:x}, "
+               f"expected {expected:x}, with the three tests alone {previous['burst_mask']:x}")
+
+    # One antenna left after dead ones alone is received
+    weak_re = cond_re.copy()
+    weak_im = cond_im.copy()
+    weak_re[:3] //= 8
+    weak_im[:3] //= 8
+    weak_y = y.copy()
+    weak_y[:3] /= 8
+    exact, loose = both(none, exact_y=(weak_re, weak_im), loose_y=weak_y)
+    result("single antenna after dead ones is received",
+           exact["dead_mask"] == 0x7 and exact["burst_mask"] == 0x8 and exact["pass"] and
+           loose["burst_mask"] == 0x8 and loose["pass"],
+           f"dead {exact['dead_mask']:x}, burst mask {exact['burst_mask']:x}, float "
+           f"{loose['burst_mask']:x}")
+
+    # Antennas 2 and 3 on their own delays at half the amplitude, so that the
+    # saturated antennas 0 and 1 set d^ where the others hold no correlation peak
+    moved_re = cond_re.copy()
+    moved_im = cond_im.copy()
+    moved_y = y.copy()
+    for a, delay in ((2, 40), (3, 60)):
+        moved_re[a] = np.roll(cond_re[a], delay) // 2
+        moved_im[a] = np.roll(cond_im[a], delay) // 2
+        moved_y[a] = np.roll(y[a], delay) / 2
+    aligned_re = cond_re.copy()
+    aligned_im = cond_im.copy()
+    aligned_y = y.copy()
+    aligned_re[2:] //= 2
+    aligned_im[2:] //= 2
+    aligned_y[2:] /= 2
+    outcomes = {}
+    for name, clip, samples, loose_y in (
+            ("moved", flags([0, 1], rate), (moved_re, moved_im), moved_y),
+            ("aligned", flags([0, 1], rate), (aligned_re, aligned_im), aligned_y)):
+        exact, loose = both(clip, exact_y=samples, loose_y=loose_y)
+        previous, _ = both(clip, exact_y=samples, loose_y=loose_y, rule=bt.PREVIOUS_RULE)
+        outcomes[name] = (exact, loose, previous)
+    moved, moved_float, moved_previous = outcomes["moved"]
+    aligned, aligned_float, _ = outcomes["aligned"]
+
+    # A multipath burst without clips whose metric lies under 3/4
+    spread_re, spread_im, truth = received(base_case(channel={"type": "multipath4"}), seed=7)
+    spread_t0 = truth[0]["t0"]
+    spread_base = spread_t0 - 2200
+    cond = [bt.condition(spread_re[a, spread_base:], spread_im[a, spread_base:], (0, 0))
+            for a in range(nm.NUM_ANT)]
+    cond = [np.array([c[k] for c in cond]) for k in range(3)]
+    calm = bt.fine_search(*cond, spread_base, spread_t0)
+    calm_float = rf.fine_search((spread_re + 1j * spread_im).astype(complex), 0xF, spread_t0,
+                                clip=np.zeros(spread_re.shape, dtype=bool))
+    outcomes["multipath, none saturated"] = (calm, calm_float, None)
+    ratio = {name: round(exact["kept_num"] / max(exact["kept_den"], 1), 3)
+             for name, (exact, _, _) in outcomes.items()}
+    result("burst-mask metric under 3/4 rejects a burst with saturated antennas",
+           moved["sat_mask"] == 0x3 and moved["kept_reject"] and moved["burst_mask"] == 0 and
+           not moved["pass"] and moved_float["kept_reject"] and not moved_float["pass"] and
+           moved_previous["burst_mask"] == 0xC and moved_previous["pass"] and
+           ratio["moved"] < 0.75,
+           f"metric over the burst mask {ratio['moved']}, float "
+           f"{moved_float['kept_metric']:.3f}, burst mask {moved['burst_mask']:x}, with the "
+           f"three tests alone {moved_previous['burst_mask']:x}")
+    result("burst-mask metric at 3/4 or more keeps the burst",
+           aligned["sat_mask"] == 0x3 and not aligned["kept_reject"] and
+           aligned["burst_mask"] == 0xC and aligned["pass"] and aligned_float["pass"] and
+           ratio["aligned"] >= 0.75,
+           f"metric over the burst mask {ratio['aligned']}, burst mask "
+           f"{aligned['burst_mask']:x}, float {aligned_float['burst_mask']:x}")
+    result("burst-mask metric is not asked without a saturated antenna",
+           calm["sat_mask"] == 0 and not calm["kept_reject"] and calm["burst_mask"] == 0xF and
+           calm["pass"] and calm_float["pass"] and ratio["multipath, none saturated"] < 0.75,
+           f"metric over the burst mask {ratio['multipath, none saturated']}, burst mask "
+           f"{calm['burst_mask']:x}, float {calm_float['burst_mask']:x}")
+
+    # The bit-true comparison is exact, and a metric equal to the limit passes
+    limit = bt.SATURATION_RULE["kept_limit"]
+    exact_ratio = Fraction(aligned["kept_num"], aligned["kept_den"])
+    verdicts = []
+    for bound in (exact_ratio, exact_ratio + Fraction(1, aligned["kept_den"])):
+        tie = dict(bt.SATURATION_RULE, kept_limit=bound)
+        exact, _ = both(flags([0, 1], rate), exact_y=(aligned_re, aligned_im),
+                        loose_y=aligned_y, rule=tie)
+        verdicts.append(exact["kept_reject"])
+    result("burst-mask metric limit is 3/4, ties pass",
+           limit == Fraction(3, 4) and verdicts == [False, True],
+           f"limit {limit}, rejected at the metric itself and just above it {verdicts}")
+
+    # No clip and no saturated antenna: the rule decides as the three tests alone
+    changed = []
+    for name, samples, loose_y in (("clean", (cond_re, cond_im), y),
+                                   ("dead antennas", (weak_re, weak_im), weak_y),
+                                   ("moved antennas", (moved_re, moved_im), moved_y)):
+        exact, loose = both(none, exact_y=samples, loose_y=loose_y)
+        old_exact, old_loose = both(none, exact_y=samples, loose_y=loose_y,
+                                    rule=bt.PREVIOUS_RULE)
+        keys = ("timing_index", "burst_mask", "dead_mask", "sat_mask", "pass", "eps_frac",
+                "fft_exp", "metric_peak")
+        if any(exact[k] != old_exact[k] for k in keys) or \
+                any(loose[k] != old_loose[k] for k in ("burst_mask", "pass", "eps_frac")):
+            changed.append(name)
+    result("saturation rule leaves bursts without clips as they were", not changed,
+           f"changed: {changed}")
 
 
 # -----------------------------------------------------------------------------
@@ -1864,6 +2045,7 @@ def main():
         test_early_clips()
         test_overdrive_rule()
         test_overdrive_clips()
+        test_saturation_rule()
         test_chain(workdir)
         test_fft_check(workdir)
         test_reset_records(workdir)
