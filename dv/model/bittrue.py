@@ -134,7 +134,8 @@ POWER_STEPS = [140, 153, 166, 182, 198, 216, 235]
 SEARCH_POWER_LIMIT = 176
 BURST_LEAD = 1343
 SAT_SPAN_MIN = 128
-EARLY_CLIP_LIMIT = 96
+EARLY_CLIP_LIMIT = 48
+PREVIOUS_EARLY_CLIP_LIMIT = 96
 OVERDRIVE_CLIP_LIMIT = 8
 TARGET_RESET = 144
 BACKOFF_RESET = 8
@@ -151,7 +152,7 @@ KEPT_METRIC_DEN = 4
 # "excluded" also while one of ANT_MASK is out of the search mask. ifo_dead hands
 # the integer-offset search the search mask less the dead antennas. kept_limit is
 # the least metric over the burst mask when an antenna is saturated.
-PREVIOUS_RULE = {"window": None, "early_limit": EARLY_CLIP_LIMIT, "dead_all": False,
+PREVIOUS_RULE = {"window": None, "early_limit": PREVIOUS_EARLY_CLIP_LIMIT, "dead_all": False,
                  "single": None, "ifo_dead": False, "kept_limit": None}
 SATURATION_RULE = {"window": "period", "early_limit": EARLY_CLIP_LIMIT, "dead_all": True,
                    "single": "excluded", "ifo_dead": False,

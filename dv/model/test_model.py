@@ -713,10 +713,10 @@ def test_exclusion():
            f"{previous['dead_mask']:x} and burst mask {previous['burst_mask']:x}, energy "
            f"ratio {ratio:.1f}")
 
-    # Every antenna clips until a gain step 200 samples into the training symbol
+    # Every antenna clips until a gain step 95 samples into the training symbol
     re, im, truth = received(base_case(), seed=7)
     t0 = truth[0]["t0"]
-    step = t0 - 1022 + 200
+    step = t0 - 1022 + 95
     hot = np.arange(re.shape[1]) < step
     lift = 10.0 ** (14 / 20.0)
     re = np.where(hot, np.clip(np.round(re * lift), -2048, 2047), re).astype(np.int64)
@@ -1018,8 +1018,8 @@ def test_overdrive_clips():
              ("9 at and before the winner", range(d - 8, d + 1), boundary, 9, 9, True),
              ("8 at and before the winner", range(d - 7, d + 1), boundary, 8, 8, False),
              ("9 from one before d^ - BACKOFF", range(d - 9, d), boundary, 8, 8, False),
-             ("90 between the boundary and the final gain", range(boundary, boundary + 90),
-              boundary, 0, 90, False),
+             ("48 between the boundary and the final gain", range(boundary, boundary + 48),
+              boundary, 0, 48, False),
              ("9 with no boundary", range(boundary - 9, boundary), None, 0, 9, False),
              ("9 late in the span, boundary after it", range(d + 1015, d + 1024), d + 1100,
               9, 9, True),
