@@ -19,10 +19,10 @@ module pcn_dc_history
     input  logic signed [GainDbWidth-1:0] step_db_i,
     output logic                          dc_restart_o,
     output logic                          after_burst_o,
+    output logic                          after_reject_o,
 
     // sequencer
     input logic                         preroll_i,
-    input logic                         dc_track_i,
     input logic                         dc_scaled_i,
     input pcn_iq_corr_t [   NumAnt-1:0] iq_corr_i,
     input logic         [TimeWidth-1:0] limit_peak_i,
@@ -33,11 +33,14 @@ module pcn_dc_history
     input logic                         accept_i,
     input logic         [TimeWidth-1:0] air_end_i,
     input logic         [TimeWidth-1:0] freeze_until_i,
+    input logic                         reject_i,
+    input logic         [TimeWidth-1:0] reject_end_i,
     input logic         [          7:0] agc_target_i,
 
     // burst
     output cond_t                  cond_o,
     output logic                   log_ready_o,
+    output logic                   pick_valid_o,
     output status_t                status_o,
     output logic                   overdrive_valid_o,
     output logic   [TimeWidth-1:0] overdrive_index_o
@@ -184,13 +187,17 @@ module pcn_dc_history
   // Kept estimates
   // ===========================================================================
   pcn_iq_vec_t                   pick_dc;
-  logic                          pick_kept;
+  logic                          pick_valid;
   logic signed [GainDbWidth-1:0] pick_db;
   logic                          pick_scale;
   pcn_iq_vec_t                   dc_latched_q;
+  logic                          pick_valid_q;
 
-  // G(0) is exact, so an estimate with no step since skips the scaling
-  assign pick_scale = dc_scaled_i && pick_kept && (pick_db != '0);
+  // The pick and its validity are latched when a search starts in LISTEN. A
+  // restart on a stronger peak keeps both. G(0) is exact, so an estimate
+  // with no step since skips the scaling.
+  assign pick_scale   = dc_scaled_i && pick_valid && (pick_db != '0);
+  assign pick_valid_o = pick_valid_q;
 
   pcn_dc_store u_store (
       .clk_i         (clk_i),
@@ -202,15 +209,18 @@ module pcn_dc_history
       .step_db_i     (step_db_i),
       .dc_restart_o  (dc_restart_o),
       .after_burst_o (after_burst_o),
+      .after_reject_o(after_reject_o),
       .preroll_i     (preroll_i),
-      .track_i       (dc_track_i),
       .latch_i       (latch_i),
+      .searching_i   (searching_i),
       .limit_peak_i  (limit_peak_i),
       .accept_i      (accept_i),
       .air_end_i     (air_end_i),
       .freeze_until_i(freeze_until_i),
+      .reject_i      (reject_i),
+      .reject_end_i  (reject_end_i),
       .pick_dc_o     (pick_dc),
-      .pick_kept_o   (pick_kept),
+      .pick_valid_o  (pick_valid),
       .pick_db_o     (pick_db)
   );
 
@@ -384,6 +394,7 @@ module pcn_dc_history
       full_reach_q       <= '0;
       check_q            <= 1'b0;
       dc_latched_q       <= '0;
+      pick_valid_q       <= 1'b0;
       for (int entry = 0; entry < GainLogDepth; entry++) begin
         log_index_q[entry] <= '0;
         log_reach_q[entry] <= '0;
@@ -394,6 +405,7 @@ module pcn_dc_history
     end else begin
       if (latch_i) begin
         dc_latched_q       <= pick_dc;
+        pick_valid_q       <= pick_valid;
         log_valid_q        <= latch_span;
         full_reach_valid_q <= evicted_next_valid;
         full_reach_q       <= evicted_next_reach;
@@ -676,6 +688,10 @@ module pcn_dc_history
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       searching_i |-> overdrive_valid_o == expect_overdrive_valid &&
                       (!expect_overdrive_valid || overdrive_index_o == expect_overdrive_index));
+
+  // The validity of the pick changes only at a latch
+  a_pick_valid_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !latch_i |=> $stable(pick_valid_q));
 
   a_period_idle_latch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) latch_i |-> log_ready_o);
