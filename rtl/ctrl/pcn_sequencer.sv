@@ -218,6 +218,9 @@ module pcn_sequencer
   logic [TimeWidth-1:0] limit_peak;
   logic [TimeWidth-1:0] air_end;
   logic                 after_burst;
+  logic                 after_reject;
+  logic [TimeWidth-1:0] reject_end;
+  logic                 pick_valid;
   logic                 log_ready;
   pcn_cond_t            log_cond;
   pcn_gain_status_t     log_status;
@@ -229,6 +232,11 @@ module pcn_sequencer
   assign limit_peak   = detect_in_window ? detect_i.peak_index : saved_q.peak_index;
   assign air_end      = search_rsp_i.timing_index + TimeWidth'(FftSize) +
                         TimeWidth'(SymSamples) * TimeWidth'(job_q.nsym);
+
+  // A detection that ends without acceptance stops the takes until the air
+  // time its T0 implies has passed
+  assign reject_end   = ((state_q == S_LISTEN) ? detect_i.peak_index : searching_q.peak_index) +
+                        TimeWidth'(1) + TimeWidth'(SymSamples) * TimeWidth'(job_q.nsym);
 
   pcn_dc_history #(
     .cond_t  (pcn_cond_t),
@@ -243,8 +251,8 @@ module pcn_sequencer
     .step_db_i        (step_db_i),
     .dc_restart_o     (dc_restart_o),
     .after_burst_o    (after_burst),
+    .after_reject_o   (after_reject),
     .preroll_i        (preroll_o),
-    .dc_track_i       (dc_track_o),
     .dc_scaled_i      (shadow_q.dc_scaled),
     .iq_corr_i        (shadow_q.iq_corr),
     .limit_peak_i     (limit_peak),
@@ -255,9 +263,12 @@ module pcn_sequencer
     .accept_i         (handover_ready),
     .air_end_i        (air_end),
     .freeze_until_i   (freeze_until_q),
+    .reject_i         (false_alarm_event),
+    .reject_end_i     (reject_end),
     .agc_target_i     (shadow_q.agc_target),
     .cond_o           (log_cond),
     .log_ready_o      (log_ready),
+    .pick_valid_o     (pick_valid),
     .status_o         (log_status),
     .overdrive_valid_o(overdrive_valid),
     .overdrive_index_o(overdrive_index)
@@ -294,7 +305,9 @@ module pcn_sequencer
 
   assign search_mask = shadow_q.ant_mask & ~saturated_lanes;
   assign burst_mask  = search_mask_q & ~search_rsp_i.dead_mask & ~search_rsp_i.sat_mask;
-  assign search_pass = search_rsp_i.pass && (burst_mask != '0);
+  // A burst with no estimate from before its cyclic prefix fails as a false
+  // alarm. The flag is registered at the latch, so the response sees it early.
+  assign search_pass = search_rsp_i.pass && (burst_mask != '0) && pick_valid;
 
   assign queue_pop = (state_q == S_IDLE) && arm_i && queue_valid;
 
@@ -446,6 +459,7 @@ module pcn_sequencer
                               !search_pass) ||
                              ((state_q == S_LISTEN) && detect_in_window && (search_mask == '0));
   assign all_excluded_event = ((state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
+                               pick_valid &&
                                search_rsp_i.pass && (burst_mask == '0)) ||
                               ((state_q == S_LISTEN) && detect_in_window && (search_mask == '0));
   assign excluded_event    = (state_q == S_SEARCH) && search_rsp_valid_i && !request_pending_q &&
@@ -513,7 +527,7 @@ module pcn_sequencer
                         (state_q == S_SEARCH) || (state_q == S_HANDOVER);
   assign preroll_o    = (state_q == S_WAIT) && !window_over &&
                         reached(sample_count_i, preroll_mark) && shadow_ok;
-  assign dc_track_o   = (state_q == S_PREROLL) || after_burst;
+  assign dc_track_o   = (state_q == S_PREROLL) || after_burst || after_reject;
   assign lane_en_o    = dc_track_o ? {NumAnt{1'b1}} : '0;
   assign agc_run_o    = (state_q == S_PREROLL) || (state_q == S_LISTEN);
   assign agc_freeze_o = ((state_q == S_LISTEN) && detect_pending_i) || (state_q == S_SEARCH) ||
@@ -687,9 +701,10 @@ module pcn_sequencer
     end
   end
 
-  // The PREROLL pulse is issued from the waiting state, so it opens the gates
-  assign clk_en_o.fe_lane = (acq_active || freeze_active_q || preroll_o || after_burst) ?
-                            {NumAnt{1'b1}} : '0;
+  // The PREROLL pulse is issued from the waiting state, so it opens the gates.
+  // The restart at the end of a rejection can fall outside every job.
+  assign clk_en_o.fe_lane = (acq_active || freeze_active_q || preroll_o || after_burst ||
+                             after_reject || dc_restart_o) ? {NumAnt{1'b1}} : '0;
   assign clk_en_o.capture = acq_active || rx_active;
   assign clk_en_o.listen  = acq_active || preroll_o;
   assign clk_en_o.fine    = (state_q == S_SEARCH) || fine_clock_q;
