@@ -125,7 +125,7 @@ module pcn_dc_store
       end else if (air_over) begin
         restart_time_q <= air_end_q;
       end else if (hold_over) begin
-        restart_time_q <= hold_end_q;
+        restart_time_q <= sample_count_i;
       end
 
       if (restart) begin
@@ -176,7 +176,9 @@ module pcn_dc_store
   // ---------------------------------------------------------------------------
   // The end of a rejection is registered first and compared with a running
   // period in the next cycle, where the later end holds. Both cycles block
-  // the takes. The window after the period has no AGC freeze.
+  // the takes. A search can answer after the end of its detection's air
+  // time, so the restart and its window count from the sample at which the
+  // period is over, not from its end. The window has no AGC freeze.
   assign hold_over      = hold_pending_q && !reject_q && reached(sample_count_i, hold_end_q);
   assign after_reject_o = after_reject_q;
 
@@ -205,7 +207,7 @@ module pcn_dc_store
 
       if (hold_over) begin
         after_reject_q     <= 1'b1;
-        reject_track_end_q <= hold_end_q + TrackRun;
+        reject_track_end_q <= sample_count_i + TrackRun;
       end else if (after_reject_q && reached(sample_count_i, reject_track_end_q)) begin
         after_reject_q <= 1'b0;
       end
