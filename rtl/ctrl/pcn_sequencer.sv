@@ -527,8 +527,10 @@ module pcn_sequencer
                         (state_q == S_SEARCH) || (state_q == S_HANDOVER);
   assign preroll_o    = (state_q == S_WAIT) && !window_over &&
                         reached(sample_count_i, preroll_mark) && shadow_ok;
+  // The window after a rejection runs the DC estimators alone. A block
+  // measured in it could outlast it and clock the idle lanes in LISTEN.
   assign dc_track_o   = (state_q == S_PREROLL) || after_burst || after_reject;
-  assign lane_en_o    = dc_track_o ? {NumAnt{1'b1}} : '0;
+  assign lane_en_o    = ((state_q == S_PREROLL) || after_burst) ? {NumAnt{1'b1}} : '0;
   assign agc_run_o    = (state_q == S_PREROLL) || (state_q == S_LISTEN);
   assign agc_freeze_o = ((state_q == S_LISTEN) && detect_pending_i) || (state_q == S_SEARCH) ||
                         (state_q == S_HANDOVER) || freeze_active_q;
