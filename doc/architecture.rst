@@ -4430,67 +4430,62 @@ estimate of a burst by the rule of the interface specification (section
 7.6), keeps the log of gain steps (section 9.17.4) and gives every gain
 period of the burst its DC. The sequencer tells it when a search starts
 (``latch_i``, the detection's ``T0`` on ``limit_peak_i``), when a stronger
-peak restarts it (``restart_i``) and when a burst is accepted
-(``accept_i``, with the end of its air time), and takes from it the
-burst's ``pcn_cond_t``, ``log_ready_o`` and the status of the log.
+peak restarts it (``restart_i``), when a burst is accepted (``accept_i``,
+with the end of its air time) and when a detection ends without acceptance
+(``reject_i``, with ``reject_end_i``). It takes from it the burst's
+``pcn_cond_t``, ``log_ready_o``, the status of the log and
+``pick_valid_o``, which tells whether the burst has an estimate from
+before its cyclic prefix.
 
 The estimates are kept in ``pcn_dc_store`` (instance ``u_store``), a ring
 of eight slots with a head pointer on the newest. A slot holds the sample
-count at which the estimate was taken, the estimates of the four antennas,
-the 11-bit length of the estimate and a 10-bit mark, the running sum of the
-logged steps modulo 2^10 at that time. The steps since a slot was taken
-are the current mark less the slot's, saturated to -32..31. Between two kept estimates the logged steps
+count at which the estimate was taken, the estimates of the four antennas
+and a 10-bit mark, the running sum of the logged steps modulo 2^10 at that
+time. The steps since a slot was taken are the current mark less the
+slot's, saturated to -32..31. Between two kept estimates the logged steps
 add up to the change of the 7-bit gain word, except for restores saturated
 in the log, so ten bits hold the sum.
 
-A restart (the first PREROLL after reset, a gain step or the end of an
-accepted burst) arms two marks, 64 and 272 samples after its start. A step
+A restart is the first PREROLL after reset, a gain step, the end of an
+accepted burst's air time or the end of a rejection's period (below). It
+arms a mark 272 samples after its start. When the ring holds no slot at
+the restart itself, it also arms short marks 8, 16, 32 and 64 samples
+after its start, which a 7-bit lead register steps through. A step
 restarts in the cycle in which the front end reports it, because the front
-end restarts its estimators until the new gain reaches the antenna, and its
-marks count from its ``STEP_INDEX``. A slot is written at the 272-sample
-mark, at the 64-sample mark when the ring is empty, and every 704 samples
-of a free-running count once the 272-sample mark of the latest restart has
-passed. Nothing is written in a restart cycle, in the cycle of
-``accept_i``, while an accepted burst is on the air, or when the newest
-slot already holds the current sample count, which the settling mark and a
-snap can both reach one cycle apart.
-
-The store counts the length of the live estimate itself, so the front end
-needs no port for it. It registers in every cycle whether the estimators
-run, which is ``dc_track_o`` of the sequencer or the window of 256 samples
-from the latest step's ``STEP_INDEX``, and whether they restart, which is a
-restart of the store or a sample count still short of that ``STEP_INDEX``.
-A strobe shows in the next cycle as a change of the sample count, and the
-count is then advanced with the registered flags, so the count of a cycle
-(``length_now``) belongs to the live estimate ``dc_i`` of the same cycle.
-It saturates at 1,024 and counts samples that the lanes skip as clipped.
-The window after a step is a span of sample counts, as the interface
-specification states it. The AGC counts its own window in strobes of the
-front end's clock, which is stopped in IDLE and WAIT outside the freeze, so
-the two differ when a job ends within ``LATENCY + 256`` samples after a
-step.
-
-The sequencer's ``accept_i`` clears every slot taken after the burst's
-``T0 - 1343``, with the ``T0`` latched when its search started, and moves
-the head back to the newest slot left. Slots are written in sample order,
-so the cleared slots are the newest ones and are written again first.
+end restarts its estimators until the new gain reaches the antenna, and
+its marks count from its ``STEP_INDEX``. A slot is written at every armed
+mark and every 704 samples of a free-running count once the 272-sample mark
+of the latest restart has passed. The 272-sample mark also disarms the
+short marks, so that a sample count compared modulo 2^32 cannot leave them
+armed behind it. Nothing is written in a restart cycle, in the cycle of
+``accept_i``, while an accepted burst is on the air, from ``reject_i`` to
+the end of its period, or when the newest slot already holds the current
+sample count, which the settling mark and a snap can both reach one cycle
+apart. From a restart with an empty ring at most four short marks, one
+settling mark and three snaps are written before a search that starts by
+``T0 + 769``, so the ring still holds the 8-sample estimate then.
 
 In the cycle of ``latch_i`` every slot compares its sample count with
-``T0 - 1343`` and with ``T0 - 1279``, two 32-bit subtractions each. The
-matches of each limit, rotated by the head so that bit ``n`` is the slot
-``n`` places behind it, go to a priority encoder for the newest. The
-lengths, rotated in the same way, go to a tree of seven comparators that
-keeps the longer of each pair and the newer one of equal length, and one
-more comparator sets the longest slot against ``length_now``. The slot of
-rule 1 gives the estimate and the steps since, else the slot of rule 2.
-Without either, the longest slot does, unless the live estimate is at least
-as long or the ring is empty, and the live estimate is then taken as it
-is. The steps since are looked up in ``G`` in the same cycle. Assertions
-check the order of the slots and that no two hold one sample count, that
-nothing is written while a burst is on the air, that no slot after the
-limit survives ``accept_i``, that the picks of rules 1 and 2 are the newest
-slots within their limits, and that no slot is longer than the pick of
-rule 3 or as long and newer.
+``T0 - 1343`` and with ``T0 - 1279``, two 32-bit subtractions each. A slot
+of rule 1 must pass both tests, so that every slot of rule 1 is a slot of
+rule 2 also for counts about 2^31 apart. The matches of each limit,
+rotated by the head so that bit ``n`` is the slot ``n`` places behind it,
+go to a priority encoder for the newest. The slot of rule 1 gives the
+estimate and the steps since, else the slot of rule 2, and
+``pick_valid_o`` is set when either exists. Without one the estimate is
+zero and the pick is not valid. The steps since are looked up in ``G`` in
+the same cycle. The DC history latches the pick and its validity with
+``latch_i`` and keeps both when a stronger peak restarts the search.
+
+The latch also records the limit for the discard, the pick's sample count
+for a pick of rule 2 and ``T0 - 1343`` otherwise, which is the later of
+the two in every case. ``accept_i`` and ``reject_i`` clear every slot taken
+after that limit and move the head back to the newest slot left. A
+detection dropped in LISTEN because its search mask is empty had no
+search, so its ``reject_i`` clears every slot taken after its own
+``T0 - 1343``, formed from ``limit_peak_i`` in the same cycle. Slots are
+written in sample order, so the cleared slots are the newest ones and are
+written again first, and the ring has no holes.
 
 The chosen estimate ``dc`` is latched when the search starts. With
 ``dc_scaled`` set and steps since a chosen slot, the eight multipliers of
@@ -4538,9 +4533,36 @@ samples after the burst, as after a gain step. The sequencer holds
 ``agc_freeze_o`` until the end of that window (``timing_index + 1280 (NSYM
 + 1)``), so no gain step can fall into it.
 
+Every false alarm of the sequencer (section 9.17.5) pulses ``reject_i``
+with ``reject_end_i = T0 + 1 + 1280 NSYM``, where ``T0`` is that of the
+detection searched last, or of the detection dropped at once. The store
+registers the end with the strobe and in the next cycle sets the period of
+no writes, whose end is the later of the new end and that of a period
+still running. When the sample count reaches the end, or at once when a late
+response finds the end already passed, ``dc_restart_o`` pulses and
+``after_reject_o`` stays high for the next 256 samples, so the estimators
+restart and track as after an accepted burst. The sequencer adds
+``after_reject_o`` to ``dc_track_o`` and to the lane clock enable, and
+``dc_restart_o`` to the enable as well, because the restart can fall
+outside every job. It leaves ``lane_en_o`` low in this window, so the
+lanes run their DC estimators but measure no power block, which could
+outlast the window and clock the idle lanes in LISTEN. The AGC is not
+frozen for this window.
+
+Assertions check the order of the slots and that no two hold one sample
+count, that nothing is written while a burst is on the air or a
+rejection's period runs, that no slot after the limit survives
+``accept_i`` or ``reject_i`` and every slot up to it does, that the picks
+of rules 1 and 2 are the newest slots within their limits, that a valid
+pick was taken no later than ``T0 - 1279``, that a period keeps the later
+end and that the short marks follow only a restart with an empty ring. The
+sequencer's proof (``make formal``) covers the head, the blocked writes,
+the discard limit, the valid pick and the count of slots that the short
+marks may add to an empty ring.
+
 Synthesized alone for the slow corner at 2,778 ps, ``pcn_dc_history`` has
-8,061 registers, 1,456 of them in the eight slots, and 45,970 cells with a
-worst setup slack of +536 ps (``make synth-unit-pcn_dc_history``). Most of
+8,063 registers, 1,368 of them in the eight slots, and 45,851 cells with a
+worst setup slack of +541 ps (``make synth-unit-pcn_dc_history``). Most of
 the rest hold the gain log (section 9.17.4).
 
 9.17.4 Gain log
@@ -4634,10 +4656,22 @@ out or a PREROLL begins. Such a late search can find its samples
 overwritten, and then fails as lost without ``ALL_EXCLUDED``.
 
 A search result sets one event. A result with a lost response is a false
-alarm, whatever its metric and masks. Otherwise a metric below
-``FINE_THRESH`` or a failed contrast test is a false alarm, and a result
-that passes with an empty burst mask is a false alarm with
+alarm, whatever its metric and masks. Otherwise a search whose pick found
+no DC estimate from before its cyclic prefix (``pick_valid_o`` of the DC
+history clear) is a false alarm, also without ``ALL_EXCLUDED``. The flag
+is registered at the latch, so the response only adds it to the pass
+condition and the state transition gains no path from the pick. Otherwise
+a metric below ``FINE_THRESH`` or a failed contrast test is a false alarm,
+and a result that passes with an empty burst mask is a false alarm with
 ``ALL_EXCLUDED``.
+
+Every false alarm, whether a failed search or a detection dropped at once,
+ends a detection without acceptance. The sequencer then pulses the
+rejection of the DC history, which discards the estimates that can hold
+the detection's samples and takes none until its implied air time has
+passed (section 9.17.3). A search aborted by a stronger peak and a kept
+detection that is replaced or dropped, at the timeout or otherwise, send
+no rejection.
 
 9.18 Register file
 ------------------
