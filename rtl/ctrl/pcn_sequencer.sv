@@ -220,6 +220,8 @@ module pcn_sequencer
   logic                 after_burst;
   logic                 after_reject;
   logic [TimeWidth-1:0] reject_end;
+  logic                 kept_dropped;
+  logic                 rejected;
   logic                 pick_valid;
   logic                 log_ready;
   pcn_cond_t            log_cond;
@@ -234,8 +236,11 @@ module pcn_sequencer
                         TimeWidth'(SymSamples) * TimeWidth'(job_q.nsym);
 
   // A detection that ends without acceptance stops the takes until the air
-  // time its T0 implies has passed
-  assign reject_end   = ((state_q == S_LISTEN) ? detect_i.peak_index : searching_q.peak_index) +
+  // time its T0 implies has passed. A kept detection dropped at the timeout
+  // counts as well, because its burst can still be on the air.
+  assign kept_dropped = timeout_event && (state_q == S_LISTEN) && saved_valid_q;
+  assign rejected     = false_alarm_event || kept_dropped;
+  assign reject_end   = ((state_q == S_LISTEN) ? limit_peak : searching_q.peak_index) +
                         TimeWidth'(1) + TimeWidth'(SymSamples) * TimeWidth'(job_q.nsym);
 
   pcn_dc_history #(
@@ -263,7 +268,7 @@ module pcn_sequencer
     .accept_i         (handover_ready),
     .air_end_i        (air_end),
     .freeze_until_i   (freeze_until_q),
-    .reject_i         (false_alarm_event),
+    .reject_i         (rejected),
     .reject_end_i     (reject_end),
     .agc_target_i     (shadow_q.agc_target),
     .cond_o           (log_cond),
