@@ -383,6 +383,9 @@ noise. The parameters are listed below.
      - Taps at delays 0..32 samples with an exponential power-delay profile
        (decay 4 samples), independent Rayleigh per tap and antenna, unit mean
        power per antenna
+   * - ``taps``
+     - The case's own ``delays`` and complex ``gains`` (one row of
+       ``[re, im]`` per antenna and delay)
    * - ``eps``
      - Carrier offset in subcarrier spacings, of the case or of each burst.
        A burst's offset holds from 64 samples before its start until the

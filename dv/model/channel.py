@@ -25,6 +25,12 @@ def channel_taps(rng, spec):
         gains = np.array([complex(g[0], g[1]) for g in spec.get("gains", [[1, 0]] * 4)])
         delay = int(spec.get("delay", 0))
         return np.array([delay]), gains.reshape(nm.NUM_ANT, 1)
+    if kind == "taps":
+        delays = np.array([int(d) for d in spec["delays"]])
+        gains = np.array([[complex(g[0], g[1]) for g in row] for row in spec["gains"]])
+        if gains.shape != (nm.NUM_ANT, delays.size):
+            raise ValueError(f"taps channel: gains {gains.shape} for {delays.size} delays")
+        return delays, gains
     if kind == "multipath4":
         max_delay = int(spec.get("max_delay", 32))
         decay = float(spec.get("decay", 4.0))
