@@ -1641,6 +1641,16 @@ fails every check that needs it. The checks are listed below.
        opens with its tag) exactly when the float model with the DC
        estimates of the rule accepts a burst in its window, and times out
        otherwise. The job's tag must be unique in the case
+   * - ``received_or_rejected``
+     - Every job with a burst, or every job of ``jobs``, is judged by the
+       n-th IRQ record of the program, which must wait once per job. A job
+       received there needs its own snapshot with ``EPS_INT_VALID``, the
+       reported total offset as decided below, a timing error within
+       ``timing_tol`` (default ``[-40, 8]``) and a packet. A job that timed
+       out needs ``ERROR`` in that record, ``ALL_EXCLUDED`` in the first
+       ``ERR_STATUS`` read after it and no packet. With ``model`` the float
+       model must end the job the same way, with the right offset where it
+       receives the burst
    * - ``figures``
      - Prints the figures of a limit case as ``FIGURE`` lines, which are not
        judged: per job the gain steps over the cyclic prefix and training

@@ -543,6 +543,109 @@ class Checker:
                         f"stream {seen}, float model {model} ({detail})")
 
     # -------------------------------------------------------------------------
+    # Received with the right offset, or rejected
+    # -------------------------------------------------------------------------
+    def check_received_or_rejected(self, options):
+        """Every job with a burst, or every job of jobs, is judged by its event, the
+        n-th IRQ record for the n-th job. A received job must have its SYNC snapshot,
+        timing, EPS_INT_VALID, offset and packet. A rejected one must show ERROR at the
+        event, ALL_EXCLUDED in the first ERR_STATUS read after it and no packet. With
+        model, the float model with the rule's DC estimates must end the job the same
+        way and, where it receives the burst, with the right offset."""
+        reads, syncs, irqs = self.apb()
+        low, high = options.get("timing_tol", [-40, 8])
+        sync_bit = 1 << rg.IRQ_BITS["SYNC_DONE"]
+        timeout_bit = 1 << rg.IRQ_BITS["JOB_TIMEOUT"]
+        error_bit = 1 << rg.IRQ_BITS["ERROR"]
+        excluded_bit = 1 << rg.ERR_BITS["ALL_EXCLUDED"]
+        jobs = self.case["jobs"]
+        if len(irqs) != len(jobs):
+            self.result("received_or_rejected events", False,
+                        f"{len(irqs)} IRQ records for {len(jobs)} jobs")
+            return
+        errors = [r for r in reads if r["addr"] == rg.ADDRESS["ERR_STATUS"]]
+        tags = [j.get("tag") for j in jobs]
+        listed = options.get("jobs")
+        for k, job in enumerate(jobs):
+            judged = job.get("burst") is not None if listed is None else k in listed
+            if not judged:
+                continue
+            name = f"received_or_rejected job {k}"
+            if job.get("tag") is None or tags.count(job["tag"]) > 1:
+                self.result(name, False, "the job's tag is not unique")
+                continue
+            event = irqs[k]
+            later = irqs[k + 1]["cycle"] if k + 1 < len(irqs) else float("inf")
+            opened = any(beat["job_first"] and beat["tag"] == job["tag"]
+                         for beat in self.beats())
+            if event["status"] & sync_bit:
+                self.check_received(name, job, event, syncs, opened, low, high)
+                seen = "received"
+            elif event["status"] & timeout_bit:
+                read = [r["data"] for r in errors if event["cycle"] < r["cycle"] < later]
+                faults = []
+                if not event["status"] & error_bit:
+                    faults.append("no ERROR at the time-out")
+                if not read:
+                    faults.append("ERR_STATUS not read after the time-out")
+                elif not read[0] & excluded_bit:
+                    faults.append(f"ERR_STATUS {read[0]:#x} without ALL_EXCLUDED")
+                if opened:
+                    faults.append("a packet with its tag")
+                self.result(name, not faults,
+                            f"rejected, IRQ_STATUS {event['status']:#x}, ERR_STATUS "
+                            f"{f'{read[0]:#x}' if read else 'not read'}"
+                            + (f" ({', '.join(faults)})" if faults else ""))
+                seen = "rejected"
+            else:
+                self.result(name, False, f"IRQ_STATUS {event['status']:#x} at the job's "
+                            f"event holds neither SYNC_DONE nor JOB_TIMEOUT")
+                continue
+            if options.get("model"):
+                self.check_model_reception(name, job, seen)
+
+    def check_received(self, name, job, event, syncs, opened, low, high):
+        burst = self.burst_of(job)
+        after = [s for s in syncs if s["cycle"] > event["cycle"]]
+        if not after or after[0]["tag"] != job["tag"] or "eps_applied" not in after[0]:
+            self.result(name, False, "received without its own SYNC snapshot")
+            return
+        status = after[0]
+        total = status["eps_int"] + status["eps_applied"] * EPS_UNIT
+        truth = burst["eps_int"] + burst["eps_frac"]
+        timing = (status["timing_index"] - burst["timing_index"] + 2 ** 31) % 2 ** 32 - 2 ** 31
+        faults = []
+        if not status["eps_int_valid"]:
+            faults.append("EPS_INT_VALID clear")
+        elif not self.total_matches(status["eps_int"], status["eps_applied"] * EPS_UNIT, burst):
+            faults.append("wrong offset")
+        if not low <= timing <= high:
+            faults.append(f"timing error outside [{low}, {high}]")
+        if not opened:
+            faults.append("no packet")
+        self.result(name, not faults,
+                    f"received, BURST_MASK {status['burst_mask']:x}, EPS_INT "
+                    f"{status['eps_int']} (truth {burst['eps_int']}), total {total:+.4f} "
+                    f"against {truth:+.4f}, timing error {timing:+d}"
+                    + (f" ({', '.join(faults)})" if faults else ""))
+
+    def check_model_reception(self, name, job, seen):
+        sync = self.float_receptions()[job["index"]]
+        model = "rejected" if sync is None else "received"
+        detail = f"stream {seen}, float model {model}"
+        ok = seen == model
+        if sync is not None:
+            burst = self.burst_of(job)
+            y = rf.burst_samples(self.rf(), self.case, sync)
+            eps_int, _, _ = rf.receive(y, sync, self.case["registers"], int(job["mcs"]), 0)
+            right = self.total_matches(eps_int, sync["eps_applied"], burst)
+            ok &= right
+            detail += (f" on mask {sync['burst_mask']:x} with eps_int {eps_int} and total "
+                       f"{eps_int + sync['eps_applied']:+.4f}"
+                       + ("" if right else " (wrong offset)"))
+        self.result(f"{name} model", ok, detail)
+
+    # -------------------------------------------------------------------------
     # LLR stream framing
     # -------------------------------------------------------------------------
     def check_framing(self, options):
@@ -2074,6 +2177,7 @@ class Checker:
                  ("reads", self.check_reads), ("snapshot", self.check_snapshot),
                  ("acq", self.check_acq), ("outcomes", self.check_outcomes),
                  ("model_outcome", self.check_model_outcome),
+                 ("received_or_rejected", self.check_received_or_rejected),
                  ("framing", self.check_framing),
                  ("ber", self.check_ber), ("evm", self.check_evm),
                  ("evm_dc", self.check_evm_dc), ("dc_band", self.check_dc_band),
