@@ -340,6 +340,10 @@ below.
        the training symbol, with all three saturation tests and with the
        first two, on 12-bit and on unlimited samples and with
        ``IFO_CHARGE`` 0
+   * - ``clip_draws.py``
+     - Strong bursts on sparse multipath channels under 1 dB gain steps from
+       gain 64, drawn and acquired by the float model, and the outcome of
+       every burst job of a case built from them
    * - ``synthetic.py``
      - Model-made records, used only by the self-test
    * - ``test_model.py``
