@@ -3095,6 +3095,25 @@ event closer than about 900 samples overlaps the burst's training symbol.
        training symbol and the other antennas clip at the final gain. Each
        job must end as the float model ends it, with the right integer
        offset when received
+   * - ``clip_step1_mp_s17``, ``clip_step1_mp_s20``
+     - Four 256QAM bursts each, 43 to 46 dB above ``TARGET`` at
+       ``MAX_GAIN`` 64 with noise of 16 LSB rms, ``MAX_STEP`` 1, on channels
+       of 3 to 6 taps per antenna over at most 17 and 20 samples with the
+       first tap holding 50 to 80 % of the power, ``BACKOFF`` 16 and 18. A
+       noise-only job between the bursts brings the gain back to 64, so the
+       attack step falls in each cyclic prefix and 1 dB steps follow
+       through the training symbol. The bursts are draws of
+       ``clip_draws.py``, placed where the float model receives three of
+       each case with a wrong integer offset (one on all four antennas, the
+       others on one) and rejects the fourth. Every burst must be received
+       with its right offset or rejected (``received_or_rejected``)
+   * - ``clip_backoff_span_edge``
+     - The stimulus of ``probe_clip_edge_mp`` with jobs for its first, sixth
+       and last bursts only. The sixth burst's attack step reaches the
+       antennas at ``d^ + 1``, so the samples ``d^ - BACKOFF .. d^`` clip at
+       the gain before it and no sample of the span does. It must be
+       received with its right offset or rejected, and the bursts before
+       and after it must be received (``received_or_rejected``)
    * - ``limit_strong_neighbour``
      - A QPSK burst 30 dB above the listening level with a 256QAM burst of
        four data symbols at the listening level right after it (cyclic
