@@ -340,6 +340,10 @@ below.
        the training symbol, with all three saturation tests and with the
        first two, on 12-bit and on unlimited samples and with
        ``IFO_CHARGE`` 0
+   * - ``clip_draws.py``
+     - Strong bursts on sparse multipath channels under 1 dB gain steps from
+       gain 64, drawn and acquired by the float model, and the outcome of
+       every burst job of a case built from them
    * - ``synthetic.py``
      - Model-made records, used only by the self-test
    * - ``test_model.py``
@@ -383,6 +387,9 @@ noise. The parameters are listed below.
      - Taps at delays 0..32 samples with an exponential power-delay profile
        (decay 4 samples), independent Rayleigh per tap and antenna, unit mean
        power per antenna
+   * - ``taps``
+     - The case's own ``delays`` and complex ``gains`` (one row of
+       ``[re, im]`` per antenna and delay)
    * - ``eps``
      - Carrier offset in subcarrier spacings, of the case or of each burst.
        A burst's offset holds from 64 samples before its start until the
@@ -1645,6 +1652,16 @@ fails every check that needs it. The checks are listed below.
        opens with its tag) exactly when the float model with the DC
        estimates of the rule accepts a burst in its window, and times out
        otherwise. The job's tag must be unique in the case
+   * - ``received_or_rejected``
+     - Every job with a burst, or every job of ``jobs``, is judged by the
+       n-th IRQ record of the program, which must wait once per job. A job
+       received there needs its own snapshot with ``EPS_INT_VALID``, the
+       reported total offset as decided below, a timing error within
+       ``timing_tol`` (default ``[-40, 8]``) and a packet. A job that timed
+       out needs ``ERROR`` in that record, ``ALL_EXCLUDED`` in the first
+       ``ERR_STATUS`` read after it and no packet. With ``model`` the float
+       model must end the job the same way, with the right offset where it
+       receives the burst
    * - ``figures``
      - Prints the figures of a limit case as ``FIGURE`` lines, which are not
        judged: per job the gain steps over the cyclic prefix and training
@@ -3148,6 +3165,25 @@ event closer than about 900 samples overlaps the burst's training symbol.
        training symbol and the other antennas clip at the final gain. Each
        job must end as the float model ends it, with the right integer
        offset when received
+   * - ``clip_step1_mp_s17``, ``clip_step1_mp_s20``
+     - Four 256QAM bursts each, 43 to 46 dB above ``TARGET`` at
+       ``MAX_GAIN`` 64 with noise of 16 LSB rms, ``MAX_STEP`` 1, on channels
+       of 3 to 6 taps per antenna over at most 17 and 20 samples with the
+       first tap holding 50 to 80 % of the power, ``BACKOFF`` 16 and 18. A
+       noise-only job between the bursts brings the gain back to 64, so the
+       attack step falls in each cyclic prefix and 1 dB steps follow
+       through the training symbol. The bursts are draws of
+       ``clip_draws.py``, placed where the float model receives three of
+       each case with a wrong integer offset (one on all four antennas, the
+       others on one) and rejects the fourth. Every burst must be received
+       with its right offset or rejected (``received_or_rejected``)
+   * - ``clip_backoff_span_edge``
+     - The stimulus of ``probe_clip_edge_mp`` with jobs for its first, sixth
+       and last bursts only. The sixth burst's attack step reaches the
+       antennas at ``d^ + 1``, so the samples ``d^ - BACKOFF .. d^`` clip at
+       the gain before it and no sample of the span does. It must be
+       received with its right offset or rejected, and the bursts before
+       and after it must be received (``received_or_rejected``)
    * - ``limit_strong_neighbour``
      - A QPSK burst 30 dB above the listening level with a 256QAM burst of
        four data symbols at the listening level right after it (cyclic
