@@ -13,12 +13,11 @@ import numerology as nm
 SNAP_PERIOD   = 704
 KEPT_DEPTH    = 8
 SETTLE_WINDOW = 272
-EARLY_TAKE    = 64
+SHORT_MARKS   = (8, 16, 32, 64)
 BURST_LEAD    = nm.SYM + 64 - 1
 PREFIX_LEAD   = nm.SYM - 1
 DC_WINDOW     = 256
 MAX_SHIFT     = 10
-MAX_LENGTH    = 1 << MAX_SHIFT
 ACC_BITS      = 28
 FULL_SCALE    = (-2048, 2047)
 
@@ -100,8 +99,7 @@ def period_estimates(dc, log, exact=True, scaled=True):
 class Selector:
     """Kept estimates of the sequencer. Calls come in sample order, with the sample
     count after the latest sample. Every dc is a list of eight values (re and im of
-    four antennas), and every length the samples in which the estimators ran since
-    their latest restart, up to MAX_LENGTH. scaled is AGC_CFG.DC_SCALED."""
+    four antennas). scaled is AGC_CFG.DC_SCALED."""
 
     def __init__(self, exact=True, scaled=True):
         self.exact = exact
@@ -112,7 +110,7 @@ class Selector:
         self.pending = []
         self.restart_time = None
         self.settled = False
-        self.early = False
+        self.short = False
         self.frozen = False
         self.chosen_time = None
         self.chosen_kept = False
@@ -134,50 +132,50 @@ class Selector:
         self.restart_time = None
 
     def air_end(self, time):
+        """End of a period without takes: the restart at its first sample."""
         self.restart(time, "air")
 
-    def passed(self, t0):
-        """The search of the detection at t0 passed: later estimates go, and none is
-        taken until the burst has left the air."""
-        self.kept = [e for e in self.kept if e[0] <= t0 - BURST_LEAD]
+    def discard(self, t0, pick=None):
+        """A detection ended, accepted or not: the estimates taken after the later of
+        T0 - 1343 and its own pick go, and none is taken until air_end."""
+        last = t0 - BURST_LEAD if pick is None else max(t0 - BURST_LEAD, int(pick))
+        self.kept = [e for e in self.kept if e[0] <= last]
         self.frozen = True
 
-    def take(self, time, dc, length):
+    def take(self, time, dc):
         if self.kept and self.kept[-1][0] == time:
             return
-        self.kept = (self.kept + [(time, list(dc), int(length))])[-KEPT_DEPTH:]
+        self.kept = (self.kept + [(time, list(dc))])[-KEPT_DEPTH:]
 
-    def tick(self, now, dc, count=None, length=0):
-        """Estimates of the sample count now, with the estimators' values dc and their
-        length after the sample before it. count is the block's sample count when it
-        differs from now."""
+    def tick(self, now, dc, count=None):
+        """Estimates of the sample count now, with the estimators' values dc after the
+        sample before it. count is the block's sample count when it differs from now."""
         count = now if count is None else count
         while self.pending and self.pending[0][0] < now:
             time, kind = self.pending.pop(0)
-            self.restart_time, self.settled, self.early = time, False, True
+            self.restart_time, self.settled = time, False
+            self.short = not self.kept
             if kind == "air":
                 self.frozen = False
         if self.restart_time is None or self.frozen:
             return
         age = now - self.restart_time
-        if self.early and age == EARLY_TAKE:
-            self.early = False
-            if not self.kept:
-                self.take(now, dc, length)
+        if self.short and age in SHORT_MARKS:
+            self.take(now, dc)
         if not self.settled and age >= SETTLE_WINDOW:
             self.settled = True
-            self.take(now, dc, length)
+            self.take(now, dc)
         elif self.settled and count % SNAP_PERIOD == 0:
-            self.take(now, dc, length)
+            self.take(now, dc)
 
     def since(self, time):
         """Exact sum of the logged steps that reach the antenna after time."""
         return sum(db for index, db in self.steps if index > time)
 
-    def choose(self, t0, live, live_length):
-        """The estimate a burst with this T0 takes and the number of its rule. Rule 3
-        takes the longest, the newest of equal length, and the current estimate is
-        newer than every kept one."""
+    def choose(self, t0):
+        """The estimate a burst with this T0 takes and the number of its rule, or None
+        and None when no kept estimate ends before its cyclic prefix. Such a burst
+        fails its search."""
         earlier = [e for e in self.kept if e[0] <= t0 - BURST_LEAD]
         before_prefix = [e for e in self.kept if e[0] <= t0 - PREFIX_LEAD]
         if earlier:
@@ -185,15 +183,11 @@ class Selector:
         elif before_prefix:
             chosen, rank = before_prefix[-1], 2
         else:
-            chosen, rank = None, 3
-            longest = min(int(live_length), MAX_LENGTH)
-            for entry in reversed(self.kept):
-                if entry[2] > longest:
-                    chosen, longest = entry, entry[2]
+            chosen, rank = None, None
         self.chosen_time = None if chosen is None else chosen[0]
         self.chosen_kept = chosen is not None
         if chosen is None:
-            return list(live), rank
+            return None, None
         if not self.scaled:
             return list(chosen[1]), rank
         return scale(chosen[1], self.since(chosen[0]), self.exact), rank
@@ -210,15 +204,23 @@ def step_events(rec, latency):
              int(gain[i + 1] - gain[i])) for i in changes]
 
 
-def run(rec, case, bursts, exact=True, detect_delay=37):
+def run(rec, case, bursts, exact=True, detect_delay=37, windows=None):
     """Replays the estimators and the sequencer over a record of one reset.
 
-    bursts: accepted bursts in order, dicts with t0 (sample of the peak), nsym and
-    preroll (first sample of the job's PREROLL) and window_start. The record's
-    gain word is that seen at the antenna, so a change shows LATENCY samples after
-    the word changed. Returns the estimates of every burst, their rules, whether a
-    kept estimate was taken, the gain log latched at the detection and the estimate
-    of every gain period. Every search passes at once."""
+    bursts: the detections that end a search or are dropped as false alarms, in
+    order, dicts with t0 (sample of the peak of the detection whose search began in
+    LISTEN), nsym, preroll (first sample of the job's PREROLL) and window_start.
+    Optional: passed (False for a search that fails), last_t0 (the peak of the last
+    search of a restarted chain, t0 when not given), end (sample count at which the
+    detection ends, its pick when not given) and search (False for a detection
+    dropped at once with an empty search mask, which makes no pick). A search that
+    finds no estimate fails whatever passed says. The record's gain word is that
+    seen at the antenna, so a change shows LATENCY samples after the word changed.
+    Returns, for every burst, its estimate (None without one), its rule, whether a
+    kept estimate was taken, the pick's sample count, whether the search passed,
+    the gain log latched at the detection and the estimate of every gain period.
+    windows lists the (preroll, window_start) of every job when they are not those
+    of the bursts."""
     latency = int(case["registers"]["AGC_LIMITS"]["LATENCY"])
     scaled = bool(case["registers"].get("AGC_CFG", {}).get("DC_SCALED", 0))
     raw = np.stack([rec["raw_re"], rec["raw_im"]], axis=-1)
@@ -228,13 +230,18 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
     logged = []
     estimators = [Estimator(exact) for _ in range(nm.NUM_ANT)]
     selector = Selector(exact, scaled)
-    windows = [(b["preroll"], b["window_start"]) for b in bursts]
-    chosen = []
-    pending = list(bursts)
+    if windows is None:
+        windows = [(b["preroll"], b["window_start"]) for b in bursts]
+    chosen = [None] * len(bursts)
+    events = []
+    for k, b in enumerate(bursts):
+        pick = int(b["t0"]) + detect_delay
+        events.append((pick, 0, k))
+        events.append((max(int(b.get("end", pick)), pick), 1, k))
+    events.sort()
     dc_count = 0
-    length = 0
     track_until = None
-    air_ends = []
+    hold_end = None
     for position, n in enumerate(samples):
         n = int(n)
 
@@ -244,27 +251,24 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
             selector.preroll(n)
             for e in estimators:
                 e.restart()
-            length = 0
-        if air_ends and n >= air_ends[0]:
-            selector.air_end(air_ends.pop(0))
+        if hold_end is not None and n >= hold_end:
+            selector.air_end(hold_end)
+            hold_end = None
             for e in estimators:
                 e.restart()
-            length = 0
             track_until = n + DC_WINDOW
         tracking = in_preroll or (track_until is not None and n < track_until)
         if dc_count > DC_WINDOW:
             for e in estimators:
                 e.restart()
-            length = 0
         elif tracking or dc_count > 0:
             for a, e in enumerate(estimators):
                 e.update((int(raw[a, position, 0]), int(raw[a, position, 1])))
-            length = min(length + 1, MAX_LENGTH)
         if dc_count > 0:
             dc_count -= 1
 
-        # A step decided on this sample restarts the estimators and their length
-        # until it reaches the antenna, at LATENCY 0 right before STEP_INDEX
+        # A step decided on this sample restarts the estimators until it reaches
+        # the antenna, at LATENCY 0 right before STEP_INDEX
         if n in steps:
             index, db = steps[n]
             db = int(min(max(db, -32), 31))
@@ -273,19 +277,33 @@ def run(rec, case, bursts, exact=True, detect_delay=37):
             for e in estimators:
                 e.restart()
             dc_count = latency + DC_WINDOW
-            length = 0
 
-        # Estimates of the sample count after this sample
+        # Estimates of the sample count after this sample, then the detections'
+        # picks and ends
         now = n + 1
         dc = [v for e in estimators for v in e.dc()]
-        selector.tick(now, dc, length=length)
-        if pending and now == pending[0]["t0"] + detect_delay:
-            burst = pending.pop(0)
-            value, rank = selector.choose(burst["t0"], dc, length)
-            log, full = bt.burst_gain_log(logged, burst["t0"], now)
-            chosen.append({"dc": value, "rank": rank, "kept": selector.chosen_kept,
-                           "log": log, "log_full": full,
-                           "periods": period_estimates(value, log, exact, scaled)})
-            selector.passed(burst["t0"])
-            air_ends.append(burst["t0"] - (nm.N - 1) + nm.SYM * burst["nsym"] + nm.N)
-    return chosen
+        selector.tick(now, dc)
+        while events and events[0][0] <= now:
+            _, kind, k = events.pop(0)
+            burst = bursts[k]
+            t0 = int(burst["t0"])
+            if kind == 0:
+                value, rank = selector.choose(t0) if burst.get("search", True) \
+                    else (None, None)
+                log, full = bt.burst_gain_log(logged, t0, now)
+                periods = None if value is None else period_estimates(value, log, exact,
+                                                                      scaled)
+                chosen[k] = {"dc": value, "rank": rank, "kept": value is not None,
+                             "pick": selector.chosen_time if value is not None else None,
+                             "passed": bool(burst.get("passed", True)) and value is not None,
+                             "log": log, "log_full": full, "periods": periods}
+                continue
+            front = chosen[k]
+            selector.discard(t0, front["pick"])
+            nsym = int(burst["nsym"])
+            if front["passed"]:
+                end = t0 - (nm.N - 1) + nm.SYM * nsym + nm.N
+            else:
+                end = int(burst.get("last_t0", t0)) + 1 + nm.SYM * nsym
+            hold_end = end if hold_end is None else max(hold_end, end)
+    return [c for c in chosen if c is not None]
