@@ -128,8 +128,12 @@ class Checker:
 
     def outcome(self, job):
         """A job that may lose its burst at a limit (expect "either") counts as received
-        when a packet opens with its tag, and as timed out otherwise."""
+        when a packet opens with its tag, and as timed out otherwise. A job expected to
+        receive its burst times out when the model finds no DC estimate free of the
+        burst's samples for its detection and receives no later one."""
         expect = nm.expected_outcome(job)
+        if expect == "burst" and self.without_estimate(job):
+            return "timeout"
         if expect != "either":
             return expect
         shared = [j for j in self.case["jobs"] if j is not job and j.get("tag") == job.get("tag")]
@@ -137,6 +141,21 @@ class Checker:
             raise ValueError(f"job {job['index']} expects either outcome but its tag is not unique")
         opened = any(beat["job_first"] and beat["tag"] == job["tag"] for beat in self.beats())
         return "burst" if opened else "timeout"
+
+    def without_estimate(self, job):
+        """The float model with the rule's estimates ends a detection of the job's
+        window as a false alarm for lack of an estimate and accepts no burst there."""
+        def loader():
+            syncs = self.float_receptions()
+            failed = [o for o in self.float_outcomes()
+                      if o.get("job") == job["index"] and o["reason"] == "estimate"]
+            lost = bool(failed) and syncs[job["index"]] is None
+            if lost:
+                peaks = ", ".join(str(o["t0"] + self.rf_base()) for o in failed)
+                print(f"INFO job {job['index']}: no DC estimate ends before the cyclic prefix "
+                      f"of the detections at {peaks}, so the job is expected to time out")
+            return lost
+        return self.load(("without_estimate", job["index"]), loader)
 
     def occurrence(self, job, outcomes):
         """How many earlier jobs with these outcomes carry the same tag (tags wrap at 8)."""
@@ -222,6 +241,8 @@ class Checker:
         for job, expect in self.expected_jobs():
             if expect == "timeout" and job.get("tag") is not None:
                 self.check_no_sync(job, syncs)
+            if expect == "timeout" and nm.expected_outcome(job) == "burst":
+                self.check_false_alarm(job)
             if expect not in nm.SYNC_OUTCOMES or job.get("sync") is False:
                 continue
             burst = self.burst_of(job)
@@ -395,6 +416,34 @@ class Checker:
                     f"EPS_INT {status['eps_int']} + EPS_APPLIED {status['eps_applied']} = "
                     f"{total:+.4f}, truth {truth:+.4f} (error {error:+.4f}, tolerance "
                     f"{tolerance})")
+
+    def check_false_alarm(self, job):
+        """A burst without an estimate free of its samples is searched and ends as a
+        false alarm: the window times out, CNT_FALSE_ALARM counts it, and no
+        ALL_EXCLUDED is raised."""
+        reads, _, irqs = self.apb()
+        name = f"false alarm job {job['index']}"
+        after = self.after_cycle(job)
+        events = 0
+        for record in irqs:
+            if record["cycle"] > after:
+                events |= record["status"]
+        errors = 0
+        for record in reads:
+            if record["cycle"] <= after:
+                continue
+            if record["addr"] == rg.ADDRESS["IRQ_STATUS"]:
+                events |= record["data"]
+            if record["addr"] == rg.ADDRESS["ERR_STATUS"]:
+                errors |= record["data"]
+        self.result(f"{name} JOB_TIMEOUT", bool(events & 1 << rg.IRQ_BITS["JOB_TIMEOUT"]),
+                    f"IRQ_STATUS union {events:#x}")
+        counted = [r["data"] for r in reads if r["addr"] == rg.ADDRESS["CNT_FALSE_ALARM"] and
+                   r["cycle"] > after]
+        self.result(f"{name} CNT_FALSE_ALARM", bool(counted) and counted[-1] > 0,
+                    f"{counted[-1] if counted else 'never read'}")
+        self.result(f"{name} no ALL_EXCLUDED", not errors & 1 << rg.ERR_BITS["ALL_EXCLUDED"],
+                    f"ERR_STATUS union {errors:#x}")
 
     def check_no_sync(self, job, syncs):
         """A job that times out publishes no status: snapshots of its tag belong to others."""
@@ -811,8 +860,20 @@ class Checker:
                 return rf.acquire_jobs(y, clip, jobs, self.case["registers"], base,
                                        rf.raw_energy(rec), rec["gain"],
                                        listen_clip=rf.antenna_clips(rec))
-            return rf.acquire_rule(rec, clip, jobs, self.case, base, dut)
+            outcomes = []
+            syncs = rf.acquire_rule(rec, clip, jobs, self.case, base, dut, outcomes)
+            self.cache["float_outcomes"] = outcomes
+            return syncs
         return self.load(("float_receptions", known_dc), loader)
+
+    def float_outcomes(self):
+        """End of every detection of the float acquisition with the rule's estimates,
+        positions in the record."""
+        self.float_receptions()
+        return self.cache["float_outcomes"]
+
+    def rf_base(self):
+        return int(self.rf()["sample"][0])
 
     def float_receive(self, job, known_dc=False):
         """Float values of a job, computed once per job and DC removal."""
@@ -1632,16 +1693,26 @@ class Checker:
                           delayed=delayed, with_candidate=True, delayed_clip=delayed_clip,
                           pair_weight=rf.pair_weights(rec["gain"]))
         found = []
+        nsym = int(job["nsym"])
         for t0, metric, candidate in peaks:
             front = replay.choose(t0)
-            y = rf.iq_correct(rf.dcf.burst_samples(rec, front), rf.iq_corrections(registers))
             mask = rf.search_mask(energy, rx_cfg["ANT_MASK"], t0, listen_cfg["HOLDOFF"])
-            sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
-                                  fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
-                                  fine_cfg["SAT_LIMIT"], clip, rf.acq_tune(registers)["CONTRAST"],
-                                  rf.final_gain_start(rec["gain"], t0, registers),
-                                  overdrive_from=rf.overdrive_start(rec["gain"], t0, registers))
-            found.append({"t0": t0 + base, "metric": float(metric), "pass": sync["pass"],
+            passed = False
+            if front["dc"] is not None:
+                y = rf.iq_correct(rf.dcf.burst_samples(rec, front), rf.iq_corrections(registers))
+                sync = rf.fine_search(y, mask, t0, rx_cfg["SEARCH_WIN"],
+                                      fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
+                                      fine_cfg["SAT_LIMIT"], clip,
+                                      rf.acq_tune(registers)["CONTRAST"],
+                                      rf.final_gain_start(rec["gain"], t0, registers),
+                                      overdrive_from=rf.overdrive_start(rec["gain"], t0,
+                                                                        registers))
+                passed = sync["pass"]
+            if not passed:
+                ended = t0 + replay.delay + rf.SEARCH_SAMPLES
+                replay.reject(t0, front["pick"], t0, nsym, ended,
+                              "search" if front["dc"] is not None else "estimate")
+            found.append({"t0": t0 + base, "metric": float(metric), "pass": passed,
                           "candidate": candidate + base})
         return found
 
@@ -1975,14 +2046,12 @@ class Checker:
             status = found[0]
             detection, request, _ = self.searched_detection(status)
             t0 = detection["peak_index"]
-            preroll = int(job.get("preroll_from", job["window_start"] - nm.PREROLL))
-            burst = {"t0": t0, "nsym": int(job["nsym"]), "preroll": preroll,
-                     "window_start": int(job["window_start"])}
-            chosen = ds.run(rec, self.case, [burst], exact=True)
-            if not chosen:
+            chosen = ds.run(rec, self.case, self.detections_before(job, t0), exact=True,
+                            windows=self.preroll_windows(job))
+            if not chosen or chosen[-1]["dc"] is None:
                 self.result(name, False, f"DC replay chose no estimate for T0 {t0}")
                 continue
-            front = chosen[0]
+            front = chosen[-1]
             log = front["log"]
             y_re = np.zeros(rec["raw_re"].shape, dtype=np.int64)
             y_im = np.zeros(rec["raw_im"].shape, dtype=np.int64)
@@ -2020,6 +2089,36 @@ class Checker:
                 self.result(f"{name} POWER{a}", abs(error) <= power_tol,
                             f"{status['power'][a]} vs {expected} ({100 * error:+.2f} %, "
                             f"tolerance {100 * power_tol:.1f} %)")
+
+    def preroll_windows(self, last):
+        """PREROLL of every job up to last, as the float model starts them."""
+        windows = []
+        for job in self.case["jobs"][:last["index"] + 1]:
+            start = int(job["window_start"])
+            windows.append((int(job.get("preroll_from", start - nm.PREROLL)), start))
+        return windows
+
+    def detections_before(self, job, t0):
+        """The detections that the float model ends before a job's detection at t0,
+        with the outcome of its own search, and that detection as passing. Of the
+        job's own, only the false alarms before the reach of its search count."""
+        base = self.rf_base()
+        nsym = {j["index"]: int(j["nsym"]) for j in self.case["jobs"]}
+        reach = self.case["registers"]["RX_CFG"]["SEARCH_WIN"]
+        bursts = []
+        for outcome in self.float_outcomes():
+            own = outcome["job"] == job["index"]
+            if outcome["job"] > job["index"] or own and \
+                    (outcome["passed"] or outcome["last_t0"] + base >= t0 - reach):
+                continue
+            ended = outcome["ended"]
+            bursts.append({"t0": outcome["t0"] + base, "nsym": nsym[outcome["job"]],
+                           "passed": outcome["passed"],
+                           "last_t0": outcome["last_t0"] + base,
+                           "search": outcome["reason"] != "mask",
+                           "end": None if ended is None else ended + base})
+        bursts.append({"t0": t0, "nsym": int(job["nsym"])})
+        return [{k: v for k, v in b.items() if v is not None} for b in bursts]
 
     # -------------------------------------------------------------------------
     # Late jobs

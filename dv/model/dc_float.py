@@ -21,18 +21,20 @@ class EstimatorState:
         self.value = np.zeros(antennas, dtype=complex)
         self.count = np.zeros(antennas, dtype=np.int64)
         self.started = False
-        self.length = 0
         self.step_count = 0
         self.track_until = -1
-        self.air_ends = []
+        self.hold_end = None
 
     def copy(self):
         other = EstimatorState(self.value.size)
         other.__dict__.update(self.__dict__)
         other.value = self.value.copy()
         other.count = self.count.copy()
-        other.air_ends = list(self.air_ends)
         return other
+
+    def hold(self, end):
+        """No takes until end, or until a later pending end."""
+        self.hold_end = end if self.hold_end is None else max(self.hold_end, end)
 
 
 class DcReplay:
@@ -68,6 +70,7 @@ class DcReplay:
         self.paired = np.zeros(size, dtype=complex)
         self.state = EstimatorState(self.raw.shape[0])
         self.selector = ds.Selector(exact=False, scaled=self.scaled)
+        self.outcomes = []
 
     # -------------------------------------------------------------------------
     # Estimators
@@ -91,13 +94,12 @@ class DcReplay:
             if in_preroll and not state.started:
                 state.started = True
                 state.count[:] = 0
-                state.length = 0
                 if feed:
                     selector.preroll(p)
-            if state.air_ends and p >= state.air_ends[0]:
-                end = state.air_ends.pop(0)
+            if state.hold_end is not None and p >= state.hold_end:
+                end = state.hold_end
+                state.hold_end = None
                 state.count[:] = 0
-                state.length = 0
                 state.track_until = p + ds.DC_WINDOW
                 if feed:
                     selector.air_end(end)
@@ -108,14 +110,12 @@ class DcReplay:
             # Sample update, held after a step until the first sample at the new gain
             if state.step_count > ds.DC_WINDOW:
                 state.count[:] = 0
-                state.length = 0
             elif in_preroll or p < state.track_until or state.step_count > 0:
                 used = ~self.clipped[:, p]
                 n = state.count[used] + 1
                 shift = np.minimum(ds.MAX_SHIFT, np.floor(np.log2(n)))
                 state.value[used] += (self.raw[used, p] - state.value[used]) * 2.0 ** -shift
                 state.count[used] = np.minimum(n, 1 << ds.MAX_SHIFT)
-                state.length = min(state.length + 1, ds.MAX_LENGTH)
             if paired is not None:
                 paired[p] = state.value[self.listen_ant]
             if state.step_count > 0:
@@ -125,13 +125,12 @@ class DcReplay:
                 index, db = self.steps[p]
                 state.step_count = self.latency + ds.DC_WINDOW
                 state.count[:] = 0
-                state.length = 0
                 if feed:
                     selector.step(index, db)
 
             # Kept estimates, at the sample count after this sample
             if feed:
-                selector.tick(p + 1, list(state.value), p + 1 - self.origin, state.length)
+                selector.tick(p + 1, list(state.value), p + 1 - self.origin)
         state.now = max(state.now, stop)
 
     def commit(self, stop):
@@ -169,33 +168,40 @@ class DcReplay:
 
     def choose(self, t0):
         """The burst's estimate at its final gain, chosen at its detection, the gain log
-        latched then and the estimate removed from the samples of every gain period."""
+        latched then and the estimate removed from the samples of every gain period.
+        Without an estimate free of the burst's samples dc and periods are None."""
         search = t0 + self.delay
         self.commit(search)
-        dc, rank = self.selector.choose(t0, list(self.state.value), self.state.length)
-        kept = self.selector.chosen_kept
-        dc = np.array(dc, dtype=complex)
+        dc, rank = self.selector.choose(t0)
+        pick = self.selector.chosen_time
         recorded = [(index, db) for index, db in self.step_list
                     if self.origin <= index - self.latency - 1 < search]
         log, full = bt.burst_gain_log(recorded, t0, search)
-        periods = [np.array(p, dtype=complex) for p in
-                   ds.period_estimates(list(dc), log, exact=False, scaled=self.scaled)]
-        return {"dc": dc, "rank": rank, "kept": kept, "log": log, "log_full": full,
-                "periods": periods, "step_index": log[-1][0] if log else None,
-                "dc_pre": periods[-2] if log else None, "t0": t0}
+        front = {"dc": None, "rank": rank, "kept": dc is not None, "pick": pick, "log": log,
+                 "log_full": full, "periods": None, "step_index": log[-1][0] if log else None,
+                 "dc_pre": None, "t0": t0}
+        if dc is None:
+            return front
+        front["dc"] = np.array(dc, dtype=complex)
+        front["periods"] = [np.array(p, dtype=complex) for p in
+                            ds.period_estimates(list(dc), log, exact=False, scaled=self.scaled)]
+        front["dc_pre"] = front["periods"][-2] if log else None
+        return front
 
     def restarted(self, first, front):
         """A search restarted on a stronger peak keeps the estimate and the period DCs
         of the first search, and takes the gain log latched for its own T0."""
         log = front["log"]
-        periods = [np.array(p, dtype=complex) for p in
-                   ds.period_estimates(list(first["dc"]), log, exact=False,
-                                       scaled=self.scaled)]
-        return {"dc": first["dc"], "rank": first["rank"], "kept": first["kept"], "log": log,
-                "log_full": front["log_full"], "periods": periods,
-                "step_index": log[-1][0] if log else None,
-                "dc_pre": periods[-2] if log else None, "restart_of": first, "own": front,
-                "t0": first["t0"]}
+        periods = None
+        if first["dc"] is not None:
+            periods = [np.array(p, dtype=complex) for p in
+                       ds.period_estimates(list(first["dc"]), log, exact=False,
+                                           scaled=self.scaled)]
+        return {"dc": first["dc"], "rank": first["rank"], "kept": first["kept"],
+                "pick": first["pick"], "log": log, "log_full": front["log_full"],
+                "periods": periods, "step_index": log[-1][0] if log else None,
+                "dc_pre": periods[-2] if log and periods else None, "restart_of": first,
+                "own": front, "t0": first["t0"]}
 
     def near_full_scale(self, t0):
         """A current sample of the listen correlation ending at t0 that saturates the
@@ -211,9 +217,24 @@ class DcReplay:
 
     def accept(self, front, air_end):
         """A burst accepted with this estimate leaves the air at position air_end."""
-        self.selector.passed(front["t0"])
-        self.state.air_ends.append(air_end)
-        self.state.air_ends.sort()
+        self.selector.discard(front["t0"], front["pick"])
+        self.state.hold(air_end)
+        self.outcomes.append({"t0": front["t0"], "last_t0": front["t0"], "pick": front["pick"],
+                              "passed": True, "reason": "passed", "ended": None,
+                              "hold": air_end})
+
+    def reject(self, t0, pick, last_t0, nsym, ended, reason):
+        """A detection with this T0 and pick ended without acceptance at position
+        ended, the last search of its chain at last_t0: no takes until the air end
+        that last_t0 implies for a burst of nsym data symbols. reason is "estimate"
+        for a search without an estimate, "mask" for a detection dropped at once with
+        an empty search mask and "search" for any other failure."""
+        self.commit(ended)
+        self.selector.discard(t0, pick)
+        end = last_t0 + 1 + nm.SYM * int(nsym)
+        self.state.hold(end)
+        self.outcomes.append({"t0": t0, "last_t0": last_t0, "pick": pick, "passed": False,
+                              "reason": reason, "ended": ended, "hold": end})
 
 
 def burst_samples(rec, front):

@@ -677,7 +677,7 @@ def pair_weights(gain):
 
 
 def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=None,
-            gain=None, replay=None, capture_start=None, listen_clip=None):
+            gain=None, replay=None, capture_start=None, listen_clip=None, nsym=1):
     """Float acquisition of one window. Returns the accepted sync or None. energy holds
     the raw sample energies for the search mask, |y|^2 when not given. gain holds the
     gain word at which each sample was taken. clip holds the clips that the fine
@@ -686,7 +686,10 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
     (architecture specification, sections 9.4.2 and 9.4.6). With a DC replay, y is
     not used: the listen detector takes the live DC estimate for the current sample
     of each pair and the estimate of the pairing cycle for its delayed sample, and
-    each search the estimate its burst chooses, which the sync keeps as front."""
+    each search the estimate its burst chooses, which the sync keeps as front. A
+    search without an estimate free of its burst's samples fails, and every
+    detection that ends without acceptance discards estimates and stops their takes
+    for the air time of a burst of nsym data symbols."""
     if history_start is None:
         history_start = window_start - nm.PREROLL
     if energy is None:
@@ -711,25 +714,38 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
             continue
 
         # A search that reads a sample captured before this run is lost
-        if t0 - 1023 - rx_cfg["SEARCH_WIN"] // 2 + 1 < capture:
+        overwritten = t0 - 1023 - rx_cfg["SEARCH_WIN"] // 2 + 1 < capture
+        if replay is None and overwritten:
             continue
+        mask = search_mask(energy, rx_cfg["ANT_MASK"], t0, holdoff)
         front = None
         samples = y
         if replay is not None:
-            front = replay.choose(t0)
             # A stronger detection during a running search restarts it with the DC
-            # that the first search of the chain chose
-            if running is not None and listen_metric > running["metric"] and \
-                    t0 - running["t0"] < ABORT_REACH and \
-                    t0 + replay.delay < running["end"]:
+            # that the first search of the chain chose. Any other detection comes
+            # after the chain has ended, which discards estimates.
+            restart = running is not None and listen_metric > running["metric"] and \
+                t0 - running["t0"] < ABORT_REACH and t0 + replay.delay < running["end"]
+            if not restart and running is not None:
+                replay.reject(running["front"]["t0"], running["front"]["pick"], running["t0"],
+                              nsym, running["end"], running["reason"])
+                running = None
+            if not restart and mask == 0:
+                replay.reject(t0, None, t0, nsym, t0 + replay.delay, "mask")
+                continue
+            front = replay.choose(t0)
+            if restart:
                 front = replay.restarted(running["front"], front)
-            samples = iq_correct(replay.samples(front), iq_corrections(cfg))
-        mask = search_mask(energy, rx_cfg["ANT_MASK"], t0, holdoff)
-        sync = fine_search(samples, mask, t0, rx_cfg["SEARCH_WIN"],
-                           fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
-                           fine_cfg["SAT_LIMIT"], clip, acq_tune(cfg)["CONTRAST"],
-                           final_gain_start(gain, t0, cfg), listen_clip,
-                           overdrive_start(gain, t0, cfg))
+            if front["dc"] is not None:
+                samples = iq_correct(replay.samples(front), iq_corrections(cfg))
+        if replay is not None and (overwritten or front["dc"] is None):
+            sync = {"pass": False}
+        else:
+            sync = fine_search(samples, mask, t0, rx_cfg["SEARCH_WIN"],
+                               fine_cfg["THRESH"] / 65536.0, fine_cfg["DEAD_SHIFT"],
+                               fine_cfg["SAT_LIMIT"], clip, acq_tune(cfg)["CONTRAST"],
+                               final_gain_start(gain, t0, cfg), listen_clip,
+                               overdrive_start(gain, t0, cfg))
         if sync["pass"]:
             sync["t0"] = t0
             sync["front"] = front
@@ -743,7 +759,11 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
             return sync
         if replay is not None:
             running = {"t0": t0, "metric": listen_metric, "front": front,
-                       "end": t0 + replay.delay + SEARCH_SAMPLES}
+                       "end": t0 + replay.delay + SEARCH_SAMPLES,
+                       "reason": "search" if front["dc"] is not None else "estimate"}
+    if running is not None:
+        replay.reject(running["front"]["t0"], running["front"]["pick"], running["t0"], nsym,
+                      running["end"], running["reason"])
     return None
 
 
@@ -754,7 +774,8 @@ def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None
     only after that burst has been handed over. Capture starts with the history,
     unless the previous burst was still on the air then, in which case the receive
     side has kept it running. A replay runs the DC estimators over each PREROLL and
-    restarts them where each accepted burst leaves the air."""
+    restarts them where an accepted burst leaves the air, or where the air time
+    implied by a detection that ended without acceptance ends."""
     results = []
     previous_t0 = None
     previous_end = None
@@ -771,8 +792,9 @@ def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None
             capture = history
         if replay is not None:
             replay.preroll(history if taken is None else max(history, taken), start)
+            known = len(replay.outcomes)
         sync = acquire(y, clip, start, job["window_len"], cfg, history, energy, gain, replay,
-                       capture, listen_clip)
+                       capture, listen_clip, int(job["nsym"]))
         previous_end = None
         if sync is not None:
             previous_t0 = sync["t0"]
@@ -783,17 +805,24 @@ def acquire_jobs(y, clip, jobs, cfg, base=0, energy=None, gain=None, replay=None
                               + nm.N)
         else:
             taken = start + job["window_len"] + cfg["LISTEN_CFG"]["HOLDOFF"]
+        if replay is not None:
+            for outcome in replay.outcomes[known:]:
+                outcome["job"] = job.get("index")
         results.append(sync)
     return results
 
 
-def acquire_rule(rec, clip, jobs, case, base=0, origin=0):
+def acquire_rule(rec, clip, jobs, case, base=0, origin=0, outcomes=None):
     """acquire_jobs on the recorded samples with the DC estimates of the interface
     specification (section 7) in place of the known DC. clip is the fine search's;
-    the listen detector takes every raw clip of the record."""
+    the listen detector takes every raw clip of the record. outcomes, a list,
+    receives the end of every detection (DcReplay.outcomes, with the job's index)."""
     replay = dcf.DcReplay(rec, case, base, origin)
-    return acquire_jobs(None, clip, jobs, case["registers"], base, raw_energy(rec),
-                        rec["gain"], replay, antenna_clips(rec))
+    syncs = acquire_jobs(None, clip, jobs, case["registers"], base, raw_energy(rec),
+                         rec["gain"], replay, antenna_clips(rec))
+    if outcomes is not None:
+        outcomes.extend(replay.outcomes)
+    return syncs
 
 
 def receive(y, sync, cfg, mcs, nsym, ifo_range=None, lost=()):
