@@ -9,6 +9,7 @@ import os
 import shutil
 import sys
 import tempfile
+import traceback
 from contextlib import redirect_stdout
 
 import numpy as np
@@ -1387,14 +1388,19 @@ def dc_record(dc64, steps, bursts, length=16000, seed=3):
 
 
 def float_replay(rec, case, bursts):
-    """The float receiver's DC replay on bursts accepted at their true timing."""
+    """The float receiver's DC replay on bursts at their true timing, accepted unless
+    passed is False or they find no estimate."""
     registers = dict(case["registers"], LISTEN_CFG={"HOLDOFF": 32}, RX_CFG={"LISTEN_ANT": 0})
     replay = dcf.DcReplay(rec, {"registers": registers})
     fronts = []
     for burst in bursts:
         replay.preroll(burst["preroll"], burst["window_start"])
         front = replay.choose(burst["t0"])
-        replay.accept(front, burst["t0"] - (nm.N - 1) + nm.SYM * burst["nsym"] + nm.N)
+        if front["dc"] is None or not burst.get("passed", True):
+            replay.reject(front["t0"], front["pick"], burst["t0"], burst["nsym"],
+                          burst["t0"] + replay.delay, "search")
+        else:
+            replay.accept(front, burst["t0"] - (nm.N - 1) + nm.SYM * burst["nsym"] + nm.N)
         fronts.append(front)
     return fronts
 
@@ -1494,9 +1500,9 @@ def test_dc_select():
     result("two steps far apart in one burst keep the entries from before the first",
            chosen["rank"] == 1 and error <= 1.5, f"rank {chosen['rank']}, error {error:.2f}")
 
-    # PREROLL 1,400 samples before T0, steps at 2740 and 3010: the estimate 64
-    # samples in, at 2664, ends before the prefix and is scaled by both steps
-    late = dict(first, preroll=2600, window_start=3944)
+    # PREROLL 1,350 samples before T0, steps at 2740 and 3010: the estimate 64
+    # samples in, at 2714, ends before the prefix and is scaled by both steps
+    late = dict(first, preroll=2650, window_start=3994)
     rec = dc_record(dc64, [(2740, 60), (3010, 50)], [])
     chosen = ds.run(rec, case, [late])[0]
     error = max(abs(a - b) for a, b in zip(chosen["dc"], new_dc))
@@ -1567,6 +1573,24 @@ def test_dc_select():
            ds.before_step([32, -16], -6, scaled=False) == [32, -16], f"dc_pre {dc_pre}")
 
 
+def dc_spy(rec, case, bursts):
+    """ds.run with the kept estimates and the pick seen at every choice."""
+    seen = []
+    original = ds.Selector.choose
+
+    def spy(self, t0):
+        value = original(self, t0)
+        seen.append({"kept": [time for time, _ in self.kept],
+                     "values": {time: list(dc) for time, dc in self.kept},
+                     "time": self.chosen_time})
+        return value
+    ds.Selector.choose = spy
+    try:
+        return ds.run(rec, case, bursts), seen
+    finally:
+        ds.Selector.choose = original
+
+
 def test_dc_store():
     dc64 = [(40, -25), (-30, 10), (15, 35), (-20, -40)]
     case = {"registers": {"AGC_LIMITS": {"LATENCY": 4}, "AGC_CFG": {"DC_SCALED": 1}}}
@@ -1582,19 +1606,9 @@ def test_dc_store():
         return 8.0 * 10.0 ** (db / 20.0) + 0.5
 
     def replay(rec, bursts):
-        selector = {}
-        original = ds.Selector.choose
-
-        def spy(self, t0, live, live_length):
-            value = original(self, t0, live, live_length)
-            selector.setdefault("times", []).append(self.chosen_time)
-            selector["kept"] = list(self.kept)
-            return value
-        ds.Selector.choose = spy
-        try:
-            return ds.run(rec, case, bursts), selector
-        finally:
-            ds.Selector.choose = original
+        chosen, seen = dc_spy(rec, case, bursts)
+        return chosen, {"times": [s["time"] for s in seen],
+                        "kept": seen[-1]["kept"] if seen else []}
 
     # Prefix 360 samples after the earlier burst has left the air, steps in the
     # 64 samples before the prefix and in it
@@ -1635,11 +1649,11 @@ def test_dc_store():
            f"ranks {chosen[0]['rank']} and {chosen[1]['rank']}, taken at {seen['times']}, "
            f"errors {error(chosen[0], at_gain(6)):.2f} and {error(chosen[1], at_gain(11)):.2f}")
 
-    # First PREROLL 126 samples before T0 - 1343: the estimate 64 samples into it
+    # First PREROLL 126 samples before T0 - 1343: the estimate 64 samples in
     early = {"t0": 4000, "nsym": 2, "preroll": 4000 - 1469, "window_start": 4000 - 125}
     chosen, seen = replay(dc_record(dc64, [], bursts[:1]), [early])
     result("first PREROLL takes the estimate 64 samples in, before the prefix",
-           chosen[0]["rank"] == 1 and seen["times"][0] == early["preroll"] + ds.EARLY_TAKE and
+           chosen[0]["rank"] == 1 and seen["times"][0] == early["preroll"] + 64 and
            error(chosen[0], at_gain(6)) <= bound(0),
            f"rank {chosen[0]['rank']}, taken at {seen['times'][0]}, "
            f"error {error(chosen[0], at_gain(6)):.2f}")
@@ -1649,14 +1663,15 @@ def test_dc_store():
     selector.preroll(100)
     for now in range(101, 8000):
         selector.tick(now, [now] * 8)
-    times = [time for time, _, _ in selector.kept]
+    times = [time for time, _ in selector.kept]
     result("eight newest estimates kept", len(times) == ds.KEPT_DEPTH and
            times == [704 * k for k in range(4, 12)], f"{times}")
-    selector.passed(6000)
+    selector.discard(6000)
     selector.tick(8448, [0] * 8)
-    times = [time for time, _, _ in selector.kept]
+    times = [time for time, _ in selector.kept]
     result("a passed search drops the estimates after its T0 - 1343 and takes none",
            times == [704 * k for k in range(4, 7)], f"{times}")
+
     # Step with STEP_INDEX 2818 at LATENCY 4, the gain word changing at count 2814:
     # the multiple of 704 at 2816 is not taken
     selector = ds.Selector(exact=True, scaled=False)
@@ -1664,52 +1679,43 @@ def test_dc_store():
     for now in range(101, 3200):
         if now == 2814:
             selector.step(2818, -6)
-        selector.tick(now, [now] * 8, length=0)
-    times = [time for time, _, _ in selector.kept]
+        selector.tick(now, [now] * 8)
+    times = [time for time, _ in selector.kept]
     result("no estimate while a step is on its way to the antenna",
-           times == [164, 372, 704, 1408, 2112, 2818 + ds.SETTLE_WINDOW], f"{times}")
+           times == [116, 132, 164, 372, 704, 1408, 2112, 2818 + ds.SETTLE_WINDOW], f"{times}")
+
     # Two estimates on one sample count: the first is kept
     selector = ds.Selector(exact=True, scaled=False)
-    selector.take(1408, [1] * 8, 272)
-    selector.take(1408, [2] * 8, 273)
+    selector.take(1408, [1] * 8)
+    selector.take(1408, [2] * 8)
     result("one estimate per sample count, the first",
-           selector.kept == [(1408, [1] * 8, 272)], f"{selector.kept}")
-
-    empty = ds.Selector(exact=True, scaled=True)
-    value, rank = empty.choose(500, [7] * 8, 40)
-    result("current estimate before the first one kept",
-           rank == 3 and value == [7] * 8 and not empty.chosen_kept)
+           selector.kept == [(1408, [1] * 8)], f"{selector.kept}")
 
 
 def test_dc_pick():
-    # Rule 2 on a store set by hand, DC_SCALED clear so that values pass unchanged
-    def pick(kept, live_length, t0=5000):
+    # Picks on a store set by hand, DC_SCALED clear so that values pass unchanged
+    def pick(kept, t0=5000):
         selector = ds.Selector(exact=True, scaled=False)
-        selector.kept = [(time, [time] * 8, length) for time, length in kept]
-        value, rank = selector.choose(t0, [-1] * 8, live_length)
-        return value[0], rank, selector.chosen_kept
+        selector.kept = [(time, [time] * 8) for time in kept]
+        value, rank = selector.choose(t0)
+        return (None if value is None else value[0]), rank, selector.chosen_kept
 
     # T0 5000: rule 1 up to 3657, rule 2 up to 3721
-    cases = [("longest kept", [(3800, 64), (3900, 272), (4200, 1000)], 500, 4200, 3),
-             ("newest of two kept ties", [(3800, 1024), (4200, 1024)], 700, 4200, 3),
-             ("newest of two shorter ties", [(3800, 300), (3900, 300), (4200, 64)], 299,
-              3900, 3),
-             ("current against a kept tie", [(3800, 1024), (4200, 900)], 1024, -1, 3),
-             ("current counted up to 1,024", [(3800, 1024)], 1500, -1, 3),
-             ("current longest", [(3800, 64), (3900, 272)], 273, -1, 3),
-             ("empty store", [], 10, -1, 3),
-             ("rule 1 over a longer one", [(3600, 64), (4200, 1024)], 1024, 3600, 1),
-             ("rule 1 at T0 - 1343", [(3657, 10), (3700, 500)], 20, 3657, 1),
-             ("rule 2 over a longer current one", [(3700, 64), (4200, 1024)], 1024, 3700, 2),
-             ("rule 2 at T0 - 1279", [(3721, 64)], 1024, 3721, 2),
-             ("rule 2 takes the newest", [(3680, 300), (3721, 10)], 1024, 3721, 2),
-             ("one sample after T0 - 1279 is rule 3", [(3722, 64)], 1024, -1, 3)]
-    for name, kept, live_length, expected, rank in cases:
-        value, seen_rank, from_store = pick(kept, live_length)
+    cases = [("rule 1 over a newer one", [3600, 4200], 3600, 1),
+             ("rule 1 at T0 - 1343", [3657, 3700], 3657, 1),
+             ("rule 2 over a newer one", [3700, 4200], 3700, 2),
+             ("rule 2 at T0 - 1279", [3721], 3721, 2),
+             ("rule 2 takes the newest", [3680, 3721], 3721, 2),
+             ("one sample after T0 - 1279 is no estimate", [3722], None, None),
+             ("estimates after the prefix alone are no estimate", [3800, 3900, 4200], None,
+              None),
+             ("empty store is no estimate", [], None, None)]
+    for name, kept, expected, rank in cases:
+        value, seen_rank, from_store = pick(kept)
         result(f"DC pick, {name}",
-               value == expected and seen_rank == rank and from_store == (expected != -1),
+               value == expected and seen_rank == rank and from_store == (expected is not None),
                f"took {value} by rule {seen_rank}, expected {expected} by rule {rank}")
-    value, rank, _ = pick([(3657, 10), (3658, 500)], 20, t0=4999)
+    value, rank, _ = pick([3657, 3658], t0=4999)
     result("DC pick, one sample after T0 - 1343 is rule 2", value == 3658 and rank == 2,
            f"took {value} by rule {rank}")
 
@@ -1724,115 +1730,230 @@ def test_dc_pick():
                 for key in ("raw_re", "raw_im")]
 
     def replay(rec, bursts, setting=case):
-        seen = {}
-        original = ds.Selector.choose
-
-        def spy(self, t0, live, live_length):
-            seen["kept"] = [(time, length) for time, _, length in self.kept]
-            seen["live"] = live_length
-            value = original(self, t0, live, live_length)
-            seen["time"] = self.chosen_time
-            return value
-        ds.Selector.choose = spy
-        try:
-            chosen = ds.run(rec, setting, bursts)[0]
-        finally:
-            ds.Selector.choose = original
+        chosen, seen = dc_spy(rec, setting, bursts)
+        chosen, seen = chosen[0], seen[0]
         front = float_replay(rec, setting, bursts)[0]
-        flat = [v for c in front["dc"] for v in (16 * c.real, 16 * c.imag)]
-        gap = max(abs(a - b) for a, b in zip(flat, chosen["dc"]))
-        agree = front["rank"] == chosen["rank"] and front["kept"] == chosen["kept"] and gap < 1.0
+        agree = front["rank"] == chosen["rank"] and front["kept"] == chosen["kept"]
+        if chosen["dc"] is not None and front["dc"] is not None:
+            flat = [v for c in front["dc"] for v in (16 * c.real, 16 * c.imag)]
+            agree = agree and max(abs(a - b) for a, b in zip(flat, chosen["dc"])) < 1.0
         return chosen, seen, agree
 
     # Late job, PREROLL 2700 .. 3799 and T0 4000 (the prefix begins at 2721)
     late = {"t0": 4000, "nsym": 1, "preroll": 2700, "window_start": 3800}
     rec = dc_record(dc64, [], [])
     chosen, seen, agree = replay(rec, [late])
-    result("late job takes the current estimate, the longest",
-           seen["kept"] == [(2764, 64), (2972, 272), (3520, 820)] and seen["live"] == 1024 and
-           chosen["rank"] == 3 and not chosen["kept"] and seen["time"] is None and
-           chosen["dc"] == raw_at(rec, 3000) and agree,
-           f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}, float "
+    result("late job takes the 16-sample mark before the prefix by rule 2",
+           seen["kept"] == [2708, 2716, 2732, 2764, 2972, 3520] and chosen["rank"] == 2 and
+           seen["time"] == 2716 and chosen["dc"] == raw_at(rec, 3000) and agree,
+           f"kept {seen['kept']}, took {seen['time']} by rule {chosen['rank']}, float "
            f"agrees {agree}")
 
-    # PREROLL from T0 - 1364: the estimate 64 samples in, at T0 - 1300, ends before
-    # the prefix and is taken over the longer current one
+    # PREROLL from T0 - 1364: the 16-sample mark ends before T0 - 1343
     early = dict(late, preroll=2636)
     chosen, seen, agree = replay(rec, [early])
-    result("rule 2 takes the estimate before the prefix over a longer current one",
-           seen["kept"] == [(2700, 64), (2908, 272), (3520, 884)] and seen["live"] == 1024
-           and chosen["rank"] == 2 and seen["time"] == 2700 and chosen["kept"] and
-           chosen["dc"] == raw_at(rec, 3000) and agree,
-           f"kept {seen['kept']}, current {seen['live']}, took {seen['time']} by rule "
-           f"{chosen['rank']}")
+    result("PREROLL from T0 - 1364 takes the 16-sample mark by rule 1",
+           seen["kept"] == [2644, 2652, 2668, 2700, 2908, 3520] and chosen["rank"] == 1 and
+           seen["time"] == 2652 and chosen["dc"] == raw_at(rec, 3000) and agree,
+           f"kept {seen['kept']}, took {seen['time']} by rule {chosen['rank']}")
 
-    # Full-scale samples count in the length without entering the estimate
-    clipped = dc_record(dc64, [], [])
-    clipped["raw_re"][:, 2700:2900] = 2047
-    clipped["raw"] = clipped["raw_re"] + 1j * clipped["raw_im"]
-    chosen, seen, agree = replay(clipped, [late])
-    result("full-scale samples count in the length",
-           seen["kept"] == [(2764, 64), (2972, 272), (3520, 820)] and seen["live"] == 1024 and
-           not chosen["kept"] and chosen["dc"] == raw_at(rec, 3000) and agree,
-           f"kept {seen['kept']}, current {seen['live']}")
-
-    # Lengths count to 1,024: PREROLL from 1000, estimates at 1064, 1272, 1408 and the
-    # multiples of 704 after it
+    # PREROLL from 1000: the ring holds the eight newest
     long_run = {"t0": 4000, "nsym": 1, "preroll": 1000, "window_start": 3000}
     chosen, seen, agree = replay(rec, [long_run])
-    result("estimate lengths saturate at 1,024",
-           seen["kept"] == [(1064, 64), (1272, 272), (1408, 408), (2112, 1024), (2816, 1024),
-                            (3520, 1024)]
-           and seen["live"] == 1024 and chosen["rank"] == 1 and seen["time"] == 2112 and agree,
-           f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}")
+    result("long PREROLL keeps the eight newest and takes the newest before T0 - 1343",
+           seen["kept"] == [1016, 1032, 1064, 1272, 1408, 2112, 2816, 3520] and
+           chosen["rank"] == 1 and seen["time"] == 2112 and agree,
+           f"kept {seen['kept']}, took {seen['time']} by rule {chosen['rank']}")
 
-    # A step at 3700, after T0 - 1343: the current estimate counts from it, so the one
-    # at 3520 is longer and is scaled by the step
+    # A step at 3700, after the prefix: the estimate of rule 2 is scaled by it
     rec = dc_record(dc64, [(3700, 64)], [])
     chosen, seen, agree = replay(rec, [late])
     expected = ds.scale(raw_at(rec, 3000), -6)
-    result("step after T0 - 1343 takes the longer estimate from before it, scaled",
-           seen["kept"] == [(2764, 64), (2972, 272), (3520, 820), (3972, 256)] and
-           seen["live"] == 256 and seen["time"] == 3520 and chosen["kept"] and
-           chosen["dc"] == expected and agree,
-           f"kept {seen['kept']}, current {seen['live']}, took {seen['time']}, "
-           f"{chosen['dc'][:2]} against {expected[:2]}")
+    result("step after the prefix scales the estimate of rule 2",
+           seen["kept"] == [2708, 2716, 2732, 2764, 2972, 3520, 3972] and
+           seen["time"] == 2716 and chosen["dc"] == expected and agree,
+           f"kept {seen['kept']}, took {seen['time']}, {chosen['dc'][:2]} against "
+           f"{expected[:2]}")
     chosen, seen, agree = replay(rec, [late], fixed)
     result("the same with DC_SCALED clear takes it as it is",
-           seen["time"] == 3520 and chosen["dc"] == raw_at(rec, 3000) and agree,
+           seen["time"] == 2716 and chosen["dc"] == raw_at(rec, 3000) and agree,
            f"took {seen['time']}, {chosen['dc'][:2]} against {raw_at(rec, 3000)[:2]}")
 
+    # At LATENCY 0 the estimators restart at the step, so the estimate settled after
+    # it holds the new gain's DC alone
     zero = {"registers": {"AGC_LIMITS": {"LATENCY": 0}, "AGC_CFG": {"DC_SCALED": 1}}}
-    chosen, seen, agree = replay(rec, [late], zero)
-    result("at LATENCY 0 the length restarts at the step",
-           seen["live"] == 256 and seen["time"] == 3520 and chosen["dc"] == expected and agree,
-           f"current {seen['live']}, took {seen['time']}")
-
-    # A step at 3500 leaves 300 samples at the new gain, more than any kept estimate
     rec = dc_record(dc64, [(3500, 64)], [])
-    chosen, seen, agree = replay(rec, [late])
-    result("step after T0 - 1343 with a longer current estimate takes it unscaled",
-           seen["kept"] == [(2764, 64), (2972, 272), (3772, 272)] and seen["live"] == 300 and
-           not chosen["kept"] and chosen["dc"] == raw_at(rec, 3600) and agree,
-           f"kept {seen['kept']}, current {seen['live']}, {chosen['dc'][:2]} against "
-           f"{raw_at(rec, 3600)[:2]}")
-
-    # The estimators restart at the step at LATENCY 0 too, so the current estimate
-    # holds the new gain's DC alone
     chosen, seen, agree = replay(rec, [late], zero)
+    settled = seen["values"].get(3500 + ds.SETTLE_WINDOW)
     result("at LATENCY 0 the estimators restart at the step",
-           seen["live"] == 300 and not chosen["kept"] and chosen["dc"] == raw_at(rec, 3600)
-           and agree, f"current {seen['live']}, {chosen['dc'][:2]} against "
-           f"{raw_at(rec, 3600)[:2]}")
+           settled == raw_at(rec, 3600) and seen["time"] == 2716 and
+           chosen["dc"] == ds.scale(raw_at(rec, 3000), -6) and agree,
+           f"settled {settled and settled[:2]} against {raw_at(rec, 3600)[:2]}, took "
+           f"{seen['time']}")
 
-    # PREROLL 20 samples before T0: nothing kept when the search begins
+    # PREROLL 20 samples before T0: nothing kept when the search begins, which fails
     short = {"t0": 4000, "nsym": 1, "preroll": 3980, "window_start": 3990}
     rec = dc_record(dc64, [], [])
     chosen, seen, agree = replay(rec, [short])
-    result("empty store takes the current estimate",
-           seen["kept"] == [] and seen["live"] == 10 and chosen["rank"] == 3 and
-           not chosen["kept"] and chosen["dc"] == raw_at(rec, 3985) and agree,
-           f"kept {seen['kept']}, current {seen['live']}, rule {chosen['rank']}")
+    result("empty store gives no estimate and the search fails",
+           seen["kept"] == [3988, 3996, 4012] and chosen["dc"] is None and
+           chosen["rank"] is None and not chosen["kept"] and not chosen["passed"] and agree,
+           f"kept {seen['kept']}, rule {chosen['rank']}, passed {chosen['passed']}")
+
+
+def test_dc_rules():
+    dc64 = [(40, -25), (-30, 10), (15, 35), (-20, -40)]
+    moved = [(v + 30, w - 20) for v, w in dc64]
+    case = {"registers": {"AGC_LIMITS": {"LATENCY": 4}, "AGC_CFG": {"DC_SCALED": 1}}}
+
+    def raw_at(rec, position):
+        return [16 * int(rec[key][a, position]) for a in range(nm.NUM_ANT)
+                for key in ("raw_re", "raw_im")]
+
+    def ticked(selector, first, stop, steps=()):
+        for now in range(first, stop):
+            for word_change, index in steps:
+                if now == word_change:
+                    selector.step(index, -6)
+            selector.tick(now, [now] * 8)
+        return [time for time, _ in selector.kept]
+
+    # Short marks
+    selector = ds.Selector(exact=True, scaled=False)
+    selector.preroll(1000)
+    times = ticked(selector, 1001, 1300)
+    result("restart with an empty ring takes the marks 8, 16, 32 and 64",
+           times == [1008, 1016, 1032, 1064, 1272], f"{times}")
+    times = ticked(selector, 1300, 2400, [(1995, 2000)])
+    result("restart with kept estimates takes no short mark",
+           times == [1008, 1016, 1032, 1064, 1272, 1408, 2272], f"{times}")
+
+    # Late job: PREROLL from T0 - 1287 gives the 8-sample mark at T0 - 1279, one
+    # sample later none
+    rec = dc_record(dc64, [], [])
+    picks = {}
+    for lead in (1287, 1286):
+        late = {"t0": 4000, "nsym": 1, "preroll": 4000 - lead, "window_start": 3800}
+        chosen, seen = dc_spy(rec, case, [late])
+        front = float_replay(rec, case, [late])[0]
+        picks[lead] = (chosen[0]["rank"], seen[0]["time"], chosen[0]["passed"], front["rank"],
+                       front["pick"])
+    result("8-sample mark at T0 - 1279 is rule 2, one sample later no estimate",
+           picks[1287] == (2, 2721, True, 2, 2721) and
+           picks[1286] == (None, None, False, None, None), f"{picks}")
+
+    # No rule 3: a store of estimates after the prefix, or an empty one, gives none
+    selector = ds.Selector(exact=True, scaled=False)
+    selector.kept = [(3800, [1] * 8), (4200, [2] * 8)]
+    value, rank = selector.choose(5000)
+    empty = ds.Selector(exact=True, scaled=False).choose(5000)
+    result("no estimate without one before the prefix", (value, rank) == (None, None) and
+           empty == (None, None) and not selector.chosen_kept, f"{value}, {rank}, {empty}")
+
+    # Discard on a pass keeps the pick and the estimates before it
+    selector = ds.Selector(exact=True, scaled=False)
+    selector.kept = [(time, [time] * 8) for time in (1000, 2000, 2650, 2700, 2716, 3000)]
+    selector.discard(4000, 2716)
+    times = [time for time, _ in selector.kept]
+    result("discard keeps the estimates up to the burst's own pick",
+           times == [1000, 2000, 2650, 2700, 2716] and selector.frozen, f"{times}")
+
+    # A burst one cyclic prefix behind a late burst takes that burst's pick of rule 2
+    t0 = 4000
+    end = t0 - (nm.N - 1) + nm.SYM + nm.N
+    first = {"t0": t0, "nsym": 1, "preroll": 2700, "window_start": 3800}
+    second = {"t0": end + nm.SYM - 1, "nsym": 1, "preroll": 2700, "window_start": 3800}
+    bursts = [(t0 - (nm.SYM - 1), 2 * nm.SYM), (second["t0"] - (nm.SYM - 1), 2 * nm.SYM)]
+    rec = dc_record(dc64, [], bursts)
+    chosen, seen = dc_spy(rec, case, [first, second])
+    result("burst one prefix behind a burst of rule 2 takes the same estimate",
+           [c["rank"] for c in chosen] == [2, 1] and seen[0]["time"] == 2716 and
+           seen[1]["time"] == 2716 and chosen[1]["dc"] == chosen[0]["dc"] and
+           seen[1]["kept"][:2] == [2708, 2716] and seen[1]["kept"][2] == end + 272,
+           f"ranks {[c['rank'] for c in chosen]}, picks {[s['time'] for s in seen]}, "
+           f"kept {seen[1]['kept']}")
+
+    # Rejected strong burst S at 4000 (NSYM 2) in a long window, the RFIC's DC moved
+    # while S is on the air, then a burst B at 9000 in the same window
+    strong = {"t0": 4000, "nsym": 2, "preroll": 1000, "window_start": 2344, "passed": False}
+    later = {"t0": 9000, "nsym": 1, "preroll": 1000, "window_start": 2344}
+    hold = strong["t0"] + 1 + 2 * nm.SYM
+    bursts = [(strong["t0"] - (nm.SYM - 1), 3 * nm.SYM),
+              (later["t0"] - (nm.SYM - 1), 2 * nm.SYM)]
+    rec = dc_record(dc64, [], bursts)
+    after = dc_record(moved, [], bursts)
+    for key in ("raw_re", "raw_im", "raw"):
+        rec[key][:, 5000:] = after[key][:, 5000:]
+    chosen, seen = dc_spy(rec, case, [strong, later])
+    kept = seen[1]["kept"]
+    inside = [time for time in kept if strong["t0"] - ds.BURST_LEAD < time <=
+              hold + ds.SETTLE_WINDOW - 1]
+    result("rejected search discards the estimates after its pick and takes none until "
+           "its air time ends",
+           chosen[0]["rank"] == 1 and seen[0]["time"] == 2112 and not chosen[0]["passed"] and
+           not inside and hold + ds.SETTLE_WINDOW in kept and
+           kept[:kept.index(hold + ds.SETTLE_WINDOW)] == [1064, 1272, 1408, 2112],
+           f"pick {seen[0]['time']}, kept at B {kept}, inside the period {inside}")
+    fronts = float_replay(rec, case, [strong, later])
+    flat = [v for c in fronts[1]["dc"] for v in (16 * c.real, 16 * c.imag)]
+    result("estimators restart where the rejected burst's air time ends",
+           chosen[1]["rank"] == 1 and seen[1]["time"] == 7040 and
+           chosen[1]["dc"] == raw_at(rec, 7000) and
+           seen[1]["values"][hold + ds.SETTLE_WINDOW] == raw_at(rec, 7000) and
+           fronts[1]["pick"] == 7040 and max(abs(a - b) for a, b in
+                                             zip(flat, chosen[1]["dc"])) < 1.0,
+           f"B took {seen[1]['time']} by rule {chosen[1]['rank']}, {chosen[1]['dc'][:2]} "
+           f"against {raw_at(rec, 7000)[:2]}, float pick {fronts[1]['pick']}")
+
+    # Overlapping periods: the later end holds, whichever detection ends last
+    def first_after(bursts):
+        chosen, seen = dc_spy(rec, case, bursts + [{"t0": 12000, "nsym": 1, "preroll": 1000,
+                                                    "window_start": 2344}])
+        return [time for time in seen[-1]["kept"] if time > 4000][:1]
+    long_one = dict(strong, nsym=3)
+    short_one = dict(strong, t0=5000, nsym=1)
+    accepted = dict(strong, t0=5500, nsym=1, passed=True)
+    ends = {"rejected, then a shorter rejection": first_after([long_one, short_one]),
+            "rejected, then an accepted burst": first_after([long_one, accepted]),
+            "two rejections": first_after([short_one, dict(long_one, t0=5200)])}
+    wanted = {"rejected, then a shorter rejection": [4000 + 1 + 3 * nm.SYM + 272],
+              "rejected, then an accepted burst": [4000 + 1 + 3 * nm.SYM + 272],
+              "two rejections": [5200 + 1 + 3 * nm.SYM + 272]}
+    result("overlapping periods without takes end at the later end", ends == wanted,
+           f"first estimates after them {ends}, expected {wanted}")
+
+    # Float acquisition of a late job: PREROLL from T0 - 1300 receives the burst by
+    # rule 2, from T0 - 1250 the search fails for lack of an estimate
+    case_float = base_case(eps=0.3, snr_db=40)
+    re, im, truth = received(case_float, 6)
+    t0 = truth[0]["t0"]
+    n = re.shape[1]
+    rec = {"cycle": 4 * np.arange(n), "sample": np.arange(n),
+           "gain": np.full(n, 64, dtype=np.int64),
+           "raw": (re + 1j * im).astype(complex), "raw_re": re.astype(np.int64),
+           "raw_im": im.astype(np.int64)}
+    case_float["registers"] = registers()
+    seen = {}
+    for lead in (1300, 1250):
+        jobs = [{"index": 0, "window_start": t0 - 200, "window_len": 1000, "nsym": 1,
+                 "preroll_from": t0 - lead}]
+        outcomes = []
+        sync = rf.acquire_rule(rec, rf.antenna_clips(rec), jobs, case_float,
+                               outcomes=outcomes)[0]
+        seen[lead] = (None if sync is None else sync["front"]["rank"],
+                      [(o["reason"], o["passed"]) for o in outcomes])
+    result("float acquisition fails a late burst without an estimate before its prefix",
+           seen[1300] == (2, [("passed", True)]) and seen[1250][0] is None and
+           ("estimate", False) in seen[1250][1], f"{seen}")
+
+
+def guarded(test):
+    """Runs one group of self-tests, an exception counting as one failure."""
+    try:
+        test()
+    except Exception as error:
+        traceback.print_exc()
+        result(f"{test.__name__} ran to its end", False, f"{type(error).__name__}: {error}")
 
 
 def main():
@@ -1842,9 +1963,8 @@ def main():
         test_mapping()
         test_bittrue()
         test_gain_log()
-        test_dc_select()
-        test_dc_store()
-        test_dc_pick()
+        for test in (test_dc_select, test_dc_store, test_dc_pick, test_dc_rules):
+            guarded(test)
         test_fine_metric()
         test_offsets()
         test_cp_fraction()
