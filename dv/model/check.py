@@ -241,7 +241,8 @@ class Checker:
         for job, expect in self.expected_jobs():
             if expect == "timeout" and job.get("tag") is not None:
                 self.check_no_sync(job, syncs)
-            if expect == "timeout" and nm.expected_outcome(job) == "burst":
+            if expect == "timeout" and job.get("burst") is not None and \
+                    self.without_estimate(job):
                 self.check_false_alarm(job)
             if expect not in nm.SYNC_OUTCOMES or job.get("sync") is False:
                 continue
