@@ -760,7 +760,8 @@ def acquire(y, clip, window_start, window_len, cfg, history_start=None, energy=N
         if replay is not None:
             running = {"t0": t0, "metric": listen_metric, "front": front,
                        "end": t0 + replay.delay + SEARCH_SAMPLES,
-                       "reason": "search" if front["dc"] is not None else "estimate"}
+                       "reason": "search" if overwritten or front["dc"] is not None
+                       else "estimate"}
     if running is not None:
         replay.reject(running["front"]["t0"], running["front"]["pick"], running["t0"], nsym,
                       running["end"], running["reason"])
