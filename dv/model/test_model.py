@@ -1946,6 +1946,17 @@ def test_dc_rules():
            seen[1300] == (2, [("passed", True)]) and seen[1250][0] is None and
            ("estimate", False) in seen[1250][1], f"{seen}")
 
+    # Capture from T0 - 1036 and the listen peak at T0 + 15: the search reads samples
+    # from before capture, which decides its outcome ahead of the missing estimate
+    case_float["registers"]["LISTEN_CFG"]["THRESH"] = 0x0C00
+    jobs = [{"index": 0, "window_start": t0 - 100, "window_len": 200, "nsym": 1,
+             "preroll_from": t0 - 1036}]
+    outcomes = []
+    sync = rf.acquire_rule(rec, rf.antenna_clips(rec), jobs, case_float, outcomes=outcomes)[0]
+    reasons = [o["reason"] for o in outcomes]
+    result("a search reaching before capture fails as overwritten, not for its estimate",
+           sync is None and "search" in reasons and "estimate" not in reasons, f"{reasons}")
+
 
 def guarded(test):
     """Runs one group of self-tests, an exception counting as one failure."""
