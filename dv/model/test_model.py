@@ -24,6 +24,7 @@ import dc_select as ds  # noqa: E402
 import fft_bittrue as fb  # noqa: E402
 import gen_case as gc  # noqa: E402
 import numerology as nm  # noqa: E402
+import registers as rg  # noqa: E402
 import rx_float as rf  # noqa: E402
 import synthetic as sy  # noqa: E402
 
@@ -1958,6 +1959,46 @@ def test_dc_rules():
            sync is None and "search" in reasons and "estimate" not in reasons, f"{reasons}")
 
 
+def test_false_alarm_checks():
+    """The checker's outcome of a burst job and its false-alarm checks, on records
+    and float-model results set by hand."""
+    def checker(reason, received, irq, alarms, errors):
+        c = check.Checker("")
+        c.case = {"jobs": [{"index": 0, "burst": 0, "tag": 0}]}
+        c.cache["rf"] = {"sample": np.array([0])}
+        c.cache[("float_receptions", False)] = [{"t0": 4000} if received else None]
+        c.cache["float_outcomes"] = [{"job": 0, "t0": 4000, "reason": reason}]
+        reads = [{"cycle": 900, "addr": rg.ADDRESS["CNT_FALSE_ALARM"], "data": alarms},
+                 {"cycle": 901, "addr": rg.ADDRESS["ERR_STATUS"], "data": errors}]
+        c.cache["apb"] = (reads, [], [{"cycle": 800, "status": irq}])
+        return c
+
+    timeout = 1 << rg.IRQ_BITS["JOB_TIMEOUT"]
+    done = 1 << rg.IRQ_BITS["SYNC_DONE"] | 1 << rg.IRQ_BITS["JOB_DONE"]
+    excluded = 1 << rg.ERR_BITS["ALL_EXCLUDED"]
+    outcomes = {}
+    for name, reason, received in (("no estimate", "estimate", False),
+                                   ("other failure", "search", False),
+                                   ("later detection received", "estimate", True)):
+        with redirect_stdout(io.StringIO()):
+            outcomes[name] = checker(reason, received, 0, 0, 0).outcome({"index": 0,
+                                                                           "burst": 0})
+    result("burst job without an estimate is expected to time out",
+           outcomes == {"no estimate": "timeout", "other failure": "burst",
+                        "later detection received": "burst"}, f"{outcomes}")
+    counts = {}
+    for name, irq, alarms, errors in (("false alarm", timeout, 1, 0),
+                                      ("received", done, 0, 0),
+                                      ("excluded", timeout, 1, excluded)):
+        c = checker("estimate", False, irq, alarms, errors)
+        with redirect_stdout(io.StringIO()):
+            c.check_false_alarm(c.case["jobs"][0])
+        counts[name] = (c.passed, c.failed)
+    result("false-alarm checks pass a timed-out job and fail a received or excluded one",
+           counts == {"false alarm": (3, 0), "received": (1, 2), "excluded": (2, 1)},
+           f"{counts}")
+
+
 def guarded(test):
     """Runs one group of self-tests, an exception counting as one failure."""
     try:
@@ -1974,7 +2015,8 @@ def main():
         test_mapping()
         test_bittrue()
         test_gain_log()
-        for test in (test_dc_select, test_dc_store, test_dc_pick, test_dc_rules):
+        for test in (test_dc_select, test_dc_store, test_dc_pick, test_dc_rules,
+                     test_false_alarm_checks):
             guarded(test)
         test_fine_metric()
         test_offsets()
