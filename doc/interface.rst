@@ -2119,7 +2119,8 @@ T0 - 1343 lies 64 samples before the cyclic prefix, and sample T0 - 1279 is
 the first sample of the prefix. The burst takes the estimate of the first
 rule that applies:
 
-1. The newest kept estimate taken no later than sample T0 - 1343.
+1. The newest kept estimate taken no later than sample T0 - 1343, other
+   than those of the 8, 16 and 32-sample marks.
 2. The newest kept estimate taken no later than sample T0 - 1279.
 
 A burst for which neither rule finds an estimate has none that is free of
@@ -2143,16 +2144,18 @@ estimate from before that step, or from before the earlier burst, scaled by
 the steps since. Right behind an earlier burst this is the estimate that the
 earlier burst took.
 
-Rule 2 serves a burst that has no kept estimate from before T0 - 1343 but
-one from before its cyclic prefix, for example the first burst of a job
-that started late (section 3.3), or of a job pushed in time whose PREROLL
-loads a new gain (``AGC_CFG.INIT_GAIN``) and so begins with a gain step. The 8, 16, 32 or
-64-sample estimate that ends before the cyclic prefix is then taken, which
-holds only samples of the prefix when the listen peak lies after the
-burst's T0. A job pushed in time always has such an estimate, because its
-PREROLL begins 1,344 samples before its window. The shortest estimate has
-8 samples, and its noise falls on the data subcarriers next to the
-receiver's DC bin (see the end of this section).
+Rule 2 serves a burst that has no kept estimate for rule 1 but one from
+before its cyclic prefix, for example the first burst of a job that started
+late (section 3.3), or of a job pushed in time whose PREROLL loads a new
+gain (``AGC_CFG.INIT_GAIN``) and so begins with a gain step. The newest of
+the 8, 16, 32 and 64-sample estimates that ends before the cyclic prefix is
+then taken, which holds samples of the prefix only when the listen peak lies
+after the burst's T0. The short estimates serve rule 2 alone, because an
+estimate of the same restart that ends before the prefix is at least as
+long. A job pushed in time always has such an estimate, because its PREROLL
+begins 1,344 samples before its window. The shortest estimate has 8
+samples, and its noise falls on the data subcarriers next to the receiver's
+DC bin (see the end of this section).
 
 An estimate that holds samples of the burst's cyclic prefix or training
 symbol would carry the mean of those samples, and at ``|EPS_INT|`` of about

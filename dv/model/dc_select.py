@@ -105,6 +105,7 @@ class Selector:
         self.exact = exact
         self.scaled = scaled
         self.kept = []
+        self.short_times = set()
         self.steps = []
         self.started = False
         self.pending = []
@@ -142,10 +143,15 @@ class Selector:
         self.kept = [e for e in self.kept if e[0] <= last]
         self.frozen = True
 
-    def take(self, time, dc):
+    def take(self, time, dc, short=False):
+        """Keeps an estimate. short marks the 8, 16 and 32-sample estimates, which
+        serve rule 2 only."""
         if self.kept and self.kept[-1][0] == time:
             return
         self.kept = (self.kept + [(time, list(dc))])[-KEPT_DEPTH:]
+        if short:
+            self.short_times.add(time)
+        self.short_times &= {e[0] for e in self.kept}
 
     def tick(self, now, dc, count=None):
         """Estimates of the sample count now, with the estimators' values dc after the
@@ -161,7 +167,7 @@ class Selector:
             return
         age = now - self.restart_time
         if self.short and age in SHORT_MARKS:
-            self.take(now, dc)
+            self.take(now, dc, short=age < SHORT_MARKS[-1])
         if not self.settled and age >= SETTLE_WINDOW:
             self.settled = True
             self.take(now, dc)
@@ -176,7 +182,8 @@ class Selector:
         """The estimate a burst with this T0 takes and the number of its rule, or None
         and None when no kept estimate ends before its cyclic prefix. Such a burst
         fails its search."""
-        earlier = [e for e in self.kept if e[0] <= t0 - BURST_LEAD]
+        earlier = [e for e in self.kept
+                   if e[0] <= t0 - BURST_LEAD and e[0] not in self.short_times]
         before_prefix = [e for e in self.kept if e[0] <= t0 - PREFIX_LEAD]
         if earlier:
             chosen, rank = earlier[-1], 1

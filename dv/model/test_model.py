@@ -1866,6 +1866,26 @@ def test_dc_store():
     result("no estimate while a step is on its way to the antenna",
            times == [116, 132, 164, 372, 704, 1408, 2112, 2818 + ds.SETTLE_WINDOW], f"{times}")
 
+    # Restart 1,400 samples before T0 5000 with an empty ring: the 8, 16 and
+    # 32-sample estimates end before T0 - 1343 but serve rule 2 only, which
+    # takes the 64-sample one before the prefix
+    selector = ds.Selector(exact=True, scaled=False)
+    selector.preroll(3600)
+    for now in range(3601, 5000):
+        selector.tick(now, [now] * 8)
+    value, rank = selector.choose(5000)
+    result("short estimates serve rule 2 only, which takes the longest before the prefix",
+           rank == 2 and value[0] == 3664 and
+           [time for time, _ in selector.kept][:4] == [3608, 3616, 3632, 3664],
+           f"took {value and value[0]} by rule {rank}")
+    selector = ds.Selector(exact=True, scaled=False)
+    selector.preroll(3500)
+    for now in range(3501, 5000):
+        selector.tick(now, [now] * 8)
+    value, rank = selector.choose(5000)
+    result("the 64-sample estimate serves rule 1", rank == 1 and value[0] == 3564,
+           f"took {value and value[0]} by rule {rank}")
+
     # Two estimates on one sample count: the first is kept
     selector = ds.Selector(exact=True, scaled=False)
     selector.take(1408, [1] * 8)
@@ -1931,12 +1951,13 @@ def test_dc_pick():
            f"kept {seen['kept']}, took {seen['time']} by rule {chosen['rank']}, float "
            f"agrees {agree}")
 
-    # PREROLL from T0 - 1364: the 16-sample mark ends before T0 - 1343
+    # PREROLL from T0 - 1364: the 16-sample mark ends before T0 - 1343, but only
+    # rule 2 takes a short one, the 64-sample mark before the prefix
     early = dict(late, preroll=2636)
     chosen, seen, agree = replay(rec, [early])
-    result("PREROLL from T0 - 1364 takes the 16-sample mark by rule 1",
-           seen["kept"] == [2644, 2652, 2668, 2700, 2908, 3520] and chosen["rank"] == 1 and
-           seen["time"] == 2652 and chosen["dc"] == raw_at(rec, 3000) and agree,
+    result("PREROLL from T0 - 1364 takes the 64-sample mark by rule 2",
+           seen["kept"] == [2644, 2652, 2668, 2700, 2908, 3520] and chosen["rank"] == 2 and
+           seen["time"] == 2700 and chosen["dc"] == raw_at(rec, 3000) and agree,
            f"kept {seen['kept']}, took {seen['time']} by rule {chosen['rank']}")
 
     # PREROLL from 1000: the ring holds the eight newest
@@ -2049,7 +2070,7 @@ def test_dc_rules():
     rec = dc_record(dc64, [], bursts)
     chosen, seen = dc_spy(rec, case, [first, second])
     result("burst one prefix behind a burst of rule 2 takes the same estimate",
-           [c["rank"] for c in chosen] == [2, 1] and seen[0]["time"] == 2716 and
+           [c["rank"] for c in chosen] == [2, 2] and seen[0]["time"] == 2716 and
            seen[1]["time"] == 2716 and chosen[1]["dc"] == chosen[0]["dc"] and
            seen[1]["kept"][:2] == [2708, 2716] and seen[1]["kept"][2] == end + 272,
            f"ranks {[c['rank'] for c in chosen]}, picks {[s['time'] for s in seen]}, "

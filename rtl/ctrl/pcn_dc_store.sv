@@ -58,6 +58,7 @@ module pcn_dc_store
 
   typedef struct packed {
     logic                 valid;
+    logic                 short_mark;
     logic [TimeWidth-1:0] time_index;
     logic [MarkWidth-1:0] mark;
     pcn_iq_vec_t          dc;
@@ -286,11 +287,14 @@ module pcn_dc_store
   assign discard_limit = searching_i ? burst_limit_q : pick_limit;
 
   // Rule 1 also tests the limit of rule 2, which differs from it for counts
-  // about 2^31 apart, so that every valid pick ends before the prefix
+  // about 2^31 apart, so that every valid pick ends before the prefix. The
+  // 8, 16 and 32-sample estimates serve rule 2 only, because rule 2 then
+  // finds a longer one of the same restart.
   for (genvar slot = 0; slot < Depth; slot++) begin : g_test
     assign slot_valid[slot] = slot_q[slot].valid;
     assign slot_before[slot] = slot_q[slot].valid && reached(prefix_limit, slot_q[slot].time_index);
-    assign slot_early[slot] = slot_before[slot] && reached(pick_limit, slot_q[slot].time_index);
+    assign slot_early[slot] = slot_before[slot] && !slot_q[slot].short_mark &&
+                              reached(pick_limit, slot_q[slot].time_index);
     assign slot_clean[slot] = slot_q[slot].valid && reached(discard_limit, slot_q[slot].time_index);
   end
 
@@ -373,6 +377,7 @@ module pcn_dc_store
         head_q <= head_q + 1'b1;
         slot_q[SlotWidth'(head_q+1'b1)] <= '{
             valid: 1'b1,
+            short_mark: early_due && (early_lead_q != EarlyLast),
             time_index: sample_count_i,
             mark: mark_q,
             dc: dc_i
