@@ -2709,15 +2709,31 @@ listed below.
        step reaches the antennas 59 samples into the training symbol, and
        the burst must be rejected as in ``level_reset_fs``
    * - ``level_step4_50`` .. ``level_step4_80``
-     - 50, 55, 65, 70 and 80 dB with ``MAX_STEP`` 4
+     - 50, 55, 65, 70 and 80 dB with ``MAX_STEP`` 4. At 50 and 80 dB
+       antenna 1 clips on 62 and 94 samples before the final gain among
+       ``d^ - BACKOFF .. d^ + 1023``, above the limit of 48 of the second
+       saturation test, and the metric of the other three antennas alone
+       at the winner is 0.28 and 0.29, below 3/4. In place of the checks
+       above these two jobs must end with ``ALL_EXCLUDED``, ``ERROR`` and
+       ``JOB_TIMEOUT``, with no status and no LLR, as in the float model
    * - ``level_step6_25``, ``level_step6_27_late``
      - 25 dB, and 27 dB with T0 3,532 samples into the window, with
        ``MAX_STEP`` 6. Five gain steps, two of them inside the training
        symbol
    * - ``level_step1_40``, ``level_step1_45``
-     - 40 and 45 dB with ``MAX_STEP`` 1
-   * - ``level_step2_45``, ``level_step3_45``
-     - 45 dB with ``MAX_STEP`` 2 and 3
+     - 40 and 45 dB with ``MAX_STEP`` 1. At 40 dB antenna 1 is saturated
+       by its clips at the final gain and the metric of the other three
+       antennas alone at the winner is 0.28, below 3/4. At 45 dB antennas
+       1 to 3 clip on 141 to 319 samples before the final gain and are
+       saturated, which leaves antenna 0 alone in the burst mask. Both
+       bursts must be rejected as in ``level_reset_fs``
+   * - ``level_step2_45``
+     - 45 dB with ``MAX_STEP`` 2. Antenna 1 clips on 68 samples before the
+       final gain, above the limit of 48, and the metric of the other three
+       antennas alone at the winner is 0.28, below 3/4. The burst must be
+       rejected as in ``level_reset_fs``
+   * - ``level_step3_45``
+     - 45 dB with ``MAX_STEP`` 3
    * - ``level_reset_29_late``
      - 29 dB at the reset settings with T0 3,532 samples into the window.
        Four gain steps of the largest chain at this setting, the last
@@ -2933,15 +2949,18 @@ false alarm) freeze the AGC at 91 from sample 3,458, so a burst 40 dB above
 the listening level arrives 4 dB above ``TARGET`` and takes its last steps
 inside the training symbol (to 90 and 89, and at 45 dB five steps to 86).
 Antenna 1 then clips on 4 of the 230 training samples at the final gain (22
-of 228 at 45 dB), more than ``SAT_LIMIT`` allows, and leaves the burst
-mask, although at 40 dB it clips once in the 7,680 data samples. The burst
-is decoded from the other three antennas at -31.07 dB against -31.03 dB
-for the float model, and at 45 dB with an integer offset of 1 instead of 0
-(12.76 / 15.79 dB). Both cases fail and are listed in the known-issues
-list. With ``MAX_STEP`` 2 and 3 the gain has climbed to 125 and 124 when
-the cyclic prefix starts, the attack step follows inside it, and the burst
-at 45 dB passes with every antenna at -27.33 / -27.36 and -30.77 / -30.77
-dB.
+of 228 at 45 dB), more than ``SAT_LIMIT`` allows, and is saturated,
+although at 40 dB it clips once in the 7,680 data samples. At 40 dB the
+metric of the other three antennas alone at the winner is 0.28, and at 45
+dB antennas 2 and 3 clip on 141 and 154 samples before the final gain and
+are saturated too, which leaves antenna 0 alone. Both bursts are therefore
+rejected with ``ALL_EXCLUDED`` (interface specification, section 3.6), as
+in the float model. With ``MAX_STEP`` 2 and 3 the gain has climbed to 125
+and 124 when the cyclic prefix starts, and the attack step follows inside
+it. With ``MAX_STEP`` 2 antenna 1 clips on 68 samples of ``d^ - BACKOFF ..
+d^ + 1023`` before the final gain, above the limit of 48, and the metric of
+the other three at the winner is 0.28, so that burst is rejected too. The
+burst with ``MAX_STEP`` 3 is received with every antenna.
 
 A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
 clips at a few peaks of the training symbol and the data, on every
@@ -2958,8 +2977,11 @@ saturates fails every case that reaches it. Before the attack, the 34 dB
 burst ended at the same gain but with steps inside the training symbol,
 which cost the float model as much as the RTL (-25.20 / -25.18).
 
-Clips before the burst's gain step no longer count against an antenna, so
-no antenna of the level cases is excluded. In ``clip_cp_in_preroll`` the
+Clips before the burst's gain step count only against the limits of 48 and
+8 of the second and third saturation tests. At 50 and 80 dB with
+``MAX_STEP`` 4 antenna 1 clips on 62 and 94 samples before the final gain
+and is saturated, and the metric of the other three at the winner (0.28 and
+0.29) rejects the burst. In ``clip_cp_in_preroll`` the
 last PREROLL block of antennas 1 to 3 reads 176, 173 and 172, at the gain
 before the burst's last step, which PREROLL ends too early to measure
 after. The three antennas measure one block after that step in LISTEN,
