@@ -2746,13 +2746,15 @@ listed below.
    * - ``level_attack_in_training``
      - 31 dB with T0 3,516 samples into the window, ``INIT_GAIN`` 127,
        ``MAX_STEP`` 1, ``DEADBAND`` 0, ``SETTLE`` 153 and
-       ``LISTEN_CFG.THRESH`` 0.25. A step of 1 dB at sample 4,760 blanks
-       the blocks over the rest of the cyclic prefix, so the attack step to
-       94 reaches the antennas at sample 4,983, 6 samples into the training
-       symbol, and steps to 95, 96 and 97 follow inside it. The span clips
-       on at most 3 samples per antenna before the attack step, within the
-       limit of the third saturation test. ``SYNC_GAIN`` must count the
-       five steps
+       ``LISTEN_CFG.THRESH`` 0.25, with ``RX_TUNE.BACKOFF`` 4. A step of 1
+       dB at sample 4,760 blanks the blocks over the rest of the cyclic
+       prefix, so the attack step to 94 reaches the antennas at sample
+       4,983, 6 samples into the training symbol, and steps to 95, 96 and
+       97 follow inside it. The samples ``d^ - BACKOFF .. d^ + 1023`` clip
+       on 7 or 8 per antenna before the attack step, at the limit of 8 of
+       the third saturation test. At the reset ``BACKOFF`` of 8 they would
+       clip on 11 or 12 and the burst would be rejected. ``SYNC_GAIN`` must
+       count the five steps
    * - ``search_pair_gain_odd``, ``search_pair_gain_even``
      - A flat 256QAM burst (two data symbols) 2 dB under ``TARGET`` with
        noise 30 dB under it, ``INIT_GAIN`` 28, ``MAX_GAIN`` 64 and
@@ -3000,12 +3002,13 @@ Clipped samples before an attack step stay clipped after the scaling
 (interface specification, section 7.3). In ``level_attack_in_training`` the
 samples of the training symbol before the attack clip on every antenna and
 read about 30 dB too weak once scaled, so they act as a gap in the training
-symbol. ``make case-level_attack_in_training`` decodes the burst at -24.58
-dB against -24.60 dB for the float model, and -31.65 dB for the same burst,
-channel and bits at the listening level (``level_reset_00``). The case
-keeps the attack within the first 8 samples of the span, because a burst
-with more clipped samples before its attack step is rejected by the third
-saturation test (interface specification, section 3.6).
+symbol. ``make case-level_attack_in_training`` decodes the burst at -25.02
+dB against -25.03 dB for the float model, and -31.65 dB for the same burst,
+channel and bits at the listening level (``level_reset_00``). The third
+saturation test also counts the clipped samples ``d^ - BACKOFF .. d^``
+(interface specification, section 3.6), so the case sets ``BACKOFF`` 4,
+which leaves 7 or 8 clipped samples per antenna before the attack step. At
+the reset ``BACKOFF`` of 8 the burst is rejected.
 
 ``make clip-scan`` (``dv/model/clip_scan.py``) measures on the float model
 alone how many wrong offsets the saturation tests of the interface
