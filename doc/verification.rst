@@ -1824,19 +1824,31 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
    * - ``tone_under_burst``
      - A burst at 10 dB SNR under a tone 10 dB below it at 123.37
        spacings, acquired and decoded, EVM within 0.5 dB of the float model
-   * - ``clip_burst_only``, ``clip_burst_full``
-     - Antenna 0 about 14 dB (gain 4) or 24 dB (gain 12) above the others,
-       clipping only while the burst is present. It must leave the burst
-       mask (by clip count, or by block power from the search mask), count
-       in ``CNT_EXCLUDED``, and the burst must be decoded from the other
-       three antennas
+   * - ``clip_burst_only``
+     - Antenna 0 about 14 dB (gain 4) above the others, clipping only while
+       the burst is present. It stays in the search mask and is saturated
+       by its clips. As the largest ``R`` of the search mask it is the dead
+       reference, and the other three antennas lie more than
+       ``2^DEAD_SHIFT`` below it and are dead (interface specification,
+       section 3.6). The burst mask is empty, so the burst must be a false
+       alarm with ``ALL_EXCLUDED`` and ``ERROR``, and the job must time out
+       with no status and no packet, as the float model ends it
+   * - ``clip_burst_full``
+     - Antenna 0 about 24 dB (gain 12) above the others, clipping only
+       while the burst is present. It must leave the search mask by block
+       power, count in ``CNT_EXCLUDED``, and the burst must be decoded from
+       the other three antennas
    * - ``clip_after_preroll``
-     - Three bursts. The second has antenna 2 about 20 dB above the others
+     - Three bursts. The second has antenna 2 about 22 dB above the others
        and starts 421 samples after its job's PREROLL has ended, so the
        antenna's last block power is still that of noise and it stays in
-       the search mask. It must leave the burst mask, the fractional offset
-       must be formed without it (``eps_frac`` within its tolerance), and
-       the burst must be decoded with EVM within 0.5 dB of the float model
+       the search mask. It is saturated, and as the dead reference it
+       leaves the other antennas dead (interface specification, section
+       3.6), so the second burst must be a false alarm with
+       ``ALL_EXCLUDED`` and ``ERROR`` and its job must time out with no
+       status. The first and third bursts must be received on every
+       antenna and decoded with EVM within 0.5 dB of the float model, and
+       the third job's PREROLL overlaps the second burst
    * - ``sat_listen_step``
      - Antenna 3 at full scale at every gain, and the burst of
        ``level_reset_30``, whose gain steps all fall in LISTEN. The block
@@ -1922,10 +1934,13 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        of 2 dB, the fourth inside the training symbol, has ``STEP_INDEX``
        22 samples before ``T0`` (checked within ``T0 - 40 .. T0 - 1``).
        Antenna 2 is 13 dB above the listen antenna and clips often at the
-       final gain. It must leave the burst mask by its clip rate
-       (``CNT_EXCLUDED`` 1), and the burst must be decoded with a BER of
-       at most 0.001. With the plain count against ``SAT_LIMIT`` the
-       antenna stays in the mask
+       final gain. It must leave the burst mask by its clip rate, and with
+       the plain count against ``SAT_LIMIT`` it would stay in the mask.
+       Antenna 0 clips on 51 samples before the final gain among ``d^ -
+       BACKOFF .. d^ + 1023``, above the limit of 48 of the second
+       saturation test, and must leave it too. The burst must be received
+       on antennas 1 and 3 (0xA, ``CNT_EXCLUDED`` 1), whose metric at the
+       winner is above 3/4, and decoded with a BER of at most 0.001
    * - ``clip_step_after_t0``
      - The burst and AGC settings of ``t0_step_last`` (section 5.9), whose
        fifth gain step reaches the antenna at T0 + 8, after the training
