@@ -3426,21 +3426,24 @@ The stimuli are listed in the table below.
        packet
    * - ``clip_overdrive_count``
      - Four strong flat bursts. The attack falls 9 and 10 samples into the
-       first two training symbols, which clip on exactly 8 and 9 samples of
-       every antenna before it. The first must be received on every
-       antenna, the second must be a false alarm. In the last two the
-       listen antenna clips on all 29 samples before a step 30 samples in,
-       and the others are 18 to 22 dB weaker, one of them clipping on
-       exactly 8 of those samples and another on exactly 9. They must be
-       received on antennas 1 and 3 (0xA) and on antennas 1 and 2 (0x6)
+       first two training symbols, so the samples ``d^ - BACKOFF .. d^ +
+       1023`` of every antenna clip on 17 and 18 before it (8 and 9 in the
+       span). In the last two the listen antenna clips on all 38 samples
+       before a step 30 samples in, and the others are 18 to 22 dB weaker.
+       Two of them clip on 10 and 11 samples and are saturated, and the
+       third is dead against the saturated listen antenna. Every strong
+       burst must be a false alarm with ``ALL_EXCLUDED``, and its job must
+       time out with no packet
    * - ``clip_overdrive_mp``
      - Four strong 256QAM bursts on the multipath channel at 30 dB SNR,
        with the attack 16, 30, 58 and 88 samples into the training symbol.
-       In the first every antenna clips on 15 samples, and the burst must
-       be a false alarm. In the others one or two antennas are faded by 20
-       to 24 dB for the burst and clip on at most one sample, while the
-       others clip on 26 to 87. Each must be received on its faded antennas
-       alone (0xC, 0x2 and 0x8)
+       In the first every antenna clips on 23 or 24 samples of ``d^ -
+       BACKOFF .. d^ + 1023`` before the attack. In the others one or two
+       antennas are faded by 20 to 24 dB for the burst and clip on at most
+       4 samples, while the others clip on 35 to 96 and are saturated. The
+       faded antennas are dead against the saturated ones. Every strong
+       burst must be a false alarm with ``ALL_EXCLUDED``, and its job must
+       time out with no packet
    * - ``clip_overdrive_target``
      - The multipath set-up with ``TARGET`` 152, where ``H`` is 9 dB,
        ``MAX_STEP`` 15 and bursts 16 to 18 dB weaker. The loop takes a
@@ -3459,8 +3462,9 @@ lies in a multipath fade and is held to the EVM check alone, because it
 decodes with 24 bit errors in 6,600 at -31.20 dB, equal to the float model,
 on both designs below.
 
-The cases were run (``make case-<case>``) on the design with the first two
-saturation tests only and on the current design, with the results below.
+The cases were run (``make case-<case>``) before the present antenna-mask
+rule, on the design with the first two saturation tests only and on the
+design with all three, with the results below.
 
 .. list-table::
    :header-rows: 1
@@ -3509,6 +3513,13 @@ also decode poorly at 256QAM. With 8 clips on every antenna
 (``clip_overdrive_count``) and with 17 to 37 clips per antenna in a period
 9 dB above the final gain at ``H`` of 9 dB (``clip_overdrive_target``), the
 bit error rates were 2.4e-2 and 1.3e-2.
+
+Under the present antenna-mask rule of the interface specification
+(section 3.6) the second and third tests also count the samples ``d^ -
+BACKOFF .. d^``, and a saturated antenna sets the dead reference. Every
+strong burst of ``clip_overdrive_count`` and ``clip_overdrive_mp`` is then a
+false alarm with ``ALL_EXCLUDED``, as in the float model (``make
+case-clip_overdrive_count``, ``make case-clip_overdrive_mp``).
 
 5.12 EVM against the float model
 --------------------------------
