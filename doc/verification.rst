@@ -3190,14 +3190,18 @@ event closer than about 900 samples overlaps the burst's training symbol.
        37 samples of every antenna before it, and their jobs must end with
        ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``, as the float model ends them
    * - ``clip_training_near_limit``
-     - Bursts of the same set-up whose attack step reaches the antennas 5,
-       8, 9, 10, 11 and 14 samples into the training symbol, so that 4, 7,
-       8, 9, 10 and 13 samples of every antenna clip before the overdrive
-       boundary, on both sides of the limit of 8 of the third saturation
-       test (interface specification, section 3.6). The first three must be
-       received with an EVM within 0.3 dB of the float model and the last
-       three rejected with ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``. Each job
-       must end as the float model ends it
+     - Bursts of the same set-up with ``RX_TUNE.BACKOFF`` 0, whose attack
+       step reaches the antennas 5, 8 and 9 samples after ``d^``, at or
+       before ``d^``, and 11 and 14 samples after it. The samples ``d^ ..
+       d^ + 1023`` of every antenna then clip on 5, 8, 9, 0, 11 and 14
+       samples before the overdrive boundary, on both sides of the limit
+       of 8 of the third saturation test (interface specification, section
+       3.6). At the reset ``BACKOFF`` of 8 the nine samples ``d^ - 8 ..
+       d^`` would clip too. The bursts with 5, 8 and 0 clips must be
+       received with an EVM within 0.3 dB of the float model and the
+       others rejected with ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``. Each job
+       must end as the float model ends it. The attack positions move with
+       ``BACKOFF``, because the earlier jobs end at other times
    * - ``clip_training_multipath``
      - Eight bursts of the same set-up on the multipath channel with the
        attack step one sample into the training symbol. In the fourth the
