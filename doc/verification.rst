@@ -1824,19 +1824,31 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
    * - ``tone_under_burst``
      - A burst at 10 dB SNR under a tone 10 dB below it at 123.37
        spacings, acquired and decoded, EVM within 0.5 dB of the float model
-   * - ``clip_burst_only``, ``clip_burst_full``
-     - Antenna 0 about 14 dB (gain 4) or 24 dB (gain 12) above the others,
-       clipping only while the burst is present. It must leave the burst
-       mask (by clip count, or by block power from the search mask), count
-       in ``CNT_EXCLUDED``, and the burst must be decoded from the other
-       three antennas
+   * - ``clip_burst_only``
+     - Antenna 0 about 14 dB (gain 4) above the others, clipping only while
+       the burst is present. It stays in the search mask and is saturated
+       by its clips. As the largest ``R`` of the search mask it is the dead
+       reference, and the other three antennas lie more than
+       ``2^DEAD_SHIFT`` below it and are dead (interface specification,
+       section 3.6). The burst mask is empty, so the burst must be a false
+       alarm with ``ALL_EXCLUDED`` and ``ERROR``, and the job must time out
+       with no status and no packet, as the float model ends it
+   * - ``clip_burst_full``
+     - Antenna 0 about 24 dB (gain 12) above the others, clipping only
+       while the burst is present. It must leave the search mask by block
+       power, count in ``CNT_EXCLUDED``, and the burst must be decoded from
+       the other three antennas
    * - ``clip_after_preroll``
-     - Three bursts. The second has antenna 2 about 20 dB above the others
+     - Three bursts. The second has antenna 2 about 22 dB above the others
        and starts 421 samples after its job's PREROLL has ended, so the
        antenna's last block power is still that of noise and it stays in
-       the search mask. It must leave the burst mask, the fractional offset
-       must be formed without it (``eps_frac`` within its tolerance), and
-       the burst must be decoded with EVM within 0.5 dB of the float model
+       the search mask. It is saturated, and as the dead reference it
+       leaves the other antennas dead (interface specification, section
+       3.6), so the second burst must be a false alarm with
+       ``ALL_EXCLUDED`` and ``ERROR`` and its job must time out with no
+       status. The first and third bursts must be received on every
+       antenna and decoded with EVM within 0.5 dB of the float model, and
+       the third job's PREROLL overlaps the second burst
    * - ``sat_listen_step``
      - Antenna 3 at full scale at every gain, and the burst of
        ``level_reset_30``, whose gain steps all fall in LISTEN. The block
@@ -1922,10 +1934,13 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
        of 2 dB, the fourth inside the training symbol, has ``STEP_INDEX``
        22 samples before ``T0`` (checked within ``T0 - 40 .. T0 - 1``).
        Antenna 2 is 13 dB above the listen antenna and clips often at the
-       final gain. It must leave the burst mask by its clip rate
-       (``CNT_EXCLUDED`` 1), and the burst must be decoded with a BER of
-       at most 0.001. With the plain count against ``SAT_LIMIT`` the
-       antenna stays in the mask
+       final gain. It must leave the burst mask by its clip rate, and with
+       the plain count against ``SAT_LIMIT`` it would stay in the mask.
+       Antenna 0 clips on 51 samples before the final gain among ``d^ -
+       BACKOFF .. d^ + 1023``, above the limit of 48 of the second
+       saturation test, and must leave it too. The burst must be received
+       on antennas 1 and 3 (0xA, ``CNT_EXCLUDED`` 1), whose metric at the
+       winner is above 3/4, and decoded with a BER of at most 0.001
    * - ``clip_step_after_t0``
      - The burst and AGC settings of ``t0_step_last`` (section 5.9), whose
        fifth gain step reaches the antenna at T0 + 8, after the training
@@ -2709,15 +2724,31 @@ listed below.
        step reaches the antennas 59 samples into the training symbol, and
        the burst must be rejected as in ``level_reset_fs``
    * - ``level_step4_50`` .. ``level_step4_80``
-     - 50, 55, 65, 70 and 80 dB with ``MAX_STEP`` 4
+     - 50, 55, 65, 70 and 80 dB with ``MAX_STEP`` 4. At 50 and 80 dB
+       antenna 1 clips on 62 and 94 samples before the final gain among
+       ``d^ - BACKOFF .. d^ + 1023``, above the limit of 48 of the second
+       saturation test, and the metric of the other three antennas alone
+       at the winner is 0.28 and 0.29, below 3/4. In place of the checks
+       above these two jobs must end with ``ALL_EXCLUDED``, ``ERROR`` and
+       ``JOB_TIMEOUT``, with no status and no LLR, as in the float model
    * - ``level_step6_25``, ``level_step6_27_late``
      - 25 dB, and 27 dB with T0 3,532 samples into the window, with
        ``MAX_STEP`` 6. Five gain steps, two of them inside the training
        symbol
    * - ``level_step1_40``, ``level_step1_45``
-     - 40 and 45 dB with ``MAX_STEP`` 1
-   * - ``level_step2_45``, ``level_step3_45``
-     - 45 dB with ``MAX_STEP`` 2 and 3
+     - 40 and 45 dB with ``MAX_STEP`` 1. At 40 dB antenna 1 is saturated
+       by its clips at the final gain and the metric of the other three
+       antennas alone at the winner is 0.28, below 3/4. At 45 dB antennas
+       1 to 3 clip on 141 to 319 samples before the final gain and are
+       saturated, which leaves antenna 0 alone in the burst mask. Both
+       bursts must be rejected as in ``level_reset_fs``
+   * - ``level_step2_45``
+     - 45 dB with ``MAX_STEP`` 2. Antenna 1 clips on 68 samples before the
+       final gain, above the limit of 48, and the metric of the other three
+       antennas alone at the winner is 0.28, below 3/4. The burst must be
+       rejected as in ``level_reset_fs``
+   * - ``level_step3_45``
+     - 45 dB with ``MAX_STEP`` 3
    * - ``level_reset_29_late``
      - 29 dB at the reset settings with T0 3,532 samples into the window.
        Four gain steps of the largest chain at this setting, the last
@@ -2730,13 +2761,15 @@ listed below.
    * - ``level_attack_in_training``
      - 31 dB with T0 3,516 samples into the window, ``INIT_GAIN`` 127,
        ``MAX_STEP`` 1, ``DEADBAND`` 0, ``SETTLE`` 153 and
-       ``LISTEN_CFG.THRESH`` 0.25. A step of 1 dB at sample 4,760 blanks
-       the blocks over the rest of the cyclic prefix, so the attack step to
-       94 reaches the antennas at sample 4,983, 6 samples into the training
-       symbol, and steps to 95, 96 and 97 follow inside it. The span clips
-       on at most 3 samples per antenna before the attack step, within the
-       limit of the third saturation test. ``SYNC_GAIN`` must count the
-       five steps
+       ``LISTEN_CFG.THRESH`` 0.25, with ``RX_TUNE.BACKOFF`` 4. A step of 1
+       dB at sample 4,760 blanks the blocks over the rest of the cyclic
+       prefix, so the attack step to 94 reaches the antennas at sample
+       4,983, 6 samples into the training symbol, and steps to 95, 96 and
+       97 follow inside it. The samples ``d^ - BACKOFF .. d^ + 1023`` clip
+       on 7 or 8 per antenna before the attack step, at the limit of 8 of
+       the third saturation test. At the reset ``BACKOFF`` of 8 they would
+       clip on 11 or 12 and the burst would be rejected. ``SYNC_GAIN`` must
+       count the five steps
    * - ``search_pair_gain_odd``, ``search_pair_gain_even``
      - A flat 256QAM burst (two data symbols) 2 dB under ``TARGET`` with
        noise 30 dB under it, ``INIT_GAIN`` 28, ``MAX_GAIN`` 64 and
@@ -2933,15 +2966,18 @@ false alarm) freeze the AGC at 91 from sample 3,458, so a burst 40 dB above
 the listening level arrives 4 dB above ``TARGET`` and takes its last steps
 inside the training symbol (to 90 and 89, and at 45 dB five steps to 86).
 Antenna 1 then clips on 4 of the 230 training samples at the final gain (22
-of 228 at 45 dB), more than ``SAT_LIMIT`` allows, and leaves the burst
-mask, although at 40 dB it clips once in the 7,680 data samples. The burst
-is decoded from the other three antennas at -31.07 dB against -31.03 dB
-for the float model, and at 45 dB with an integer offset of 1 instead of 0
-(12.76 / 15.79 dB). Both cases fail and are listed in the known-issues
-list. With ``MAX_STEP`` 2 and 3 the gain has climbed to 125 and 124 when
-the cyclic prefix starts, the attack step follows inside it, and the burst
-at 45 dB passes with every antenna at -27.33 / -27.36 and -30.77 / -30.77
-dB.
+of 228 at 45 dB), more than ``SAT_LIMIT`` allows, and is saturated,
+although at 40 dB it clips once in the 7,680 data samples. At 40 dB the
+metric of the other three antennas alone at the winner is 0.28, and at 45
+dB antennas 2 and 3 clip on 141 and 154 samples before the final gain and
+are saturated too, which leaves antenna 0 alone. Both bursts are therefore
+rejected with ``ALL_EXCLUDED`` (interface specification, section 3.6), as
+in the float model. With ``MAX_STEP`` 2 and 3 the gain has climbed to 125
+and 124 when the cyclic prefix starts, and the attack step follows inside
+it. With ``MAX_STEP`` 2 antenna 1 clips on 68 samples of ``d^ - BACKOFF ..
+d^ + 1023`` before the final gain, above the limit of 48, and the metric of
+the other three at the winner is 0.28, so that burst is rejected too. The
+burst with ``MAX_STEP`` 3 is received with every antenna.
 
 A burst received 2 dB above ``TARGET`` (2 dB, and 34 dB after the attack)
 clips at a few peaks of the training symbol and the data, on every
@@ -2958,8 +2994,11 @@ saturates fails every case that reaches it. Before the attack, the 34 dB
 burst ended at the same gain but with steps inside the training symbol,
 which cost the float model as much as the RTL (-25.20 / -25.18).
 
-Clips before the burst's gain step no longer count against an antenna, so
-no antenna of the level cases is excluded. In ``clip_cp_in_preroll`` the
+Clips before the burst's gain step count only against the limits of 48 and
+8 of the second and third saturation tests. At 50 and 80 dB with
+``MAX_STEP`` 4 antenna 1 clips on 62 and 94 samples before the final gain
+and is saturated, and the metric of the other three at the winner (0.28 and
+0.29) rejects the burst. In ``clip_cp_in_preroll`` the
 last PREROLL block of antennas 1 to 3 reads 176, 173 and 172, at the gain
 before the burst's last step, which PREROLL ends too early to measure
 after. The three antennas measure one block after that step in LISTEN,
@@ -2978,12 +3017,13 @@ Clipped samples before an attack step stay clipped after the scaling
 (interface specification, section 7.3). In ``level_attack_in_training`` the
 samples of the training symbol before the attack clip on every antenna and
 read about 30 dB too weak once scaled, so they act as a gap in the training
-symbol. ``make case-level_attack_in_training`` decodes the burst at -24.58
-dB against -24.60 dB for the float model, and -31.65 dB for the same burst,
-channel and bits at the listening level (``level_reset_00``). The case
-keeps the attack within the first 8 samples of the span, because a burst
-with more clipped samples before its attack step is rejected by the third
-saturation test (interface specification, section 3.6).
+symbol. ``make case-level_attack_in_training`` decodes the burst at -25.02
+dB against -25.03 dB for the float model, and -31.65 dB for the same burst,
+channel and bits at the listening level (``level_reset_00``). The third
+saturation test also counts the clipped samples ``d^ - BACKOFF .. d^``
+(interface specification, section 3.6), so the case sets ``BACKOFF`` 4,
+which leaves 7 or 8 clipped samples per antenna before the attack step. At
+the reset ``BACKOFF`` of 8 the burst is rejected.
 
 ``make clip-scan`` (``dv/model/clip_scan.py``) measures on the float model
 alone how many wrong offsets the saturation tests of the interface
@@ -3150,14 +3190,18 @@ event closer than about 900 samples overlaps the burst's training symbol.
        37 samples of every antenna before it, and their jobs must end with
        ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``, as the float model ends them
    * - ``clip_training_near_limit``
-     - Bursts of the same set-up whose attack step reaches the antennas 5,
-       8, 9, 10, 11 and 14 samples into the training symbol, so that 4, 7,
-       8, 9, 10 and 13 samples of every antenna clip before the overdrive
-       boundary, on both sides of the limit of 8 of the third saturation
-       test (interface specification, section 3.6). The first three must be
-       received with an EVM within 0.3 dB of the float model and the last
-       three rejected with ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``. Each job
-       must end as the float model ends it
+     - Bursts of the same set-up with ``RX_TUNE.BACKOFF`` 0, whose attack
+       step reaches the antennas 5, 8 and 9 samples after ``d^``, at or
+       before ``d^``, and 11 and 14 samples after it. The samples ``d^ ..
+       d^ + 1023`` of every antenna then clip on 5, 8, 9, 0, 11 and 14
+       samples before the overdrive boundary, on both sides of the limit
+       of 8 of the third saturation test (interface specification, section
+       3.6). At the reset ``BACKOFF`` of 8 the nine samples ``d^ - 8 ..
+       d^`` would clip too. The bursts with 5, 8 and 0 clips must be
+       received with an EVM within 0.3 dB of the float model and the
+       others rejected with ``ALL_EXCLUDED`` and ``JOB_TIMEOUT``. Each job
+       must end as the float model ends it. The attack positions move with
+       ``BACKOFF``, because the earlier jobs end at other times
    * - ``clip_training_multipath``
      - Eight bursts of the same set-up on the multipath channel with the
        attack step one sample into the training symbol. In the fourth the
@@ -3386,21 +3430,24 @@ The stimuli are listed in the table below.
        packet
    * - ``clip_overdrive_count``
      - Four strong flat bursts. The attack falls 9 and 10 samples into the
-       first two training symbols, which clip on exactly 8 and 9 samples of
-       every antenna before it. The first must be received on every
-       antenna, the second must be a false alarm. In the last two the
-       listen antenna clips on all 29 samples before a step 30 samples in,
-       and the others are 18 to 22 dB weaker, one of them clipping on
-       exactly 8 of those samples and another on exactly 9. They must be
-       received on antennas 1 and 3 (0xA) and on antennas 1 and 2 (0x6)
+       first two training symbols, so the samples ``d^ - BACKOFF .. d^ +
+       1023`` of every antenna clip on 17 and 18 before it (8 and 9 in the
+       span). In the last two the listen antenna clips on all 38 samples
+       before a step 30 samples in, and the others are 18 to 22 dB weaker.
+       Two of them clip on 10 and 11 samples and are saturated, and the
+       third is dead against the saturated listen antenna. Every strong
+       burst must be a false alarm with ``ALL_EXCLUDED``, and its job must
+       time out with no packet
    * - ``clip_overdrive_mp``
      - Four strong 256QAM bursts on the multipath channel at 30 dB SNR,
        with the attack 16, 30, 58 and 88 samples into the training symbol.
-       In the first every antenna clips on 15 samples, and the burst must
-       be a false alarm. In the others one or two antennas are faded by 20
-       to 24 dB for the burst and clip on at most one sample, while the
-       others clip on 26 to 87. Each must be received on its faded antennas
-       alone (0xC, 0x2 and 0x8)
+       In the first every antenna clips on 23 or 24 samples of ``d^ -
+       BACKOFF .. d^ + 1023`` before the attack. In the others one or two
+       antennas are faded by 20 to 24 dB for the burst and clip on at most
+       4 samples, while the others clip on 35 to 96 and are saturated. The
+       faded antennas are dead against the saturated ones. Every strong
+       burst must be a false alarm with ``ALL_EXCLUDED``, and its job must
+       time out with no packet
    * - ``clip_overdrive_target``
      - The multipath set-up with ``TARGET`` 152, where ``H`` is 9 dB,
        ``MAX_STEP`` 15 and bursts 16 to 18 dB weaker. The loop takes a
@@ -3419,8 +3466,9 @@ lies in a multipath fade and is held to the EVM check alone, because it
 decodes with 24 bit errors in 6,600 at -31.20 dB, equal to the float model,
 on both designs below.
 
-The cases were run (``make case-<case>``) on the design with the first two
-saturation tests only and on the current design, with the results below.
+The cases were run (``make case-<case>``) before the present antenna-mask
+rule, on the design with the first two saturation tests only and on the
+design with all three, with the results below.
 
 .. list-table::
    :header-rows: 1
@@ -3469,6 +3517,13 @@ also decode poorly at 256QAM. With 8 clips on every antenna
 (``clip_overdrive_count``) and with 17 to 37 clips per antenna in a period
 9 dB above the final gain at ``H`` of 9 dB (``clip_overdrive_target``), the
 bit error rates were 2.4e-2 and 1.3e-2.
+
+Under the present antenna-mask rule of the interface specification
+(section 3.6) the second and third tests also count the samples ``d^ -
+BACKOFF .. d^``, and a saturated antenna sets the dead reference. Every
+strong burst of ``clip_overdrive_count`` and ``clip_overdrive_mp`` is then a
+false alarm with ``ALL_EXCLUDED``, as in the float model (``make
+case-clip_overdrive_count``, ``make case-clip_overdrive_mp``).
 
 5.12 EVM against the float model
 --------------------------------
