@@ -1687,8 +1687,12 @@ fails every check that needs it. The checks are listed below.
    * - ``search_fails``
      - For each job of ``jobs``, a search request of ``rec_acq.txt`` whose
        peak (its centre plus 1,023) lies within ``peak_tol`` samples
-       (default ``[-8, 24]``) of the burst's T0 ends with a failed result,
-       and no search of the case passes
+       (default ``[-8, 24]``) of the burst's T0 ends with a result, and the
+       block accepts no search of the case: no ``SYNC_DONE`` or status is
+       seen, and a ``CNT_FALSE_ALARM`` read after the last result counts
+       every result. The result's pass bit is not judged, because the
+       sequencer's test of the DC estimate (architecture specification,
+       section 9.17.5) is not part of it
 
 The burst's offset is the total ``EPS_INT + EPS_APPLIED`` (interface
 specification, section 3.5), and a fraction within about 0.01 of one half

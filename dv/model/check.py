@@ -2340,10 +2340,14 @@ class Checker:
     def check_search_fails(self, options):
         """For each job of jobs, the burst's own detection is searched and fails: a search
         request whose peak (centre plus 1,023) lies within peak_tol samples of the burst's
-        T0 ends with a failed result, and no search of the case passes."""
+        T0 ends with a result, and the sequencer accepts no search of the case. The
+        engine's pass bit alone does not decide, because a search without a DC estimate
+        passes in the fine engine and fails in the sequencer."""
         low, high = options.get("peak_tol", [-8, 24])
-        records = self.acq()
-        passed = sum(1 for r in records if r["kind"] == "F" and r["pass"])
+        rises = [cycle for cycle, level in rc.read_reset(self.outdir) if level == "high"]
+        start = rises[-1] if rises else -1
+        records = [r for r in self.acq() if r["cycle"] > start]
+        rejected, detail = self.searches_rejected(records)
         for index in options.get("jobs", [0]):
             job = self.case["jobs"][index]
             t0 = self.burst_of(job)["t0"] - (self.dut_base() if job.get("after_reset") else 0)
@@ -2354,10 +2358,31 @@ class Checker:
                     continue
                 results = [r for r in records[k + 1:] if r["kind"] == "F"]
                 outcomes.append((lead, results[0]["pass"] if results else None))
-            failed = [lead for lead, result in outcomes if result == 0]
-            self.result(f"search_fails job {index}", bool(failed) and passed == 0,
-                        f"searches of peaks at T0 + lead (lead, pass): {outcomes}, "
-                        f"{passed} passing results in the case")
+            ended = [lead for lead, result in outcomes if result is not None]
+            self.result(f"search_fails job {index}", bool(ended) and rejected,
+                        f"searches of peaks at T0 + lead (lead, engine pass): {outcomes}, "
+                        f"{detail}")
+
+    def searches_rejected(self, records):
+        """The sequencer rejected every search result of records: no SYNC_DONE or status
+        snapshot, and a CNT_FALSE_ALARM read after the last result counts them all."""
+        reads, syncs, irqs = self.apb()
+        events = 0
+        for record in irqs:
+            events |= record["status"]
+        for record in reads:
+            if record["addr"] == rg.ADDRESS["IRQ_STATUS"]:
+                events |= record["data"]
+        synced = bool(syncs) or bool(events & 1 << rg.IRQ_BITS["SYNC_DONE"])
+        results = [r for r in records if r["kind"] == "F"]
+        last = results[-1]["cycle"] if results else -1
+        counted = [r["data"] for r in reads if r["addr"] == rg.ADDRESS["CNT_FALSE_ALARM"] and
+                   r["cycle"] > last]
+        rejected = not synced and bool(counted) and counted[-1] >= len(results)
+        detail = (f"{len(results)} search results, CNT_FALSE_ALARM "
+                  f"{counted[-1] if counted else 'not read after them'}, "
+                  f"{'a burst accepted' if synced else 'no SYNC_DONE'}")
+        return rejected, detail
 
     # -------------------------------------------------------------------------
     # Run
