@@ -2506,8 +2506,10 @@ the step.
      - The first job after reset pushed at sample 3,000 with its window at
        4,101, AGC off, noise of 2 LSB, no DC, a flat 256QAM burst of 250
        LSB rms at ``eps`` 14.44 with T0 4,301. PREROLL starts at ``T0 -
-       1300``, 21 samples before the prefix, so every kept estimate holds
-       part of the prefix
+       1300``, 21 samples before the prefix. The estimates taken 8 and 16
+       samples into PREROLL end before the prefix, and the burst must take
+       the later one by rule 2. Every later estimate holds part of the
+       prefix
    * - ``dc_late_prefix_m1467``
      - As ``dc_late_prefix_p1444`` at ``eps`` -14.67
    * - ``dc_late_prefix_m015``
@@ -2518,12 +2520,17 @@ the step.
      - As ``dc_late_prefix_p1444`` at ``eps`` -7.8
    * - ``dc_late_preroll_in_prefix``
      - As ``dc_late_prefix_p1444`` with T0 4,251 and ``eps`` -11.02, so
-       PREROLL starts 29 samples into the prefix
+       PREROLL starts 29 samples into the prefix and no estimate ends
+       before it. The burst's search must end as a false alarm
+       (``search_fails``, ``CNT_FALSE_ALARM``, no ``ALL_EXCLUDED`` or
+       ``ERROR``) and the job must time out with no status and no packet
    * - ``dc_late_training_step``
      - As ``dc_late_prefix_p1444`` at ``eps`` 9.37 with the AGC on,
        ``INIT_GAIN`` 67, ``MAX_STEP`` 3, ``SETTLE`` 255 and ``TARGET``
-       0.8 dB under the burst at gain word 64. One step of -3 dB reaches
-       the antenna at ``T0 - 973``
+       0.8 dB under the burst at gain word 64. The load of ``INIT_GAIN``
+       is a step with ``STEP_INDEX`` ``T0 - 1294``, and the burst must take
+       the estimate taken 8 samples after it by rule 2. One step of -3 dB
+       reaches the antenna at ``T0 - 973``
    * - ``dc_late_rfic_dc_scaled``
      - As ``dc_late_training_step`` at ``eps`` -12.61 with a DC of 40 to
        70 LSB per antenna that scales with the gain, ``DC_SCALED`` set
@@ -2592,12 +2599,23 @@ the step.
    * - ``dc_late_from1264_m7319``
      - As ``dc_late_from1284_p7203`` at ``eps`` -73.19 with T0 4,265, so
        PREROLL starts 15 samples into the prefix
+   * - ``probe_late_dc_short``
+     - The first job after reset pushed late, AGC off, a flat 256QAM burst
+       at 40 dB SNR and ``eps`` -1.53 (``IFO_RANGE`` 16), PREROLL from ``T0 -
+       1170`` to ``T0 - 597`` inside the burst. No estimate ends before the
+       prefix, and the search and the job are checked as in
+       ``dc_late_preroll_in_prefix``
 
-The other ``dc_late_*`` cases leave no estimate taken by ``T0 - 1279``, so
-the burst takes the estimate of rule 3. They also run the ``dc_band`` check,
-which allows the design's EVM within eight bins of DC to be at most 10 dB
-above its EVM over the other data subcarriers of the same symbols, and
-their bit error bound is zero.
+In the ``dc_late_prefix_*``, ``dc_late_training_step`` and
+``dc_late_rfic_dc_*`` cases only a short estimate of 8 or 16 samples ends
+before the prefix, and the burst takes it by rule 2. These cases also run
+the ``dc_band`` check, which allows the design's EVM within eight bins of
+DC to be at most 10 dB above its EVM over the other data subcarriers of the
+same symbols, and their bit error bound is zero. A late burst with no
+estimate that ends before its prefix is not received, so
+``dc_late_preroll_in_prefix``, ``dc_late_from1284_p7203`` and
+``dc_late_from1264_m7319`` check its false alarm and the job's timeout
+instead.
 
 ``make case-NAME`` on the RTL of release 1.1, with the model of the store
 and choice of the interface specification (section 7.6), gave the results
@@ -2743,10 +2761,12 @@ listed below.
        five steps
    * - ``search_pair_gain_odd``, ``search_pair_gain_even``
      - A flat 256QAM burst (two data symbols) 2 dB under ``TARGET`` with
-       noise 30 dB under it, ``INIT_GAIN`` 28, ``MAX_GAIN`` 64 and
-       ``DC_SCALED`` set. The job is pushed 101 samples after the cyclic
-       prefix begins (100 for the even case), so the gain climbs from 28 by
-       8 dB four times, the last three steps and the step to 64 inside the
+       noise 30 dB under it, ``INIT_GAIN`` 12, ``MAX_GAIN`` 64 and
+       ``DC_SCALED`` set. The job is pushed at ``T0 - 1350`` (``T0 - 1351``
+       for the even case), so the estimate taken 64 samples after the load
+       of ``INIT_GAIN`` ends before the cyclic prefix. The gain then climbs
+       by 8 dB every 86 samples. The step to 36 falls in the prefix, and
+       the steps to 44, 52 and 60 and the step to 64 fall inside the
        training symbol, at odd (even) ``STEP_INDEX``. ``METRIC_PEAK`` and
        ``SYNC_POWERx`` must be within 1 % of the bit-true fine engine on the
        samples conditioned per gain period (``fine_bittrue``)
