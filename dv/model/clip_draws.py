@@ -15,6 +15,7 @@ import clip_scan as cs
 import gen_case as gen
 import numerology as nm
 
+SEED          = 40
 TARGET_DBFS   = -12.041
 NOISE_DBFS    = -42.144
 LEVEL_DB      = (38.0, 46.0)
@@ -24,7 +25,6 @@ SPREAD        = (4, 20)
 FIRST_SHARE   = (0.5, 0.8)
 BURST_T0      = 4000
 MAX_GAIN      = 64
-MAX_STEP      = 1
 PHASES        = 8
 LEADS         = range(1400, 1601)
 
@@ -77,71 +77,33 @@ def stimulus(burst, seed):
 
 
 # -----------------------------------------------------------------------------
-# Gain loop from MAX_GAIN
-# -----------------------------------------------------------------------------
-def loop_steps(x, phase, last_block_end):
-    """Steps (index, dB) and blocks of the loop from gain word 64, its blocks of 64
-    listen samples on a grid of the given phase until the first step."""
-    agc = cs.CONFIG["AGC_CFG"]
-    limits = cs.CONFIG["AGC_LIMITS"]
-    listen_ant = cs.CONFIG["RX_CFG"]["LISTEN_ANT"]
-    steps, blocks = [], []
-    word = MAX_GAIN
-    start = phase
-    while start + 63 <= last_block_end:
-        gain = word - MAX_GAIN
-        raw, _ = cs.quantize(x[listen_ant, start:start + 64] * 10.0 ** (gain / 20.0))
-        power = bt.block_power(int(np.sum(raw.real ** 2 + raw.imag ** 2)))
-        blocks.append((start, power))
-        error = int(np.floor(cs.DB_PER_UNIT * (agc["TARGET"] - power) / 8.0 + 0.5))
-        if abs(error) <= agc["DEADBAND"]:
-            start += 64
-            continue
-        if power >= cs.ATTACK_POWER and -error > agc["MAX_STEP"]:
-            step = cs.ATTACK_DB
-        else:
-            step = min(max(error, -agc["MAX_STEP"]), agc["MAX_STEP"])
-        step = min(max(word + step, limits["MIN_GAIN"]), limits["MAX_GAIN"]) - word
-        if step == 0:
-            start += 64
-            continue
-        index = start + 63 + 3 + limits["LATENCY"]
-        steps.append((index, step))
-        word += step
-        start = index + limits["SETTLE"]
-    return steps, blocks
-
-
-# -----------------------------------------------------------------------------
 # One burst at one block phase
 # -----------------------------------------------------------------------------
-def configure(backoff):
-    config = cs.reset_config()
-    config["AGC_CFG"].update({"EN": 1, "MAX_STEP": MAX_STEP})
-    config["AGC_LIMITS"]["MAX_GAIN"] = MAX_GAIN
-    config["RX_TUNE"]["BACKOFF"] = backoff
-    cs.CONFIG = config
-    cs.GAIN_BEFORE = MAX_GAIN
+def phases(count=PHASES):
+    """First sample of the loop's first block after the burst's PREROLL, one for each
+    block phase."""
+    return [phase * 64 // count for phase in range(count)]
 
 
-def acquire(x, start, phase, truth):
-    """Outcome of the burst with its loop blocks starting at start - 1,344 + phase."""
-    cs.LEAD = start
+def acquire(x, start, phase, truth, backoff):
+    """Outcome of the burst with its loop blocks starting at start - 1,344 + phase,
+    under the model's saturation rule."""
+    config = cs.strong_config(backoff)
     first_block = start - nm.PREROLL + phase
-    t0_true = truth["t0"]
-    steps, blocks = loop_steps(x, first_block, t0_true + nm.CP)
-    raw, clip, words, y = cs.received(x, steps)
-    peak = cs.detection(raw, clip, words)
+    steps, blocks = cs.loop_steps(x, None, truth["t0"] + nm.CP, config, MAX_GAIN,
+                                  first_block)
+    raw, clip, words, y = cs.received(x, steps, before=MAX_GAIN)
+    peak = cs.detection(raw, clip, words, start)
     if peak is None:
         return {"outcome": "missed"}
     candidate = peak[3]
-    steps, blocks = loop_steps(x, first_block, candidate + 1)
-    raw, clip, words, y = cs.received(x, steps)
-    peak = cs.detection(raw, clip, words)
+    steps, blocks = cs.loop_steps(x, None, candidate + 1, config, MAX_GAIN, first_block)
+    raw, clip, words, y = cs.received(x, steps, before=MAX_GAIN)
+    peak = cs.detection(raw, clip, words, start)
     if peak is None or peak[3] != candidate:
         return {"outcome": "moved"}
-    mask = cs.search_mask(raw, steps, blocks, peak[0])
-    sync, total = cs.acquire(y, clip, words, mask, peak, True)
+    mask = cs.search_mask(raw, steps, blocks, peak[0], config)
+    sync, total = cs.acquire(y, clip, words, mask, peak, bt.SATURATION_RULE, config)
     attack = [i for i, db in steps if db == cs.ATTACK_DB]
     result = {"attack": attack[0] - (start + nm.CP) if attack else None,
               "steps": len(steps), "mask": sync["burst_mask"], "sat": sync["sat_mask"]}
@@ -149,22 +111,20 @@ def acquire(x, start, phase, truth):
         result["outcome"] = "rejected"
         return result
     d = sync["timing_index"]
-    backoff = cs.CONFIG["RX_TUNE"]["BACKOFF"]
     result.update({"total": total, "timing": d - truth["timing_index"],
                    "window": [int(np.sum(clip[a, d - backoff:d + 1])) for a in range(4)]})
-    error = abs((total - truth["eps"] + nm.N / 2) % nm.N - nm.N / 2)
+    error = cs.offset_error(total, truth["eps"])
     result["outcome"] = "right" if error <= cs.WRONG_LIMIT else \
         "fraction" if error < 0.5 else "integer"
     return result
 
 
 def scan(job):
-    seed, index, backoff, phases = job
+    seed, index, backoff, count = job
     burst = draw(seed, index)
-    configure(8 + burst["spread"] // 2 if backoff is None else backoff)
+    backoff = cs.STRONG_BACKOFF + burst["spread"] // 2 if backoff is None else backoff
     x, start, truth = stimulus(burst, seed)
-    burst["results"] = [acquire(x, start, phase * 64 // phases, truth)
-                        for phase in range(phases)]
+    burst["results"] = [acquire(x, start, phase, truth, backoff) for phase in phases(count)]
     return burst
 
 
@@ -186,13 +146,13 @@ def predict_job(case, stim, truth, job):
     high = min(start + 3 * nm.SYM + 512, stim.shape[1])
     shifted = dict(spec, t0=spec["t0"] - low, timing_index=spec["timing_index"] - low)
     phase = (job["window_start"] - start) % 64
-    return acquire(stim[:, low:high], start - low, phase, shifted)
+    return acquire(stim[:, low:high], start - low, phase, shifted,
+                   case["config"]["RX_TUNE"]["BACKOFF"])
 
 
 def predict(path):
     with open(path) as handle:
         case = json.load(handle)
-    configure(case["config"]["RX_TUNE"]["BACKOFF"])
     stim, truth = case_stimulus(case)
     for k, job in enumerate(case["jobs"]):
         if job.get("burst") is None:
@@ -210,7 +170,6 @@ def leads(path, index):
     letter each: X wrong integer, f wrong fraction, r rejected, . right, m missed."""
     with open(path) as handle:
         case = json.load(handle)
-    configure(case["config"]["RX_TUNE"]["BACKOFF"])
     job = case["jobs"][index]
     letters = {"integer": "X", "fraction": "f", "rejected": "r", "right": "."}
     line = []
@@ -223,7 +182,7 @@ def leads(path, index):
 
 def main(argv):
     parser = argparse.ArgumentParser()
-    parser.add_argument("--seed", type=int, default=40)
+    parser.add_argument("--seed", type=int, default=SEED)
     parser.add_argument("--first", type=int, default=0)
     parser.add_argument("--count", type=int, default=160)
     parser.add_argument("--jobs", type=int, default=4)

@@ -281,15 +281,16 @@ def received(x, steps, saturate=True, before=GAIN_BEFORE):
     return raw, clip, words, at_final
 
 
-def detection(raw, clip, words):
-    """First listen peak of the burst as (t0, metric, gamma, candidate), or None."""
+def detection(raw, clip, words, lead=LEAD):
+    """First listen peak of the burst starting at sample lead as (t0, metric, gamma,
+    candidate), or None."""
     listen_ant = CONFIG["RX_CFG"]["LISTEN_ANT"]
     listen_cfg = CONFIG["LISTEN_CFG"]
     delayed_clip = np.zeros(clip.shape[1], dtype=bool)
     delayed_clip[nm.N:] = clip[listen_ant, :-nm.N]
     y = raw[listen_ant] * 10.0 ** ((words[0] - words) / 20.0)
-    peaks = rf.listen(y, LEAD, LEAD + nm.SYM + nm.CP, listen_cfg["THRESH"] / 65536.0,
-                      listen_cfg["HOLDOFF"], LEAD - nm.PREROLL, with_gamma=True,
+    peaks = rf.listen(y, lead, lead + nm.SYM + nm.CP, listen_cfg["THRESH"] / 65536.0,
+                      listen_cfg["HOLDOFF"], lead - nm.PREROLL, with_gamma=True,
                       delayed_clip=delayed_clip, with_candidate=True,
                       pair_weight=rf.pair_weights(words))
     return peaks[0] if peaks else None
