@@ -14,12 +14,14 @@ import numpy as np
 
 import bittrue as bt
 import channel as ch
+import clip_draws as draws
 import numerology as nm
 import registers as rg
 import rx_float as rf
 import transmitter as tx
 
 CHANNELS      = ("flat", "multipath")
+SETS          = CHANNELS + ("strong", "draws")
 LEVEL_DB      = (20.0, 40.0)
 SNR_DB        = 30.0
 EPS_LIMIT     = 15.0
@@ -46,9 +48,11 @@ VARIANT_LABELS = {"rule":               ("12-bit", "rule"),
                   "unlimited_previous": ("unlimited", "previous"),
                   "uncharged_rule":     ("charge 0", "rule"),
                   "uncharged_previous": ("charge 0", "previous")}
+RULE_LABELS = {"rule": "model's rule", "previous": "previous rule"}
 SPAN_FIELDS = ("steps", "t0", "timing", "prefix", "early", "overdrive", "height", "antennas",
                "weakest", "window")
-FIELDS = ("index", "check", "channel", "level_db", "eps", "attack", "missed") + SPAN_FIELDS \
+FIELDS = ("index", "check", "phase", "channel", "level_db", "eps", "attack", "missed") \
+    + SPAN_FIELDS \
     + tuple(f"{name}_{variant}" for variant in VARIANTS
             for name in ("mask", "pass", "total", "wrong"))
 
@@ -94,6 +98,7 @@ def strong_config(backoff, charge=None):
 # antennas, and fK asks a metric of K / 4 over the burst mask when an antenna is
 # saturated. "previous" is the rule of the three tests alone.
 DESIGN_NAME = "a+b48+c+d*+f3"
+RULE_NAMES  = ("previous", "a+c+d*+f3", DESIGN_NAME)
 STUDY_NAMES = ("previous", "a", "a*", "b32", "b16", "b8", "c", "d", "d*", "e", "f2", "f3",
                "c+d*+e", "a+c+d*", "a+c+d*+f2", "d*+e+f3", "a+c+d*+f3", DESIGN_NAME)
 
@@ -403,20 +408,37 @@ def total_offset(y, sync, config):
 # -----------------------------------------------------------------------------
 # One burst
 # -----------------------------------------------------------------------------
-SCAN, CHECK, STRONG = 0, 1, 2
+SCAN, CHECK, STRONG, DRAWS = 0, 1, 2, 3
+SET_NAMES = ("scan", "check", "strong", "draws")
 
 
 def scan_burst(job):
-    """Result of one burst as a dict, or the traceback of a crash."""
+    """Results of one burst as a list of dicts, one for each block phase of a draw, or
+    the traceback of a crash."""
     seed, index, check, names = job
     try:
-        return scan_one(seed, index, check, names)
+        if check == DRAWS:
+            return scan_draw(seed, index, names)
+        return [scan_one(seed, index, check, names)]
     except Exception:
-        return {"index": index, "check": check, "crash": traceback.format_exc()}
+        return [{"index": index, "check": check, "crash": traceback.format_exc()}]
+
+
+def scan_draw(seed, index, names=STUDY_NAMES):
+    """The draw's burst received with the loop's blocks at each of its block phases."""
+    burst = draws.draw(seed, index)
+    backoff = STRONG_BACKOFF + burst["spread"] // 2
+    x, start, truth = draws.stimulus(burst, seed)
+    head = {"index": index, "check": DRAWS, "channel": "draws",
+            "level_db": burst["level_db"], "eps": truth["eps"]}
+    power = np.array(truth["channel_power"])
+    return [scan_input(dict(head, phase=phase), x, power, None, strong_config(backoff),
+                       strong_config(backoff, 0), draws.MAX_GAIN,
+                       start - nm.PREROLL + phase, start, names)
+            for phase in draws.phases()]
 
 
 def scan_one(seed, index, check, names=STUDY_NAMES):
-    rules = {name: rule_of(name) for name in names}
     rng = np.random.default_rng([seed, int(check), index])
     if check == STRONG:
         kind = "strong"
@@ -426,33 +448,46 @@ def scan_one(seed, index, check, names=STUDY_NAMES):
         config = strong_config(STRONG_BACKOFF + spread // 2)
         uncharged = strong_config(STRONG_BACKOFF + spread // 2, 0)
         before = STRONG_WORD
-        attack = None
+        attack_index = None
         first_block = LEAD - 128 - int(rng.integers(64))
     else:
         kind = CHANNELS[index % len(CHANNELS)]
         level_db = float(rng.uniform(*LEVEL_DB))
         eps = float(rng.uniform(-EPS_LIMIT, EPS_LIMIT))
         low, high = CHECK_SPAN if check else ATTACK_SPAN
-        attack = int(rng.integers(low, high + 1))
+        attack_index = LEAD + nm.CP + int(rng.integers(low, high + 1))
         x, power = antenna_input(rng, kind, level_db, eps)
         config = CONFIG
         uncharged = UNCHARGED
         before = GAIN_BEFORE
         first_block = None
-    body = LEAD + nm.CP
+    head = {"index": index, "check": check, "channel": kind, "level_db": level_db,
+            "eps": eps, "phase": None}
+    return scan_input(head, x, power, attack_index, config, uncharged, before,
+                      first_block, LEAD, names)
+
+
+def scan_input(head, x, power, attack_index, config, uncharged, before, first_block, lead,
+               names):
+    """Result of a burst that starts at sample lead of x, under an attack step at
+    attack_index or, without one, under the loop's own from word before with its
+    first block at first_block."""
+    rules = {name: rule_of(name) for name in names}
+    body = lead + nm.CP
     t0_true = body + nm.N - 1
 
     # Loop steps up to the freeze at the candidate. A step whose word changes on the
     # strobe of the candidate or of the three samples after it still reaches the
     # antenna, so the first pass runs the loop unfrozen to find the candidate and the
     # second cuts it there.
-    attack_index = None if attack is None else body + attack
     steps, blocks = loop_steps(x, attack_index, t0_true + nm.CP, config, before, first_block)
     raw, clip, words, y = received(x, steps, before=before)
-    peak = detection(raw, clip, words) if steps else None
+    peak = detection(raw, clip, words, lead) if steps else None
+    attack = None if attack_index is None else attack_index - body
     if peak is None:
-        result = {"index": index, "check": check, "channel": kind, "level_db": level_db,
-                  "eps": eps, "attack": attack, "missed": True, "rules": {}}
+        if attack is None and steps:
+            attack = steps[0][0] - body
+        result = dict(head, attack=attack, missed=True, rules={})
         for variant in VARIANTS:
             result.update({f"mask_{variant}": 0, f"pass_{variant}": False,
                            f"total_{variant}": None})
@@ -461,7 +496,7 @@ def scan_one(seed, index, check, names=STUDY_NAMES):
     candidate = peak[3]
     steps, blocks = loop_steps(x, attack_index, candidate + 1, config, before, first_block)
     raw, clip, words, y = received(x, steps, before=before)
-    peak = detection(raw, clip, words)
+    peak = detection(raw, clip, words, lead)
     if peak is None or peak[3] != candidate:
         raise RuntimeError(f"candidate moved from {candidate} once the loop froze there")
     t0 = peak[0]
@@ -479,9 +514,8 @@ def scan_one(seed, index, check, names=STUDY_NAMES):
                            f"{logged} from the gain log {log}")
 
     mask = search_mask(raw, steps, blocks, t0, config)
-    result = {"index": index, "check": check, "channel": kind, "level_db": level_db,
-              "eps": eps, "attack": attack, "steps": len(log), "t0": t0 - t0_true,
-              "missed": False, "search_mask": mask}
+    result = dict(head, attack=attack, steps=len(log), t0=t0 - t0_true, missed=False,
+                  search_mask=mask)
     syncs = {}
     for name, rule in (("rule", bt.SATURATION_RULE), ("previous", bt.PREVIOUS_RULE)):
         sync, total = acquire(y, clip, words, mask, peak, rule, config)
@@ -533,6 +567,13 @@ def scan_one(seed, index, check, names=STUDY_NAMES):
     return result
 
 
+def label(result):
+    """Set letter and burst index, with the block phase of a draw."""
+    phase = result.get("phase")
+    return f"{result['channel'][0]}{result['index']}" + \
+        ("" if phase is None else f"/{phase}")
+
+
 def offset_error(total, eps):
     return abs((total - eps + nm.N / 2) % nm.N - nm.N / 2)
 
@@ -545,7 +586,8 @@ def result_line(result):
     values = []
     for name in FIELDS:
         value = result.get(name) if name.startswith("wrong") else result[name]
-        if name in SPAN_FIELDS and result["missed"] and value is None:
+        if name in SPAN_FIELDS + ("phase", "attack") and value is None and \
+                (result["missed"] or name == "phase"):
             values.append("-")
         elif name in ("weakest", "window") and result["antennas"] == 0 and value is None:
             values.append("-")
@@ -576,11 +618,17 @@ def wrong(result, variant):
     return total is not None and offset_error(total, result["eps"]) > WRONG_LIMIT
 
 
-def channel_table(results, kinds=CHANNELS + ("all",)):
-    lines = ["Bursts by channel and variant, with the model's saturation rule (rule) and "
+def integer_wrong(result, variant):
+    total = result[f"total_{variant}"]
+    return total is not None and offset_error(total, result["eps"]) >= 0.5
+
+
+def channel_table(results, kinds=SETS):
+    lines = ["Bursts by set and variant, with the model's saturation rule (rule) and "
              "with the three tests alone (previous)",
-             f"{'channel':10} {'samples':12} {'rule':8} {'bursts':>6} {'missed':>6} "
-             f"{'rejected':>8} {'empty':>6} {'received':>8} {'wrong':>6} {'wrong %':>7}"]
+             f"{'set':10} {'samples':12} {'rule':8} {'bursts':>6} {'missed':>6} "
+             f"{'rejected':>8} {'empty':>6} {'received':>8} {'wrong':>6} {'wrong %':>7} "
+             f"{'integer':>7}"]
     for kind in kinds:
         rows = [r for r in results if kind in ("all", r["channel"])]
         missed = sum(r["missed"] for r in rows)
@@ -590,9 +638,11 @@ def channel_table(results, kinds=CHANNELS + ("all",)):
             empty = sum(not r["missed"] and r[f"mask_{variant}"] == 0 for r in rows)
             bad = sum(wrong(r, variant) for r in taken)
             share = 100.0 * bad / len(taken) if taken else 0.0
+            integer = sum(integer_wrong(r, variant) for r in taken)
             samples, tests = VARIANT_LABELS[variant]
             lines.append(f"{kind:10} {samples:12} {tests:8} {len(rows):6d} {missed:6d} "
-                         f"{rejected:8d} {empty:6d} {len(taken):8d} {bad:6d} {share:6.1f}%")
+                         f"{rejected:8d} {empty:6d} {len(taken):8d} {bad:6d} {share:6.1f}% "
+                         f"{integer:7d}")
     return lines
 
 
@@ -646,8 +696,8 @@ def attack_table(results):
 
 def antenna_table(results, variant):
     suffix = "" if variant == "rule" else f"_{variant}"
-    lines = [f"Wrong offsets with the {variant} rule by antennas in the burst mask, wrong of "
-             "received, and wrong on samples not limited to 12 bits",
+    lines = [f"Wrong offsets with the {RULE_LABELS[variant]} by antennas in the burst mask, "
+             "wrong of received, and wrong on samples not limited to 12 bits",
              f"{'antennas':28} {'flat':>12} {'unlim wrong':>12} {'mp':>12} "
              f"{'unlim wrong':>12}"]
     for count in range(1, nm.NUM_ANT + 1):
@@ -684,28 +734,28 @@ MISS_KINDS = ("fraction, integer right", "integer, clipping", "integer, one ante
 def miss_table(results, variant):
     suffix = "" if variant == "rule" else f"_{variant}"
     bad = [r for r in results if r[f"pass_{variant}"] and wrong(r, variant)]
-    lines = [f"Wrong offsets with the {variant} rule by kind, and of them right on samples "
-             "not limited to 12 bits",
-             f"{'kind':28} {'flat':>12} {'unlim right':>12} {'mp':>12} {'unlim right':>12} "
-             f"{'strong':>12} {'unlim right':>12}"]
+    lines = [f"Wrong offsets with the {RULE_LABELS[variant]} by kind, and of them right on "
+             "samples not limited to 12 bits",
+             f"{'kind':28} {'flat':>8} {'unlim right':>11} {'mp':>8} {'unlim right':>11} "
+             f"{'strong':>8} {'unlim right':>11} {'draws':>8} {'unlim right':>11}"]
     for kind in MISS_KINDS:
         cells = []
-        for channel in CHANNELS + ("strong",):
+        for channel in SETS:
             rows = [r for r in bad if r["channel"] == channel and miss_kind(r, variant) == kind]
-            cells.append(str(len(rows)))
-            cells.append(str(sum(not wrong(r, f"unlimited_{variant}") for r in rows)))
-        lines.append(f"{kind:28} " + " ".join(f"{c:>12}" for c in cells))
-    lines += ["", f"Wrong offsets with the {variant} rule, burst by burst (attack in samples "
-              "into the training symbol, antennas received and saturated, weakest antenna "
+            cells.append(f"{len(rows):8d}")
+            cells.append(f"{sum(not wrong(r, f'unlimited_{variant}') for r in rows):11d}")
+        lines.append(f"{kind:28} " + " ".join(cells))
+    lines += ["", f"Wrong offsets with the {RULE_LABELS[variant]}, burst by burst (attack in "
+              "samples into the training symbol, antennas received and saturated, weakest antenna "
               "in dB against the mean channel power, largest clip counts of the burst-mask "
               "antennas in d^ - BACKOFF .. d^ and before the overdrive boundary, miss in "
               "spacings, offset on unlimited samples and with IFO_CHARGE 0)",
-              f"{'burst':>6} {'channel':10} {'attack':>6} {'ant':>3} {'sat':>3} "
+              f"{'burst':>9} {'set':10} {'attack':>6} {'ant':>3} {'sat':>3} "
               f"{'weakest':>7} {'window':>6} {'before':>6} {'miss':>6} {'unlim':>6} "
               f"{'charge0':>7}  kind"]
-    for r in sorted(bad, key=lambda r: (r["check"], r["index"])):
+    for r in sorted(bad, key=lambda r: (r["check"], r["index"], r.get("phase") or 0)):
         saturated = bin(r[f"sat_{variant}"]).count("1")
-        lines.append(f"{r['index']:6d} {r['channel']:10} {r['attack']:6d} "
+        lines.append(f"{label(r)[1:]:>9} {r['channel']:10} {r['attack']:6d} "
                      f"{r['antennas' + suffix]:3d} {saturated:3d} {r['weakest' + suffix]:7.1f} "
                      f"{r['window' + suffix]:6d} {r['before' + suffix]:6d} "
                      f"{offset_error(r[f'total_{variant}'], r['eps']):6.3f} "
@@ -776,7 +826,7 @@ def rule_table(results, names):
     """Rejected, received and wrong offsets of received bursts by rule and set, and
     the bursts wrong with the previous rule that each rule still leaves wrong."""
     sets = [(kind, [r for r in results if r["channel"] == kind and not r["missed"]])
-            for kind in CHANNELS + ("strong",)]
+            for kind in SETS]
     sets = [(kind, rows) for kind, rows in sets if rows]
     header = f"{'rule':18}" + "".join(f" {kind[:9]:>9} {'rej':>5} {'recv':>5} {'wrong':>5} "
                                       f"{'int':>4}" for kind, _ in sets)
@@ -790,11 +840,20 @@ def rule_table(results, names):
                          f"{sum(rule_wrong(r, name) for r in taken):5d} "
                          f"{sum(rule_wrong(r, name, True) for r in taken):4d}")
         lines.append(f"{name:18}" + "".join(cells))
-    lines += ["", "Bursts wrong with the previous rule and still wrong with each rule "
-              "(* rejected)"]
-    before = [r for _, rows in sets for r in rows if rule_wrong(r, "previous")]
-    lines.append(f"{'rule':18} " + " ".join(f"{r['channel'][0]}{r['index']:>5}"
-                                             for r in before))
+    lines += ["", "Wrong offsets with each rule, burst by burst (miss in spacings)"]
+    for name in names:
+        if name == "previous":
+            continue
+        bad = [r for _, rows in sets for r in rows
+               if r["rules"][name]["pass"] and rule_wrong(r, name)]
+        misses = [f"{label(r)} {offset_error(r['rules'][name]['total'], r['eps']):.3f}"
+                  for r in bad]
+        lines.append(f"{name:18} " + (", ".join(misses) if misses else "none"))
+    lines += ["", "Bursts of the flat, multipath and strong sets wrong with the previous rule "
+              "and still wrong with each rule (* rejected)"]
+    before = [r for kind, rows in sets for r in rows
+              if kind != "draws" and rule_wrong(r, "previous")]
+    lines.append(f"{'rule':18} " + " ".join(f"{label(r):>6}" for r in before))
     for name in names:
         marks = []
         for r in before:
@@ -830,7 +889,7 @@ def clean_check(results):
 def run(seed, count, check, jobs, names):
     work = [(seed, index, check, names) for index in range(count)]
     with multiprocessing.get_context("fork").Pool(jobs) as pool:
-        return pool.map(scan_burst, work, chunksize=8)
+        return [r for results in pool.map(scan_burst, work, chunksize=8) for r in results]
 
 
 def main(argv):
@@ -838,26 +897,32 @@ def main(argv):
     parser.add_argument("--bursts", type=int, default=2400)
     parser.add_argument("--check-bursts", type=int, default=240)
     parser.add_argument("--strong-bursts", type=int, default=480)
+    parser.add_argument("--draws", type=int, default=1600,
+                        help="draws of clip_draws.py, each at every block phase")
     parser.add_argument("--rules", default=None,
-                        help="comma-separated rules to tabulate, every one with 'all'")
+                        help="comma-separated rules to tabulate, 'study' for the study's "
+                        "list, 'all' for every one")
     parser.add_argument("--seed", type=int, default=29)
+    parser.add_argument("--draw-seed", type=int, default=draws.SEED)
     parser.add_argument("--jobs", type=int, default=6)
     parser.add_argument("--output", default=None, help="folder for the result lines")
     args = parser.parse_args(argv[1:])
 
     started = time.time()
-    names = STUDY_NAMES if args.rules is None else \
-        tuple(every_name()) if args.rules == "all" else tuple(args.rules.split(","))
+    names = {None: RULE_NAMES, "study": STUDY_NAMES, "all": tuple(every_name())}.get(
+        args.rules) or tuple(args.rules.split(","))
     names = tuple(dict.fromkeys(("previous",) + names))
     results = run(args.seed, args.bursts, SCAN, args.jobs, names)
     checks = run(args.seed, args.check_bursts, CHECK, args.jobs, names)
     strong = run(args.seed, args.strong_bursts, STRONG, args.jobs, names)
-    crashes = [r for r in results + checks + strong if "crash" in r]
-    failures = [f"burst {r['index']} ({('scan', 'check', 'strong')[r['check']]}) crashed:\n"
-                f"{r['crash']}" for r in crashes]
+    drawn = run(args.draw_seed, args.draws, DRAWS, args.jobs, names)
+    crashes = [r for r in results + checks + strong + drawn if "crash" in r]
+    failures = [f"burst {r['index']} ({SET_NAMES[r['check']]}) crashed:\n{r['crash']}"
+                for r in crashes]
     kept = [r for r in results if "crash" not in r]
     checked = [r for r in checks if "crash" not in r]
-    strong = [r for r in strong if "crash" not in r]
+    strong = [r for r in strong if "crash" not in r] + \
+        [r for r in drawn if "crash" not in r]
 
     lines = []
     for r in kept + checked + strong:
@@ -881,9 +946,11 @@ def main(argv):
               f"{STRONG_LEVEL_DB[0]:.0f} to {STRONG_LEVEL_DB[1]:.0f} dB above TARGET on a "
               f"channel of {STRONG_TAPS[0]} to {STRONG_TAPS[1]} taps drawn for each antenna "
               f"over {STRONG_SPREAD[0]} to {STRONG_SPREAD[1]} samples, MAX_STEP 1, the loop's "
-              f"own attack, BACKOFF {STRONG_BACKOFF} plus half the spread. The rule is the "
+              f"own attack, BACKOFF {STRONG_BACKOFF} plus half the spread. Draws: "
+              f"{args.draws} draws of clip_draws.py, seed {args.draw_seed}, each received "
+              f"with the loop's first block at {len(draws.phases())} phases. The rule is the "
               f"model's saturation rule ({DESIGN_NAME}), previous the three tests alone.", ""]
-    report += channel_table(kept) + channel_table(strong, ("strong",))[2:] + [""]
+    report += channel_table(kept + strong) + [""]
     report += band_table(kept, "overdrive", OVERDRIVE_BANDS, "largest overdrive count") + [""]
     report += band_table(kept, "height", HEIGHT_BANDS, "highest period above final, dB") + [""]
     report += band_table(kept, "early", EARLY_BANDS, "largest early count") + [""]
