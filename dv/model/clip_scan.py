@@ -395,9 +395,25 @@ def acquire_rules(y, clip, words, mask, peak, rules, config, uncharged=None):
             total, uncharged_total = totals[key]
         outcomes[name] = {"mask": sync["burst_mask"], "sat": sync["sat_mask"],
                           "kept_metric": sync["kept_metric"], "metric": sync["metric"],
-                          "pass": sync["pass"], "total": total,
+                          "pass": sync["pass"], "cause": rejection(sync), "total": total,
                           "uncharged": uncharged_total, "sync": sync}
     return outcomes
+
+
+CAUSES = ("fine search", "saturated or dead", "one antenna", "burst metric")
+
+
+def rejection(sync):
+    """Test that rejected a search, None for a received one."""
+    if sync["pass"]:
+        return None
+    if not (sync["metric_pass"] and sync["contrast_pass"]):
+        return "fine search"
+    if sync["single_reject"]:
+        return "one antenna"
+    if sync["kept_reject"]:
+        return "burst metric"
+    return "saturated or dead"
 
 
 def total_offset(y, sync, config):
@@ -864,6 +880,22 @@ def rule_table(results, names):
     return lines
 
 
+def cause_table(results, name):
+    """Bursts that the previous rule receives and a rule rejects, by the test that
+    rejects them, and of them those the previous rule receives right."""
+    lines = [f"Bursts received with the previous rule and rejected with {name}, by test, "
+             "and of them right with the previous rule",
+             f"{'test':28}" + "".join(f" {kind:>10} {'right':>6}" for kind in SETS)]
+    for cause in CAUSES:
+        cells = []
+        for kind in SETS:
+            rows = [r for r in results if r["channel"] == kind and not r["missed"]
+                    and r["rules"]["previous"]["pass"] and r["rules"][name]["cause"] == cause]
+            cells.append(f" {len(rows):10d} {sum(not rule_wrong(r, 'previous') for r in rows):6d}")
+        lines.append(f"{cause:28}" + "".join(cells))
+    return lines
+
+
 def clean_check(results):
     """A burst with no clip in the training symbol's FFT window or span and every
     antenna in the search mask must come out of every rule as of the previous one."""
@@ -959,6 +991,9 @@ def main(argv):
         report += antenna_table(kept, variant) + [""]
         report += miss_table(kept + strong, variant) + [""]
     report += rule_table(kept + strong, names) + [""]
+    for name in RULE_NAMES[1:]:
+        if name in names:
+            report += cause_table(kept + strong, name) + [""]
     clean, clean_failures = clean_check(kept + checked + strong)
     report.append(f"Bursts without clips in the FFT window and span: {clean}, changed by a "
                   f"rule: {len(clean_failures)}")
