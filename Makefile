@@ -54,7 +54,7 @@ help:
 	@echo "coverage  line and branch coverage of the RTL"
 	@echo "level-sweep  gain steps in the burst over level and MAX_STEP"
 	@echo "level-report  gain steps, listen peak and EVM of the level cases"
-	@echo "clip-scan  float-model offsets after attack steps, by saturation test"
+	@echo "clip-scan  float-model offsets of strong and clipped bursts, by saturation rule"
 	@echo "formal  proofs of the queue, stream and slot properties"
 	@echo "unit-NAME, case-NAME  one test"
 
@@ -198,9 +198,10 @@ stats-ifo-charge: | $(RESULTS)
 	$(PYTHON) dv/model/ifo_charge.py --ifo-range 16 | tee $(BUILD)/ifo_charge_16.log
 	$(PYTHON) dv/model/ifo_charge.py --ifo-range 512 | tee $(BUILD)/ifo_charge_512.log
 
-# Float-model offsets after attack steps inside the training symbol, with and
-# without the third saturation test, on 12-bit and unlimited samples and with
-# the integer-offset charge off. CLIP_SCAN_ARGS takes --bursts and --jobs.
+# Float-model offsets of the attack-step, strong-burst and drawn sets under the
+# saturation rule, the limit of 96 and the three tests alone, on 12-bit and
+# unlimited samples and with the integer-offset charge off. CLIP_SCAN_ARGS
+# takes --bursts, --strong-bursts, --draws and --jobs.
 CLIP_SCAN_ARGS ?=
 
 .PHONY: clip-scan
