@@ -1990,225 +1990,286 @@ other limits. The limit of 8 counts the clips before the overdrive boundary, bec
 samples taken more than ``H`` dB above the final gain already bend the
 training symbol (interface specification, section 3.6).
 
-``make clip-scan`` measures in the float model what the tests leave. It
-places 2,400 bursts 20 to 40 dB above ``TARGET`` at 30 dB SNR, half on
-flat channels and half on the four-antenna multipath model, with carrier
-offsets drawn in -15..15 spacings and a 32 dB attack step from 300 samples
-before to 1,000 samples into the training symbol, followed by the loop's
-later steps up to the listen detector's candidate. Each detected burst is
-searched with the three tests and with the first two alone, at the reset
-settings (``H`` = 12 dB). An offset counts as wrong when the total misses
-the truth by more than 0.05 spacings. Two comparison variants take the
-same bursts, gain steps, detection and clip flags. In the first the
-samples are not limited to 12 bits, so the tests see the same clips while
-the fine search, the fraction and the integer offset see samples that
-keep their energy. In the second ``IFO_CHARGE`` is 0. Two bursts on flat
-channels were not detected, and all but a few of the rejected bursts lost
-every antenna (894 and 791 on flat channels, 902 and 818 in multipath,
-with the three tests and with the first two). The outcome is given in the
-table below, out of 1,198 detected bursts on flat channels and 1,200 in
-multipath.
+``make clip-scan`` measures in the float model what the saturation rule of
+the interface specification (section 3.6) leaves. It places the four sets
+of bursts below and searches every detected burst under each rule at the
+same winner, with the same gain steps, clip flags and search mask. An
+offset is wrong when ``EPS_INT + EPS_APPLIED`` misses the truth by more
+than 0.05 spacings, and an integer miss when it misses by 0.5 spacings or
+more. The default run covers all the bursts listed and takes about 2
+minutes on 6 processes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 14 16 14 26
+   :widths: 14 16 70
 
-   * - Channel
-     - Samples
-     - Tests
+   * - Set
+     - Searches
+     - Stimulus
+   * - Flat
+     - 1,200
+     - 20 to 40 dB above ``TARGET`` at 30 dB SNR, a complex Gaussian gain
+       per antenna, ``eps`` in -15..15 spacings. The gain is held before
+       the burst, and a 32 dB attack step is placed from 300 samples before
+       to 1,000 samples into the training symbol, followed by the loop's
+       later steps up to the listen detector's candidate. Reset settings
+       (``H`` = 12 dB)
+   * - Multipath
+     - 1,200
+     - As the flat set, on the ``multipath4`` channel
+   * - Strong
+     - 480
+     - 38 to 46 dB above ``TARGET`` at gain word 64 with noise of 16 LSB
+       rms, ``eps`` in -15..15 spacings, a channel drawn for each antenna
+       with 3 to 6 Rayleigh taps over a spread of 4 to 20 samples and the
+       first tap holding 50 to 80 % of the power. ``MAX_STEP`` 1 and
+       ``MAX_GAIN`` 64, so the loop takes its own attack step in the
+       cyclic prefix and 1 dB steps after it. ``BACKOFF`` is 8 plus half
+       the spread
+   * - Draws
+     - 12,800
+     - 1,600 strong bursts drawn as for the ``clip_step1_mp_*`` cases
+       (seed 40) and built by the case generator, with 3 to 6 taps over 4
+       to 20 samples drawn for each antenna. Each is searched eight times,
+       with the loop's first block starting 1,344 - k samples before the
+       burst for k = 0, 8, .. 56. Levels, noise and settings as for the
+       strong set
+
+Three rules are compared. The rule of section 3.6 has the early limit of
+48. The second is the same rule with an early limit of 96. The third takes
+the three saturation tests alone: it counts early and overdrive clips in
+``d^ + 1 .. d^ + 1023`` only, with an early limit of 96, takes the dead
+reference over the unsaturated antennas and applies neither the
+one-antenna nor the metric test. The rule of section 3.6 is also run on
+samples not limited to 12 bits, with the detection and clip flags of the
+12-bit samples so that the tests see the same clips, and with
+``IFO_CHARGE`` 0. Two flat bursts were not detected, and the outcome of
+every other search is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 12 12 12 12
+
+   * - Set
+     - Rule
      - Rejected
      - Received
-     - Wrong offsets of those received
+     - Wrong
+     - Integer
    * - Flat
-     - 12-bit
-     - All three
+     - Three tests alone
      - 897
      - 301
-     - 5 (1.7 %)
+     - 5
+     - 5
    * - Flat
-     - 12-bit
-     - First two
-     - 795
-     - 403
-     - 10 (2.5 %)
+     - Section 3.6, early limit 96
+     - 955
+     - 243
+     - 0
+     - 0
    * - Flat
-     - Unlimited
-     - All three
-     - 896
-     - 302
-     - 5 (1.7 %)
+     - Section 3.6
+     - 955
+     - 243
+     - 0
+     - 0
    * - Flat
-     - Unlimited
-     - First two
-     - 794
-     - 404
-     - 6 (1.5 %)
+     - Section 3.6, unlimited samples
+     - 962
+     - 236
+     - 0
+     - 0
    * - Flat
-     - ``IFO_CHARGE`` 0
-     - All three
-     - 897
-     - 301
-     - 11 (3.7 %)
-   * - Flat
-     - ``IFO_CHARGE`` 0
-     - First two
-     - 795
-     - 403
-     - 25 (6.2 %)
+     - Section 3.6, ``IFO_CHARGE`` 0
+     - 955
+     - 243
+     - 1
+     - 1
    * - Multipath
-     - 12-bit
-     - All three
+     - Three tests alone
      - 904
      - 296
-     - 3 (1.0 %)
+     - 3
+     - 1
    * - Multipath
-     - 12-bit
-     - First two
-     - 821
-     - 379
-     - 25 (6.6 %)
+     - Section 3.6, early limit 96
+     - 919
+     - 281
+     - 0
+     - 0
    * - Multipath
-     - Unlimited
-     - All three
-     - 904
-     - 296
-     - 3 (1.0 %)
+     - Section 3.6
+     - 919
+     - 281
+     - 0
+     - 0
    * - Multipath
-     - Unlimited
-     - First two
-     - 821
-     - 379
-     - 6 (1.6 %)
+     - Section 3.6, unlimited samples
+     - 919
+     - 281
+     - 0
+     - 0
    * - Multipath
-     - ``IFO_CHARGE`` 0
-     - All three
-     - 904
-     - 296
-     - 14 (4.7 %)
-   * - Multipath
-     - ``IFO_CHARGE`` 0
-     - First two
-     - 821
-     - 379
-     - 57 (15.0 %)
+     - Section 3.6, ``IFO_CHARGE`` 0
+     - 919
+     - 281
+     - 8
+     - 8
+   * - Strong
+     - Three tests alone
+     - 5
+     - 475
+     - 31
+     - 11
+   * - Strong
+     - Section 3.6, early limit 96
+     - 240
+     - 240
+     - 0
+     - 0
+   * - Strong
+     - Section 3.6
+     - 318
+     - 162
+     - 0
+     - 0
+   * - Strong
+     - Section 3.6, unlimited samples
+     - 321
+     - 159
+     - 0
+     - 0
+   * - Strong
+     - Section 3.6, ``IFO_CHARGE`` 0
+     - 318
+     - 162
+     - 13
+     - 13
+   * - Draws
+     - Three tests alone
+     - 875
+     - 11,925
+     - 172
+     - 82
+   * - Draws
+     - Section 3.6, early limit 96
+     - 3,683
+     - 9,117
+     - 15
+     - 8
+   * - Draws
+     - Section 3.6
+     - 6,239
+     - 6,561
+     - 7
+     - 0
+   * - Draws
+     - Section 3.6, unlimited samples
+     - 6,243
+     - 6,557
+     - 8
+     - 8
+   * - Draws
+     - Section 3.6, ``IFO_CHARGE`` 0
+     - 6,239
+     - 6,561
+     - 369
+     - 369
 
-With the first two tests the wrong offsets fall from 10 and 25 to 6 and 6
-once the samples are not limited, while ``IFO_CHARGE`` 0 raises them to 25
-and 57. Most of the errors that the third test removes are therefore
-caused by the clipping, not by the gain step, which the unlimited samples
-still carry, nor by the charge on empty subcarriers. A clipped sample
-keeps little of its energy, and a training symbol so weakened in its early
-part misleads the integer-offset metric (interface specification, section
-3.5). The unlimited samples pass one further flat burst, whose 12-bit
-samples failed the fine search.
+The rule of section 3.6 leaves no integer miss in any set. Its 7 wrong
+offsets all belong to draw 483, at 7 of its 8 phases, and are fractional
+misses of 0.050 spacings with the integer right. That burst is received on
+all four antennas with none saturated, so the rule does not act on it, and
+the three tests alone give the same offsets. On unlimited samples it is
+right, and with ``IFO_CHARGE`` 0 it takes another integer offset.
 
-The wrong offsets by the largest count of clips before the overdrive
-boundary among a burst's antennas are given below, as wrong of received.
-The count is taken over all four antennas, so a burst received in a row
-above 8 with the three tests was received on its other antennas.
+With the early limit of 96 the rule also receives draw 245 at four phases
+with the integer 1 or 2 off (misses of 0.967 and 1.967 spacings) and draw
+1155 at four phases with the integer 2 off (2.008). Both are received on
+all four antennas with none saturated, their largest count of clipped
+samples before the final gain in the span is 68 to 82, and they are right
+on unlimited samples, so the clipping causes these misses. The limit of 48 saturates two or three of
+their antennas at every phase, and the one-antenna or the metric test then
+rejects the burst.
+
+On unlimited samples the rule leaves 8 integer misses, all of draw 52 at
+its eight phases. It is received on four antennas with none saturated and
+is right on the 12-bit samples. With ``IFO_CHARGE`` 0 every wrong offset
+that the rule leaves is an integer miss.
+
+The rule receives fewer bursts than the three tests alone. The bursts that
+the three tests receive and the rule rejects are given below by the test
+that rejects them, with those that the three tests receive right in
+parentheses. The winner's metric and contrast rejected none of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 28 18 18 18 18
 
-   * - Clips before the boundary
-     - Flat, all three
-     - Flat, first two
-     - Multipath, all three
-     - Multipath, first two
-   * - 0
-     - 3 of 282
-     - 3 of 282
-     - 3 of 289
-     - 3 of 289
-   * - 1 to 8
-     - 1 of 6
-     - 1 of 6
-     - 0 of 7
-     - 0 of 7
-   * - 9 to 31
-     - 0 of 3
-     - 0 of 21
-     - 0 of 0
-     - 3 of 14
-   * - 32 to 95
-     - 0 of 0
-     - 4 of 56
-     - 0 of 0
-     - 18 of 64
-   * - 96 to 255
-     - 0 of 1
-     - 0 of 15
-     - 0 of 0
-     - 1 of 5
-   * - 256 and more
-     - 1 of 9
-     - 2 of 23
-     - 0 of 0
-     - 0 of 0
+   * - Rejected by
+     - Flat
+     - Multipath
+     - Strong
+     - Draws
+   * - Every antenna saturated or dead
+     - 16 (15)
+     - 7 (7)
+     - 22 (14)
+     - 2,717 (2,572)
+   * - One-antenna test
+     - 42 (38)
+     - 1 (0)
+     - 68 (58)
+     - 1,111 (1,092)
+   * - Metric test
+     - 0 (0)
+     - 7 (5)
+     - 223 (210)
+     - 1,536 (1,535)
+   * - All
+     - 58 (53)
+     - 15 (12)
+     - 313 (282)
+     - 5,364 (5,199)
 
-The wrong offsets by the height of the highest gain period above the final
-gain among the span's samples are given below, as wrong of received.
+Most of the cost lies in the strong bursts on channels drawn for each
+antenna. There the saturated antennas set ``d^``, and at that timing the
+correlations of the antennas left in the burst mask need not hold their
+own channel's peak, so their metric is low. The one-antenna and metric
+tests reject such bursts whether or not their offset would have been
+right. In the strong set they account for 291 of the 313 lost bursts and
+for 23 of the 31 wrong offsets that the three tests leave there. On flat
+channels the cost is mostly the one-antenna test, for bursts left with one
+antenna after the others saturated or were kept out of the search mask. Among the draws the early limit of 48 adds most of the
+2,717 bursts whose antennas are all saturated or dead, against 219 with
+the limit of 96, which receives 9,117 draws at the price of the 8 integer
+misses above.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 19 19 19 19
+The run fails when a burst crashes the model or leaves no whole result
+line, and never on the measured rates. It also fails on any of these
+checks, all of which held:
 
-   * - Height above the final gain
-     - Flat, all three
-     - Flat, first two
-     - Multipath, all three
-     - Multipath, first two
-   * - None
-     - 3 of 229
-     - 3 of 229
-     - 3 of 212
-     - 3 of 212
-   * - 1 to 12 dB
-     - 0 of 53
-     - 0 of 53
-     - 0 of 77
-     - 0 of 77
-   * - 13 to 24 dB
-     - 1 of 10
-     - 2 of 37
-     - 0 of 0
-     - 2 of 7
-   * - 25 to 32 dB
-     - 1 of 9
-     - 5 of 84
-     - 0 of 7
-     - 20 of 83
+- the overdrive boundary that the float chain finds from the gain words is
+  that of the burst's gain log, for every search;
+- the 558 searches with no clip in ``d^ - BACKOFF .. d^ + 1023`` and every
+  antenna in the search mask come out of every rule with the mask, outcome
+  and offset of the three tests alone;
+- every rule only takes antennas out of the burst mask of the three tests
+  alone or rejects the burst, and a burst that both receive on the same
+  antennas has the same offset;
+- the third test saturates no antenna with 8 or fewer clips before the
+  overdrive boundary, and clears none that the first two saturate;
+- 240 further bursts with the attack step 40 to 300 samples before the
+  training symbol, 207 of them with clips in the cyclic prefix, leave no
+  clip before the overdrive boundary, and the third test changes no mask
+  of them.
 
-Of the bursts whose attack step fell more than 20 samples into the
-training symbol, the three tests received 23 of 911 on flat channels and
-none of 898 in multipath, the first two 117 and 79.
-
-The three tests leave 8 wrong offsets, which ``make clip-scan`` lists
-burst by burst. Two are fractional misses of 0.056 spacings with the
-integer right, in multipath bursts received on three antennas whose attack
-step fell 47 and 202 samples before the training symbol. Five are integer
-misses of bursts received on one or two antennas, the others being
-saturated, dead or outside the search mask. Four of them are on flat
-channels, where the weakest received antenna lay 14 to 24 dB below the
-mean channel power, and one is in multipath on a single antenna 1.3 dB
-below it. These seven are wrong on the unlimited samples as well, so the
-clipping does not cause them. The eighth is an integer miss on a flat
-channel with the attack step 9 samples into the training symbol, received
-on two antennas. Its largest counts over these antennas are 8 clipped
-samples before the overdrive boundary, one short of the third test, and 9
-of the 9 samples from ``d^ - BACKOFF`` to ``d^``. The FFT of the training
-symbol takes the latter in, but they count in none of the tests. The burst
-is right on the unlimited samples, so the clipping causes it. With
-``IFO_CHARGE`` 0 seven of the eight stay wrong and the single-antenna
-burst whose antenna lay 21 dB below the mean is right. No burst received
-on four antennas, nor one received on three on a flat channel, had a wrong
-offset (0 of 126 and 0 of 97 on flat channels, 0 of 288 in multipath).
-
-The run also checks 240 bursts with the attack step 40 to 300 samples
-before the training symbol, 207 of them with clips in the cyclic prefix,
-and the third test changed no mask of them. The tests are those of the
-float model's fine search. The design was not run on these bursts.
+The last check holds at the fixed seed of 29. At seed 31 three of its
+bursts, with the attack step 45 to 80 samples before the training symbol,
+clip 1 to 22 times before the boundary and it fails, so it is a property
+of the draw rather than of the rule. The tests are those of the float model's fine search, and the
+design was not run on these bursts.
 
 The masks are formed in three register stages once the clip counts are
 known: the saturated mask, then ``R_ref`` and ``R_top``, then the dead
