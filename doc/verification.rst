@@ -336,9 +336,10 @@ below.
    * - ``ifo_charge.py``
      - Integer-offset errors of the float model for every charge weight
    * - ``clip_scan.py``
-     - Integer-offset errors of the float model after attack steps inside
-       the training symbol, with all three saturation tests and with the
-       first two, on 12-bit and on unlimited samples and with
+     - Offset errors and rejections of the float model after attack steps
+       inside the training symbol, on strong multipath bursts and on the
+       draws of ``clip_draws.py``, under the saturation rule and the rules
+       it is compared with, on 12-bit and on unlimited samples and with
        ``IFO_CHARGE`` 0
    * - ``clip_draws.py``
      - Strong bursts on sparse multipath channels under 1 dB gain steps from
@@ -2998,24 +2999,37 @@ from 64-sample blocks of the listen antenna at the reset ``AGC_CFG`` and
 ``AGC_LIMITS``, up to the freeze at the float listen detector's candidate.
 The samples are clipped at 12 bits and brought to the final gain, and the
 search mask, the fine search, the applied fraction and the integer-offset
-search run twice, once with all three saturation tests and once with the
-first two. Both runs are repeated on samples that are not limited to 12
-bits, with the detection and the clip flags of the 12-bit samples so that
-the tests see the same clips, and the integer-offset search is repeated on
+search run twice, once with the saturation rule and once with the three
+saturation tests alone. Both runs are repeated on samples that are not
+limited to 12 bits, with the detection and the clip flags of the 12-bit
+samples so that the tests see the same clips, and the integer-offset search is repeated on
 the 12-bit searches with ``IFO_CHARGE`` 0. A received burst is wrong when
 ``EPS_INT + EPS_APPLIED`` misses ``eps`` by more than 0.05 spacings. The
-target prints the rejected, received and wrong bursts by channel for the
-six runs, and for the 12-bit samples the wrong offsets by the largest
-early and overdrive clip counts of the burst's antennas, by the height of
+target prints the rejected, received, wrong and integer-wrong bursts by
+set for the six runs, and for the 12-bit samples the wrong offsets by the
+largest early and overdrive clip counts of the burst's antennas, by the height of
 the highest gain period above the final gain among the span's samples and
-the received bursts by attack position. The wrong offsets left by the
-three tests are counted by the antennas of the burst mask and by kind: a
+the received bursts by attack position. The wrong offsets left by each of
+the two are counted by the antennas of the burst mask and by kind: a
 fractional miss with the integer right, an integer miss that the unlimited
 samples avoid (put down to clipping), or another integer miss, by the
 number of antennas received. They are also listed burst by burst with
 their clips in ``d^ - BACKOFF .. d^`` and before the overdrive boundary.
 Each burst leaves one result line in ``clip_scan/bursts.txt`` in the build
 folder.
+
+Two further sets test the saturation rule of section 3.6 of the interface
+specification on strong multipath bursts under 1 dB steps: 480 bursts on
+channels drawn for each antenna, and the 1,600 draws of ``clip_draws.py``
+at seed 40, each searched with the loop's blocks at eight phases. Every
+detected burst of the four sets is also searched under the rule with an
+early limit of 96 and under the three tests alone, and the target prints
+for each set and rule the rejected and received bursts and the wrong and
+integer-wrong offsets, the wrong offsets of each rule burst by burst, and
+the bursts that the three tests receive and the rule rejects by the test
+that rejects them. The defaults (``--bursts 2400 --strong-bursts 480
+--draws 1600``) are the full sets quoted in the architecture specification
+(section 9.5.5).
 
 The target fails when a burst crashes the model or leaves no whole result
 line, and never on the measured rates. It also fails when the overdrive
@@ -3025,8 +3039,11 @@ with 8 or fewer clips before it or clears one that the first two saturate.
 It runs 240 further bursts with the attack 40 to 300 samples before the
 training symbol, so that the span holds no sample before the overdrive
 boundary while the cyclic prefix mostly clips, and fails when the third
-test rejects an antenna of any of them. ``CLIP_SCAN_ARGS="--bursts
-24000"`` runs a larger scan, and the seed is fixed.
+test rejects an antenna of any of them. A burst with no clip in ``d^ -
+BACKOFF .. d^ + 1023`` and the full search mask must come out of every
+rule as of the three tests alone, and every rule may only take antennas
+out of their burst mask or reject the burst. ``CLIP_SCAN_ARGS="--bursts
+24000"`` runs a larger scan, and the seeds are fixed.
 
 ``agc_max_step_zero`` writes ``AGC_CFG`` with ``MAX_STEP`` 15 and 0 and
 reads each back without ``PSLVERR``, since every value of the field is
