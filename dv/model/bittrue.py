@@ -154,7 +154,7 @@ KEPT_METRIC_DEN = 4
 # the least metric over the burst mask when an antenna is saturated.
 PREVIOUS_RULE = {"window": None, "early_limit": PREVIOUS_EARLY_CLIP_LIMIT, "dead_all": False,
                  "single": None, "ifo_dead": False, "kept_limit": None}
-SATURATION_RULE = {"window": "period", "early_limit": EARLY_CLIP_LIMIT, "dead_all": True,
+SATURATION_RULE = {"window": "period", "early_limit": EARLY_CLIP_LIMIT, "dead_all": False,
                    "single": "excluded", "ifo_dead": False,
                    "kept_limit": Fraction(KEPT_METRIC_NUM, KEPT_METRIC_DEN)}
 

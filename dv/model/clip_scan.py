@@ -97,10 +97,11 @@ def strong_config(backoff, charge=None):
 # the search mask, e hands the integer-offset search the search mask less the dead
 # antennas, and fK asks a metric of K / 4 over the burst mask when an antenna is
 # saturated. "previous" is the rule of the three tests alone.
-DESIGN_NAME = "a+b48+c+d*+f3"
-RULE_NAMES  = ("previous", "a+c+d*+f3", DESIGN_NAME)
+DESIGN_NAME = "a+b48+d*+f3"
+RULE_NAMES  = ("previous", "a+d*+f3", "a+b48+c+d*+f3", DESIGN_NAME)
 STUDY_NAMES = ("previous", "a", "a*", "b32", "b16", "b8", "c", "d", "d*", "e", "f2", "f3",
-               "c+d*+e", "a+c+d*", "a+c+d*+f2", "d*+e+f3", "a+c+d*+f3", DESIGN_NAME)
+               "c+d*+e", "a+c+d*", "a+c+d*+f2", "d*+e+f3", "a+c+d*+f3", "a+b48+c+d*+f3",
+               DESIGN_NAME)
 
 
 def rule_of(name):

@@ -678,21 +678,19 @@ def test_exclusion():
            f"{in_burst} clips in the training symbol, {before} before, search mask {mask:x}, "
            f"burst mask {sync['burst_mask']:x}")
 
-    # An antenna that clips more than 12 dB above the others makes them dead, and the
-    # burst is lost. The three tests alone kept it on the weak antennas.
+    # An antenna that clips more than 12 dB above the others sets no dead reference,
+    # so the burst is kept on the others
     strong[0] = [4.0, 0]
     re, im, truth = received(base_case(channel={"type": "flat", "gains": strong}), seed=6)
     clip = (re == -2048) | (re == 2047) | (im == -2048) | (im == 2047)
     y = (re + 1j * im).astype(complex)
     mask = rf.search_mask(np.abs(y) ** 2, 0xF, t0, 32)
     sync = rf.fine_search(y, mask, t0, clip=clip)
-    previous = rf.fine_search(y, mask, t0, clip=clip, rule=bt.PREVIOUS_RULE)
-    result("float dead reference takes the saturated antenna",
-           mask == 0xF and sync["sat_mask"] == 0x1 and sync["dead_mask"] == 0xE and
-           sync["burst_mask"] == 0 and not sync["pass"] and previous["burst_mask"] == 0xE and
-           previous["pass"],
+    result("float dead reference leaves the saturated antenna out",
+           mask == 0xF and sync["sat_mask"] == 0x1 and sync["dead_mask"] == 0 and
+           sync["burst_mask"] == 0xE and sync["pass"],
            f"sat {sync['sat_mask']:x}, dead {sync['dead_mask']:x}, burst mask "
-           f"{sync['burst_mask']:x}, with the three tests alone {previous['burst_mask']:x}")
+           f"{sync['burst_mask']:x}")
 
     # Stronger still, so that the old dead rule would drop the healthy antennas
     strong[0] = [6.0, 0]
@@ -704,16 +702,12 @@ def test_exclusion():
     cond = [bt.condition(re[a, base:], im[a, base:], (0, 0)) for a in range(nm.NUM_ANT)]
     cond = [np.array([c[k] for c in cond]) for k in range(3)]
     exact = bt.fine_search(*cond, base, t0)
-    previous = bt.fine_search(*cond, base, t0, rule=bt.PREVIOUS_RULE)
     ratio = exact["energy"][0] / max(exact["energy"][1:])
-    result("bit-true dead reference takes the saturated antenna",
-           exact["sat_mask"] == 0x1 and exact["dead_mask"] == 0xE and exact["burst_mask"] == 0
-           and not exact["pass"] and previous["sat_mask"] == 0x1 and
-           previous["dead_mask"] == 0 and previous["burst_mask"] == 0xE and ratio > 16,
-           f"sat {exact['sat_mask']:x}, dead {exact['dead_mask']:x}, burst mask "
-           f"{exact['burst_mask']:x}, with the three tests alone dead "
-           f"{previous['dead_mask']:x} and burst mask {previous['burst_mask']:x}, energy "
-           f"ratio {ratio:.1f}")
+    result("bit-true dead reference leaves the saturated antenna out",
+           exact["sat_mask"] == 0x1 and exact["dead_mask"] == 0 and exact["burst_mask"] == 0xE
+           and exact["pass"] and ratio > 16, f"sat {exact['sat_mask']:x}, dead "
+           f"{exact['dead_mask']:x}, burst mask {exact['burst_mask']:x}, energy ratio "
+           f"{ratio:.1f}")
 
     # Every antenna clips until a gain step 95 samples into the training symbol
     re, im, truth = received(base_case(), seed=7)

@@ -116,17 +116,15 @@ module pcn_fine_result #(
   // ---------------------------------------------------------------------------
   // Energies and antenna masks
   // ---------------------------------------------------------------------------
-  // Every antenna of the mask, saturated or not, sets the reference of the
-  // dead test. fft_exp follows the largest energy of the antennas that are
-  // not saturated, which is the largest of the burst mask whenever that mask
-  // is not empty.
+  // Saturation comes first, because only antennas that are not saturated
+  // set the reference of the dead test. That reference is also the largest
+  // energy of the burst mask, since its own antenna is never dead.
   logic [     NumAnt-1:0][EnergyWidth-1:0] r_q;
   logic [     NumAnt-1:0][  RateWidth-1:0] clip_rate;
   logic                                    sat_valid_q;
   logic [     NumAnt-1:0]                  sat_q;
   logic                                    reference_valid_q;
   logic [EnergyWidth-1:0]                  reference_q;
-  logic [EnergyWidth-1:0]                  top_q;
   logic                                    dead_valid_q;
   logic [     NumAnt-1:0]                  dead_q;
   logic [     NumAnt-1:0][ PowerWidth-1:0] power_q;
@@ -186,20 +184,14 @@ module pcn_fine_result #(
 
   always_ff @(posedge clk_i) begin
     logic [EnergyWidth-1:0] reference;
-    logic [EnergyWidth-1:0] top;
     if (sat_valid_q) begin
       reference = '0;
-      top       = '0;
       for (int ant = 0; ant < NumAnt; ant++) begin
-        if (r_q[ant] > reference) begin
+        if (!sat_q[ant] && r_q[ant] > reference) begin
           reference = r_q[ant];
-        end
-        if (!sat_q[ant] && r_q[ant] > top) begin
-          top = r_q[ant];
         end
       end
       reference_q <= reference;
-      top_q       <= top;
     end
   end
 
@@ -212,8 +204,8 @@ module pcn_fine_result #(
         power_q[ant] <= (r_q[ant] >> PowerShift) > EnergyWidth'(16'hFFFF) ? 16'hFFFF
             : PowerWidth'(r_q[ant] >> PowerShift);
       end
-      position = top_bit(top_q);
-      if (top_q == '0 || position <= BitWidth'(ExpLowBit)) begin
+      position = top_bit(reference_q);
+      if (reference_q == '0 || position <= BitWidth'(ExpLowBit)) begin
         fft_exp_q <= '0;
       end else if (((position - BitWidth'(ExpOffset)) >> 1) > BitWidth'(ExpMax)) begin
         fft_exp_q <= ExpWidth'(ExpMax);

@@ -288,7 +288,7 @@ def expected(case, re, im, clip, base):
             if overdrive[ant] > OVERDRIVE_LIMIT:
                 overdrive_sat |= 1 << ant
     sat = rate_sat | early_sat | overdrive_sat
-    reference = max([r[a] for a in range(NUM_ANT) if mask >> a & 1], default=0)
+    reference = max([r[a] for a in range(NUM_ANT) if (mask & ~sat) >> a & 1], default=0)
     dead = 0
     for ant in range(NUM_ANT):
         if mask >> ant & 1 and (r[ant] << case["dead_shift"]) < reference:
@@ -331,19 +331,13 @@ def expected(case, re, im, clip, base):
     assert error < 1.0, f"{case['name']}: CORDIC model {eps_exact} against {eps:.2f}"
     eps_applied, cp_used, cp_diff = applied_fraction(case, eps_exact, burst_mask)
 
-    # dead mask with the reference over the antennas that are not saturated,
-    # to show where the reference over every antenna matters
-    old_reference = max([r[a] for a in range(NUM_ANT) if (mask & ~sat) >> a & 1], default=0)
-    old_dead = sum(1 << a for a in range(NUM_ANT)
-                   if mask >> a & 1 and (r[a] << case["dead_shift"]) < old_reference)
-
     timing = (first + best) % WRAP
     # a response flagged lost fails the search, the other fields stay as formed
     lost = int(case.get("lost_pair") is not None)
     passed = int(metric_passed and contrast_passed and not lost)
     return dict(timing=timing, passed=passed, metric=metric,
                 power=power, clips=clips, dead=dead, sat=sat, fft_exp=fft_exp, eps=eps,
-                best=best, contrast_ratio=contrast_ratio, old_dead=old_dead,
+                best=best, contrast_ratio=contrast_ratio,
                 metric_passed=int(metric_passed), contrast_passed=contrast_passed,
                 whole_clips=whole_clips, early=early, rate_sat=rate_sat, lost=lost,
                 overdrive=overdrive, early_sat=early_sat, overdrive_sat=overdrive_sat,
@@ -641,11 +635,11 @@ METRIC_SHORT = {0: (20, complex(2, 0), 7), 1: (41, complex(31, 9), 10),
 
 
 def mask_rule_cases():
-    """R-a: clips of d^ - BACKOFF .. d^ at both limits of the early and the
-    overdrive test, at BACKOFF 0, 8 and 128, with the winner first, in the
-    middle and last of the window. R-c: the dead reference over saturated
-    antennas. R-d*: one antenna left after a saturated one or one outside the
-    search mask. R-f: the metric of the burst mask at equality and one short."""
+    """Clips of d^ - BACKOFF .. d^ at both limits of the early and the overdrive
+    test, at BACKOFF 0, 8 and 128, with the winner first, in the middle and last
+    of the window. The dead reference with a saturated antenna. One antenna left
+    after a saturated one or one outside the search mask. The metric of the
+    burst mask at equality and one short."""
     cases = []
     start = 400041
     for backoff, offset in ((0, 32), (8, 0), (128, -31)):
@@ -681,7 +675,8 @@ def mask_rule_cases():
             f"ra_wrap_b128_{count}", EVEN, start=WRAP + 50, offset=5, backoff=128,
             step_valid=1, step_offset=-128 + count, clips=clip_run(-128, count + 1)))
 
-    # R-c: R_3 at 16 x R_0 keeps antenna 0, one more makes it dead
+    # Dead reference: R_3 at 16 x R_0 keeps antenna 0 and one more makes it
+    # dead, unless antenna 3 is saturated and so sets no reference
     dead_edge = {0: (10, 10), 1: (30, 30), 2: (30, 30)}
     cases += [
         sparse_case("rc_reference_equal", {**dead_edge, 3: (40, 40)}, start=520045,
@@ -691,7 +686,7 @@ def mask_rule_cases():
         sparse_case("rc_reference_no_sat", {**dead_edge, 3: (40, 40, 1)}, start=520045),
     ]
 
-    # R-d*: one antenna left
+    # One antenna left
     cases += [
         sparse_case("rd_saturated_one_left", EVEN, start=530047, mask=0b1001,
                     clips=RATE_CLIPS),
@@ -706,7 +701,7 @@ def mask_rule_cases():
                     start=530047, mask=0b0111, job_mask=0b1111),
     ]
 
-    # R-f: metric of the burst mask with antenna 3 saturated
+    # Metric of the burst mask with antenna 3 saturated
     cases += [
         sparse_case("rf_metric_equal", METRIC_EQUAL, start=540049, clips=RATE_CLIPS),
         sparse_case("rf_metric_short", METRIC_SHORT, start=540049, clips=RATE_CLIPS),
@@ -827,11 +822,11 @@ def check_meaning(results, cases):
     assert not by_name["all_equal_contrast_5"]["passed"]
     assert by_name["contrast_at_ratio"]["passed"]
     assert not by_name["contrast_above_ratio"]["passed"]
-    # the saturated antenna sets the dead reference and leaves no antenna
+    # the saturated antenna sets no dead reference, so the others stay
     clipped = by_name["clip_in_training"]
-    assert clipped["sat"] == 0b1000 and clipped["dead"] == 0b0111 and clipped["old_dead"] == 0
+    assert clipped["sat"] == 0b1000 and clipped["dead"] == 0
     assert clipped["passed"] and clipped["timing"] == starts["clip_in_training"]
-    assert clipped["burst_mask"] == 0 and not clipped["mask_cleared"]
+    assert clipped["burst_mask"] == 0b0111 and not clipped["mask_cleared"]
     assert by_name["all_equal_tie_sat"]["fft_exp"] == -1
     # up to EARLY_LIMIT clips of the span before the final gain keep the antenna
     for name in ("step_inside_training", "steps_two_inside", "step_odd_first",
@@ -962,7 +957,7 @@ def check_mask_rule(by_name, starts):
     for name, result in by_name.items():
         if name.startswith(("ra_", "rc_", "rd_", "rf_")):
             assert result["timing"] == starts[name] and result["passed"], name
-    # R-a: antenna 3 only, at and above each limit
+    # BACKOFF clips: antenna 3 only, at and above each limit
     for name, result in by_name.items():
         if not name.startswith("ra_"):
             continue
@@ -972,14 +967,13 @@ def check_mask_rule(by_name, starts):
         assert result[kind] == [0, 0, 0, count], name
         assert result["rate_sat"] == 0 and result["sat"] == (0b1000 if count > limit else 0), name
         assert result["dead"] == 0 and not result["mask_cleared"], name
-    # R-c: the saturated antenna's R sets the reference, and equality keeps an antenna
-    expect = {"rc_reference_equal": (0, 0b1000), "rc_reference_above": (0b0001, 0b1000),
+    # A saturated antenna sets no dead reference, and equality keeps an antenna
+    expect = {"rc_reference_equal": (0, 0b1000), "rc_reference_above": (0, 0b1000),
               "rc_reference_no_sat": (0b0001, 0)}
     for name, (dead, sat) in expect.items():
         assert (by_name[name]["dead"], by_name[name]["sat"]) == (dead, sat), name
         assert not by_name[name]["mask_cleared"], name
-    assert by_name["rc_reference_above"]["old_dead"] == 0
-    # R-d*: one antenna left after a loss empties the mask
+    # One antenna left after a loss empties the mask
     expect = {"rd_saturated_one_left": (0b0001, 1), "rd_saturated_two_left": (0b0011, 0),
               "rd_outside_one_left": (0b0001, 1), "rd_outside_two_left": (0b0011, 0),
               "rd_alone_in_job": (0b0100, 0), "rd_dead_one_left": (0b0001, 0),
@@ -988,7 +982,8 @@ def check_mask_rule(by_name, starts):
         result = by_name[name]
         assert (result["burst_mask"], result["mask_cleared"]) == (burst, cleared), name
         assert result["single_cleared"] == cleared and not result["metric_cleared"], name
-    # R-f: equality passes, one short empties the mask, and only with a saturated antenna
+    # Burst metric: equality passes, one short empties the mask, and only with a
+    # saturated antenna
     expect = {"rf_metric_equal": (0, 0), "rf_metric_short": (-1, 1),
               "rf_metric_short_no_sat": (None, 0), "rf_metric_short_offset": (-1, 1)}
     for name, (margin, cleared) in expect.items():
