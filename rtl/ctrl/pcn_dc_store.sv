@@ -58,6 +58,7 @@ module pcn_dc_store
 
   typedef struct packed {
     logic                 valid;
+    logic                 aged;
     logic                 short_mark;
     logic [TimeWidth-1:0] time_index;
     logic [MarkWidth-1:0] mark;
@@ -68,6 +69,12 @@ module pcn_dc_store
     logic [TimeWidth-1:0] difference;
     difference = now - mark;
     return !difference[TimeWidth-1];
+  endfunction
+
+  // Taken no later than a limit, or aged
+  function automatic logic taken_by(logic aged, logic [TimeWidth-1:0] time_index,
+                                    logic [TimeWidth-1:0] limit);
+    return aged || reached(limit, time_index);
   endfunction
 
   // ===========================================================================
@@ -292,10 +299,15 @@ module pcn_dc_store
   // finds a longer one of the same restart.
   for (genvar slot = 0; slot < Depth; slot++) begin : g_test
     assign slot_valid[slot] = slot_q[slot].valid;
-    assign slot_before[slot] = slot_q[slot].valid && reached(prefix_limit, slot_q[slot].time_index);
-    assign slot_early[slot] = slot_before[slot] && !slot_q[slot].short_mark &&
-                              reached(pick_limit, slot_q[slot].time_index);
-    assign slot_clean[slot] = slot_q[slot].valid && reached(discard_limit, slot_q[slot].time_index);
+    assign slot_before[slot] = slot_q[slot].valid && taken_by(
+        slot_q[slot].aged, slot_q[slot].time_index, prefix_limit
+    );
+    assign slot_early[slot] = slot_before[slot] && !slot_q[slot].short_mark && taken_by(
+        slot_q[slot].aged, slot_q[slot].time_index, pick_limit
+    );
+    assign slot_clean[slot] = slot_q[slot].valid && taken_by(
+        slot_q[slot].aged, slot_q[slot].time_index, discard_limit
+    );
   end
 
   assign any_kept  = |slot_valid;
@@ -348,6 +360,29 @@ module pcn_dc_store
   ) < MarkMin) ? GainDbWidth'(MarkMin) : GainDbWidth'(pick_since);
 
   // ---------------------------------------------------------------------------
+  // Slot age
+  // ---------------------------------------------------------------------------
+  // A slot that a long run of back-to-back bursts keeps in use is marked aged
+  // once it is 2^30 samples old, and an aged slot counts as taken before
+  // every limit.
+  localparam logic [TimeWidth-1:0] AgeLimit = TimeWidth'(1) << (TimeWidth - 2);
+
+  logic [SlotWidth-1:0] age_slot_q;
+  logic [TimeWidth-1:0] age_span;
+  logic                 age_due;
+
+  assign age_span = sample_count_i - slot_q[age_slot_q].time_index;
+  assign age_due  = age_span >= AgeLimit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_slot_q <= '0;
+    end else begin
+      age_slot_q <= age_slot_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Write and discard
   // ---------------------------------------------------------------------------
   // A pass or a rejection keeps the slots taken no later than the later of
@@ -366,6 +401,12 @@ module pcn_dc_store
         burst_limit_q <= (pick_before && !pick_early) ? pick_time : pick_limit;
       end
 
+      // One slot per cycle is checked for age, so every slot is seen long
+      // before its count could compare modulo 2^32 as later than a limit
+      if (slot_q[age_slot_q].valid && age_due) begin
+        slot_q[age_slot_q].aged <= 1'b1;
+      end
+
       if (discard) begin
         if (|clean_by_age) begin
           head_q <= head_q - newest_age(clean_by_age);
@@ -377,6 +418,7 @@ module pcn_dc_store
         head_q <= head_q + 1'b1;
         slot_q[SlotWidth'(head_q+1'b1)] <= '{
             valid: 1'b1,
+            aged: 1'b0,
             short_mark: early_due && (early_lead_q != EarlyLast),
             time_index: sample_count_i,
             mark: mark_q,
@@ -454,7 +496,8 @@ module pcn_dc_store
   for (genvar age = 1; age < Depth; age++) begin : g_order
     a_slots_ordered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_by_age[age] && valid_by_age[age-1] |->
+      valid_by_age[age] && valid_by_age[age-1] &&
+      !slot_q[SlotWidth'(head_q-SlotWidth'(age))].aged |->
       reached(
         slot_q[SlotWidth'(head_q-SlotWidth'(age-1))].time_index,
         slot_q[SlotWidth'(head_q-SlotWidth'(age))].time_index
@@ -465,6 +508,14 @@ module pcn_dc_store
       valid_by_age[age] && valid_by_age[age-1] |->
       slot_q[SlotWidth'(head_q-SlotWidth'(age-1))].time_index !=
       slot_q[SlotWidth'(head_q-SlotWidth'(age))].time_index);
+  end
+
+  // Every kept slot is marked aged before its count could pass for a later one
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_aged
+    a_slot_aged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_q[slot].valid && !slot_q[slot].aged |->
+      !(sample_count_i - slot_q[slot].time_index >= (AgeLimit + AgeLimit / 2)));
   end
 
   // The head is on a kept slot whenever one is kept
