@@ -242,9 +242,10 @@ candidates reach T0 - 1023 only while the peak lies at most
 false alarm, after which the job can time out. Only a start of capture at
 least ``1279 - SEARCH_WIN / 2`` samples (1,247 at ``SEARCH_WIN = 64``)
 before T0 therefore keeps a late job's burst among the candidates. The
-burst also needs a DC estimate that ends before its cyclic prefix, which a
-PREROLL beginning by T0 - 1287 with no gain step after it gives (section
-7.6.1). A burst
+burst also needs a DC estimate that ends before its cyclic prefix. When the
+block keeps no earlier estimate, as for the first job after reset, a
+PREROLL beginning by T0 - 1287 with no gain step after it gives one
+(section 7.6.1). A burst
 whose PREROLL began 1,100 samples or less before T0, with capture stopped
 until then, was lost with ``JOB_TIMEOUT``
 (``limit_late_job``). A capture read of a sample that was not written
@@ -297,7 +298,8 @@ in the first LISTEN cycle after the search it was kept behind has failed.
 When its search mask is empty then, it waits in LISTEN while the AGC runs,
 and a gain step ends the wait (section 7.3). The timeout ends the wait as
 well. The job then ends with ``JOB_TIMEOUT`` and the kept detection is
-dropped without an event of its own. Take a window ``[W, W + 2048)``, a
+dropped without an event of its own, and its DC estimates are discarded as
+for a failed search (section 7.6.2). Take a window ``[W, W + 2048)``, a
 false alarm with T0 at W + 1990 whose search fails at W + 2939, after the
 timeout time, and a kept detection with T0 at W + 2030. With a search mask
 that is not empty in the first LISTEN cycle after the failure, the kept
@@ -762,7 +764,8 @@ them already bend the symbol's 4:1 amplitude structure, while clips of a
 period nearer the final gain do little harm until they are many. A burst
 far above the listening level clips on nearly every sample until its
 attack step, so every antenna that clipped is saturated when that step
-falls more than about 8 samples after ``d^ + 1``. When every antenna of the
+reaches the antennas more than ``8 - BACKOFF`` samples after ``d^``, which
+at the reset ``BACKOFF`` of 8 is any step after ``d^``. When every antenna of the
 search mask clipped, the burst mask is then empty, which raises
 ``ALL_EXCLUDED`` and ``ERROR`` (section 4.5), and the detection is a false
 alarm (section 3.3). Clips before ``d^ - BACKOFF`` count in none of the
@@ -770,7 +773,7 @@ tests, so an antenna whose cyclic prefix clipped before its FFT window
 stays in the burst mask.
 
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
-of the search-mask antennas, saturated ones included. The burst mask is the
+of the search-mask antennas that are not saturated. The burst mask is the
 search mask less the dead and saturated antennas. Two further tests apply
 when at least one antenna of the search mask is saturated, and the first of
 them also when an antenna of ``ANT_MASK`` is not in the search mask. Each
@@ -788,13 +791,18 @@ empties the burst mask, so the burst raises ``ALL_EXCLUDED`` (section 4.5):
 
 The limit of 3/4 is fixed, with no register field. Clipped samples keep
 little of their energy, and a training symbol so weakened can mislead the
-integer-offset search. The saturated antennas, whose clipped samples still
-hold most of the energy, also set ``d^``, and at that timing the
-correlations of the other antennas need not hold their own channel's peak,
-which leaves their fractional and integer offsets wrong. An antenna far
-below a saturated one is therefore dead, and a burst left on one antenna,
-or on antennas whose own metric at ``d^`` is weak, is rejected rather than
-received with another bin's data. No test acts on a search in which no
+integer-offset search. The saturated antennas, which stay the strongest
+even when clipped, also set ``d^``, and at that timing the correlations of
+the other antennas need not hold their own channel's peak,
+which leaves their fractional and integer offsets wrong. A burst left on
+one antenna, or on antennas whose own metric at ``d^`` is weak, is
+therefore rejected rather than received with another bin's data. The
+metric of the burst mask depends on the channel and on the SNR of its
+antennas. On a flat channel it is about ``(rho / (1 + rho))^2`` at an SNR
+``rho`` per antenna, so a burst with a saturated antenna is rejected below
+about 8 dB of SNR on the others. In multipath the metric is lower, and most
+strong multipath bursts with a saturated antenna are rejected (architecture
+specification, section 9.5.5). No test acts on a search in which no
 antenna of the search mask is saturated and every antenna of ``ANT_MASK``
 is in it. The architecture specification (section 9.5.5) gives the rates
 measured with these tests.
@@ -1930,8 +1938,9 @@ overdrive boundary, or more than 48 before the final gain (section 3.6),
 because the integer offset found from such a training symbol can be wrong.
 The samples before the attack step of such a burst were taken more than
 ``H`` dB above the final gain, so the boundary lies at or after that step.
-A burst whose attack step falls more than about 8 samples inside its
-training symbol therefore loses every antenna that clipped. When that is
+A burst whose attack step reaches the antennas more than ``8 - BACKOFF``
+samples after ``d^`` (any step after ``d^`` at the reset ``BACKOFF``)
+therefore loses every antenna that clipped. When that is
 every antenna, it raises ``ALL_EXCLUDED`` and ``ERROR``, and the detection
 is a false alarm.
 
@@ -2022,8 +2031,8 @@ searched the gain cannot move, so a burst far above the listening level
 whose cyclic prefix begins during that search takes its attack step inside
 its training symbol once the search has failed. It is detected on its
 clipped cyclic prefix, and its training symbol is clipped up to the step.
-When the step comes more than about 8 samples into the training symbol,
-the detection is a false alarm (section 3.6) and the job ends with
+When the step comes after the first sample of the training symbol at the
+reset ``BACKOFF``, the detection is a false alarm (section 3.6) and the job ends with
 ``JOB_TIMEOUT`` unless a later detection passes. At the reset settings a
 burst 30 dB above the listening level was lost when its prefix began 732
 samples or less after the false alarm's detection, with the step 12
@@ -2162,33 +2171,49 @@ symbol would carry the mean of those samples, and at ``|EPS_INT|`` of about
 60 or more a trained subcarrier lies within 12 spacings of the sampler's DC
 or on it. Such a mean removes most of the subcarrier's training energy,
 which can move the integer offset, and lands on the data subcarriers next
-to the sampler's DC. No estimate of that kind is therefore taken. A late job
-receives its burst only when its latest restart before the burst falls at
-least 8 samples before the cyclic prefix, that is with PREROLL beginning by
-T0 - 1287 and no gain step after it (``make case-probe_late_dc_rule3_ifo``).
+to the sampler's DC. No estimate of that kind is therefore taken. A late
+first job after reset, with no estimate kept, receives its burst only when
+its latest restart before the burst falls at least 8 samples before the
+cyclic prefix, that is with PREROLL beginning by T0 - 1287 and no gain step
+after it (``make case-probe_late_dc_rule3_ifo`` and
+``case-dc_late_from1284_p7203``).
 
 7.6.2 Discards and air times
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the search of a burst passes, every kept estimate taken after the
 later of sample T0 - 1343 and the estimate that the burst took is
-discarded. The burst's own estimate is kept. From then until the burst has
-left the air (from the sample after its last data sample, ``timing_index +
-1280 NSYM + 1024``) no estimate is taken.
+discarded, with T0 that of the detection whose search began in LISTEN
+(section 3.3), also when the search was restarted on a stronger peak. The
+burst's own estimate is kept. From then until the burst has left the air
+(from the sample after its last data sample, ``timing_index + 1280 NSYM +
+1024``) no estimate is taken.
 
 A detection that ends without a burst being accepted is handled in the same
 way, because the burst that it detected may be on the air. This covers a
-search that fails for any of the reasons of section 4.5 and a detection
-treated as a false alarm at once because its search mask is empty. Every
-kept estimate taken after the later of sample T0 - 1343 and the estimate
-that its search took (T0 - 1343 alone when it took none) is discarded, and
-no estimate is taken until sample ``T0r + 1 + 1280 NSYM``, where ``T0r`` is
-the T0 of the detection last searched, or of the detection treated as a
-false alarm, and ``NSYM`` that of the job. When two such air times overlap,
-the later end holds. At its end the estimators restart and run for 256
-samples, as after an accepted burst, but the AGC is not frozen for them. A
-detection whose search is aborted by a stronger peak, and a kept detection
-that is replaced or dropped, discard nothing.
+search that fails for any of the reasons of section 4.5, a detection
+treated as a false alarm at once because its search mask is empty, and a
+kept detection dropped when its job times out (section 3.3). Every kept
+estimate taken after the later of sample T0 - 1343 and the estimate that
+its search took (T0 - 1343 alone when it took none) is discarded, with T0
+as above, or that of the detection itself when it was not searched. No
+estimate is then taken until sample ``T0r + 1 + 1280 NSYM``, where ``T0r``
+is the T0 of the detection last searched, or of the detection that was
+not searched, and ``NSYM`` that of the job. When two such air times
+overlap, the later end holds. At its end the estimators restart and run
+for 256 samples, as after an accepted burst, but the AGC is not frozen for
+them. A detection whose search is aborted by a stronger peak, and a kept
+detection that is replaced by a stronger one, discard nothing.
+
+The end of an air time, accepted or not, is compared with the sample count
+modulo 2^32, so an end that has already passed when the search ends, as
+for a kept burst searched late, takes effect at once. A restart ends the
+marks of an earlier restart that have not yet been reached, and no
+estimate is taken in the cycle of a restart, a pass or a rejection.
+
+A kept estimate taken 2^30 samples or more before the current sample
+count counts as taken before every limit, so that one estimate can serve
+a run of back-to-back bursts for any length of time.
 
 A kept estimate therefore holds no sample of a burst within the air time
 that its detection implies, whether the burst was accepted or not, and the
@@ -2201,7 +2226,9 @@ at multiples of 704 in that span, so its estimate is lost only when five
 restarts between T0 - 1615 and T0 + LATENCY + 5 are each followed by 272
 samples without a restart. The four short marks after a restart with no
 estimate kept, its settling mark and three multiples of 704 make eight, so
-the estimate of rule 2 stays kept until such a search starts. Each further
+the estimate of rule 2 stays kept until such a search starts, unless gain
+steps after the short marks add settling marks of their own. Each such
+step followed by 272 samples without a restart adds one estimate. Each further
 704 samples before the search begins adds one more estimate, and a
 detection kept behind a failed search (section 7.3) can start its search
 that late. A burst whose estimate is lost in this way has none, and its
