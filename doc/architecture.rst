@@ -4575,9 +4575,9 @@ slot's, saturated to -32..31. Between two kept estimates the logged steps
 add up to the change of the 7-bit gain word, except for restores saturated
 in the log, so ten bits hold the sum.
 
-A restart is the first PREROLL after reset, a gain step, the end of an
-accepted burst's air time or the end of a rejection's period (below). It
-arms a mark 272 samples after its start. When the ring holds no slot at
+A restart is the first PREROLL after reset, a gain step or the end of an
+accepted burst's air time. It arms a mark 272 samples after its start and
+ends the marks of the restart before it. When the ring holds no slot at
 the restart itself, it also arms short marks 8, 16, 32 and 64 samples
 after its start, which a 7-bit lead register steps through. A step
 restarts in the cycle in which the front end reports it, because the front
@@ -4588,16 +4588,25 @@ of the latest restart has passed. The 272-sample mark also disarms the
 short marks, so that a sample count compared modulo 2^32 cannot leave them
 armed behind it. Nothing is written in a restart cycle, in the cycle of
 ``accept_i``, while an accepted burst is on the air, from ``reject_i`` to
-the end of its period, or when the newest slot already holds the current
+the next restart after the end of its period, or when the newest slot
+already holds the current
 sample count, which the settling mark and a snap can both reach one cycle
 apart. From a restart with an empty ring at most four short marks, one
 settling mark and three snaps are written before a search that starts by
-``T0 + 769``, so the ring still holds the 8-sample estimate then.
+``T0 + 769``, so the ring still holds the 8-sample estimate then unless
+gain steps add settling marks of their own.
+
+A slot also carries a flag of its short mark and an aged flag. The 8, 16
+and 32-sample slots serve rule 2 only. One slot per cycle is compared with
+the sample count, and a slot 2^30 samples old or more is marked aged. An
+aged slot counts as taken before every limit, so that one slot can serve
+back-to-back bursts for longer than 2^31 samples, when its count would
+otherwise compare modulo 2^32 as later than their limits.
 
 In the cycle of ``latch_i`` every slot compares its sample count with
 ``T0 - 1343`` and with ``T0 - 1279``, two 32-bit subtractions each. A slot
-of rule 1 must pass both tests, so that every slot of rule 1 is a slot of
-rule 2 also for counts about 2^31 apart. The matches of each limit,
+of rule 1 must pass both tests and must not be a short slot, so that every
+slot of rule 1 is a slot of rule 2 also for counts about 2^31 apart. The matches of each limit,
 rotated by the head so that bit ``n`` is the slot ``n`` places behind it,
 go to a priority encoder for the newest. The slot of rule 1 gives the
 estimate and the steps since, else the slot of rule 2, and
@@ -4606,9 +4615,9 @@ zero and the pick is not valid. The steps since are looked up in ``G`` in
 the same cycle. The DC history latches the pick and its validity with
 ``latch_i`` and keeps both when a stronger peak restarts the search.
 
-The latch also records the limit for the discard, the pick's sample count
-for a pick of rule 2 and ``T0 - 1343`` otherwise, which is the later of
-the two in every case. ``accept_i`` and ``reject_i`` clear every slot taken
+The latch also records the limit for the discard, the later of
+``T0 - 1343`` and the pick's sample count, or ``T0 - 1343`` for an aged
+pick. ``accept_i`` and ``reject_i`` clear every slot taken
 after that limit and move the head back to the newest slot left. A
 detection dropped in LISTEN because its search mask is empty had no
 search, so its ``reject_i`` clears every slot taken after its own
@@ -4662,29 +4671,28 @@ samples after the burst, as after a gain step. The sequencer holds
 ``agc_freeze_o`` until the end of that window (``timing_index + 1280 (NSYM
 + 1)``), so no gain step can fall into it.
 
-Every false alarm of the sequencer (section 9.17.5) pulses ``reject_i``
-with ``reject_end_i = T0 + 1 + 1280 NSYM``, where ``T0`` is that of the
-detection searched last, or of the detection dropped at once. The store
-registers the end with the strobe and in the next cycle sets the period of
-no writes, whose end is the later of the new end and that of a period
-still running. When the sample count reaches the end, or at once when a late
-response finds the end already passed, ``dc_restart_o`` pulses and
-``after_reject_o`` stays high for the next 256 samples, so the estimators
-restart and track as after an accepted burst. The sequencer adds
-``after_reject_o`` to ``dc_track_o`` and to the lane clock enable, and
-``dc_restart_o`` to the enable as well, because the restart can fall
-outside every job. It leaves ``lane_en_o`` low in this window, so the
-lanes run their DC estimators but measure no power block, which could
-outlast the window and clock the idle lanes in LISTEN. The AGC is not
-frozen for this window.
+Every false alarm of the sequencer (section 9.17.5) and a kept detection
+dropped at the timeout pulse ``reject_i`` with ``reject_end_i = T0 + 1 +
+1280 NSYM``, where ``T0`` is that of the detection searched last, or of the
+detection that was not searched. The store registers the end with the
+strobe and in the next cycle sets the period of no writes, whose end is the
+later of the new end and that of a period still running. When the sample
+count reaches the end, or at once when a late response finds the end
+already passed, the period is over but the estimators are not restarted,
+because that sample can lie inside a later burst, whose listen detection
+would see its DC estimate change. A flag then blocks the writes until the
+next restart, a gain step or the end of an accepted burst's air time. A
+restart during a period leaves the flag to be set at its end.
 
 Assertions check the order of the slots and that no two hold one sample
 count, that nothing is written while a burst is on the air or a
 rejection's period runs, that no slot after the limit survives
 ``accept_i`` or ``reject_i`` and every slot up to it does, that the picks
 of rules 1 and 2 are the newest slots within their limits, that a valid
-pick was taken no later than ``T0 - 1279``, that a period keeps the later
-end and that the short marks follow only a restart with an empty ring. The
+pick was taken no later than ``T0 - 1279`` or is aged, that a period keeps
+the later end, that every slot is aged before its count could pass for a
+later one and that the short marks follow only a restart with an empty
+ring. The
 sequencer's proof (``make formal``) covers the head, the blocked writes,
 the discard limit, the valid pick and the count of slots that the short
 marks may add to an empty ring.
@@ -4798,9 +4806,10 @@ Every false alarm, whether a failed search or a detection dropped at once,
 ends a detection without acceptance. The sequencer then pulses the
 rejection of the DC history, which discards the estimates that can hold
 the detection's samples and takes none until its implied air time has
-passed (section 9.17.3). A search aborted by a stronger peak and a kept
-detection that is replaced or dropped, at the timeout or otherwise, send
-no rejection.
+passed and the estimators have restarted (section 9.17.3). A kept
+detection dropped at the timeout sends a rejection as well, with its own
+``T0``. A search aborted by a stronger peak and a kept detection replaced
+by a stronger one send none.
 
 9.18 Register file
 ------------------

@@ -23,6 +23,7 @@ class EstimatorState:
         self.started = False
         self.step_count = 0
         self.track_until = -1
+        self.air_end = None
         self.hold_end = None
 
     def copy(self):
@@ -33,7 +34,7 @@ class EstimatorState:
         return other
 
     def hold(self, end):
-        """No takes until end, or until a later pending end."""
+        """A rejection's period: no takes until end, or until a later pending end."""
         self.hold_end = end if self.hold_end is None else max(self.hold_end, end)
 
 
@@ -96,13 +97,16 @@ class DcReplay:
                 state.count[:] = 0
                 if feed:
                     selector.preroll(p)
-            if state.hold_end is not None and p >= state.hold_end:
-                end = state.hold_end
-                state.hold_end = None
+            if state.air_end is not None and p >= state.air_end:
+                state.air_end = None
                 state.count[:] = 0
                 state.track_until = p + ds.DC_WINDOW
                 if feed:
-                    selector.air_end(end)
+                    selector.air_end(p)
+            if state.hold_end is not None and p >= state.hold_end:
+                state.hold_end = None
+                if feed:
+                    selector.hold_over()
 
             if live is not None:
                 live[p] = state.value[self.listen_ant]
@@ -218,7 +222,7 @@ class DcReplay:
     def accept(self, front, air_end):
         """A burst accepted with this estimate leaves the air at position air_end."""
         self.selector.discard(front["t0"], front["pick"])
-        self.state.hold(air_end)
+        self.state.air_end = air_end
         self.outcomes.append({"t0": front["t0"], "last_t0": front["t0"], "pick": front["pick"],
                               "passed": True, "reason": "passed", "ended": None,
                               "hold": air_end})
@@ -230,7 +234,7 @@ class DcReplay:
         for a search without an estimate, "mask" for a detection dropped at once with
         an empty search mask and "search" for any other failure."""
         self.commit(ended)
-        self.selector.discard(t0, pick)
+        self.selector.discard(t0, pick, accepted=False)
         end = last_t0 + 1 + nm.SYM * int(nsym)
         self.state.hold(end)
         self.outcomes.append({"t0": t0, "last_t0": last_t0, "pick": pick, "passed": False,

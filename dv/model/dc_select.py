@@ -113,6 +113,8 @@ class Selector:
         self.settled = False
         self.short = False
         self.frozen = False
+        self.holding = False
+        self.blocked = False
         self.chosen_time = None
         self.chosen_kept = False
 
@@ -124,6 +126,13 @@ class Selector:
         if not self.started:
             self.started = True
             self.restart(time, "preroll")
+            self.unblock()
+
+    def unblock(self):
+        """A restart ends the block after a rejection's period, unless another
+        period is still running."""
+        if not self.holding:
+            self.blocked = False
 
     def step(self, step_index, step_db):
         """A logged step, called on the sample of its gain-word change. No estimate is
@@ -131,17 +140,30 @@ class Selector:
         self.steps.append((int(step_index), int(step_db)))
         self.restart(step_index, "step")
         self.restart_time = None
+        self.unblock()
 
     def air_end(self, time):
-        """End of a period without takes: the restart at its first sample."""
+        """End of an accepted burst's air time, seen at sample time: the restart
+        there."""
         self.restart(time, "air")
+        self.unblock()
 
-    def discard(self, t0, pick=None):
-        """A detection ended, accepted or not: the estimates taken after the later of
-        T0 - 1343 and its own pick go, and none is taken until air_end."""
+    def hold_over(self):
+        """End of a rejection's period: no restart, and no take until the
+        estimators next restart."""
+        self.holding = False
+        self.blocked = True
+
+    def discard(self, t0, pick=None, accepted=True):
+        """A detection ended: the estimates taken after the later of T0 - 1343 and
+        its own pick go. None is taken until air_end when it was accepted, and until
+        hold_over and the next restart when it was not."""
         last = t0 - BURST_LEAD if pick is None else max(t0 - BURST_LEAD, int(pick))
         self.kept = [e for e in self.kept if e[0] <= last]
-        self.frozen = True
+        if accepted:
+            self.frozen = True
+        else:
+            self.holding = True
 
     def take(self, time, dc, short=False):
         """Keeps an estimate. short marks the 8, 16 and 32-sample estimates, which
@@ -163,7 +185,7 @@ class Selector:
             self.short = not self.kept
             if kind == "air":
                 self.frozen = False
-        if self.restart_time is None or self.frozen:
+        if self.restart_time is None or self.frozen or self.holding or self.blocked:
             return
         age = now - self.restart_time
         if self.short and age in SHORT_MARKS:
@@ -248,6 +270,7 @@ def run(rec, case, bursts, exact=True, detect_delay=37, windows=None):
     events.sort()
     dc_count = 0
     track_until = None
+    air_end = None
     hold_end = None
     for position, n in enumerate(samples):
         n = int(n)
@@ -258,12 +281,15 @@ def run(rec, case, bursts, exact=True, detect_delay=37, windows=None):
             selector.preroll(n)
             for e in estimators:
                 e.restart()
-        if hold_end is not None and n >= hold_end:
-            selector.air_end(hold_end)
-            hold_end = None
+        if air_end is not None and n >= air_end:
+            selector.air_end(n)
+            air_end = None
             for e in estimators:
                 e.restart()
             track_until = n + DC_WINDOW
+        if hold_end is not None and n >= hold_end:
+            selector.hold_over()
+            hold_end = None
         tracking = in_preroll or (track_until is not None and n < track_until)
         if dc_count > DC_WINDOW:
             for e in estimators:
@@ -306,11 +332,11 @@ def run(rec, case, bursts, exact=True, detect_delay=37, windows=None):
                              "log": log, "log_full": full, "periods": periods}
                 continue
             front = chosen[k]
-            selector.discard(t0, front["pick"])
+            selector.discard(t0, front["pick"], front["passed"])
             nsym = int(burst["nsym"])
             if front["passed"]:
-                end = t0 - (nm.N - 1) + nm.SYM * nsym + nm.N
+                air_end = t0 - (nm.N - 1) + nm.SYM * nsym + nm.N
             else:
                 end = int(burst.get("last_t0", t0)) + 1 + nm.SYM * nsym
-            hold_end = end if hold_end is None else max(hold_end, end)
+                hold_end = end if hold_end is None else max(hold_end, end)
     return [c for c in chosen if c is not None]

@@ -18,7 +18,6 @@ module pcn_dc_store
     input  logic signed [GainDbWidth-1:0] step_db_i,
     output logic                          dc_restart_o,
     output logic                          after_burst_o,
-    output logic                          after_reject_o,
 
     // sequencer
     input logic                 preroll_i,
@@ -49,7 +48,6 @@ module pcn_dc_store
   localparam logic [EarlyWidth-1:0] EarlyLast = EarlyWidth'(64);
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
   localparam logic [TimeWidth-1:0] PrefixLead = TimeWidth'(SymSamples - 1);
-  localparam logic [TimeWidth-1:0] TrackRun = TimeWidth'(256);
   // The steps since an estimate sum to the gain change but for saturated
   // restores, so ten bits hold any sum between two kept estimates
   localparam int MarkWidth = GainDbWidth + 4;
@@ -104,11 +102,10 @@ module pcn_dc_store
   logic                  hold_pending_q;
   logic [ TimeWidth-1:0] hold_end_q;
   logic                  hold_over;
-  logic                  after_reject_q;
-  logic [ TimeWidth-1:0] reject_track_end_q;
+  logic                  tainted_q;
 
   assign first_preroll = preroll_i && !started_q;
-  assign restart       = first_preroll || step_new_i || air_over || hold_over;
+  assign restart       = first_preroll || step_new_i || air_over;
   assign settle_due    = settle_armed_q && reached(sample_count_i, restart_time_q + SettleLead);
   assign early_mark    = restart_time_q + TimeWidth'(early_lead_q);
   assign early_due     = early_armed_q && reached(sample_count_i, early_mark);
@@ -131,8 +128,6 @@ module pcn_dc_store
       end else if (step_new_i) begin
         restart_time_q <= step_index_i;
       end else if (air_over) begin
-        restart_time_q <= air_end_q;
-      end else if (hold_over) begin
         restart_time_q <= sample_count_i;
       end
 
@@ -158,7 +153,7 @@ module pcn_dc_store
   // has left the air and run for 256 samples, as after a gain step. The
   // window ends where the AGC freeze ends, 256 samples after the burst.
   assign air_over      = air_pending_q && reached(sample_count_i, air_end_q);
-  assign dc_restart_o  = air_over || hold_over;
+  assign dc_restart_o  = air_over;
   assign after_burst_o = after_burst_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,20 +179,18 @@ module pcn_dc_store
   // ---------------------------------------------------------------------------
   // The end of a rejection is registered first and compared with a running
   // period in the next cycle, where the later end holds. Both cycles block
-  // the takes. A search can answer after the end of its detection's air
-  // time, so the restart and its window count from the sample at which the
-  // period is over, not from its end. The window has no AGC freeze.
-  assign hold_over      = hold_pending_q && !reject_q && reached(sample_count_i, hold_end_q);
-  assign after_reject_o = after_reject_q;
+  // the takes. The estimators are not restarted at the end, because that
+  // sample can lie inside a later burst, so the takes stay blocked until
+  // they next restart after it.
+  assign hold_over = hold_pending_q && !reject_q && reached(sample_count_i, hold_end_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reject_q           <= 1'b0;
-      reject_end_q       <= '0;
-      hold_pending_q     <= 1'b0;
-      hold_end_q         <= '0;
-      after_reject_q     <= 1'b0;
-      reject_track_end_q <= '0;
+      reject_q       <= 1'b0;
+      reject_end_q   <= '0;
+      hold_pending_q <= 1'b0;
+      hold_end_q     <= '0;
+      tainted_q      <= 1'b0;
     end else begin
       reject_q <= reject_i;
       if (reject_i) begin
@@ -214,10 +207,9 @@ module pcn_dc_store
       end
 
       if (hold_over) begin
-        after_reject_q     <= 1'b1;
-        reject_track_end_q <= sample_count_i + TrackRun;
-      end else if (after_reject_q && reached(sample_count_i, reject_track_end_q)) begin
-        after_reject_q <= 1'b0;
+        tainted_q <= 1'b1;
+      end else if (restart && !hold_pending_q) begin
+        tainted_q <= 1'b0;
       end
     end
   end
@@ -244,7 +236,7 @@ module pcn_dc_store
   // can fall one cycle ahead of a snap of the same sample, and only one
   // estimate is kept per sample count.
   assign take_blocked = restart || accept_i || air_pending_q || reject_i || reject_q ||
-                        hold_pending_q || taken_now;
+                        hold_pending_q || tainted_q || taken_now;
   assign take = !take_blocked &&
                 (settle_due || early_due || (snap_due && started_q && !settle_armed_q));
 
@@ -342,6 +334,7 @@ module pcn_dc_store
   logic [SlotWidth-1:0] pick_age;
   logic [SlotWidth-1:0] pick_slot;
   logic [TimeWidth-1:0] pick_time;
+  logic                 pick_aged;
   logic [MarkWidth-1:0] pick_since;
 
   assign pick_early = |early_by_age;
@@ -350,6 +343,7 @@ module pcn_dc_store
   assign pick_slot = head_q - pick_age;
   assign pick_valid_o = pick_before;
   assign pick_time = slot_q[pick_slot].time_index;
+  assign pick_aged = slot_q[pick_slot].aged;
   assign pick_dc_o = pick_before ? slot_q[pick_slot].dc : '0;
   assign pick_since = mark_next - slot_q[pick_slot].mark;
 
@@ -398,7 +392,8 @@ module pcn_dc_store
       end
     end else begin
       if (latch_i) begin
-        burst_limit_q <= (pick_before && !pick_early) ? pick_time : pick_limit;
+        burst_limit_q <= (pick_before && !pick_aged && !reached(pick_limit, pick_time)) ?
+            pick_time : pick_limit;
       end
 
       // One slot per cycle is checked for age, so every slot is seen long
@@ -468,7 +463,9 @@ module pcn_dc_store
       dcs_no_take_on_air : assert (!air_pending_q || !take);
       dcs_no_take_on_hold : assert (!(hold_pending_q || reject_q) || !take);
       dcs_pick_before :
-      assert (!pick_valid_o || (slot_valid[pick_slot] && reached(prefix_limit, pick_time)));
+      assert (!pick_valid_o || (slot_valid[pick_slot] && taken_by(
+          pick_aged, pick_time, prefix_limit
+      )));
       dcs_early_settle : assert (!early_armed_q || settle_armed_q);
       dcs_early_lead :
       assert (!early_armed_q || early_lead_q == EarlyWidth'(8) || early_lead_q == EarlyWidth'(16) ||
@@ -482,7 +479,9 @@ module pcn_dc_store
     always @(posedge clk_i) begin
       if (rst_ni && discard_q) begin
         dcs_discard :
-        assert (!slot_valid[slot] || reached(discard_limit_q, slot_q[slot].time_index));
+        assert (!slot_valid[slot] || slot_q[slot].aged || reached(
+            discard_limit_q, slot_q[slot].time_index
+        ));
       end
     end
   end
@@ -544,7 +543,7 @@ module pcn_dc_store
   for (genvar slot = 0; slot < Depth; slot++) begin : g_discard
     a_discard :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      discard |=> !slot_valid[slot] || reached(
+      discard |=> !slot_valid[slot] || slot_q[slot].aged || reached(
         $past(discard_limit), slot_q[slot].time_index
     ));
 
@@ -557,15 +556,17 @@ module pcn_dc_store
   a_keep_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) latch_i && pick_valid_o |=> reached(
       burst_limit_q, $past(pick_limit)
-  ) && reached(
+  ) && ($past(
+      pick_aged
+  ) || reached(
       burst_limit_q, $past(pick_time)
-  ));
+  )));
 
   // A valid pick is a slot taken no later than T0 - 1279
   a_pick_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) latch_i && pick_valid_o |->
-      slot_valid[pick_slot] && reached(
-      prefix_limit, pick_time
+      slot_valid[pick_slot] && taken_by(
+      pick_aged, pick_time, prefix_limit
   ));
 
   a_pick_none :
@@ -575,8 +576,8 @@ module pcn_dc_store
   // The pick of rule 1 is the newest kept slot no later than the limit
   a_pick_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) latch_i && pick_early |->
-      pick_valid_o && reached(
-      pick_limit, pick_time
+      pick_valid_o && taken_by(
+      pick_aged, pick_time, pick_limit
   ));
 
   for (genvar slot = 0; slot < Depth; slot++) begin : g_pick
@@ -590,8 +591,8 @@ module pcn_dc_store
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       latch_i && !pick_early && slot_before[slot] |->
       SlotWidth'(head_q - SlotWidth'(slot)) >= SlotWidth'(head_q - pick_slot) &&
-      reached(
-        prefix_limit, pick_time
+      taken_by(
+        pick_aged, pick_time, prefix_limit
     ));
   end
 
