@@ -5321,10 +5321,10 @@ that updates the state or predicts one symbol short, a shift of 25 in
 place of 26 for ``F``, and a window phase with a quarter of the frequency
 step in place of half each fail the test.
 
-7.6 Equalizer, demapper, stream port and register file
-------------------------------------------------------
+7.6 Equalizer, demapper, stream port, register file and DC store
+----------------------------------------------------------------
 
-The two tests are listed below.
+The three tests are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -5366,6 +5366,26 @@ The two tests are listed below.
        register unchanged. A directed part writes 16 and 17, 31 by byte 0
        alone, bytes 1 to 3 with byte 0 at 0xFF, no strobe and 0. Random
        traffic with events, status and live values follows
+   * - ``dv/unit/dcunit``
+     - ``gen.py`` drives the DC store's ports sample by sample, four cycles
+       each, and takes every expected pick from the selector of the
+       reference model, fed with the same events. Every estimate encodes the
+       sample count at which it was offered, so a pick names its slot. 83
+       picks check the validity, the estimate and the saturated steps since:
+       no estimate before the first PREROLL, the 8, 16, 32, 64 and 272-sample
+       marks of the first PREROLL, of a step into an empty store (counted
+       from ``STEP_INDEX``) and of a rejection's end, none of the short marks
+       after a restart with estimates kept, rule 1 against a newer estimate
+       of rule 2 and against the 8, 16 and 32-sample estimates, each limit
+       one sample either side, discards on an accepted burst of rule 1 and
+       of rule 2, a rejected search with and without a pick and a drop in
+       LISTEN, no take on the air or in a rejection's period, two
+       overlapping periods in both orders, a rejection whose end has passed,
+       a reset near 2^32 with marks, picks and a rejection across the wrap,
+       and one estimate picked by bursts up to 2^32 + 2^31 samples after it,
+       with the count jumping while each burst is on the air. Every
+       ``dc_restart_o`` pulse and every 256-sample ``after_burst_o`` and
+       ``after_reject_o`` window is checked by sample count
 
 8 Coverage
 ==========
