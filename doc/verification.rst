@@ -1832,12 +1832,11 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
    * - ``clip_burst_only``
      - Antenna 0 about 14 dB (gain 4) above the others, clipping only while
        the burst is present. It stays in the search mask and is saturated
-       by its clips. As the largest ``R`` of the search mask it is the dead
-       reference, and the other three antennas lie more than
-       ``2^DEAD_SHIFT`` below it and are dead (interface specification,
-       section 3.6). The burst mask is empty, so the burst must be a false
-       alarm with ``ALL_EXCLUDED`` and ``ERROR``, and the job must time out
-       with no status and no packet, as the float model ends it
+       by its clips (254 in the span). A saturated antenna is no dead
+       reference, so the other three antennas are not dead, and their own
+       metric at the winner is above 3/4 (interface specification, section
+       3.6). Antenna 0 must count in ``CNT_EXCLUDED``, and the burst must be
+       decoded from the other three antennas, as the float model receives it
    * - ``clip_burst_full``
      - Antenna 0 about 24 dB (gain 12) above the others, clipping only
        while the burst is present. It must leave the search mask by block
@@ -1847,13 +1846,13 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
      - Three bursts. The second has antenna 2 about 22 dB above the others
        and starts 421 samples after its job's PREROLL has ended, so the
        antenna's last block power is still that of noise and it stays in
-       the search mask. It is saturated, and as the dead reference it
-       leaves the other antennas dead (interface specification, section
-       3.6), so the second burst must be a false alarm with
-       ``ALL_EXCLUDED`` and ``ERROR`` and its job must time out with no
-       status. The first and third bursts must be received on every
-       antenna and decoded with EVM within 0.5 dB of the float model, and
-       the third job's PREROLL overlaps the second burst
+       the search mask. It is saturated by its clips and is no dead
+       reference (interface specification, section 3.6), so the burst
+       mask must be 0xB, the fractional offset must be formed
+       without it (``eps_frac`` within its tolerance), and the burst must
+       be decoded with EVM within 0.5 dB of the float model, as must the
+       first and third, and the third job's PREROLL overlaps the second
+       burst
    * - ``sat_listen_step``
      - Antenna 3 at full scale at every gain, and the burst of
        ``level_reset_30``, whose gain steps all fall in LISTEN. The block
