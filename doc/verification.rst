@@ -3475,9 +3475,9 @@ The stimuli are listed in the table below.
        span). In the last two the listen antenna clips on all 38 samples
        before a step 30 samples in, and the others are 18 to 22 dB weaker.
        Two of them clip on 10 and 11 samples and are saturated, and the
-       third is dead against the saturated listen antenna. Every strong
-       burst must be a false alarm with ``ALL_EXCLUDED``, and its job must
-       time out with no packet
+       third, with 1 or 2 clips, is left alone in the burst mask. Every
+       strong burst must be a false alarm with ``ALL_EXCLUDED``, and its job
+       must time out with no packet
    * - ``clip_overdrive_mp``
      - Four strong 256QAM bursts on the multipath channel at 30 dB SNR,
        with the attack 16, 30, 58 and 88 samples into the training symbol.
@@ -3485,9 +3485,10 @@ The stimuli are listed in the table below.
        BACKOFF .. d^ + 1023`` before the attack. In the others one or two
        antennas are faded by 20 to 24 dB for the burst and clip on at most
        4 samples, while the others clip on 35 to 96 and are saturated. The
-       faded antennas are dead against the saturated ones. Every strong
-       burst must be a false alarm with ``ALL_EXCLUDED``, and its job must
-       time out with no packet
+       two faded antennas of the second burst hold a metric of 0.10 at the
+       winner, below 3/4, and the third and fourth bursts leave one antenna
+       in the burst mask. Every strong burst must be a false alarm with
+       ``ALL_EXCLUDED``, and its job must time out with no packet
    * - ``clip_overdrive_target``
      - The multipath set-up with ``TARGET`` 152, where ``H`` is 9 dB,
        ``MAX_STEP`` 15 and bursts 16 to 18 dB weaker. The loop takes a
@@ -3560,9 +3561,11 @@ bit error rates were 2.4e-2 and 1.3e-2.
 
 Under the present antenna-mask rule of the interface specification
 (section 3.6) the second and third tests also count the samples ``d^ -
-BACKOFF .. d^``, and a saturated antenna sets the dead reference. Every
-strong burst of ``clip_overdrive_count`` and ``clip_overdrive_mp`` is then a
-false alarm with ``ALL_EXCLUDED``, as in the float model (``make
+BACKOFF .. d^``, a burst mask with a saturated antenna must hold more than
+one antenna and a metric of at least 3/4 at the winner, and only the
+antennas that are not saturated set the dead reference. Every strong burst
+of ``clip_overdrive_count`` and ``clip_overdrive_mp`` is then a false alarm
+with ``ALL_EXCLUDED``, as in the float model (``make
 case-clip_overdrive_count``, ``make case-clip_overdrive_mp``).
 
 5.12 EVM against the float model
