@@ -1832,12 +1832,11 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
    * - ``clip_burst_only``
      - Antenna 0 about 14 dB (gain 4) above the others, clipping only while
        the burst is present. It stays in the search mask and is saturated
-       by its clips. As the largest ``R`` of the search mask it is the dead
-       reference, and the other three antennas lie more than
-       ``2^DEAD_SHIFT`` below it and are dead (interface specification,
-       section 3.6). The burst mask is empty, so the burst must be a false
-       alarm with ``ALL_EXCLUDED`` and ``ERROR``, and the job must time out
-       with no status and no packet, as the float model ends it
+       by its clips (254 in the span). A saturated antenna is no dead
+       reference, so the other three antennas are not dead, and their own
+       metric at the winner is above 3/4 (interface specification, section
+       3.6). Antenna 0 must count in ``CNT_EXCLUDED``, and the burst must be
+       decoded from the other three antennas, as the float model receives it
    * - ``clip_burst_full``
      - Antenna 0 about 24 dB (gain 12) above the others, clipping only
        while the burst is present. It must leave the search mask by block
@@ -1847,13 +1846,13 @@ took 15,103 cycles (``case-pair_n1_r512``) and 15,359 cycles at ``HOLDOFF``
      - Three bursts. The second has antenna 2 about 22 dB above the others
        and starts 421 samples after its job's PREROLL has ended, so the
        antenna's last block power is still that of noise and it stays in
-       the search mask. It is saturated, and as the dead reference it
-       leaves the other antennas dead (interface specification, section
-       3.6), so the second burst must be a false alarm with
-       ``ALL_EXCLUDED`` and ``ERROR`` and its job must time out with no
-       status. The first and third bursts must be received on every
-       antenna and decoded with EVM within 0.5 dB of the float model, and
-       the third job's PREROLL overlaps the second burst
+       the search mask. It is saturated by its clips and is no dead
+       reference (interface specification, section 3.6), so the burst
+       mask must be 0xB, the fractional offset must be formed
+       without it (``eps_frac`` within its tolerance), and the burst must
+       be decoded with EVM within 0.5 dB of the float model, as must the
+       first and third, and the third job's PREROLL overlaps the second
+       burst
    * - ``sat_listen_step``
      - Antenna 3 at full scale at every gain, and the burst of
        ``level_reset_30``, whose gain steps all fall in LISTEN. The block
@@ -3476,9 +3475,9 @@ The stimuli are listed in the table below.
        span). In the last two the listen antenna clips on all 38 samples
        before a step 30 samples in, and the others are 18 to 22 dB weaker.
        Two of them clip on 10 and 11 samples and are saturated, and the
-       third is dead against the saturated listen antenna. Every strong
-       burst must be a false alarm with ``ALL_EXCLUDED``, and its job must
-       time out with no packet
+       third, with 1 or 2 clips, is left alone in the burst mask. Every
+       strong burst must be a false alarm with ``ALL_EXCLUDED``, and its job
+       must time out with no packet
    * - ``clip_overdrive_mp``
      - Four strong 256QAM bursts on the multipath channel at 30 dB SNR,
        with the attack 16, 30, 58 and 88 samples into the training symbol.
@@ -3486,9 +3485,10 @@ The stimuli are listed in the table below.
        BACKOFF .. d^ + 1023`` before the attack. In the others one or two
        antennas are faded by 20 to 24 dB for the burst and clip on at most
        4 samples, while the others clip on 35 to 96 and are saturated. The
-       faded antennas are dead against the saturated ones. Every strong
-       burst must be a false alarm with ``ALL_EXCLUDED``, and its job must
-       time out with no packet
+       two faded antennas of the second burst hold a metric of 0.10 at the
+       winner, below 3/4, and the third and fourth bursts leave one antenna
+       in the burst mask. Every strong burst must be a false alarm with
+       ``ALL_EXCLUDED``, and its job must time out with no packet
    * - ``clip_overdrive_target``
      - The multipath set-up with ``TARGET`` 152, where ``H`` is 9 dB,
        ``MAX_STEP`` 15 and bursts 16 to 18 dB weaker. The loop takes a
@@ -3561,9 +3561,11 @@ bit error rates were 2.4e-2 and 1.3e-2.
 
 Under the present antenna-mask rule of the interface specification
 (section 3.6) the second and third tests also count the samples ``d^ -
-BACKOFF .. d^``, and a saturated antenna sets the dead reference. Every
-strong burst of ``clip_overdrive_count`` and ``clip_overdrive_mp`` is then a
-false alarm with ``ALL_EXCLUDED``, as in the float model (``make
+BACKOFF .. d^``, a burst mask with a saturated antenna must hold more than
+one antenna and a metric of at least 3/4 at the winner, and only the
+antennas that are not saturated set the dead reference. Every strong burst
+of ``clip_overdrive_count`` and ``clip_overdrive_mp`` is then a false alarm
+with ``ALL_EXCLUDED``, as in the float model (``make
 case-clip_overdrive_count``, ``make case-clip_overdrive_mp``).
 
 5.12 EVM against the float model
