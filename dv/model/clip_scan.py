@@ -538,6 +538,7 @@ def scan_input(head, x, power, attack_index, config, uncharged, before, first_bl
         sync, total = acquire(y, clip, words, mask, peak, rule, config)
         syncs[name] = sync
         result.update({f"mask_{name}": sync["burst_mask"], f"sat_{name}": sync["sat_mask"],
+                       f"dead_{name}": sync["dead_mask"],
                        f"pass_{name}": sync["pass"], f"total_{name}": total,
                        f"mask_uncharged_{name}": sync["burst_mask"],
                        f"pass_uncharged_{name}": sync["pass"],
@@ -784,8 +785,11 @@ def miss_table(results, variant):
 
 def rule_check(results):
     """The third test only adds antennas, each with more than the limit of clips
-    before the overdrive boundary. The rule only takes antennas out of the previous
-    rule's burst mask or rejects the burst, and a burst that both receive on the same
+    before the overdrive boundary. The rule saturates every antenna that the previous
+    rule saturates, and otherwise only takes antennas out of its burst mask or rejects
+    the burst. The exception is an antenna that the previous rule found dead, which
+    the rule may keep once it has saturated another antenna, because the saturated
+    antennas leave the dead test's reference. A burst that both receive on the same
     antennas has the same offset."""
     failures = []
     for r in results:
@@ -799,16 +803,28 @@ def rule_check(results):
             failures.append(f"burst {r['index']} ({r['channel']}): saturated "
                             f"{r['sat_previous']:x} with three tests against "
                             f"{r['sat_basic']:x}, clips before the boundary {r['counts']}")
+        cleared = r["sat_previous"] & ~r["sat_rule"]
         widened = r["mask_rule"] & ~r["mask_previous"]
+        dropped_reference = widened == (widened & r["dead_previous"]) and \
+            (r["sat_rule"] & ~r["sat_previous"]) != 0
         same = r["pass_rule"] and r["pass_previous"] and \
             r["mask_rule"] == r["mask_previous"]
-        if widened or (r["pass_rule"] and not r["pass_previous"]) or \
+        if cleared or (widened and not dropped_reference) or \
+                (r["pass_rule"] and not r["pass_previous"] and not dropped_reference) or \
                 (same and r["total_rule"] != r["total_previous"]):
             failures.append(f"burst {r['index']} ({r['channel']}): mask {r['mask_rule']:x} "
-                            f"with the rule against {r['mask_previous']:x}, pass "
-                            f"{r['pass_rule']} against {r['pass_previous']}, offsets "
-                            f"{r['total_rule']} and {r['total_previous']}")
+                            f"saturated {r['sat_rule']:x} with the rule against "
+                            f"{r['mask_previous']:x} saturated {r['sat_previous']:x} dead "
+                            f"{r['dead_previous']:x}, pass {r['pass_rule']} against "
+                            f"{r['pass_previous']}, offsets {r['total_rule']} and "
+                            f"{r['total_previous']}")
     return failures
+
+
+def revived(results):
+    """Bursts that the rule receives on an antenna the previous rule found dead."""
+    return [r for r in results if not r["missed"] and r["pass_rule"]
+            and r["mask_rule"] & r["dead_previous"]]
 
 
 def self_check(results):
@@ -999,6 +1015,11 @@ def main(argv):
     report.append(f"Bursts without clips in the FFT window and span: {clean}, changed by a "
                   f"rule: {len(clean_failures)}")
     failures += clean_failures
+    kept_dead = revived(kept + checked + strong)
+    report.append(f"Bursts received by the rule on an antenna dead with the previous rule: "
+                  f"{len(kept_dead)}" + "".join(
+                      f", {label(r)} on {r['mask_rule']:x} against {r['mask_previous']:x} "
+                      f"({'wrong' if wrong(r, 'rule') else 'right'})" for r in kept_dead))
     check_failures = self_check(checked)
     prefixed = sum(not r["missed"] and r["prefix"] > 0 for r in checked)
     report.append(f"Self-check: {len(checked)} bursts with the attack "
