@@ -1983,12 +1983,13 @@ early flag. The unit test checks the counts, through ``clip_count`` and
 these samples.
 
 The limits of 48 and 8 have no register field, and they apply to the wide
-range. The early limit of 48 is the highest of those tried in the float
-model (``make clip-scan``) that left no burst received with another integer
-offset among strong multipath bursts whose antennas all stayed below the
-other limits. The limit of 8 counts the clips before the overdrive boundary, because a few clipped
-samples taken more than ``H`` dB above the final gain already bend the
-training symbol (interface specification, section 3.6).
+range. The default run of ``make clip-scan`` compares the early limit of
+48 with 96, the limit of the three tests alone, in an otherwise unchanged
+rule. Only with 48 is no draw received with another integer offset (see
+below), and no other limit is tried. The limit of 8 counts the clips before the overdrive
+boundary, because a few clipped samples taken more than ``H`` dB above
+the final gain already bend the training symbol (interface specification,
+section 3.6).
 
 ``make clip-scan`` measures in the float model what the saturation rule of
 the interface specification (section 3.6) leaves. It places the four sets
@@ -1997,7 +1998,7 @@ same winner, with the same gain steps, clip flags and search mask. An
 offset is wrong when ``EPS_INT + EPS_APPLIED`` misses the truth by more
 than 0.05 spacings, and an integer miss when it misses by 0.5 spacings or
 more. The default run covers all the bursts listed and takes about 2
-minutes on 6 processes.
+minutes on 6 processes (130 s for the run quoted here).
 
 .. list-table::
    :header-rows: 1
@@ -2035,16 +2036,22 @@ minutes on 6 processes.
        burst for k = 0, 8, .. 56. Levels, noise and settings as for the
        strong set
 
-Three rules are compared. The rule of section 3.6 has the early limit of
-48. The second is the same rule with an early limit of 96. The third takes
-the three saturation tests alone: it counts early and overdrive clips in
-``d^ + 1 .. d^ + 1023`` only, with an early limit of 96, takes the dead
-reference over the unsaturated antennas and applies neither the
-one-antenna nor the metric test. The rule of section 3.6 is also run on
-samples not limited to 12 bits, with the detection and clip flags of the
-12-bit samples so that the tests see the same clips, and with
-``IFO_CHARGE`` 0. Two flat bursts were not detected, and the outcome of
-every other search is given in the table below.
+Four rules are compared, and the target names each by its parts. The rule
+of section 3.6 (``a+b48+d*+f3``) counts the clips of ``d^ - BACKOFF ..
+d^ + 1023`` against the early limit of 48 and the overdrive limit, takes
+the dead reference over the search-mask antennas that are not saturated
+and applies the one-antenna and the metric test. The second
+(``a+d*+f3``) is the same rule with an early limit of 96. The third
+(``a+b48+c+d*+f3``) is the same rule with the dead reference taken over
+every search-mask antenna, saturated ones included. The fourth
+(``previous``) takes the three saturation tests alone. It counts early
+and overdrive clips in ``d^ + 1 .. d^ + 1023`` only, with an early limit
+of 96, takes the dead reference over the unsaturated antennas and applies
+neither the one-antenna nor the metric test. The rule of section 3.6 is
+also run on samples not limited to 12 bits, with the detection and clip
+flags of the 12-bit samples so that the tests see the same clips, and
+with ``IFO_CHARGE`` 0. Two flat bursts were not detected, and the outcome
+of every other search is given in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -2064,28 +2071,34 @@ every other search is given in the table below.
      - 5
    * - Flat
      - Section 3.6, early limit 96
+     - 947
+     - 251
+     - 1
+     - 1
+   * - Flat
+     - Section 3.6, wider dead reference
      - 955
      - 243
      - 0
      - 0
    * - Flat
      - Section 3.6
-     - 955
-     - 243
-     - 0
-     - 0
+     - 947
+     - 251
+     - 1
+     - 1
    * - Flat
      - Section 3.6, unlimited samples
-     - 962
-     - 236
-     - 0
-     - 0
+     - 947
+     - 251
+     - 1
+     - 1
    * - Flat
      - Section 3.6, ``IFO_CHARGE`` 0
-     - 955
-     - 243
-     - 1
-     - 1
+     - 947
+     - 251
+     - 3
+     - 3
    * - Multipath
      - Three tests alone
      - 904
@@ -2094,6 +2107,12 @@ every other search is given in the table below.
      - 1
    * - Multipath
      - Section 3.6, early limit 96
+     - 919
+     - 281
+     - 0
+     - 0
+   * - Multipath
+     - Section 3.6, wider dead reference
      - 919
      - 281
      - 0
@@ -2124,8 +2143,14 @@ every other search is given in the table below.
      - 11
    * - Strong
      - Section 3.6, early limit 96
-     - 240
-     - 240
+     - 239
+     - 241
+     - 0
+     - 0
+   * - Strong
+     - Section 3.6, wider dead reference
+     - 318
+     - 162
      - 0
      - 0
    * - Strong
@@ -2159,6 +2184,12 @@ every other search is given in the table below.
      - 15
      - 8
    * - Draws
+     - Section 3.6, wider dead reference
+     - 6,239
+     - 6,561
+     - 7
+     - 0
+   * - Draws
      - Section 3.6
      - 6,239
      - 6,561
@@ -2177,26 +2208,59 @@ every other search is given in the table below.
      - 369
      - 369
 
-The rule of section 3.6 leaves no integer miss in any set. Its 7 wrong
-offsets all belong to draw 483, at 7 of its 8 phases, and are fractional
-misses of 0.050 spacings with the integer right. That burst is received on
-all four antennas with none saturated, so the rule does not act on it, and
-the three tests alone give the same offsets. On unlimited samples it is
+The rule of section 3.6 leaves 8 wrong offsets, listed below with the
+kind that the target gives them. The attack is counted in samples into
+the training symbol, and the miss in spacings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 10 10 10 12 12 16
+
+   * - Search
+     - Attack
+     - Received
+     - Saturated
+     - Miss
+     - Unlimited
+     - ``IFO_CHARGE`` 0
+     - Kind
+   * - Flat 200
+     - -84
+     - 2
+     - 1
+     - 1.001
+     - Wrong
+     - Wrong
+     - Integer, two antennas
+   * - Draw 483, phases 0 and 16 to 56
+     - -186 to -234
+     - 4
+     - 0
+     - 0.050
+     - Right
+     - Wrong
+     - Fraction, integer right
+
+Flat burst 200 is the only integer miss. It is received on two antennas
+after a third saturated, the weaker of the two 14.3 dB below the mean
+channel power, and it is wrong on unlimited samples as well, so the
+clipping does not cause the miss. The three tests alone receive it on the
+same antennas with the same offset. Draw 483 is received on all four
+antennas with none saturated, so the rule does not act on it, and the
+three tests alone give the same offsets. On unlimited samples it is
 right, and with ``IFO_CHARGE`` 0 it takes another integer offset.
 
 With the early limit of 96 the rule also receives draw 245 at four phases
 with the integer 1 or 2 off (misses of 0.967 and 1.967 spacings) and draw
-1155 at four phases with the integer 2 off (2.008). Both are received on
-all four antennas with none saturated, their largest count of clipped
-samples before the final gain in the span is 68 to 82, and they are right
-on unlimited samples, so the clipping causes these misses. The limit of 48 saturates two or three of
-their antennas at every phase, and the one-antenna or the metric test then
-rejects the burst.
+1155 at four phases with the integer 2 off (2.008), besides flat burst
+200. The three tests alone receive both draws on all four antennas with
+none saturated, and both are right on unlimited samples, so the clipping
+causes these misses. The limit of 48 rejects both draws at every phase.
 
 On unlimited samples the rule leaves 8 integer misses, all of draw 52 at
-its eight phases. It is received on four antennas with none saturated and
-is right on the 12-bit samples. With ``IFO_CHARGE`` 0 every wrong offset
-that the rule leaves is an integer miss.
+its eight phases. It is received on four antennas and is right on the
+12-bit samples. With ``IFO_CHARGE`` 0 every wrong offset that the rule
+leaves is an integer miss.
 
 The rule receives fewer bursts than the three tests alone. The bursts that
 the three tests receive and the rule rejects are given below by the test
@@ -2213,22 +2277,22 @@ parentheses. The winner's metric and contrast rejected none of them.
      - Strong
      - Draws
    * - Every antenna saturated or dead
-     - 16 (15)
+     - 10 (9)
      - 7 (7)
-     - 22 (14)
+     - 20 (13)
      - 2,717 (2,572)
    * - One-antenna test
-     - 42 (38)
+     - 40 (37)
      - 1 (0)
-     - 68 (58)
+     - 68 (57)
      - 1,111 (1,092)
    * - Metric test
      - 0 (0)
      - 7 (5)
-     - 223 (210)
+     - 225 (212)
      - 1,536 (1,535)
    * - All
-     - 58 (53)
+     - 50 (46)
      - 15 (12)
      - 313 (282)
      - 5,364 (5,199)
@@ -2238,13 +2302,28 @@ antenna. There the saturated antennas set ``d^``, and at that timing the
 correlations of the antennas left in the burst mask need not hold their
 own channel's peak, so their metric is low. The one-antenna and metric
 tests reject such bursts whether or not their offset would have been
-right. In the strong set they account for 291 of the 313 lost bursts and
-for 23 of the 31 wrong offsets that the three tests leave there. On flat
-channels the cost is mostly the one-antenna test, for bursts left with one
-antenna after the others saturated or were kept out of the search mask. Among the draws the early limit of 48 adds most of the
-2,717 bursts whose antennas are all saturated or dead, against 219 with
-the limit of 96, which receives 9,117 draws at the price of the 8 integer
-misses above.
+right. In the strong set they account for 293 of the 313 lost bursts and
+for 24 of the 31 wrong offsets that the three tests leave there, and the
+rule receives none of those 31. On flat channels the cost is mostly the
+one-antenna test, for bursts left with one antenna after the others
+saturated or were kept out of the search mask. Among the draws the early
+limit of 48 adds most of the 2,717 bursts whose antennas are all
+saturated or dead, against 219 with the limit of 96, which receives 9,117
+draws at the price of the 8 integer misses above.
+
+The wider dead reference gives the counts of the rule on the multipath,
+strong and drawn sets. On the flat set it rejects 8 more bursts, 16 (15)
+as saturated or dead and 42 (38) by the one-antenna test against 10 (9)
+and 40 (37). They are flat burst 200 and 7 bursts that the three tests
+receive right. It is not used, because an antenna far above the others
+that clips would then set the reference and make the healthy antennas
+dead, so a burst with one antenna saturated, a corner case that the
+receiver must handle, would be lost although the other antennas hold it.
+With the reference over the unsaturated antennas, flat burst 1136 is
+received right on its two weak antennas, the weaker 21.8 dB below the mean
+channel power, after its two strong antennas saturated. The three tests alone find those
+two dead, because the strong antennas are then not saturated and set the
+reference, and the wider reference leaves them dead as well.
 
 The run fails when a burst crashes the model or leaves no whole result
 line, and never on the measured rates. It also fails on any of these
@@ -2255,9 +2334,12 @@ checks, all of which held:
 - the 558 searches with no clip in ``d^ - BACKOFF .. d^ + 1023`` and every
   antenna in the search mask come out of every rule with the mask, outcome
   and offset of the three tests alone;
-- every rule only takes antennas out of the burst mask of the three tests
-  alone or rejects the burst, and a burst that both receive on the same
-  antennas has the same offset;
+- the rule saturates every antenna that the three tests alone saturate,
+  and otherwise only takes antennas out of their burst mask or rejects the
+  burst. An antenna that the three tests find dead may stay in the burst
+  mask once the rule has saturated another antenna, which happened for
+  flat burst 1136 only. A burst that both receive on the same antennas has
+  the same offset;
 - the third test saturates no antenna with 8 or fewer clips before the
   overdrive boundary, and clears none that the first two saturate;
 - 240 further bursts with the attack step 40 to 300 samples before the
@@ -2265,10 +2347,11 @@ checks, all of which held:
   clip before the overdrive boundary, and the third test changes no mask
   of them.
 
-The last check holds at the fixed seed of 29. At seed 31 three of its
-bursts, with the attack step 45 to 80 samples before the training symbol,
-clip 1 to 22 times before the boundary and it fails, so it is a property
-of the draw rather than of the rule. The tests are those of the float model's fine search, and the
+The last check holds at the fixed seed of 29. With
+``CLIP_SCAN_ARGS="--seed 31"`` three of its bursts, with the attack step
+45 to 80 samples before the training symbol, clip 1 to 22 times before
+the boundary and it fails, so it is a property of the draw rather than of
+the rule. The tests are those of the float model's fine search, and the
 design was not run on these bursts.
 
 The masks are formed in three register stages once the clip counts are
