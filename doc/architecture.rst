@@ -488,9 +488,11 @@ false alarm when that is every antenna. The
 integer offset of such a training symbol is often wrong (section 9.5.5).
 
 An antenna is dead when ``R_a x 2^DEAD_SHIFT`` is below the largest ``R``
-of the search mask, saturated antennas included. ``fft_exp`` follows from
-``b``, the index of the most significant one of the largest ``R_a`` of the
-burst mask (the search mask less the dead and saturated antennas). It is 0
+of the search-mask antennas that are not saturated, so a saturated antenna
+never makes the others dead. ``fft_exp`` follows from ``b``, the index of
+the most significant one of that largest ``R``, which is also the largest
+``R_a`` of the burst mask (the search mask less the dead and saturated
+antennas) whenever that mask is not empty. It is 0
 for ``b <= 22`` and ``min(10, (b - 21) >> 1)`` otherwise, and 0 when no
 antenna of the search mask is left unsaturated. ``mask_cleared`` is set
 when the burst mask is not empty but must be emptied, which the sequencer
@@ -1914,11 +1916,10 @@ The response fields are formed as listed below.
      - Any response of the search flagged lost by the capture buffer
    * - ``dead_mask``
      - ``R_a x 2^DEAD_SHIFT < R_ref``, antennas of the mask only, where
-       ``R_ref`` is the largest ``R`` of the mask antennas, saturated ones
-       included
+       ``R_ref`` is the largest ``R`` of the mask antennas that are not
+       saturated
    * - ``fft_exp``
-     - From the top bit b of ``R_top``, the largest ``R`` of the mask
-       antennas that are not saturated, 0 for ``b <= 22`` or ``R_top = 0``,
+     - From the top bit b of ``R_ref``, 0 for ``b <= 22`` or ``R_ref = 0``,
        else ``min(10, (b - 21) >> 1)``
    * - ``mask_cleared``
      - The burst mask (the mask less the dead and saturated antennas) is
@@ -2355,11 +2356,9 @@ the rule. The tests are those of the float model's fine search, and the
 design was not run on these bursts.
 
 The masks are formed in three register stages once the clip counts are
-known: the saturated mask, then ``R_ref`` and ``R_top``, then the dead
-mask, the powers and ``fft_exp``. ``R_top`` is the largest ``R`` of the
-burst mask whenever that mask is not empty, because an antenna that is
-not saturated and holds the largest ``R`` of those is dead only when every
-one of them is.
+known: the saturated mask, then ``R_ref``, then the dead mask, the powers
+and ``fft_exp``. ``R_ref`` is the largest ``R`` of the burst mask whenever
+that mask is not empty, because the antenna that holds it is never dead.
 
 Two tests then decide ``mask_cleared``, both only after an antenna of the
 job is lost to the burst. A loss is a saturated antenna, or an antenna of
@@ -2389,8 +2388,8 @@ P1, R and P2, and with them the winner, the metric and the contrast test,
 are formed from every sample of their spans as the conditioning delivers
 it, the clipped samples before the step included, scaled by ``G(step_db)``
 (section 9.3). An antenna that clipped there beyond the limits of section
-5.5 is saturated, so it stays out of the burst mask and the fractional
-offset, while its ``R`` still sets the reference of the dead test.
+5.5 is saturated, so it stays out of the burst mask, the fractional
+offset and the reference of the dead test.
 
 9.5.6 Word widths
 ~~~~~~~~~~~~~~~~~
