@@ -26,39 +26,45 @@ def saturate_db(value):
 
 class Plan:
     """Port-level stimulus. Times are unwrapped sample counts; the port carries
-    them modulo 2^32, and the selector model compares them as they are."""
+    them modulo 2^32, and the selector model compares them as they are. Every
+    reset leaves the count at 0. The store takes its 704-sample estimates on its
+    own count of sample changes since reset, which a jump of the count advances
+    by one, so the model's snaps follow that count."""
 
     def __init__(self):
         self.ops = []
-        self.t = 0
-        self.sel = None
-        self.hold_end = None
-        self.latched = None
-        self.restarts = []
-        self.windows = {"b": [], "r": []}
         self.probes = 0
-        self.reset(0)
+        self.reset()
 
     def emit(self, *fields, note=""):
         text = " ".join(f"{f:08x}" if isinstance(f, int) else f for f in fields)
         self.ops.append(text + (f"   # {note}" if note else ""))
 
     # Time
-    def reset(self, start):
-        self.t = start
+    def reset(self):
+        self.t = 0
+        self.changes = 0
         self.sel = ds.Selector(exact=True, scaled=False)
+        self.air_end = None
         self.hold_end = None
         self.latched = None
-        self.emit("T", start & MASK)
+        self.emit("T")
         self.clear()
 
+    def _air_restart(self):
+        self.sel.air_end(self.t)
+        self.restarts.append(self.t)
+        self.windows.append(self.t)
+        self.air_end = None
+
     def _tick(self):
+        self.changes += 1
+        if self.air_end is not None and self.t >= self.air_end:
+            self._air_restart()
         if self.hold_end is not None and self.t >= self.hold_end:
-            self.sel.air_end(self.hold_end)
-            self.restarts.append(self.hold_end)
-            self.windows[self.hold_kind].append(self.hold_end)
+            self.sel.hold_over()
             self.hold_end = None
-        self.sel.tick(self.t, [self.t], count=self.t & MASK)
+        self.sel.tick(self.t, [self.t], count=self.changes)
 
     def advance(self, samples):
         for _ in range(samples):
@@ -78,6 +84,10 @@ class Plan:
         self.t = time
         self._tick()
         self.emit("J", time & MASK, DWELL)
+
+    def snap_after(self):
+        """First sample count after the current one that the store snaps at."""
+        return self.t + SNAP - self.changes % SNAP
 
     # Inputs
     def preroll(self, level):
@@ -105,47 +115,46 @@ class Plan:
     def probe_end(self):
         self.emit("X")
 
-    def _period(self, end, kind):
-        if self.hold_end is not None and self.hold_end > end:
-            return
-        if self.hold_end is None or end > self.hold_end:
-            self.hold_end, self.hold_kind = end, kind
-
     def accept(self, air_end):
+        """An end that has already passed takes effect at once, and the marks
+        count from the current sample."""
+        assert self.air_end is None
         t0, pick = self.latched
-        self.sel.discard(t0, pick)
+        self.sel.discard(t0, pick, accepted=True)
         self.emit("C", air_end & MASK, (air_end + TRACK) & MASK)
-        self._period(air_end, "b")
+        if air_end <= self.t:
+            self._air_restart()
+        else:
+            self.air_end = air_end
 
     def reject(self, end, listen_t0=None):
         """A detection ends without a burst; listen_t0 is that of one dropped in
-        LISTEN with an empty search mask."""
+        LISTEN with an empty search mask. The end of its period restarts
+        nothing and blocks the writes until the next restart."""
         if listen_t0 is None:
             t0, pick = self.latched
-            self.sel.discard(t0, pick)
+            self.sel.discard(t0, pick, accepted=False)
             self.emit("R", end & MASK, 1, 0)
         else:
-            self.sel.discard(listen_t0, None)
+            self.sel.discard(listen_t0, None, accepted=False)
             self.emit("R", end & MASK, 0, listen_t0 & MASK)
-        running = self.hold_end
-        if running is None and end <= self.t:
-            # The end has passed, so the estimators restart at the current sample
-            self.sel.air_end(self.t)
-            self.restarts.append(self.t)
-            self.windows["r"].append(self.t)
-            return
-        self._period(end, "r")
+        if self.hold_end is not None:
+            self.hold_end = max(self.hold_end, end)
+        elif end <= self.t:
+            self.sel.hold_over()
+        else:
+            self.hold_end = end
 
     # Checks of the restarts and windows since the last clear
     def clear(self):
         self.restarts = []
-        self.windows = {"b": [], "r": []}
+        self.windows = []
         self.emit("Z")
 
-    def check_restarts(self):
+    def check_restarts(self, windows=True):
         self.emit("D", len(self.restarts), *[r & MASK for r in self.restarts])
-        for kind, runs in self.windows.items():
-            self.emit("W", kind, len(runs), *[v & MASK for v in runs])
+        if windows:
+            self.emit("W", len(self.windows), *[v & MASK for v in self.windows])
         self.clear()
 
 
@@ -214,27 +223,27 @@ def short_marks(plan):
 
 
 def empty_then_step(plan):
-    # Empty the store by a detection dropped in LISTEN whose T0 - 1343 lies
-    # before every kept estimate, with its period already over
+    # A detection dropped in LISTEN whose T0 - 1343 lies before every kept
+    # estimate empties the store. Its period is already over, so the writes
+    # stop at once and no mark follows
     now = plan.t
     plan.reject(now - 5, listen_t0=1000 + BURST_LEAD - 1)
     plan.until(now + 2)
     probe(plan, now, "empty after the drop")
+    plan.until(now + SNAP + 10)
+    probe(plan, plan.t, "nothing written after a passed rejection end")
 
-    # The restart at the current sample arms the short marks, but a step comes
-    # first and takes them over from its STEP_INDEX
-    plan.advance(2)
+    # A step restarts on the empty store, with the short marks from its STEP_INDEX
     step_index = plan.step(LATENCY + 1, -4)
     plan.until(step_index + 400)
     for mark in (7, 8, 16, 32, 64, 272):
         probe(plan, step_index + mark, f"empty-store step mark {mark}")
     plan.check_restarts()
-    return step_index
 
 
 def discards(plan):
     # A burst of rule 1 accepted: estimates after T0 - 1343 go
-    plan.until(snap_after(plan.t) + 3 * SNAP + 10)
+    plan.until(plan.snap_after() + 3 * SNAP + 10)
     newest = plan.sel.kept[-1][0]
     t0 = plan.sel.kept[-3][0] + BURST_LEAD + 5
     plan.latch(t0, "accepted burst, rule 1")
@@ -245,7 +254,7 @@ def discards(plan):
     probe(plan, plan.t, "after accept")
     assert newest not in [e[0] for e in plan.sel.kept]
 
-    # No take while on the air, across a multiple of 704
+    # No take while on the air, across a snap
     plan.until(air_end - 1)
     probe(plan, air_end - 1, "last sample on the air")
     plan.until(air_end + SETTLE + 2)
@@ -255,8 +264,8 @@ def discards(plan):
     plan.check_restarts()
 
     # A search without a pick is rejected: all after T0 - 1343 go, which
-    # empties the store, and its end restarts with the short marks
-    plan.until(snap_after(plan.t) + SNAP + 3)
+    # empties the store, and nothing is written after its period
+    plan.until(plan.snap_after() + SNAP + 3)
     first = plan.sel.kept[0][0]
     plan.latch(first - 1 + PREFIX_LEAD, "search without a pick")
     plan.advance(2)
@@ -265,38 +274,51 @@ def discards(plan):
     plan.advance(5)
     probe(plan, plan.t, "store emptied by the rejection")
     plan.until(end + SETTLE + 1)
-    for mark in (7, 8, 16, 32, 64, 271, 272):
-        probe(plan, end + mark, f"empty-store rejection end, mark {mark}")
+    for mark in (8, 64, SETTLE):
+        probe(plan, end + mark, f"no mark {mark} after the rejection's period")
+
+    # The next step restarts on the empty store
+    plan.advance(30)
+    step_index = plan.step(LATENCY + 1, 3)
+    plan.until(step_index + SETTLE + 1)
+    for mark in (7, 8, 15, 16, 31, 32, 63, 64, 271, 272):
+        probe(plan, step_index + mark, f"step after a rejection, empty store, mark {mark}")
     plan.check_restarts()
 
     # A burst of rule 2 accepted: its own estimate stays, those after it go
-    t0 = end + 64 + PREFIX_LEAD
+    t0 = step_index + 64 + PREFIX_LEAD
     plan.until(t0 + 50)
     pick = plan.latch(t0, "accepted burst, rule 2")
-    assert pick == end + 64
+    assert pick == step_index + 64
     plan.advance(4)
     air_end = t0 + 1280 + 1024 - 1279
     plan.accept(air_end)
     plan.until(air_end + SETTLE + 2)
     probe(plan, air_end + SETTLE - 1, "rule 2 pick kept, later ones gone")
-    probe(plan, end + 40, "short estimates before the pick kept")
+    probe(plan, step_index + 40, "short estimates before the pick kept")
     plan.check_restarts()
 
-    # A detection dropped in LISTEN before every estimate empties the store
-    plan.until(snap_after(plan.t) + 50)
+    # A detection dropped in LISTEN before every estimate empties the store. A
+    # step inside its period writes nothing, and the period's end blocks the
+    # writes again
+    plan.until(plan.snap_after() + 50)
     first = plan.sel.kept[0][0]
     end = plan.t + 700
     plan.reject(end, listen_t0=first - 1 + BURST_LEAD)
     plan.advance(3)
     probe(plan, plan.t, "store emptied by the LISTEN drop")
-    plan.until(end + 200)
+    plan.step(LATENCY + 1, -2)
+    plan.until(end + SETTLE + SNAP)
+    probe(plan, plan.t, "step inside the period, nothing written after its end")
+    step_index = plan.step(LATENCY + 1, 2)
+    plan.until(step_index + 100)
 
-    # A rejected search of rule 2: estimates after its pick go, and the period
-    # runs to its end
-    t0 = end + 32 + PREFIX_LEAD + 10
+    # A rejected search of rule 2 that picks a 32-sample estimate: estimates
+    # after the pick go, and nothing is written from then on
+    t0 = step_index + 32 + PREFIX_LEAD + 10
     plan.until(t0 + 30)
     pick = plan.latch(t0, "rejected search, rule 2")
-    assert pick == end + 32
+    assert pick == step_index + 32
     plan.advance(3)
     reject_end = t0 + 1 + 1280 * 3
     plan.reject(reject_end)
@@ -305,62 +327,82 @@ def discards(plan):
     plan.until(reject_end - 1)
     probe(plan, reject_end - 1, "last sample of the rejection's period")
     plan.until(reject_end + SETTLE + 70)
-    probe(plan, reject_end + 8, "no short mark after a kept-store rejection")
-    probe(plan, reject_end + SETTLE - 1, "rejection settling mark, 1 before", BURST_LEAD)
-    probe(plan, reject_end + SETTLE, "rejection settling mark", BURST_LEAD)
+    probe(plan, reject_end + 8, "no short mark after a rejection's period")
+    probe(plan, reject_end + SETTLE, "no settling mark after a rejection's period", BURST_LEAD)
+    plan.check_restarts()
+
+
+def late_accept(plan):
+    # A burst accepted after its air time has ended restarts at once, with its
+    # marks from that sample, and ends the block of the rejection before
+    plan.advance(40)
+    pick = plan.latch(plan.t + 5, "burst accepted after its air time")
+    assert pick is not None
+    plan.advance(2)
+    plan.accept(plan.t - 12)
+    now = plan.t
+    plan.until(now + SETTLE + 5)
+    probe(plan, now + SETTLE - 13, "late air end, mark counted from the end", BURST_LEAD)
+    probe(plan, now + SETTLE - 1, "late air end, settling mark, 1 before", BURST_LEAD)
+    probe(plan, now + SETTLE, "late air end, settling mark", BURST_LEAD)
     plan.check_restarts()
 
 
 def overlaps(plan):
-    # A later end extends the period
-    plan.until(snap_after(plan.t) + 2 * SNAP + 30)
+    # A later end extends the period: a step after the first end writes nothing
+    plan.until(plan.snap_after() + 2 * SNAP + 30)
     start = plan.t
     t0 = start - 100
     plan.reject(start + 1500, listen_t0=t0)
     plan.until(start + 1000)
     plan.reject(start + 3000, listen_t0=t0 + 900)
-    plan.until(start + 1500 + SETTLE + 10)
-    probe(plan, plan.t, "first end passed, the later end holds")
-    plan.until(start + 3000 + SETTLE + 10)
-    probe(plan, start + 3000 + SETTLE, "later end's settling mark", BURST_LEAD)
+    plan.until(start + 1510)
+    step_index = plan.step(LATENCY + 1, 4)
+    plan.until(step_index + SETTLE + 10)
+    probe(plan, plan.t, "step after the first end, the later end holds", BURST_LEAD)
+    plan.until(start + 3000 + 10)
+    step_index = plan.step(LATENCY + 1, -4)
+    plan.until(step_index + SETTLE + 10)
+    probe(plan, step_index + SETTLE - 1, "step after the later end, settling mark, 1 before",
+          BURST_LEAD)
+    probe(plan, step_index + SETTLE, "step after the later end, settling mark", BURST_LEAD)
     plan.check_restarts()
 
     # An earlier end does not shorten it
-    plan.until(snap_after(plan.t) + 2 * SNAP + 30)
+    plan.until(plan.snap_after() + 2 * SNAP + 30)
     start = plan.t
     t0 = start - 50
     plan.reject(start + 3000, listen_t0=t0)
     plan.until(start + 500)
     plan.reject(start + 1200, listen_t0=t0 + 400)
-    plan.until(start + 1200 + SETTLE + 10)
-    probe(plan, plan.t, "earlier end passed, the first end holds")
-    plan.until(start + 3000 + SETTLE + 10)
-    probe(plan, start + 3000 + SETTLE, "first end's settling mark", BURST_LEAD)
+    plan.until(start + 1210)
+    step_index = plan.step(LATENCY + 1, 5)
+    plan.until(step_index + SETTLE + 10)
+    probe(plan, plan.t, "step after the earlier end, the first end holds", BURST_LEAD)
+    plan.until(start + 3000 + 10)
+    step_index = plan.step(LATENCY + 1, -5)
+    plan.until(step_index + SETTLE + 10)
+    probe(plan, step_index + SETTLE, "step after the first end, settling mark", BURST_LEAD)
     plan.check_restarts()
 
-    # A search rejected after its period's end restarts at the current sample
-    plan.until(snap_after(plan.t) + SNAP + 30)
+    # A search rejected after its period's end blocks the writes at once
+    plan.until(plan.snap_after() + SNAP + 30)
     old = plan.sel.kept[-1][0]
     t0 = old + BURST_LEAD + 2
     plan.latch(t0, "late rejection")
     plan.advance(2)
     now = plan.t
     plan.reject(now - 10)
-    plan.until(now + SETTLE + 5)
-    probe(plan, now + SETTLE - 1, "late rejection's settling mark, 1 before", BURST_LEAD)
-    probe(plan, now + SETTLE, "late rejection's settling mark", BURST_LEAD)
+    plan.until(plan.snap_after() + 10)
+    probe(plan, plan.t, "no snap after a late rejection", BURST_LEAD)
     plan.check_restarts()
 
 
-def snap_after(time):
-    return (time // SNAP + 1) * SNAP
-
-
 def wrap(plan):
-    # The count crosses 2^32 after a fresh reset on a multiple of 704
-    last_snap = (1 << 32) - 576
-    start = last_snap - 4 * SNAP
-    plan.reset(start)
+    # After a reset the count jumps to near 2^32 before the first PREROLL and
+    # then crosses the wrap
+    plan.reset()
+    plan.jump((1 << 32) - 5 * SNAP)
     plan.advance(10)
     plan.preroll(1)
     plan.until((1 << 32) - 100 - LATENCY - 1)
@@ -368,7 +410,8 @@ def wrap(plan):
     step_index = plan.step(LATENCY + 1, 5)
     plan.until((1 << 32) + 800)
     settle = step_index + SETTLE
-    probe(plan, last_snap - 704, "snap before the wrap", BURST_LEAD)
+    snaps = [e[0] for e in plan.sel.kept if e[0] < step_index]
+    probe(plan, snaps[-2], "snap before the wrap", BURST_LEAD)
     probe(plan, settle - 1, "across the wrap, before the settling mark", BURST_LEAD)
     probe(plan, settle, "across the wrap, settling mark", BURST_LEAD)
     probe(plan, settle - 1, "across the wrap, rule 2 limit", PREFIX_LEAD)
@@ -398,7 +441,9 @@ def aging(plan):
         plan.advance(1)
         plan.accept(t0 - 1279 + 1280 * 2 + 1024)
         plan.advance(1)
-    plan.clear()
+
+    # The windows are cut short by the jumps, so only the restarts are checked
+    plan.check_restarts(windows=False)
 
 
 def main():
@@ -408,6 +453,7 @@ def main():
     short_marks(plan)
     empty_then_step(plan)
     discards(plan)
+    late_accept(plan)
     overlaps(plan)
     wrap(plan)
     aging(plan)

@@ -21,7 +21,6 @@ module tb_dcunit;
   logic signed [GainDbWidth-1:0] step_db;
   logic                          dc_restart;
   logic                          after_burst;
-  logic                          after_reject;
   logic                          preroll;
   logic                          latch;
   logic                          searching;
@@ -45,7 +44,6 @@ module tb_dcunit;
       .step_db_i     (step_db),
       .dc_restart_o  (dc_restart),
       .after_burst_o (after_burst),
-      .after_reject_o(after_reject),
       .preroll_i     (preroll),
       .latch_i       (latch),
       .searching_i   (searching),
@@ -111,16 +109,18 @@ module tb_dcunit;
   // ---------------------------------------------------------------------------
   // Restart and window monitor
   // ---------------------------------------------------------------------------
-  logic [TimeWidth-1:0] restart_at   [MaxRecord];
+  // The monitor samples on the rising edge, where the driver's inputs are
+  // stable and the store's outputs still hold the values of the cycle before.
+  logic [TimeWidth-1:0] restart_at    [MaxRecord];
   int                   restarts;
-  logic [TimeWidth-1:0] run_first    [        2] [MaxRecord];
-  int                   run_samples  [        2] [MaxRecord];
-  int                   runs         [        2];
-  logic                 window_was   [        2];
+  logic [TimeWidth-1:0] run_first     [MaxRecord];
+  int                   run_samples   [MaxRecord];
+  int                   runs;
+  logic                 window_was;
 
   // A window counts the samples at whose last cycle it is high
   logic [TimeWidth-1:0] count_before;
-  logic                 window_before[        2];
+  logic                 window_before;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -129,39 +129,38 @@ module tb_dcunit;
         restarts++;
       end
       if (sample_count != count_before) begin
-        for (int kind = 0; kind < 2; kind++) begin
-          if (window_before[kind] && !window_was[kind] && runs[kind] < MaxRecord) begin
-            run_first[kind][runs[kind]]   = count_before;
-            run_samples[kind][runs[kind]] = 0;
-            runs[kind]++;
-          end
-          if (window_before[kind] && runs[kind] > 0 && runs[kind] <= MaxRecord) begin
-            run_samples[kind][runs[kind]-1]++;
-          end
-          window_was[kind] = window_before[kind];
+        if (window_before && !window_was && runs < MaxRecord) begin
+          run_first[runs]   = count_before;
+          run_samples[runs] = 0;
+          runs++;
         end
+        if (window_before && runs > 0 && runs <= MaxRecord) run_samples[runs-1]++;
+        window_was = window_before;
       end
     end
     count_before  = sample_count;
-    window_before = '{after_burst, after_reject};
+    window_before = after_burst;
   end
 
   // ---------------------------------------------------------------------------
   // Port driver
   // ---------------------------------------------------------------------------
-  // Inputs change on the falling edge; the pick is read before the next rising
-  // edge, in the latch cycle.
+  // Every input is written by this one process, with blocking assignments on
+  // the falling edge, and each strobe is cleared on the next falling edge.
+  // Clearing by a nonblocking assignment that a set in the same time step
+  // follows lost the set in Verilator after a delayed check, so no input is
+  // written twice in one time step by a nonblocking assignment.
   task automatic next_cycle();
     @(negedge clk);
-    step_new <= 1'b0;
-    latch    <= 1'b0;
-    accept   <= 1'b0;
-    reject   <= 1'b0;
+    step_new = 1'b0;
+    latch    = 1'b0;
+    accept   = 1'b0;
+    reject   = 1'b0;
   endtask
 
   task automatic set_count(logic [TimeWidth-1:0] count);
-    sample_count <= count;
-    dc           <= estimate_of(count);
+    sample_count = count;
+    dc           = estimate_of(count);
   endtask
 
   initial begin
@@ -181,31 +180,32 @@ module tb_dcunit;
     bit                    ended;
     bit                    trace;
 
-    cycle        = 0;
-    passed       = 0;
-    failed       = 0;
-    picks        = 0;
-    restarts     = 0;
-    runs         = '{0, 0};
-    window_was   = '{1'b0, 1'b0};
-    count_before = '0;
-    ended        = 1'b0;
-    rst_n        = 1'b0;
-    sample_count = '0;
-    dc           = '0;
-    step_new     = 1'b0;
-    step_index   = '0;
-    step_db      = '0;
-    preroll      = 1'b0;
-    latch        = 1'b0;
-    searching    = 1'b0;
-    limit_peak   = '0;
-    accept       = 1'b0;
-    air_end      = '0;
-    freeze_until = '0;
-    reject       = 1'b0;
-    reject_end   = '0;
-    trace        = $test$plusargs("trace");
+    cycle         = 0;
+    passed        = 0;
+    failed        = 0;
+    picks         = 0;
+    restarts      = 0;
+    runs          = 0;
+    window_was    = 1'b0;
+    window_before = 1'b0;
+    count_before  = '0;
+    ended         = 1'b0;
+    rst_n         = 1'b0;
+    sample_count  = '0;
+    dc            = '0;
+    step_new      = 1'b0;
+    step_index    = '0;
+    step_db       = '0;
+    preroll       = 1'b0;
+    latch         = 1'b0;
+    searching     = 1'b0;
+    limit_peak    = '0;
+    accept        = 1'b0;
+    air_end       = '0;
+    freeze_until  = '0;
+    reject        = 1'b0;
+    reject_end    = '0;
+    trace         = $test$plusargs("trace");
     if (!$value$plusargs("outdir=%s", outdir)) outdir = "build/unit/dcunit";
 
     fd = $fopen({outdir, "/ops.txt"}, "r");
@@ -223,14 +223,14 @@ module tb_dcunit;
       if (trace) $display("cycle %0d, count %08h: %s", cycle, sample_count, op);
       case (op)
         // Reset with the count at a given value
+        // Reset with the count at 0, as the block's own count is reset with it
         "T": begin
-          code  = $fscanf(fd, "%h", value);
           rst_n = 1'b0;
-          set_count(value);
-          preroll   <= 1'b0;
-          searching <= 1'b0;
+          set_count('0);
+          preroll   = 1'b0;
+          searching = 1'b0;
           repeat (4) next_cycle();
-          rst_n <= 1'b1;
+          rst_n = 1'b1;
           next_cycle();
         end
 
@@ -252,15 +252,15 @@ module tb_dcunit;
 
         "P": begin
           code = $fscanf(fd, "%h", value);
-          preroll <= value[0];
+          preroll = value[0];
           next_cycle();
         end
 
         "S": begin
           code = $fscanf(fd, "%h %h", value, amount);
-          step_new   <= 1'b1;
-          step_index <= value;
-          step_db    <= amount[GainDbWidth-1:0];
+          step_new   = 1'b1;
+          step_index = value;
+          step_db    = amount[GainDbWidth-1:0];
           next_cycle();
         end
 
@@ -270,9 +270,9 @@ module tb_dcunit;
                          searching_after);
           void'($fgets(line, fd));
           if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
-          searching  <= 1'b0;
-          latch      <= 1'b1;
-          limit_peak <= value;
+          searching  = 1'b0;
+          latch      = 1'b1;
+          limit_peak = value;
           #4;
           picks++;
           if (expect_valid[0]) begin
@@ -303,38 +303,38 @@ module tb_dcunit;
                   ));
           end
           next_cycle();
-          searching <= searching_after[0];
+          searching = searching_after[0];
         end
 
         // End of a probe search without accept or reject
         "X": begin
-          searching <= 1'b0;
+          searching = 1'b0;
           next_cycle();
         end
 
         "C": begin
           code = $fscanf(fd, "%h %h", value, extra);
-          accept  <= 1'b1;
-          air_end <= value;
+          accept = 1'b1;
+          air_end = value;
           next_cycle();
-          searching    <= 1'b0;
-          freeze_until <= extra;
-          next_cycle();
+          searching    = 1'b0;
+          freeze_until = extra;
+          repeat (CyclesPerSample - 1) next_cycle();
         end
 
         "R": begin
-          code = $fscanf(fd, "%h %h %h", value, searching_after, extra);
-          reject     <= 1'b1;
-          reject_end <= value;
-          if (!searching_after[0]) limit_peak <= extra;
+          code       = $fscanf(fd, "%h %h %h", value, searching_after, extra);
+          reject     = 1'b1;
+          reject_end = value;
+          if (!searching_after[0]) limit_peak = extra;
           next_cycle();
-          searching <= 1'b0;
+          searching = 1'b0;
           repeat (CyclesPerSample - 1) next_cycle();
         end
 
         "Z": begin
           restarts = 0;
-          runs     = '{0, 0};
+          runs     = 0;
         end
 
         // dc_restart_o pulses since the last clear
@@ -352,29 +352,21 @@ module tb_dcunit;
           end
         end
 
-        // Tracking windows after a burst (b) or a rejection (r), 256 samples each
+        // Tracking windows after a burst, 256 samples each
         "W": begin
-          string kind_name;
-          int    kind;
-          int    expected;
-          code = $fscanf(fd, "%s %h", kind_name, amount);
-          kind = (kind_name == "r") ? 1 : 0;
+          int expected;
+          code = $fscanf(fd, "%h", amount);
           expected = int'(amount);
-          check(runs[kind] == expected, $sformatf(
-                "%s: %0d windows, expected %0d",
-                kind ? "after_reject_o" : "after_burst_o",
-                runs[kind],
-                expected
-                ));
+          check(runs == expected, $sformatf(
+                "after_burst_o: %0d windows, expected %0d", runs, expected));
           for (int k = 0; k < expected; k++) begin
             code = $fscanf(fd, "%h", first);
-            if (k < runs[kind] && k < MaxRecord) begin
-              check(run_first[kind][k] == first && run_samples[kind][k] == TrackSamples, $sformatf(
-                    "%s window %0d from %08h for %0d samples, expected %08h for %0d",
-                    kind ? "after_reject_o" : "after_burst_o",
+            if (k < runs && k < MaxRecord) begin
+              check(run_first[k] == first && run_samples[k] == TrackSamples, $sformatf(
+                    "after_burst_o window %0d from %08h for %0d samples, expected %08h for %0d",
                     k,
-                    run_first[kind][k],
-                    run_samples[kind][k],
+                    run_first[k],
+                    run_samples[k],
                     first,
                     TrackSamples
                     ));
@@ -397,7 +389,7 @@ module tb_dcunit;
     $fclose(fd);
 
     check(ended, "operation file ended early");
-    check(picks >= 80, $sformatf("%0d picks checked", picks));
+    check(picks >= 90, $sformatf("%0d picks checked", picks));
     $display("%0d picks, %0d cycles", picks, cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("tb_dcunit failed");
