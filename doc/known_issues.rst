@@ -296,21 +296,18 @@ same figures in both targets.
        ``fails: testbench STRESS: job 2 (burst) should end without LLRs, seen
        decode``
    * - ``test:unit-dcunit``
-     - The DC store takes its 704-sample estimates one sample early once
-       the sample count is large: with the count at 704,000 after reset and
-       a PREROLL at 704,010, the snap falls at 704,703 instead of 704,704,
-       and near 2^32 at 0xFFFF_FAFF and 0xFFFF_FDBF instead of the multiples
-       of 704 that the interface specification (section 7.6.1) gives. From
-       a count of 0 after reset the snaps fall on the multiples. The four
-       picks of the wrap part name the estimate one sample early.
-       Separately, the store's own assertions ``a_keep_limit`` (after a
-       pick of rule 2 that follows a rejected search of rule 2) and
-       ``a_pick_valid``, ``a_pick_limit`` and ``a_discard`` (on every burst
-       whose estimate is 2^30 samples old or more) fail while the picks and
-       discards match the model, so the run does not end clean.
+     - A burst accepted after its air time has ended restarts the
+       estimators at once, 12 samples after that end in the test, and
+       ``after_burst_o`` then stays high for 244 samples. It ends at
+       ``freeze_until_i``, 256 samples after the end of the air time, where
+       the reference model and the architecture specification (section
+       9.17.3) give 256 samples from the restart. The interface
+       specification (section 7.6) gives the 256 samples from the burst
+       leaving the air, and the freeze of the AGC ends there too, so the
+       specifications leave the window of a late end open. Every pick and
+       restart of the test matches the model.
 
-       ``fails: testbench T0 0000003f``, ``fails: testbench T0 000005ea``,
-       ``fails: testbench T0 000005aa``, ``fails: testbench T0 00000b91``
+       ``fails: testbench after_burst_o window 0 from 000058fd for 244``
 
 
 2 Unmet targets and open work
