@@ -4747,9 +4747,11 @@ search request, in cycles after the latch, is given below for a log of
 
 When a search passes, the sequencer records the end of the burst's air
 time, ``timing_index + 1280 NSYM + 1024``. When the sample count reaches it,
-the DC history's ``dc_restart_o`` pulses for one cycle and ``dc_track_o`` stays high for the
-next 256 samples, so the front end restarts its estimators and runs them on
-samples after the burst, as after a gain step. The sequencer holds
+the DC history's ``dc_restart_o`` pulses for one cycle and ``dc_track_o``
+stays high up to 256 samples after that end, so the front end restarts its
+estimators and runs them on samples after the burst, as after a gain step.
+An end that has already passed when the search ends takes effect at once,
+with a shorter window. The sequencer holds
 ``agc_freeze_o`` until the end of that window (``timing_index + 1280 (NSYM
 + 1)``), so no gain step can fall into it.
 

@@ -2211,7 +2211,9 @@ detection that is replaced by a stronger one, discard nothing.
 
 The end of an air time, accepted or not, is compared with the sample count
 modulo 2^32, so an end that has already passed when the search ends, as
-for a kept burst searched late, takes effect at once. A restart ends the
+for a kept burst searched late, takes effect at once. The estimators then
+run from that sample to 256 samples after the end, where the AGC freeze of
+the burst ends. A restart ends the
 marks of an earlier restart that have not yet been reached, and no
 estimate is taken in the cycle of a restart, a pass or a rejection.
 

@@ -295,19 +295,6 @@ same figures in both targets.
 
        ``fails: testbench STRESS: job 2 (burst) should end without LLRs, seen
        decode``
-   * - ``test:unit-dcunit``
-     - A burst accepted after its air time has ended restarts the
-       estimators at once, 12 samples after that end in the test, and
-       ``after_burst_o`` then stays high for 244 samples. It ends at
-       ``freeze_until_i``, 256 samples after the end of the air time, where
-       the reference model and the architecture specification (section
-       9.17.3) give 256 samples from the restart. The interface
-       specification (section 7.6) gives the 256 samples from the burst
-       leaving the air, and the freeze of the AGC ends there too, so the
-       specifications leave the window of a late end open. Every pick and
-       restart of the test matches the model.
-
-       ``fails: testbench after_burst_o window 0 from 000058fd for 244``
 
 
 2 Unmet targets and open work

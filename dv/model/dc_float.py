@@ -98,9 +98,9 @@ class DcReplay:
                 if feed:
                     selector.preroll(p)
             if state.air_end is not None and p >= state.air_end:
-                state.air_end = None
                 state.count[:] = 0
-                state.track_until = p + ds.DC_WINDOW
+                state.track_until = state.air_end + ds.DC_WINDOW
+                state.air_end = None
                 if feed:
                     selector.air_end(p)
             if state.hold_end is not None and p >= state.hold_end:

@@ -283,10 +283,10 @@ def run(rec, case, bursts, exact=True, detect_delay=37, windows=None):
                 e.restart()
         if air_end is not None and n >= air_end:
             selector.air_end(n)
-            air_end = None
             for e in estimators:
                 e.restart()
-            track_until = n + DC_WINDOW
+            track_until = air_end + DC_WINDOW
+            air_end = None
         if hold_end is not None and n >= hold_end:
             selector.hold_over()
             hold_end = None

@@ -52,9 +52,11 @@ class Plan:
         self.clear()
 
     def _air_restart(self):
+        # The window ends 256 samples after the air time, also when the end is
+        # seen late
         self.sel.air_end(self.t)
         self.restarts.append(self.t)
-        self.windows.append(self.t)
+        self.windows.append((self.t, self.air_end + TRACK - self.t))
         self.air_end = None
 
     def _tick(self):
@@ -122,10 +124,9 @@ class Plan:
         t0, pick = self.latched
         self.sel.discard(t0, pick, accepted=True)
         self.emit("C", air_end & MASK, (air_end + TRACK) & MASK)
+        self.air_end = air_end
         if air_end <= self.t:
             self._air_restart()
-        else:
-            self.air_end = air_end
 
     def reject(self, end, listen_t0=None):
         """A detection ends without a burst; listen_t0 is that of one dropped in
@@ -154,7 +155,8 @@ class Plan:
     def check_restarts(self, windows=True):
         self.emit("D", len(self.restarts), *[r & MASK for r in self.restarts])
         if windows:
-            self.emit("W", len(self.windows), *[v & MASK for v in self.windows])
+            self.emit("W", len(self.windows),
+                      *[v for start, size in self.windows for v in (start & MASK, size)])
         self.clear()
 
 

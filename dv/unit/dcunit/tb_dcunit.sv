@@ -7,7 +7,6 @@ module tb_dcunit;
 
   localparam int WatchdogCycles = 3_000_000;
   localparam int MaxRecord = 64;
-  localparam int TrackSamples = 256;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -352,23 +351,24 @@ module tb_dcunit;
           end
         end
 
-        // Tracking windows after a burst, 256 samples each
+        // Tracking windows after a burst, up to 256 samples after its air time
         "W": begin
           int expected;
+          logic [31:0] size;
           code = $fscanf(fd, "%h", amount);
           expected = int'(amount);
           check(runs == expected, $sformatf(
                 "after_burst_o: %0d windows, expected %0d", runs, expected));
           for (int k = 0; k < expected; k++) begin
-            code = $fscanf(fd, "%h", first);
+            code = $fscanf(fd, "%h %h", first, size);
             if (k < runs && k < MaxRecord) begin
-              check(run_first[k] == first && run_samples[k] == TrackSamples, $sformatf(
+              check(run_first[k] == first && run_samples[k] == int'(size), $sformatf(
                     "after_burst_o window %0d from %08h for %0d samples, expected %08h for %0d",
                     k,
                     run_first[k],
                     run_samples[k],
                     first,
-                    TrackSamples
+                    size
                     ));
             end
           end
