@@ -4657,8 +4657,9 @@ slot's, saturated to -32..31. Between two kept estimates the logged steps
 add up to the change of the 7-bit gain word, except for restores saturated
 in the log, so ten bits hold the sum.
 
-A restart is the first PREROLL after reset, a gain step or the end of an
-accepted burst's air time. It arms a mark 272 samples after its start and
+A restart is the first PREROLL after reset, a gain step, the end of an
+accepted burst's air time or the end of a rejection's period (below). It
+arms a mark 272 samples after its start and
 ends the marks of the restart before it. When the ring holds no slot at
 the restart itself, it also arms short marks 8, 16, 32 and 64 samples
 after its start, which a 7-bit lead register steps through. A step
@@ -4670,7 +4671,7 @@ of the latest restart has passed. The 272-sample mark also disarms the
 short marks, so that a sample count compared modulo 2^32 cannot leave them
 armed behind it. Nothing is written in a restart cycle, in the cycle of
 ``accept_i``, while an accepted burst is on the air, from ``reject_i`` to
-the next restart after the end of its period, or when the newest slot
+the end of its period, or when the newest slot
 already holds the current
 sample count, which the settling mark and a snap can both reach one cycle
 apart. From a restart with an empty ring at most four short marks, one
@@ -4762,11 +4763,15 @@ detection that was not searched. The store registers the end with the
 strobe and in the next cycle sets the period of no writes, whose end is the
 later of the new end and that of a period still running. When the sample
 count reaches the end, or at once when a late response finds the end
-already passed, the period is over but the estimators are not restarted,
-because that sample can lie inside a later burst, whose listen detection
-would see its DC estimate change. A flag then blocks the writes until the
-next restart, a gain step or the end of an accepted burst's air time. A
-restart during a period leaves the flag to be set at its end.
+already passed, ``dc_restart_o`` pulses and ``after_reject_o`` stays high
+for the next 256 samples, so the estimators restart and track as after an
+accepted burst, with the marks counted from that sample. The sequencer adds
+``after_reject_o`` to ``dc_track_o`` and to the lane clock enable, and
+``dc_restart_o`` to the enable as well, because the restart can fall
+outside every job. It leaves ``lane_en_o`` low in this window, so the
+lanes run their DC estimators but measure no power block, which could
+outlast the window and clock the idle lanes in LISTEN. The AGC is not
+frozen for this window.
 
 Assertions check the order of the slots and that no two hold one sample
 count, that nothing is written while a burst is on the air or a
@@ -4890,7 +4895,7 @@ Every false alarm, whether a failed search or a detection dropped at once,
 ends a detection without acceptance. The sequencer then pulses the
 rejection of the DC history, which discards the estimates that can hold
 the detection's samples and takes none until its implied air time has
-passed and the estimators have restarted (section 9.17.3). A kept
+passed (section 9.17.3). A kept
 detection dropped at the timeout sends a rejection as well, with its own
 ``T0``. A search aborted by a stronger peak and a kept detection replaced
 by a stronger one send none.

@@ -2085,10 +2085,10 @@ burst with T0 up to about 700 samples into the window can be missed (about
 ----------------
 
 All four DC estimators run during PREROLL, for 256 samples after every
-gain step has reached the antenna and for 256 samples after every accepted
-burst has left the air (section 7.6.2). Each is a growing average: after a
-restart (the first PREROLL after reset, every gain step and the end of every
-accepted burst's air time) sample ``n`` enters with weight ``2^-floor(log2
+gain step has reached the antenna and for 256 samples after the air time of
+every detected burst has ended (section 7.6.2). Each is a growing average:
+after a restart (the first PREROLL after reset, every gain step and the end
+of every such air time) sample ``n`` enters with weight ``2^-floor(log2
 n)``, down to 2^-10, so the estimate is close to the mean of the samples
 seen since the restart and then becomes a 1,024-sample leaky average. A
 sample with a component at -2048 or +2047 does not enter the estimate and
@@ -2114,8 +2114,8 @@ A gain step counts as a restart for these from the change of the gain word,
 ``LATENCY + 1`` samples before its ``STEP_INDEX``, because the estimators
 restart on every sample until the new gain reaches the antenna. Its marks
 count from ``STEP_INDEX``. The marks of the first PREROLL count from its
-first sample, and those of the end of an accepted burst's air time from the
-sample at which the end takes effect.
+first sample, and those of the end of an air time from the sample at which
+the end takes effect.
 
 The block keeps the eight newest estimates, each with the sample count at
 which it was taken and the sum of the gain steps logged since then (those
@@ -2200,20 +2200,18 @@ as above, or that of the detection itself when it was not searched. No
 estimate is then taken until sample ``T0r + 1 + 1280 NSYM``, where ``T0r``
 is the T0 of the detection last searched, or of the detection that was
 not searched, and ``NSYM`` that of the job. When two such air times
-overlap, the later end holds. At its end the estimators are not restarted,
-because that sample can lie inside a later burst, whose own listen
-detection would then subtract a changing DC. No estimate is taken from then
-until the estimators next restart, at a gain step or at the end of an
-accepted burst's air time, which also restarts the marks. Outside PREROLL
-and these windows the estimators do not run in LISTEN, so the estimate held
-then can still carry the rejected burst's samples. A detection whose search is aborted by a stronger peak, and a kept
+overlap, the later end holds. At its end the estimators restart and run
+for 256 samples, as after an accepted burst, but the AGC is not frozen for
+them. When that end falls inside a later burst, the restart changes the
+listen antenna's DC estimate under that burst's own detection. A detection whose search is aborted by a stronger peak, and a kept
 detection that is replaced by a stronger one, discard nothing.
 
 The end of an air time, accepted or not, is compared with the sample count
 modulo 2^32, so an end that has already passed when the search ends, as
-for a kept burst searched late, takes effect at once. The estimators then
-run from that sample to 256 samples after the end, where the AGC freeze of
-the burst ends. A restart ends the
+for a kept burst searched late, takes effect at once. After an accepted
+burst the estimators then run from that sample to 256 samples after the
+end, where the AGC freeze of the burst ends, and after a rejection for 256
+samples from that sample. A restart ends the
 marks of an earlier restart that have not yet been reached, and no
 estimate is taken in the cycle of a restart, a pass or a rejection.
 

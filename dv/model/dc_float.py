@@ -105,8 +105,10 @@ class DcReplay:
                     selector.air_end(p)
             if state.hold_end is not None and p >= state.hold_end:
                 state.hold_end = None
+                state.count[:] = 0
+                state.track_until = p + ds.DC_WINDOW
                 if feed:
-                    selector.hold_over()
+                    selector.hold_over(p)
 
             if live is not None:
                 live[p] = state.value[self.listen_ant]

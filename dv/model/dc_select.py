@@ -114,7 +114,6 @@ class Selector:
         self.short = False
         self.frozen = False
         self.holding = False
-        self.blocked = False
         self.chosen_time = None
         self.chosen_kept = False
 
@@ -126,13 +125,6 @@ class Selector:
         if not self.started:
             self.started = True
             self.restart(time, "preroll")
-            self.unblock()
-
-    def unblock(self):
-        """A restart ends the block after a rejection's period, unless another
-        period is still running."""
-        if not self.holding:
-            self.blocked = False
 
     def step(self, step_index, step_db):
         """A logged step, called on the sample of its gain-word change. No estimate is
@@ -140,24 +132,21 @@ class Selector:
         self.steps.append((int(step_index), int(step_db)))
         self.restart(step_index, "step")
         self.restart_time = None
-        self.unblock()
 
     def air_end(self, time):
         """End of an accepted burst's air time, seen at sample time: the restart
         there."""
         self.restart(time, "air")
-        self.unblock()
 
-    def hold_over(self):
-        """End of a rejection's period: no restart, and no take until the
-        estimators next restart."""
+    def hold_over(self, time):
+        """End of a rejection's period, seen at sample time: the restart there."""
         self.holding = False
-        self.blocked = True
+        self.restart(time, "hold")
 
     def discard(self, t0, pick=None, accepted=True):
         """A detection ended: the estimates taken after the later of T0 - 1343 and
         its own pick go. None is taken until air_end when it was accepted, and until
-        hold_over and the next restart when it was not."""
+        hold_over when it was not."""
         last = t0 - BURST_LEAD if pick is None else max(t0 - BURST_LEAD, int(pick))
         self.kept = [e for e in self.kept if e[0] <= last]
         if accepted:
@@ -185,7 +174,7 @@ class Selector:
             self.short = not self.kept
             if kind == "air":
                 self.frozen = False
-        if self.restart_time is None or self.frozen or self.holding or self.blocked:
+        if self.restart_time is None or self.frozen or self.holding:
             return
         age = now - self.restart_time
         if self.short and age in SHORT_MARKS:
@@ -288,8 +277,11 @@ def run(rec, case, bursts, exact=True, detect_delay=37, windows=None):
             track_until = air_end + DC_WINDOW
             air_end = None
         if hold_end is not None and n >= hold_end:
-            selector.hold_over()
+            selector.hold_over(n)
             hold_end = None
+            for e in estimators:
+                e.restart()
+            track_until = n + DC_WINDOW
         tracking = in_preroll or (track_until is not None and n < track_until)
         if dc_count > DC_WINDOW:
             for e in estimators:

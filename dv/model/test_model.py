@@ -2083,36 +2083,29 @@ def test_dc_rules():
         rec[key][:, 5000:] = after[key][:, 5000:]
     chosen, seen = dc_spy(rec, case, [strong, later])
     kept = seen[1]["kept"]
-    after_s = [time for time in kept if time > strong["t0"] - ds.BURST_LEAD]
-    result("rejected search discards the estimates after its pick and takes none after "
-           "its air time until a restart",
+    inside = [time for time in kept if strong["t0"] - ds.BURST_LEAD < time <=
+              hold + ds.SETTLE_WINDOW - 1]
+    result("rejected search discards the estimates after its pick and takes none until "
+           "its air time ends",
            chosen[0]["rank"] == 1 and seen[0]["time"] == 2112 and not chosen[0]["passed"] and
-           not after_s and kept[-4:] == [1064, 1272, 1408, 2112] and
-           chosen[1]["rank"] == 1 and seen[1]["time"] == 2112,
-           f"pick {seen[0]['time']}, kept at B {kept}, after S's limit {after_s}")
+           not inside and hold + ds.SETTLE_WINDOW in kept and
+           kept[:kept.index(hold + ds.SETTLE_WINDOW)] == [1064, 1272, 1408, 2112],
+           f"pick {seen[0]['time']}, kept at B {kept}, inside the period {inside}")
     fronts = float_replay(rec, case, [strong, later])
-    result("float replay keeps the estimate from before the rejected burst",
-           fronts[1]["pick"] == 2112, f"float pick {fronts[1]['pick']}")
+    flat = [v for c in fronts[1]["dc"] for v in (16 * c.real, 16 * c.imag)]
+    result("estimators restart where the rejected burst's air time ends",
+           chosen[1]["rank"] == 1 and seen[1]["time"] == 7040 and
+           chosen[1]["dc"] == raw_at(rec, 7000) and
+           seen[1]["values"][hold + ds.SETTLE_WINDOW] == raw_at(rec, 7000) and
+           fronts[1]["pick"] == 7040 and max(abs(a - b) for a, b in
+                                             zip(flat, chosen[1]["dc"])) < 1.0,
+           f"B took {seen[1]['time']} by rule {chosen[1]['rank']}, {chosen[1]['dc'][:2]} "
+           f"against {raw_at(rec, 7000)[:2]}, float pick {fronts[1]['pick']}")
 
-    # A gain step after the air time restarts the estimators, one inside it does not
-    for label, step, pick in (("after the air time", 7000, 7272),
-                              ("inside the air time", 6000, 2112)):
-        stepped = dc_record(dc64, [(step, 64)], bursts)
-        chosen, seen = dc_spy(stepped, case, [strong, later])
-        result(f"rejected burst, gain step {label}: B takes {pick}",
-               seen[1]["time"] == pick and chosen[1]["rank"] == 1 and
-               (pick == 2112 or chosen[1]["dc"] == raw_at(stepped, 7100)),
-               f"B took {seen[1]['time']} by rule {chosen[1]['rank']}, kept {seen[1]['kept']}")
-
-    # Overlapping periods: the later end holds, whichever detection ends last, and
-    # only a restart after it lets estimates be taken again
-    steps = [(7000, 64), (8500, 70), (9500, 64)]
-    overlap = dc_record(dc64, steps, bursts)
-
+    # Overlapping periods: the later end holds, whichever detection ends last
     def first_after(bursts):
-        chosen, seen = dc_spy(overlap, case, bursts + [{"t0": 12000, "nsym": 1,
-                                                        "preroll": 1000,
-                                                        "window_start": 2344}])
+        chosen, seen = dc_spy(rec, case, bursts + [{"t0": 12000, "nsym": 1, "preroll": 1000,
+                                                    "window_start": 2344}])
         return [time for time in seen[-1]["kept"] if time > 4000][:1]
     long_one = dict(strong, nsym=3)
     short_one = dict(strong, t0=5000, nsym=1)
@@ -2120,11 +2113,11 @@ def test_dc_rules():
     ends = {"rejected, then a shorter rejection": first_after([long_one, short_one]),
             "rejected, then an accepted burst": first_after([long_one, accepted]),
             "two rejections": first_after([short_one, dict(long_one, t0=5200)])}
-    wanted = {"rejected, then a shorter rejection": [8500 + ds.SETTLE_WINDOW],
-              "rejected, then an accepted burst": [8500 + ds.SETTLE_WINDOW],
-              "two rejections": [9500 + ds.SETTLE_WINDOW]}
-    result("overlapping periods without takes end at the later end and the next restart",
-           ends == wanted, f"first estimates after them {ends}, expected {wanted}")
+    wanted = {"rejected, then a shorter rejection": [4000 + 1 + 3 * nm.SYM + 272],
+              "rejected, then an accepted burst": [4000 + 1 + 3 * nm.SYM + 272],
+              "two rejections": [5200 + 1 + 3 * nm.SYM + 272]}
+    result("overlapping periods without takes end at the later end", ends == wanted,
+           f"first estimates after them {ends}, expected {wanted}")
 
     # Float acquisition of a late job: PREROLL from T0 - 1300 receives the burst by
     # rule 2, from T0 - 1250 the search fails for lack of an estimate

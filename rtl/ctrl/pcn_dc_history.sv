@@ -19,6 +19,7 @@ module pcn_dc_history
     input  logic signed [GainDbWidth-1:0] step_db_i,
     output logic                          dc_restart_o,
     output logic                          after_burst_o,
+    output logic                          after_reject_o,
 
     // sequencer
     input logic                         preroll_i,
@@ -208,6 +209,7 @@ module pcn_dc_history
       .step_db_i     (step_db_i),
       .dc_restart_o  (dc_restart_o),
       .after_burst_o (after_burst_o),
+      .after_reject_o(after_reject_o),
       .preroll_i     (preroll_i),
       .latch_i       (latch_i),
       .searching_i   (searching_i),

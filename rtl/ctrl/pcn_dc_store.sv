@@ -18,6 +18,7 @@ module pcn_dc_store
     input  logic signed [GainDbWidth-1:0] step_db_i,
     output logic                          dc_restart_o,
     output logic                          after_burst_o,
+    output logic                          after_reject_o,
 
     // sequencer
     input logic                 preroll_i,
@@ -47,6 +48,7 @@ module pcn_dc_store
   localparam logic [EarlyWidth-1:0] EarlyFirst = EarlyWidth'(8);
   localparam logic [EarlyWidth-1:0] EarlyLast = EarlyWidth'(64);
   localparam logic [TimeWidth-1:0] BurstLead = TimeWidth'(SymSamples + 64 - 1);
+  localparam logic [TimeWidth-1:0] TrackRun = TimeWidth'(256);
   localparam logic [TimeWidth-1:0] PrefixLead = TimeWidth'(SymSamples - 1);
   // The steps since an estimate sum to the gain change but for saturated
   // restores, so ten bits hold any sum between two kept estimates
@@ -102,10 +104,11 @@ module pcn_dc_store
   logic                  hold_pending_q;
   logic [ TimeWidth-1:0] hold_end_q;
   logic                  hold_over;
-  logic                  tainted_q;
+  logic                  after_reject_q;
+  logic [ TimeWidth-1:0] reject_track_end_q;
 
   assign first_preroll = preroll_i && !started_q;
-  assign restart       = first_preroll || step_new_i || air_over;
+  assign restart       = first_preroll || step_new_i || air_over || hold_over;
   assign settle_due    = settle_armed_q && reached(sample_count_i, restart_time_q + SettleLead);
   assign early_mark    = restart_time_q + TimeWidth'(early_lead_q);
   assign early_due     = early_armed_q && reached(sample_count_i, early_mark);
@@ -127,7 +130,7 @@ module pcn_dc_store
         restart_time_q <= sample_count_i;
       end else if (step_new_i) begin
         restart_time_q <= step_index_i;
-      end else if (air_over) begin
+      end else if (air_over || hold_over) begin
         restart_time_q <= sample_count_i;
       end
 
@@ -153,7 +156,7 @@ module pcn_dc_store
   // has left the air and run for 256 samples, as after a gain step. The
   // window ends where the AGC freeze ends, 256 samples after the burst.
   assign air_over      = air_pending_q && reached(sample_count_i, air_end_q);
-  assign dc_restart_o  = air_over;
+  assign dc_restart_o  = air_over || hold_over;
   assign after_burst_o = after_burst_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -179,18 +182,20 @@ module pcn_dc_store
   // ---------------------------------------------------------------------------
   // The end of a rejection is registered first and compared with a running
   // period in the next cycle, where the later end holds. Both cycles block
-  // the takes. The estimators are not restarted at the end, because that
-  // sample can lie inside a later burst, so the takes stay blocked until
-  // they next restart after it.
-  assign hold_over = hold_pending_q && !reject_q && reached(sample_count_i, hold_end_q);
+  // the takes. A search can answer after the end of its detection's air
+  // time, so the restart and its window count from the sample at which the
+  // period is over, not from its end. The window has no AGC freeze.
+  assign hold_over      = hold_pending_q && !reject_q && reached(sample_count_i, hold_end_q);
+  assign after_reject_o = after_reject_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reject_q       <= 1'b0;
-      reject_end_q   <= '0;
-      hold_pending_q <= 1'b0;
-      hold_end_q     <= '0;
-      tainted_q      <= 1'b0;
+      reject_q           <= 1'b0;
+      reject_end_q       <= '0;
+      hold_pending_q     <= 1'b0;
+      hold_end_q         <= '0;
+      after_reject_q     <= 1'b0;
+      reject_track_end_q <= '0;
     end else begin
       reject_q <= reject_i;
       if (reject_i) begin
@@ -207,9 +212,10 @@ module pcn_dc_store
       end
 
       if (hold_over) begin
-        tainted_q <= 1'b1;
-      end else if (restart && !hold_pending_q) begin
-        tainted_q <= 1'b0;
+        after_reject_q     <= 1'b1;
+        reject_track_end_q <= sample_count_i + TrackRun;
+      end else if (after_reject_q && reached(sample_count_i, reject_track_end_q)) begin
+        after_reject_q <= 1'b0;
       end
     end
   end
@@ -236,7 +242,7 @@ module pcn_dc_store
   // can fall one cycle ahead of a snap of the same sample, and only one
   // estimate is kept per sample count.
   assign take_blocked = restart || accept_i || air_pending_q || reject_i || reject_q ||
-                        hold_pending_q || tainted_q || taken_now;
+                        hold_pending_q || taken_now;
   assign take = !take_blocked &&
                 (settle_due || early_due || (snap_due && started_q && !settle_armed_q));
 

@@ -218,6 +218,7 @@ module pcn_sequencer
   logic [TimeWidth-1:0] limit_peak;
   logic [TimeWidth-1:0] air_end;
   logic                 after_burst;
+  logic                 after_reject;
   logic [TimeWidth-1:0] reject_end;
   logic                 kept_dropped;
   logic                 rejected;
@@ -255,6 +256,7 @@ module pcn_sequencer
     .step_db_i        (step_db_i),
     .dc_restart_o     (dc_restart_o),
     .after_burst_o    (after_burst),
+    .after_reject_o   (after_reject),
     .preroll_i        (preroll_o),
     .dc_scaled_i      (shadow_q.dc_scaled),
     .iq_corr_i        (shadow_q.iq_corr),
@@ -533,8 +535,10 @@ module pcn_sequencer
                         (state_q == S_SEARCH) || (state_q == S_HANDOVER);
   assign preroll_o    = (state_q == S_WAIT) && !window_over &&
                         reached(sample_count_i, preroll_mark) && shadow_ok;
-  assign dc_track_o   = (state_q == S_PREROLL) || after_burst;
-  assign lane_en_o    = dc_track_o ? {NumAnt{1'b1}} : '0;
+  // The window after a rejection runs the DC estimators alone. A block
+  // measured in it could outlast it and clock the idle lanes in LISTEN.
+  assign dc_track_o   = (state_q == S_PREROLL) || after_burst || after_reject;
+  assign lane_en_o    = ((state_q == S_PREROLL) || after_burst) ? {NumAnt{1'b1}} : '0;
   assign agc_run_o    = (state_q == S_PREROLL) || (state_q == S_LISTEN);
   assign agc_freeze_o = ((state_q == S_LISTEN) && detect_pending_i) || (state_q == S_SEARCH) ||
                         (state_q == S_HANDOVER) || freeze_active_q;
@@ -707,9 +711,10 @@ module pcn_sequencer
     end
   end
 
-  // The PREROLL pulse is issued from the waiting state, so it opens the gates
-  assign clk_en_o.fe_lane = (acq_active || freeze_active_q || preroll_o || after_burst) ?
-                            {NumAnt{1'b1}} : '0;
+  // The PREROLL pulse is issued from the waiting state, so it opens the gates.
+  // The restart at the end of a rejection can fall outside every job.
+  assign clk_en_o.fe_lane = (acq_active || freeze_active_q || preroll_o || after_burst ||
+                             after_reject || dc_restart_o) ? {NumAnt{1'b1}} : '0;
   assign clk_en_o.capture = acq_active || rx_active;
   assign clk_en_o.listen  = acq_active || preroll_o;
   assign clk_en_o.fine    = (state_q == S_SEARCH) || fine_clock_q;
