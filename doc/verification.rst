@@ -5372,27 +5372,31 @@ The three tests are listed below.
      - ``gen.py`` drives the DC store's ports sample by sample, four cycles
        each, and takes every expected pick from the selector of the
        reference model, fed with the same events. Every estimate encodes the
-       sample count at which it was offered, so a pick names its slot. 94
+       sample count at which it was offered, so a pick names its slot. 123
        picks check the validity, the estimate and the saturated steps since:
        no estimate before the first PREROLL, the 8, 16, 32, 64 and 272-sample
-       marks of the first PREROLL and of steps into an empty store (counted
-       from ``STEP_INDEX``), none of the short marks after a restart with
-       estimates kept, rule 1 against a newer estimate of rule 2 and against
-       the 8, 16 and 32-sample estimates, each limit one sample either side,
-       discards on an accepted burst of rule 1 and of rule 2, a rejected
-       search with no pick and one that picked a 32-sample estimate, drops in
-       LISTEN, no take on the air, in a rejection's period or after it until
-       the next restart, a step inside a period, two overlapping periods in
-       both orders, a rejection whose end has passed, a burst accepted after
-       its air time (marks from the sample of the restart), a count jumped to
-       near 2^32 after reset with marks, picks and a rejection across the
-       wrap, and one estimate picked by bursts up to 2^32 + 2^31 samples
-       after it, with the count jumping while each burst is on the air.
-       Every reset leaves the count at 0, and the 704-sample estimates are
-       modelled on the store's count of sample changes since reset, which
-       a jump advances by one. Every ``dc_restart_o`` pulse and every
-       256-sample ``after_burst_o`` window is checked by sample count. The
-       test runs in the simulator and in Verilator
+       marks of the first PREROLL and of restarts into an empty store (counted
+       from ``STEP_INDEX`` for a step and from the end for a rejection's
+       period), none of the short marks after a restart with estimates kept,
+       rule 1 against a newer estimate of rule 2 and against the 8, 16 and
+       32-sample estimates, each limit one sample either side, discards on an
+       accepted burst of rule 1 and of rule 2, a rejected search with no pick
+       and one that picked a 32-sample estimate, drops in LISTEN, no take on
+       the air or in a rejection's period, none at its end even on a snap,
+       a step inside a period that leaves it running, a step right after a
+       period's end that ends the marks of that end, two overlapping periods
+       in both orders with the restart at the later end alone, rejections and
+       a burst accepted whose ends have passed (marks from the sample of the
+       restart), a count jumped to near 2^32 after reset with marks, picks and
+       a rejection across the wrap, and one estimate picked by bursts up to
+       2^32 + 2^31 samples after it, with the count jumping while each burst
+       is on the air. Every reset leaves the count at 0, and the 704-sample
+       estimates are modelled on the store's count of sample changes since
+       reset, which a jump advances by one. Every ``dc_restart_o`` pulse,
+       every ``after_burst_o`` window (to 256 samples after the air time) and
+       every ``after_reject_o`` window (256 samples from the restart) is
+       checked by sample count. The test runs in the simulator and in
+       Verilator
 
 8 Coverage
 ==========

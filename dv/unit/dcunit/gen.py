@@ -46,7 +46,7 @@ class Plan:
         self.changes = 0
         self.sel = ds.Selector(exact=True, scaled=False)
         self.air_end = None
-        self.hold_end = None
+        self.reject_end = None
         self.latched = None
         self.emit("T")
         self.clear()
@@ -56,17 +56,24 @@ class Plan:
         # seen late
         self.sel.air_end(self.t)
         self.restarts.append(self.t)
-        self.windows.append((self.t, self.air_end + TRACK - self.t))
+        self.burst_windows.append((self.t, self.air_end + TRACK - self.t))
         self.air_end = None
 
+    def _reject_restart(self):
+        self.sel.hold_over(self.t)
+        self.restarts.append(self.t)
+        self.reject_windows.append((self.t, TRACK))
+        self.reject_end = None
+
     def _tick(self):
+        # The model takes the estimates of a sample count before the ends seen
+        # at it, so nothing is taken at the end of a rejection's period
         self.changes += 1
+        self.sel.tick(self.t, [self.t], count=self.changes)
         if self.air_end is not None and self.t >= self.air_end:
             self._air_restart()
-        if self.hold_end is not None and self.t >= self.hold_end:
-            self.sel.hold_over()
-            self.hold_end = None
-        self.sel.tick(self.t, [self.t], count=self.changes)
+        if self.reject_end is not None and self.t >= self.reject_end:
+            self._reject_restart()
 
     def advance(self, samples):
         for _ in range(samples):
@@ -130,8 +137,8 @@ class Plan:
 
     def reject(self, end, listen_t0=None):
         """A detection ends without a burst; listen_t0 is that of one dropped in
-        LISTEN with an empty search mask. The end of its period restarts
-        nothing and blocks the writes until the next restart."""
+        LISTEN with an empty search mask. The later end of two periods holds,
+        and an end that has already passed restarts at the current sample."""
         if listen_t0 is None:
             t0, pick = self.latched
             self.sel.discard(t0, pick, accepted=False)
@@ -139,24 +146,25 @@ class Plan:
         else:
             self.sel.discard(listen_t0, None, accepted=False)
             self.emit("R", end & MASK, 0, listen_t0 & MASK)
-        if self.hold_end is not None:
-            self.hold_end = max(self.hold_end, end)
-        elif end <= self.t:
-            self.sel.hold_over()
+        if self.reject_end is not None:
+            self.reject_end = max(self.reject_end, end)
         else:
-            self.hold_end = end
+            self.reject_end = end
+            if end <= self.t:
+                self._reject_restart()
 
     # Checks of the restarts and windows since the last clear
     def clear(self):
         self.restarts = []
-        self.windows = []
+        self.burst_windows = []
+        self.reject_windows = []
         self.emit("Z")
 
     def check_restarts(self, windows=True):
         self.emit("D", len(self.restarts), *[r & MASK for r in self.restarts])
         if windows:
-            self.emit("W", len(self.windows),
-                      *[v for start, size in self.windows for v in (start & MASK, size)])
+            for op, runs in (("W", self.burst_windows), ("V", self.reject_windows)):
+                self.emit(op, len(runs), *[v for start, size in runs for v in (start & MASK, size)])
         self.clear()
 
 
@@ -168,6 +176,11 @@ def probe(plan, limit, note, lead=PREFIX_LEAD):
     pick = plan.latch(limit + lead, note)
     plan.probe_end()
     return pick
+
+
+def mark_lead(mark):
+    """Rule 1 for the settling mark, which rule 1 would otherwise take over."""
+    return BURST_LEAD if mark >= SETTLE - 1 else PREFIX_LEAD
 
 
 def short_marks(plan):
@@ -184,6 +197,8 @@ def short_marks(plan):
     for mark in (8, 16, 32, 63):
         probe(plan, 1000 + mark, f"PREROLL mark {mark}, rule 1 limit", BURST_LEAD)
     probe(plan, 1064, "64-sample mark at the rule 1 limit", BURST_LEAD)
+    for mark in (271, 272):
+        probe(plan, 1000 + mark, f"PREROLL mark {mark}, rule 1 limit", BURST_LEAD)
     plan.until(2000)
     plan.preroll(0)
 
@@ -224,22 +239,39 @@ def short_marks(plan):
     probe(plan, 2816, "steps since up to +35", BURST_LEAD)
 
 
-def empty_then_step(plan):
+def late_drop(plan):
     # A detection dropped in LISTEN whose T0 - 1343 lies before every kept
-    # estimate empties the store. Its period is already over, so the writes
-    # stop at once and no mark follows
+    # estimate empties the store. Its period is already over, so the
+    # estimators restart at once, with the short marks from that sample
     now = plan.t
     plan.reject(now - 5, listen_t0=1000 + BURST_LEAD - 1)
     plan.until(now + 2)
     probe(plan, now, "empty after the drop")
-    plan.until(now + SNAP + 10)
-    probe(plan, plan.t, "nothing written after a passed rejection end")
+    plan.until(now + SETTLE + 10)
+    for mark in (7, 8, 16, 32, 63, 64, 271, 272):
+        probe(plan, now + mark, f"passed end of a drop, mark {mark}", mark_lead(mark))
+    plan.check_restarts()
 
-    # A step restarts on the empty store, with the short marks from its STEP_INDEX
+    # A step with estimates kept adds its settling mark alone
     step_index = plan.step(LATENCY + 1, -4)
     plan.until(step_index + 400)
-    for mark in (7, 8, 16, 32, 64, 272):
-        probe(plan, step_index + mark, f"empty-store step mark {mark}")
+    for mark in (8, 64, 271, 272):
+        probe(plan, step_index + mark, f"kept-store step after the drop, mark {mark}",
+              mark_lead(mark))
+    plan.check_restarts()
+
+    # A step decided 3 samples after the end of a period that emptied the store
+    # ends the marks of that end and restarts on the store still empty, with
+    # the short marks from its STEP_INDEX. The window of the end runs on.
+    first = plan.sel.kept[0][0]
+    end = plan.t + 500
+    plan.reject(end, listen_t0=first - 1 + BURST_LEAD)
+    plan.until(end + 3)
+    step_index = plan.step(LATENCY + 1, 7)
+    plan.until(step_index + SETTLE + 10)
+    probe(plan, step_index, "no mark of the end before the step")
+    for mark in (7, 8, 16, 32, 63, 64, 271, 272):
+        probe(plan, step_index + mark, f"empty-store step mark {mark}", mark_lead(mark))
     plan.check_restarts()
 
 
@@ -266,7 +298,8 @@ def discards(plan):
     plan.check_restarts()
 
     # A search without a pick is rejected: all after T0 - 1343 go, which
-    # empties the store, and nothing is written after its period
+    # empties the store. Nothing is written in its period, across a snap, and
+    # its end restarts with the short marks
     plan.until(plan.snap_after() + SNAP + 3)
     first = plan.sel.kept[0][0]
     plan.latch(first - 1 + PREFIX_LEAD, "search without a pick")
@@ -276,51 +309,46 @@ def discards(plan):
     plan.advance(5)
     probe(plan, plan.t, "store emptied by the rejection")
     plan.until(end + SETTLE + 1)
-    for mark in (8, 64, SETTLE):
-        probe(plan, end + mark, f"no mark {mark} after the rejection's period")
-
-    # The next step restarts on the empty store
-    plan.advance(30)
-    step_index = plan.step(LATENCY + 1, 3)
-    plan.until(step_index + SETTLE + 1)
-    for mark in (7, 8, 15, 16, 31, 32, 63, 64, 271, 272):
-        probe(plan, step_index + mark, f"step after a rejection, empty store, mark {mark}")
+    probe(plan, end - 1, "nothing written in the rejection's period")
+    for mark in (0, 7, 8, 15, 16, 31, 32, 63, 64, 271, 272):
+        probe(plan, end + mark, f"rejection's end, empty store, mark {mark}", mark_lead(mark))
     plan.check_restarts()
 
     # A burst of rule 2 accepted: its own estimate stays, those after it go
-    t0 = step_index + 64 + PREFIX_LEAD
+    t0 = end + 64 + PREFIX_LEAD
     plan.until(t0 + 50)
     pick = plan.latch(t0, "accepted burst, rule 2")
-    assert pick == step_index + 64
+    assert pick == end + 64
     plan.advance(4)
     air_end = t0 + 1280 + 1024 - 1279
     plan.accept(air_end)
     plan.until(air_end + SETTLE + 2)
     probe(plan, air_end + SETTLE - 1, "rule 2 pick kept, later ones gone")
-    probe(plan, step_index + 40, "short estimates before the pick kept")
+    probe(plan, end + 40, "short estimates before the pick kept")
     plan.check_restarts()
 
     # A detection dropped in LISTEN before every estimate empties the store. A
-    # step inside its period writes nothing, and the period's end blocks the
-    # writes again
+    # step inside its period writes nothing and leaves the period running, and
+    # the period's end restarts with the short marks
     plan.until(plan.snap_after() + 50)
     first = plan.sel.kept[0][0]
     end = plan.t + 700
     plan.reject(end, listen_t0=first - 1 + BURST_LEAD)
     plan.advance(3)
     probe(plan, plan.t, "store emptied by the LISTEN drop")
-    plan.step(LATENCY + 1, -2)
-    plan.until(end + SETTLE + SNAP)
-    probe(plan, plan.t, "step inside the period, nothing written after its end")
-    step_index = plan.step(LATENCY + 1, 2)
-    plan.until(step_index + 100)
+    step_index = plan.step(LATENCY + 1, -2)
+    assert step_index + SETTLE < end
+    plan.until(end + SETTLE + 1)
+    probe(plan, end - 1, "step inside the period, nothing written")
+    for mark in (0, 8, 32, 63, 64, 272):
+        probe(plan, end + mark, f"end of the LISTEN drop, mark {mark}", mark_lead(mark))
 
     # A rejected search of rule 2 that picks a 32-sample estimate: estimates
-    # after the pick go, and nothing is written from then on
-    t0 = step_index + 32 + PREFIX_LEAD + 10
+    # after the pick go, and the period's end adds its settling mark alone
+    t0 = end + 32 + PREFIX_LEAD + 10
     plan.until(t0 + 30)
     pick = plan.latch(t0, "rejected search, rule 2")
-    assert pick == step_index + 32
+    assert pick == end + 32
     plan.advance(3)
     reject_end = t0 + 1 + 1280 * 3
     plan.reject(reject_end)
@@ -329,14 +357,15 @@ def discards(plan):
     plan.until(reject_end - 1)
     probe(plan, reject_end - 1, "last sample of the rejection's period")
     plan.until(reject_end + SETTLE + 70)
-    probe(plan, reject_end + 8, "no short mark after a rejection's period")
-    probe(plan, reject_end + SETTLE, "no settling mark after a rejection's period", BURST_LEAD)
+    probe(plan, reject_end + 8, "no short mark at a kept-store rejection's end")
+    probe(plan, reject_end + SETTLE - 1, "rejection's end, settling mark, 1 before")
+    probe(plan, reject_end + SETTLE, "rejection's end, settling mark", BURST_LEAD)
     plan.check_restarts()
 
 
 def late_accept(plan):
     # A burst accepted after its air time has ended restarts at once, with its
-    # marks from that sample, and ends the block of the rejection before
+    # marks from that sample
     plan.advance(40)
     pick = plan.latch(plan.t + 5, "burst accepted after its air time")
     assert pick is not None
@@ -351,7 +380,8 @@ def late_accept(plan):
 
 
 def overlaps(plan):
-    # A later end extends the period: a step after the first end writes nothing
+    # A later end extends the period: a step after the first end writes
+    # nothing, and only the later end restarts
     plan.until(plan.snap_after() + 2 * SNAP + 30)
     start = plan.t
     t0 = start - 100
@@ -362,12 +392,9 @@ def overlaps(plan):
     step_index = plan.step(LATENCY + 1, 4)
     plan.until(step_index + SETTLE + 10)
     probe(plan, plan.t, "step after the first end, the later end holds", BURST_LEAD)
-    plan.until(start + 3000 + 10)
-    step_index = plan.step(LATENCY + 1, -4)
-    plan.until(step_index + SETTLE + 10)
-    probe(plan, step_index + SETTLE - 1, "step after the later end, settling mark, 1 before",
-          BURST_LEAD)
-    probe(plan, step_index + SETTLE, "step after the later end, settling mark", BURST_LEAD)
+    plan.until(start + 3000 + SETTLE + 10)
+    probe(plan, start + 3000 + SETTLE - 1, "later end, settling mark, 1 before", BURST_LEAD)
+    probe(plan, start + 3000 + SETTLE, "later end, settling mark", BURST_LEAD)
     plan.check_restarts()
 
     # An earlier end does not shorten it
@@ -381,13 +408,13 @@ def overlaps(plan):
     step_index = plan.step(LATENCY + 1, 5)
     plan.until(step_index + SETTLE + 10)
     probe(plan, plan.t, "step after the earlier end, the first end holds", BURST_LEAD)
-    plan.until(start + 3000 + 10)
-    step_index = plan.step(LATENCY + 1, -5)
-    plan.until(step_index + SETTLE + 10)
-    probe(plan, step_index + SETTLE, "step after the first end, settling mark", BURST_LEAD)
+    plan.until(start + 3000 + SETTLE + 10)
+    probe(plan, start + 3000 + SETTLE - 1, "first end, settling mark, 1 before", BURST_LEAD)
+    probe(plan, start + 3000 + SETTLE, "first end, settling mark", BURST_LEAD)
     plan.check_restarts()
 
-    # A search rejected after its period's end blocks the writes at once
+    # A search rejected after its period's end restarts at once, with its
+    # marks from that sample
     plan.until(plan.snap_after() + SNAP + 30)
     old = plan.sel.kept[-1][0]
     t0 = old + BURST_LEAD + 2
@@ -395,8 +422,18 @@ def overlaps(plan):
     plan.advance(2)
     now = plan.t
     plan.reject(now - 10)
-    plan.until(plan.snap_after() + 10)
-    probe(plan, plan.t, "no snap after a late rejection", BURST_LEAD)
+    plan.until(now + SETTLE + 10)
+    probe(plan, now + 8, "late rejection, no short mark with estimates kept")
+    probe(plan, now + SETTLE - 1, "late rejection, settling mark, 1 before", BURST_LEAD)
+    probe(plan, now + SETTLE, "late rejection, settling mark", BURST_LEAD)
+    plan.check_restarts()
+
+    # A period that ends on a snap takes nothing at its end
+    end = plan.snap_after() + SNAP
+    plan.reject(end, listen_t0=plan.t - 10)
+    plan.until(end + SETTLE + 10)
+    probe(plan, end, "period ending on a snap", BURST_LEAD)
+    probe(plan, end + SETTLE, "period ending on a snap, settling mark", BURST_LEAD)
     plan.check_restarts()
 
 
@@ -422,7 +459,11 @@ def wrap(plan):
     t0 = (1 << 32) + 100 + BURST_LEAD
     plan.reject((1 << 32) + 1400, listen_t0=t0)
     plan.until((1 << 32) + 1400 + SETTLE + 10)
-    probe(plan, plan.t, "after a rejection across the wrap")
+    probe(plan, (1 << 32) + 1399, "rejection across the wrap, last sample of its period")
+    probe(plan, (1 << 32) + 1400 + SETTLE - 1, "rejection across the wrap, settling mark, 1 before",
+          BURST_LEAD)
+    probe(plan, (1 << 32) + 1400 + SETTLE, "rejection across the wrap, settling mark",
+          BURST_LEAD)
     plan.check_restarts()
 
 
@@ -453,7 +494,7 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     plan = Plan()
     short_marks(plan)
-    empty_then_step(plan)
+    late_drop(plan)
     discards(plan)
     late_accept(plan)
     overlaps(plan)

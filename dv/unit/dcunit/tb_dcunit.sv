@@ -20,6 +20,7 @@ module tb_dcunit;
   logic signed [GainDbWidth-1:0] step_db;
   logic                          dc_restart;
   logic                          after_burst;
+  logic                          after_reject;
   logic                          preroll;
   logic                          latch;
   logic                          searching;
@@ -43,6 +44,7 @@ module tb_dcunit;
       .step_db_i     (step_db),
       .dc_restart_o  (dc_restart),
       .after_burst_o (after_burst),
+      .after_reject_o(after_reject),
       .preroll_i     (preroll),
       .latch_i       (latch),
       .searching_i   (searching),
@@ -110,16 +112,20 @@ module tb_dcunit;
   // ---------------------------------------------------------------------------
   // The monitor samples on the rising edge, where the driver's inputs are
   // stable and the store's outputs still hold the values of the cycle before.
-  logic [TimeWidth-1:0] restart_at    [MaxRecord];
+  localparam int Windows = 2;
+  localparam int BurstWindow = 0;
+  localparam int RejectWindow = 1;
+
+  logic [TimeWidth-1:0] restart_at   [MaxRecord];
   int                   restarts;
-  logic [TimeWidth-1:0] run_first     [MaxRecord];
-  int                   run_samples   [MaxRecord];
-  int                   runs;
-  logic                 window_was;
+  logic [TimeWidth-1:0] run_first    [  Windows] [MaxRecord];
+  int                   run_samples  [  Windows] [MaxRecord];
+  int                   runs         [  Windows];
+  logic                 window_was   [  Windows];
 
   // A window counts the samples at whose last cycle it is high
   logic [TimeWidth-1:0] count_before;
-  logic                 window_before;
+  logic                 window_before[  Windows];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -128,18 +134,51 @@ module tb_dcunit;
         restarts++;
       end
       if (sample_count != count_before) begin
-        if (window_before && !window_was && runs < MaxRecord) begin
-          run_first[runs]   = count_before;
-          run_samples[runs] = 0;
-          runs++;
+        for (int kind = 0; kind < Windows; kind++) begin
+          if (window_before[kind] && !window_was[kind] && runs[kind] < MaxRecord) begin
+            run_first[kind][runs[kind]]   = count_before;
+            run_samples[kind][runs[kind]] = 0;
+            runs[kind]++;
+          end
+          if (window_before[kind] && runs[kind] > 0 && runs[kind] <= MaxRecord) begin
+            run_samples[kind][runs[kind]-1]++;
+          end
+          window_was[kind] = window_before[kind];
         end
-        if (window_before && runs > 0 && runs <= MaxRecord) run_samples[runs-1]++;
-        window_was = window_before;
       end
     end
-    count_before  = sample_count;
-    window_before = after_burst;
+    count_before                = sample_count;
+    window_before[BurstWindow]  = after_burst;
+    window_before[RejectWindow] = after_reject;
   end
+
+  // Windows since the last clear against the list that follows in the file
+  task automatic check_windows(int fd, int kind, string name);
+    int          code;
+    int          expected;
+    logic [31:0] amount;
+    logic [31:0] first;
+    logic [31:0] size;
+    code     = $fscanf(fd, "%h", amount);
+    expected = int'(amount);
+    check(code == 1 && runs[kind] == expected, $sformatf(
+          "%s: %0d windows, expected %0d", name, runs[kind], expected));
+    for (int k = 0; k < expected; k++) begin
+      code = $fscanf(fd, "%h %h", first, size);
+      if (k < runs[kind] && k < MaxRecord) begin
+        check(code == 2 && run_first[kind][k] == first && run_samples[kind][k] == int'(size),
+              $sformatf(
+              "%s window %0d from %08h for %0d samples, expected %08h for %0d",
+              name,
+              k,
+              run_first[kind][k],
+              run_samples[kind][k],
+              first,
+              size
+              ));
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Port driver
@@ -175,7 +214,6 @@ module tb_dcunit;
     logic  [TimeWidth-1:0] searching_after;
     logic  [TimeWidth-1:0] amount;
     logic  [TimeWidth-1:0] extra;
-    logic  [TimeWidth-1:0] first;
     bit                    ended;
     bit                    trace;
 
@@ -184,9 +222,9 @@ module tb_dcunit;
     failed        = 0;
     picks         = 0;
     restarts      = 0;
-    runs          = 0;
-    window_was    = 1'b0;
-    window_before = 1'b0;
+    runs          = '{default: 0};
+    window_was    = '{default: 1'b0};
+    window_before = '{default: 1'b0};
     count_before  = '0;
     ended         = 1'b0;
     rst_n         = 1'b0;
@@ -333,7 +371,7 @@ module tb_dcunit;
 
         "Z": begin
           restarts = 0;
-          runs     = 0;
+          runs     = '{default: 0};
         end
 
         // dc_restart_o pulses since the last clear
@@ -352,27 +390,10 @@ module tb_dcunit;
         end
 
         // Tracking windows after a burst, up to 256 samples after its air time
-        "W": begin
-          int expected;
-          logic [31:0] size;
-          code = $fscanf(fd, "%h", amount);
-          expected = int'(amount);
-          check(runs == expected, $sformatf(
-                "after_burst_o: %0d windows, expected %0d", runs, expected));
-          for (int k = 0; k < expected; k++) begin
-            code = $fscanf(fd, "%h %h", first, size);
-            if (k < runs && k < MaxRecord) begin
-              check(run_first[k] == first && run_samples[k] == int'(size), $sformatf(
-                    "after_burst_o window %0d from %08h for %0d samples, expected %08h for %0d",
-                    k,
-                    run_first[k],
-                    run_samples[k],
-                    first,
-                    size
-                    ));
-            end
-          end
-        end
+        "W": check_windows(fd, BurstWindow, "after_burst_o");
+
+        // Windows of 256 samples from the end of a rejection's period
+        "V": check_windows(fd, RejectWindow, "after_reject_o");
 
         "E": ended = 1'b1;
 
@@ -382,7 +403,7 @@ module tb_dcunit;
         end
       endcase
       if (op == "A" || op == "J" || op == "P" || op == "S" || op == "X" || op == "C" ||
-          op == "R" || op == "T" || op == "D" || op == "W") begin
+          op == "R" || op == "T" || op == "D" || op == "W" || op == "V") begin
         void'($fgets(line, fd));
       end
     end
