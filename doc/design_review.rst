@@ -39,8 +39,11 @@ against the requirements and the specification, and from probes of late
 jobs and strong bursts that followed. Rows 142 to 148 come from a review
 of the third saturation test (interface specification, section 3.6), made
 for rows 138 and 140, by a reader given only the requirements and the two
-specifications. The changes made for rows 142 to 148 have had no review of
-their own. Each finding below
+specifications. Rows 149 to 151 come from top-level tests written from the
+specification alone, and rows 152 to 164 from a review of the changes made
+for them, by a reader given only the requirements and the two
+specifications, and from the tests that followed. The changes made for
+rows 152 to 164 have had no review of their own. Each finding below
 was shown with a failing case. The table records
 the case, its severity, the fix now in the specification or the reason for
 none, and the test or run that covers it. A covering test named here is a
@@ -1380,3 +1383,144 @@ The findings are listed in the order they were raised.
      - ``make clip-scan`` measures the same comparisons (unlimited
        samples, ``IFO_CHARGE`` 0), and the section quotes only its figures.
      - ``make clip-scan``
+   * - 149
+     - A first job after reset whose latest restart falls less than 64
+       samples before the cyclic prefix (a late job, or a job pushed in
+       time whose PREROLL loads ``INIT_GAIN``) took an estimate that
+       averaged its own prefix and training symbol. At ``|EPS_INT|`` of
+       about 60 or more the trained subcarriers next to the sampler's DC
+       stayed in it, and the packet left with ``EPS_INT`` 76 against 74
+       or with bit errors next to DC.
+     - serious
+     - Estimates are also taken 8, 16 and 32 samples after a restart with
+       no estimate kept, and a burst takes only an estimate that ends
+       before its cyclic prefix. A burst without one fails its search as a
+       false alarm (interface specification, sections 3.3, 4.5 and 7.6.1).
+     - ``dc_init_gain_p7432``, ``_p7039``, ``_m7184``,
+       ``dc_late_from1300_p7172``, ``dc_late_from1284_p7203``,
+       ``dc_late_from1264_m7319``, ``probe_late_dc_rule3_ifo``,
+       ``unit-dcunit``
+   * - 150
+     - A burst right behind a strong burst whose search failed with
+       ``ALL_EXCLUDED`` took an estimate taken while that burst was on the
+       air, and subtracted a DC 23 to 29 LSB off, with 133 half-errors in
+       240 bits next to DC.
+     - serious
+     - Every detection that ends without acceptance, and a kept detection
+       dropped at the timeout, discards the estimates after its
+       ``T0 - 1343`` and stops the takes until the air time that its T0
+       implies has ended, where the estimators restart (interface
+       specification, section 7.6.2).
+     - ``dc_after_excluded_burst``, ``dc_after_excluded_step1``,
+       ``dc_after_noise_alarm``, ``kept_search_timeout``, ``unit-dcunit``
+   * - 151
+     - Strong multipath bursts whose training symbol clipped within the
+       saturation limits, or on the ``BACKOFF`` samples before ``d^``, were
+       received on the antennas left with a wrong integer offset.
+     - serious
+     - The ``BACKOFF`` samples count in the second and third tests, the
+       early limit is 48, a burst left on one antenna while another is
+       saturated or out of the search mask is rejected, and with a
+       saturated antenna the burst mask's own metric at ``d^`` must be at
+       least 3/4 (interface specification, section 3.6). The float model
+       leaves one wrong integer offset in 7,255 received searches of
+       ``make clip-scan``.
+     - ``clip_step1_mp_s17``, ``clip_step1_mp_s20``,
+       ``clip_backoff_span_edge``, ``probe_clip_edge_mp``,
+       ``level_step1_45``, ``clip_training_multipath``, ``unit-fine``,
+       ``make clip-scan``
+   * - 152
+     - With the short estimates, rule 1 took a 16-sample estimate taken
+       before ``T0 - 1343`` where a 64-sample estimate of the same restart
+       ended before the prefix, 4 dB worse next to DC in the float model.
+     - minor
+     - The 8, 16 and 32-sample estimates serve rule 2 only.
+     - ``make test-model``, ``dc_late_rule2_pick``
+   * - 153
+     - With the saturated antennas in the dead test's reference, an antenna
+       14 dB above the others that clipped made them dead, and a burst of
+       the corner case with one antenna saturated was lost.
+     - serious
+     - The reference is again the largest ``R`` of the antennas that are
+       not saturated.
+     - ``clip_burst_only``, ``clip_after_preroll``, ``unit-fine``
+   * - 154
+     - The burst-metric test rejects a burst with a saturated antenna when
+       the others have less than about 8 dB of SNR, and most strong
+       multipath bursts with a saturated antenna.
+     - serious
+     - Stated (interface specification, section 3.6), with the cost of the
+       rule measured (architecture specification, section 9.5.5).
+     - ``make clip-scan``, known-issues list
+   * - 155
+     - With the ``BACKOFF`` samples counted, the bound "about 8 samples
+       into the training symbol" for the loss of a clipped antenna was
+       stale.
+     - minor
+     - Restated as ``8 - BACKOFF`` samples after ``d^``.
+     - ``clip_backoff_span_edge``, ``limit_search_strong``
+   * - 156
+     - The T0 whose ``T0 - 1343`` limits the discard after a search
+       restarted on a stronger peak was not stated.
+     - minor
+     - That of the detection whose search began in LISTEN.
+     - ``make test-model``
+   * - 157
+     - Marks of an earlier restart still pending at a later one, and the
+       settling marks of gain steps after the short marks, were not
+       stated, nor counted in the budget of eight estimates.
+     - minor
+     - A restart ends the marks of the restart before it, and the budget
+       counts the steps' marks.
+     - ``unit-dcunit``
+   * - 158
+     - The steps since an estimate are the saturated sum of logged steps,
+       and a restore of more than 31 dB after a listen-antenna fault is
+       logged saturated, so with ``DC_SCALED`` set an estimate from before
+       it is scaled by up to 31 dB too much.
+     - serious
+     - Not mended. Listed in the known-issues list.
+     - none
+   * - 159
+     - The end of an air time that has already passed when a kept burst is
+       accepted late was stated only for rejections.
+     - minor
+     - It takes effect at once, with its marks counted from that sample.
+     - ``unit-dcunit``
+   * - 160
+     - A kept detection dropped at the timeout sent no rejection, so its
+       burst's samples could enter a later estimate.
+     - serious
+     - It sends one, with its own T0.
+     - ``kept_search_timeout``
+   * - 161
+     - A slot kept through 2^31 samples of back-to-back bursts would compare
+       as later than every limit, and every burst would end as a false
+       alarm.
+     - serious
+     - A slot 2^30 samples old counts as taken before every limit.
+     - ``unit-dcunit``
+   * - 162
+     - Wording: the late-job bound held only for the first job after reset,
+       and the energy of clipped samples was described two ways.
+     - minor
+     - Reworded.
+     - none
+   * - 163
+     - The restart at the end of a rejection's period can fall inside a
+       later burst and move the listen antenna's DC estimate under that
+       burst's detection. Three long job streams were 0.3 to 2 dB behind
+       the float model. Without the restart, bursts after a tone took
+       estimates that held the tone, with bit error rates up to 1e-2.
+     - serious
+     - The restart is kept, because its loss is the smaller. Listed in the
+       known-issues list.
+     - ``make test-streams-long``
+   * - 164
+     - The float model's listen detector takes no new candidate in a run
+       above the threshold, where the design's does, so in the tone cases
+       the two see different failed searches, and their DC estimates
+       differ.
+     - minor
+     - Not mended in the model. Listed in the known-issues list.
+     - ``dc_ramp2_scaled``, ``dc_ramp6_scaled``

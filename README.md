@@ -41,17 +41,21 @@ Firmware drives it through an APB4 register file and one interrupt.
   correction and gain steps applied inside the listen detector.
 - Gain loop with settle blanking and a 32 dB attack step on a block read at
   the clip ceiling, so bursts up to 80 dB above the listening level are
-  detected (`make test`, `level_reset_80`). A burst whose attack step falls
-  more than about 8 samples into its training symbol loses every antenna
-  that clipped, and is dropped as a false alarm when no antenna is left
-  (interface specification, section 3.6).
+  detected (`make test`, `level_reset_80`). A burst whose attack step
+  reaches the antennas after the first sample of its training symbol (at the
+  reset `BACKOFF`) loses every antenna that clipped, and is dropped as a
+  false alarm when no antenna is left (interface specification, section
+  3.6).
 - Fine timing from the metric `M(d) = sum |P1_a|^2 / sum R_a^2` over 64
   candidates, with a peak-contrast test that rejects tones and other
   stationary signals, and antenna exclusion by three clip tests on the
   training symbol: the clip rate at the gain that the burst is received
-  with, more than 96 clips before that gain, and more than 8 clips before
+  with, more than 48 clips before that gain, and more than 8 clips before
   the newest gain step whose preceding gain lay more than `H` dB above it
-  (`H` set by `AGC_CFG.TARGET`, 12 dB at reset).
+  (`H` set by `AGC_CFG.TARGET`, 12 dB at reset), the last two over the
+  symbol's FFT window. With an antenna saturated, a burst left on one
+  antenna, or on antennas whose own metric at the winner is below 3/4, is
+  dropped rather than received with a wrong integer offset.
 - Fractional offset by CORDIC over the burst's antennas, refined by the
   listen detector's cyclic-prefix correlation, which the multipath channel
   does not bias, and reported as the documents' estimate and the applied
@@ -62,9 +66,10 @@ Firmware drives it through an APB4 register file and one interrupt.
   scaled to the burst's final gain and has its own gain period's DC
   removed, scaled by the steps between where the RFIC's DC follows its
   gain (`AGC_CFG.DC_SCALED`). The step count is read in `SYNC_GAIN`. Each
-  burst takes a DC estimate from a store of the eight newest, taken
-  before its own cyclic prefix where one exists, and otherwise the one
-  that averages the most samples.
+  burst takes a DC estimate from a store of the eight newest that ends
+  before its own cyclic prefix, and a burst without one is dropped as a
+  false alarm. Estimates taken while a detected burst, accepted or not,
+  may be on the air are discarded.
 - Radix-2² single-path delay-feedback FFT, four antennas interleaved, delay
   lines in SRAM, block exponent per burst, and a spectrum buffer with one
   bank per symbol slot.
