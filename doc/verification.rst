@@ -3086,7 +3086,8 @@ specification on strong multipath bursts under 1 dB steps: 480 bursts on
 channels drawn for each antenna, and the 1,600 draws of ``clip_draws.py``
 at seed 40, each searched with the loop's blocks at eight phases. Every
 detected burst of the four sets is also searched under the rule with an
-early limit of 96 and under the three tests alone, and the target prints
+early limit of 96, under the rule with the saturated antennas in the dead
+test's reference, and under the three tests alone, and the target prints
 for each set and rule the rejected and received bursts and the wrong and
 integer-wrong offsets, the wrong offsets of each rule burst by burst, and
 the bursts that the three tests receive and the rule rejects by the test
