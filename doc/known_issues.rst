@@ -39,14 +39,26 @@ same figures in both targets.
        leaves the errors.
 
        ``fails: ber job 0``
-   * - ``test:case-dc_ramp6_scaled``
-     - Six upward gain steps inside the training symbol. The bit error rate
-       is 1.64e-3 against 1e-3. The burst is equal to the float model to
-       0.01 dB (-31.48 against -31.49 dB), and to 0.02 dB within eight
-       bins of DC (-21.40 against -21.38 dB). The errors sit next to DC,
-       where the estimates of the rule carry the DC of six gain periods.
+   * - ``test:case-dc_ramp2_scaled``, ``test:case-dc_ramp6_scaled``
+     - An upward ramp of gain steps after a tone that pulls the gain down,
+       with two and six steps inside the training symbol. The tone brings
+       listen detections whose searches fail, and each rejection discards
+       estimates and restarts the estimators where its air time ends
+       (interface specification, section 7.6.2). The float model's listen
+       detector takes no new candidate in a run above the threshold, where
+       the design's does (section 3), so the two see different failed
+       searches and subtract different estimates. Within eight bins of DC
+       the design reaches -23.27 dB against -31.41 dB for the float model
+       in ``dc_ramp2_scaled`` (bit error rate 1.04e-3 against 1e-3, and the
+       whole burst 0.60 dB behind), and -19.38 against -20.04 dB in
+       ``dc_ramp6_scaled`` (1.87e-3). Fed the design's detections, the float
+       model takes the design's estimate and reaches its EVM. The errors of
+       ``dc_ramp6_scaled`` also come from the rule, whose estimates carry
+       the DC of six gain periods (12.9 dB of loss within eight bins of DC
+       against the exact DC in the float model).
 
-       ``fails: ber job 1``
+       ``fails: ber job 1``, ``fails: evm job 1 vs float``
+       (``dc_ramp2_scaled``), ``fails: evm_dc job 1``
    * - ``test:case-dc_first_preroll_own_prefix``
      - The first burst after reset takes the estimate of the first 64
        samples of its PREROLL, as the float model does (``SYNC_POWERx`` fit
@@ -70,27 +82,6 @@ same figures in both targets.
        (interface specification, section 7.6).
 
        ``fails: ber job 0``
-   * - ``test:case-level_step1_40``
-     - With ``MAX_STEP`` 1 the AGC climbs from 64 by 1 dB every 86 samples,
-       and the searches of listen candidates on the noise freeze it at 91
-       before the burst (one false alarm). A burst 40 dB above the
-       listening level then arrives above ``TARGET`` and takes its last
-       steps inside the training symbol. Antenna 1 clips on 4 of the 230
-       training samples at the final gain and leaves the burst mask (0xD,
-       ``CNT_EXCLUDED`` 1). The burst is decoded from three antennas at
-       -31.07 dB (float model -31.09 dB).
-
-       ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``
-   * - ``test:case-level_step1_45``
-     - The same at 45 dB. Antennas 1 to 3 clip on 316, 140 and 150
-       samples of the training symbol before the final gain, more than the
-       early limit of 96, and leave the burst mask (0x1). Antenna 1 also
-       clips on 22 of 228 samples at the final gain. Acquired on antenna 0
-       alone, the integer offset is 4 instead of 0, as in the float model,
-       and the packet carries wrong data.
-
-       ``fails: sync job 0 BURST_MASK``, ``fails: read CNT_EXCLUDED``,
-       ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``
    * - ``test:case-limit_kept_chain``
      - A burst kept behind a false alarm that was itself searched after an
        earlier one gets its first LLR 1,019 cycles past 15,360. Such a
@@ -124,31 +115,32 @@ same figures in both targets.
        Every other burst meets the bound.
 
        ``fails: latency job 2``
-   * - ``test:case-dc_late_prefix_p712``
-     - A late job whose PREROLL runs the 1,100 samples before its window,
-       1,079 of them the burst's cyclic prefix and training symbol, takes
-       the current estimate by rule 3 (interface specification, section
-       7.6), as the float model does. There is no bit error, and the burst
-       is within 0.04 dB of the float model. Within eight bins of DC the
-       design reaches -32.84 dB (float model -32.81 dB, -46.99 dB with the
-       known DC), 12.36 dB above the other data subcarriers, where the case
-       allows 10 dB. The growing average weights its samples unevenly, so
-       the estimate keeps part of the training symbol, which lands next to
-       DC at an offset of 7.12 spacings. The loss is the rule's own.
+   * - ``test:case-dc_late_prefix_m1467``, ``test:case-dc_late_prefix_m015``,
+       ``test:case-dc_late_prefix_p1444``
+     - Late jobs that take the model's 16-sample estimate by rule 2
+       (``SYNC_POWERx`` equal to the model's) and decode without bit error.
+       At about 45 dB SNR the design is 0.32 and 0.30 dB behind the float
+       model over the burst in the first two (-44.45 against -44.77 dB and
+       -44.69 against -44.99 dB), and 1.03 dB within eight bins of DC in
+       the third (-43.75 against -44.78 dB, 16 values), against 0.3 dB
+       allowed. The EVM target of the requirements is set at 30 dB SNR, and
+       these cases run far above it, where the word widths of the receive
+       side show.
+
+       ``fails: evm job 0 vs float`` (``dc_late_prefix_m1467``,
+       ``dc_late_prefix_m015``), ``fails: evm_dc job 0``
+       (``dc_late_prefix_p1444``)
+   * - ``test:case-dc_late_from1300_p6381``
+     - A first job after reset pushed late, PREROLL from T0 - 1300, at an
+       offset of 63.81 spacings. The burst takes the 16-sample estimate by
+       rule 2 and decodes without bit error, but within eight bins of DC it
+       is 12.47 dB worse than the other data subcarriers (-33.28 against
+       -45.75 dB at about 42 dB SNR), against 10 dB allowed. The design is
+       within 0.3 dB of the float model there, so the loss is the noise of
+       the short estimate, which the rule takes because no longer estimate
+       free of the burst exists (interface specification, section 7.6.1).
 
        ``fails: dc_band job 0``
-   * - ``test:case-dc_late_prefix_m1467``, ``test:case-dc_late_training_step``
-     - Late jobs that take the model's estimate by rule 3 (``SYNC_POWERx``
-       equal to the count) and decode without bit error. At about 45 dB
-       SNR the design is 0.32 dB behind the float model over the burst
-       (-44.41 against -44.73 dB) in the first, and 0.55 dB within eight
-       bins of DC (-44.21 against -44.76 dB, 16 values) in the second,
-       against 0.3 dB allowed. The EVM target of the requirements is set at
-       30 dB SNR, and these cases run far above it, where the word widths
-       of the receive side show.
-
-       ``fails: evm job 0 vs float`` (``dc_late_prefix_m1467``)
-       ``fails: evm_dc job 0`` (``dc_late_training_step``)
    * - ``test:case-probe_late_dc_ifo70``, ``test:case-probe_late_dc_eps100``
      - Late jobs at offsets of 69.55 and -99.77 spacings whose 64-sample
        estimate ends before the cyclic prefix and is taken by rule 2. Both
@@ -174,53 +166,6 @@ same figures in both targets.
        stimulus without this comparison and passes.
 
        ``fails: evm_dc job 0``
-   * - ``test:case-probe_late_dc_short``
-     - A late job whose PREROLL lies inside the burst, from T0 - 1170 to
-       T0 - 597, leaves only estimates of 573 burst samples, and rule 3
-       takes the longest. Within eight bins of DC the design reaches -26.19
-       dB against -42.24 dB on the other data subcarriers (16.05 dB apart,
-       10 dB allowed). No estimate of that job holds the whole training
-       symbol.
-
-       ``fails: dc_band job 0``
-   * - ``test:case-probe_late_dc_rule3_ifo``
-     - A late job whose PREROLL began between T0 - 1330 and T0 - 1200, so
-       that no estimate ends before the cyclic prefix, at an offset of
-       67.2 spacings. Rule 3 takes the longest estimate, which holds the
-       trained subcarriers next to the sampler's DC, and the integer offset
-       is 73 against 67 (bit error rate 0.50, the RTL of the previous
-       landing gave 80). In a sweep of 15 such runs at offsets of 67.2 to
-       69.55 spacings four were received with a wrong integer offset. The
-       packet carries wrong data.
-
-       ``fails: sync job 0 eps_int``, ``fails: sync job 0 total offset``,
-       ``fails: ber job 0``
-   * - ``test:case-probe_clip_edge_mp``
-     - Strong multipath bursts whose gain steps down in the first 100
-       samples of the training symbol. Four are rejected by the
-       saturation tests as the case expects. The attack step of job 5
-       reaches the antennas at the first sample of the span, so no sample
-       of the span clips before it. The samples ``d^ - BACKOFF .. d^`` that
-       the FFT window of the training symbol takes in before the span clip
-       (9, 9, 8 and 9 per antenna), and none of the saturation tests counts
-       them (interface specification, section 3.6). The burst is received
-       on every antenna with an integer offset of -1 against -3, as in the
-       float model. The packet carries wrong data (section 3, integer
-       offset after clipped training samples).
-
-       ``fails: sync job 5 eps_int``, ``fails: sync job 5 total offset``
-   * - ``test:case-clip_training_multipath``
-     - A 256QAM burst 28 dB above ``TARGET`` on the multipath channel, with
-       the attack step one sample into the training symbol. The listen
-       antenna is in a fade, so the AGC steps four more times inside the
-       training symbol, and antennas 1 to 3 clip 10 to 27 times at the
-       final gain and leave the burst mask by the rate test. The burst is
-       received on the listen antenna alone (``BURST_MASK`` 0x1) with an
-       integer offset of 12 against -6, as in the float model. The packet
-       carries wrong data.
-
-       ``fails: sync job 3 eps_int``, ``fails: sync job 3 eps_frac``,
-       ``fails: sync job 3 total offset``
    * - ``test:case-probe_first_burst_gain_climb``
      - The first job after reset with the reset AGC, where the raw samples
        read zero at gain 64, so the loop climbs to 127 in PREROLL. The
@@ -321,25 +266,18 @@ or not yet run on the current design.
        It has not been built.
    * - No known data corruption
      - The requirements allow a release no known data corruption. These
-       packets can still leave with a wrong integer offset: bursts whose
-       training symbol clipped within the limits of the saturation tests
-       or on the ``BACKOFF`` samples before ``d^``, which no test counts
-       (``probe_clip_edge_mp`` job 5), bursts received on one or two weak
-       or faded antennas after the others were saturated
-       (``clip_training_multipath``, ``level_step1_45``), late jobs at
-       integer offsets of about 60 or more with no estimate from before
-       their cyclic prefix (``probe_late_dc_rule3_ifo``), a burst whose
-       listen antenna went dead after PREROLL (``stress-20``), and the
-       first burst after reset on samples that read zero
-       (``probe_first_burst_gain_climb``). Section 1 gives each failing
-       test. An antenna whose training symbol clipped on more than 8
-       samples before the overdrive boundary, or on more than 96 before
-       the final gain, leaves the burst mask (interface specification,
-       section 3.6), and a burst that loses every antenna is a false alarm
-       and sends no packet. Of 597 strong bursts that the float model
-       receives under all three tests in ``make clip-scan``, 8 have a wrong
-       offset, and only one of them is caused by clipping (architecture
-       specification, section 9.5.5).
+       packets can still leave with wrong data: a burst whose listen
+       antenna went dead after PREROLL (``stress-20``), the first burst
+       after reset on samples that read zero
+       (``probe_first_burst_gain_climb``), and, in the float model of ``make
+       clip-scan``, one flat burst in 7,255 received searches after a gain
+       step, received on two antennas with one saturated, whose integer
+       offset is wrong on samples not limited to 12 bits as well
+       (architecture specification, section 9.5.5). An estimate kept with
+       ``DC_SCALED`` set from before a listen-antenna fault restore of more
+       than 31 dB is scaled by the saturated sum of the logged steps, so its
+       DC can be wrong by up to 31 dB (section 3). Section 1 gives each
+       failing test.
    * - Full scale at gain word 0
      - A burst at 12-bit full scale at gain word 0 takes its last attack
        step 59 to 75 samples into its training symbol and is rejected by
@@ -392,28 +330,31 @@ entries.
        case-limit_late_job_history`` four of eight noise-only jobs with a
        one-cycle PREROLL ended with one to three false alarms each.
    * - DC of the first burst after PREROLL
-     - The first burst after reset whose ``T0 - 1343`` lies 64 to 271
-       samples after its PREROLL began takes the estimate of the first 64
-       samples of PREROLL (interface specification, section 7.6). It holds
-       none of the burst's samples but keeps more noise than an estimate of
-       272 samples. In ``make case-dc_settle_snapshot`` the burst reaches
-       -30.29 dB within eight bins of DC against -33.41 dB for the float
-       model with the exact DC, and -32.07 against -32.14 dB over the
-       burst. In ``make case-dc_early_t0``, where the release rule averaged
-       part of the burst's prefix, it reaches -30.99 dB within eight bins
-       of DC, where the RTL of release 1.1 reached -26.33 dB. A job that
-       starts late can leave only estimates that hold part of the burst's
-       prefix. Rule 3 then takes the longest of the kept estimates and the
-       current estimate, whose error falls with its length while
-       ``|EPS_INT|`` stays below about 60 (section 1, the ``dc_late_*``
-       and ``probe_late_dc_*`` cases, and the late jobs below).
+     - The first burst after reset whose latest restart lies less than 272
+       samples before its ``T0 - 1343`` takes a short estimate of 8 to 64
+       samples (interface specification, section 7.6.1). It holds none of
+       the burst's samples but keeps more noise than an estimate of 272
+       samples, and the noise falls on the data subcarriers next to the
+       sampler's DC. In ``make case-dc_late_from1300_p6381`` the 16-sample
+       estimate leaves the band within eight bins of DC 12.5 dB worse than
+       the rest of the burst at about 42 dB SNR, as in the float model
+       (section 1). In ``make case-dc_settle_snapshot`` the 64-sample
+       estimate leaves -30.29 dB within eight bins of DC against -33.41 dB
+       for the float model with the exact DC.
    * - Eight kept DC estimates
      - The estimate of rule 1 is lost when eight estimates are taken
        between a burst's ``T0 - 1343`` and the start of its search, which
        needs five restarts 272 samples or more apart in the burst's span
        for a search that starts by ``T0 + 769`` (interface specification,
-       section 7.6). The burst then takes the estimate of rule 2 or 3. This
-       is shown by reasoning only.
+       section 7.6.2). The burst then takes the estimate of rule 2 or, with
+       none, ends as a false alarm. This is shown by reasoning only.
+   * - Steps since an estimate after a large restore
+     - The steps since a kept estimate are the saturated sum of the logged
+       steps, and a restore of the listen-antenna fault of more than 31 dB
+       is logged saturated (interface specification, sections 7.1 and
+       7.5). With ``DC_SCALED`` set, an estimate taken before such a climb
+       and restore is scaled by up to 31 dB where the gain is unchanged.
+       This was found by reasoning, and no case covers it.
    * - Setting of ``AGC_CFG.DC_SCALED``
      - The field must state whether the RFIC's DC follows its gain. A wrong
        setting leaves ``|1 - 10^(s/20)|`` of the DC after gain steps of
@@ -497,14 +438,6 @@ entries.
        block during that search, the training read can start past the
        margin and the training symbol is lost (interface specification,
        sections 3.4 and 6). This is shown by reasoning only.
-   * - First DC estimate with an ``INIT_GAIN`` other than 64
-     - The load of such an ``INIT_GAIN`` at the first PREROLL after reset
-       is a gain step, and the estimate taken 64 samples after it holds up
-       to ``LATENCY + 1`` samples of the cyclic prefix of a burst whose T0
-       lies in ``window_start .. window_start + LATENCY`` (interface
-       specification, section 7.6). That estimate is used when the burst
-       has no older one, and its error lowers the band around the DC bin.
-       No case covers it.
    * - Tones near a burst's level
      - A continuous tone within about 8 dB of a burst saturates its FFT bin
        and raises ``FFT_SAT`` and ``ERROR``, although the decoded LLRs stay
@@ -528,7 +461,7 @@ entries.
        span and leaves the mask (0xB), and the burst is decoded at -31.20
        dB, equal to the float model. Its steps of 2 dB at ``TARGET`` 98,
        where ``H`` is 29 dB, leave no overdrive boundary. With the step
-       after the span and no such boundary, up to 96 clipped samples keep
+       after the span and no such boundary, up to 48 clipped samples keep
        an antenna where the rate test would allow 16.
    * - Abort of a running search
      - On ``abort_i`` the fine engine drops a pending capture request
@@ -541,11 +474,30 @@ entries.
        ``case-limit_abort_search`` aborts a search at the top level, and
        the burst is then acquired without a false alarm and decoded without
        bit error.
-   * - DC estimate over a burst that is not accepted
-     - The DC estimators average any burst on the air in PREROLL or after a
-       gain step, and a burst that is not accepted brings no restart, so a
-       later burst can take an estimate that holds it
-       (``limit_strong_neighbour``).
+   * - Restart at the end of a rejection's period
+     - The estimators restart where the air time of a rejected detection
+       ends (interface specification, section 7.6.2). When that sample lies
+       inside a later burst, the listen antenna's DC estimate changes under
+       that burst's own detection. In ``make test-streams-long`` streams 10,
+       13 and 21 lost 0.3 to 2.0 dB against the float model, whose listen
+       detector does not follow the restart. Without the restart, bursts
+       after a tone took estimates that held the tone (bit error rates up
+       to 1e-2 in the ``dc_ramp`` cases), so the restart stays.
+   * - Listen detector of the float model in long runs
+     - The float listen detector takes no new candidate in a run of the
+       metric above the threshold, where the design's takes a greater one
+       (architecture specification, section 9.4.5). In the tone cases
+       ``dc_ramp2_scaled`` and ``dc_ramp6_scaled`` the two then see
+       different failed searches, discard different estimates and subtract
+       DC estimates that differ next to DC (section 1). Fed the design's
+       detections, the float model takes the design's estimate.
+   * - Search mask of the float model
+     - The float model judges a non-listen antenna's block power on the 64
+       samples before the search, where the interface specification
+       (section 3.6) judges the last block of PREROLL when the gain has not
+       changed. In ``clip_after_preroll`` the model drops an antenna from
+       the search mask that the design keeps, and both reach the same
+       burst mask by different routes.
    * - End of the AGC freeze without a search
      - The freeze of a detection that is never searched ends by the freeze
        rule of the interface specification (section 7) as the design
@@ -633,18 +585,19 @@ entries.
        of the stimulus with other clipped samples the integer offset of
        the burst was wrong in two of six sets on four antennas. The model
        of the log limit is also checked by the model's self-test.
-   * - Small gain steps and strong bursts
-     - ``make level-sweep`` covers ``MAX_STEP`` 4, 6 and 8. With
-       ``MAX_STEP`` 1 the AGC climbs slowly, and the searches of listen
-       candidates on the noise freeze it at gain 91 before the burst, so a
-       burst 40 or 45 dB above the listening level takes its last steps
-       inside the training symbol and antenna 1 clips at the final gain.
-       ``case-level_step1_40`` and ``case-level_step1_45`` of ``make test``
-       fail on that antenna's exclusion, and at 45 dB also on the integer
-       offset, where three antennas leave the mask by the early clip test
-       (section 1). ``MAX_STEP`` 2 and 3 pass at 45 dB
-       (``case-level_step2_45``, ``case-level_step3_45``). The register file
-       accepts every value.
+   * - Strong bursts with a saturated antenna
+     - With an antenna saturated, a burst is rejected when its burst mask
+       holds one antenna or its own metric at the winner lies below 3/4
+       (interface specification, section 3.6). Most strong multipath
+       bursts with a saturated antenna are rejected this way, also where
+       their offsets would have been right. With ``MAX_STEP`` 1 the AGC
+       climbs slowly and a burst 40 or 45 dB above the listening level
+       takes its last steps inside the training symbol, and
+       ``case-level_step1_40`` and ``case-level_step1_45`` are rejected. In
+       ``make clip-scan`` the rule rejects 50 flat, 15 multipath, 313 strong
+       and 5,364 draw bursts that the three tests alone received, 46, 12,
+       282 and 5,199 of them with the right offset (architecture
+       specification, section 9.5.5).
    * - Window backoff in the float model
      - The float model removes the phase slope of ``BACKOFF`` before its
        frequency smoothing of the outer runs, and the design smooths the
@@ -658,50 +611,24 @@ entries.
        it, because the setting lies outside the stated reach.
    * - Integer offset after clipped training samples
      - An antenna stays in the burst mask with up to 8 clipped samples of
-       the training symbol before the overdrive boundary and up to 96
-       before the final gain (interface specification, section 3.6). A
-       clipped sample brought to the final gain keeps about -20 dB of its
-       energy, so the early part of the training symbol lacks energy, which
-       spreads the strong training band into the empty bins and can move
-       the integer offset. The architecture specification (section 9.5.5)
-       gives the rate of wrong integer offsets that the float model leaves
-       within these limits (``make clip-scan``). There, a burst whose
-       attack step fell more than 20 samples into its training symbol lost
-       every antenna, unless a single antenna kept 8 or fewer clips before
-       the overdrive boundary and the burst was received on it (23 of
-       1,809 bursts, all on flat channels). The design was not run on
-       those bursts. The clipped samples among the ``BACKOFF`` samples
-       before the span count in none of the tests, so an attack step just
-       before ``d^ + 1`` can still leave a wrong offset
-       (``probe_clip_edge_mp`` job 5, section 1), and an antenna excluded
-       by a saturation test can leave a wrong offset on the others. Such
-       packets carry wrong data. A search that is robust to the missing
-       energy needs another integer-offset metric. The clipped samples also
-       enter the channel estimate, so a 256QAM burst kept with 8 clips on
-       every antenna was decoded at a bit error rate of 2.4e-2, and one
-       with 17 to 37 clips per antenna in a period 9 dB above the final
-       gain at ``H`` of 9 dB at 1.3e-2, each within 0.06 dB of the float
-       model (``make case-clip_overdrive_count``,
-       ``case-clip_overdrive_target``).
-   * - Late jobs at large integer offsets
-     - A late job with no estimate taken by T0 - 1279 takes the longest
-       estimate by rule 3, which holds the burst's training symbol. With
-       ``|EPS_INT|`` of about 60 or more the trained subcarriers next to the
-       sampler's DC stay in it. In a probe of 15 late jobs at offsets of
-       67.2 to 69.55 spacings four were received with a wrong integer
-       offset (``probe_late_dc_rule3_ifo``, section 1), and of the other
-       eleven ten were 11 to 21 dB worse within eight bins of DC than over
-       the burst. Such packets carry wrong data.
-   * - DC band of late jobs
-     - In a probe of 30 late jobs on the current RTL, PREROLL beginning
-       1,100 to 1,500 samples before T0, offsets within 15 and about 100
-       spacings, flat and multipath, 14 packets were more than 10 dB worse
-       within eight bins of DC than over the burst, and 13 more than 0.3 dB
-       behind the float model, mostly by 0.3 to 0.6 dB at 40 dB SNR. The
-       largest gaps, up to 8.2 dB within eight bins of DC with a fixed DC of
-       up to 200 LSB, are the same on the RTL of the previous landing, while
-       the estimate equals the model's. The probe's sweep scripts are not
-       part of the project.
+       the training symbol's FFT window and span before the overdrive
+       boundary and up to 48 before the final gain (interface
+       specification, section 3.6). A clipped sample brought to the final
+       gain keeps about -20 dB of its energy. In the float model of ``make
+       clip-scan`` the rule leaves one wrong integer offset (a flat burst on
+       two antennas that is wrong on unlimited samples as well) and seven
+       fractional misses of 0.050 spacings of one draw received on four
+       antennas. The clipped samples also enter the channel estimate, so a
+       256QAM burst kept with clips decodes worse than its level allows.
+   * - Late first jobs
+     - A first job after reset whose latest restart falls less than 8
+       samples before its burst's cyclic prefix, or inside it, has no
+       estimate free of the burst's samples, and the burst is dropped as a
+       false alarm, so the job can time out (``probe_late_dc_rule3_ifo``,
+       ``dc_late_from1284_p7203``, ``dc_late_from1264_m7319``). A job
+       pushed in time always has one. With 8 to 63 clean samples the short
+       estimate's noise falls next to DC (``DC of the first burst after
+       PREROLL`` above).
    * - DC window of the AGC while the front end is stopped
      - The DC estimators run for 256 samples after a gain step. The AGC
        counts that window in strobes of the front end's clock, which is
