@@ -223,6 +223,66 @@ same figures in both targets.
        the true DC (-35.81 dB). The loss is the DC rule's own.
 
        ``fails: ber job 20 (burst, lossy)``
+   * - ``test:stress-14``
+     - A stress stream of ``make test-stress-long``, which runs outside
+       ``make test``. Job 17, a three-symbol 256QAM burst, ``lossy``
+       because it follows the stall of job 15, with no symbol lost, makes
+       43 errors in 19,800 bits (2.17e-3) against a bound of 2e-3, every
+       one on FFT bins -5 to +2 about the receiver's DC bin. It is the
+       first job after the reset at sample 217,978, which cut off job 16,
+       so burst 16 stays on the air until sample 224,046 and its antenna 3
+       stays saturated until 224,109. Job 17's PREROLL begins at 222,441,
+       inside burst 16. The listen detector fires on the end of burst 16
+       (T0 224,045), and that search fails. Its rejection discards every
+       estimate after its own pick, the 64-sample mark at 222,505, so job
+       17's burst (T0 225,615) takes that 64-sample estimate of burst 16
+       by rule 1. The design takes the same estimate as the float model.
+       The block searches on antennas 0 to 2, because antenna 3 was still
+       saturated in the last PREROLL block (interface specification,
+       section 3.6), while the float model's search mask judges the 64
+       samples before the search and keeps antenna 3. With the burst mask
+       of the design, 0x7, the float model with the DC rule makes 41 errors
+       (2.07e-3) at -27.77 dB against the design's -27.74 dB, and none with
+       the true DC (-35.97 dB). The loss is the DC rule's own.
+
+       ``fails: ber job 17 (burst, lossy)``
+   * - ``test:stress-26``
+     - A stress stream of ``make test-stress-long``, which runs outside
+       ``make test``. Jobs 19 and 20, two-symbol 16QAM bursts without
+       fault, make 96 errors (1.45e-2) and 44 errors (6.67e-3) in 6,600
+       bits against a bound of 2e-3, on bins -16 to +21 and -8 to +16 about
+       the receiver's DC bin, with timing, integer offset and mask exact.
+       They are the first jobs after the reset at sample 114,651, which cut
+       off job 18, so its 20-symbol burst stays on the air until sample
+       144,254. Job 19's PREROLL begins at 142,856, inside that burst. The
+       listen detector fires on the end of burst 18 (T0 144,253) and on the
+       end of burst 19 (T0 148,407), and both searches fail. Each rejection
+       discards the estimates taken after the 64-sample mark at 142,920,
+       so both bursts take that 64-sample estimate of burst 18 by rule 1.
+       The design takes the same estimate as the float model. The float
+       model with the DC rule makes 96 errors at -10.17 dB for job 19
+       (design -10.24 dB) and 34 errors (5.15e-3) at -17.62 dB for job 20
+       (design -17.58 dB), and none with the true DC (-28.75 and
+       -29.22 dB). The loss is the DC rule's own.
+
+       ``fails: ber job 19 (burst, decode)``, ``fails: ber job 20 (burst,
+       decode)``
+   * - ``test:stream-10``, ``test:stream-13``, ``test:stream-21``
+     - Job streams of ``make test-streams-long``, which runs outside ``make
+       test``. In each, a detection about 1,560 samples before a one-symbol
+       256QAM burst's T0 fails its search, and the air time that it
+       implies ends inside that burst, where the estimators restart
+       (interface specification, section 7.6.2). The restart moves the
+       listen antenna's DC estimate under the burst's own detection, which
+       the float model's listen detector does not follow, and the design
+       is 1.96, 0.33 and 0.46 dB behind the float model (stream 10 job 3,
+       -35.87 against -37.83 dB; stream 13 job 20; stream 21 job 15)
+       against 0.3 dB allowed, at about 34 dB SNR. The bursts decode, and
+       every other job of the 40 streams is within the bound (section 3,
+       ``Restart at the end of a rejection's period``).
+
+       ``fails: evm float job 3`` (``stream-10``), ``fails: evm float job
+       20`` (``stream-13``), ``fails: evm float job 15`` (``stream-21``)
    * - ``test:stress-20``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. In job 2, a one-symbol 64QAM burst, listen antenna 0
@@ -483,6 +543,14 @@ entries.
        detector does not follow the restart. Without the restart, bursts
        after a tone took estimates that held the tone (bit error rates up
        to 1e-2 in the ``dc_ramp`` cases), so the restart stays.
+   * - First job after a reset that cut off a burst
+     - After a reset the first PREROLL can begin while a burst of the
+       interrupted job is still on the air. Its 8 to 64-sample estimates
+       then hold that burst, and a detection on the burst's end fails and
+       discards every later estimate, so the next burst takes such an
+       estimate by rule 1. ``stress-14`` and ``stress-26`` lose 2.2e-3 to
+       1.45e-2 of their bits next to DC in this way, as the float model
+       does (section 1).
    * - Listen detector of the float model in long runs
      - The float listen detector takes no new candidate in a run of the
        metric above the threshold, where the design's takes a greater one
