@@ -216,11 +216,12 @@ same figures in both targets.
    * - ``test:stress-16``
      - A stress stream of ``make test-stress-long``, which runs outside
        ``make test``. Job 20, a one-symbol 256QAM burst without fault and
-       with no symbol lost, makes 18 errors in 6,600 bits (2.73e-3) against
-       a bound of 2e-3, on bins -14 to 0. The float model with the DC rule
-       of release 1.1 (the estimate of the previous burst) makes the same 18
-       errors at -27.42 dB against the design's -27.40 dB, and none with
-       the true DC (-35.81 dB). The loss is the DC rule's own.
+       with no symbol lost, makes 30 errors in 6,600 bits (4.55e-3) against
+       a bound of 2e-3 on the current RTL. On the first RTL of release 1.1
+       it made 18 errors on bins -14 to 0, the same as the float model with
+       that DC rule (the estimate of the previous burst, -27.42 dB against
+       the design's -27.40 dB), and none with the true DC (-35.81 dB). The
+       current figure has not been compared with the float model.
 
        ``fails: ber job 20 (burst, lossy)``
    * - ``test:stress-14``
