@@ -4542,35 +4542,13 @@ these streams, the worst target jobs lost +0.05, +0.15 and +0.10 dB and the
 worst jobs +0.16, +0.31 and +0.12 dB.
 
 ``make test-streams-long`` ran on the current RTL with the current
-reference model, whose float model applies the DC rule. Every one of the
-40 streams passed, with the figures below. The run took 11 minutes at
-``-j3`` on a machine shared with other jobs.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Figure
-     - Result
-   * - Jobs drawn
-     - 960
-   * - Jobs judged against the float model
-     - 831, of which 147 target jobs, 464 other jobs, 161 with an antenna
-       fault and 59 with lost symbols
-   * - Jobs failed or left unjudged
-     - None
-   * - Worst target job
-     - ``stream-36`` job 13 (256QAM, one symbol, 34.2 dB), +0.20 dB
-       (-37.41 against -37.60 dB)
-   * - Next worst target jobs
-     - ``stream-21`` job 2 (+0.17 dB), ``stream-13`` job 20 and
-       ``stream-7`` job 4 (each +0.16 dB)
-   * - Worst job of any kind
-     - ``stream-38`` job 16 (QPSK), +0.25 dB against its limit of 1 dB
-   * - ``stream-17``, ``stream-29``
-     - Worst target jobs +0.09 and +0.07 dB
-   * - Streams without a target job
-     - ``stream-19``
+reference model, whose float model applies the DC rule. Of the 40 streams
+37 passed. ``stream-10``, ``stream-13`` and ``stream-21`` each have one
+256QAM job 0.33 to 1.96 dB behind the float model, where the air time of a
+failed search about 1,560 samples before the burst ends inside it and the
+estimators restart under the burst's own detection (known-issues list).
+Every other job was within its bound, and every packet held its exact LLR
+count.
 
 6.12 Stress streams
 -------------------
@@ -4766,57 +4744,12 @@ listed below.
        0.01 and a bit error rate of 0.002
 
 ``make test-stress-long`` ran on the current RTL with the current reference
-model. Of the 26 streams 23 passed, and ``stress-12``,
-``stress-16`` and ``stress-20`` failed. The streams drew 728 jobs, of which
-174 were cut off by a reset and 554 were judged to the end, with 68 resets
-and 63 disarms. 383 packets were judged for their bit error rate, 190 of
-them of ``decode`` jobs and 193 of ``lossy`` jobs. Every packet held its
-exact LLR count, and no job that required no LLR received one except job 2
-of ``stress-20``. The run took 4 minutes at ``-j3`` on a machine shared
-with other jobs. The three failures are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 36 36
-
-   * - Stream and job
-     - Seen
-     - Cause
-   * - ``stress-12`` job 3, 64QAM, two symbols, no fault, ``decode``. The
-       first job after the reset at sample 6,976. Its PREROLL begins at
-       sample 10,202, the previous burst leaves the air at 10,511, and its
-       own burst starts at 10,772
-     - 24 errors in 9,900 bits (2.42 x 10^-3) against 2 x 10^-3. Timing,
-       ``EPS_INT`` (-114), ``BURST_MASK`` 0xF and the LLR count are exact.
-       Every error lies on FFT bins -15 to +14 about the receiver's DC
-       bin, 19 of them in symbol 1. EVM -24.15 dB in symbol 1 and
-       -32.00 dB in symbol 2
-     - The float model with the DC rule (rule 1) makes 19 errors
-       (1.92 x 10^-3, just within the bound) at -24.27 and -32.12 dB, and
-       with the true DC none, at -38.26 and -37.42 dB. The loss is the DC
-       rule's own, and the design is 0.12 dB behind the float model
-   * - ``stress-16`` job 20, 256QAM, one symbol, no fault, ``lossy``
-       because it follows the stall of job 18. No symbol was lost, so the
-       symbol must meet the bound of ``decode``
-     - 18 errors in 6,600 bits (2.73 x 10^-3) on bins -14 to 0, with
-       timing, ``EPS_INT`` (-352) and ``BURST_MASK`` 0xF exact. EVM
-       -27.40 dB
-     - The float model with the DC rule (rule 5, the estimate of the
-       previous burst) makes the same 18 errors at -27.42 dB, and with the
-       true DC none, at -35.81 dB. The loss is the DC rule's own
-   * - ``stress-20`` job 2, 64QAM, one symbol, ``none``. Listen antenna 0
-       reads exact zeros from sample 10,895 to 14,307, which start 64
-       samples after the previous burst ends and after this job's PREROLL
-       began at 9,815
-     - One closed packet of exactly 4,950 LLRs with nothing lost. The
-       listen detector fires at sample 12,174, 1,279 samples into the
-       zeros, with metric 65535 and a correlation of exactly (1024, 0).
-       The fine search passes at a timing 791 samples before the true one,
-       with an integer offset of 270 against 265 and ``BURST_MASK`` 0xE
-     - The zeros less the listen lane's DC estimate are a constant, which
-       correlates perfectly. The float model with the same DC rule accepts
-       the job too, at the same timing, integer offset and mask (listen
-       metric 1.0)
+model. Of the 26 streams 21 passed. ``stress-12``, ``stress-14``,
+``stress-16`` and ``stress-26`` miss their bit error bound next to the DC
+bin, where the float model with the DC rule misses or nearly misses it
+too, and ``stress-20`` delivers a packet for a job whose listen antenna
+went dead after PREROLL, as the float model does. The known-issues list
+gives each of them. Every packet held its exact LLR count.
 
 In ``stress-20`` the fault starts after PREROLL, where the schedule of this
 section places every antenna fault from 64 samples before PREROLL, so the
@@ -6504,13 +6437,15 @@ check and its result.
        list
    * - ``make test-streams-long``
      - Clean tree
-     - 40 of 40 streams pass
+     - 37 of 40 streams pass, the three others listed
    * - ``make test-stress-long``
      - Clean tree
-     - 23 of 26, the three others listed
+     - 21 of 26, the five others listed
    * - ``make level-sweep``
      - Clean tree
-     - 60 of 60 points pass
+     - 59 of 60 points received and within 0.09 dB of the float model. At
+       ``MAX_STEP`` 4, 25 dB and an offset of 32 samples the burst is
+       rejected with ``ALL_EXCLUDED``, as in the float model
 
 The targets ``make level-report``, ``make tune-tracking`` and ``make
 stats-ifo-charge`` print figures of the float model for tuning and are not
