@@ -180,19 +180,19 @@ recorded input samples.
 | Design against float on every burst of the EVM statistics, 80 bursts | at most 0.3 dB worse | +0.13 dB at worst (`evm_stats_s00` job 2) | `make test` (`test-evm-stats`) |
 | The same statistics, 100 bursts of each 256QAM group and 40 of QPSK and 16QAM | as above | float +0.70 and +0.50 dB from genie, 100 of 100 within 2 dB in both, QPSK +0.41 dB, 16QAM +0.49 dB. Design against float missed on one burst of 400: +0.31 dB (`evm_stats_s10` job 1, listen peaks three samples apart on a near tie, known-issues list). The worst burst of the other groups +0.14 dB | `make test-evm-stats-long` |
 | EVM of the 256QAM jobs at 30 dB or more without fault, three job streams | at most 0.3 dB worse than float | +0.11 dB (stream 1, job 14) | `make test` (`test-streams`) |
-| The same, 40 job streams (831 jobs judged, 147 of them target jobs) | at most 0.3 dB worse than float | +0.20 dB (stream 36, job 13), every stream passing. Worst job of any kind +0.25 dB (stream 38, job 16, QPSK, against its own bound of 1 dB) | `make test-streams-long` |
-| Stress streams with resets, disarms, stalls and antenna faults, 26 streams (728 jobs) | every job its exact LLR count, outcome and bit error bound | 23 of 26 pass. Three jobs miss: two bit error bounds next to DC, where the float model is at or over the bound too (worst stream 16, job 20: 2.73e-3 against 2e-3), and one job whose listen antenna went dead after PREROLL, acquired at the same wrong timing by the design and the float model (known-issues list). Every packet held its exact LLR count | `make test-stress-long` |
+| The same, 40 job streams | at most 0.3 dB worse than float | 37 of 40 streams pass. In streams 10, 13 and 21 one 256QAM job each is 1.96, 0.33 and 0.46 dB behind, where the DC estimators restart at the end of a failed search's air time inside the burst (known-issues list) | `make test-streams-long` |
+| Stress streams with resets, disarms, stalls and antenna faults, 26 streams | every job its exact LLR count, outcome and bit error bound | 21 of 26 pass. Four jobs miss their bit error bound next to DC, where the float model with the DC rule misses or nearly misses it too (worst stream 26, job 19: 1.45e-2 against 2e-3, after a reset cut off a burst still on the air), and one job whose listen antenna went dead after PREROLL is acquired at the same wrong timing by the design and the float model (known-issues list). Every packet held its exact LLR count | `make test-stress-long` |
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
-| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 85 dB at the reset settings, with every gain step in the burst compensated. Not met at full scale at gain word 0: at the reset settings and at `MAX_STEP` 4 the last attack step falls 75 and 59 samples into the training symbol, after 54 to 72 clipped samples per antenna, and the burst is rejected as a false alarm by the third saturation test (interface specification, section 7.4). At `MAX_STEP` 1 the burst at 40 dB loses an antenna to clipping and the burst at 45 dB three, with an integer offset of 4 against 0 (known-issues list). The level sweep passes all 60 points at `MAX_STEP` 4, 6 and 8 (the reset value), the design at worst 0.09 dB worse than float (`MAX_STEP` 6) | `make test` (`level_*`), `make level-sweep` |
+| Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 85 dB at the reset settings, with every gain step in the burst compensated. Not met at full scale at gain word 0: the last attack step falls 59 to 75 samples into the training symbol and the burst is rejected as a false alarm by the saturation tests (interface specification, section 7.4). A strong multipath burst with a saturated antenna is rejected when the other antennas' own metric at the winner lies below 3/4, as at `MAX_STEP` 1 at 40 and 45 dB (known-issues list). The level sweep receives 59 of its 60 points, the design at worst 0.09 dB worse than float (`MAX_STEP` 6), and rejects the point at `MAX_STEP` 4, 25 dB, as the float model does | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | Single bursts 13,035 cycles, a one-symbol burst that waits for the next one 15,076 (`pair_n1_r512`), and a pair after a one-symbol burst that sends a flush block 15,359 at `HOLDOFF = 96`. Not met, as the interface specification (section 3.4) states: chains of one-symbol bursts (15,916 in `latency_chain_four`, 17,359 at `HOLDOFF = 120` in `holdoff_chain_120`), a false alarm searched during a one-symbol burst's wait (15,466 in `alarm_in_wait_n1`), and a detection kept behind a stronger false alarm (16,379 behind a chain of two in `limit_kept_chain`) | `make test` (`latency_*`, `pair_*`, `holdoff_*`, `alarm_*`, `limit_kept_*`) |
 | Listen dynamic power against 256QAM receive | at most 15 % | 16.6 % (7.73 against 46.51 mW), not met. The sequencer, whose DC history has 8,061 registers clocked in every mode, draws 3.67 mW of it (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass, output traces equal over 460 and 9,946 changes, no unknown control output or transfer payload | `make gate` |
-| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 697,703 cells, 136,020 flip-flops, 154,911 um², WNS +194 ps, TNS 0 | `make synth` |
-| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 19 of 19 units met, the search-port configuration of the conditioning included, with recovery and removal checked at every reset clear. Worst setup slack +327 ps (`pcn_chest`, slow corner), worst hold +3 ps and removal +26 ps (`pcn_condition_search`, slow corner), worst recovery +718 ps (`pcn_sequencer`, slow corner) | `make pnr` |
-| Routed units timed together, both corners, 360 MHz | no negative setup, hold, recovery or removal slack | met, 21 unit instances. Setup +544 ps and hold +13.9 ps at the slow corner, +814 and +4.1 ps at the fast corner, recovery +1,431 and removal +84 ps at worst. The top-level clock tree is modelled as balancing the units' trees and the top level's wires carry no parasitics (architecture specification, section 10.3) | `make sta-top` |
-| Equivalence of each routed unit with its RTL | every unit proved | 19 of 19 proved, the longest in 173 s (`pcn_frontend`) | `make eq-<unit>` for each unit of `make equivalence` |
+| Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 725,434 cells, 136,828 flip-flops, 157,315 um², WNS +354 ps, TNS 0 | `make synth` |
+| Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 19 of 19 units met, the search-port configuration of the conditioning included, with recovery and removal checked at every reset clear. Worst setup slack +327 ps (`pcn_chest`, slow corner), worst hold +3 ps and removal +26 ps (`pcn_condition_search`, slow corner), worst recovery +742 ps (`pcn_fine_sync`, slow corner) | `make pnr` |
+| Routed units timed together, both corners, 360 MHz | no negative setup, hold, recovery or removal slack | met, 21 unit instances. Setup +323 ps and hold +13.9 ps at the slow corner, +814 and +4.1 ps at the fast corner, recovery +1,429 and removal +85 ps at worst. The top-level clock tree is modelled as balancing the units' trees and the top level's wires carry no parasitics (architecture specification, section 10.3) | `make sta-top` |
+| Equivalence of each routed unit with its RTL | every unit proved | 19 of 19 proved, the longest in 674 s (`pcn_fine_sync`) | `make eq-<unit>` for each unit of `make equivalence` |
 | Lint, Verilator `-Wall` and slang | no warning unwaived, every waiver with a reason | 0 warnings, 4 waivers with their reasons in `lint/waivers.vlt` | `make lint` |
-| Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 312 passed, the 22 listed tests failing on their listed checks alone | `make test` |
+| Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 330 passed, the 18 listed tests failing on their listed checks alone | `make test` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
 | RTL line coverage | 90 % | 96.6 % | `make coverage` |
 | RTL branch coverage | 90 % | 95.4 % | `make coverage` |
