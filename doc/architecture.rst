@@ -4787,8 +4787,8 @@ the discard limit, the valid pick and the count of slots that the short
 marks may add to an empty ring.
 
 Synthesized alone for the slow corner at 2,778 ps, ``pcn_dc_history`` has
-8,063 registers, 1,368 of them in the eight slots, and 45,851 cells with a
-worst setup slack of +541 ps (``make synth-unit-pcn_dc_history``). Most of
+8,081 registers, 1,384 of them in the eight slots, and 46,061 cells with a
+worst setup slack of +563 ps (``make synth-unit-pcn_dc_history``). Most of
 the rest hold the gain log (section 9.17.4).
 
 9.17.4 Gain log
@@ -4865,8 +4865,8 @@ the retirement bound of the proof includes it.
 The log is held in flip-flops: the step register, the burst's copy with a
 DC per entry, and the reader's copy of ``pcn_cond_t``. Synthesized alone
 for the slow corner at 2,778 ps, ``pcn_sequencer`` with the DC history has
-59,511 cells, 10,309 registers and 8,644 um^2 with a worst setup slack of
-+513 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
+57,221 cells, 10,329 registers and 8,437 um^2 with a worst setup slack of
++438 ps (``make synth-unit-pcn_sequencer``). The conditioning's figures
 are in section 9.3, and the layout of both is in section 10.
 
 9.17.5 Detections and the search mask
