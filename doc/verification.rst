@@ -5432,8 +5432,8 @@ report. No point is excluded.
 -----------
 
 The table below gives the figures of the run of ``make coverage`` on the
-release RTL, on a clean clone, with 194 runs (the unit tests, every
-top-level case and one statistics shard) eight at a time.
+current RTL, with 261 runs (the unit tests, every top-level case and one
+statistics shard) eight at a time.
 
 .. list-table::
    :header-rows: 1
@@ -5444,21 +5444,21 @@ top-level case and one statistics shard) eight at a time.
      - Total
      - Coverage
    * - Line points
-     - 1,797
-     - 1,861
-     - 96.6 %
+     - 1,849
+     - 1,913
+     - 96.7 %
    * - Branch points
-     - 2,178
-     - 2,282
+     - 2,237
+     - 2,344
      - 95.4 %
    * - Cover points of the test plan
      - 35
      - 35
      - 100 %
    * - Runs passed
-     - 185
-     - 194
-     -
+     - 243
+     - 261
+     - The 18 others fail as listed
 
 The 9 runs that fail are failing tests of the known-issues list, and their
 coverage up to their end is counted.
@@ -6391,12 +6391,12 @@ check and its result.
      - No warning, no waiver in ``make elab``
    * - ``make test``
      - ``.ci/run``
-     - 312 passed, 0 failed. The 22 failing tests of the known-issues list
+     - 330 passed, 0 failed. The 18 failing tests of the known-issues list
        fail on their listed checks alone
    * - ``make coverage``
      - ``.ci/run``
-     - 96.6 % of lines, 95.4 % of branches, 35 of 35 cover points, 225
-       of 247 runs passing, the 22 others failing as listed
+     - 96.7 % of lines, 95.4 % of branches, 35 of 35 cover points, 243
+       of 261 runs passing, the 18 others failing as listed
    * - ``make formal``, ``make formal-sva``
      - ``.ci/run``
      - 17 of 17 tasks proved, covered or checked to their depth (section

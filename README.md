@@ -194,7 +194,7 @@ recorded input samples.
 | Lint, Verilator `-Wall` and slang | no warning unwaived, every waiver with a reason | 0 warnings, 4 waivers with their reasons in `lint/waivers.vlt` | `make lint` |
 | Unit, top-level, stream, stress and statistics tests | every test passes but those of the known-issues list | 330 passed, the 18 listed tests failing on their listed checks alone | `make test` |
 | Elaboration warnings | none unwaived | 0, no waivers | `make elab` |
-| RTL line coverage | 90 % | 96.6 % | `make coverage` |
+| RTL line coverage | 90 % | 96.7 % | `make coverage` |
 | RTL branch coverage | 90 % | 95.4 % | `make coverage` |
 | Testbench cover points hit | all | 35 of 35 | `make coverage` |
 | Formal proofs, covers and bounded checks | every task passes | 17 of 17 tasks, and the checkers of 9 simulator runs | `make formal`, `make formal-sva` |
