@@ -1028,8 +1028,8 @@ and switching) by cell group is given in the table below.
      - LISTEN (mW)
      - 256QAM receive (mW)
    * - Registers
-     - 4.56
-     - 8.37
+     - 4.57
+     - 8.38
    * - Clock gates
      - 0.06
      - 0.19
@@ -1037,23 +1037,23 @@ and switching) by cell group is given in the table below.
      - 2.69
      - 33.75
    * - Combinational gates
-     - 0.43
-     - 4.21
+     - 0.46
+     - 4.38
    * - Total
-     - 7.73
-     - 46.51
+     - 7.77
+     - 46.70
 
-The listen figure is 16.6 % of the receive figure, which misses the target
-of at most 15 %, and ``make power`` fails on it. The sequencer draws 3.67
-mW in LISTEN and 3.68 mW in receive, almost all of it in its registers,
-most of which are the 8,061 registers of the DC history (section 9.17.3,
+The listen figure is 16.6 % of the receive figure (16.64 %), which misses
+the target of at most 15 %, and ``make power`` fails on it. The sequencer
+draws 3.69 mW in LISTEN and 3.70 mW in receive, almost all of it in its
+registers, most of which are the 8,081 registers of the DC history (section 9.17.3,
 ``make synth-unit-pcn_dc_history``). The sequencer has no clock gate, so
 they take every clock edge in every mode. Taking the sequencer's figure off
 both modes would leave the listen figure at about 9.5 % of the receive
 figure.
 
-The FFT takes 28.4 mW of the receive figure. Leakage, mostly of the SRAM
-macros, is 14.1 mW in LISTEN and 14.3 mW in receive and is not part of the
+The FFT takes 28.5 mW of the receive figure. Leakage, mostly of the SRAM
+macros, is 14.2 mW in LISTEN and 14.4 mW in receive and is not part of the
 target.
 
 In LISTEN the units below drew dynamic power in the same run, from the
@@ -1066,9 +1066,9 @@ unit table of ``make power``.
    * - Unit
      - LISTEN (mW)
    * - Sequencer
-     - 3.67
+     - 3.69
    * - Listen detector (history RAM 1.47)
-     - 2.02
+     - 2.04
    * - Capture buffer and sample counter (macros 1.22)
      - 1.47
    * - Register file

@@ -317,10 +317,11 @@ or not yet run on the current design.
      - State
    * - Power
      - The listen dynamic power is 16.6 % of the 256QAM receive power
-       (7.73 against 46.51 mW, ``make power`` on the current RTL), against
-       a target of at most 15 %. The first RTL of release 1.1 gave 17.2 %.
-       The sequencer draws 3.67 mW of it in LISTEN, almost all in the
-       registers of its DC history (8,061), which are clocked in every
+       (16.64 %, 7.77 against 46.70 mW, ``make power`` on the current RTL),
+       against a target of at most 15 %. The first RTL of release 1.1 gave
+       17.2 %, and the RTL before the present DC rules 16.62 %.
+       The sequencer draws 3.69 mW of it in LISTEN, almost all in the
+       registers of its DC history (8,081), which are clocked in every
        mode. Every unit active in LISTEN belongs to the LISTEN set, so the
        run fails on the ratio alone. A clock gate in front of the DC
        history, enabled only on the cycles that write it, is the remedy.

@@ -185,7 +185,7 @@ recorded input samples.
 | EVM, 256QAM, 30 dB SNR, flat channel | at most 0.3 dB worse than float (-32.36 dB) | -32.34 dB | `make case-evm_256qam_30db` |
 | Strong bursts acquired and decoded, 256QAM, 30 dB, multipath, dB above the listening level | up to 12-bit full scale at the final gain | 0 to 85 dB at the reset settings, with every gain step in the burst compensated. Not met at full scale at gain word 0: the last attack step falls 59 to 75 samples into the training symbol and the burst is rejected as a false alarm by the saturation tests (interface specification, section 7.4). A strong multipath burst with a saturated antenna is rejected when the other antennas' own metric at the winner lies below 3/4, as at `MAX_STEP` 1 at 40 and 45 dB (known-issues list). The level sweep receives 59 of its 60 points, the design at worst 0.09 dB worse than float (`MAX_STEP` 6), and rejects the point at `MAX_STEP` 4, 25 dB, as the float model does | `make test` (`level_*`), `make level-sweep` |
 | First LLR after the training symbol, worst of every case that measures it | 15,360 cycles | Single bursts 13,035 cycles, a one-symbol burst that waits for the next one 15,076 (`pair_n1_r512`), and a pair after a one-symbol burst that sends a flush block 15,359 at `HOLDOFF = 96`. Not met, as the interface specification (section 3.4) states: chains of one-symbol bursts (15,916 in `latency_chain_four`, 17,359 at `HOLDOFF = 120` in `holdoff_chain_120`), a false alarm searched during a one-symbol burst's wait (15,466 in `alarm_in_wait_n1`), and a detection kept behind a stronger false alarm (16,379 behind a chain of two in `limit_kept_chain`) | `make test` (`latency_*`, `pair_*`, `holdoff_*`, `alarm_*`, `limit_kept_*`) |
-| Listen dynamic power against 256QAM receive | at most 15 % | 16.6 % (7.73 against 46.51 mW), not met. The sequencer, whose DC history has 8,061 registers clocked in every mode, draws 3.67 mW of it (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
+| Listen dynamic power against 256QAM receive | at most 15 % | 16.6 % (16.64 %, 7.77 against 46.70 mW), not met. The sequencer, whose DC history has 8,081 registers clocked in every mode, draws 3.69 mW of it (known-issues list). No unit outside the LISTEN set draws power in LISTEN | `make power` |
 | Netlist runs from unknown state, `smoke` and `evm_256qam_30db` | outputs equal to the RTL run, control outputs known after reset | both pass, output traces equal over 460 and 9,946 changes, no unknown control output or transfer payload | `make gate` |
 | Synthesis, ASAP7 slow corner, 360 MHz, before layout | no negative slack | 725,434 cells, 136,828 flip-flops, 157,315 um², WNS +354 ps, TNS 0 | `make synth` |
 | Layout of every unit, both corners, 360 MHz | routed, no DRC, no setup or hold violation | 19 of 19 units met, the search-port configuration of the conditioning included, with recovery and removal checked at every reset clear. Worst setup slack +327 ps (`pcn_chest`, slow corner), worst hold +3 ps and removal +26 ps (`pcn_condition_search`, slow corner), worst recovery +742 ps (`pcn_fine_sync`, slow corner) | `make pnr` |
