@@ -485,8 +485,8 @@ module pcn_dc_store
     always @(posedge clk_i) begin
       if (rst_ni && discard_q) begin
         dcs_discard :
-        assert (!slot_valid[slot] || slot_q[slot].aged || reached(
-            discard_limit_q, slot_q[slot].time_index
+        assert (!slot_valid[slot] || taken_by(
+            slot_q[slot].aged, slot_q[slot].time_index, discard_limit_q
         ));
       end
     end
@@ -549,8 +549,8 @@ module pcn_dc_store
   for (genvar slot = 0; slot < Depth; slot++) begin : g_discard
     a_discard :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      discard |=> !slot_valid[slot] || slot_q[slot].aged || reached(
-        $past(discard_limit), slot_q[slot].time_index
+      discard |=> !slot_valid[slot] || taken_by(
+        slot_q[slot].aged, slot_q[slot].time_index, $past(discard_limit)
     ));
 
     a_discard_keeps :
